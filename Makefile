@@ -1,0 +1,68 @@
+# =============================================================================
+# Makefile : Courante-HBMC lint, test, elaboration and sign-off entry points
+# =============================================================================
+
+SHELL      := /bin/bash
+BUILD      ?= build
+JOBS       ?= $(shell nproc)
+RTL_F      := rtl/cou_hbmc.f
+TOP        := cou_hbmc
+
+VERILATOR  ?= verilator
+SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+              --x-initial unique --x-assign unique -O2 -j $(JOBS)
+LINT_FLAGS := --lint-only -Wall rtl/lint_waivers.vlt
+
+UNITS      := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
+
+.PHONY: all lint test test-unit test-top elab model formal mutants synth pnr clean
+
+all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on the shipped build
+# -----------------------------------------------------------------------------
+lint:
+	$(VERILATOR) $(LINT_FLAGS) -f $(RTL_F) --top-module $(TOP)
+	slang --quiet -f $(RTL_F) --top $(TOP)
+
+# -----------------------------------------------------------------------------
+# Tests: unit testbenches, then the top-level suite
+# -----------------------------------------------------------------------------
+test: test-unit test-top
+
+test-unit:
+	@mkdir -p $(BUILD)/unit
+	@rm -f $(BUILD)/unit/results.txt
+	@for u in $(UNITS); do \
+	  $(VERILATOR) $(SIM_FLAGS) -f dv/unit/$$u/files.f --top-module tb_$$u \
+	    --Mdir $(BUILD)/unit/$$u -o sim > $(BUILD)/unit/$$u.build.log 2>&1 \
+	    || { echo "BUILD FAILED: $$u"; echo "$$u FAIL build" >> $(BUILD)/unit/results.txt; continue; }; \
+	  dv/run_tests.sh $(BUILD)/unit/$$u/sim dv/unit/$$u/tests.txt $(BUILD)/unit/$$u \
+	    >> $(BUILD)/unit/results.txt; \
+	done
+	@dv/summarize.sh $(BUILD)/unit/results.txt
+
+test-top:
+	@mkdir -p $(BUILD)/top
+	$(VERILATOR) $(SIM_FLAGS) -f dv/tb/tb.f --top-module tb_top \
+	  --Mdir $(BUILD)/top/obj -o sim > $(BUILD)/top/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/top/build.log; exit 1; }
+	@dv/run_tests.sh $(BUILD)/top/obj/sim dv/tests/top_tests.txt $(BUILD)/top > $(BUILD)/top/results.txt
+	@dv/summarize.sh $(BUILD)/top/results.txt
+
+# -----------------------------------------------------------------------------
+# Elaboration: Yosys reads the whole design and checks its structure
+# -----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+
+# -----------------------------------------------------------------------------
+# Outside CI
+# -----------------------------------------------------------------------------
+model:
+	dv/murphi/run.sh $(BUILD)/murphi
+
+clean:
+	rm -rf $(BUILD)
