@@ -12,12 +12,16 @@ VERILATOR  ?= verilator
 SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-initial unique --x-assign unique -O2 -j $(JOBS)
 LINT_FLAGS := --lint-only -Wall rtl/lint_waivers.vlt
+TOP_LIST   ?= dv/tests/top_tests.txt
 
-UNITS      := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
+UNITS      ?= $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 
-.PHONY: all lint test test-unit test-top elab model formal mutants synth pnr clean
+.PHONY: all ci lint test test-unit test-top elab model formal mutants mutants-ci synth pnr clean
 
 all: lint test elab
+
+# Continuous integration: the checks of every landing
+ci: lint test elab mutants-ci
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped build
@@ -48,7 +52,7 @@ test-top:
 	$(VERILATOR) $(SIM_FLAGS) -f dv/tb/tb.f --top-module tb_top \
 	  --Mdir $(BUILD)/top/obj -o sim > $(BUILD)/top/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/top/build.log; exit 1; }
-	@dv/run_tests.sh $(BUILD)/top/obj/sim dv/tests/top_tests.txt $(BUILD)/top > $(BUILD)/top/results.txt
+	@dv/run_tests.sh $(BUILD)/top/obj/sim $(TOP_LIST) $(BUILD)/top > $(BUILD)/top/results.txt
 	@dv/summarize.sh $(BUILD)/top/results.txt
 
 # -----------------------------------------------------------------------------
@@ -63,6 +67,13 @@ elab:
 # -----------------------------------------------------------------------------
 model:
 	dv/murphi/run.sh $(BUILD)/murphi
+
+# Mutants: every row of the table, or only the units that have joined CI
+mutants:
+	dv/mutants/run.sh $(BUILD) $$(tail -n +2 dv/mutants/mutants.tsv | cut -f1)
+
+mutants-ci:
+	dv/mutants/run.sh $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

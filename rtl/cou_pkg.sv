@@ -28,7 +28,6 @@ package cou_pkg;
   localparam int AXI_USER_W     = 1;
   localparam int AXI_DATA_W     = 512;
   localparam int AXI_STRB_W     = AXI_DATA_W / 8;
-  localparam int BLOCK_BYTES    = 64;
   localparam int ROW_BEATS      = 64;
 
   // DRAM data
@@ -38,7 +37,6 @@ package cou_pkg;
   localparam int NUM_LANES      = 9;
   localparam int LANE_BEAT_W    = 8;
   localparam int PHY_DATA_W     = NUM_WORDS * (WORD_W + CHECK_W);
-  localparam int NUM_DQ         = WORD_W + CHECK_W;
 
   // Queues and buffers
   localparam int RD_ENTRIES     = 64;
@@ -61,7 +59,6 @@ package cou_pkg;
   localparam int TIMING_W       = 16;
   localparam int SHORT_T_W      = 8;
   localparam int RDLAT_W        = 6;
-  localparam int MAX_RDLAT      = 63;
 
   // Recovery after a core reset alone, in controller cycles. Covers tRFCpb
   // up to 480 ns plus tRREFD for every supported device, because the
@@ -69,9 +66,6 @@ package cou_pkg;
   localparam int RECOVERY_CYCLES = 320;
 
   // PHY control
-  localparam int TAP_W          = 6;
-  localparam int GATE_W         = 3;
-  localparam int VREF_W         = 6;
   localparam int PHYCTL_INDEX_W = 7;
   localparam int PHYCTL_VALUE_W = 8;
 

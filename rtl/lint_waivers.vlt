@@ -1,2 +1,15 @@
 `verilator_config
 // Lint waivers for the shipped build. Every waiver gives its reason.
+
+// Address-field helpers take the whole address and return one field.
+lint_off -rule UNUSEDSIGNAL -file "*cou_pkg.sv" -match "Bits of function variable are not used*"
+
+// Configuration and maintenance read data for the refresh engine, training
+// engine and drift tracker, which are not in this release.
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'refresh_en'*"
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'ref_cap'*"
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'train_start'*"
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'drift_period'*"
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'drift_budget'*"
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'maint_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'maint_data'*"

@@ -5,5 +5,5 @@ hierarchy -check -top cou_hbmc
 proc
 flatten
 opt_clean
-check -assert -noinit -mapped
+check -assert -noinit
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr

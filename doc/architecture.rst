@@ -1,0 +1,203 @@
+.. ============================================================================
+.. architecture.rst : Courante-HBMC microarchitecture
+.. ============================================================================
+
+##################################
+Courante-HBMC microarchitecture
+##################################
+
+.. sectnum::
+
+.. contents::
+   :local:
+   :depth: 1
+
+Block structure
+===============
+
+Courante-HBMC is built from a front end shared by the channel and one back end
+per pseudo-channel. The front end holds the four AXI ports, each with its
+address mapper and firewall and its return buffer, and the APB bridge with the
+register file. Each back end holds a QoS arbiter, a column scheduler, a timing
+and bank-state tracker, a command arbiter, the PHY interface, a write buffer
+and a read path. The row command generator, refresh engine, training engine
+and drift tracker are planned units that attach to the back end through the
+arbiter and the command arbiter.
+
+.. code-block:: text
+
+   AXI0..3 --> cou_axi_port x4 -----------------+   per pseudo-channel (x2)
+     ^         (cou_addr_map, return buffer)    |
+     |                                          v
+     |                       cou_qos_arb --> cou_col_sched --> cou_cmd_arb --> cou_phy_if --> PHY
+     |                            ^  credits, pending  ^  ready      |   ^ check      |
+     |                            +--------------------+-------- cou_timing           |
+     |                                                               |                |
+     +---- return buffer <-- cou_rdpath (capture, SECDED) <----------+----------------+
+                             cou_wbuf (write buffer, merge, launch) --> cou_phy_if
+
+   APB --> cou_apb_cdc --> cou_regs (timing table, QoS, partitions, log, counters)
+
+Every unit is in its own file with the prefix cou\_. Shared types, sizes and
+encodings are in the package cou_pkg. RAMs sit behind cou_ram_1r1w and
+synchronizers behind cou_sync_2ff.
+
+Request path
+============
+
+AXI port
+--------
+
+Each cou_axi_port accepts AR and AW bursts, checks them with cou_addr_map,
+and keeps a table of up to 32 outstanding read bursts and 32 outstanding
+write bursts in acceptance order. A read burst is accepted only when its
+pieces fit in the return-buffer bank of its pseudo-channel, and a write burst
+only when its pieces fit in the port's own region of the write buffer. Both
+are allocated as rings in acceptance order.
+
+A splitter walks each accepted read burst one piece per cycle and pushes the
+pieces into the request queue of the burst's pseudo-channel. Write beats are
+merged per piece in the port and written to the write buffer once per piece,
+and the piece then enters the queue. The queue head of each pseudo-channel is
+offered to that pseudo-channel's arbiter, which pops it on admission.
+
+R beats are sent from the return buffer in ID order: a burst is eligible when
+no older burst of the same ID is outstanding and the slot of its next beat is
+filled, and a started burst keeps the R channel until RLAST. B is sent for
+the oldest complete burst of an ID once WLAST has arrived and every piece has
+been admitted.
+
+Address mapper and firewall
+---------------------------
+
+cou_addr_map is combinational. It decodes the pseudo-channel, classifies the
+burst as row or column, computes its number of pieces, and checks the
+partition, the maintenance region and the illegal-burst rules of the
+interface specification.
+
+QoS arbiter
+-----------
+
+cou_qos_arb admits at most one request per cycle per pseudo-channel from the
+four port queues and the maintenance requester by deficit-weighted round
+robin. It keeps the column and row queue credits per requester from its own
+admissions and the back end's retire reports, and applies bank exclusion with
+claims against the pending-work vectors of the two paths. Its own admission
+of the previous cycle is folded into the pending vectors until the scheduler
+shows it.
+
+Column back end
+===============
+
+Column scheduler
+----------------
+
+cou_col_sched holds 64 read and 32 write entries in flops. Stage 1 picks one
+candidate per bank (the oldest row hit, otherwise the oldest request) on the
+registered entry state, and stage 2 picks across banks among candidates whose
+command is ready and registers the column offer and the row-class offer
+(ACT or PRE) for the command arbiter. The entry on offer is excluded from the
+next selection until its grant is known.
+
+Writes are served in batches between the high and low watermarks, or when no
+read can issue. A write is urgent when a read waits on it by a hazard, when
+its bank is wanted by another user, or when it is older than the write age
+cap. Hazards between entries on one 64-byte block are recorded at admission
+as dependency bits, so no search is made at issue. A partially strobed write
+first issues a read tagged as read-modify-write, and its write issues once
+the merged data is ready in the write buffer.
+
+Timing and bank-state tracker
+-----------------------------
+
+cou_timing keeps per-bank state and down-counters in tCK for every interval
+of the interface specification, updated from the commands granted each cycle
+with their phases. It exports registered ready vectors per command type and
+phase to the scheduler, and an exact check of the arbiter's candidates
+against the current counters.
+
+Command arbiter and PHY interface
+---------------------------------
+
+cou_cmd_arb checks the column and row-class offers against the tracker and
+places them in the two phases of the cycle, at most one of each and never two
+commands to one bank. It forwards the tags of granted reads and writes to the
+data path. After reset it holds every command for the recovery time and then
+issues PREA. cou_phy_if registers the granted commands and the write data
+onto the PHY ports.
+
+Data path
+=========
+
+Write buffer
+------------
+
+cou_wbuf holds 320 slots of 512 data and 64 strobe bits in one
+cou_ram_1r1w per pseudo-channel: 64 slots per port and 64 for maintenance. A
+round-robin arbiter takes one piece per cycle from the ports. For each
+granted write the launch time is computed from WL and the command's phase,
+the slot is read ahead of it, partially strobed words are merged with the
+read-modify-write data, the check bytes are encoded (poisoned where the read
+was uncorrectable) and the burst is handed to the PHY interface. The slot is
+released once read.
+
+Read path
+---------
+
+cou_rdpath keeps the tags of granted reads in an in-order FIFO and captures
+each lane of the PHY read data in a small per-lane FIFO when it arrives. The
+oldest read's burst is released when all nine lanes are present and RD_LAT
+cycles have passed since its command. SECDED decoding is pipelined, and the
+corrected data goes to the owning port's return-buffer bank, to the write
+buffer's merge slots (read-modify-write) or to maintenance.
+
+Bounds
+======
+
+Read latency while another port streams rows
+--------------------------------------------
+
+The bound on the wait of a 64-byte read on a port of nonzero weight, while
+another port streams rows on the same VBA, is the sum below in controller
+cycles at the default timings. It applies once the row command generator and
+refresh engine are present.
+
+.. table:: Read latency bound
+
+   ========================================================== =======
+   Term                                                       Cycles
+   ========================================================== =======
+   AR acceptance, map and split to the queue head             3
+   Two row sequences pending on the claimed VBA (2 x 64)      128
+   Re-open between them (tRP + tRCDRD = 30 tCK)               15
+   Remainder of tR2RS not hidden by streaming                 28
+   One forced refresh batch (tRREFD + tRFCpb = 308 tCK)       154
+   Admission turn of a port waiting for row-queue space       64
+   Wait for a sequence boundary, not overlapped with the turn 32
+   PRE and ACT of the read's bank (tRP + tRCDRD)              16
+   Read latency to release (RD_LAT + 1)                       17
+   SECDED, return buffer and R output                         6
+   Total                                                      463
+   ========================================================== =======
+
+The total is below the 600-cycle target with 137 cycles of margin.
+
+Refresh at the postponement cap
+-------------------------------
+
+When the owed batches of a VBA reach the cap, the VBA is closed to admission,
+a running row sequence completes, and the column path precharges the VBA's
+banks. The batch then issues within the bound below, in cycles at the default
+timings.
+
+.. table:: Refresh-at-cap bound
+
+   ========================================================== =======
+   Term                                                       Cycles
+   ========================================================== =======
+   Completion of a running row sequence (ACT to last column)  72
+   Write recovery of the last write (WL + 2 + tWR = 28 tCK)   14
+   Precharge (tRP)                                            8
+   REFPB to bank A, tRREFD, REFPB to bank B                   6
+   Total                                                      100
+   ========================================================== =======

@@ -1,0 +1,129 @@
+.. ============================================================================
+.. design_review.rst : review findings and the tests that cover them
+.. ============================================================================
+
+##############################
+Courante-HBMC design review
+##############################
+
+.. sectnum::
+
+Method
+======
+
+The plan was reviewed before design work by reviewers who had no part in it
+and who worked concrete cases through it: operations that meet on the same
+state, full queues, errors and resets in mid-operation, and the performance
+budgets. A second review of the plan against the requirements followed. Every
+fault that could be shown with a failing case is listed below with its
+severity, the fix that was made in the plan or the reason for none, and the
+test or run that covers it.
+
+A test named in the last column is in the project. A case whose unit is not
+yet built carries its rule in the interface specification and its test in the
+test plan, marked "planned". Test names refer to dv/tests/top_tests.txt (top
+level) or to a unit testbench (unit/test).
+
+First review
+============
+
+The first review produced the findings below.
+
+.. table:: First review findings
+
+   === ================================ ======== ================================= ===================================
+   #   Failing case                     Severity Fix                               Test or run
+   === ================================ ======== ================================= ===================================
+   1   A column read to a VBA that one  high     A head held by exclusion places a qos_arb/exclusion_col,
+       port streams RD_row down waits            claim on its bank or VBA that     qos_arb/exclusion_row (unit).
+       forever, because each freed row           stops new admissions of the other Top-level mirror cases and the
+       entry admits the next RD_row.             path. A held head gives up its    drift probe case: planned with the
+       The mirror case starves a row             DWRR turn. A request held by a    row generator and drift tracker
+       request, and drift probes starve          claim places none.
+       behind a VBA-7 stream.
+   2   Crossed WR_row pattern on two    high     Write-buffer space is allocated   crossed_wr_row (top level)
+       ports fills both write buffers            at AW acceptance in AW order, W
+       with writes whose data waits              data enters before admission, a
+       behind the other port. B could            piece is offered only with its
+       precede WLAST.                            data, B waits for WLAST and
+                                                 admission
+   3   Write then read of one address:  high     A read or RMW held by a hazard,   write_then_read (top level),
+       the read waits on the hazard and          a bank wanted by the row path or  col_sched/raw_urgent (unit)
+       the write waits for a watermark.          refresh, and the write age cap
+                                                 force the write out
+   4   Refresh at its cap while hits    high     At the cap the VBA is closed to   col_sched/bank_need (unit).
+       keep a bank open deadlocks.               admission, the column path        Top-level test and formal proof:
+                                                 precharges whatever hits are      planned with the refresh engine
+                                                 queued, and the batch issues
+                                                 within a stated bound
+   5   Row-hinted write with a          high     WR_row is offered only with all   row_hint (top level)
+       partially strobed word loses              64 beats, and is demoted to 64
+       bytes or its check bits.                  column writes if any word is
+                                                 partially strobed
+   6   RMW read with a double-bit error high     The merged word is written with   poison (top level),
+       is rewritten with fresh check             poisoned check bits, logged, and  datapath/poison (unit)
+       bits, so bad data reads as good.          raises the interrupt
+   7   Core reset during traffic        high     After a core reset: discard read  core_reset_traffic (top level),
+       shifts read tags, leaves banks            data for the maximum latency,     timing/recovery (unit).
+       open inside tRAS and forgets              wait out tRAS, tRC and tWR, PREA, Refresh of every VBA and
+       owed refresh.                             refresh every VBA, then train     retraining: planned
+   8   Write eye drifts 2.48 taps while high     Write eyes are probed directly    planned with the drift tracker
+       only read edges are probed.               with probe-flagged writes at both
+                                                 edges every 6 us at most
+   9   The 600-cycle latency budget     high     At most two pending row requests  planned with the row generator;
+       missed four row sequences and a           per VBA. The bound is an explicit the sum is in the architecture
+       forced batch.                             sum                               document
+   10  Odd tRRDS or tRREFD with a held  medium   Offsets derive from programmed    timing/odd_even (unit).
+       phase breaks fixed column                 values and actual activate times  Row streaming at odd and even
+       offsets.                                                                    timings: planned
+   11  A hot page reread by two ports   medium   The run of hits on a bank while   col_sched/hot_page (unit),
+       starves a miss to that bank.              an older miss waits is capped     hot_page (top level)
+   12  Uncharged aged admissions        medium   Aged admissions are charged and   qos_arb/age_cap (unit)
+       distort shares.                           the deficit may go negative
+   13  Moving main taps to the eye      medium   A separate probe tap set selected planned with the drift tracker
+       edges disturbs nearby client              per burst; main taps move one
+       bursts.                                   tap at most, between bursts
+   14  The share argument used the      medium   The specification bounds each     shares (top level), qos_arb/shares
+       whole back-end backlog against            port's backlog through its        (unit)
+       a weight-2 port's margin.                 reservations and DWRR order
+   === ================================ ======== ================================= ===================================
+
+Second review
+=============
+
+The second review worked six cases through the plan. Each is entered here
+with the outcome on the design as it stands.
+
+.. table:: Second review findings
+
+   === ================================ ======== ================================= ===================================
+   #   Failing case                     Severity Fix or reason                     Test or run
+   === ================================ ======== ================================= ===================================
+   1   Training starts while a client   high     While training holds client       qos_arb/train_claim (unit),
+       row head holds a claim on VBA 7.          admission, client claims are      ordering model (make model).
+       The claim outlives the stopped            dropped and client heads place    Top-level test: planned with the
+       client and blocks the                     none                              training engine
+       maintenance writes of training
+       in the same VBA, so training
+       never ends.
+   2   A port that withholds W data     high     Each port owns write-buffer space withheld_w (top level)
+       after many AWs fills the shared           in each pseudo-channel, enough
+       write buffer, so other ports'             for its largest burst. AW waits
+       AWs wait on its data.                     only on the port's own space
+   3   With ECC disabled a partially    high     Every partially strobed word is   partial_write_ecc_off (top level)
+       strobed word is written whole             written by read-modify-write,
+       with the unstrobed bytes of               with or without ECC
+       WDATA.
+   4   A fixed poison pattern gives a   high     Poison inverts two bits of the    datapath/poison (unit), poison (top
+       data-dependent syndrome, so               correct check byte, so every      level)
+       about 29% of poisoned words read          value reads as a double error
+       as good or are miscorrected.
+   5   A core reset right after a REFPB high     Recovery waits a fixed worst case timing/recovery (unit),
+       lets PREA and a new REFPB reach           that covers tRFCpb before PREA    core_reset_traffic (top level)
+       a bank that is still refreshing.
+   6   The weight-8 port cannot reach   medium   Not built yet. The row generator  planned with the row generator
+       its share when every port                 will choose the next queued row
+       streams row reads, because its            sequence by port weight as well,
+       two rows of return space wait             keeping admission order within a
+       behind the row queue.                     VBA
+   === ================================ ======== ================================= ===================================

@@ -1,0 +1,728 @@
+.. ============================================================================
+.. interface.rst : Courante-HBMC interface specification
+.. ============================================================================
+
+#######################################
+Courante-HBMC interface specification
+#######################################
+
+.. sectnum::
+
+.. contents::
+   :local:
+   :depth: 1
+
+Overview
+========
+
+Courante-HBMC controls one stacked-DRAM channel of two pseudo-channels (PC0
+and PC1). Four AXI4 slave ports of 512 bits carry client traffic, an APB slave
+on its own clock configures the block, and each pseudo-channel ends at a
+decoded-command PHY interface with two command phases per controller cycle.
+This document specifies everything that is seen at these ports and in the
+registers. It is the reference that the testbench and the transaction-level
+reference model are written from. The microarchitecture is described in the
+Courante-HBMC architecture document.
+
+The block accepts two kinds of requests. A 4 KB row request (RD_row or
+WR_row) covers one row of one virtual bank, and a 64-byte column request
+covers one burst. Every AXI burst is classified at the port and split into
+such requests. A per pseudo-channel arbiter admits requests from the four
+ports and from the internal maintenance requester by weighted round robin,
+and admission is the point at which requests are ordered. Data is protected
+by a (72,64) SECDED code over every 64-bit word.
+
+Clocks and resets
+=================
+
+The block has two clock domains. Each has its own synchronous active-low
+reset.
+
+.. table:: Clock domains
+
+   ========== ========= =========== =========================================
+   Clock      Reset     Frequency   Logic
+   ========== ========= =========== =========================================
+   i_clk      i_rst_n   533 MHz     AXI ports, arbiters, back ends, registers
+   i_pclk     i_prst_n  any         APB slave side of the register bridge
+   ========== ========= =========== =========================================
+
+The DRAM command clock tCK is one command phase, half a controller cycle
+(0.938 ns at 533 MHz). A command in controller cycle c and phase p (0 or 1)
+is at tCK time 2c + p. Timing registers are programmed in tCK, except RD_LAT,
+which is in controller cycles.
+
+Resets are specified in section `Resets`_.
+
+Ports
+=====
+
+All ports are synchronous to i_clk except the APB group, which is synchronous
+to i_pclk. The types are those of the package cou_pkg. Per-port AXI signals
+are packed arrays indexed by port (0 to 3), and PHY signals are indexed by
+pseudo-channel and, for commands, by phase.
+
+Clocks and resets
+-----------------
+
+.. table:: Clock and reset ports
+
+   ========== ===== ====== ======================================
+   Port       Dir   Width  Description
+   ========== ===== ====== ======================================
+   i_clk      in    1      Core clock
+   i_rst_n    in    1      Core reset, synchronous, active low
+   i_pclk     in    1      APB clock
+   i_prst_n   in    1      APB reset, synchronous, active low
+   ========== ===== ====== ======================================
+
+AXI ports
+---------
+
+Each of the four ports is an AXI4 slave with the signals below, per port.
+Exclusive access, AxLOCK, AxCACHE, AxPROT, AxQOS and AxREGION are not
+supported and have no signals.
+
+.. table:: AXI signals of one port
+
+   ================ ===== ====== =================================================
+   Port             Dir   Width  Description
+   ================ ===== ====== =================================================
+   i_axi_awvalid    in    1      Write address valid
+   o_axi_awready    out   1      Write address ready
+   i_axi_awid       in    6      Write ID
+   i_axi_awaddr     in    30     Channel-local byte address
+   i_axi_awlen      in    8      Burst length minus one
+   i_axi_awsize     in    3      Bytes per beat, 2^AWSIZE (0 to 6)
+   i_axi_awburst    in    2      FIXED (0), INCR (1), WRAP (2)
+   i_axi_awuser     in    1      Row hint
+   i_axi_wvalid     in    1      Write data valid
+   o_axi_wready     out   1      Write data ready
+   i_axi_wdata      in    512    Write data
+   i_axi_wstrb      in    64     Byte strobes
+   i_axi_wlast      in    1      Last beat of the burst
+   o_axi_bvalid     out   1      Write response valid
+   i_axi_bready     in    1      Write response ready
+   o_axi_bid        out   6      Write response ID
+   o_axi_bresp      out   2      OKAY (0) or SLVERR (2)
+   i_axi_arvalid    in    1      Read address valid
+   o_axi_arready    out   1      Read address ready
+   i_axi_arid       in    6      Read ID
+   i_axi_araddr     in    30     Channel-local byte address
+   i_axi_arlen      in    8      Burst length minus one
+   i_axi_arsize     in    3      Bytes per beat
+   i_axi_arburst    in    2      Burst type
+   i_axi_aruser     in    1      Row hint
+   o_axi_rvalid     out   1      Read data valid
+   i_axi_rready     in    1      Read data ready
+   o_axi_rid        out   6      Read ID
+   o_axi_rdata      out   512    Read data
+   o_axi_rresp      out   2      OKAY (0) or SLVERR (2)
+   o_axi_rlast      out   1      Last beat of the burst
+   ================ ===== ====== =================================================
+
+APB port
+--------
+
+The APB slave follows APB3 with PSLVERR. Registers are 32 bits wide at
+word-aligned byte addresses. Every access is either accepted or answered with
+PSLVERR, and PREADY may be held low for several cycles while the transfer
+crosses into the core domain.
+
+.. table:: APB signals
+
+   ================ ===== ====== ================================
+   Port             Dir   Width  Description
+   ================ ===== ====== ================================
+   i_apb_psel       in    1      Select
+   i_apb_penable    in    1      Enable (access phase)
+   i_apb_pwrite     in    1      Write
+   i_apb_paddr      in    12     Byte address
+   i_apb_pwdata     in    32     Write data
+   o_apb_prdata     out   32     Read data
+   o_apb_pready     out   1      Ready
+   o_apb_pslverr    out   1      Error
+   ================ ===== ====== ================================
+
+PHY command interface
+---------------------
+
+Each pseudo-channel has two command phases per cycle. All PHY outputs are
+registered.
+
+.. table:: PHY command signals, per pseudo-channel and phase
+
+   ================== ===== ====== =========================================
+   Port               Dir   Width  Description
+   ================== ===== ====== =========================================
+   o_phy_cmd_valid    out   1      A command is in this phase
+   o_phy_cmd_kind     out   4      Command (table `Command encoding`_)
+   o_phy_cmd_bank     out   4      Bank, or mode register number for MRS
+   o_phy_cmd_row      out   14     Row, or opcode for MRS
+   o_phy_cmd_col      out   5      Column (64-byte burst within the page)
+   o_phy_cmd_probe    out   1      Sample or launch with the probe taps
+   ================== ===== ====== =========================================
+
+.. table:: PHY data signals, per pseudo-channel
+
+   =================== ===== ====== ==============================================
+   Port                Dir   Width  Description
+   =================== ===== ====== ==============================================
+   o_phy_wdata_valid   out   1      A write burst is presented this cycle
+   o_phy_wdata_phase   out   1      Phase at which the burst starts
+   o_phy_wdata         out   576    Eight words of 64 data and 8 check bits
+   o_phy_wmask         out   8      Word w is not written when bit w is 1
+   i_phy_rdata_valid   in    9      Lane l of a read burst is presented
+   i_phy_rdata         in    576    Read burst, lanes valid as flagged
+   =================== ===== ====== ==============================================
+
+.. table:: PHY control signals, one set for the channel
+
+   ================= ===== ====== ===============================================
+   Port              Dir   Width  Description
+   ================= ===== ====== ===============================================
+   o_phyctl_valid    out   1      One update, applied by the PHY the next cycle
+   o_phyctl_pc       out   1      Pseudo-channel
+   o_phyctl_sel      out   3      GATE (0), RD_MAIN (1), RD_PROBE (2),
+                                  WR_MAIN (3), WR_PROBE (4), VREF (5)
+   o_phyctl_index    out   7      Lane 0 to 8 for GATE, DQ bit 0 to 71 for taps
+   o_phyctl_value    out   8      Gate offset (0 to 7), tap (0 to 63) or Vref
+   ================= ===== ====== ===============================================
+
+Interrupt
+---------
+
+o_irq is high while any bit of IRQ_STATUS is set with its IRQ_ENABLE bit. It
+is a level output in the core domain.
+
+Address map
+===========
+
+AXI addresses are channel-local byte addresses of 30 bits (1 GB). A virtual
+bank (VBA) is a pair of physical banks in different bank groups, and a 4 KB
+aligned block is one row of one VBA.
+
+.. table:: Address fields
+
+   ========= ================================================
+   Bits      Field
+   ========= ================================================
+   [5:0]     Byte within the 64-byte burst
+   [6]       Member of the bank pair (0 = bank A, 1 = bank B)
+   [11:7]    Column, the burst within the 2 KB page
+   [12]      Pseudo-channel
+   [15:13]   Virtual bank v
+   [29:16]   Row
+   ========= ================================================
+
+VBA v pairs bank A = {v[2], 0, v[1:0]} with bank B = A + 4, so the physical
+bank of an address is {addr[15], addr[6], addr[14:13]}. The bank group is
+bank[3:2]. Consecutive 4 KB blocks rotate over the pseudo-channels and then
+over the VBAs.
+
+The maintenance region is row 16383 of VBA 7 in each pseudo-channel, the byte
+addresses 0x3FFF_E000 to 0x3FFF_FFFF. It holds training and drift patterns.
+Only the maintenance requester reaches it, and client accesses to it are
+refused (section `Firewall and illegal bursts`_). Its contents are not
+preserved across a core reset.
+
+Each 64-bit word w (0 to 7) of a 64-byte burst is AXI bytes 8w to 8w + 7 and
+is stored with its own 8-bit SECDED check byte.
+
+AXI transactions
+================
+
+Bursts and pieces
+-----------------
+
+The ports accept INCR, WRAP and FIXED bursts of AxSIZE 0 to 6 with narrow
+transfers on the byte lanes given by the address, as AXI4 defines. A burst
+never leaves its 4 KB block, so it lies in one pseudo-channel and one VBA.
+
+Every burst is split into pieces. A piece is a maximal run of consecutive
+beats whose addresses fall in one 64-byte block, and it becomes one 64-byte
+column request. A WRAP burst that starts inside a 64-byte block returns to
+that block after wrapping, so that block gives two pieces. A FIXED burst is a
+single piece.
+
+A write piece merges the strobed bytes of its beats in beat order, so a later
+beat overwrites an earlier one where both are strobed. A read piece reads its
+block once and serves every beat of the run from it. The RDATA of a read beat
+is the whole 64-byte block, so the lanes that the beat does not address carry
+the block's other bytes.
+
+Row requests
+------------
+
+A read burst is a row read (RD_row) when all of the following hold: ARUSER[0]
+is 1, the address is 4 KB aligned, ARLEN is 63, ARSIZE is 6 and ARBURST is
+INCR. A write burst is a row write (WR_row) under the same conditions on the
+AW channel. Every other burst is column traffic.
+
+A row write whose data has any partially strobed 64-bit word (some but not
+all of its eight strobes set) is demoted to 64 column writes once all its
+data has arrived. Fully unstrobed words are not written in either case.
+
+In this release the row command generator is not present, and a row request
+is executed as its 64 column requests. Data and responses are those of a row
+request.
+
+Outstanding bursts and flow control
+-----------------------------------
+
+Each port accepts up to 32 outstanding read bursts and 32 outstanding write
+bursts. A read burst is outstanding from the AR handshake to its last R beat,
+and a write burst from the AW handshake to its B handshake.
+
+Each port owns a return buffer of two banks of 128 slots of 64 bytes, one bank
+per pseudo-channel. A read burst takes one slot per piece when it is accepted,
+and AR is held off until the burst's slots are free. Each port also owns 64
+slots of 64 bytes in each pseudo-channel's write buffer. A write burst takes
+one slot per piece at AW acceptance, and AW is held off until its slots are
+free. A port never waits for another port's data, so a port that withholds
+its W data holds up only its own writes.
+
+The W beats of a burst are accepted only after its AW has been accepted. W
+bursts follow AW order.
+
+Responses
+---------
+
+R beats of one ID are returned in AR order. Beats of different IDs may be
+returned in any order, but once the first beat of a burst has been sent the
+burst runs to RLAST without beats of other bursts in between.
+
+B responses of one ID are returned in AW order, and different IDs may pass
+each other. B is sent only after WLAST has been accepted and every piece of
+the burst has been admitted.
+
+The responses are listed below.
+
+.. table:: Response codes
+
+   ========================================== ========= =======================
+   Condition                                   Response  Data
+   ========================================== ========= =======================
+   Normal                                      OKAY      Block contents
+   Uncorrectable ECC error in the beat's block SLVERR    As read, uncorrected
+   Firewall or illegal burst (read)            SLVERR    Zero, every beat
+   Firewall or illegal burst (write)           SLVERR    W data dropped
+   ========================================== ========= =======================
+
+The ECC response applies per R beat, to every beat of the piece whose block
+had an uncorrectable word (section `Data integrity`_). A write is always
+answered OKAY unless it is refused by the firewall, because its ECC status is
+not known when B is sent.
+
+Firewall and illegal bursts
+===========================
+
+Each port has a partition, set by its PARTITION register, made of a
+pseudo-channel mask and an inclusive bank range (bank_lo to bank_hi). At
+reset every partition covers both pseudo-channels and banks 0 to 15.
+
+A column burst is inside its port's partition when its pseudo-channel is in
+the mask and the bank of every piece is in the range. A row burst is inside
+only when both banks of its VBA are in the range. A burst that touches the
+maintenance region is outside for every client port.
+
+The following bursts are illegal and are treated as outside:
+
+* a burst that crosses a 4 KB boundary,
+* a WRAP burst with a length other than 2, 4, 8 or 16 beats, or whose start
+  address is not aligned to AxSIZE,
+* a FIXED burst of more than 16 beats,
+* an AxSIZE above 6.
+
+The decision is made once, at the AR or AW handshake, for the whole burst. A
+read burst outside gets SLVERR with zero data on every beat. A write burst
+outside has its W beats accepted and dropped, and then gets B with SLVERR.
+None of an outside burst reaches a request queue or the PHY. An outside burst
+still counts as outstanding and keeps its place in the ID order of its port.
+
+Ordering
+========
+
+Admission by the arbiter of a pseudo-channel is the point at which requests
+are ordered. Two requests meet when they touch the same 64-byte block or the
+same bank. Each 64-byte column request is atomic with respect to every other
+request. The outcomes are listed below.
+
+.. table:: Outcomes where requests meet
+
+   ======================================= ====================================
+   Case                                    Outcome
+   ======================================= ====================================
+   Same port, same ID, reads               R in AR order
+   Same port, same ID, writes              B in AW order, pieces admitted in AW
+                                           order, so the later write wins
+   Same port, different IDs                Order of responses is free
+   Same port, read and write channels      Order is free. A read issued after
+                                           the B of a write sees that write
+   Different ports, same block             Admission order, which is free. The
+                                           later-admitted write's bytes win
+                                           and a read sees the writes admitted
+                                           before it
+   Read after B of a write, any port       The read sees the write, or a write
+                                           admitted after it
+   Row and column request, same VBA        Admission order. Pending work of
+                                           one path completes before the other
+                                           path is admitted to the bank
+   Maintenance and client, same bank       Admission order under the same
+                                           exclusion rules. Addresses never
+                                           overlap
+   Read-modify-write and any request       Atomic. Requests admitted after it
+                                           see the merged word
+   ======================================= ====================================
+
+Inside a pseudo-channel the column path orders read after write, write after
+read and write after write on one 64-byte block in admission order. Pieces of
+one port to one pseudo-channel are admitted in the port's own order, which is
+AR order for reads and AW order for writes. The relative order of a port's
+reads and writes to one pseudo-channel is free.
+
+Quality of service
+==================
+
+Each pseudo-channel has a deficit-weighted round-robin arbiter over five
+requesters: ports 0 to 3 and the maintenance requester (4). It admits at most
+one request per cycle.
+
+* A column request costs 1 and a row request costs 64 (data beats).
+* At each refill a requester's deficit grows by its weight times the quantum
+  and is capped at the deficit cap. A request is admitted when the deficit
+  covers its cost, and its cost is then subtracted.
+* A requester whose head request lacks queue space keeps its turn, because
+  space frees by itself. A head held by bank exclusion or a claim does not
+  keep its turn.
+* A weight of 0 marks a background requester, served only when no weighted
+  requester is eligible.
+* A head that has waited at the head of its queue longer than the age cap is
+  admitted ahead of the round, and its cost is still charged, so its deficit
+  may go negative. An age cap of 0 disables this.
+* A new weight takes effect at the requester's next refill, with its deficit
+  clamped to the new cap.
+* Each requester has reserved entries in each column queue (QOS_RESERVE). A
+  requester may take a free entry while it is under its reservation, or while
+  the free entries exceed the other requesters' unused reservations.
+
+Within a pseudo-channel all pending requests of a bank belong to one path at
+a time. A column request waits while its VBA has row requests pending, and a
+row request waits while either bank of its VBA has column requests pending.
+A head request held this way places a claim on its bank (column) or VBA
+(row), which stops further admissions of the other path there until the
+claimer is admitted. A request held by a claim places none. While training
+holds client admission, client claims are dropped and client heads place
+none, so maintenance requests to a claimed bank are not blocked.
+
+The target is that with all four ports saturated at weights 8, 4, 2 and 2
+each port's share of data cycles is within 5% of its weight share over every
+100,000-cycle window, and that no 64-byte read on a port of nonzero weight
+waits more than 600 cycles while another port streams rows.
+
+DRAM command interface
+======================
+
+Command encoding
+----------------
+
+The command kinds are encoded as follows.
+
+.. table:: Command encoding
+
+   ======= ====== =================================================
+   Kind    Code   Fields used
+   ======= ====== =================================================
+   NOP     0      none
+   ACT     1      bank, row
+   PRE     2      bank
+   PREA    3      none (all banks)
+   RD      4      bank, col, probe
+   RDA     5      bank, col, probe, with auto-precharge
+   WR      6      bank, col, probe
+   WRA     7      bank, col, probe, with auto-precharge
+   REFPB   8      bank
+   MRS     9      bank (mode register), row (opcode)
+   ======= ====== =================================================
+
+Each cycle carries at most one column command (RD, RDA, WR, WRA) and at most
+one row-class command (ACT, PRE, PREA, REFPB, MRS) per pseudo-channel, in
+different phases. A row-class and a column command to the same bank are never
+in the same cycle, and PREA or MRS never shares a cycle with a column
+command. A phase without a command has valid 0 and kind NOP.
+
+Command timing
+--------------
+
+A command is issued in the cycle in which it is on o_phy_cmd_*, and its time
+ts is 2c + p in tCK. The device must see every interval below, each measured
+from command to command in tCK. RL and WL are the read and write latencies.
+
+.. table:: Intervals
+
+   ================================= ============================================
+   Constraint                        Rule
+   ================================= ============================================
+   ACT to RD, same bank              at least tRCDRD
+   ACT to WR, same bank              at least tRCDWR
+   ACT to PRE, same bank             at least tRAS
+   PRE to ACT, same bank             at least tRP
+   ACT to ACT, same bank             at least tRC
+   RD to PRE, same bank              at least tRTP
+   WR to PRE, same bank              at least WL + 2 + tWR
+   REFPB to any command, same bank   at least tRFCpb
+   ACT to ACT, same bank group       at least tRRDL
+   ACT to ACT, any two banks         at least tRRDS
+   Any four ACTs                     a fifth ACT at least tFAW after the first
+   Column to column, same group      at least tCCDL
+   Column to column, any             at least tCCDS
+   RD to WR                          at least tRTW
+   WR to RD                          at least WL + 2 + tWTR
+   REFPB to REFPB                    at least tRREFD
+   Data bus                          a read holds [ts + RL, ts + RL + 2), a write
+                                     [ts + WL, ts + WL + 2), and no two overlap
+   ================================= ============================================
+
+ACT and REFPB need the bank closed, and RD, WR and PRE need it open. RDA and
+WRA close the bank with an implied precharge at the later of ts + tRTP (RDA)
+or ts + WL + 2 + tWR (WRA) and the bank's ACT + tRAS, and the next ACT to the
+bank needs that time plus tRP. PREA needs the precharge conditions of every
+open bank. tR2RS and tW2WS space row sequences on one VBA and belong to the
+row command generator.
+
+The reset values of the timing registers are the reference documents'
+figures rounded up to whole tCK (tREFIpb rounded down), with HBM-class values
+for the intervals that the documents do not give.
+
+.. table:: Timing defaults
+
+   ========== ========= ============== ===========================
+   Register   Default   Figure         Source
+   ========== ========= ============== ===========================
+   T_RRDS     3         2 ns           reference documents
+   T_RRDL     4         3.75 ns        HBM-class
+   T_CCDS     2         1 ns           reference documents
+   T_CCDL     4         3.75 ns        HBM-class
+   T_RC       48        45 ns          reference documents
+   T_RCDRD    15        14 ns          HBM-class
+   T_RCDWR    11        10 ns          HBM-class
+   T_RAS      33        31 ns          HBM-class
+   T_RP       15        14 ns          HBM-class
+   T_RTP      8         7.5 ns         HBM-class
+   T_WR       16        15 ns          HBM-class
+   T_RFCPB    299       280 ns         reference documents
+   T_RREFD    9         8 ns           reference documents
+   T_FAW      16        15 ns          HBM-class
+   T_RTW      8         7 ns           reference documents
+   T_WTR      8         7.5 ns         HBM-class
+   T_R2RS     69        64 ns          reference documents
+   T_W2WS     69        64 ns          reference documents
+   T_REFIPB   4157      3.9 us         reference documents
+   RL         14        13 ns          HBM-class
+   WL         10        9.4 ns         HBM-class
+   RD_LAT     16        cycles         covers RL 14 and gate 7
+   ========== ========= ============== ===========================
+
+A timing register may be written at any time. A new value applies to
+intervals that start after the write. Software is expected to change timings
+only while no traffic runs. WL must be at least 6.
+
+Write data
+----------
+
+For a WR or WRA issued in cycle c and phase p, the write burst is on
+o_phy_wdata in cycle c + floor((p + WL) / 2) with o_phy_wdata_phase equal to
+(p + WL) mod 2, so it starts at tCK time ts + WL. Word w occupies bits
+[72w + 71 : 72w] of o_phy_wdata, with data in the low 64 bits and the check
+byte in the high 8. o_phy_wmask[w] = 1 means that word w, with its check
+byte, is not written.
+
+Read data
+---------
+
+DQ bit d (0 to 71) of beat w of a read burst is bit 72w + d of i_phy_rdata.
+Lane l (0 to 8) is DQ 8l to 8l + 7, and lane 8 carries the check bytes. For a
+RD or RDA issued in cycle c and phase p, the PHY presents lane l with
+i_phy_rdata_valid[l] = 1 in cycle c + floor((p + RL) / 2) + 2 + g(l), where
+g(l) is the lane's gate offset and 2 is the PHY's read pipeline. The data on
+a lane is correct only when g(l) equals the lane's true arrival skew. The
+DRAM returns reads in issue order.
+
+The controller releases a burst when all nine lanes have arrived, and not
+before c + RD_LAT. RD_LAT must be at least floor((1 + RL) / 2) + 2 plus the
+largest gate offset. A lane still missing at c + RD_LAT + 8 is a gate error.
+The burst is then returned as uncorrectable in every word, STATUS.gate_error
+and IRQ_STATUS.gate_error are set, and the late data is discarded.
+
+PHY control
+-----------
+
+The PHY holds per-lane read gate offsets, per-bit main and probe taps for
+reads and for writes (0 to 63), and a read Vref code, written through the PHY
+control port. A read or write command with probe = 1 is sampled or launched
+with the probe taps instead of the main ones. At reset the PHY's gate offsets
+are 0, its taps 32 and its Vref code 32. In this release the port is driven
+by the PHY_CTL register.
+
+Read-pattern mode
+-----------------
+
+MRS to mode register 15 controls the device's read-pattern mode. Opcode
+bit 0 enables the mode and bits 13:1 are a seed S. In read-pattern mode every
+RD returns, on lane l at beat w, the low byte of the lane's LFSR state after
+8w steps. The state at the start of each read is {S[12:0], 3'b001} XOR
+{l[3:0], 12'h000}, and one step is s = {s[14:0], s[15] ^ s[13] ^ s[12] ^
+s[10]} (polynomial x^16 + x^14 + x^13 + x^11 + 1). Writes are unaffected.
+Other mode registers are accepted and ignored.
+
+Data integrity
+==============
+
+SECDED code
+-----------
+
+Every 64-bit word is stored with eight check bits of a (72,64) Hsiao code.
+Data bit i (0 to 55) has as its column the i-th 8-bit value of Hamming weight
+3 in increasing numeric order, and data bits 56 to 63 have the first eight
+8-bit values of weight 5 in increasing numeric order. Check bit j has column
+2^j. Check bit j is the XOR of the data bits whose column has bit j set.
+
+On a read the syndrome is the stored check byte XOR the check byte computed
+from the read data. A zero syndrome is good. A syndrome equal to a column is
+a single-bit error in that data or check bit, which is corrected. Any other
+syndrome is uncorrectable. The DRAM powers up as all zeros, which is a valid
+codeword.
+
+When CTRL.ecc_en is 0, check bytes are still written, but reads are returned
+as read, with no correction, logging or SLVERR.
+
+Partial writes
+--------------
+
+A write piece with a partially strobed 64-bit word is executed as
+read-modify-write, whether ECC is enabled or not, because the PHY masks whole
+words only. The block is read (and corrected while ECC is enabled), the new
+bytes are merged under the strobes, and the merged words are written with
+fresh check bytes. If ECC is enabled and the read found an uncorrectable
+error in a word that is merged, that word is written with poisoned check
+bits: the correct check byte of the merged word with bits 0 and 1 inverted.
+Every later read of it therefore sees a double-error syndrome and returns
+SLVERR. The uncorrectable read is logged and raises the interrupt like any
+other. Fully strobed words are written without a read, and fully unstrobed
+words are masked.
+
+Error log
+---------
+
+The error log holds the first failing word since it was last cleared: the
+byte address of the word (the 64-byte block address plus 8 times the word),
+its syndrome and whether it was uncorrectable. Two saturating counters count
+corrected and uncorrectable words. A corrected word sets
+IRQ_STATUS.ecc_corrected and an uncorrectable word sets
+IRQ_STATUS.ecc_uncorrected. Errors found by the reads of read-modify-write are
+logged and counted in the same way.
+
+Resets
+======
+
+Core reset alone
+----------------
+
+While i_rst_n is low, no AXI port accepts a transfer. AWREADY, WREADY,
+ARREADY, BVALID and RVALID are low from the first cycle of the reset. Every
+request in flight is dropped without a response, the configuration returns
+to its reset values, and STATUS.ready clears.
+
+The DRAM is not reset. From the cycle after i_rst_n rises, the ports accept
+transfers again. No command reaches the PHY for 320 cycles, which covers a
+refresh started just before the reset (tRFCpb up to 480 ns) as well as tRAS,
+tRC, write recovery and the largest read latency, and read data arriving from
+the PHY in that time is discarded. PREA is then issued to both
+pseudo-channels before any other command, STATUS.ready is set, and admission
+starts. DRAM contents survive the reset, except 64-byte blocks whose writes
+were in flight (no B sent), whose contents are undefined, and the maintenance
+region.
+
+APB transfers while the core is in reset complete with PSLVERR and no effect,
+with PRDATA 0, once the reset has been seen in the APB domain. A transfer in
+flight when a core reset begins either completes with PSLVERR and no effect,
+or, if the reset was too short to be seen, is carried out after it.
+
+APB reset alone
+---------------
+
+While i_prst_n is low, PREADY is low. The APB transfer in flight is
+abandoned. Configuration and traffic are not affected. The first transfer
+after the reset completes normally, with PREADY low for a few cycles while
+the bridge resynchronizes.
+
+Register map
+============
+
+Registers are 32 bits wide. Reserved bits read 0, addresses not listed read
+0, and writes to them are ignored without PSLVERR. Counters saturate at
+2^32 - 1.
+
+.. table:: Registers
+
+   ============== =================== ====== ======================================
+   Address        Name                Access Fields (reset value)
+   ============== =================== ====== ======================================
+   0x000          ID                  RO     0x434F_0100
+   0x004          CTRL                RW     [0] ecc_en (1), [1] refresh_en (1),
+                                             [8] train_start (write 1, reads 0)
+   0x008          STATUS              RO     [0] init_done, [1] ready,
+                                             [2] train_busy, [3] train_error,
+                                             [4] gate_error
+   0x00C          IRQ_STATUS          W1C    [0] ecc_corrected, [1] ecc_uncorrected,
+                                             [2] train_error, [3] gate_error
+   0x010          IRQ_ENABLE          RW     [3:0] (0)
+   0x014          PHY_CTL             WO     [2:0] sel, [3] pc, [10:4] index,
+                                             [23:16] value, reads 0
+   0x040 + 4k     timing, k = 0..21   RW     value, see the timing table
+   0x100 + 4r     QOS_WEIGHT[r]       RW     [7:0] weight (1), r = 0..4
+   0x114          QOS_QUANTUM         RW     [7:0] (64)
+   0x118          QOS_DEFICIT_CAP     RW     [15:0] (1024)
+   0x11C          QOS_AGE_CAP         RW     [11:0] cycles (1024), 0 disables
+   0x120 + 4r     QOS_RESERVE[r]      RW     [5:0] read entries, [12:8] write
+                                             entries (8 and 4 for ports, 2 and 2
+                                             for maintenance)
+   0x140 + 4p     PARTITION[p]        RW     [1:0] pc_mask (3), [11:8] bank_lo (0),
+                                             [15:12] bank_hi (15), p = 0..3
+   0x160          WR_WATERMARK        RW     [5:0] high (24), [13:8] low (8)
+   0x164          WR_AGE_CAP          RW     [11:0] cycles (1024)
+   0x168          HIT_CAP             RW     [5:0] (16)
+   0x170          REF_CTRL            RW     [3:0] postpone cap in batches (4)
+   0x180          DRIFT_PERIOD        RW     [23:0] cycles (2665)
+   0x184          DRIFT_BUDGET        RW     [15:0] data cycles per period (16)
+   0x1C0          ECC_LOG_ADDR        RO     [29:0] byte address of the word
+   0x1C4          ECC_LOG_INFO        RW     [7:0] syndrome, [8] uncorrectable,
+                                             [31] valid, write 1 to [31] clears
+   0x1C8          ECC_CORR_COUNT      RW     corrected words, any write clears
+   0x1CC          ECC_UNCORR_COUNT    RW     uncorrectable words, any write clears
+   0x200 + 0x20p  PORT_RD_BEATS[p]    RW     R beats sent, any write clears
+   0x204 + 0x20p  PORT_WR_BEATS[p]    RW     W beats accepted, any write clears
+   0x208 + 0x20p  PORT_RD_BURSTS[p]   RW     read bursts whose first beat was
+                                             sent, any write clears
+   0x20C + 0x20p  PORT_RD_LAT_SUM[p]  RW     sum of read latencies, any write
+                                             clears
+   0x210 + 0x20p  PORT_RD_LAT_MAX[p]  RW     largest read latency, any write
+                                             clears
+   ============== =================== ====== ======================================
+
+The timing registers are at 0x040 + 4k in the order T_RRDS, T_RRDL, T_CCDS,
+T_CCDL, T_RC, T_RCDRD, T_RCDWR, T_RAS, T_RP, T_RTP, T_WR, T_RFCPB, T_RREFD,
+T_FAW, T_RTW, T_WTR, T_R2RS, T_W2WS, T_REFIPB, RL, WL and RD_LAT. Each holds
+its value in bits [7:0], except T_RFCPB and T_REFIPB in [15:0] and RD_LAT in
+[5:0].
+
+The read latency of a burst is the number of cycles from its AR handshake to
+its first R beat. STATUS.ready is set when the recovery after a reset has
+finished and admission has started. STATUS.init_done, train_busy and
+train_error belong to the training engine. REF_CTRL, DRIFT_PERIOD,
+DRIFT_BUDGET, CTRL.refresh_en and CTRL.train_start are stored and read back.
+In this release the refresh engine, training engine and drift tracker that
+use them are not present, so these fields have no further effect.
+
+The C header sw/cou_hbmc_regs.h gives the offsets, field positions and reset
+values of this map.

@@ -1,0 +1,65 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : apply each mutant to a copy and run the test that must catch it
+# =============================================================================
+# Usage: dv/mutants/run.sh BUILD [ID ...]
+# Runs the rows of dv/mutants/mutants.tsv whose unit is listed in
+# dv/mutants/ci_units.txt (or the IDs given). A mutant is killed when its test
+# fails or its cycle watchdog fires. A mutant that no longer applies or does
+# not build is reported as an error, never as a kill.
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+build=$1; shift
+ids=("$@")
+table=dv/mutants/mutants.tsv
+mkdir -p "$build/mutants"
+
+one() {
+  local id=$1 file line unit old new test
+  IFS=$'\t' read -r _ file line unit old new test < <(grep -P "^$id\t" dv/mutants/mutants.tsv)
+  local dir=$build/mutants/$id
+  rm -rf "$dir"; mkdir -p "$dir/src"
+  git ls-files -z | xargs -0 cp --parents -t "$dir/src"
+  python3 - "$dir/src/$file" "$line" "$old" "$new" <<'PY' || { echo "$id $unit ERROR-line-gone"; return; }
+import sys
+path, n, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+if lines[n - 1].strip() != old:
+    sys.exit(1)
+indent = lines[n - 1][: len(lines[n - 1]) - len(lines[n - 1].lstrip())]
+lines[n - 1] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+  local kind=${test%%:*} name=${test#*:}
+  local tests verdict
+  if [[ $kind == unit ]]; then
+    (cd "$dir/src" && make -s test-unit UNITS="$name" BUILD="$dir/build") > "$dir/run.log" 2>&1
+    tests=$dir/build/unit/results.txt
+  else
+    (cd "$dir/src" && grep -E "^$name " dv/tests/top_tests.txt > "$dir/list.txt" \
+      && make -s test-top BUILD="$dir/build" TOP_LIST="$dir/list.txt") > "$dir/run.log" 2>&1
+    tests=$dir/build/top/results.txt
+  fi
+  if grep -q "BUILD FAILED\|build FAIL" "$dir/run.log" "$tests" 2> /dev/null || [[ ! -s $tests ]]; then
+    verdict=ERROR-no-build
+  elif grep -q " FAIL" "$tests"; then
+    verdict=KILLED
+  else
+    verdict=SURVIVED
+  fi
+  echo "$id $unit $verdict"
+}
+export -f one
+export build
+
+if (( ${#ids[@]} )); then
+  sel=$(printf '%s\n' "${ids[@]}")
+else
+  sel=$(tail -n +2 "$table" | awk -F'\t' 'NR==FNR { ci[$1]; next } ($4 in ci) { print $1 }' \
+        <(grep -v '^#' dv/mutants/ci_units.txt) -)
+fi
+[[ -n $sel ]] || { echo "no mutants selected"; exit 1; }
+printf '%s\n' "$sel" | xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'one {}' \
+  | sort | tee "$build/mutants/results.txt"
+echo "$(grep -c ' KILLED$' "$build/mutants/results.txt") passed, $(grep -vc ' KILLED$' "$build/mutants/results.txt") failed"
+! grep -qv " KILLED$" "$build/mutants/results.txt"
