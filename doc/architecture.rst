@@ -107,6 +107,20 @@ as dependency bits, so no search is made at issue. A partially strobed write
 first issues a read tagged as read-modify-write, and its write issues once
 the merged data is ready in the write buffer.
 
+Three rules keep the pipeline from locking up, and each came from a
+counterexample of the cycle-level ordering model (Courante-HBMC ordering
+models, column scheduler counterexamples):
+
+* A queued row hit keeps its bank open only when the current direction can
+  issue it or it is already on offer, so a write drain is never held by a
+  read hit that the drain will not serve.
+* In write mode, a read that a younger write waits on by hazard is forced
+  out, as an urgent write is in read mode.
+* An offer that the current bank state has already passed (ACT to an open
+  bank, PRE to a closed bank, a column command to a closed bank or another
+  row) is withdrawn and its entry returns to selection. An offer that fails
+  only an interval is held.
+
 Timing and bank-state tracker
 -----------------------------
 

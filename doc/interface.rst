@@ -413,7 +413,8 @@ A head request held this way places a claim on its bank (column) or VBA
 (row), which stops further admissions of the other path there until the
 claimer is admitted. A request held by a claim places none. While training
 holds client admission, client claims are dropped and client heads place
-none, so maintenance requests to a claimed bank are not blocked.
+none, so maintenance requests to a claimed bank are not blocked. A client
+stopped by training does not hold the round-robin turn.
 
 The target is that with all four ports saturated at weights 8, 4, 2 and 2
 each port's share of data cycles is within 5% of its weight share over every
