@@ -1,0 +1,6 @@
+rtl/cou_pkg.sv
+rtl/cou_timing.sv
+rtl/cou_cmd_arb.sv
+rtl/cou_phy_if.sv
+dv/unit/timing/tb_timing_model_pkg.sv
+dv/unit/timing/tb_timing.sv

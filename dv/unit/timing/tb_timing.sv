@@ -1,0 +1,985 @@
+// =============================================================================
+// tb_timing.sv : unit testbench of the interval tracker and arbiter
+// =============================================================================
+
+module tb_timing;
+  import cou_pkg::*;
+  import tb_timing_model_pkg::*;
+
+  localparam int HALF_PERIOD = 500;
+  localparam int WATCHDOG_CYCLES = 300_000;
+  localparam int MAX_ERRORS = 10;
+  localparam int NUM_COL_KINDS = 4;
+  localparam int NUM_ROW_KINDS = 5;
+  localparam int NUM_KINDS = 10;
+  localparam int PREA_INDEX = 2;
+
+  localparam cmd_e COL_KINDS[NUM_COL_KINDS] = '{CMD_RD, CMD_RDA, CMD_WR, CMD_WRA};
+  localparam cmd_e ROW_KINDS[NUM_ROW_KINDS] = '{CMD_ACT, CMD_PRE, CMD_PREA, CMD_REFPB, CMD_MRS};
+
+  // Traffic plans of the random tracker tests. Column weights are in the
+  // order RD, RDA, WR, WRA and row weights ACT, PRE, PREA, REFPB, MRS.
+  typedef enum int {
+    PLAN_READ,
+    PLAN_WRITE,
+    PLAN_MIXED,
+    PLAN_DRAIN
+  } plan_e;
+
+  typedef int col_weights_t[NUM_COL_KINDS];
+  typedef int row_weights_t[NUM_ROW_KINDS];
+
+  localparam col_weights_t READ_COL_WEIGHTS = '{60, 25, 0, 0};
+  localparam col_weights_t WRITE_COL_WEIGHTS = '{0, 0, 60, 25};
+  localparam col_weights_t MIXED_COL_WEIGHTS = '{35, 15, 35, 15};
+  localparam col_weights_t DRAIN_COL_WEIGHTS = '{0, 0, 0, 0};
+  localparam row_weights_t TRAFFIC_ROW_WEIGHTS = '{55, 25, 2, 12, 1};
+  localparam row_weights_t DRAIN_ROW_WEIGHTS = '{0, 60, 25, 0, 15};
+  localparam int DRAIN_PERIOD = 2000;
+  localparam int DRAIN_CYCLES = 250;
+
+  typedef struct packed {
+    cmd_e  kind;
+    bank_t bank;
+    logic  phase;
+  } cand_t;
+
+  // ===========================================================================
+  // Clock, resets and timing table
+  // ===========================================================================
+  logic    clk;
+  logic    rst_n;
+  logic    arb_rst_n;
+  timing_t timing;
+  int      cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ===========================================================================
+  // Tracker driven by the testbench
+  // ===========================================================================
+  issued_cmd_t [NUM_PHASES-1:0]                d_issued;
+  logic        [ NUM_BANKS-1:0]                d_bank_open;
+  row_t        [ NUM_BANKS-1:0]                d_bank_row;
+  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] d_ready_act;
+  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] d_ready_pre;
+  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] d_ready_rd;
+  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] d_ready_wr;
+  cmd_e                                        d_chk_col_kind;
+  bank_t                                       d_chk_col_bank;
+  cmd_e                                        d_chk_row_kind;
+  bank_t                                       d_chk_row_bank;
+  logic        [NUM_PHASES-1:0]                d_chk_col_ok;
+  logic        [NUM_PHASES-1:0]                d_chk_row_ok;
+
+  cou_timing u_timing (
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .i_timing      (timing),
+    .i_issued      (d_issued),
+    .o_bank_open   (d_bank_open),
+    .o_bank_row    (d_bank_row),
+    .o_ready_act   (d_ready_act),
+    .o_ready_pre   (d_ready_pre),
+    .o_ready_rd    (d_ready_rd),
+    .o_ready_wr    (d_ready_wr),
+    .i_chk_col_kind(d_chk_col_kind),
+    .i_chk_col_bank(d_chk_col_bank),
+    .i_chk_row_kind(d_chk_row_kind),
+    .i_chk_row_bank(d_chk_row_bank),
+    .o_chk_col_ok  (d_chk_col_ok),
+    .o_chk_row_ok  (d_chk_row_ok)
+  );
+
+  // ===========================================================================
+  // Arbiter with its own tracker
+  // ===========================================================================
+  // The arbiter has a reset of its own, so a reset of the arbiter alone can
+  // leave the tracker (standing in for the DRAM) busy.
+  col_cmd_t                                    a_col_cmd;
+  logic                                        a_col_grant;
+  row_cmd_t                                    a_row_cmd;
+  logic                                        a_row_grant;
+  cmd_e                                        a_chk_col_kind;
+  bank_t                                       a_chk_col_bank;
+  cmd_e                                        a_chk_row_kind;
+  bank_t                                       a_chk_row_bank;
+  logic        [NUM_PHASES-1:0]                a_chk_col_ok;
+  logic        [NUM_PHASES-1:0]                a_chk_row_ok;
+  issued_cmd_t [NUM_PHASES-1:0]                a_issued;
+  logic                                        a_rd_issue_valid;
+  rtag_t                                       a_rd_issue_tag;
+  logic                                        a_wr_issue_valid;
+  logic                                        a_wr_issue_phase;
+  wtag_t                                       a_wr_issue_tag;
+  logic                                        a_ready;
+  logic        [ NUM_BANKS-1:0]                a_bank_open;
+  row_t        [ NUM_BANKS-1:0]                a_bank_row;
+  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] a_ready_act;
+  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] a_ready_pre;
+  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] a_ready_rd;
+  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] a_ready_wr;
+
+  cou_cmd_arb u_cmd_arb (
+    .i_clk           (clk),
+    .i_rst_n         (arb_rst_n),
+    .i_col_cmd       (a_col_cmd),
+    .o_col_grant     (a_col_grant),
+    .i_row_cmd       (a_row_cmd),
+    .o_row_grant     (a_row_grant),
+    .o_chk_col_kind  (a_chk_col_kind),
+    .o_chk_col_bank  (a_chk_col_bank),
+    .o_chk_row_kind  (a_chk_row_kind),
+    .o_chk_row_bank  (a_chk_row_bank),
+    .i_chk_col_ok    (a_chk_col_ok),
+    .i_chk_row_ok    (a_chk_row_ok),
+    .o_issued        (a_issued),
+    .o_rd_issue_valid(a_rd_issue_valid),
+    .o_rd_issue_tag  (a_rd_issue_tag),
+    .o_wr_issue_valid(a_wr_issue_valid),
+    .o_wr_issue_phase(a_wr_issue_phase),
+    .o_wr_issue_tag  (a_wr_issue_tag),
+    .o_ready         (a_ready)
+  );
+
+  cou_timing u_arb_timing (
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .i_timing      (timing),
+    .i_issued      (a_issued),
+    .o_bank_open   (a_bank_open),
+    .o_bank_row    (a_bank_row),
+    .o_ready_act   (a_ready_act),
+    .o_ready_pre   (a_ready_pre),
+    .o_ready_rd    (a_ready_rd),
+    .o_ready_wr    (a_ready_wr),
+    .i_chk_col_kind(a_chk_col_kind),
+    .i_chk_col_bank(a_chk_col_bank),
+    .i_chk_row_kind(a_chk_row_kind),
+    .i_chk_row_bank(a_chk_row_bank),
+    .o_chk_col_ok  (a_chk_col_ok),
+    .o_chk_row_ok  (a_chk_row_ok)
+  );
+
+  // PHY interface on the arbiter's commands
+  logic                        w_valid;
+  logic                        w_phase;
+  phy_data_t                   w_data;
+  word_mask_t                  w_mask;
+  logic       [NUM_PHASES-1:0] phy_cmd_valid;
+  cmd_e       [NUM_PHASES-1:0] phy_cmd_kind;
+  bank_t      [NUM_PHASES-1:0] phy_cmd_bank;
+  row_t       [NUM_PHASES-1:0] phy_cmd_row;
+  col_t       [NUM_PHASES-1:0] phy_cmd_col;
+  logic       [NUM_PHASES-1:0] phy_cmd_probe;
+  logic                        phy_wdata_valid;
+  logic                        phy_wdata_phase;
+  phy_data_t                   phy_wdata;
+  word_mask_t                  phy_wmask;
+
+  cou_phy_if u_phy_if (
+    .i_clk            (clk),
+    .i_rst_n          (arb_rst_n),
+    .i_issued         (a_issued),
+    .i_wdata_valid    (w_valid),
+    .i_wdata_phase    (w_phase),
+    .i_wdata          (w_data),
+    .i_wmask          (w_mask),
+    .o_phy_cmd_valid  (phy_cmd_valid),
+    .o_phy_cmd_kind   (phy_cmd_kind),
+    .o_phy_cmd_bank   (phy_cmd_bank),
+    .o_phy_cmd_row    (phy_cmd_row),
+    .o_phy_cmd_col    (phy_cmd_col),
+    .o_phy_cmd_probe  (phy_cmd_probe),
+    .o_phy_wdata_valid(phy_wdata_valid),
+    .o_phy_wdata_phase(phy_wdata_phase),
+    .o_phy_wdata      (phy_wdata),
+    .o_phy_wmask      (phy_wmask)
+  );
+
+  // ===========================================================================
+  // Checking helpers
+  // ===========================================================================
+  timing_model model;
+  timing_model model_before;
+  int          errors;
+  int          check_count;
+  int          check_legal;
+  int          check_illegal;
+  int          ready_count;
+  int          issued_count  [NUM_KINDS];
+  bit          trace;
+  int          sweep_steps;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+    if (errors >= MAX_ERRORS) begin
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // tCK time of a command granted in this cycle
+  function automatic int tck_of(int phase);
+    return 2 * (cycle + 1) + phase;
+  endfunction
+
+  function automatic int pick_weighted(int weights[], bit present[]);
+    int total;
+    int draw;
+    total = 0;
+    foreach (weights[i]) if (present[i]) total += weights[i];
+    if (total == 0) return -1;
+    draw = $urandom_range(total - 1);
+    foreach (weights[i]) begin
+      if (present[i]) begin
+        if (draw < weights[i]) return i;
+        draw -= weights[i];
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void apply_plusargs(ref timing_t t);
+    int value;
+    if ($value$plusargs("T_RRDS=%d", value)) t.t_rrds = short_tck_t'(value);
+    if ($value$plusargs("T_RRDL=%d", value)) t.t_rrdl = short_tck_t'(value);
+    if ($value$plusargs("T_RCDRD=%d", value)) t.t_rcdrd = short_tck_t'(value);
+    if ($value$plusargs("T_RCDWR=%d", value)) t.t_rcdwr = short_tck_t'(value);
+    if ($value$plusargs("T_CCDS=%d", value)) t.t_ccds = short_tck_t'(value);
+    if ($value$plusargs("T_CCDL=%d", value)) t.t_ccdl = short_tck_t'(value);
+    if ($value$plusargs("T_FAW=%d", value)) t.t_faw = short_tck_t'(value);
+    if ($value$plusargs("T_RC=%d", value)) t.t_rc = short_tck_t'(value);
+    if ($value$plusargs("T_RFCPB=%d", value)) t.t_rfcpb = tck_t'(value);
+    if ($value$plusargs("T_RREFD=%d", value)) t.t_rrefd = short_tck_t'(value);
+    if ($value$plusargs("T_RTW=%d", value)) t.t_rtw = short_tck_t'(value);
+  endfunction
+
+  // Bank state and rows against the model
+  function automatic void check_bank_state();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (d_bank_open[b] !== model.open[b]) begin
+        fail($sformatf("bank %0d open %b, model %b", b, d_bank_open[b], model.open[b]));
+      end else if (model.open[b] && (d_bank_row[b] !== model.row[b])) begin
+        fail($sformatf("bank %0d row %0d, model %0d", b, d_bank_row[b], model.row[b]));
+      end
+    end
+  endfunction
+
+  // The ready vectors may miss the commands of the previous cycle and
+  // nothing else, so they must equal the model's answer for this cycle
+  // evaluated on the state before that cycle's commands.
+  function automatic void check_ready();
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        bit [3:0] seen;
+        bit [3:0] stale;
+        seen = {d_ready_act[p][b], d_ready_pre[p][b], d_ready_rd[p][b], d_ready_wr[p][b]};
+        stale = {
+          model_before.legal(CMD_ACT, b, tck_of(p)),
+          model_before.legal(CMD_PRE, b, tck_of(p)),
+          model_before.legal(CMD_RD, b, tck_of(p)),
+          model_before.legal(CMD_WR, b, tck_of(p))
+        };
+        ready_count++;
+        if ((seen & ~stale) != '0) begin
+          fail($sformatf(
+               "ready optimistic by more than a cycle: phase %0d bank %0d ACT/PRE/RD/WR %b, model %b",
+               p,
+               b,
+               seen,
+               stale
+               ));
+        end else if ((stale & ~seen) != '0) begin
+          fail($sformatf(
+               "ready pessimistic beyond the previous cycle: phase %0d bank %0d ACT/PRE/RD/WR %b, model %b",
+               p,
+               b,
+               seen,
+               stale
+               ));
+        end
+      end
+    end
+  endfunction
+
+  // One proposal through the exact check against the model
+  function automatic void compare_check(bit is_col, cmd_e kind, int b, ref cand_t cands[$]);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      bit seen;
+      bit expect_ok;
+      seen      = is_col ? d_chk_col_ok[p] : d_chk_row_ok[p];
+      expect_ok = model.legal(kind, b, tck_of(p));
+      check_count++;
+      if (expect_ok) check_legal++;
+      else check_illegal++;
+      if (seen !== expect_ok) begin
+        fail($sformatf(
+             "check %s bank %0d phase %0d: %b, model %b", kind.name(), b, p, seen, expect_ok));
+      end
+      if (expect_ok) cands.push_back('{kind, bank_t'(b), 1'(p)});
+    end
+  endfunction
+
+  // Every kind and bank through the exact check, collecting the legal ones.
+  // The column and row checks are swept together, one pair per step.
+  task automatic sweep_check(ref cand_t col_cands[$], ref cand_t row_cands[$]);
+    col_cands.delete();
+    row_cands.delete();
+    for (int step = 0; step < sweep_steps; step++) begin
+      int kind_index;
+      int bank;
+      kind_index     = step / NUM_BANKS;
+      bank           = step % NUM_BANKS;
+      d_chk_col_kind = COL_KINDS[kind_index%NUM_COL_KINDS];
+      d_chk_col_bank = bank_t'(bank);
+      d_chk_row_kind = ROW_KINDS[kind_index];
+      d_chk_row_bank = bank_t'(bank);
+      #1;
+      if (kind_index < NUM_COL_KINDS) compare_check(1'b1, d_chk_col_kind, bank, col_cands);
+      compare_check(1'b0, d_chk_row_kind, bank, row_cands);
+    end
+
+    // Anything that is not a command of the checked class is refused
+    d_chk_col_kind = CMD_ACT;
+    d_chk_row_kind = CMD_RD;
+    #1;
+    if ((d_chk_col_ok !== '0) || (d_chk_row_ok !== '0)) begin
+      fail("check accepted a command of the wrong class");
+    end
+  endtask
+
+  function automatic issued_cmd_t make_cmd(cand_t cand, row_t row_addr, col_t col);
+    issued_cmd_t cmd;
+    cmd       = '0;
+    cmd.valid = 1'b1;
+    cmd.kind  = cand.kind;
+    cmd.bank  = cand.bank;
+    cmd.row   = row_addr;
+    cmd.col   = col;
+    return cmd;
+  endfunction
+
+  // Random choice among the legal candidates, obeying the packing rules
+  function automatic void choose_and_issue(
+      ref cand_t col_cands[$], ref cand_t row_cands[$], input int col_percent,
+      input int row_percent, input col_weights_t col_weights, input row_weights_t row_weights);
+    cand_t                        chosen_col;
+    cand_t                        chosen_row;
+    bit                           have_col;
+    bit                           have_row;
+    bit                           row_first;
+    issued_cmd_t [NUM_PHASES-1:0] issued;
+
+    have_col  = 1'b0;
+    have_row  = 1'b0;
+    row_first = $urandom_range(1) == 1;
+
+    for (int turn = 0; turn < 2; turn++) begin
+      if ((turn == 0) != row_first) begin
+        // Column command
+        bit    present    [NUM_COL_KINDS];
+        cand_t pool       [            $];
+        int    kind_index;
+        if ($urandom_range(99) >= col_percent) continue;
+        foreach (COL_KINDS[k]) present[k] = 1'b0;
+        foreach (col_cands[i]) begin
+          if (have_row && ((col_cands[i].phase == chosen_row.phase)
+                           || (col_cands[i].bank == chosen_row.bank)
+                           || (chosen_row.kind inside {CMD_PREA, CMD_MRS})))
+            continue;
+          foreach (COL_KINDS[k]) if (col_cands[i].kind == COL_KINDS[k]) present[k] = 1'b1;
+        end
+        kind_index = pick_weighted(col_weights, present);
+        if (kind_index < 0) continue;
+        foreach (col_cands[i]) begin
+          if (col_cands[i].kind != COL_KINDS[kind_index]) continue;
+          if (have_row && ((col_cands[i].phase == chosen_row.phase)
+                           || (col_cands[i].bank == chosen_row.bank)))
+            continue;
+          pool.push_back(col_cands[i]);
+        end
+        chosen_col = pool[$urandom_range(pool.size()-1)];
+        have_col   = 1'b1;
+      end else begin
+        // Row-class command
+        bit    present    [NUM_ROW_KINDS];
+        cand_t pool       [            $];
+        int    kind_index;
+        if ($urandom_range(99) >= row_percent) continue;
+        foreach (ROW_KINDS[k]) present[k] = 1'b0;
+        foreach (row_cands[i]) begin
+          if (have_col && ((row_cands[i].phase == chosen_col.phase)
+                           || (row_cands[i].bank == chosen_col.bank)
+                           || (row_cands[i].kind inside {CMD_PREA, CMD_MRS})))
+            continue;
+          foreach (ROW_KINDS[k]) if (row_cands[i].kind == ROW_KINDS[k]) present[k] = 1'b1;
+        end
+        // PREA with every bank closed changes little, so it is rarely taken
+        if (!(1'b1 inside {model.open}) && ($urandom_range(19) != 0)) begin
+          present[PREA_INDEX] = 1'b0;
+        end
+        kind_index = pick_weighted(row_weights, present);
+        if (kind_index < 0) continue;
+        foreach (row_cands[i]) begin
+          if (row_cands[i].kind != ROW_KINDS[kind_index]) continue;
+          if (have_col && ((row_cands[i].phase == chosen_col.phase)
+                           || (row_cands[i].bank == chosen_col.bank)))
+            continue;
+          pool.push_back(row_cands[i]);
+        end
+        chosen_row = pool[$urandom_range(pool.size()-1)];
+        have_row   = 1'b1;
+      end
+    end
+
+    // Drive the commands and a random proposal, then update the model
+    issued = '0;
+    if (have_col) begin
+      issued[chosen_col.phase] = make_cmd(chosen_col, row_t'($urandom), col_t'($urandom));
+    end
+    if (have_row) begin
+      issued[chosen_row.phase] = make_cmd(chosen_row, row_t'($urandom), '0);
+    end
+    d_issued       = issued;
+    d_chk_col_kind = cmd_e'($urandom_range(CMD_MRS));
+    d_chk_col_bank = bank_t'($urandom);
+    d_chk_row_kind = cmd_e'($urandom_range(CMD_MRS));
+    d_chk_row_bank = bank_t'($urandom);
+
+    model_before   = model.copy();
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (issued[p].valid && trace) begin
+        $display("cycle %0d tck %0d: %s bank %0d", cycle, tck_of(p), issued[p].kind.name(),
+                 issued[p].bank);
+      end
+      if (issued[p].valid) begin
+        model.commit(issued[p].kind, int'(issued[p].bank), issued[p].row, tck_of(p));
+        issued_count[int'(issued[p].kind)]++;
+      end
+    end
+  endfunction
+
+  function automatic void print_summary();
+    $display("exact checks %0d (%0d legal, %0d illegal), ready checks %0d", check_count,
+             check_legal, check_illegal, ready_count);
+    $display("issued: ACT %0d PRE %0d PREA %0d REFPB %0d MRS %0d RD %0d RDA %0d WR %0d WRA %0d",
+             issued_count[CMD_ACT], issued_count[CMD_PRE], issued_count[CMD_PREA],
+             issued_count[CMD_REFPB], issued_count[CMD_MRS], issued_count[CMD_RD],
+             issued_count[CMD_RDA], issued_count[CMD_WR], issued_count[CMD_WRA]);
+    $display("arbiter grants: %0d column, %0d row", arb_col_grants, arb_row_grants);
+  endfunction
+
+  // The random tracker tests must have compared both outcomes and issued
+  // every kind, or they tested nothing
+  function automatic void check_tracker_coverage();
+    if (check_legal == 0 || check_illegal == 0 || ready_count == 0) begin
+      fail("exact check or ready vectors were never compared both ways");
+    end
+    foreach (COL_KINDS[k]) begin
+      if (issued_count[int'(COL_KINDS[k])] == 0)
+        fail($sformatf("%s never issued", COL_KINDS[k].name()));
+    end
+    foreach (ROW_KINDS[k]) begin
+      if (issued_count[int'(ROW_KINDS[k])] == 0)
+        fail($sformatf("%s never issued", ROW_KINDS[k].name()));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Random test of the tracker alone
+  // ===========================================================================
+  task automatic run_tracker(int cycles, bit issue_enable, ref bit first_after_reset);
+    cand_t        col_cands   [$];
+    cand_t        row_cands   [$];
+    plan_e        plan;
+    int           drain_left;
+    col_weights_t col_weights;
+    row_weights_t row_weights;
+
+    plan       = PLAN_MIXED;
+    drain_left = 0;
+    for (int i = 0; i < cycles; i++) begin
+      // A read or write run, a mix, or now and then a drain that lets PREA
+      // and MRS become legal
+      if (drain_left > 0) begin
+        drain_left--;
+        if (drain_left == 0) plan = PLAN_MIXED;
+      end else if ((i % DRAIN_PERIOD) == DRAIN_PERIOD - DRAIN_CYCLES) begin
+        plan       = PLAN_DRAIN;
+        drain_left = DRAIN_CYCLES;
+      end else if ($urandom_range(99) == 0) begin
+        plan = plan_e'($urandom_range(PLAN_MIXED));
+      end
+
+      @(negedge clk);
+      check_bank_state();
+      if (!first_after_reset) check_ready();
+      first_after_reset = 1'b0;
+      sweep_check(col_cands, row_cands);
+      case (issue_enable ? plan : PLAN_DRAIN)
+        PLAN_READ:  col_weights = READ_COL_WEIGHTS;
+        PLAN_WRITE: col_weights = WRITE_COL_WEIGHTS;
+        PLAN_MIXED: col_weights = MIXED_COL_WEIGHTS;
+        default:    col_weights = DRAIN_COL_WEIGHTS;
+      endcase
+      row_weights = (plan == PLAN_DRAIN) ? DRAIN_ROW_WEIGHTS : TRAFFIC_ROW_WEIGHTS;
+      choose_and_issue(col_cands, row_cands, (issue_enable && (plan != PLAN_DRAIN)) ? 85 : 0,
+                       !issue_enable ? 0 : (plan == PLAN_DRAIN) ? 90 : 70, col_weights,
+                       row_weights);
+    end
+  endtask
+
+  // Reset is released just after a clock edge, so the next falling edge
+  // is in the first cycle out of reset.
+  task automatic reset_all(int cycles);
+    rst_n     = 1'b0;
+    arb_rst_n = 1'b0;
+    d_issued  = '0;
+    repeat (cycles) @(posedge clk);
+    #1;
+    rst_n     = 1'b1;
+    arb_rst_n = 1'b1;
+    model.reset();
+  endtask
+
+  // Segments of the tracker tests: what comes first, cycles, issue on
+  typedef enum int {
+    BEFORE_NOTHING,
+    BEFORE_RESET,
+    BEFORE_REPROGRAM
+  } before_e;
+
+  typedef struct packed {
+    before_e start;
+    int      cycles;
+    bit      issue;
+  } segment_t;
+
+  task automatic test_tracker(bit reprogram);
+    bit       first;
+    timing_t  programmed;
+    segment_t segments   [$];
+
+    programmed = TIMING_DEFAULT;
+    apply_plusargs(programmed);
+    if (reprogram) begin
+      // Quiet the channel past every interval and change the table, then
+      // reset in mid-traffic and go on from the first cycle after it
+      timing = TIMING_DEFAULT;
+      segments.push_back('{BEFORE_RESET, 6000, 1'b1});
+      segments.push_back('{BEFORE_NOTHING, 400, 1'b0});
+      segments.push_back('{BEFORE_REPROGRAM, 4, 1'b0});
+      segments.push_back('{BEFORE_NOTHING, 6000, 1'b1});
+      segments.push_back('{BEFORE_RESET, 4000, 1'b1});
+    end else begin
+      timing = programmed;
+      segments.push_back('{BEFORE_RESET, 12000, 1'b1});
+    end
+    model        = new(timing);
+    model_before = model.copy();
+
+    foreach (segments[i]) begin
+      if (segments[i].start == BEFORE_RESET) begin
+        reset_all(4);
+        first = 1'b1;
+      end else if (segments[i].start == BEFORE_REPROGRAM) begin
+        timing    = programmed;
+        model.cfg = programmed;
+      end
+      run_tracker(segments[i].cycles, segments[i].issue, first);
+    end
+  endtask
+
+  // ===========================================================================
+  // Arbiter checking
+  // ===========================================================================
+  int                           arb_cycles_since_reset;
+  issued_cmd_t [NUM_PHASES-1:0] phy_expect_cmd;
+  logic                         phy_expect_valid;
+  logic                         phy_expect_phase;
+  phy_data_t                    phy_expect_data;
+  word_mask_t                   phy_expect_mask;
+
+  // The PHY outputs show last cycle's commands and write data, idle after
+  // reset
+  function automatic void check_phy_and_drive();
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if ({phy_cmd_valid[p], phy_cmd_kind[p], phy_cmd_bank[p], phy_cmd_row[p], phy_cmd_col[p],
+           phy_cmd_probe[p]} !== phy_expect_cmd[p]) begin
+        fail($sformatf(
+             "PHY phase %0d shows %b %s, expected %p",
+             p,
+             phy_cmd_valid[p],
+             phy_cmd_kind[p].name(),
+             phy_expect_cmd[p]
+             ));
+      end
+    end
+    if ((phy_wdata_valid !== phy_expect_valid) || (phy_wdata_phase !== phy_expect_phase)
+        || (phy_wdata !== phy_expect_data) || (phy_wmask !== phy_expect_mask)) begin
+      fail("PHY write data differs from last cycle's launch");
+    end
+
+    w_valid = 1'($urandom);
+    w_phase = 1'($urandom);
+    for (int w = 0; w < PHY_DATA_W / 32 + 1; w++) w_data = {w_data, 32'($urandom)};
+    w_mask           = word_mask_t'($urandom);
+    phy_expect_valid = w_valid;
+    phy_expect_phase = w_phase;
+    phy_expect_data  = w_data;
+    phy_expect_mask  = w_mask;
+  endfunction
+
+  function automatic void clear_phy_expect();
+    phy_expect_cmd   = '0;
+    phy_expect_valid = 1'b0;
+    phy_expect_phase = 1'b0;
+    phy_expect_data  = '0;
+    phy_expect_mask  = '0;
+  endfunction
+
+  bit arb_prea_done;
+  int arb_col_grants;
+  int arb_row_grants;
+  int arb_first_prea_cycle;
+
+  // Expected arbiter outputs for the offers on its inputs, from the model
+  function automatic void arb_check_and_commit();
+    bit                           expect_run;
+    bit                           expect_prea;
+    bit          [NUM_PHASES-1:0] col_legal;
+    bit          [NUM_PHASES-1:0] row_legal;
+    bit                           col_go;
+    bit                           col_phase;
+    bit                           row_go;
+    bit                           row_phase;
+    cmd_e                         row_kind;
+    bank_t                        row_bank;
+    row_t                         row_addr;
+    bit                           row_blocked;
+    issued_cmd_t [NUM_PHASES-1:0] expect_issued;
+    bit                           col_kind_ok;
+    bit                           row_kind_ok;
+
+    check_phy_and_drive();
+    expect_run  = (arb_cycles_since_reset >= RECOVERY_CYCLES) && arb_prea_done;
+    expect_prea = (arb_cycles_since_reset >= RECOVERY_CYCLES) && !arb_prea_done;
+
+    if (a_ready !== expect_run) fail($sformatf("o_ready %b, expected %b", a_ready, expect_run));
+
+    col_kind_ok = a_col_cmd.kind inside {CMD_RD, CMD_RDA, CMD_WR, CMD_WRA};
+    row_kind_ok = a_row_cmd.kind inside {CMD_ACT, CMD_PRE, CMD_PREA, CMD_REFPB, CMD_MRS};
+    row_kind    = expect_prea ? CMD_PREA : a_row_cmd.kind;
+    row_bank    = expect_prea ? '0 : a_row_cmd.bank;
+    row_addr    = expect_prea ? '0 : a_row_cmd.row;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      col_legal[p] = model.legal(a_col_cmd.kind, int'(a_col_cmd.bank), tck_of(p));
+      row_legal[p] = model.legal(row_kind, int'(row_bank), tck_of(p));
+    end
+
+    col_go = expect_run && a_col_cmd.valid && col_kind_ok && (col_legal != '0);
+    col_phase = !col_legal[0];
+    row_blocked = col_go && ((row_bank == a_col_cmd.bank) || (row_kind inside {CMD_PREA, CMD_MRS}));
+    row_phase = col_go ? !col_phase : !row_legal[0];
+    row_go      = (expect_prea || (expect_run && a_row_cmd.valid && row_kind_ok))
+               && !row_blocked && row_legal[row_phase];
+
+    expect_issued = '0;
+    if (col_go) begin
+      expect_issued[col_phase].valid = 1'b1;
+      expect_issued[col_phase].kind  = a_col_cmd.kind;
+      expect_issued[col_phase].bank  = a_col_cmd.bank;
+      expect_issued[col_phase].row   = a_col_cmd.row;
+      expect_issued[col_phase].col   = a_col_cmd.col;
+      expect_issued[col_phase].probe = a_col_cmd.probe;
+    end
+    if (row_go) begin
+      expect_issued[row_phase].valid = 1'b1;
+      expect_issued[row_phase].kind  = row_kind;
+      expect_issued[row_phase].bank  = row_bank;
+      expect_issued[row_phase].row   = row_addr;
+    end
+
+    if (a_issued !== expect_issued) begin
+      fail($sformatf("issued %p, expected %p", a_issued, expect_issued));
+    end
+    if (a_col_grant !== col_go)
+      fail($sformatf("column grant %b, expected %b", a_col_grant, col_go));
+    if (a_row_grant !== (row_go && !expect_prea)) begin
+      fail($sformatf("row grant %b, expected %b", a_row_grant, row_go && !expect_prea));
+    end
+    if (a_rd_issue_valid !== (col_go && (a_col_cmd.kind inside {CMD_RD, CMD_RDA}))) begin
+      fail("read issue valid wrong");
+    end
+    if (a_wr_issue_valid !== (col_go && (a_col_cmd.kind inside {CMD_WR, CMD_WRA}))) begin
+      fail("write issue valid wrong");
+    end
+    if (a_rd_issue_valid && (a_rd_issue_tag !== a_col_cmd.rtag)) fail("read tag wrong");
+    if (a_wr_issue_valid && ((a_wr_issue_tag !== a_col_cmd.wtag) || (a_wr_issue_phase !== col_phase))) begin
+      fail("write tag or phase wrong");
+    end
+
+    phy_expect_cmd = expect_issued;
+
+    // Follow the expected commands, so one mismatch does not cascade
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (expect_issued[p].valid) begin
+        model.commit(expect_issued[p].kind, int'(expect_issued[p].bank), expect_issued[p].row,
+                     tck_of(p));
+      end
+    end
+    if (col_go) arb_col_grants++;
+    if (row_go && !expect_prea) arb_row_grants++;
+    if (expect_prea && row_go) begin
+      arb_prea_done        = 1'b1;
+      arb_first_prea_cycle = arb_cycles_since_reset;
+    end
+    arb_cycles_since_reset++;
+  endfunction
+
+  // Random offers, mostly to banks where they can be legal
+  function automatic void random_offers(int col_percent, int row_percent);
+    int open_banks  [$];
+    int closed_banks[$];
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (model.open[b]) open_banks.push_back(b);
+      else closed_banks.push_back(b);
+    end
+
+    a_col_cmd = '0;
+    a_col_cmd.valid = $urandom_range(99) < col_percent;
+    a_col_cmd.kind = COL_KINDS[$urandom_range(NUM_COL_KINDS-1)];
+    a_col_cmd.bank = ((open_banks.size() > 0) && ($urandom_range(9) < 8)) ?
+        bank_t'(open_banks[$urandom_range(open_banks.size()-1)]) : bank_t'($urandom);
+    a_col_cmd.row = row_t'($urandom);
+    a_col_cmd.col = col_t'($urandom);
+    a_col_cmd.probe = 1'($urandom);
+    a_col_cmd.rtag = rtag_t'({$urandom, $urandom});
+    a_col_cmd.wtag = wtag_t'($urandom);
+
+    a_row_cmd = '0;
+    a_row_cmd.valid = $urandom_range(99) < row_percent;
+    a_row_cmd.row = row_t'($urandom);
+    case ($urandom_range(
+        19
+    ))
+      0:                   a_row_cmd.kind = CMD_REFPB;
+      1:                   a_row_cmd.kind = CMD_PREA;
+      2:                   a_row_cmd.kind = CMD_MRS;
+      3, 4, 5, 6, 7, 8, 9: a_row_cmd.kind = CMD_PRE;
+      default:             a_row_cmd.kind = CMD_ACT;
+    endcase
+    if ((a_row_cmd.kind == CMD_PRE) && (open_banks.size() > 0)) begin
+      a_row_cmd.bank = bank_t'(open_banks[$urandom_range(open_banks.size()-1)]);
+    end else if ((a_row_cmd.kind != CMD_PRE) && (closed_banks.size() > 0)) begin
+      a_row_cmd.bank = bank_t'(closed_banks[$urandom_range(closed_banks.size()-1)]);
+    end else begin
+      a_row_cmd.bank = bank_t'($urandom);
+    end
+  endfunction
+
+  task automatic reset_arbiter(int cycles, bit with_tracker);
+    arb_rst_n = 1'b0;
+    if (with_tracker) rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #1;
+    arb_rst_n = 1'b1;
+    rst_n     = 1'b1;
+    if (with_tracker) model.reset();
+    arb_cycles_since_reset = 0;
+    arb_prea_done          = 1'b0;
+    clear_phy_expect();
+  endtask
+
+  task automatic run_arbiter(int cycles, int col_percent, int row_percent);
+    for (int i = 0; i < cycles; i++) begin
+      @(negedge clk);
+      random_offers(col_percent, row_percent);
+      #1;
+      #1;
+      arb_check_and_commit();
+    end
+  endtask
+
+  // ===========================================================================
+  // Arbiter tests
+  // ===========================================================================
+  task automatic test_arb_random();
+    timing = TIMING_DEFAULT;
+    apply_plusargs(timing);
+    model    = new(timing);
+    d_issued = '0;
+    reset_arbiter(4, 1'b1);
+    run_arbiter(RECOVERY_CYCLES + 20000, 80, 60);
+    if (arb_col_grants < 1000 || arb_row_grants < 500) begin
+      fail($sformatf("too few grants: %0d column, %0d row", arb_col_grants, arb_row_grants));
+    end
+  endtask
+
+  // Nothing for RECOVERY_CYCLES, then PREA once it passes, then ready
+  task automatic test_arb_recovery();
+    int refresh_tck;
+    int prea_tck;
+    int act_tck;
+    int rd_tck;
+
+    timing   = TIMING_DEFAULT;
+    model    = new(timing);
+    d_issued = '0;
+
+    // Offers wait at the inputs from the first cycle after reset. ACT and
+    // RD to bank 3 must then go out at PREA + tRP and ACT + tRCDRD.
+    reset_arbiter(4, 1'b1);
+    prea_tck = -1;
+    act_tck  = -1;
+    rd_tck   = -1;
+    for (int i = 0; i < RECOVERY_CYCLES + 40; i++) begin
+      @(negedge clk);
+      a_col_cmd       = '0;
+      a_col_cmd.valid = 1'b1;
+      a_col_cmd.kind  = CMD_RD;
+      a_col_cmd.bank  = 4'd3;
+      a_row_cmd       = '0;
+      a_row_cmd.valid = 1'b1;
+      a_row_cmd.kind  = CMD_ACT;
+      a_row_cmd.bank  = 4'd3;
+      #1;
+      #1;
+      arb_check_and_commit();
+      if ((i < RECOVERY_CYCLES) && ((a_issued != '0) || a_col_grant || a_row_grant || a_ready)) begin
+        fail("command, grant or ready during recovery");
+      end
+      if ((i == RECOVERY_CYCLES) && !(a_issued[0].valid && (a_issued[0].kind == CMD_PREA))) begin
+        fail("PREA not in phase 0 of the first cycle after recovery");
+      end
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        if (a_issued[p].valid && (a_issued[p].kind == CMD_PREA) && (prea_tck < 0))
+          prea_tck = tck_of(p);
+        if (a_issued[p].valid && (a_issued[p].kind == CMD_ACT) && (act_tck < 0))
+          act_tck = tck_of(p);
+        if (a_issued[p].valid && (a_issued[p].kind == CMD_RD) && (rd_tck < 0)) rd_tck = tck_of(p);
+      end
+    end
+    if (arb_first_prea_cycle != RECOVERY_CYCLES) fail("PREA not issued when recovery ended");
+    if (act_tck != prea_tck + int'(timing.t_rp))
+      fail($sformatf("ACT at %0d, PREA at %0d", act_tck, prea_tck));
+    if (rd_tck != act_tck + int'(timing.t_rcdrd))
+      fail($sformatf("RD at %0d, ACT at %0d", rd_tck, act_tck));
+
+    // A long refresh is still running when the arbiter alone is reset
+    @(negedge clk);
+    a_col_cmd = '0;
+    a_row_cmd = '0;
+    #1;
+    arb_check_and_commit();
+    timing.t_rfcpb = 16'd1000;
+    model.cfg      = timing;
+    repeat (4) begin
+      @(negedge clk);
+      #1;
+      #1;
+      arb_check_and_commit();
+    end
+    refresh_tck = -1;
+    while (refresh_tck < 0) begin
+      @(negedge clk);
+      a_row_cmd       = '0;
+      a_row_cmd.valid = 1'b1;
+      a_row_cmd.kind  = CMD_REFPB;
+      a_row_cmd.bank  = 4'd5;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        if ((refresh_tck < 0) && model.legal(CMD_REFPB, 5, tck_of(p))) refresh_tck = tck_of(p);
+      end
+      #1;
+      #1;
+      arb_check_and_commit();
+    end
+    @(negedge clk);
+    a_row_cmd = '0;
+    #1;
+    arb_check_and_commit();
+
+    reset_arbiter(2, 1'b0);
+    prea_tck = -1;
+    for (int i = 0; i < 700; i++) begin
+      @(negedge clk);
+      a_col_cmd = '0;
+      a_row_cmd = '0;
+      #1;
+      #1;
+      arb_check_and_commit();
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        if ((prea_tck < 0) && a_issued[p].valid) begin
+          prea_tck = tck_of(p);
+          if (a_issued[p].kind != CMD_PREA) fail("first command after recovery is not PREA");
+        end
+      end
+    end
+    if (prea_tck != refresh_tck + 1000) begin
+      fail($sformatf(
+           "PREA at %0d tCK, refresh at %0d tCK: expected exactly tRFCpb later",
+           prea_tck,
+           refresh_tck
+           ));
+    end
+    if (!a_ready) fail("not ready after PREA");
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    string test_name;
+    cycle          = 0;
+    errors         = 0;
+    rst_n          = 1'b0;
+    arb_rst_n      = 1'b0;
+    timing         = TIMING_DEFAULT;
+    d_issued       = '0;
+    a_col_cmd      = '0;
+    a_row_cmd      = '0;
+    w_valid        = 1'b0;
+    w_phase        = 1'b0;
+    w_data         = '0;
+    w_mask         = '0;
+    d_chk_col_kind = CMD_NOP;
+    d_chk_col_bank = '0;
+    d_chk_row_kind = CMD_NOP;
+    d_chk_row_bank = '0;
+    foreach (issued_count[k]) issued_count[k] = 0;
+
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "rand_tracker";
+    trace       = $test$plusargs("TRACE");
+    // A variable bound keeps Verilator from unrolling the sweep, which
+    // would multiply the build time
+    sweep_steps = NUM_ROW_KINDS * NUM_BANKS;
+    $display("tb_timing: test %s", test_name);
+
+    case (test_name)
+      "rand_tracker":   test_tracker(1'b0);
+      "rand_reprogram": test_tracker(1'b1);
+      "arb_random":     test_arb_random();
+      "arb_recovery":   test_arb_recovery();
+      default:          $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    print_summary();
+    if (test_name inside {"rand_tracker", "rand_reprogram"}) check_tracker_coverage();
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: test still running after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+endmodule
