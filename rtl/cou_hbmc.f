@@ -1,0 +1,31 @@
+rtl/cou_pkg.sv
+rtl/cou_secded_pkg.sv
+rtl/cou_ram_1r1w.sv
+rtl/cou_sync_2ff.sv
+rtl/cou_addr_map.sv
+rtl/cou_axi_port_fifo.sv
+rtl/cou_axi_port_beat.sv
+rtl/cou_axi_port_row.sv
+rtl/cou_axi_port_rd.sv
+rtl/cou_axi_port_wr.sv
+rtl/cou_axi_port.sv
+rtl/cou_qos_credit.sv
+rtl/cou_qos_arb.sv
+rtl/cou_col_sched_age.sv
+rtl/cou_col_sched_oldest.sv
+rtl/cou_col_sched_rdq.sv
+rtl/cou_col_sched_wrq.sv
+rtl/cou_col_sched_rmw.sv
+rtl/cou_col_sched_offer.sv
+rtl/cou_col_sched.sv
+rtl/cou_timing.sv
+rtl/cou_cmd_arb.sv
+rtl/cou_phy_if.sv
+rtl/cou_secded_enc.sv
+rtl/cou_secded_dec.sv
+rtl/cou_wbuf.sv
+rtl/cou_rdpath.sv
+rtl/cou_apb_cdc.sv
+rtl/cou_regs_port_stats.sv
+rtl/cou_regs.sv
+rtl/cou_hbmc.sv
