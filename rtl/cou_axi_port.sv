@@ -1,0 +1,273 @@
+// =============================================================================
+// cou_axi_port.sv : AXI4 slave port, splitter and return buffer
+// =============================================================================
+
+module cou_axi_port
+  import cou_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // AXI write address
+    input  logic                       i_awvalid,
+    output logic                       o_awready,
+    input  axi_id_t                    i_awid,
+    input  axi_addr_t                  i_awaddr,
+    input  logic      [           7:0] i_awlen,
+    input  logic      [           2:0] i_awsize,
+    input  logic      [           1:0] i_awburst,
+    input  logic      [AXI_USER_W-1:0] i_awuser,
+
+    // AXI write data
+    input  logic      i_wvalid,
+    output logic      o_wready,
+    input  axi_data_t i_wdata,
+    input  axi_strb_t i_wstrb,
+    input  logic      i_wlast,
+
+    // AXI write response
+    output logic          o_bvalid,
+    input  logic          i_bready,
+    output axi_id_t       o_bid,
+    output logic    [1:0] o_bresp,
+
+    // AXI read address
+    input  logic                       i_arvalid,
+    output logic                       o_arready,
+    input  axi_id_t                    i_arid,
+    input  axi_addr_t                  i_araddr,
+    input  logic      [           7:0] i_arlen,
+    input  logic      [           2:0] i_arsize,
+    input  logic      [           1:0] i_arburst,
+    input  logic      [AXI_USER_W-1:0] i_aruser,
+
+    // AXI read data
+    output logic            o_rvalid,
+    input  logic            i_rready,
+    output axi_id_t         o_rid,
+    output axi_data_t       o_rdata,
+    output logic      [1:0] o_rresp,
+    output logic            o_rlast,
+
+    // Configuration
+    input partition_t i_partition,
+
+    // Request queue heads, one per pseudo-channel
+    output logic [NUM_PC-1:0] o_req_valid,
+    output req_t [NUM_PC-1:0] o_req,
+    input  logic [NUM_PC-1:0] i_req_grant,
+
+    // Write-buffer writes
+    output logic      [NUM_PC-1:0] o_wb_valid,
+    output wb_slot_t  [NUM_PC-1:0] o_wb_slot,
+    output axi_data_t [NUM_PC-1:0] o_wb_data,
+    output axi_strb_t [NUM_PC-1:0] o_wb_strb,
+    input  logic      [NUM_PC-1:0] i_wb_ready,
+
+    // Write-buffer slot release
+    input logic     [NUM_PC-1:0] i_wb_free_valid,
+    input wb_slot_t [NUM_PC-1:0] i_wb_free_slot,
+
+    // Return-buffer writes
+    input logic      [NUM_PC-1:0] i_rb_valid,
+    input rb_slot_t  [NUM_PC-1:0] i_rb_slot,
+    input axi_data_t [NUM_PC-1:0] i_rb_data,
+    input logic      [NUM_PC-1:0] i_rb_err,
+
+    // Read latency of each burst, at its first R beat
+    output logic             o_stat_rd_first,
+    output logic [LAT_W-1:0] o_stat_rd_lat
+);
+
+  localparam int REQ_DEPTH = 4;
+
+  // ===========================================================================
+  // Burst decode
+  // ===========================================================================
+  logic       ar_pc;
+  logic       ar_row;
+  logic       ar_error;
+  logic [6:0] ar_pieces;
+  logic       aw_pc;
+  logic       aw_row;
+  logic       aw_error;
+  logic [6:0] aw_pieces;
+
+  cou_addr_map u_ar_map (
+      .i_addr     (i_araddr),
+      .i_len      (i_arlen),
+      .i_size     (i_arsize),
+      .i_burst    (i_arburst),
+      .i_user     (i_aruser),
+      .i_partition(i_partition),
+      .o_pc       (ar_pc),
+      .o_row      (ar_row),
+      .o_error    (ar_error),
+      .o_pieces   (ar_pieces)
+  );
+
+  cou_addr_map u_aw_map (
+      .i_addr     (i_awaddr),
+      .i_len      (i_awlen),
+      .i_size     (i_awsize),
+      .i_burst    (i_awburst),
+      .i_user     (i_awuser),
+      .i_partition(i_partition),
+      .o_pc       (aw_pc),
+      .o_row      (aw_row),
+      .o_error    (aw_error),
+      .o_pieces   (aw_pieces)
+  );
+
+  // Read bursts are still served as column pieces whatever their class, so
+  // the read-side row decode has no load until the row generator lands.
+  logic unused_ar_row;
+  assign unused_ar_row = ar_row;
+
+  // ===========================================================================
+  // Read and write sides
+  // ===========================================================================
+  logic   [NUM_PC-1:0] rd_piece_valid;
+  req_t   [NUM_PC-1:0] rd_piece;
+  logic   [NUM_PC-1:0] rd_piece_take;
+  logic   [NUM_PC-1:0] wr_piece_valid;
+  req_t   [NUM_PC-1:0] wr_piece;
+  logic   [NUM_PC-1:0] wr_piece_take;
+  logic   [NUM_PC-1:0] wr_grant_valid;
+  burst_t [NUM_PC-1:0] wr_grant_burst;
+
+  cou_axi_port_rd u_rd (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_arvalid      (i_arvalid),
+      .o_arready      (o_arready),
+      .i_arid         (i_arid),
+      .i_araddr       (i_araddr),
+      .i_arlen        (i_arlen),
+      .i_arsize       (i_arsize),
+      .i_arburst      (i_arburst),
+      .i_ar_pc        (ar_pc),
+      .i_ar_error     (ar_error),
+      .i_ar_pieces    (ar_pieces),
+      .o_rvalid       (o_rvalid),
+      .i_rready       (i_rready),
+      .o_rid          (o_rid),
+      .o_rdata        (o_rdata),
+      .o_rresp        (o_rresp),
+      .o_rlast        (o_rlast),
+      .o_piece_valid  (rd_piece_valid),
+      .o_piece        (rd_piece),
+      .i_piece_take   (rd_piece_take),
+      .i_rb_valid     (i_rb_valid),
+      .i_rb_slot      (i_rb_slot),
+      .i_rb_data      (i_rb_data),
+      .i_rb_err       (i_rb_err),
+      .o_stat_rd_first(o_stat_rd_first),
+      .o_stat_rd_lat  (o_stat_rd_lat)
+  );
+
+  cou_axi_port_wr #(
+      .PORT(PORT)
+  ) u_wr (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_awvalid      (i_awvalid),
+      .o_awready      (o_awready),
+      .i_awid         (i_awid),
+      .i_awaddr       (i_awaddr),
+      .i_awlen        (i_awlen),
+      .i_awsize       (i_awsize),
+      .i_awburst      (i_awburst),
+      .i_aw_pc        (aw_pc),
+      .i_aw_row       (aw_row),
+      .i_aw_error     (aw_error),
+      .i_aw_pieces    (aw_pieces),
+      .i_wvalid       (i_wvalid),
+      .o_wready       (o_wready),
+      .i_wdata        (i_wdata),
+      .i_wstrb        (i_wstrb),
+      .i_wlast        (i_wlast),
+      .o_bvalid       (o_bvalid),
+      .i_bready       (i_bready),
+      .o_bid          (o_bid),
+      .o_bresp        (o_bresp),
+      .o_piece_valid  (wr_piece_valid),
+      .o_piece        (wr_piece),
+      .i_piece_take   (wr_piece_take),
+      .i_grant_valid  (wr_grant_valid),
+      .i_grant_burst  (wr_grant_burst),
+      .o_wb_valid     (o_wb_valid),
+      .o_wb_slot      (o_wb_slot),
+      .o_wb_data      (o_wb_data),
+      .o_wb_strb      (o_wb_strb),
+      .i_wb_ready     (i_wb_ready),
+      .i_wb_free_valid(i_wb_free_valid),
+      .i_wb_free_slot (i_wb_free_slot)
+  );
+
+  // ===========================================================================
+  // Request queues, one per pseudo-channel
+  // ===========================================================================
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_queue
+    logic queue_full;
+    logic queue_empty;
+    logic push_write;
+    logic prefer_read_r;
+    req_t push_req;
+
+    // Alternate between the read and write sides when both have a piece
+    assign push_write        = wr_piece_valid[pc] && !(rd_piece_valid[pc] && prefer_read_r);
+    assign wr_piece_take[pc] = !queue_full && push_write;
+    assign rd_piece_take[pc] = !queue_full && rd_piece_valid[pc] && !push_write;
+    assign push_req          = push_write ? wr_piece[pc] : rd_piece[pc];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        prefer_read_r <= 1'b0;
+      end else if (wr_piece_take[pc]) begin
+        prefer_read_r <= 1'b1;
+      end else if (rd_piece_take[pc]) begin
+        prefer_read_r <= 1'b0;
+      end
+    end
+
+    cou_axi_port_fifo #(
+        .DEPTH(REQ_DEPTH),
+        .T    (req_t)
+    ) u_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (wr_piece_take[pc] || rd_piece_take[pc]),
+        .i_data (push_req),
+        .i_pop  (i_req_grant[pc]),
+        .o_head (o_req[pc]),
+        .o_empty(queue_empty),
+        .o_full (queue_full)
+    );
+
+    assign o_req_valid[pc]    = !queue_empty;
+    assign wr_grant_valid[pc] = i_req_grant[pc] && o_req[pc].write;
+    assign wr_grant_burst[pc] = o_req[pc].burst;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+`ifndef SYNTHESIS
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_check
+    a_grant_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req_grant[pc] |-> o_req_valid[pc]);
+    a_req_held    : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_req_valid[pc] && !i_req_grant[pc]) |=> (o_req_valid[pc] && $stable(o_req[pc])));
+  end
+
+  // Ready and valid are low from the first cycle of reset
+  a_reset_quiet : assert property (@(posedge i_clk)
+    !i_rst_n |-> !(o_awready || o_wready || o_arready || o_bvalid || o_rvalid));
+`endif
+// verilog_format: on
+
+endmodule

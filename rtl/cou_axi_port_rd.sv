@@ -1,0 +1,714 @@
+// =============================================================================
+// cou_axi_port_rd.sv : read bursts, return buffer and R ordering
+// =============================================================================
+
+module cou_axi_port_rd
+  import cou_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // AXI read address, with its decode
+    input  logic            i_arvalid,
+    output logic            o_arready,
+    input  axi_id_t         i_arid,
+    input  axi_addr_t       i_araddr,
+    input  logic      [7:0] i_arlen,
+    input  logic      [2:0] i_arsize,
+    input  logic      [1:0] i_arburst,
+    input  logic            i_ar_pc,
+    input  logic            i_ar_error,
+    input  logic      [6:0] i_ar_pieces,
+
+    // AXI read data
+    output logic            o_rvalid,
+    input  logic            i_rready,
+    output axi_id_t         o_rid,
+    output axi_data_t       o_rdata,
+    output logic      [1:0] o_rresp,
+    output logic            o_rlast,
+
+    // Read pieces toward the request queues
+    output logic [NUM_PC-1:0] o_piece_valid,
+    output req_t [NUM_PC-1:0] o_piece,
+    input  logic [NUM_PC-1:0] i_piece_take,
+
+    // Return-buffer writes
+    input logic      [NUM_PC-1:0] i_rb_valid,
+    input rb_slot_t  [NUM_PC-1:0] i_rb_slot,
+    input axi_data_t [NUM_PC-1:0] i_rb_data,
+    input logic      [NUM_PC-1:0] i_rb_err,
+
+    // Read latency of each burst, at its first R beat
+    output logic             o_stat_rd_first,
+    output logic [LAT_W-1:0] o_stat_rd_lat
+);
+
+  localparam int PAGE_W = 12;
+  localparam int BLOCK_W = 6;
+  localparam int PIECE_W = 7;
+  localparam int NUM_IDS = 1 << AXI_ID_W;
+  localparam int RB_PTR_W = RB_SLOT_W + 1;
+  localparam int OUT_DEPTH = 3;
+  localparam int OUT_W = 2;
+
+  typedef logic [PAGE_W-1:0] page_addr_t;
+  typedef logic [BLOCK_W-1:0] block_t;
+  typedef logic [PIECE_W-1:0] piece_cnt_t;
+  typedef logic [RB_PTR_W-1:0] rb_ptr_t;
+  typedef logic [LAT_W-1:0] stamp_t;
+  typedef logic [MAX_BURSTS-1:0] burst_vec_t;
+
+  // Beats of a WRAP burst, as a power of two
+  function automatic logic [2:0] wrap_log_len(logic [3:0] len);
+    case (len)
+      4'd1:    return 3'd1;
+      4'd3:    return 3'd2;
+      4'd7:    return 3'd3;
+      default: return 3'd4;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Free-running time base
+  // ===========================================================================
+  stamp_t now_r;
+  stamp_t now_plus_one;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r <= '0;
+    end else begin
+      now_r <= now_r + stamp_t'(1);
+    end
+  end
+
+  assign now_plus_one = now_r + stamp_t'(1);
+
+  // ===========================================================================
+  // Burst table
+  // ===========================================================================
+  // Control bits
+  burst_vec_t                valid_r;
+  burst_vec_t                ready_r;
+  burst_vec_t                selected_r;
+  burst_vec_t                blocked_r;
+  burst_vec_t                ovf_r;
+
+  // Payload, written at AR acceptance
+  axi_id_t                   tbl_id_r    [MAX_BURSTS];
+  axi_addr_t                 tbl_addr_r  [MAX_BURSTS];
+  logic       [         7:0] tbl_len_r   [MAX_BURSTS];
+  logic       [         2:0] tbl_size_r  [MAX_BURSTS];
+  logic       [         1:0] tbl_burst_r [MAX_BURSTS];
+  logic                      tbl_pc_r    [MAX_BURSTS];
+  logic                      tbl_error_r [MAX_BURSTS];
+  rb_slot_t                  tbl_slot_r  [MAX_BURSTS];
+  piece_cnt_t                tbl_pieces_r[MAX_BURSTS];
+  stamp_t                    tbl_stamp_r [MAX_BURSTS];
+  burst_t                    tbl_pred_r  [MAX_BURSTS];
+
+  // Youngest outstanding burst of each ID
+  logic                      tail_valid_r[   NUM_IDS];
+  burst_t                    tail_idx_r  [   NUM_IDS];
+
+  // Return-buffer rings, one per bank
+  rb_ptr_t                   alloc_ptr_r [    NUM_PC];
+  rb_ptr_t                   free_ptr_r  [    NUM_PC];
+  logic       [RB_SLOTS-1:0] filled_r    [    NUM_PC];
+  logic       [RB_SLOTS-1:0] slot_err_r  [    NUM_PC];
+  logic       [RB_SLOTS-1:0] released_r  [    NUM_PC];
+
+  // ===========================================================================
+  // AR acceptance
+  // ===========================================================================
+  logic                      table_free;
+  burst_t                    alloc_idx;
+  rb_ptr_t                   slots_free  [    NUM_PC];
+  logic                      ar_fire;
+
+  always_comb begin
+    table_free = 1'b0;
+    alloc_idx  = '0;
+    for (int e = MAX_BURSTS - 1; e >= 0; e--) begin
+      if (!valid_r[e]) begin
+        table_free = 1'b1;
+        alloc_idx  = burst_t'(e);
+      end
+    end
+  end
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_slots_free
+    assign slots_free[pc] = rb_ptr_t'(RB_SLOTS) - (alloc_ptr_r[pc] - free_ptr_r[pc]);
+  end
+
+  // A burst never has more pieces than beats, so a first offer is taken when
+  // its beats fit, which keeps the burst decode off the ready path. A burst
+  // that fits only by its piece count waits one cycle for the registered
+  // decode, valid because the payload is held while ARVALID waits.
+  logic       ar_wait_r;
+  logic       ar_wait_pc_r;
+  logic       ar_wait_error_r;
+  logic [6:0] ar_wait_pieces_r;
+  logic       ar_fits_beats;
+  logic       ar_fits_pieces;
+
+  assign ar_fits_beats = ({1'b0, i_arlen} < 9'(slots_free[addr_pc(i_araddr)]));
+  assign ar_fits_pieces = ar_wait_r && (ar_wait_error_r
+                                      || (rb_ptr_t'(ar_wait_pieces_r) <= slots_free[ar_wait_pc_r]));
+  assign o_arready = i_rst_n && table_free && (ar_fits_beats || ar_fits_pieces);
+  assign ar_fire = i_arvalid && o_arready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_wait_r <= 1'b0;
+    end else begin
+      ar_wait_r <= i_arvalid && !o_arready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ar_wait_pc_r     <= i_ar_pc;
+    ar_wait_error_r  <= i_ar_error;
+    ar_wait_pieces_r <= i_ar_pieces;
+  end
+
+  // ===========================================================================
+  // R context: the burst on the R channel, or the next one to start
+  // ===========================================================================
+  logic             ctx_valid_r;
+  burst_t           ctx_idx_r;
+  axi_id_t          ctx_id_r;
+  logic             ctx_pc_r;
+  logic             ctx_error_r;
+  page_addr_t       ctx_addr_r;
+  logic       [3:0] ctx_wrap_len_r;
+  logic       [7:0] ctx_left_r;
+  logic       [2:0] ctx_size_r;
+  logic       [1:0] ctx_burst_r;
+  rb_slot_t         ctx_slot_r;
+  logic             ctx_first_r;
+  stamp_t           ctx_stamp_r;
+  logic             ctx_ovf_r;
+
+  logic             out_credit;
+  logic             ctx_data_ready;
+  logic             issue;
+  logic             issue_last;
+  logic             finish;
+  logic             ctx_free;
+  page_addr_t       beat_next;
+  logic             beat_new_block;
+  logic             release_slot;
+
+  cou_axi_port_beat u_beat (
+      .i_addr     (ctx_addr_r),
+      .i_wrap_len (ctx_wrap_len_r),
+      .i_size     (ctx_size_r),
+      .i_burst    (ctx_burst_r),
+      .o_next     (beat_next),
+      .o_new_block(beat_new_block)
+  );
+
+  assign ctx_data_ready = ctx_error_r || filled_r[ctx_pc_r][ctx_slot_r];
+  assign issue          = ctx_valid_r && out_credit && ctx_data_ready;
+  assign issue_last     = (ctx_left_r == '0);
+  assign finish         = issue && issue_last;
+  assign ctx_free       = !ctx_valid_r || finish;
+  assign release_slot   = issue && !ctx_error_r && (issue_last || beat_new_block);
+
+  // Candidate selection, round robin over ready heads of their IDs. A burst
+  // whose predecessor sits in the context may be picked, because it loads
+  // only when that predecessor finishes.
+  burst_vec_t candidate;
+  burst_vec_t candidate_high;
+  burst_vec_t rr_mask_r;
+  logic       pick_valid;
+  burst_t     pick_idx;
+  logic       load_ctx;
+
+  always_comb begin
+    for (int e = 0; e < MAX_BURSTS; e++) begin
+      candidate[e] = valid_r[e] && ready_r[e] && !selected_r[e]
+                  && (!blocked_r[e] || (ctx_valid_r && (tbl_pred_r[e] == ctx_idx_r)));
+    end
+  end
+
+  assign candidate_high = candidate & rr_mask_r;
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_idx   = '0;
+    for (int e = MAX_BURSTS - 1; e >= 0; e--) begin
+      if (candidate[e]) begin
+        pick_valid = 1'b1;
+        pick_idx   = burst_t'(e);
+      end
+    end
+    for (int e = MAX_BURSTS - 1; e >= 0; e--) begin
+      if (candidate_high[e]) begin
+        pick_idx = burst_t'(e);
+      end
+    end
+  end
+
+  assign load_ctx = ctx_free && pick_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rr_mask_r <= '0;
+    end else if (load_ctx) begin
+      rr_mask_r <= ~((burst_vec_t'(2) << pick_idx) - burst_vec_t'(1));
+    end
+  end
+
+  // Context registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_valid_r <= 1'b0;
+    end else if (load_ctx) begin
+      ctx_valid_r <= 1'b1;
+    end else if (finish) begin
+      ctx_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_ctx) begin
+      ctx_idx_r      <= pick_idx;
+      ctx_id_r       <= tbl_id_r[pick_idx];
+      ctx_pc_r       <= tbl_pc_r[pick_idx];
+      ctx_error_r    <= tbl_error_r[pick_idx];
+      ctx_addr_r     <= tbl_addr_r[pick_idx][PAGE_W-1:0];
+      ctx_wrap_len_r <= tbl_len_r[pick_idx][3:0];
+      ctx_left_r     <= tbl_len_r[pick_idx];
+      ctx_size_r     <= tbl_size_r[pick_idx];
+      ctx_burst_r    <= tbl_burst_r[pick_idx];
+      ctx_slot_r     <= tbl_slot_r[pick_idx];
+      ctx_first_r    <= 1'b1;
+      ctx_stamp_r    <= tbl_stamp_r[pick_idx];
+      ctx_ovf_r      <= ovf_r[pick_idx] || (now_plus_one == tbl_stamp_r[pick_idx]);
+    end else begin
+      if (issue) begin
+        ctx_addr_r  <= beat_next;
+        ctx_left_r  <= ctx_left_r - 8'd1;
+        ctx_first_r <= 1'b0;
+      end
+      if (release_slot) begin
+        ctx_slot_r <= ctx_slot_r + rb_slot_t'(1);
+      end
+      if (now_plus_one == ctx_stamp_r) begin
+        ctx_ovf_r <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Burst table control
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r    <= '0;
+      ready_r    <= '0;
+      selected_r <= '0;
+      blocked_r  <= '0;
+      ovf_r      <= '0;
+    end else begin
+      for (int e = 0; e < MAX_BURSTS; e++) begin
+        // First piece of the burst has data
+        if (valid_r[e] && !tbl_error_r[e]
+            && i_rb_valid[tbl_pc_r[e]] && (i_rb_slot[tbl_pc_r[e]] == tbl_slot_r[e])) begin
+          ready_r[e] <= 1'b1;
+        end
+        if (finish && blocked_r[e] && (tbl_pred_r[e] == ctx_idx_r)) begin
+          blocked_r[e] <= 1'b0;
+        end
+        if (now_plus_one == tbl_stamp_r[e]) begin
+          ovf_r[e] <= 1'b1;
+        end
+      end
+
+      if (load_ctx) begin
+        selected_r[pick_idx] <= 1'b1;
+      end
+      if (finish) begin
+        valid_r[ctx_idx_r] <= 1'b0;
+      end
+
+      if (ar_fire) begin
+        valid_r[alloc_idx] <= 1'b1;
+        ready_r[alloc_idx] <= i_ar_error;
+        selected_r[alloc_idx] <= 1'b0;
+        blocked_r[alloc_idx]  <= tail_valid_r[i_arid]
+                              && !(finish && (tail_idx_r[i_arid] == ctx_idx_r));
+        ovf_r[alloc_idx] <= 1'b0;
+      end
+    end
+  end
+
+  // The payload is written into the free entry whenever an AR is offered, so
+  // its enables do not wait for the slot check. The entry only counts once
+  // its valid bit is set at acceptance.
+  always_ff @(posedge i_clk) begin
+    if (i_arvalid && table_free) begin
+      tbl_id_r[alloc_idx]     <= i_arid;
+      tbl_addr_r[alloc_idx]   <= i_araddr;
+      tbl_len_r[alloc_idx]    <= i_arlen;
+      tbl_size_r[alloc_idx]   <= i_arsize;
+      tbl_burst_r[alloc_idx]  <= i_arburst;
+      tbl_pc_r[alloc_idx]     <= i_ar_pc;
+      tbl_error_r[alloc_idx]  <= i_ar_error;
+      tbl_slot_r[alloc_idx]   <= alloc_ptr_r[i_ar_pc][RB_SLOT_W-1:0];
+      tbl_pieces_r[alloc_idx] <= i_ar_pieces;
+      tbl_stamp_r[alloc_idx]  <= now_r;
+      tbl_pred_r[alloc_idx]   <= tail_idx_r[i_arid];
+    end
+  end
+
+  // Youngest burst per ID
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < NUM_IDS; i++) begin
+        tail_valid_r[i] <= 1'b0;
+      end
+    end else begin
+      if (finish && (tail_idx_r[ctx_id_r] == ctx_idx_r)) begin
+        tail_valid_r[ctx_id_r] <= 1'b0;
+      end
+      if (ar_fire) begin
+        tail_valid_r[i_arid] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_fire) begin
+      tail_idx_r[i_arid] <= alloc_idx;
+    end
+  end
+
+  // ===========================================================================
+  // Return-buffer rings and slot state
+  // ===========================================================================
+  logic [NUM_PC-1:0] advance;
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_ring
+    rb_slot_t free_slot;
+
+    assign free_slot   = free_ptr_r[pc][RB_SLOT_W-1:0];
+    assign advance[pc] = (alloc_ptr_r[pc] != free_ptr_r[pc]) && released_r[pc][free_slot];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        alloc_ptr_r[pc] <= '0;
+        free_ptr_r[pc]  <= '0;
+        filled_r[pc]    <= '0;
+        released_r[pc]  <= '0;
+      end else begin
+        if (ar_fire && !i_ar_error && (i_ar_pc == 1'(pc))) begin
+          alloc_ptr_r[pc] <= alloc_ptr_r[pc] + rb_ptr_t'(i_ar_pieces);
+        end
+        if (advance[pc]) begin
+          free_ptr_r[pc]            <= free_ptr_r[pc] + rb_ptr_t'(1);
+          filled_r[pc][free_slot]   <= 1'b0;
+          released_r[pc][free_slot] <= 1'b0;
+        end
+        if (i_rb_valid[pc]) begin
+          filled_r[pc][i_rb_slot[pc]] <= 1'b1;
+        end
+        if (release_slot && (ctx_pc_r == 1'(pc))) begin
+          released_r[pc][ctx_slot_r] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_rb_valid[pc]) begin
+        slot_err_r[pc][i_rb_slot[pc]] <= i_rb_err[pc];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Splitters, one per pseudo-channel
+  // ===========================================================================
+  logic [NUM_PC-1:0] split_full;
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_split
+    logic                             queue_empty;
+    burst_t                           queue_head;
+    logic                             queue_pop;
+
+    logic                             active_r;
+    burst_t                           idx_r;
+    logic       [AXI_ADDR_W-1:PAGE_W] page_r;
+    block_t                           block_r;
+    block_t                           block_mask_r;
+    piece_cnt_t                       left_r;
+    rb_slot_t                         slot_r;
+
+    logic                             emit;
+    logic                             done;
+    axi_addr_t                        piece_addr;
+    block_t                           head_mask;
+    logic       [                2:0] head_log_len;
+    logic       [                4:0] head_log_window;
+
+    cou_axi_port_fifo #(
+        .DEPTH(MAX_BURSTS),
+        .T    (burst_t)
+    ) u_queue (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (ar_fire && !i_ar_error && (i_ar_pc == 1'(pc))),
+        .i_data (alloc_idx),
+        .i_pop  (queue_pop),
+        .o_head (queue_head),
+        .o_empty(queue_empty),
+        .o_full (split_full[pc])
+    );
+
+    assign emit = active_r && i_piece_take[pc];
+    assign done = emit && (left_r == piece_cnt_t'(1));
+    assign queue_pop = (!active_r || done) && !queue_empty;
+
+    // Blocks of a WRAP window step modulo the window, so the start block comes
+    // round again when the start is not block aligned.
+    assign head_log_len    = wrap_log_len(tbl_len_r[queue_head][3:0]);
+    assign head_log_window = 5'(tbl_size_r[queue_head]) + 5'(head_log_len);
+
+    always_comb begin
+      if (tbl_burst_r[queue_head] != BURST_WRAP) begin
+        head_mask = '1;
+      end else if (head_log_window <= 5'(BLOCK_W)) begin
+        head_mask = '0;
+      end else begin
+        head_mask = block_t'((7'd1 << (head_log_window - 5'(BLOCK_W))) - 7'd1);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        active_r <= 1'b0;
+      end else if (queue_pop) begin
+        active_r <= 1'b1;
+      end else if (done) begin
+        active_r <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (queue_pop) begin
+        idx_r        <= queue_head;
+        page_r       <= tbl_addr_r[queue_head][AXI_ADDR_W-1:PAGE_W];
+        block_r      <= tbl_addr_r[queue_head][PAGE_W-1:BLOCK_W];
+        block_mask_r <= head_mask;
+        left_r       <= tbl_pieces_r[queue_head];
+        slot_r       <= tbl_slot_r[queue_head];
+      end else if (emit) begin
+        block_r <= (block_r & ~block_mask_r) | ((block_r + block_t'(1)) & block_mask_r);
+        left_r  <= left_r - piece_cnt_t'(1);
+        slot_r  <= slot_r + rb_slot_t'(1);
+      end
+    end
+
+    // Piece request
+    assign piece_addr = {page_r, block_r, BLOCK_W'(0)};
+
+    always_comb begin
+      o_piece[pc]              = '0;
+      o_piece[pc].write        = 1'b0;
+      o_piece[pc].row          = 1'b0;
+      o_piece[pc].bank         = addr_bank(piece_addr);
+      o_piece[pc].row_addr     = addr_row(piece_addr);
+      o_piece[pc].col          = addr_col(piece_addr);
+      o_piece[pc].slot         = wb_slot_t'(slot_r);
+      o_piece[pc].burst        = idx_r;
+      o_piece[pc].word_en      = '1;
+      o_piece[pc].word_partial = '0;
+      o_piece[pc].probe        = 1'b0;
+    end
+
+    assign o_piece_valid[pc] = active_r;
+  end
+
+  // ===========================================================================
+  // Return-buffer RAMs
+  // ===========================================================================
+  axi_data_t ram_rdata[NUM_PC];
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_ram
+    cou_ram_1r1w #(
+        .DEPTH(RB_SLOTS),
+        .WIDTH(AXI_DATA_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_we   (i_rb_valid[pc]),
+        .i_waddr(i_rb_slot[pc]),
+        .i_wdata(i_rb_data[pc]),
+        .i_re   (issue && !ctx_error_r && (ctx_pc_r == 1'(pc))),
+        .i_raddr(ctx_slot_r),
+        .o_rdata(ram_rdata[pc])
+    );
+  end
+
+  // ===========================================================================
+  // R pipeline: RAM read stage, then a three-entry output queue
+  // ===========================================================================
+  logic          pipe_valid_r;
+  logic          pipe_pc_r;
+  logic          pipe_zero_r;
+  axi_id_t       pipe_id_r;
+  logic    [1:0] pipe_resp_r;
+  logic          pipe_last_r;
+  logic          pipe_first_r;
+  stamp_t        pipe_stamp_r;
+  logic          pipe_ovf_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pipe_valid_r <= 1'b0;
+    end else begin
+      pipe_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      pipe_pc_r    <= ctx_pc_r;
+      pipe_zero_r  <= ctx_error_r;
+      pipe_id_r    <= ctx_id_r;
+      pipe_resp_r  <= (ctx_error_r || slot_err_r[ctx_pc_r][ctx_slot_r]) ? RESP_SLVERR : RESP_OKAY;
+      pipe_last_r  <= issue_last;
+      pipe_first_r <= ctx_first_r;
+      pipe_stamp_r <= ctx_stamp_r;
+      pipe_ovf_r   <= ctx_ovf_r || (now_plus_one == ctx_stamp_r);
+    end else if (now_plus_one == pipe_stamp_r) begin
+      pipe_ovf_r <= 1'b1;
+    end
+  end
+
+  // Output queue. Kept inline rather than in the FIFO block because each
+  // entry's latency overflow flag is updated in place.
+  axi_data_t             out_data_r  [OUT_DEPTH];
+  axi_id_t               out_id_r    [OUT_DEPTH];
+  logic      [      1:0] out_resp_r  [OUT_DEPTH];
+  logic                  out_last_r  [OUT_DEPTH];
+  logic                  out_first_r [OUT_DEPTH];
+  stamp_t                out_stamp_r [OUT_DEPTH];
+  logic                  out_ovf_r   [OUT_DEPTH];
+  logic      [OUT_W-1:0] out_rd_r;
+  logic      [OUT_W-1:0] out_wr_r;
+  logic      [OUT_W-1:0] out_count_r;
+  logic                  out_push;
+  logic                  out_pop;
+
+  function automatic logic [OUT_W-1:0] out_next(logic [OUT_W-1:0] ptr);
+    return (ptr == OUT_W'(OUT_DEPTH - 1)) ? '0 : ptr + OUT_W'(1);
+  endfunction
+
+  assign out_push   = pipe_valid_r;
+  assign out_pop    = o_rvalid && i_rready;
+  assign out_credit = ({1'b0, out_count_r} + 3'(pipe_valid_r)) < 3'(OUT_DEPTH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_rd_r    <= '0;
+      out_wr_r    <= '0;
+      out_count_r <= '0;
+    end else begin
+      if (out_push) begin
+        out_wr_r <= out_next(out_wr_r);
+      end
+      if (out_pop) begin
+        out_rd_r <= out_next(out_rd_r);
+      end
+      out_count_r <= out_count_r + OUT_W'(out_push) - OUT_W'(out_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < OUT_DEPTH; i++) begin
+      if (out_push && (out_wr_r == OUT_W'(i))) begin
+        out_data_r[i]  <= pipe_zero_r ? '0 : ram_rdata[pipe_pc_r];
+        out_id_r[i]    <= pipe_id_r;
+        out_resp_r[i]  <= pipe_resp_r;
+        out_last_r[i]  <= pipe_last_r;
+        out_first_r[i] <= pipe_first_r;
+        out_stamp_r[i] <= pipe_stamp_r;
+        out_ovf_r[i]   <= pipe_ovf_r || (now_plus_one == pipe_stamp_r);
+      end else if (now_plus_one == out_stamp_r[i]) begin
+        out_ovf_r[i] <= 1'b1;
+      end
+    end
+  end
+
+  assign o_rvalid = i_rst_n && (out_count_r != '0);
+  assign o_rid    = out_id_r[out_rd_r];
+  assign o_rdata  = out_data_r[out_rd_r];
+  assign o_rresp  = out_resp_r[out_rd_r];
+  assign o_rlast  = out_last_r[out_rd_r];
+
+  // Read latency, AR acceptance to the first beat
+  assign o_stat_rd_first = out_pop && out_first_r[out_rd_r];
+  assign o_stat_rd_lat   = out_ovf_r[out_rd_r] ? '1 : (now_r - out_stamp_r[out_rd_r]);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+`ifndef SYNTHESIS
+  logic    r_open_r;
+  axi_id_t r_open_id_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_open_r <= 1'b0;
+    end else if (out_pop) begin
+      r_open_r    <= !o_rlast;
+      r_open_id_r <= o_rid;
+    end
+  end
+
+  // Master obligations on AR
+  a_ar_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_arvalid && !o_arready)
+    |=> (i_arvalid && $stable({i_arid, i_araddr, i_arlen, i_arsize, i_arburst})));
+
+  // R handshake, and no interleaving once a burst has started
+  a_r_held          : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_rvalid && !i_rready) |=> (o_rvalid && $stable({o_rid, o_rdata, o_rresp, o_rlast})));
+  a_r_no_interleave : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_rvalid && r_open_r) |-> (o_rid == r_open_id_r));
+  a_out_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_push |-> ((out_count_r < OUT_W'(OUT_DEPTH)) || out_pop));
+
+  // Return-buffer rings and splitter queues
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_ring_check
+    rb_ptr_t used;
+    rb_ptr_t offset;
+
+    assign used   = alloc_ptr_r[pc] - free_ptr_r[pc];
+    assign offset = {1'b0, i_rb_slot[pc]} - {1'b0, free_ptr_r[pc][RB_SLOT_W-1:0]};
+
+    a_ring_bound        : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      used <= rb_ptr_t'(RB_SLOTS));
+    a_rb_allocated      : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rb_valid[pc] |-> ((offset & rb_ptr_t'(RB_SLOTS - 1)) < used));
+    a_rb_once           : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rb_valid[pc] |-> !filled_r[pc][i_rb_slot[pc]]);
+    a_release_allocated : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (release_slot && (ctx_pc_r == 1'(pc))) |-> !released_r[pc][ctx_slot_r]);
+    a_split_room        : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ar_fire && (i_ar_pc == 1'(pc))) |-> !split_full[pc]);
+  end
+
+  // Bursts of one ID finish in AR order
+  a_finish_in_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    finish |-> !blocked_r[ctx_idx_r]);
+  a_ctx_is_valid    : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ctx_valid_r |-> valid_r[ctx_idx_r]);
+`endif
+// verilog_format: on
+
+endmodule
