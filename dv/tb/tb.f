@@ -1,0 +1,6 @@
+-f rtl/cou_hbmc.f
++incdir+dv/tb
++incdir+dv/tests
+dv/tb/cou_tb_if.sv
+dv/tb/cou_tb_pkg.sv
+dv/tb/tb_top.sv
