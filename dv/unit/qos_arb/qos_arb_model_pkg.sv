@@ -1,0 +1,353 @@
+// =============================================================================
+// qos_arb_model_pkg.sv : cycle reference model of the QoS admission rules
+// =============================================================================
+
+package qos_arb_model_pkg;
+  import cou_pkg::*;
+
+  // ===========================================================================
+  // Inputs of one cycle
+  // ===========================================================================
+  typedef struct {
+    bit                 valid[NUM_REQS];
+    req_t               req[NUM_REQS];
+    qos_cfg_t           cfg;
+    bit                 admit_en;
+    bit                 train;
+    bit [NUM_BANKS-1:0] col_pending;
+    bit [NUM_VBAS-1:0]  row_pending;
+    bit                 rd_retire;
+    int                 rd_retire_src;
+    bit                 wr_retire;
+    int                 wr_retire_src;
+    bit                 row_retire;
+    bit                 row_retire_write;
+  } arb_in_t;
+
+  // ===========================================================================
+  // Model
+  // ===========================================================================
+  class qos_arb_model;
+    localparam int ROW_COST = 64;
+    localparam int ROW_QUEUE = 4;
+    localparam int DEFICIT_MIN = -65536;
+    localparam int AGE_MAX = 8191;
+
+    // State
+    int deficit[NUM_REQS];
+    int last_refill[NUM_REQS];
+    int turn;
+    int age[NUM_REQS];
+    bit claim_valid[NUM_REQS];
+    bit claim_row[NUM_REQS];
+    int claim_bank[NUM_REQS];
+    int rd_used[NUM_REQS];
+    int wr_used[NUM_REQS];
+    int row_rd_used;
+    int row_wr_used;
+    bit last_adm;
+    bit last_adm_row;
+    int last_adm_bank;
+
+    // Reservation flags and the age flag are registered in the design, so
+    // they follow the configuration of the previous cycle. The first cycle
+    // after reset sees no column space.
+    bit fresh;
+    int prev_resv_rd[NUM_REQS];
+    int prev_resv_wr[NUM_REQS];
+    int prev_age_cap;
+
+    // Per-cycle decisions, kept for the testbench checks
+    bit refill;
+    bit round_pick;
+    bit aged[NUM_REQS];
+    bit eligible[NUM_REQS];
+    bit excluded[NUM_REQS];
+    bit claim_held[NUM_REQS];
+    bit space_ok[NUM_REQS];
+    bit weighted[NUM_REQS];
+    int expected;
+    int charged[NUM_REQS];
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      for (int r = 0; r < NUM_REQS; r++) begin
+        deficit[r]     = 0;
+        last_refill[r] = 0;
+        age[r]         = 0;
+        claim_valid[r] = 0;
+        claim_row[r]   = 0;
+        claim_bank[r]  = 0;
+        rd_used[r]     = 0;
+        wr_used[r]     = 0;
+        charged[r]     = 0;
+      end
+      foreach (prev_resv_rd[r]) begin
+        prev_resv_rd[r] = 0;
+        prev_resv_wr[r] = 0;
+      end
+      prev_age_cap = 0;
+      fresh        = 1;
+      turn         = 0;
+      row_rd_used  = 0;
+      row_wr_used  = 0;
+      last_adm     = 0;
+    endfunction
+
+    static function int vba_of(int bank);
+      return ((bank >> 3) << 2) | (bank & 3);
+    endfunction
+
+    static function int bank_a(int vba);
+      return ((vba >> 2) << 3) | (vba & 3);
+    endfunction
+
+    // Column or row work of the other path, including the last admission
+    function bit col_busy(arb_in_t in, int bank);
+      return in.col_pending[bank] || (last_adm && !last_adm_row && (last_adm_bank == bank));
+    endfunction
+
+    function bit row_busy(arb_in_t in, int vba);
+      return in.row_pending[vba] || (last_adm && last_adm_row && (vba_of(last_adm_bank) == vba));
+    endfunction
+
+    function bit col_claimed(arb_in_t in, int bank);
+      for (int r = 0; r < NUM_REQS; r++) begin
+        if (claim_valid[r] && !claim_row[r] && (claim_bank[r] == bank)
+            && !(in.train && (r != MAINT_REQ))) begin
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function bit row_claimed(arb_in_t in, int vba);
+      for (int r = 0; r < NUM_REQS; r++) begin
+        if (claim_valid[r] && claim_row[r] && (vba_of(
+                claim_bank[r]
+            ) == vba) && !(in.train && (r != MAINT_REQ))) begin
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // Reservation rule for one column queue
+    static function bit may_take(int used[NUM_REQS], int resv[NUM_REQS], int total, int r);
+      int in_use;
+      int others;
+      in_use = 0;
+      others = 0;
+      foreach (used[x]) in_use += used[x];
+      foreach (used[x]) if (x != r && resv[x] > used[x]) others += resv[x] - used[x];
+      if (total - in_use == 0) return 0;
+      if (used[r] < resv[r]) return 1;
+      return (total - in_use) > others;
+    endfunction
+
+    function int cost_of(req_t q);
+      return q.row ? ROW_COST : 1;
+    endfunction
+
+    function int kind_of(req_t q);
+      return {q.row, q.write};
+    endfunction
+
+    // =========================================================================
+    // Expected grant of this cycle, -1 for none
+    // =========================================================================
+    function int evaluate(arb_in_t in);
+      int resv_rd[NUM_REQS];
+      int resv_wr[NUM_REQS];
+      bit able[NUM_REQS];
+      bit ready[NUM_REQS];
+      bit in_use[NUM_REQS];
+      bit own_resv[NUM_REQS];
+      bit cand[NUM_REQS];
+      bit any_aged;
+      bit any_ready;
+      bit any_weighted_eligible;
+      bit turn_wait;
+      int sum_rd;
+      int sum_wr;
+
+      foreach (resv_rd[r]) begin
+        resv_rd[r] = prev_resv_rd[r];
+        resv_wr[r] = prev_resv_wr[r];
+      end
+      sum_rd = 0;
+      sum_wr = 0;
+      foreach (rd_used[r]) sum_rd += rd_used[r];
+      foreach (wr_used[r]) sum_wr += wr_used[r];
+
+      any_aged = 0;
+      any_ready = 0;
+      any_weighted_eligible = 0;
+      for (int r = 0; r < NUM_REQS; r++) begin
+        req_t q;
+        bit   stopped;
+        int   vba;
+        q       = in.req[r];
+        vba     = vba_of(q.bank);
+        stopped = !in.admit_en || (in.train && (r != MAINT_REQ));
+        if (q.row) begin
+          excluded[r]   = col_busy(in, bank_a(vba)) || col_busy(in, bank_a(vba) + 4);
+          claim_held[r] = col_claimed(in, bank_a(vba)) || col_claimed(in, bank_a(vba) + 4);
+        end else begin
+          excluded[r]   = row_busy(in, vba);
+          claim_held[r] = row_claimed(in, vba);
+        end
+        case (kind_of(
+            q
+        ))
+          0: begin
+            space_ok[r] = !fresh && may_take(rd_used, resv_rd, RD_ENTRIES, r);
+            in_use[r]   = sum_rd != 0;
+            own_resv[r] = !fresh && rd_used[r] < resv_rd[r] && sum_rd < RD_ENTRIES;
+          end
+          1: begin
+            space_ok[r] = !fresh && may_take(wr_used, resv_wr, WR_ENTRIES, r);
+            in_use[r]   = sum_wr != 0;
+            own_resv[r] = !fresh && wr_used[r] < resv_wr[r] && sum_wr < WR_ENTRIES;
+          end
+          2: begin
+            space_ok[r] = row_rd_used < ROW_QUEUE;
+            in_use[r]   = row_rd_used != 0;
+            own_resv[r] = 0;
+          end
+          default: begin
+            space_ok[r] = row_wr_used < ROW_QUEUE;
+            in_use[r]   = row_wr_used != 0;
+            own_resv[r] = 0;
+          end
+        endcase
+        weighted[r] = in.cfg.weight[r] != 0;
+        eligible[r] = in.valid[r] && !stopped && !excluded[r] && !claim_held[r];
+        able[r]     = eligible[r] && weighted[r] && (deficit[r] >= cost_of(q));
+        ready[r]    = able[r] && space_ok[r];
+        aged[r]     = (prev_age_cap != 0) && (age[r] > prev_age_cap);
+        if (eligible[r] && space_ok[r] && aged[r]) any_aged = 1;
+        if (ready[r]) any_ready = 1;
+        if (eligible[r] && weighted[r]) any_weighted_eligible = 1;
+      end
+
+      turn_wait  = able[turn] && !space_ok[turn] && in_use[turn];
+
+      round_pick = 0;
+      foreach (cand[r]) cand[r] = 0;
+      if (any_aged) begin
+        foreach (cand[r]) cand[r] = eligible[r] && space_ok[r] && aged[r];
+      end else if (turn_wait) begin
+        foreach (cand[r]) begin
+          cand[r] = ready[r] && ((kind_of(in.req[r]) != kind_of(in.req[turn])) || own_resv[r]);
+        end
+      end else if (any_ready) begin
+        foreach (cand[r]) cand[r] = ready[r];
+        round_pick = 1;
+      end else if (!any_weighted_eligible) begin
+        foreach (cand[r]) cand[r] = eligible[r] && space_ok[r] && !weighted[r];
+      end
+
+      expected = -1;
+      for (int i = 0; i < NUM_REQS; i++) begin
+        int r;
+        r = (turn + i) % NUM_REQS;
+        if (cand[r]) begin
+          expected = r;
+          break;
+        end
+      end
+
+      refill = 0;
+      if (any_weighted_eligible) begin
+        refill = 1;
+        foreach (able[r]) if (able[r]) refill = 0;
+      end
+      return expected;
+    endfunction
+
+    // =========================================================================
+    // State update with the grant that was made
+    // =========================================================================
+    function void update(arb_in_t in, int grant);
+      int placer;
+
+      // Deficits
+      for (int r = 0; r < NUM_REQS; r++) begin
+        if (in.cfg.weight[r] != 0) begin
+          if (grant == r) begin
+            deficit[r] -= cost_of(in.req[r]);
+            charged[r] += cost_of(in.req[r]);
+            if (deficit[r] < DEFICIT_MIN) deficit[r] = DEFICIT_MIN;
+          end
+          if (refill) begin
+            deficit[r] += last_refill[r];
+            if (deficit[r] > int'(in.cfg.deficit_cap)) deficit[r] = in.cfg.deficit_cap;
+          end
+        end
+        // Weight times quantum takes one cycle to reach the refill
+        last_refill[r] = int'(in.cfg.weight[r]) * int'(in.cfg.quantum);
+      end
+
+      if (round_pick && grant >= 0) turn = grant;
+
+      // Head age
+      for (int r = 0; r < NUM_REQS; r++) begin
+        if (!in.valid[r] || grant == r) age[r] = 0;
+        else if (age[r] < AGE_MAX) age[r]++;
+      end
+
+      // Claims
+      placer = -1;
+      for (int r = 0; r < NUM_REQS; r++) begin
+        bit stopped;
+        stopped = !in.admit_en || (in.train && (r != MAINT_REQ));
+        if (placer < 0 && in.valid[r] && !stopped && excluded[r] && !claim_held[r]
+            && !claim_valid[r]) begin
+          placer = r;
+        end
+      end
+      for (int r = 0; r < NUM_REQS; r++) begin
+        if (grant == r || !in.valid[r] || (in.train && (r != MAINT_REQ))) begin
+          claim_valid[r] = 0;
+        end else if (placer == r) begin
+          claim_valid[r] = 1;
+          claim_row[r]   = in.req[r].row;
+          claim_bank[r]  = in.req[r].bank;
+        end
+      end
+
+      // Credits
+      if (grant >= 0) begin
+        req_t q;
+        q = in.req[grant];
+        if (q.row && q.write) row_wr_used++;
+        else if (q.row) row_rd_used++;
+        else if (q.write) wr_used[grant]++;
+        else rd_used[grant]++;
+      end
+      if (in.rd_retire) rd_used[in.rd_retire_src]--;
+      if (in.wr_retire) wr_used[in.wr_retire_src]--;
+      if (in.row_retire && in.row_retire_write) row_wr_used--;
+      if (in.row_retire && !in.row_retire_write) row_rd_used--;
+
+      foreach (prev_resv_rd[r]) begin
+        prev_resv_rd[r] = in.cfg.resv_rd[r];
+        prev_resv_wr[r] = in.cfg.resv_wr[r];
+      end
+      prev_age_cap = in.cfg.age_cap;
+      fresh        = 0;
+
+      last_adm     = grant >= 0;
+      if (grant >= 0) begin
+        last_adm_row  = in.req[grant].row;
+        last_adm_bank = in.req[grant].bank;
+      end
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,822 @@
+// =============================================================================
+// tb_qos_arb.sv : unit testbench of the QoS admission arbiter
+// =============================================================================
+
+module tb_qos_arb;
+  import cou_pkg::*;
+  import qos_arb_model_pkg::*;
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+  localparam int WINDOW = 100_000;
+  localparam int ROW_SEQ = 64;
+  localparam int ROW_QUEUE = 4;
+  localparam int WATCHDOG = 2_000_000;
+  localparam real SHARE_TOL = 0.05;
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+  typedef struct {
+    int src;
+    bit row;
+    bit write;
+    int bank;
+    int admit;
+    int ready;
+  } entry_t;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic                     clk;
+  logic                     rst_n;
+  qos_cfg_t                 cfg;
+  logic                     admit_en;
+  logic                     train_active;
+  logic     [ NUM_REQS-1:0] req_valid;
+  req_t     [ NUM_REQS-1:0] req;
+  logic     [ NUM_REQS-1:0] req_grant;
+  logic                     adm_valid;
+  adm_t                     adm;
+  logic                     rd_retire_valid;
+  req_id_t                  rd_retire_src;
+  logic                     wr_retire_valid;
+  req_id_t                  wr_retire_src;
+  logic                     row_retire_valid;
+  logic                     row_retire_write;
+  logic     [NUM_BANKS-1:0] col_pending;
+  logic     [ NUM_VBAS-1:0] row_pending;
+
+  cou_qos_arb u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_cfg             (cfg),
+      .i_admit_en        (admit_en),
+      .i_train_active    (train_active),
+      .i_req_valid       (req_valid),
+      .i_req             (req),
+      .o_req_grant       (req_grant),
+      .o_adm_valid       (adm_valid),
+      .o_adm             (adm),
+      .i_rd_retire_valid (rd_retire_valid),
+      .i_rd_retire_src   (rd_retire_src),
+      .i_wr_retire_valid (wr_retire_valid),
+      .i_wr_retire_src   (wr_retire_src),
+      .i_row_retire_valid(row_retire_valid),
+      .i_row_retire_write(row_retire_write),
+      .i_col_pending     (col_pending),
+      .i_row_pending     (row_pending)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ===========================================================================
+  // Testbench state
+  // ===========================================================================
+  string        test_name;
+  qos_arb_model model;
+  arb_in_t      cur_in;
+  int           cycle;
+  bit           running;
+  int           errors;
+
+  // Values the stimulus sets for the next cycle
+  qos_cfg_t     cfg_next;
+  bit           admit_next;
+  bit           train_next;
+
+  // Sources
+  req_t         srcq           [NUM_REQS] [$];
+  int           head_since     [NUM_REQS];
+
+  // Back end
+  entry_t       rd_list        [       $];
+  entry_t       wr_list        [       $];
+  entry_t       row_list       [       $];
+  int           row_busy_until;
+  int           col_hold_min;
+  int           col_hold_max;
+  int           retire_pct;
+
+  // Measurements
+  longint       win_cost       [NUM_REQS];
+  int           win_start;
+  int           wait_max       [NUM_REQS];
+  int           last_wait      [NUM_REQS];
+  int           grants         [NUM_REQS];
+  int           aged_grants;
+  int           min_deficit    [NUM_REQS];
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  function automatic int vba_of(int bank);
+    return qos_arb_model::vba_of(bank);
+  endfunction
+
+  function automatic int bank_a(int vba);
+    return qos_arb_model::bank_a(vba);
+  endfunction
+
+  function automatic req_t make_req(bit row, bit write, int bank);
+    req_t q;
+    q          = '0;
+    q.row      = row;
+    q.write    = write;
+    q.bank     = bank_t'(row ? bank_a(vba_of(bank)) : bank);
+    q.row_addr = row_t'($urandom);
+    q.col      = col_t'($urandom);
+    q.slot     = wb_slot_t'($urandom);
+    q.burst    = burst_t'($urandom);
+    return q;
+  endfunction
+
+  function automatic void push(int r, bit row, bit write, int bank);
+    srcq[r].push_back(make_req(row, write, bank));
+  endfunction
+
+  function automatic void fail(string msg);
+    $error("[%0d] %s", cycle, msg);
+    errors++;
+  endfunction
+
+  function automatic void set_default_cfg();
+    cfg_next = '0;
+    for (int r = 0; r < NUM_REQS; r++) begin
+      cfg_next.weight[r]  = 8'd1;
+      cfg_next.resv_rd[r] = (r == MAINT_REQ) ? 6'd2 : 6'd8;
+      cfg_next.resv_wr[r] = (r == MAINT_REQ) ? 5'd2 : 5'd4;
+    end
+    cfg_next.quantum     = 8'd64;
+    cfg_next.deficit_cap = 16'd1024;
+    cfg_next.age_cap     = 12'd1024;
+  endfunction
+
+  function automatic void set_weights(int w0, int w1, int w2, int w3, int w4);
+    cfg_next.weight[0] = 8'(w0);
+    cfg_next.weight[1] = 8'(w1);
+    cfg_next.weight[2] = 8'(w2);
+    cfg_next.weight[3] = 8'(w3);
+    cfg_next.weight[4] = 8'(w4);
+  endfunction
+
+  function automatic void clear_window();
+    foreach (win_cost[r]) win_cost[r] = 0;
+    win_start = cycle;
+  endfunction
+
+  // Share of admitted data beats against the weight share, 5% relative
+  function automatic void check_shares(int w0, int w1, int w2, int w3, string label);
+    int     weights[4];
+    longint total;
+    int     wsum;
+    weights = '{w0, w1, w2, w3};
+    total   = 0;
+    wsum    = 0;
+    for (int r = 0; r < NUM_PORTS; r++) begin
+      if (weights[r] != 0) begin
+        total += win_cost[r];
+        wsum += weights[r];
+      end
+    end
+    for (int r = 0; r < NUM_PORTS; r++) begin
+      real share;
+      real target;
+      if (weights[r] == 0) continue;
+      share  = (total == 0) ? 0.0 : real'(win_cost[r]) / real'(total);
+      target = real'(weights[r]) / real'(wsum);
+      $display("  %s port %0d: %0d beats, share %6.4f, target %6.4f", label, r, win_cost[r], share,
+               target);
+      if ((share < target * (1.0 - SHARE_TOL)) || (share > target * (1.0 + SHARE_TOL))) begin
+        fail($sformatf("%s: port %0d share %6.4f outside 5%% of %6.4f", label, r, share, target));
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Back end
+  // ===========================================================================
+  function automatic void admit_entry(int src, req_t q);
+    entry_t e;
+    e.src   = src;
+    e.row   = q.row;
+    e.write = q.write;
+    e.bank  = q.bank;
+    e.admit = cycle;
+    if (q.row) begin
+      // Row sequences run one after another, ROW_SEQ cycles each
+      row_busy_until = ((row_busy_until > cycle) ? row_busy_until : cycle) + ROW_SEQ;
+      e.ready        = row_busy_until;
+      row_list.push_back(e);
+    end else begin
+      e.ready = cycle + col_hold_min + int'($urandom_range(col_hold_max - col_hold_min));
+      if (q.write) wr_list.push_back(e);
+      else rd_list.push_back(e);
+    end
+  endfunction
+
+  // Oldest entry ready by cycle n, at most one per list and cycle
+  function automatic int pick_retire(ref entry_t list[$], input int n);
+    int best;
+    best = -1;
+    foreach (list[i]) begin
+      if (list[i].ready <= n && (best < 0 || list[i].ready < list[best].ready)) begin
+        best = i;
+      end
+    end
+    return best;
+  endfunction
+
+  // ===========================================================================
+  // Independent checks of every admission
+  // ===========================================================================
+  function automatic void check_admission(int g, req_t q);
+    int vba;
+    int rd_in;
+    int wr_in;
+    int row_rd_in;
+    int row_wr_in;
+    vba = vba_of(q.bank);
+
+    // Exclusion against every entry outstanding, including last cycle's
+    if (q.row) begin
+      foreach (rd_list[i])
+      if (vba_of(rd_list[i].bank) == vba) fail("row admitted over column reads");
+      foreach (wr_list[i])
+      if (vba_of(wr_list[i].bank) == vba) fail("row admitted over column writes");
+    end else begin
+      foreach (row_list[i]) if (vba_of(row_list[i].bank) == vba) fail("column admitted over rows");
+    end
+
+    // Queue totals after this admission
+    rd_in     = rd_list.size() + ((!q.row && !q.write) ? 1 : 0);
+    wr_in     = wr_list.size() + ((!q.row && q.write) ? 1 : 0);
+    row_rd_in = 0;
+    row_wr_in = 0;
+    foreach (row_list[i]) begin
+      if (row_list[i].write) row_wr_in++;
+      else row_rd_in++;
+    end
+    if (q.row && q.write) row_wr_in++;
+    if (q.row && !q.write) row_rd_in++;
+    if (rd_in > RD_ENTRIES) fail("read queue overfilled");
+    if (wr_in > WR_ENTRIES) fail("write queue overfilled");
+    if (row_rd_in > ROW_QUEUE || row_wr_in > ROW_QUEUE) fail("row queue overfilled");
+
+    // Training admits only the maintenance requester
+    if (cur_in.train && g != MAINT_REQ) fail("client admitted during training");
+    if (!cur_in.admit_en) fail("admission while disabled");
+  endfunction
+
+  // Occupancy of one requester never cuts into others' unused reservations
+  function automatic void check_reservations();
+    int used[NUM_REQS];
+    int unused;
+    foreach (used[r]) used[r] = 0;
+    foreach (rd_list[i]) used[rd_list[i].src]++;
+    for (int r = 0; r < NUM_REQS; r++) begin
+      unused = 0;
+      for (int x = 0; x < NUM_REQS; x++) begin
+        if (x != r && int'(cfg.resv_rd[x]) > used[x]) unused += int'(cfg.resv_rd[x]) - used[x];
+      end
+      if (used[r] > int'(cfg.resv_rd[r]) && rd_list.size() + unused > RD_ENTRIES) begin
+        fail($sformatf("requester %0d holds %0d reads over others' reservations", r, used[r]));
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Stimulus per test
+  // ===========================================================================
+  // Traffic kinds of a saturated source
+  typedef enum int {
+    SRC_IDLE,
+    SRC_COL_RD,
+    SRC_COL_MIX,
+    SRC_ROW_RD,
+    SRC_ANY
+  } src_kind_e;
+
+  src_kind_e src_kind[NUM_REQS];
+  int        src_vba [NUM_REQS];
+
+  // Bank choice of a source without a fixed VBA
+  localparam int SRC_ANY_BANK = -1;
+  localparam int SRC_LOW_HALF = -2;
+  localparam int SRC_HIGH_HALF = -3;
+
+  function automatic void top_up();
+    for (int r = 0; r < NUM_REQS; r++) begin
+      while (srcq[r].size() < 3 && src_kind[r] != SRC_IDLE) begin
+        int bank;
+        if (src_vba[r] >= 0) bank = bank_a(src_vba[r]) + 4 * int'($urandom_range(1));
+        else if (src_vba[r] == SRC_LOW_HALF) bank = int'($urandom_range(7));
+        else if (src_vba[r] == SRC_HIGH_HALF) bank = int'($urandom_range(15, 8));
+        else bank = int'($urandom_range(NUM_BANKS - 1));
+        unique case (src_kind[r])
+          SRC_COL_RD:  push(r, 0, 0, bank);
+          SRC_COL_MIX: push(r, 0, $urandom_range(1), bank);
+          SRC_ROW_RD:  push(r, 1, 0, bank);
+          default:     push(r, $urandom_range(3) == 0, $urandom_range(1), bank);
+        endcase
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Cycle loop
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (!running) begin
+      drive(cur_in);
+    end else begin
+      int      g;
+      int      expected;
+      int      n;
+      arb_in_t nxt;
+
+      // Grant of the cycle that ends here
+      g = -1;
+      for (int r = 0; r < NUM_REQS; r++) if (req_grant[r]) g = r;
+      expected = model.evaluate(cur_in);
+      if (expected != g) begin
+        fail($sformatf(
+             "grant %0d, model expects %0d (turn %0d refill %0d)",
+             g,
+             expected,
+             model.turn,
+             model.refill
+             ));
+      end
+      if (adm_valid != (g >= 0)) fail("o_adm_valid disagrees with the grant");
+      if (g >= 0) begin
+        if (adm.src != req_id_t'(g)) fail("o_adm.src disagrees with the grant");
+        if (adm.req != cur_in.req[g]) fail("o_adm.req is not the granted head");
+        check_admission(g, cur_in.req[g]);
+        if (model.aged[g]) aged_grants++;
+      end
+      model.update(cur_in, g);
+      for (int r = 0; r < NUM_REQS; r++) begin
+        if (model.deficit[r] < min_deficit[r]) min_deficit[r] = model.deficit[r];
+      end
+
+      // Apply the grant
+      if (g >= 0) begin
+        req_t q;
+        q = srcq[g].pop_front();
+        admit_entry(g, q);
+        win_cost[g] += q.row ? ROW_SEQ : 1;
+        grants[g]++;
+        last_wait[g] = cycle - head_since[g];
+        if (last_wait[g] > wait_max[g]) wait_max[g] = last_wait[g];
+        head_since[g] = cycle + 1;
+      end
+      if (test_name != "random") check_reservations();
+      cycle++;
+      n = cycle;
+
+      // Test stimulus may change sources and configuration here
+      stimulus();
+      top_up();
+
+      // Retires of cycle n
+      nxt.rd_retire        = 0;
+      nxt.rd_retire_src    = 0;
+      nxt.wr_retire        = 0;
+      nxt.wr_retire_src    = 0;
+      nxt.row_retire       = 0;
+      nxt.row_retire_write = 0;
+      if ($urandom_range(99) < retire_pct) begin
+        int i;
+        i = pick_retire(rd_list, n);
+        if (i >= 0) begin
+          nxt.rd_retire     = 1;
+          nxt.rd_retire_src = rd_list[i].src;
+          rd_list.delete(i);
+        end
+        i = pick_retire(wr_list, n);
+        if (i >= 0) begin
+          nxt.wr_retire     = 1;
+          nxt.wr_retire_src = wr_list[i].src;
+          wr_list.delete(i);
+        end
+      end
+      begin
+        int i;
+        i = pick_retire(row_list, n);
+        if (i >= 0) begin
+          nxt.row_retire       = 1;
+          nxt.row_retire_write = row_list[i].write;
+          row_list.delete(i);
+        end
+      end
+
+      // Pending work shows two cycles after admission
+      nxt.col_pending = '0;
+      nxt.row_pending = '0;
+      foreach (rd_list[i]) if (rd_list[i].admit <= n - 2) nxt.col_pending[rd_list[i].bank] = 1;
+      foreach (wr_list[i]) if (wr_list[i].admit <= n - 2) nxt.col_pending[wr_list[i].bank] = 1;
+      foreach (row_list[i]) begin
+        if (row_list[i].admit <= n - 2) nxt.row_pending[vba_of(row_list[i].bank)] = 1;
+      end
+
+      // Heads
+      for (int r = 0; r < NUM_REQS; r++) begin
+        nxt.valid[r] = srcq[r].size() != 0;
+        nxt.req[r]   = nxt.valid[r] ? srcq[r][0] : '0;
+        if (!cur_in.valid[r] && nxt.valid[r] && !(g == r)) head_since[r] = n;
+        if (!nxt.valid[r]) head_since[r] = n + 1;
+      end
+      nxt.cfg      = cfg_next;
+      nxt.admit_en = admit_next;
+      nxt.train    = train_next;
+
+      cur_in       = nxt;
+      drive(nxt);
+
+      if (cycle > WATCHDOG) begin
+        $fatal(1, "cycle watchdog expired");
+      end
+    end
+  end
+
+  task automatic drive(arb_in_t x);
+    cfg              <= x.cfg;
+    admit_en         <= x.admit_en;
+    train_active     <= x.train;
+    rd_retire_valid  <= x.rd_retire;
+    rd_retire_src    <= req_id_t'(x.rd_retire_src);
+    wr_retire_valid  <= x.wr_retire;
+    wr_retire_src    <= req_id_t'(x.wr_retire_src);
+    row_retire_valid <= x.row_retire;
+    row_retire_write <= x.row_retire_write;
+    col_pending      <= x.col_pending;
+    row_pending      <= x.row_pending;
+    for (int r = 0; r < NUM_REQS; r++) begin
+      req_valid[r] <= x.valid[r];
+      req[r]       <= x.req[r];
+    end
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  // Phase state shared by the stimulus of each test
+  int phase;
+  int mark;
+  int probe_count;
+  int probe_wait_max;
+  int probe_src;
+  int probe_since;
+  bit probe_live;
+  int port0_peak;
+
+  // Column probe of one requester, measured from head to admission
+  function automatic void probe_check(int bound, string label);
+    if (probe_live && grants[probe_src] != mark) begin
+      probe_live = 0;
+      port0_peak = 0;
+      probe_count++;
+      if (last_wait[probe_src] > probe_wait_max) probe_wait_max = last_wait[probe_src];
+      if (last_wait[probe_src] > bound) begin
+        fail($sformatf("%s: probe waited %0d cycles, bound %0d", label, last_wait[probe_src], bound
+             ));
+      end
+    end
+  endfunction
+
+  function automatic void probe_start(int r, bit row, int bank);
+    probe_src  = r;
+    probe_live = 1;
+    mark       = grants[r];
+    push(r, row, 0, bank);
+  endfunction
+
+  function automatic void stimulus();
+    qos_cfg_t c;
+    c = cfg_next;
+
+    unique case (test_name)
+      // Four saturated column ports at 8/4/2/2 with the back end full
+      "shares", "age_charge": begin
+        if (cycle == 5000) clear_window();
+        if (cycle > 5000 && cycle - win_start == WINDOW) begin
+          check_shares(8, 4, 2, 2, $sformatf("window %0d", phase));
+          phase++;
+          clear_window();
+        end
+        if (phase == 3) begin
+          if (test_name == "age_charge") begin
+            bit negative;
+            negative = 0;
+            for (int r = 0; r < NUM_PORTS; r++) if (min_deficit[r] < 0) negative = 1;
+            $display("  aged admissions %0d, lowest deficits %0d %0d %0d %0d", aged_grants,
+                     min_deficit[0], min_deficit[1], min_deficit[2], min_deficit[3]);
+            if (aged_grants < 100) fail("age cap did not fire");
+            if (!negative) fail("aged admissions were not charged below zero");
+          end
+          finish_test();
+        end
+      end
+
+      // Row stream on port 0 beside column ports
+      "shares_mixed": begin
+        if (cycle == 5000) clear_window();
+        if (cycle > 5000 && cycle - win_start == WINDOW) begin
+          check_shares(8, 4, 2, 2, $sformatf("window %0d", phase));
+          phase++;
+          clear_window();
+        end
+        if (phase == 2) finish_test();
+      end
+
+      // Port 3 is background and gets service only by the age cap
+      "background": begin
+        if (cycle == 5000) begin
+          clear_window();
+          mark = grants[3];
+        end
+        if (cycle == 5000 + WINDOW) begin
+          int bg;
+          bg = grants[3] - mark;
+          $display("  background grants in window: %0d (age cap %0d)", bg, cfg.age_cap);
+          if (bg > WINDOW / (int'(cfg.age_cap) + 1) + 2)
+            fail("background port served beyond the age cap");
+          check_shares(8, 4, 2, 0, "weighted ports");
+          for (int r = 0; r < 3; r++) src_kind[r] = SRC_IDLE;
+          mark = grants[3];
+        end
+        if (cycle == 5000 + WINDOW + 5000) begin
+          $display("  background grants with weighted ports idle: %0d", grants[3] - mark);
+          if (grants[3] - mark < 2000) fail("background port not served while others idle");
+          finish_test();
+        end
+      end
+
+      // Sparse reads of port 1 beside a saturating port 0. Port 0 may fill
+      // the read queue only up to the others' reservations (64 - 3 x 8 - 2).
+      "reserve": begin
+        int held;
+        held = 0;
+        foreach (rd_list[i]) if (rd_list[i].src == 0) held++;
+        if (held > port0_peak) port0_peak = held;
+        probe_check(int'(cfg.age_cap) + 4, "reserved read");
+        if (!probe_live && srcq[1].size() == 0 && cycle % 200 == 0 && cycle > 2000) begin
+          probe_start(1, 0, $urandom_range(15));
+        end
+        if (cycle == 60_000) begin
+          $display("  reserved reads: %0d, longest wait %0d, port 0 peak reads %0d", probe_count,
+                   probe_wait_max, port0_peak);
+          if (probe_count < 50) fail("too few reserved reads measured");
+          if (port0_peak != RD_ENTRIES - 3 * 8 - 2)
+            fail("port 0 did not fill its share of the queue");
+          finish_test();
+        end
+      end
+
+      // Weights rewritten while every port has requests queued
+      "reweight": begin
+        if (cycle == 5000) clear_window();
+        if (cycle == 5000 + WINDOW) begin
+          check_shares(8, 4, 2, 2, "before rewrite");
+          c.weight[0]   = 8'd2;
+          c.weight[1]   = 8'd2;
+          c.weight[2]   = 8'd4;
+          c.weight[3]   = 8'd8;
+          c.deficit_cap = 16'd600;
+        end
+        if (cycle == 10_000 + WINDOW) clear_window();
+        if (cycle == 10_000 + 2 * WINDOW) begin
+          check_shares(2, 2, 4, 8, "after rewrite");
+          c.deficit_cap = 16'd200;
+        end
+
+        // A cap below weight x quantum limits each round to the cap
+        if (cycle == 15_000 + 2 * WINDOW) clear_window();
+        if (cycle == 15_000 + 3 * WINDOW) begin
+          check_shares(128, 128, 200, 200, "capped at 200");
+          finish_test();
+        end
+      end
+
+      // Column reads of port 1 and maintenance against a row stream on VBA 3
+      "excl_col_head": begin
+        probe_check(ROW_QUEUE * ROW_SEQ + 8, "column head behind rows");
+        if (!probe_live && cycle > 1000 && cycle % 700 == 0) begin
+          probe_start((probe_count % 2 == 0) ? 1 : MAINT_REQ, 0, bank_a(3) + 4 * (probe_count % 2));
+        end
+        if (cycle == 80_000) begin
+          $display("  column probes: %0d, longest wait %0d (bound %0d), rows admitted %0d",
+                   probe_count, probe_wait_max, ROW_QUEUE * ROW_SEQ + 8, grants[0]);
+          if (probe_count < 50) fail("too few column probes measured");
+          if (grants[0] < 500) fail("row stream did not continue");
+          finish_test();
+        end
+      end
+
+      // A row read of port 0 against column streams on both banks of VBA 5
+      "excl_row_head": begin
+        probe_check(col_hold_max + RD_ENTRIES + 8, "row head behind columns");
+        if (!probe_live && cycle > 1000 && cycle % 500 == 0) begin
+          probe_start(0, 1, bank_a(5));
+        end
+        if (cycle == 80_000) begin
+          $display("  row probes: %0d, longest wait %0d (bound %0d)", probe_count, probe_wait_max,
+                   col_hold_max + RD_ENTRIES + 8);
+          if (probe_count < 100) fail("too few row probes measured");
+          finish_test();
+        end
+      end
+
+      // A client row head has claimed VBA 7 when training starts
+      "train_claim": begin
+        if (cycle == 2000) begin
+          probe_start(0, 1, bank_a(7));
+        end
+        if (cycle == 2100) begin
+          if (!(model.claim_valid[0] && model.claim_row[0])) fail("row head placed no claim");
+          if (srcq[0].size() == 0) fail("row head was admitted before training");
+          train_next  = 1;
+          src_kind[1] = SRC_IDLE;
+          mark        = grants[MAINT_REQ];
+          push(MAINT_REQ, 0, 0, bank_a(7));
+        end
+        if (cycle >= 2102 && cycle < 2400 && cycle % 20 == 2) begin
+          // Each maintenance read to VBA 7 must go within a few cycles
+          if (srcq[MAINT_REQ].size() != 0) fail("maintenance read held by a dropped claim");
+          push(MAINT_REQ, 0, 0, bank_a(7) + 4 * (cycle % 40 == 2 ? 1 : 0));
+        end
+        if (cycle == 2400) begin
+          $display("  maintenance reads admitted in training: %0d, longest wait %0d",
+                   grants[MAINT_REQ] - mark, wait_max[MAINT_REQ]);
+          if (grants[MAINT_REQ] - mark < 16) fail("maintenance reads not admitted in training");
+          if (wait_max[MAINT_REQ] != 0) fail("maintenance read not admitted in its first cycle");
+          train_next = 0;
+        end
+        if (cycle == 2410) begin
+          if (!(model.claim_valid[0] && model.claim_row[0])) fail("claim not placed again");
+        end
+        if (cycle == 6000) begin
+          if (srcq[0].size() != 0) fail("row head never admitted after training");
+          finish_test();
+        end
+      end
+
+      // Everything random, checked against the model cycle by cycle
+      "random": begin
+        if (cycle % 1500 == 0) begin
+          for (int r = 0; r < NUM_REQS; r++) begin
+            c.weight[r]  = 8'($urandom_range(4) == 0 ? 0 : $urandom_range(1, 9));
+            c.resv_rd[r] = 6'($urandom_range(12));
+            c.resv_wr[r] = 5'($urandom_range(6));
+            src_kind[r]  = src_kind_e'($urandom_range(4));
+            src_vba[r]   = ($urandom_range(2) == 0) ? int'($urandom_range(7)) : -1;
+          end
+          c.quantum     = 8'($urandom_range(1, 96));
+          c.deficit_cap = 16'($urandom_range(64, 2000));
+          c.age_cap     = 12'($urandom_range(3) == 0 ? 0 : $urandom_range(8, 400));
+          col_hold_min  = $urandom_range(3, 10);
+          col_hold_max  = col_hold_min + $urandom_range(100);
+          retire_pct    = $urandom_range(30, 100);
+        end
+        if (cycle % 97 == 0) admit_next = ($urandom_range(9) != 0);
+        if (cycle % 1013 == 0) train_next = ($urandom_range(4) == 0);
+        if (cycle == 150_000) begin
+          $display("  grants: %0d %0d %0d %0d %0d, aged %0d", grants[0], grants[1], grants[2],
+                   grants[3], grants[4], aged_grants);
+          finish_test();
+        end
+      end
+
+      default: begin
+        $fatal(1, "unknown test %s", test_name);
+      end
+    endcase
+    cfg_next = c;
+  endfunction
+
+  // ===========================================================================
+  // Test setup and end
+  // ===========================================================================
+  function automatic void finish_test();
+    running = 0;
+    if (errors == 0) begin
+      $display("TEST PASSED: %s, %0d cycles", test_name, cycle);
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED: %s, %0d errors", test_name, errors);
+    end
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "shares";
+    model          = new();
+    errors         = 0;
+    cycle          = 0;
+    running        = 0;
+    phase          = 0;
+    probe_live     = 0;
+    probe_count    = 0;
+    probe_wait_max = 0;
+    row_busy_until = 0;
+    aged_grants    = 0;
+    col_hold_min   = 20;
+    col_hold_max   = 80;
+    retire_pct     = 90;
+    for (int r = 0; r < NUM_REQS; r++) begin
+      src_kind[r]    = SRC_IDLE;
+      src_vba[r]     = -1;
+      head_since[r]  = 0;
+      wait_max[r]    = 0;
+      last_wait[r]   = 0;
+      grants[r]      = 0;
+      min_deficit[r] = 0;
+      win_cost[r]    = 0;
+    end
+
+    // Inputs held during reset, driven by the cycle loop
+    rst_n                   = 1'b0;
+    cur_in.admit_en         = 1;
+    cur_in.train            = 0;
+    cur_in.col_pending      = '0;
+    cur_in.row_pending      = '0;
+    cur_in.rd_retire        = 0;
+    cur_in.rd_retire_src    = 0;
+    cur_in.wr_retire        = 0;
+    cur_in.wr_retire_src    = 0;
+    cur_in.row_retire       = 0;
+    cur_in.row_retire_write = 0;
+    for (int r = 0; r < NUM_REQS; r++) begin
+      cur_in.valid[r] = 0;
+      cur_in.req[r]   = '0;
+    end
+    set_default_cfg();
+    admit_next = 1;
+    train_next = 0;
+
+    // Per-test configuration
+    unique case (test_name)
+      "shares", "age_charge", "reweight": begin
+        set_weights(8, 4, 2, 2, 1);
+        for (int r = 0; r < NUM_PORTS; r++) src_kind[r] = SRC_COL_RD;
+      end
+      "shares_mixed": begin
+        set_weights(8, 4, 2, 2, 1);
+        src_kind[0] = SRC_ROW_RD;
+        src_vba[0]  = SRC_LOW_HALF;
+        for (int r = 1; r < NUM_PORTS; r++) begin
+          src_kind[r] = SRC_COL_MIX;
+          src_vba[r]  = SRC_HIGH_HALF;
+        end
+      end
+      "background": begin
+        set_weights(8, 4, 2, 0, 1);
+        for (int r = 0; r < NUM_PORTS; r++) src_kind[r] = SRC_COL_RD;
+      end
+      "reserve": begin
+        set_weights(8, 1, 1, 1, 1);
+        src_kind[0]  = SRC_COL_RD;
+        col_hold_min = 100;
+        col_hold_max = 200;
+      end
+      "excl_col_head": begin
+        src_kind[0] = SRC_ROW_RD;
+        src_vba[0]  = 3;
+        retire_pct  = 100;
+      end
+      "excl_row_head": begin
+        src_kind[1] = SRC_COL_RD;
+        src_vba[1]  = 5;
+        src_kind[2] = SRC_COL_RD;
+        src_vba[2]  = 5;
+      end
+      "train_claim": begin
+        src_kind[1]  = SRC_COL_RD;
+        src_vba[1]   = 7;
+        col_hold_min = 300;
+        col_hold_max = 400;
+      end
+      "random": begin
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    if (test_name == "age_charge") cfg_next.age_cap = 12'd40;
+    cur_in.cfg = cfg_next;
+    repeat (4) @(posedge clk);
+
+    // Leave reset with the first cycle's heads in place
+    @(negedge clk);
+    top_up();
+    for (int r = 0; r < NUM_REQS; r++) begin
+      cur_in.valid[r] = srcq[r].size() != 0;
+      cur_in.req[r]   = cur_in.valid[r] ? srcq[r][0] : '0;
+    end
+    @(posedge clk);
+    rst_n   <= 1'b1;
+    running <= 1'b1;
+  end
+
+endmodule
