@@ -1,0 +1,752 @@
+// =============================================================================
+// cou_col_sched.sv : FR-FCFS column scheduler of one pseudo-channel
+// =============================================================================
+
+module cou_col_sched
+  import cou_pkg::*;
+(
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input sched_cfg_t i_cfg,
+
+    // Admission
+    input logic i_adm_valid,
+    input adm_t i_adm,
+
+    // Entry release, credits back to the QoS arbiter
+    output logic                    o_rd_retire_valid,
+    output req_id_t                 o_rd_retire_src,
+    output logic                    o_wr_retire_valid,
+    output req_id_t                 o_wr_retire_src,
+    output logic    [NUM_BANKS-1:0] o_bank_pending,
+
+    // Banks wanted by the row path or refresh
+    input logic [NUM_BANKS-1:0] i_bank_need,
+
+    // Bank state and readiness from the tracker
+    input logic [ NUM_BANKS-1:0]                i_bank_open,
+    input row_t [ NUM_BANKS-1:0]                i_bank_row,
+    input logic [NUM_PHASES-1:0][NUM_BANKS-1:0] i_ready_act,
+    input logic [NUM_PHASES-1:0][NUM_BANKS-1:0] i_ready_pre,
+    input logic [NUM_PHASES-1:0][NUM_BANKS-1:0] i_ready_rd,
+    input logic [NUM_PHASES-1:0][NUM_BANKS-1:0] i_ready_wr,
+
+    // Command offers
+    output col_cmd_t o_col_cmd,
+    input  logic     i_col_grant,
+    output row_cmd_t o_row_cmd,
+    input  logic     i_row_grant,
+
+    // Read-modify-write read data merged and ready
+    input logic     i_rmw_done_valid,
+    input rmw_idx_t i_rmw_done_idx
+);
+
+  // ===========================================================================
+  // Local parameters and types
+  // ===========================================================================
+  // A bank is left alone for SETTLE_CYCLES after its ACT or PRE is granted,
+  // until the tracker's bank state and the registered hit flags catch up.
+  // tRCDRD and tRP are longer, so no command is delayed by it.
+  localparam int SETTLE_CYCLES = 4;
+  localparam int SETTLE_W = 3;
+  localparam int BATCH_CYCLES = 8;
+  localparam int BATCH_W = 4;
+  localparam int RMW_HOLD_CYCLES = 16;
+
+  typedef enum logic {
+    DIR_READ  = 1'b0,
+    DIR_WRITE = 1'b1
+  } dir_e;
+
+  // ===========================================================================
+  // Signals
+  // ===========================================================================
+  // Admission stage
+  logic                                        adm_valid_r;
+  adm_t                                        adm_r;
+  logic                                        rd_alloc;
+  logic                                        wr_alloc;
+
+  // Read queue
+  logic       [RD_ENTRIES-1:0]                 rd_match;
+  logic                                        rd_full;
+  logic       [RD_ENTRIES-1:0]                 rd_valid;
+  bank_t      [RD_ENTRIES-1:0]                 rd_bank;
+  row_t       [RD_ENTRIES-1:0]                 rd_row;
+  col_t       [RD_ENTRIES-1:0]                 rd_col;
+  req_id_t    [RD_ENTRIES-1:0]                 rd_src;
+  rb_slot_t   [RD_ENTRIES-1:0]                 rd_slot;
+  logic       [RD_ENTRIES-1:0]                 rd_probe;
+  logic       [RD_ENTRIES-1:0]                 rd_hit;
+  logic       [RD_ENTRIES-1:0]                 rd_elig;
+  logic       [RD_ENTRIES-1:0]                 rd_live_hit;
+  logic       [RD_ENTRIES-1:0]                 rd_first_hit;
+  logic       [RD_ENTRIES-1:0]                 rd_first;
+  logic       [RD_ENTRIES-1:0][RD_ENTRIES-1:0] rd_older;
+  logic       [WR_ENTRIES-1:0]                 rd_wait_on_wr;
+  logic       [ NUM_BANKS-1:0]                 rd_bank_valid;
+
+  // Write queue
+  logic       [WR_ENTRIES-1:0]                 wr_match;
+  logic                                        wr_full;
+  logic       [  WR_ENTRY_W:0]                 wr_count;
+  logic       [WR_ENTRIES-1:0]                 wr_valid;
+  bank_t      [WR_ENTRIES-1:0]                 wr_bank;
+  row_t       [WR_ENTRIES-1:0]                 wr_row;
+  col_t       [WR_ENTRIES-1:0]                 wr_col;
+  req_id_t    [WR_ENTRIES-1:0]                 wr_src;
+  wb_slot_t   [WR_ENTRIES-1:0]                 wr_slot;
+  word_mask_t [WR_ENTRIES-1:0]                 wr_word_en;
+  logic       [WR_ENTRIES-1:0]                 wr_probe;
+  logic       [WR_ENTRIES-1:0]                 wr_rmw_read;
+  logic       [WR_ENTRIES-1:0]                 wr_merge;
+  rmw_idx_t   [WR_ENTRIES-1:0]                 wr_rmw_idx;
+  logic       [WR_ENTRIES-1:0]                 wr_hit;
+  logic       [WR_ENTRIES-1:0]                 wr_elig;
+  logic       [WR_ENTRIES-1:0]                 wr_live_hit;
+  logic       [WR_ENTRIES-1:0]                 wr_first_hit;
+  logic       [WR_ENTRIES-1:0]                 wr_first;
+  logic       [WR_ENTRIES-1:0][WR_ENTRIES-1:0] wr_older;
+  logic       [WR_ENTRIES-1:0]                 wr_urgent;
+  logic       [ NUM_BANKS-1:0]                 wr_bank_valid;
+
+  // Merge index pool
+  logic                                        rmw_free_any;
+  rmw_idx_t                                    rmw_free_idx;
+  logic                                        merge_valid;
+  wr_entry_t                                   merge_entry;
+
+  // Bank state
+  logic       [ NUM_BANKS-1:0]                 open_r;
+  logic       [ NUM_BANKS-1:0]                 need_r;
+  logic       [ NUM_BANKS-1:0][  SETTLE_W-1:0] settle_r;
+  logic       [ NUM_BANKS-1:0][  HITCAP_W-1:0] hit_count_r;
+  logic       [ NUM_BANKS-1:0]                 miss_wait_r;
+  logic       [ NUM_BANKS-1:0]                 capped;
+  logic       [ NUM_BANKS-1:0]                 blocked;
+  logic       [ NUM_BANKS-1:0]                 settled;
+
+  // Stage 1
+  logic       [ NUM_BANKS-1:0]                 rd_elig_bank;
+  logic       [ NUM_BANKS-1:0]                 wr_elig_bank;
+  logic       [ NUM_BANKS-1:0]                 live_hit_bank;
+  logic       [ NUM_BANKS-1:0]                 use_rd;
+  logic       [ NUM_BANKS-1:0]                 row_req_nxt;
+  logic       [ NUM_BANKS-1:0]                 row_act_nxt;
+  logic       [ NUM_BANKS-1:0]                 row_need_nxt;
+  logic       [ NUM_BANKS-1:0]                 miss_wait_nxt;
+  logic       [ NUM_BANKS-1:0]                 rd_miss_bank;
+  logic       [ NUM_BANKS-1:0][RD_ENTRIES-1:0] rd_in_bank;
+  logic       [ NUM_BANKS-1:0][WR_ENTRIES-1:0] wr_in_bank;
+  logic       [ NUM_BANKS-1:0]                 row_above;
+  logic       [ NUM_BANKS-1:0]                 row_pool;
+  logic       [ NUM_BANKS-1:0]                 row_prefix;
+  logic       [ NUM_BANKS-1:0]                 row_new_oh;
+  logic       [ NUM_BANKS-1:0]                 wr_miss_bank;
+  logic       [RD_ENTRIES-1:0]                 rd_pick_nxt;
+  logic       [WR_ENTRIES-1:0]                 wr_pick_nxt;
+  logic       [RD_ENTRIES-1:0]                 act_rd_nxt;
+  logic       [WR_ENTRIES-1:0]                 act_wr_nxt;
+  logic                                        rd_issuable_nxt;
+  logic                                        wr_issuable_nxt;
+  logic                                        wr_urgent_nxt;
+
+  logic       [RD_ENTRIES-1:0]                 rd_pick_r;
+  logic       [WR_ENTRIES-1:0]                 wr_pick_r;
+  logic       [RD_ENTRIES-1:0]                 act_rd_r;
+  logic       [WR_ENTRIES-1:0]                 act_wr_r;
+  logic       [ NUM_BANKS-1:0]                 row_req_r;
+  logic       [ NUM_BANKS-1:0]                 row_act_r;
+  logic       [ NUM_BANKS-1:0]                 row_need_r;
+  logic                                        rd_issuable_r;
+  logic                                        wr_issuable_r;
+  logic                                        wr_urgent_r;
+
+  // Direction
+  dir_e                                        dir_r;
+  dir_e                                        dir_now;
+  logic       [   BATCH_W-1:0]                 batch_r;
+  logic                                        drain_r;
+  logic                                        wr_pref;
+  logic                                        batch_done;
+
+  // Stage 2
+  logic       [ NUM_BANKS-1:0]                 ready_act_any;
+  logic       [ NUM_BANKS-1:0]                 ready_pre_any;
+  logic       [ NUM_BANKS-1:0]                 ready_rd_any;
+  logic       [ NUM_BANKS-1:0]                 ready_wr_any;
+  logic       [ NUM_BANKS-1:0]                 col_bank_free;
+  logic       [RD_ENTRIES-1:0]                 rd_sel;
+  logic       [WR_ENTRIES-1:0]                 wr_sel;
+  logic                                        col_new_valid;
+  col_cmd_t                                    col_new;
+  logic                                        col_new_rmw;
+  wr_entry_t                                   wr_sel_idx;
+  logic       [ NUM_BANKS-1:0]                 row_ok;
+  logic       [ NUM_BANKS-1:0]                 row_cand;
+  logic                                        row_new_valid;
+  bank_t                                       row_new_bank;
+  row_t                                        act_row;
+  row_cmd_t                                    row_new;
+
+  // Offers and grants
+  col_cmd_t                                    col_offer_r;
+  logic                                        off_write_r;
+  logic                                        off_rmw_r;
+  logic       [RD_ENTRIES-1:0]                 off_rd_oh_r;
+  logic       [WR_ENTRIES-1:0]                 off_wr_oh_r;
+  wr_entry_t                                   off_wr_idx_r;
+  row_cmd_t                                    row_offer_r;
+  bank_t                                       rr_r;
+  logic                                        col_granted;
+  logic                                        row_granted;
+  logic       [RD_ENTRIES-1:0]                 rd_issue;
+  logic       [WR_ENTRIES-1:0]                 wr_issue;
+  logic       [WR_ENTRIES-1:0]                 rmw_issue;
+
+  // Retire
+  logic                                        rd_retire_r;
+  req_id_t                                     rd_retire_src_r;
+  logic                                        wr_retire_r;
+  req_id_t                                     wr_retire_src_r;
+
+  // ===========================================================================
+  // Admission stage
+  // ===========================================================================
+  // The admitted request is registered before it is compared with the
+  // queues, so the block compare starts from flops.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      adm_valid_r <= 1'b0;
+    end else begin
+      adm_valid_r <= i_adm_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_adm_valid) begin
+      adm_r <= i_adm;
+    end
+  end
+
+  assign rd_alloc = adm_valid_r && !adm_r.req.write;
+  assign wr_alloc = adm_valid_r && adm_r.req.write;
+
+  // ===========================================================================
+  // Entry queues
+  // ===========================================================================
+  cou_col_sched_rdq u_rdq (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_alloc_valid(rd_alloc),
+      .i_adm        (adm_r),
+      .o_full       (rd_full),
+      .o_match      (rd_match),
+      .i_wr_match   (wr_match),
+      .i_issue      (rd_issue),
+      .i_wr_issue   (wr_issue),
+      .i_offered    (off_rd_oh_r),
+      .i_bank_open  (i_bank_open),
+      .i_bank_row   (i_bank_row),
+      .o_valid      (rd_valid),
+      .o_bank       (rd_bank),
+      .o_row        (rd_row),
+      .o_col        (rd_col),
+      .o_src        (rd_src),
+      .o_slot       (rd_slot),
+      .o_probe      (rd_probe),
+      .o_hit        (rd_hit),
+      .o_elig       (rd_elig),
+      .o_live_hit   (rd_live_hit),
+      .o_first_hit  (rd_first_hit),
+      .o_first      (rd_first),
+      .o_older      (rd_older),
+      .o_wait_on_wr (rd_wait_on_wr),
+      .o_bank_valid (rd_bank_valid)
+  );
+
+  cou_col_sched_wrq u_wrq (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_age_cap      (i_cfg.wr_age_cap),
+      .i_alloc_valid  (wr_alloc),
+      .i_adm          (adm_r),
+      .o_full         (wr_full),
+      .o_count        (wr_count),
+      .o_match        (wr_match),
+      .i_rd_match     (rd_match),
+      .i_issue        (wr_issue),
+      .i_rmw_issue    (rmw_issue),
+      .i_rmw_idx      (col_offer_r.rtag.rmw),
+      .i_rd_issue     (rd_issue),
+      .i_offered      (off_wr_oh_r),
+      .i_rmw_avail    (rmw_free_any),
+      .i_merge_valid  (merge_valid),
+      .i_merge_entry  (merge_entry),
+      .i_bank_open    (i_bank_open),
+      .i_bank_row     (i_bank_row),
+      .i_bank_need    (need_r),
+      .i_rd_wait_on_wr(rd_wait_on_wr),
+      .o_valid        (wr_valid),
+      .o_bank         (wr_bank),
+      .o_row          (wr_row),
+      .o_col          (wr_col),
+      .o_src          (wr_src),
+      .o_slot         (wr_slot),
+      .o_word_en      (wr_word_en),
+      .o_probe        (wr_probe),
+      .o_rmw_read     (wr_rmw_read),
+      .o_merge        (wr_merge),
+      .o_rmw_idx      (wr_rmw_idx),
+      .o_hit          (wr_hit),
+      .o_elig         (wr_elig),
+      .o_live_hit     (wr_live_hit),
+      .o_first_hit    (wr_first_hit),
+      .o_first        (wr_first),
+      .o_older        (wr_older),
+      .o_urgent       (wr_urgent),
+      .o_bank_valid   (wr_bank_valid)
+  );
+
+  cou_col_sched_rmw #(
+      .HOLD_CYCLES(RMW_HOLD_CYCLES)
+  ) u_rmw (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_alloc_valid  (|rmw_issue),
+      .i_alloc_idx    (col_offer_r.rtag.rmw),
+      .i_alloc_entry  (off_wr_idx_r),
+      .i_done_valid   (i_rmw_done_valid),
+      .i_done_idx     (i_rmw_done_idx),
+      .i_release_valid((|wr_issue) && col_offer_r.wtag.merge),
+      .i_release_idx  (col_offer_r.wtag.rmw),
+      .i_reserve_valid(col_offer_r.valid && off_rmw_r),
+      .i_reserve_idx  (col_offer_r.rtag.rmw),
+      .o_free_any     (rmw_free_any),
+      .o_free_idx     (rmw_free_idx),
+      .o_done_valid   (merge_valid),
+      .o_done_entry   (merge_entry)
+  );
+
+  // ===========================================================================
+  // Bank state
+  // ===========================================================================
+  // Registered with the queues' hit flags, so stage 1 sees one snapshot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= '0;
+      need_r <= '0;
+    end else begin
+      open_r <= i_bank_open;
+      need_r <= i_bank_need;
+    end
+  end
+
+  // Settle window and hit run per bank
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r    <= '0;
+      hit_count_r <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (row_granted && (row_offer_r.bank == bank_t'(b))) begin
+          settle_r[b]    <= SETTLE_W'(SETTLE_CYCLES);
+          hit_count_r[b] <= '0;
+        end else begin
+          if (settle_r[b] != '0) begin
+            settle_r[b] <= settle_r[b] - SETTLE_W'(1);
+          end
+          if (col_granted && (col_offer_r.bank == bank_t'(b)) && miss_wait_r[b]
+              && (hit_count_r[b] != '1)) begin
+            hit_count_r[b] <= hit_count_r[b] + HITCAP_W'(1);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      settled[b] = (settle_r[b] == '0);
+      capped[b]  = miss_wait_r[b] && (hit_count_r[b] >= i_cfg.hit_cap);
+      blocked[b] = need_r[b] || capped[b];
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: one candidate per bank and direction
+  // ===========================================================================
+  // Per-bank summaries, as reductions over bank membership
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int e = 0; e < RD_ENTRIES; e++) begin
+        rd_in_bank[b][e] = (rd_bank[e] == bank_t'(b));
+      end
+      for (int j = 0; j < WR_ENTRIES; j++) begin
+        wr_in_bank[b][j] = (wr_bank[j] == bank_t'(b));
+      end
+      rd_elig_bank[b]  = |(rd_elig & rd_in_bank[b]);
+      wr_elig_bank[b]  = |(wr_elig & wr_in_bank[b]);
+      live_hit_bank[b] = |(rd_live_hit & rd_in_bank[b]) || |(wr_live_hit & wr_in_bank[b]);
+      rd_miss_bank[b]  = |(rd_first & ~rd_hit & rd_in_bank[b]);
+      wr_miss_bank[b]  = |(wr_first & ~wr_hit & wr_in_bank[b]);
+    end
+  end
+
+  // Row command per bank. A needed or capped bank is precharged whatever
+  // hits it holds. Otherwise an open bank is closed only when no live hit
+  // remains and a miss waits, and a closed bank is opened for the oldest
+  // entry of the current direction.
+  //
+  // The hit run is capped only for a miss in the direction the next ACT
+  // serves. Counting the other direction too would let a cap of zero close
+  // and reopen the same row for ever.
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      use_rd[b]        = rd_elig_bank[b] && ((dir_r == DIR_READ) || !wr_elig_bank[b]);
+      miss_wait_nxt[b] = open_r[b] && (use_rd[b] ? rd_miss_bank[b] : wr_miss_bank[b]);
+      row_need_nxt[b]  = need_r[b] && open_r[b];
+      if (blocked[b]) begin
+        row_req_nxt[b] = open_r[b];
+        row_act_nxt[b] = 1'b0;
+      end else if (open_r[b]) begin
+        row_req_nxt[b] = !live_hit_bank[b] && (rd_elig_bank[b] || wr_elig_bank[b]);
+        row_act_nxt[b] = 1'b0;
+      end else begin
+        row_req_nxt[b] = rd_elig_bank[b] || wr_elig_bank[b];
+        row_act_nxt[b] = 1'b1;
+      end
+    end
+  end
+
+  // Column picks and activate targets
+  always_comb begin
+    for (int e = 0; e < RD_ENTRIES; e++) begin
+      rd_pick_nxt[e] = rd_first_hit[e] && !blocked[rd_bank[e]];
+      act_rd_nxt[e]  = rd_first[e] && row_req_nxt[rd_bank[e]] && row_act_nxt[rd_bank[e]]
+                     && use_rd[rd_bank[e]];
+    end
+    for (int j = 0; j < WR_ENTRIES; j++) begin
+      wr_pick_nxt[j] = wr_first_hit[j] && !blocked[wr_bank[j]];
+      act_wr_nxt[j]  = wr_first[j] && row_req_nxt[wr_bank[j]] && row_act_nxt[wr_bank[j]]
+                     && !use_rd[wr_bank[j]];
+    end
+  end
+
+  // A direction is issuable when it has a hit to serve or a bank whose row
+  // command serves it. The mode falls back on this to avoid a deadlock.
+  assign rd_issuable_nxt = (|rd_pick_nxt) || (|(rd_elig_bank & row_req_nxt));
+  assign wr_issuable_nxt = (|wr_pick_nxt) || (|(wr_elig_bank & row_req_nxt));
+  assign wr_urgent_nxt   = |(wr_urgent & wr_elig);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_pick_r     <= '0;
+      wr_pick_r     <= '0;
+      act_rd_r      <= '0;
+      act_wr_r      <= '0;
+      row_req_r     <= '0;
+      row_act_r     <= '0;
+      row_need_r    <= '0;
+      miss_wait_r   <= '0;
+      rd_issuable_r <= 1'b0;
+      wr_issuable_r <= 1'b0;
+      wr_urgent_r   <= 1'b0;
+    end else begin
+      rd_pick_r     <= rd_pick_nxt;
+      wr_pick_r     <= wr_pick_nxt;
+      act_rd_r      <= act_rd_nxt;
+      act_wr_r      <= act_wr_nxt;
+      row_req_r     <= row_req_nxt;
+      row_act_r     <= row_act_nxt;
+      row_need_r    <= row_need_nxt;
+      miss_wait_r   <= miss_wait_nxt;
+      rd_issuable_r <= rd_issuable_nxt;
+      wr_issuable_r <= wr_issuable_nxt;
+      wr_urgent_r   <= wr_urgent_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Direction
+  // ===========================================================================
+  // Writes drain from the high watermark down to the low one and whenever an
+  // urgent write is eligible. A direction is kept for BATCH_CYCLES before a
+  // preference can turn it, unless it has nothing left to issue.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_r <= 1'b0;
+    end else if (wr_count >= (WR_ENTRY_W + 1)'(i_cfg.wr_high)) begin
+      drain_r <= 1'b1;
+    end else if (wr_count <= (WR_ENTRY_W + 1)'(i_cfg.wr_low)) begin
+      drain_r <= 1'b0;
+    end
+  end
+
+  assign wr_pref    = drain_r || wr_urgent_r;
+  assign batch_done = (batch_r == BATCH_W'(BATCH_CYCLES));
+
+  always_comb begin
+    dir_now = dir_r;
+    if (dir_r == DIR_READ) begin
+      if (wr_issuable_r && ((wr_pref && batch_done) || !rd_issuable_r)) begin
+        dir_now = DIR_WRITE;
+      end
+    end else begin
+      if (rd_issuable_r && ((!wr_pref && batch_done) || !wr_issuable_r)) begin
+        dir_now = DIR_READ;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dir_r   <= DIR_READ;
+      batch_r <= '0;
+    end else begin
+      dir_r <= dir_now;
+      if (dir_now != dir_r) begin
+        batch_r <= '0;
+      end else if (!batch_done) begin
+        batch_r <= batch_r + BATCH_W'(1);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: pick across banks among ready candidates
+  // ===========================================================================
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      ready_act_any[b] = |{i_ready_act[1][b], i_ready_act[0][b]};
+      ready_pre_any[b] = |{i_ready_pre[1][b], i_ready_pre[0][b]};
+      ready_rd_any[b] = |{i_ready_rd[1][b], i_ready_rd[0][b]};
+      ready_wr_any[b] = |{i_ready_wr[1][b], i_ready_wr[0][b]};
+      col_bank_free[b] = settled[b] && !need_r[b]
+                       && !(row_offer_r.valid && (row_offer_r.bank == bank_t'(b)));
+    end
+  end
+
+  // Column offer
+  cou_col_sched_offer u_offer (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_dir_write   (dir_now == DIR_WRITE),
+      .i_rd_pick     (rd_pick_r),
+      .i_rd_valid    (rd_valid),
+      .i_rd_offered  (off_rd_oh_r),
+      .i_rd_bank     (rd_bank),
+      .i_rd_row      (rd_row),
+      .i_rd_col      (rd_col),
+      .i_rd_src      (rd_src),
+      .i_rd_slot     (rd_slot),
+      .i_rd_probe    (rd_probe),
+      .i_rd_older    (rd_older),
+      .i_wr_pick     (wr_pick_r),
+      .i_wr_valid    (wr_valid),
+      .i_wr_offered  (off_wr_oh_r),
+      .i_wr_bank     (wr_bank),
+      .i_wr_row      (wr_row),
+      .i_wr_col      (wr_col),
+      .i_wr_src      (wr_src),
+      .i_wr_slot     (wr_slot),
+      .i_wr_word_en  (wr_word_en),
+      .i_wr_probe    (wr_probe),
+      .i_wr_rmw_read (wr_rmw_read),
+      .i_wr_merge    (wr_merge),
+      .i_wr_rmw_idx  (wr_rmw_idx),
+      .i_wr_older    (wr_older),
+      .i_ready_rd    (ready_rd_any),
+      .i_ready_wr    (ready_wr_any),
+      .i_bank_free   (col_bank_free),
+      .i_rmw_free_any(rmw_free_any),
+      .i_rmw_free_idx(rmw_free_idx),
+      .o_valid       (col_new_valid),
+      .o_cmd         (col_new),
+      .o_rmw         (col_new_rmw),
+      .o_rd_sel      (rd_sel),
+      .o_wr_sel      (wr_sel),
+      .o_wr_sel_idx  (wr_sel_idx)
+  );
+
+  // Row candidates. A bank with a column offer in flight gets no row
+  // command, and refresh or row-path precharges go first.
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      row_ok[b] = row_req_r[b] && settled[b]
+                && (row_act_r[b] ? (ready_act_any[b] && !need_r[b]) : ready_pre_any[b])
+                && !(row_offer_r.valid && (row_offer_r.bank == bank_t'(b)))
+                && !(col_offer_r.valid && (col_offer_r.bank == bank_t'(b)));
+    end
+    row_cand = (|(row_ok & row_need_r)) ? (row_ok & row_need_r) : row_ok;
+  end
+
+  // Round robin from rr_r: the lowest candidate at or above the pointer,
+  // otherwise the lowest one. Prefix ORs keep it a tree.
+  always_comb begin
+    row_above  = row_cand & ~((NUM_BANKS'(1) << rr_r) - NUM_BANKS'(1));
+    row_pool   = (|row_above) ? row_above : row_cand;
+    row_prefix = row_pool;
+    for (int s = 1; s < NUM_BANKS; s = s * 2) begin
+      row_prefix = row_prefix | (row_prefix << s);
+    end
+    row_new_oh    = row_pool & ~(row_prefix << 1);
+    row_new_valid = |row_cand;
+    row_new_bank  = '0;
+    for (int k = 0; k < BANK_W; k++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (b[k]) begin
+          row_new_bank[k] = row_new_bank[k] | row_new_oh[b];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    act_row = '0;
+    for (int e = 0; e < RD_ENTRIES; e++) begin
+      act_row = act_row | (rd_row[e] & {ROW_W{act_rd_r[e] && row_new_oh[rd_bank[e]]}});
+    end
+    for (int j = 0; j < WR_ENTRIES; j++) begin
+      act_row = act_row | (wr_row[j] & {ROW_W{act_wr_r[j] && row_new_oh[wr_bank[j]]}});
+    end
+  end
+
+  always_comb begin
+    row_new       = '0;
+    row_new.valid = row_new_valid;
+    row_new.kind  = row_act_r[row_new_bank] ? CMD_ACT : CMD_PRE;
+    row_new.bank  = row_new_bank;
+    row_new.row   = row_act_r[row_new_bank] ? act_row : '0;
+  end
+
+  // ===========================================================================
+  // Offers and grants
+  // ===========================================================================
+  // An offer that is not granted is held until a new candidate replaces it.
+  // A held column command or ACT is dropped once its bank is needed
+  // elsewhere, because it would hold off the precharge.
+  assign col_granted = i_col_grant && col_offer_r.valid;
+  assign row_granted = i_row_grant && row_offer_r.valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      col_offer_r  <= '0;
+      off_write_r  <= 1'b0;
+      off_rmw_r    <= 1'b0;
+      off_rd_oh_r  <= '0;
+      off_wr_oh_r  <= '0;
+      off_wr_idx_r <= '0;
+    end else if (col_new_valid) begin
+      col_offer_r  <= col_new;
+      off_write_r  <= (dir_now == DIR_WRITE);
+      off_rmw_r    <= col_new_rmw;
+      off_rd_oh_r  <= (dir_now == DIR_READ) ? rd_sel : '0;
+      off_wr_oh_r  <= (dir_now == DIR_WRITE) ? wr_sel : '0;
+      off_wr_idx_r <= wr_sel_idx;
+    end else if (col_granted || !col_offer_r.valid || need_r[col_offer_r.bank]) begin
+      col_offer_r <= '0;
+      off_write_r <= 1'b0;
+      off_rmw_r   <= 1'b0;
+      off_rd_oh_r <= '0;
+      off_wr_oh_r <= '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_offer_r <= '0;
+      rr_r        <= '0;
+    end else begin
+      if (row_new_valid) begin
+        row_offer_r <= row_new;
+      end else if (row_granted || ((row_offer_r.kind == CMD_ACT) && need_r[row_offer_r.bank])) begin
+        row_offer_r <= '0;
+      end
+      if (row_granted) begin
+        rr_r <= row_offer_r.bank + bank_t'(1);
+      end
+    end
+  end
+
+  assign o_col_cmd = col_offer_r;
+  assign o_row_cmd = row_offer_r;
+
+  assign rd_issue  = (col_granted && !off_write_r) ? off_rd_oh_r : '0;
+  assign wr_issue  = (col_granted && off_write_r && !off_rmw_r) ? off_wr_oh_r : '0;
+  assign rmw_issue = (col_granted && off_write_r && off_rmw_r) ? off_wr_oh_r : '0;
+
+  // ===========================================================================
+  // Retire and pending banks
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_retire_r <= 1'b0;
+      wr_retire_r <= 1'b0;
+    end else begin
+      rd_retire_r <= |rd_issue;
+      wr_retire_r <= |wr_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_retire_src_r <= col_offer_r.rtag.src;
+    wr_retire_src_r <= col_offer_r.wtag.src;
+  end
+
+  assign o_rd_retire_valid = rd_retire_r;
+  assign o_rd_retire_src   = rd_retire_src_r;
+  assign o_wr_retire_valid = wr_retire_r;
+  assign o_wr_retire_src   = wr_retire_src_r;
+
+  // The staged admission counts as pending, so a request admitted in the
+  // previous cycle is seen before it reaches its queue.
+  always_comb begin
+    o_bank_pending = rd_bank_valid | wr_bank_valid;
+    if (adm_valid_r) begin
+      o_bank_pending[adm_r.req.bank] = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_adm_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_valid |-> !i_adm.req.row);
+  a_rd_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_alloc |-> !rd_full);
+  a_wr_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_alloc |-> !wr_full);
+  a_wr_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wr_count) <= WR_ENTRIES);
+  a_col_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_col_cmd.valid |-> (o_col_cmd.kind inside {CMD_RD, CMD_WR}));
+  a_row_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_row_cmd.valid |-> (o_row_cmd.kind inside {CMD_ACT, CMD_PRE}));
+  a_col_grant_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_col_grant |-> o_col_cmd.valid);
+  a_row_grant_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_grant |-> o_row_cmd.valid);
+  a_one_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({off_rd_oh_r, off_wr_oh_r}));
+  a_offer_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_col_cmd.valid |-> ($onehot(
+      {off_rd_oh_r, off_wr_oh_r}
+  ) && ((off_rd_oh_r & ~rd_valid) == '0) && ((off_wr_oh_r & ~wr_valid) == '0)));
+  a_one_col_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {rd_issue, wr_issue, rmw_issue}
+  ));
+  a_offer_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_col_cmd.valid && o_row_cmd.valid) |-> (o_col_cmd.bank != o_row_cmd.bank));
+  a_pending_rd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_col_cmd.valid && !off_write_r |-> o_bank_pending[o_col_cmd.bank]);
+`endif
+
+endmodule

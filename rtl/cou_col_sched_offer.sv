@@ -1,0 +1,220 @@
+// =============================================================================
+// cou_col_sched_offer.sv : stage 2 column pick and offer fields
+// =============================================================================
+
+module cou_col_sched_offer
+  import cou_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Direction chosen for this cycle
+    input logic i_dir_write,
+
+    // Read entries
+    input logic     [RD_ENTRIES-1:0]                 i_rd_pick,
+    input logic     [RD_ENTRIES-1:0]                 i_rd_valid,
+    input logic     [RD_ENTRIES-1:0]                 i_rd_offered,
+    input bank_t    [RD_ENTRIES-1:0]                 i_rd_bank,
+    input row_t     [RD_ENTRIES-1:0]                 i_rd_row,
+    input col_t     [RD_ENTRIES-1:0]                 i_rd_col,
+    input req_id_t  [RD_ENTRIES-1:0]                 i_rd_src,
+    input rb_slot_t [RD_ENTRIES-1:0]                 i_rd_slot,
+    input logic     [RD_ENTRIES-1:0]                 i_rd_probe,
+    input logic     [RD_ENTRIES-1:0][RD_ENTRIES-1:0] i_rd_older,
+
+    // Write entries
+    input logic       [WR_ENTRIES-1:0]                 i_wr_pick,
+    input logic       [WR_ENTRIES-1:0]                 i_wr_valid,
+    input logic       [WR_ENTRIES-1:0]                 i_wr_offered,
+    input bank_t      [WR_ENTRIES-1:0]                 i_wr_bank,
+    input row_t       [WR_ENTRIES-1:0]                 i_wr_row,
+    input col_t       [WR_ENTRIES-1:0]                 i_wr_col,
+    input req_id_t    [WR_ENTRIES-1:0]                 i_wr_src,
+    input wb_slot_t   [WR_ENTRIES-1:0]                 i_wr_slot,
+    input word_mask_t [WR_ENTRIES-1:0]                 i_wr_word_en,
+    input logic       [WR_ENTRIES-1:0]                 i_wr_probe,
+    input logic       [WR_ENTRIES-1:0]                 i_wr_rmw_read,
+    input logic       [WR_ENTRIES-1:0]                 i_wr_merge,
+    input rmw_idx_t   [WR_ENTRIES-1:0]                 i_wr_rmw_idx,
+    input logic       [WR_ENTRIES-1:0][WR_ENTRIES-1:0] i_wr_older,
+
+    // Readiness per bank
+    input logic     [NUM_BANKS-1:0] i_ready_rd,
+    input logic     [NUM_BANKS-1:0] i_ready_wr,
+    input logic     [NUM_BANKS-1:0] i_bank_free,
+    input logic                     i_rmw_free_any,
+    input rmw_idx_t                 i_rmw_free_idx,
+
+    // New offer
+    output logic                       o_valid,
+    output col_cmd_t                   o_cmd,
+    output logic                       o_rmw,
+    output logic      [RD_ENTRIES-1:0] o_rd_sel,
+    output logic      [WR_ENTRIES-1:0] o_wr_sel,
+    output wr_entry_t                  o_wr_sel_idx
+);
+
+  logic       [RD_ENTRIES-1:0] rd_ok;
+  logic       [WR_ENTRIES-1:0] wr_ok;
+  bank_t                       rd_bank;
+  row_t                        rd_row;
+  col_t                        rd_col;
+  req_id_t                     rd_src;
+  rb_slot_t                    rd_slot;
+  logic                        rd_probe;
+  bank_t                       wr_bank;
+  row_t                        wr_row;
+  col_t                        wr_col;
+  req_id_t                     wr_src;
+  wb_slot_t                    wr_slot;
+  word_mask_t                  wr_word_en;
+  logic                        wr_probe;
+  logic                        wr_rmw_read;
+  logic                        wr_merge;
+  rmw_idx_t                    wr_rmw_idx;
+
+  // ---------------------------------------------------------------------------
+  // Ready candidates
+  // ---------------------------------------------------------------------------
+  // The entry on offer is masked until its grant is known
+  always_comb begin
+    for (int e = 0; e < RD_ENTRIES; e++) begin
+      rd_ok[e] = i_rd_pick[e] && i_rd_valid[e] && !i_rd_offered[e]
+               && i_ready_rd[i_rd_bank[e]] && i_bank_free[i_rd_bank[e]];
+    end
+    for (int j = 0; j < WR_ENTRIES; j++) begin
+      wr_ok[j] = i_wr_pick[j] && i_wr_valid[j] && !i_wr_offered[j] && i_bank_free[i_wr_bank[j]]
+               && (i_wr_rmw_read[j] ? (i_ready_rd[i_wr_bank[j]] && i_rmw_free_any)
+                                    : i_ready_wr[i_wr_bank[j]]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Oldest ready candidate
+  // ---------------------------------------------------------------------------
+  cou_col_sched_oldest #(
+      .ENTRIES(RD_ENTRIES)
+  ) u_rd_sel (
+      .i_mask (rd_ok),
+      .i_older(i_rd_older),
+      .o_first(o_rd_sel)
+  );
+
+  cou_col_sched_oldest #(
+      .ENTRIES(WR_ENTRIES)
+  ) u_wr_sel (
+      .i_mask (wr_ok),
+      .i_older(i_wr_older),
+      .o_first(o_wr_sel)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Selected fields
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    rd_bank  = '0;
+    rd_row   = '0;
+    rd_col   = '0;
+    rd_src   = '0;
+    rd_slot  = '0;
+    rd_probe = 1'b0;
+    for (int e = 0; e < RD_ENTRIES; e++) begin
+      rd_bank  = rd_bank | (i_rd_bank[e] & {BANK_W{o_rd_sel[e]}});
+      rd_row   = rd_row | (i_rd_row[e] & {ROW_W{o_rd_sel[e]}});
+      rd_col   = rd_col | (i_rd_col[e] & {COL_W{o_rd_sel[e]}});
+      rd_src   = rd_src | (i_rd_src[e] & {REQ_W{o_rd_sel[e]}});
+      rd_slot  = rd_slot | (i_rd_slot[e] & {RB_SLOT_W{o_rd_sel[e]}});
+      rd_probe = rd_probe | (i_rd_probe[e] & o_rd_sel[e]);
+    end
+  end
+
+  always_comb begin
+    o_wr_sel_idx = '0;
+    wr_bank      = '0;
+    wr_row       = '0;
+    wr_col       = '0;
+    wr_src       = '0;
+    wr_slot      = '0;
+    wr_word_en   = '0;
+    wr_probe     = 1'b0;
+    wr_rmw_read  = 1'b0;
+    wr_merge     = 1'b0;
+    wr_rmw_idx   = '0;
+    for (int j = 0; j < WR_ENTRIES; j++) begin
+      o_wr_sel_idx = o_wr_sel_idx | (wr_entry_t'(j) & {WR_ENTRY_W{o_wr_sel[j]}});
+      wr_bank      = wr_bank | (i_wr_bank[j] & {BANK_W{o_wr_sel[j]}});
+      wr_row       = wr_row | (i_wr_row[j] & {ROW_W{o_wr_sel[j]}});
+      wr_col       = wr_col | (i_wr_col[j] & {COL_W{o_wr_sel[j]}});
+      wr_src       = wr_src | (i_wr_src[j] & {REQ_W{o_wr_sel[j]}});
+      wr_slot      = wr_slot | (i_wr_slot[j] & {WB_SLOT_W{o_wr_sel[j]}});
+      wr_word_en   = wr_word_en | (i_wr_word_en[j] & {NUM_WORDS{o_wr_sel[j]}});
+      wr_probe     = wr_probe | (i_wr_probe[j] & o_wr_sel[j]);
+      wr_rmw_read  = wr_rmw_read | (i_wr_rmw_read[j] & o_wr_sel[j]);
+      wr_merge     = wr_merge | (i_wr_merge[j] & o_wr_sel[j]);
+      wr_rmw_idx   = wr_rmw_idx | (i_wr_rmw_idx[j] & {RMW_W{o_wr_sel[j]}});
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Offer
+  // ---------------------------------------------------------------------------
+  // A read of a partial write carries the merge index it will own once
+  // granted. Client reads of the maintenance requester are tagged so the
+  // read path bypasses ECC for them.
+  always_comb begin
+    o_cmd   = '0;
+    o_rmw   = 1'b0;
+    o_valid = i_dir_write ? (|wr_ok) : (|rd_ok);
+    if (!i_dir_write) begin
+      o_cmd.kind      = CMD_RD;
+      o_cmd.bank      = rd_bank;
+      o_cmd.row       = rd_row;
+      o_cmd.col       = rd_col;
+      o_cmd.probe     = rd_probe;
+      o_cmd.rtag.kind = (rd_src == req_id_t'(MAINT_REQ)) ? RTAG_MAINT : RTAG_CLIENT;
+      o_cmd.rtag.src  = rd_src;
+      o_cmd.rtag.slot = rd_slot;
+      o_cmd.rtag.bank = rd_bank;
+      o_cmd.rtag.row  = rd_row;
+      o_cmd.rtag.col  = rd_col;
+    end else begin
+      o_cmd.bank  = wr_bank;
+      o_cmd.row   = wr_row;
+      o_cmd.col   = wr_col;
+      o_cmd.probe = wr_probe;
+      if (wr_rmw_read) begin
+        o_rmw           = 1'b1;
+        o_cmd.kind      = CMD_RD;
+        o_cmd.rtag.kind = RTAG_RMW;
+        o_cmd.rtag.src  = wr_src;
+        o_cmd.rtag.rmw  = i_rmw_free_idx;
+        o_cmd.rtag.bank = wr_bank;
+        o_cmd.rtag.row  = wr_row;
+        o_cmd.rtag.col  = wr_col;
+      end else begin
+        o_cmd.kind         = CMD_WR;
+        o_cmd.wtag.slot    = wr_slot;
+        o_cmd.wtag.src     = wr_src;
+        o_cmd.wtag.word_en = wr_word_en;
+        o_cmd.wtag.merge   = wr_merge;
+        o_cmd.wtag.rmw     = wr_merge ? wr_rmw_idx : '0;
+      end
+    end
+    o_cmd.valid = o_valid;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_rd_sel_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_sel));
+  a_wr_sel_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_wr_sel));
+  a_valid_sel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid |-> (i_dir_write ? (o_wr_sel != '0) : (o_rd_sel != '0)));
+`endif
+
+endmodule
