@@ -11,7 +11,7 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=${1:-30} seed=${2:-1}
 table=dv/mutants/mutants.tsv
-units=$(grep -v -e cou_pkg -e cou_hbmc.sv -e cou_ram_1r1w -e cou_sync_2ff rtl/cou_hbmc.f)
+units=$(grep -v -e _pkg.sv -e cou_hbmc.sv -e cou_ram_1r1w -e cou_sync_2ff rtl/cou_hbmc.f)
 
 # Candidate lines: logic statements outside comments, declarations and assertions
 candidates() {
@@ -24,15 +24,16 @@ candidates() {
 }
 is_control='if \(|==|!=|&&|\|\||\?|valid|ready|grant|state'
 candidates > /tmp/mutant_all.txt
-control=$(while IFS=: read -r f n; do sed -n "${n}p" "$f" | grep -Eq "$is_control" && echo "$f:$n"; done < /tmp/mutant_all.txt)
+control=$(while IFS=: read -r f n; do sed -n "${n}p" "$f" | grep -Eq "$is_control" && echo "$f:$n"; done < /tmp/mutant_all.txt || true)
 data=$(grep -vxF -f <(printf '%s\n' "$control") /tmp/mutant_all.txt || true)
 half=$((count / 2))
 drawn=$( { printf '%s\n' "$control" | shuf -n "$half" --random-source=<(yes "$seed");
            printf '%s\n' "$data" | shuf -n $((count - half)) --random-source=<(yes "$seed"); } )
 
 [[ -f $table ]] || printf 'id\tfile\tline\tunit\told\tnew\ttest\n' > "$table"
-next=$(( $(wc -l < "$table") ))
+next=$(( $(tail -n +2 "$table" | cut -f1 | tr -d M | sort -n | tail -1 | sed "s/^0*//") + 1 ))
 for loc in $drawn; do
   f=${loc%%:*} n=${loc##*:}
+  grep -qP "\t$f\t$n\t" "$table" && continue
   python3 dv/mutants/mutate.py "$f" "$n" "M$(printf '%02d' "$next")" >> "$table" && next=$((next + 1))
 done

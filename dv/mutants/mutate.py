@@ -20,5 +20,21 @@ for spec in open("dv/mutants/operators.txt"):
 else:
     sys.exit(1)
 
-unit = re.sub(r"^rtl/cou_|\.sv$", "", path).split("_")[0]
-print("\t".join([ident, path, str(line_no), unit, text.strip(), new.strip(), "tbd"]))
+# Unit testbench that must catch a fault in each file
+UNIT_OF = [
+    ("cou_axi_port", "axi_port"),
+    ("cou_addr_map", "axi_port"),
+    ("cou_qos", "qos_arb"),
+    ("cou_regs", "regs"),
+    ("cou_apb_cdc", "regs"),
+    ("cou_col_sched", "col_sched"),
+    ("cou_timing", "timing"),
+    ("cou_cmd_arb", "timing"),
+    ("cou_phy_if", "timing"),
+    ("cou_wbuf", "datapath"),
+    ("cou_rdpath", "datapath"),
+    ("cou_secded", "datapath"),
+]
+name = path.split("/")[-1]
+unit = next(u for prefix, u in UNIT_OF if name.startswith(prefix))
+print("\t".join([ident, path, str(line_no), unit, text.strip(), new.strip(), "unit:" + unit]))
