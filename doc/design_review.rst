@@ -34,8 +34,8 @@ The first review produced the findings below.
    === ================================ ======== ================================= ===================================
    #   Failing case                     Severity Fix                               Test or run
    === ================================ ======== ================================= ===================================
-   1   A column read to a VBA that one  high     A head held by exclusion places a qos_arb/exclusion_col,
-       port streams RD_row down waits            claim on its bank or VBA that     qos_arb/exclusion_row (unit).
+   1   A column read to a VBA that one  high     A head held by exclusion places a qos_arb/excl_col_head,
+       port streams RD_row down waits            claim on its bank or VBA that     qos_arb/excl_row_head (unit).
        forever, because each freed row           stops new admissions of the other Top-level mirror cases and the
        entry admits the next RD_row.             path. A held head gives up its    drift probe case: planned with the
        The mirror case starves a row             DWRR turn. A request held by a    row generator and drift tracker
@@ -47,8 +47,9 @@ The first review produced the findings below.
        behind the other port. B could            piece is offered only with its
        precede WLAST.                            data, B waits for WLAST and
                                                  admission
-   3   Write then read of one address:  high     A read or RMW held by a hazard,   write_then_read (top level),
-       the read waits on the hazard and          a bank wanted by the row path or  col_sched/raw_urgent (unit)
+   3   Write then read of one address:  high     A read or RMW held by a hazard,   write_then_read,
+       the read waits on the hazard and          a bank wanted by the row path or  write_read_load (top level),
+                                                                                   col_sched/wr_then_rd (unit)
        the write waits for a watermark.          refresh, and the write age cap
                                                  force the write out
    4   Refresh at its cap while hits    high     At the cap the VBA is closed to   col_sched/bank_need (unit).
@@ -63,8 +64,10 @@ The first review produced the findings below.
    6   RMW read with a double-bit error high     The merged word is written with   poison (top level),
        is rewritten with fresh check             poisoned check bits, logged, and  datapath/poison (unit)
        bits, so bad data reads as good.          raises the interrupt
-   7   Core reset during traffic        high     After a core reset: discard read  core_reset_traffic (top level),
-       shifts read tags, leaves banks            data for the maximum latency,     timing/recovery (unit).
+   7   Core reset during traffic        high     After a core reset: discard read  core_reset_traffic,
+       shifts read tags, leaves banks            data for the maximum latency,     core_reset_after_b,
+                                                                                   reset_recovery (top level),
+                                                                                   timing/arb_recovery (unit).
        open inside tRAS and forgets              wait out tRAS, tRC and tWR, PREA, Refresh of every VBA and
        owed refresh.                             refresh every VBA, then train     retraining: planned
    8   Write eye drifts 2.48 taps while high     Write eyes are probed directly    planned with the drift tracker
@@ -73,18 +76,18 @@ The first review produced the findings below.
    9   The 600-cycle latency budget     high     At most two pending row requests  planned with the row generator;
        missed four row sequences and a           per VBA. The bound is an explicit the sum is in the architecture
        forced batch.                             sum                               document
-   10  Odd tRRDS or tRREFD with a held  medium   Offsets derive from programmed    timing/odd_even (unit).
+   10  Odd tRRDS or tRREFD with a held  medium   Offsets derive from programmed    timing/rand_tracker (unit).
        phase breaks fixed column                 values and actual activate times  Row streaming at odd and even
        offsets.                                                                    timings: planned
    11  A hot page reread by two ports   medium   The run of hits on a bank while   col_sched/hot_page (unit),
        starves a miss to that bank.              an older miss waits is capped     hot_page (top level)
-   12  Uncharged aged admissions        medium   Aged admissions are charged and   qos_arb/age_cap (unit)
+   12  Uncharged aged admissions        medium   Aged admissions are charged and   qos_arb/age_charge (unit)
        distort shares.                           the deficit may go negative
    13  Moving main taps to the eye      medium   A separate probe tap set selected planned with the drift tracker
        edges disturbs nearby client              per burst; main taps move one
        bursts.                                   tap at most, between bursts
-   14  The share argument used the      medium   The specification bounds each     shares (top level), qos_arb/shares
-       whole back-end backlog against            port's backlog through its        (unit)
+   14  The share argument used the      medium   The specification bounds each     shares_8422 (top level),
+       whole back-end backlog against            port's backlog through its        qos_arb/shares (unit)
        a weight-2 port's margin.                 reservations and DWRR order
    === ================================ ======== ================================= ===================================
 
@@ -114,11 +117,11 @@ with the outcome on the design as it stands.
        strobed word is written whole             written by read-modify-write,
        with the unstrobed bytes of               with or without ECC
        WDATA.
-   4   A fixed poison pattern gives a   high     Poison inverts two bits of the    datapath/poison (unit), poison (top
-       data-dependent syndrome, so               correct check byte, so every      level)
+   4   A fixed poison pattern gives a   high     Poison inverts two bits of the    datapath/poison, datapath/codec
+       data-dependent syndrome, so               correct check byte, so every      (unit), poison (top level)
        about 29% of poisoned words read          value reads as a double error
        as good or are miscorrected.
-   5   A core reset right after a REFPB high     Recovery waits a fixed worst case timing/recovery (unit),
+   5   A core reset right after a REFPB high     Recovery waits a fixed worst case timing/arb_recovery (unit),
        lets PREA and a new REFPB reach           that covers tRFCpb before PREA    core_reset_traffic (top level)
        a bank that is still refreshing.
    6   The weight-8 port cannot reach   medium   Not built yet. The row generator  planned with the row generator
@@ -126,4 +129,25 @@ with the outcome on the design as it stands.
        streams row reads, because its            sequence by port weight as well,
        two rows of return space wait             keeping admission order within a
        behind the row queue.                     VBA
+   === ================================ ======== ================================= ===================================
+
+Verification findings
+=====================
+
+Verification of the RTL against the specification found the fault below in
+the plan itself.
+
+.. table:: Verification findings
+
+   === ================================ ======== ================================= ===================================
+   #   Failing case                     Severity Fix or reason                     Test or run
+   === ================================ ======== ================================= ===================================
+   1   Port 0 writes eight blocks under medium   B is sent at admission, as the    core_reset_after_b,
+       read load and gets every B. A             architecture requires, so the     core_reset_traffic (top level)
+       core reset two cycles later               specification now states that a
+       drops the writes still queued,            core reset loses writes that have
+       although the plan promised that           not reached the DRAM, B or not,
+       answered writes survive.                  and that writes with a B survive
+                                                 once traffic has stopped for the
+                                                 drain time
    === ================================ ======== ================================= ===================================

@@ -44,7 +44,7 @@ reset.
    Clock      Reset     Frequency   Logic
    ========== ========= =========== =========================================
    i_clk      i_rst_n   533 MHz     AXI ports, arbiters, back ends, registers
-   i_pclk     i_prst_n  any         APB slave side of the register bridge
+   i_pclk     i_prst_n  <= i_clk    APB slave side of the register bridge
    ========== ========= =========== =========================================
 
 The DRAM command clock tCK is one command phase, half a controller cycle
@@ -389,9 +389,15 @@ requesters: ports 0 to 3 and the maintenance requester (4). It admits at most
 one request per cycle.
 
 * A column request costs 1 and a row request costs 64 (data beats).
-* At each refill a requester's deficit grows by its weight times the quantum
-  and is capped at the deficit cap. A request is admitted when the deficit
-  covers its cost, and its cost is then subtracted.
+* One weighted requester holds the turn. It is admitted whenever its head
+  is valid, not held, has queue space and is covered by its deficit, and it
+  keeps the turn while that stays true. Otherwise the turn passes to the next
+  such requester in index order. The cost of each admission is subtracted
+  from the deficit.
+* A refill happens in a cycle in which at least one weighted requester has an
+  eligible head and none of the eligible heads is covered by its deficit. At
+  a refill every weighted requester's deficit grows by its weight times the
+  quantum and is capped at the deficit cap.
 * A requester whose head request lacks queue space keeps its turn, because
   space frees by itself. A head held by bank exclusion or a claim does not
   keep its turn.
@@ -410,8 +416,8 @@ Within a pseudo-channel all pending requests of a bank belong to one path at
 a time. A column request waits while its VBA has row requests pending, and a
 row request waits while either bank of its VBA has column requests pending.
 A head request held this way places a claim on its bank (column) or VBA
-(row), which stops further admissions of the other path there until the
-claimer is admitted. A request held by a claim places none. While training
+(row), which stops further admissions of the other path there, from the
+cycle after the head was first held, until the claimer is admitted. A request held by a claim places none. While training
 holds client admission, client claims are dropped and client heads place
 none, so maintenance requests to a claimed bank are not blocked. A client
 stopped by training does not hold the round-robin turn.
@@ -484,12 +490,16 @@ from command to command in tCK. RL and WL are the read and write latencies.
                                      [ts + WL, ts + WL + 2), and no two overlap
    ================================= ============================================
 
-ACT and REFPB need the bank closed, and RD, WR and PRE need it open. RDA and
-WRA close the bank with an implied precharge at the later of ts + tRTP (RDA)
-or ts + WL + 2 + tWR (WRA) and the bank's ACT + tRAS, and the next ACT to the
-bank needs that time plus tRP. PREA needs the precharge conditions of every
-open bank. tR2RS and tW2WS space row sequences on one VBA and belong to the
-row command generator.
+ACT needs the bank closed, and RD, WR and PRE need it open, so a PRE to a
+closed bank is never issued. REFPB needs the bank idle: closed, tRP after its
+last precharge, tRC after its last ACT and tRFCpb after its last REFPB. MRS
+needs every bank idle in the same sense. RDA and WRA close the bank at once
+for RD, WR and PRE, with an implied precharge at the earliest time at which a
+PRE to the bank would be legal after them (ts + tRTP for RDA, ts + WL + 2 +
+tWR for WRA, and never before ACT + tRAS or the write recovery of an earlier
+WR), and the next ACT to the bank needs that time plus tRP. PREA needs the
+precharge conditions of every open bank. tR2RS and tW2WS space row sequences
+on one VBA and belong to the row command generator.
 
 The reset values of the timing registers are the reference documents'
 figures rounded up to whole tCK (tREFIpb rounded down), with HBM-class values
@@ -526,7 +536,7 @@ for the intervals that the documents do not give.
 
 A timing register may be written at any time. A new value applies to
 intervals that start after the write. Software is expected to change timings
-only while no traffic runs. WL must be at least 6.
+only while no traffic runs. WL must be between 6 and 32, and RD_LAT at most 63.
 
 Write data
 ----------
@@ -552,8 +562,12 @@ DRAM returns reads in issue order.
 The controller releases a burst when all nine lanes have arrived, and not
 before c + RD_LAT. RD_LAT must be at least floor((1 + RL) / 2) + 2 plus the
 largest gate offset. A lane still missing at c + RD_LAT + 8 is a gate error.
-The burst is then returned as uncorrectable in every word, STATUS.gate_error
-and IRQ_STATUS.gate_error are set, and the late data is discarded.
+The burst is then returned as uncorrectable in every word with its missing
+lanes read as zero, STATUS.gate_error and IRQ_STATUS.gate_error are set, and
+the late data is discarded. A gate error is not an ECC event and is not
+logged or counted as one. With ECC disabled, a gate error on the read of a
+read-modify-write merges zero bytes for the missing lanes, and only the gate
+error status shows it.
 
 PHY control
 -----------
@@ -640,14 +654,20 @@ refresh started just before the reset (tRFCpb up to 480 ns) as well as tRAS,
 tRC, write recovery and the largest read latency, and read data arriving from
 the PHY in that time is discarded. PREA is then issued to both
 pseudo-channels before any other command, STATUS.ready is set, and admission
-starts. DRAM contents survive the reset, except 64-byte blocks whose writes
-were in flight (no B sent), whose contents are undefined, and the maintenance
-region.
+starts. DRAM contents survive the reset, except the maintenance region and
+every 64-byte block with a write that had not reached the DRAM when the reset
+began. Such a block holds its old contents, its new contents or a mix of them
+by 64-bit word. B is sent at admission, before the write reaches the DRAM, so
+this can include writes whose B has been sent. Queued writes drain as soon as
+no read can issue, so once traffic has stopped for a few hundred cycles every
+write with a B has reached the DRAM and survives a core reset.
 
 APB transfers while the core is in reset complete with PSLVERR and no effect,
-with PRDATA 0, once the reset has been seen in the APB domain. A transfer in
-flight when a core reset begins either completes with PSLVERR and no effect,
-or, if the reset was too short to be seen, is carried out after it.
+with PRDATA 0, once the reset has been seen in the APB domain. The same holds
+for a few cycles after the reset ends, until the bridge has seen the core
+running again. A transfer in flight when a core reset begins completes with
+PSLVERR and no effect, or, if the core had already carried it out, with OKAY
+and its effect then undone by the reset.
 
 APB reset alone
 ---------------

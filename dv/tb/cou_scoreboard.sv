@@ -1,0 +1,587 @@
+// =============================================================================
+// cou_scoreboard.sv : AXI response checker against the reference model
+// =============================================================================
+
+// =============================================================================
+// Write piece in flight to one block
+// =============================================================================
+class cou_sb_write;
+  int unsigned block;
+  int          slot;
+  int          port;
+  longint      seq;
+  bit [63:0]   strb;
+  bit [511:0]  data;
+endclass
+
+// =============================================================================
+// One admission-order outcome: writes applied so far and the block value
+// =============================================================================
+class cou_sb_state;
+  bit [63:0]    applied;
+  cou_ref_value value;
+
+  function string key();
+    return $sformatf("%h_%s", applied, value.key());
+  endfunction
+endclass
+
+// =============================================================================
+// Read piece waiting for its first beat
+// =============================================================================
+class cou_sb_read;
+  int unsigned block;
+  cou_ref_read candidates[string];
+  bit          clean;
+  bit          seen;
+  bit [511:0]  seen_data;
+  bit [1:0]    seen_resp;
+
+  function void add(cou_ref_read r);
+    string k = $sformatf("%h_%h_%0d_%0d", r.data & expand(r.checked), r.checked, r.slverr,
+                         r.any_resp);
+    candidates[k] = r;
+  endfunction
+
+  static function bit [511:0] expand(bit [63:0] bytes);
+    bit [511:0] mask;
+    for (int k = 0; k < 64; k++) mask[8*k +: 8] = {8{bytes[k]}};
+    return mask;
+  endfunction
+
+  function bit accepts(bit [511:0] data, bit [1:0] resp);
+    foreach (candidates[k]) begin
+      cou_ref_read c = candidates[k];
+      bit resp_ok = c.any_resp || (resp == (c.slverr ? 2'b10 : 2'b00));
+      if (resp_ok && (((data ^ c.data) & expand(c.checked)) == '0)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+endclass
+
+// =============================================================================
+// Tracked block with writes or reads in flight
+// =============================================================================
+class cou_sb_block;
+  int unsigned block;
+  cou_sb_write writes[$];
+  cou_sb_state states[$];
+  cou_sb_read  reads[$];
+  bit [63:0]   used_slots;
+endclass
+
+// =============================================================================
+// Burst waiting for its response
+// =============================================================================
+class cou_sb_burst;
+  cou_axi_txn   txn;
+  cou_ref_burst decoded;
+  int           beat;
+  bit           w_done;
+  longint       w_done_cycle;
+  cou_sb_read   reads[$];
+  cou_sb_write  writes[$];
+endclass
+
+// =============================================================================
+// Scoreboard
+// =============================================================================
+class cou_scoreboard extends cou_axi_observer;
+
+  localparam int NUM_PORTS   = 4;
+  localparam int NUM_IDS     = 64;
+  localparam int STATE_LIMIT = 16384;
+
+  cou_ref_model ref_model;
+  cou_env       env;
+
+  cou_sb_block  blocks[int unsigned];
+
+  // Cycle of the last B per block. A core reset loses writes that have their
+  // B but have not reached the DRAM, and queued writes drain within this
+  // window once reads stop, so a block answered more recently is undefined.
+  longint       last_b[int unsigned];
+  longint       drain_window = 3000;
+  cou_sb_burst  rd_queue[NUM_PORTS][NUM_IDS][$];
+  cou_sb_burst  wr_queue[NUM_PORTS][NUM_IDS][$];
+  cou_sb_burst  rd_active[NUM_PORTS];
+  longint       wr_seq[NUM_PORTS];
+
+  // Counts
+  int           errors;
+  int           beats_checked;
+  int           bursts_read;
+  int           bursts_written;
+  int           slverr_reads;
+  int           slverr_writes;
+  int           open_reads;
+  int           ordered_reads;
+  int           degraded;
+  int           verbose;
+
+  function new(cou_ref_model ref_model, cou_env env);
+    this.ref_model = ref_model;
+    this.env       = env;
+    if (!$value$plusargs("SB_VERBOSE=%d", verbose)) verbose = 0;
+  endfunction
+
+  function void fail(string msg);
+    errors++;
+    if (env != null) env.error({"scoreboard: ", msg});
+    else $display("ERROR scoreboard: %s", msg);
+  endfunction
+
+  // ===========================================================================
+  // Block tracking
+  // ===========================================================================
+  function cou_sb_block track(int unsigned block);
+    cou_sb_block b;
+    cou_sb_state s;
+    if (blocks.exists(block)) return blocks[block];
+    b = new();
+    b.block      = block;
+    b.used_slots = '0;
+    s = new();
+    s.applied = '0;
+    s.value   = ref_model.block_value(block);
+    b.states.push_back(s);
+    blocks[block] = b;
+    return b;
+  endfunction
+
+  function bit applicable(cou_sb_block b, cou_sb_state s, cou_sb_write w);
+    if (s.applied[w.slot]) return 1'b0;
+    foreach (b.writes[i]) begin
+      cou_sb_write o = b.writes[i];
+      if (o.port == w.port && o.seq < w.seq && !s.applied[o.slot]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Every state reachable by admitting more of the writes in flight
+  function void closure(cou_sb_block b, ref cou_sb_state result[$]);
+    bit          seen[string];
+    cou_sb_state work[$];
+    result.delete();
+    foreach (b.states[i]) begin
+      string k = b.states[i].key();
+      if (!seen.exists(k)) begin
+        seen[k] = 1'b1;
+        work.push_back(b.states[i]);
+        result.push_back(b.states[i]);
+      end
+    end
+    while (work.size() > 0) begin
+      cou_sb_state s = work.pop_front();
+      foreach (b.writes[i]) begin
+        cou_sb_write w = b.writes[i];
+        if (applicable(b, s, w)) begin
+          cou_sb_state n = new();
+          string       k;
+          n.applied       = s.applied;
+          n.applied[w.slot] = 1'b1;
+          n.value         = ref_model.apply_write(b.block, s.value, w.strb, w.data);
+          k = n.key();
+          if (!seen.exists(k)) begin
+            seen[k] = 1'b1;
+            work.push_back(n);
+            result.push_back(n);
+          end
+        end
+      end
+      if (result.size() > STATE_LIMIT) begin
+        degrade(b, result);
+        return;
+      end
+    end
+  endfunction
+
+  // Fall back to a single state with the differing bytes unknown
+  function void degrade(cou_sb_block b, ref cou_sb_state result[$]);
+    cou_sb_state s = new();
+    s.applied = '0;
+    s.value   = result[0].value.copy();
+    foreach (result[i]) begin
+      for (int k = 0; k < 64; k++) begin
+        if (result[i].value.data[8*k +: 8] != s.value.data[8*k +: 8]) s.value.unknown[k] = 1'b1;
+        if (result[i].value.unknown[k]) s.value.unknown[k] = 1'b1;
+      end
+      s.value.error |= result[i].value.error;
+    end
+    degraded++;
+    $display("NOTE scoreboard: block 0x%08h has over %0d ordering outcomes, differing bytes now unchecked",
+             ref_model.block_addr(b.block), STATE_LIMIT);
+    result.delete();
+    result.push_back(s);
+  endfunction
+
+  // Add every value the block can hold now to each read waiting on it
+  function void widen_reads(cou_sb_block b);
+    cou_sb_state all[$];
+    if (b.reads.size() == 0) return;
+    closure(b, all);
+    foreach (b.reads[i]) begin
+      b.reads[i].clean = 1'b0;
+      foreach (all[j]) b.reads[i].add(ref_model.expect_read(b.block, all[j].value));
+    end
+  endfunction
+
+  // A B was received: the write is admitted in every outcome
+  function void force_write(cou_sb_write w);
+    cou_sb_block b = blocks[w.block];
+    cou_sb_state all[$];
+    bit          seen[string];
+    bit          any;
+    closure(b, all);
+    foreach (all[i]) any |= all[i].applied[w.slot];
+    b.states.delete();
+    foreach (all[i]) begin
+      // A degraded block keeps its one state, which has no write applied
+      if (all[i].applied[w.slot] || !any) begin
+        string k;
+        all[i].applied[w.slot] = 1'b0;
+        k = all[i].key();
+        if (!seen.exists(k)) begin
+          seen[k] = 1'b1;
+          b.states.push_back(all[i]);
+        end
+      end
+    end
+    foreach (b.writes[i]) begin
+      if (b.writes[i] == w) begin
+        b.writes.delete(i);
+        break;
+      end
+    end
+    b.used_slots[w.slot] = 1'b0;
+    release_block(b);
+  endfunction
+
+  function void release_block(cou_sb_block b);
+    if (b.writes.size() == 0 && b.reads.size() == 0 && b.states.size() == 1) begin
+      ref_model.set_block(b.block, b.states[0].value);
+      blocks.delete(b.block);
+    end
+  endfunction
+
+  function int alloc_slot(cou_sb_block b);
+    for (int i = 0; i < 64; i++) begin
+      if (!b.used_slots[i]) begin
+        b.used_slots[i] = 1'b1;
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function void trace(string what, int port, cou_axi_txn txn, bit error, longint cycle);
+    string note = "";
+    if (error) note = " SLVERR";
+    $display("[%0d] sb: %s port %0d id %0d addr 0x%08h len %0d size %0d burst %0d user %0d%s", cycle,
+             what, port, txn.id, txn.addr, txn.len, txn.size, txn.burst, txn.user, note);
+  endfunction
+
+  // ===========================================================================
+  // Observer callbacks
+  // ===========================================================================
+  virtual function void aw_accepted(int port, cou_axi_txn txn, longint cycle);
+    cou_sb_burst sb = new();
+    sb.txn     = txn;
+    sb.decoded = ref_model.decode(port, 1'b1, txn.addr, txn.len, txn.size, txn.burst, txn.user,
+                                  txn.data, txn.strb);
+    sb.beat    = 0;
+    sb.w_done  = 1'b0;
+    if (!sb.decoded.slverr()) begin
+      foreach (sb.decoded.pieces[i]) begin
+        cou_ref_piece p = sb.decoded.pieces[i];
+        cou_sb_block  b = track(p.block);
+        cou_sb_write  w = new();
+        w.block = p.block;
+        w.slot  = alloc_slot(b);
+        w.port  = port;
+        w.seq   = wr_seq[port]++;
+        w.strb  = p.strb;
+        w.data  = p.data;
+        if (w.slot < 0) begin
+          fail($sformatf("port %0d: more than 64 write pieces in flight to block 0x%08h", port,
+                         ref_model.block_addr(p.block)));
+          continue;
+        end
+        b.writes.push_back(w);
+        sb.writes.push_back(w);
+        widen_reads(b);
+      end
+    end
+    wr_queue[port][txn.id].push_back(sb);
+    if (verbose > 0) trace("AW", port, txn, sb.decoded.slverr(), cycle);
+  endfunction
+
+  virtual function void w_done(int port, cou_axi_txn txn, longint cycle);
+    for (int id = 0; id < NUM_IDS; id++) begin
+      foreach (wr_queue[port][id][i]) begin
+        if (wr_queue[port][id][i].txn == txn) begin
+          wr_queue[port][id][i].w_done       = 1'b1;
+          wr_queue[port][id][i].w_done_cycle = cycle;
+          return;
+        end
+      end
+    end
+    fail($sformatf("port %0d: WLAST of a write that has no accepted AW (id %0d addr 0x%08h)", port,
+                   txn.id, txn.addr));
+  endfunction
+
+  virtual function void b_received(int port, bit [5:0] id, bit [1:0] resp, longint cycle);
+    cou_sb_burst sb;
+    bit [1:0]    expected;
+    if (wr_queue[port][id].size() == 0) begin
+      fail($sformatf("port %0d: B id %0d with no write outstanding on that ID", port, id));
+      return;
+    end
+    sb = wr_queue[port][id].pop_front();
+    expected = sb.decoded.slverr() ? 2'b10 : 2'b00;
+    if (resp != expected) begin
+      fail($sformatf("port %0d: BRESP of write id %0d addr 0x%08h len %0d: expected %0d, seen %0d",
+                     port, id, sb.txn.addr, sb.txn.len, expected, resp));
+    end
+    if (!sb.w_done || cycle <= sb.w_done_cycle) begin
+      fail($sformatf("port %0d: B of write id %0d addr 0x%08h at cycle %0d before its WLAST", port,
+                     id, sb.txn.addr, cycle));
+    end
+    if (resp == 2'b10) slverr_writes++;
+    if (verbose > 0) trace("B ", port, sb.txn, resp == 2'b10, cycle);
+    foreach (sb.writes[i]) force_write(sb.writes[i]);
+    if (!sb.decoded.slverr()) begin
+      foreach (sb.decoded.pieces[i]) last_b[sb.decoded.pieces[i].block] = cycle;
+    end
+    bursts_written++;
+  endfunction
+
+  virtual function void ar_accepted(int port, cou_axi_txn txn, longint cycle);
+    cou_sb_burst sb = new();
+    bit [511:0]  no_data[$];
+    bit [63:0]   no_strb[$];
+    sb.txn     = txn;
+    sb.decoded = ref_model.decode(port, 1'b0, txn.addr, txn.len, txn.size, txn.burst, txn.user,
+                                  no_data, no_strb);
+    sb.beat    = 0;
+    if (!sb.decoded.slverr()) begin
+      foreach (sb.decoded.pieces[i]) begin
+        cou_sb_block b = track(sb.decoded.pieces[i].block);
+        cou_sb_read  r = new();
+        cou_sb_state all[$];
+        r.block = b.block;
+        r.clean = (b.writes.size() == 0);
+        r.seen  = 1'b0;
+        closure(b, all);
+        foreach (all[j]) r.add(ref_model.expect_read(b.block, all[j].value));
+        b.reads.push_back(r);
+        sb.reads.push_back(r);
+        open_reads++;
+      end
+    end
+    rd_queue[port][txn.id].push_back(sb);
+    if (verbose > 0) trace("AR", port, txn, sb.decoded.slverr(), cycle);
+  endfunction
+
+  virtual function void r_received(int port, bit [5:0] id, bit [511:0] data, bit [1:0] resp,
+                                   bit last, longint cycle);
+    cou_sb_burst sb;
+    bit          expect_last;
+    if (rd_active[port] != null && rd_active[port].txn.id != id) begin
+      fail($sformatf("port %0d: R id %0d interleaved into the burst of id %0d (beat %0d of %0d)",
+                     port, id, rd_active[port].txn.id, rd_active[port].beat,
+                     rd_active[port].txn.len + 1));
+    end
+    if (rd_queue[port][id].size() == 0) begin
+      fail($sformatf("port %0d: R beat id %0d with no read outstanding on that ID", port, id));
+      return;
+    end
+    sb = rd_queue[port][id][0];
+    rd_active[port] = sb;
+    expect_last = (sb.beat == sb.txn.len);
+    if (last != expect_last) begin
+      fail($sformatf("port %0d: RLAST of read id %0d addr 0x%08h beat %0d of %0d: expected %0d, seen %0d",
+                     port, id, sb.txn.addr, sb.beat, sb.txn.len + 1, expect_last, last));
+    end
+    if (verbose > 1 || (verbose > 0 && sb.beat == 0)) trace("R ", port, sb.txn, resp == 2'b10, cycle);
+    check_beat(port, sb, data, resp, cycle);
+    beats_checked++;
+    sb.beat++;
+    if (expect_last || last) begin
+      void'(rd_queue[port][id].pop_front());
+      rd_active[port] = null;
+      bursts_read++;
+    end
+  endfunction
+
+  function void check_beat(int port, cou_sb_burst sb, bit [511:0] data, bit [1:0] resp,
+                           longint cycle);
+    cou_sb_read  r;
+    cou_sb_block b;
+    int          piece;
+    if (sb.decoded.slverr()) begin
+      if (resp != 2'b10 || data != '0) begin
+        fail($sformatf("port %0d: read id %0d addr 0x%08h beat %0d outside or illegal: expected SLVERR with zero data, seen resp %0d data %s",
+                       port, sb.txn.id, sb.txn.addr, sb.beat, resp, short_hex(data)));
+      end
+      if (sb.beat == 0) slverr_reads++;
+      return;
+    end
+
+    piece = sb.decoded.beat_piece[sb.beat];
+    r = sb.reads[piece];
+    if (r.seen) begin
+      if (data != r.seen_data || resp != r.seen_resp) begin
+        fail($sformatf("port %0d: read id %0d addr 0x%08h beat %0d differs from the earlier beat of its 64-byte piece: expected %s resp %0d, seen %s resp %0d",
+                       port, sb.txn.id, sb.txn.addr, sb.beat, short_hex(r.seen_data), r.seen_resp,
+                       short_hex(data), resp));
+      end
+      return;
+    end
+
+    if (r.candidates.size() > 1) ordered_reads++;
+    r.seen      = 1'b1;
+    r.seen_data = data;
+    r.seen_resp = resp;
+    open_reads--;
+    if (!r.accepts(data, resp)) begin
+      string exp = "";
+      int    n   = 0;
+      foreach (r.candidates[k]) begin
+        if (n < 3) begin
+          string note = "";
+          if (r.candidates[k].checked != '1) note = " (unknown bytes unchecked)";
+          exp = {exp, $sformatf("\n    expected %s resp %0d%s", short_hex(r.candidates[k].data),
+                                r.candidates[k].slverr ? 2 : 0, note)};
+        end
+        n++;
+      end
+      fail($sformatf("port %0d: read id %0d addr 0x%08h beat %0d block 0x%08h: data or resp matches none of %0d legal outcomes, seen %s resp %0d%s",
+                     port, sb.txn.id, sb.txn.addr, sb.beat, ref_model.block_addr(r.block),
+                     r.candidates.size(), short_hex(data), resp, exp));
+    end
+
+    // Retire the read from its block
+    if (!blocks.exists(r.block)) return;
+    b = blocks[r.block];
+    foreach (b.reads[i]) begin
+      if (b.reads[i] == r) begin
+        b.reads.delete(i);
+        break;
+      end
+    end
+    if (r.clean && b.writes.size() == 0 && b.states.size() > 1) collapse(b, data, resp);
+    release_block(b);
+  endfunction
+
+  // A read that saw no write in flight pins the block to the value it returned
+  function void collapse(cou_sb_block b, bit [511:0] data, bit [1:0] resp);
+    cou_sb_state kept[$];
+    foreach (b.states[i]) begin
+      cou_sb_read probe = new();
+      probe.add(ref_model.expect_read(b.block, b.states[i].value));
+      if (probe.accepts(data, resp)) kept.push_back(b.states[i]);
+    end
+    if (kept.size() > 0) b.states = kept;
+  endfunction
+
+  virtual function void core_reset(longint cycle);
+    int unsigned keys[$];
+    bit          recent[int unsigned];
+    foreach (last_b[k]) begin
+      if (cycle - last_b[k] < drain_window) recent[k] = 1'b1;
+    end
+    last_b.delete();
+    foreach (recent[k]) begin
+      if (!blocks.exists(k)) ref_model.forget_block(k);
+    end
+    foreach (blocks[k]) keys.push_back(k);
+    foreach (keys[i]) begin
+      cou_sb_block b = blocks[keys[i]];
+      if (b.writes.size() > 0 || recent.exists(b.block)) begin
+        ref_model.forget_block(b.block);
+      end else begin
+        cou_sb_state all[$];
+        all = b.states;
+        if (all.size() > 1) degrade(b, all);
+        ref_model.set_block(b.block, all[0].value);
+      end
+    end
+    blocks.delete();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int id = 0; id < NUM_IDS; id++) begin
+        rd_queue[p][id].delete();
+        wr_queue[p][id].delete();
+      end
+      rd_active[p] = null;
+    end
+    open_reads = 0;
+    ref_model.config_reset();
+  endfunction
+
+  // ===========================================================================
+  // Queries for tests
+  // ===========================================================================
+  function int outstanding();
+    int n = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int id = 0; id < NUM_IDS; id++) begin
+        n += rd_queue[p][id].size() + wr_queue[p][id].size();
+      end
+    end
+    return n;
+  endfunction
+
+  // Nothing may be left waiting for a response at the end of a test
+  virtual function void final_check();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int id = 0; id < NUM_IDS; id++) begin
+        foreach (rd_queue[p][id][i]) begin
+          fail($sformatf("port %0d: read id %0d addr 0x%08h len %0d never completed (%0d of %0d beats)",
+                         p, id, rd_queue[p][id][i].txn.addr, rd_queue[p][id][i].txn.len,
+                         rd_queue[p][id][i].beat, rd_queue[p][id][i].txn.len + 1));
+        end
+        foreach (wr_queue[p][id][i]) begin
+          fail($sformatf("port %0d: write id %0d addr 0x%08h len %0d never got its B", p, id,
+                         wr_queue[p][id][i].txn.addr, wr_queue[p][id][i].txn.len));
+        end
+      end
+    end
+    $display("scoreboard: %0d R beats checked, %0d read and %0d write bursts, %0d SLVERR reads, %0d SLVERR writes, %0d reads with several legal values, %0d degraded blocks, %0d errors",
+             beats_checked, bursts_read, bursts_written, slverr_reads, slverr_writes, ordered_reads,
+             degraded, errors);
+  endfunction
+
+  // Value a quiet block holds, for direct checks against the device model
+  function bit expected_block(bit [29:0] addr, output cou_ref_value v);
+    int unsigned block = addr >> 6;
+    if (blocks.exists(block)) begin
+      if (blocks[block].writes.size() > 0 || blocks[block].states.size() != 1) return 1'b0;
+      v = blocks[block].states[0].value.copy();
+      return 1'b1;
+    end
+    v = ref_model.block_value(block);
+    return 1'b1;
+  endfunction
+
+  // Replace the value of a quiet block, for errors made outside the AXI ports
+  function bit set_value(bit [29:0] addr, cou_ref_value v);
+    int unsigned block = addr >> 6;
+    if (blocks.exists(block)) return 1'b0;
+    ref_model.set_block(block, v);
+    return 1'b1;
+  endfunction
+
+  // Stored bit errors made in the device behind the controller
+  function bit add_error(bit [29:0] addr, bit [575:0] pattern);
+    cou_ref_value v;
+    if (!expected_block(addr, v)) return 1'b0;
+    v.error ^= pattern;
+    return set_value(addr, v);
+  endfunction
+
+  static function string short_hex(bit [511:0] data);
+    return $sformatf("%h", data);
+  endfunction
+
+endclass

@@ -1,0 +1,26 @@
+// =============================================================================
+// cou_tests_ext.svh : scheduling and ordering test dispatch
+// =============================================================================
+
+`include "test_ext_lib.svh"
+`include "test_ext_qos.svh"
+`include "test_ext_rows.svh"
+`include "test_ext_sched.svh"
+`include "test_ext_reset.svh"
+
+task automatic run_test_ext(cou_env env, string name, output bit found);
+  found = 1;
+  case (name)
+    "shares_8422":     test_ext_shares_8422(env);
+    "weight_rewrite":  test_ext_weight_rewrite(env);
+    "crossed_wr_row":  test_ext_crossed_wr_row(env);
+    "hot_page":        test_ext_hot_page(env);
+    "full_queues":     test_ext_full_queues(env);
+    "sched_c1":        test_ext_sched_c1(env);
+    "sched_c2":        test_ext_sched_c2(env);
+    "sched_c3":        test_ext_sched_c3(env);
+    "reset_recovery":  test_ext_reset_recovery(env);
+    "write_read_load": test_ext_write_read_load(env);
+    default:           found = 0;
+  endcase
+endtask

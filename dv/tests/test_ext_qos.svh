@@ -1,0 +1,162 @@
+// =============================================================================
+// test_ext_qos.svh : weighted shares and live reweighting
+// =============================================================================
+
+// Share of R beats per port in one window
+function automatic void ext_shares(longint beats[4], output real share[4], output longint total);
+  total = 0;
+  for (int p = 0; p < 4; p++) total += beats[p];
+  for (int p = 0; p < 4; p++) share[p] = (total == 0) ? 0.0 : real'(beats[p]) / real'(total);
+endfunction
+
+task automatic ext_start_streams(cou_env env, ext_stream streams[4]);
+  for (int p = 0; p < 4; p++) begin
+    automatic int q = p;
+    fork
+      streams[q].run(env);
+    join_none
+  end
+endtask
+
+task automatic ext_stop_streams(cou_env env, ext_stream streams[4]);
+  bit ok;
+  for (int p = 0; p < 4; p++) streams[p].stop = 1;
+  ext_wait_idle(env, 20000, ok);
+  if (!ok) env.error("streams not drained within 20000 cycles of their stop");
+endtask
+
+// =============================================================================
+// shares_8422
+// =============================================================================
+task automatic test_ext_shares_8422(cou_env env);
+  localparam longint WARMUP    = 5000;
+  localparam longint WINDOW    = 100000;
+  localparam int     WINDOWS   = 2;
+  localparam real    TOLERANCE = 0.05;
+  int        weights[4] = '{8, 4, 2, 2};
+  ext_stream streams[4];
+  longint    beats[4];
+  real       share[4];
+  longint    total;
+  longint    all_beats = 0;
+  bit [31:0] reserve;
+  test_begin(env, WARMUP + WINDOWS * WINDOW + 60000);
+  wait_ready(env);
+
+  // Diagnostic only: +EXT_RESERVE=<value> programs every QOS_RESERVE register
+  if ($value$plusargs("EXT_RESERVE=%h", reserve)) begin
+    for (int r = 0; r < 5; r++) reg_write(env, cou_ref_model::REG_QOS_RESERVE + 12'(4 * r), reserve);
+    env.info($sformatf("diagnostic run: every QOS_RESERVE set to 0x%04h", reserve));
+  end
+  for (int p = 0; p < 4; p++) begin
+    reg_write(env, cou_ref_model::REG_QOS_WEIGHT + 12'(4 * p), weights[p]);
+    reg_expect(env, cou_ref_model::REG_QOS_WEIGHT + 12'(4 * p), weights[p],
+               $sformatf("QOS_WEIGHT%0d read back", p));
+    streams[p] = new(p);
+    streams[p].row_base = 100 + 2 * p;
+    streams[p].preload(env);
+  end
+  env.info("shares: every port keeps 40 INCR reads of 8 x 64 bytes queued (32 outstanding, IDs 0-7), balanced over both pseudo-channels, over 8 VBAs and 2 rows per port");
+  env.info("shares: a share is the port's R beats over all R beats in the window. Within 5% is read as an absolute difference of at most 0.05 from the weight share, and the relative error is printed too");
+
+  ext_start_streams(env, streams);
+  env.wait_cycles(WARMUP);
+
+  for (int w = 0; w < WINDOWS; w++) begin
+    ext_window(env, WINDOW, beats);
+    ext_shares(beats, share, total);
+    all_beats += total;
+    $display("SHARES window %0d (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, targets 0.5000 0.2500 0.1250 0.1250, %0d R beats, %.3f beats per cycle",
+             w, WINDOW, share[0], share[1], share[2], share[3], total,
+             real'(total) / real'(WINDOW));
+    for (int p = 0; p < 4; p++) begin
+      real target   = real'(weights[p]) / 16.0;
+      real absolute = share[p] - target;
+      real relative = absolute / target;
+      env.info($sformatf("window %0d port %0d: share expected %.4f +/- %.2f, seen %.4f (%0d beats), absolute error %.4f, relative error %.1f%%",
+                         w, p, target, TOLERANCE, share[p], beats[p], absolute, 100.0 * relative));
+      if (absolute > TOLERANCE || absolute < -TOLERANCE) begin
+        env.error($sformatf("window %0d port %0d share: expected %.4f +/- %.2f, seen %.4f", w, p, target,
+                            TOLERANCE, share[p]));
+      end
+    end
+    if (total == 0) env.error($sformatf("window %0d: expected R beats, seen none", w));
+    env.info($sformatf("window %0d: mean read latency so far %0d %0d %0d %0d cycles (ports 0 to 3)", w,
+                       streams[0].mean_latency(), streams[1].mean_latency(),
+                       streams[2].mean_latency(), streams[3].mean_latency()));
+  end
+
+  ext_stop_streams(env, streams);
+  test_finish(env);
+  expect_at_least(env, "R beats checked by the scoreboard", all_beats, test_sb.beats_checked);
+endtask
+
+// =============================================================================
+// weight_rewrite
+// =============================================================================
+task automatic test_ext_weight_rewrite(cou_env env);
+  localparam longint    WARMUP = 3000;
+  localparam longint    WINDOW = 20000;
+  localparam bit [11:0] RD_BEATS2 = cou_ref_model::REG_PORT_COUNTERS + 12'h40;
+  ext_stream streams[4];
+  longint    beats[4];
+  real       earlier[4];
+  real       later[4];
+  longint    total;
+  longint    start_beats[4];
+  int        queued_before;
+  int        queued_after;
+  bit [31:0] counter;
+  test_begin(env, WARMUP + 2 * WINDOW + 60000);
+  wait_ready(env);
+
+  for (int p = 0; p < 4; p++) begin
+    reg_write(env, cou_ref_model::REG_QOS_WEIGHT + 12'(4 * p), 32'd1);
+    streams[p] = new(p);
+    streams[p].row_base = 100 + 2 * p;
+    streams[p].preload(env);
+  end
+  streams[2].write_pct = 15;
+  reg_write(env, RD_BEATS2, 32'd0);
+  for (int p = 0; p < 4; p++) start_beats[p] = env.port[p].r_beats;
+
+  ext_start_streams(env, streams);
+  env.wait_cycles(WARMUP);
+  ext_window(env, WINDOW, beats);
+  ext_shares(beats, earlier, total);
+  $display("SHARES weights 1/1/1/1 (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, %0d R beats",
+           WINDOW, earlier[0], earlier[1], earlier[2], earlier[3], total);
+
+  // Rewrite with port 2 holding queued requests
+  queued_before = env.port[2].outstanding();
+  reg_write(env, cou_ref_model::REG_QOS_WEIGHT + 12'h8, 32'd8);
+  queued_after = env.port[2].outstanding();
+  env.info($sformatf("QOS_WEIGHT2 rewritten to 8 with %0d port 2 bursts outstanding before the APB write and %0d after",
+                     queued_before, queued_after));
+  if (queued_before == 0 || queued_after == 0) begin
+    env.error($sformatf("port 2 bursts outstanding across the weight rewrite: expected nonzero, seen %0d before and %0d after",
+                        queued_before, queued_after));
+  end
+
+  ext_window(env, WINDOW, beats);
+  ext_shares(beats, later, total);
+  $display("SHARES weights 1/1/8/1 (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, %0d R beats",
+           WINDOW, later[0], later[1], later[2], later[3], total);
+  env.info($sformatf("port 2 share: %.4f at weight 1 (weight share 0.2500), %.4f at weight 8 (weight share %.4f)",
+                     earlier[2], later[2], 8.0 / 11.0));
+  if (!(later[2] > earlier[2])) begin
+    env.error($sformatf("port 2 share after its weight rose from 1 to 8: expected above %.4f, seen %.4f",
+                        earlier[2], later[2]));
+  end
+
+  // Nothing lost or duplicated
+  ext_stop_streams(env, streams);
+  test_finish(env);
+  for (int p = 0; p < 4; p++) begin
+    expect_eq(env, $sformatf("port %0d R beats received against read beats requested", p),
+              streams[p].beats, env.port[p].r_beats - start_beats[p]);
+  end
+  reg_read(env, RD_BEATS2, counter);
+  expect_eq(env, "PORT_RD_BEATS2 against the R beats port 2 received", env.port[2].r_beats - start_beats[2],
+            counter);
+endtask
