@@ -565,7 +565,8 @@ largest gate offset. A lane still missing at c + RD_LAT + 8 is a gate error.
 The burst is then returned as uncorrectable in every word with its missing
 lanes read as zero, STATUS.gate_error and IRQ_STATUS.gate_error are set, and
 the late data is discarded. A gate error is not an ECC event and is not
-logged or counted as one. With ECC disabled, a gate error on the read of a
+logged or counted as one. Its R beats are SLVERR whether ECC is enabled or
+not. With ECC disabled, a gate error on the read of a
 read-modify-write merges zero bytes for the missing lanes, and only the gate
 error status shows it.
 
@@ -656,8 +657,10 @@ the PHY in that time is discarded. PREA is then issued to both
 pseudo-channels before any other command, STATUS.ready is set, and admission
 starts. DRAM contents survive the reset, except the maintenance region and
 every 64-byte block with a write that had not reached the DRAM when the reset
-began. Such a block holds its old contents, its new contents or a mix of them
-by 64-bit word. B is sent at admission, before the write reaches the DRAM, so
+began. Such a block is undefined. It may hold its old or new contents, or,
+when the reset fell between a WR command and its write data, whatever the PHY
+drove, which can read back as an ECC error or as wrong data. B is sent at
+admission, before the write reaches the DRAM, so
 this can include writes whose B has been sent. Queued writes drain as soon as
 no read can issue, so once traffic has stopped for a few hundred cycles every
 write with a B has reached the DRAM and survives a core reset.
@@ -741,7 +744,8 @@ The read latency of a burst is the number of cycles from its AR handshake to
 its first R beat. STATUS.ready is set when the recovery after a reset has
 finished and admission has started. STATUS.init_done, train_busy and
 train_error belong to the training engine. REF_CTRL, DRIFT_PERIOD,
-DRIFT_BUDGET, CTRL.refresh_en and CTRL.train_start are stored and read back.
+DRIFT_BUDGET and CTRL.refresh_en are stored and read back, and
+CTRL.train_start is accepted and reads 0.
 In this release the refresh engine, training engine and drift tracker that
 use them are not present, so these fields have no further effect.
 

@@ -1270,10 +1270,16 @@ package cou_tb_pkg;
       if (rst_now) last_rst_cycle = cycle;
       for (int i = wr_due.size() - 1; i >= 0; i--) begin
         if (wr_due[i] <= 2 * cycle + 1) begin
-          // A write cut by a core reset leaves its block undefined
-          if (trace && last_rst_cycle >= wr_issue_cycle[i]) begin
-            tb_info(name, $sformatf("write to bank %0d row %0d col %0d cut by the core reset", wr_key[i][22:19],
-                                    wr_key[i][18:5], wr_key[i][4:0]));
+          // A write cut by a core reset leaves its block undefined: the DRAM
+          // stores whatever the PHY drives, so the block gets random bits
+          if (last_rst_cycle >= wr_issue_cycle[i]) begin
+            bit [575:0] junk;
+            for (int j = 0; j < 18; j++) junk[32*j+:32] = $urandom();
+            mem[wr_key[i]] = junk;
+            if (trace) begin
+              tb_info(name, $sformatf("write to bank %0d row %0d col %0d cut by the core reset", wr_key[i][22:19],
+                                      wr_key[i][18:5], wr_key[i][4:0]));
+            end
           end
           if (last_rst_cycle < wr_issue_cycle[i]) begin
             err($sformatf("WR at cycle %0d to bank %0d row %0d col %0d: no write data at tck %0d (cycle %0d phase %0d)",

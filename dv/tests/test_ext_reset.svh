@@ -30,7 +30,7 @@ task automatic test_ext_reset_recovery(cou_env env);
   cou_axi_txn burst_writes[$];
   cou_axi_txn answered[$];
   bit         landed[$];
-  bit [511:0] before[$];
+  bit [511:0] prior[$];
   int         abandoned = 0;
   longint     reset_cycle;
   longint     release_cycle;
@@ -75,7 +75,7 @@ task automatic test_ext_reset_recovery(cou_env env);
     if (burst_writes[i].done && !burst_writes[i].abandoned) begin
       answered.push_back(burst_writes[i]);
       landed.push_back(ext_in_device(env, burst_writes[i]));
-      before.push_back(ext_device_data(env, burst_writes[i].addr));
+      prior.push_back(ext_device_data(env, burst_writes[i].addr));
     end
   end
   fork
@@ -139,13 +139,13 @@ task automatic test_ext_reset_recovery(cou_env env);
     ext_read_once(env, (i + 2) % 4, 6'd8, answered[i].addr, 20000, r, ok);
     for (int w = 0; w < 8 && ok; w++) begin
       if (r.rdata[0][64*w+:64] != answered[i].data[0][64*w+:64]
-          && (landed[i] || r.rdata[0][64*w+:64] != before[i][64*w+:64])) word_ok = 1'b0;
+          && (landed[i] || r.rdata[0][64*w+:64] != prior[i][64*w+:64])) word_ok = 1'b0;
     end
     if (!ok || !word_ok) begin
       env.error($sformatf("write 0x%08h answered before the reset (%s at the reset) read after it: expected %h%s, seen %h",
                           answered[i].addr, landed[i] ? "in the device" : "not yet in the device",
                           answered[i].data[0],
-                          landed[i] ? "" : $sformatf(" or, word by word, the old %h", before[i]),
+                          landed[i] ? "" : $sformatf(" or, word by word, the old %h", prior[i]),
                           ok ? r.rdata[0] : '0));
     end
   end
