@@ -188,13 +188,15 @@ refresh engine are present.
    One forced refresh batch (tRREFD + tRFCpb = 308 tCK)       154
    Admission turn of a port waiting for row-queue space       64
    Wait for a sequence boundary, not overlapped with the turn 32
+   Refill held for a requester whose queue just emptied       128
    PRE and ACT of the read's bank (tRP + tRCDRD)              16
    Read latency to release (RD_LAT + 1)                       17
    SECDED, return buffer and R output                         6
-   Total                                                      463
+   Total                                                      591
    ========================================================== =======
 
-The total is below the 600-cycle target with 137 cycles of margin.
+The total is below the 600-cycle target with 9 cycles of margin, so the
+refill hold cannot be lengthened without shortening another term.
 
 Refresh at the postponement cap
 -------------------------------

@@ -397,7 +397,10 @@ one request per cycle.
 * A refill happens in a cycle in which at least one weighted requester has an
   eligible head and none of the eligible heads is covered by its deficit. At
   a refill every weighted requester's deficit grows by its weight times the
-  quantum and is capped at the deficit cap.
+  quantum and is capped at the deficit cap. A weighted requester whose queue
+  became empty less than 128 cycles ago, and whose deficit still covers the
+  cost of its last head, holds back the refill as an eligible covered head
+  does, so a port whose head briefly runs dry does not lose its credit.
 * A requester whose head request lacks queue space keeps its turn, because
   space frees by itself. A head held by bank exclusion or a claim does not
   keep its turn.

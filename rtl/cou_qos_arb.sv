@@ -7,7 +7,10 @@ module cou_qos_arb
 #(
     // Cycles between an admission and its first appearance in i_col_pending or
     // i_row_pending. Own admissions are covered for that long.
-    parameter int PENDING_LAG = 1
+    parameter int PENDING_LAG = 1,
+    // Cycles for which a weighted requester whose queue ran empty still
+    // holds back the refill, see the refill rule below.
+    parameter int REFILL_HOLD = 128
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -56,6 +59,13 @@ module cou_qos_arb
   // and the result is clamped to the deficit cap, so an idle requester banks
   // at most the cap. Requesters of weight 0 are neither refilled nor charged.
   //
+  // A weighted requester whose head went away less than REFILL_HOLD cycles
+  // ago, and whose deficit still covers the kind of its last head, also holds
+  // back the refill. A port with few requests outstanding empties its queue
+  // between returns, and without the hold the refill would fire in such a gap
+  // and clamp its unspent deficit to the cap, so its share would follow its
+  // outstanding limit rather than its weight.
+  //
   // Ahead of the round, an aged head that is admissible is admitted first,
   // in index order from turn_r, and charged, so its deficit may go negative.
   // Weight 0 requesters are admitted only when no weighted requester is
@@ -69,6 +79,7 @@ module cou_qos_arb
   localparam int ROW_COST = ROW_BEATS;
   localparam int ROW_ENTRIES = 4;
   localparam int ROW_CNT_W = 3;
+  localparam int GAP_W = $clog2(REFILL_HOLD + 1);
 
   localparam logic [1:0] KIND_RD = 2'b00;
   localparam logic [1:0] KIND_WR = 2'b01;
@@ -116,6 +127,13 @@ module cou_qos_arb
   logic     [ NUM_REQS-1:0]                   background;
   logic                                       turn_wait;
   logic                                       refill;
+
+  // Refill hold after a queue runs empty
+  logic     [ NUM_REQS-1:0][       GAP_W-1:0] gap_r;
+  logic     [ NUM_REQS-1:0][       GAP_W-1:0] gap_nxt;
+  logic     [ NUM_REQS-1:0]                   last_row_r;
+  logic     [ NUM_REQS-1:0]                   last_row_nxt;
+  logic     [ NUM_REQS-1:0]                   lapsed;
 
   // Selection
   logic     [ NUM_REQS-1:0]                   candidates;
@@ -414,7 +432,24 @@ module cou_qos_arb
   // ===========================================================================
   // Deficits
   // ===========================================================================
-  assign refill = (|(eligible & weighted)) && !(|able);
+  // Refill hold
+  always_comb begin
+    for (int r = 0; r < NUM_REQS; r++) begin
+      gap_nxt[r]      = gap_r[r];
+      last_row_nxt[r] = last_row_r[r];
+      if (i_req_valid[r]) begin
+        gap_nxt[r]      = '0;
+        last_row_nxt[r] = head_row[r];
+      end else if (gap_r[r] != GAP_W'(REFILL_HOLD)) begin
+        gap_nxt[r] = gap_r[r] + 1'b1;
+      end
+      lapsed[r] = !i_req_valid[r] && !stopped[r] && weighted[r]
+               && (gap_r[r] != GAP_W'(REFILL_HOLD))
+               && (last_row_r[r] ? cover_row_r[r] : cover_col_r[r]);
+    end
+  end
+
+  assign refill = (|(eligible & weighted)) && !(|able) && !(|lapsed);
 
   // Every outcome (charged or not, refilled or not) is prepared from the
   // registered deficit in parallel with the selection, which only picks one.
@@ -540,6 +575,8 @@ module cou_qos_arb
       cover_col_r        <= '0;
       cover_row_r        <= '0;
       refill_amount_r    <= '0;
+      gap_r              <= {NUM_REQS{GAP_W'(REFILL_HOLD)}};
+      last_row_r         <= '0;
       age_r              <= '0;
       aged_r             <= '0;
       col_shadow_r       <= '0;
@@ -558,6 +595,8 @@ module cou_qos_arb
       deficit_r          <= deficit_nxt;
       cover_col_r        <= cover_col_nxt;
       cover_row_r        <= cover_row_nxt;
+      gap_r              <= gap_nxt;
+      last_row_r         <= last_row_nxt;
       age_r              <= age_nxt;
       aged_r             <= aged_nxt;
       claim_valid_r      <= claim_valid_nxt;
@@ -678,6 +717,12 @@ module cou_qos_arb
   )] && !col_claim[vba_bank_b(
       bank_vba(o_adm.req.bank)
   )]);
+
+  // Refill hold counters saturate at the hold
+  for (genvar r = 0; r < NUM_REQS; r++) begin : g_gap_check
+    a_gap_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) gap_r[r] <= GAP_W'(REFILL_HOLD));
+  end
 
   // Deficit stays inside its range
   for (genvar r = 0; r < NUM_REQS; r++) begin : g_deficit_check

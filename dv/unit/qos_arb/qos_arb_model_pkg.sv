@@ -32,12 +32,15 @@ package qos_arb_model_pkg;
     localparam int ROW_QUEUE = 4;
     localparam int DEFICIT_MIN = -65536;
     localparam int AGE_MAX = 8191;
+    localparam int REFILL_HOLD = 128;
 
     // State
     int deficit[NUM_REQS];
     int last_refill[NUM_REQS];
     int turn;
     int age[NUM_REQS];
+    int gap[NUM_REQS];
+    bit last_row[NUM_REQS];
     bit claim_valid[NUM_REQS];
     bit claim_row[NUM_REQS];
     int claim_bank[NUM_REQS];
@@ -78,6 +81,8 @@ package qos_arb_model_pkg;
         deficit[r]     = 0;
         last_refill[r] = 0;
         age[r]         = 0;
+        gap[r]         = REFILL_HOLD;
+        last_row[r]    = 0;
         claim_valid[r] = 0;
         claim_row[r]   = 0;
         claim_bank[r]  = 0;
@@ -170,6 +175,7 @@ package qos_arb_model_pkg;
       bit any_aged;
       bit any_ready;
       bit any_weighted_eligible;
+      bit any_lapsed;
       bit turn_wait;
       int sum_rd;
       int sum_wr;
@@ -186,6 +192,7 @@ package qos_arb_model_pkg;
       any_aged = 0;
       any_ready = 0;
       any_weighted_eligible = 0;
+      any_lapsed = 0;
       for (int r = 0; r < NUM_REQS; r++) begin
         req_t q;
         bit   stopped;
@@ -232,6 +239,12 @@ package qos_arb_model_pkg;
         if (eligible[r] && space_ok[r] && aged[r]) any_aged = 1;
         if (ready[r]) any_ready = 1;
         if (eligible[r] && weighted[r]) any_weighted_eligible = 1;
+
+        // A queue that ran empty lately still holds back the refill
+        if (!in.valid[r] && !stopped && weighted[r] && (gap[r] < REFILL_HOLD)
+            && (deficit[r] >= (last_row[r] ? ROW_COST : 1))) begin
+          any_lapsed = 1;
+        end
       end
 
       turn_wait  = able[turn] && !space_ok[turn] && in_use[turn];
@@ -262,7 +275,7 @@ package qos_arb_model_pkg;
       end
 
       refill = 0;
-      if (any_weighted_eligible) begin
+      if (any_weighted_eligible && !any_lapsed) begin
         refill = 1;
         foreach (able[r]) if (able[r]) refill = 0;
       end
@@ -298,6 +311,16 @@ package qos_arb_model_pkg;
       for (int r = 0; r < NUM_REQS; r++) begin
         if (!in.valid[r] || grant == r) age[r] = 0;
         else if (age[r] < AGE_MAX) age[r]++;
+      end
+
+      // Time since each queue last had a head
+      for (int r = 0; r < NUM_REQS; r++) begin
+        if (in.valid[r]) begin
+          gap[r]      = 0;
+          last_row[r] = in.req[r].row;
+        end else if (gap[r] < REFILL_HOLD) begin
+          gap[r]++;
+        end
       end
 
       // Claims

@@ -297,11 +297,19 @@ module tb_qos_arb;
     SRC_COL_RD,
     SRC_COL_MIX,
     SRC_ROW_RD,
-    SRC_ANY
+    SRC_ANY,
+    SRC_COL_RD_LOOP
   } src_kind_e;
 
   src_kind_e src_kind[NUM_REQS];
   int        src_vba [NUM_REQS];
+
+  // Closed-loop sources: a read is issued again loop_delay cycles after it
+  // retires, with at most loop_limit reads outstanding per source
+  int        loop_limit;
+  int        loop_delay;
+  int        loop_out[NUM_REQS];
+  int        loop_back[NUM_REQS] [$];
 
   // Bank choice of a source without a fixed VBA
   localparam int SRC_ANY_BANK = -1;
@@ -310,6 +318,17 @@ module tb_qos_arb;
 
   function automatic void top_up();
     for (int r = 0; r < NUM_REQS; r++) begin
+      while (loop_back[r].size() != 0 && loop_back[r][0] <= cycle) begin
+        void'(loop_back[r].pop_front());
+        loop_out[r]--;
+      end
+      if (src_kind[r] == SRC_COL_RD_LOOP) begin
+        while (loop_out[r] < loop_limit) begin
+          push(r, 0, 0, int'($urandom_range(NUM_BANKS - 1)));
+          loop_out[r]++;
+        end
+        continue;
+      end
       while (srcq[r].size() < 3 && src_kind[r] != SRC_IDLE) begin
         int bank;
         if (src_vba[r] >= 0) bank = bank_a(src_vba[r]) + 4 * int'($urandom_range(1));
@@ -395,6 +414,9 @@ module tb_qos_arb;
         if (i >= 0) begin
           nxt.rd_retire     = 1;
           nxt.rd_retire_src = rd_list[i].src;
+          if (src_kind[rd_list[i].src] == SRC_COL_RD_LOOP) begin
+            loop_back[rd_list[i].src].push_back(n + loop_delay);
+          end
           rd_list.delete(i);
         end
         i = pick_retire(wr_list, n);
@@ -520,6 +542,18 @@ module tb_qos_arb;
           end
           finish_test();
         end
+      end
+
+      // Closed-loop column ports at 8/4/2/2, each emptying its queue between
+      // returns
+      "shares_loop": begin
+        if (cycle == 5000) clear_window();
+        if (cycle > 5000 && cycle - win_start == WINDOW) begin
+          check_shares(8, 4, 2, 2, $sformatf("window %0d", phase));
+          phase++;
+          clear_window();
+        end
+        if (phase == 2) finish_test();
       end
 
       // Row stream on port 0 beside column ports
@@ -726,6 +760,8 @@ module tb_qos_arb;
     col_hold_min   = 20;
     col_hold_max   = 80;
     retire_pct     = 90;
+    loop_limit     = 0;
+    loop_delay     = 0;
     for (int r = 0; r < NUM_REQS; r++) begin
       src_kind[r]    = SRC_IDLE;
       src_vba[r]     = -1;
@@ -735,6 +771,7 @@ module tb_qos_arb;
       grants[r]      = 0;
       min_deficit[r] = 0;
       win_cost[r]    = 0;
+      loop_out[r]    = 0;
     end
 
     // Inputs held during reset, driven by the cycle loop
@@ -762,6 +799,12 @@ module tb_qos_arb;
       "shares", "age_charge", "reweight": begin
         set_weights(8, 4, 2, 2, 1);
         for (int r = 0; r < NUM_PORTS; r++) src_kind[r] = SRC_COL_RD;
+      end
+      "shares_loop": begin
+        set_weights(8, 4, 2, 2, 1);
+        for (int r = 0; r < NUM_PORTS; r++) src_kind[r] = SRC_COL_RD_LOOP;
+        loop_limit = RB_SLOTS;
+        loop_delay = 120;
       end
       "shares_mixed": begin
         set_weights(8, 4, 2, 2, 1);
