@@ -84,6 +84,7 @@ module cou_col_sched
   logic       [RD_ENTRIES-1:0]                 rd_first_hit;
   logic       [RD_ENTRIES-1:0]                 rd_first;
   logic       [RD_ENTRIES-1:0][RD_ENTRIES-1:0] rd_older;
+  logic       [RD_ENTRIES-1:0]                 rd_urgent;
   logic       [WR_ENTRIES-1:0]                 rd_wait_on_wr;
   logic       [ NUM_BANKS-1:0]                 rd_bank_valid;
 
@@ -144,12 +145,17 @@ module cou_col_sched
   logic       [ NUM_BANKS-1:0]                 row_prefix;
   logic       [ NUM_BANKS-1:0]                 row_new_oh;
   logic       [ NUM_BANKS-1:0]                 wr_miss_bank;
+  logic       [ NUM_BANKS-1:0]                 rd_urgent_bank;
+  logic       [ NUM_BANKS-1:0]                 wr_urgent_bank;
+  logic       [ NUM_BANKS-1:0]                 rd_pick_bank;
+  logic       [ NUM_BANKS-1:0]                 wr_pick_bank;
   logic       [RD_ENTRIES-1:0]                 rd_pick_nxt;
   logic       [WR_ENTRIES-1:0]                 wr_pick_nxt;
   logic       [RD_ENTRIES-1:0]                 act_rd_nxt;
   logic       [WR_ENTRIES-1:0]                 act_wr_nxt;
   logic                                        rd_issuable_nxt;
   logic                                        wr_issuable_nxt;
+  logic                                        rd_urgent_nxt;
   logic                                        wr_urgent_nxt;
 
   logic       [RD_ENTRIES-1:0]                 rd_pick_r;
@@ -161,6 +167,7 @@ module cou_col_sched
   logic       [ NUM_BANKS-1:0]                 row_need_r;
   logic                                        rd_issuable_r;
   logic                                        wr_issuable_r;
+  logic                                        rd_urgent_r;
   logic                                        wr_urgent_r;
 
   // Direction
@@ -168,6 +175,8 @@ module cou_col_sched
   dir_e                                        dir_now;
   logic       [   BATCH_W-1:0]                 batch_r;
   logic                                        drain_r;
+  logic                                        served_r;
+  logic                                        rd_pref;
   logic                                        wr_pref;
   logic                                        batch_done;
 
@@ -239,6 +248,7 @@ module cou_col_sched
   cou_col_sched_rdq u_rdq (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_age_cap    (i_cfg.wr_age_cap),
       .i_alloc_valid(rd_alloc),
       .i_adm        (adm_r),
       .o_full       (rd_full),
@@ -262,6 +272,7 @@ module cou_col_sched
       .o_first_hit  (rd_first_hit),
       .o_first      (rd_first),
       .o_older      (rd_older),
+      .o_urgent     (rd_urgent),
       .o_wait_on_wr (rd_wait_on_wr),
       .o_bank_valid (rd_bank_valid)
   );
@@ -438,7 +449,21 @@ module cou_col_sched
   // command serves it. The mode falls back on this to avoid a deadlock.
   assign rd_issuable_nxt = (|rd_pick_nxt) || (|(rd_elig_bank & row_req_nxt));
   assign wr_issuable_nxt = (|wr_pick_nxt) || (|(wr_elig_bank & row_req_nxt));
-  assign wr_urgent_nxt   = |(wr_urgent & wr_elig);
+
+  // Urgency counts only in banks that the urgent direction can serve now.
+  // An aged entry behind a bank held open for the other direction would
+  // otherwise pin its direction while unrelated entries issue.
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rd_urgent_bank[b] = |(rd_urgent & rd_elig & rd_in_bank[b]);
+      wr_urgent_bank[b] = |(wr_urgent & wr_elig & wr_in_bank[b]);
+      rd_pick_bank[b]   = |(rd_pick_nxt & rd_in_bank[b]);
+      wr_pick_bank[b]   = |(wr_pick_nxt & wr_in_bank[b]);
+    end
+  end
+
+  assign rd_urgent_nxt = |(rd_urgent_bank & (rd_pick_bank | row_req_nxt));
+  assign wr_urgent_nxt = |(wr_urgent_bank & (wr_pick_bank | row_req_nxt));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -452,6 +477,7 @@ module cou_col_sched
       miss_wait_r   <= '0;
       rd_issuable_r <= 1'b0;
       wr_issuable_r <= 1'b0;
+      rd_urgent_r   <= 1'b0;
       wr_urgent_r   <= 1'b0;
     end else begin
       rd_pick_r     <= rd_pick_nxt;
@@ -464,6 +490,7 @@ module cou_col_sched
       miss_wait_r   <= miss_wait_nxt;
       rd_issuable_r <= rd_issuable_nxt;
       wr_issuable_r <= wr_issuable_nxt;
+      rd_urgent_r   <= rd_urgent_nxt;
       wr_urgent_r   <= wr_urgent_nxt;
     end
   end
@@ -472,8 +499,9 @@ module cou_col_sched
   // Direction
   // ===========================================================================
   // Writes drain from the high watermark down to the low one and whenever an
-  // urgent write is eligible. A direction is kept for BATCH_CYCLES before a
-  // preference can turn it, unless it has nothing left to issue.
+  // urgent write is eligible. An urgent read overrides the drain. A direction
+  // is kept for BATCH_CYCLES and until it has issued once before a preference
+  // can turn it, unless it has nothing left to issue.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_r <= 1'b0;
@@ -484,8 +512,12 @@ module cou_col_sched
     end
   end
 
-  assign wr_pref    = drain_r || wr_urgent_r;
-  assign batch_done = (batch_r == BATCH_W'(BATCH_CYCLES));
+  // With both directions urgent the batches alternate. The first command
+  // of a batch must issue before the turn, because the write-to-read turn
+  // alone can outlast BATCH_CYCLES.
+  assign wr_pref    = wr_urgent_r || (drain_r && !rd_urgent_r);
+  assign rd_pref    = rd_urgent_r || !(drain_r || wr_urgent_r);
+  assign batch_done = (batch_r == BATCH_W'(BATCH_CYCLES)) && served_r;
 
   always_comb begin
     dir_now = dir_r;
@@ -494,7 +526,7 @@ module cou_col_sched
         dir_now = DIR_WRITE;
       end
     end else begin
-      if (rd_issuable_r && ((!wr_pref && batch_done) || !wr_issuable_r)) begin
+      if (rd_issuable_r && ((rd_pref && batch_done) || !wr_issuable_r)) begin
         dir_now = DIR_READ;
       end
     end
@@ -502,14 +534,21 @@ module cou_col_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dir_r   <= DIR_READ;
-      batch_r <= '0;
+      dir_r    <= DIR_READ;
+      batch_r  <= '0;
+      served_r <= 1'b0;
     end else begin
       dir_r <= dir_now;
       if (dir_now != dir_r) begin
-        batch_r <= '0;
-      end else if (!batch_done) begin
-        batch_r <= batch_r + BATCH_W'(1);
+        batch_r  <= '0;
+        served_r <= 1'b0;
+      end else begin
+        if (batch_r != BATCH_W'(BATCH_CYCLES)) begin
+          batch_r <= batch_r + BATCH_W'(1);
+        end
+        if (col_granted && (off_write_r == (dir_r == DIR_WRITE))) begin
+          served_r <= 1'b1;
+        end
       end
     end
   end

@@ -5,8 +5,9 @@
 module cou_col_sched_rdq
   import cou_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic [AGE_W-1:0] i_age_cap,
 
     // Admission, one cycle after the arbiter
     input  logic i_alloc_valid,
@@ -42,6 +43,7 @@ module cou_col_sched_rdq
     output logic [RD_ENTRIES-1:0]                 o_first_hit,
     output logic [RD_ENTRIES-1:0]                 o_first,
     output logic [RD_ENTRIES-1:0][RD_ENTRIES-1:0] o_older,
+    output logic [RD_ENTRIES-1:0]                 o_urgent,
 
     // Writes that a queued read waits on
     output logic [WR_ENTRIES-1:0] o_wait_on_wr,
@@ -57,6 +59,7 @@ module cou_col_sched_rdq
   logic      [RD_ENTRIES-1:0]                 probe_r;
   logic      [RD_ENTRIES-1:0][WR_ENTRIES-1:0] dep_r;
   logic      [RD_ENTRIES-1:0]                 hit_r;
+  logic      [RD_ENTRIES-1:0][     AGE_W-1:0] age_r;
 
   rd_entry_t                                  alloc_idx;
   logic      [RD_ENTRIES-1:0]                 alloc_oh;
@@ -116,6 +119,7 @@ module cou_col_sched_rdq
       valid_r <= '0;
       dep_r   <= '0;
       hit_r   <= '0;
+      age_r   <= '0;
     end else begin
       for (int e = 0; e < RD_ENTRIES; e++) begin
         if (alloc_oh[e]) begin
@@ -123,12 +127,16 @@ module cou_col_sched_rdq
           dep_r[e] <= i_wr_match & ~i_wr_issue;
           hit_r[e]   <= i_bank_open[i_adm.req.bank]
                      && (i_bank_row[i_adm.req.bank] == i_adm.req.row_addr);
+          age_r[e] <= '0;
         end else begin
           if (i_issue[e]) begin
             valid_r[e] <= 1'b0;
           end
           dep_r[e] <= dep_r[e] & ~i_wr_issue;
           hit_r[e] <= i_bank_open[bank_r[e]] && (i_bank_row[bank_r[e]] == row_r[e]);
+          if (age_r[e] != '1) begin
+            age_r[e] <= age_r[e] + AGE_W'(1);
+          end
         end
       end
     end
@@ -200,8 +208,16 @@ module cou_col_sched_rdq
   );
 
   // ---------------------------------------------------------------------------
-  // Summaries
+  // Urgency and summaries
   // ---------------------------------------------------------------------------
+  // Reads age against the write age cap as well, so the register map is
+  // unchanged
+  always_comb begin
+    for (int e = 0; e < RD_ENTRIES; e++) begin
+      o_urgent[e] = valid_r[e] && (age_r[e] > i_age_cap);
+    end
+  end
+
   always_comb begin
     o_wait_on_wr = '0;
     for (int e = 0; e < RD_ENTRIES; e++) begin

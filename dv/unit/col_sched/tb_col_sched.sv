@@ -27,6 +27,13 @@ module tb_col_sched;
 
   localparam timing_t TM = TIMING_DEFAULT;
 
+  // An aged read waits for its urgency flag, one direction batch, the
+  // write-to-read turn and the offer
+  localparam int BATCH_CYCLES = 8;
+  localparam int AGE_RD_PIPE = 4;
+  localparam int WTR_CYCLES = (int'(TM.wl) + 2 + int'(TM.t_wtr) + 1) / 2;
+  localparam int AGE_RD_SLACK = AGE_RD_PIPE + BATCH_CYCLES + WTR_CYCLES + PIPE_SLACK;
+
   typedef struct {
     bit       write;
     int       bank;
@@ -1093,6 +1100,88 @@ module tb_col_sched;
     join
   endtask
 
+  // A lone read under a stream of row-hit writes that holds the write count
+  // above the low watermark goes out once it is older than the write age cap
+  task automatic t_wr_stream_read();
+    int id;
+    int bound;
+    int queued;
+    bound = int'(cfg.wr_age_cap) + AGE_RD_SLACK;
+    fork
+      begin
+        for (int k = 0; k < 4000; k++) begin
+          feed(mk(1'b1, 2 * $urandom_range(7), 1, $urandom_range(31), k % 3));
+        end
+      end
+      begin
+        wait_cycles(800);
+        if (unissued_wr <= int'(cfg.wr_low)) begin
+          fail($sformatf("write stream holds %0d writes, low watermark %0d", unissued_wr, cfg.wr_low
+               ));
+        end
+        ask_q.push_back(mk(1'b0, 3, 6, 9, 3));
+        find_rec(id, 1'b0, 3, 6, 9);
+        queued = unissued_wr;
+        while (!recs[id].issued && cyc - recs[id].adm_cyc < 4 * bound) @(posedge clk);
+        $display("write stream: read admitted at %0d with %0d writes queued, latency %0d cycles",
+                 recs[id].adm_cyc, queued,
+                 recs[id].issued ? recs[id].grant_cyc - recs[id].adm_cyc : -1);
+        $display("write stream: age cap %0d, bound %0d", cfg.wr_age_cap, bound);
+        if (!recs[id].issued) begin
+          fail($sformatf(
+               "read under the write stream still waiting after %0d cycles, bound %0d",
+               cyc - recs[id].adm_cyc,
+               bound
+               ));
+        end else if (recs[id].grant_cyc - recs[id].adm_cyc > bound) begin
+          fail($sformatf(
+               "read under the write stream waited %0d cycles, bound %0d",
+               recs[id].grant_cyc - recs[id].adm_cyc,
+               bound
+               ));
+        end
+      end
+    join
+  endtask
+
+  // A lone write miss to a bank held open by a stream of read hits goes out
+  // once it is older than the write age cap
+  task automatic t_hot_page_write();
+    int id;
+    int bound;
+    bound = int'(cfg.wr_age_cap) + AGE_WR_SLACK;
+    fork
+      begin
+        for (int k = 0; k < 3000; k++) begin
+          while (out_rd > 24) @(posedge clk);
+          feed(mk(1'b0, 0, 5, $urandom_range(31), $urandom_range(3)));
+        end
+      end
+      begin
+        wait_cycles(300);
+        ask_q.push_back(mk(1'b1, 0, 9, 7, 2));
+        find_rec(id, 1'b1, 0, 9, 7);
+        while (!recs[id].issued && cyc - recs[id].adm_cyc < 4 * bound) @(posedge clk);
+        $display("hot page write: write latency %0d cycles (age cap %0d, bound %0d)",
+                 recs[id].issued ? recs[id].grant_cyc - recs[id].adm_cyc : -1, cfg.wr_age_cap,
+                 bound);
+        if (!recs[id].issued) begin
+          fail($sformatf(
+               "write miss under read hits still waiting after %0d cycles, bound %0d",
+               cyc - recs[id].adm_cyc,
+               bound
+               ));
+        end else if (recs[id].grant_cyc - recs[id].adm_cyc > bound) begin
+          fail($sformatf(
+               "write miss under read hits waited %0d cycles, bound %0d",
+               recs[id].grant_cyc - recs[id].adm_cyc,
+               bound
+               ));
+        end
+      end
+    join
+  endtask
+
   // Partial writes mixed with reads and writes of the same blocks
   task automatic t_rmw_order();
     refuse_col_pct = 10;
@@ -1262,18 +1351,20 @@ module tb_col_sched;
     wait_cycles(2);
 
     case (test)
-      "basic_rw":    t_basic_rw();
-      "random_mix":  t_random_mix();
-      "wr_then_rd":  t_wr_then_rd();
-      "hot_page":    t_hot_page();
-      "full_queues": t_full_queues();
-      "write_only":  t_write_only();
-      "bank_need":   t_bank_need();
-      "rmw_order":   t_rmw_order();
-      "reset_mid":   t_reset_mid();
-      "stream":      t_stream();
-      "write_age":   t_write_age();
-      default:       $fatal(1, "unknown test %s", test);
+      "basic_rw":       t_basic_rw();
+      "random_mix":     t_random_mix();
+      "wr_then_rd":     t_wr_then_rd();
+      "hot_page":       t_hot_page();
+      "full_queues":    t_full_queues();
+      "write_only":     t_write_only();
+      "bank_need":      t_bank_need();
+      "rmw_order":      t_rmw_order();
+      "reset_mid":      t_reset_mid();
+      "stream":         t_stream();
+      "write_age":      t_write_age();
+      "wr_stream_read": t_wr_stream_read();
+      "hot_page_write": t_hot_page_write();
+      default:          $fatal(1, "unknown test %s", test);
     endcase
     finish_test(test);
   end
