@@ -102,7 +102,12 @@ next selection until its grant is known.
 Writes are served in batches between the high and low watermarks, or when no
 read can issue. A write is urgent when a read waits on it by a hazard, when
 its bank is wanted by another user, or when it is older than the write age
-cap. Hazards between entries on one 64-byte block are recorded at admission
+cap. A read older than the write age cap is urgent too, and turns the
+scheduler back to reads after the current batch, ahead of the watermarks.
+When both directions are urgent the batches alternate, and a preference ends
+a batch only after the batch has issued at least one command. Urgency counts
+only in banks where its direction has a hit or a row command to serve, so a
+blocked aged entry cannot pin the direction. Hazards between entries on one 64-byte block are recorded at admission
 as dependency bits, so no search is made at issue. A partially strobed write
 first issues a read tagged as read-modify-write, and its write issues once
 the merged data is ready in the write buffer.
@@ -111,9 +116,12 @@ Three rules keep the pipeline from locking up, and each came from a
 counterexample of the cycle-level ordering model (Courante-HBMC ordering
 models, column scheduler counterexamples):
 
-* A queued row hit keeps its bank open only when the current direction can
-  issue it or it is already on offer, so a write drain is never held by a
-  read hit that the drain will not serve.
+* An open bank is precharged for a miss only when no queued row hit of
+  either direction is live. A read hit is live when it has no hazard, and a
+  write hit when its write or read-modify-write read can issue or it waits
+  for merge data. A read hit therefore holds its bank during a write drain,
+  and write mode is left as soon as no write can issue, which resolves the
+  model's counterexample in another way than the model's own rule.
 * In write mode, a read that a younger write waits on by hazard is forced
   out, as an urgent write is in read mode.
 * An offer that the current bank state has already passed (ACT to an open

@@ -134,8 +134,8 @@ with the outcome on the design as it stands.
 Verification findings
 =====================
 
-Verification of the RTL against the specification found the fault below in
-the plan itself.
+Verification of the RTL against the specification, and a review of the RTL,
+found the faults below.
 
 .. table:: Verification findings
 
@@ -150,4 +150,16 @@ the plan itself.
        answered writes survive.                  and that writes with a B survive
                                                  once traffic has stopped for the
                                                  drain time
+   2   A core reset falls between a WR  medium   The write-data launch queue is    core_reset_traffic (top level),
+       command and its write data. The           reset with the core, so the       with the device model storing
+       DRAM stores whatever the PHY              burst is never sent. The          random bits for a cut write
+       drives, and the block can read            specification now states that
+       back as wrong data.                       such a block is undefined
+   3   At 8/4/2/2 with all ports        high     A requester whose queue emptied   shares_8422 (top level),
+       saturated, the shares were                less than 128 cycles ago and      qos_arb/shares_loop (unit)
+       0.34/0.33/0.17/0.17. A refill             still has credit holds back the
+       fired while the weight-8 port's           refill
+       queue was briefly empty and
+       clipped its unspent deficit at
+       the cap.
    === ================================ ======== ================================= ===================================

@@ -425,6 +425,10 @@ holds client admission, client claims are dropped and client heads place
 none, so maintenance requests to a claimed bank are not blocked. A client
 stopped by training does not hold the round-robin turn.
 
+In each column scheduler, a request older than the write age cap
+(WR_AGE_CAP) is urgent, whether read or write, and its direction is served
+after the current batch ahead of the write watermarks.
+
 The target is that with all four ports saturated at weights 8, 4, 2 and 2
 each port's share of data cycles is within 5% of its weight share over every
 100,000-cycle window, and that no 64-byte read on a port of nonzero weight
