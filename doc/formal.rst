@@ -32,9 +32,9 @@ Results
 
 The proofs and their results are listed below. A bounded proof (BMC) holds
 for every trace of its depth from reset, counted in controller cycles. A
-k-induction proof holds for every reachable state. The times are wall-clock
-times on a shared, heavily loaded machine and vary by a factor of two or more
-between runs.
+k-induction proof holds for every reachable state. The times are the wall-clock
+times reported by ``dv/formal/run.sh`` on a shared, heavily loaded machine,
+and vary by a factor of two or more between runs.
 
 .. list-table::
    :header-rows: 1
@@ -50,40 +50,40 @@ between runs.
      - cou_timing, cou_cmd_arb
      - No command violates a programmed interval
      - smtbmc bitwuzla
-     - @T1@
-     - @T1T@
+     - Fails: induction counterexample at depth 16, a design fault
+     - 271 s
    * - fv_timing_rtp
      - cou_timing, cou_cmd_arb
      - As fv_timing, with tWTR + tRTP >= tWR
      - smtbmc bitwuzla
-     - @T2@
-     - @T2T@
+     - Pass, k-induction depth 16
+     - 202 s
    * - fv_addr_map
      - cou_addr_map
      - Every beat of an accepted burst is inside the partition
      - smtbmc yices
-     - @A1@
-     - @A1T@
+     - Pass, k-induction depth 20
+     - 2 s
    * - fv_firewall
      - cou_axi_port
      - No queued request is outside the partition or in the maintenance
        region
      - abc bmc3
-     - @F1@
-     - @F1T@
+     - Pass, BMC depth 10
+     - 49 s
    * - fv_qos
      - cou_qos_arb
      - A weighted head is admitted within the bound N of section
        `Weighted service bound`_
      - abc bmc3
-     - @Q1@
-     - @Q1T@
+     - Pass, BMC depth 22
+     - 8 s
    * - fv_col_sched
      - cou_col_sched
      - An admitted request is issued at most once and is held until then
      - abc bmc3
-     - @C1@
-     - @C1T@
+     - Pass, BMC depth 10
+     - 174 s
 
 
 Command timing
@@ -187,7 +187,7 @@ The failing proof stays in the suite as a known issue until the RTL is
 fixed.
 
 ``fv_timing_rtp`` assumes tWTR + tRTP >= tWR and proves every rule of the
-list by k-induction at depth 16 (@T2@, @T2T@).
+list by k-induction at depth 16, in 202 s.
 
 
 Firewall
@@ -241,9 +241,9 @@ below.
 Result
 ------
 
-``fv_addr_map`` is proved by k-induction (@A1T@). It has no state, so it
+``fv_addr_map`` is proved by k-induction in 2 s. It has no state, so it
 holds for every burst and partition. ``fv_firewall`` holds to a BMC depth
-of 10 cycles (@F1T@). A read burst accepted in cycle 1 reaches the queue
+of 10 cycles, in 49 s. A read burst accepted in cycle 1 reaches the queue
 output in cycle 4, so the depth covers the first pieces of read and write
 bursts but not the later pieces of long ones. Deeper runs did not finish in
 10 minutes.
@@ -325,7 +325,7 @@ Result
 ------
 
 The bound holds to a BMC depth of 22 cycles with the deficit cap at 1 and
-the hold at 1, where N is 17 (@Q1T@). The depth exceeds N plus the cycles
+the hold at 1, where N is 17, in 8 s. The depth exceeds N plus the cycles
 of reset and arming, so every wait that can reach the bound within the depth
 is checked. An earlier bound without the hold term (8 x D + 1) fails on the
 arbiter with the refill hold: requester 4 empties its queue with its
@@ -384,7 +384,7 @@ are listed below.
 Result
 ------
 
-The property holds to a BMC depth of 10 cycles (@C1T@). A request admitted
+The property holds to a BMC depth of 10 cycles, in 174 s. A request admitted
 in cycle 1 is in its entry in cycle 3 and can be issued from cycle 5, so the
 depth covers admission, the first issue and the cycles after it. An
 induction at depth 2 failed on a state that cannot be reached from reset, in
@@ -440,9 +440,13 @@ handshake. The service-bound checker counts only cycles with the age cap at
 and restarts the count when any of these lapses.
 
 The checkers were run with the unit testbenches of ``qos_arb``,
-``col_sched`` and ``axi_port``, and ``cou_timing`` with ``timing``, and no
-assertion fired. None of those tests programs tWTR + tRTP below tWR, so
-``a_ref_act`` has not seen the case of section `Command timing`_.
+``col_sched`` and ``axi_port``, and the ``cou_timing`` and ``cou_cmd_arb``
+assertions with ``timing``. None of these assertions fired. The
+``col_sched`` test ``hot_page_write`` failed on its own write-latency check
+in that run, which is not one of these assertions. None of the unit tests
+programs tWTR + tRTP below tWR, so ``a_ref_act`` has not seen the case of
+section `Command timing`_ in a test. It fired on the directed run of that
+section. The checkers have not been run with the top-level tests.
 
 
 Planted faults

@@ -19,9 +19,12 @@ task automatic wait_all(cou_env env);
   for (int p = 0; p < 4; p++) env.port[p].wait_idle();
 endtask
 
+// B comes at admission, so queued writes may still be on their way to the
+// DRAM when the last response arrives; give them time to drain before the
+// device model's end-of-test check.
 task automatic test_finish(cou_env env);
   wait_all(env);
-  env.wait_cycles(100);
+  env.wait_cycles(1000);
 endtask
 
 function automatic void expect_eq(cou_env env, string what, longint expected, longint seen);
