@@ -35,17 +35,23 @@ lint:
 # -----------------------------------------------------------------------------
 test: test-unit test-top
 
+UNIT_JOBS  ?= 3
+UNIT_RESULTS := $(patsubst %,$(BUILD)/unit/%.results,$(UNITS))
+
 test-unit:
 	@mkdir -p $(BUILD)/unit
-	@rm -f $(BUILD)/unit/results.txt
-	@for u in $(UNITS); do \
-	  $(VERILATOR) $(SIM_FLAGS) -f dv/unit/$$u/files.f --top-module tb_$$u \
-	    --Mdir $(BUILD)/unit/$$u -o sim > $(BUILD)/unit/$$u.build.log 2>&1 \
-	    || { echo "BUILD FAILED: $$u"; echo "$$u FAIL build" >> $(BUILD)/unit/results.txt; continue; }; \
-	  dv/run_tests.sh $(BUILD)/unit/$$u/sim dv/unit/$$u/tests.txt $(BUILD)/unit/$$u \
-	    >> $(BUILD)/unit/results.txt; \
-	done
+	@$(MAKE) --no-print-directory -j $(UNIT_JOBS) $(UNIT_RESULTS)
+	@cat $(UNIT_RESULTS) > $(BUILD)/unit/results.txt
 	@dv/summarize.sh $(BUILD)/unit/results.txt
+
+$(BUILD)/unit/%.results: FORCE
+	@mkdir -p $(BUILD)/unit
+	@$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
+	  --Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*.build.log 2>&1 \
+	  || { echo "BUILD FAILED: $*"; echo "$* FAIL build" > $@; exit 0; }
+	@dv/run_tests.sh $(BUILD)/unit/$*/sim dv/unit/$*/tests.txt $(BUILD)/unit/$* > $@
+
+FORCE:
 
 test-top:
 	@mkdir -p $(BUILD)/top
@@ -67,6 +73,9 @@ elab:
 # -----------------------------------------------------------------------------
 model:
 	dv/murphi/run.sh $(BUILD)/murphi
+
+formal:
+	dv/formal/run.sh $(BUILD)/formal
 
 # Mutants: every row of the table, or only the units that have joined CI
 mutants:

@@ -7,19 +7,27 @@
 # Prints one line per test: "<name>:<seed> PASS|FAIL|XFAIL|XPASS".
 # A test passes when the simulation exits 0 and prints "TEST PASSED".
 # Tests listed in dv/tests/known_fail.txt are reported XFAIL or XPASS.
+# TEST_JOBS tests run at once (default 4).
 set -u
-sim=$1 list=$2 out=$3
-known=dv/tests/known_fail.txt
+export sim=$1 out=$3
+list=$2
 mkdir -p "$out"
-while read -r name seed args; do
-  [[ -z "${name:-}" || "$name" == \#* ]] && continue
-  log="$out/$name.$seed.log"
+
+one() {
+  local name=$1 seed=$2 args=${3:-}
+  local log="$out/$name.$seed.log" verdict rc
+  # shellcheck disable=SC2086
   timeout 900 "$sim" +TEST="$name" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     $args > "$log" 2>&1
   rc=$?
   if [[ $rc -eq 0 ]] && grep -q "TEST PASSED" "$log"; then verdict=PASS; else verdict=FAIL; fi
-  if [[ -f $known ]] && grep -qx "$name" <(sed 's/[[:space:]]*#.*//' "$known"); then
+  if [[ -f dv/tests/known_fail.txt ]] \
+     && grep -qx "$name" <(sed 's/[[:space:]]*#.*//' dv/tests/known_fail.txt); then
     [[ $verdict == PASS ]] && verdict=XPASS || verdict=XFAIL
   fi
   echo "$name:$seed $verdict"
-done < "$list"
+}
+export -f one
+
+sed 's/#.*//' "$list" | awk 'NF { name = $1; seed = $2; $1 = ""; $2 = ""; sub(/^ +/, ""); print name "\t" seed "\t" $0 }' \
+  | xargs -P "${TEST_JOBS:-4}" -d '\n' -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r n s a <<< "{}"; one "$n" "$s" "$a"'

@@ -260,6 +260,18 @@ module cou_cmd_arb
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r inside {ARB_RECOVER, ARB_PREA, ARB_RUN});
+
+  // Every command goes out only in a phase whose exact check it passed
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase_check
+    a_row_checked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issued_row[p] |-> (i_chk_row_ok[p] && (o_issued[p].kind == o_chk_row_kind)
+                         && (o_issued[p].bank == o_chk_row_bank)));
+    a_col_checked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issued_col[p] |-> (i_chk_col_ok[p] && (o_issued[p].kind == o_chk_col_kind)
+                         && (o_issued[p].bank == o_chk_col_bank)));
+  end
 `endif
 
 endmodule

@@ -1,0 +1,183 @@
+// =============================================================================
+// fv_qos.sv : bounded service of one weighted requester
+// =============================================================================
+
+module fv_qos
+  import cou_pkg::*;
+#(
+    parameter int CAP_MAX     = 1,
+    parameter int WEIGHT_MAX  = 3,
+    parameter int QUANTUM_MAX = 2,
+  parameter int HOLD        = 1,
+    parameter int WAIT_W      = 8
+) (
+  input logic i_clk,
+
+  // Configuration and requester under test, held by assumption
+  input qos_cfg_t i_cfg,
+  input req_id_t  i_watch,
+
+  // From this cycle on the watched requester is guaranteed its conditions
+  input logic i_arm,
+
+  // Requester heads, credits and pending work, free each cycle
+  input logic    [ NUM_REQS-1:0] i_req_valid,
+  input req_t    [ NUM_REQS-1:0] i_req,
+  input logic                    i_rd_retire_valid,
+  input req_id_t                 i_rd_retire_src,
+  input logic                    i_wr_retire_valid,
+  input req_id_t                 i_wr_retire_src,
+  input logic                    i_row_retire_valid,
+  input logic                    i_row_retire_write,
+  input logic    [NUM_BANKS-1:0] i_col_pending,
+  input logic    [ NUM_VBAS-1:0] i_row_pending
+);
+
+  // ===========================================================================
+  // Reset in the first cycle only
+  // ===========================================================================
+  logic rst_n;
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  assign rst_n = started_r;
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  qos_cfg_t cfg_r;
+  req_id_t  watch_r;
+
+  always_ff @(posedge i_clk) begin
+    cfg_r   <= i_cfg;
+    watch_r <= i_watch;
+  end
+
+  always_comb begin
+    if (started_r) begin
+      assume (i_cfg == cfg_r);
+      assume (i_watch == watch_r);
+    end
+    assume (32'(i_watch) < NUM_REQS);
+    assume ((i_cfg.quantum != '0) && (32'(i_cfg.quantum) <= QUANTUM_MAX));
+    assume ((i_cfg.deficit_cap != '0) && (32'(i_cfg.deficit_cap) <= CAP_MAX));
+    for (int r = 0; r < NUM_REQS; r++) begin
+      assume (32'(i_cfg.weight[r]) <= WEIGHT_MAX);
+    end
+    assume (i_cfg.weight[i_watch] != '0);
+  end
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+  // The age cap is tied off, so no head is admitted ahead of the round
+  qos_cfg_t                cfg;
+  logic     [NUM_REQS-1:0] req_grant;
+  logic                    adm_valid;
+  adm_t                    adm;
+
+  always_comb begin
+    cfg         = i_cfg;
+    cfg.age_cap = '0;
+  end
+
+  cou_qos_arb #(
+      .REFILL_HOLD(HOLD)
+  ) u_arb (
+      .i_clk             (i_clk),
+      .i_rst_n           (rst_n),
+      .i_cfg             (cfg),
+      .i_admit_en        (1'b1),
+      .i_train_active    (1'b0),
+      .i_req_valid       (i_req_valid),
+      .i_req             (i_req),
+      .o_req_grant       (req_grant),
+      .o_adm_valid       (adm_valid),
+      .o_adm             (adm),
+      .i_rd_retire_valid (i_rd_retire_valid),
+      .i_rd_retire_src   (i_rd_retire_src),
+      .i_wr_retire_valid (i_wr_retire_valid),
+      .i_wr_retire_src   (i_wr_retire_src),
+      .i_row_retire_valid(i_row_retire_valid),
+      .i_row_retire_write(i_row_retire_write),
+      .i_col_pending     (i_col_pending),
+      .i_row_pending     (i_row_pending)
+  );
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+  logic                armed_r;
+  logic [NUM_REQS-1:0] held_r;
+  req_t [NUM_REQS-1:0] held_req_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      armed_r <= 1'b0;
+      held_r  <= '0;
+    end else begin
+      armed_r <= armed_r || i_arm;
+      held_r  <= i_req_valid & ~req_grant;
+    end
+    held_req_r <= i_req;
+  end
+
+  // Every head stays, unchanged, until it is granted, as a queue head does
+  always_comb begin
+    for (int r = 0; r < NUM_REQS; r++) begin
+      if (held_r[r]) begin
+        assume (i_req_valid[r]);
+        assume (i_req[r] == held_req_r[r]);
+      end
+    end
+  end
+
+  // Once armed: a column head, queue space for every head, and no exclusion
+  // or claim on the watched head
+  always_comb begin
+    if (armed_r) begin
+      assume (!i_req[i_watch].row);
+      assume (u_arb.space_ok == '1);
+      assume (!u_arb.excluded[i_watch]);
+      assume (!u_arb.claim_held[i_watch]);
+    end
+  end
+
+  // Retires only for entries in use
+  always_comb begin
+    assume (!i_row_retire_valid
+            || (i_row_retire_write ? u_arb.row_wr_in_use : u_arb.row_rd_in_use));
+  end
+
+  // ===========================================================================
+  // Property
+  // ===========================================================================
+  // Cycles the armed head has waited, with the bound from the configuration
+  logic [WAIT_W-1:0] wait_r;
+  logic [WAIT_W-1:0] bound;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      wait_r <= '0;
+    end else if (armed_r && i_req_valid[i_watch] && !req_grant[i_watch]) begin
+      wait_r <= (wait_r == '1) ? wait_r : wait_r + 1'b1;
+    end else begin
+      wait_r <= '0;
+    end
+  end
+
+  // Each other requester can also hold the refill back for HOLD cycles after
+  // its queue runs empty, at most once more than it is admitted.
+  assign bound = WAIT_W'(8) * WAIT_W'(i_cfg.deficit_cap) + WAIT_W'(1)
+               + WAIT_W'(4) * (WAIT_W'(i_cfg.deficit_cap) + WAIT_W'(1)) * WAIT_W'(HOLD);
+
+  always @(posedge i_clk) begin
+    if (rst_n) begin
+      assert (wait_r <= bound);
+    end
+  end
+
+endmodule
