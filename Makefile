@@ -77,6 +77,9 @@ model:
 formal:
 	dv/formal/run.sh $(BUILD)/formal
 
+synth:
+	syn/synth.sh $(BUILD)/synth
+
 # Mutants: every row of the table, or only the units that have joined CI
 mutants:
 	dv/mutants/run.sh $(BUILD) $$(tail -n +2 dv/mutants/mutants.tsv | cut -f1)
