@@ -78,7 +78,27 @@ needs and calls it. `make model` runs the Murphi ordering models, outside CI.
 
 ## Measured results
 
-@RESULTS@
+Every figure below names the make target that produced it. Simulation figures
+are from the top-level suite (`make test-top`) unless a unit testbench is
+named. They were measured on this release's RTL.
+
+| Target or check | Requirement | Measured | Make target |
+|---|---|---|---|
+| Shares at weights 8/4/2/2, all ports saturated with 64-byte reads, 100,000-cycle windows | each within 5% (read as 0.05 absolute) of 0.500/0.250/0.125/0.125 | window 0: 0.4930/0.2540/0.1264/0.1266, window 1: 0.4963/0.2514/0.1262/0.1261, at 1.44 to 1.46 beats per cycle | `make test-top` (shares_8422) |
+| Read after B of a write to the same block | bounded (600 cycles used as the bound) | 44 cycles alone, 63 under read load (write_then_read); worst 146 under column load and 188 under row-hinted load (write_read_load) | `make test-top` |
+| Miss to a bank held open by a hot page | bounded by the hit cap | worst 173 cycles at HIT_CAP 16 (bound stated in the test: 1281) | `make test-top` (hot_page) |
+| Read waiting behind a write stream | urgent after WR_AGE_CAP | 1040 cycles at WR_AGE_CAP 1024, 216 at 200 | `make test-unit` (col_sched/wr_stream_read) |
+| Row streaming utilization, refresh overhead, 600-cycle latency under row streams, training and drift | see requirements | not measured in this release (units not built) | |
+| Top-level tests | all pass | 33 of 33 pass, none listed as known failures | `make test-top` |
+| Unit testbenches | all pass | all pass except col_sched/hot_page_write, a listed known failure | `make test-unit` |
+| Planted faults (30 rows, deliberate test bugs applied to copies) | every one caught | 31 of 31 killed on the first full run | `make mutants-ci` |
+| Murphi ordering models | no error, every cover point reached | admission: 286,998 states in 68 s; column scheduler: 1,986,163 states in 85 s; each counterexample variant fails as expected | `make model` |
+| SymbiYosys proofs | all proved | 5 of 6 pass (addr_map k-induction depth 20, firewall BMC 10, QoS bound BMC 22, column scheduler exactly-once BMC 10, timing with tWTR + tRTP >= tWR k-induction 16); the general timing proof fails on the implied-precharge fault listed below | `make formal` |
+| Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | every unit meets register to register (worst +214 ps, cou_wbuf). Port budgets of half a period are missed by cou_axi_port (in to reg, -16 ps), cou_qos_arb (in to reg -412 ps, reg to out -283 ps) and cou_col_sched (in to reg -197 ps). The full design did not finish synthesis | `make synth` |
+
+The details of the proofs are in doc/formal.rst and of the models in
+doc/ordering_model.rst. `make model`, `make formal` and `make synth` run
+outside CI; `make synth` needs FLOW_HOME set to the OpenROAD flow.
 
 ## Known issues
 
@@ -97,10 +117,13 @@ weakness found by review, with its reason.
 | hot_page_write (col_sched unit test) | failing test | A write miss to a bank held open by a stream of read hits waits until the hits stop, past the write age cap, because the hit cap counts only read misses in read mode |
 | Read bandwidth at 8/4/2/2 | weakness | Shares meet the target, but total read bandwidth falls to about 1.45 beats per cycle (of 2), because a port offers a read burst on R once its first beat is back and then stalls beat by beat on the rest |
 | Core reset between a WR and its data | specification | The write-data launch queue is reset with the core, so such a block holds whatever the PHY drove (specified as undefined) |
-| Implied precharge after RDA or WRA | latent | cou_timing ignores the write recovery of an earlier WR when it times the implied precharge; no RDA or WRA is issued in this release |
+| Implied precharge after RDA or WRA | latent fault | cou_timing ignores the write recovery of an earlier WR when it times the implied precharge (the general timing proof fails on it when tWTR + tRTP < tWR); no RDA or WRA is issued in this release, and the reset values sit at the limit |
+| QoS refill hold | weakness | A requester whose queue empties and refills every few dozen cycles can hold back the refill for long stretches (found by reasoning in the formal bound), so other heads then wait for the age cap |
+| Formal properties as SVA | partly done | The interval reference runs as concurrent SVA in cou_timing and cou_cmd_arb; the checkers for cou_axi_port, cou_qos_arb and cou_col_sched are in dv/formal as bind modules and are not yet run in simulation. The proof that every accepted read returns once in ID order is not written |
+| Timing port budgets | missed, first attempt | cou_axi_port AR/AW decode into the split queue (-16 ps), cou_qos_arb retire credit path (-412 ps) and grant to o_adm (-283 ps), cou_col_sched ready to row offer (-197 ps), all against half-period port budgets before placement |
 | cou_timing PREA and data-bus checks | stricter than needed | PREA waits for every bank's precharge conditions, and a burst must start after the previous one ends; both only cost cycles |
 | Claim timing | weakness | A claim takes effect the cycle after its head is first held, so one admission of the other path can slip in |
 | APB clock | limit | i_pclk must be no faster than i_clk; faster clocks were not tested. Removing any one of the bridge's three stale-acknowledge guards alone is not caught by the tests |
 | Column scheduler size | weakness | About 20,500 flops per instance, half of them in full age matrices |
-| Synthesis and layout | not run in CI | See Measured results for what was run |
+| Synthesis and layout | not run in CI | `make synth` times units only; the full design did not finish synthesis, and `make pnr` is not set up |
 
