@@ -91,7 +91,7 @@ named. They were measured on this release's RTL.
 | Row streaming utilization, refresh overhead, 600-cycle latency under row streams, training and drift | see requirements | not measured in this release (units not built) | |
 | Top-level tests | all pass | 33 of 33 pass, none listed as known failures | `make test-top` |
 | Unit testbenches | all pass | all pass except col_sched/hot_page_write, a listed known failure | `make test-unit` |
-| Planted faults (30 rows, deliberate test bugs applied to copies) | every one caught | 31 of 31 killed on the first full run | `make mutants-ci` |
+| Planted faults (31 rows, deliberate test bugs applied to copies) | every one caught | 31 of 31 killed on the first full run | `make mutants-ci` |
 | Murphi ordering models | no error, every cover point reached | admission: 286,998 states in 68 s; column scheduler: 1,986,163 states in 85 s; each counterexample variant fails as expected | `make model` |
 | SymbiYosys proofs | all proved | 5 of 6 pass (addr_map k-induction depth 20, firewall BMC 10, QoS bound BMC 22, column scheduler exactly-once BMC 10, timing with tWTR + tRTP >= tWR k-induction 16); the general timing proof fails on the implied-precharge fault listed below | `make formal` |
 | Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | every unit meets register to register (worst +214 ps, cou_wbuf). Port budgets of half a period are missed by cou_axi_port (in to reg, -16 ps), cou_qos_arb (in to reg -412 ps, reg to out -283 ps) and cou_col_sched (in to reg -197 ps). The full design did not finish synthesis | `make synth` |
