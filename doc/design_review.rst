@@ -162,4 +162,17 @@ found the faults below.
        queue was briefly empty and
        clipped its unspent deficit at
        the cap.
+   4   Three sources stream row-hit     high     A read older than the write age   col_sched/wr_stream_read (unit)
+       writes and hold the write count           cap is urgent and turns the
+       near the high watermark. A read           scheduler back to reads after
+       to another bank waits 3,600               the current batch
+       cycles, until the stream ends.
+   5   A write miss to a bank held open medium   None yet. The hit cap counts only col_sched/hot_page_write (unit),
+       by a stream of read hits waits            read misses in read mode. Listed  listed as a known failure
+       until the hits stop, past the             as a known issue
+       write age cap.
+   6   WR then RDA to one bank with     medium   None yet. cou_timing times the    fv_timing (make formal), failing;
+       tWTR + tRTP < tWR: the next ACT           implied precharge from the RDA    no RDA or WRA is issued in this
+       comes before the write recovery           alone. Listed as a known issue    release
+       of the WR has passed.
    === ================================ ======== ================================= ===================================
