@@ -425,6 +425,11 @@ holds client admission, client claims are dropped and client heads place
 none, so maintenance requests to a claimed bank are not blocked. A client
 stopped by training does not hold the round-robin turn.
 
+The row command generator chooses the next queued row sequence by requester
+weight as well as by age, keeping admission order within a VBA, so a heavily
+weighted port's rows pass a backlog of lighter ports' rows and two rows of
+return space per pseudo-channel are enough for its share.
+
 In each column scheduler, a request older than the write age cap
 (WR_AGE_CAP) is urgent, whether read or write, and its direction is served
 after the current batch ahead of the write watermarks.
