@@ -9,7 +9,7 @@
 # not build is reported as an error, never as a kill.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
-build=$1; shift
+build=$(realpath -m "$1"); shift
 ids=("$@")
 table=dv/mutants/mutants.tsv
 mkdir -p "$build/mutants"
