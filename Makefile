@@ -8,6 +8,11 @@ JOBS       ?= $(shell nproc)
 RTL_F      := rtl/cou_hbmc.f
 TOP        := cou_hbmc
 
+# Yosys 0.69 runs opt_clean on a thread pool that crashes (double free or
+# segmentation fault) on the flattened design in about half the runs on a
+# loaded machine; one thread gives the same netlist and does not crash.
+export YOSYS_MAX_THREADS := 1
+
 VERILATOR  ?= verilator
 SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-initial unique --x-assign unique -O2 -j $(JOBS)
