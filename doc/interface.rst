@@ -400,7 +400,10 @@ one request per cycle.
   quantum and is capped at the deficit cap. A weighted requester whose queue
   became empty less than 128 cycles ago, and whose deficit still covers the
   cost of its last head, holds back the refill as an eligible covered head
-  does, so a port whose head briefly runs dry does not lose its credit.
+  does, so a port whose head briefly runs dry does not lose its credit. Such
+  holding delays a refill by at most 128 cycles in all, counted over the
+  cycles since the previous refill in which the refill was due but held, so
+  a requester that keeps running dry cannot delay it further.
 * A requester whose head request lacks queue space keeps its turn, because
   space frees by itself. A head held by bank exclusion or a claim does not
   keep its turn.
@@ -432,7 +435,9 @@ return space per pseudo-channel are enough for its share.
 
 In each column scheduler, a request older than the write age cap
 (WR_AGE_CAP) is urgent, whether read or write, and its direction is served
-after the current batch ahead of the write watermarks.
+after the current batch ahead of the write watermarks. The reset value of
+256 cycles keeps a read that waits behind a stream of writes well inside the
+600-cycle latency target.
 
 The target is that with all four ports saturated at weights 8, 4, 2 and 2
 each port's share of data cycles is within 5% of its weight share over every
@@ -726,7 +731,7 @@ Registers are 32 bits wide. Reserved bits read 0, addresses not listed read
    0x140 + 4p     PARTITION[p]        RW     [1:0] pc_mask (3), [11:8] bank_lo (0),
                                              [15:12] bank_hi (15), p = 0..3
    0x160          WR_WATERMARK        RW     [5:0] high (24), [13:8] low (8)
-   0x164          WR_AGE_CAP          RW     [11:0] cycles (1024)
+   0x164          WR_AGE_CAP          RW     [11:0] cycles (256)
    0x168          HIT_CAP             RW     [5:0] (16)
    0x170          REF_CTRL            RW     [3:0] postpone cap in batches (4)
    0x180          DRIFT_PERIOD        RW     [23:0] cycles (2665)

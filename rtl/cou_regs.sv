@@ -118,7 +118,7 @@ module cou_regs
   localparam logic [RESV_WR_W-1:0] RESET_RESV_WR_MNT = 5'd2;
   localparam logic [WMARK_W-1:0] RESET_WR_HIGH = 6'd24;
   localparam logic [WMARK_W-1:0] RESET_WR_LOW = 6'd8;
-  localparam logic [AGE_W-1:0] RESET_WR_AGE_CAP = 12'd1024;
+  localparam logic [AGE_W-1:0] RESET_WR_AGE_CAP = 12'd256;
   localparam logic [HITCAP_W-1:0] RESET_HIT_CAP = 6'd16;
   localparam logic [REF_CAP_W-1:0] RESET_REF_CAP = 4'd4;
   localparam logic [DRIFT_PERIOD_W-1:0] RESET_DRIFT_PERIOD = 24'd2665;

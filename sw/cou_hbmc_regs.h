@@ -188,7 +188,7 @@
 #define COU_WR_WATERMARK_LOW_MASK       0x00003F00u
 
 #define COU_WR_AGE_CAP                  0x164u
-#define COU_WR_AGE_CAP_RESET            1024u
+#define COU_WR_AGE_CAP_RESET            256u
 #define COU_WR_AGE_CAP_VALUE_SHIFT      0
 #define COU_WR_AGE_CAP_VALUE_MASK       0x00000FFFu
 

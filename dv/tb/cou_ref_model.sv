@@ -527,7 +527,7 @@ class cou_ref_model;
               32'h0000_FF03, REG_RW);
     end
     add_reg("WR_WATERMARK",     REG_WR_WATERMARK, 32'h0000_0818, 32'h0000_3F3F, REG_RW);
-    add_reg("WR_AGE_CAP",       REG_WR_AGE_CAP,   32'd1024,      32'h0000_0FFF, REG_RW);
+    add_reg("WR_AGE_CAP",       REG_WR_AGE_CAP,   32'd256,       32'h0000_0FFF, REG_RW);
     add_reg("HIT_CAP",          REG_HIT_CAP,      32'd16,        32'h0000_003F, REG_RW);
     add_reg("REF_CTRL",         REG_REF_CTRL,     32'd4,         32'h0000_000F, REG_RW);
     add_reg("DRIFT_PERIOD",     REG_DRIFT_PERIOD, 32'd2665,      32'h00FF_FFFF, REG_RW);

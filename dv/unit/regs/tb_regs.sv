@@ -202,7 +202,7 @@ module tb_regs;
     for (int p = 0; p < 4; p++)
     add('h140 + 4 * p, $sformatf("PARTITION[%0d]", p), 32'hF003, 32'hFF03);
     add('h160, "WR_WATERMARK", 32'h0818, 32'h3F3F);
-    add('h164, "WR_AGE_CAP", 1024, 32'hFFF);
+    add('h164, "WR_AGE_CAP", 256, 32'hFFF);
     add('h168, "HIT_CAP", 16, 32'h3F);
     add('h170, "REF_CTRL", 4, 32'hF);
     add('h180, "DRIFT_PERIOD", 2665, 32'hFFFFFF);
