@@ -290,7 +290,10 @@ Responses
 
 R beats of one ID are returned in AR order. Beats of different IDs may be
 returned in any order, but once the first beat of a burst has been sent the
-burst runs to RLAST without beats of other bursts in between.
+burst runs to RLAST without beats of other bursts in between. A port sends
+one R beat per cycle while RREADY is high and the data of the next beat is
+back in its return buffer, so a burst whose data has all returned goes out
+back to back.
 
 B responses of one ID are returned in AW order, and different IDs may pass
 each other. B is sent only after WLAST has been accepted and every piece of
@@ -443,6 +446,12 @@ The target is that with all four ports saturated at weights 8, 4, 2 and 2
 each port's share of data cycles is within 5% of its weight share over every
 100,000-cycle window, and that no 64-byte read on a port of nonzero weight
 waits more than 600 cycles while another port streams rows.
+
+For 64-byte traffic the design target is that four ports, each streaming
+reads of whole 4 KB blocks with no row hint to banks that no other port
+uses, together receive at least 90% of the data-bus peak of two beats per
+cycle (one per pseudo-channel), measured over 20,000 cycles after the first
+10,000.
 
 DRAM command interface
 ======================
