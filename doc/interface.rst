@@ -448,8 +448,8 @@ each port's share of data cycles is within 5% of its weight share over every
 waits more than 600 cycles while another port streams rows.
 
 For 64-byte traffic the design target is that four ports, each streaming
-reads of whole 4 KB blocks with no row hint to banks that no other port
-uses, together receive at least 90% of the data-bus peak of two beats per
+reads of whole 4 KB blocks with no row hint through rows of a VBA that no
+other port uses, two ports on each pseudo-channel, together receive at least 90% of the data-bus peak of two beats per
 cycle (one per pseudo-channel), measured over 20,000 cycles after the first
 10,000.
 
