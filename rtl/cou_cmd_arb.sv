@@ -37,7 +37,7 @@ module cou_cmd_arb
 );
 
   // ===========================================================================
-  // States and helpers
+  // States
   // ===========================================================================
   localparam int RECOVERY_W = $clog2(RECOVERY_CYCLES);
 
@@ -50,15 +50,6 @@ module cou_cmd_arb
   } arb_state_e;
 
   localparam issued_cmd_t IDLE_CMD = '{valid: 1'b0, kind: CMD_NOP, default: '0};
-
-  function automatic logic is_col_kind(cmd_e kind);
-    return (kind == CMD_RD) || (kind == CMD_RDA) || (kind == CMD_WR) || (kind == CMD_WRA);
-  endfunction
-
-  function automatic logic is_row_kind(cmd_e kind);
-    return (kind == CMD_ACT) || (kind == CMD_PRE) || (kind == CMD_PREA)
-        || (kind == CMD_REFPB) || (kind == CMD_MRS);
-  endfunction
 
   // ===========================================================================
   // Signals

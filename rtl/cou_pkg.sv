@@ -385,4 +385,16 @@ package cou_pkg;
     return wb_slot_t'(src) << WB_OFFSET_W;
   endfunction
 
+  // ===========================================================================
+  // Command classes
+  // ===========================================================================
+  function automatic logic is_col_kind(cmd_e kind);
+    return (kind == CMD_RD) || (kind == CMD_RDA) || (kind == CMD_WR) || (kind == CMD_WRA);
+  endfunction
+
+  function automatic logic is_row_kind(cmd_e kind);
+    return (kind == CMD_ACT) || (kind == CMD_PRE) || (kind == CMD_PREA)
+        || (kind == CMD_REFPB) || (kind == CMD_MRS);
+  endfunction
+
 endpackage

@@ -44,9 +44,15 @@ module cou_timing
   localparam int WAIT_MAX = 3 * SHORT_MAX + 1;
   localparam int BUS_MAX = SHORT_MAX + 1;
 
+  // Write slots blocked by earlier read bursts, in tCK from phase 0 of the
+  // next cycle. 128 covers RL - WL for every RL that RD_LAT can cover, and a
+  // read whose window lies beyond it blocks writes until its burst ends.
+  localparam int BUS_WINDOW = 128;
+
   typedef logic [SHORT_T_W-1:0] short_wait_t;
   typedef logic [WAIT_W-1:0] wait_t;
   typedef logic [SUM_W-1:0] sum_t;
+  typedef logic [BUS_WINDOW-1:0] bus_window_t;
 
   typedef enum logic [1:0] {
     BANK_CLOSED  = 2'd0,
@@ -82,15 +88,6 @@ module cou_timing
     wait_t       wr_bus_rd;
     wait_t       same_bus;
   } col_load_t;
-
-  function automatic logic is_col_kind(cmd_e kind);
-    return (kind == CMD_RD) || (kind == CMD_RDA) || (kind == CMD_WR) || (kind == CMD_WRA);
-  endfunction
-
-  function automatic logic is_row_kind(cmd_e kind);
-    return (kind == CMD_ACT) || (kind == CMD_PRE) || (kind == CMD_PREA)
-        || (kind == CMD_REFPB) || (kind == CMD_MRS);
-  endfunction
 
   function automatic sum_t larger(sum_t first, sum_t second);
     return (first > second) ? first : second;
@@ -141,6 +138,8 @@ module cou_timing
   wait_t       [ NUM_BANKS-1:0]                act_wait_nxt;
   wait_t       [ NUM_BANKS-1:0]                pre_wait_r;
   wait_t       [ NUM_BANKS-1:0]                pre_wait_nxt;
+  wait_t       [ NUM_BANKS-1:0]                implied_wait_r;
+  wait_t       [ NUM_BANKS-1:0]                implied_wait_nxt;
   short_wait_t [ NUM_BANKS-1:0]                rd_wait_r;
   short_wait_t [ NUM_BANKS-1:0]                rd_wait_nxt;
   short_wait_t [ NUM_BANKS-1:0]                wr_wait_r;
@@ -167,6 +166,9 @@ module cou_timing
   wait_t                                       rd_bus_wait_nxt;
   wait_t                                       wr_bus_wait_r;
   wait_t                                       wr_bus_wait_nxt;
+  bus_window_t                                 wr_block_r;
+  bus_window_t                                 wr_block_nxt;
+  logic        [NUM_PHASES-1:0]                read_issued_r;
 
   // Issued commands
   logic                                        row_valid;
@@ -196,6 +198,8 @@ module cou_timing
   wait_t       [ NUM_BANKS-1:0]                pre_value;
   short_wait_t [ NUM_BANKS-1:0]                rrd_value;
   short_wait_t [NUM_GROUPS-1:0]                ccd_value;
+  bus_window_t [NUM_PHASES-1:0]                rd_block_wr;
+  logic        [NUM_PHASES-1:0]                rd_beyond_window;
 
   // Legality per slack (phases 0 and 1 now, 2 and 3 next cycle)
   logic        [ NUM_SLACK-1:0][NUM_BANKS-1:0] bank_idle;
@@ -203,6 +207,7 @@ module cou_timing
   logic        [ NUM_SLACK-1:0][NUM_BANKS-1:0] pre_ok;
   logic        [ NUM_SLACK-1:0][NUM_BANKS-1:0] rd_ok;
   logic        [ NUM_SLACK-1:0][NUM_BANKS-1:0] wr_ok;
+  logic        [ NUM_SLACK-1:0]                wr_bus_free;
   logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] ref_ok;
   logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] prea_bank_ok;
   logic        [NUM_PHASES-1:0]                prea_ok;
@@ -339,12 +344,8 @@ module cou_timing
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (act_hit[b]) begin
         act_value[b] = row_load.act_act;
-      end else if (pre_hit[b] || prea_hit) begin
-        act_value[b] = row_load.pre_act;
-      end else if (col_read) begin
-        act_value[b] = col_load.rda_act;
       end else begin
-        act_value[b] = col_load.wra_act;
+        act_value[b] = row_load.pre_act;
       end
 
       if (act_hit[b]) begin
@@ -363,13 +364,19 @@ module cou_timing
     end
   end
 
-  // Counters per bank
+  // Counters per bank. implied_wait_r runs to tRP after the latest RD or WR
+  // precharge condition of the bank, the earliest ACT after an implied
+  // precharge (ACT + tRAS + tRP is in act_wait_r already). ACT, REFPB and
+  // MRS all wait for it. After a PRE or PREA it runs out no later than
+  // act_wait_r, so only a bank closed by RDA or WRA is held by it.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      act_wait_nxt[b] = wait_t'(wait_next(
-        tck_t'(act_wait_r[b]),
-        act_hit[b] || pre_hit[b] || prea_hit || auto_pre[b],
-        tck_t'(act_value[b])
+      act_wait_nxt[b] = wait_t'(wait_next(tck_t'(act_wait_r[b]), act_hit[b] || pre_hit[b] ||
+                                          prea_hit, tck_t'(act_value[b])));
+      implied_wait_nxt[b] = wait_t'(wait_next(
+        tck_t'(implied_wait_r[b]),
+        rd_hit[b] || wr_hit[b],
+        col_read ? tck_t'(col_load.rda_act) : tck_t'(col_load.wra_act)
       ));
       pre_wait_nxt[b] = wait_t'(wait_next(tck_t'(pre_wait_r[b]), act_hit[b] || rd_hit[b] ||
                                           wr_hit[b], tck_t'(pre_value[b])));
@@ -447,19 +454,52 @@ module cou_timing
     rrefd_wait_nxt =
         short_wait_t'(wait_next(tck_t'(rrefd_wait_r), ref_any, tck_t'(row_load.ref_ref)));
 
-    // Data bus. A new burst must start after the last one ends, which is
-    // exact while RL <= WL + tRTW + 1, so no write burst can fit ahead of an
-    // earlier read burst.
+    // Data bus, reads. A read burst always lands after every earlier burst,
+    // because WR to RD already spaces it past the write burst.
     rd_bus_wait_nxt = wait_t'(wait_next(
       tck_t'(rd_bus_wait_r),
       col_valid,
       col_read ? tck_t'(col_load.same_bus) : tck_t'(col_load.wr_bus_rd)
     ));
+
+    // Data bus, writes. A write burst can fit ahead of an earlier read burst
+    // when RL > WL + tRTW + 1, so each read blocks only the three write slots
+    // whose bursts would overlap its own. A read whose slots lie beyond the
+    // map blocks every write until its burst ends instead.
     wr_bus_wait_nxt = wait_t'(wait_next(
       tck_t'(wr_bus_wait_r),
-      col_valid,
+      col_valid && (!col_read || rd_beyond_window[col_phase]),
       col_read ? tck_t'(col_load.rd_bus_wr) : tck_t'(col_load.same_bus)
     ));
+
+    // A read marks at once only the slots read in the next cycle, and the
+    // rest one cycle later from read_issued_r. This keeps the wide update off
+    // the command decode.
+    wr_block_nxt = wr_block_r >> CYCLE_TCK;
+    if (col_valid && col_read) begin
+      wr_block_nxt[NUM_SLACK-1:0] = wr_block_nxt[NUM_SLACK-1:0]
+                                  | rd_block_wr[col_phase][NUM_SLACK-1:0];
+    end
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (read_issued_r[p]) begin
+        wr_block_nxt = wr_block_nxt | (rd_block_wr[p] >> CYCLE_TCK);
+      end
+    end
+  end
+
+  // Write slots of the next cycle onward that a read in phase p blocks,
+  // [lead - 3, lead - 1] with lead = RL - WL + p
+  always_comb begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      logic [BUS_WINDOW+2:0] lead_hot;
+      for (int j = 0; j < BUS_WINDOW + 3; j++) begin
+        lead_hot[j] = (col_load_r[p].rd_bus_wr == wait_t'(j));
+      end
+      for (int k = 0; k < BUS_WINDOW; k++) begin
+        rd_block_wr[p][k] = |lead_hot[k+1+:3];
+      end
+      rd_beyond_window[p] = (col_load_r[p].rd_bus_wr > wait_t'(BUS_WINDOW));
+    end
   end
 
   // ===========================================================================
@@ -467,37 +507,46 @@ module cou_timing
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= {NUM_BANKS{BANK_CLOSED}};
-      row_r         <= '0;
-      act_wait_r    <= '0;
-      pre_wait_r    <= '0;
-      rd_wait_r     <= '0;
-      wr_wait_r     <= '0;
-      rrd_wait_r    <= '0;
-      ref_wait_r    <= '0;
-      ccd_wait_r    <= '0;
-      faw_wait_r    <= '0;
-      rtw_wait_r    <= '0;
-      wtr_wait_r    <= '0;
-      rrefd_wait_r  <= '0;
-      rd_bus_wait_r <= '0;
-      wr_bus_wait_r <= '0;
+      state_r        <= {NUM_BANKS{BANK_CLOSED}};
+      row_r          <= '0;
+      act_wait_r     <= '0;
+      pre_wait_r     <= '0;
+      implied_wait_r <= '0;
+      rd_wait_r      <= '0;
+      wr_wait_r      <= '0;
+      rrd_wait_r     <= '0;
+      ref_wait_r     <= '0;
+      ccd_wait_r     <= '0;
+      faw_wait_r     <= '0;
+      rtw_wait_r     <= '0;
+      wtr_wait_r     <= '0;
+      rrefd_wait_r   <= '0;
+      rd_bus_wait_r  <= '0;
+      wr_bus_wait_r  <= '0;
+      wr_block_r     <= '0;
+      read_issued_r  <= '0;
     end else begin
-      state_r       <= state_nxt;
-      row_r         <= row_nxt;
-      act_wait_r    <= act_wait_nxt;
-      pre_wait_r    <= pre_wait_nxt;
-      rd_wait_r     <= rd_wait_nxt;
-      wr_wait_r     <= wr_wait_nxt;
-      rrd_wait_r    <= rrd_wait_nxt;
-      ref_wait_r    <= ref_wait_nxt;
-      ccd_wait_r    <= ccd_wait_nxt;
-      faw_wait_r    <= faw_wait_nxt;
-      rtw_wait_r    <= rtw_wait_nxt;
-      wtr_wait_r    <= wtr_wait_nxt;
-      rrefd_wait_r  <= rrefd_wait_nxt;
-      rd_bus_wait_r <= rd_bus_wait_nxt;
-      wr_bus_wait_r <= wr_bus_wait_nxt;
+      state_r        <= state_nxt;
+      row_r          <= row_nxt;
+      act_wait_r     <= act_wait_nxt;
+      pre_wait_r     <= pre_wait_nxt;
+      implied_wait_r <= implied_wait_nxt;
+      rd_wait_r      <= rd_wait_nxt;
+      wr_wait_r      <= wr_wait_nxt;
+      rrd_wait_r     <= rrd_wait_nxt;
+      ref_wait_r     <= ref_wait_nxt;
+      ccd_wait_r     <= ccd_wait_nxt;
+      faw_wait_r     <= faw_wait_nxt;
+      rtw_wait_r     <= rtw_wait_nxt;
+      wtr_wait_r     <= wtr_wait_nxt;
+      rrefd_wait_r   <= rrefd_wait_nxt;
+      rd_bus_wait_r  <= rd_bus_wait_nxt;
+      wr_bus_wait_r  <= wr_bus_wait_nxt;
+      wr_block_r     <= wr_block_nxt;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        read_issued_r[p] <= i_issued[p].valid
+                         && ((i_issued[p].kind == CMD_RD) || (i_issued[p].kind == CMD_RDA));
+      end
     end
   end
 
@@ -509,9 +558,10 @@ module cou_timing
   // of other banks.
   always_comb begin
     for (int s = 0; s < NUM_SLACK; s++) begin
+      wr_bus_free[s] = wait_done(tck_t'(wr_bus_wait_r), 2'(s)) && !wr_block_r[s];
       for (int b = 0; b < NUM_BANKS; b++) begin
         bank_idle[s][b] = !o_bank_open[b] && wait_done(tck_t'(act_wait_r[b]), 2'(s)) &&
-            wait_done(ref_wait_r[b], 2'(s));
+            wait_done(tck_t'(implied_wait_r[b]), 2'(s)) && wait_done(ref_wait_r[b], 2'(s));
         act_ok[s][b] = bank_idle[s][b] && wait_done(tck_t'(rrd_wait_r[b]), 2'(s)) &&
             wait_done(tck_t'(faw_wait_r[FAW_ACTS-1]), 2'(s));
         pre_ok[s][b] = o_bank_open[b] && wait_done(tck_t'(pre_wait_r[b]), 2'(s));
@@ -520,11 +570,14 @@ module cou_timing
             wait_done(tck_t'(wtr_wait_r), 2'(s)) && wait_done(tck_t'(rd_bus_wait_r), 2'(s));
         wr_ok[s][b] = o_bank_open[b] && wait_done(tck_t'(wr_wait_r[b]), 2'(s)) &&
             wait_done(tck_t'(ccd_wait_r[bank_group(bank_t'(b))]), 2'(s)) &&
-            wait_done(tck_t'(rtw_wait_r), 2'(s)) && wait_done(tck_t'(wr_bus_wait_r), 2'(s));
+            wait_done(tck_t'(rtw_wait_r), 2'(s)) && wr_bus_free[s];
       end
     end
   end
 
+  // PREA checks the precharge conditions of every bank. A closed bank has
+  // met them unless an RDA or WRA closed it, and then PREA must not come
+  // ahead of the implied precharge either.
   always_comb begin
     for (int p = 0; p < NUM_PHASES; p++) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -657,6 +710,8 @@ module cou_timing
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(act_wait_r[b]) <= WAIT_MAX);
     a_pre_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pre_wait_r[b]) <= WAIT_MAX);
+    a_implied_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(implied_wait_r[b]) <= WAIT_MAX);
   end
 
   // Channel counters in range
@@ -854,10 +909,11 @@ module cou_timing
             ref_act_at_nxt[bank] = ref_max(ref_act_at_nxt[bank], ts + t_rp);
           end
           CMD_PREA: begin
+            // A bank closed by RDA or WRA counts until its implied precharge
             for (int b = 0; b < NUM_BANKS; b++) begin
               bad_rfc[p] = bad_rfc[p] || (ts < ref_any_at_nxt[b]);
+              bad_pre[p] = bad_pre[p] || (ts < ref_pre_at_nxt[b]);
               if (ref_open_nxt[b]) begin
-                bad_pre[p]        = bad_pre[p] || (ts < ref_pre_at_nxt[b]);
                 ref_open_nxt[b]   = 1'b0;
                 ref_act_at_nxt[b] = ref_max(ref_act_at_nxt[b], ts + t_rp);
               end

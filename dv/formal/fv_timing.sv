@@ -326,7 +326,8 @@ module fv_timing
             end
           end
           CMD_PREA: begin
-            if (bank_open_nxt && !precharged) begin
+            // A bank closed by RDA or WRA counts until its implied precharge
+            if ((bank_open_nxt || bank_auto_nxt) && !precharged) begin
               legal[p] = 1'b0;
             end
           end
