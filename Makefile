@@ -51,10 +51,13 @@ test-unit:
 
 $(BUILD)/unit/%.results: FORCE
 	@mkdir -p $(BUILD)/unit
-	@$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
-	  --Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*.build.log 2>&1 \
-	  || { echo "BUILD FAILED: $*"; echo "$* FAIL build" > $@; exit 0; }
-	@dv/run_tests.sh $(BUILD)/unit/$*/sim dv/unit/$*/tests.txt $(BUILD)/unit/$* > $@
+	@rm -f $(BUILD)/unit/$*/sim
+	@if $(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
+	     --Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*.build.log 2>&1; then \
+	   dv/run_tests.sh $(BUILD)/unit/$*/sim dv/unit/$*/tests.txt $(BUILD)/unit/$* > $@; \
+	 else \
+	   echo "BUILD FAILED: $*"; echo "$* FAIL build" > $@; \
+	 fi
 
 FORCE:
 

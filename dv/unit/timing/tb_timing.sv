@@ -258,6 +258,11 @@ module tb_timing;
     if ($value$plusargs("T_RFCPB=%d", value)) t.t_rfcpb = tck_t'(value);
     if ($value$plusargs("T_RREFD=%d", value)) t.t_rrefd = short_tck_t'(value);
     if ($value$plusargs("T_RTW=%d", value)) t.t_rtw = short_tck_t'(value);
+    if ($value$plusargs("T_RAS=%d", value)) t.t_ras = short_tck_t'(value);
+    if ($value$plusargs("T_RP=%d", value)) t.t_rp = short_tck_t'(value);
+    if ($value$plusargs("T_RTP=%d", value)) t.t_rtp = short_tck_t'(value);
+    if ($value$plusargs("T_WR=%d", value)) t.t_wr = short_tck_t'(value);
+    if ($value$plusargs("T_WTR=%d", value)) t.t_wtr = short_tck_t'(value);
   endfunction
 
   // Bank state and rows against the model
@@ -594,6 +599,153 @@ module tb_timing;
       end
       run_tracker(segments[i].cycles, segments[i].issue, first);
     end
+  endtask
+
+  // ===========================================================================
+  // Directed sequences on one bank
+  // ===========================================================================
+  typedef enum int {
+    SEQ_RDA_ACT,
+    SEQ_RDA_REFPB,
+    SEQ_RDA_PREA_ACT,
+    SEQ_WR_RD_RDA_ACT
+  } sequence_e;
+
+  localparam int NUM_SEQUENCES = 4;
+  localparam int STEP_TIMEOUT = 200;
+
+  int directed_compares;
+
+  // One cycle: compare the tracker with the model, then issue the planned
+  // command in the first phase the model allows, giving its tCK or -1
+  task automatic directed_cycle(ref bit first, input cmd_e kind, input int bank,
+                                output int issued_tck);
+    cand_t                        col_cands     [$];
+    cand_t                        row_cands     [$];
+    cand_t                        pool          [$];
+    issued_cmd_t [NUM_PHASES-1:0] issued;
+    int                           errors_before;
+
+    errors_before = errors;
+    check_bank_state();
+    if (!first) check_ready();
+    first = 1'b0;
+    sweep_check(col_cands, row_cands);
+    if (errors == errors_before) directed_compares++;
+
+    pool       = kind inside {CMD_RD, CMD_RDA, CMD_WR, CMD_WRA} ? col_cands : row_cands;
+    issued     = '0;
+    issued_tck = -1;
+    foreach (pool[i]) begin
+      if ((pool[i].kind == kind) && ((int'(pool[i].bank) == bank) || (kind == CMD_PREA))) begin
+        issued[pool[i].phase] = make_cmd(pool[i], row_t'(bank + 1), col_t'(bank));
+        issued_tck            = tck_of(pool[i].phase);
+        break;
+      end
+    end
+    d_issued     = issued;
+    model_before = model.copy();
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (issued[p].valid) begin
+        if (trace) $display("cycle %0d tck %0d: %s bank %0d", cycle, tck_of(p), kind.name(), bank);
+        model.commit(issued[p].kind, int'(issued[p].bank), issued[p].row, tck_of(p));
+        issued_count[int'(issued[p].kind)]++;
+      end
+    end
+  endtask
+
+  // Waits for the command to become legal and issues it
+  task automatic directed_step(ref bit first, input cmd_e kind, input int bank, output int tck);
+    tck = -1;
+    for (int i = 0; (i < STEP_TIMEOUT) && (tck < 0); i++) begin
+      @(negedge clk);
+      directed_cycle(first, kind, bank, tck);
+    end
+    if (tck < 0) fail($sformatf("%s to bank %0d never became legal", kind.name(), bank));
+  endtask
+
+  // RDA after WR to one bank, with tWTR + tRTP below tWR, so the implied
+  // precharge waits for the write recovery rather than for tRTP. Every cycle
+  // compares all checks and ready vectors, and the closing command must go
+  // out exactly when the interval rules allow it.
+  task automatic test_rda_after_wr();
+    int banks[NUM_SEQUENCES];
+    int act_tck;
+    int wr_tck;
+    int rd_tck;
+    int rda_tck;
+    int prea_tck;
+    int close_tck;
+    int precharge_tck;
+    int expect_tck;
+    int old_rule_tck;
+    bit first;
+
+    timing      = TIMING_DEFAULT;
+    timing.t_wr = 8'd24;
+    apply_plusargs(timing);
+    if (int'(timing.t_wtr) + int'(timing.t_rtp) >= int'(timing.t_wr)) begin
+      fail("the test needs tWTR + tRTP below tWR");
+    end
+    model        = new(timing);
+    model_before = model.copy();
+    reset_all(4);
+    first = 1'b1;
+
+    // Banks in different groups, so that sequences do not wait on each other
+    banks = '{3, 6, 9, 12};
+    for (int s = 0; s < NUM_SEQUENCES; s++) begin
+      sequence_e seq;
+      int        bank;
+      seq      = sequence_e'(s);
+      bank     = banks[s];
+      prea_tck = -1;
+      rd_tck   = -1;
+
+      directed_step(first, CMD_ACT, bank, act_tck);
+      directed_step(first, CMD_WR, bank, wr_tck);
+      if (seq == SEQ_WR_RD_RDA_ACT) directed_step(first, CMD_RD, bank, rd_tck);
+      directed_step(first, CMD_RDA, bank, rda_tck);
+      if (seq == SEQ_RDA_PREA_ACT) directed_step(first, CMD_PREA, 0, prea_tck);
+      directed_step(first, (seq == SEQ_RDA_REFPB) ? CMD_REFPB : CMD_ACT, bank, close_tck);
+
+      // Implied precharge and the next command from the interval rules
+      precharge_tck = rda_tck + int'(timing.t_rtp);
+      if (act_tck + int'(timing.t_ras) > precharge_tck)
+        precharge_tck = act_tck + int'(timing.t_ras);
+      old_rule_tck = precharge_tck + int'(timing.t_rp);
+      if (wr_tck + int'(timing.wl) + 2 + int'(timing.t_wr) > precharge_tck) begin
+        precharge_tck = wr_tck + int'(timing.wl) + 2 + int'(timing.t_wr);
+      end
+      expect_tck = precharge_tck + int'(timing.t_rp);
+      if (act_tck + int'(timing.t_rc) > expect_tck) expect_tck = act_tck + int'(timing.t_rc);
+      if ((prea_tck >= 0) && (prea_tck + int'(timing.t_rp) > expect_tck)) begin
+        expect_tck = prea_tck + int'(timing.t_rp);
+      end
+
+      $display(
+          "%s bank %0d: ACT %0d WR %0d RD %0d RDA %0d PREA %0d, close at %0d (expected %0d, tRTP rule alone %0d)",
+          seq.name(), bank, act_tck, wr_tck, rd_tck, rda_tck, prea_tck, close_tck, expect_tck,
+          old_rule_tck);
+      if (close_tck != expect_tck) begin
+        fail($sformatf(
+             "%s: closing command at %0d tCK, expected %0d", seq.name(), close_tck, expect_tck));
+      end
+      if (old_rule_tck >= expect_tck)
+        fail($sformatf("%s: write recovery did not bind", seq.name()));
+      if ((seq == SEQ_RDA_PREA_ACT) && (prea_tck != precharge_tck)) begin
+        fail($sformatf("PREA at %0d tCK, implied precharge at %0d", prea_tck, precharge_tck));
+      end
+
+      // Quiet past tRFCpb, so the next sequence starts with every bank idle
+      for (int i = 0; i < int'(timing.t_rfcpb) / 2 + 40; i++) begin
+        int ignored_tck;
+        @(negedge clk);
+        directed_cycle(first, CMD_NOP, 0, ignored_tck);
+      end
+    end
+    $display("directed cycles compared without error: %0d", directed_compares);
+    if (directed_compares == 0) fail("no cycle was compared");
   endtask
 
   // ===========================================================================
@@ -966,6 +1118,7 @@ module tb_timing;
       "rand_reprogram": test_tracker(1'b1);
       "arb_random":     test_arb_random();
       "arb_recovery":   test_arb_recovery();
+      "rda_after_wr":   test_rda_after_wr();
       default:          $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -122,6 +122,16 @@ package tb_timing_model_pkg;
           && (ts >= last_ref[b] + int'(cfg.t_rfcpb));
     endfunction
 
+    // Time of the implied precharge of RDA or WRA, called once the command
+    // is recorded. An earlier WR can still hold it back after an RDA.
+    function int earliest_precharge(int b);
+      int at;
+      at = last_act[b] + int'(cfg.t_ras);
+      if (last_rd[b] + int'(cfg.t_rtp) > at) at = last_rd[b] + int'(cfg.t_rtp);
+      if (last_wr[b] + write_recovery() > at) at = last_wr[b] + write_recovery();
+      return at;
+    endfunction
+
     function bit column_allowed(int b, int ts);
       return open[b]
           && (ts >= last_ref[b] + int'(cfg.t_rfcpb))
@@ -150,7 +160,8 @@ package tb_timing_model_pkg;
           return open[b] && precharge_allowed(b, ts);
         end
         CMD_PREA: begin
-          // A bank waiting for its implied precharge still counts as open
+          // RDA and WRA close a bank for RD, WR and PRE only, so for PREA the
+          // bank stays open until its implied precharge
           for (int x = 0; x < NUM_BANKS; x++) begin
             if (ts < last_ref[x] + int'(cfg.t_rfcpb)) return 1'b0;
             if ((open[x] || (ts < auto_pre[x])) && !precharge_allowed(x, ts)) return 1'b0;
@@ -209,9 +220,7 @@ package tb_timing_model_pkg;
           bursts.push_back(ts + int'(cfg.rl));
           if (kind == CMD_RDA) begin
             open[b]     = 1'b0;
-            auto_pre[b] = ts + int'(cfg.t_rtp);
-            if (last_act[b] + int'(cfg.t_ras) > auto_pre[b])
-              auto_pre[b] = last_act[b] + int'(cfg.t_ras);
+            auto_pre[b] = earliest_precharge(b);
           end
         end
         CMD_WR, CMD_WRA: begin
@@ -222,9 +231,7 @@ package tb_timing_model_pkg;
           bursts.push_back(ts + int'(cfg.wl));
           if (kind == CMD_WRA) begin
             open[b]     = 1'b0;
-            auto_pre[b] = ts + write_recovery();
-            if (last_act[b] + int'(cfg.t_ras) > auto_pre[b])
-              auto_pre[b] = last_act[b] + int'(cfg.t_ras);
+            auto_pre[b] = earliest_precharge(b);
           end
         end
         CMD_REFPB: begin
