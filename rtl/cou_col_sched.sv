@@ -62,6 +62,10 @@ module cou_col_sched
   // ===========================================================================
   // Signals
   // ===========================================================================
+  // Configuration
+  logic       [     AGE_W-1:0]                 age_cap_r;
+  logic       [  HITCAP_W-1:0]                 hit_cap_r;
+
   // Admission stage
   logic                                        adm_valid_r;
   adm_t                                        adm_r;
@@ -132,6 +136,9 @@ module cou_col_sched
   logic       [ NUM_BANKS-1:0]                 rd_elig_bank;
   logic       [ NUM_BANKS-1:0]                 wr_elig_bank;
   logic       [ NUM_BANKS-1:0]                 live_hit_bank;
+  logic       [ NUM_BANKS-1:0]                 rd_claim;
+  logic       [ NUM_BANKS-1:0]                 wr_claim;
+  logic       [ NUM_BANKS-1:0]                 turn_wr_r;
   logic       [ NUM_BANKS-1:0]                 use_rd;
   logic       [ NUM_BANKS-1:0]                 row_req_nxt;
   logic       [ NUM_BANKS-1:0]                 row_act_nxt;
@@ -140,10 +147,6 @@ module cou_col_sched
   logic       [ NUM_BANKS-1:0]                 rd_miss_bank;
   logic       [ NUM_BANKS-1:0][RD_ENTRIES-1:0] rd_in_bank;
   logic       [ NUM_BANKS-1:0][WR_ENTRIES-1:0] wr_in_bank;
-  logic       [ NUM_BANKS-1:0]                 row_above;
-  logic       [ NUM_BANKS-1:0]                 row_pool;
-  logic       [ NUM_BANKS-1:0]                 row_prefix;
-  logic       [ NUM_BANKS-1:0]                 row_new_oh;
   logic       [ NUM_BANKS-1:0]                 wr_miss_bank;
   logic       [ NUM_BANKS-1:0]                 rd_urgent_bank;
   logic       [ NUM_BANKS-1:0]                 wr_urgent_bank;
@@ -186,14 +189,23 @@ module cou_col_sched
   logic       [ NUM_BANKS-1:0]                 ready_rd_any;
   logic       [ NUM_BANKS-1:0]                 ready_wr_any;
   logic       [ NUM_BANKS-1:0]                 col_bank_free;
+  logic       [RD_ENTRIES-1:0][ NUM_BANKS-1:0] rd_bank_oh;
+  logic       [WR_ENTRIES-1:0][ NUM_BANKS-1:0] wr_bank_oh;
   logic       [RD_ENTRIES-1:0]                 rd_sel;
   logic       [WR_ENTRIES-1:0]                 wr_sel;
   logic                                        col_new_valid;
   col_cmd_t                                    col_new;
   logic                                        col_new_rmw;
   wr_entry_t                                   wr_sel_idx;
+  logic       [ NUM_BANKS-1:0]                 row_base;
+  logic       [ NUM_BANKS-1:0]                 row_act_ok;
+  logic       [ NUM_BANKS-1:0]                 row_pre_ok;
   logic       [ NUM_BANKS-1:0]                 row_ok;
-  logic       [ NUM_BANKS-1:0]                 row_cand;
+  logic       [ NUM_BANKS-1:0]                 row_above;
+  logic       [ NUM_BANKS-1:0][ NUM_BANKS-1:0] row_before;
+  logic       [RD_ENTRIES-1:0][ NUM_BANKS-1:0] act_rd_bank;
+  logic       [WR_ENTRIES-1:0][ NUM_BANKS-1:0] act_wr_bank;
+  logic       [ NUM_BANKS-1:0]                 row_new_oh;
   logic                                        row_new_valid;
   bank_t                                       row_new_bank;
   row_t                                        act_row;
@@ -219,6 +231,21 @@ module cou_col_sched
   req_id_t                                     rd_retire_src_r;
   logic                                        wr_retire_r;
   req_id_t                                     wr_retire_src_r;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+  // The caps are registered here because they feed the deep stage 1 logic.
+  // A change takes effect one cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_cap_r <= '0;
+      hit_cap_r <= '0;
+    end else begin
+      age_cap_r <= i_cfg.wr_age_cap;
+      hit_cap_r <= i_cfg.hit_cap;
+    end
+  end
 
   // ===========================================================================
   // Admission stage
@@ -248,7 +275,7 @@ module cou_col_sched
   cou_col_sched_rdq u_rdq (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_age_cap    (i_cfg.wr_age_cap),
+      .i_age_cap    (age_cap_r),
       .i_alloc_valid(rd_alloc),
       .i_adm        (adm_r),
       .o_full       (rd_full),
@@ -280,7 +307,7 @@ module cou_col_sched
   cou_col_sched_wrq u_wrq (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_age_cap      (i_cfg.wr_age_cap),
+      .i_age_cap      (age_cap_r),
       .i_alloc_valid  (wr_alloc),
       .i_adm          (adm_r),
       .o_full         (wr_full),
@@ -354,13 +381,17 @@ module cou_col_sched
     end
   end
 
-  // Settle window and hit run per bank
+  // Settle window, hit run and turn per bank
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       settle_r    <= '0;
       hit_count_r <= '0;
+      turn_wr_r   <= '0;
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
+        if (col_granted && (col_offer_r.bank == bank_t'(b)) && (off_write_r == turn_wr_r[b])) begin
+          turn_wr_r[b] <= !turn_wr_r[b];
+        end
         if (row_granted && (row_offer_r.bank == bank_t'(b))) begin
           settle_r[b]    <= SETTLE_W'(SETTLE_CYCLES);
           hit_count_r[b] <= '0;
@@ -380,7 +411,7 @@ module cou_col_sched
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       settled[b] = (settle_r[b] == '0);
-      capped[b]  = miss_wait_r[b] && (hit_count_r[b] >= i_cfg.hit_cap);
+      capped[b]  = miss_wait_r[b] && (hit_count_r[b] >= hit_cap_r);
       blocked[b] = need_r[b] || capped[b];
     end
   end
@@ -408,16 +439,30 @@ module cou_col_sched
   // Row command per bank. A needed or capped bank is precharged whatever
   // hits it holds. Otherwise an open bank is closed only when no live hit
   // remains and a miss waits, and a closed bank is opened for the oldest
-  // entry of the current direction.
+  // entry of the direction it serves.
   //
-  // The hit run is capped only for a miss in the direction the next ACT
-  // serves. Counting the other direction too would let a cap of zero close
+  // A direction claims a bank when it has an eligible entry there and is
+  // the current direction or urgent in that bank. The bank serves the one
+  // claimant, and when both claim it serves them in turn, passing on at
+  // each column command of the served direction. The hit run is capped
+  // only for a miss of the served direction, so the ACT after the cap
+  // opens the row of that miss and the turn stays until it is served.
+  // Capping for the other direction as well would let a cap of zero close
   // and reopen the same row for ever.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      use_rd[b]        = rd_elig_bank[b] && ((dir_r == DIR_READ) || !wr_elig_bank[b]);
-      miss_wait_nxt[b] = open_r[b] && (use_rd[b] ? rd_miss_bank[b] : wr_miss_bank[b]);
-      row_need_nxt[b]  = need_r[b] && open_r[b];
+      rd_claim[b] = rd_elig_bank[b] && ((dir_r == DIR_READ) || rd_urgent_bank[b]);
+      wr_claim[b] = wr_elig_bank[b] && ((dir_r == DIR_WRITE) || wr_urgent_bank[b]);
+      if (rd_claim[b] && wr_claim[b]) begin
+        use_rd[b] = !turn_wr_r[b];
+      end else if (rd_claim[b] || wr_claim[b]) begin
+        use_rd[b] = rd_claim[b];
+      end else begin
+        use_rd[b] = rd_elig_bank[b] && ((dir_r == DIR_READ) || !wr_elig_bank[b]);
+      end
+      miss_wait_nxt[b] = open_r[b] && (use_rd[b] ? (rd_miss_bank[b] && rd_claim[b])
+                                                 : (wr_miss_bank[b] && wr_claim[b]));
+      row_need_nxt[b] = need_r[b] && open_r[b];
       if (blocked[b]) begin
         row_req_nxt[b] = open_r[b];
         row_act_nxt[b] = 1'b0;
@@ -564,6 +609,12 @@ module cou_col_sched
       ready_wr_any[b] = |{i_ready_wr[1][b], i_ready_wr[0][b]};
       col_bank_free[b] = settled[b] && !need_r[b]
                        && !(row_offer_r.valid && (row_offer_r.bank == bank_t'(b)));
+      for (int e = 0; e < RD_ENTRIES; e++) begin
+        rd_bank_oh[e][b] = rd_in_bank[b][e];
+      end
+      for (int j = 0; j < WR_ENTRIES; j++) begin
+        wr_bank_oh[j][b] = wr_in_bank[b][j];
+      end
     end
   end
 
@@ -576,6 +627,7 @@ module cou_col_sched
       .i_rd_valid    (rd_valid),
       .i_rd_offered  (off_rd_oh_r),
       .i_rd_bank     (rd_bank),
+      .i_rd_bank_oh  (rd_bank_oh),
       .i_rd_row      (rd_row),
       .i_rd_col      (rd_col),
       .i_rd_src      (rd_src),
@@ -586,6 +638,7 @@ module cou_col_sched
       .i_wr_valid    (wr_valid),
       .i_wr_offered  (off_wr_oh_r),
       .i_wr_bank     (wr_bank),
+      .i_wr_bank_oh  (wr_bank_oh),
       .i_wr_row      (wr_row),
       .i_wr_col      (wr_col),
       .i_wr_src      (wr_src),
@@ -613,25 +666,52 @@ module cou_col_sched
   // command, and refresh or row-path precharges go first.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      row_ok[b] = row_req_r[b] && settled[b]
-                && (row_act_r[b] ? (ready_act_any[b] && !need_r[b]) : ready_pre_any[b])
-                && !(row_offer_r.valid && (row_offer_r.bank == bank_t'(b)))
-                && !(col_offer_r.valid && (col_offer_r.bank == bank_t'(b)));
+      row_base[b] = row_req_r[b] && settled[b]
+                  && !(row_offer_r.valid && (row_offer_r.bank == bank_t'(b)))
+                  && !(col_offer_r.valid && (col_offer_r.bank == bank_t'(b)));
+      row_act_ok[b] = row_base[b] && row_act_r[b] && !need_r[b];
+      row_pre_ok[b] = row_base[b] && !row_act_r[b];
+      row_ok[b] = (row_act_ok[b] && ready_act_any[b]) || (row_pre_ok[b] && ready_pre_any[b]);
     end
-    row_cand = (|(row_ok & row_need_r)) ? (row_ok & row_need_r) : row_ok;
   end
 
-  // Round robin from rr_r: the lowest candidate at or above the pointer,
-  // otherwise the lowest one. Prefix ORs keep it a tree.
+  // The pick order and the ACT targets per bank come from registers, so
+  // that only a few AND-OR levels follow the tracker's ready vectors.
+  // row_before[b][c] is set when bank c goes ahead of bank b: needed banks
+  // first, then round robin from rr_r.
   always_comb begin
-    row_above  = row_cand & ~((NUM_BANKS'(1) << rr_r) - NUM_BANKS'(1));
-    row_pool   = (|row_above) ? row_above : row_cand;
-    row_prefix = row_pool;
-    for (int s = 1; s < NUM_BANKS; s = s * 2) begin
-      row_prefix = row_prefix | (row_prefix << s);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      row_above[b] = (bank_t'(b) >= rr_r);
     end
-    row_new_oh    = row_pool & ~(row_prefix << 1);
-    row_new_valid = |row_cand;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int c = 0; c < NUM_BANKS; c++) begin
+        if (row_need_r[c] != row_need_r[b]) begin
+          row_before[b][c] = row_need_r[c];
+        end else if (row_above[c] != row_above[b]) begin
+          row_before[b][c] = row_above[c];
+        end else begin
+          row_before[b][c] = (c < b);
+        end
+      end
+    end
+    for (int e = 0; e < RD_ENTRIES; e++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        act_rd_bank[e][b] = act_rd_r[e] && rd_in_bank[b][e];
+      end
+    end
+    for (int j = 0; j < WR_ENTRIES; j++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        act_wr_bank[j][b] = act_wr_r[j] && wr_in_bank[b][j];
+      end
+    end
+  end
+
+  // Winning bank
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      row_new_oh[b] = row_ok[b] && !(|(row_ok & row_before[b]));
+    end
+    row_new_valid = |row_ok;
     row_new_bank  = '0;
     for (int k = 0; k < BANK_W; k++) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -642,22 +722,23 @@ module cou_col_sched
     end
   end
 
+  // ACT row of the winning bank. Only banks with an ACT have a target.
   always_comb begin
     act_row = '0;
     for (int e = 0; e < RD_ENTRIES; e++) begin
-      act_row = act_row | (rd_row[e] & {ROW_W{act_rd_r[e] && row_new_oh[rd_bank[e]]}});
+      act_row = act_row | (rd_row[e] & {ROW_W{|(act_rd_bank[e] & row_new_oh)}});
     end
     for (int j = 0; j < WR_ENTRIES; j++) begin
-      act_row = act_row | (wr_row[j] & {ROW_W{act_wr_r[j] && row_new_oh[wr_bank[j]]}});
+      act_row = act_row | (wr_row[j] & {ROW_W{|(act_wr_bank[j] & row_new_oh)}});
     end
   end
 
   always_comb begin
     row_new       = '0;
     row_new.valid = row_new_valid;
-    row_new.kind  = row_act_r[row_new_bank] ? CMD_ACT : CMD_PRE;
+    row_new.kind  = (|(row_act_r & row_new_oh)) ? CMD_ACT : CMD_PRE;
     row_new.bank  = row_new_bank;
-    row_new.row   = row_act_r[row_new_bank] ? act_row : '0;
+    row_new.row   = act_row;
   end
 
   // ===========================================================================
@@ -786,6 +867,51 @@ module cou_col_sched
   a_pending_rd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_col_cmd.valid && !off_write_r |-> o_bank_pending[o_col_cmd.bank]);
+
+  // Issue once: an admission takes exactly one free entry
+  a_rd_alloc_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_alloc |=> ($countones(
+      rd_valid & ~$past(rd_valid)
+  ) == 1));
+  a_rd_alloc_none :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rd_alloc |=> ((rd_valid & ~$past(
+      rd_valid
+  )) == '0));
+  a_wr_alloc_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_alloc |=> ($countones(
+      wr_valid & ~$past(wr_valid)
+  ) == 1));
+  a_wr_alloc_none :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !wr_alloc |=> ((wr_valid & ~$past(
+      wr_valid
+  )) == '0));
+
+  // Issue once: at most one valid entry issues per cycle
+  a_rd_issue_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      rd_issue
+  ) && ((rd_issue & ~rd_valid) == '0));
+  a_wr_issue_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      wr_issue
+  ) && ((wr_issue & ~wr_valid) == '0));
+
+  // Issue once: an entry is kept until it issues and freed when it does
+  for (genvar e = 0; e < RD_ENTRIES; e++) begin : g_rd_once
+    a_rd_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rd_valid[e] && !rd_issue[e]) |=> rd_valid[e]);
+    a_rd_freed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_issue[e] |=> !rd_valid[e]);
+  end
+
+  for (genvar j = 0; j < WR_ENTRIES; j++) begin : g_wr_once
+    a_wr_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (wr_valid[j] && !wr_issue[j]) |=> wr_valid[j]);
+    a_wr_freed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_issue[j] |=> !wr_valid[j]);
+  end
 `endif
 
 endmodule

@@ -16,6 +16,7 @@ module cou_col_sched_offer
     input logic     [RD_ENTRIES-1:0]                 i_rd_valid,
     input logic     [RD_ENTRIES-1:0]                 i_rd_offered,
     input bank_t    [RD_ENTRIES-1:0]                 i_rd_bank,
+    input logic     [RD_ENTRIES-1:0][ NUM_BANKS-1:0] i_rd_bank_oh,
     input row_t     [RD_ENTRIES-1:0]                 i_rd_row,
     input col_t     [RD_ENTRIES-1:0]                 i_rd_col,
     input req_id_t  [RD_ENTRIES-1:0]                 i_rd_src,
@@ -28,6 +29,7 @@ module cou_col_sched_offer
     input logic       [WR_ENTRIES-1:0]                 i_wr_valid,
     input logic       [WR_ENTRIES-1:0]                 i_wr_offered,
     input bank_t      [WR_ENTRIES-1:0]                 i_wr_bank,
+    input logic       [WR_ENTRIES-1:0][ NUM_BANKS-1:0] i_wr_bank_oh,
     input row_t       [WR_ENTRIES-1:0]                 i_wr_row,
     input col_t       [WR_ENTRIES-1:0]                 i_wr_col,
     input req_id_t    [WR_ENTRIES-1:0]                 i_wr_src,
@@ -55,38 +57,58 @@ module cou_col_sched_offer
     output wr_entry_t                  o_wr_sel_idx
 );
 
-  logic       [RD_ENTRIES-1:0] rd_ok;
-  logic       [WR_ENTRIES-1:0] wr_ok;
-  bank_t                       rd_bank;
-  row_t                        rd_row;
-  col_t                        rd_col;
-  req_id_t                     rd_src;
-  rb_slot_t                    rd_slot;
-  logic                        rd_probe;
-  bank_t                       wr_bank;
-  row_t                        wr_row;
-  col_t                        wr_col;
-  req_id_t                     wr_src;
-  wb_slot_t                    wr_slot;
-  word_mask_t                  wr_word_en;
-  logic                        wr_probe;
-  logic                        wr_rmw_read;
-  logic                        wr_merge;
-  rmw_idx_t                    wr_rmw_idx;
+  logic       [RD_ENTRIES-1:0][NUM_BANKS-1:0] rd_mask;
+  logic       [WR_ENTRIES-1:0][NUM_BANKS-1:0] wr_base;
+  logic       [WR_ENTRIES-1:0][NUM_BANKS-1:0] wr_rd_mask;
+  logic       [WR_ENTRIES-1:0][NUM_BANKS-1:0] wr_wr_mask;
+  logic       [RD_ENTRIES-1:0]                rd_ok;
+  logic       [WR_ENTRIES-1:0]                wr_ok;
+  bank_t                                      rd_bank;
+  row_t                                       rd_row;
+  col_t                                       rd_col;
+  req_id_t                                    rd_src;
+  rb_slot_t                                   rd_slot;
+  logic                                       rd_probe;
+  logic       [WR_ENTRIES-1:0]                wr_sel_rmw;
+  logic       [WR_ENTRIES-1:0]                wr_sel_wr;
+  bank_t                                      wr_bank;
+  row_t                                       wr_row;
+  col_t                                       wr_col;
+  req_id_t                                    wr_src;
+  wb_slot_t                                   wr_slot;
+  word_mask_t                                 wr_word_en;
+  logic                                       wr_probe;
+  logic                                       wr_rmw_read;
+  logic                                       wr_merge;
+  rmw_idx_t                                   wr_rmw_idx;
+  bank_t                                      rmw_bank;
+  row_t                                       rmw_row;
+  col_t                                       rmw_col;
+  req_id_t                                    rmw_src;
 
   // ---------------------------------------------------------------------------
   // Ready candidates
   // ---------------------------------------------------------------------------
-  // The entry on offer is masked until its grant is known
+  // The entry on offer is masked until its grant is known. The bank of
+  // each entry arrives decoded from the parent module, so that synthesis
+  // builds one AND-OR behind the late ready vectors rather than a bank
+  // multiplexer.
   always_comb begin
     for (int e = 0; e < RD_ENTRIES; e++) begin
-      rd_ok[e] = i_rd_pick[e] && i_rd_valid[e] && !i_rd_offered[e]
-               && i_ready_rd[i_rd_bank[e]] && i_bank_free[i_rd_bank[e]];
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        rd_mask[e][b] = i_rd_pick[e] && i_rd_valid[e] && !i_rd_offered[e]
+                      && i_rd_bank_oh[e][b] && i_bank_free[b];
+      end
+      rd_ok[e] = |(rd_mask[e] & i_ready_rd);
     end
     for (int j = 0; j < WR_ENTRIES; j++) begin
-      wr_ok[j] = i_wr_pick[j] && i_wr_valid[j] && !i_wr_offered[j] && i_bank_free[i_wr_bank[j]]
-               && (i_wr_rmw_read[j] ? (i_ready_rd[i_wr_bank[j]] && i_rmw_free_any)
-                                    : i_ready_wr[i_wr_bank[j]]);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        wr_base[j][b]    = i_wr_pick[j] && i_wr_valid[j] && !i_wr_offered[j]
+                         && i_wr_bank_oh[j][b] && i_bank_free[b];
+        wr_rd_mask[j][b] = wr_base[j][b] && i_wr_rmw_read[j] && i_rmw_free_any;
+        wr_wr_mask[j][b] = wr_base[j][b] && !i_wr_rmw_read[j];
+      end
+      wr_ok[j] = |(wr_rd_mask[j] & i_ready_rd) || |(wr_wr_mask[j] & i_ready_wr);
     end
   end
 
@@ -129,16 +151,28 @@ module cou_col_sched_offer
     end
   end
 
+  // The write select is split by phase before the AND-ORs, so the merge
+  // read and write tags need no multiplexer behind the pick.
+  always_comb begin
+    for (int j = 0; j < WR_ENTRIES; j++) begin
+      wr_sel_rmw[j] = o_wr_sel[j] && i_wr_rmw_read[j];
+      wr_sel_wr[j]  = o_wr_sel[j] && !i_wr_rmw_read[j];
+    end
+  end
+
   always_comb begin
     o_wr_sel_idx = '0;
     wr_bank      = '0;
     wr_row       = '0;
     wr_col       = '0;
+    wr_probe     = 1'b0;
+    rmw_bank     = '0;
+    rmw_row      = '0;
+    rmw_col      = '0;
+    rmw_src      = '0;
     wr_src       = '0;
     wr_slot      = '0;
     wr_word_en   = '0;
-    wr_probe     = 1'b0;
-    wr_rmw_read  = 1'b0;
     wr_merge     = 1'b0;
     wr_rmw_idx   = '0;
     for (int j = 0; j < WR_ENTRIES; j++) begin
@@ -146,14 +180,18 @@ module cou_col_sched_offer
       wr_bank      = wr_bank | (i_wr_bank[j] & {BANK_W{o_wr_sel[j]}});
       wr_row       = wr_row | (i_wr_row[j] & {ROW_W{o_wr_sel[j]}});
       wr_col       = wr_col | (i_wr_col[j] & {COL_W{o_wr_sel[j]}});
-      wr_src       = wr_src | (i_wr_src[j] & {REQ_W{o_wr_sel[j]}});
-      wr_slot      = wr_slot | (i_wr_slot[j] & {WB_SLOT_W{o_wr_sel[j]}});
-      wr_word_en   = wr_word_en | (i_wr_word_en[j] & {NUM_WORDS{o_wr_sel[j]}});
       wr_probe     = wr_probe | (i_wr_probe[j] & o_wr_sel[j]);
-      wr_rmw_read  = wr_rmw_read | (i_wr_rmw_read[j] & o_wr_sel[j]);
-      wr_merge     = wr_merge | (i_wr_merge[j] & o_wr_sel[j]);
-      wr_rmw_idx   = wr_rmw_idx | (i_wr_rmw_idx[j] & {RMW_W{o_wr_sel[j]}});
+      rmw_bank     = rmw_bank | (i_wr_bank[j] & {BANK_W{wr_sel_rmw[j]}});
+      rmw_row      = rmw_row | (i_wr_row[j] & {ROW_W{wr_sel_rmw[j]}});
+      rmw_col      = rmw_col | (i_wr_col[j] & {COL_W{wr_sel_rmw[j]}});
+      rmw_src      = rmw_src | (i_wr_src[j] & {REQ_W{wr_sel_rmw[j]}});
+      wr_src       = wr_src | (i_wr_src[j] & {REQ_W{wr_sel_wr[j]}});
+      wr_slot      = wr_slot | (i_wr_slot[j] & {WB_SLOT_W{wr_sel_wr[j]}});
+      wr_word_en   = wr_word_en | (i_wr_word_en[j] & {NUM_WORDS{wr_sel_wr[j]}});
+      wr_merge     = wr_merge | (i_wr_merge[j] & wr_sel_wr[j]);
+      wr_rmw_idx   = wr_rmw_idx | (i_wr_rmw_idx[j] & {RMW_W{wr_sel_wr[j] && i_wr_merge[j]}});
     end
+    wr_rmw_read = |wr_sel_rmw;
   end
 
   // ---------------------------------------------------------------------------
@@ -179,26 +217,24 @@ module cou_col_sched_offer
       o_cmd.rtag.row  = rd_row;
       o_cmd.rtag.col  = rd_col;
     end else begin
-      o_cmd.bank  = wr_bank;
-      o_cmd.row   = wr_row;
-      o_cmd.col   = wr_col;
-      o_cmd.probe = wr_probe;
+      o_rmw              = wr_rmw_read;
+      o_cmd.kind         = wr_rmw_read ? CMD_RD : CMD_WR;
+      o_cmd.bank         = wr_bank;
+      o_cmd.row          = wr_row;
+      o_cmd.col          = wr_col;
+      o_cmd.probe        = wr_probe;
+      o_cmd.rtag.src     = rmw_src;
+      o_cmd.rtag.rmw     = i_rmw_free_idx & {RMW_W{wr_rmw_read}};
+      o_cmd.rtag.bank    = rmw_bank;
+      o_cmd.rtag.row     = rmw_row;
+      o_cmd.rtag.col     = rmw_col;
+      o_cmd.wtag.slot    = wr_slot;
+      o_cmd.wtag.src     = wr_src;
+      o_cmd.wtag.word_en = wr_word_en;
+      o_cmd.wtag.merge   = wr_merge;
+      o_cmd.wtag.rmw     = wr_rmw_idx;
       if (wr_rmw_read) begin
-        o_rmw           = 1'b1;
-        o_cmd.kind      = CMD_RD;
         o_cmd.rtag.kind = RTAG_RMW;
-        o_cmd.rtag.src  = wr_src;
-        o_cmd.rtag.rmw  = i_rmw_free_idx;
-        o_cmd.rtag.bank = wr_bank;
-        o_cmd.rtag.row  = wr_row;
-        o_cmd.rtag.col  = wr_col;
-      end else begin
-        o_cmd.kind         = CMD_WR;
-        o_cmd.wtag.slot    = wr_slot;
-        o_cmd.wtag.src     = wr_src;
-        o_cmd.wtag.word_en = wr_word_en;
-        o_cmd.wtag.merge   = wr_merge;
-        o_cmd.wtag.rmw     = wr_merge ? wr_rmw_idx : '0;
       end
     end
     o_cmd.valid = o_valid;

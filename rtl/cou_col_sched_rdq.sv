@@ -50,63 +50,49 @@ module cou_col_sched_rdq
     output logic [ NUM_BANKS-1:0] o_bank_valid
 );
 
-  logic      [RD_ENTRIES-1:0]                 valid_r;
-  bank_t     [RD_ENTRIES-1:0]                 bank_r;
-  row_t      [RD_ENTRIES-1:0]                 row_r;
-  col_t      [RD_ENTRIES-1:0]                 col_r;
-  req_id_t   [RD_ENTRIES-1:0]                 src_r;
-  rb_slot_t  [RD_ENTRIES-1:0]                 slot_r;
-  logic      [RD_ENTRIES-1:0]                 probe_r;
-  logic      [RD_ENTRIES-1:0][WR_ENTRIES-1:0] dep_r;
-  logic      [RD_ENTRIES-1:0]                 hit_r;
-  logic      [RD_ENTRIES-1:0][     AGE_W-1:0] age_r;
+  logic     [RD_ENTRIES-1:0]                 valid_r;
+  bank_t    [RD_ENTRIES-1:0]                 bank_r;
+  row_t     [RD_ENTRIES-1:0]                 row_r;
+  col_t     [RD_ENTRIES-1:0]                 col_r;
+  req_id_t  [RD_ENTRIES-1:0]                 src_r;
+  rb_slot_t [RD_ENTRIES-1:0]                 slot_r;
+  logic     [RD_ENTRIES-1:0]                 probe_r;
+  logic     [RD_ENTRIES-1:0][WR_ENTRIES-1:0] dep_r;
+  logic     [RD_ENTRIES-1:0]                 hit_r;
+  logic     [RD_ENTRIES-1:0][     AGE_W-1:0] age_r;
 
-  rd_entry_t                                  alloc_idx;
-  logic      [RD_ENTRIES-1:0]                 alloc_oh;
-  logic      [RD_ENTRIES-1:0]                 free_prefix;
-  logic      [RD_ENTRIES-1:0]                 free_oh;
-  logic      [ NUM_BANKS-1:0][RD_ENTRIES-1:0] in_bank;
-  logic      [RD_ENTRIES-1:0][RD_ENTRIES-1:0] same_bank_older;
-  logic      [RD_ENTRIES-1:0]                 same_bank;
-  logic      [RD_ENTRIES-1:0]                 hit_elig;
-  logic      [RD_ENTRIES-1:0]                 dep_any;
-  logic                                       unused_adm;
+  logic     [RD_ENTRIES-1:0]                 alloc_oh;
+  logic     [RD_ENTRIES-1:0]                 hit_elig;
+  logic     [RD_ENTRIES-1:0]                 dep_any;
+  logic                                      unused_adm;
 
   // ---------------------------------------------------------------------------
-  // Free entry, lowest first
+  // Allocation, block compare and order
   // ---------------------------------------------------------------------------
-  // A prefix OR over the free vector isolates its lowest bit in log steps
-  always_comb begin
-    free_prefix = ~valid_r;
-    for (int s = 1; s < RD_ENTRIES; s = s * 2) begin
-      free_prefix = free_prefix | (free_prefix << s);
-    end
-    free_oh   = ~valid_r & ~(free_prefix << 1);
-    alloc_idx = '0;
-    for (int k = 0; k < RD_ENTRY_W; k++) begin
-      for (int e = 0; e < RD_ENTRIES; e++) begin
-        if (e[k]) begin
-          alloc_idx[k] = alloc_idx[k] | free_oh[e];
-        end
-      end
-    end
-  end
-
-  assign o_full   = &valid_r;
-  assign alloc_oh = i_alloc_valid ? free_oh : '0;
-
-  // ---------------------------------------------------------------------------
-  // Block compare against the admitted request
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    for (int e = 0; e < RD_ENTRIES; e++) begin
-      same_bank[e] = (bank_r[e] == i_adm.req.bank);
-      o_match[e]   = valid_r[e]
-                   && same_bank[e]
-                   && (row_r[e] == i_adm.req.row_addr)
-                   && (col_r[e] == i_adm.req.col);
-    end
-  end
+  cou_col_sched_slots #(
+      .ENTRIES(RD_ENTRIES),
+      .INDEX_W(RD_ENTRY_W)
+  ) u_slots (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (valid_r),
+      .i_bank       (bank_r),
+      .i_row        (row_r),
+      .i_col        (col_r),
+      .i_alloc_valid(i_alloc_valid),
+      .i_adm_bank   (i_adm.req.bank),
+      .i_adm_row    (i_adm.req.row_addr),
+      .i_adm_col    (i_adm.req.col),
+      .o_full       (o_full),
+      .o_alloc      (alloc_oh),
+      .o_match      (o_match),
+      .i_hit_set    (hit_elig),
+      .i_set        (o_elig),
+      .o_first_hit  (o_first_hit),
+      .o_first      (o_first),
+      .o_older      (o_older),
+      .o_bank_valid (o_bank_valid)
+  );
 
   // ---------------------------------------------------------------------------
   // Entry state
@@ -163,24 +149,7 @@ module cou_col_sched_rdq
                         i_adm.req.word_partial};
 
   // ---------------------------------------------------------------------------
-  // Admission order
-  // ---------------------------------------------------------------------------
-  cou_col_sched_age #(
-      .ENTRIES(RD_ENTRIES),
-      .INDEX_W(RD_ENTRY_W)
-  ) u_age (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_alloc_valid    (i_alloc_valid),
-      .i_alloc_idx      (alloc_idx),
-      .i_alloc_same_bank(same_bank),
-      .o_older          (o_older),
-      .o_bank_older     (same_bank_older)
-  );
-
-
-  // ---------------------------------------------------------------------------
-  // Stage 1 inputs and per-bank oldest
+  // Stage 1 inputs
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int e = 0; e < RD_ENTRIES; e++) begin
@@ -190,22 +159,6 @@ module cou_col_sched_rdq
       hit_elig[e]   = o_elig[e] && hit_r[e];
     end
   end
-
-  cou_col_sched_oldest #(
-      .ENTRIES(RD_ENTRIES)
-  ) u_first_hit (
-      .i_mask (hit_elig),
-      .i_older(same_bank_older),
-      .o_first(o_first_hit)
-  );
-
-  cou_col_sched_oldest #(
-      .ENTRIES(RD_ENTRIES)
-  ) u_first (
-      .i_mask (o_elig),
-      .i_older(same_bank_older),
-      .o_first(o_first)
-  );
 
   // ---------------------------------------------------------------------------
   // Urgency and summaries
@@ -225,15 +178,6 @@ module cou_col_sched_rdq
     end
   end
 
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int e = 0; e < RD_ENTRIES; e++) begin
-        in_bank[b][e] = (bank_r[e] == bank_t'(b));
-      end
-      o_bank_valid[b] = |(valid_r & in_bank[b]);
-    end
-  end
-
   assign o_valid = valid_r;
   assign o_bank  = bank_r;
   assign o_row   = row_r;
@@ -247,8 +191,6 @@ module cou_col_sched_rdq
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_alloc_space :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !o_full);
   a_issue_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_issue & ~valid_r) == '0);
   a_issue_order :

@@ -80,13 +80,7 @@ module cou_col_sched_wrq
   logic       [WR_ENTRIES-1:0]                 need_seen_r;
   logic       [  WR_ENTRY_W:0]                 count_r;
 
-  wr_entry_t                                   alloc_idx;
   logic       [WR_ENTRIES-1:0]                 alloc_oh;
-  logic       [WR_ENTRIES-1:0]                 free_prefix;
-  logic       [WR_ENTRIES-1:0]                 free_oh;
-  logic       [ NUM_BANKS-1:0][WR_ENTRIES-1:0] in_bank;
-  logic       [WR_ENTRIES-1:0][WR_ENTRIES-1:0] same_bank_older;
-  logic       [WR_ENTRIES-1:0]                 same_bank;
   logic       [WR_ENTRIES-1:0]                 phase_wait;
   logic       [WR_ENTRIES-1:0]                 phase_wr;
   logic       [WR_ENTRIES-1:0]                 can_rmw;
@@ -98,40 +92,32 @@ module cou_col_sched_wrq
   logic                                        unused_adm;
 
   // ---------------------------------------------------------------------------
-  // Free entry, lowest first
+  // Allocation, block compare and order
   // ---------------------------------------------------------------------------
-  // A prefix OR over the free vector isolates its lowest bit in log steps
-  always_comb begin
-    free_prefix = ~valid_r;
-    for (int s = 1; s < WR_ENTRIES; s = s * 2) begin
-      free_prefix = free_prefix | (free_prefix << s);
-    end
-    free_oh   = ~valid_r & ~(free_prefix << 1);
-    alloc_idx = '0;
-    for (int k = 0; k < WR_ENTRY_W; k++) begin
-      for (int j = 0; j < WR_ENTRIES; j++) begin
-        if (j[k]) begin
-          alloc_idx[k] = alloc_idx[k] | free_oh[j];
-        end
-      end
-    end
-  end
-
-  assign o_full   = &valid_r;
-  assign alloc_oh = i_alloc_valid ? free_oh : '0;
-
-  // ---------------------------------------------------------------------------
-  // Block compare against the admitted request
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    for (int j = 0; j < WR_ENTRIES; j++) begin
-      same_bank[j] = (bank_r[j] == i_adm.req.bank);
-      o_match[j]   = valid_r[j]
-                   && same_bank[j]
-                   && (row_r[j] == i_adm.req.row_addr)
-                   && (col_r[j] == i_adm.req.col);
-    end
-  end
+  cou_col_sched_slots #(
+      .ENTRIES(WR_ENTRIES),
+      .INDEX_W(WR_ENTRY_W)
+  ) u_slots (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (valid_r),
+      .i_bank       (bank_r),
+      .i_row        (row_r),
+      .i_col        (col_r),
+      .i_alloc_valid(i_alloc_valid),
+      .i_adm_bank   (i_adm.req.bank),
+      .i_adm_row    (i_adm.req.row_addr),
+      .i_adm_col    (i_adm.req.col),
+      .o_full       (o_full),
+      .o_alloc      (alloc_oh),
+      .o_match      (o_match),
+      .i_hit_set    (hit_elig),
+      .i_set        (o_elig),
+      .o_first_hit  (o_first_hit),
+      .o_first      (o_first),
+      .o_older      (o_older),
+      .o_bank_valid (o_bank_valid)
+  );
 
   // ---------------------------------------------------------------------------
   // Entry state
@@ -213,24 +199,7 @@ module cou_col_sched_wrq
   assign unused_adm = ^{i_adm.req.write, i_adm.req.row, i_adm.req.burst};
 
   // ---------------------------------------------------------------------------
-  // Admission order
-  // ---------------------------------------------------------------------------
-  cou_col_sched_age #(
-      .ENTRIES(WR_ENTRIES),
-      .INDEX_W(WR_ENTRY_W)
-  ) u_age (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_alloc_valid    (i_alloc_valid),
-      .i_alloc_idx      (alloc_idx),
-      .i_alloc_same_bank(same_bank),
-      .o_older          (o_older),
-      .o_bank_older     (same_bank_older)
-  );
-
-
-  // ---------------------------------------------------------------------------
-  // Stage 1 inputs and per-bank oldest
+  // Stage 1 inputs
   // ---------------------------------------------------------------------------
   // A write whose merge read has issued still counts as a live hit, so the
   // bank stays open for its WR.
@@ -249,22 +218,6 @@ module cou_col_sched_wrq
     end
   end
 
-  cou_col_sched_oldest #(
-      .ENTRIES(WR_ENTRIES)
-  ) u_first_hit (
-      .i_mask (hit_elig),
-      .i_older(same_bank_older),
-      .o_first(o_first_hit)
-  );
-
-  cou_col_sched_oldest #(
-      .ENTRIES(WR_ENTRIES)
-  ) u_first (
-      .i_mask (o_elig),
-      .i_older(same_bank_older),
-      .o_first(o_first)
-  );
-
   // ---------------------------------------------------------------------------
   // Urgency and summaries
   // ---------------------------------------------------------------------------
@@ -277,15 +230,6 @@ module cou_col_sched_wrq
       o_urgent[j] = valid_r[j]
                   && (i_rd_wait_on_wr[j] || wait_by_rmw[j] || need_seen_r[j]
                       || (age_r[j] > i_age_cap));
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int j = 0; j < WR_ENTRIES; j++) begin
-        in_bank[b][j] = (bank_r[j] == bank_t'(b));
-      end
-      o_bank_valid[b] = |(valid_r & in_bank[b]);
     end
   end
 
@@ -306,8 +250,6 @@ module cou_col_sched_wrq
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_alloc_space :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !o_full);
   a_issue_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((i_issue | i_rmw_issue) & ~valid_r) == '0);

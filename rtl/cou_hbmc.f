@@ -13,6 +13,7 @@ rtl/cou_qos_credit.sv
 rtl/cou_qos_arb.sv
 rtl/cou_col_sched_age.sv
 rtl/cou_col_sched_oldest.sv
+rtl/cou_col_sched_slots.sv
 rtl/cou_col_sched_rdq.sv
 rtl/cou_col_sched_wrq.sv
 rtl/cou_col_sched_rmw.sv

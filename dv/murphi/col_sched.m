@@ -74,6 +74,7 @@ var
   epoch     : array [slot_t] of boolean;
   drain     : boolean;
   hits      : array [bank_t] of 0..HIT_CAP;
+  turn      : array [bank_t] of boolean;   -- true when writes have the turn
   candidate : array [bank_t] of pick_t;
   col_offer : pick_t;
   row_offer : pick_t;
@@ -217,43 +218,68 @@ begin
   p.command := c;
 end;
 
+-- The oldest eligible entry of the direction that a bank serves: the one
+-- direction with an eligible entry there, or the one whose turn it is when
+-- both have one.
+function served(b : bank_t) : order_t;
+var
+  first_read  : order_t;
+  first_write : order_t;
+begin
+  first_read := SLOTS;
+  first_write := SLOTS;
+  for s : slot_t do
+    if eligible(s) & slot_bank(s) = b then
+      if is_read(s) then
+        if first_read = SLOTS then first_read := s;
+        elsif older(s, first_read) then first_read := s; endif;
+      else
+        if first_write = SLOTS then first_write := s;
+        elsif older(s, first_write) then first_write := s; endif;
+      endif;
+    endif;
+  endfor;
+  if first_read != SLOTS & (first_write = SLOTS | !turn[b]) then
+    return first_read;
+  endif;
+  return first_write;
+end;
+
+-- The served direction's oldest entry misses the open row
+function miss_waits(b : bank_t) : boolean;
+var s : order_t;
+begin
+  s := served(b);
+  return seen.open[b] & s != SLOTS & slot_row(s) != seen.row[b];
+end;
+
 procedure stage1(b : bank_t; var p : pick_t);
 var
   hit      : order_t;
-  miss     : order_t;
-  any      : order_t;
+  serve    : order_t;
   capped   : boolean;
   queued   : boolean;
 begin
   undefine p;
   hit := SLOTS;
-  miss := SLOTS;
-  any := SLOTS;
+  serve := served(b);
 
-  for s : slot_t do
-    if eligible(s) & slot_bank(s) = b then
-      if any = SLOTS then any := s; elsif older(s, any) then any := s; endif;
-      if seen.open[b] then
-        if slot_row(s) = seen.row[b] then
-          if hit = SLOTS then hit := s; elsif older(s, hit) then hit := s; endif;
-        else
-          if miss = SLOTS then miss := s; elsif older(s, miss) then miss := s; endif;
-        endif;
-      endif;
-    endif;
-  endfor;
-
-  if any = SLOTS then
+  if serve = SLOTS then
     return;
   endif;
 
   if !seen.open[b] then
-    pick(p, any, ACT);
+    pick(p, serve, ACT);
     return;
   endif;
 
-  capped := hit != SLOTS & miss != SLOTS & hits[b] = HIT_CAP &
-            older(miss, hit);
+  for s : slot_t do
+    if eligible(s) & slot_bank(s) = b & slot_row(s) = seen.row[b] then
+      if hit = SLOTS then hit := s; elsif older(s, hit) then hit := s; endif;
+    endif;
+  endfor;
+
+  capped := hit != SLOTS & miss_waits(b) & hits[b] = HIT_CAP;
   if hit != SLOTS & !capped then
     pick(p, hit, column_command(hit));
     return;
@@ -265,7 +291,7 @@ begin
     if queued then
       cover "hit cap closes a bank over queued hits" true;
     endif;
-    pick(p, miss, PRE);
+    pick(p, serve, PRE);
   endif;
 end;
 
@@ -476,13 +502,11 @@ begin
       endif;
       col_bank := slot_bank(s);
       dram_column(s);
-      if exists f : slot_t do
-           valid[f] & slot_bank(f) = col_bank &
-           slot_row(f) != slot_row(s) & older(f, s)
-         end then
-        if hits[col_bank] < HIT_CAP then
-          hits[col_bank] := hits[col_bank] + 1;
-        endif;
+      if miss_waits(col_bank) & hits[col_bank] < HIT_CAP then
+        hits[col_bank] := hits[col_bank] + 1;
+      endif;
+      if is_read(s) = !turn[col_bank] then
+        turn[col_bank] := !turn[col_bank];
       endif;
       tracker.ccd_wait := T_CCD - 1;
       col_issued := true;
@@ -635,6 +659,7 @@ begin
   undefine row_offer;
   for b : bank_t do
     hits[b] := 0;
+    turn[b] := false;
     tracker.open[b] := false;
     tracker.rcd_wait[b] := 0;
     tracker.rp_wait[b] := 0;
