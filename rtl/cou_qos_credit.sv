@@ -12,8 +12,10 @@ module cou_qos_credit
     input logic                            i_rst_n,
     input logic [NUM_REQS-1:0][RESV_W-1:0] i_resv,
 
-    // Admission into this queue, one-hot or zero
-    input logic [NUM_REQS-1:0] i_adm,
+    // Grant of this cycle, one-hot or zero, and the requesters whose heads
+    // go into this queue
+    input logic [NUM_REQS-1:0] i_grant,
+    input logic [NUM_REQS-1:0] i_head_in_queue,
 
     // Entry released by the back end
     input logic    i_retire_valid,
@@ -25,9 +27,12 @@ module cou_qos_credit
     output logic                o_in_use
 );
 
-  // The flags of the next cycle are prepared from the current counts and
-  // retires for every admission outcome, and the grant only selects among
-  // them, so the reservation sums stay off the admission path.
+  // The flags of the next cycle are prepared from the counts for every
+  // admission outcome, and the admission only gates them, so the reservation
+  // sums stay off the admission path. The admission and the retire are both
+  // registered before they reach the counts. A late retire only delays its
+  // credit, and the registered admission is added back wherever a count is
+  // read.
 
   // ===========================================================================
   // Sizes
@@ -38,45 +43,66 @@ module cou_qos_credit
   // ===========================================================================
   // Signals
   // ===========================================================================
-  logic [NUM_REQS-1:0][CNT_W-1:0] used_r;
-  logic [NUM_REQS-1:0][CNT_W-1:0] used_nxt;
-  logic [   CNT_W-1:0]            total_r;
-  logic [   CNT_W-1:0]            total_nxt;
-  logic [NUM_REQS-1:0][CNT_W-1:0] used_base;
-  logic [   CNT_W-1:0]            total_base;
-  logic [   CNT_W-1:0]            free_base;
-  logic [NUM_REQS-1:0][CNT_W-1:0] unused;
-  logic [   SUM_W-1:0]            unused_sum;
-  logic [NUM_REQS-1:0][SUM_W-1:0] others;
-  logic [NUM_REQS-1:0]            under;
-  logic [NUM_REQS-1:0]            under_next;
-  logic [NUM_REQS-1:0]            cover_same;
-  logic [NUM_REQS-1:0]            cover_less;
-  logic                           free_one;
-  logic                           free_two;
-  logic                           adm_any;
-  logic                           adm_under;
-  logic [NUM_REQS-1:0]            ok_r;
-  logic [NUM_REQS-1:0]            ok_nxt;
-  logic [NUM_REQS-1:0]            resv_r;
-  logic [NUM_REQS-1:0]            resv_nxt;
+  // Counts and their pending updates
+  logic    [NUM_REQS-1:0][   CNT_W-1:0] used_r;
+  logic    [NUM_REQS-1:0][   CNT_W-1:0] used_nxt;
+  logic    [   CNT_W-1:0]               total_r;
+  logic    [   CNT_W-1:0]               total_nxt;
+  logic    [NUM_REQS-1:0]               adm_r;
+  logic                                 retire_valid_r;
+  req_id_t                              retire_src_r;
+  logic    [NUM_REQS-1:0][   CNT_W-1:0] used_now;
+  logic    [   CNT_W-1:0]               total_now;
+  logic    [NUM_REQS-1:0][   CNT_W-1:0] used_base;
+  logic    [   CNT_W-1:0]               total_base;
+  logic    [   CNT_W-1:0]               free_base;
+
+  // Reservation terms
+  logic    [NUM_REQS-1:0][   CNT_W-1:0] unused;
+  logic    [   SUM_W-1:0]               unused_sum;
+  logic    [NUM_REQS-1:0][   SUM_W-1:0] others;
+  logic    [NUM_REQS-1:0]               under;
+  logic    [NUM_REQS-1:0]               under_next;
+  logic    [NUM_REQS-1:0]               cover_same;
+  logic    [NUM_REQS-1:0]               cover_less;
+  logic                                 free_one;
+  logic                                 free_two;
+
+  // Flags for each admission outcome
+  logic    [NUM_REQS-1:0]               adm;
+  logic                                 adm_any;
+  logic    [NUM_REQS-1:0]               ok_idle;
+  logic    [NUM_REQS-1:0]               resv_idle;
+  logic    [NUM_REQS-1:0][NUM_REQS-1:0] ok_by;
+  logic    [NUM_REQS-1:0][NUM_REQS-1:0] resv_by;
+  logic    [NUM_REQS-1:0]               ok_r;
+  logic    [NUM_REQS-1:0]               ok_nxt;
+  logic    [NUM_REQS-1:0]               resv_r;
+  logic    [NUM_REQS-1:0]               resv_nxt;
+  logic                                 in_use_r;
+  logic                                 in_use_nxt;
 
   // ===========================================================================
-  // Counts after this cycle's retire
+  // Counts with last cycle's admission and retire
   // ===========================================================================
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
-      used_base[r] = used_r[r];
-      if (i_retire_valid && (i_retire_src == req_id_t'(r))) begin
-        used_base[r] = used_r[r] - 1'b1;
+      used_now[r]  = used_r[r] + CNT_W'(adm_r[r]);
+      used_base[r] = used_now[r];
+      if (retire_valid_r && (retire_src_r == req_id_t'(r))) begin
+        used_base[r] = used_now[r] - 1'b1;
       end
     end
-    total_base = i_retire_valid ? total_r - 1'b1 : total_r;
+    total_now  = total_r + CNT_W'(|adm_r);
+    total_base = retire_valid_r ? total_now - 1'b1 : total_now;
     free_base  = CNT_W'(ENTRIES) - total_base;
   end
 
+  assign used_nxt  = used_base;
+  assign total_nxt = total_base;
+
   // ===========================================================================
-  // Reservation terms, before the grant is known
+  // Reservation terms, before the admission is known
   // ===========================================================================
   // A requester may take a free entry while it is under its reservation, or
   // while the free entries exceed the unused reservations of all others.
@@ -100,46 +126,72 @@ module cou_qos_credit
   // ===========================================================================
   // Selection by the admission
   // ===========================================================================
-  assign adm_any   = |i_adm;
-  assign adm_under = |(i_adm & under);
-
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
-      if (!adm_any) begin
-        ok_nxt[r]   = free_one && (under[r] || cover_same[r]);
-        resv_nxt[r] = free_one && under[r];
-      end else if (i_adm[r]) begin
-        ok_nxt[r]   = free_two && (under_next[r] || cover_less[r]);
-        resv_nxt[r] = free_two && under_next[r];
-      end else begin
-        ok_nxt[r]   = free_two && (under[r] || (adm_under ? cover_same[r] : cover_less[r]));
-        resv_nxt[r] = free_two && under[r];
+      ok_idle[r]   = free_one && (under[r] || cover_same[r]);
+      resv_idle[r] = free_one && under[r];
+      for (int a = 0; a < NUM_REQS; a++) begin
+        if (a == r) begin
+          ok_by[a][r]   = free_two && (under_next[r] || cover_less[r]);
+          resv_by[a][r] = free_two && under_next[r];
+        end else begin
+          ok_by[a][r]   = free_two && (under[r] || (under[a] ? cover_same[r] : cover_less[r]));
+          resv_by[a][r] = free_two && under[r];
+        end
       end
-      used_nxt[r] = used_base[r] + CNT_W'(i_adm[r]);
     end
-    total_nxt = total_base + CNT_W'(adm_any);
   end
+
+  assign adm     = i_grant & i_head_in_queue;
+  assign adm_any = |adm;
+
+  // The flag without an admission picks the reduction over the admitters
+  // that can change it, and the queue match is folded in ahead of the
+  // grant. They are reductions because synthesis keeps a loop of ORs as a
+  // chain.
+  always_comb begin
+    for (int r = 0; r < NUM_REQS; r++) begin
+      logic [NUM_REQS-1:0] ok_change;
+      logic [NUM_REQS-1:0] resv_change;
+      for (int a = 0; a < NUM_REQS; a++) begin
+        ok_change[a]   = i_head_in_queue[a] && (ok_by[a][r] != ok_idle[r]);
+        resv_change[a] = i_head_in_queue[a] && (resv_by[a][r] != resv_idle[r]);
+      end
+      ok_nxt[r]   = ok_idle[r] ^ |(i_grant & ok_change);
+      resv_nxt[r] = resv_idle[r] ^ |(i_grant & resv_change);
+    end
+  end
+
+  assign in_use_nxt = adm_any || (total_base != '0);
 
   // ===========================================================================
   // Registers
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      used_r  <= '0;
-      total_r <= '0;
-      ok_r    <= '0;
-      resv_r  <= '0;
+      adm_r          <= '0;
+      retire_valid_r <= 1'b0;
+      retire_src_r   <= '0;
+      used_r         <= '0;
+      total_r        <= '0;
+      ok_r           <= '0;
+      resv_r         <= '0;
+      in_use_r       <= 1'b0;
     end else begin
-      used_r  <= used_nxt;
-      total_r <= total_nxt;
-      ok_r    <= ok_nxt;
-      resv_r  <= resv_nxt;
+      adm_r          <= adm;
+      retire_valid_r <= i_retire_valid;
+      retire_src_r   <= i_retire_src;
+      used_r         <= used_nxt;
+      total_r        <= total_nxt;
+      ok_r           <= ok_nxt;
+      resv_r         <= resv_nxt;
+      in_use_r       <= in_use_nxt;
     end
   end
 
   assign o_ok     = ok_r;
   assign o_resv   = resv_r;
-  assign o_in_use = (total_r != '0);
+  assign o_in_use = in_use_r;
 
   // ===========================================================================
   // Assertions
@@ -147,25 +199,28 @@ module cou_qos_credit
 `ifndef SYNTHESIS
   // Total never exceeds the queue and matches the per-requester counts
   a_total_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) total_r <= CNT_W'(ENTRIES));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) total_now <= CNT_W'(ENTRIES));
 
   a_total_sum :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    total_r == used_r[0] + used_r[1] + used_r[2] + used_r[3] + used_r[4]);
+    total_now == used_now[0] + used_now[1] + used_now[2] + used_now[3] + used_now[4]);
+
+  a_in_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_in_use == (total_now != '0));
 
   // Retires only for entries in use
   a_retire_held :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    i_retire_valid |-> (int'(i_retire_src) < NUM_REQS) && (used_r[i_retire_src] != '0));
+    retire_valid_r |-> (int'(retire_src_r) < NUM_REQS) && (used_now[retire_src_r] != '0));
 
   // Admission only with a credit, one requester at a time
   a_adm_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_adm));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_grant));
 
   a_adm_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_adm & ~ok_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (adm & ~ok_r) == '0);
 `endif
 
 endmodule

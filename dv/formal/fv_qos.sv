@@ -8,29 +8,29 @@ module fv_qos
     parameter int CAP_MAX     = 1,
     parameter int WEIGHT_MAX  = 3,
     parameter int QUANTUM_MAX = 2,
-  parameter int HOLD        = 1,
+    parameter int HOLD        = 4,
     parameter int WAIT_W      = 8
 ) (
-  input logic i_clk,
+    input logic i_clk,
 
-  // Configuration and requester under test, held by assumption
-  input qos_cfg_t i_cfg,
-  input req_id_t  i_watch,
+    // Configuration and requester under test, held by assumption
+    input qos_cfg_t i_cfg,
+    input req_id_t  i_watch,
 
-  // From this cycle on the watched requester is guaranteed its conditions
-  input logic i_arm,
+    // From this cycle on the watched requester is guaranteed its conditions
+    input logic i_arm,
 
-  // Requester heads, credits and pending work, free each cycle
-  input logic    [ NUM_REQS-1:0] i_req_valid,
-  input req_t    [ NUM_REQS-1:0] i_req,
-  input logic                    i_rd_retire_valid,
-  input req_id_t                 i_rd_retire_src,
-  input logic                    i_wr_retire_valid,
-  input req_id_t                 i_wr_retire_src,
-  input logic                    i_row_retire_valid,
-  input logic                    i_row_retire_write,
-  input logic    [NUM_BANKS-1:0] i_col_pending,
-  input logic    [ NUM_VBAS-1:0] i_row_pending
+    // Requester heads, credits and pending work, free each cycle
+    input logic    [ NUM_REQS-1:0] i_req_valid,
+    input req_t    [ NUM_REQS-1:0] i_req,
+    input logic                    i_rd_retire_valid,
+    input req_id_t                 i_rd_retire_src,
+    input logic                    i_wr_retire_valid,
+    input req_id_t                 i_wr_retire_src,
+    input logic                    i_row_retire_valid,
+    input logic                    i_row_retire_write,
+    input logic    [NUM_BANKS-1:0] i_col_pending,
+    input logic    [ NUM_VBAS-1:0] i_row_pending
 );
 
   // ===========================================================================
@@ -149,7 +149,7 @@ module fv_qos
   // Retires only for entries in use
   always_comb begin
     assume (!i_row_retire_valid
-            || (i_row_retire_write ? u_arb.row_wr_in_use : u_arb.row_rd_in_use));
+            || (i_row_retire_write ? u_arb.row_wr_in_use_r : u_arb.row_rd_in_use_r));
   end
 
   // ===========================================================================
@@ -169,10 +169,9 @@ module fv_qos
     end
   end
 
-  // Each other requester can also hold the refill back for HOLD cycles after
-  // its queue runs empty, at most once more than it is admitted.
-  assign bound = WAIT_W'(8) * WAIT_W'(i_cfg.deficit_cap) + WAIT_W'(1)
-               + WAIT_W'(4) * (WAIT_W'(i_cfg.deficit_cap) + WAIT_W'(1)) * WAIT_W'(HOLD);
+  // Requesters whose queues ran empty hold back the refill for at most HOLD
+  // cycles in all.
+  assign bound = WAIT_W'(8) * WAIT_W'(i_cfg.deficit_cap) + WAIT_W'(1) + WAIT_W'(HOLD);
 
   always @(posedge i_clk) begin
     if (rst_n) begin

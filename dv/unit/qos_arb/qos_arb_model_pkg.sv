@@ -37,7 +37,17 @@ package qos_arb_model_pkg;
     // State
     int deficit[NUM_REQS];
     int last_refill[NUM_REQS];
+    int held_cycles;
     int turn;
+
+    // Retire reports and the configuration are registered in the arbiter,
+    // so they act one cycle after they are presented
+    bit       rd_retire_late;
+    int       rd_retire_src_late;
+    bit       wr_retire_late;
+    int       wr_retire_src_late;
+    qos_cfg_t cfg_late;
+    qos_cfg_t cfg_now;
     int age[NUM_REQS];
     int gap[NUM_REQS];
     bit last_row[NUM_REQS];
@@ -62,6 +72,8 @@ package qos_arb_model_pkg;
 
     // Per-cycle decisions, kept for the testbench checks
     bit refill;
+    bit refill_due;
+    bit refill_held;
     bit round_pick;
     bit aged[NUM_REQS];
     bit eligible[NUM_REQS];
@@ -95,7 +107,13 @@ package qos_arb_model_pkg;
         prev_resv_wr[r] = 0;
       end
       prev_age_cap = 0;
+      held_cycles  = 0;
       fresh        = 1;
+      rd_retire_late     = 0;
+      rd_retire_src_late = 0;
+      wr_retire_late     = 0;
+      wr_retire_src_late = 0;
+      cfg_late           = '0;
       turn         = 0;
       row_rd_used  = 0;
       row_wr_used  = 0;
@@ -179,6 +197,10 @@ package qos_arb_model_pkg;
       bit turn_wait;
       int sum_rd;
       int sum_wr;
+
+      cfg_now = in.cfg;
+      if (fresh) cfg_late = in.cfg;
+      in.cfg = cfg_late;
 
       foreach (resv_rd[r]) begin
         resv_rd[r] = prev_resv_rd[r];
@@ -274,11 +296,12 @@ package qos_arb_model_pkg;
         end
       end
 
-      refill = 0;
-      if (any_weighted_eligible && !any_lapsed) begin
-        refill = 1;
-        foreach (able[r]) if (able[r]) refill = 0;
-      end
+      // A lapsed queue holds a due refill for at most REFILL_HOLD cycles in
+      // all since the previous refill
+      refill_due = any_weighted_eligible;
+      foreach (able[r]) if (able[r]) refill_due = 0;
+      refill_held = refill_due && any_lapsed && (held_cycles < REFILL_HOLD);
+      refill      = refill_due && !refill_held;
       return expected;
     endfunction
 
@@ -287,6 +310,8 @@ package qos_arb_model_pkg;
     // =========================================================================
     function void update(arb_in_t in, int grant);
       int placer;
+
+      in.cfg = cfg_late;
 
       // Deficits
       for (int r = 0; r < NUM_REQS; r++) begin
@@ -306,6 +331,10 @@ package qos_arb_model_pkg;
       end
 
       if (round_pick && grant >= 0) turn = grant;
+
+      // Held refill cycles since the previous refill
+      if (refill) held_cycles = 0;
+      else if (refill_held) held_cycles++;
 
       // Head age
       for (int r = 0; r < NUM_REQS; r++) begin
@@ -352,8 +381,12 @@ package qos_arb_model_pkg;
         else if (q.write) wr_used[grant]++;
         else rd_used[grant]++;
       end
-      if (in.rd_retire) rd_used[in.rd_retire_src]--;
-      if (in.wr_retire) wr_used[in.wr_retire_src]--;
+      if (rd_retire_late) rd_used[rd_retire_src_late]--;
+      if (wr_retire_late) wr_used[wr_retire_src_late]--;
+      rd_retire_late     = in.rd_retire;
+      rd_retire_src_late = in.rd_retire_src;
+      wr_retire_late     = in.wr_retire;
+      wr_retire_src_late = in.wr_retire_src;
       if (in.row_retire && in.row_retire_write) row_wr_used--;
       if (in.row_retire && !in.row_retire_write) row_rd_used--;
 
@@ -363,6 +396,7 @@ package qos_arb_model_pkg;
       end
       prev_age_cap = in.cfg.age_cap;
       fresh        = 0;
+      cfg_late     = cfg_now;
 
       last_adm     = grant >= 0;
       if (grant >= 0) begin

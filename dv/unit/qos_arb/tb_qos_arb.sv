@@ -82,6 +82,8 @@ module tb_qos_arb;
   int           cycle;
   bit           running;
   int           errors;
+  int           last_grant;
+  req_t         last_grant_req;
 
   // Values the stimulus sets for the next cycle
   qos_cfg_t     cfg_next;
@@ -370,10 +372,17 @@ module tb_qos_arb;
              model.refill
              ));
       end
-      if (adm_valid != (g >= 0)) fail("o_adm_valid disagrees with the grant");
+
+      // The admission output is registered, so it shows last cycle's grant
+      if (adm_valid != (last_grant >= 0)) fail("o_adm_valid disagrees with last cycle's grant");
+      if (last_grant >= 0) begin
+        if (adm.src != req_id_t'(last_grant)) fail("o_adm.src disagrees with last cycle's grant");
+        if (adm.req != last_grant_req) fail("o_adm.req is not last cycle's granted head");
+      end
+      last_grant = g;
+      if (g >= 0) last_grant_req = cur_in.req[g];
+
       if (g >= 0) begin
-        if (adm.src != req_id_t'(g)) fail("o_adm.src disagrees with the grant");
-        if (adm.req != cur_in.req[g]) fail("o_adm.req is not the granted head");
         check_admission(g, cur_in.req[g]);
         if (model.aged[g]) aged_grants++;
       end
@@ -495,6 +504,17 @@ module tb_qos_arb;
   int probe_since;
   bit probe_live;
   int port0_peak;
+
+  // Refill hold against a flickering queue
+  localparam int REFILL_HOLD = 128;
+  int flicker_next;
+  int held_run;
+  int held_max;
+  int refills;
+  int cap_hits;
+  int starved_held;
+  int round_mark[NUM_REQS];
+  bit round_waiting[NUM_REQS];
 
   // Column probe of one requester, measured from head to admission
   function automatic void probe_check(int bound, string label);
@@ -699,6 +719,61 @@ module tb_qos_arb;
         end
       end
 
+      // Port 0 refills its queue every few dozen cycles with its deficit
+      // covering the head, while ports 1 to 3 wait out of deficit
+      "refill_flicker": begin
+        if (cycle >= flicker_next) begin
+          int count;
+          count = int'($urandom_range(1, 4));
+          for (int i = 0; i < count; i++) push(0, 0, 0, int'($urandom_range(NUM_BANKS - 1)));
+          flicker_next = cycle + int'($urandom_range(24, 60));
+        end
+
+        // Held and due refills of the cycle that just ended
+        if (model.refill_due && !model.refill) begin
+          bit starved;
+          held_run++;
+          starved = 1;
+          for (int r = 1; r < NUM_PORTS; r++) begin
+            if (!(model.eligible[r] && model.deficit[r] < 1)) starved = 0;
+          end
+          if (starved) starved_held++;
+          if (held_run > REFILL_HOLD) begin
+            fail($sformatf("refill held for %0d cycles since the previous refill", held_run));
+          end
+        end
+        if (model.refill) begin
+          if (cycle > 2000) begin
+            refills++;
+            if (held_run == REFILL_HOLD) cap_hits++;
+            if (held_run > held_max) held_max = held_run;
+            for (int r = 1; r < NUM_PORTS; r++) begin
+              if (round_waiting[r] && (grants[r] == round_mark[r])) begin
+                fail($sformatf("port %0d not admitted between two refills", r));
+              end
+            end
+          end
+          for (int r = 0; r < NUM_REQS; r++) begin
+            round_mark[r]    = grants[r];
+            round_waiting[r] = model.eligible[r];
+          end
+          held_run = 0;
+        end
+
+        if (cycle == 40_000) begin
+          $display(
+              "  refills %0d, held to the limit %0d, longest hold %0d, held cycles with ports 1-3 waiting %0d",
+              refills, cap_hits, held_max, starved_held);
+          $display("  grants %0d %0d %0d %0d, longest head waits %0d %0d %0d %0d", grants[0],
+                   grants[1], grants[2], grants[3], wait_max[0], wait_max[1], wait_max[2],
+                   wait_max[3]);
+          if (refills < 50) fail("too few refills");
+          if (cap_hits < 20) fail("the hold limit was reached too rarely to be tested");
+          if (starved_held < 20 * REFILL_HOLD) fail("ports 1-3 were rarely waiting out of deficit");
+          finish_test();
+        end
+      end
+
       // Everything random, checked against the model cycle by cycle
       "random": begin
         if (cycle % 1500 == 0) begin
@@ -749,6 +824,8 @@ module tb_qos_arb;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "shares";
     model          = new();
     errors         = 0;
+    last_grant     = -1;
+    last_grant_req = '0;
     cycle          = 0;
     running        = 0;
     phase          = 0;
@@ -762,6 +839,12 @@ module tb_qos_arb;
     retire_pct     = 90;
     loop_limit     = 0;
     loop_delay     = 0;
+    flicker_next   = 100;
+    held_run       = 0;
+    held_max       = 0;
+    refills        = 0;
+    cap_hits       = 0;
+    starved_held   = 0;
     for (int r = 0; r < NUM_REQS; r++) begin
       src_kind[r]    = SRC_IDLE;
       src_vba[r]     = -1;
@@ -772,6 +855,10 @@ module tb_qos_arb;
       min_deficit[r] = 0;
       win_cost[r]    = 0;
       loop_out[r]    = 0;
+    end
+    foreach (round_mark[r]) begin
+      round_mark[r]    = 0;
+      round_waiting[r] = 0;
     end
 
     // Inputs held during reset, driven by the cycle loop
@@ -841,6 +928,11 @@ module tb_qos_arb;
         src_vba[1]   = 7;
         col_hold_min = 300;
         col_hold_max = 400;
+      end
+      "refill_flicker": begin
+        set_weights(8, 1, 1, 1, 1);
+        for (int r = 1; r < NUM_PORTS; r++) src_kind[r] = SRC_COL_RD;
+        cfg_next.age_cap = 12'd0;
       end
       "random": begin
       end
