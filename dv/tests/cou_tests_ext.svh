@@ -7,20 +7,23 @@
 `include "test_ext_rows.svh"
 `include "test_ext_sched.svh"
 `include "test_ext_reset.svh"
+`include "test_ext_stream.svh"
 
 task automatic run_test_ext(cou_env env, string name, output bit found);
   found = 1;
   case (name)
-    "shares_8422":     test_ext_shares_8422(env);
-    "weight_rewrite":  test_ext_weight_rewrite(env);
-    "crossed_wr_row":  test_ext_crossed_wr_row(env);
-    "hot_page":        test_ext_hot_page(env);
-    "full_queues":     test_ext_full_queues(env);
-    "sched_c1":        test_ext_sched_c1(env);
-    "sched_c2":        test_ext_sched_c2(env);
-    "sched_c3":        test_ext_sched_c3(env);
-    "reset_recovery":  test_ext_reset_recovery(env);
-    "write_read_load": test_ext_write_read_load(env);
-    default:           found = 0;
+    "shares_8422":              test_ext_shares_8422(env);
+    "weight_rewrite":           test_ext_weight_rewrite(env);
+    "crossed_wr_row":           test_ext_crossed_wr_row(env);
+    "hot_page":                 test_ext_hot_page(env);
+    "full_queues":              test_ext_full_queues(env);
+    "sched_c1":                 test_ext_sched_c1(env);
+    "sched_c2":                 test_ext_sched_c2(env);
+    "sched_c3":                 test_ext_sched_c3(env);
+    "reset_recovery":           test_ext_reset_recovery(env);
+    "write_read_load":          test_ext_write_read_load(env);
+    "read_behind_write_stream": test_ext_read_behind_write_stream(env);
+    "read_stream_bw":           test_ext_read_stream_bw(env);
+    default:                    found = 0;
   endcase
 endtask

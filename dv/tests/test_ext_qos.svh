@@ -86,6 +86,10 @@ task automatic test_ext_shares_8422(cou_env env);
                        streams[2].mean_latency(), streams[3].mean_latency()));
   end
 
+  $display("SHARES_8422 bandwidth: %.3f R beats per cycle over %0d windows of %0d cycles, %.1f%% of the peak of 2",
+           real'(all_beats) / real'(WINDOWS * WINDOW), WINDOWS, WINDOW,
+           50.0 * real'(all_beats) / real'(WINDOWS * WINDOW));
+
   ext_stop_streams(env, streams);
   test_finish(env);
   expect_at_least(env, "R beats checked by the scoreboard", all_beats, test_sb.beats_checked);

@@ -174,8 +174,14 @@ task automatic test_ext_full_queues(cou_env env);
   int         peak_rd = 0;
   int         peak_wr = 0;
   longint     worst;
+  longint     drain_bound;
+  int         wr_age_cap;
   bit         ok;
   test_begin(env, 600000);
+
+  // WR_AGE_CAP is left at its reset value, taken from the model's register map
+  wr_age_cap  = int'(test_model.reg_by_addr[cou_ref_model::REG_WR_AGE_CAP].reset);
+  drain_bound = wr_age_cap + AGE_ALLOWANCE;
 
   // Read targets: two rows of every VBA of PC0
   for (int vba = 0; vba < 8; vba++) begin
@@ -242,9 +248,10 @@ task automatic test_ext_full_queues(cou_env env);
   end
 
   // Write drain under a read flood, below and above the programmed high watermark
+  reg_expect(env, cou_ref_model::REG_WR_AGE_CAP, wr_age_cap, "WR_AGE_CAP at reset");
   reg_write(env, cou_ref_model::REG_WR_WATERMARK, (32'd2 << 8) | 32'd8);
-  env.info($sformatf("WR_WATERMARK high 8 low 2, WR_AGE_CAP 1024: a write must reach the device within %0d cycles of its B",
-                     1024 + AGE_ALLOWANCE));
+  env.info($sformatf("WR_WATERMARK high 8 low 2, WR_AGE_CAP %0d (reset value): a write must reach the device within %0d cycles of its B (WR_AGE_CAP + %0d)",
+                     wr_age_cap, drain_bound, AGE_ALLOWANCE));
   fork
     ext_block_reader(env, 0, pool, 40, stop);
     ext_block_reader(env, 1, pool, 40, stop);
@@ -255,7 +262,7 @@ task automatic test_ext_full_queues(cou_env env);
   batch.delete();
   for (int i = 0; i < 4; i++) batch.push_back(new_write(6'(i), block_address(0, 2 * i, i % 2, 320, i), 0));
   foreach (batch[i]) env.port[3].submit(batch[i]);
-  ext_device_drain(env, batch, 1024 + AGE_ALLOWANCE, "4 writes under the watermark", worst);
+  ext_device_drain(env, batch, drain_bound, "4 writes under the watermark", worst);
   env.info($sformatf("4 writes below the high watermark: worst B to device %0d cycles", worst));
 
   batch.delete();
@@ -263,7 +270,7 @@ task automatic test_ext_full_queues(cou_env env);
     batch.push_back(new_write(6'(i % 4), block_address(0, i % 8, i % 2, 321 + i / 8, i), 0));
   end
   foreach (batch[i]) env.port[3].submit(batch[i]);
-  ext_device_drain(env, batch, 1024 + AGE_ALLOWANCE, "20 writes over the watermark", worst);
+  ext_device_drain(env, batch, drain_bound, "20 writes over the watermark", worst);
   env.info($sformatf("20 writes over the high watermark: worst B to device %0d cycles", worst));
 
   stop.value = 1;
