@@ -82,9 +82,12 @@ cou_qos_arb admits at most one request per cycle per pseudo-channel from the
 four port queues and the maintenance requester by deficit-weighted round
 robin. It keeps the column and row queue credits per requester from its own
 admissions and the back end's retire reports, and applies bank exclusion with
-claims against the pending-work vectors of the two paths. Its own admission
-of the previous cycle is folded into the pending vectors until the scheduler
-shows it.
+claims against the pending-work vectors of the two paths. The admission
+output is registered, so the scheduler receives a request in the cycle after
+its grant, and the arbiter folds its admission of the previous cycle into the
+pending vectors until the scheduler shows it. Retire reports and the QoS
+configuration are registered at its inputs, so an entry returns its credit a
+cycle after the report and a configuration write applies a cycle later.
 
 Column back end
 ===============

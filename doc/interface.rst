@@ -442,6 +442,15 @@ after the current batch ahead of the write watermarks. The reset value of
 256 cycles keeps a read that waits behind a stream of writes well inside the
 600-cycle latency target.
 
+A column request is eligible to be served in the mode of its direction, and
+in either mode once it is urgent. A bank serves the direction that has an
+eligible request to it, and when both directions have one it serves them in
+turn, passing to the other after each column command of the served
+direction. While the oldest eligible request of the served direction misses
+the open row, column commands are picked for that bank only until HIT_CAP of
+them have issued, and the bank is then precharged and opened for that
+request even over queued row hits.
+
 The target is that with all four ports saturated at weights 8, 4, 2 and 2
 each port's share of data cycles is within 5% of its weight share over every
 100,000-cycle window, and that no 64-byte read on a port of nonzero weight
@@ -524,7 +533,8 @@ for RD, WR and PRE, with an implied precharge at the earliest time at which a
 PRE to the bank would be legal after them (ts + tRTP for RDA, ts + WL + 2 +
 tWR for WRA, and never before ACT + tRAS or the write recovery of an earlier
 WR), and the next ACT to the bank needs that time plus tRP. PREA needs the
-precharge conditions of every open bank. tR2RS and tW2WS space row sequences
+precharge conditions of every open bank, and of every bank whose implied
+precharge after RDA or WRA is still to come. tR2RS and tW2WS space row sequences
 on one VBA and belong to the row command generator.
 
 The reset values of the timing registers are the reference documents'

@@ -199,9 +199,12 @@ that is a write, or any older entry if it is itself a write) and the mode
 allows it. Write mode holds while the write count is between the watermarks
 after crossing the high one, or while no read is issuable. Reads are issued
 in read mode, writes in write mode, and urgent entries in either (section
-5.2). The run of hits on a bank is counted while an older miss to the bank
-waits, and at HIT_CAP the oldest miss is picked and may close the bank over
-queued hits.
+5.2). A bank serves the direction that alone has an eligible entry there,
+and when both have one the directions take turns, the turn passing at each
+column command of the served direction. The run of hits on a bank is
+counted while the served direction's oldest eligible entry misses, and at
+HIT_CAP that entry is picked and may close the bank over queued hits. ACT
+opens the row of that direction's oldest eligible entry.
 
 Checks
 ------
