@@ -100,7 +100,10 @@ candidate per bank (the oldest row hit, otherwise the oldest request) on the
 registered entry state, and stage 2 picks across banks among candidates whose
 command is ready and registers the column offer and the row-class offer
 (ACT or PRE) for the command arbiter. The entry on offer is excluded from the
-next selection until its grant is known.
+next selection until its grant is known. Stage 2 prefers banks outside the bank
+group of the command on offer, because the ready vectors do not yet reflect
+its grant and a candidate in that group would be refused for tCCDL. That
+group is offered only when no other group has a ready candidate.
 
 Writes are served in batches between the high and low watermarks, or when no
 read can issue. A write is urgent when a read waits on it by a hazard, when

@@ -45,11 +45,6 @@ module cou_col_sched
   // ===========================================================================
   // Local parameters and types
   // ===========================================================================
-  // A bank is left alone for SETTLE_CYCLES after its ACT or PRE is granted,
-  // until the tracker's bank state and the registered hit flags catch up.
-  // tRCDRD and tRP are longer, so no command is delayed by it.
-  localparam int SETTLE_CYCLES = 4;
-  localparam int SETTLE_W = 3;
   localparam int BATCH_CYCLES = 8;
   localparam int BATCH_W = 4;
   localparam int RMW_HOLD_CYCLES = 16;
@@ -122,45 +117,11 @@ module cou_col_sched
   logic                                        merge_valid;
   wr_entry_t                                   merge_entry;
 
-  // Bank state
-  logic       [ NUM_BANKS-1:0]                 open_r;
+  // Bank state and stage 1
   logic       [ NUM_BANKS-1:0]                 need_r;
-  logic       [ NUM_BANKS-1:0][  SETTLE_W-1:0] settle_r;
-  logic       [ NUM_BANKS-1:0][  HITCAP_W-1:0] hit_count_r;
-  logic       [ NUM_BANKS-1:0]                 miss_wait_r;
-  logic       [ NUM_BANKS-1:0]                 capped;
-  logic       [ NUM_BANKS-1:0]                 blocked;
   logic       [ NUM_BANKS-1:0]                 settled;
-
-  // Stage 1
-  logic       [ NUM_BANKS-1:0]                 rd_elig_bank;
-  logic       [ NUM_BANKS-1:0]                 wr_elig_bank;
-  logic       [ NUM_BANKS-1:0]                 live_hit_bank;
-  logic       [ NUM_BANKS-1:0]                 rd_claim;
-  logic       [ NUM_BANKS-1:0]                 wr_claim;
-  logic       [ NUM_BANKS-1:0]                 turn_wr_r;
-  logic       [ NUM_BANKS-1:0]                 use_rd;
-  logic       [ NUM_BANKS-1:0]                 row_req_nxt;
-  logic       [ NUM_BANKS-1:0]                 row_act_nxt;
-  logic       [ NUM_BANKS-1:0]                 row_need_nxt;
-  logic       [ NUM_BANKS-1:0]                 miss_wait_nxt;
-  logic       [ NUM_BANKS-1:0]                 rd_miss_bank;
   logic       [ NUM_BANKS-1:0][RD_ENTRIES-1:0] rd_in_bank;
   logic       [ NUM_BANKS-1:0][WR_ENTRIES-1:0] wr_in_bank;
-  logic       [ NUM_BANKS-1:0]                 wr_miss_bank;
-  logic       [ NUM_BANKS-1:0]                 rd_urgent_bank;
-  logic       [ NUM_BANKS-1:0]                 wr_urgent_bank;
-  logic       [ NUM_BANKS-1:0]                 rd_pick_bank;
-  logic       [ NUM_BANKS-1:0]                 wr_pick_bank;
-  logic       [RD_ENTRIES-1:0]                 rd_pick_nxt;
-  logic       [WR_ENTRIES-1:0]                 wr_pick_nxt;
-  logic       [RD_ENTRIES-1:0]                 act_rd_nxt;
-  logic       [WR_ENTRIES-1:0]                 act_wr_nxt;
-  logic                                        rd_issuable_nxt;
-  logic                                        wr_issuable_nxt;
-  logic                                        rd_urgent_nxt;
-  logic                                        wr_urgent_nxt;
-
   logic       [RD_ENTRIES-1:0]                 rd_pick_r;
   logic       [WR_ENTRIES-1:0]                 wr_pick_r;
   logic       [RD_ENTRIES-1:0]                 act_rd_r;
@@ -197,19 +158,6 @@ module cou_col_sched
   col_cmd_t                                    col_new;
   logic                                        col_new_rmw;
   wr_entry_t                                   wr_sel_idx;
-  logic       [ NUM_BANKS-1:0]                 row_base;
-  logic       [ NUM_BANKS-1:0]                 row_act_ok;
-  logic       [ NUM_BANKS-1:0]                 row_pre_ok;
-  logic       [ NUM_BANKS-1:0]                 row_ok;
-  logic       [ NUM_BANKS-1:0]                 row_above;
-  logic       [ NUM_BANKS-1:0][ NUM_BANKS-1:0] row_before;
-  logic       [RD_ENTRIES-1:0][ NUM_BANKS-1:0] act_rd_bank;
-  logic       [WR_ENTRIES-1:0][ NUM_BANKS-1:0] act_wr_bank;
-  logic       [ NUM_BANKS-1:0]                 row_new_oh;
-  logic                                        row_new_valid;
-  bank_t                                       row_new_bank;
-  row_t                                        act_row;
-  row_cmd_t                                    row_new;
 
   // Offers and grants
   col_cmd_t                                    col_offer_r;
@@ -218,8 +166,7 @@ module cou_col_sched
   logic       [RD_ENTRIES-1:0]                 off_rd_oh_r;
   logic       [WR_ENTRIES-1:0]                 off_wr_oh_r;
   wr_entry_t                                   off_wr_idx_r;
-  row_cmd_t                                    row_offer_r;
-  bank_t                                       rr_r;
+  row_cmd_t                                    row_offer;
   logic                                        col_granted;
   logic                                        row_granted;
   logic       [RD_ENTRIES-1:0]                 rd_issue;
@@ -368,177 +315,50 @@ module cou_col_sched
   );
 
   // ===========================================================================
-  // Bank state
+  // Bank state and stage 1
   // ===========================================================================
-  // Registered with the queues' hit flags, so stage 1 sees one snapshot
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_r <= '0;
-      need_r <= '0;
-    end else begin
-      open_r <= i_bank_open;
-      need_r <= i_bank_need;
-    end
-  end
-
-  // Settle window, hit run and turn per bank
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      settle_r    <= '0;
-      hit_count_r <= '0;
-      turn_wr_r   <= '0;
-    end else begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (col_granted && (col_offer_r.bank == bank_t'(b)) && (off_write_r == turn_wr_r[b])) begin
-          turn_wr_r[b] <= !turn_wr_r[b];
-        end
-        if (row_granted && (row_offer_r.bank == bank_t'(b))) begin
-          settle_r[b]    <= SETTLE_W'(SETTLE_CYCLES);
-          hit_count_r[b] <= '0;
-        end else begin
-          if (settle_r[b] != '0) begin
-            settle_r[b] <= settle_r[b] - SETTLE_W'(1);
-          end
-          if (col_granted && (col_offer_r.bank == bank_t'(b)) && miss_wait_r[b]
-              && (hit_count_r[b] != '1)) begin
-            hit_count_r[b] <= hit_count_r[b] + HITCAP_W'(1);
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      settled[b] = (settle_r[b] == '0);
-      capped[b]  = miss_wait_r[b] && (hit_count_r[b] >= hit_cap_r);
-      blocked[b] = need_r[b] || capped[b];
-    end
-  end
-
-  // ===========================================================================
-  // Stage 1: one candidate per bank and direction
-  // ===========================================================================
-  // Per-bank summaries, as reductions over bank membership
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int e = 0; e < RD_ENTRIES; e++) begin
-        rd_in_bank[b][e] = (rd_bank[e] == bank_t'(b));
-      end
-      for (int j = 0; j < WR_ENTRIES; j++) begin
-        wr_in_bank[b][j] = (wr_bank[j] == bank_t'(b));
-      end
-      rd_elig_bank[b]  = |(rd_elig & rd_in_bank[b]);
-      wr_elig_bank[b]  = |(wr_elig & wr_in_bank[b]);
-      live_hit_bank[b] = |(rd_live_hit & rd_in_bank[b]) || |(wr_live_hit & wr_in_bank[b]);
-      rd_miss_bank[b]  = |(rd_first & ~rd_hit & rd_in_bank[b]);
-      wr_miss_bank[b]  = |(wr_first & ~wr_hit & wr_in_bank[b]);
-    end
-  end
-
-  // Row command per bank. A needed or capped bank is precharged whatever
-  // hits it holds. Otherwise an open bank is closed only when no live hit
-  // remains and a miss waits, and a closed bank is opened for the oldest
-  // entry of the direction it serves.
-  //
-  // A direction claims a bank when it has an eligible entry there and is
-  // the current direction or urgent in that bank. The bank serves the one
-  // claimant, and when both claim it serves them in turn, passing on at
-  // each column command of the served direction. The hit run is capped
-  // only for a miss of the served direction, so the ACT after the cap
-  // opens the row of that miss and the turn stays until it is served.
-  // Capping for the other direction as well would let a cap of zero close
-  // and reopen the same row for ever.
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      rd_claim[b] = rd_elig_bank[b] && ((dir_r == DIR_READ) || rd_urgent_bank[b]);
-      wr_claim[b] = wr_elig_bank[b] && ((dir_r == DIR_WRITE) || wr_urgent_bank[b]);
-      if (rd_claim[b] && wr_claim[b]) begin
-        use_rd[b] = !turn_wr_r[b];
-      end else if (rd_claim[b] || wr_claim[b]) begin
-        use_rd[b] = rd_claim[b];
-      end else begin
-        use_rd[b] = rd_elig_bank[b] && ((dir_r == DIR_READ) || !wr_elig_bank[b]);
-      end
-      miss_wait_nxt[b] = open_r[b] && (use_rd[b] ? (rd_miss_bank[b] && rd_claim[b])
-                                                 : (wr_miss_bank[b] && wr_claim[b]));
-      row_need_nxt[b] = need_r[b] && open_r[b];
-      if (blocked[b]) begin
-        row_req_nxt[b] = open_r[b];
-        row_act_nxt[b] = 1'b0;
-      end else if (open_r[b]) begin
-        row_req_nxt[b] = !live_hit_bank[b] && (rd_elig_bank[b] || wr_elig_bank[b]);
-        row_act_nxt[b] = 1'b0;
-      end else begin
-        row_req_nxt[b] = rd_elig_bank[b] || wr_elig_bank[b];
-        row_act_nxt[b] = 1'b1;
-      end
-    end
-  end
-
-  // Column picks and activate targets
-  always_comb begin
-    for (int e = 0; e < RD_ENTRIES; e++) begin
-      rd_pick_nxt[e] = rd_first_hit[e] && !blocked[rd_bank[e]];
-      act_rd_nxt[e]  = rd_first[e] && row_req_nxt[rd_bank[e]] && row_act_nxt[rd_bank[e]]
-                     && use_rd[rd_bank[e]];
-    end
-    for (int j = 0; j < WR_ENTRIES; j++) begin
-      wr_pick_nxt[j] = wr_first_hit[j] && !blocked[wr_bank[j]];
-      act_wr_nxt[j]  = wr_first[j] && row_req_nxt[wr_bank[j]] && row_act_nxt[wr_bank[j]]
-                     && !use_rd[wr_bank[j]];
-    end
-  end
-
-  // A direction is issuable when it has a hit to serve or a bank whose row
-  // command serves it. The mode falls back on this to avoid a deadlock.
-  assign rd_issuable_nxt = (|rd_pick_nxt) || (|(rd_elig_bank & row_req_nxt));
-  assign wr_issuable_nxt = (|wr_pick_nxt) || (|(wr_elig_bank & row_req_nxt));
-
-  // Urgency counts only in banks that the urgent direction can serve now.
-  // An aged entry behind a bank held open for the other direction would
-  // otherwise pin its direction while unrelated entries issue.
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      rd_urgent_bank[b] = |(rd_urgent & rd_elig & rd_in_bank[b]);
-      wr_urgent_bank[b] = |(wr_urgent & wr_elig & wr_in_bank[b]);
-      rd_pick_bank[b]   = |(rd_pick_nxt & rd_in_bank[b]);
-      wr_pick_bank[b]   = |(wr_pick_nxt & wr_in_bank[b]);
-    end
-  end
-
-  assign rd_urgent_nxt = |(rd_urgent_bank & (rd_pick_bank | row_req_nxt));
-  assign wr_urgent_nxt = |(wr_urgent_bank & (wr_pick_bank | row_req_nxt));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_pick_r     <= '0;
-      wr_pick_r     <= '0;
-      act_rd_r      <= '0;
-      act_wr_r      <= '0;
-      row_req_r     <= '0;
-      row_act_r     <= '0;
-      row_need_r    <= '0;
-      miss_wait_r   <= '0;
-      rd_issuable_r <= 1'b0;
-      wr_issuable_r <= 1'b0;
-      rd_urgent_r   <= 1'b0;
-      wr_urgent_r   <= 1'b0;
-    end else begin
-      rd_pick_r     <= rd_pick_nxt;
-      wr_pick_r     <= wr_pick_nxt;
-      act_rd_r      <= act_rd_nxt;
-      act_wr_r      <= act_wr_nxt;
-      row_req_r     <= row_req_nxt;
-      row_act_r     <= row_act_nxt;
-      row_need_r    <= row_need_nxt;
-      miss_wait_r   <= miss_wait_nxt;
-      rd_issuable_r <= rd_issuable_nxt;
-      wr_issuable_r <= wr_issuable_nxt;
-      rd_urgent_r   <= rd_urgent_nxt;
-      wr_urgent_r   <= wr_urgent_nxt;
-    end
-  end
+  cou_col_sched_bank u_bank (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_hit_cap     (hit_cap_r),
+      .i_bank_open   (i_bank_open),
+      .i_bank_need   (i_bank_need),
+      .i_dir_write   (dir_r == DIR_WRITE),
+      .i_col_granted (col_granted),
+      .i_col_bank    (col_offer_r.bank),
+      .i_col_write   (off_write_r),
+      .i_row_granted (row_granted),
+      .i_row_bank    (row_offer.bank),
+      .i_rd_bank     (rd_bank),
+      .i_rd_hit      (rd_hit),
+      .i_rd_elig     (rd_elig),
+      .i_rd_live_hit (rd_live_hit),
+      .i_rd_first_hit(rd_first_hit),
+      .i_rd_first    (rd_first),
+      .i_rd_urgent   (rd_urgent),
+      .i_wr_bank     (wr_bank),
+      .i_wr_hit      (wr_hit),
+      .i_wr_elig     (wr_elig),
+      .i_wr_live_hit (wr_live_hit),
+      .i_wr_first_hit(wr_first_hit),
+      .i_wr_first    (wr_first),
+      .i_wr_urgent   (wr_urgent),
+      .o_rd_in_bank  (rd_in_bank),
+      .o_wr_in_bank  (wr_in_bank),
+      .o_need        (need_r),
+      .o_settled     (settled),
+      .o_rd_pick     (rd_pick_r),
+      .o_wr_pick     (wr_pick_r),
+      .o_act_rd      (act_rd_r),
+      .o_act_wr      (act_wr_r),
+      .o_row_req     (row_req_r),
+      .o_row_act     (row_act_r),
+      .o_row_need    (row_need_r),
+      .o_rd_issuable (rd_issuable_r),
+      .o_wr_issuable (wr_issuable_r),
+      .o_rd_urgent   (rd_urgent_r),
+      .o_wr_urgent   (wr_urgent_r)
+  );
 
   // ===========================================================================
   // Direction
@@ -608,7 +428,7 @@ module cou_col_sched
       ready_rd_any[b] = |{i_ready_rd[1][b], i_ready_rd[0][b]};
       ready_wr_any[b] = |{i_ready_wr[1][b], i_ready_wr[0][b]};
       col_bank_free[b] = settled[b] && !need_r[b]
-                       && !(row_offer_r.valid && (row_offer_r.bank == bank_t'(b)));
+                       && !(row_offer.valid && (row_offer.bank == bank_t'(b)));
       for (int e = 0; e < RD_ENTRIES; e++) begin
         rd_bank_oh[e][b] = rd_in_bank[b][e];
       end
@@ -649,6 +469,8 @@ module cou_col_sched
       .i_wr_merge    (wr_merge),
       .i_wr_rmw_idx  (wr_rmw_idx),
       .i_wr_older    (wr_older),
+      .i_offer_valid (col_offer_r.valid),
+      .i_offer_bank  (col_offer_r.bank),
       .i_ready_rd    (ready_rd_any),
       .i_ready_wr    (ready_wr_any),
       .i_bank_free   (col_bank_free),
@@ -662,93 +484,37 @@ module cou_col_sched
       .o_wr_sel_idx  (wr_sel_idx)
   );
 
-  // Row candidates. A bank with a column offer in flight gets no row
-  // command, and refresh or row-path precharges go first.
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      row_base[b] = row_req_r[b] && settled[b]
-                  && !(row_offer_r.valid && (row_offer_r.bank == bank_t'(b)))
-                  && !(col_offer_r.valid && (col_offer_r.bank == bank_t'(b)));
-      row_act_ok[b] = row_base[b] && row_act_r[b] && !need_r[b];
-      row_pre_ok[b] = row_base[b] && !row_act_r[b];
-      row_ok[b] = (row_act_ok[b] && ready_act_any[b]) || (row_pre_ok[b] && ready_pre_any[b]);
-    end
-  end
-
-  // The pick order and the ACT targets per bank come from registers, so
-  // that only a few AND-OR levels follow the tracker's ready vectors.
-  // row_before[b][c] is set when bank c goes ahead of bank b: needed banks
-  // first, then round robin from rr_r.
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      row_above[b] = (bank_t'(b) >= rr_r);
-    end
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int c = 0; c < NUM_BANKS; c++) begin
-        if (row_need_r[c] != row_need_r[b]) begin
-          row_before[b][c] = row_need_r[c];
-        end else if (row_above[c] != row_above[b]) begin
-          row_before[b][c] = row_above[c];
-        end else begin
-          row_before[b][c] = (c < b);
-        end
-      end
-    end
-    for (int e = 0; e < RD_ENTRIES; e++) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        act_rd_bank[e][b] = act_rd_r[e] && rd_in_bank[b][e];
-      end
-    end
-    for (int j = 0; j < WR_ENTRIES; j++) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        act_wr_bank[j][b] = act_wr_r[j] && wr_in_bank[b][j];
-      end
-    end
-  end
-
-  // Winning bank
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      row_new_oh[b] = row_ok[b] && !(|(row_ok & row_before[b]));
-    end
-    row_new_valid = |row_ok;
-    row_new_bank  = '0;
-    for (int k = 0; k < BANK_W; k++) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (b[k]) begin
-          row_new_bank[k] = row_new_bank[k] | row_new_oh[b];
-        end
-      end
-    end
-  end
-
-  // ACT row of the winning bank. Only banks with an ACT have a target.
-  always_comb begin
-    act_row = '0;
-    for (int e = 0; e < RD_ENTRIES; e++) begin
-      act_row = act_row | (rd_row[e] & {ROW_W{|(act_rd_bank[e] & row_new_oh)}});
-    end
-    for (int j = 0; j < WR_ENTRIES; j++) begin
-      act_row = act_row | (wr_row[j] & {ROW_W{|(act_wr_bank[j] & row_new_oh)}});
-    end
-  end
-
-  always_comb begin
-    row_new       = '0;
-    row_new.valid = row_new_valid;
-    row_new.kind  = (|(row_act_r & row_new_oh)) ? CMD_ACT : CMD_PRE;
-    row_new.bank  = row_new_bank;
-    row_new.row   = act_row;
-  end
+  // Row offer
+  cou_col_sched_row u_row (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_row_req   (row_req_r),
+      .i_row_act   (row_act_r),
+      .i_row_need  (row_need_r),
+      .i_settled   (settled),
+      .i_bank_need (need_r),
+      .i_ready_act (ready_act_any),
+      .i_ready_pre (ready_pre_any),
+      .i_col_valid (col_offer_r.valid),
+      .i_col_bank  (col_offer_r.bank),
+      .i_act_rd    (act_rd_r),
+      .i_rd_in_bank(rd_in_bank),
+      .i_rd_row    (rd_row),
+      .i_act_wr    (act_wr_r),
+      .i_wr_in_bank(wr_in_bank),
+      .i_wr_row    (wr_row),
+      .o_row_cmd   (row_offer),
+      .i_grant     (i_row_grant),
+      .o_granted   (row_granted)
+  );
 
   // ===========================================================================
   // Offers and grants
   // ===========================================================================
   // An offer that is not granted is held until a new candidate replaces it.
-  // A held column command or ACT is dropped once its bank is needed
-  // elsewhere, because it would hold off the precharge.
+  // A held column command is dropped once its bank is needed elsewhere,
+  // because it would hold off the precharge.
   assign col_granted = i_col_grant && col_offer_r.valid;
-  assign row_granted = i_row_grant && row_offer_r.valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -774,24 +540,8 @@ module cou_col_sched
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      row_offer_r <= '0;
-      rr_r        <= '0;
-    end else begin
-      if (row_new_valid) begin
-        row_offer_r <= row_new;
-      end else if (row_granted || ((row_offer_r.kind == CMD_ACT) && need_r[row_offer_r.bank])) begin
-        row_offer_r <= '0;
-      end
-      if (row_granted) begin
-        rr_r <= row_offer_r.bank + bank_t'(1);
-      end
-    end
-  end
-
   assign o_col_cmd = col_offer_r;
-  assign o_row_cmd = row_offer_r;
+  assign o_row_cmd = row_offer;
 
   assign rd_issue  = (col_granted && !off_write_r) ? off_rd_oh_r : '0;
   assign wr_issue  = (col_granted && off_write_r && !off_rmw_r) ? off_wr_oh_r : '0;
@@ -844,13 +594,8 @@ module cou_col_sched
   a_col_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_col_cmd.valid |-> (o_col_cmd.kind inside {CMD_RD, CMD_WR}));
-  a_row_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_row_cmd.valid |-> (o_row_cmd.kind inside {CMD_ACT, CMD_PRE}));
   a_col_grant_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_col_grant |-> o_col_cmd.valid);
-  a_row_grant_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_grant |-> o_row_cmd.valid);
   a_one_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({off_rd_oh_r, off_wr_oh_r}));
   a_offer_entry :

@@ -41,6 +41,10 @@ module cou_col_sched_offer
     input rmw_idx_t   [WR_ENTRIES-1:0]                 i_wr_rmw_idx,
     input logic       [WR_ENTRIES-1:0][WR_ENTRIES-1:0] i_wr_older,
 
+    // Command on offer now
+    input logic  i_offer_valid,
+    input bank_t i_offer_bank,
+
     // Readiness per bank
     input logic     [NUM_BANKS-1:0] i_ready_rd,
     input logic     [NUM_BANKS-1:0] i_ready_wr,
@@ -61,6 +65,15 @@ module cou_col_sched_offer
   logic       [WR_ENTRIES-1:0][NUM_BANKS-1:0] wr_base;
   logic       [WR_ENTRIES-1:0][NUM_BANKS-1:0] wr_rd_mask;
   logic       [WR_ENTRIES-1:0][NUM_BANKS-1:0] wr_wr_mask;
+  logic       [ NUM_BANKS-1:0]                group_held;
+  logic       [ NUM_BANKS-1:0]                rd_bank_any;
+  logic       [ NUM_BANKS-1:0]                wr_rd_bank_any;
+  logic       [ NUM_BANKS-1:0]                wr_wr_bank_any;
+  logic                                       rd_other;
+  logic                                       wr_other;
+  logic       [ NUM_BANKS-1:0]                rd_ready;
+  logic       [ NUM_BANKS-1:0]                wr_rd_ready;
+  logic       [ NUM_BANKS-1:0]                wr_wr_ready;
   logic       [RD_ENTRIES-1:0]                rd_ok;
   logic       [WR_ENTRIES-1:0]                wr_ok;
   bank_t                                      rd_bank;
@@ -99,7 +112,6 @@ module cou_col_sched_offer
         rd_mask[e][b] = i_rd_pick[e] && i_rd_valid[e] && !i_rd_offered[e]
                       && i_rd_bank_oh[e][b] && i_bank_free[b];
       end
-      rd_ok[e] = |(rd_mask[e] & i_ready_rd);
     end
     for (int j = 0; j < WR_ENTRIES; j++) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -108,7 +120,45 @@ module cou_col_sched_offer
         wr_rd_mask[j][b] = wr_base[j][b] && i_wr_rmw_read[j] && i_rmw_free_any;
         wr_wr_mask[j][b] = wr_base[j][b] && !i_wr_rmw_read[j];
       end
-      wr_ok[j] = |(wr_rd_mask[j] & i_ready_rd) || |(wr_wr_mask[j] & i_ready_wr);
+    end
+  end
+
+  // Bank group of the offer
+  //
+  // The ready vectors cannot yet see a grant of the command on offer now,
+  // so a candidate in its bank group would often be refused for tCCDL and
+  // cost a cycle. Banks of other groups go first, and the offer's group is
+  // used only when no other group has a ready candidate.
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      group_held[b] = i_offer_valid && (bank_group(i_offer_bank) == bank_group(bank_t'(b)));
+    end
+    rd_bank_any    = '0;
+    wr_rd_bank_any = '0;
+    wr_wr_bank_any = '0;
+    for (int e = 0; e < RD_ENTRIES; e++) begin
+      rd_bank_any = rd_bank_any | rd_mask[e];
+    end
+    for (int j = 0; j < WR_ENTRIES; j++) begin
+      wr_rd_bank_any = wr_rd_bank_any | wr_rd_mask[j];
+      wr_wr_bank_any = wr_wr_bank_any | wr_wr_mask[j];
+    end
+    rd_other = |(rd_bank_any & i_ready_rd & ~group_held);
+    wr_other = |(((wr_rd_bank_any & i_ready_rd) | (wr_wr_bank_any & i_ready_wr)) & ~group_held);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rd_ready[b]    = i_ready_rd[b] && !(group_held[b] && rd_other);
+      wr_rd_ready[b] = i_ready_rd[b] && !(group_held[b] && wr_other);
+      wr_wr_ready[b] = i_ready_wr[b] && !(group_held[b] && wr_other);
+    end
+  end
+
+  // Ready candidates
+  always_comb begin
+    for (int e = 0; e < RD_ENTRIES; e++) begin
+      rd_ok[e] = |(rd_mask[e] & rd_ready);
+    end
+    for (int j = 0; j < WR_ENTRIES; j++) begin
+      wr_ok[j] = |(wr_rd_mask[j] & wr_rd_ready) || |(wr_wr_mask[j] & wr_wr_ready);
     end
   end
 
