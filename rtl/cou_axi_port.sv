@@ -210,18 +210,21 @@ module cou_axi_port
   // ===========================================================================
   // Request queues, one per pseudo-channel
   // ===========================================================================
+  logic [NUM_PC-1:0] queue_push;
+  req_t [NUM_PC-1:0] queue_push_req;
+
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_queue
     logic queue_full;
     logic queue_empty;
     logic push_write;
     logic prefer_read_r;
-    req_t push_req;
 
     // Alternate between the read and write sides when both have a piece
     assign push_write        = wr_piece_valid[pc] && !(rd_piece_valid[pc] && prefer_read_r);
     assign wr_piece_take[pc] = !queue_full && push_write;
     assign rd_piece_take[pc] = !queue_full && rd_piece_valid[pc] && !push_write;
-    assign push_req          = push_write ? wr_piece[pc] : rd_piece[pc];
+    assign queue_push[pc]     = wr_piece_take[pc] || rd_piece_take[pc];
+    assign queue_push_req[pc] = push_write ? wr_piece[pc] : rd_piece[pc];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -239,8 +242,8 @@ module cou_axi_port
     ) u_fifo (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_push (wr_piece_take[pc] || rd_piece_take[pc]),
-        .i_data (push_req),
+        .i_push (queue_push[pc]),
+        .i_data (queue_push_req[pc]),
         .i_pop  (i_req_grant[pc]),
         .o_head (o_req[pc]),
         .o_empty(queue_empty),
@@ -267,6 +270,76 @@ module cou_axi_port
   // Ready and valid are low from the first cycle of reset
   a_reset_quiet : assert property (@(posedge i_clk)
     !i_rst_n |-> !(o_awready || o_wready || o_arready || o_bvalid || o_rvalid));
+
+  // Firewall: a request placed in a request queue, and so every queue head,
+  // is inside the port's partition and never in the maintenance region. A
+  // burst is judged at its handshake, so after a partition write the
+  // partition checks wait until every burst accepted before it has completed.
+  localparam int FW_OUT_W = BURST_W + 2;
+
+  logic       [FW_OUT_W-1:0] fw_outstanding_r;
+  partition_t                fw_partition_r;
+  logic                      fw_stale_r;
+  logic                      fw_changed;
+
+  function automatic logic fw_bank_inside(bank_t bank, bank_t lo, bank_t hi);
+    return (bank >= lo) && (bank <= hi);
+  endfunction
+
+  // Inside the bank range, both banks of the VBA for a row request
+  function automatic logic fw_inside(logic row, bank_t bank, bank_t lo, bank_t hi);
+    if (row) begin
+      return fw_bank_inside(vba_bank_a(bank_vba(bank)), lo, hi)
+          && fw_bank_inside(vba_bank_a(bank_vba(bank)) + bank_t'(4), lo, hi);
+    end
+    return fw_bank_inside(bank, lo, hi);
+  endfunction
+
+  function automatic logic fw_maint(row_t row_addr, bank_t bank);
+    return (row_addr == '1) && (bank_vba(bank) == vba_t'(NUM_VBAS - 1));
+  endfunction
+
+  assign fw_changed = (i_partition != fw_partition_r);
+
+  always_ff @(posedge i_clk) begin
+    fw_partition_r <= i_partition;
+    if (!i_rst_n) begin
+      fw_outstanding_r <= '0;
+      fw_stale_r       <= 1'b0;
+    end else begin
+      fw_outstanding_r <= fw_outstanding_r
+                        + FW_OUT_W'(i_arvalid && o_arready)
+                        + FW_OUT_W'(i_awvalid && o_awready)
+                        - FW_OUT_W'(o_rvalid && i_rready && o_rlast)
+                        - FW_OUT_W'(o_bvalid && i_bready);
+      if (fw_changed) begin
+        fw_stale_r <= 1'b1;
+      end else if (fw_outstanding_r == '0) begin
+        fw_stale_r <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_fw_check
+    a_fw_pc         : assert property (@(posedge i_clk)
+      disable iff (!i_rst_n || fw_stale_r || fw_changed)
+      queue_push[pc] |-> i_partition.pc_mask[pc]);
+    a_fw_bank       : assert property (@(posedge i_clk)
+      disable iff (!i_rst_n || fw_stale_r || fw_changed)
+      queue_push[pc] |-> fw_inside(queue_push_req[pc].row, queue_push_req[pc].bank,
+                                  i_partition.bank_lo, i_partition.bank_hi));
+    a_fw_maint      : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queue_push[pc] |-> !fw_maint(queue_push_req[pc].row_addr, queue_push_req[pc].bank));
+    a_fw_head_pc    : assert property (@(posedge i_clk)
+      disable iff (!i_rst_n || fw_stale_r || fw_changed)
+      o_req_valid[pc] |-> i_partition.pc_mask[pc]);
+    a_fw_head_bank  : assert property (@(posedge i_clk)
+      disable iff (!i_rst_n || fw_stale_r || fw_changed)
+      o_req_valid[pc] |-> fw_inside(o_req[pc].row, o_req[pc].bank,
+                                   i_partition.bank_lo, i_partition.bank_hi));
+    a_fw_head_maint : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req_valid[pc] |-> !fw_maint(o_req[pc].row_addr, o_req[pc].bank));
+  end
 `endif
 // verilog_format: on
 

@@ -112,66 +112,62 @@ module cou_axi_port_rd
   logic                      tail_valid_r[   NUM_IDS];
   burst_t                    tail_idx_r  [   NUM_IDS];
 
-  // Return-buffer rings, one per bank
-  rb_ptr_t                   alloc_ptr_r [    NUM_PC];
-  rb_ptr_t                   free_ptr_r  [    NUM_PC];
+  // Return-buffer slot state, one ring per bank
   logic       [RB_SLOTS-1:0] filled_r    [    NUM_PC];
   logic       [RB_SLOTS-1:0] slot_err_r  [    NUM_PC];
-  logic       [RB_SLOTS-1:0] released_r  [    NUM_PC];
 
   // ===========================================================================
-  // AR acceptance
+  // AR acceptance and return-buffer rings
   // ===========================================================================
-  logic                      table_free;
-  burst_t                    alloc_idx;
-  rb_ptr_t                   slots_free  [    NUM_PC];
-  logic                      ar_fire;
+  // An accepted AR is decoded from flops in the next cycle, which takes its
+  // return-buffer slots, fills in its decoded table fields and queues it for
+  // its splitter, so the burst decode is never in front of a queue or ring
+  // update.
+  logic                                table_free;
+  burst_t                              alloc_idx;
+  logic                                ar_fire;
+  logic                                acc_valid;
+  burst_t                              acc_idx;
+  logic                                acc_pc;
+  logic                                acc_error;
+  piece_cnt_t                          acc_pieces;
+  rb_slot_t                            acc_slot;
+  logic                                acc_alloc;
+  logic       [NUM_PC-1:0]             rel_valid;
+  logic       [NUM_PC-1:0][RB_SLOT_W-1:0] rel_slot;
+  logic       [NUM_PC-1:0]             advance;
+  logic       [NUM_PC-1:0][RB_SLOT_W-1:0] free_slot;
+  logic       [NUM_PC-1:0][ RB_PTR_W-1:0] ring_used;
 
-  always_comb begin
-    table_free = 1'b0;
-    alloc_idx  = '0;
-    for (int e = MAX_BURSTS - 1; e >= 0; e--) begin
-      if (!valid_r[e]) begin
-        table_free = 1'b1;
-        alloc_idx  = burst_t'(e);
-      end
-    end
-  end
+  cou_axi_port_accept #(
+      .SLOTS(RB_SLOTS)
+  ) u_accept (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (i_arvalid),
+      .o_ready       (o_arready),
+      .i_len         (i_arlen),
+      .i_pc          (i_ar_pc),
+      .i_error       (i_ar_error),
+      .i_pieces      (i_ar_pieces),
+      .i_busy        (valid_r),
+      .o_table_free  (table_free),
+      .o_idx         (alloc_idx),
+      .o_acc_valid   (acc_valid),
+      .o_acc_idx     (acc_idx),
+      .o_acc_pc      (acc_pc),
+      .o_acc_error   (acc_error),
+      .o_acc_pieces  (acc_pieces),
+      .o_acc_slot    (acc_slot),
+      .i_release     (rel_valid),
+      .i_release_slot(rel_slot),
+      .o_advance     (advance),
+      .o_free_slot   (free_slot),
+      .o_used        (ring_used)
+  );
 
-  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_slots_free
-    assign slots_free[pc] = rb_ptr_t'(RB_SLOTS) - (alloc_ptr_r[pc] - free_ptr_r[pc]);
-  end
-
-  // A burst never has more pieces than beats, so a first offer is taken when
-  // its beats fit, which keeps the burst decode off the ready path. A burst
-  // that fits only by its piece count waits one cycle for the registered
-  // decode, valid because the payload is held while ARVALID waits.
-  logic       ar_wait_r;
-  logic       ar_wait_pc_r;
-  logic       ar_wait_error_r;
-  logic [6:0] ar_wait_pieces_r;
-  logic       ar_fits_beats;
-  logic       ar_fits_pieces;
-
-  assign ar_fits_beats = ({1'b0, i_arlen} < 9'(slots_free[addr_pc(i_araddr)]));
-  assign ar_fits_pieces = ar_wait_r && (ar_wait_error_r
-                                      || (rb_ptr_t'(ar_wait_pieces_r) <= slots_free[ar_wait_pc_r]));
-  assign o_arready = i_rst_n && table_free && (ar_fits_beats || ar_fits_pieces);
-  assign ar_fire = i_arvalid && o_arready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ar_wait_r <= 1'b0;
-    end else begin
-      ar_wait_r <= i_arvalid && !o_arready;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    ar_wait_pc_r     <= i_ar_pc;
-    ar_wait_error_r  <= i_ar_error;
-    ar_wait_pieces_r <= i_ar_pieces;
-  end
+  assign ar_fire   = i_arvalid && o_arready;
+  assign acc_alloc = acc_valid && !acc_error;
 
   // ===========================================================================
   // R context: the burst on the R channel, or the next one to start
@@ -337,11 +333,18 @@ module cou_axi_port_rd
 
       if (ar_fire) begin
         valid_r[alloc_idx] <= 1'b1;
-        ready_r[alloc_idx] <= i_ar_error;
+        ready_r[alloc_idx] <= 1'b0;
         selected_r[alloc_idx] <= 1'b0;
         blocked_r[alloc_idx]  <= tail_valid_r[i_arid]
                               && !(finish && (tail_idx_r[i_arid] == ctx_idx_r));
         ovf_r[alloc_idx] <= 1'b0;
+      end
+
+      // A burst refused by the firewall is ready once decoded. This comes
+      // after the data check above, which may match the decoded fields the
+      // entry held from its previous burst.
+      if (acc_valid) begin
+        ready_r[acc_idx] <= acc_error;
       end
     end
   end
@@ -356,12 +359,18 @@ module cou_axi_port_rd
       tbl_len_r[alloc_idx]    <= i_arlen;
       tbl_size_r[alloc_idx]   <= i_arsize;
       tbl_burst_r[alloc_idx]  <= i_arburst;
-      tbl_pc_r[alloc_idx]     <= i_ar_pc;
-      tbl_error_r[alloc_idx]  <= i_ar_error;
-      tbl_slot_r[alloc_idx]   <= alloc_ptr_r[i_ar_pc][RB_SLOT_W-1:0];
-      tbl_pieces_r[alloc_idx] <= i_ar_pieces;
       tbl_stamp_r[alloc_idx]  <= now_r;
       tbl_pred_r[alloc_idx]   <= tail_idx_r[i_arid];
+    end
+  end
+
+  // Decoded fields, in the cycle after acceptance
+  always_ff @(posedge i_clk) begin
+    if (acc_valid) begin
+      tbl_pc_r[acc_idx]     <= acc_pc;
+      tbl_error_r[acc_idx]  <= acc_error;
+      tbl_slot_r[acc_idx]   <= acc_slot;
+      tbl_pieces_r[acc_idx] <= acc_pieces;
     end
   end
 
@@ -388,36 +397,21 @@ module cou_axi_port_rd
   end
 
   // ===========================================================================
-  // Return-buffer rings and slot state
+  // Return-buffer slot state
   // ===========================================================================
-  logic [NUM_PC-1:0] advance;
-
-  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_ring
-    rb_slot_t free_slot;
-
-    assign free_slot   = free_ptr_r[pc][RB_SLOT_W-1:0];
-    assign advance[pc] = (alloc_ptr_r[pc] != free_ptr_r[pc]) && released_r[pc][free_slot];
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_slot
+    assign rel_valid[pc] = release_slot && (ctx_pc_r == 1'(pc));
+    assign rel_slot[pc]  = ctx_slot_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        alloc_ptr_r[pc] <= '0;
-        free_ptr_r[pc]  <= '0;
-        filled_r[pc]    <= '0;
-        released_r[pc]  <= '0;
+        filled_r[pc] <= '0;
       end else begin
-        if (ar_fire && !i_ar_error && (i_ar_pc == 1'(pc))) begin
-          alloc_ptr_r[pc] <= alloc_ptr_r[pc] + rb_ptr_t'(i_ar_pieces);
-        end
         if (advance[pc]) begin
-          free_ptr_r[pc]            <= free_ptr_r[pc] + rb_ptr_t'(1);
-          filled_r[pc][free_slot]   <= 1'b0;
-          released_r[pc][free_slot] <= 1'b0;
+          filled_r[pc][free_slot[pc]] <= 1'b0;
         end
         if (i_rb_valid[pc]) begin
           filled_r[pc][i_rb_slot[pc]] <= 1'b1;
-        end
-        if (release_slot && (ctx_pc_r == 1'(pc))) begin
-          released_r[pc][ctx_slot_r] <= 1'b1;
         end
       end
     end
@@ -460,8 +454,8 @@ module cou_axi_port_rd
     ) u_queue (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_push (ar_fire && !i_ar_error && (i_ar_pc == 1'(pc))),
-        .i_data (alloc_idx),
+        .i_push (acc_alloc && (acc_pc == 1'(pc))),
+        .i_data (acc_idx),
         .i_pop  (queue_pop),
         .o_head (queue_head),
         .o_empty(queue_empty),
@@ -589,14 +583,14 @@ module cou_axi_port_rd
   end
 
   // Output queue. Kept inline rather than in the FIFO block because each
-  // entry's latency overflow flag is updated in place.
+  // entry's latency is counted in place, saturating at all ones, so the
+  // latency output is read straight from a register.
   axi_data_t             out_data_r  [OUT_DEPTH];
   axi_id_t               out_id_r    [OUT_DEPTH];
   logic      [      1:0] out_resp_r  [OUT_DEPTH];
   logic                  out_last_r  [OUT_DEPTH];
   logic                  out_first_r [OUT_DEPTH];
-  stamp_t                out_stamp_r [OUT_DEPTH];
-  logic                  out_ovf_r   [OUT_DEPTH];
+  stamp_t                out_lat_r   [OUT_DEPTH];
   logic      [OUT_W-1:0] out_rd_r;
   logic      [OUT_W-1:0] out_wr_r;
   logic      [OUT_W-1:0] out_count_r;
@@ -635,10 +629,10 @@ module cou_axi_port_rd
         out_resp_r[i]  <= pipe_resp_r;
         out_last_r[i]  <= pipe_last_r;
         out_first_r[i] <= pipe_first_r;
-        out_stamp_r[i] <= pipe_stamp_r;
-        out_ovf_r[i]   <= pipe_ovf_r || (now_plus_one == pipe_stamp_r);
-      end else if (now_plus_one == out_stamp_r[i]) begin
-        out_ovf_r[i] <= 1'b1;
+        out_lat_r[i]   <= (pipe_ovf_r || (now_plus_one == pipe_stamp_r))
+                        ? '1 : (now_plus_one - pipe_stamp_r);
+      end else if (out_lat_r[i] != '1) begin
+        out_lat_r[i] <= out_lat_r[i] + stamp_t'(1);
       end
     end
   end
@@ -651,7 +645,7 @@ module cou_axi_port_rd
 
   // Read latency, AR acceptance to the first beat
   assign o_stat_rd_first = out_pop && out_first_r[out_rd_r];
-  assign o_stat_rd_lat   = out_ovf_r[out_rd_r] ? '1 : (now_r - out_stamp_r[out_rd_r]);
+  assign o_stat_rd_lat   = out_lat_r[out_rd_r];
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -683,24 +677,18 @@ module cou_axi_port_rd
   a_out_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_push |-> ((out_count_r < OUT_W'(OUT_DEPTH)) || out_pop));
 
-  // Return-buffer rings and splitter queues
+  // Return-buffer writes and splitter queues
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_ring_check
-    rb_ptr_t used;
     rb_ptr_t offset;
 
-    assign used   = alloc_ptr_r[pc] - free_ptr_r[pc];
-    assign offset = {1'b0, i_rb_slot[pc]} - {1'b0, free_ptr_r[pc][RB_SLOT_W-1:0]};
+    assign offset = {1'b0, i_rb_slot[pc]} - {1'b0, free_slot[pc]};
 
-    a_ring_bound        : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      used <= rb_ptr_t'(RB_SLOTS));
-    a_rb_allocated      : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rb_valid[pc] |-> ((offset & rb_ptr_t'(RB_SLOTS - 1)) < used));
-    a_rb_once           : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_rb_allocated : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rb_valid[pc] |-> ((offset & rb_ptr_t'(RB_SLOTS - 1)) < ring_used[pc]));
+    a_rb_once      : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rb_valid[pc] |-> !filled_r[pc][i_rb_slot[pc]]);
-    a_release_allocated : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (release_slot && (ctx_pc_r == 1'(pc))) |-> !released_r[pc][ctx_slot_r]);
-    a_split_room        : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (ar_fire && (i_ar_pc == 1'(pc))) |-> !split_full[pc]);
+    a_split_room   : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (acc_alloc && (acc_pc == 1'(pc))) |-> !split_full[pc]);
   end
 
   // Bursts of one ID finish in AR order
@@ -708,6 +696,110 @@ module cou_axi_port_rd
     finish |-> !blocked_r[ctx_idx_r]);
   a_ctx_is_valid    : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ctx_valid_r |-> valid_r[ctx_idx_r]);
+
+  // Every accepted read returns its data once, in AXI ID order. A reference
+  // table numbers the accepted bursts of each ID in AR order. The burst that
+  // starts into the R pipeline is the next of its ID in that order. An R
+  // beat belongs to the oldest outstanding burst of its ID, which must exist;
+  // the burst has ARLEN + 1 beats with RLAST on the last and leaves the table
+  // at RLAST. A burst refused at AR answers SLVERR with zero data on every
+  // beat. The design frees a burst-table entry when the burst's last beat
+  // enters the R pipeline, so up to OUT_DEPTH + 1 more bursts than it has
+  // entries are outstanding at the port.
+  localparam int CHK_ENTRIES = MAX_BURSTS + OUT_DEPTH + 1;
+  localparam int CHK_IDX_W = $clog2(CHK_ENTRIES);
+  localparam int CHK_SEQ_W = CHK_IDX_W + 1;
+
+  typedef logic [CHK_IDX_W-1:0] chk_idx_t;
+  typedef logic [CHK_SEQ_W-1:0] chk_seq_t;
+
+  logic                        chk_valid_r  [CHK_ENTRIES];
+  axi_id_t                     chk_id_r     [CHK_ENTRIES];
+  chk_seq_t                    chk_seq_r    [CHK_ENTRIES];
+  logic                [  7:0] chk_len_r    [CHK_ENTRIES];
+  logic                [  7:0] chk_beats_r  [CHK_ENTRIES];
+  logic                        chk_error_r  [CHK_ENTRIES];
+  burst_t                      chk_entry_r  [CHK_ENTRIES];
+  chk_seq_t                    chk_in_seq_r [   NUM_IDS];
+  chk_seq_t                    chk_out_seq_r[   NUM_IDS];
+  chk_seq_t                    chk_run_seq_r[   NUM_IDS];
+  logic                        chk_free_found;
+  chk_idx_t                    chk_free_idx;
+  logic                        chk_head_found;
+  chk_idx_t                    chk_head_idx;
+  logic                        chk_next_found;
+  chk_idx_t                    chk_next_idx;
+
+  always_comb begin
+    chk_free_found = 1'b0;
+    chk_free_idx   = '0;
+    chk_head_found = 1'b0;
+    chk_head_idx   = '0;
+    chk_next_found = 1'b0;
+    chk_next_idx   = '0;
+    for (int e = CHK_ENTRIES - 1; e >= 0; e--) begin
+      if (!chk_valid_r[e]) begin
+        chk_free_found = 1'b1;
+        chk_free_idx   = chk_idx_t'(e);
+      end
+      if (chk_valid_r[e] && (chk_id_r[e] == o_rid) && (chk_seq_r[e] == chk_out_seq_r[o_rid])) begin
+        chk_head_found = 1'b1;
+        chk_head_idx   = chk_idx_t'(e);
+      end
+      if (chk_valid_r[e] && (chk_id_r[e] == ctx_id_r)
+          && (chk_seq_r[e] == chk_run_seq_r[ctx_id_r])) begin
+        chk_next_found = 1'b1;
+        chk_next_idx   = chk_idx_t'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < CHK_ENTRIES; e++) begin
+        chk_valid_r[e] <= 1'b0;
+      end
+      for (int i = 0; i < NUM_IDS; i++) begin
+        chk_in_seq_r[i]  <= '0;
+        chk_out_seq_r[i] <= '0;
+        chk_run_seq_r[i] <= '0;
+      end
+    end else begin
+      if (out_pop && chk_head_found) begin
+        chk_beats_r[chk_head_idx] <= chk_beats_r[chk_head_idx] + 8'd1;
+        if (o_rlast) begin
+          chk_valid_r[chk_head_idx] <= 1'b0;
+          chk_out_seq_r[o_rid]      <= chk_out_seq_r[o_rid] + chk_seq_t'(1);
+        end
+      end
+      if (finish) begin
+        chk_run_seq_r[ctx_id_r] <= chk_run_seq_r[ctx_id_r] + chk_seq_t'(1);
+      end
+      if (ar_fire && chk_free_found) begin
+        chk_entry_r[chk_free_idx] <= alloc_idx;
+        chk_valid_r[chk_free_idx] <= 1'b1;
+        chk_id_r[chk_free_idx]    <= i_arid;
+        chk_seq_r[chk_free_idx]   <= chk_in_seq_r[i_arid];
+        chk_len_r[chk_free_idx]   <= i_arlen;
+        chk_beats_r[chk_free_idx] <= '0;
+        chk_error_r[chk_free_idx] <= i_ar_error;
+        chk_in_seq_r[i_arid]      <= chk_in_seq_r[i_arid] + chk_seq_t'(1);
+      end
+    end
+  end
+
+  a_rd_room       : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ar_fire |-> chk_free_found);
+  a_rd_owed       : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rvalid |-> chk_head_found);
+  a_rd_order      : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (issue && ctx_first_r) |-> (chk_next_found && (chk_entry_r[chk_next_idx] == ctx_idx_r)));
+  a_rd_last       : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_rvalid && chk_head_found)
+    |-> (o_rlast == (chk_beats_r[chk_head_idx] == chk_len_r[chk_head_idx])));
+  a_rd_refused    : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_rvalid && chk_head_found && chk_error_r[chk_head_idx])
+    |-> ((o_rresp == RESP_SLVERR) && (o_rdata == '0)));
 `endif
 // verilog_format: on
 

@@ -61,14 +61,12 @@ module cou_axi_port_wr
   localparam int BLOCK_W = 6;
   localparam int PIECE_W = 7;
   localparam int NUM_IDS = 1 << AXI_ID_W;
-  localparam int WB_PTR_W = WB_OFFSET_W + 1;
   localparam int OUT_DEPTH = 2;
 
   typedef logic [PAGE_W-1:0] page_addr_t;
   typedef logic [BLOCK_W-1:0] block_t;
   typedef logic [PIECE_W-1:0] piece_cnt_t;
   typedef logic [WB_OFFSET_W-1:0] wb_offset_t;
-  typedef logic [WB_PTR_W-1:0] wb_ptr_t;
   typedef logic [MAX_BURSTS-1:0] burst_vec_t;
 
   // Accepted AW, in AW order, waiting for its W beats
@@ -144,77 +142,87 @@ module cou_axi_port_wr
   logic                           tail_valid_r[   NUM_IDS];
   burst_t                         tail_idx_r  [   NUM_IDS];
 
-  // Write-buffer rings, one per pseudo-channel, in this port's region
-  wb_ptr_t                        alloc_ptr_r [    NUM_PC];
-  wb_ptr_t                        free_ptr_r  [    NUM_PC];
-  logic       [WB_PORT_SLOTS-1:0] released_r  [    NUM_PC];
-
   // ===========================================================================
-  // AW acceptance
+  // AW acceptance and write-buffer rings
   // ===========================================================================
-  logic                           table_free;
-  burst_t                         alloc_idx;
-  wb_ptr_t                        slots_free  [    NUM_PC];
-  logic                           aw_fire;
-  w_burst_t                       aw_entry;
+  // An accepted AW is decoded from flops in the next cycle, which takes its
+  // write-buffer slots in this port's region and queues it for its W beats,
+  // so the burst decode is never in front of a queue or ring update.
+  logic                                   table_free;
+  burst_t                                 alloc_idx;
+  logic                                   aw_fire;
+  logic                                   acc_valid;
+  burst_t                                 acc_idx;
+  logic                                   acc_pc;
+  logic                                   acc_error;
+  piece_cnt_t                             acc_pieces;
+  wb_offset_t                             acc_slot;
+  logic       [NUM_PC-1:0][WB_OFFSET_W-1:0] wb_free_offset;
+  logic       [NUM_PC-1:0]                unused_advance;
+  logic       [NUM_PC-1:0][WB_OFFSET_W-1:0] unused_free_slot;
+  logic       [NUM_PC-1:0][WB_OFFSET_W:0] unused_ring_used;
 
-  always_comb begin
-    table_free = 1'b0;
-    alloc_idx  = '0;
-    for (int e = MAX_BURSTS - 1; e >= 0; e--) begin
-      if (!valid_r[e]) begin
-        table_free = 1'b1;
-        alloc_idx  = burst_t'(e);
-      end
-    end
+  // Payload of the AW accepted in the previous cycle
+  logic                                   acc_row_r;
+  axi_addr_t                              acc_addr_r;
+  logic       [                      7:0] acc_len_r;
+  logic       [                      2:0] acc_size_r;
+  logic       [                      1:0] acc_burst_r;
+  w_burst_t                               aw_entry;
+
+  // Slots are released by their offset in this port's region
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_free
+    assign wb_free_offset[pc] = i_wb_free_slot[pc][WB_OFFSET_W-1:0];
   end
 
-  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_slots_free
-    assign slots_free[pc] = wb_ptr_t'(WB_PORT_SLOTS) - (alloc_ptr_r[pc] - free_ptr_r[pc]);
-  end
+  cou_axi_port_accept #(
+      .SLOTS(WB_PORT_SLOTS)
+  ) u_accept (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (i_awvalid),
+      .o_ready       (o_awready),
+      .i_len         (i_awlen),
+      .i_pc          (i_aw_pc),
+      .i_error       (i_aw_error),
+      .i_pieces      (i_aw_pieces),
+      .i_busy        (valid_r),
+      .o_table_free  (table_free),
+      .o_idx         (alloc_idx),
+      .o_acc_valid   (acc_valid),
+      .o_acc_idx     (acc_idx),
+      .o_acc_pc      (acc_pc),
+      .o_acc_error   (acc_error),
+      .o_acc_pieces  (acc_pieces),
+      .o_acc_slot    (acc_slot),
+      .i_release     (i_wb_free_valid),
+      .i_release_slot(wb_free_offset),
+      .o_advance     (unused_advance),
+      .o_free_slot   (unused_free_slot),
+      .o_used        (unused_ring_used)
+  );
 
-  // A burst never has more pieces than beats, so a first offer is taken when
-  // its beats fit, which keeps the burst decode off the ready path. A burst
-  // that fits only by its piece count waits one cycle for the registered
-  // decode, valid because the payload is held while AWVALID waits.
-  logic       aw_wait_r;
-  logic       aw_wait_pc_r;
-  logic       aw_wait_error_r;
-  logic [6:0] aw_wait_pieces_r;
-  logic       aw_fits_beats;
-  logic       aw_fits_pieces;
-
-  assign aw_fits_beats = ({1'b0, i_awlen} < 9'(slots_free[addr_pc(i_awaddr)]));
-  assign aw_fits_pieces = aw_wait_r && (aw_wait_error_r
-                                      || (wb_ptr_t'(aw_wait_pieces_r) <= slots_free[aw_wait_pc_r]));
-  assign o_awready = i_rst_n && table_free && (aw_fits_beats || aw_fits_pieces);
   assign aw_fire = i_awvalid && o_awready;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_wait_r <= 1'b0;
-    end else begin
-      aw_wait_r <= i_awvalid && !o_awready;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    aw_wait_pc_r     <= i_aw_pc;
-    aw_wait_error_r  <= i_aw_error;
-    aw_wait_pieces_r <= i_aw_pieces;
+    acc_row_r   <= i_aw_row;
+    acc_addr_r  <= i_awaddr;
+    acc_len_r   <= i_awlen;
+    acc_size_r  <= i_awsize;
+    acc_burst_r <= i_awburst;
   end
 
   always_comb begin
     aw_entry       = '0;
-    aw_entry.idx   = alloc_idx;
-    aw_entry.pc    = i_aw_pc;
-    aw_entry.error = i_aw_error;
-    aw_entry.row   = i_aw_row && !i_aw_error;
-    aw_entry.addr  = i_awaddr;
-    aw_entry.len   = i_awlen;
-    aw_entry.size  = i_awsize;
-    aw_entry.burst = i_awburst;
-    aw_entry.slot  = alloc_ptr_r[i_aw_pc][WB_OFFSET_W-1:0];
+    aw_entry.idx   = acc_idx;
+    aw_entry.pc    = acc_pc;
+    aw_entry.error = acc_error;
+    aw_entry.row   = acc_row_r && !acc_error;
+    aw_entry.addr  = acc_addr_r;
+    aw_entry.len   = acc_len_r;
+    aw_entry.size  = acc_size_r;
+    aw_entry.burst = acc_burst_r;
+    aw_entry.slot  = acc_slot;
   end
 
   // ===========================================================================
@@ -231,7 +239,7 @@ module cou_axi_port_wr
   ) u_border (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (aw_fire),
+      .i_push (acc_valid),
       .i_data (aw_entry),
       .i_pop  (border_pop),
       .o_head (border_head),
@@ -560,8 +568,8 @@ module cou_axi_port_wr
     for (int e = 0; e < MAX_BURSTS; e++) begin
       if (!i_rst_n) begin
         remaining_r[e] <= '0;
-      end else if (aw_fire && (alloc_idx == burst_t'(e))) begin
-        remaining_r[e] <= i_aw_error ? '0 : i_aw_pieces;
+      end else if (acc_valid && (acc_idx == burst_t'(e))) begin
+        remaining_r[e] <= acc_error ? '0 : acc_pieces;
       end else begin
         remaining_r[e] <= remaining_r[e]
                         - piece_cnt_t'(i_grant_valid[0] && (i_grant_burst[0] == burst_t'(e)))
@@ -573,9 +581,14 @@ module cou_axi_port_wr
   // Written whenever an AW is offered, as on the read side
   always_ff @(posedge i_clk) begin
     if (i_awvalid && table_free) begin
-      tbl_id_r[alloc_idx]    <= i_awid;
-      tbl_error_r[alloc_idx] <= i_aw_error;
-      tbl_pred_r[alloc_idx]  <= tail_idx_r[i_awid];
+      tbl_id_r[alloc_idx]   <= i_awid;
+      tbl_pred_r[alloc_idx] <= tail_idx_r[i_awid];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (acc_valid) begin
+      tbl_error_r[acc_idx] <= acc_error;
     end
   end
 
@@ -623,36 +636,6 @@ module cou_axi_port_wr
   assign o_bid    = b_id_r;
   assign o_bresp  = b_resp_r;
 
-  // ===========================================================================
-  // Write-buffer rings
-  // ===========================================================================
-  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_ring
-    wb_offset_t free_slot;
-    logic       advance;
-
-    assign free_slot = free_ptr_r[pc][WB_OFFSET_W-1:0];
-    assign advance   = (alloc_ptr_r[pc] != free_ptr_r[pc]) && released_r[pc][free_slot];
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        alloc_ptr_r[pc] <= '0;
-        free_ptr_r[pc]  <= '0;
-        released_r[pc]  <= '0;
-      end else begin
-        if (aw_fire && !i_aw_error && (i_aw_pc == 1'(pc))) begin
-          alloc_ptr_r[pc] <= alloc_ptr_r[pc] + wb_ptr_t'(i_aw_pieces);
-        end
-        if (advance) begin
-          free_ptr_r[pc]            <= free_ptr_r[pc] + wb_ptr_t'(1);
-          released_r[pc][free_slot] <= 1'b0;
-        end
-        if (i_wb_free_valid[pc]) begin
-          released_r[pc][i_wb_free_slot[pc][WB_OFFSET_W-1:0]] <= 1'b1;
-        end
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -671,27 +654,14 @@ module cou_axi_port_wr
   a_b_held    : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_bvalid && !i_bready) |=> (o_bvalid && $stable({o_bid, o_bresp})));
 
-  // Write-buffer handshake and rings
+  // Write-buffer handshake, and slot release in this port's region
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_check
-    wb_ptr_t    used;
-    wb_ptr_t    offset;
-    wb_offset_t free_offset;
-
-    assign used        = alloc_ptr_r[pc] - free_ptr_r[pc];
-    assign free_offset = i_wb_free_slot[pc][WB_OFFSET_W-1:0];
-    assign offset      = {1'b0, free_offset} - {1'b0, free_ptr_r[pc][WB_OFFSET_W-1:0]};
-
     a_wb_held        : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_wb_valid[pc] && !i_wb_ready[pc])
       |=> (o_wb_valid[pc] && $stable({o_wb_slot[pc], o_wb_data[pc], o_wb_strb[pc]})));
-    a_ring_bound     : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      used <= wb_ptr_t'(WB_PORT_SLOTS));
     a_free_region    : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wb_free_valid[pc]
       |-> (i_wb_free_slot[pc][WB_SLOT_W-1:WB_OFFSET_W] == (WB_SLOT_W - WB_OFFSET_W)'(PORT)));
-    a_free_allocated : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wb_free_valid[pc]
-      |-> (((offset & wb_ptr_t'(WB_PORT_SLOTS - 1)) < used) && !released_r[pc][free_offset]));
     a_grant_pending  : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_grant_valid[pc]
       |-> (valid_r[i_grant_burst[pc]] && (remaining_r[i_grant_burst[pc]] != '0)));
@@ -699,7 +669,7 @@ module cou_axi_port_wr
 
   // Burst table
   a_border_room    : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    aw_fire |-> !border_full);
+    acc_valid |-> !border_full);
   a_b_after_pieces : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b_load |-> (wlast_r[b_pick_idx] && (remaining_r[b_pick_idx] == '0)));
 `endif

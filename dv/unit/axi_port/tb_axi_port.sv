@@ -157,6 +157,8 @@ module tb_axi_port;
   longint        lat_max = 0;
   int            hold_ret = 0;
   bit            full_rate = 0;
+  bit            r_stream = 0;
+  int            p_page = 0;
   bit            debug = 0;
   bit     [15:0] part_reg = 16'hF003;
 
@@ -213,6 +215,7 @@ module tb_axi_port;
     r = $urandom % (w_incr + w_wrap + w_fixed);
     kind = (r < w_incr) ? 1 : (r < w_incr + w_wrap) ? 2 : 0;
     addr = rand_addr();
+    if ((p_page != 0) && chance(p_page)) addr[11:0] = '0;
 
     case (kind)
       1: begin
@@ -337,6 +340,17 @@ module tb_axi_port;
   longint  r_first_cycle = -1;
   longint  r_last_cycle = -1;
   int      r_beats_seen = 0;
+
+  // Stream check: a beat whose data was back RB_SETTLE cycles before the
+  // previous beat of its burst must follow that beat at once. The allowance
+  // covers the write into the return buffer and the read out of it.
+  localparam int RB_SETTLE = 2;
+  tb_piece rb_sent           [2];
+  longint  r_prev_cycle = -1;
+  int      stream_pairs = 0;
+  longint  stream_cycles = 0;
+  int      stream_gaps = 0;
+  int      ready_pairs = 0;
 
   function automatic void fail(string msg);
     $error("[%0d] %s", cycle, msg);
@@ -529,6 +543,35 @@ module tb_axi_port;
       if (stat_rd_first) fail("latency report on a later beat");
     end
     b = r_open;
+    if (r_stream && !b.error && (r_beat > 0)) begin
+      longint back;
+      longint piece_back;
+      back       = b.all_back();
+      piece_back = b.pieces[b.beat_piece[r_beat]].back_cycle;
+
+      // Burst whose data is all back
+      if ((back >= 0) && (back <= r_prev_cycle - RB_SETTLE)) begin
+        stream_pairs++;
+        stream_cycles += cycle - r_prev_cycle;
+      end
+
+      // Any beat whose own data is back
+      if ((piece_back >= 0) && (piece_back <= r_prev_cycle - RB_SETTLE)) begin
+        ready_pairs++;
+        if (cycle != r_prev_cycle + 1) begin
+          stream_gaps++;
+          fail($sformatf(
+               "uid %0d beat %0d sent %0d cycles after the previous one, its data back at %0d, all data back at %0d",
+               b.uid,
+               r_beat,
+               cycle - r_prev_cycle,
+               piece_back,
+               back
+               ));
+        end
+      end
+    end
+    r_prev_cycle = cycle;
     if (b.error) begin
       exp_data = '0;
       exp_resp = RESP_SLVERR;
@@ -587,6 +630,11 @@ module tb_axi_port;
       end
       for (int pc = 0; pc < 2; pc++) begin
         if (req_grant[pc]) on_grant(pc);
+        if (rb_valid[pc] && (rb_sent[pc] == null)) begin
+          fail($sformatf("return on pc %0d without a piece", pc));
+        end else if (rb_valid[pc]) begin
+          rb_sent[pc].back_cycle = cycle;
+        end
       end
       if (rvalid && rready) begin
         on_r();
@@ -693,6 +741,7 @@ module tb_axi_port;
         p.rdata = rand_data();
         p.rerr = 1'(chance(p_rerr));
         p.returned = 1;
+        rb_sent[pc] = p;
         rb_valid[pc] <= 1'b1;
         rb_slot[pc]  <= rb_slot_t'(p.slot);
         rb_data[pc]  <= p.rdata;
@@ -761,7 +810,9 @@ module tb_axi_port;
     if ($value$plusargs("RESETS=%d", value)) n_resets = value;
     if ($value$plusargs("HOLD_RET=%d", value)) hold_ret = value;
     if ($value$plusargs("PARTITION=%h", value)) part_reg = 16'(value);
+    if ($value$plusargs("P_PAGE=%d", value)) p_page = value;
     full_rate = $test$plusargs("FULL_RATE");
+    r_stream = $test$plusargs("R_STREAM");
     debug = $test$plusargs("DEBUG");
   endfunction
 
@@ -822,6 +873,17 @@ module tb_axi_port;
            r_beats_seen,
            r_last_cycle - r_first_cycle + 1
            ));
+    end
+
+    if (r_stream) begin
+      $display("R beats %0d over %0d cycles from first to last: %0.3f beats per cycle",
+               r_beats_seen, r_last_cycle - r_first_cycle + 1,
+               real'(r_beats_seen) / real'(r_last_cycle - r_first_cycle + 1));
+      $display("beats of bursts with all data back: %0d over %0d cycles, %0.3f beats per cycle",
+               stream_pairs, stream_cycles,
+               (stream_cycles == 0) ? 0.0 : real'(stream_pairs) / real'(stream_cycles));
+      $display("beats checked with their own data back: %0d, late %0d", ready_pairs, stream_gaps);
+      if (stream_pairs < 1000) fail("too few beats followed a burst whose data was all back");
     end
 
     $display(

@@ -22,18 +22,20 @@ package tb_axi_port_model_pkg;
     bit              returned;
     bit      [511:0] rdata;
     bit              rerr;
+    longint          back_cycle;
 
     function new(tb_burst burst, int index, bit [29:0] block);
-      this.burst    = burst;
-      this.index    = index;
-      this.block    = block;
-      this.pc       = block[12];
-      this.data     = '0;
-      this.strb     = '0;
-      this.written  = 0;
-      this.returned = 0;
-      this.rdata    = '0;
-      this.rerr     = 0;
+      this.burst      = burst;
+      this.index      = index;
+      this.block      = block;
+      this.pc         = block[12];
+      this.data       = '0;
+      this.strb       = '0;
+      this.written    = 0;
+      this.returned   = 0;
+      this.rdata      = '0;
+      this.rerr       = 0;
+      this.back_cycle = -1;
     endfunction
 
     function bit [3:0] bank();
@@ -197,6 +199,17 @@ package tb_axi_port_model_pkg;
       if (hi > 63) hi = 63;
       lanes = '0;
       for (int b = lo; b <= hi; b++) lanes[b] = 1'b1;
+    endfunction
+
+    // Cycle in which the last piece's data reached the return buffer, or -1
+    function longint all_back();
+      longint last;
+      last = -1;
+      foreach (pieces[k]) begin
+        if (pieces[k].back_cycle < 0) return -1;
+        if (pieces[k].back_cycle > last) last = pieces[k].back_cycle;
+      end
+      return last;
     endfunction
 
     // Merged data of each write piece, later beat wins
