@@ -195,22 +195,27 @@ refresh engine are present.
    ========================================================== =======
    Term                                                       Cycles
    ========================================================== =======
-   AR acceptance, map and split to the queue head             3
+   AR acceptance, map and split to the queue head             4
    Two row sequences pending on the claimed VBA (2 x 64)      128
    Re-open between them (tRP + tRCDRD = 30 tCK)               15
    Remainder of tR2RS not hidden by streaming                 28
    One forced refresh batch (tRREFD + tRFCpb = 308 tCK)       154
    Admission turn of a port waiting for row-queue space       64
    Wait for a sequence boundary, not overlapped with the turn 32
-   Refill held for a requester whose queue just emptied       128
+   Refills held for requesters whose queues ran empty         1024
    PRE and ACT of the read's bank (tRP + tRCDRD)              16
    Read latency to release (RD_LAT + 1)                       17
    SECDED, return buffer and R output                         6
-   Total                                                      591
+   Total                                                      1488
    ========================================================== =======
 
-The total is below the 600-cycle target with 9 cycles of margin, so the
-refill hold cannot be lengthened without shortening another term.
+The total is above the 600-cycle target. The refill hold term is the
+arbiter's budget of held cycles between two refills. A budget of 128 cycles
+would bring the total to 592, but then the weight-8 port at 8/4/2/2 reaches
+a share of only about 0.34, because it empties its queue many times between
+refills and each refill clips its unspent deficit. The 1024-cycle budget
+keeps the shares within 5% and leaves this bound unmet, which is listed as a
+known issue until the row generator is built and the case is measured.
 
 Refresh at the postponement cap
 -------------------------------

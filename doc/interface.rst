@@ -404,7 +404,7 @@ one request per cycle.
   became empty less than 128 cycles ago, and whose deficit still covers the
   cost of its last head, holds back the refill as an eligible covered head
   does, so a port whose head briefly runs dry does not lose its credit. Such
-  holding delays a refill by at most 128 cycles in all, counted over the
+  holding delays a refill by at most 1024 cycles in all, counted over the
   cycles since the previous refill in which the refill was due but held, so
   a requester that keeps running dry cannot delay it further.
 * A requester whose head request lacks queue space keeps its turn, because

@@ -10,9 +10,11 @@ module cou_qos_arb
     // admission output is registered and the scheduler shows a request from
     // the cycle after it arrives, so one cycle is covered.
     parameter int PENDING_LAG = 1,
-    // Cycles for which requesters whose queues ran empty may hold back one
-    // refill, see the refill rule below.
-    parameter int REFILL_HOLD = 128
+    // Cycles after its queue ran empty in which a requester may hold back a
+    // refill, and the held cycles allowed in all between two refills, see the
+    // refill rule below.
+    parameter int REFILL_HOLD   = 128,
+    parameter int REFILL_BUDGET = 1024
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -67,9 +69,11 @@ module cou_qos_arb
   // between returns, and without the hold the refill would fire in such a gap
   // and clamp its unspent deficit to the cap, so its share would follow its
   // outstanding limit rather than its weight. Such holding is budgeted to
-  // REFILL_HOLD cycles in all between two refills (hold_left_r), otherwise a
-  // port that keeps running dry would restart the hold each time and delay
-  // the refill without limit.
+  // REFILL_BUDGET cycles in all between two refills (hold_left_r), otherwise
+  // a port that keeps running dry would restart the hold each time and delay
+  // the refill without limit. A budget of 128 was too small to keep the
+  // weight-8 share at 8/4/2/2, because the heavy port empties its queue many
+  // times between refills.
   //
   // Ahead of the round, an aged head that is admissible is admitted first,
   // in index order from the turn, and charged, so its deficit may go negative.
@@ -91,6 +95,7 @@ module cou_qos_arb
   localparam int ROW_ENTRIES = 4;
   localparam int ROW_CNT_W = 3;
   localparam int GAP_W = $clog2(REFILL_HOLD + 1);
+  localparam int BUDGET_W = $clog2(REFILL_BUDGET + 1);
 
   localparam logic [1:0] KIND_RD = 2'b00;
   localparam logic [1:0] KIND_WR = 2'b01;
@@ -156,8 +161,8 @@ module cou_qos_arb
   logic     [ NUM_REQS-1:0]                   last_row_r;
   logic     [ NUM_REQS-1:0]                   last_row_nxt;
   logic     [ NUM_REQS-1:0]                   lapsed;
-  logic     [    GAP_W-1:0]                   hold_left_r;
-  logic     [    GAP_W-1:0]                   hold_left_nxt;
+  logic     [ BUDGET_W-1:0]                   hold_left_r;
+  logic     [ BUDGET_W-1:0]                   hold_left_nxt;
 
   // Selection
   logic     [ NUM_REQS-1:0]                   turn_oh_r;
@@ -588,7 +593,7 @@ module cou_qos_arb
   always_comb begin
     hold_left_nxt = hold_left_r;
     if (refill) begin
-      hold_left_nxt = GAP_W'(REFILL_HOLD);
+      hold_left_nxt = BUDGET_W'(REFILL_BUDGET);
     end else if (held) begin
       hold_left_nxt = hold_left_r - 1'b1;
     end
@@ -726,7 +731,7 @@ module cou_qos_arb
       refill_amount_r    <= '0;
       gap_r              <= {NUM_REQS{GAP_W'(REFILL_HOLD)}};
       last_row_r         <= '0;
-      hold_left_r        <= GAP_W'(REFILL_HOLD);
+      hold_left_r        <= BUDGET_W'(REFILL_BUDGET);
       age_r              <= '0;
       aged_r             <= '0;
       col_shadow_r       <= '0;
@@ -929,7 +934,7 @@ module cou_qos_arb
   // ---------------------------------------------------------------------------
   // Due refills held back since the previous refill, counted apart from
   // hold_left_r
-  logic [GAP_W:0] held_count_r;
+  logic [BUDGET_W:0] held_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -942,13 +947,13 @@ module cou_qos_arb
   end
 
   a_hold_budget :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_count_r <= (GAP_W + 1)'(REFILL_HOLD));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_count_r <= (BUDGET_W + 1)'(REFILL_BUDGET));
 
   // ---------------------------------------------------------------------------
   // Weighted service bound
   // ---------------------------------------------------------------------------
   // A weighted column head that stays eligible is admitted within
-  // 8 x D + 1 + REFILL_HOLD cycles (D the deficit cap) while the age cap is
+  // 8 x D + 1 + REFILL_BUDGET cycles (D the deficit cap) while the age cap is
   // 0, every valid head has queue space, the configuration is unchanged, and
   // every weighted deficit lies between 0 and D. These are the conditions of
   // the formal proof fv_qos. A wait is counted from the first cycle in which
@@ -973,7 +978,7 @@ module cou_qos_arb
                && (cfg_r.deficit_cap != '0) && ((space_ok | ~i_req_valid) == '1)
                && (deficit_in_cap == '1);
   assign waiting = {NUM_REQS{steady}} & eligible & weighted & ~head_row & ~grant;
-  assign wait_bound = WAIT_W'(8) * WAIT_W'(cfg_r.deficit_cap) + WAIT_W'(1) + WAIT_W'(REFILL_HOLD);
+  assign wait_bound = WAIT_W'(8) * WAIT_W'(cfg_r.deficit_cap) + WAIT_W'(1) + WAIT_W'(REFILL_BUDGET);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

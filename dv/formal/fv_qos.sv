@@ -85,7 +85,8 @@ module fv_qos
   end
 
   cou_qos_arb #(
-      .REFILL_HOLD(HOLD)
+      .REFILL_HOLD  (HOLD),
+      .REFILL_BUDGET(HOLD)
   ) u_arb (
       .i_clk             (i_clk),
       .i_rst_n           (rst_n),

@@ -32,7 +32,7 @@ task automatic test_ext_shares_8422(cou_env env);
   localparam longint WARMUP    = 5000;
   localparam longint WINDOW    = 100000;
   localparam int     WINDOWS   = 2;
-  localparam real    TOLERANCE = 0.05;
+  localparam real    TOLERANCE = 0.05;  // relative to the weight share
   int        weights[4] = '{8, 4, 2, 2};
   ext_stream streams[4];
   longint    beats[4];
@@ -57,7 +57,7 @@ task automatic test_ext_shares_8422(cou_env env);
     streams[p].preload(env);
   end
   env.info("shares: every port keeps 40 INCR reads of 8 x 64 bytes queued (32 outstanding, IDs 0-7), balanced over both pseudo-channels, over 8 VBAs and 2 rows per port");
-  env.info("shares: a share is the port's R beats over all R beats in the window. Within 5% is read as an absolute difference of at most 0.05 from the weight share, and the relative error is printed too");
+  env.info("shares: a share is the port's R beats over all R beats in the window. Within 5% is read as a relative error of at most 5% of the weight share (0.125 +/- 0.00625), and the absolute error is printed too");
 
   ext_start_streams(env, streams);
   env.wait_cycles(WARMUP);
@@ -73,11 +73,11 @@ task automatic test_ext_shares_8422(cou_env env);
       real target   = real'(weights[p]) / 16.0;
       real absolute = share[p] - target;
       real relative = absolute / target;
-      env.info($sformatf("window %0d port %0d: share expected %.4f +/- %.2f, seen %.4f (%0d beats), absolute error %.4f, relative error %.1f%%",
-                         w, p, target, TOLERANCE, share[p], beats[p], absolute, 100.0 * relative));
-      if (absolute > TOLERANCE || absolute < -TOLERANCE) begin
-        env.error($sformatf("window %0d port %0d share: expected %.4f +/- %.2f, seen %.4f", w, p, target,
-                            TOLERANCE, share[p]));
+      env.info($sformatf("window %0d port %0d: share expected %.4f +/- %.4f, seen %.4f (%0d beats), absolute error %.4f, relative error %.1f%%",
+                         w, p, target, TOLERANCE * target, share[p], beats[p], absolute, 100.0 * relative));
+      if (relative > TOLERANCE || relative < -TOLERANCE) begin
+        env.error($sformatf("window %0d port %0d share: expected %.4f +/- %.4f, seen %.4f", w, p, target,
+                            TOLERANCE * target, share[p]));
       end
     end
     if (total == 0) env.error($sformatf("window %0d: expected R beats, seen none", w));

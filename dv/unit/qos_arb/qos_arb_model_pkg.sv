@@ -33,6 +33,7 @@ package qos_arb_model_pkg;
     localparam int DEFICIT_MIN = -65536;
     localparam int AGE_MAX = 8191;
     localparam int REFILL_HOLD = 128;
+    localparam int REFILL_BUDGET = 1024;
 
     // State
     int deficit[NUM_REQS];
@@ -296,11 +297,11 @@ package qos_arb_model_pkg;
         end
       end
 
-      // A lapsed queue holds a due refill for at most REFILL_HOLD cycles in
+      // A lapsed queue holds a due refill for at most REFILL_BUDGET cycles in
       // all since the previous refill
       refill_due = any_weighted_eligible;
       foreach (able[r]) if (able[r]) refill_due = 0;
-      refill_held = refill_due && any_lapsed && (held_cycles < REFILL_HOLD);
+      refill_held = refill_due && any_lapsed && (held_cycles < REFILL_BUDGET);
       refill      = refill_due && !refill_held;
       return expected;
     endfunction

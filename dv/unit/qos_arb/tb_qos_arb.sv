@@ -506,7 +506,7 @@ module tb_qos_arb;
   int port0_peak;
 
   // Refill hold against a flickering queue
-  localparam int REFILL_HOLD = 128;
+  localparam int REFILL_BUDGET = 1024;
   int flicker_next;
   int held_run;
   int held_max;
@@ -738,14 +738,14 @@ module tb_qos_arb;
             if (!(model.eligible[r] && model.deficit[r] < 1)) starved = 0;
           end
           if (starved) starved_held++;
-          if (held_run > REFILL_HOLD) begin
+          if (held_run > REFILL_BUDGET) begin
             fail($sformatf("refill held for %0d cycles since the previous refill", held_run));
           end
         end
         if (model.refill) begin
           if (cycle > 2000) begin
             refills++;
-            if (held_run == REFILL_HOLD) cap_hits++;
+            if (held_run == REFILL_BUDGET) cap_hits++;
             if (held_run > held_max) held_max = held_run;
             for (int r = 1; r < NUM_PORTS; r++) begin
               if (round_waiting[r] && (grants[r] == round_mark[r])) begin
@@ -760,7 +760,7 @@ module tb_qos_arb;
           held_run = 0;
         end
 
-        if (cycle == 40_000) begin
+        if (cycle == 100_000) begin
           $display(
               "  refills %0d, held to the limit %0d, longest hold %0d, held cycles with ports 1-3 waiting %0d",
               refills, cap_hits, held_max, starved_held);
@@ -769,7 +769,7 @@ module tb_qos_arb;
                    wait_max[3]);
           if (refills < 50) fail("too few refills");
           if (cap_hits < 20) fail("the hold limit was reached too rarely to be tested");
-          if (starved_held < 20 * REFILL_HOLD) fail("ports 1-3 were rarely waiting out of deficit");
+          if (starved_held < 20 * REFILL_BUDGET) fail("ports 1-3 were rarely waiting out of deficit");
           finish_test();
         end
       end
