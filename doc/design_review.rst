@@ -167,12 +167,26 @@ found the faults below.
        near the high watermark. A read           scheduler back to reads after
        to another bank waits 3,600               the current batch
        cycles, until the stream ends.
-   5   A write miss to a bank held open medium   None yet. The hit cap counts only col_sched/hot_page_write (unit),
-       by a stream of read hits waits            read misses in read mode. Listed  listed as a known failure
-       until the hits stop, past the             as a known issue
-       write age cap.
-   6   WR then RDA to one bank with     medium   None yet. cou_timing times the    fv_timing (make formal), failing;
-       tWTR + tRTP < tWR: the next ACT           implied precharge from the RDA    no RDA or WRA is issued in this
-       comes before the write recovery           alone. Listed as a known issue    release
-       of the WR has passed.
+   5   A write miss to a bank held open medium   Each bank serves the two          col_sched/hot_page_write (unit),
+       by a stream of read hits waits            directions in turn once both have hot_page (top level), Murphi
+       until the hits stop, past the             an eligible request, and the hit  column-scheduler model
+       write age cap.                            cap applies to a waiting miss of
+                                                 either direction
+   6   WR then RDA to one bank with     medium   cou_timing holds ACT, REFPB and   fv_timing (make formal), passing;
+       tWTR + tRTP < tWR: the next ACT           MRS until tRP after the bank's    timing/rda_after_wr (unit)
+       comes before the write recovery           latest RD or WR precharge
+       of the WR has passed.                     condition
+   7   Four ports stream 4 KB column    medium   Stage 2 of the scheduler prefers  read_stream_bw (top level), listed
+       reads, two per pseudo-channel.            a bank group other than the one   as a known failure at 1.73 beats
+       Each bank gets one RD in three            on offer, because the ready       per cycle
+       cycles, and the total is 1.30 R           vectors do not yet show its
+       beats per cycle against a target          grant. The rest of the gap is
+       of 1.8.                                   admission filling the queue with
+                                                 one port at a time
+   8   At 8/4/2/2 with the refill hold  high     The hold budget is 1024 cycles    shares_8422 (top level),
+       budgeted to 128 cycles between            between refills. The latency sum  qos_arb/refill_flicker (unit)
+       refills, the weight-8 port gets           for the row-streaming case rises
+       a share of 0.34, because it               to 1,488 cycles, listed as a
+       empties its queue many times              known issue
+       between refills.
    === ================================ ======== ================================= ===================================

@@ -9,13 +9,12 @@ Formal proofs
 .. sectnum::
 
 
-Four properties of Courante-HBMC are checked with SymbiYosys on single units
+Five properties of Courante-HBMC are checked with SymbiYosys on single units
 at small sizes: every command issued to the DRAM meets every programmed
 interval, the firewall keeps client requests inside their partitions, a
-weighted requester is admitted within a stated bound, and every admitted
-column request is issued once and is not lost. The timing property fails on
-a design fault for some timing settings (section `Command timing`_) and
-holds for the others. Each proof is a harness module
+weighted requester is admitted within a stated bound, every admitted column
+request is issued once and is not lost, and every accepted read returns its
+data once and in AXI ID order at the port. Each proof is a harness module
 ``dv/formal/fv_<name>.sv`` with a script ``dv/formal/fv_<name>.sby``. The
 harness drives the unit's inputs freely within the assumptions listed for
 it, and checks the property with immediate assertions in always blocks,
@@ -50,14 +49,14 @@ and vary by a factor of two or more between runs.
      - cou_timing, cou_cmd_arb
      - No command violates a programmed interval
      - smtbmc bitwuzla
-     - Fails: induction counterexample at depth 16, a design fault
-     - 271 s
+     - Pass, k-induction depth 16
+     - 1108 s
    * - fv_timing_rtp
      - cou_timing, cou_cmd_arb
      - As fv_timing, with tWTR + tRTP >= tWR
      - smtbmc bitwuzla
      - Pass, k-induction depth 16
-     - 202 s
+     - 1096 s
    * - fv_addr_map
      - cou_addr_map
      - Every beat of an accepted burst is inside the partition
@@ -76,14 +75,20 @@ and vary by a factor of two or more between runs.
      - A weighted head is admitted within the bound N of section
        `Weighted service bound`_
      - abc bmc3
-     - Pass, BMC depth 22
-     - 8 s
+     - Pass, BMC depth 20
+     - 41 s
    * - fv_col_sched
      - cou_col_sched
      - An admitted request is issued at most once and is held until then
      - abc bmc3
      - Pass, BMC depth 10
-     - 174 s
+     - 1179 s
+   * - fv_axi_rd_order
+     - cou_axi_port
+     - Every accepted read returns its data once, in AXI ID order
+     - abc bmc3
+     - Pass, BMC depth 14
+     - 182 s
 
 
 Command timing
@@ -106,8 +111,9 @@ in phase order:
   the latest of the auto-precharge, ACT + tRAS and the write recovery of
   earlier writes,
 * bank state: ACT and REFPB to a closed bank, RD, WR and PRE to an open one,
-  PREA with the precharge conditions of every open bank, MRS with every bank
-  idle,
+  PREA with the precharge conditions of every open bank and of every bank
+  closed by RDA or WRA whose implied precharge is still to come, MRS with
+  every bank idle,
 * ACT to ACT in the bank group (tRRDL) and on any other bank (tRRDS), four
   ACTs within tFAW,
 * column to column in the bank group (tCCDL) and in the pseudo-channel
@@ -156,38 +162,16 @@ open indefinitely.
 Result
 ------
 
-``fv_timing`` fails. The induction step finds a write, an RDA and then an
-ACT or REFPB to one bank, where the second command comes before the write
-recovery of the write has run. The same sequence was driven from reset in a
-directed Verilator run of ``cou_timing`` and ``cou_cmd_arb``, and
-``a_ref_act`` fired. The timings and commands of that run are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Item
-     - Value
-   * - Timing registers
-     - WL 7, tWR 4, tWTR 1, tRTP 2, tRP 4, tRCDWR 4, tRFCpb 7, RL 2, the
-       others 1 or 2
-   * - Commands (tCK)
-     - WR bank 6 at 654, RDA bank 6 at 664, ACT bank 6 at 670
-   * - Required
-     - ACT at or after 671: the implied precharge is at the write recovery
-       654 + 7 + 2 + 4 = 667, and tRP follows
-   * - Seen
-     - ACT granted at 670, which is RDA + tRTP + tRP
-
-The RDA load of the bank's ACT counter in ``cou_timing`` is tRTP + tRP and
-does not include a write recovery still running on the bank. WR to RD
-spacing hides the gap unless tWTR + tRTP < tWR. The reset values (8 + 8 and
-16) sit exactly at that limit, so the default configuration is not affected.
-The failing proof stays in the suite as a known issue until the RTL is
-fixed.
-
-``fv_timing_rtp`` assumes tWTR + tRTP >= tWR and proves every rule of the
-list by k-induction at depth 16, in 202 s.
+Both proofs pass by k-induction at depth 16. ``cou_timing`` holds every
+ACT, REFPB and MRS to a bank until tRP after the bank's latest RD or WR
+precharge condition, which covers the implied precharge of RDA and WRA. An
+earlier version timed the implied precharge of an RDA from the RDA alone,
+and the induction step of ``fv_timing`` found a WR, an RDA and then an ACT
+to one bank before the write recovery of the WR had run (WL 7, tWR 4, tWTR
+1, tRTP 2, tRP 4: WR at tCK 654, RDA at 664, ACT granted at 670 where 671
+was required). WR to RD spacing hides the case unless tWTR + tRTP < tWR, so
+``fv_timing_rtp`` assumes tWTR + tRTP >= tWR and passed on that version too.
+The unit test ``timing/rda_after_wr`` drives the same case in simulation.
 
 
 Firewall
@@ -255,36 +239,26 @@ Weighted service bound
 Property and bound
 ------------------
 
-A weighted requester whose head stays valid is admitted within N cycles,
-where
+A weighted requester whose column head stays valid is admitted within N
+cycles, where
 
-   N = 8 x D + 1 + 4 x (D + 1) x H
+   N = 8 x D + 1 + B
 
-D is the deficit cap (QOS_DEFICIT_CAP) and H is the refill hold of
-``cou_qos_arb`` (parameter REFILL_HOLD, 64 in the block). The bound follows
-from the deficit rules of the Courante-HBMC interface specification, section
-"Quality of service", and from the refill rule of the arbiter. While the
-watched requester R waits, every cycle admits a request, refills, or is held
-back from refilling by another weighted requester whose queue ran empty less
-than H cycles ago with its deficit still covering its last head. A refill
-gives R at least one column of credit, because its weight and the quantum
-are nonzero and D is at least 1, and no second refill can happen until R is
-admitted. Each of the four other requesters holds at most D of deficit
-before the refill and gains at most D from it, and a column admission costs
-1, so the others take at most 8 x D admissions before R. A queue head stays
-until it is admitted, so each other requester runs empty at most D + 1 times
-before the refill, for at most H cycles each. One more cycle is the refill.
-The weights and the quantum only decide how the admissions are shared.
-
-The hold term dominates at the block's values. At D = 1024 and H = 64 the
-bound is 270,593 cycles, against 8,193 without the hold. By the same rule, a
-port that sends one request every 60 cycles while its deficit is at the cap
-holds back the refill for about 61,000 cycles, and a weighted port that has
-spent its deficit waits that long. With the age cap on (1024 cycles at
-reset) the waiting port is admitted as aged after the age cap instead. That
-is longer than the 600-cycle wait that the same section targets for a
-64-byte read, and whether this pattern can meet that target's case was not
-checked.
+D is the deficit cap (QOS_DEFICIT_CAP) and B is the refill hold budget of
+``cou_qos_arb`` (parameter REFILL_BUDGET, 1024 in the block). The bound
+follows from the deficit rules of the Courante-HBMC interface specification,
+section "Quality of service". While the watched requester R waits, every
+cycle admits a request, refills, or is held back from refilling by a
+requester whose queue ran empty less than 128 cycles ago with its deficit
+still covering its last head. Holding delays a refill by at most B cycles in
+all since the previous refill. A refill gives R at least one column of
+credit, because its weight and the quantum are nonzero and D is at least 1,
+and no second refill can happen until R is admitted. Each of the four other
+requesters holds at most D of deficit before the refill and gains at most D
+from it, and a column admission costs 1, so the others take at most 8 x D
+admissions before R. One more cycle is the refill. At D = 1024 and
+B = 1024 the bound is 9,217 cycles. With the age cap on (1024 cycles at
+reset) a waiting head is admitted as aged after the age cap instead.
 
 Harness and assumptions
 -----------------------
@@ -301,8 +275,8 @@ assumptions are listed below.
      - Assumption
    * - Configuration
      - Constant. Weights 0 to 3, the watched requester's weight 1 to 3,
-       quantum 1 to 2, deficit cap 1. The age cap is tied to 0 and
-       REFILL_HOLD is set to 1
+       quantum 1 to 2, deficit cap 1. The age cap is tied to 0, and
+       REFILL_HOLD and REFILL_BUDGET are set to 4
    * - Admission enable, training
      - Admission enabled, training inactive
    * - Every head
@@ -324,15 +298,14 @@ claims, or of weight 0.
 Result
 ------
 
-The bound holds to a BMC depth of 22 cycles with the deficit cap at 1 and
-the hold at 1, where N is 17, in 8 s. The depth exceeds N plus the cycles
-of reset and arming, so every wait that can reach the bound within the depth
-is checked. An earlier bound without the hold term (8 x D + 1) fails on the
-arbiter with the refill hold: requester 4 empties its queue with its
-deficit covered, the refill is held back for three cycles, and the watched
-requester waits 10 cycles against a bound of 9. An unbounded run with
-``abc pdr`` (before the hold was added, deficit caps up to 4) was stopped
-undecided after 11 minutes.
+The bound holds to a BMC depth of 20 cycles with the deficit cap at 1 and
+the hold and budget at 4, where N is 13, in 41 s. The depth exceeds N plus
+the cycles of reset and arming, so every wait that can reach the bound
+within the depth is checked. A copy with the charge dropped for column heads
+is caught at cycle 17 (fault F4). A copy with the earlier, unbudgeted hold
+was not shown to fail: its BMC run was stopped at frame 19 after 30
+minutes, and an ``abc pdr`` run of the proof was stopped undecided after 20
+minutes.
 
 
 Column scheduler issue
@@ -384,7 +357,7 @@ are listed below.
 Result
 ------
 
-The property holds to a BMC depth of 10 cycles, in 174 s. A request admitted
+The property holds to a BMC depth of 10 cycles, in 1179 s. A request admitted
 in cycle 1 is in its entry in cycle 3 and can be issued from cycle 5, so the
 depth covers admission, the first issue and the cycles after it. An
 induction at depth 2 failed on a state that cannot be reached from reset, in
@@ -393,12 +366,75 @@ offer was valid. Excluding it needs a consistency invariant over the age
 matrices, which was not written.
 
 
+Read data order
+===============
+
+Property
+--------
+
+Every R beat of ``cou_axi_port`` belongs to the oldest outstanding burst of
+its ID, and a burst whose first beat has been sent holds the R channel until
+RLAST. Each burst sends ARLEN + 1 beats with RLAST on the last only, and a
+beat held for RREADY keeps its payload. The harness splits each accepted
+burst into pieces by the AXI4 address rules and numbers the pieces of each
+pseudo-channel in AR order, and a granted queue head must be the block of the
+next piece. The back end returns the grant count as data, so each beat must
+carry the data of its own piece, with SLVERR where the back end flagged an
+error. A refused burst returns zero data with SLVERR. In a liveness mode
+every burst is to end within K = 18 cycles of its AR handshake, the sum of
+3 cycles from AR to the queue head, 3 for three more pieces, 3 in the back
+end, 6 from the return buffer to R and 3 for earlier beats.
+
+Harness and assumptions
+-----------------------
+
+``fv_axi_rd_order`` instantiates ``cou_axi_port`` with the assumptions
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - Reset
+     - Asserted in the first cycle only
+   * - AR
+     - IDs 0 and 1, ARLEN 0 or 1, INCR, any size and address, held while
+       waiting, at most two bursts outstanding
+   * - AW and W
+     - Idle
+   * - Partition and mode
+     - Free constants
+   * - R ready
+     - Free, high in the liveness mode
+   * - Queue grants
+     - Only for a valid head, at most four reads held per pseudo-channel,
+       every head at once in the liveness mode
+   * - Return-buffer writes
+     - For any held read, in any order, from the cycle after its grant, with
+       a free error flag, within three cycles in the liveness mode
+
+Only the low eight data bits are driven and checked, so the unused
+return-buffer bits are removed (Yosys ``opt_mem``).
+
+Result
+------
+
+The property holds to a BMC depth of 14 cycles in 182 s. A cover run
+reaches a refused burst at cycle 7, and a two-piece burst and a burst behind
+another of its ID at cycle 12. The liveness bound K needs a depth of 20 and
+was not reached. Bursts of four beats with WRAP and FIXED reached depth 10
+in about three minutes, each frame taking about four times the one before,
+so the proof is kept to two-beat INCR bursts.
+
+
 Concurrent assertions
 =====================
 
-Each property is also written as concurrent SVA for Verilator. The
-assertions are listed below. The checker modules in ``dv/formal`` carry a
-``bind`` to their unit.
+Each property is also written as concurrent SVA in the RTL, at the end of
+the module it belongs to, and runs in every Verilator simulation. The
+assertions are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -418,13 +454,20 @@ assertions are listed below. The checker modules in ``dv/formal`` carry a
      - ``a_row_checked``, ``a_col_checked``: a command goes out only in a
        phase whose exact check it passed
    * - Firewall
-     - ``dv/formal/cou_axi_port_sva.sv``
-     - ``a_fw_pc``, ``a_fw_bank``, ``a_fw_maint``
+     - ``cou_axi_port``, assertions block
+     - ``a_fw_pc``, ``a_fw_bank``, ``a_fw_maint`` on every request placed in
+       a queue, and ``a_fw_head_pc``, ``a_fw_head_bank``,
+       ``a_fw_head_maint`` on the queue heads
+   * - Read order
+     - ``cou_axi_port_rd``, assertions block
+     - ``a_rd_room``, ``a_rd_owed``, ``a_rd_order``, ``a_rd_last``,
+       ``a_rd_refused``, from a table of accepted bursts numbered per ID in
+       AR order
    * - Service bound
-     - ``dv/formal/cou_qos_arb_sva.sv``
-     - ``a_served_in_bound``
+     - ``cou_qos_arb``, assertions block
+     - ``a_served_in_bound``, ``a_hold_budget``
    * - Issue once
-     - ``dv/formal/cou_col_sched_sva.sv``
+     - ``cou_col_sched``, assertions block
      - ``a_rd_alloc_one``, ``a_rd_alloc_none``, ``a_wr_alloc_one``,
        ``a_wr_alloc_none``, ``a_rd_issue_valid``, ``a_wr_issue_valid``,
        ``a_rd_kept``, ``a_rd_freed``, ``a_wr_kept``, ``a_wr_freed``
@@ -432,21 +475,22 @@ assertions are listed below. The checker modules in ``dv/formal`` carry a
 The interval reference in ``cou_timing`` stores deadlines when each command
 is issued, because a new timing value applies only to intervals that start
 after the write. In the cycle a timing register changes it takes the smaller
-of the old and new value. The firewall checker judges a request against the
-partition in force, and after a partition write it waits until every burst
-accepted before the write has completed, because a burst is judged at its
-handshake. The service-bound checker counts only cycles with the age cap at
-0, space for every head, an unchanged configuration and the head eligible,
-and restarts the count when any of these lapses.
+of the old and new value. The firewall assertions judge a request against
+the partition in force, and after a partition write they wait until every
+burst accepted before the write has completed, because a burst is judged at
+its handshake. The read-order table holds 36 bursts, because a burst leaves
+the port's own table when its last beat enters the R output queue, so up to
+36 reads can be outstanding at the AXI port. The service-bound assertion
+counts only cycles with the age cap at 0, space for every valid head, an
+unchanged configuration, every weighted deficit between 0 and the deficit
+cap and the column head eligible, and restarts the count when any of these
+lapses, so it does not count in tests that run with the age cap on.
 
-The checkers were run with the unit testbenches of ``qos_arb``,
-``col_sched`` and ``axi_port``, and the ``cou_timing`` and ``cou_cmd_arb``
-assertions with ``timing``. None of these assertions fired. The
-``col_sched`` test ``hot_page_write`` failed on its own write-latency check
-in that run, which is not one of these assertions. None of the unit tests
-programs tWTR + tRTP below tWR, so ``a_ref_act`` has not seen the case of
-section `Command timing`_ in a test. It fired on the directed run of that
-section. The checkers have not been run with the top-level tests.
+Each assertion was shown to fire on a deliberately broken copy of its unit,
+run with the unit test that reaches the broken logic, and never in the
+product. The assertions ran without firing in the unit tests of
+``axi_port``, ``qos_arb``, ``col_sched`` and ``timing`` and in the
+top-level suite (``make test``).
 
 
 Planted faults
@@ -484,18 +528,34 @@ are listed below.
    * - F4
      - cou_qos_arb.sv
      - A grant is charged only for row requests
-     - fv_qos (bmc3, depth 24)
-     - Caught, counterexample at cycle 21
+     - fv_qos (bmc3, depth 20)
+     - Caught, counterexample at cycle 17
    * - F5
      - cou_col_sched.sv
      - A granted column offer is not cleared
      - fv_col_sched (bmc3, depth 8)
      - Caught, counterexample at cycle 7
+   * - F6
+     - cou_axi_port.sv
+     - The second of two ID 0 bursts is tracked as ID 8
+     - fv_axi_rd_order (bmc3)
+     - Caught, counterexample at cycle 8 (RLAST check)
+   * - F7
+     - cou_axi_port.sv
+     - Return-buffer writes land in the neighbouring slot
+     - fv_axi_rd_order (bmc3)
+     - Caught, counterexample at cycle 11 (data check)
+   * - F8
+     - cou_axi_port.sv
+     - The first beat of an ID 1 burst is taken but not shown
+     - fv_axi_rd_order (bmc3)
+     - Caught, counterexample at cycle 8 (held-beat check)
 
 The timing fault needs a trace past the 320-cycle recovery after reset, so
-its run is a BMC of that depth rather than the induction of the proof. It is
-run against ``fv_timing_rtp``, because ``fv_timing`` already fails on the
-design fault of section `Command timing`_. A fault counts as caught when the
+its run is a BMC of that depth rather than the induction of the proof, run
+against ``fv_timing_rtp``. F6 to F8 are not in ``faults.sh``. Each was
+applied to a copy of the port that wraps the unchanged unit under its own
+name, and run once with a copy of the proof script. A fault counts as caught when the
 engine returns a counterexample, whether or not its trace has been written
 within the run's 15 minutes.
 
@@ -509,20 +569,22 @@ The following are not proved, or are proved with limits.
   not in this release, so the proofs that refresh is never postponed past
   its cap and that no delay update lands on a byte with a burst in flight are
   not written.
-* Read data returning once and in AXI ID order at ``cou_axi_port`` is not
-  proved. The port's assertions ``a_finish_in_order`` and ``a_rb_once`` cover
-  part of it in simulation.
-* The timing proof passes only with tWTR + tRTP >= tWR, because of the
-  design fault of section `Command timing`_. It uses intervals of at most
-  8 tCK, tRFCpb of at most 16, WL of at most 10 and RL of at most 14, and
-  timing registers that stay constant. Timing writes under traffic are
+* Read data order at ``cou_axi_port`` is proved to a BMC depth of 14 with
+  two IDs, two outstanding INCR bursts of at most two beats and the low eight
+  data bits. Longer bursts, WRAP and FIXED are not covered by the proof, and
+  the bound K = 18 on the time to RLAST is not reached at that depth.
+* The timing proofs use intervals of at most 8 tCK, tRFCpb of at most 16, WL
+  of at most 10 and RL of at most 14, and timing registers that stay
+  constant. The write data-bus map of ``cou_timing`` covers RL - WL up to 128
+  tCK and falls back to waiting for the end of a read burst beyond that, and
+  the fallback is reached by no proof or test. Timing writes under traffic are
   covered only by the concurrent reference in ``cou_timing``.
 * The firewall proof of the whole port is bounded at 10 cycles, which covers
   the first pieces of a burst. The per-beat decision is proved for every
   burst by ``fv_addr_map``, and the splitter draws every piece from the
   accepted address, but later pieces of long bursts are not reached.
 * The service bound is proved with the age cap off, a deficit cap of 1, a
-  refill hold of 1 and space for every head. It is bounded, so it holds for
+  refill hold and budget of 4 and space for every head. It is bounded, so it holds for
   waits that start within the depth. The formula for larger caps and holds
   rests on the argument of section `Weighted service bound`_ and on the
   concurrent checker, not on a proof. Aged admissions and queue-full turns

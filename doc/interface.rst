@@ -303,14 +303,14 @@ The responses are listed below.
 
 .. table:: Response codes
 
-   ========================================== ========= =======================
+   =========================================== ========= =======================
    Condition                                   Response  Data
-   ========================================== ========= =======================
+   =========================================== ========= =======================
    Normal                                      OKAY      Block contents
    Uncorrectable ECC error in the beat's block SLVERR    As read, uncorrected
    Firewall or illegal burst (read)            SLVERR    Zero, every beat
    Firewall or illegal burst (write)           SLVERR    W data dropped
-   ========================================== ========= =======================
+   =========================================== ========= =======================
 
 The ECC response applies per R beat, to every beat of the piece whose block
 had an uncorrectable word (section `Data integrity`_). A write is always

@@ -220,9 +220,9 @@ module cou_axi_port
     logic prefer_read_r;
 
     // Alternate between the read and write sides when both have a piece
-    assign push_write        = wr_piece_valid[pc] && !(rd_piece_valid[pc] && prefer_read_r);
-    assign wr_piece_take[pc] = !queue_full && push_write;
-    assign rd_piece_take[pc] = !queue_full && rd_piece_valid[pc] && !push_write;
+    assign push_write         = wr_piece_valid[pc] && !(rd_piece_valid[pc] && prefer_read_r);
+    assign wr_piece_take[pc]  = !queue_full && push_write;
+    assign rd_piece_take[pc]  = !queue_full && rd_piece_valid[pc] && !push_write;
     assign queue_push[pc]     = wr_piece_take[pc] || rd_piece_take[pc];
     assign queue_push_req[pc] = push_write ? wr_piece[pc] : rd_piece[pc];
 

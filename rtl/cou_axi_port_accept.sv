@@ -27,17 +27,17 @@ module cou_axi_port_accept
     input  logic [6:0] i_pieces,
 
     // Burst table occupancy, and the entry an offered burst goes to
-    input  logic [MAX_BURSTS-1:0] i_busy,
-    output logic                  o_table_free,
-    output burst_t                o_idx,
+    input  logic   [MAX_BURSTS-1:0] i_busy,
+    output logic                    o_table_free,
+    output burst_t                  o_idx,
 
     // Burst accepted in the previous cycle, with its decode and first slot
-    output logic              o_acc_valid,
-    output burst_t            o_acc_idx,
-    output logic              o_acc_pc,
-    output logic              o_acc_error,
-    output logic [       6:0] o_acc_pieces,
-    output logic [SLOT_W-1:0] o_acc_slot,
+    output logic                o_acc_valid,
+    output burst_t              o_acc_idx,
+    output logic                o_acc_pc,
+    output logic                o_acc_error,
+    output logic   [       6:0] o_acc_pieces,
+    output logic   [SLOT_W-1:0] o_acc_slot,
 
     // Slot release, and the ring advancing over a released slot
     input  logic [NUM_PC-1:0]             i_release,
@@ -77,7 +77,7 @@ module cou_axi_port_accept
   // its beats fit, which keeps the burst decode off the ready path. A burst
   // that fits only by its piece count waits one cycle for the registered
   // decode, valid because the payload is held while the valid waits.
-  ptr_t              avail_r     [NUM_PC];
+  ptr_t              avail_r       [NUM_PC];
   logic              wait_r;
   logic              dec_pc_r;
   logic              dec_error_r;
@@ -97,10 +97,10 @@ module cou_axi_port_accept
     assign fits_beats_pc[pc] = ({1'b0, i_len} < 9'(avail_r[pc]));
   end
 
-  assign fits_beats = fits_beats_pc[i_pc];
+  assign fits_beats  = fits_beats_pc[i_pc];
   assign fits_pieces = wait_r && (dec_error_r || (ptr_t'(dec_pieces_r) <= avail_r[dec_pc_r]));
-  assign o_ready = i_rst_n && o_table_free && (fits_beats || fits_pieces);
-  assign fire = i_valid && o_ready;
+  assign o_ready     = i_rst_n && o_table_free && (fits_beats || fits_pieces);
+  assign fire        = i_valid && o_ready;
 
   // Charge of an accepted burst
   assign beats       = ptr_t'(i_len) + ptr_t'(1);
@@ -150,13 +150,13 @@ module cou_axi_port_accept
     // or its decoded pieces. The handshake only picks among them.
     assign avail_kept   = avail_r[pc] + ((o_acc_valid && (o_acc_pc == 1'(pc))) ? refund : '0)
                         + ptr_t'(o_advance[pc]);
-    assign avail_beats  = avail_kept - beats;
+    assign avail_beats = avail_kept - beats;
     assign avail_waited = avail_kept - wait_charge;
 
-    assign take            = o_acc_valid && !o_acc_error && (o_acc_pc == 1'(pc));
+    assign take = o_acc_valid && !o_acc_error && (o_acc_pc == 1'(pc));
     assign o_free_slot[pc] = free_ptr_r[SLOT_W-1:0];
-    assign o_advance[pc]   = (alloc_ptr_r[pc] != free_ptr_r) && released_r[o_free_slot[pc]];
-    assign o_used[pc]      = alloc_ptr_r[pc] - free_ptr_r;
+    assign o_advance[pc] = (alloc_ptr_r[pc] != free_ptr_r) && released_r[o_free_slot[pc]];
+    assign o_used[pc] = alloc_ptr_r[pc] - free_ptr_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin

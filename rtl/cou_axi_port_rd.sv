@@ -89,32 +89,32 @@ module cou_axi_port_rd
   // Burst table
   // ===========================================================================
   // Control bits
-  burst_vec_t                valid_r;
-  burst_vec_t                ready_r;
-  burst_vec_t                selected_r;
-  burst_vec_t                blocked_r;
-  burst_vec_t                ovf_r;
+  burst_vec_t                               valid_r;
+  burst_vec_t                               ready_r;
+  burst_vec_t                               selected_r;
+  burst_vec_t                               blocked_r;
+  burst_vec_t                               ovf_r;
 
   // Payload, written at AR acceptance
-  axi_id_t                   tbl_id_r    [MAX_BURSTS];
-  axi_addr_t                 tbl_addr_r  [MAX_BURSTS];
-  logic       [         7:0] tbl_len_r   [MAX_BURSTS];
-  logic       [         2:0] tbl_size_r  [MAX_BURSTS];
-  logic       [         1:0] tbl_burst_r [MAX_BURSTS];
-  logic                      tbl_pc_r    [MAX_BURSTS];
-  logic                      tbl_error_r [MAX_BURSTS];
-  rb_slot_t                  tbl_slot_r  [MAX_BURSTS];
-  piece_cnt_t                tbl_pieces_r[MAX_BURSTS];
-  stamp_t                    tbl_stamp_r [MAX_BURSTS];
-  burst_t                    tbl_pred_r  [MAX_BURSTS];
+  axi_id_t                                  tbl_id_r    [MAX_BURSTS];
+  axi_addr_t                                tbl_addr_r  [MAX_BURSTS];
+  logic       [         7:0]                tbl_len_r   [MAX_BURSTS];
+  logic       [         2:0]                tbl_size_r  [MAX_BURSTS];
+  logic       [         1:0]                tbl_burst_r [MAX_BURSTS];
+  logic                                     tbl_pc_r    [MAX_BURSTS];
+  logic                                     tbl_error_r [MAX_BURSTS];
+  rb_slot_t                                 tbl_slot_r  [MAX_BURSTS];
+  piece_cnt_t                               tbl_pieces_r[MAX_BURSTS];
+  stamp_t                                   tbl_stamp_r [MAX_BURSTS];
+  burst_t                                   tbl_pred_r  [MAX_BURSTS];
 
   // Youngest outstanding burst of each ID
-  logic                      tail_valid_r[   NUM_IDS];
-  burst_t                    tail_idx_r  [   NUM_IDS];
+  logic                                     tail_valid_r[   NUM_IDS];
+  burst_t                                   tail_idx_r  [   NUM_IDS];
 
   // Return-buffer slot state, one ring per bank
-  logic       [RB_SLOTS-1:0] filled_r    [    NUM_PC];
-  logic       [RB_SLOTS-1:0] slot_err_r  [    NUM_PC];
+  logic       [RB_SLOTS-1:0]                filled_r    [    NUM_PC];
+  logic       [RB_SLOTS-1:0]                slot_err_r  [    NUM_PC];
 
   // ===========================================================================
   // AR acceptance and return-buffer rings
@@ -123,21 +123,21 @@ module cou_axi_port_rd
   // return-buffer slots, fills in its decoded table fields and queues it for
   // its splitter, so the burst decode is never in front of a queue or ring
   // update.
-  logic                                table_free;
-  burst_t                              alloc_idx;
-  logic                                ar_fire;
-  logic                                acc_valid;
-  burst_t                              acc_idx;
-  logic                                acc_pc;
-  logic                                acc_error;
-  piece_cnt_t                          acc_pieces;
-  rb_slot_t                            acc_slot;
-  logic                                acc_alloc;
-  logic       [NUM_PC-1:0]             rel_valid;
-  logic       [NUM_PC-1:0][RB_SLOT_W-1:0] rel_slot;
-  logic       [NUM_PC-1:0]             advance;
-  logic       [NUM_PC-1:0][RB_SLOT_W-1:0] free_slot;
-  logic       [NUM_PC-1:0][ RB_PTR_W-1:0] ring_used;
+  logic                                     table_free;
+  burst_t                                   alloc_idx;
+  logic                                     ar_fire;
+  logic                                     acc_valid;
+  burst_t                                   acc_idx;
+  logic                                     acc_pc;
+  logic                                     acc_error;
+  piece_cnt_t                               acc_pieces;
+  rb_slot_t                                 acc_slot;
+  logic                                     acc_alloc;
+  logic       [  NUM_PC-1:0]                rel_valid;
+  logic       [  NUM_PC-1:0][RB_SLOT_W-1:0] rel_slot;
+  logic       [  NUM_PC-1:0]                advance;
+  logic       [  NUM_PC-1:0][RB_SLOT_W-1:0] free_slot;
+  logic       [  NUM_PC-1:0][ RB_PTR_W-1:0] ring_used;
 
   cou_axi_port_accept #(
       .SLOTS(RB_SLOTS)
@@ -354,13 +354,13 @@ module cou_axi_port_rd
   // its valid bit is set at acceptance.
   always_ff @(posedge i_clk) begin
     if (i_arvalid && table_free) begin
-      tbl_id_r[alloc_idx]     <= i_arid;
-      tbl_addr_r[alloc_idx]   <= i_araddr;
-      tbl_len_r[alloc_idx]    <= i_arlen;
-      tbl_size_r[alloc_idx]   <= i_arsize;
-      tbl_burst_r[alloc_idx]  <= i_arburst;
-      tbl_stamp_r[alloc_idx]  <= now_r;
-      tbl_pred_r[alloc_idx]   <= tail_idx_r[i_arid];
+      tbl_id_r[alloc_idx]    <= i_arid;
+      tbl_addr_r[alloc_idx]  <= i_araddr;
+      tbl_len_r[alloc_idx]   <= i_arlen;
+      tbl_size_r[alloc_idx]  <= i_arsize;
+      tbl_burst_r[alloc_idx] <= i_arburst;
+      tbl_stamp_r[alloc_idx] <= now_r;
+      tbl_pred_r[alloc_idx]  <= tail_idx_r[i_arid];
     end
   end
 
@@ -624,10 +624,10 @@ module cou_axi_port_rd
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < OUT_DEPTH; i++) begin
       if (out_push && (out_wr_r == OUT_W'(i))) begin
-        out_data_r[i]  <= pipe_zero_r ? '0 : ram_rdata[pipe_pc_r];
-        out_id_r[i]    <= pipe_id_r;
-        out_resp_r[i]  <= pipe_resp_r;
-        out_last_r[i]  <= pipe_last_r;
+        out_data_r[i] <= pipe_zero_r ? '0 : ram_rdata[pipe_pc_r];
+        out_id_r[i] <= pipe_id_r;
+        out_resp_r[i] <= pipe_resp_r;
+        out_last_r[i] <= pipe_last_r;
         out_first_r[i] <= pipe_first_r;
         out_lat_r[i]   <= (pipe_ovf_r || (now_plus_one == pipe_stamp_r))
                         ? '1 : (now_plus_one - pipe_stamp_r);

@@ -129,18 +129,18 @@ module cou_axi_port_wr
   // ===========================================================================
   // Burst table
   // ===========================================================================
-  burst_vec_t                     valid_r;
-  burst_vec_t                     wlast_r;
-  burst_vec_t                     responded_r;
-  burst_vec_t                     blocked_r;
+  burst_vec_t                               valid_r;
+  burst_vec_t                               wlast_r;
+  burst_vec_t                               responded_r;
+  burst_vec_t                               blocked_r;
 
-  axi_id_t                        tbl_id_r    [MAX_BURSTS];
-  logic                           tbl_error_r [MAX_BURSTS];
-  burst_t                         tbl_pred_r  [MAX_BURSTS];
-  piece_cnt_t                     remaining_r [MAX_BURSTS];
+  axi_id_t                                  tbl_id_r         [MAX_BURSTS];
+  logic                                     tbl_error_r      [MAX_BURSTS];
+  burst_t                                   tbl_pred_r       [MAX_BURSTS];
+  piece_cnt_t                               remaining_r      [MAX_BURSTS];
 
-  logic                           tail_valid_r[   NUM_IDS];
-  burst_t                         tail_idx_r  [   NUM_IDS];
+  logic                                     tail_valid_r     [   NUM_IDS];
+  burst_t                                   tail_idx_r       [   NUM_IDS];
 
   // ===========================================================================
   // AW acceptance and write-buffer rings
@@ -148,27 +148,27 @@ module cou_axi_port_wr
   // An accepted AW is decoded from flops in the next cycle, which takes its
   // write-buffer slots in this port's region and queues it for its W beats,
   // so the burst decode is never in front of a queue or ring update.
-  logic                                   table_free;
-  burst_t                                 alloc_idx;
-  logic                                   aw_fire;
-  logic                                   acc_valid;
-  burst_t                                 acc_idx;
-  logic                                   acc_pc;
-  logic                                   acc_error;
-  piece_cnt_t                             acc_pieces;
-  wb_offset_t                             acc_slot;
+  logic                                     table_free;
+  burst_t                                   alloc_idx;
+  logic                                     aw_fire;
+  logic                                     acc_valid;
+  burst_t                                   acc_idx;
+  logic                                     acc_pc;
+  logic                                     acc_error;
+  piece_cnt_t                               acc_pieces;
+  wb_offset_t                               acc_slot;
   logic       [NUM_PC-1:0][WB_OFFSET_W-1:0] wb_free_offset;
-  logic       [NUM_PC-1:0]                unused_advance;
+  logic       [NUM_PC-1:0]                  unused_advance;
   logic       [NUM_PC-1:0][WB_OFFSET_W-1:0] unused_free_slot;
-  logic       [NUM_PC-1:0][WB_OFFSET_W:0] unused_ring_used;
+  logic       [NUM_PC-1:0][  WB_OFFSET_W:0] unused_ring_used;
 
   // Payload of the AW accepted in the previous cycle
-  logic                                   acc_row_r;
-  axi_addr_t                              acc_addr_r;
-  logic       [                      7:0] acc_len_r;
-  logic       [                      2:0] acc_size_r;
-  logic       [                      1:0] acc_burst_r;
-  w_burst_t                               aw_entry;
+  logic                                     acc_row_r;
+  axi_addr_t                                acc_addr_r;
+  logic       [       7:0]                  acc_len_r;
+  logic       [       2:0]                  acc_size_r;
+  logic       [       1:0]                  acc_burst_r;
+  w_burst_t                                 aw_entry;
 
   // Slots are released by their offset in this port's region
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_free

@@ -5,35 +5,35 @@
 module cou_cmd_arb
   import cou_pkg::*;
 (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Column path offers
-  input  col_cmd_t i_col_cmd,
-  output logic     o_col_grant,
-  input  row_cmd_t i_row_cmd,
-  output logic     o_row_grant,
+    // Column path offers
+    input  col_cmd_t i_col_cmd,
+    output logic     o_col_grant,
+    input  row_cmd_t i_row_cmd,
+    output logic     o_row_grant,
 
-  // Exact interval check
-  output cmd_e                   o_chk_col_kind,
-  output bank_t                  o_chk_col_bank,
-  output cmd_e                   o_chk_row_kind,
-  output bank_t                  o_chk_row_bank,
-  input  logic  [NUM_PHASES-1:0] i_chk_col_ok,
-  input  logic  [NUM_PHASES-1:0] i_chk_row_ok,
+    // Exact interval check
+    output cmd_e                   o_chk_col_kind,
+    output bank_t                  o_chk_col_bank,
+    output cmd_e                   o_chk_row_kind,
+    output bank_t                  o_chk_row_bank,
+    input  logic  [NUM_PHASES-1:0] i_chk_col_ok,
+    input  logic  [NUM_PHASES-1:0] i_chk_row_ok,
 
-  // Commands granted this cycle, one per phase
-  output issued_cmd_t [NUM_PHASES-1:0] o_issued,
+    // Commands granted this cycle, one per phase
+    output issued_cmd_t [NUM_PHASES-1:0] o_issued,
 
-  // Data path tags
-  output logic  o_rd_issue_valid,
-  output rtag_t o_rd_issue_tag,
-  output logic  o_wr_issue_valid,
-  output logic  o_wr_issue_phase,
-  output wtag_t o_wr_issue_tag,
+    // Data path tags
+    output logic  o_rd_issue_valid,
+    output rtag_t o_rd_issue_tag,
+    output logic  o_wr_issue_valid,
+    output logic  o_wr_issue_phase,
+    output wtag_t o_wr_issue_tag,
 
-  // Recovery after reset finished
-  output logic o_ready
+    // Recovery after reset finished
+    output logic o_ready
 );
 
   // ===========================================================================

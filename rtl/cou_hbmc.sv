@@ -5,273 +5,273 @@
 module cou_hbmc
   import cou_pkg::*;
 (
-  // Core clock and reset
-  input  logic                                          i_clk,
-  input  logic                                          i_rst_n,
+    // Core clock and reset
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // APB clock and reset
-  input  logic                                          i_pclk,
-  input  logic                                          i_prst_n,
+    // APB clock and reset
+    input logic i_pclk,
+    input logic i_prst_n,
 
-  // AXI write address
-  input  logic [NUM_PORTS-1:0]                          i_axi_awvalid,
-  output logic [NUM_PORTS-1:0]                          o_axi_awready,
-  input  axi_id_t [NUM_PORTS-1:0]                       i_axi_awid,
-  input  axi_addr_t [NUM_PORTS-1:0]                     i_axi_awaddr,
-  input  logic [NUM_PORTS-1:0][7:0]                     i_axi_awlen,
-  input  logic [NUM_PORTS-1:0][2:0]                     i_axi_awsize,
-  input  logic [NUM_PORTS-1:0][1:0]                     i_axi_awburst,
-  input  logic [NUM_PORTS-1:0][AXI_USER_W-1:0]          i_axi_awuser,
+    // AXI write address
+    input  logic      [NUM_PORTS-1:0]                 i_axi_awvalid,
+    output logic      [NUM_PORTS-1:0]                 o_axi_awready,
+    input  axi_id_t   [NUM_PORTS-1:0]                 i_axi_awid,
+    input  axi_addr_t [NUM_PORTS-1:0]                 i_axi_awaddr,
+    input  logic      [NUM_PORTS-1:0][           7:0] i_axi_awlen,
+    input  logic      [NUM_PORTS-1:0][           2:0] i_axi_awsize,
+    input  logic      [NUM_PORTS-1:0][           1:0] i_axi_awburst,
+    input  logic      [NUM_PORTS-1:0][AXI_USER_W-1:0] i_axi_awuser,
 
-  // AXI write data
-  input  logic [NUM_PORTS-1:0]                          i_axi_wvalid,
-  output logic [NUM_PORTS-1:0]                          o_axi_wready,
-  input  axi_data_t [NUM_PORTS-1:0]                     i_axi_wdata,
-  input  axi_strb_t [NUM_PORTS-1:0]                     i_axi_wstrb,
-  input  logic [NUM_PORTS-1:0]                          i_axi_wlast,
+    // AXI write data
+    input  logic      [NUM_PORTS-1:0] i_axi_wvalid,
+    output logic      [NUM_PORTS-1:0] o_axi_wready,
+    input  axi_data_t [NUM_PORTS-1:0] i_axi_wdata,
+    input  axi_strb_t [NUM_PORTS-1:0] i_axi_wstrb,
+    input  logic      [NUM_PORTS-1:0] i_axi_wlast,
 
-  // AXI write response
-  output logic [NUM_PORTS-1:0]                          o_axi_bvalid,
-  input  logic [NUM_PORTS-1:0]                          i_axi_bready,
-  output axi_id_t [NUM_PORTS-1:0]                       o_axi_bid,
-  output logic [NUM_PORTS-1:0][1:0]                     o_axi_bresp,
+    // AXI write response
+    output logic    [NUM_PORTS-1:0]      o_axi_bvalid,
+    input  logic    [NUM_PORTS-1:0]      i_axi_bready,
+    output axi_id_t [NUM_PORTS-1:0]      o_axi_bid,
+    output logic    [NUM_PORTS-1:0][1:0] o_axi_bresp,
 
-  // AXI read address
-  input  logic [NUM_PORTS-1:0]                          i_axi_arvalid,
-  output logic [NUM_PORTS-1:0]                          o_axi_arready,
-  input  axi_id_t [NUM_PORTS-1:0]                       i_axi_arid,
-  input  axi_addr_t [NUM_PORTS-1:0]                     i_axi_araddr,
-  input  logic [NUM_PORTS-1:0][7:0]                     i_axi_arlen,
-  input  logic [NUM_PORTS-1:0][2:0]                     i_axi_arsize,
-  input  logic [NUM_PORTS-1:0][1:0]                     i_axi_arburst,
-  input  logic [NUM_PORTS-1:0][AXI_USER_W-1:0]          i_axi_aruser,
+    // AXI read address
+    input  logic      [NUM_PORTS-1:0]                 i_axi_arvalid,
+    output logic      [NUM_PORTS-1:0]                 o_axi_arready,
+    input  axi_id_t   [NUM_PORTS-1:0]                 i_axi_arid,
+    input  axi_addr_t [NUM_PORTS-1:0]                 i_axi_araddr,
+    input  logic      [NUM_PORTS-1:0][           7:0] i_axi_arlen,
+    input  logic      [NUM_PORTS-1:0][           2:0] i_axi_arsize,
+    input  logic      [NUM_PORTS-1:0][           1:0] i_axi_arburst,
+    input  logic      [NUM_PORTS-1:0][AXI_USER_W-1:0] i_axi_aruser,
 
-  // AXI read data
-  output logic [NUM_PORTS-1:0]                          o_axi_rvalid,
-  input  logic [NUM_PORTS-1:0]                          i_axi_rready,
-  output axi_id_t [NUM_PORTS-1:0]                       o_axi_rid,
-  output axi_data_t [NUM_PORTS-1:0]                     o_axi_rdata,
-  output logic [NUM_PORTS-1:0][1:0]                     o_axi_rresp,
-  output logic [NUM_PORTS-1:0]                          o_axi_rlast,
+    // AXI read data
+    output logic      [NUM_PORTS-1:0]      o_axi_rvalid,
+    input  logic      [NUM_PORTS-1:0]      i_axi_rready,
+    output axi_id_t   [NUM_PORTS-1:0]      o_axi_rid,
+    output axi_data_t [NUM_PORTS-1:0]      o_axi_rdata,
+    output logic      [NUM_PORTS-1:0][1:0] o_axi_rresp,
+    output logic      [NUM_PORTS-1:0]      o_axi_rlast,
 
-  // APB
-  input  logic                                          i_apb_psel,
-  input  logic                                          i_apb_penable,
-  input  logic                                          i_apb_pwrite,
-  input  logic [APB_ADDR_W-1:0]                         i_apb_paddr,
-  input  logic [APB_DATA_W-1:0]                         i_apb_pwdata,
-  output logic [APB_DATA_W-1:0]                         o_apb_prdata,
-  output logic                                          o_apb_pready,
-  output logic                                          o_apb_pslverr,
+    // APB
+    input  logic                  i_apb_psel,
+    input  logic                  i_apb_penable,
+    input  logic                  i_apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [APB_DATA_W-1:0] i_apb_pwdata,
+    output logic [APB_DATA_W-1:0] o_apb_prdata,
+    output logic                  o_apb_pready,
+    output logic                  o_apb_pslverr,
 
-  // PHY command phases
-  output logic [NUM_PC-1:0][NUM_PHASES-1:0]             o_phy_cmd_valid,
-  output cmd_e [NUM_PC-1:0][NUM_PHASES-1:0]             o_phy_cmd_kind,
-  output bank_t [NUM_PC-1:0][NUM_PHASES-1:0]            o_phy_cmd_bank,
-  output row_t [NUM_PC-1:0][NUM_PHASES-1:0]             o_phy_cmd_row,
-  output col_t [NUM_PC-1:0][NUM_PHASES-1:0]             o_phy_cmd_col,
-  output logic [NUM_PC-1:0][NUM_PHASES-1:0]             o_phy_cmd_probe,
+    // PHY command phases
+    output logic  [NUM_PC-1:0][NUM_PHASES-1:0] o_phy_cmd_valid,
+    output cmd_e  [NUM_PC-1:0][NUM_PHASES-1:0] o_phy_cmd_kind,
+    output bank_t [NUM_PC-1:0][NUM_PHASES-1:0] o_phy_cmd_bank,
+    output row_t  [NUM_PC-1:0][NUM_PHASES-1:0] o_phy_cmd_row,
+    output col_t  [NUM_PC-1:0][NUM_PHASES-1:0] o_phy_cmd_col,
+    output logic  [NUM_PC-1:0][NUM_PHASES-1:0] o_phy_cmd_probe,
 
-  // PHY write data
-  output logic [NUM_PC-1:0]                             o_phy_wdata_valid,
-  output logic [NUM_PC-1:0]                             o_phy_wdata_phase,
-  output phy_data_t [NUM_PC-1:0]                        o_phy_wdata,
-  output word_mask_t [NUM_PC-1:0]                       o_phy_wmask,
+    // PHY write data
+    output logic       [NUM_PC-1:0] o_phy_wdata_valid,
+    output logic       [NUM_PC-1:0] o_phy_wdata_phase,
+    output phy_data_t  [NUM_PC-1:0] o_phy_wdata,
+    output word_mask_t [NUM_PC-1:0] o_phy_wmask,
 
-  // PHY read data
-  input  lane_mask_t [NUM_PC-1:0]                       i_phy_rdata_valid,
-  input  phy_data_t [NUM_PC-1:0]                        i_phy_rdata,
+    // PHY read data
+    input lane_mask_t [NUM_PC-1:0] i_phy_rdata_valid,
+    input phy_data_t  [NUM_PC-1:0] i_phy_rdata,
 
-  // PHY control
-  output logic                                          o_phyctl_valid,
-  output logic                                          o_phyctl_pc,
-  output phyctl_sel_e                                   o_phyctl_sel,
-  output logic [PHYCTL_INDEX_W-1:0]                     o_phyctl_index,
-  output logic [PHYCTL_VALUE_W-1:0]                     o_phyctl_value,
+    // PHY control
+    output logic                             o_phyctl_valid,
+    output logic                             o_phyctl_pc,
+    output phyctl_sel_e                      o_phyctl_sel,
+    output logic        [PHYCTL_INDEX_W-1:0] o_phyctl_index,
+    output logic        [PHYCTL_VALUE_W-1:0] o_phyctl_value,
 
-  // Interrupt
-  output logic                                          o_irq
+    // Interrupt
+    output logic o_irq
 );
 
   // ===========================================================================
   // Signals
   // ===========================================================================
   // Configuration
-  timing_t                                    timing;
-  qos_cfg_t                                   qos_cfg;
-  partition_t [NUM_PORTS-1:0]                 partition;
-  sched_cfg_t                                 sched_cfg;
-  logic                                       ecc_en;
-  logic                                       refresh_en;
-  logic [REF_CAP_W-1:0]                       ref_cap;
-  logic                                       train_start;
-  logic [DRIFT_PERIOD_W-1:0]                  drift_period;
-  logic [DRIFT_BUDGET_W-1:0]                  drift_budget;
+  timing_t                                                         timing;
+  qos_cfg_t                                                        qos_cfg;
+  partition_t  [     NUM_PORTS-1:0]                                partition;
+  sched_cfg_t                                                      sched_cfg;
+  logic                                                            ecc_en;
+  logic                                                            refresh_en;
+  logic        [     REF_CAP_W-1:0]                                ref_cap;
+  logic                                                            train_start;
+  logic        [DRIFT_PERIOD_W-1:0]                                drift_period;
+  logic        [DRIFT_BUDGET_W-1:0]                                drift_budget;
 
   // Register bridge
-  logic                                       reg_req;
-  logic                                       reg_write;
-  logic [APB_ADDR_W-1:0]                      reg_addr;
-  logic [APB_DATA_W-1:0]                      reg_wdata;
-  logic                                       reg_ack;
-  logic [APB_DATA_W-1:0]                      reg_rdata;
+  logic                                                            reg_req;
+  logic                                                            reg_write;
+  logic        [    APB_ADDR_W-1:0]                                reg_addr;
+  logic        [    APB_DATA_W-1:0]                                reg_wdata;
+  logic                                                            reg_ack;
+  logic        [    APB_DATA_W-1:0]                                reg_rdata;
 
   // Port to arbiter, per port and pseudo-channel
-  logic [NUM_PORTS-1:0][NUM_PC-1:0]           port_req_valid;
-  req_t [NUM_PORTS-1:0][NUM_PC-1:0]           port_req;
-  logic [NUM_PORTS-1:0][NUM_PC-1:0]           port_req_grant;
+  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_req_valid;
+  req_t        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_req;
+  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_req_grant;
 
   // Port to write buffer
-  logic [NUM_PORTS-1:0][NUM_PC-1:0]           port_wb_valid;
-  wb_slot_t [NUM_PORTS-1:0][NUM_PC-1:0]       port_wb_slot;
-  axi_data_t [NUM_PORTS-1:0][NUM_PC-1:0]      port_wb_data;
-  axi_strb_t [NUM_PORTS-1:0][NUM_PC-1:0]      port_wb_strb;
-  logic [NUM_PORTS-1:0][NUM_PC-1:0]           port_wb_ready;
-  logic [NUM_PORTS-1:0][NUM_PC-1:0]           port_wb_free_valid;
-  wb_slot_t [NUM_PORTS-1:0][NUM_PC-1:0]       port_wb_free_slot;
+  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_valid;
+  wb_slot_t    [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_slot;
+  axi_data_t   [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_data;
+  axi_strb_t   [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_strb;
+  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_ready;
+  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_free_valid;
+  wb_slot_t    [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_free_slot;
 
   // Read path to return buffers
-  logic [NUM_PORTS-1:0][NUM_PC-1:0]           port_rb_valid;
-  rb_slot_t [NUM_PORTS-1:0][NUM_PC-1:0]       port_rb_slot;
-  axi_data_t [NUM_PORTS-1:0][NUM_PC-1:0]      port_rb_data;
-  logic [NUM_PORTS-1:0][NUM_PC-1:0]           port_rb_err;
+  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_rb_valid;
+  rb_slot_t    [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_rb_slot;
+  axi_data_t   [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_rb_data;
+  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_rb_err;
 
   // Port statistics
-  logic [NUM_PORTS-1:0]                       stat_rd_beat;
-  logic [NUM_PORTS-1:0]                       stat_wr_beat;
-  logic [NUM_PORTS-1:0]                       stat_rd_first;
-  logic [NUM_PORTS-1:0][LAT_W-1:0]            stat_rd_lat;
+  logic        [     NUM_PORTS-1:0]                                stat_rd_beat;
+  logic        [     NUM_PORTS-1:0]                                stat_wr_beat;
+  logic        [     NUM_PORTS-1:0]                                stat_rd_first;
+  logic        [     NUM_PORTS-1:0][     LAT_W-1:0]                stat_rd_lat;
 
   // Per pseudo-channel back end
-  logic [NUM_PC-1:0][NUM_REQS-1:0]            arb_req_valid;
-  req_t [NUM_PC-1:0][NUM_REQS-1:0]            arb_req;
-  logic [NUM_PC-1:0][NUM_REQS-1:0]            arb_req_grant;
-  logic [NUM_PC-1:0]                          adm_valid;
-  adm_t [NUM_PC-1:0]                          adm;
-  logic [NUM_PC-1:0]                          rd_retire_valid;
-  req_id_t [NUM_PC-1:0]                       rd_retire_src;
-  logic [NUM_PC-1:0]                          wr_retire_valid;
-  req_id_t [NUM_PC-1:0]                       wr_retire_src;
-  logic [NUM_PC-1:0][NUM_BANKS-1:0]           col_pending;
+  logic        [        NUM_PC-1:0][  NUM_REQS-1:0]                arb_req_valid;
+  req_t        [        NUM_PC-1:0][  NUM_REQS-1:0]                arb_req;
+  logic        [        NUM_PC-1:0][  NUM_REQS-1:0]                arb_req_grant;
+  logic        [        NUM_PC-1:0]                                adm_valid;
+  adm_t        [        NUM_PC-1:0]                                adm;
+  logic        [        NUM_PC-1:0]                                rd_retire_valid;
+  req_id_t     [        NUM_PC-1:0]                                rd_retire_src;
+  logic        [        NUM_PC-1:0]                                wr_retire_valid;
+  req_id_t     [        NUM_PC-1:0]                                wr_retire_src;
+  logic        [        NUM_PC-1:0][ NUM_BANKS-1:0]                col_pending;
 
-  logic [NUM_PC-1:0][NUM_BANKS-1:0]           bank_open;
-  row_t [NUM_PC-1:0][NUM_BANKS-1:0]           bank_row;
-  logic [NUM_PC-1:0][NUM_PHASES-1:0][NUM_BANKS-1:0] ready_act;
-  logic [NUM_PC-1:0][NUM_PHASES-1:0][NUM_BANKS-1:0] ready_pre;
-  logic [NUM_PC-1:0][NUM_PHASES-1:0][NUM_BANKS-1:0] ready_rd;
-  logic [NUM_PC-1:0][NUM_PHASES-1:0][NUM_BANKS-1:0] ready_wr;
+  logic        [        NUM_PC-1:0][ NUM_BANKS-1:0]                bank_open;
+  row_t        [        NUM_PC-1:0][ NUM_BANKS-1:0]                bank_row;
+  logic        [        NUM_PC-1:0][NUM_PHASES-1:0][NUM_BANKS-1:0] ready_act;
+  logic        [        NUM_PC-1:0][NUM_PHASES-1:0][NUM_BANKS-1:0] ready_pre;
+  logic        [        NUM_PC-1:0][NUM_PHASES-1:0][NUM_BANKS-1:0] ready_rd;
+  logic        [        NUM_PC-1:0][NUM_PHASES-1:0][NUM_BANKS-1:0] ready_wr;
 
-  col_cmd_t [NUM_PC-1:0]                      col_cmd;
-  logic [NUM_PC-1:0]                          col_grant;
-  row_cmd_t [NUM_PC-1:0]                      col_row_cmd;
-  logic [NUM_PC-1:0]                          col_row_grant;
+  col_cmd_t    [        NUM_PC-1:0]                                col_cmd;
+  logic        [        NUM_PC-1:0]                                col_grant;
+  row_cmd_t    [        NUM_PC-1:0]                                col_row_cmd;
+  logic        [        NUM_PC-1:0]                                col_row_grant;
 
-  cmd_e [NUM_PC-1:0]                          chk_col_kind;
-  bank_t [NUM_PC-1:0]                         chk_col_bank;
-  cmd_e [NUM_PC-1:0]                          chk_row_kind;
-  bank_t [NUM_PC-1:0]                         chk_row_bank;
-  logic [NUM_PC-1:0][NUM_PHASES-1:0]          chk_col_ok;
-  logic [NUM_PC-1:0][NUM_PHASES-1:0]          chk_row_ok;
+  cmd_e        [        NUM_PC-1:0]                                chk_col_kind;
+  bank_t       [        NUM_PC-1:0]                                chk_col_bank;
+  cmd_e        [        NUM_PC-1:0]                                chk_row_kind;
+  bank_t       [        NUM_PC-1:0]                                chk_row_bank;
+  logic        [        NUM_PC-1:0][NUM_PHASES-1:0]                chk_col_ok;
+  logic        [        NUM_PC-1:0][NUM_PHASES-1:0]                chk_row_ok;
 
-  issued_cmd_t [NUM_PC-1:0][NUM_PHASES-1:0]   issued;
-  logic [NUM_PC-1:0]                          rd_issue_valid;
-  rtag_t [NUM_PC-1:0]                         rd_issue_tag;
-  logic [NUM_PC-1:0]                          wr_issue_valid;
-  logic [NUM_PC-1:0]                          wr_issue_phase;
-  wtag_t [NUM_PC-1:0]                         wr_issue_tag;
-  logic [NUM_PC-1:0]                          pc_ready;
+  issued_cmd_t [        NUM_PC-1:0][NUM_PHASES-1:0]                issued;
+  logic        [        NUM_PC-1:0]                                rd_issue_valid;
+  rtag_t       [        NUM_PC-1:0]                                rd_issue_tag;
+  logic        [        NUM_PC-1:0]                                wr_issue_valid;
+  logic        [        NUM_PC-1:0]                                wr_issue_phase;
+  wtag_t       [        NUM_PC-1:0]                                wr_issue_tag;
+  logic        [        NUM_PC-1:0]                                pc_ready;
 
-  logic [NUM_PC-1:0][NUM_REQS-1:0]            wb_wr_valid;
-  wb_slot_t [NUM_PC-1:0][NUM_REQS-1:0]        wb_wr_slot;
-  axi_data_t [NUM_PC-1:0][NUM_REQS-1:0]       wb_wr_data;
-  axi_strb_t [NUM_PC-1:0][NUM_REQS-1:0]       wb_wr_strb;
-  logic [NUM_PC-1:0][NUM_REQS-1:0]            wb_wr_ready;
-  logic [NUM_PC-1:0]                          wb_free_valid;
-  wb_slot_t [NUM_PC-1:0]                      wb_free_slot;
-  logic [NUM_PC-1:0]                          wdata_valid;
-  logic [NUM_PC-1:0]                          wdata_phase;
-  phy_data_t [NUM_PC-1:0]                     wdata;
-  word_mask_t [NUM_PC-1:0]                    wmask;
+  logic        [        NUM_PC-1:0][  NUM_REQS-1:0]                wb_wr_valid;
+  wb_slot_t    [        NUM_PC-1:0][  NUM_REQS-1:0]                wb_wr_slot;
+  axi_data_t   [        NUM_PC-1:0][  NUM_REQS-1:0]                wb_wr_data;
+  axi_strb_t   [        NUM_PC-1:0][  NUM_REQS-1:0]                wb_wr_strb;
+  logic        [        NUM_PC-1:0][  NUM_REQS-1:0]                wb_wr_ready;
+  logic        [        NUM_PC-1:0]                                wb_free_valid;
+  wb_slot_t    [        NUM_PC-1:0]                                wb_free_slot;
+  logic        [        NUM_PC-1:0]                                wdata_valid;
+  logic        [        NUM_PC-1:0]                                wdata_phase;
+  phy_data_t   [        NUM_PC-1:0]                                wdata;
+  word_mask_t  [        NUM_PC-1:0]                                wmask;
 
-  logic [NUM_PC-1:0]                          rb_valid;
-  req_id_t [NUM_PC-1:0]                       rb_port;
-  rb_slot_t [NUM_PC-1:0]                      rb_slot;
-  axi_data_t [NUM_PC-1:0]                     rb_data;
-  logic [NUM_PC-1:0]                          rb_err;
-  logic [NUM_PC-1:0]                          rmw_valid;
-  rmw_idx_t [NUM_PC-1:0]                      rmw_idx;
-  axi_data_t [NUM_PC-1:0]                     rmw_data;
-  word_mask_t [NUM_PC-1:0]                    rmw_bad;
-  logic [NUM_PC-1:0]                          maint_valid;
-  phy_data_t [NUM_PC-1:0]                     maint_data;
-  ecc_event_t [NUM_PC-1:0]                    ecc_event;
-  logic [NUM_PC-1:0][3:0]                     ecc_corr_inc;
-  logic [NUM_PC-1:0][3:0]                     ecc_uncorr_inc;
-  logic [NUM_PC-1:0]                          gate_error;
+  logic        [        NUM_PC-1:0]                                rb_valid;
+  req_id_t     [        NUM_PC-1:0]                                rb_port;
+  rb_slot_t    [        NUM_PC-1:0]                                rb_slot;
+  axi_data_t   [        NUM_PC-1:0]                                rb_data;
+  logic        [        NUM_PC-1:0]                                rb_err;
+  logic        [        NUM_PC-1:0]                                rmw_valid;
+  rmw_idx_t    [        NUM_PC-1:0]                                rmw_idx;
+  axi_data_t   [        NUM_PC-1:0]                                rmw_data;
+  word_mask_t  [        NUM_PC-1:0]                                rmw_bad;
+  logic        [        NUM_PC-1:0]                                maint_valid;
+  phy_data_t   [        NUM_PC-1:0]                                maint_data;
+  ecc_event_t  [        NUM_PC-1:0]                                ecc_event;
+  logic        [        NUM_PC-1:0][           3:0]                ecc_corr_inc;
+  logic        [        NUM_PC-1:0][           3:0]                ecc_uncorr_inc;
+  logic        [        NUM_PC-1:0]                                gate_error;
 
-  logic                                       ready;
+  logic                                                            ready;
 
   // ===========================================================================
   // APB bridge and registers
   // ===========================================================================
   cou_apb_cdc u_apb_cdc (
-    .i_pclk      (i_pclk),
-    .i_prst_n    (i_prst_n),
-    .i_psel      (i_apb_psel),
-    .i_penable   (i_apb_penable),
-    .i_pwrite    (i_apb_pwrite),
-    .i_paddr     (i_apb_paddr),
-    .i_pwdata    (i_apb_pwdata),
-    .o_prdata    (o_apb_prdata),
-    .o_pready    (o_apb_pready),
-    .o_pslverr   (o_apb_pslverr),
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .o_reg_req   (reg_req),
-    .o_reg_write (reg_write),
-    .o_reg_addr  (reg_addr),
-    .o_reg_wdata (reg_wdata),
-    .i_reg_ack   (reg_ack),
-    .i_reg_rdata (reg_rdata)
+      .i_pclk     (i_pclk),
+      .i_prst_n   (i_prst_n),
+      .i_psel     (i_apb_psel),
+      .i_penable  (i_apb_penable),
+      .i_pwrite   (i_apb_pwrite),
+      .i_paddr    (i_apb_paddr),
+      .i_pwdata   (i_apb_pwdata),
+      .o_prdata   (o_apb_prdata),
+      .o_pready   (o_apb_pready),
+      .o_pslverr  (o_apb_pslverr),
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_reg_req  (reg_req),
+      .o_reg_write(reg_write),
+      .o_reg_addr (reg_addr),
+      .o_reg_wdata(reg_wdata),
+      .i_reg_ack  (reg_ack),
+      .i_reg_rdata(reg_rdata)
   );
 
   cou_regs u_regs (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_reg_req        (reg_req),
-    .i_reg_write      (reg_write),
-    .i_reg_addr       (reg_addr),
-    .i_reg_wdata      (reg_wdata),
-    .o_reg_ack        (reg_ack),
-    .o_reg_rdata      (reg_rdata),
-    .o_timing         (timing),
-    .o_qos_cfg        (qos_cfg),
-    .o_partition      (partition),
-    .o_sched_cfg      (sched_cfg),
-    .o_ecc_en         (ecc_en),
-    .o_refresh_en     (refresh_en),
-    .o_ref_cap        (ref_cap),
-    .o_train_start    (train_start),
-    .o_drift_period   (drift_period),
-    .o_drift_budget   (drift_budget),
-    .o_phyctl_valid   (o_phyctl_valid),
-    .o_phyctl_pc      (o_phyctl_pc),
-    .o_phyctl_sel     (o_phyctl_sel),
-    .o_phyctl_index   (o_phyctl_index),
-    .o_phyctl_value   (o_phyctl_value),
-    .i_ready          (ready),
-    .i_init_done      (1'b0),
-    .i_train_busy     (1'b0),
-    .i_train_error    (1'b0),
-    .i_ecc_event      (ecc_event),
-    .i_ecc_corr_inc   (ecc_corr_inc),
-    .i_ecc_uncorr_inc (ecc_uncorr_inc),
-    .i_gate_error     (gate_error),
-    .i_stat_rd_beat   (stat_rd_beat),
-    .i_stat_wr_beat   (stat_wr_beat),
-    .i_stat_rd_first  (stat_rd_first),
-    .i_stat_rd_lat    (stat_rd_lat),
-    .o_irq            (o_irq)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_reg_req       (reg_req),
+      .i_reg_write     (reg_write),
+      .i_reg_addr      (reg_addr),
+      .i_reg_wdata     (reg_wdata),
+      .o_reg_ack       (reg_ack),
+      .o_reg_rdata     (reg_rdata),
+      .o_timing        (timing),
+      .o_qos_cfg       (qos_cfg),
+      .o_partition     (partition),
+      .o_sched_cfg     (sched_cfg),
+      .o_ecc_en        (ecc_en),
+      .o_refresh_en    (refresh_en),
+      .o_ref_cap       (ref_cap),
+      .o_train_start   (train_start),
+      .o_drift_period  (drift_period),
+      .o_drift_budget  (drift_budget),
+      .o_phyctl_valid  (o_phyctl_valid),
+      .o_phyctl_pc     (o_phyctl_pc),
+      .o_phyctl_sel    (o_phyctl_sel),
+      .o_phyctl_index  (o_phyctl_index),
+      .o_phyctl_value  (o_phyctl_value),
+      .i_ready         (ready),
+      .i_init_done     (1'b0),
+      .i_train_busy    (1'b0),
+      .i_train_error   (1'b0),
+      .i_ecc_event     (ecc_event),
+      .i_ecc_corr_inc  (ecc_corr_inc),
+      .i_ecc_uncorr_inc(ecc_uncorr_inc),
+      .i_gate_error    (gate_error),
+      .i_stat_rd_beat  (stat_rd_beat),
+      .i_stat_wr_beat  (stat_wr_beat),
+      .i_stat_rd_first (stat_rd_first),
+      .i_stat_rd_lat   (stat_rd_lat),
+      .o_irq           (o_irq)
   );
 
   assign ready = &pc_ready;
@@ -281,58 +281,58 @@ module cou_hbmc
   // ===========================================================================
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     cou_axi_port #(
-      .PORT (p)
+        .PORT(p)
     ) u_axi_port (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_awvalid       (i_axi_awvalid[p]),
-      .o_awready       (o_axi_awready[p]),
-      .i_awid          (i_axi_awid[p]),
-      .i_awaddr        (i_axi_awaddr[p]),
-      .i_awlen         (i_axi_awlen[p]),
-      .i_awsize        (i_axi_awsize[p]),
-      .i_awburst       (i_axi_awburst[p]),
-      .i_awuser        (i_axi_awuser[p]),
-      .i_wvalid        (i_axi_wvalid[p]),
-      .o_wready        (o_axi_wready[p]),
-      .i_wdata         (i_axi_wdata[p]),
-      .i_wstrb         (i_axi_wstrb[p]),
-      .i_wlast         (i_axi_wlast[p]),
-      .o_bvalid        (o_axi_bvalid[p]),
-      .i_bready        (i_axi_bready[p]),
-      .o_bid           (o_axi_bid[p]),
-      .o_bresp         (o_axi_bresp[p]),
-      .i_arvalid       (i_axi_arvalid[p]),
-      .o_arready       (o_axi_arready[p]),
-      .i_arid          (i_axi_arid[p]),
-      .i_araddr        (i_axi_araddr[p]),
-      .i_arlen         (i_axi_arlen[p]),
-      .i_arsize        (i_axi_arsize[p]),
-      .i_arburst       (i_axi_arburst[p]),
-      .i_aruser        (i_axi_aruser[p]),
-      .o_rvalid        (o_axi_rvalid[p]),
-      .i_rready        (i_axi_rready[p]),
-      .o_rid           (o_axi_rid[p]),
-      .o_rdata         (o_axi_rdata[p]),
-      .o_rresp         (o_axi_rresp[p]),
-      .o_rlast         (o_axi_rlast[p]),
-      .i_partition     (partition[p]),
-      .o_req_valid     (port_req_valid[p]),
-      .o_req           (port_req[p]),
-      .i_req_grant     (port_req_grant[p]),
-      .o_wb_valid      (port_wb_valid[p]),
-      .o_wb_slot       (port_wb_slot[p]),
-      .o_wb_data       (port_wb_data[p]),
-      .o_wb_strb       (port_wb_strb[p]),
-      .i_wb_ready      (port_wb_ready[p]),
-      .i_wb_free_valid (port_wb_free_valid[p]),
-      .i_wb_free_slot  (port_wb_free_slot[p]),
-      .i_rb_valid      (port_rb_valid[p]),
-      .i_rb_slot       (port_rb_slot[p]),
-      .i_rb_data       (port_rb_data[p]),
-      .i_rb_err        (port_rb_err[p]),
-      .o_stat_rd_first (stat_rd_first[p]),
-      .o_stat_rd_lat   (stat_rd_lat[p])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_awvalid      (i_axi_awvalid[p]),
+        .o_awready      (o_axi_awready[p]),
+        .i_awid         (i_axi_awid[p]),
+        .i_awaddr       (i_axi_awaddr[p]),
+        .i_awlen        (i_axi_awlen[p]),
+        .i_awsize       (i_axi_awsize[p]),
+        .i_awburst      (i_axi_awburst[p]),
+        .i_awuser       (i_axi_awuser[p]),
+        .i_wvalid       (i_axi_wvalid[p]),
+        .o_wready       (o_axi_wready[p]),
+        .i_wdata        (i_axi_wdata[p]),
+        .i_wstrb        (i_axi_wstrb[p]),
+        .i_wlast        (i_axi_wlast[p]),
+        .o_bvalid       (o_axi_bvalid[p]),
+        .i_bready       (i_axi_bready[p]),
+        .o_bid          (o_axi_bid[p]),
+        .o_bresp        (o_axi_bresp[p]),
+        .i_arvalid      (i_axi_arvalid[p]),
+        .o_arready      (o_axi_arready[p]),
+        .i_arid         (i_axi_arid[p]),
+        .i_araddr       (i_axi_araddr[p]),
+        .i_arlen        (i_axi_arlen[p]),
+        .i_arsize       (i_axi_arsize[p]),
+        .i_arburst      (i_axi_arburst[p]),
+        .i_aruser       (i_axi_aruser[p]),
+        .o_rvalid       (o_axi_rvalid[p]),
+        .i_rready       (i_axi_rready[p]),
+        .o_rid          (o_axi_rid[p]),
+        .o_rdata        (o_axi_rdata[p]),
+        .o_rresp        (o_axi_rresp[p]),
+        .o_rlast        (o_axi_rlast[p]),
+        .i_partition    (partition[p]),
+        .o_req_valid    (port_req_valid[p]),
+        .o_req          (port_req[p]),
+        .i_req_grant    (port_req_grant[p]),
+        .o_wb_valid     (port_wb_valid[p]),
+        .o_wb_slot      (port_wb_slot[p]),
+        .o_wb_data      (port_wb_data[p]),
+        .o_wb_strb      (port_wb_strb[p]),
+        .i_wb_ready     (port_wb_ready[p]),
+        .i_wb_free_valid(port_wb_free_valid[p]),
+        .i_wb_free_slot (port_wb_free_slot[p]),
+        .i_rb_valid     (port_rb_valid[p]),
+        .i_rb_slot      (port_rb_slot[p]),
+        .i_rb_data      (port_rb_data[p]),
+        .i_rb_err       (port_rb_err[p]),
+        .o_stat_rd_first(stat_rd_first[p]),
+        .o_stat_rd_lat  (stat_rd_lat[p])
     );
 
     assign stat_rd_beat[p] = o_axi_rvalid[p] && i_axi_rready[p];
@@ -345,25 +345,25 @@ module cou_hbmc
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_xbar
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_xbar_port
       // Requests and write data
-      assign arb_req_valid[pc][p]   = port_req_valid[p][pc];
-      assign arb_req[pc][p]         = port_req[p][pc];
-      assign port_req_grant[p][pc]  = arb_req_grant[pc][p];
-      assign wb_wr_valid[pc][p]     = port_wb_valid[p][pc];
-      assign wb_wr_slot[pc][p]      = port_wb_slot[p][pc];
-      assign wb_wr_data[pc][p]      = port_wb_data[p][pc];
-      assign wb_wr_strb[pc][p]      = port_wb_strb[p][pc];
-      assign port_wb_ready[p][pc]   = wb_wr_ready[pc][p];
+      assign arb_req_valid[pc][p] = port_req_valid[p][pc];
+      assign arb_req[pc][p] = port_req[p][pc];
+      assign port_req_grant[p][pc] = arb_req_grant[pc][p];
+      assign wb_wr_valid[pc][p] = port_wb_valid[p][pc];
+      assign wb_wr_slot[pc][p] = port_wb_slot[p][pc];
+      assign wb_wr_data[pc][p] = port_wb_data[p][pc];
+      assign wb_wr_strb[pc][p] = port_wb_strb[p][pc];
+      assign port_wb_ready[p][pc] = wb_wr_ready[pc][p];
 
       // Write-buffer slot release, by owning region
       assign port_wb_free_valid[p][pc] = wb_free_valid[pc]
                                       && (wb_free_slot[pc][WB_SLOT_W-1:WB_OFFSET_W] == p);
-      assign port_wb_free_slot[p][pc]  = wb_free_slot[pc];
+      assign port_wb_free_slot[p][pc] = wb_free_slot[pc];
 
       // Read data, by owning port
-      assign port_rb_valid[p][pc]   = rb_valid[pc] && (rb_port[pc] == req_id_t'(p));
-      assign port_rb_slot[p][pc]    = rb_slot[pc];
-      assign port_rb_data[p][pc]    = rb_data[pc];
-      assign port_rb_err[p][pc]     = rb_err[pc];
+      assign port_rb_valid[p][pc] = rb_valid[pc] && (rb_port[pc] == req_id_t'(p));
+      assign port_rb_slot[p][pc] = rb_slot[pc];
+      assign port_rb_data[p][pc] = rb_data[pc];
+      assign port_rb_err[p][pc] = rb_err[pc];
     end
 
     // The maintenance requester has no source until the training engine and
@@ -382,170 +382,170 @@ module cou_hbmc
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_pc
     // Admission
     cou_qos_arb u_qos_arb (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_cfg              (qos_cfg),
-      .i_admit_en         (ready),
-      .i_train_active     (1'b0),
-      .i_req_valid        (arb_req_valid[pc]),
-      .i_req              (arb_req[pc]),
-      .o_req_grant        (arb_req_grant[pc]),
-      .o_adm_valid        (adm_valid[pc]),
-      .o_adm              (adm[pc]),
-      .i_rd_retire_valid  (rd_retire_valid[pc]),
-      .i_rd_retire_src    (rd_retire_src[pc]),
-      .i_wr_retire_valid  (wr_retire_valid[pc]),
-      .i_wr_retire_src    (wr_retire_src[pc]),
-      .i_row_retire_valid (1'b0),
-      .i_row_retire_write (1'b0),
-      .i_col_pending      (col_pending[pc]),
-      .i_row_pending      ('0)
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_cfg             (qos_cfg),
+        .i_admit_en        (ready),
+        .i_train_active    (1'b0),
+        .i_req_valid       (arb_req_valid[pc]),
+        .i_req             (arb_req[pc]),
+        .o_req_grant       (arb_req_grant[pc]),
+        .o_adm_valid       (adm_valid[pc]),
+        .o_adm             (adm[pc]),
+        .i_rd_retire_valid (rd_retire_valid[pc]),
+        .i_rd_retire_src   (rd_retire_src[pc]),
+        .i_wr_retire_valid (wr_retire_valid[pc]),
+        .i_wr_retire_src   (wr_retire_src[pc]),
+        .i_row_retire_valid(1'b0),
+        .i_row_retire_write(1'b0),
+        .i_col_pending     (col_pending[pc]),
+        .i_row_pending     ('0)
     );
 
     // Column scheduler
     cou_col_sched u_col_sched (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_cfg             (sched_cfg),
-      .i_adm_valid       (adm_valid[pc]),
-      .i_adm             (adm[pc]),
-      .o_rd_retire_valid (rd_retire_valid[pc]),
-      .o_rd_retire_src   (rd_retire_src[pc]),
-      .o_wr_retire_valid (wr_retire_valid[pc]),
-      .o_wr_retire_src   (wr_retire_src[pc]),
-      .o_bank_pending    (col_pending[pc]),
-      .i_bank_need       ('0),
-      .i_bank_open       (bank_open[pc]),
-      .i_bank_row        (bank_row[pc]),
-      .i_ready_act       (ready_act[pc]),
-      .i_ready_pre       (ready_pre[pc]),
-      .i_ready_rd        (ready_rd[pc]),
-      .i_ready_wr        (ready_wr[pc]),
-      .o_col_cmd         (col_cmd[pc]),
-      .i_col_grant       (col_grant[pc]),
-      .o_row_cmd         (col_row_cmd[pc]),
-      .i_row_grant       (col_row_grant[pc]),
-      .i_rmw_done_valid  (rmw_valid[pc]),
-      .i_rmw_done_idx    (rmw_idx[pc])
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_cfg            (sched_cfg),
+        .i_adm_valid      (adm_valid[pc]),
+        .i_adm            (adm[pc]),
+        .o_rd_retire_valid(rd_retire_valid[pc]),
+        .o_rd_retire_src  (rd_retire_src[pc]),
+        .o_wr_retire_valid(wr_retire_valid[pc]),
+        .o_wr_retire_src  (wr_retire_src[pc]),
+        .o_bank_pending   (col_pending[pc]),
+        .i_bank_need      ('0),
+        .i_bank_open      (bank_open[pc]),
+        .i_bank_row       (bank_row[pc]),
+        .i_ready_act      (ready_act[pc]),
+        .i_ready_pre      (ready_pre[pc]),
+        .i_ready_rd       (ready_rd[pc]),
+        .i_ready_wr       (ready_wr[pc]),
+        .o_col_cmd        (col_cmd[pc]),
+        .i_col_grant      (col_grant[pc]),
+        .o_row_cmd        (col_row_cmd[pc]),
+        .i_row_grant      (col_row_grant[pc]),
+        .i_rmw_done_valid (rmw_valid[pc]),
+        .i_rmw_done_idx   (rmw_idx[pc])
     );
 
     // Bank state and intervals
     cou_timing u_timing (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_timing       (timing),
-      .i_issued       (issued[pc]),
-      .o_bank_open    (bank_open[pc]),
-      .o_bank_row     (bank_row[pc]),
-      .o_ready_act    (ready_act[pc]),
-      .o_ready_pre    (ready_pre[pc]),
-      .o_ready_rd     (ready_rd[pc]),
-      .o_ready_wr     (ready_wr[pc]),
-      .i_chk_col_kind (chk_col_kind[pc]),
-      .i_chk_col_bank (chk_col_bank[pc]),
-      .i_chk_row_kind (chk_row_kind[pc]),
-      .i_chk_row_bank (chk_row_bank[pc]),
-      .o_chk_col_ok   (chk_col_ok[pc]),
-      .o_chk_row_ok   (chk_row_ok[pc])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_timing      (timing),
+        .i_issued      (issued[pc]),
+        .o_bank_open   (bank_open[pc]),
+        .o_bank_row    (bank_row[pc]),
+        .o_ready_act   (ready_act[pc]),
+        .o_ready_pre   (ready_pre[pc]),
+        .o_ready_rd    (ready_rd[pc]),
+        .o_ready_wr    (ready_wr[pc]),
+        .i_chk_col_kind(chk_col_kind[pc]),
+        .i_chk_col_bank(chk_col_bank[pc]),
+        .i_chk_row_kind(chk_row_kind[pc]),
+        .i_chk_row_bank(chk_row_bank[pc]),
+        .o_chk_col_ok  (chk_col_ok[pc]),
+        .o_chk_row_ok  (chk_row_ok[pc])
     );
 
     // Command arbiter
     cou_cmd_arb u_cmd_arb (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_col_cmd        (col_cmd[pc]),
-      .o_col_grant      (col_grant[pc]),
-      .i_row_cmd        (col_row_cmd[pc]),
-      .o_row_grant      (col_row_grant[pc]),
-      .o_chk_col_kind   (chk_col_kind[pc]),
-      .o_chk_col_bank   (chk_col_bank[pc]),
-      .o_chk_row_kind   (chk_row_kind[pc]),
-      .o_chk_row_bank   (chk_row_bank[pc]),
-      .i_chk_col_ok     (chk_col_ok[pc]),
-      .i_chk_row_ok     (chk_row_ok[pc]),
-      .o_issued         (issued[pc]),
-      .o_rd_issue_valid (rd_issue_valid[pc]),
-      .o_rd_issue_tag   (rd_issue_tag[pc]),
-      .o_wr_issue_valid (wr_issue_valid[pc]),
-      .o_wr_issue_phase (wr_issue_phase[pc]),
-      .o_wr_issue_tag   (wr_issue_tag[pc]),
-      .o_ready          (pc_ready[pc])
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_col_cmd       (col_cmd[pc]),
+        .o_col_grant     (col_grant[pc]),
+        .i_row_cmd       (col_row_cmd[pc]),
+        .o_row_grant     (col_row_grant[pc]),
+        .o_chk_col_kind  (chk_col_kind[pc]),
+        .o_chk_col_bank  (chk_col_bank[pc]),
+        .o_chk_row_kind  (chk_row_kind[pc]),
+        .o_chk_row_bank  (chk_row_bank[pc]),
+        .i_chk_col_ok    (chk_col_ok[pc]),
+        .i_chk_row_ok    (chk_row_ok[pc]),
+        .o_issued        (issued[pc]),
+        .o_rd_issue_valid(rd_issue_valid[pc]),
+        .o_rd_issue_tag  (rd_issue_tag[pc]),
+        .o_wr_issue_valid(wr_issue_valid[pc]),
+        .o_wr_issue_phase(wr_issue_phase[pc]),
+        .o_wr_issue_tag  (wr_issue_tag[pc]),
+        .o_ready         (pc_ready[pc])
     );
 
     // Write buffer
     cou_wbuf u_wbuf (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_wl             (timing.wl),
-      .i_ecc_en         (ecc_en),
-      .i_wr_valid       (wb_wr_valid[pc]),
-      .i_wr_slot        (wb_wr_slot[pc]),
-      .i_wr_data        (wb_wr_data[pc]),
-      .i_wr_strb        (wb_wr_strb[pc]),
-      .o_wr_ready       (wb_wr_ready[pc]),
-      .i_wr_issue_valid (wr_issue_valid[pc]),
-      .i_wr_issue_phase (wr_issue_phase[pc]),
-      .i_wr_issue_tag   (wr_issue_tag[pc]),
-      .i_rmw_valid      (rmw_valid[pc]),
-      .i_rmw_idx        (rmw_idx[pc]),
-      .i_rmw_data       (rmw_data[pc]),
-      .i_rmw_bad        (rmw_bad[pc]),
-      .o_wdata_valid    (wdata_valid[pc]),
-      .o_wdata_phase    (wdata_phase[pc]),
-      .o_wdata          (wdata[pc]),
-      .o_wmask          (wmask[pc]),
-      .o_free_valid     (wb_free_valid[pc]),
-      .o_free_slot      (wb_free_slot[pc])
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_wl            (timing.wl),
+        .i_ecc_en        (ecc_en),
+        .i_wr_valid      (wb_wr_valid[pc]),
+        .i_wr_slot       (wb_wr_slot[pc]),
+        .i_wr_data       (wb_wr_data[pc]),
+        .i_wr_strb       (wb_wr_strb[pc]),
+        .o_wr_ready      (wb_wr_ready[pc]),
+        .i_wr_issue_valid(wr_issue_valid[pc]),
+        .i_wr_issue_phase(wr_issue_phase[pc]),
+        .i_wr_issue_tag  (wr_issue_tag[pc]),
+        .i_rmw_valid     (rmw_valid[pc]),
+        .i_rmw_idx       (rmw_idx[pc]),
+        .i_rmw_data      (rmw_data[pc]),
+        .i_rmw_bad       (rmw_bad[pc]),
+        .o_wdata_valid   (wdata_valid[pc]),
+        .o_wdata_phase   (wdata_phase[pc]),
+        .o_wdata         (wdata[pc]),
+        .o_wmask         (wmask[pc]),
+        .o_free_valid    (wb_free_valid[pc]),
+        .o_free_slot     (wb_free_slot[pc])
     );
 
     // Read path
     cou_rdpath #(
-      .PC (pc)
+        .PC(pc)
     ) u_rdpath (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_rd_lat          (timing.rd_lat),
-      .i_ecc_en          (ecc_en),
-      .i_phy_rdata_valid (i_phy_rdata_valid[pc]),
-      .i_phy_rdata       (i_phy_rdata[pc]),
-      .i_rd_issue_valid  (rd_issue_valid[pc]),
-      .i_rd_issue_tag    (rd_issue_tag[pc]),
-      .o_rb_valid        (rb_valid[pc]),
-      .o_rb_port         (rb_port[pc]),
-      .o_rb_slot         (rb_slot[pc]),
-      .o_rb_data         (rb_data[pc]),
-      .o_rb_err          (rb_err[pc]),
-      .o_rmw_valid       (rmw_valid[pc]),
-      .o_rmw_idx         (rmw_idx[pc]),
-      .o_rmw_data        (rmw_data[pc]),
-      .o_rmw_bad         (rmw_bad[pc]),
-      .o_maint_valid     (maint_valid[pc]),
-      .o_maint_data      (maint_data[pc]),
-      .o_ecc_event       (ecc_event[pc]),
-      .o_ecc_corr_inc    (ecc_corr_inc[pc]),
-      .o_ecc_uncorr_inc  (ecc_uncorr_inc[pc]),
-      .o_gate_error      (gate_error[pc])
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_rd_lat         (timing.rd_lat),
+        .i_ecc_en         (ecc_en),
+        .i_phy_rdata_valid(i_phy_rdata_valid[pc]),
+        .i_phy_rdata      (i_phy_rdata[pc]),
+        .i_rd_issue_valid (rd_issue_valid[pc]),
+        .i_rd_issue_tag   (rd_issue_tag[pc]),
+        .o_rb_valid       (rb_valid[pc]),
+        .o_rb_port        (rb_port[pc]),
+        .o_rb_slot        (rb_slot[pc]),
+        .o_rb_data        (rb_data[pc]),
+        .o_rb_err         (rb_err[pc]),
+        .o_rmw_valid      (rmw_valid[pc]),
+        .o_rmw_idx        (rmw_idx[pc]),
+        .o_rmw_data       (rmw_data[pc]),
+        .o_rmw_bad        (rmw_bad[pc]),
+        .o_maint_valid    (maint_valid[pc]),
+        .o_maint_data     (maint_data[pc]),
+        .o_ecc_event      (ecc_event[pc]),
+        .o_ecc_corr_inc   (ecc_corr_inc[pc]),
+        .o_ecc_uncorr_inc (ecc_uncorr_inc[pc]),
+        .o_gate_error     (gate_error[pc])
     );
 
     // PHY interface
     cou_phy_if u_phy_if (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_issued          (issued[pc]),
-      .i_wdata_valid     (wdata_valid[pc]),
-      .i_wdata_phase     (wdata_phase[pc]),
-      .i_wdata           (wdata[pc]),
-      .i_wmask           (wmask[pc]),
-      .o_phy_cmd_valid   (o_phy_cmd_valid[pc]),
-      .o_phy_cmd_kind    (o_phy_cmd_kind[pc]),
-      .o_phy_cmd_bank    (o_phy_cmd_bank[pc]),
-      .o_phy_cmd_row     (o_phy_cmd_row[pc]),
-      .o_phy_cmd_col     (o_phy_cmd_col[pc]),
-      .o_phy_cmd_probe   (o_phy_cmd_probe[pc]),
-      .o_phy_wdata_valid (o_phy_wdata_valid[pc]),
-      .o_phy_wdata_phase (o_phy_wdata_phase[pc]),
-      .o_phy_wdata       (o_phy_wdata[pc]),
-      .o_phy_wmask       (o_phy_wmask[pc])
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_issued         (issued[pc]),
+        .i_wdata_valid    (wdata_valid[pc]),
+        .i_wdata_phase    (wdata_phase[pc]),
+        .i_wdata          (wdata[pc]),
+        .i_wmask          (wmask[pc]),
+        .o_phy_cmd_valid  (o_phy_cmd_valid[pc]),
+        .o_phy_cmd_kind   (o_phy_cmd_kind[pc]),
+        .o_phy_cmd_bank   (o_phy_cmd_bank[pc]),
+        .o_phy_cmd_row    (o_phy_cmd_row[pc]),
+        .o_phy_cmd_col    (o_phy_cmd_col[pc]),
+        .o_phy_cmd_probe  (o_phy_cmd_probe[pc]),
+        .o_phy_wdata_valid(o_phy_wdata_valid[pc]),
+        .o_phy_wdata_phase(o_phy_wdata_phase[pc]),
+        .o_phy_wdata      (o_phy_wdata[pc]),
+        .o_phy_wmask      (o_phy_wmask[pc])
     );
   end
 

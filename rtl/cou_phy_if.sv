@@ -5,29 +5,29 @@
 module cou_phy_if
   import cou_pkg::*;
 (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Granted commands and launched write data
-  input issued_cmd_t [NUM_PHASES-1:0] i_issued,
-  input logic                         i_wdata_valid,
-  input logic                         i_wdata_phase,
-  input phy_data_t                    i_wdata,
-  input word_mask_t                   i_wmask,
+    // Granted commands and launched write data
+    input issued_cmd_t [NUM_PHASES-1:0] i_issued,
+    input logic                         i_wdata_valid,
+    input logic                         i_wdata_phase,
+    input phy_data_t                    i_wdata,
+    input word_mask_t                   i_wmask,
 
-  // PHY command phases
-  output logic  [NUM_PHASES-1:0] o_phy_cmd_valid,
-  output cmd_e  [NUM_PHASES-1:0] o_phy_cmd_kind,
-  output bank_t [NUM_PHASES-1:0] o_phy_cmd_bank,
-  output row_t  [NUM_PHASES-1:0] o_phy_cmd_row,
-  output col_t  [NUM_PHASES-1:0] o_phy_cmd_col,
-  output logic  [NUM_PHASES-1:0] o_phy_cmd_probe,
+    // PHY command phases
+    output logic  [NUM_PHASES-1:0] o_phy_cmd_valid,
+    output cmd_e  [NUM_PHASES-1:0] o_phy_cmd_kind,
+    output bank_t [NUM_PHASES-1:0] o_phy_cmd_bank,
+    output row_t  [NUM_PHASES-1:0] o_phy_cmd_row,
+    output col_t  [NUM_PHASES-1:0] o_phy_cmd_col,
+    output logic  [NUM_PHASES-1:0] o_phy_cmd_probe,
 
-  // PHY write data
-  output logic       o_phy_wdata_valid,
-  output logic       o_phy_wdata_phase,
-  output phy_data_t  o_phy_wdata,
-  output word_mask_t o_phy_wmask
+    // PHY write data
+    output logic       o_phy_wdata_valid,
+    output logic       o_phy_wdata_phase,
+    output phy_data_t  o_phy_wdata,
+    output word_mask_t o_phy_wmask
 );
 
   localparam issued_cmd_t IDLE_CMD = '{valid: 1'b0, kind: CMD_NOP, default: '0};

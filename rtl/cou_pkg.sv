@@ -7,58 +7,58 @@ package cou_pkg;
   // ===========================================================================
   // Geometry
   // ===========================================================================
-  localparam int NUM_PORTS      = 4;
-  localparam int NUM_REQS       = 5;
-  localparam int MAINT_REQ      = 4;
-  localparam int NUM_PC         = 2;
-  localparam int NUM_PHASES     = 2;
-  localparam int NUM_BANKS      = 16;
-  localparam int NUM_GROUPS     = 4;
-  localparam int NUM_VBAS       = 8;
-  localparam int BANK_W         = 4;
-  localparam int GROUP_W        = 2;
-  localparam int VBA_W          = 3;
-  localparam int ROW_W          = 14;
-  localparam int COL_W          = 5;
-  localparam int REQ_W          = 3;
+  localparam int NUM_PORTS = 4;
+  localparam int NUM_REQS = 5;
+  localparam int MAINT_REQ = 4;
+  localparam int NUM_PC = 2;
+  localparam int NUM_PHASES = 2;
+  localparam int NUM_BANKS = 16;
+  localparam int NUM_GROUPS = 4;
+  localparam int NUM_VBAS = 8;
+  localparam int BANK_W = 4;
+  localparam int GROUP_W = 2;
+  localparam int VBA_W = 3;
+  localparam int ROW_W = 14;
+  localparam int COL_W = 5;
+  localparam int REQ_W = 3;
 
   // AXI
-  localparam int AXI_ADDR_W     = 30;
-  localparam int AXI_ID_W       = 6;
-  localparam int AXI_USER_W     = 1;
-  localparam int AXI_DATA_W     = 512;
-  localparam int AXI_STRB_W     = AXI_DATA_W / 8;
-  localparam int ROW_BEATS      = 64;
+  localparam int AXI_ADDR_W = 30;
+  localparam int AXI_ID_W = 6;
+  localparam int AXI_USER_W = 1;
+  localparam int AXI_DATA_W = 512;
+  localparam int AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int ROW_BEATS = 64;
 
   // DRAM data
-  localparam int WORD_W         = 64;
-  localparam int CHECK_W        = 8;
-  localparam int NUM_WORDS      = AXI_DATA_W / WORD_W;
-  localparam int NUM_LANES      = 9;
-  localparam int LANE_BEAT_W    = 8;
-  localparam int PHY_DATA_W     = NUM_WORDS * (WORD_W + CHECK_W);
+  localparam int WORD_W = 64;
+  localparam int CHECK_W = 8;
+  localparam int NUM_WORDS = AXI_DATA_W / WORD_W;
+  localparam int NUM_LANES = 9;
+  localparam int LANE_BEAT_W = 8;
+  localparam int PHY_DATA_W = NUM_WORDS * (WORD_W + CHECK_W);
 
   // Queues and buffers
-  localparam int RD_ENTRIES     = 64;
-  localparam int WR_ENTRIES     = 32;
-  localparam int RD_ENTRY_W     = 6;
-  localparam int WR_ENTRY_W     = 5;
-  localparam int MAX_BURSTS     = 32;
-  localparam int BURST_W        = 5;
-  localparam int RB_SLOTS       = 128;
-  localparam int RB_SLOT_W      = 7;
-  localparam int WB_PORT_SLOTS  = 64;
+  localparam int RD_ENTRIES = 64;
+  localparam int WR_ENTRIES = 32;
+  localparam int RD_ENTRY_W = 6;
+  localparam int WR_ENTRY_W = 5;
+  localparam int MAX_BURSTS = 32;
+  localparam int BURST_W = 5;
+  localparam int RB_SLOTS = 128;
+  localparam int RB_SLOT_W = 7;
+  localparam int WB_PORT_SLOTS = 64;
   localparam int WB_MAINT_SLOTS = 64;
-  localparam int WB_SLOTS       = NUM_PORTS * WB_PORT_SLOTS + WB_MAINT_SLOTS;
-  localparam int WB_SLOT_W      = 9;
-  localparam int WB_OFFSET_W    = 6;
-  localparam int RMW_SLOTS      = 4;
-  localparam int RMW_W          = 2;
+  localparam int WB_SLOTS = NUM_PORTS * WB_PORT_SLOTS + WB_MAINT_SLOTS;
+  localparam int WB_SLOT_W = 9;
+  localparam int WB_OFFSET_W = 6;
+  localparam int RMW_SLOTS = 4;
+  localparam int RMW_W = 2;
 
   // Timing
-  localparam int TIMING_W       = 16;
-  localparam int SHORT_T_W      = 8;
-  localparam int RDLAT_W        = 6;
+  localparam int TIMING_W = 16;
+  localparam int SHORT_T_W = 8;
+  localparam int RDLAT_W = 6;
 
   // Recovery after a core reset alone, in controller cycles. Covers tRFCpb
   // up to 480 ns plus tRREFD for every supported device, because the
@@ -70,33 +70,33 @@ package cou_pkg;
   localparam int PHYCTL_VALUE_W = 8;
 
   // APB
-  localparam int APB_ADDR_W     = 12;
-  localparam int APB_DATA_W     = 32;
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
 
   // ===========================================================================
   // Scalar types
   // ===========================================================================
-  typedef logic [BANK_W-1:0]      bank_t;
-  typedef logic [GROUP_W-1:0]     group_t;
-  typedef logic [VBA_W-1:0]       vba_t;
-  typedef logic [ROW_W-1:0]       row_t;
-  typedef logic [COL_W-1:0]       col_t;
-  typedef logic [REQ_W-1:0]       req_id_t;
-  typedef logic [AXI_ADDR_W-1:0]  axi_addr_t;
-  typedef logic [AXI_ID_W-1:0]    axi_id_t;
-  typedef logic [AXI_DATA_W-1:0]  axi_data_t;
-  typedef logic [AXI_STRB_W-1:0]  axi_strb_t;
-  typedef logic [NUM_WORDS-1:0]   word_mask_t;
-  typedef logic [PHY_DATA_W-1:0]  phy_data_t;
-  typedef logic [NUM_LANES-1:0]   lane_mask_t;
-  typedef logic [BURST_W-1:0]     burst_t;
-  typedef logic [RB_SLOT_W-1:0]   rb_slot_t;
-  typedef logic [WB_SLOT_W-1:0]   wb_slot_t;
-  typedef logic [RMW_W-1:0]       rmw_idx_t;
-  typedef logic [RD_ENTRY_W-1:0]  rd_entry_t;
-  typedef logic [WR_ENTRY_W-1:0]  wr_entry_t;
-  typedef logic [TIMING_W-1:0]    tck_t;
-  typedef logic [SHORT_T_W-1:0]   short_tck_t;
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [GROUP_W-1:0] group_t;
+  typedef logic [VBA_W-1:0] vba_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [COL_W-1:0] col_t;
+  typedef logic [REQ_W-1:0] req_id_t;
+  typedef logic [AXI_ADDR_W-1:0] axi_addr_t;
+  typedef logic [AXI_ID_W-1:0] axi_id_t;
+  typedef logic [AXI_DATA_W-1:0] axi_data_t;
+  typedef logic [AXI_STRB_W-1:0] axi_strb_t;
+  typedef logic [NUM_WORDS-1:0] word_mask_t;
+  typedef logic [PHY_DATA_W-1:0] phy_data_t;
+  typedef logic [NUM_LANES-1:0] lane_mask_t;
+  typedef logic [BURST_W-1:0] burst_t;
+  typedef logic [RB_SLOT_W-1:0] rb_slot_t;
+  typedef logic [WB_SLOT_W-1:0] wb_slot_t;
+  typedef logic [RMW_W-1:0] rmw_idx_t;
+  typedef logic [RD_ENTRY_W-1:0] rd_entry_t;
+  typedef logic [WR_ENTRY_W-1:0] wr_entry_t;
+  typedef logic [TIMING_W-1:0] tck_t;
+  typedef logic [SHORT_T_W-1:0] short_tck_t;
 
   // AXI burst and response codes
   typedef enum logic [1:0] {
@@ -226,69 +226,69 @@ package cou_pkg;
   // Timing table (all values in tCK except rd_lat, in controller cycles)
   // ===========================================================================
   typedef struct packed {
-    short_tck_t t_rrds;
-    short_tck_t t_rrdl;
-    short_tck_t t_ccds;
-    short_tck_t t_ccdl;
-    short_tck_t t_rc;
-    short_tck_t t_rcdrd;
-    short_tck_t t_rcdwr;
-    short_tck_t t_ras;
-    short_tck_t t_rp;
-    short_tck_t t_rtp;
-    short_tck_t t_wr;
-    tck_t       t_rfcpb;
-    short_tck_t t_rrefd;
-    short_tck_t t_faw;
-    short_tck_t t_rtw;
-    short_tck_t t_wtr;
-    short_tck_t t_r2rs;
-    short_tck_t t_w2ws;
-    tck_t       t_refipb;
-    short_tck_t rl;
-    short_tck_t wl;
+    short_tck_t         t_rrds;
+    short_tck_t         t_rrdl;
+    short_tck_t         t_ccds;
+    short_tck_t         t_ccdl;
+    short_tck_t         t_rc;
+    short_tck_t         t_rcdrd;
+    short_tck_t         t_rcdwr;
+    short_tck_t         t_ras;
+    short_tck_t         t_rp;
+    short_tck_t         t_rtp;
+    short_tck_t         t_wr;
+    tck_t               t_rfcpb;
+    short_tck_t         t_rrefd;
+    short_tck_t         t_faw;
+    short_tck_t         t_rtw;
+    short_tck_t         t_wtr;
+    short_tck_t         t_r2rs;
+    short_tck_t         t_w2ws;
+    tck_t               t_refipb;
+    short_tck_t         rl;
+    short_tck_t         wl;
     logic [RDLAT_W-1:0] rd_lat;
   } timing_t;
 
   localparam timing_t TIMING_DEFAULT = '{
-    t_rrds:   8'd3,
-    t_rrdl:   8'd4,
-    t_ccds:   8'd2,
-    t_ccdl:   8'd4,
-    t_rc:     8'd48,
-    t_rcdrd:  8'd15,
-    t_rcdwr:  8'd11,
-    t_ras:    8'd33,
-    t_rp:     8'd15,
-    t_rtp:    8'd8,
-    t_wr:     8'd16,
-    t_rfcpb:  16'd299,
-    t_rrefd:  8'd9,
-    t_faw:    8'd16,
-    t_rtw:    8'd8,
-    t_wtr:    8'd8,
-    t_r2rs:   8'd69,
-    t_w2ws:   8'd69,
-    t_refipb: 16'd4157,
-    rl:       8'd14,
-    wl:       8'd10,
-    rd_lat:   6'd16
+      t_rrds: 8'd3,
+      t_rrdl: 8'd4,
+      t_ccds: 8'd2,
+      t_ccdl: 8'd4,
+      t_rc: 8'd48,
+      t_rcdrd: 8'd15,
+      t_rcdwr: 8'd11,
+      t_ras: 8'd33,
+      t_rp: 8'd15,
+      t_rtp: 8'd8,
+      t_wr: 8'd16,
+      t_rfcpb: 16'd299,
+      t_rrefd: 8'd9,
+      t_faw: 8'd16,
+      t_rtw: 8'd8,
+      t_wtr: 8'd8,
+      t_r2rs: 8'd69,
+      t_w2ws: 8'd69,
+      t_refipb: 16'd4157,
+      rl: 8'd14,
+      wl: 8'd10,
+      rd_lat: 6'd16
   };
 
   // ===========================================================================
   // Configuration from the register file
   // ===========================================================================
-  localparam int WEIGHT_W   = 8;
-  localparam int QUANTUM_W  = 8;
-  localparam int DEFICIT_W  = 16;
-  localparam int AGE_W      = 12;
-  localparam int RESV_RD_W  = 6;
-  localparam int RESV_WR_W  = 5;
-  localparam int WMARK_W    = 6;
-  localparam int HITCAP_W   = 6;
-  localparam int COUNT_W    = 32;
-  localparam int LAT_W      = 16;
-  localparam int REF_CAP_W  = 4;
+  localparam int WEIGHT_W = 8;
+  localparam int QUANTUM_W = 8;
+  localparam int DEFICIT_W = 16;
+  localparam int AGE_W = 12;
+  localparam int RESV_RD_W = 6;
+  localparam int RESV_WR_W = 5;
+  localparam int WMARK_W = 6;
+  localparam int HITCAP_W = 6;
+  localparam int COUNT_W = 32;
+  localparam int LAT_W = 16;
+  localparam int REF_CAP_W = 4;
   localparam int DRIFT_PERIOD_W = 24;
   localparam int DRIFT_BUDGET_W = 16;
 
@@ -299,12 +299,12 @@ package cou_pkg;
   } partition_t;
 
   typedef struct packed {
-    logic [NUM_REQS-1:0][WEIGHT_W-1:0]    weight;
-    logic [QUANTUM_W-1:0]                 quantum;
-    logic [DEFICIT_W-1:0]                 deficit_cap;
-    logic [AGE_W-1:0]                     age_cap;
-    logic [NUM_REQS-1:0][RESV_RD_W-1:0]   resv_rd;
-    logic [NUM_REQS-1:0][RESV_WR_W-1:0]   resv_wr;
+    logic [NUM_REQS-1:0][WEIGHT_W-1:0]  weight;
+    logic [QUANTUM_W-1:0]               quantum;
+    logic [DEFICIT_W-1:0]               deficit_cap;
+    logic [AGE_W-1:0]                   age_cap;
+    logic [NUM_REQS-1:0][RESV_RD_W-1:0] resv_rd;
+    logic [NUM_REQS-1:0][RESV_WR_W-1:0] resv_wr;
   } qos_cfg_t;
 
   typedef struct packed {
@@ -318,14 +318,14 @@ package cou_pkg;
   // Error log and status
   // ===========================================================================
   typedef struct packed {
-    logic                valid;
-    logic                pc;
-    bank_t               bank;
-    row_t                row;
-    col_t                col;
-    logic [2:0]          word;
-    logic [CHECK_W-1:0]  syndrome;
-    logic                uncorrectable;
+    logic               valid;
+    logic               pc;
+    bank_t              bank;
+    row_t               row;
+    col_t               col;
+    logic [2:0]         word;
+    logic [CHECK_W-1:0] syndrome;
+    logic               uncorrectable;
   } ecc_event_t;
 
   // ===========================================================================

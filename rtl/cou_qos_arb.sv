@@ -9,7 +9,7 @@ module cou_qos_arb
     // show the admission yet. Own admissions are covered for that long. The
     // admission output is registered and the scheduler shows a request from
     // the cycle after it arrives, so one cycle is covered.
-    parameter int PENDING_LAG = 1,
+    parameter int PENDING_LAG   = 1,
     // Cycles after its queue ran empty in which a requester may hold back a
     // refill, and the held cycles allowed in all between two refills, see the
     // refill rule below.

@@ -5,28 +5,28 @@
 module cou_timing
   import cou_pkg::*;
 (
-  input logic    i_clk,
-  input logic    i_rst_n,
-  input timing_t i_timing,
+    input logic    i_clk,
+    input logic    i_rst_n,
+    input timing_t i_timing,
 
-  // Commands granted this cycle, at the PHY next cycle
-  input issued_cmd_t [NUM_PHASES-1:0] i_issued,
+    // Commands granted this cycle, at the PHY next cycle
+    input issued_cmd_t [NUM_PHASES-1:0] i_issued,
 
-  // Bank state and readiness, possibly one cycle old
-  output logic [ NUM_BANKS-1:0]                o_bank_open,
-  output row_t [ NUM_BANKS-1:0]                o_bank_row,
-  output logic [NUM_PHASES-1:0][NUM_BANKS-1:0] o_ready_act,
-  output logic [NUM_PHASES-1:0][NUM_BANKS-1:0] o_ready_pre,
-  output logic [NUM_PHASES-1:0][NUM_BANKS-1:0] o_ready_rd,
-  output logic [NUM_PHASES-1:0][NUM_BANKS-1:0] o_ready_wr,
+    // Bank state and readiness, possibly one cycle old
+    output logic [ NUM_BANKS-1:0]                o_bank_open,
+    output row_t [ NUM_BANKS-1:0]                o_bank_row,
+    output logic [NUM_PHASES-1:0][NUM_BANKS-1:0] o_ready_act,
+    output logic [NUM_PHASES-1:0][NUM_BANKS-1:0] o_ready_pre,
+    output logic [NUM_PHASES-1:0][NUM_BANKS-1:0] o_ready_rd,
+    output logic [NUM_PHASES-1:0][NUM_BANKS-1:0] o_ready_wr,
 
-  // Exact check of the arbiter's candidates against current state
-  input  cmd_e                   i_chk_col_kind,
-  input  bank_t                  i_chk_col_bank,
-  input  cmd_e                   i_chk_row_kind,
-  input  bank_t                  i_chk_row_bank,
-  output logic  [NUM_PHASES-1:0] o_chk_col_ok,
-  output logic  [NUM_PHASES-1:0] o_chk_row_ok
+    // Exact check of the arbiter's candidates against current state
+    input  cmd_e                   i_chk_col_kind,
+    input  bank_t                  i_chk_col_bank,
+    input  cmd_e                   i_chk_row_kind,
+    input  bank_t                  i_chk_row_bank,
+    output logic  [NUM_PHASES-1:0] o_chk_col_ok,
+    output logic  [NUM_PHASES-1:0] o_chk_row_ok
 );
 
   // ===========================================================================
