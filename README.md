@@ -84,17 +84,19 @@ named. They were measured on this release's RTL.
 
 | Target or check | Requirement | Measured | Make target |
 |---|---|---|---|
-| Shares at weights 8/4/2/2, all ports saturated with 64-byte reads, 100,000-cycle windows | each within 5% (read as 0.05 absolute) of 0.500/0.250/0.125/0.125 | window 0: 0.4930/0.2540/0.1264/0.1266, window 1: 0.4963/0.2514/0.1262/0.1261, at 1.44 to 1.46 beats per cycle | `make test-top` (shares_8422) |
-| Read after B of a write to the same block | bounded (600 cycles used as the bound) | 44 cycles alone, 63 under read load (write_then_read); worst 146 under column load and 188 under row-hinted load (write_read_load) | `make test-top` |
-| Miss to a bank held open by a hot page | bounded by the hit cap | worst 173 cycles at HIT_CAP 16 (bound stated in the test: 1281) | `make test-top` (hot_page) |
-| Read waiting behind a write stream | urgent after WR_AGE_CAP | 1040 cycles at WR_AGE_CAP 1024, 216 at 200 | `make test-unit` (col_sched/wr_stream_read) |
+| Shares at weights 8/4/2/2, all ports saturated with 64-byte reads, 100,000-cycle windows | each within 5% of its weight share (read as 5% of 0.500/0.250/0.125/0.125) | window 0: 0.4835/0.2580/0.1292/0.1292 (largest error 3.4% of the weight share), window 1: 0.5013/0.2496/0.1246/0.1246, at 1.54 beats per cycle | `make test-top` (shares_8422) |
+| Four ports streaming 4 KB column reads, two per pseudo-channel, one VBA each | at least 90% of 2 beats per cycle (1.8), a target of the specification | 1.730 beats per cycle (0.865 RD commands per cycle per pseudo-channel); listed as a known failure | `make test-top` (read_stream_bw) |
+| Read latency behind a write stream at the reset WR_AGE_CAP (256) | within 600 cycles (the requirements' figure used as the bound) | worst 349 and 377 cycles (seeds 11 and 12), 0 of 80 reads over 600 | `make test-top` (read_behind_write_stream) |
+| Read after B of a write to the same block | bounded (600 cycles used as the bound) | 44 cycles alone, 96 under read load (write_then_read); worst 185 under column load and 189 under row-hinted load (write_read_load) | `make test-top` |
+| Miss to a bank held open by a hot page | bounded by the hit cap | worst 173 cycles at HIT_CAP 16 (bound stated in the test: 1281), 149 at HIT_CAP 4 | `make test-top` (hot_page) |
+| Write miss behind a stream of read hits | bounded by the write age cap and the hit cap | 258 cycles against the test's bound of 300 | `make test-unit` (col_sched/hot_page_write) |
 | Row streaming utilization, refresh overhead, 600-cycle latency under row streams, training and drift | see requirements | not measured in this release (units not built) | |
-| Top-level tests | all pass | 33 of 33 pass, none listed as known failures | `make test-top` |
-| Unit testbenches | all pass | all pass except col_sched/hot_page_write, a listed known failure | `make test-unit` |
-| Planted faults (31 rows, deliberate test bugs applied to copies) | every one caught | 31 of 31 killed on the first full run | `make mutants-ci` |
-| Murphi ordering models | no error, every cover point reached | admission: 286,998 states in 68 s; column scheduler: 1,986,163 states in 85 s; each counterexample variant fails as expected | `make model` |
-| SymbiYosys proofs | all proved | 5 of 6 pass (addr_map k-induction depth 20, firewall BMC 10, QoS bound BMC 22, column scheduler exactly-once BMC 10, timing with tWTR + tRTP >= tWR k-induction 16); the general timing proof fails on the implied-precharge fault listed below | `make formal` |
-| Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | every unit meets register to register (worst +214 ps, cou_wbuf). Port budgets of half a period are missed by cou_axi_port (in to reg, -16 ps), cou_qos_arb (in to reg -412 ps, reg to out -283 ps) and cou_col_sched (in to reg -197 ps). The full design did not finish synthesis | `make synth` |
+| Top-level tests | all pass | 35 of 36 pass; read_stream_bw is a listed known failure | `make test-top` |
+| Unit testbenches | all pass | 108 of 108 pass | `make test-unit` |
+| Planted faults (31 rows, deliberate test bugs applied to copies) | every one caught | MUT_RESULT | `make mutants-ci` |
+| Murphi ordering models | no error, every cover point reached | admission: 286,998 states in 68 s; column scheduler: 2,020,001 states in 147 s; each counterexample variant fails as expected | `make model` |
+| SymbiYosys proofs | all proved | 7 of 7 pass: addr_map k-induction 20, timing and timing with tWTR + tRTP >= tWR k-induction 16, firewall BMC 10, QoS service bound BMC 20, column scheduler exactly-once BMC 10, read order at the port BMC 14 (its RLAST time bound is not reached at that depth) | `make formal` |
+| Setup timing at 533 MHz, ASAP7 WC, before placement, half-period port budgets | no negative slack | register to register met in every unit (worst +214 ps, cou_wbuf, which was not changed or rerun this release, like cou_rdpath and cou_regs). Port budgets: cou_axi_port +10.3 ps in to reg (met), cou_timing +38 ps reg to out (met), cou_qos_arb -88.3 ps in to reg (request bank bits through the grant into the credit flags), cou_col_sched -68.8 ps in to reg (ready vector to the column offer). The qos_arb figure was taken with a hold budget counter of 8 bits (now 11) and the col_sched figure before the bank-group preference in stage 2. The full design did not finish synthesis | `make synth` |
 
 The details of the proofs are in doc/formal.rst and of the models in
 doc/ordering_model.rst. `make model`, `make formal` and `make synth` run
@@ -112,18 +114,17 @@ weakness found by review, with its reason.
 | Training engine and drift tracker | not built | The maintenance requester is idle; CTRL.train_start, DRIFT_PERIOD and DRIFT_BUDGET are stored only; the PHY control port is driven by PHY_CTL |
 | Row streaming utilization (90%) and refresh overhead (3.7%) | not measured | Needs the row generator and refresh engine |
 | Training and drift accuracy targets | not measured | Needs the training engine and drift tracker |
-| 600-cycle read latency while another port streams rows | not measured | Needs the row generator. The bound sum in doc/architecture.rst is 591 cycles, 9 cycles of margin |
-| Read latency under a write stream | weakness | With the reset WR_AGE_CAP of 1024 a read can wait about 1040 cycles behind a write stream before it becomes urgent; the 600-cycle figure needs WR_AGE_CAP at most about 560 (col_sched/wr_stream_read measures 1040 at 1024 and 216 at 200) |
-| hot_page_write (col_sched unit test) | failing test | A write miss to a bank held open by a stream of read hits waits until the hits stop, past the write age cap, because the hit cap counts only read misses in read mode |
-| Read bandwidth at 8/4/2/2 | weakness | Shares meet the target, but total read bandwidth falls to about 1.45 beats per cycle (of 2), because a port offers a read burst on R once its first beat is back and then stalls beat by beat on the rest |
+| 600-cycle read latency while another port streams rows | not measured, bound above target | Needs the row generator. The bound sum in doc/architecture.rst is 1,488 cycles, because the QoS arbiter may hold a refill for 1024 cycles in all between refills. A 128-cycle budget gives 592 cycles but only a 0.34 share for the weight-8 port at 8/4/2/2 (design review, verification finding 8) |
+| read_stream_bw (top-level test) | failing test, first attempt | 1.730 beats per cycle against the 1.8 target. Each pseudo-channel issues 0.865 RD per cycle; during a row switch of one port's VBA the queue often holds no request of the other port's VBA, because admission fills it with one port at a time |
+| Read bandwidth at 8/4/2/2 | weakness | Shares meet the target at about 1.54 beats per cycle (of 2). The weight-8 port is limited by its 32 outstanding 8-beat bursts at about 330 cycles of latency, and the refill hold keeps the other ports waiting while it catches up |
+| QoS refill hold | weakness | A requester whose queue keeps running empty can hold each refill back for up to 1024 cycles, so other weighted heads can wait that long before the age cap admits them |
+| Hot page with a large hit cap | weakness | The write-miss wait behind read hits grows with HIT_CAP: 352 cycles at HIT_CAP 63 against the 300-cycle bound that col_sched/hot_page_write states for the default of 16 |
 | Core reset between a WR and its data | specification | The write-data launch queue is reset with the core, so such a block holds whatever the PHY drove (specified as undefined) |
-| Implied precharge after RDA or WRA | latent fault | cou_timing ignores the write recovery of an earlier WR when it times the implied precharge (the general timing proof fails on it when tWTR + tRTP < tWR); no RDA or WRA is issued in this release, and the reset values sit at the limit |
-| QoS refill hold | weakness | A requester whose queue empties and refills every few dozen cycles can hold back the refill for long stretches (found by reasoning in the formal bound), so other heads then wait for the age cap |
-| Formal properties as SVA | partly done | The interval reference runs as concurrent SVA in cou_timing and cou_cmd_arb; the checkers for cou_axi_port, cou_qos_arb and cou_col_sched are in dv/formal as bind modules and are not yet run in simulation. The proof that every accepted read returns once in ID order is not written |
-| Timing port budgets | missed, first attempt | cou_axi_port AR/AW decode into the split queue (-16 ps), cou_qos_arb retire credit path (-412 ps) and grant to o_adm (-283 ps), cou_col_sched ready to row offer (-197 ps), all against half-period port budgets before placement |
-| cou_timing PREA and data-bus checks | stricter than needed | PREA waits for every bank's precharge conditions, and a burst must start after the previous one ends; both only cost cycles |
+| Formal proof limits | limit | The read-order proof covers two IDs and two-beat INCR bursts to depth 14, and its time bound K = 18 is not reached. The QoS service-bound assertion counts only with the age cap off, which only unit tests run. A copy of the arbiter with the unbudgeted refill hold was not shown to fail the service-bound proof within 30 minutes |
+| Timing port budgets | missed after two attempts | cou_qos_arb in to reg -88.3 ps (was -412) and cou_col_sched in to reg -68.8 ps (was -197), against half-period port budgets before placement. cou_axi_port (+10.3 ps) and the qos_arb output path (+49.5 ps) now meet theirs |
+| cou_timing write data-bus map | weakness | Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case |
 | Claim timing | weakness | A claim takes effect the cycle after its head is first held, so one admission of the other path can slip in |
 | APB clock | limit | i_pclk must be no faster than i_clk; faster clocks were not tested. Removing any one of the bridge's three stale-acknowledge guards alone is not caught by the tests |
-| Column scheduler size | weakness | About 20,500 flops per instance, half of them in full age matrices |
+| Column scheduler size | weakness | 178,541 cells (23,205 um2) per instance in synthesis; an earlier count found about 20,500 flops, half of them in full age matrices |
+| Column scheduler unit testbench | weakness | Its ready model lags cou_timing by one cycle, so no unit test sees the lost column slots that read_stream_bw found |
 | Synthesis and layout | not run in CI | `make synth` times units only; the full design did not finish synthesis, and `make pnr` is not set up |
-
