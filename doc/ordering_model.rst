@@ -346,13 +346,13 @@ minutes.
      - no error
      - 286,998
      - 942,333
-     - 64 s
+     - 37 s
      - stuck
    * - col_sched.m
      - no error
-     - 1,986,163
-     - 2,408,836
-     - 69 s
+     - 2,020,001
+     - 2,447,192
+     - 15 s
      - off (age bound)
 
 Every cover point of both models is reached. The variants of section 5 are
