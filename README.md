@@ -93,7 +93,7 @@ named. They were measured on this release's RTL.
 | Row streaming utilization, refresh overhead, 600-cycle latency under row streams, training and drift | see requirements | not measured in this release (units not built) | |
 | Top-level tests | all pass | 35 of 36 pass; read_stream_bw is a listed known failure | `make test-top` |
 | Unit testbenches | all pass | 108 of 108 pass | `make test-unit` |
-| Planted faults (31 rows, deliberate test bugs applied to copies) | every one caught | MUT_RESULT | `make mutants-ci` |
+| Planted faults (31 rows, deliberate test bugs applied to copies) | every one caught | 31 of 31 killed | `make mutants-ci` |
 | Murphi ordering models | no error, every cover point reached | admission: 286,998 states in 37 s; column scheduler: 2,020,001 states in 15 s; each counterexample variant fails as expected | `make model` |
 | SymbiYosys proofs | all proved | 7 of 7 pass: addr_map k-induction 20, timing and timing with tWTR + tRTP >= tWR k-induction 16, firewall BMC 10, QoS service bound BMC 20, column scheduler exactly-once BMC 10, read order at the port BMC 14 (its RLAST time bound is not reached at that depth) | `make formal` |
 | Setup timing at 533 MHz, ASAP7 WC, before placement, half-period port budgets | no negative slack | register to register met in every unit (worst +214 ps, cou_wbuf, which was not changed or rerun this release, like cou_rdpath and cou_regs). Port budgets: cou_axi_port +10.3 ps in to reg (met), cou_timing +38 ps reg to out (met), cou_qos_arb -88.3 ps in to reg (request bank bits through the grant into the credit flags), cou_col_sched -68.8 ps in to reg (ready vector to the column offer). The qos_arb figure was taken with a hold budget counter of 8 bits (now 11) and the col_sched figure before the bank-group preference in stage 2. The full design did not finish synthesis | `make synth` |
