@@ -223,6 +223,28 @@ package cou_pkg;
   } issued_cmd_t;
 
   // ===========================================================================
+  // Row path and refresh
+  // ===========================================================================
+  // Row entries per direction per pseudo-channel
+  localparam int ROW_ENTRIES = 4;
+
+  // Four-state VBA model of the row path
+  typedef enum logic [1:0] {
+    VBA_IDLE       = 2'd0,
+    VBA_READING    = 2'd1,
+    VBA_WRITING    = 2'd2,
+    VBA_REFRESHING = 2'd3
+  } vba_state_e;
+
+  // REFPB offered by the refresh engine. A forced batch is at its cap and
+  // goes ahead of every other row-class command.
+  typedef struct packed {
+    logic  valid;
+    logic  forced;
+    bank_t bank;
+  } ref_cmd_t;
+
+  // ===========================================================================
   // Timing table (all values in tCK except rd_lat, in controller cycles)
   // ===========================================================================
   typedef struct packed {

@@ -92,7 +92,6 @@ module cou_qos_arb
   localparam int DEF_W = DEFICIT_W + 2;
   localparam int AGE_CNT_W = AGE_W + 1;
   localparam int ROW_COST = ROW_BEATS;
-  localparam int ROW_ENTRIES = 4;
   localparam int ROW_CNT_W = 3;
   localparam int GAP_W = $clog2(REFILL_HOLD + 1);
   localparam int BUDGET_W = $clog2(REFILL_BUDGET + 1);
