@@ -8,6 +8,8 @@
 `include "test_ext_sched.svh"
 `include "test_ext_reset.svh"
 `include "test_ext_stream.svh"
+`include "cou_tests_row.svh"
+`include "cou_tests_train.svh"
 
 task automatic run_test_ext(cou_env env, string name, output bit found);
   found = 1;
@@ -24,6 +26,9 @@ task automatic run_test_ext(cou_env env, string name, output bit found);
     "write_read_load":          test_ext_write_read_load(env);
     "read_behind_write_stream": test_ext_read_behind_write_stream(env);
     "read_stream_bw":           test_ext_read_stream_bw(env);
-    default:                    found = 0;
+    default: begin
+      run_test_row(env, name, found);
+      if (!found) run_test_train(env, name, found);
+    end
   endcase
 endtask
