@@ -22,6 +22,9 @@ rtl/cou_col_sched_bank.sv
 rtl/cou_col_sched_row.sv
 rtl/cou_col_sched_offer.sv
 rtl/cou_col_sched.sv
+rtl/cou_timing_pkg.sv
+rtl/cou_timing_load.sv
+rtl/cou_timing_ref.sv
 rtl/cou_timing.sv
 rtl/cou_cmd_arb.sv
 rtl/cou_phy_if.sv

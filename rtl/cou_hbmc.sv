@@ -96,120 +96,143 @@ module cou_hbmc
   // ===========================================================================
   // Signals
   // ===========================================================================
+  // Candidates of the command arbiter's exact check
+  localparam int NUM_COL_CHK = 2;
+  localparam int NUM_ROW_CHK = 4;
+
   // Configuration
-  timing_t                                                         timing;
-  qos_cfg_t                                                        qos_cfg;
-  partition_t  [     NUM_PORTS-1:0]                                partition;
-  sched_cfg_t                                                      sched_cfg;
-  logic                                                            ecc_en;
-  logic                                                            refresh_en;
-  logic        [     REF_CAP_W-1:0]                                ref_cap;
-  logic                                                            train_start;
-  logic        [DRIFT_PERIOD_W-1:0]                                drift_period;
-  logic        [DRIFT_BUDGET_W-1:0]                                drift_budget;
+  timing_t                                                           timing;
+  qos_cfg_t                                                          qos_cfg;
+  partition_t  [     NUM_PORTS-1:0]                                  partition;
+  sched_cfg_t                                                        sched_cfg;
+  logic                                                              ecc_en;
+  logic                                                              refresh_en;
+  logic        [     REF_CAP_W-1:0]                                  ref_cap;
+  logic                                                              train_start;
+  logic        [DRIFT_PERIOD_W-1:0]                                  drift_period;
+  logic        [DRIFT_BUDGET_W-1:0]                                  drift_budget;
 
   // Register bridge
-  logic                                                            reg_req;
-  logic                                                            reg_write;
-  logic        [    APB_ADDR_W-1:0]                                reg_addr;
-  logic        [    APB_DATA_W-1:0]                                reg_wdata;
-  logic                                                            reg_ack;
-  logic        [    APB_DATA_W-1:0]                                reg_rdata;
+  logic                                                              reg_req;
+  logic                                                              reg_write;
+  logic        [    APB_ADDR_W-1:0]                                  reg_addr;
+  logic        [    APB_DATA_W-1:0]                                  reg_wdata;
+  logic                                                              reg_ack;
+  logic        [    APB_DATA_W-1:0]                                  reg_rdata;
 
   // Port to arbiter, per port and pseudo-channel
-  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_req_valid;
-  req_t        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_req;
-  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_req_grant;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_req_valid;
+  req_t        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_req;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_req_grant;
 
   // Port to write buffer
-  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_valid;
-  wb_slot_t    [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_slot;
-  axi_data_t   [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_data;
-  axi_strb_t   [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_strb;
-  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_ready;
-  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_free_valid;
-  wb_slot_t    [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_free_slot;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_valid;
+  wb_slot_t    [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_slot;
+  axi_data_t   [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_data;
+  axi_strb_t   [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_strb;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_ready;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_free_valid;
+  wb_slot_t    [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_free_slot;
 
   // Read path to return buffers
-  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_rb_valid;
-  rb_slot_t    [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_rb_slot;
-  axi_data_t   [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_rb_data;
-  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_rb_err;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_rb_valid;
+  rb_slot_t    [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_rb_slot;
+  axi_data_t   [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_rb_data;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_rb_err;
 
   // Port statistics
-  logic        [     NUM_PORTS-1:0]                                stat_rd_beat;
-  logic        [     NUM_PORTS-1:0]                                stat_wr_beat;
-  logic        [     NUM_PORTS-1:0]                                stat_rd_first;
-  logic        [     NUM_PORTS-1:0][     LAT_W-1:0]                stat_rd_lat;
+  logic        [     NUM_PORTS-1:0]                                  stat_rd_beat;
+  logic        [     NUM_PORTS-1:0]                                  stat_wr_beat;
+  logic        [     NUM_PORTS-1:0]                                  stat_rd_first;
+  logic        [     NUM_PORTS-1:0][      LAT_W-1:0]                 stat_rd_lat;
 
   // Per pseudo-channel back end
-  logic        [        NUM_PC-1:0][  NUM_REQS-1:0]                arb_req_valid;
-  req_t        [        NUM_PC-1:0][  NUM_REQS-1:0]                arb_req;
-  logic        [        NUM_PC-1:0][  NUM_REQS-1:0]                arb_req_grant;
-  logic        [        NUM_PC-1:0]                                adm_valid;
-  adm_t        [        NUM_PC-1:0]                                adm;
-  logic        [        NUM_PC-1:0]                                rd_retire_valid;
-  req_id_t     [        NUM_PC-1:0]                                rd_retire_src;
-  logic        [        NUM_PC-1:0]                                wr_retire_valid;
-  req_id_t     [        NUM_PC-1:0]                                wr_retire_src;
-  logic        [        NUM_PC-1:0][ NUM_BANKS-1:0]                col_pending;
+  logic        [        NUM_PC-1:0][   NUM_REQS-1:0]                 arb_req_valid;
+  req_t        [        NUM_PC-1:0][   NUM_REQS-1:0]                 arb_req;
+  logic        [        NUM_PC-1:0][   NUM_REQS-1:0]                 arb_req_grant;
+  logic        [        NUM_PC-1:0]                                  adm_valid;
+  adm_t        [        NUM_PC-1:0]                                  adm;
+  logic        [        NUM_PC-1:0]                                  rd_retire_valid;
+  req_id_t     [        NUM_PC-1:0]                                  rd_retire_src;
+  logic        [        NUM_PC-1:0]                                  wr_retire_valid;
+  req_id_t     [        NUM_PC-1:0]                                  wr_retire_src;
+  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 col_pending;
 
-  logic        [        NUM_PC-1:0][ NUM_BANKS-1:0]                bank_open;
-  row_t        [        NUM_PC-1:0][ NUM_BANKS-1:0]                bank_row;
-  logic        [        NUM_PC-1:0][NUM_PHASES-1:0][NUM_BANKS-1:0] ready_act;
-  logic        [        NUM_PC-1:0][NUM_PHASES-1:0][NUM_BANKS-1:0] ready_pre;
-  logic        [        NUM_PC-1:0][NUM_PHASES-1:0][NUM_BANKS-1:0] ready_rd;
-  logic        [        NUM_PC-1:0][NUM_PHASES-1:0][NUM_BANKS-1:0] ready_wr;
+  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 bank_open;
+  row_t        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 bank_row;
+  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0][ NUM_BANKS-1:0] ready_act;
+  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0][ NUM_BANKS-1:0] ready_pre;
+  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0][ NUM_BANKS-1:0] ready_rd;
+  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0][ NUM_BANKS-1:0] ready_wr;
 
-  col_cmd_t    [        NUM_PC-1:0]                                col_cmd;
-  logic        [        NUM_PC-1:0]                                col_grant;
-  row_cmd_t    [        NUM_PC-1:0]                                col_row_cmd;
-  logic        [        NUM_PC-1:0]                                col_row_grant;
+  col_cmd_t    [        NUM_PC-1:0]                                  col_cmd;
+  logic        [        NUM_PC-1:0]                                  col_grant;
+  row_cmd_t    [        NUM_PC-1:0]                                  col_row_cmd;
+  logic        [        NUM_PC-1:0]                                  col_row_grant;
 
-  cmd_e        [        NUM_PC-1:0]                                chk_col_kind;
-  bank_t       [        NUM_PC-1:0]                                chk_col_bank;
-  cmd_e        [        NUM_PC-1:0]                                chk_row_kind;
-  bank_t       [        NUM_PC-1:0]                                chk_row_bank;
-  logic        [        NUM_PC-1:0][NUM_PHASES-1:0]                chk_col_ok;
-  logic        [        NUM_PC-1:0][NUM_PHASES-1:0]                chk_row_ok;
+  cmd_e        [        NUM_PC-1:0][NUM_COL_CHK-1:0]                 chk_col_kind;
+  bank_t       [        NUM_PC-1:0][NUM_COL_CHK-1:0]                 chk_col_bank;
+  logic        [        NUM_PC-1:0][NUM_COL_CHK-1:0]                 chk_col_row_path;
+  cmd_e        [        NUM_PC-1:0][NUM_ROW_CHK-1:0]                 chk_row_kind;
+  bank_t       [        NUM_PC-1:0][NUM_ROW_CHK-1:0]                 chk_row_bank;
+  logic        [        NUM_PC-1:0][NUM_ROW_CHK-1:0]                 chk_row_row_path;
+  logic        [        NUM_PC-1:0][NUM_COL_CHK-1:0][NUM_PHASES-1:0] chk_col_ok;
+  logic        [        NUM_PC-1:0][NUM_ROW_CHK-1:0][NUM_PHASES-1:0] chk_row_ok;
 
-  issued_cmd_t [        NUM_PC-1:0][NUM_PHASES-1:0]                issued;
-  logic        [        NUM_PC-1:0]                                rd_issue_valid;
-  rtag_t       [        NUM_PC-1:0]                                rd_issue_tag;
-  logic        [        NUM_PC-1:0]                                wr_issue_valid;
-  logic        [        NUM_PC-1:0]                                wr_issue_phase;
-  wtag_t       [        NUM_PC-1:0]                                wr_issue_tag;
-  logic        [        NUM_PC-1:0]                                pc_ready;
+  issued_cmd_t [        NUM_PC-1:0][ NUM_PHASES-1:0]                 issued;
+  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0]                 issued_row_path;
+  logic        [        NUM_PC-1:0]                                  recovered;
+  logic        [        NUM_PC-1:0]                                  rd_inflight;
+  logic        [        NUM_PC-1:0]                                  wr_inflight;
+  logic        [        NUM_PC-1:0]                                  rd_issue_valid;
+  rtag_t       [        NUM_PC-1:0]                                  rd_issue_tag;
+  logic        [        NUM_PC-1:0]                                  wr_issue_valid;
+  logic        [        NUM_PC-1:0]                                  wr_issue_phase;
+  wtag_t       [        NUM_PC-1:0]                                  wr_issue_tag;
+  logic        [        NUM_PC-1:0]                                  pc_ready;
 
-  logic        [        NUM_PC-1:0][  NUM_REQS-1:0]                wb_wr_valid;
-  wb_slot_t    [        NUM_PC-1:0][  NUM_REQS-1:0]                wb_wr_slot;
-  axi_data_t   [        NUM_PC-1:0][  NUM_REQS-1:0]                wb_wr_data;
-  axi_strb_t   [        NUM_PC-1:0][  NUM_REQS-1:0]                wb_wr_strb;
-  logic        [        NUM_PC-1:0][  NUM_REQS-1:0]                wb_wr_ready;
-  logic        [        NUM_PC-1:0]                                wb_free_valid;
-  wb_slot_t    [        NUM_PC-1:0]                                wb_free_slot;
-  logic        [        NUM_PC-1:0]                                wdata_valid;
-  logic        [        NUM_PC-1:0]                                wdata_phase;
-  phy_data_t   [        NUM_PC-1:0]                                wdata;
-  word_mask_t  [        NUM_PC-1:0]                                wmask;
+  logic        [        NUM_PC-1:0][   NUM_REQS-1:0]                 wb_wr_valid;
+  wb_slot_t    [        NUM_PC-1:0][   NUM_REQS-1:0]                 wb_wr_slot;
+  axi_data_t   [        NUM_PC-1:0][   NUM_REQS-1:0]                 wb_wr_data;
+  axi_strb_t   [        NUM_PC-1:0][   NUM_REQS-1:0]                 wb_wr_strb;
+  logic        [        NUM_PC-1:0][   NUM_REQS-1:0]                 wb_wr_ready;
+  logic        [        NUM_PC-1:0]                                  wb_free_valid;
+  wb_slot_t    [        NUM_PC-1:0]                                  wb_free_slot;
+  logic        [        NUM_PC-1:0]                                  wdata_valid;
+  logic        [        NUM_PC-1:0]                                  wdata_phase;
+  phy_data_t   [        NUM_PC-1:0]                                  wdata;
+  word_mask_t  [        NUM_PC-1:0]                                  wmask;
 
-  logic        [        NUM_PC-1:0]                                rb_valid;
-  req_id_t     [        NUM_PC-1:0]                                rb_port;
-  rb_slot_t    [        NUM_PC-1:0]                                rb_slot;
-  axi_data_t   [        NUM_PC-1:0]                                rb_data;
-  logic        [        NUM_PC-1:0]                                rb_err;
-  logic        [        NUM_PC-1:0]                                rmw_valid;
-  rmw_idx_t    [        NUM_PC-1:0]                                rmw_idx;
-  axi_data_t   [        NUM_PC-1:0]                                rmw_data;
-  word_mask_t  [        NUM_PC-1:0]                                rmw_bad;
-  logic        [        NUM_PC-1:0]                                maint_valid;
-  phy_data_t   [        NUM_PC-1:0]                                maint_data;
-  ecc_event_t  [        NUM_PC-1:0]                                ecc_event;
-  logic        [        NUM_PC-1:0][           3:0]                ecc_corr_inc;
-  logic        [        NUM_PC-1:0][           3:0]                ecc_uncorr_inc;
-  logic        [        NUM_PC-1:0]                                gate_error;
+  logic        [        NUM_PC-1:0]                                  rb_valid;
+  req_id_t     [        NUM_PC-1:0]                                  rb_port;
+  rb_slot_t    [        NUM_PC-1:0]                                  rb_slot;
+  axi_data_t   [        NUM_PC-1:0]                                  rb_data;
+  logic        [        NUM_PC-1:0]                                  rb_err;
+  logic        [        NUM_PC-1:0]                                  rmw_valid;
+  rmw_idx_t    [        NUM_PC-1:0]                                  rmw_idx;
+  axi_data_t   [        NUM_PC-1:0]                                  rmw_data;
+  word_mask_t  [        NUM_PC-1:0]                                  rmw_bad;
+  logic        [        NUM_PC-1:0]                                  maint_valid;
+  phy_data_t   [        NUM_PC-1:0]                                  maint_data;
+  ecc_event_t  [        NUM_PC-1:0]                                  ecc_event;
+  logic        [        NUM_PC-1:0][            3:0]                 ecc_corr_inc;
+  logic        [        NUM_PC-1:0][            3:0]                 ecc_uncorr_inc;
+  logic        [        NUM_PC-1:0]                                  gate_error;
 
-  logic                                                            ready;
+  // Row generator, refresh engine and training offers per pseudo-channel
+  row_cmd_t    [        NUM_PC-1:0]                                  rg_act_cmd;
+  logic        [        NUM_PC-1:0]                                  rg_act_grant;
+  col_cmd_t    [        NUM_PC-1:0]                                  rg_col_cmd;
+  logic        [        NUM_PC-1:0]                                  rg_col_grant;
+  logic        [        NUM_PC-1:0]                                  rg_col_first;
+  logic        [        NUM_PC-1:0]                                  rg_seq_active;
+  ref_cmd_t    [        NUM_PC-1:0]                                  ref_cmd;
+  logic        [        NUM_PC-1:0]                                  ref_grant;
+  row_cmd_t    [        NUM_PC-1:0]                                  mrs_cmd;
+  logic        [        NUM_PC-1:0]                                  mrs_grant;
+  logic        [        NUM_PC-1:0]                                  swept;
+
+  logic                                                              ready;
 
   // ===========================================================================
   // APB bridge and registers
@@ -380,6 +403,16 @@ module cou_hbmc
   // Pseudo-channel back ends
   // ===========================================================================
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_pc
+    // The row generator, refresh engine and training engine are not in this
+    // build, so their offers stay idle and recovery needs no refresh sweep.
+    assign rg_act_cmd[pc]    = '0;
+    assign rg_col_cmd[pc]    = '0;
+    assign rg_col_first[pc]  = 1'b0;
+    assign rg_seq_active[pc] = 1'b0;
+    assign ref_cmd[pc]       = '0;
+    assign mrs_cmd[pc]       = '0;
+    assign swept[pc]         = 1'b1;
+
     // Admission
     cou_qos_arb u_qos_arb (
         .i_clk             (i_clk),
@@ -430,46 +463,70 @@ module cou_hbmc
     );
 
     // Bank state and intervals
-    cou_timing u_timing (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_timing      (timing),
-        .i_issued      (issued[pc]),
-        .o_bank_open   (bank_open[pc]),
-        .o_bank_row    (bank_row[pc]),
-        .o_ready_act   (ready_act[pc]),
-        .o_ready_pre   (ready_pre[pc]),
-        .o_ready_rd    (ready_rd[pc]),
-        .o_ready_wr    (ready_wr[pc]),
-        .i_chk_col_kind(chk_col_kind[pc]),
-        .i_chk_col_bank(chk_col_bank[pc]),
-        .i_chk_row_kind(chk_row_kind[pc]),
-        .i_chk_row_bank(chk_row_bank[pc]),
-        .o_chk_col_ok  (chk_col_ok[pc]),
-        .o_chk_row_ok  (chk_row_ok[pc])
+    cou_timing #(
+        .NUM_COL_CHK(NUM_COL_CHK),
+        .NUM_ROW_CHK(NUM_ROW_CHK)
+    ) u_timing (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_timing          (timing),
+        .i_issued          (issued[pc]),
+        .i_issued_row_path (issued_row_path[pc]),
+        .o_bank_open       (bank_open[pc]),
+        .o_bank_row        (bank_row[pc]),
+        .o_ready_act       (ready_act[pc]),
+        .o_ready_pre       (ready_pre[pc]),
+        .o_ready_rd        (ready_rd[pc]),
+        .o_ready_wr        (ready_wr[pc]),
+        .i_chk_col_kind    (chk_col_kind[pc]),
+        .i_chk_col_bank    (chk_col_bank[pc]),
+        .i_chk_col_row_path(chk_col_row_path[pc]),
+        .i_chk_row_kind    (chk_row_kind[pc]),
+        .i_chk_row_bank    (chk_row_bank[pc]),
+        .i_chk_row_row_path(chk_row_row_path[pc]),
+        .o_chk_col_ok      (chk_col_ok[pc]),
+        .o_chk_row_ok      (chk_row_ok[pc])
     );
 
     // Command arbiter
-    cou_cmd_arb u_cmd_arb (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_col_cmd       (col_cmd[pc]),
-        .o_col_grant     (col_grant[pc]),
-        .i_row_cmd       (col_row_cmd[pc]),
-        .o_row_grant     (col_row_grant[pc]),
-        .o_chk_col_kind  (chk_col_kind[pc]),
-        .o_chk_col_bank  (chk_col_bank[pc]),
-        .o_chk_row_kind  (chk_row_kind[pc]),
-        .o_chk_row_bank  (chk_row_bank[pc]),
-        .i_chk_col_ok    (chk_col_ok[pc]),
-        .i_chk_row_ok    (chk_row_ok[pc]),
-        .o_issued        (issued[pc]),
-        .o_rd_issue_valid(rd_issue_valid[pc]),
-        .o_rd_issue_tag  (rd_issue_tag[pc]),
-        .o_wr_issue_valid(wr_issue_valid[pc]),
-        .o_wr_issue_phase(wr_issue_phase[pc]),
-        .o_wr_issue_tag  (wr_issue_tag[pc]),
-        .o_ready         (pc_ready[pc])
+    cou_cmd_arb #(
+        .NUM_COL_CHK(NUM_COL_CHK),
+        .NUM_ROW_CHK(NUM_ROW_CHK)
+    ) u_cmd_arb (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_col_cmd         (col_cmd[pc]),
+        .o_col_grant       (col_grant[pc]),
+        .i_row_cmd         (col_row_cmd[pc]),
+        .o_row_grant       (col_row_grant[pc]),
+        .i_rg_act_cmd      (rg_act_cmd[pc]),
+        .o_rg_act_grant    (rg_act_grant[pc]),
+        .i_rg_col_cmd      (rg_col_cmd[pc]),
+        .o_rg_col_grant    (rg_col_grant[pc]),
+        .i_rg_col_first    (rg_col_first[pc]),
+        .i_rg_seq_active   (rg_seq_active[pc]),
+        .i_ref_cmd         (ref_cmd[pc]),
+        .o_ref_grant       (ref_grant[pc]),
+        .i_mrs_cmd         (mrs_cmd[pc]),
+        .o_mrs_grant       (mrs_grant[pc]),
+        .o_chk_col_kind    (chk_col_kind[pc]),
+        .o_chk_col_bank    (chk_col_bank[pc]),
+        .o_chk_col_row_path(chk_col_row_path[pc]),
+        .o_chk_row_kind    (chk_row_kind[pc]),
+        .o_chk_row_bank    (chk_row_bank[pc]),
+        .o_chk_row_row_path(chk_row_row_path[pc]),
+        .i_chk_col_ok      (chk_col_ok[pc]),
+        .i_chk_row_ok      (chk_row_ok[pc]),
+        .o_issued          (issued[pc]),
+        .o_issued_row_path (issued_row_path[pc]),
+        .o_rd_issue_valid  (rd_issue_valid[pc]),
+        .o_rd_issue_tag    (rd_issue_tag[pc]),
+        .o_wr_issue_valid  (wr_issue_valid[pc]),
+        .o_wr_issue_phase  (wr_issue_phase[pc]),
+        .o_wr_issue_tag    (wr_issue_tag[pc]),
+        .o_recovered       (recovered[pc]),
+        .i_swept           (swept[pc]),
+        .o_ready           (pc_ready[pc])
     );
 
     // Write buffer
@@ -495,7 +552,8 @@ module cou_hbmc
         .o_wdata         (wdata[pc]),
         .o_wmask         (wmask[pc]),
         .o_free_valid    (wb_free_valid[pc]),
-        .o_free_slot     (wb_free_slot[pc])
+        .o_free_slot     (wb_free_slot[pc]),
+        .o_wr_inflight   (wr_inflight[pc])
     );
 
     // Read path
@@ -524,7 +582,8 @@ module cou_hbmc
         .o_ecc_event      (ecc_event[pc]),
         .o_ecc_corr_inc   (ecc_corr_inc[pc]),
         .o_ecc_uncorr_inc (ecc_uncorr_inc[pc]),
-        .o_gate_error     (gate_error[pc])
+        .o_gate_error     (gate_error[pc]),
+        .o_rd_inflight    (rd_inflight[pc])
     );
 
     // PHY interface

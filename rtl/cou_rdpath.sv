@@ -41,7 +41,10 @@ module cou_rdpath
     output ecc_event_t       o_ecc_event,
     output logic       [3:0] o_ecc_corr_inc,
     output logic       [3:0] o_ecc_uncorr_inc,
-    output logic             o_gate_error
+    output logic             o_gate_error,
+
+    // A granted read has not been captured yet
+    output logic o_rd_inflight
 );
 
   // The tag queue holds one read a cycle for the largest RD_LAT plus the gate
@@ -144,6 +147,7 @@ module cou_rdpath
   );
 
   assign head_valid  = (tag_count_r != '0);
+  assign o_rd_inflight = push_valid_r || head_valid;
   assign head_age    = now_r - stamp_r[tag_head_r];
   assign latency_met = (age_t'(head_age) >= age_t'(i_rd_lat));
   assign gate_due    = (age_t'(head_age) >= age_t'(i_rd_lat) + age_t'(GATE_SLACK));
@@ -445,6 +449,10 @@ module cou_rdpath
   a_tag_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     push_valid_r |-> (tag_count_r < tag_count_t'(TAG_DEPTH)) || release_burst);
+  a_inflight_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_issue_valid |=> o_rd_inflight);
+  a_inflight_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_burst |-> o_rd_inflight);
   a_tag_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) release_burst |-> tag_count_r != '0);
 

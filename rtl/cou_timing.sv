@@ -4,13 +4,22 @@
 
 module cou_timing
   import cou_pkg::*;
-(
+  import cou_timing_pkg::*;
+#(
+    parameter int NUM_COL_CHK = 2,
+    parameter int NUM_ROW_CHK = 4,
+
+    // Assert that no offer reaches a bank owned by the other path. Off in a
+    // unit testbench that proposes every bank to both paths.
+    parameter bit OFFER_CHECK = 1'b1
+) (
     input logic    i_clk,
     input logic    i_rst_n,
     input timing_t i_timing,
 
-    // Commands granted this cycle, at the PHY next cycle
+    // Commands granted this cycle, at the PHY next cycle, and their path
     input issued_cmd_t [NUM_PHASES-1:0] i_issued,
+    input logic        [NUM_PHASES-1:0] i_issued_row_path,
 
     // Bank state and readiness, possibly one cycle old
     output logic [ NUM_BANKS-1:0]                o_bank_open,
@@ -21,119 +30,30 @@ module cou_timing
     output logic [NUM_PHASES-1:0][NUM_BANKS-1:0] o_ready_wr,
 
     // Exact check of the arbiter's candidates against current state
-    input  cmd_e                   i_chk_col_kind,
-    input  bank_t                  i_chk_col_bank,
-    input  cmd_e                   i_chk_row_kind,
-    input  bank_t                  i_chk_row_bank,
-    output logic  [NUM_PHASES-1:0] o_chk_col_ok,
-    output logic  [NUM_PHASES-1:0] o_chk_row_ok
+    input  cmd_e  [NUM_COL_CHK-1:0]                 i_chk_col_kind,
+    input  bank_t [NUM_COL_CHK-1:0]                 i_chk_col_bank,
+    input  logic  [NUM_COL_CHK-1:0]                 i_chk_col_row_path,
+    input  cmd_e  [NUM_ROW_CHK-1:0]                 i_chk_row_kind,
+    input  bank_t [NUM_ROW_CHK-1:0]                 i_chk_row_bank,
+    input  logic  [NUM_ROW_CHK-1:0]                 i_chk_row_row_path,
+    output logic  [NUM_COL_CHK-1:0][NUM_PHASES-1:0] o_chk_col_ok,
+    output logic  [NUM_ROW_CHK-1:0][NUM_PHASES-1:0] o_chk_row_ok
 );
-
-  // ===========================================================================
-  // Widths, states and helpers
-  // ===========================================================================
-  // Every wait counter holds the tCK still to run from phase 0 of the current
-  // grant cycle. A command in phase p passes a counter when it is at most p,
-  // and the same counter at most p + 2 means phase p of the next cycle.
-  localparam int CYCLE_TCK = NUM_PHASES;
-  localparam int NUM_SLACK = 2 * NUM_PHASES;
-  localparam int FAW_ACTS = 4;
-  localparam int WAIT_W = SHORT_T_W + 2;
-  localparam int SUM_W = TIMING_W + 1;
-  localparam int SHORT_MAX = (1 << SHORT_T_W) - 1;
-  localparam int WAIT_MAX = 3 * SHORT_MAX + 1;
-  localparam int BUS_MAX = SHORT_MAX + 1;
-
-  // Write slots blocked by earlier read bursts, in tCK from phase 0 of the
-  // next cycle. 128 covers RL - WL for every RL that RD_LAT can cover, and a
-  // read whose window lies beyond it blocks writes until its burst ends.
-  localparam int BUS_WINDOW = 128;
-
-  typedef logic [SHORT_T_W-1:0] short_wait_t;
-  typedef logic [WAIT_W-1:0] wait_t;
-  typedef logic [SUM_W-1:0] sum_t;
-  typedef logic [BUS_WINDOW-1:0] bus_window_t;
-
-  typedef enum logic [1:0] {
-    BANK_CLOSED  = 2'd0,
-    BANK_OPEN    = 2'd1,
-    BANK_REFRESH = 2'd2
-  } bank_state_e;
-
-  // Counter loads for a command in one phase, each already reduced by the
-  // cycle that passes before the counter is next read
-  typedef struct packed {
-    wait_t       act_act;
-    wait_t       pre_act;
-    short_wait_t act_pre;
-    short_wait_t act_rd;
-    short_wait_t act_wr;
-    short_wait_t rrd_other;
-    short_wait_t rrd_group;
-    short_wait_t faw;
-    short_wait_t ref_ref;
-    tck_t        ref_bank;
-  } row_load_t;
-
-  typedef struct packed {
-    wait_t       rda_act;
-    wait_t       wra_act;
-    wait_t       rd_pre;
-    wait_t       wr_pre;
-    short_wait_t ccd_other;
-    short_wait_t ccd_group;
-    short_wait_t rd_wr;
-    wait_t       wr_rd;
-    wait_t       rd_bus_wr;
-    wait_t       wr_bus_rd;
-    wait_t       same_bus;
-  } col_load_t;
-
-  function automatic sum_t larger(sum_t first, sum_t second);
-    return (first > second) ? first : second;
-  endfunction
-
-  // Load for an interval starting in the given phase: interval + phase - 2,
-  // saturating at zero
-  function automatic sum_t phase_load(sum_t interval, logic phase);
-    sum_t offset;
-    offset = interval + sum_t'(phase);
-    return (offset > sum_t'(CYCLE_TCK)) ? offset - sum_t'(CYCLE_TCK) : '0;
-  endfunction
-
-  // Load for the data-bus gap between bursts of different latency,
-  // first_lat + 2 - second_lat + phase - 2, saturating at zero
-  function automatic sum_t bus_load(short_tck_t first_lat, short_tck_t second_lat, logic phase);
-    sum_t ahead;
-    ahead = sum_t'(first_lat) + sum_t'(phase);
-    return (ahead > sum_t'(second_lat)) ? ahead - sum_t'(second_lat) : '0;
-  endfunction
-
-  // One cycle of draining, then the larger of that and a new load
-  function automatic tck_t wait_next(tck_t value, logic load, tck_t interval);
-    tck_t drained;
-    drained = (value > tck_t'(CYCLE_TCK)) ? value - tck_t'(CYCLE_TCK) : '0;
-    return (load && (interval > drained)) ? interval : drained;
-  endfunction
-
-  function automatic logic wait_done(tck_t value, logic [1:0] slack);
-    return value <= tck_t'(slack);
-  endfunction
 
   // ===========================================================================
   // Signals
   // ===========================================================================
   // Load tables
   row_load_t   [NUM_PHASES-1:0]                row_load_r;
-  row_load_t   [NUM_PHASES-1:0]                row_load_nxt;
   col_load_t   [NUM_PHASES-1:0]                col_load_r;
-  col_load_t   [NUM_PHASES-1:0]                col_load_nxt;
 
   // Per bank
   bank_state_e [ NUM_BANKS-1:0]                state_r;
   bank_state_e [ NUM_BANKS-1:0]                state_nxt;
   row_t        [ NUM_BANKS-1:0]                row_r;
   row_t        [ NUM_BANKS-1:0]                row_nxt;
+  logic        [ NUM_BANKS-1:0]                owner_row_r;
+  logic        [ NUM_BANKS-1:0]                owner_row_nxt;
   wait_t       [ NUM_BANKS-1:0]                act_wait_r;
   wait_t       [ NUM_BANKS-1:0]                act_wait_nxt;
   wait_t       [ NUM_BANKS-1:0]                pre_wait_r;
@@ -173,6 +93,7 @@ module cou_timing
   // Issued commands
   logic                                        row_valid;
   logic                                        row_phase;
+  logic                                        row_path;
   cmd_e                                        row_kind;
   bank_t                                       row_bank;
   row_t                                        row_addr;
@@ -222,66 +143,12 @@ module cou_timing
   // ===========================================================================
   // Load table
   // ===========================================================================
-  // The sums are registered, so a timing write reaches the counters one
-  // cycle later. Software changes timings only while no traffic runs.
-  always_comb begin
-    sum_t write_recovery;
-    sum_t write_to_read;
-    sum_t act_to_act;
-    sum_t rda_to_act;
-    sum_t wra_to_act;
-    sum_t rrd_group;
-    sum_t ccd_group;
-
-    write_recovery = sum_t'(i_timing.wl) + sum_t'(2) + sum_t'(i_timing.t_wr);
-    write_to_read  = sum_t'(i_timing.wl) + sum_t'(2) + sum_t'(i_timing.t_wtr);
-    act_to_act     = larger(sum_t'(i_timing.t_rc), sum_t'(i_timing.t_ras) + sum_t'(i_timing.t_rp));
-    rda_to_act     = sum_t'(i_timing.t_rtp) + sum_t'(i_timing.t_rp);
-    wra_to_act     = write_recovery + sum_t'(i_timing.t_rp);
-    rrd_group      = larger(sum_t'(i_timing.t_rrds), sum_t'(i_timing.t_rrdl));
-    ccd_group      = larger(sum_t'(i_timing.t_ccds), sum_t'(i_timing.t_ccdl));
-
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      // Row-class commands
-      row_load_nxt[p].act_act   = wait_t'(phase_load(act_to_act, 1'(p)));
-      row_load_nxt[p].pre_act   = wait_t'(phase_load(sum_t'(i_timing.t_rp), 1'(p)));
-      row_load_nxt[p].act_pre   = short_wait_t'(phase_load(sum_t'(i_timing.t_ras), 1'(p)));
-      row_load_nxt[p].act_rd    = short_wait_t'(phase_load(sum_t'(i_timing.t_rcdrd), 1'(p)));
-      row_load_nxt[p].act_wr    = short_wait_t'(phase_load(sum_t'(i_timing.t_rcdwr), 1'(p)));
-      row_load_nxt[p].rrd_other = short_wait_t'(phase_load(sum_t'(i_timing.t_rrds), 1'(p)));
-      row_load_nxt[p].rrd_group = short_wait_t'(phase_load(rrd_group, 1'(p)));
-      row_load_nxt[p].faw       = short_wait_t'(phase_load(sum_t'(i_timing.t_faw), 1'(p)));
-      row_load_nxt[p].ref_ref   = short_wait_t'(phase_load(sum_t'(i_timing.t_rrefd), 1'(p)));
-      row_load_nxt[p].ref_bank  = tck_t'(phase_load(sum_t'(i_timing.t_rfcpb), 1'(p)));
-
-      // Column commands
-      col_load_nxt[p].rda_act   = wait_t'(phase_load(rda_to_act, 1'(p)));
-      col_load_nxt[p].wra_act   = wait_t'(phase_load(wra_to_act, 1'(p)));
-      col_load_nxt[p].rd_pre    = wait_t'(phase_load(sum_t'(i_timing.t_rtp), 1'(p)));
-      col_load_nxt[p].wr_pre    = wait_t'(phase_load(write_recovery, 1'(p)));
-      col_load_nxt[p].ccd_other = short_wait_t'(phase_load(sum_t'(i_timing.t_ccds), 1'(p)));
-      col_load_nxt[p].ccd_group = short_wait_t'(phase_load(ccd_group, 1'(p)));
-      col_load_nxt[p].rd_wr     = short_wait_t'(phase_load(sum_t'(i_timing.t_rtw), 1'(p)));
-      col_load_nxt[p].wr_rd     = wait_t'(phase_load(write_to_read, 1'(p)));
-
-      // Data bus
-      col_load_nxt[p].rd_bus_wr = wait_t'(bus_load(i_timing.rl, i_timing.wl, 1'(p)));
-      col_load_nxt[p].wr_bus_rd = wait_t'(bus_load(i_timing.wl, i_timing.rl, 1'(p)));
-      col_load_nxt[p].same_bus  = wait_t'(p);
-    end
-  end
-
-  // Row-sequence spacing, refresh interval and read latency belong to the
-  // row generator, refresh engine and read path.
-  logic unused_timing;
-  assign unused_timing = ^{i_timing.t_r2rs, i_timing.t_w2ws, i_timing.t_refipb, i_timing.rd_lat};
-
-  // The table follows the timing registers in reset too, so it holds the
-  // reset defaults from the first cycle after any reset.
-  always_ff @(posedge i_clk) begin
-    row_load_r <= row_load_nxt;
-    col_load_r <= col_load_nxt;
-  end
+  cou_timing_load u_load (
+      .i_clk     (i_clk),
+      .i_timing  (i_timing),
+      .o_row_load(row_load_r),
+      .o_col_load(col_load_r)
+  );
 
   // ===========================================================================
   // Issued command decode
@@ -292,6 +159,7 @@ module cou_timing
     row_kind  = CMD_NOP;
     row_bank  = '0;
     row_addr  = '0;
+    row_path  = 1'b0;
     col_valid = 1'b0;
     col_phase = 1'b0;
     col_kind  = CMD_NOP;
@@ -304,6 +172,7 @@ module cou_timing
         row_kind  = i_issued[p].kind;
         row_bank  = i_issued[p].bank;
         row_addr  = i_issued[p].row;
+        row_path  = i_issued_row_path[p];
       end
       if (i_issued[p].valid && is_col_kind(i_issued[p].kind)) begin
         col_valid = 1'b1;
@@ -393,11 +262,13 @@ module cou_timing
   // Bank state
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      state_nxt[b] = state_r[b];
-      row_nxt[b]   = row_r[b];
+      state_nxt[b]     = state_r[b];
+      row_nxt[b]       = row_r[b];
+      owner_row_nxt[b] = owner_row_r[b];
       if (act_hit[b]) begin
-        state_nxt[b] = BANK_OPEN;
-        row_nxt[b]   = row_addr;
+        state_nxt[b]     = BANK_OPEN;
+        row_nxt[b]       = row_addr;
+        owner_row_nxt[b] = row_path;
       end else if (pre_hit[b] || prea_hit || auto_pre[b]) begin
         state_nxt[b] = BANK_CLOSED;
       end else if (ref_hit[b] || (state_r[b] == BANK_REFRESH)) begin
@@ -509,6 +380,7 @@ module cou_timing
     if (!i_rst_n) begin
       state_r        <= {NUM_BANKS{BANK_CLOSED}};
       row_r          <= '0;
+      owner_row_r    <= '0;
       act_wait_r     <= '0;
       pre_wait_r     <= '0;
       implied_wait_r <= '0;
@@ -528,6 +400,7 @@ module cou_timing
     end else begin
       state_r        <= state_nxt;
       row_r          <= row_nxt;
+      owner_row_r    <= owner_row_nxt;
       act_wait_r     <= act_wait_nxt;
       pre_wait_r     <= pre_wait_nxt;
       implied_wait_r <= implied_wait_nxt;
@@ -593,22 +466,33 @@ module cou_timing
   // ===========================================================================
   // Exact check
   // ===========================================================================
+  // A column command or PRE passes only from the path that opened the bank
   always_comb begin
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      unique case (i_chk_col_kind)
-        CMD_RD, CMD_RDA: o_chk_col_ok[p] = rd_ok[p][i_chk_col_bank];
-        CMD_WR, CMD_WRA: o_chk_col_ok[p] = wr_ok[p][i_chk_col_bank];
-        default:         o_chk_col_ok[p] = 1'b0;
-      endcase
+    for (int c = 0; c < NUM_COL_CHK; c++) begin
+      logic owner_ok;
+      owner_ok = (owner_row_r[i_chk_col_bank[c]] == i_chk_col_row_path[c]);
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        unique case (i_chk_col_kind[c])
+          CMD_RD, CMD_RDA: o_chk_col_ok[c][p] = rd_ok[p][i_chk_col_bank[c]] && owner_ok;
+          CMD_WR, CMD_WRA: o_chk_col_ok[c][p] = wr_ok[p][i_chk_col_bank[c]] && owner_ok;
+          default:         o_chk_col_ok[c][p] = 1'b0;
+        endcase
+      end
+    end
 
-      unique case (i_chk_row_kind)
-        CMD_ACT:   o_chk_row_ok[p] = act_ok[p][i_chk_row_bank];
-        CMD_PRE:   o_chk_row_ok[p] = pre_ok[p][i_chk_row_bank];
-        CMD_PREA:  o_chk_row_ok[p] = prea_ok[p];
-        CMD_REFPB: o_chk_row_ok[p] = ref_ok[p][i_chk_row_bank];
-        CMD_MRS:   o_chk_row_ok[p] = mrs_ok[p];
-        default:   o_chk_row_ok[p] = 1'b0;
-      endcase
+    for (int c = 0; c < NUM_ROW_CHK; c++) begin
+      logic owner_ok;
+      owner_ok = (owner_row_r[i_chk_row_bank[c]] == i_chk_row_row_path[c]);
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        unique case (i_chk_row_kind[c])
+          CMD_ACT:   o_chk_row_ok[c][p] = act_ok[p][i_chk_row_bank[c]];
+          CMD_PRE:   o_chk_row_ok[c][p] = pre_ok[p][i_chk_row_bank[c]] && owner_ok;
+          CMD_PREA:  o_chk_row_ok[c][p] = prea_ok[p];
+          CMD_REFPB: o_chk_row_ok[c][p] = ref_ok[p][i_chk_row_bank[c]];
+          CMD_MRS:   o_chk_row_ok[c][p] = mrs_ok[p];
+          default:   o_chk_row_ok[c][p] = 1'b0;
+        endcase
+      end
     end
   end
 
@@ -721,335 +605,44 @@ module cou_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rd_bus_wait_r) <= BUS_MAX);
   a_wr_bus_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wr_bus_wait_r) <= BUS_MAX);
-  // ---------------------------------------------------------------------------
-  // Interval reference
-  // ---------------------------------------------------------------------------
-  // An independent check of every interval in absolute tCK. Each command
-  // stores the earliest time of the commands it delays. A deadline takes the
-  // smaller of this and last cycle's register, so a timing write is accepted
-  // either way in the cycle it lands.
-  localparam int REF_TIME_W = 40;
-  localparam int REF_START = 1 << 20;
-  localparam int BUS_SPAN = 2 * SHORT_MAX + 8;
 
-  typedef logic [REF_TIME_W-1:0] ref_time_t;
-
-  function automatic ref_time_t ref_max(ref_time_t first, ref_time_t second);
-    return (first > second) ? first : second;
-  endfunction
-
-  function automatic ref_time_t ref_min(ref_time_t first, ref_time_t second);
-    return (first < second) ? first : second;
-  endfunction
-
-  timing_t                    ref_timing_r;
-  ref_time_t                  ref_cycle_r;
-  logic      [ NUM_BANKS-1:0] ref_open_r;
-  ref_time_t [ NUM_BANKS-1:0] ref_act_at_r;
-  ref_time_t [ NUM_BANKS-1:0] ref_rd_at_r;
-  ref_time_t [ NUM_BANKS-1:0] ref_wr_at_r;
-  ref_time_t [ NUM_BANKS-1:0] ref_pre_at_r;
-  ref_time_t [ NUM_BANKS-1:0] ref_any_at_r;
-  ref_time_t [NUM_GROUPS-1:0] ref_group_act_at_r;
-  bank_t     [NUM_GROUPS-1:0] ref_group_act_bank_r;
-  ref_time_t [NUM_GROUPS-1:0] ref_group_col_at_r;
-  ref_time_t                  ref_act_any_at_r;
-  bank_t                      ref_act_bank_r;
-  ref_time_t [  FAW_ACTS-1:0] ref_faw_at_r;
-  ref_time_t                  ref_col_at_r;
-  ref_time_t                  ref_rtw_at_r;
-  ref_time_t                  ref_wtr_at_r;
-  ref_time_t                  ref_rrefd_at_r;
-  logic      [  BUS_SPAN-1:0] ref_bus_r;
-
-  logic      [ NUM_BANKS-1:0] ref_open_nxt;
-  ref_time_t [ NUM_BANKS-1:0] ref_act_at_nxt;
-  ref_time_t [ NUM_BANKS-1:0] ref_rd_at_nxt;
-  ref_time_t [ NUM_BANKS-1:0] ref_wr_at_nxt;
-  ref_time_t [ NUM_BANKS-1:0] ref_pre_at_nxt;
-  ref_time_t [ NUM_BANKS-1:0] ref_any_at_nxt;
-  ref_time_t [NUM_GROUPS-1:0] ref_group_act_at_nxt;
-  bank_t     [NUM_GROUPS-1:0] ref_group_act_bank_nxt;
-  ref_time_t [NUM_GROUPS-1:0] ref_group_col_at_nxt;
-  ref_time_t                  ref_act_any_at_nxt;
-  bank_t                      ref_act_bank_nxt;
-  ref_time_t [  FAW_ACTS-1:0] ref_faw_at_nxt;
-  ref_time_t                  ref_col_at_nxt;
-  ref_time_t                  ref_rtw_at_nxt;
-  ref_time_t                  ref_wtr_at_nxt;
-  ref_time_t                  ref_rrefd_at_nxt;
-  logic      [  BUS_SPAN-1:0] ref_bus_nxt;
-
-  // Violations per phase
-  logic      [NUM_PHASES-1:0] bad_state;
-  logic      [NUM_PHASES-1:0] bad_rcd;
-  logic      [NUM_PHASES-1:0] bad_pre;
-  logic      [NUM_PHASES-1:0] bad_act;
-  logic      [NUM_PHASES-1:0] bad_rfc;
-  logic      [NUM_PHASES-1:0] bad_rrd;
-  logic      [NUM_PHASES-1:0] bad_faw;
-  logic      [NUM_PHASES-1:0] bad_ccd;
-  logic      [NUM_PHASES-1:0] bad_rtw;
-  logic      [NUM_PHASES-1:0] bad_wtr;
-  logic      [NUM_PHASES-1:0] bad_rrefd;
-  logic      [NUM_PHASES-1:0] bad_bus;
-
-  always_comb begin
-    ref_time_t ts;
-    ref_time_t t_rrds;
-    ref_time_t t_rrdl;
-    ref_time_t t_ccds;
-    ref_time_t t_ccdl;
-    ref_time_t t_rc;
-    ref_time_t t_rcdrd;
-    ref_time_t t_rcdwr;
-    ref_time_t t_ras;
-    ref_time_t t_rp;
-    ref_time_t t_rtp;
-    ref_time_t t_write_rec;
-    ref_time_t t_write_rd;
-    ref_time_t t_rfcpb;
-    ref_time_t t_rrefd;
-    ref_time_t t_faw;
-    ref_time_t t_rtw;
-    bank_t     bank;
-    group_t    group;
-    logic      read;
-    int        start;
-
-    t_rrds = ref_min(ref_time_t'(i_timing.t_rrds), ref_time_t'(ref_timing_r.t_rrds));
-    t_rrdl = ref_min(ref_time_t'(i_timing.t_rrdl), ref_time_t'(ref_timing_r.t_rrdl));
-    t_ccds = ref_min(ref_time_t'(i_timing.t_ccds), ref_time_t'(ref_timing_r.t_ccds));
-    t_ccdl = ref_min(ref_time_t'(i_timing.t_ccdl), ref_time_t'(ref_timing_r.t_ccdl));
-    t_rc = ref_min(ref_time_t'(i_timing.t_rc), ref_time_t'(ref_timing_r.t_rc));
-    t_rcdrd = ref_min(ref_time_t'(i_timing.t_rcdrd), ref_time_t'(ref_timing_r.t_rcdrd));
-    t_rcdwr = ref_min(ref_time_t'(i_timing.t_rcdwr), ref_time_t'(ref_timing_r.t_rcdwr));
-    t_ras = ref_min(ref_time_t'(i_timing.t_ras), ref_time_t'(ref_timing_r.t_ras));
-    t_rp = ref_min(ref_time_t'(i_timing.t_rp), ref_time_t'(ref_timing_r.t_rp));
-    t_rtp = ref_min(ref_time_t'(i_timing.t_rtp), ref_time_t'(ref_timing_r.t_rtp));
-    t_write_rec = ref_min(
-      ref_time_t'(i_timing.wl) + ref_time_t'(i_timing.t_wr),
-      ref_time_t'(ref_timing_r.wl) + ref_time_t'(ref_timing_r.t_wr)
-    ) + ref_time_t'(2);
-    t_write_rd = ref_min(
-      ref_time_t'(i_timing.wl) + ref_time_t'(i_timing.t_wtr),
-      ref_time_t'(ref_timing_r.wl) + ref_time_t'(ref_timing_r.t_wtr)
-    ) + ref_time_t'(2);
-    t_rfcpb = ref_min(ref_time_t'(i_timing.t_rfcpb), ref_time_t'(ref_timing_r.t_rfcpb));
-    t_rrefd = ref_min(ref_time_t'(i_timing.t_rrefd), ref_time_t'(ref_timing_r.t_rrefd));
-    t_faw = ref_min(ref_time_t'(i_timing.t_faw), ref_time_t'(ref_timing_r.t_faw));
-    t_rtw = ref_min(ref_time_t'(i_timing.t_rtw), ref_time_t'(ref_timing_r.t_rtw));
-
-    ref_open_nxt = ref_open_r;
-    ref_act_at_nxt = ref_act_at_r;
-    ref_rd_at_nxt = ref_rd_at_r;
-    ref_wr_at_nxt = ref_wr_at_r;
-    ref_pre_at_nxt = ref_pre_at_r;
-    ref_any_at_nxt = ref_any_at_r;
-    ref_group_act_at_nxt = ref_group_act_at_r;
-    ref_group_act_bank_nxt = ref_group_act_bank_r;
-    ref_group_col_at_nxt = ref_group_col_at_r;
-    ref_act_any_at_nxt = ref_act_any_at_r;
-    ref_act_bank_nxt = ref_act_bank_r;
-    ref_faw_at_nxt = ref_faw_at_r;
-    ref_col_at_nxt = ref_col_at_r;
-    ref_rtw_at_nxt = ref_rtw_at_r;
-    ref_wtr_at_nxt = ref_wtr_at_r;
-    ref_rrefd_at_nxt = ref_rrefd_at_r;
-    ref_bus_nxt = ref_bus_r;
-    start = 0;
-    bad_state = '0;
-    bad_rcd = '0;
-    bad_pre = '0;
-    bad_act = '0;
-    bad_rfc = '0;
-    bad_rrd = '0;
-    bad_faw = '0;
-    bad_ccd = '0;
-    bad_rtw = '0;
-    bad_wtr = '0;
-    bad_rrefd = '0;
-    bad_bus = '0;
-
-    // Phases in time order, so phase 1 sees the command of phase 0
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      ts    = (ref_cycle_r << 1) + ref_time_t'(p);
-      bank  = i_issued[p].bank;
-      group = bank_group(bank);
-      read  = (i_issued[p].kind == CMD_RD) || (i_issued[p].kind == CMD_RDA);
-
-      if (i_issued[p].valid) begin
-        unique case (i_issued[p].kind)
-          CMD_ACT: begin
-            bad_state[p] = ref_open_nxt[bank];
-            bad_act[p] = ts < ref_act_at_nxt[bank];
-            bad_rfc[p] = ts < ref_any_at_nxt[bank];
-            bad_rrd[p]   = ((ref_group_act_bank_nxt[group] != bank)
-                            && (ts < ref_group_act_at_nxt[group]))
-                        || ((ref_act_bank_nxt != bank) && (ts < ref_act_any_at_nxt));
-            bad_faw[p] = ts < ref_faw_at_nxt[FAW_ACTS-1];
-
-            ref_open_nxt[bank] = 1'b1;
-            ref_rd_at_nxt[bank] = ts + t_rcdrd;
-            ref_wr_at_nxt[bank] = ts + t_rcdwr;
-            ref_pre_at_nxt[bank] = ts + t_ras;
-            ref_act_at_nxt[bank] = ref_max(ref_act_at_nxt[bank], ts + t_rc);
-            ref_group_act_at_nxt[group] = ts + t_rrdl;
-            ref_group_act_bank_nxt[group] = bank;
-            ref_act_any_at_nxt = ts + t_rrds;
-            ref_act_bank_nxt = bank;
-            ref_faw_at_nxt = {ref_faw_at_nxt[FAW_ACTS-2:0], ts + t_faw};
-          end
-          CMD_PRE: begin
-            bad_state[p] = !ref_open_nxt[bank];
-            bad_pre[p] = ts < ref_pre_at_nxt[bank];
-            bad_rfc[p] = ts < ref_any_at_nxt[bank];
-
-            ref_open_nxt[bank] = 1'b0;
-            ref_act_at_nxt[bank] = ref_max(ref_act_at_nxt[bank], ts + t_rp);
-          end
-          CMD_PREA: begin
-            // A bank closed by RDA or WRA counts until its implied precharge
-            for (int b = 0; b < NUM_BANKS; b++) begin
-              bad_rfc[p] = bad_rfc[p] || (ts < ref_any_at_nxt[b]);
-              bad_pre[p] = bad_pre[p] || (ts < ref_pre_at_nxt[b]);
-              if (ref_open_nxt[b]) begin
-                ref_open_nxt[b]   = 1'b0;
-                ref_act_at_nxt[b] = ref_max(ref_act_at_nxt[b], ts + t_rp);
-              end
-            end
-          end
-          CMD_REFPB: begin
-            bad_state[p]         = ref_open_nxt[bank];
-            bad_act[p]           = ts < ref_act_at_nxt[bank];
-            bad_rfc[p]           = ts < ref_any_at_nxt[bank];
-            bad_rrefd[p]         = ts < ref_rrefd_at_nxt;
-
-            ref_any_at_nxt[bank] = ts + t_rfcpb;
-            ref_rrefd_at_nxt     = ts + t_rrefd;
-          end
-          CMD_MRS: begin
-            for (int b = 0; b < NUM_BANKS; b++) begin
-              bad_state[p] = bad_state[p] || ref_open_nxt[b];
-              bad_act[p]   = bad_act[p] || (ts < ref_act_at_nxt[b]);
-              bad_rfc[p]   = bad_rfc[p] || (ts < ref_any_at_nxt[b]);
-            end
-          end
-          CMD_RD, CMD_RDA, CMD_WR, CMD_WRA: begin
-            bad_state[p] = !ref_open_nxt[bank];
-            bad_rcd[p] = ts < (read ? ref_rd_at_nxt[bank] : ref_wr_at_nxt[bank]);
-            bad_rfc[p] = ts < ref_any_at_nxt[bank];
-            bad_ccd[p] = (ts < ref_group_col_at_nxt[group]) || (ts < ref_col_at_nxt);
-            bad_wtr[p] = read && (ts < ref_wtr_at_nxt);
-            bad_rtw[p] = !read && (ts < ref_rtw_at_nxt);
-
-            // Data bus slots [ts + latency, ts + latency + 2)
-            start = p + int'(read ? 32'(i_timing.rl) : 32'(i_timing.wl));
-            bad_bus[p] = ref_bus_nxt[start] || ref_bus_nxt[start+1];
-            ref_bus_nxt[start] = 1'b1;
-            ref_bus_nxt[start+1] = 1'b1;
-
-            ref_group_col_at_nxt[group] = ts + t_ccdl;
-            ref_col_at_nxt = ts + t_ccds;
-            if (read) begin
-              ref_pre_at_nxt[bank] = ref_max(ref_pre_at_nxt[bank], ts + t_rtp);
-              ref_rtw_at_nxt       = ref_max(ref_rtw_at_nxt, ts + t_rtw);
-            end else begin
-              ref_pre_at_nxt[bank] = ref_max(ref_pre_at_nxt[bank], ts + t_write_rec);
-              ref_wtr_at_nxt       = ref_max(ref_wtr_at_nxt, ts + t_write_rd);
-            end
-
-            // Auto-precharge at the earliest legal precharge time
-            if ((i_issued[p].kind == CMD_RDA) || (i_issued[p].kind == CMD_WRA)) begin
-              ref_open_nxt[bank]   = 1'b0;
-              ref_act_at_nxt[bank] = ref_max(ref_act_at_nxt[bank], ref_pre_at_nxt[bank] + t_rp);
-            end
-          end
-          default: begin
-            bad_state[p] = 1'b1;
-          end
-        endcase
-      end
-    end
-
-    ref_bus_nxt = ref_bus_nxt >> NUM_PHASES;
+  // Owning path. Admission keeps the two paths off each other's banks, so
+  // an offer to an open bank of the other path is an ordering fault.
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_owner_check
+    a_owner_issued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (issued_col[p] || (i_issued[p].valid && (i_issued[p].kind == CMD_PRE)))
+      |-> (owner_row_r[i_issued[p].bank] == i_issued_row_path[p]));
+    a_row_path_kinds :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_issued_row_path[p] |-> i_issued[p].valid
+                               && (i_issued[p].kind inside {CMD_ACT, CMD_RD, CMD_RDA, CMD_WR, CMD_WRA}));
   end
-
-  logic unused_ref_timing;
-  assign unused_ref_timing = ^{
-    ref_timing_r.t_r2rs, ref_timing_r.t_w2ws, ref_timing_r.t_refipb, ref_timing_r.rl, ref_timing_r.rd_lat
-  };
-
-  always_ff @(posedge i_clk) begin
-    ref_timing_r <= i_timing;
-    if (!i_rst_n) begin
-      ref_cycle_r          <= ref_time_t'(REF_START);
-      ref_open_r           <= '0;
-      ref_act_at_r         <= '0;
-      ref_rd_at_r          <= '0;
-      ref_wr_at_r          <= '0;
-      ref_pre_at_r         <= '0;
-      ref_any_at_r         <= '0;
-      ref_group_act_at_r   <= '0;
-      ref_group_act_bank_r <= '0;
-      ref_group_col_at_r   <= '0;
-      ref_act_any_at_r     <= '0;
-      ref_act_bank_r       <= '0;
-      ref_faw_at_r         <= '0;
-      ref_col_at_r         <= '0;
-      ref_rtw_at_r         <= '0;
-      ref_wtr_at_r         <= '0;
-      ref_rrefd_at_r       <= '0;
-      ref_bus_r            <= '0;
-    end else begin
-      ref_cycle_r          <= ref_cycle_r + ref_time_t'(1);
-      ref_open_r           <= ref_open_nxt;
-      ref_act_at_r         <= ref_act_at_nxt;
-      ref_rd_at_r          <= ref_rd_at_nxt;
-      ref_wr_at_r          <= ref_wr_at_nxt;
-      ref_pre_at_r         <= ref_pre_at_nxt;
-      ref_any_at_r         <= ref_any_at_nxt;
-      ref_group_act_at_r   <= ref_group_act_at_nxt;
-      ref_group_act_bank_r <= ref_group_act_bank_nxt;
-      ref_group_col_at_r   <= ref_group_col_at_nxt;
-      ref_act_any_at_r     <= ref_act_any_at_nxt;
-      ref_act_bank_r       <= ref_act_bank_nxt;
-      ref_faw_at_r         <= ref_faw_at_nxt;
-      ref_col_at_r         <= ref_col_at_nxt;
-      ref_rtw_at_r         <= ref_rtw_at_nxt;
-      ref_wtr_at_r         <= ref_wtr_at_nxt;
-      ref_rrefd_at_r       <= ref_rrefd_at_nxt;
-      ref_bus_r            <= ref_bus_nxt;
+  if (OFFER_CHECK) begin : g_offer_check
+    for (genvar c = 0; c < NUM_COL_CHK; c++) begin : g_owner_col_offer
+      a_owner_col_offer :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) (is_col_kind(
+          i_chk_col_kind[c]
+      ) && o_bank_open[i_chk_col_bank[c]]) |->
+          (owner_row_r[i_chk_col_bank[c]] == i_chk_col_row_path[c]));
+    end
+    for (genvar c = 0; c < NUM_ROW_CHK; c++) begin : g_owner_row_offer
+      a_owner_pre_offer :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ((i_chk_row_kind[c] == CMD_PRE) && o_bank_open[i_chk_row_bank[c]])
+        |-> (owner_row_r[i_chk_row_bank[c]] == i_chk_row_row_path[c]));
     end
   end
 
-  // Every issued command meets every interval
-  a_ref_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_state == '0);
-  a_ref_rcd :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_rcd == '0);
-  a_ref_pre :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_pre == '0);
-  a_ref_act :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_act == '0);
-  a_ref_rfc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_rfc == '0);
-  a_ref_rrd :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_rrd == '0);
-  a_ref_faw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_faw == '0);
-  a_ref_ccd :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_ccd == '0);
-  a_ref_rtw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_rtw == '0);
-  a_ref_wtr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_wtr == '0);
-  a_ref_rrefd :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_rrefd == '0);
-  a_ref_bus :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_bus == '0);
-  a_ref_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_open_r == o_bank_open);
+  // Reference interval checker
+  cou_timing_ref u_ref (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_timing         (i_timing),
+      .i_issued         (i_issued),
+      .i_issued_row_path(i_issued_row_path),
+      .i_bank_open      (o_bank_open)
+  );
 `endif
 
 endmodule

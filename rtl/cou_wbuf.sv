@@ -37,7 +37,10 @@ module cou_wbuf
 
     // Slot release
     output logic     o_free_valid,
-    output wb_slot_t o_free_slot
+    output wb_slot_t o_free_slot,
+
+    // A granted write has not launched its data yet
+    output logic o_wr_inflight
 );
 
   // Launch queue depth covers WL up to 2 * LAUNCH_DEPTH tCK
@@ -329,6 +332,7 @@ module cou_wbuf
   end
 
   assign o_wdata_valid = launch_valid_r;
+  assign o_wr_inflight = (launch_count_r != '0) || read_valid_r || launch_valid_r;
   assign o_wdata_phase = launch_phase_r;
   assign o_wmask       = launch_mask_r;
 
@@ -406,6 +410,10 @@ module cou_wbuf
   // queue is too shallow for WL
   a_launch_late :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !launch_late);
+  a_inflight_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_issue_valid |=> o_wr_inflight);
+  a_inflight_launch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wdata_valid |-> o_wr_inflight);
   a_launch_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_pop |-> launch_slot_legal);
 `endif

@@ -13,3 +13,13 @@ lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'drift_period'*"
 lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'drift_budget'*"
 lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'maint_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'maint_data'*"
+
+// Grants and status toward the row generator, refresh engine and training
+// engine, which are not in this build yet.
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'rg_act_grant'*"
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'rg_col_grant'*"
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'ref_grant'*"
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'mrs_grant'*"
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'recovered'*"
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'rd_inflight'*"
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'wr_inflight'*"

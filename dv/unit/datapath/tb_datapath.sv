@@ -74,6 +74,8 @@ module tb_datapath;
   logic       [         3:0] ecc_corr_inc;
   logic       [         3:0] ecc_uncorr_inc;
   logic                      gate_error;
+  logic                      wr_inflight;
+  logic                      rd_inflight;
 
   logic       [  WORD_W-1:0] codec_data;
   logic       [ CHECK_W-1:0] codec_check_in;
@@ -126,7 +128,8 @@ module tb_datapath;
       .o_wdata         (wdata),
       .o_wmask         (wmask),
       .o_free_valid    (free_valid),
-      .o_free_slot     (free_slot)
+      .o_free_slot     (free_slot),
+      .o_wr_inflight   (wr_inflight)
   );
 
   cou_rdpath #(
@@ -154,7 +157,8 @@ module tb_datapath;
       .o_ecc_event      (ecc_event),
       .o_ecc_corr_inc   (ecc_corr_inc),
       .o_ecc_uncorr_inc (ecc_uncorr_inc),
-      .o_gate_error     (gate_error)
+      .o_gate_error     (gate_error),
+      .o_rd_inflight    (rd_inflight)
   );
 
   // PHY interface register, as in cou_phy_if
@@ -1110,6 +1114,31 @@ module tb_datapath;
     end
   endtask
 
+  // A write is in flight from the cycle after its issue until the cycle
+  // before its data is at the PHY, and a read from its command cycle until
+  // its burst is released from the tag queue.
+  int n_inflight_checks;
+
+  task automatic check_inflight();
+    bit expect_wr;
+    bit expect_rd;
+    expect_wr = 1'b0;
+    expect_rd = 1'b0;
+    foreach (launch_exp[i]) if (launch_exp[i].cycle > cyc) expect_wr = 1'b1;
+    foreach (read_exp[i]) begin
+      if ((read_exp[i].cmd_cycle <= cyc) && (read_exp[i].out_cycle - READ_OUT_DELAY >= cyc)) begin
+        expect_rd = 1'b1;
+      end
+    end
+    n_inflight_checks++;
+    if (wr_inflight !== expect_wr) begin
+      fail($sformatf("write in flight %b, expected %b", wr_inflight, expect_wr));
+    end
+    if (rd_inflight !== expect_rd) begin
+      fail($sformatf("read in flight %b, expected %b", rd_inflight, expect_rd));
+    end
+  endtask
+
   task automatic check_writes();
     if (free_valid) begin
       if (free_exp.size() == 0) fail("slot freed with no write outstanding");
@@ -1317,6 +1346,7 @@ module tb_datapath;
     if (rst_n) begin
       check_reads();
       check_writes();
+      if (cyc >= garbage_until) check_inflight();
     end
     advance();
     drive_idle();
@@ -1349,6 +1379,7 @@ module tb_datapath;
     if (pct_gate > 0 && n_gate == 0) fail("no gate error");
     if (pct_maint > 0 && n_maint == 0) fail("no maintenance read");
     if (reset_at_op >= 0 && (n_resets != 2 || n_garbage == 0)) fail("reset not exercised");
+    $display("in-flight checks %0d", n_inflight_checks);
   endfunction
 
   // ===========================================================================

@@ -1,4 +1,7 @@
 rtl/cou_pkg.sv
+rtl/cou_timing_pkg.sv
+rtl/cou_timing_load.sv
+rtl/cou_timing_ref.sv
 rtl/cou_timing.sv
 rtl/cou_cmd_arb.sv
 rtl/cou_phy_if.sv

@@ -13,6 +13,13 @@ module tb_timing;
   localparam int NUM_ROW_KINDS = 5;
   localparam int NUM_KINDS = 10;
   localparam int PREA_INDEX = 2;
+  localparam int ARB_COL_CHK = 2;
+  localparam int ARB_ROW_CHK = 4;
+
+  // Column slot sharing of the command arbiter, as specified
+  localparam int COL_WINDOW = 64;
+  localparam int ROW_FILL = 16;
+  localparam int WORK_GRACE = 16;
 
   localparam cmd_e COL_KINDS[NUM_COL_KINDS] = '{CMD_RD, CMD_RDA, CMD_WR, CMD_WRA};
   localparam cmd_e ROW_KINDS[NUM_ROW_KINDS] = '{CMD_ACT, CMD_PRE, CMD_PREA, CMD_REFPB, CMD_MRS};
@@ -76,24 +83,53 @@ module tb_timing;
   bank_t                                       d_chk_row_bank;
   logic        [NUM_PHASES-1:0]                d_chk_col_ok;
   logic        [NUM_PHASES-1:0]                d_chk_row_ok;
+  logic        [NUM_PHASES-1:0]                d_chk_col_ok_other;
+  logic        [NUM_PHASES-1:0]                d_chk_row_ok_other;
+  logic                                        d_path;
 
-  cou_timing u_timing (
-    .i_clk         (clk),
-    .i_rst_n       (rst_n),
-    .i_timing      (timing),
-    .i_issued      (d_issued),
-    .o_bank_open   (d_bank_open),
-    .o_bank_row    (d_bank_row),
-    .o_ready_act   (d_ready_act),
-    .o_ready_pre   (d_ready_pre),
-    .o_ready_rd    (d_ready_rd),
-    .o_ready_wr    (d_ready_wr),
-    .i_chk_col_kind(d_chk_col_kind),
-    .i_chk_col_bank(d_chk_col_bank),
-    .i_chk_row_kind(d_chk_row_kind),
-    .i_chk_row_bank(d_chk_row_bank),
-    .o_chk_col_ok  (d_chk_col_ok),
-    .o_chk_row_ok  (d_chk_row_ok)
+  // Each proposal is checked for the issuing path (entry 0) and for the
+  // other path (entry 1), which must be refused on a bank it does not own.
+  cmd_e        [           1:0]                d_chk_col_kind_v;
+  bank_t       [           1:0]                d_chk_col_bank_v;
+  cmd_e        [           1:0]                d_chk_row_kind_v;
+  bank_t       [           1:0]                d_chk_row_bank_v;
+  logic        [           1:0][NUM_PHASES-1:0] d_chk_col_ok_v;
+  logic        [           1:0][NUM_PHASES-1:0] d_chk_row_ok_v;
+  logic        [NUM_PHASES-1:0]                d_issued_row_path;
+
+  assign d_chk_col_kind_v   = {d_chk_col_kind, d_chk_col_kind};
+  assign d_chk_col_bank_v   = {d_chk_col_bank, d_chk_col_bank};
+  assign d_chk_row_kind_v   = {d_chk_row_kind, d_chk_row_kind};
+  assign d_chk_row_bank_v   = {d_chk_row_bank, d_chk_row_bank};
+  assign d_chk_col_ok       = d_chk_col_ok_v[0];
+  assign d_chk_row_ok       = d_chk_row_ok_v[0];
+  assign d_chk_col_ok_other = d_chk_col_ok_v[1];
+  assign d_chk_row_ok_other = d_chk_row_ok_v[1];
+
+  cou_timing #(
+    .NUM_COL_CHK(2),
+    .NUM_ROW_CHK(2),
+    .OFFER_CHECK(0)
+  ) u_timing (
+    .i_clk             (clk),
+    .i_rst_n           (rst_n),
+    .i_timing          (timing),
+    .i_issued          (d_issued),
+    .i_issued_row_path (d_issued_row_path),
+    .o_bank_open       (d_bank_open),
+    .o_bank_row        (d_bank_row),
+    .o_ready_act       (d_ready_act),
+    .o_ready_pre       (d_ready_pre),
+    .o_ready_rd        (d_ready_rd),
+    .o_ready_wr        (d_ready_wr),
+    .i_chk_col_kind    (d_chk_col_kind_v),
+    .i_chk_col_bank    (d_chk_col_bank_v),
+    .i_chk_col_row_path({!d_path, d_path}),
+    .i_chk_row_kind    (d_chk_row_kind_v),
+    .i_chk_row_bank    (d_chk_row_bank_v),
+    .i_chk_row_row_path({!d_path, d_path}),
+    .o_chk_col_ok      (d_chk_col_ok_v),
+    .o_chk_row_ok      (d_chk_row_ok_v)
   );
 
   // ===========================================================================
@@ -101,69 +137,104 @@ module tb_timing;
   // ===========================================================================
   // The arbiter has a reset of its own, so a reset of the arbiter alone can
   // leave the tracker (standing in for the DRAM) busy.
-  col_cmd_t                                    a_col_cmd;
-  logic                                        a_col_grant;
-  row_cmd_t                                    a_row_cmd;
-  logic                                        a_row_grant;
-  cmd_e                                        a_chk_col_kind;
-  bank_t                                       a_chk_col_bank;
-  cmd_e                                        a_chk_row_kind;
-  bank_t                                       a_chk_row_bank;
-  logic        [NUM_PHASES-1:0]                a_chk_col_ok;
-  logic        [NUM_PHASES-1:0]                a_chk_row_ok;
-  issued_cmd_t [NUM_PHASES-1:0]                a_issued;
-  logic                                        a_rd_issue_valid;
-  rtag_t                                       a_rd_issue_tag;
-  logic                                        a_wr_issue_valid;
-  logic                                        a_wr_issue_phase;
-  wtag_t                                       a_wr_issue_tag;
-  logic                                        a_ready;
-  logic        [ NUM_BANKS-1:0]                a_bank_open;
-  row_t        [ NUM_BANKS-1:0]                a_bank_row;
-  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] a_ready_act;
-  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] a_ready_pre;
-  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] a_ready_rd;
-  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] a_ready_wr;
+  col_cmd_t                                       a_col_cmd;
+  logic                                           a_col_grant;
+  row_cmd_t                                       a_row_cmd;
+  logic                                           a_row_grant;
+  row_cmd_t                                       a_rg_act_cmd;
+  logic                                           a_rg_act_grant;
+  col_cmd_t                                       a_rg_col_cmd;
+  logic                                           a_rg_col_grant;
+  logic                                           a_rg_col_first;
+  logic                                           a_rg_seq_active;
+  ref_cmd_t                                       a_ref_cmd;
+  logic                                           a_ref_grant;
+  row_cmd_t                                       a_mrs_cmd;
+  logic                                           a_mrs_grant;
+  cmd_e        [ARB_COL_CHK-1:0]                  a_chk_col_kind;
+  bank_t       [ARB_COL_CHK-1:0]                  a_chk_col_bank;
+  logic        [ARB_COL_CHK-1:0]                  a_chk_col_row_path;
+  cmd_e        [ARB_ROW_CHK-1:0]                  a_chk_row_kind;
+  bank_t       [ARB_ROW_CHK-1:0]                  a_chk_row_bank;
+  logic        [ARB_ROW_CHK-1:0]                  a_chk_row_row_path;
+  logic        [ARB_COL_CHK-1:0][NUM_PHASES-1:0]  a_chk_col_ok;
+  logic        [ARB_ROW_CHK-1:0][NUM_PHASES-1:0]  a_chk_row_ok;
+  issued_cmd_t [NUM_PHASES-1:0]                   a_issued;
+  logic        [NUM_PHASES-1:0]                   a_issued_row_path;
+  logic                                           a_rd_issue_valid;
+  rtag_t                                          a_rd_issue_tag;
+  logic                                           a_wr_issue_valid;
+  logic                                           a_wr_issue_phase;
+  wtag_t                                          a_wr_issue_tag;
+  logic                                           a_recovered;
+  logic                                           a_swept;
+  logic                                           a_ready;
+  logic        [ NUM_BANKS-1:0]                   a_bank_open;
+  row_t        [ NUM_BANKS-1:0]                   a_bank_row;
+  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0]    a_ready_act;
+  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0]    a_ready_pre;
+  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0]    a_ready_rd;
+  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0]    a_ready_wr;
 
   cou_cmd_arb u_cmd_arb (
-    .i_clk           (clk),
-    .i_rst_n         (arb_rst_n),
-    .i_col_cmd       (a_col_cmd),
-    .o_col_grant     (a_col_grant),
-    .i_row_cmd       (a_row_cmd),
-    .o_row_grant     (a_row_grant),
-    .o_chk_col_kind  (a_chk_col_kind),
-    .o_chk_col_bank  (a_chk_col_bank),
-    .o_chk_row_kind  (a_chk_row_kind),
-    .o_chk_row_bank  (a_chk_row_bank),
-    .i_chk_col_ok    (a_chk_col_ok),
-    .i_chk_row_ok    (a_chk_row_ok),
-    .o_issued        (a_issued),
-    .o_rd_issue_valid(a_rd_issue_valid),
-    .o_rd_issue_tag  (a_rd_issue_tag),
-    .o_wr_issue_valid(a_wr_issue_valid),
-    .o_wr_issue_phase(a_wr_issue_phase),
-    .o_wr_issue_tag  (a_wr_issue_tag),
-    .o_ready         (a_ready)
+    .i_clk             (clk),
+    .i_rst_n           (arb_rst_n),
+    .i_col_cmd         (a_col_cmd),
+    .o_col_grant       (a_col_grant),
+    .i_row_cmd         (a_row_cmd),
+    .o_row_grant       (a_row_grant),
+    .i_rg_act_cmd      (a_rg_act_cmd),
+    .o_rg_act_grant    (a_rg_act_grant),
+    .i_rg_col_cmd      (a_rg_col_cmd),
+    .o_rg_col_grant    (a_rg_col_grant),
+    .i_rg_col_first    (a_rg_col_first),
+    .i_rg_seq_active   (a_rg_seq_active),
+    .i_ref_cmd         (a_ref_cmd),
+    .o_ref_grant       (a_ref_grant),
+    .i_mrs_cmd         (a_mrs_cmd),
+    .o_mrs_grant       (a_mrs_grant),
+    .o_chk_col_kind    (a_chk_col_kind),
+    .o_chk_col_bank    (a_chk_col_bank),
+    .o_chk_col_row_path(a_chk_col_row_path),
+    .o_chk_row_kind    (a_chk_row_kind),
+    .o_chk_row_bank    (a_chk_row_bank),
+    .o_chk_row_row_path(a_chk_row_row_path),
+    .i_chk_col_ok      (a_chk_col_ok),
+    .i_chk_row_ok      (a_chk_row_ok),
+    .o_issued          (a_issued),
+    .o_issued_row_path (a_issued_row_path),
+    .o_rd_issue_valid  (a_rd_issue_valid),
+    .o_rd_issue_tag    (a_rd_issue_tag),
+    .o_wr_issue_valid  (a_wr_issue_valid),
+    .o_wr_issue_phase  (a_wr_issue_phase),
+    .o_wr_issue_tag    (a_wr_issue_tag),
+    .o_recovered       (a_recovered),
+    .i_swept           (a_swept),
+    .o_ready           (a_ready)
   );
 
-  cou_timing u_arb_timing (
-    .i_clk         (clk),
-    .i_rst_n       (rst_n),
-    .i_timing      (timing),
-    .i_issued      (a_issued),
-    .o_bank_open   (a_bank_open),
-    .o_bank_row    (a_bank_row),
-    .o_ready_act   (a_ready_act),
-    .o_ready_pre   (a_ready_pre),
-    .o_ready_rd    (a_ready_rd),
-    .o_ready_wr    (a_ready_wr),
-    .i_chk_col_kind(a_chk_col_kind),
-    .i_chk_col_bank(a_chk_col_bank),
-    .i_chk_row_kind(a_chk_row_kind),
-    .i_chk_row_bank(a_chk_row_bank),
-    .o_chk_col_ok  (a_chk_col_ok),
-    .o_chk_row_ok  (a_chk_row_ok)
+  cou_timing #(
+    .OFFER_CHECK(0)
+  ) u_arb_timing (
+    .i_clk             (clk),
+    .i_rst_n           (rst_n),
+    .i_timing          (timing),
+    .i_issued          (a_issued),
+    .i_issued_row_path (a_issued_row_path),
+    .o_bank_open       (a_bank_open),
+    .o_bank_row        (a_bank_row),
+    .o_ready_act       (a_ready_act),
+    .o_ready_pre       (a_ready_pre),
+    .o_ready_rd        (a_ready_rd),
+    .o_ready_wr        (a_ready_wr),
+    .i_chk_col_kind    (a_chk_col_kind),
+    .i_chk_col_bank    (a_chk_col_bank),
+    .i_chk_col_row_path(a_chk_col_row_path),
+    .i_chk_row_kind    (a_chk_row_kind),
+    .i_chk_row_bank    (a_chk_row_bank),
+    .i_chk_row_row_path(a_chk_row_row_path),
+    .o_chk_col_ok      (a_chk_col_ok),
+    .o_chk_row_ok      (a_chk_row_ok)
   );
 
   // PHY interface on the arbiter's commands
@@ -318,14 +389,22 @@ module tb_timing;
     for (int p = 0; p < NUM_PHASES; p++) begin
       bit seen;
       bit expect_ok;
-      seen      = is_col ? d_chk_col_ok[p] : d_chk_row_ok[p];
-      expect_ok = model.legal(kind, b, tck_of(p));
+      bit seen_other;
+      bit expect_other;
+      seen         = is_col ? d_chk_col_ok[p] : d_chk_row_ok[p];
+      seen_other   = is_col ? d_chk_col_ok_other[p] : d_chk_row_ok_other[p];
+      expect_ok    = model.legal_path(kind, b, tck_of(p), d_path);
+      expect_other = model.legal_path(kind, b, tck_of(p), !d_path);
       check_count++;
       if (expect_ok) check_legal++;
       else check_illegal++;
       if (seen !== expect_ok) begin
         fail($sformatf(
              "check %s bank %0d phase %0d: %b, model %b", kind.name(), b, p, seen, expect_ok));
+      end
+      if (seen_other !== expect_other) begin
+        fail($sformatf("check of the other path %s bank %0d phase %0d: %b, model %b", kind.name(),
+                       b, p, seen_other, expect_other));
       end
       if (expect_ok) cands.push_back('{kind, bank_t'(b), 1'(p)});
     end
@@ -354,7 +433,7 @@ module tb_timing;
     d_chk_col_kind = CMD_ACT;
     d_chk_row_kind = CMD_RD;
     #1;
-    if ((d_chk_col_ok !== '0) || (d_chk_row_ok !== '0)) begin
+    if ((d_chk_col_ok_v !== '0) || (d_chk_row_ok_v !== '0)) begin
       fail("check accepted a command of the wrong class");
     end
   endtask
@@ -452,6 +531,10 @@ module tb_timing;
       issued[chosen_row.phase] = make_cmd(chosen_row, row_t'($urandom), '0);
     end
     d_issued       = issued;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      d_issued_row_path[p] = issued[p].valid && d_path
+                          && (issued[p].kind inside {CMD_ACT, CMD_RD, CMD_RDA, CMD_WR, CMD_WRA});
+    end
     d_chk_col_kind = cmd_e'($urandom_range(CMD_MRS));
     d_chk_col_bank = bank_t'($urandom);
     d_chk_row_kind = cmd_e'($urandom_range(CMD_MRS));
@@ -464,7 +547,8 @@ module tb_timing;
                  issued[p].bank);
       end
       if (issued[p].valid) begin
-        model.commit(issued[p].kind, int'(issued[p].bank), issued[p].row, tck_of(p));
+        model.commit(issued[p].kind, int'(issued[p].bank), issued[p].row, tck_of(p),
+                     d_issued_row_path[p]);
         issued_count[int'(issued[p].kind)]++;
       end
     end
@@ -523,10 +607,17 @@ module tb_timing;
       end
 
       @(negedge clk);
+      // A quarter of the cycles issue for the row path, which opens banks
+      // of its own and never precharges them explicitly
+      d_path = ($urandom_range(3) == 0);
+      #1;
       check_bank_state();
       if (!first_after_reset) check_ready();
       first_after_reset = 1'b0;
       sweep_check(col_cands, row_cands);
+      if (d_path) begin
+        row_cands = row_cands.find(c) with (c.kind != CMD_PRE);
+      end
       case (issue_enable ? plan : PLAN_DRAIN)
         PLAN_READ:  col_weights = READ_COL_WEIGHTS;
         PLAN_WRITE: col_weights = WRITE_COL_WEIGHTS;
@@ -546,6 +637,7 @@ module tb_timing;
     rst_n     = 1'b0;
     arb_rst_n = 1'b0;
     d_issued  = '0;
+    d_issued_row_path = '0;
     repeat (cycles) @(posedge clk);
     #1;
     rst_n     = 1'b1;
@@ -644,11 +736,15 @@ module tb_timing;
       end
     end
     d_issued     = issued;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      d_issued_row_path[p] = issued[p].valid && d_path && (kind != CMD_PREA);
+    end
     model_before = model.copy();
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (issued[p].valid) begin
         if (trace) $display("cycle %0d tck %0d: %s bank %0d", cycle, tck_of(p), kind.name(), bank);
-        model.commit(issued[p].kind, int'(issued[p].bank), issued[p].row, tck_of(p));
+        model.commit(issued[p].kind, int'(issued[p].bank), issued[p].row, tck_of(p),
+                     d_issued_row_path[p]);
         issued_count[int'(issued[p].kind)]++;
       end
     end
@@ -749,6 +845,104 @@ module tb_timing;
   endtask
 
   // ===========================================================================
+  // Row-path sequence
+  // ===========================================================================
+  // The row generator's pattern on two VBAs, a read then a write: ACT A,
+  // ACT B, then 64 columns alternating A and B with auto-precharge on the
+  // last one to each bank. Each command goes out in the first phase the
+  // model allows for the row path, and the times must follow the interval
+  // formulas. The column path's check is refused on both banks throughout,
+  // and its ACT after the sequence waits for the implied precharges.
+  task automatic test_row_sequence();
+    int   col_tck[ROW_BEATS];
+    int   act_a_tck;
+    int   act_b_tck;
+    int   act_next_tck;
+    int   expect_tck;
+    int   rcd;
+    int   precharge_tck;
+    bit   first;
+    bit   write;
+    int   bank_a;
+    int   bank_b;
+    int   bank;
+    cmd_e kind;
+
+    timing = TIMING_DEFAULT;
+    apply_plusargs(timing);
+    model        = new(timing);
+    model_before = model.copy();
+    reset_all(4);
+    first = 1'b1;
+
+    for (int s = 0; s < 2; s++) begin
+      write  = (s == 1);
+      bank_a = int'(vba_bank_a(vba_t'(s + 1)));
+      bank_b = bank_a + 4;
+      rcd    = write ? int'(timing.t_rcdwr) : int'(timing.t_rcdrd);
+      d_path = 1'b1;
+
+      directed_step(first, CMD_ACT, bank_a, act_a_tck);
+      directed_step(first, CMD_ACT, bank_b, act_b_tck);
+      if (act_b_tck != act_a_tck + int'(timing.t_rrds)) begin
+        fail($sformatf("ACT B at %0d tCK, ACT A at %0d, tRRDS %0d", act_b_tck, act_a_tck,
+                       timing.t_rrds));
+      end
+
+      for (int i = 0; i < ROW_BEATS; i++) begin
+        bank = i[0] ? bank_b : bank_a;
+        if (i >= ROW_BEATS - 2) kind = write ? CMD_WRA : CMD_RDA;
+        else kind = write ? CMD_WR : CMD_RD;
+        directed_step(first, kind, bank, col_tck[i]);
+
+        // Earliest time from the activates, tCCDS, tCCDL within the bank
+        // group and the burst length on the bus
+        if (i == 0) begin
+          expect_tck = act_a_tck + rcd;
+        end else begin
+          expect_tck = col_tck[i-1] + int'(timing.t_ccds);
+          if (col_tck[i-1] + BURST_TCK > expect_tck) expect_tck = col_tck[i-1] + BURST_TCK;
+          if ((i >= 2) && (col_tck[i-2] + int'(timing.t_ccdl) > expect_tck)) begin
+            expect_tck = col_tck[i-2] + int'(timing.t_ccdl);
+          end
+          if ((i == 1) && (act_b_tck + rcd > expect_tck)) expect_tck = act_b_tck + rcd;
+        end
+        if (col_tck[i] != expect_tck) begin
+          fail($sformatf("%s column %0d at %0d tCK, expected %0d", write ? "write" : "read", i,
+                         col_tck[i], expect_tck));
+        end
+      end
+      if (model.open[bank_a] || model.open[bank_b]) fail("a bank stayed open after the sequence");
+
+      // The column path reopens bank A once the implied precharge and tRC
+      // allow it
+      d_path = 1'b0;
+      directed_step(first, CMD_ACT, bank_a, act_next_tck);
+      precharge_tck = col_tck[ROW_BEATS-2]
+                    + (write ? int'(timing.wl) + 2 + int'(timing.t_wr) : int'(timing.t_rtp));
+      if (act_a_tck + int'(timing.t_ras) > precharge_tck) precharge_tck = act_a_tck + int'(timing.t_ras);
+      expect_tck = precharge_tck + int'(timing.t_rp);
+      if (act_a_tck + int'(timing.t_rc) > expect_tck) expect_tck = act_a_tck + int'(timing.t_rc);
+      $display("%s sequence on banks %0d/%0d: ACT %0d/%0d, columns %0d..%0d, reopen %0d (expected %0d)",
+               write ? "write" : "read", bank_a, bank_b, act_a_tck, act_b_tck, col_tck[0],
+               col_tck[ROW_BEATS-1], act_next_tck, expect_tck);
+      if (act_next_tck != expect_tck) begin
+        fail($sformatf("column-path ACT at %0d tCK, expected %0d", act_next_tck, expect_tck));
+      end
+      directed_step(first, CMD_PRE, bank_a, precharge_tck);
+
+      // Quiet until every bank is idle
+      for (int i = 0; i < 60; i++) begin
+        int ignored_tck;
+        @(negedge clk);
+        directed_cycle(first, CMD_NOP, 0, ignored_tck);
+      end
+    end
+    $display("directed cycles compared without error: %0d", directed_compares);
+    if (directed_compares == 0) fail("no cycle was compared");
+  endtask
+
+  // ===========================================================================
   // Arbiter checking
   // ===========================================================================
   int                           arb_cycles_since_reset;
@@ -799,81 +993,189 @@ module tb_timing;
   bit arb_prea_done;
   int arb_col_grants;
   int arb_row_grants;
+  int arb_rg_col_grants;
+  int arb_rg_act_grants;
+  int arb_ref_grants;
+  int arb_mrs_grants;
   int arb_first_prea_cycle;
+
+  // Column slot state of the arbiter, kept by the testbench
+  bit arb_turn_col;
+  int arb_window;
+  int arb_fill;
+  int arb_grace;
+  int arb_seq_left;
+  int arb_fill_used;
+  int arb_window_used;
+
+  // Row-class candidates in priority order
+  typedef enum int {
+    RC_REF_FORCED,
+    RC_RG_ACT,
+    RC_COL,
+    RC_REF,
+    RC_MISC,
+    RC_COUNT
+  } row_cand_e;
 
   // Expected arbiter outputs for the offers on its inputs, from the model
   function automatic void arb_check_and_commit();
     bit                           expect_run;
     bit                           expect_prea;
     bit          [NUM_PHASES-1:0] col_legal;
-    bit          [NUM_PHASES-1:0] row_legal;
+    bit          [NUM_PHASES-1:0] rg_legal;
+    bit                           col_offer;
+    bit                           rg_offer;
+    bit                           rg_first;
+    bit                           col_pass;
+    bit                           rg_pass;
+    bit                           col_busy;
+    bit                           window;
+    bit                           rg_go;
+    bit                           col_path_go;
     bit                           col_go;
     bit                           col_phase;
+    col_cmd_t                     col_sel;
     bit                           row_go;
     bit                           row_phase;
-    cmd_e                         row_kind;
-    bank_t                        row_bank;
-    row_t                         row_addr;
-    bit                           row_blocked;
+    int                           row_pick;
+    bit                           cand_valid   [RC_COUNT];
+    cmd_e                         cand_kind    [RC_COUNT];
+    bank_t                        cand_bank    [RC_COUNT];
+    row_t                         cand_row     [RC_COUNT];
+    bit                           cand_path    [RC_COUNT];
     issued_cmd_t [NUM_PHASES-1:0] expect_issued;
-    bit                           col_kind_ok;
-    bit                           row_kind_ok;
+    bit          [NUM_PHASES-1:0] expect_path;
 
     check_phy_and_drive();
     expect_run  = (arb_cycles_since_reset >= RECOVERY_CYCLES) && arb_prea_done;
     expect_prea = (arb_cycles_since_reset >= RECOVERY_CYCLES) && !arb_prea_done;
 
-    if (a_ready !== expect_run) fail($sformatf("o_ready %b, expected %b", a_ready, expect_run));
-
-    col_kind_ok = a_col_cmd.kind inside {CMD_RD, CMD_RDA, CMD_WR, CMD_WRA};
-    row_kind_ok = a_row_cmd.kind inside {CMD_ACT, CMD_PRE, CMD_PREA, CMD_REFPB, CMD_MRS};
-    row_kind    = expect_prea ? CMD_PREA : a_row_cmd.kind;
-    row_bank    = expect_prea ? '0 : a_row_cmd.bank;
-    row_addr    = expect_prea ? '0 : a_row_cmd.row;
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      col_legal[p] = model.legal(a_col_cmd.kind, int'(a_col_cmd.bank), tck_of(p));
-      row_legal[p] = model.legal(row_kind, int'(row_bank), tck_of(p));
+    if (a_recovered !== expect_run) begin
+      fail($sformatf("o_recovered %b, expected %b", a_recovered, expect_run));
+    end
+    if (a_ready !== (expect_run && a_swept)) begin
+      fail($sformatf("o_ready %b, expected %b", a_ready, expect_run && a_swept));
     end
 
-    col_go = expect_run && a_col_cmd.valid && col_kind_ok && (col_legal != '0);
-    col_phase = !col_legal[0];
-    row_blocked = col_go && ((row_bank == a_col_cmd.bank) || (row_kind inside {CMD_PREA, CMD_MRS}));
-    row_phase = col_go ? !col_phase : !row_legal[0];
-    row_go      = (expect_prea || (expect_run && a_row_cmd.valid && row_kind_ok))
-               && !row_blocked && row_legal[row_phase];
+    // Column slot: a running sequence owns it, then the column window, then
+    // a passing first column, and the column path fills for ROW_FILL cycles
+    col_offer = expect_run && a_col_cmd.valid && (a_col_cmd.kind inside {CMD_RD, CMD_RDA, CMD_WR, CMD_WRA});
+    rg_offer = expect_run && a_rg_col_cmd.valid
+            && (a_rg_col_cmd.kind inside {CMD_RD, CMD_RDA, CMD_WR, CMD_WRA});
+    rg_first = rg_offer && a_rg_col_first && !a_rg_seq_active;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      col_legal[p] = model.legal_path(a_col_cmd.kind, int'(a_col_cmd.bank), tck_of(p), 1'b0);
+      rg_legal[p]  = model.legal_path(a_rg_col_cmd.kind, int'(a_rg_col_cmd.bank), tck_of(p), 1'b1);
+    end
+    col_pass = col_offer && (col_legal != '0);
+    rg_pass  = rg_offer && (rg_legal != '0);
+    col_busy = a_col_cmd.valid || a_row_cmd.valid || (arb_grace != 0);
+    window   = arb_turn_col && col_busy;
+    if (a_rg_seq_active) begin
+      rg_go       = rg_offer && rg_pass;
+      col_path_go = 1'b0;
+    end else begin
+      rg_go       = rg_first && !window && rg_pass;
+      col_path_go = !rg_go && col_pass
+                 && (window || !rg_first || (!rg_pass && (arb_fill < ROW_FILL)));
+    end
+    if (col_path_go && rg_first && !window) arb_fill_used++;
+    if (col_path_go && window) arb_window_used++;
+    col_go    = rg_go || col_path_go;
+    col_sel   = rg_go ? a_rg_col_cmd : a_col_cmd;
+    col_phase = rg_go ? !rg_legal[0] : !col_legal[0];
+
+    // Row class in priority order. A candidate that fails lets the next go.
+    foreach (cand_valid[k]) begin
+      cand_valid[k] = 1'b0;
+      cand_kind[k]  = CMD_NOP;
+      cand_bank[k]  = '0;
+      cand_row[k]   = '0;
+      cand_path[k]  = 1'b0;
+    end
+    cand_valid[RC_REF_FORCED] = expect_run && a_ref_cmd.valid && a_ref_cmd.forced;
+    cand_kind[RC_REF_FORCED]  = CMD_REFPB;
+    cand_bank[RC_REF_FORCED]  = a_ref_cmd.bank;
+    cand_valid[RC_RG_ACT]     = expect_run && a_rg_act_cmd.valid;
+    cand_kind[RC_RG_ACT]      = CMD_ACT;
+    cand_bank[RC_RG_ACT]      = a_rg_act_cmd.bank;
+    cand_row[RC_RG_ACT]       = a_rg_act_cmd.row;
+    cand_path[RC_RG_ACT]      = 1'b1;
+    cand_valid[RC_COL]        = expect_run && a_row_cmd.valid;
+    cand_kind[RC_COL]         = a_row_cmd.kind;
+    cand_bank[RC_COL]         = a_row_cmd.bank;
+    cand_row[RC_COL]          = a_row_cmd.row;
+    cand_valid[RC_REF]        = expect_run && a_ref_cmd.valid && !a_ref_cmd.forced;
+    cand_kind[RC_REF]         = CMD_REFPB;
+    cand_bank[RC_REF]         = a_ref_cmd.bank;
+    if (expect_prea) begin
+      cand_valid[RC_MISC] = 1'b1;
+      cand_kind[RC_MISC]  = CMD_PREA;
+    end else begin
+      cand_valid[RC_MISC] = expect_run && a_mrs_cmd.valid;
+      cand_kind[RC_MISC]  = CMD_MRS;
+      cand_bank[RC_MISC]  = a_mrs_cmd.bank;
+      cand_row[RC_MISC]   = a_mrs_cmd.row;
+    end
+
+    row_go    = 1'b0;
+    row_phase = 1'b0;
+    row_pick  = -1;
+    for (int k = 0; k < RC_COUNT; k++) begin
+      bit blocked;
+      bit phase;
+      blocked = col_go && ((cand_bank[k] == col_sel.bank) || (cand_kind[k] inside {CMD_PREA, CMD_MRS}));
+      phase = col_go ? !col_phase : !model.legal_path(cand_kind[k], int'(cand_bank[k]), tck_of(0), cand_path[k]);
+      if (!row_go && cand_valid[k] && !blocked
+          && model.legal_path(cand_kind[k], int'(cand_bank[k]), tck_of(int'(phase)), cand_path[k])) begin
+        row_go    = 1'b1;
+        row_phase = phase;
+        row_pick  = k;
+      end
+    end
 
     expect_issued = '0;
+    expect_path   = '0;
     if (col_go) begin
       expect_issued[col_phase].valid = 1'b1;
-      expect_issued[col_phase].kind  = a_col_cmd.kind;
-      expect_issued[col_phase].bank  = a_col_cmd.bank;
-      expect_issued[col_phase].row   = a_col_cmd.row;
-      expect_issued[col_phase].col   = a_col_cmd.col;
-      expect_issued[col_phase].probe = a_col_cmd.probe;
+      expect_issued[col_phase].kind  = col_sel.kind;
+      expect_issued[col_phase].bank  = col_sel.bank;
+      expect_issued[col_phase].row   = col_sel.row;
+      expect_issued[col_phase].col   = col_sel.col;
+      expect_issued[col_phase].probe = col_sel.probe;
+      expect_path[col_phase]         = rg_go;
     end
     if (row_go) begin
       expect_issued[row_phase].valid = 1'b1;
-      expect_issued[row_phase].kind  = row_kind;
-      expect_issued[row_phase].bank  = row_bank;
-      expect_issued[row_phase].row   = row_addr;
+      expect_issued[row_phase].kind  = cand_kind[row_pick];
+      expect_issued[row_phase].bank  = cand_bank[row_pick];
+      expect_issued[row_phase].row   = cand_row[row_pick];
+      expect_path[row_phase]         = cand_path[row_pick];
     end
 
     if (a_issued !== expect_issued) begin
       fail($sformatf("issued %p, expected %p", a_issued, expect_issued));
     end
-    if (a_col_grant !== col_go)
-      fail($sformatf("column grant %b, expected %b", a_col_grant, col_go));
-    if (a_row_grant !== (row_go && !expect_prea)) begin
-      fail($sformatf("row grant %b, expected %b", a_row_grant, row_go && !expect_prea));
+    if (a_issued_row_path !== expect_path) begin
+      fail($sformatf("issuing path %b, expected %b", a_issued_row_path, expect_path));
     end
-    if (a_rd_issue_valid !== (col_go && (a_col_cmd.kind inside {CMD_RD, CMD_RDA}))) begin
+    if (a_col_grant !== col_path_go)
+      fail($sformatf("column grant %b, expected %b", a_col_grant, col_path_go));
+    if (a_rg_col_grant !== rg_go)
+      fail($sformatf("row-path column grant %b, expected %b", a_rg_col_grant, rg_go));
+    if (a_row_grant !== (row_go && (row_pick == RC_COL))) fail("column-path row grant wrong");
+    if (a_rg_act_grant !== (row_go && (row_pick == RC_RG_ACT))) fail("row-path ACT grant wrong");
+    if (a_ref_grant !== (row_go && (row_pick inside {RC_REF_FORCED, RC_REF}))) fail("refresh grant wrong");
+    if (a_mrs_grant !== (row_go && (row_pick == RC_MISC) && !expect_prea)) fail("MRS grant wrong");
+    if (a_rd_issue_valid !== (col_go && (col_sel.kind inside {CMD_RD, CMD_RDA}))) begin
       fail("read issue valid wrong");
     end
-    if (a_wr_issue_valid !== (col_go && (a_col_cmd.kind inside {CMD_WR, CMD_WRA}))) begin
+    if (a_wr_issue_valid !== (col_go && (col_sel.kind inside {CMD_WR, CMD_WRA}))) begin
       fail("write issue valid wrong");
     end
-    if (a_rd_issue_valid && (a_rd_issue_tag !== a_col_cmd.rtag)) fail("read tag wrong");
-    if (a_wr_issue_valid && ((a_wr_issue_tag !== a_col_cmd.wtag) || (a_wr_issue_phase !== col_phase))) begin
+    if (a_rd_issue_valid && (a_rd_issue_tag !== col_sel.rtag)) fail("read tag wrong");
+    if (a_wr_issue_valid && ((a_wr_issue_tag !== col_sel.wtag) || (a_wr_issue_phase !== col_phase))) begin
       fail("write tag or phase wrong");
     end
 
@@ -883,11 +1185,37 @@ module tb_timing;
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (expect_issued[p].valid) begin
         model.commit(expect_issued[p].kind, int'(expect_issued[p].bank), expect_issued[p].row,
-                     tck_of(p));
+                     tck_of(p), expect_path[p]);
       end
     end
-    if (col_go) arb_col_grants++;
-    if (row_go && !expect_prea) arb_row_grants++;
+
+    // Slot state for the next cycle
+    if (a_rg_seq_active) begin
+      arb_turn_col = 1'b1;
+      arb_window   = 0;
+    end else if (arb_turn_col) begin
+      if (!col_busy || (arb_window == COL_WINDOW - 1)) arb_turn_col = 1'b0;
+      arb_window++;
+    end
+    if (rg_first && !window && !rg_pass) begin
+      if (arb_fill < ROW_FILL) arb_fill++;
+    end else begin
+      arb_fill = 0;
+    end
+    if (arb_grace > 0) arb_grace--;
+    if (row_go && (row_pick == RC_COL) && (cand_kind[RC_COL] == CMD_ACT)) arb_grace = WORK_GRACE;
+
+    // The row generator's sequence: active from the cycle after its first
+    // column's grant to the cycle of its last column's grant
+    if (rg_go && a_rg_col_first && !a_rg_seq_active) arb_seq_left = $urandom_range(2, 12);
+    else if (rg_go) arb_seq_left--;
+
+    if (col_path_go) arb_col_grants++;
+    if (row_go && (row_pick == RC_COL)) arb_row_grants++;
+    if (rg_go) arb_rg_col_grants++;
+    if (row_go && (row_pick == RC_RG_ACT)) arb_rg_act_grants++;
+    if (row_go && (row_pick inside {RC_REF_FORCED, RC_REF})) arb_ref_grants++;
+    if (row_go && (row_pick == RC_MISC) && !expect_prea) arb_mrs_grants++;
     if (expect_prea && row_go) begin
       arb_prea_done        = 1'b1;
       arb_first_prea_cycle = arb_cycles_since_reset;
@@ -895,45 +1223,86 @@ module tb_timing;
     arb_cycles_since_reset++;
   endfunction
 
-  // Random offers, mostly to banks where they can be legal
+  function automatic void clear_offers();
+    a_col_cmd       = '0;
+    a_row_cmd       = '0;
+    a_rg_act_cmd    = '0;
+    a_rg_col_cmd    = '0;
+    a_rg_col_first  = 1'b0;
+    a_rg_seq_active = 1'b0;
+    a_ref_cmd       = '0;
+    a_mrs_cmd       = '0;
+  endfunction
+
+  // Random offers, mostly to banks where they can be legal and that the
+  // offering path owns
   function automatic void random_offers(int col_percent, int row_percent);
-    int open_banks  [$];
+    int col_banks   [$];
+    int row_banks   [$];
     int closed_banks[$];
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (model.open[b]) open_banks.push_back(b);
-      else closed_banks.push_back(b);
+      if (!model.open[b]) closed_banks.push_back(b);
+      else if (model.owner_row[b]) row_banks.push_back(b);
+      else col_banks.push_back(b);
     end
 
     a_col_cmd = '0;
     a_col_cmd.valid = $urandom_range(99) < col_percent;
     a_col_cmd.kind = COL_KINDS[$urandom_range(NUM_COL_KINDS-1)];
-    a_col_cmd.bank = ((open_banks.size() > 0) && ($urandom_range(9) < 8)) ?
-        bank_t'(open_banks[$urandom_range(open_banks.size()-1)]) : bank_t'($urandom);
+    a_col_cmd.bank = ((col_banks.size() > 0) && ($urandom_range(9) < 8)) ?
+        bank_t'(col_banks[$urandom_range(col_banks.size()-1)]) : bank_t'($urandom);
     a_col_cmd.row = row_t'($urandom);
     a_col_cmd.col = col_t'($urandom);
     a_col_cmd.probe = 1'($urandom);
     a_col_cmd.rtag = rtag_t'({$urandom, $urandom});
     a_col_cmd.wtag = wtag_t'($urandom);
 
+    // Row-path column: the next one of a running sequence, or a first one
+    a_rg_seq_active = (arb_seq_left > 0);
+    a_rg_col_cmd = '0;
+    a_rg_col_cmd.valid = a_rg_seq_active ? ($urandom_range(9) != 0) : ($urandom_range(99) < 30);
+    a_rg_col_first = !a_rg_seq_active;
+    a_rg_col_cmd.kind = COL_KINDS[$urandom_range(NUM_COL_KINDS-1)];
+    a_rg_col_cmd.bank = ((row_banks.size() > 0) && ($urandom_range(9) < 8)) ?
+        bank_t'(row_banks[$urandom_range(row_banks.size()-1)]) : bank_t'($urandom);
+    a_rg_col_cmd.row = row_t'($urandom);
+    a_rg_col_cmd.col = col_t'($urandom);
+    a_rg_col_cmd.rtag = rtag_t'({$urandom, $urandom});
+    a_rg_col_cmd.wtag = wtag_t'($urandom);
+
+    // Column path ACT or PRE
     a_row_cmd = '0;
     a_row_cmd.valid = $urandom_range(99) < row_percent;
     a_row_cmd.row = row_t'($urandom);
-    case ($urandom_range(
-        19
-    ))
-      0:                   a_row_cmd.kind = CMD_REFPB;
-      1:                   a_row_cmd.kind = CMD_PREA;
-      2:                   a_row_cmd.kind = CMD_MRS;
-      3, 4, 5, 6, 7, 8, 9: a_row_cmd.kind = CMD_PRE;
-      default:             a_row_cmd.kind = CMD_ACT;
-    endcase
-    if ((a_row_cmd.kind == CMD_PRE) && (open_banks.size() > 0)) begin
-      a_row_cmd.bank = bank_t'(open_banks[$urandom_range(open_banks.size()-1)]);
-    end else if ((a_row_cmd.kind != CMD_PRE) && (closed_banks.size() > 0)) begin
+    a_row_cmd.kind = ($urandom_range(9) < 4) ? CMD_PRE : CMD_ACT;
+    if ((a_row_cmd.kind == CMD_PRE) && (col_banks.size() > 0)) begin
+      a_row_cmd.bank = bank_t'(col_banks[$urandom_range(col_banks.size()-1)]);
+    end else if ((a_row_cmd.kind == CMD_ACT) && (closed_banks.size() > 0)) begin
       a_row_cmd.bank = bank_t'(closed_banks[$urandom_range(closed_banks.size()-1)]);
     end else begin
       a_row_cmd.bank = bank_t'($urandom);
     end
+
+    // Row-path ACT, refresh and MRS
+    a_rg_act_cmd = '0;
+    a_rg_act_cmd.valid = $urandom_range(99) < row_percent / 2;
+    a_rg_act_cmd.kind = CMD_ACT;
+    a_rg_act_cmd.row = row_t'($urandom);
+    a_rg_act_cmd.bank = (closed_banks.size() > 0) ?
+        bank_t'(closed_banks[$urandom_range(closed_banks.size()-1)]) : bank_t'($urandom);
+    a_ref_cmd = '0;
+    a_ref_cmd.valid = $urandom_range(99) < 8;
+    a_ref_cmd.forced = $urandom_range(1);
+    a_ref_cmd.bank = (closed_banks.size() > 0) ?
+        bank_t'(closed_banks[$urandom_range(closed_banks.size()-1)]) : bank_t'($urandom);
+    a_mrs_cmd = '0;
+    a_mrs_cmd.valid = $urandom_range(99) < 3;
+    a_mrs_cmd.kind = CMD_MRS;
+    a_mrs_cmd.bank = bank_t'($urandom);
+    a_mrs_cmd.row = row_t'($urandom);
+
+    // Software sweep done now and then, so ready follows it both ways
+    if ($urandom_range(999) == 0) a_swept = !a_swept;
   endfunction
 
   task automatic reset_arbiter(int cycles, bit with_tracker);
@@ -946,6 +1315,11 @@ module tb_timing;
     if (with_tracker) model.reset();
     arb_cycles_since_reset = 0;
     arb_prea_done          = 1'b0;
+    arb_turn_col           = 1'b0;
+    arb_window             = 0;
+    arb_fill               = 0;
+    arb_grace              = 0;
+    arb_seq_left           = 0;
     clear_phy_expect();
   endtask
 
@@ -967,10 +1341,18 @@ module tb_timing;
     apply_plusargs(timing);
     model    = new(timing);
     d_issued = '0;
+    a_swept  = 1'b1;
     reset_arbiter(4, 1'b1);
     run_arbiter(RECOVERY_CYCLES + 20000, 80, 60);
-    if (arb_col_grants < 1000 || arb_row_grants < 500) begin
-      fail($sformatf("too few grants: %0d column, %0d row", arb_col_grants, arb_row_grants));
+    $display("grants: column %0d, column-path row %0d, row-path column %0d, row-path ACT %0d, REFPB %0d, MRS %0d",
+             arb_col_grants, arb_row_grants, arb_rg_col_grants, arb_rg_act_grants, arb_ref_grants,
+             arb_mrs_grants);
+    $display("column grants in a window %0d, filling for a waiting first column %0d",
+             arb_window_used, arb_fill_used);
+    if (arb_col_grants < 1000 || arb_row_grants < 500 || arb_rg_col_grants < 1000
+        || arb_rg_act_grants < 200 || arb_ref_grants < 50
+        || arb_window_used < 100 || arb_fill_used < 20) begin
+      fail("too few grants of some kind");
     end
   endtask
 
@@ -981,31 +1363,44 @@ module tb_timing;
     int act_tck;
     int rd_tck;
 
+    int sweep_ref_tck;
+
     timing   = TIMING_DEFAULT;
     model    = new(timing);
     d_issued = '0;
+    a_swept  = 1'b0;
 
     // Offers wait at the inputs from the first cycle after reset. ACT and
-    // RD to bank 3 must then go out at PREA + tRP and ACT + tRCDRD.
+    // RD to bank 3 must then go out at PREA + tRP and ACT + tRCDRD, and the
+    // sweep's REFPB to bank 9 after the PREA, while ready stays low until
+    // the sweep is reported done.
     reset_arbiter(4, 1'b1);
-    prea_tck = -1;
-    act_tck  = -1;
-    rd_tck   = -1;
+    prea_tck      = -1;
+    act_tck       = -1;
+    rd_tck        = -1;
+    sweep_ref_tck = -1;
     for (int i = 0; i < RECOVERY_CYCLES + 40; i++) begin
       @(negedge clk);
-      a_col_cmd       = '0;
+      clear_offers();
       a_col_cmd.valid = 1'b1;
       a_col_cmd.kind  = CMD_RD;
       a_col_cmd.bank  = 4'd3;
-      a_row_cmd       = '0;
       a_row_cmd.valid = 1'b1;
       a_row_cmd.kind  = CMD_ACT;
       a_row_cmd.bank  = 4'd3;
+      a_ref_cmd.valid = (sweep_ref_tck < 0);
+      a_ref_cmd.bank  = 4'd9;
       #1;
       #1;
       arb_check_and_commit();
-      if ((i < RECOVERY_CYCLES) && ((a_issued != '0) || a_col_grant || a_row_grant || a_ready)) begin
+      if ((i < RECOVERY_CYCLES) && ((a_issued != '0) || a_col_grant || a_row_grant || a_ref_grant
+                                    || a_recovered || a_ready)) begin
         fail("command, grant or ready during recovery");
+      end
+      if (a_ready) fail("ready before the refresh sweep is done");
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        if (a_issued[p].valid && (a_issued[p].kind == CMD_REFPB) && (sweep_ref_tck < 0))
+          sweep_ref_tck = tck_of(p);
       end
       if ((i == RECOVERY_CYCLES) && !(a_issued[0].valid && (a_issued[0].kind == CMD_PREA))) begin
         fail("PREA not in phase 0 of the first cycle after recovery");
@@ -1023,11 +1418,21 @@ module tb_timing;
       fail($sformatf("ACT at %0d, PREA at %0d", act_tck, prea_tck));
     if (rd_tck != act_tck + int'(timing.t_rcdrd))
       fail($sformatf("RD at %0d, ACT at %0d", rd_tck, act_tck));
+    if ((sweep_ref_tck < 0) || (sweep_ref_tck <= prea_tck))
+      fail($sformatf("sweep REFPB at %0d, PREA at %0d", sweep_ref_tck, prea_tck));
+    if (!a_recovered) fail("not recovered after PREA");
+
+    // The sweep ends and ready follows in the same cycle
+    @(negedge clk);
+    clear_offers();
+    a_swept = 1'b1;
+    #1;
+    arb_check_and_commit();
+    if (!a_ready) fail("not ready once recovered and swept");
 
     // A long refresh is still running when the arbiter alone is reset
     @(negedge clk);
-    a_col_cmd = '0;
-    a_row_cmd = '0;
+    clear_offers();
     #1;
     arb_check_and_commit();
     timing.t_rfcpb = 16'd1000;
@@ -1041,10 +1446,10 @@ module tb_timing;
     refresh_tck = -1;
     while (refresh_tck < 0) begin
       @(negedge clk);
-      a_row_cmd       = '0;
-      a_row_cmd.valid = 1'b1;
-      a_row_cmd.kind  = CMD_REFPB;
-      a_row_cmd.bank  = 4'd5;
+      clear_offers();
+      a_ref_cmd.valid  = 1'b1;
+      a_ref_cmd.forced = 1'b1;
+      a_ref_cmd.bank   = 4'd5;
       for (int p = 0; p < NUM_PHASES; p++) begin
         if ((refresh_tck < 0) && model.legal(CMD_REFPB, 5, tck_of(p))) refresh_tck = tck_of(p);
       end
@@ -1053,7 +1458,7 @@ module tb_timing;
       arb_check_and_commit();
     end
     @(negedge clk);
-    a_row_cmd = '0;
+    clear_offers();
     #1;
     arb_check_and_commit();
 
@@ -1061,8 +1466,7 @@ module tb_timing;
     prea_tck = -1;
     for (int i = 0; i < 700; i++) begin
       @(negedge clk);
-      a_col_cmd = '0;
-      a_row_cmd = '0;
+      clear_offers();
       #1;
       #1;
       arb_check_and_commit();
@@ -1081,6 +1485,24 @@ module tb_timing;
            ));
     end
     if (!a_ready) fail("not ready after PREA");
+
+    // MRS waits for every bank idle and goes last among row-class offers
+    for (int i = 0; i < 8; i++) begin
+      @(negedge clk);
+      clear_offers();
+      a_mrs_cmd.valid = 1'b1;
+      a_mrs_cmd.kind  = CMD_MRS;
+      a_mrs_cmd.bank  = 4'd6;
+      a_mrs_cmd.row   = row_t'(14'h155);
+      if (i == 4) begin
+        a_row_cmd.valid = 1'b1;
+        a_row_cmd.kind  = CMD_ACT;
+        a_row_cmd.bank  = 4'd2;
+      end
+      #1;
+      arb_check_and_commit();
+    end
+    if (arb_mrs_grants == 0) fail("MRS never granted");
   endtask
 
   // ===========================================================================
@@ -1094,8 +1516,10 @@ module tb_timing;
     arb_rst_n      = 1'b0;
     timing         = TIMING_DEFAULT;
     d_issued       = '0;
-    a_col_cmd      = '0;
-    a_row_cmd      = '0;
+    d_issued_row_path = '0;
+    d_path         = 1'b0;
+    a_swept        = 1'b1;
+    clear_offers();
     w_valid        = 1'b0;
     w_phase        = 1'b0;
     w_data         = '0;
@@ -1119,6 +1543,7 @@ module tb_timing;
       "arb_random":     test_arb_random();
       "arb_recovery":   test_arb_recovery();
       "rda_after_wr":   test_rda_after_wr();
+      "row_sequence":   test_row_sequence();
       default:          $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -27,6 +27,7 @@ package tb_timing_model_pkg;
     int      last_rd       [ NUM_BANKS];
     int      last_wr       [ NUM_BANKS];
     int      last_ref      [ NUM_BANKS];
+    bit      owner_row     [ NUM_BANKS];
 
     // Per group and channel
     int      last_col_group[NUM_GROUPS];
@@ -52,6 +53,7 @@ package tb_timing_model_pkg;
         last_rd[b]  = NEVER;
         last_wr[b]  = NEVER;
         last_ref[b] = NEVER;
+        owner_row[b] = 1'b0;
       end
       for (int g = 0; g < NUM_GROUPS; g++) begin
         last_col_group[g] = NEVER;
@@ -75,6 +77,7 @@ package tb_timing_model_pkg;
       other.last_rd        = last_rd;
       other.last_wr        = last_wr;
       other.last_ref       = last_ref;
+      other.owner_row      = owner_row;
       other.last_col_group = last_col_group;
       other.last_col       = last_col;
       other.last_rd_any    = last_rd_any;
@@ -190,12 +193,21 @@ package tb_timing_model_pkg;
       endcase
     endfunction
 
+    // Only the path that opened a bank may use or precharge it
+    function bit legal_path(cmd_e kind, int b, int ts, bit row_path);
+      if ((kind inside {CMD_PRE, CMD_RD, CMD_RDA, CMD_WR, CMD_WRA}) && (owner_row[b] != row_path)) begin
+        return 1'b0;
+      end
+      return legal(kind, b, ts);
+    endfunction
+
     // -------------------------------------------------------------------------
     // Command effects
     // -------------------------------------------------------------------------
-    function void commit(cmd_e kind, int b, row_t row_addr, int ts);
+    function void commit(cmd_e kind, int b, row_t row_addr, int ts, bit row_path = 1'b0);
       case (kind)
         CMD_ACT: begin
+          owner_row[b] = row_path;
           open[b]     = 1'b1;
           row[b]      = row_addr;
           last_act[b] = ts;
