@@ -18,29 +18,36 @@ Block structure
 Courante-HBMC is built from a front end shared by the channel and one back end
 per pseudo-channel. The front end holds the four AXI ports, each with its
 address mapper and firewall and its return buffer, and the APB bridge with the
-register file. Each back end holds a QoS arbiter, a column scheduler, a timing
-and bank-state tracker, a command arbiter, the PHY interface, a write buffer
-and a read path. The row command generator, refresh engine, training engine
-and drift tracker are planned units that attach to the back end through the
-arbiter and the command arbiter.
+register file. Each back end holds a QoS arbiter, a column scheduler, a row
+command generator, a refresh engine, a timing and bank-state tracker, a
+command arbiter, the PHY interface, a write buffer and a read path. Admission
+sends a column request to the column scheduler and a row request to the row
+command generator, and both paths offer their commands to the one command
+arbiter of the pseudo-channel. The training engine and drift tracker attach
+to the back end through the arbiter's maintenance requester and the command
+arbiter's MRS offer.
 
 .. code-block:: text
 
-   AXI0..3 --> cou_axi_port x4 -----------------+   per pseudo-channel (x2)
-     ^         (cou_addr_map, return buffer)    |
-     |                                          v
-     |                       cou_qos_arb --> cou_col_sched --> cou_cmd_arb --> cou_phy_if --> PHY
-     |                            ^  credits, pending  ^  ready      |   ^ check      |
-     |                            +--------------------+-------- cou_timing           |
-     |                                                               |                |
-     +---- return buffer <-- cou_rdpath (capture, SECDED) <----------+----------------+
+   AXI0..3 --> cou_axi_port x4 ------------------+   per pseudo-channel (x2)
+     ^         (cou_addr_map, return buffer)     |
+     |                                           v
+     |                     cou_qos_arb --+--> cou_col_sched --+
+     |                          ^        |                    +--> cou_cmd_arb --> cou_phy_if --> PHY
+     |                          |        +--> cou_row_gen ----+      ^   ^  |            |
+     |                          |  pending, exclusion, blocks        |   |  | check      |
+     |                          +------- cou_refresh ----------------+   |  v            |
+     |                                   ready, bank state <----- cou_timing             |
+     |                                                                                   |
+     +---- return buffer <-- cou_rdpath (capture, SECDED) <-------------------------------+
                              cou_wbuf (write buffer, merge, launch) --> cou_phy_if
 
    APB --> cou_apb_cdc --> cou_regs (timing table, QoS, partitions, log, counters)
 
 Every unit is in its own file with the prefix cou\_. Shared types, sizes and
-encodings are in the package cou_pkg. RAMs sit behind cou_ram_1r1w and
-synchronizers behind cou_sync_2ff.
+encodings are in the package cou_pkg, and the tracker's counter types are in
+cou_timing_pkg. RAMs sit behind cou_ram_1r1w and synchronizers behind
+cou_sync_2ff.
 
 Request path
 ============
@@ -141,18 +148,84 @@ Timing and bank-state tracker
 cou_timing keeps per-bank state and down-counters in tCK for every interval
 of the interface specification, updated from the commands granted each cycle
 with their phases. It exports registered ready vectors per command type and
-phase to the scheduler, and an exact check of the arbiter's candidates
-against the current counters.
+phase to both schedulers, and an exact check of each of the command
+arbiter's candidates against the current counters. The row path issues the
+same command kinds as the column path (ACT and RD, RDA, WR or WRA), so its
+commands are checked and counted by the same logic.
+
+The tracker also keeps the owning path of each open bank, taken from the
+path that issued its ACT. A column command or PRE passes the check only from
+the owning path, and an assertion reports any offer of the other path to an
+open bank, because admission keeps the two paths off each other's banks. The
+unit is split into three modules, listed below.
+
+.. table:: Timing unit modules
+
+   ================= ======================================================
+   Module            Function
+   ================= ======================================================
+   cou_timing        Bank state, owner, counters, exact check, ready vectors
+   cou_timing_load   Counter loads per phase, registered from the timing table
+   cou_timing_ref    Reference interval checker in absolute tCK (simulation)
+   ================= ======================================================
 
 Command arbiter and PHY interface
 ---------------------------------
 
-cou_cmd_arb checks the column and row-class offers against the tracker and
-places them in the two phases of the cycle, at most one of each and never two
-commands to one bank. It forwards the tags of granted reads and writes to the
-data path. After reset it holds every command for the recovery time and then
-issues PREA. cou_phy_if registers the granted commands and the write data
-onto the PHY ports.
+cou_cmd_arb places at most one column command and one row-class command in
+the two phases of each cycle, never two commands to one bank, and never a
+PREA or MRS beside a column command. Every candidate is checked against the
+tracker in both phases, and a command takes the earliest phase it passes.
+The arbiter forwards the tags of granted reads and writes to the data path
+and marks the commands of the row path for the tracker.
+
+The column slot is shared between the two paths as follows.
+
+* A started row sequence owns the slot from the grant of its first column to
+  the grant of its last. The column path is not granted in that time.
+* When a sequence ends and the column path has work, the column path holds
+  the slot for a window of up to 64 cycles. The window closes early in the
+  first cycle in which the column path has no work. Work is a column or
+  row-class offer, or an ACT of the column path granted in the last 16
+  cycles, whose column is still to come.
+* Outside a window, the first column of the next sequence goes as soon as it
+  passes its check. While it does not pass, the column path may fill the
+  slot for 16 cycles, and is then held until the first column goes, so a
+  stream of column commands cannot hold it back for ever by tCCDL or a bus
+  turnaround.
+
+A column command of the column path that is ready therefore waits for a slot
+at most for the remainder of one sequence (64 cycles) and, outside a window,
+for the first column of the next sequence to pass, which is at most tRCDRD
+after the later of its two activates. Under load from both paths the column
+path gets at least 64 slots in every 128 plus that hold, and the row path
+gets one sequence per window. The backlog of either path is bounded by its
+credits at admission (four row entries per direction, 64 read and 32 write
+entries), so over a share window the service of each port follows the order
+and weights of admission. The slot rule does not reorder requests within a
+path.
+
+Row-class commands are taken in the priority order below. A candidate that
+fails its check lets the next one go, so a row-path ACT waiting for its bank
+to close never holds back the column path's PRE of that bank.
+
+.. table:: Row-class priority
+
+   ======== ============================================ ===================
+   Priority Command                                      Source
+   ======== ============================================ ===================
+   1        REFPB of a batch at its postponement cap     cou_refresh
+   2        ACT A or ACT B of the next row sequence      cou_row_gen
+   3        ACT or PRE of the column path                cou_col_sched
+   4        REFPB of a batch not yet at its cap          cou_refresh
+   5        MRS, with every bank idle                    training engine
+   ======== ============================================ ===================
+
+After a core reset the arbiter holds every command for the recovery time
+(RECOVERY_CYCLES), then issues PREA and raises o_recovered. The refresh
+engine then refreshes every VBA once and raises its swept flag, and the
+arbiter's o_ready, which opens admission, is the AND of the two. cou_phy_if
+registers the granted commands and the write data onto the PHY ports.
 
 Data path
 =========
@@ -167,7 +240,11 @@ granted write the launch time is computed from WL and the command's phase,
 the slot is read ahead of it, partially strobed words are merged with the
 read-modify-write data, the check bytes are encoded (poisoned where the read
 was uncorrectable) and the burst is handed to the PHY interface. The slot is
-released once read.
+released once read. A WR_row needs nothing of its own here. The row
+generator tags each of its 64 columns with the slot base + i of the request's
+region, with merge clear, and each column launches at WL after it in its
+phase like any column write. Words without strobes are masked from the
+stored strobes.
 
 Read path
 ---------
@@ -177,7 +254,21 @@ each lane of the PHY read data in a small per-lane FIFO when it arrives. The
 oldest read's burst is released when all nine lanes are present and RD_LAT
 cycles have passed since its command. SECDED decoding is pipelined, and the
 corrected data goes to the owning port's return-buffer bank, to the write
-buffer's merge slots (read-modify-write) or to maintenance.
+buffer's merge slots (read-modify-write) or to maintenance. The columns of a
+RD_row carry return-buffer slots base + i modulo 128 from the row generator,
+so the burst fills the slots allocated when the port split it.
+
+Both units report whether a burst is in flight, which the drift tracker uses
+to place tap updates between bursts. The signals are listed below.
+
+.. table:: In-flight outputs
+
+   ============== ========== ==================================================
+   Signal         Unit       Set
+   ============== ========== ==================================================
+   o_wr_inflight  cou_wbuf   From the cycle after a WR grant to the data launch
+   o_rd_inflight  cou_rdpath From the RD command cycle to the burst's release
+   ============== ========== ==================================================
 
 Bounds
 ======

@@ -15,9 +15,17 @@ module fv_timing
 ) (
   input logic     i_clk,
 
-  // Free offers each cycle, timing and watched bank held by assumption
+  // Free offers of every path each cycle, timing and watched bank held by
+  // assumption
   input col_cmd_t i_col_cmd,
   input row_cmd_t i_row_cmd,
+  input row_cmd_t i_rg_act_cmd,
+  input col_cmd_t i_rg_col_cmd,
+  input logic     i_rg_col_first,
+  input logic     i_rg_seq_active,
+  input ref_cmd_t i_ref_cmd,
+  input row_cmd_t i_mrs_cmd,
+  input logic     i_swept,
   input timing_t  i_timing,
   input bank_t    i_watch_bank,
   input group_t   i_watch_group
@@ -109,15 +117,26 @@ module fv_timing
   // ===========================================================================
   // Design under test
   // ===========================================================================
+  localparam int NUM_COL_CHK = 2;
+  localparam int NUM_ROW_CHK = 4;
+
   issued_cmd_t [NUM_PHASES-1:0] issued;
-  cmd_e                         chk_col_kind;
-  bank_t                        chk_col_bank;
-  cmd_e                         chk_row_kind;
-  bank_t                        chk_row_bank;
-  logic        [NUM_PHASES-1:0] chk_col_ok;
-  logic        [NUM_PHASES-1:0] chk_row_ok;
+  logic        [NUM_PHASES-1:0] issued_row_path;
+  cmd_e        [NUM_COL_CHK-1:0] chk_col_kind;
+  bank_t       [NUM_COL_CHK-1:0] chk_col_bank;
+  logic        [NUM_COL_CHK-1:0] chk_col_row_path;
+  cmd_e        [NUM_ROW_CHK-1:0] chk_row_kind;
+  bank_t       [NUM_ROW_CHK-1:0] chk_row_bank;
+  logic        [NUM_ROW_CHK-1:0] chk_row_row_path;
+  logic        [NUM_COL_CHK-1:0][NUM_PHASES-1:0] chk_col_ok;
+  logic        [NUM_ROW_CHK-1:0][NUM_PHASES-1:0] chk_row_ok;
   logic                         col_grant;
   logic                         row_grant;
+  logic                         rg_act_grant;
+  logic                         rg_col_grant;
+  logic                         ref_grant;
+  logic                         mrs_grant;
+  logic                         arb_recovered;
   logic                         rd_issue_valid;
   rtag_t                        rd_issue_tag;
   logic                         wr_issue_valid;
@@ -132,45 +151,69 @@ module fv_timing
   logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] ready_rd;
   logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] ready_wr;
 
-  cou_timing u_timing (
-    .i_clk          (i_clk),
-    .i_rst_n        (rst_n),
-    .i_timing       (timing),
-    .i_issued       (issued),
-    .o_bank_open    (bank_open),
-    .o_bank_row     (bank_row),
-    .o_ready_act    (ready_act),
-    .o_ready_pre    (ready_pre),
-    .o_ready_rd     (ready_rd),
-    .o_ready_wr     (ready_wr),
-    .i_chk_col_kind (chk_col_kind),
-    .i_chk_col_bank (chk_col_bank),
-    .i_chk_row_kind (chk_row_kind),
-    .i_chk_row_bank (chk_row_bank),
-    .o_chk_col_ok   (chk_col_ok),
-    .o_chk_row_ok   (chk_row_ok)
+  cou_timing #(
+    .NUM_COL_CHK (NUM_COL_CHK),
+    .NUM_ROW_CHK (NUM_ROW_CHK)
+  ) u_timing (
+    .i_clk              (i_clk),
+    .i_rst_n            (rst_n),
+    .i_timing           (timing),
+    .i_issued           (issued),
+    .i_issued_row_path  (issued_row_path),
+    .o_bank_open        (bank_open),
+    .o_bank_row         (bank_row),
+    .o_ready_act        (ready_act),
+    .o_ready_pre        (ready_pre),
+    .o_ready_rd         (ready_rd),
+    .o_ready_wr         (ready_wr),
+    .i_chk_col_kind     (chk_col_kind),
+    .i_chk_col_bank     (chk_col_bank),
+    .i_chk_col_row_path (chk_col_row_path),
+    .i_chk_row_kind     (chk_row_kind),
+    .i_chk_row_bank     (chk_row_bank),
+    .i_chk_row_row_path (chk_row_row_path),
+    .o_chk_col_ok       (chk_col_ok),
+    .o_chk_row_ok       (chk_row_ok)
   );
 
-  cou_cmd_arb u_cmd_arb (
-    .i_clk            (i_clk),
-    .i_rst_n          (rst_n),
-    .i_col_cmd        (i_col_cmd),
-    .o_col_grant      (col_grant),
-    .i_row_cmd        (i_row_cmd),
-    .o_row_grant      (row_grant),
-    .o_chk_col_kind   (chk_col_kind),
-    .o_chk_col_bank   (chk_col_bank),
-    .o_chk_row_kind   (chk_row_kind),
-    .o_chk_row_bank   (chk_row_bank),
-    .i_chk_col_ok     (chk_col_ok),
-    .i_chk_row_ok     (chk_row_ok),
-    .o_issued         (issued),
-    .o_rd_issue_valid (rd_issue_valid),
-    .o_rd_issue_tag   (rd_issue_tag),
-    .o_wr_issue_valid (wr_issue_valid),
-    .o_wr_issue_phase (wr_issue_phase),
-    .o_wr_issue_tag   (wr_issue_tag),
-    .o_ready          (arb_ready)
+  cou_cmd_arb #(
+    .NUM_COL_CHK (NUM_COL_CHK),
+    .NUM_ROW_CHK (NUM_ROW_CHK)
+  ) u_cmd_arb (
+    .i_clk              (i_clk),
+    .i_rst_n            (rst_n),
+    .i_col_cmd          (i_col_cmd),
+    .o_col_grant        (col_grant),
+    .i_row_cmd          (i_row_cmd),
+    .o_row_grant        (row_grant),
+    .i_rg_act_cmd       (i_rg_act_cmd),
+    .o_rg_act_grant     (rg_act_grant),
+    .i_rg_col_cmd       (i_rg_col_cmd),
+    .o_rg_col_grant     (rg_col_grant),
+    .i_rg_col_first     (i_rg_col_first),
+    .i_rg_seq_active    (i_rg_seq_active),
+    .i_ref_cmd          (i_ref_cmd),
+    .o_ref_grant        (ref_grant),
+    .i_mrs_cmd          (i_mrs_cmd),
+    .o_mrs_grant        (mrs_grant),
+    .o_chk_col_kind     (chk_col_kind),
+    .o_chk_col_bank     (chk_col_bank),
+    .o_chk_col_row_path (chk_col_row_path),
+    .o_chk_row_kind     (chk_row_kind),
+    .o_chk_row_bank     (chk_row_bank),
+    .o_chk_row_row_path (chk_row_row_path),
+    .i_chk_col_ok       (chk_col_ok),
+    .i_chk_row_ok       (chk_row_ok),
+    .o_issued           (issued),
+    .o_issued_row_path  (issued_row_path),
+    .o_rd_issue_valid   (rd_issue_valid),
+    .o_rd_issue_tag     (rd_issue_tag),
+    .o_wr_issue_valid   (wr_issue_valid),
+    .o_wr_issue_phase   (wr_issue_phase),
+    .o_wr_issue_tag     (wr_issue_tag),
+    .o_recovered        (arb_recovered),
+    .i_swept            (i_swept),
+    .o_ready            (arb_ready)
   );
 
   // ===========================================================================
@@ -186,6 +229,7 @@ module fv_timing
   dist_t                 bank_ref_r;
   logic                  bank_open_r;
   logic                  bank_auto_r;
+  logic                  bank_owner_r;
   dist_t                 group_act_r;
   bank_t                 group_act_bank_r;
   dist_t                 group_col_r;
@@ -205,6 +249,7 @@ module fv_timing
   dist_t                 bank_ref_nxt;
   logic                  bank_open_nxt;
   logic                  bank_auto_nxt;
+  logic                  bank_owner_nxt;
   dist_t                 group_act_nxt;
   bank_t                 group_act_bank_nxt;
   dist_t                 group_col_nxt;
@@ -258,6 +303,7 @@ module fv_timing
     bank_ref_nxt      = bank_ref_r;
     bank_open_nxt     = bank_open_r;
     bank_auto_nxt     = bank_auto_r;
+    bank_owner_nxt    = bank_owner_r;
     group_act_nxt     = group_act_r;
     group_act_bank_nxt = group_act_bank_r;
     group_col_nxt     = group_col_r;
@@ -291,8 +337,12 @@ module fv_timing
         hit  = (issued[p].bank == watch_bank);
         read = issued[p].kind inside {CMD_RD, CMD_RDA};
 
-        // Known kind
+        // Known kind, and the row path issues only ACT and column commands
         if (!is_col(issued[p].kind) && !is_row(issued[p].kind)) begin
+          legal[p] = 1'b0;
+        end
+        if (issued_row_path[p] && !(issued[p].kind inside {CMD_ACT, CMD_RD, CMD_RDA,
+                                                            CMD_WR, CMD_WRA})) begin
           legal[p] = 1'b0;
         end
 
@@ -324,6 +374,10 @@ module fv_timing
             if (hit && !(bank_open_nxt && precharged)) begin
               legal[p] = 1'b0;
             end
+            // Only the column path precharges, and only its own banks
+            if (issued_row_path[p] || (hit && bank_owner_nxt)) begin
+              legal[p] = 1'b0;
+            end
           end
           CMD_PREA: begin
             // A bank closed by RDA or WRA counts until its implied precharge
@@ -346,6 +400,10 @@ module fv_timing
           end
           CMD_RD, CMD_RDA, CMD_WR, CMD_WRA: begin
             if (hit && !bank_open_nxt) begin
+              legal[p] = 1'b0;
+            end
+            // A column command comes from the path that opened the bank
+            if (hit && (bank_owner_nxt != issued_row_path[p])) begin
               legal[p] = 1'b0;
             end
             if (hit && !at_least(bank_act_nxt,
@@ -382,9 +440,10 @@ module fv_timing
         unique case (issued[p].kind)
           CMD_ACT: begin
             if (hit) begin
-              bank_act_nxt  = '0;
-              bank_open_nxt = 1'b1;
-              bank_auto_nxt = 1'b0;
+              bank_act_nxt   = '0;
+              bank_open_nxt  = 1'b1;
+              bank_auto_nxt  = 1'b0;
+              bank_owner_nxt = issued_row_path[p];
             end
             if (bank_group(issued[p].bank) == watch_group) begin
               group_act_nxt      = '0;
@@ -469,6 +528,7 @@ module fv_timing
       bank_ref_r      <= dist_t'(DIST_MAX);
       bank_open_r     <= 1'b0;
       bank_auto_r     <= 1'b0;
+      bank_owner_r    <= 1'b0;
       group_act_r     <= dist_t'(DIST_MAX);
       group_act_bank_r <= '0;
       group_col_r     <= dist_t'(DIST_MAX);
@@ -488,6 +548,7 @@ module fv_timing
       bank_ref_r      <= bank_ref_nxt;
       bank_open_r     <= bank_open_nxt;
       bank_auto_r     <= bank_auto_nxt;
+      bank_owner_r    <= bank_owner_nxt;
       group_act_r     <= group_act_nxt;
       group_act_bank_r <= group_act_bank_nxt;
       group_col_r     <= group_col_nxt;
@@ -531,6 +592,13 @@ module fv_timing
 
       // The tracker and the reference agree on the watched bank
       assert (bank_open[watch_bank] == bank_open_r);
+
+      // A running row sequence owns the column slot
+      assert (!(i_rg_seq_active && col_grant));
+
+      // No path marked on an idle phase
+      assert (!(issued_row_path[0] && !issued[0].valid));
+      assert (!(issued_row_path[1] && !issued[1].valid));
     end
   end
 
