@@ -1,0 +1,312 @@
+// =============================================================================
+// cou_row_gen_queue.sv : row request entries and next-sequence choice
+// =============================================================================
+
+module cou_row_gen_queue
+  import cou_pkg::*;
+#(
+    parameter int NUM_ENTRIES = 2 * ROW_ENTRIES,
+    parameter int ROW_PER_VBA = 2,
+    parameter int PASS_LIMIT  = 7
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Requester weights
+    input logic [NUM_REQS-1:0][WEIGHT_W-1:0] i_weight,
+
+    // Admission
+    input logic i_adm_valid,
+    input adm_t i_adm,
+
+    // Choice of the next sequence
+    input  logic                   i_choose,
+    input  logic [   NUM_VBAS-1:0] i_vba_ready,
+    output logic                   o_pick_valid,
+    output logic [NUM_ENTRIES-1:0] o_pick,
+
+    // A chosen entry returned before its first activate
+    input logic                   i_drop_valid,
+    input logic [NUM_ENTRIES-1:0] i_drop,
+
+    // Last column granted
+    input logic                   i_retire_valid,
+    input logic [NUM_ENTRIES-1:0] i_retire,
+
+    // Entry contents
+    output logic     [NUM_ENTRIES-1:0] o_valid,
+    output vba_t     [NUM_ENTRIES-1:0] o_vba,
+    output row_t     [NUM_ENTRIES-1:0] o_row,
+    output wb_slot_t [NUM_ENTRIES-1:0] o_base,
+    output req_id_t  [NUM_ENTRIES-1:0] o_src,
+    output logic     [NUM_ENTRIES-1:0] o_probe,
+    output logic     [   NUM_VBAS-1:0] o_pending
+);
+
+  // ===========================================================================
+  // Widths
+  // ===========================================================================
+  // Entries 0 to ROW_ENTRIES-1 hold reads and the rest hold writes.
+  localparam int PASS_W = $clog2(PASS_LIMIT + 1);
+
+  typedef logic [PASS_W-1:0] pass_t;
+
+  // ===========================================================================
+  // Signals
+  // ===========================================================================
+  logic     [NUM_ENTRIES-1:0]                  valid_r;
+  logic     [NUM_ENTRIES-1:0]                  fresh_r;
+  logic     [NUM_ENTRIES-1:0]                  chosen_r;
+  vba_t     [NUM_ENTRIES-1:0]                  vba_r;
+  row_t     [NUM_ENTRIES-1:0]                  row_r;
+  wb_slot_t [NUM_ENTRIES-1:0]                  base_r;
+  req_id_t  [NUM_ENTRIES-1:0]                  src_r;
+  logic     [NUM_ENTRIES-1:0]                  probe_r;
+  pass_t    [NUM_ENTRIES-1:0]                  pass_r;
+
+  // older_r[e][j]: entry j was admitted before entry e
+  logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older_r;
+
+  // first_r[e][j]: entry e is chosen ahead of entry j
+  logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] first_r;
+  logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] first_nxt;
+
+  logic     [   NUM_REQS-1:0][   WEIGHT_W-1:0] weight_r;
+  logic     [NUM_ENTRIES-1:0][   WEIGHT_W-1:0] entry_weight;
+  logic     [NUM_ENTRIES-1:0]                  urgent;
+
+  logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] same_vba;
+  logic     [NUM_ENTRIES-1:0]                  head;
+  logic     [NUM_ENTRIES-1:0]                  cand;
+  logic     [NUM_ENTRIES-1:0]                  passed;
+
+  logic                                        adm_row;
+  logic     [NUM_ENTRIES-1:0]                  free_rd;
+  logic     [NUM_ENTRIES-1:0]                  free_wr;
+  logic     [NUM_ENTRIES-1:0]                  alloc;
+
+  // ===========================================================================
+  // Allocation
+  // ===========================================================================
+  // The arbiter counts row credits per direction, so a free entry of the
+  // request's direction always exists.
+  assign adm_row = i_adm_valid && i_adm.req.row;
+
+  always_comb begin
+    logic taken_rd;
+    logic taken_wr;
+    taken_rd = 1'b0;
+    taken_wr = 1'b0;
+    free_rd  = '0;
+    free_wr  = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      if (e < ROW_ENTRIES) begin
+        free_rd[e] = !valid_r[e] && !taken_rd;
+        taken_rd   = taken_rd || !valid_r[e];
+      end else begin
+        free_wr[e] = !valid_r[e] && !taken_wr;
+        taken_wr   = taken_wr || !valid_r[e];
+      end
+    end
+    alloc = '0;
+    if (adm_row) begin
+      alloc = i_adm.req.write ? free_wr : free_rd;
+    end
+  end
+
+  // ===========================================================================
+  // Order within a VBA
+  // ===========================================================================
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      for (int j = 0; j < NUM_ENTRIES; j++) begin
+        same_vba[e][j] = (vba_r[e] == vba_r[j]);
+      end
+      head[e] = !(|(valid_r & older_r[e] & same_vba[e]));
+    end
+  end
+
+  // ===========================================================================
+  // Choice
+  // ===========================================================================
+  // The order is registered one cycle ahead of its use, so an entry becomes
+  // a candidate from the second cycle after its admission.
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      entry_weight[e] = weight_r[src_r[e]];
+      urgent[e]       = (pass_r[e] == pass_t'(PASS_LIMIT));
+    end
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      for (int j = 0; j < NUM_ENTRIES; j++) begin
+        if (urgent[e] != urgent[j]) begin
+          first_nxt[e][j] = urgent[e];
+        end else if (!urgent[e] && (entry_weight[e] != entry_weight[j])) begin
+          first_nxt[e][j] = (entry_weight[e] > entry_weight[j]);
+        end else begin
+          first_nxt[e][j] = older_r[j][e];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      cand[e] = valid_r[e] && !fresh_r[e] && !chosen_r[e] && head[e] && i_vba_ready[vba_r[e]];
+    end
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int j = 0; j < NUM_ENTRIES; j++) begin
+        beaten = beaten || (cand[j] && first_r[j][e]);
+      end
+      o_pick[e] = i_choose && cand[e] && !beaten;
+    end
+    o_pick_valid = |o_pick;
+  end
+
+  // Candidates older than the chosen entry have been passed once more. An
+  // entry passed PASS_LIMIT times goes ahead of every weight, so a light
+  // requester's row is never held back for good by a heavy one.
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      logic younger_pick;
+      younger_pick = 1'b0;
+      for (int j = 0; j < NUM_ENTRIES; j++) begin
+        younger_pick = younger_pick || (o_pick[j] && older_r[j][e]);
+      end
+      passed[e] = cand[e] && younger_pick && (pass_r[e] != pass_t'(PASS_LIMIT));
+    end
+  end
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r  <= '0;
+      fresh_r  <= '0;
+      chosen_r <= '0;
+      pass_r   <= '0;
+      older_r  <= '0;
+      first_r  <= '0;
+      weight_r <= '0;
+    end else begin
+      weight_r <= i_weight;
+      first_r  <= first_nxt;
+      fresh_r  <= alloc;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (alloc[e]) begin
+          valid_r[e]  <= 1'b1;
+          chosen_r[e] <= 1'b0;
+          pass_r[e]   <= '0;
+          older_r[e]  <= valid_r & ~(i_retire_valid ? i_retire : '0);
+          for (int j = 0; j < NUM_ENTRIES; j++) begin
+            if (j != e) begin
+              older_r[j][e] <= 1'b0;
+            end
+          end
+        end else begin
+          if (i_retire_valid && i_retire[e]) begin
+            valid_r[e]  <= 1'b0;
+            chosen_r[e] <= 1'b0;
+          end else if (o_pick[e]) begin
+            chosen_r[e] <= 1'b1;
+          end else if (i_drop_valid && i_drop[e]) begin
+            chosen_r[e] <= 1'b0;
+          end
+          if (passed[e]) begin
+            pass_r[e] <= pass_r[e] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      if (alloc[e]) begin
+        vba_r[e]   <= bank_vba(i_adm.req.bank);
+        row_r[e]   <= i_adm.req.row_addr;
+        base_r[e]  <= i_adm.req.slot;
+        src_r[e]   <= i_adm.src;
+        probe_r[e] <= i_adm.req.probe;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  always_comb begin
+    o_pending = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      if (valid_r[e]) begin
+        o_pending[vba_r[e]] = 1'b1;
+      end
+    end
+  end
+
+  assign o_valid = valid_r;
+  assign o_vba   = vba_r;
+  assign o_row   = row_r;
+  assign o_base  = base_r;
+  assign o_src   = src_r;
+  assign o_probe = probe_r;
+
+  // Fields of a row request that the sequence does not use
+  logic unused_adm;
+  assign unused_adm = ^{i_adm.req.col, i_adm.req.burst, i_adm.req.word_en, i_adm.req.word_partial};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  function automatic int vba_count(vba_t vba);
+    int count;
+    count = 0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      if (valid_r[e] && (vba_r[e] == vba)) count++;
+    end
+    return count;
+  endfunction
+
+  // No overflow
+  a_adm_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) adm_row |-> $onehot(alloc));
+
+  // At most ROW_PER_VBA requests per VBA
+  for (genvar v = 0; v < NUM_VBAS; v++) begin : g_vba_limit
+    a_per_vba :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) vba_count(vba_t'(v)) <= ROW_PER_VBA);
+  end
+
+  // Order within a VBA: only the oldest entry of a VBA is chosen or retired
+  a_pick_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_pick));
+  a_pick_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pick_valid |-> ((o_pick & valid_r & head & ~chosen_r) == o_pick));
+  a_retire_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid |-> ($onehot(
+      i_retire
+  ) && ((i_retire & valid_r & head & chosen_r) == i_retire)));
+  a_drop_chosen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop_valid |-> ($onehot(
+      i_drop
+  ) && ((i_drop & valid_r & chosen_r) == i_drop)));
+  a_one_chosen_per_vba :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((chosen_r & valid_r & ~head) == '0));
+
+  // Age order is a strict order over valid entries
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_age
+    for (genvar j = 0; j < NUM_ENTRIES; j++) begin : g_pair
+      if (e != j) begin : g_other
+        a_age_strict :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (valid_r[e] && valid_r[j]) |-> (older_r[e][j] != older_r[j][e]));
+      end
+    end
+  end
+`endif
+
+endmodule
