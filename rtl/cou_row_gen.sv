@@ -609,12 +609,21 @@ module cou_row_gen
   )));
 
   // Refresh: no ACT A to a VBA blocked in the previous cycle
+  logic [NUM_VBAS-1:0] blocked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blocked_r <= '0;
+    end else begin
+      blocked_r <= i_ref_block | i_vba_refreshing;
+    end
+  end
+
   a_ref_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_act_cmd.valid && !act_offer_b_r) |->
-      !$past(
-      i_ref_block[bank_vba(o_act_cmd.bank)] || i_vba_refreshing[bank_vba(o_act_cmd.bank)]
-  ));
+    (o_act_cmd.valid && !act_offer_b_r) |-> !blocked_r[bank_vba(
+      o_act_cmd.bank
+  )]);
 
   // Spacing: the first column after both activates and their tRCD, ACT A
   // after the VBA spacing
