@@ -26,6 +26,8 @@ rtl/cou_timing_pkg.sv
 rtl/cou_timing_load.sv
 rtl/cou_timing_ref.sv
 rtl/cou_timing.sv
+rtl/cou_row_gen_queue.sv
+rtl/cou_row_gen.sv
 rtl/cou_cmd_arb.sv
 rtl/cou_phy_if.sv
 rtl/cou_secded_enc.sv
