@@ -23,6 +23,7 @@ rtl/cou_col_sched_row.sv
 rtl/cou_col_sched_offer.sv
 rtl/cou_col_sched.sv
 rtl/cou_timing.sv
+rtl/cou_refresh.sv
 rtl/cou_cmd_arb.sv
 rtl/cou_phy_if.sv
 rtl/cou_secded_enc.sv
