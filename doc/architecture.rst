@@ -154,6 +154,46 @@ data path. After reset it holds every command for the recovery time and then
 issues PREA. cou_phy_if registers the granted commands and the write data
 onto the PHY ports.
 
+Refresh engine
+--------------
+
+cou_refresh, one per pseudo-channel, counts T_REFIPB controller cycles
+between ticks and adds one owed batch at each tick. A pointer names the VBA
+of the next batch. A three-state sequencer (idle, first REFPB, second REFPB)
+offers the batch to cou_cmd_arb as a registered ref_cmd_t and keeps the
+offer and its bank until the grant. After each grant a small counter holds
+the next offer for tRREFD, taking the phase of the grant from the issued
+commands, and a per-VBA counter keeps the VBA in the refreshing state until
+tRFCpb after its second REFPB. The cap is clamped to 7 and registered, and
+the batch at the head is forced while the owed count exceeds it. A sweep
+counter runs the eight batches after the recovery PREA and then raises
+o_swept, which the command arbiter uses to open admission.
+
+The engine's outputs reach the other units of its pseudo-channel as listed
+below.
+
+.. table:: Refresh engine outputs
+
+   ================== ================================= =========================================
+   Output             Destination                       Meaning
+   ================== ================================= =========================================
+   o_ref_cmd          cou_cmd_arb i_ref_cmd             REFPB offer, forced at the cap
+   o_bank_need        cou_col_sched i_bank_need (OR)    close the head VBA's banks when no hit
+   o_bank_block       cou_col_sched i_bank_block        no ACT, RD or WR, precharge if open
+   o_vba_block        cou_qos_arb, cou_row_gen          no admission, no new sequence
+   o_vba_refreshing   cou_row_gen i_vba_refreshing      refreshing state of the VBA model
+   o_shadow           drift tracker                     some VBA is inside its tRFCpb
+   o_swept            cou_cmd_arb i_swept               sweep after reset finished
+   o_postpone_inc     cou_regs REF_POSTPONED            one postponement this cycle
+   o_forced_inc       cou_regs REF_FORCED               one forced batch this cycle
+   ================== ================================= =========================================
+
+o_vba_block and o_bank_block cover the VBA of a forced batch and the VBA of a
+batch from its first offer to its second grant. The pending vectors lag
+admission by a cycle or two, so a request admitted just before the VBA
+closes can still arrive after a batch has started. It then waits behind the
+batch, which needs only idle banks, and the block keeps them idle.
+
 Data path
 =========
 
@@ -220,19 +260,27 @@ known issue until the row generator is built and the case is measured.
 Refresh at the postponement cap
 -------------------------------
 
-When the owed batches of a VBA reach the cap, the VBA is closed to admission,
-a running row sequence completes, and the column path precharges the VBA's
-banks. The batch then issues within the bound below, in cycles at the default
-timings.
+When more batches are owed than the cap allows, the head VBA is closed to
+admission and to new row sequences, a row sequence whose activates were
+issued completes, and the column path precharges the VBA's banks whatever
+hits are queued. Both REFPB of the batch are then issued within the bound
+below, counted from the first cycle in which the batch is forced. The
+interface specification gives the same bound as a formula of the timing
+registers.
 
 .. table:: Refresh-at-cap bound
 
-   ========================================================== =======
-   Term                                                       Cycles
-   ========================================================== =======
-   Completion of a running row sequence (ACT to last column)  72
-   Write recovery of the last write (WL + 2 + tWR = 28 tCK)   14
-   Precharge (tRP)                                            8
-   REFPB to bank A, tRREFD, REFPB to bank B                   6
-   Total                                                      100
-   ========================================================== =======
+   ============================================================= =======
+   Term                                                          Cycles
+   ============================================================= =======
+   Row sequence on another VBA holding the column slots          64
+   Sequence on the forced VBA whose activates were issued        64
+   tRRDS + tRCDRD, WL + 2 + tWR, tRP and tRREFD (70 tCK)         35
+   Registered offers of refresh, schedulers and command arbiter  16
+   Total                                                         179
+   ============================================================= =======
+
+A bank opened by the column path is closed faster than this: its PRE waits
+at most max(tRAS, tRCDWR + WL + 2 + tWR) + tRP = 54 tCK from its ACT. The
+bound is far below T_REFIPB (4157 cycles), so the owed count never passes
+cap + 1.

@@ -574,6 +574,96 @@ A timing register may be written at any time. A new value applies to
 intervals that start after the write. Software is expected to change timings
 only while no traffic runs. WL must be between 6 and 32, and RD_LAT at most 63.
 
+Refresh
+-------
+
+Each pseudo-channel refreshes its banks with REFPB in batches. A batch is
+two REFPB to the two banks of one VBA, bank A first and bank B at least
+tRREFD later, so that their tRFCpb overlap. Batches go to the VBAs in the
+fixed order 0, 1, ..., 7, 0, and a VBA never has more than one batch in
+progress. One batch becomes owed every 2 x tREFIpb tCK (T_REFIPB controller
+cycles), counted from the end of the sweep that follows reset. The engine
+keeps a count of owed batches, and the oldest owed batch is always the next
+VBA in order.
+
+An owed batch starts (its REFPB to bank A is offered) once its VBA is idle:
+no row request is queued or running on the VBA, no column request is queued
+for either of its banks, and both banks are closed. While a batch is owed
+the column scheduler closes the two banks of its VBA as soon as no queued
+request hits them, and other VBAs keep working. From the cycle after a batch
+starts to be offered until its second REFPB is issued, its VBA is closed to
+admission on both paths, the row command generator starts no sequence on it
+and the column scheduler issues no ACT, RD or WR to its banks. Requests
+admitted to the VBA in the cycles before it closed wait until the batch has
+been issued. A REFPB that is not forced is the lowest-priority row-class
+command, below row-path activates and column-path ACT and PRE.
+
+A batch that waits is postponed. At each interval tick that finds an owed
+batch not yet started, one postponement is counted in REF_POSTPONED. When
+the number of owed batches exceeds the postponement cap (REF_CTRL.cap,
+values above 7 act as 7) the batch at the head is forced:
+
+* its VBA closes to admission for both paths, and the row command generator
+  starts no new sequence on it, while a sequence whose first ACT has been
+  issued completes,
+* the column scheduler issues no ACT, RD or WR to the two banks and
+  precharges them whatever hits are queued, and the queued requests
+  re-activate after the batch,
+* its REFPB are offered as forced, ahead of every other row-class command,
+* REF_FORCED counts it once when its first REFPB is issued.
+
+A forced batch has both REFPB issued within B cycles of the first cycle in
+which it is forced, where
+
+   B = 128 + ceil((tRRDS + max(tRCDRD, tRCDWR) + WL + 2 + tWR + tRP + tRREFD) / 2) + 16
+
+with the timing values in tCK. The term 128 covers the 64 column slots of a
+row sequence running on another VBA and the 64 of a sequence on the forced
+VBA whose activates were issued behind it. The term in brackets covers that
+sequence's activate-to-column delay, the write recovery and precharge of its
+last column and the spacing of the two REFPB. The 16 cycles cover the
+registered offers of the refresh engine, the schedulers and the command
+arbiter. A column-path bank is precharged well within the same bound. At the
+default timings B is 179 cycles. The owed count therefore never rises above
+cap + 1 while T_REFIPB is larger than B, and no batch is postponed more than
+cap intervals.
+
+Consecutive REFPB to one bank are therefore at most (8 + cap) x T_REFIPB + B
+controller cycles apart, which is within the device deadline of
+32 x tREFIpb tCK at every cap up to 7 at the default timings. Lowering the cap
+below the number of batches already owed forces the owed batches one after
+another, and the count is again at most cap + 1 once they have been issued.
+
+A VBA is refreshing from the issue of its first REFPB until tRFCpb after its
+second, and neither path issues a command to its banks in that time. The
+drift tracker treats any refreshing VBA as a refresh shadow. A row request
+to a VBA with a batch owed but not started is admitted and runs first, and
+the batch follows it. A WR_row to a VBA whose batch is forced waits at
+admission until both REFPB have been issued, and then runs. In both cases
+the data written is the WR_row data.
+
+While CTRL.refresh_en is 0, no batch becomes owed, the owed count is
+cleared, and no batch starts. A batch whose first REFPB has been issued
+completes. When refresh_en is set again, the first batch is owed T_REFIPB
+cycles later, for the VBA next in order. Software that clears refresh_en is
+responsible for the device deadline.
+
+After a core reset the refresh schedule is lost, because the DRAM was not
+reset. Once the recovery PREA has been issued, each pseudo-channel refreshes
+every VBA once, in order 0 to 7, with forced batches. These 16 REFPB per
+pseudo-channel follow the PREA before any other command, whatever the value
+of refresh_en, and STATUS.ready is set and admission starts only after the
+last of them on both pseudo-channels. The interval timer then starts with
+no batch owed, and the next batch is for VBA 0. A REFPB issued just before
+the reset is covered by the 320-cycle quiet window of the recovery.
+
+The device model must therefore see, on each pseudo-channel: REFPB in pairs
+to banks A and B of one VBA with no other REFPB between them, the pairs in
+VBA order, every interval of section `Command timing`_ (tRFCpb, tRREFD and
+the bank idle conditions), every bank refreshed within 32 x tREFIpb tCK of
+its last REFPB or of the end of the sweep, and, after a core reset, PREA
+followed by the 16 REFPB of the sweep before any ACT, RD, WR or MRS.
+
 Write data
 ----------
 
@@ -690,7 +780,8 @@ transfers again. No command reaches the PHY for 320 cycles, which covers a
 refresh started just before the reset (tRFCpb up to 480 ns) as well as tRAS,
 tRC, write recovery and the largest read latency, and read data arriving from
 the PHY in that time is discarded. PREA is then issued to both
-pseudo-channels before any other command, STATUS.ready is set, and admission
+pseudo-channels before any other command, every VBA is refreshed once as
+section `Refresh`_ describes, and STATUS.ready is then set and admission
 starts. DRAM contents survive the reset, except the maintenance region and
 every 64-byte block with a write that had not reached the DRAM when the reset
 began. Such a block is undefined. It may hold its old or new contents, or,
@@ -739,6 +830,7 @@ Registers are 32 bits wide. Reserved bits read 0, addresses not listed read
    0x010          IRQ_ENABLE          RW     [3:0] (0)
    0x014          PHY_CTL             WO     [2:0] sel, [3] pc, [10:4] index,
                                              [23:16] value, reads 0
+   0x018          TRAIN_INFO          RO     training error location and status
    0x040 + 4k     timing, k = 0..21   RW     value, see the timing table
    0x100 + 4r     QOS_WEIGHT[r]       RW     [7:0] weight (1), r = 0..4
    0x114          QOS_QUANTUM         RW     [7:0] (64)
@@ -752,9 +844,16 @@ Registers are 32 bits wide. Reserved bits read 0, addresses not listed read
    0x160          WR_WATERMARK        RW     [5:0] high (24), [13:8] low (8)
    0x164          WR_AGE_CAP          RW     [11:0] cycles (256)
    0x168          HIT_CAP             RW     [5:0] (16)
-   0x170          REF_CTRL            RW     [3:0] postpone cap in batches (4)
+   0x170          REF_CTRL            RW     [3:0] cap, postponed batches (4),
+                                             values above 7 act as 7
+   0x174          REF_POSTPONED       RW     postponements, both pseudo-channels,
+                                             any write clears
+   0x178          REF_FORCED          RW     forced batches, both pseudo-channels,
+                                             any write clears
    0x180          DRIFT_PERIOD        RW     [23:0] cycles (2665)
    0x184          DRIFT_BUDGET        RW     [15:0] data cycles per period (16)
+   0x188          DRIFT_UPDATES       RW     main-tap updates, any write clears
+   0x18C          DRIFT_PROBES        RW     probe accesses, any write clears
    0x1C0          ECC_LOG_ADDR        RO     [29:0] byte address of the word
    0x1C4          ECC_LOG_INFO        RW     [7:0] syndrome, [8] uncorrectable,
                                              [31] valid, write 1 to [31] clears
@@ -768,6 +867,7 @@ Registers are 32 bits wide. Reserved bits read 0, addresses not listed read
                                              clears
    0x210 + 0x20p  PORT_RD_LAT_MAX[p]  RW     largest read latency, any write
                                              clears
+   0x400 + 4k     TRAIN_RESULT[k]     RO     training result word k, k = 0..255
    ============== =================== ====== ======================================
 
 The timing registers are at 0x040 + 4k in the order T_RRDS, T_RRDL, T_CCDS,
@@ -777,13 +877,19 @@ its value in bits [7:0], except T_RFCPB and T_REFIPB in [15:0] and RD_LAT in
 [5:0].
 
 The read latency of a burst is the number of cycles from its AR handshake to
-its first R beat. STATUS.ready is set when the recovery after a reset has
-finished and admission has started. STATUS.init_done, train_busy and
-train_error belong to the training engine. REF_CTRL, DRIFT_PERIOD,
-DRIFT_BUDGET and CTRL.refresh_en are stored and read back, and
-CTRL.train_start is accepted and reads 0.
-In this release the refresh engine, training engine and drift tracker that
-use them are not present, so these fields have no further effect.
+its first R beat. STATUS.ready is set when the recovery after a reset,
+including the refresh sweep, has finished and admission has started.
+CTRL.refresh_en, REF_CTRL, REF_POSTPONED and REF_FORCED belong to the refresh
+engine (section `Refresh`_). REF_POSTPONED and REF_FORCED add the events of
+both pseudo-channels, and two events in one cycle add two. A write to a
+counter clears it, and an event in the cycle of the write is counted after
+the clear.
+
+STATUS.init_done, train_busy and train_error, CTRL.train_start, TRAIN_INFO
+and TRAIN_RESULT belong to the training engine, and DRIFT_PERIOD,
+DRIFT_BUDGET, DRIFT_UPDATES and DRIFT_PROBES to the drift tracker. A read of
+TRAIN_RESULT[k] returns the training engine's result word k. It takes one
+more core cycle than other registers, which the APB bridge hides.
 
 The C header sw/cou_hbmc_regs.h gives the offsets, field positions and reset
 values of this map.
