@@ -28,6 +28,7 @@ rtl/cou_timing_ref.sv
 rtl/cou_timing.sv
 rtl/cou_row_gen_queue.sv
 rtl/cou_row_gen.sv
+rtl/cou_refresh.sv
 rtl/cou_cmd_arb.sv
 rtl/cou_phy_if.sv
 rtl/cou_secded_enc.sv
