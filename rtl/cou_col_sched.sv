@@ -20,8 +20,9 @@ module cou_col_sched
     output req_id_t                 o_wr_retire_src,
     output logic    [NUM_BANKS-1:0] o_bank_pending,
 
-    // Banks wanted by the row path or refresh
+    // Banks wanted by the row path or refresh, and banks closed to columns
     input logic [NUM_BANKS-1:0] i_bank_need,
+    input logic [NUM_BANKS-1:0] i_bank_block,
 
     // Bank state and readiness from the tracker
     input logic [ NUM_BANKS-1:0]                i_bank_open,
@@ -62,6 +63,7 @@ module cou_col_sched
   logic       [  HITCAP_W-1:0]                 hit_cap_r;
 
   // Admission stage
+  logic                                        adm_column;
   logic                                        adm_valid_r;
   adm_t                                        adm_r;
   logic                                        rd_alloc;
@@ -119,6 +121,8 @@ module cou_col_sched
 
   // Bank state and stage 1
   logic       [ NUM_BANKS-1:0]                 need_r;
+  logic       [ NUM_BANKS-1:0]                 block_r;
+  logic       [ NUM_BANKS-1:0]                 bank_closing;
   logic       [ NUM_BANKS-1:0]                 settled;
   logic       [ NUM_BANKS-1:0][RD_ENTRIES-1:0] rd_in_bank;
   logic       [ NUM_BANKS-1:0][WR_ENTRIES-1:0] wr_in_bank;
@@ -198,17 +202,20 @@ module cou_col_sched
   // Admission stage
   // ===========================================================================
   // The admitted request is registered before it is compared with the
-  // queues, so the block compare starts from flops.
+  // queues, so the block compare starts from flops. Row requests go to the
+  // row command generator and are not taken here.
+  assign adm_column = i_adm_valid && !i_adm.req.row;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       adm_valid_r <= 1'b0;
     end else begin
-      adm_valid_r <= i_adm_valid;
+      adm_valid_r <= adm_column;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_adm_valid) begin
+    if (adm_column) begin
       adm_r <= i_adm;
     end
   end
@@ -271,7 +278,7 @@ module cou_col_sched
       .i_merge_entry  (merge_entry),
       .i_bank_open    (i_bank_open),
       .i_bank_row     (i_bank_row),
-      .i_bank_need    (need_r),
+      .i_bank_need    (bank_closing),
       .i_rd_wait_on_wr(rd_wait_on_wr),
       .o_valid        (wr_valid),
       .o_bank         (wr_bank),
@@ -323,6 +330,7 @@ module cou_col_sched
       .i_hit_cap     (hit_cap_r),
       .i_bank_open   (i_bank_open),
       .i_bank_need   (i_bank_need),
+      .i_bank_block  (i_bank_block),
       .i_dir_write   (dir_r == DIR_WRITE),
       .i_col_granted (col_granted),
       .i_col_bank    (col_offer_r.bank),
@@ -346,6 +354,7 @@ module cou_col_sched
       .o_rd_in_bank  (rd_in_bank),
       .o_wr_in_bank  (wr_in_bank),
       .o_need        (need_r),
+      .o_block       (block_r),
       .o_settled     (settled),
       .o_rd_pick     (rd_pick_r),
       .o_wr_pick     (wr_pick_r),
@@ -421,13 +430,16 @@ module cou_col_sched
   // ===========================================================================
   // Stage 2: pick across banks among ready candidates
   // ===========================================================================
+  // A needed bank keeps serving its hits and a blocked bank takes none
+  assign bank_closing = need_r | block_r;
+
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       ready_act_any[b] = |{i_ready_act[1][b], i_ready_act[0][b]};
       ready_pre_any[b] = |{i_ready_pre[1][b], i_ready_pre[0][b]};
       ready_rd_any[b] = |{i_ready_rd[1][b], i_ready_rd[0][b]};
       ready_wr_any[b] = |{i_ready_wr[1][b], i_ready_wr[0][b]};
-      col_bank_free[b] = settled[b] && !need_r[b]
+      col_bank_free[b] = settled[b] && !block_r[b]
                        && !(row_offer.valid && (row_offer.bank == bank_t'(b)));
       for (int e = 0; e < RD_ENTRIES; e++) begin
         rd_bank_oh[e][b] = rd_in_bank[b][e];
@@ -492,7 +504,7 @@ module cou_col_sched
       .i_row_act   (row_act_r),
       .i_row_need  (row_need_r),
       .i_settled   (settled),
-      .i_bank_need (need_r),
+      .i_bank_need (bank_closing),
       .i_ready_act (ready_act_any),
       .i_ready_pre (ready_pre_any),
       .i_col_valid (col_offer_r.valid),
@@ -512,8 +524,8 @@ module cou_col_sched
   // Offers and grants
   // ===========================================================================
   // An offer that is not granted is held until a new candidate replaces it.
-  // A held column command is dropped once its bank is needed elsewhere,
-  // because it would hold off the precharge.
+  // A held column command is dropped once its bank is blocked, because it
+  // would hold off the precharge.
   assign col_granted = i_col_grant && col_offer_r.valid;
 
   always_ff @(posedge i_clk) begin
@@ -531,7 +543,7 @@ module cou_col_sched
       off_rd_oh_r  <= (dir_now == DIR_READ) ? rd_sel : '0;
       off_wr_oh_r  <= (dir_now == DIR_WRITE) ? wr_sel : '0;
       off_wr_idx_r <= wr_sel_idx;
-    end else if (col_granted || !col_offer_r.valid || need_r[col_offer_r.bank]) begin
+    end else if (col_granted || !col_offer_r.valid || block_r[col_offer_r.bank]) begin
       col_offer_r <= '0;
       off_write_r <= 1'b0;
       off_rmw_r   <= 1'b0;
@@ -583,8 +595,6 @@ module cou_col_sched
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_adm_column :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_valid |-> !i_adm.req.row);
   a_rd_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_alloc |-> !rd_full);
   a_wr_space :
@@ -612,6 +622,17 @@ module cou_col_sched
   a_pending_rd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_col_cmd.valid && !off_write_r |-> o_bank_pending[o_col_cmd.bank]);
+
+  // A bank blocked for two cycles has no column or ACT offer
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_block_check
+    a_block_col :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (block_r[b] && $past(block_r[b])) |-> !(o_col_cmd.valid && (o_col_cmd.bank == bank_t'(b))));
+    a_block_act :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (block_r[b] && $past(block_r[b]))
+      |-> !(o_row_cmd.valid && (o_row_cmd.kind == CMD_ACT) && (o_row_cmd.bank == bank_t'(b))));
+  end
 
   // Issue once: an admission takes exactly one free entry
   a_rd_alloc_one :

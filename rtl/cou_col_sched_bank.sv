@@ -12,6 +12,7 @@ module cou_col_sched_bank
     // Bank state from the tracker and banks wanted elsewhere
     input logic [NUM_BANKS-1:0] i_bank_open,
     input logic [NUM_BANKS-1:0] i_bank_need,
+    input logic [NUM_BANKS-1:0] i_bank_block,
 
     // Current direction
     input logic i_dir_write,
@@ -45,6 +46,7 @@ module cou_col_sched_bank
     output logic [NUM_BANKS-1:0][RD_ENTRIES-1:0] o_rd_in_bank,
     output logic [NUM_BANKS-1:0][WR_ENTRIES-1:0] o_wr_in_bank,
     output logic [NUM_BANKS-1:0]                 o_need,
+    output logic [NUM_BANKS-1:0]                 o_block,
     output logic [NUM_BANKS-1:0]                 o_settled,
 
     // Registered stage 1 results
@@ -70,6 +72,7 @@ module cou_col_sched_bank
   // Bank state
   logic [ NUM_BANKS-1:0]                 open_r;
   logic [ NUM_BANKS-1:0]                 need_r;
+  logic [ NUM_BANKS-1:0]                 block_r;
   logic [ NUM_BANKS-1:0][  SETTLE_W-1:0] settle_r;
   logic [ NUM_BANKS-1:0][  HITCAP_W-1:0] hit_count_r;
   logic [ NUM_BANKS-1:0]                 miss_wait_r;
@@ -126,11 +129,13 @@ module cou_col_sched_bank
   // Registered with the queues' hit flags, so stage 1 sees one snapshot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_r <= '0;
-      need_r <= '0;
+      open_r  <= '0;
+      need_r  <= '0;
+      block_r <= '0;
     end else begin
-      open_r <= i_bank_open;
-      need_r <= i_bank_need;
+      open_r  <= i_bank_open;
+      need_r  <= i_bank_need;
+      block_r <= i_bank_block;
     end
   end
 
@@ -165,7 +170,7 @@ module cou_col_sched_bank
     for (int b = 0; b < NUM_BANKS; b++) begin
       settled[b] = (settle_r[b] == '0);
       capped[b]  = miss_wait_r[b] && (hit_count_r[b] >= i_hit_cap);
-      blocked[b] = need_r[b] || capped[b];
+      blocked[b] = block_r[b] || capped[b];
     end
   end
 
@@ -189,19 +194,20 @@ module cou_col_sched_bank
     end
   end
 
-  // Row command per bank. A needed or capped bank is precharged whatever
+  // Row command per bank. A blocked or capped bank is precharged whatever
   // hits it holds. Otherwise an open bank is closed only when no live hit
-  // remains and a miss waits, and a closed bank is opened for the oldest
-  // entry of the direction it serves.
+  // remains and a miss waits or the bank is needed elsewhere, and a closed
+  // bank that is not needed is opened for the oldest entry of the direction
+  // it serves.
   //
   // A direction claims a bank when it has an eligible entry there and is
   // the current direction or urgent in that bank. The bank serves the one
   // claimant, and when both claim it serves them in turn, passing on at
   // each column command of the served direction. The hit run is capped
-  // only for a miss of the served direction, so the ACT after the cap
-  // opens the row of that miss and the turn stays until it is served.
-  // Capping for the other direction as well would let a cap of zero close
-  // and reopen the same row for ever.
+  // only for a miss of the served direction or a need, so the ACT after
+  // the cap opens the row of that miss and the turn stays until it is
+  // served. Capping for the other direction as well would let a cap of
+  // zero close and reopen the same row for ever.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       rd_claim[b] = rd_elig_bank[b] && (!i_dir_write || rd_urgent_bank[b]);
@@ -213,14 +219,17 @@ module cou_col_sched_bank
       end else begin
         use_rd[b] = rd_elig_bank[b] && (!i_dir_write || !wr_elig_bank[b]);
       end
-      miss_wait_nxt[b] = open_r[b] && (use_rd[b] ? (rd_miss_bank[b] && rd_claim[b])
-                                                 : (wr_miss_bank[b] && wr_claim[b]));
-      row_need_nxt[b] = need_r[b] && open_r[b];
+      miss_wait_nxt[b] = open_r[b] && (need_r[b] || (use_rd[b] ? (rd_miss_bank[b] && rd_claim[b])
+                                                              : (wr_miss_bank[b] && wr_claim[b])));
+      row_need_nxt[b] = (need_r[b] || block_r[b]) && open_r[b];
       if (blocked[b]) begin
         row_req_nxt[b] = open_r[b];
         row_act_nxt[b] = 1'b0;
       end else if (open_r[b]) begin
-        row_req_nxt[b] = !live_hit_bank[b] && (rd_elig_bank[b] || wr_elig_bank[b]);
+        row_req_nxt[b] = !live_hit_bank[b] && (rd_elig_bank[b] || wr_elig_bank[b] || need_r[b]);
+        row_act_nxt[b] = 1'b0;
+      end else if (need_r[b]) begin
+        row_req_nxt[b] = 1'b0;
         row_act_nxt[b] = 1'b0;
       end else begin
         row_req_nxt[b] = rd_elig_bank[b] || wr_elig_bank[b];
@@ -299,6 +308,7 @@ module cou_col_sched_bank
   assign o_rd_in_bank  = rd_in_bank;
   assign o_wr_in_bank  = wr_in_bank;
   assign o_need        = need_r;
+  assign o_block       = block_r;
   assign o_settled     = settled;
   assign o_rd_pick     = rd_pick_r;
   assign o_wr_pick     = wr_pick_r;

@@ -415,6 +415,7 @@ module cou_hbmc
         .o_wr_retire_src  (wr_retire_src[pc]),
         .o_bank_pending   (col_pending[pc]),
         .i_bank_need      ('0),
+        .i_bank_block     ('0),
         .i_bank_open      (bank_open[pc]),
         .i_bank_row       (bank_row[pc]),
         .i_ready_act      (ready_act[pc]),

@@ -17,6 +17,7 @@ module fv_col_sched
   input logic                                     i_adm_valid,
   input adm_t                                     i_adm,
   input logic     [ NUM_BANKS-1:0]                i_bank_need,
+  input logic     [ NUM_BANKS-1:0]                i_bank_block,
   input logic     [ NUM_BANKS-1:0]                i_bank_open,
   input row_t     [ NUM_BANKS-1:0]                i_bank_row,
   input logic     [NUM_PHASES-1:0][NUM_BANKS-1:0] i_ready_act,
@@ -91,6 +92,7 @@ module fv_col_sched
       .o_wr_retire_src  (wr_retire_src),
       .o_bank_pending   (bank_pending),
       .i_bank_need      (i_bank_need),
+      .i_bank_block     (i_bank_block),
       .i_bank_open      (i_bank_open),
       .i_bank_row       (i_bank_row),
       .i_ready_act      (i_ready_act),
@@ -111,11 +113,14 @@ module fv_col_sched
   // Credits as the arbiter counts them
   logic [RD_CNT_W-1:0] rd_used_r;
   logic [WR_CNT_W-1:0] wr_used_r;
+  logic                adm_col;
   logic                adm_rd;
   logic                adm_wr;
 
-  assign adm_rd = i_adm_valid && !i_adm.req.write;
-  assign adm_wr = i_adm_valid && i_adm.req.write;
+  // Row requests are shown as well and must be ignored
+  assign adm_col = i_adm_valid && !i_adm.req.row;
+  assign adm_rd  = adm_col && !i_adm.req.write;
+  assign adm_wr  = adm_col && i_adm.req.write;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -130,7 +135,6 @@ module fv_col_sched
   // Column requests within the credits, grants for offers only, and merges
   // only for an index whose read was issued
   always_comb begin
-    assume (!i_adm_valid || !i_adm.req.row);
     assume (!adm_rd || (32'(rd_used_r) < RD_ENTRIES));
     assume (!adm_wr || (32'(wr_used_r) < WR_ENTRIES));
     assume (!i_col_grant || col_cmd.valid);
@@ -153,7 +157,7 @@ module fv_col_sched
   logic admitted_r;
   logic granted_r;
 
-  assign adm_watch = i_adm_valid && tag_is(i_adm.src, i_adm.req.write, i_adm.req.slot);
+  assign adm_watch = adm_col && tag_is(i_adm.src, i_adm.req.write, i_adm.req.slot);
 
   always_comb begin
     grant_watch = 1'b0;

@@ -25,6 +25,12 @@ module tb_col_sched;
   localparam int NEED_WR_BASE = 60;
   localparam int AGE_WR_SLACK = 100;
 
+  // A blocked bank takes no command from the second cycle after the block,
+  // and is precharged once the block, stage 1 and the row offer have been
+  // registered and the bank's PRE intervals have run out
+  localparam int BLOCK_SLACK = 2;
+  localparam int BLOCK_PIPE = 4;
+
   localparam timing_t TM = TIMING_DEFAULT;
 
   // An aged read waits for its urgency flag, one direction batch, the
@@ -33,6 +39,10 @@ module tb_col_sched;
   localparam int AGE_RD_PIPE = 4;
   localparam int WTR_CYCLES = (int'(TM.wl) + 2 + int'(TM.t_wtr) + 1) / 2;
   localparam int AGE_RD_SLACK = AGE_RD_PIPE + BATCH_CYCLES + WTR_CYCLES + PIPE_SLACK;
+
+  localparam int PRE_WAIT_TCK = (int'(TM.t_ras) > int'(TM.wl) + 2 + int'(TM.t_wr))
+                              ? int'(TM.t_ras) : int'(TM.wl) + 2 + int'(TM.t_wr);
+  localparam int BLOCK_PRE_BOUND = BLOCK_PIPE + (PRE_WAIT_TCK + 1) / 2 + PIPE_SLACK;
 
   typedef struct {
     bit       write;
@@ -56,6 +66,7 @@ module tb_col_sched;
 
   typedef struct {
     bit       write;
+    bit       row_req;
     int       bank;
     int       row;
     int       col;
@@ -86,6 +97,7 @@ module tb_col_sched;
   req_id_t                                    wr_retire_src;
   logic       [ NUM_BANKS-1:0]                bank_pending;
   logic       [ NUM_BANKS-1:0]                bank_need;
+  logic       [ NUM_BANKS-1:0]                bank_block;
   logic       [ NUM_BANKS-1:0]                bank_open;
   row_t       [ NUM_BANKS-1:0]                bank_row;
   logic       [NUM_PHASES-1:0][NUM_BANKS-1:0] ready_act;
@@ -116,6 +128,7 @@ module tb_col_sched;
       .o_wr_retire_src  (wr_retire_src),
       .o_bank_pending   (bank_pending),
       .i_bank_need      (bank_need),
+      .i_bank_block     (bank_block),
       .i_bank_open      (bank_open),
       .i_bank_row       (bank_row),
       .i_ready_act      (ready_act),
@@ -291,6 +304,7 @@ module tb_col_sched;
   int     issued_total;
   int     dropped_total;
   int     rmw_total;
+  int     row_ignored;
   int     errors;
   int     refuse_default;
   int     refuse_col_pct;
@@ -597,8 +611,11 @@ module tb_col_sched;
                   2 * int'(cyc + 1) + row_phase);
       end
 
-      // Admission shown this cycle
-      if (adm_valid) begin
+      // Admission shown this cycle. Row requests belong to the row command
+      // generator and must leave no trace here.
+      if (adm_valid && adm.req.row) begin
+        row_ignored++;
+      end else if (adm_valid) begin
         record_admission();
       end
 
@@ -664,6 +681,21 @@ module tb_col_sched;
     adm_valid <= 1'b0;
     if (ask_q.size() == 0) return;
     a = ask_q[0];
+    if (a.row_req) begin
+      void'(ask_q.pop_front());
+      n                  = '0;
+      n.src              = req_id_t'(a.src);
+      n.req.write        = a.write;
+      n.req.row          = 1'b1;
+      n.req.bank         = bank_t'(a.bank);
+      n.req.row_addr     = row_t'(a.row);
+      n.req.slot         = wb_slot_t'($urandom);
+      n.req.burst        = burst_t'($urandom);
+      n.req.word_en      = '1;
+      adm_valid <= 1'b1;
+      adm       <= n;
+      return;
+    end
     if (a.write ? (out_wr >= WR_ENTRIES) : (out_rd >= RD_ENTRIES)) return;
     void'(ask_q.pop_front());
     n                  = '0;
@@ -707,6 +739,7 @@ module tb_col_sched;
   function automatic ask_t mk(bit write, int bank, int row, int col, int src);
     ask_t a;
     a.write   = write;
+    a.row_req = 1'b0;
     a.bank    = bank;
     a.row     = row;
     a.col     = col;
@@ -1006,19 +1039,23 @@ module tb_col_sched;
     drain(600);
   endtask
 
-  // A bank needed elsewhere is closed whatever hits it holds
+  // A bank needed elsewhere keeps serving hits up to the hit cap and is then
+  // closed, and is not opened again while the need lasts
   task automatic t_bank_need();
     longint need_at;
     longint pre_at;
     longint release_at;
     int     older;
     int     bound;
+    int     pre_bound;
+    int     hits;
     int     others;
     int     id;
     for (int k = 0; k < 40; k++) begin
       ask_q.push_back(mk(1'b0, 3, 7, k % 32, 0));
     end
     wait (issued_total >= 5);
+    pre_bound = 4 * (int'(cfg.hit_cap) + PIPE_SLACK) + BLOCK_PRE_BOUND;
     fork
       begin
         for (int k = 0; k < 900; k++) begin
@@ -1031,6 +1068,7 @@ module tb_col_sched;
         need_at = cyc;
         ask_q.push_back(mk(1'b1, 3, 8, 0, 2));
         pre_at = -1;
+        hits   = 0;
         others = 0;
         repeat (200) begin
           @(posedge clk);
@@ -1042,15 +1080,17 @@ module tb_col_sched;
             if (row_granted_now && last_row_kind == CMD_ACT && last_row_bank == 3) begin
               fail("ACT to a needed bank");
             end
-            if (col_granted_now && recs[last_col_id].bank == 3) begin
-              fail("column command to a needed bank");
-            end
-            if (col_granted_now && recs[last_col_id].bank != 3) others++;
           end
+          if (col_granted_now && recs[last_col_id].bank == 3) begin
+            hits++;
+            if (pre_at >= 0) fail("column command to a needed bank after its PRE");
+          end
+          if (col_granted_now && recs[last_col_id].bank != 3) others++;
         end
-        $display("bank need: PRE %0d cycles after need, %0d other reads during need",
-                 pre_at - need_at, others);
-        if (pre_at < 0 || pre_at - need_at > 40) fail("needed bank not precharged in time");
+        $display("bank need: PRE %0d cycles after need (bound %0d), %0d hits (cap %0d), %0d other reads",
+                 pre_at - need_at, pre_bound, hits, cfg.hit_cap, others);
+        if (pre_at < 0 || pre_at - need_at > pre_bound) fail("needed bank not precharged in time");
+        if (hits > int'(cfg.hit_cap) + PIPE_SLACK) fail("hit run on a needed bank over the cap");
         if (m_open[3]) fail("needed bank open at the end of the need");
         if (others == 0) fail("no progress on other banks during the need");
         bank_need[3] <= 1'b0;
@@ -1072,6 +1112,92 @@ module tb_col_sched;
         end
       end
     join
+  endtask
+
+  // A blocked bank with a continuous stream of read and write hits takes no
+  // command after BLOCK_SLACK cycles and is precharged within
+  // BLOCK_PRE_BOUND cycles, while other banks keep issuing
+  task automatic t_bank_block();
+    bit     stop;
+    longint block_at;
+    longint pre_at;
+    int     hits_before;
+    int     others;
+    stop = 1'b0;
+    fork
+      begin
+        while (!stop) begin
+          while (out_rd > 40 || out_wr > 20) @(posedge clk);
+          if (bank_block[3] || bank_cnt[3] > 24) begin
+            feed(mk(1'b0, 8 + $urandom_range(7), 1, $urandom_range(31), 1));
+          end else if ($urandom_range(3) == 0) begin
+            feed(mk(1'b1, 3, 7, $urandom_range(31), $urandom_range(3)));
+          end else if ($urandom_range(2) == 0) begin
+            feed(mk(1'b0, 8 + $urandom_range(7), 1, $urandom_range(31), 1));
+          end else begin
+            feed(mk(1'b0, 3, 7, $urandom_range(31), $urandom_range(3)));
+          end
+        end
+      end
+      begin
+        for (int round = 0; round < 4; round++) begin
+          wait_cycles(300 + $urandom_range(100));
+          hits_before = 0;
+          for (int k = 0; k < recs.size(); k++) begin
+            if (!recs[k].issued && recs[k].bank == 3 && recs[k].row == 7) hits_before++;
+          end
+          if (!m_open[3] || m_row[3] != 7 || hits_before == 0) begin
+            fail($sformatf("bank 3 not streaming hits before the block (%0d queued)", hits_before));
+          end
+          bank_block[3] <= 1'b1;
+          @(posedge clk);
+          block_at = cyc;
+          pre_at   = -1;
+          others   = 0;
+          repeat (200) begin
+            @(posedge clk);
+            #1;
+            if (row_granted_now && last_row_kind == CMD_PRE && last_row_bank == 3 && pre_at < 0) begin
+              pre_at = cyc;
+            end
+            if (cyc > block_at + BLOCK_SLACK) begin
+              if (row_granted_now && last_row_kind == CMD_ACT && last_row_bank == 3) begin
+                fail("ACT to a blocked bank");
+              end
+              if (col_granted_now && recs[last_col_id].bank == 3) begin
+                fail("column command to a blocked bank");
+              end
+            end
+            if (col_granted_now && recs[last_col_id].bank != 3) others++;
+          end
+          $display("bank block: %0d hits queued, PRE %0d cycles after the block (bound %0d), %0d other commands",
+                   hits_before, pre_at - block_at, BLOCK_PRE_BOUND, others);
+          if (pre_at < 0 || pre_at - block_at > BLOCK_PRE_BOUND) begin
+            fail("blocked bank not precharged in time");
+          end
+          if (m_open[3]) fail("blocked bank open at the end of the block");
+          if (others == 0) fail("no progress on other banks during the block");
+          bank_block[3] <= 1'b0;
+        end
+        stop = 1'b1;
+      end
+    join
+  endtask
+
+  // Row requests among column traffic are left to the row path
+  task automatic t_row_ignored();
+    for (int k = 0; k < 1500; k++) begin
+      ask_t a;
+      a = mk_random(NUM_BANKS, 3, 8, 40, 20);
+      if ($urandom_range(3) == 0) begin
+        a.row_req = 1'b1;
+        a.write   = $urandom_range(1);
+      end
+      feed(a);
+    end
+    drain(20000);
+    $display("row ignored: %0d row requests shown", row_ignored);
+    if (row_ignored < 200) fail("too few row requests shown");
   endtask
 
   // A lone write with no hazard under a read stream goes out once it is
@@ -1264,6 +1390,7 @@ module tb_col_sched;
     exp_wr_retire = 1'b0;
     adm_valid      <= 1'b0;
     bank_need      <= '0;
+    bank_block     <= '0;
     rmw_done_valid <= 1'b0;
     ask_q.delete();
     ask_q.push_back(mk(1'b0, 6, 1, 1, 1));
@@ -1326,6 +1453,7 @@ module tb_col_sched;
     issued_total   = 0;
     dropped_total  = 0;
     rmw_total      = 0;
+    row_ignored    = 0;
     refuse_col_pct = refuse_default;
     refuse_row_pct = refuse_default;
     exp_rd_retire  = 1'b0;
@@ -1336,6 +1464,7 @@ module tb_col_sched;
     adm_valid      = 1'b0;
     adm            = '0;
     bank_need      = '0;
+    bank_block     = '0;
     bank_open      = '0;
     bank_row       = '0;
     ready_act      = '0;
@@ -1358,6 +1487,8 @@ module tb_col_sched;
       "full_queues":    t_full_queues();
       "write_only":     t_write_only();
       "bank_need":      t_bank_need();
+      "bank_block":     t_bank_block();
+      "row_ignored":    t_row_ignored();
       "rmw_order":      t_rmw_order();
       "reset_mid":      t_reset_mid();
       "stream":         t_stream();
