@@ -121,11 +121,6 @@ module cou_axi_port
       .o_pieces   (aw_pieces)
   );
 
-  // Read bursts are still served as column pieces whatever their class, so
-  // the read-side row decode has no load until the row generator lands.
-  logic unused_ar_row;
-  assign unused_ar_row = ar_row;
-
   // ===========================================================================
   // Read and write sides
   // ===========================================================================
@@ -136,6 +131,7 @@ module cou_axi_port
   req_t   [NUM_PC-1:0] wr_piece;
   logic   [NUM_PC-1:0] wr_piece_take;
   logic   [NUM_PC-1:0] wr_grant_valid;
+  logic   [NUM_PC-1:0] wr_grant_row;
   burst_t [NUM_PC-1:0] wr_grant_burst;
 
   cou_axi_port_rd u_rd (
@@ -149,6 +145,7 @@ module cou_axi_port
       .i_arsize       (i_arsize),
       .i_arburst      (i_arburst),
       .i_ar_pc        (ar_pc),
+      .i_ar_row       (ar_row),
       .i_ar_error     (ar_error),
       .i_ar_pieces    (ar_pieces),
       .o_rvalid       (o_rvalid),
@@ -197,6 +194,7 @@ module cou_axi_port
       .o_piece        (wr_piece),
       .i_piece_take   (wr_piece_take),
       .i_grant_valid  (wr_grant_valid),
+      .i_grant_row    (wr_grant_row),
       .i_grant_burst  (wr_grant_burst),
       .o_wb_valid     (o_wb_valid),
       .o_wb_slot      (o_wb_slot),
@@ -252,6 +250,7 @@ module cou_axi_port
 
     assign o_req_valid[pc]    = !queue_empty;
     assign wr_grant_valid[pc] = i_req_grant[pc] && o_req[pc].write;
+    assign wr_grant_row[pc]   = o_req[pc].row;
     assign wr_grant_burst[pc] = o_req[pc].burst;
   end
 

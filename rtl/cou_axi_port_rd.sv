@@ -17,6 +17,7 @@ module cou_axi_port_rd
     input  logic      [2:0] i_arsize,
     input  logic      [1:0] i_arburst,
     input  logic            i_ar_pc,
+    input  logic            i_ar_row,
     input  logic            i_ar_error,
     input  logic      [6:0] i_ar_pieces,
 
@@ -45,7 +46,6 @@ module cou_axi_port_rd
 );
 
   localparam int PAGE_W = 12;
-  localparam int BLOCK_W = 6;
   localparam int PIECE_W = 7;
   localparam int NUM_IDS = 1 << AXI_ID_W;
   localparam int RB_PTR_W = RB_SLOT_W + 1;
@@ -53,21 +53,10 @@ module cou_axi_port_rd
   localparam int OUT_W = 2;
 
   typedef logic [PAGE_W-1:0] page_addr_t;
-  typedef logic [BLOCK_W-1:0] block_t;
   typedef logic [PIECE_W-1:0] piece_cnt_t;
   typedef logic [RB_PTR_W-1:0] rb_ptr_t;
   typedef logic [LAT_W-1:0] stamp_t;
   typedef logic [MAX_BURSTS-1:0] burst_vec_t;
-
-  // Beats of a WRAP burst, as a power of two
-  function automatic logic [2:0] wrap_log_len(logic [3:0] len);
-    case (len)
-      4'd1:    return 3'd1;
-      4'd3:    return 3'd2;
-      4'd7:    return 3'd3;
-      default: return 3'd4;
-    endcase
-  endfunction
 
   // ===========================================================================
   // Free-running time base
@@ -103,6 +92,7 @@ module cou_axi_port_rd
   logic       [         1:0]                tbl_burst_r [MAX_BURSTS];
   logic                                     tbl_pc_r    [MAX_BURSTS];
   logic                                     tbl_error_r [MAX_BURSTS];
+  logic                                     tbl_row_r   [MAX_BURSTS];
   rb_slot_t                                 tbl_slot_r  [MAX_BURSTS];
   piece_cnt_t                               tbl_pieces_r[MAX_BURSTS];
   stamp_t                                   tbl_stamp_r [MAX_BURSTS];
@@ -133,6 +123,7 @@ module cou_axi_port_rd
   piece_cnt_t                               acc_pieces;
   rb_slot_t                                 acc_slot;
   logic                                     acc_alloc;
+  logic                                     acc_row_r;
   logic       [  NUM_PC-1:0]                rel_valid;
   logic       [  NUM_PC-1:0][RB_SLOT_W-1:0] rel_slot;
   logic       [  NUM_PC-1:0]                advance;
@@ -168,6 +159,10 @@ module cou_axi_port_rd
 
   assign ar_fire   = i_arvalid && o_arready;
   assign acc_alloc = acc_valid && !acc_error;
+
+  always_ff @(posedge i_clk) begin
+    acc_row_r <= i_ar_row;
+  end
 
   // ===========================================================================
   // R context: the burst on the R channel, or the next one to start
@@ -369,6 +364,7 @@ module cou_axi_port_rd
     if (acc_valid) begin
       tbl_pc_r[acc_idx]     <= acc_pc;
       tbl_error_r[acc_idx]  <= acc_error;
+      tbl_row_r[acc_idx]    <= acc_row_r && !acc_error;
       tbl_slot_r[acc_idx]   <= acc_slot;
       tbl_pieces_r[acc_idx] <= acc_pieces;
     end
@@ -429,101 +425,26 @@ module cou_axi_port_rd
   logic [NUM_PC-1:0] split_full;
 
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_split
-    logic                             queue_empty;
-    burst_t                           queue_head;
-    logic                             queue_pop;
+    burst_t head_idx;
 
-    logic                             active_r;
-    burst_t                           idx_r;
-    logic       [AXI_ADDR_W-1:PAGE_W] page_r;
-    block_t                           block_r;
-    block_t                           block_mask_r;
-    piece_cnt_t                       left_r;
-    rb_slot_t                         slot_r;
-
-    logic                             emit;
-    logic                             done;
-    axi_addr_t                        piece_addr;
-    block_t                           head_mask;
-    logic       [                2:0] head_log_len;
-    logic       [                4:0] head_log_window;
-
-    cou_axi_port_fifo #(
-        .DEPTH(MAX_BURSTS),
-        .T    (burst_t)
-    ) u_queue (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (acc_alloc && (acc_pc == 1'(pc))),
-        .i_data (acc_idx),
-        .i_pop  (queue_pop),
-        .o_head (queue_head),
-        .o_empty(queue_empty),
-        .o_full (split_full[pc])
+    cou_axi_port_split u_split (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_push       (acc_alloc && (acc_pc == 1'(pc))),
+        .i_push_idx   (acc_idx),
+        .o_full       (split_full[pc]),
+        .o_head_idx   (head_idx),
+        .i_head_addr  (tbl_addr_r[head_idx]),
+        .i_head_len   (tbl_len_r[head_idx][3:0]),
+        .i_head_size  (tbl_size_r[head_idx]),
+        .i_head_burst (tbl_burst_r[head_idx]),
+        .i_head_pieces(tbl_pieces_r[head_idx]),
+        .i_head_slot  (tbl_slot_r[head_idx]),
+        .i_head_row   (tbl_row_r[head_idx]),
+        .o_piece_valid(o_piece_valid[pc]),
+        .o_piece      (o_piece[pc]),
+        .i_piece_take (i_piece_take[pc])
     );
-
-    assign emit = active_r && i_piece_take[pc];
-    assign done = emit && (left_r == piece_cnt_t'(1));
-    assign queue_pop = (!active_r || done) && !queue_empty;
-
-    // Blocks of a WRAP window step modulo the window, so the start block comes
-    // round again when the start is not block aligned.
-    assign head_log_len    = wrap_log_len(tbl_len_r[queue_head][3:0]);
-    assign head_log_window = 5'(tbl_size_r[queue_head]) + 5'(head_log_len);
-
-    always_comb begin
-      if (tbl_burst_r[queue_head] != BURST_WRAP) begin
-        head_mask = '1;
-      end else if (head_log_window <= 5'(BLOCK_W)) begin
-        head_mask = '0;
-      end else begin
-        head_mask = block_t'((7'd1 << (head_log_window - 5'(BLOCK_W))) - 7'd1);
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        active_r <= 1'b0;
-      end else if (queue_pop) begin
-        active_r <= 1'b1;
-      end else if (done) begin
-        active_r <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (queue_pop) begin
-        idx_r        <= queue_head;
-        page_r       <= tbl_addr_r[queue_head][AXI_ADDR_W-1:PAGE_W];
-        block_r      <= tbl_addr_r[queue_head][PAGE_W-1:BLOCK_W];
-        block_mask_r <= head_mask;
-        left_r       <= tbl_pieces_r[queue_head];
-        slot_r       <= tbl_slot_r[queue_head];
-      end else if (emit) begin
-        block_r <= (block_r & ~block_mask_r) | ((block_r + block_t'(1)) & block_mask_r);
-        left_r  <= left_r - piece_cnt_t'(1);
-        slot_r  <= slot_r + rb_slot_t'(1);
-      end
-    end
-
-    // Piece request
-    assign piece_addr = {page_r, block_r, BLOCK_W'(0)};
-
-    always_comb begin
-      o_piece[pc]              = '0;
-      o_piece[pc].write        = 1'b0;
-      o_piece[pc].row          = 1'b0;
-      o_piece[pc].bank         = addr_bank(piece_addr);
-      o_piece[pc].row_addr     = addr_row(piece_addr);
-      o_piece[pc].col          = addr_col(piece_addr);
-      o_piece[pc].slot         = wb_slot_t'(slot_r);
-      o_piece[pc].burst        = idx_r;
-      o_piece[pc].word_en      = '1;
-      o_piece[pc].word_partial = '0;
-      o_piece[pc].probe        = 1'b0;
-    end
-
-    assign o_piece_valid[pc] = active_r;
   end
 
   // ===========================================================================

@@ -43,6 +43,7 @@ module cou_axi_port_wr
 
     // Write pieces admitted by the arbiters
     input logic   [NUM_PC-1:0] i_grant_valid,
+    input logic   [NUM_PC-1:0] i_grant_row,
     input burst_t [NUM_PC-1:0] i_grant_burst,
 
     // Write-buffer writes
@@ -437,8 +438,8 @@ module cou_axi_port_wr
   // ===========================================================================
   // Row writes
   // ===========================================================================
-  // A row write is still served as its 64 column pieces, offered only once
-  // every beat is in the write buffer.
+  // A row write is offered only once every beat is in the write buffer, as
+  // one row request or, demoted, as its 64 column pieces.
   logic emit_valid;
   logic emit_pc;
   req_t emit_req;
@@ -563,7 +564,13 @@ module cou_axi_port_wr
     end
   end
 
-  // Pieces still to be admitted
+  // Pieces still to be admitted. A row request stands for all of them.
+  piece_cnt_t [NUM_PC-1:0] grant_cost;
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_cost
+    assign grant_cost[pc] = i_grant_row[pc] ? piece_cnt_t'(ROW_BEATS) : piece_cnt_t'(1);
+  end
+
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < MAX_BURSTS; e++) begin
       if (!i_rst_n) begin
@@ -572,8 +579,8 @@ module cou_axi_port_wr
         remaining_r[e] <= acc_error ? '0 : acc_pieces;
       end else begin
         remaining_r[e] <= remaining_r[e]
-                        - piece_cnt_t'(i_grant_valid[0] && (i_grant_burst[0] == burst_t'(e)))
-                        - piece_cnt_t'(i_grant_valid[1] && (i_grant_burst[1] == burst_t'(e)));
+            - ((i_grant_valid[0] && (i_grant_burst[0] == burst_t'(e))) ? grant_cost[0] : '0)
+            - ((i_grant_valid[1] && (i_grant_burst[1] == burst_t'(e))) ? grant_cost[1] : '0);
       end
     end
   end
@@ -665,6 +672,9 @@ module cou_axi_port_wr
     a_grant_pending  : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_grant_valid[pc]
       |-> (valid_r[i_grant_burst[pc]] && (remaining_r[i_grant_burst[pc]] != '0)));
+    a_grant_row_all  : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_grant_valid[pc] && i_grant_row[pc])
+      |-> (remaining_r[i_grant_burst[pc]] == piece_cnt_t'(ROW_BEATS)));
   end
 
   // Burst table

@@ -334,6 +334,10 @@ module tb_axi_port;
   int      stat_rd_err = 0;
   int      stat_wr_err = 0;
   int      stat_rows = 0;
+  int      row_requests = 0;
+  int      row_demoted = 0;
+  int      min_row_requests = 0;
+  int      min_row_demoted = 0;
 
   // Full-rate check
   bit      hold_r = 0;
@@ -471,15 +475,33 @@ module tb_axi_port;
     p.burst.written++;
   endfunction
 
+  // A row write goes as one row request only when no word of it is partially
+  // strobed, and is demoted to its column pieces otherwise.
+  function automatic bit expect_row(tb_burst b);
+    if (!b.row || b.error) return 0;
+    if (!b.is_write) return 1;
+    foreach (b.pieces[k]) begin
+      if (b.pieces[k].word_partial() != '0) return 0;
+    end
+    return 1;
+  endfunction
+
   function automatic void on_grant(int pc);
     tb_piece p;
     req_t    r;
+    bit      row;
     r = req[pc];
     if (debug)
       $display(
-          "[%0d] grant pc %0d write %0d slot %0d burst %0d", cycle, pc, r.write, r.slot, r.burst
+          "[%0d] grant pc %0d write %0d row %0d slot %0d burst %0d",
+          cycle,
+          pc,
+          r.write,
+          r.row,
+          r.slot,
+          r.burst
       );
-    if (r.row || r.probe) fail("row or probe set on a column request");
+    if (r.probe) fail("probe set on a client request");
     if (r.write) begin
       if (exp_wr[pc].size() == 0) begin
         fail($sformatf("unexpected write request on pc %0d", pc));
@@ -492,11 +514,22 @@ module tb_axi_port;
         fail($sformatf("row write uid %0d offered before all beats were buffered", p.burst.uid));
       end
       if (int'(r.slot) != p.slot) fail($sformatf("write slot %0d, expected %0d", r.slot, p.slot));
-      if (r.word_en != p.word_en() || r.word_partial != p.word_partial()) begin
+      row = expect_row(p.burst) && (p.index == 0);
+      if (r.row != row) begin
+        fail($sformatf("uid %0d piece %0d: row %0d, expected %0d", p.burst.uid, p.index, r.row,
+                       row));
+      end
+      if (p.burst.row && !row && (p.index == 0)) row_demoted++;
+      if (r.row) begin
+        if (r.word_en != '1 || r.word_partial != '0) begin
+          fail($sformatf("word masks of row write uid %0d", p.burst.uid));
+        end
+      end else if (r.word_en != p.word_en() || r.word_partial != p.word_partial()) begin
         fail($sformatf("word masks of uid %0d piece %0d", p.burst.uid, p.index));
       end
       p.burst.granted++;
       pending_free[pc].push_back(p.slot);
+      if (r.row) take_row_rest(pc, p, 1);
     end else begin
       if (exp_rd[pc].size() == 0) begin
         fail($sformatf("unexpected read request on pc %0d", pc));
@@ -504,8 +537,15 @@ module tb_axi_port;
       end
       p = exp_rd[pc].pop_front();
       if (int'(r.slot) != p.slot) fail($sformatf("read slot %0d, expected %0d", r.slot, p.slot));
+      row = expect_row(p.burst) && (p.index == 0);
+      if (r.row != row) begin
+        fail($sformatf("uid %0d piece %0d: row %0d, expected %0d", p.burst.uid, p.index, r.row,
+                       row));
+      end
       pending_rb[pc].push_back(p);
+      if (r.row) take_row_rest(pc, p, 0);
     end
+    if (r.row) row_requests++;
     if (r.bank != p.bank() || r.row_addr != p.row() || r.col != p.col()) begin
       fail($sformatf(
            "address of uid %0d piece %0d: bank %0d row %0d col %0d",
@@ -515,6 +555,35 @@ module tb_axi_port;
            r.row_addr,
            r.col
            ));
+    end
+  endfunction
+
+  // The other 63 pieces of a row request, admitted with its first. Their
+  // slots follow the first one in order, modulo the ring.
+  function automatic void take_row_rest(int pc, tb_piece first, bit is_write);
+    tb_piece p;
+    for (int k = 1; k < ROW_BEATS; k++) begin
+      if ((is_write ? exp_wr[pc].size() : exp_rd[pc].size()) == 0) begin
+        fail($sformatf("row request uid %0d with %0d pieces expected", first.burst.uid, k));
+        return;
+      end
+      p = is_write ? exp_wr[pc].pop_front() : exp_rd[pc].pop_front();
+      if (p.burst != first.burst || p.index != k) begin
+        fail($sformatf("row request uid %0d: piece %0d of uid %0d next in the queue",
+                       first.burst.uid, p.index, p.burst.uid));
+      end
+      if (is_write) begin
+        if (p.slot != PORT * WB_PORT_SLOTS + ((first.slot + k) % WB_PORT_SLOTS)) begin
+          fail($sformatf("row write uid %0d slot %0d of piece %0d", first.burst.uid, p.slot, k));
+        end
+        p.burst.granted++;
+        pending_free[pc].push_back(p.slot);
+      end else begin
+        if (p.slot != (first.slot + k) % RB_SLOTS) begin
+          fail($sformatf("row read uid %0d slot %0d of piece %0d", first.burst.uid, p.slot, k));
+        end
+        pending_rb[pc].push_back(p);
+      end
     end
   endfunction
 
@@ -808,6 +877,8 @@ module tb_axi_port;
     if ($value$plusargs("P_WBR=%d", value)) p_wbr = value;
     if ($value$plusargs("P_RERR=%d", value)) p_rerr = value;
     if ($value$plusargs("RESETS=%d", value)) n_resets = value;
+    if ($value$plusargs("MIN_ROW_REQS=%d", value)) min_row_requests = value;
+    if ($value$plusargs("MIN_ROW_DEMOTED=%d", value)) min_row_demoted = value;
     if ($value$plusargs("HOLD_RET=%d", value)) hold_ret = value;
     if ($value$plusargs("PARTITION=%h", value)) part_reg = 16'(value);
     if ($value$plusargs("P_PAGE=%d", value)) p_page = value;
@@ -886,9 +957,16 @@ module tb_axi_port;
       if (stream_pairs < 1000) fail("too few beats followed a burst whose data was all back");
     end
 
+    // Row request forms seen
+    $display("row requests %0d (at least %0d expected), row writes demoted %0d (at least %0d)",
+             row_requests, min_row_requests, row_demoted, min_row_demoted);
+    if (row_requests < min_row_requests) fail("too few row requests");
+    if (row_demoted < min_row_demoted) fail("too few demoted row writes");
+
     $display(
-        "%s: reads %0d (%0d errors), writes %0d (%0d errors), row-classified %0d, cycles %0d, max latency %0d",
-        test_name, total_rd, stat_rd_err, total_wr, stat_wr_err, stat_rows, cycle, lat_max);
+        "%s: reads %0d (%0d errors), writes %0d (%0d errors), row-classified %0d, row requests %0d, cycles %0d, max latency %0d",
+        test_name, total_rd, stat_rd_err, total_wr, stat_wr_err, stat_rows, row_requests, cycle,
+        lat_max);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;
