@@ -232,6 +232,21 @@ module cou_hbmc
   logic        [        NUM_PC-1:0]                                  mrs_grant;
   logic        [        NUM_PC-1:0]                                  swept;
 
+  // Row path and refresh per pseudo-channel
+  logic        [        NUM_PC-1:0]                                  row_retire_valid;
+  logic        [        NUM_PC-1:0]                                  row_retire_write;
+  logic        [        NUM_PC-1:0][   NUM_VBAS-1:0]                 row_pending;
+  vba_state_e  [        NUM_PC-1:0][   NUM_VBAS-1:0]                 vba_state;
+  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 rg_bank_need;
+  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 ref_bank_need;
+  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 ref_bank_block;
+  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 bank_need;
+  logic        [        NUM_PC-1:0][   NUM_VBAS-1:0]                 vba_block;
+  logic        [        NUM_PC-1:0][   NUM_VBAS-1:0]                 vba_refreshing;
+  logic        [        NUM_PC-1:0]                                  ref_shadow;
+  logic        [        NUM_PC-1:0]                                  ref_postpone_inc;
+  logic        [        NUM_PC-1:0]                                  ref_forced_inc;
+
   logic                                                              ready;
 
   // ===========================================================================
@@ -403,15 +418,11 @@ module cou_hbmc
   // Pseudo-channel back ends
   // ===========================================================================
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_pc
-    // The row generator, refresh engine and training engine are not in this
-    // build, so their offers stay idle and recovery needs no refresh sweep.
-    assign rg_act_cmd[pc]    = '0;
-    assign rg_col_cmd[pc]    = '0;
-    assign rg_col_first[pc]  = 1'b0;
-    assign rg_seq_active[pc] = 1'b0;
-    assign ref_cmd[pc]       = '0;
-    assign mrs_cmd[pc]       = '0;
-    assign swept[pc]         = 1'b1;
+    // The training engine is not in this build, so no MRS is offered
+    assign mrs_cmd[pc]   = '0;
+
+    // Close requests of the row path and refresh to the column scheduler
+    assign bank_need[pc] = rg_bank_need[pc] | ref_bank_need[pc];
 
     // Admission
     cou_qos_arb u_qos_arb (
@@ -429,10 +440,10 @@ module cou_hbmc
         .i_rd_retire_src   (rd_retire_src[pc]),
         .i_wr_retire_valid (wr_retire_valid[pc]),
         .i_wr_retire_src   (wr_retire_src[pc]),
-        .i_row_retire_valid(1'b0),
-        .i_row_retire_write(1'b0),
+        .i_row_retire_valid(row_retire_valid[pc]),
+        .i_row_retire_write(row_retire_write[pc]),
         .i_col_pending     (col_pending[pc]),
-        .i_row_pending     ('0)
+        .i_row_pending     (row_pending[pc])
     );
 
     // Column scheduler
@@ -447,8 +458,8 @@ module cou_hbmc
         .o_wr_retire_valid(wr_retire_valid[pc]),
         .o_wr_retire_src  (wr_retire_src[pc]),
         .o_bank_pending   (col_pending[pc]),
-        .i_bank_need      ('0),
-        .i_bank_block     ('0),
+        .i_bank_need      (bank_need[pc]),
+        .i_bank_block     (ref_bank_block[pc]),
         .i_bank_open      (bank_open[pc]),
         .i_bank_row       (bank_row[pc]),
         .i_ready_act      (ready_act[pc]),
@@ -461,6 +472,60 @@ module cou_hbmc
         .i_row_grant      (col_row_grant[pc]),
         .i_rmw_done_valid (rmw_valid[pc]),
         .i_rmw_done_idx   (rmw_idx[pc])
+    );
+
+    // Row command generator
+    cou_row_gen #(
+        .PC(pc)
+    ) u_row_gen (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_timing          (timing),
+        .i_weight          (qos_cfg.weight),
+        .i_adm_valid       (adm_valid[pc]),
+        .i_adm             (adm[pc]),
+        .o_row_retire_valid(row_retire_valid[pc]),
+        .o_row_retire_write(row_retire_write[pc]),
+        .o_row_pending     (row_pending[pc]),
+        .o_vba_state       (vba_state[pc]),
+        .o_bank_need       (rg_bank_need[pc]),
+        .i_bank_open       (bank_open[pc]),
+        .i_ready_act       (ready_act[pc]),
+        .i_ready_rd        (ready_rd[pc]),
+        .i_ready_wr        (ready_wr[pc]),
+        .i_issued          (issued[pc]),
+        .i_ref_block       (vba_block[pc]),
+        .i_vba_refreshing  (vba_refreshing[pc]),
+        .o_act_cmd         (rg_act_cmd[pc]),
+        .i_act_grant       (rg_act_grant[pc]),
+        .o_col_cmd         (rg_col_cmd[pc]),
+        .i_col_grant       (rg_col_grant[pc]),
+        .o_col_first       (rg_col_first[pc]),
+        .o_seq_active      (rg_seq_active[pc])
+    );
+
+    // Refresh engine
+    cou_refresh u_refresh (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_refresh_en    (refresh_en),
+        .i_ref_cap       (ref_cap),
+        .i_timing        (timing),
+        .i_issued        (issued[pc]),
+        .i_recovered     (recovered[pc]),
+        .o_swept         (swept[pc]),
+        .i_row_pending   (row_pending[pc]),
+        .i_col_pending   (col_pending[pc]),
+        .i_bank_open     (bank_open[pc]),
+        .o_ref_cmd       (ref_cmd[pc]),
+        .i_ref_grant     (ref_grant[pc]),
+        .o_bank_need     (ref_bank_need[pc]),
+        .o_bank_block    (ref_bank_block[pc]),
+        .o_vba_block     (vba_block[pc]),
+        .o_vba_refreshing(vba_refreshing[pc]),
+        .o_shadow        (ref_shadow[pc]),
+        .o_postpone_inc  (ref_postpone_inc[pc]),
+        .o_forced_inc    (ref_forced_inc[pc])
     );
 
     // Bank state and intervals

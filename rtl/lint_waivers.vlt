@@ -14,12 +14,18 @@ lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'drift_budget'*"
 lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'maint_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'maint_data'*"
 
-// Grants and status toward the row generator, refresh engine and training
-// engine, which are not in this build yet.
-lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'rg_act_grant'*"
-lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'rg_col_grant'*"
-lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'ref_grant'*"
+// MRS grant and the in-flight flags are for the training engine and drift
+// tracker, which are not in this build yet.
 lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'mrs_grant'*"
-lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'recovered'*"
 lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'rd_inflight'*"
 lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'wr_inflight'*"
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'ref_shadow'*"
+
+// Refresh counter events for the register file, whose counter fields are
+// not in this build yet.
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'ref_postpone_inc'*"
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'ref_forced_inc'*"
+
+// The four-state VBA model is an observation output of the row generator.
+// Refresh and admission take the pending and refreshing vectors instead.
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'vba_state'*"
