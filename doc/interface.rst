@@ -596,7 +596,8 @@ admission on both paths, the row command generator starts no sequence on it
 and the column scheduler issues no ACT, RD or WR to its banks. Requests
 admitted to the VBA in the cycles before it closed wait until the batch has
 been issued. A REFPB that is not forced is the lowest-priority row-class
-command, below row-path activates and column-path ACT and PRE.
+command, below row-path activates and column-path ACT and PRE. The second
+REFPB of every batch is offered as forced, so that the two tRFCpb overlap.
 
 A batch that waits is postponed. At each interval tick that finds an owed
 batch not yet started, one postponement is counted in REF_POSTPONED. When

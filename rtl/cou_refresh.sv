@@ -287,12 +287,18 @@ module cou_refresh
   assign o_swept = swept_r;
 
   assign o_ref_cmd.valid = (state_r != REF_IDLE) && (spacing_r == '0);
-  assign o_ref_cmd.forced = batch_forced_r;
-  assign o_ref_cmd.bank = (state_r == REF_SECOND) ? vba_bank_b(
-      batch_vba_r
-  ) : vba_bank_a(
-      batch_vba_r
-  );
+
+  // The second REFPB always goes as forced, so that its tRFCpb overlaps the
+  // first and no lower-priority traffic can stretch the batch.
+  assign o_ref_cmd.forced = batch_forced_r || forced_due || (state_r == REF_SECOND);
+
+  always_comb begin
+    if (state_r == REF_SECOND) begin
+      o_ref_cmd.bank = vba_bank_b(batch_vba_r);
+    end else begin
+      o_ref_cmd.bank = vba_bank_a(batch_vba_r);
+    end
+  end
 
   // A started or forced batch holds its VBA. The head VBA is asked to close
   // its banks as soon as a batch is owed.

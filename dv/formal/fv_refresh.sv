@@ -1,0 +1,220 @@
+// =============================================================================
+// fv_refresh.sv : refresh never postponed past its cap
+// =============================================================================
+
+module fv_refresh
+  import cou_pkg::*;
+#(
+    parameter int REFI      = 16,
+    parameter int RREFD     = 3,
+    parameter int RFCPB     = 5,
+    parameter int GRANT_MAX = 3,
+    parameter int CAP_LIMIT = 7
+) (
+    input logic i_clk,
+
+    // Configuration: the cap is held, refresh_en is free
+    input logic [REF_CAP_W-1:0] i_ref_cap,
+    input logic                 i_refresh_en,
+    input logic                 i_recovered,
+
+    // Scheduler state, free each cycle
+    input logic [ NUM_VBAS-1:0] i_row_pending,
+    input logic [NUM_BANKS-1:0] i_col_pending,
+    input logic [NUM_BANKS-1:0] i_bank_open,
+
+    // Arbiter: grant and its phase, free within the assumptions below
+    input logic i_ref_grant,
+    input logic i_grant_phase
+);
+
+  // ===========================================================================
+  // Reset in the first cycle only
+  // ===========================================================================
+  logic rst_n;
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  assign rst_n = started_r;
+
+  // ===========================================================================
+  // Timing table with small intervals
+  // ===========================================================================
+  timing_t timing;
+
+  always_comb begin
+    timing          = TIMING_DEFAULT;
+    timing.t_refipb = tck_t'(REFI);
+    timing.t_rrefd  = short_tck_t'(RREFD);
+    timing.t_rfcpb  = tck_t'(RFCPB);
+  end
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+  issued_cmd_t [NUM_PHASES-1:0] issued;
+  logic                         swept;
+  ref_cmd_t                     ref_cmd;
+  logic        [ NUM_BANKS-1:0] bank_need;
+  logic        [ NUM_BANKS-1:0] bank_block;
+  logic        [  NUM_VBAS-1:0] vba_block;
+  logic        [  NUM_VBAS-1:0] vba_refreshing;
+  logic                         shadow;
+  logic                         postpone_inc;
+  logic                         forced_inc;
+
+  always_comb begin
+    issued = '0;
+    if (i_ref_grant) begin
+      issued[i_grant_phase].valid = 1'b1;
+      issued[i_grant_phase].kind  = CMD_REFPB;
+      issued[i_grant_phase].bank  = ref_cmd.bank;
+    end
+  end
+
+  cou_refresh u_refresh (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_refresh_en    (i_refresh_en),
+      .i_ref_cap       (i_ref_cap),
+      .i_timing        (timing),
+      .i_issued        (issued),
+      .i_recovered     (i_recovered),
+      .o_swept         (swept),
+      .i_row_pending   (i_row_pending),
+      .i_col_pending   (i_col_pending),
+      .i_bank_open     (i_bank_open),
+      .o_ref_cmd       (ref_cmd),
+      .i_ref_grant     (i_ref_grant),
+      .o_bank_need     (bank_need),
+      .o_bank_block    (bank_block),
+      .o_vba_block     (vba_block),
+      .o_vba_refreshing(vba_refreshing),
+      .o_shadow        (shadow),
+      .o_postpone_inc  (postpone_inc),
+      .o_forced_inc    (forced_inc)
+  );
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+  // The arbiter grants only what is offered, and grants a forced offer within
+  // GRANT_MAX cycles, which stands for the specification's bound at the cap.
+  logic [REF_CAP_W-1:0] cap_r;
+  logic                 recovered_r;
+  logic [          3:0] forced_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    cap_r       <= i_ref_cap;
+    recovered_r <= i_recovered;
+    if (!rst_n || !ref_cmd.valid || !ref_cmd.forced || i_ref_grant) begin
+      forced_wait_r <= '0;
+    end else begin
+      forced_wait_r <= forced_wait_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (started_r) begin
+      assume (i_ref_cap == cap_r);
+      assume (!recovered_r || i_recovered);
+    end
+    assume (!i_ref_grant || ref_cmd.valid);
+    assume (!(ref_cmd.valid && ref_cmd.forced && !i_ref_grant
+              && (32'(forced_wait_r) >= GRANT_MAX - 1)));
+  end
+
+  // ===========================================================================
+  // Reference schedule
+  // ===========================================================================
+  // Ticks every REFI cycles while refresh runs after the sweep, the first one
+  // REFI - 1 cycles after it starts to run. A batch leaves the owed count when
+  // its first REFPB is granted.
+  localparam int COUNT_W = 6;
+
+  logic [COUNT_W-1:0] timer_r;
+  logic [COUNT_W-1:0] owed_r;
+  logic [COUNT_W-1:0] cap_eff;
+  logic [        4:0] refs_r;
+  logic [        4:0] sweep_refs_r;
+  logic               run;
+  logic               run_r;
+  logic               tick;
+  logic               first;
+
+  assign run     = swept && i_refresh_en;
+  assign tick    = run && (run_r ? (timer_r == '0) : (REFI == 1));
+  assign first   = i_ref_grant && !refs_r[0];
+  assign cap_eff = (32'(i_ref_cap) > CAP_LIMIT) ? COUNT_W'(CAP_LIMIT) : COUNT_W'(i_ref_cap);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      timer_r <= '0;
+      owed_r <= '0;
+      refs_r <= '0;
+      run_r <= 1'b0;
+      sweep_refs_r <= '0;
+    end else begin
+      run_r <= run;
+      if (!run) begin
+        timer_r <= '0;
+      end else if (!run_r) begin
+        timer_r <= COUNT_W'(REFI - 2);
+      end else if (timer_r == '0) begin
+        timer_r <= COUNT_W'(REFI - 1);
+      end else begin
+        timer_r <= timer_r - 1'b1;
+      end
+
+      if (!run) begin
+        owed_r <= '0;
+      end else begin
+        owed_r <= owed_r + COUNT_W'(tick) - COUNT_W'(first && (owed_r != '0));
+      end
+
+      if (i_ref_grant) begin
+        refs_r <= refs_r + 1'b1;
+        if (sweep_refs_r != 5'd16) begin
+          sweep_refs_r <= sweep_refs_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+  always_comb begin
+    if (started_r) begin
+      // Never postponed past the cap
+      assert (owed_r <= cap_eff + 1'b1);
+
+      // A batch past the cap is offered as forced and closes its VBA
+      if (run && (owed_r > cap_eff)) begin
+        assert (vba_block[refs_r[3:1]]);
+        assert (!ref_cmd.valid || ref_cmd.forced);
+      end
+
+      // Pairs in round-robin order
+      if (i_ref_grant) begin
+        assert (ref_cmd.bank ==
+                (refs_r[0] ? (vba_bank_a(refs_r[3:1]) | bank_t'(4)) : vba_bank_a(refs_r[3:1])));
+      end
+
+      // Nothing before recovery, and the sweep ends after 16 REFPB
+      if (!i_recovered) begin
+        assert (!ref_cmd.valid);
+      end
+      if (swept) begin
+        assert (sweep_refs_r == 5'd16);
+      end
+
+      // Postponements are counted at ticks only
+      assert (!postpone_inc || tick);
+    end
+  end
+
+endmodule
