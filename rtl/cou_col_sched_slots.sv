@@ -84,13 +84,13 @@ module cou_col_sched_slots
       .ENTRIES(ENTRIES),
       .INDEX_W(INDEX_W)
   ) u_age (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_alloc_valid    (i_alloc_valid),
-      .i_alloc_idx      (alloc_idx),
-      .i_alloc_same_bank(same_bank),
-      .o_older          (o_older),
-      .o_bank_older     (same_bank_older)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_alloc_valid(i_alloc_valid),
+      .i_alloc_idx  (alloc_idx),
+      .i_bank       (i_bank),
+      .o_older      (o_older),
+      .o_bank_older (same_bank_older)
   );
 
   cou_col_sched_oldest #(

@@ -85,6 +85,13 @@ for top in "${tops[@]}"; do
   cells=$(awk '/^ *[0-9]+ +[0-9.eE+-]+ +cells$/ {n = $1} END {print n}' "$reports/synth_stat.txt")
   area=$(awk '/Chip area for (top )?module/ {a = $NF} END {print a}' "$reports/synth_stat.txt")
 
+  # Cells, flops and area per instance, two levels down, from the netlist.
+  # A top with black boxes has no complete netlist to count.
+  if [ -z "$boxes" ] && ! python3 "$repo/syn/unit_table.py" "$netlist" "$design" 2 $libs > "$build/$top.cells" 2> "$build/$top.cells.log"; then
+    printf '%-14s FAIL cell table, see %s\n' "$top" "$build/$top.cells.log" >> "$summary"
+    status=1
+  fi
+
   # Timing
   rm -f "$report.summary" "$report.units"
   if ! COU_TOP="$design" COU_BLACK_BOXES="$boxes" COU_NETLIST="$netlist" COU_LIBS="$libs" \
@@ -108,6 +115,13 @@ for top in "${tops[@]}"; do
 
   if [ -f "$report.units" ]; then
     sed "s/^/$top by unit: /" "$report.units" >> "$summary"
+  fi
+done
+
+for top in "${tops[@]}"; do
+  if [ -s "$build/$top.cells" ]; then
+    printf '\n%s cells, flops and area per instance\n' "$top" >> "$summary"
+    cat "$build/$top.cells" >> "$summary"
   fi
 done
 
