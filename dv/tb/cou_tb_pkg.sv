@@ -47,11 +47,21 @@
 //   peek(bank, row, col) poke(bank, row, col, d) raw 576-bit burst
 //   peek_data(...) poke_data(..., d512)          data only, poke_data writes correct check bytes
 //   flip_bits(bank, row, col, bits)              persistent error injection, bit positions 0..575
-//   refresh_check                                per-bank refresh deadline check (+NO_REFRESH_CHECK)
+//   refresh_check                                per-bank refresh deadline check (always on in tests)
+//   mon                                          row sequences, column and REFPB counts (cou_cmd_monitor)
 //   pattern_mode pattern_seed                    read-pattern mode state (MRS 15)
 //   is_open(bank) open_row_of(bank)              bank state
 //   commands count_of(kind) summary()            commands seen, in total and by kind
 //   trace                                        log column commands and write data (+DRAM_TRACE)
+//
+// cou_cmd_monitor (env.dram[pc].mon)
+//   col_cmds rd_cmds wr_cmds                     column commands, one data-bus cycle each
+//   seqs_rd seqs_wr seqs[$]                      recognised row sequences (cou_row_seq, latest keep_seqs)
+//   loose_cols broken seqs_spaced                columns outside sequences, cut candidates, sequences
+//                                                with a column spacing above tCCDS
+//   ref_cmds ref_time[$] ref_bank[$]             REFPB count and log
+//   ref_order_check                              REFPB pairs in VBA order, and the sweep after a core
+//                                                reset alone before any ACT, column command or MRS
 //
 // cou_phy_model (env.phy[pc])
 //   inject_read_error(bank, row, col, bits)      flip bits of the next read of that burst only
@@ -871,6 +881,226 @@ package cou_tb_pkg;
   endclass
 
   // ===========================================================================
+  // Row sequence and data-bus monitor, one pseudo-channel
+  // ===========================================================================
+  // One recognised row sequence
+  class cou_row_seq;
+    int     pc;
+    bit     write;
+    int     vba;
+    int     row;
+    longint act_a;
+    longint act_b;
+    longint first_col;
+    longint last_col;
+    longint max_spacing;
+
+    function string sprint();
+      return $sformatf("%s_row pc %0d VBA %0d row %0d: ACT A at tck %0d, ACT B +%0d, columns %0d to %0d, widest column spacing %0d tCK",
+                       write ? "WR" : "RD", pc, vba, row, act_a, act_b - act_a, first_col, last_col,
+                       max_spacing);
+    endfunction
+  endclass
+
+  // A row sequence is ACT A and ACT B of one row of a VBA, then 64 column
+  // commands of one direction alternating A0, B0, A1, B1 .. A31, B31 with no
+  // other column command of the pseudo-channel between them, auto-precharge
+  // on A31 and B31 and on no other. Every other column command is counted as
+  // column-path traffic. Each column command is one data-bus cycle.
+  class cou_cmd_monitor;
+    int          pc;
+    string       name;
+
+    // Bank state as seen on the command stream
+    bit          open[NUM_BANKS];
+    bit [13:0]   act_row[NUM_BANKS];
+    longint      act_time[NUM_BANKS];
+    int          cols_since_act[NUM_BANKS];
+
+    // Candidate sequence being recognised
+    int          run_len;
+    bit          run_write;
+    int          run_bank_a;
+    bit [13:0]   run_row;
+    longint      run_first;
+    longint      run_prev;
+    longint      run_spacing;
+
+    // Counts
+    longint      col_cmds;
+    longint      rd_cmds;
+    longint      wr_cmds;
+    longint      loose_cols;
+    longint      seqs_rd;
+    longint      seqs_wr;
+    longint      seqs_spaced;
+    longint      broken;
+    longint      ref_cmds;
+    cou_row_seq  seqs[$];
+    longint      ref_time[$];
+    int          ref_bank[$];
+    int          keep_seqs = 4096;
+    longint      t_ccds = 2;
+
+    // Refresh order: pairs to banks A and B of one VBA, VBAs in order, and
+    // after a core reset alone the sweep of every VBA before any ACT, column
+    // command or MRS
+    int          ref_next_vba;
+    int          ref_vba;
+    bit          ref_second;
+    int          sweep_left;
+    bit          ref_order_check = 1;
+
+    function new(int pc, string name);
+      this.pc   = pc;
+      this.name = name;
+    endfunction
+
+    function void check_refpb(longint t, int b);
+      int vba = {b[3], b[1:0]};
+      if (sweep_left > 0) sweep_left--;
+      if (!ref_order_check) return;
+      if (!ref_second) begin
+        if (b[2] || vba != ref_next_vba) begin
+          tb_error(name, $sformatf("REFPB bank %0d at tck %0d (cycle %0d): expected the first REFPB of the next batch, bank %0d of VBA %0d",
+                                   b, t, t / 2, {ref_next_vba[2], 1'b0, ref_next_vba[1:0]}, ref_next_vba));
+        end
+        ref_vba    = vba;
+        ref_second = !b[2];
+        if (b[2]) ref_next_vba = (vba + 1) % 8;
+      end else begin
+        if (b != {ref_vba[2], 1'b1, ref_vba[1:0]}) begin
+          tb_error(name, $sformatf("REFPB bank %0d at tck %0d (cycle %0d): expected the second REFPB of the batch of VBA %0d, bank %0d",
+                                   b, t, t / 2, ref_vba, {ref_vba[2], 1'b1, ref_vba[1:0]}));
+        end
+        ref_second   = 0;
+        ref_next_vba = (vba + 1) % 8;
+      end
+    endfunction
+
+    function void check_sweep(longint t, cmd_e kind, int b);
+      if (sweep_left == 0) return;
+      tb_error(name, $sformatf("%s bank %0d at tck %0d (cycle %0d) after a core reset with %0d REFPB of the sweep still to come",
+                               kind.name(), b, t, t / 2, sweep_left));
+      sweep_left = 0;
+    endfunction
+
+    function longint seqs_total();
+      return seqs_rd + seqs_wr;
+    endfunction
+
+    // Columns of an unfinished candidate are column-path traffic
+    function void drop_run();
+      if (run_len > 0) begin
+        loose_cols += run_len;
+        broken++;
+      end
+      run_len = 0;
+    endfunction
+
+    function bit starts_run(longint t, cmd_e kind, int b, bit [13:0] row, int col);
+      int bb = b + 4;
+      if (b[2] || col != 0 || !(kind inside {CMD_RD, CMD_WR})) return 0;
+      if (!open[b] || !open[bb] || act_row[b] != row || act_row[bb] != row) return 0;
+      if (!(act_time[b] < act_time[bb])) return 0;
+      if (cols_since_act[b] != 0 || cols_since_act[bb] != 0) return 0;
+      run_len     = 1;
+      run_write   = (kind == CMD_WR);
+      run_bank_a  = b;
+      run_row     = row;
+      run_first   = t;
+      run_prev    = t;
+      run_spacing = 0;
+      return 1;
+    endfunction
+
+    function bit extends_run(longint t, cmd_e kind, int b, bit [13:0] row, int col);
+      int  want_bank = run_bank_a + ((run_len % 2) ? 4 : 0);
+      int  want_col  = run_len / 2;
+      bit  last      = (want_col == 31);
+      bit  is_write  = kind inside {CMD_WR, CMD_WRA};
+      bit  auto_pre  = kind inside {CMD_RDA, CMD_WRA};
+      if (b != want_bank || col != want_col || row != run_row) return 0;
+      if (is_write != run_write || auto_pre != last) return 0;
+      if (t - run_prev > run_spacing) run_spacing = t - run_prev;
+      run_prev = t;
+      run_len++;
+      return 1;
+    endfunction
+
+    function void finish_run(longint t);
+      cou_row_seq s = new();
+      s.pc          = pc;
+      s.write       = run_write;
+      s.vba         = {run_bank_a[3], run_bank_a[1:0]};
+      s.row         = run_row;
+      s.act_a       = act_time[run_bank_a];
+      s.act_b       = act_time[run_bank_a + 4];
+      s.first_col   = run_first;
+      s.last_col    = t;
+      s.max_spacing = run_spacing;
+      if (run_write) seqs_wr++;
+      else seqs_rd++;
+      if (run_spacing > t_ccds) seqs_spaced++;
+      seqs.push_back(s);
+      if (seqs.size() > keep_seqs) void'(seqs.pop_front());
+      run_len = 0;
+    endfunction
+
+    // One command as the device sees it, in issue order
+    function void observe(longint t, cmd_e kind, bit [3:0] bank, bit [13:0] row, bit [4:0] col);
+      int b = bank;
+      case (kind)
+        CMD_ACT: begin
+          check_sweep(t, kind, b);
+          open[b]           = 1;
+          act_row[b]        = row;
+          act_time[b]       = t;
+          cols_since_act[b] = 0;
+        end
+        CMD_PRE: open[b] = 0;
+        CMD_PREA: begin
+          for (int i = 0; i < NUM_BANKS; i++) open[i] = 0;
+        end
+        CMD_REFPB: begin
+          ref_cmds++;
+          ref_time.push_back(t);
+          ref_bank.push_back(b);
+          check_refpb(t, b);
+        end
+        CMD_MRS: check_sweep(t, kind, b);
+        CMD_RD, CMD_RDA, CMD_WR, CMD_WRA: begin
+          bit [13:0] r = act_row[b];
+          check_sweep(t, kind, b);
+          col_cmds++;
+          if (kind inside {CMD_RD, CMD_RDA}) rd_cmds++;
+          else wr_cmds++;
+          if (run_len > 0 && !extends_run(t, kind, b, r, col)) drop_run();
+          if (run_len == 0 && !starts_run(t, kind, b, r, col)) loose_cols++;
+          if (run_len == 64) finish_run(t);
+          cols_since_act[b]++;
+          if (kind inside {CMD_RDA, CMD_WRA}) open[b] = 0;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // The controller's queues and refresh schedule are lost in a core reset,
+    // so a cut candidate is column traffic and a cut batch is not finished
+    function void core_reset(bit alone);
+      drop_run();
+      ref_second   = 0;
+      ref_next_vba = 0;
+      sweep_left   = alone ? 2 * NUM_VBAS : 0;
+    endfunction
+
+    function string summary();
+      return $sformatf("%0d column commands (%0d RD, %0d WR), %0d RD_row and %0d WR_row sequences, %0d columns outside sequences, %0d incomplete candidates, %0d REFPB",
+                       col_cmds, rd_cmds, wr_cmds, seqs_rd, seqs_wr, loose_cols, broken, ref_cmds);
+    endfunction
+  endclass
+
+  // ===========================================================================
   // DRAM device model, one pseudo-channel
   // ===========================================================================
   class cou_dram_model;
@@ -932,6 +1162,7 @@ package cou_tb_pkg;
     // Statistics
     longint         commands;
     longint         count[cmd_e];
+    cou_cmd_monitor mon;
 
     // Column command and write data log (+DRAM_TRACE)
     bit             trace;
@@ -944,6 +1175,7 @@ package cou_tb_pkg;
       this.pc = pc;
       this.name = (name == "") ? $sformatf("dram%0d", pc) : name;
       tm = new();
+      mon = new(pc, this.name);
       for (int b = 0; b < NUM_BANKS; b++) begin
         due_rcdrd[b] = 0;
         due_rcdwr[b] = 0;
@@ -955,7 +1187,6 @@ package cou_tb_pkg;
         due_rfc[b] = 0;
         last_ref[b] = 0;
       end
-      if ($test$plusargs("NO_REFRESH_CHECK")) refresh_check = 0;
       if ($test$plusargs("DRAM_TRACE")) trace = 1;
     endfunction
 
@@ -988,6 +1219,7 @@ package cou_tb_pkg;
     // The device itself is not reset, only the timing copy follows the controller
     function void core_reset();
       tm.restore();
+      mon.core_reset(armed);
     endfunction
 
     // First cycle out of the power-up reset
@@ -1099,6 +1331,8 @@ package cou_tb_pkg;
       commands++;
       count[kind]++;
       prune(t);
+      mon.t_ccds = tm.t(TM_CCDS);
+      mon.observe(t, kind, bank, row, col);
 
       // Auto-precharge already done by now
       for (int i = 0; i < NUM_BANKS; i++) begin
@@ -1318,6 +1552,7 @@ package cou_tb_pkg;
 
     function void final_check();
       tb_info(name, summary());
+      tb_info(name, mon.summary());
       if (wr_due.size() != 0) begin
         err($sformatf("end of test with %0d writes still waiting for their data", wr_due.size()));
       end

@@ -2,9 +2,31 @@
 // cou_tests_row.svh : row path and refresh test dispatch
 // =============================================================================
 
+`include "test_row_lib.svh"
+`include "test_row_basic.svh"
+`include "test_row_stream.svh"
+`include "test_row_qos.svh"
+`include "test_row_random.svh"
+`include "test_row_refresh.svh"
+
 task automatic run_test_row(cou_env env, string name, output bit found);
   found = 1;
   case (name)
+    "row_ar_example":      test_row_ar_example(env);
+    "row_aw_example":      test_row_aw_example(env);
+    "row_col_mix":         test_row_col_mix(env);
+    "row_stream_util":     test_row_stream_util(env);
+    "row_stream_odd":      test_row_stream_odd(env);
+    "row_stream_refresh":  test_row_stream_refresh(env);
+    "row_read_latency":    test_row_read_latency(env);
+    "row_starve_mirror":   test_row_starve_mirror(env);
+    "shares_8422_rows":    test_row_shares_rows(env);
+    "shares_8422_mix":     test_row_shares_mix(env);
+    "weight_rewrite_rows": test_row_weight_rewrite(env);
+    "row_random":          test_row_random(env);
+    "row_wr_refresh_due":  test_row_wr_refresh_due(env);
+    "refresh_cap_hits":    test_refresh_cap_hits(env);
+    "refresh_core_reset":  test_refresh_core_reset(env);
     default: found = 0;
   endcase
 endtask

@@ -47,6 +47,7 @@ function automatic int env_selftest_model();
   longint t;
   d.capture_errors = 1;
   d.refresh_check = 0;
+  d.mon.ref_order_check = 0;
   d.arm(0);
 
   // Legal: ACT, RD at tRCDRD, WR after tRTW, data at WL, RD after tWTR, PRE

@@ -179,7 +179,7 @@ class test_traffic;
   endfunction
 
   // One legal column burst inside the 4 KB block of a random base
-  function cou_axi_txn next();
+  virtual function cou_axi_txn next();
     bit [29:0]  base  = base_block();
     bit [29:0]  addr;
     int         kind  = $urandom_range(99);

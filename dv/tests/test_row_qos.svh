@@ -1,0 +1,278 @@
+// =============================================================================
+// test_row_qos.svh : read latency beside row streams, shares with rows
+// =============================================================================
+
+// =============================================================================
+// row_read_latency
+// =============================================================================
+// Port 0 (weight 2) reads one 64-byte block at a time while port 1 (weight
+// 8) streams rows over both pseudo-channels and port 2 (weight 4) streams
+// rows into the reader's own VBA. REF_CTRL is set to a cap of 1, so the
+// refresh of the streamed VBA is forced while its rows keep coming.
+task automatic test_row_read_latency(cou_env env);
+  localparam int     MIN_SAMPLES = 60;
+  localparam longint MIN_CYCLES  = 40000;
+  localparam longint HANG        = 10000;
+  localparam int     OWN_PC      = 0;
+  localparam int     OWN_VBA     = 3;
+  localparam int     MISS_ROW    = 700;
+  int         weights[4] = '{2, 8, 4, 2};
+  row_stream  streams[$];
+  row_stream  s;
+  cou_axi_txn reads[$];
+  bit         own[$];
+  longint     worst = 0;
+  longint     worst_own = 0;
+  longint     sum = 0;
+  int         over = 0;
+  longint     first;
+  longint     last;
+  bit [15:0]  refreshed;
+  bit [31:0]  forced;
+  bit [3:0]   bank_a = cou_ref_model::vba_bank_a(3'(OWN_VBA));
+  test_begin(env, MIN_CYCLES + 200000);
+  wait_ready(env);
+
+  for (int p = 0; p < 4; p++) reg_write(env, cou_ref_model::REG_QOS_WEIGHT + 12'(4 * p), weights[p]);
+  reg_write(env, ROW_REG_REF_CTRL, 32'd1);
+  reg_write(env, ROW_REG_REF_FORCED, 32'd0);
+  for (int pc = 0; pc < 2; pc++) begin
+    for (int vba = 0; vba < 8; vba++) ext_preload_row(env, 1'(pc), vba, MISS_ROW);
+  end
+
+  s = new(1, 720);
+  s.preload(env);
+  streams.push_back(s);
+  s = new(2, 740);
+  s.only_pc  = OWN_PC;
+  s.only_vba = OWN_VBA;
+  s.rows     = 4;
+  s.preload(env);
+  streams.push_back(s);
+  row_start_streams(env, streams);
+  env.wait_cycles(3000);
+
+  first = env.cycle;
+  for (int k = 0; k < 100000 && (k < MIN_SAMPLES || env.cycle - first < MIN_CYCLES); k++) begin
+    bit         to_own = (k % 2 == 0);
+    bit         pc     = to_own ? 1'(OWN_PC) : 1'($urandom_range(1));
+    int         vba    = to_own ? OWN_VBA : $urandom_range(7);
+    bit [29:0]  addr   = block_address(pc, vba, 1'($urandom_range(1)), MISS_ROW, $urandom_range(31));
+    cou_axi_txn r      = new_read(6'(k % 8), addr, 0);
+    bit         ok;
+    env.port[0].submit(r);
+    ext_wait_done(env, r, HANG, ok);
+    if (!ok) begin
+      env.error($sformatf("sample %0d: read of 0x%08h without its R beat after %0d cycles", k, addr, HANG));
+      break;
+    end
+    reads.push_back(r);
+    own.push_back(to_own);
+    env.wait_cycles(50 + $urandom_range(200));
+  end
+  last = env.cycle;
+  refreshed = row_refreshed(env, 1'(OWN_PC), first, last);
+  reg_read(env, ROW_REG_REF_FORCED, forced);
+
+  foreach (reads[k]) begin
+    longint latency = reads[k].done_cycle - reads[k].accept_cycle;
+    sum += latency;
+    if (latency > worst) worst = latency;
+    if (own[k] && latency > worst_own) worst_own = latency;
+    if (latency > ROW_READ_BOUND) begin
+      env.error($sformatf("sample %0d: 64-byte read of 0x%08h (%s) expected within %0d cycles of its AR, seen %0d",
+                          k, reads[k].addr, own[k] ? "streamed VBA" : "other VBA", ROW_READ_BOUND, latency));
+      over++;
+    end
+  end
+  $display("ROW_READ_LATENCY 64-byte reads on a weight-2 port beside row streams, refresh on, REF_CTRL cap 1: worst %0d cycles (%0d to the streamed VBA), mean %0d over %0d reads and %0d cycles, bound %0d, %0d over, REF_FORCED %0d",
+           worst, worst_own, (reads.size() == 0) ? 0 : sum / reads.size(), reads.size(), last - first,
+           ROW_READ_BOUND, over, forced);
+  env.info($sformatf("row bursts streamed: port 1 %0d, port 2 %0d; banks of PC%0d refreshed while sampling %016b",
+                     streams[0].row_bursts, streams[1].row_bursts, OWN_PC, refreshed));
+  if (!refreshed[bank_a] || !refreshed[bank_a + 4]) begin
+    env.error($sformatf("expected a refresh batch of the streamed VBA %0d (banks %0d and %0d) while sampling, seen banks %016b",
+                        OWN_VBA, bank_a, bank_a + 4, refreshed));
+  end
+  expect_at_least(env, "reads measured", MIN_SAMPLES, reads.size());
+  row_stop_streams(env, streams);
+  test_finish(env);
+endtask
+
+// =============================================================================
+// row_starve_mirror
+// =============================================================================
+// The mirror case: port 0 issues RD_row to a VBA whose banks ports 1 to 3
+// keep busy with 64-byte reads. Each RD_row must be served. The specification
+// states no bound for it, so the wait is reported and held to the progress
+// limit only.
+task automatic test_row_starve_mirror(cou_env env);
+  localparam int     SAMPLES = 12;
+  localparam longint HANG    = 20000;
+  localparam bit     PC      = 1;
+  localparam int     VBA     = 5;
+  test_flag   stop = new();
+  longint     worst = 0;
+  int         done = 0;
+  test_begin(env, SAMPLES * HANG + 60000);
+  wait_ready(env);
+
+  // Ports 1 to 3 keep 24 reads each queued to both banks of the VBA
+  for (int i = 0; i < 3; i++) ext_preload_row(env, PC, VBA, 760 + i);
+  for (int i = 0; i < 3; i++) begin
+    automatic int q = i + 1;
+    fork
+      while (!stop.value) begin
+        while (env.port[q].busy() < 24) begin
+          env.port[q].submit(new_read(6'($urandom_range(7)),
+                                      block_address(PC, VBA, 1'($urandom_range(1)), 759 + q,
+                                                    $urandom_range(31)), 0));
+        end
+        env.wait_cycles(1);
+      end
+    join_none
+  end
+  for (int r = 0; r < 4; r++) ext_preload_row(env, PC, VBA, 780 + r);
+  env.wait_cycles(2000);
+
+  for (int k = 0; k < SAMPLES; k++) begin
+    cou_axi_txn t = row_read(6'(k % 4), block_address(PC, VBA, 0, 780 + k % 4, 0));
+    bit         ok;
+    env.port[0].submit(t);
+    ext_wait_done(env, t, HANG, ok);
+    if (!ok) begin
+      env.error($sformatf("RD_row %0d to PC%0d VBA %0d not served within %0d cycles beside 64-byte reads",
+                          k, PC, VBA, HANG));
+      break;
+    end
+    if (t.done_cycle - t.accept_cycle > worst) worst = t.done_cycle - t.accept_cycle;
+    done++;
+    env.wait_cycles($urandom_range(100));
+  end
+  $display("ROW_STARVE_MIRROR RD_row beside 64-byte reads to its VBA: %0d of %0d served, worst %0d cycles from AR to RLAST (no bound stated, limit %0d)",
+           done, SAMPLES, worst, HANG);
+  stop.value = 1;
+  test_finish(env);
+  expect_eq(env, "RD_row served", SAMPLES, done);
+endtask
+
+// =============================================================================
+// shares_8422_rows, shares_8422_mix
+// =============================================================================
+task automatic row_shares(cou_env env, string label, int row_pct);
+  localparam longint WARMUP    = 5000;
+  localparam longint WINDOW    = 100000;
+  localparam int     WINDOWS   = 2;
+  localparam real    TOLERANCE = 0.05;
+  int        weights[4] = '{8, 4, 2, 2};
+  row_stream streams[$];
+  longint    beats[4];
+  real       share[4];
+  longint    total;
+  longint    all_beats = 0;
+  test_begin(env, WARMUP + WINDOWS * WINDOW + 80000);
+  wait_ready(env);
+
+  for (int p = 0; p < 4; p++) begin
+    row_stream s = new(p, 820 + 4 * p);
+    reg_write(env, cou_ref_model::REG_QOS_WEIGHT + 12'(4 * p), weights[p]);
+    s.row_pct = row_pct;
+    s.depth   = 16;
+    s.preload(env);
+    streams.push_back(s);
+  end
+  env.info($sformatf("%s: every port reads consecutive 4 KB blocks of its own rows over both pseudo-channels, %0d%% of them RD_row and the rest 8 x 64-byte column reads, weights 8/4/2/2",
+                     label, row_pct));
+  row_start_streams(env, streams);
+  env.wait_cycles(WARMUP);
+
+  for (int w = 0; w < WINDOWS; w++) begin
+    ext_window(env, WINDOW, beats);
+    ext_shares(beats, share, total);
+    all_beats += total;
+    $display("%s window %0d (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, targets 0.5000 0.2500 0.1250 0.1250, %.3f beats per cycle",
+             label, w, WINDOW, share[0], share[1], share[2], share[3], real'(total) / real'(WINDOW));
+    for (int p = 0; p < 4; p++) begin
+      real target   = real'(weights[p]) / 16.0;
+      real relative = (share[p] - target) / target;
+      if (relative > TOLERANCE || relative < -TOLERANCE) begin
+        env.error($sformatf("%s window %0d port %0d share: expected %.4f +/- %.4f, seen %.4f", label, w, p,
+                            target, TOLERANCE * target, share[p]));
+      end
+    end
+  end
+  $display("%s bandwidth: %.3f R beats per cycle over %0d windows of %0d cycles, %.1f%% of the peak of 2",
+           label, real'(all_beats) / real'(WINDOWS * WINDOW), WINDOWS, WINDOW,
+           50.0 * real'(all_beats) / real'(WINDOWS * WINDOW));
+  row_stop_streams(env, streams);
+  test_finish(env);
+  expect_at_least(env, "R beats checked by the scoreboard", all_beats, test_sb.beats_checked);
+endtask
+
+task automatic test_row_shares_rows(cou_env env);
+  row_shares(env, "SHARES_8422_ROWS", 100);
+endtask
+
+task automatic test_row_shares_mix(cou_env env);
+  row_shares(env, "SHARES_8422_MIX", 50);
+endtask
+
+// =============================================================================
+// weight_rewrite_rows
+// =============================================================================
+task automatic test_row_weight_rewrite(cou_env env);
+  localparam longint WARMUP = 3000;
+  localparam longint WINDOW = 20000;
+  row_stream streams[$];
+  longint    beats[4];
+  real       earlier[4];
+  real       later[4];
+  longint    total;
+  longint    start_beats[4];
+  int        queued_before;
+  int        queued_after;
+  test_begin(env, WARMUP + 2 * WINDOW + 80000);
+  wait_ready(env);
+
+  for (int p = 0; p < 4; p++) begin
+    row_stream s = new(p, 860 + 4 * p);
+    reg_write(env, cou_ref_model::REG_QOS_WEIGHT + 12'(4 * p), 32'd1);
+    s.depth = 16;
+    s.preload(env);
+    streams.push_back(s);
+    start_beats[p] = env.port[p].r_beats;
+  end
+  row_start_streams(env, streams);
+  env.wait_cycles(WARMUP);
+  ext_window(env, WINDOW, beats);
+  ext_shares(beats, earlier, total);
+  $display("WEIGHT_REWRITE_ROWS weights 1/1/1/1 (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, %.3f beats per cycle",
+           WINDOW, earlier[0], earlier[1], earlier[2], earlier[3], real'(total) / real'(WINDOW));
+
+  queued_before = env.port[2].outstanding();
+  reg_write(env, cou_ref_model::REG_QOS_WEIGHT + 12'h8, 32'd8);
+  queued_after = env.port[2].outstanding();
+  env.info($sformatf("QOS_WEIGHT2 rewritten to 8 with %0d port 2 RD_row bursts outstanding before the APB write and %0d after",
+                     queued_before, queued_after));
+  if (queued_before == 0 || queued_after == 0) begin
+    env.error($sformatf("port 2 row bursts outstanding across the weight rewrite: expected nonzero, seen %0d before and %0d after",
+                        queued_before, queued_after));
+  end
+
+  ext_window(env, WINDOW, beats);
+  ext_shares(beats, later, total);
+  $display("WEIGHT_REWRITE_ROWS weights 1/1/8/1 (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, %.3f beats per cycle, port 2 share %.4f before and %.4f after (weight shares 0.2500 and %.4f)",
+           WINDOW, later[0], later[1], later[2], later[3], real'(total) / real'(WINDOW), earlier[2], later[2],
+           8.0 / 11.0);
+  if (!(later[2] > earlier[2])) begin
+    env.error($sformatf("port 2 share after its weight rose from 1 to 8: expected above %.4f, seen %.4f",
+                        earlier[2], later[2]));
+  end
+
+  row_stop_streams(env, streams);
+  test_finish(env);
+  for (int p = 0; p < 4; p++) begin
+    expect_eq(env, $sformatf("port %0d R beats received against read beats requested", p),
+              streams[p].beats, env.port[p].r_beats - start_beats[p]);
+  end
+endtask
