@@ -122,7 +122,16 @@ in phase order:
 * the data bus, as a map of busy tCK slots, with a read burst at
   [ts + RL, ts + RL + 2) and a write burst at [ts + WL, ts + WL + 2),
 * at most one column and one row-class command per cycle, never to the same
-  bank, and no PREA or MRS beside a column command.
+  bank, and no PREA or MRS beside a column command,
+* the owning path: the row path issues only ACT and column commands, a
+  column command to the watched bank comes from the path that issued its
+  ACT, and only the column path precharges, its own banks only,
+* no column command of the column path while a row sequence runs.
+
+The row path's commands are the same kinds as the column path's and go
+through the same check, so the harness offers ACT and columns of the row
+generator, REFPB of the refresh engine and MRS freely beside the column
+path's offers, with any sequence and first-column flags.
 
 The watched bank and group are free constants, so the proof covers every
 bank. tRRDL and tRRDS are checked between different banks only, because two
@@ -143,7 +152,10 @@ they are connected in ``cou_hbmc``. The assumptions are listed below.
    * - Reset
      - Asserted in the first cycle only
    * - Column and row offers
-     - Free every cycle, any kind, bank, row and column
+     - Free every cycle, any kind, bank, row and column, for the column
+       path, the row generator, the refresh engine and MRS
+   * - Sequence flags and sweep
+     - Free every cycle
    * - Timing registers
      - Constant. Every interval from 1 to 8 tCK, tRFCpb from 1 to 16, WL
        from 6 to 10 and RL from 2 to 14
@@ -156,8 +168,8 @@ The ranges are smaller than the reset values so that every interval ends
 within the induction depth of 16 cycles (32 tCK). The reference distances
 saturate at 63 tCK, above the longest rule (WL + 2 + tWR + tRP = 28 tCK).
 The harness also asserts that the tracker and the reference agree on whether
-the watched bank is open, which the induction needs because a bank can stay
-open indefinitely.
+the watched bank is open and, while it is open, on its owning path, which the
+induction needs because a bank can stay open indefinitely.
 
 Result
 ------

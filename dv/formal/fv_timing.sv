@@ -590,8 +590,10 @@ module fv_timing
       assert (!((|issued_col) && ((issued[0].kind inside {CMD_PREA, CMD_MRS})
                                   || (issued[1].kind inside {CMD_PREA, CMD_MRS}))));
 
-      // The tracker and the reference agree on the watched bank
+      // The tracker and the reference agree on the watched bank and, while
+      // it is open, on its owning path
       assert (bank_open[watch_bank] == bank_open_r);
+      assert (!bank_open_r || (u_timing.owner_row_r[watch_bank] == bank_owner_r));
 
       // A running row sequence owns the column slot
       assert (!(i_rg_seq_active && col_grant));
