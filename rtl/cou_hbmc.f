@@ -12,7 +12,10 @@ rtl/cou_axi_port_rd.sv
 rtl/cou_axi_port_wr.sv
 rtl/cou_axi_port.sv
 rtl/cou_qos_credit.sv
+rtl/cou_qos_excl.sv
 rtl/cou_qos_arb.sv
+rtl/cou_qos_deficit.sv
+rtl/cou_qos.sv
 rtl/cou_col_sched_age.sv
 rtl/cou_col_sched_oldest.sv
 rtl/cou_col_sched_slots.sv

@@ -377,31 +377,36 @@ module cou_hbmc
   end
 
   // ===========================================================================
+  // Admission
+  // ===========================================================================
+  // The row generator and refresh engine are not yet present, so no row work
+  // is pending, no row entry retires and no VBA is closed by refresh.
+  cou_qos u_qos (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (qos_cfg),
+      .i_admit_en        (ready),
+      .i_train_active    (1'b0),
+      .i_req_valid       (arb_req_valid),
+      .i_req             (arb_req),
+      .o_req_grant       (arb_req_grant),
+      .o_adm_valid       (adm_valid),
+      .o_adm             (adm),
+      .i_rd_retire_valid (rd_retire_valid),
+      .i_rd_retire_src   (rd_retire_src),
+      .i_wr_retire_valid (wr_retire_valid),
+      .i_wr_retire_src   (wr_retire_src),
+      .i_row_retire_valid('0),
+      .i_row_retire_write('0),
+      .i_col_pending     (col_pending),
+      .i_row_pending     ('0),
+      .i_vba_block       ('0)
+  );
+
+  // ===========================================================================
   // Pseudo-channel back ends
   // ===========================================================================
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_pc
-    // Admission
-    cou_qos_arb u_qos_arb (
-        .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
-        .i_cfg             (qos_cfg),
-        .i_admit_en        (ready),
-        .i_train_active    (1'b0),
-        .i_req_valid       (arb_req_valid[pc]),
-        .i_req             (arb_req[pc]),
-        .o_req_grant       (arb_req_grant[pc]),
-        .o_adm_valid       (adm_valid[pc]),
-        .o_adm             (adm[pc]),
-        .i_rd_retire_valid (rd_retire_valid[pc]),
-        .i_rd_retire_src   (rd_retire_src[pc]),
-        .i_wr_retire_valid (wr_retire_valid[pc]),
-        .i_wr_retire_src   (wr_retire_src[pc]),
-        .i_row_retire_valid(1'b0),
-        .i_row_retire_write(1'b0),
-        .i_col_pending     (col_pending[pc]),
-        .i_row_pending     ('0)
-    );
-
     // Column scheduler
     cou_col_sched u_col_sched (
         .i_clk            (i_clk),

@@ -22,6 +22,15 @@ package qos_arb_model_pkg;
     int                 wr_retire_src;
     bit                 row_retire;
     bit                 row_retire_write;
+    bit [NUM_VBAS-1:0]  vba_block;
+
+    // The other pseudo-channel's arbiter, which shares the deficits: its
+    // eligible and covered weighted heads, its grant and the kind of its
+    // granted head
+    bit [NUM_REQS-1:0] other_want;
+    bit [NUM_REQS-1:0] other_able;
+    int                other_grant;
+    bit                other_row;
   } arb_in_t;
 
   // ===========================================================================
@@ -32,14 +41,13 @@ package qos_arb_model_pkg;
     localparam int ROW_QUEUE = 4;
     localparam int DEFICIT_MIN = -65536;
     localparam int AGE_MAX = 8191;
-    localparam int REFILL_HOLD = 128;
-    localparam int REFILL_BUDGET = 1024;
 
-    // State
-    int deficit[NUM_REQS];
-    int last_refill[NUM_REQS];
-    int held_cycles;
-    int turn;
+    // State. The deficits are kept for the channel, the turn and visit for
+    // this pseudo-channel.
+    int       deficit            [NUM_REQS];
+    int       last_refill        [NUM_REQS];
+    int       turn;
+    int       run;
 
     // Retire reports and the configuration are registered in the arbiter,
     // so they act one cycle after they are presented
@@ -49,41 +57,40 @@ package qos_arb_model_pkg;
     int       wr_retire_src_late;
     qos_cfg_t cfg_late;
     qos_cfg_t cfg_now;
-    int age[NUM_REQS];
-    int gap[NUM_REQS];
-    bit last_row[NUM_REQS];
-    bit claim_valid[NUM_REQS];
-    bit claim_row[NUM_REQS];
-    int claim_bank[NUM_REQS];
-    int rd_used[NUM_REQS];
-    int wr_used[NUM_REQS];
-    int row_rd_used;
-    int row_wr_used;
-    bit last_adm;
-    bit last_adm_row;
-    int last_adm_bank;
+    int       age                [NUM_REQS];
+    bit       claim_valid        [NUM_REQS];
+    bit       claim_row          [NUM_REQS];
+    int       claim_bank         [NUM_REQS];
+    int       rd_used            [NUM_REQS];
+    int       wr_used            [NUM_REQS];
+    int       row_rd_used;
+    int       row_wr_used;
+    bit       last_adm;
+    bit       last_adm_row;
+    int       last_adm_bank;
 
     // Reservation flags and the age flag are registered in the design, so
     // they follow the configuration of the previous cycle. The first cycle
     // after reset sees no column space.
-    bit fresh;
-    int prev_resv_rd[NUM_REQS];
-    int prev_resv_wr[NUM_REQS];
-    int prev_age_cap;
+    bit       fresh;
+    int       prev_resv_rd       [NUM_REQS];
+    int       prev_resv_wr       [NUM_REQS];
+    int       prev_age_cap;
 
     // Per-cycle decisions, kept for the testbench checks
-    bit refill;
-    bit refill_due;
-    bit refill_held;
-    bit round_pick;
-    bit aged[NUM_REQS];
-    bit eligible[NUM_REQS];
-    bit excluded[NUM_REQS];
-    bit claim_held[NUM_REQS];
-    bit space_ok[NUM_REQS];
-    bit weighted[NUM_REQS];
-    int expected;
-    int charged[NUM_REQS];
+    bit       refill;
+    bit       round_pick;
+    bit       owing_pick;
+    bit       aged               [NUM_REQS];
+    bit       eligible           [NUM_REQS];
+    bit       excluded           [NUM_REQS];
+    bit       claim_held         [NUM_REQS];
+    bit       blocked            [NUM_REQS];
+    bit       owing              [NUM_REQS];
+    bit       space_ok           [NUM_REQS];
+    bit       weighted           [NUM_REQS];
+    int       expected;
+    int       charged            [NUM_REQS];
 
     function new();
       reset();
@@ -94,8 +101,6 @@ package qos_arb_model_pkg;
         deficit[r]     = 0;
         last_refill[r] = 0;
         age[r]         = 0;
-        gap[r]         = REFILL_HOLD;
-        last_row[r]    = 0;
         claim_valid[r] = 0;
         claim_row[r]   = 0;
         claim_bank[r]  = 0;
@@ -107,18 +112,18 @@ package qos_arb_model_pkg;
         prev_resv_rd[r] = 0;
         prev_resv_wr[r] = 0;
       end
-      prev_age_cap = 0;
-      held_cycles  = 0;
-      fresh        = 1;
+      prev_age_cap       = 0;
+      fresh              = 1;
       rd_retire_late     = 0;
       rd_retire_src_late = 0;
       wr_retire_late     = 0;
       wr_retire_src_late = 0;
       cfg_late           = '0;
-      turn         = 0;
-      row_rd_used  = 0;
-      row_wr_used  = 0;
-      last_adm     = 0;
+      turn               = 0;
+      run                = 0;
+      row_rd_used        = 0;
+      row_wr_used        = 0;
+      last_adm           = 0;
     endfunction
 
     static function int vba_of(int bank);
@@ -194,7 +199,8 @@ package qos_arb_model_pkg;
       bit any_aged;
       bit any_ready;
       bit any_weighted_eligible;
-      bit any_lapsed;
+      bit any_owing;
+      bit any_able;
       bit turn_wait;
       int sum_rd;
       int sum_wr;
@@ -215,7 +221,8 @@ package qos_arb_model_pkg;
       any_aged = 0;
       any_ready = 0;
       any_weighted_eligible = 0;
-      any_lapsed = 0;
+      any_owing = 0;
+      any_able = 0;
       for (int r = 0; r < NUM_REQS; r++) begin
         req_t q;
         bit   stopped;
@@ -255,34 +262,47 @@ package qos_arb_model_pkg;
           end
         endcase
         weighted[r] = in.cfg.weight[r] != 0;
-        eligible[r] = in.valid[r] && !stopped && !excluded[r] && !claim_held[r];
+        blocked[r]  = in.vba_block[vba];
+        eligible[r] = in.valid[r] && !stopped && !excluded[r] && !claim_held[r] && !blocked[r];
         able[r]     = eligible[r] && weighted[r] && (deficit[r] >= cost_of(q));
         ready[r]    = able[r] && space_ok[r];
-        aged[r]     = (prev_age_cap != 0) && (age[r] > prev_age_cap);
+        owing[r]    = eligible[r] && weighted[r] && space_ok[r];
+        if (owing[r]) any_owing = 1;
+        if (able[r]) any_able = 1;
+        aged[r] = (prev_age_cap != 0) && (age[r] > prev_age_cap);
         if (eligible[r] && space_ok[r] && aged[r]) any_aged = 1;
         if (ready[r]) any_ready = 1;
         if (eligible[r] && weighted[r]) any_weighted_eligible = 1;
-
-        // A queue that ran empty lately still holds back the refill
-        if (!in.valid[r] && !stopped && weighted[r] && (gap[r] < REFILL_HOLD)
-            && (deficit[r] >= (last_row[r] ? ROW_COST : 1))) begin
-          any_lapsed = 1;
-        end
       end
 
       turn_wait  = able[turn] && !space_ok[turn] && in_use[turn];
 
+      // Uncovered weighted heads with space are admitted when no covered
+      // one is, charged below zero
       round_pick = 0;
+      owing_pick = 0;
       foreach (cand[r]) cand[r] = 0;
       if (any_aged) begin
         foreach (cand[r]) cand[r] = eligible[r] && space_ok[r] && aged[r];
       end else if (turn_wait) begin
+        bit any_alt;
+        any_alt = 0;
         foreach (cand[r]) begin
           cand[r] = ready[r] && ((kind_of(in.req[r]) != kind_of(in.req[turn])) || own_resv[r]);
+          if (cand[r]) any_alt = 1;
+        end
+        if (!any_alt) begin
+          foreach (cand[r]) begin
+            cand[r] = owing[r] && ((kind_of(in.req[r]) != kind_of(in.req[turn])) || own_resv[r]);
+          end
         end
       end else if (any_ready) begin
         foreach (cand[r]) cand[r] = ready[r];
         round_pick = 1;
+      end else if (any_owing) begin
+        foreach (cand[r]) cand[r] = owing[r];
+        round_pick = 1;
+        owing_pick = 1;
       end else if (!any_weighted_eligible) begin
         foreach (cand[r]) cand[r] = eligible[r] && space_ok[r] && !weighted[r];
       end
@@ -297,12 +317,10 @@ package qos_arb_model_pkg;
         end
       end
 
-      // A lapsed queue holds a due refill for at most REFILL_BUDGET cycles in
-      // all since the previous refill
-      refill_due = any_weighted_eligible;
-      foreach (able[r]) if (able[r]) refill_due = 0;
-      refill_held = refill_due && any_lapsed && (held_cycles < REFILL_BUDGET);
-      refill      = refill_due && !refill_held;
+      // Refill for the channel: a weighted head is eligible on either
+      // pseudo-channel and none of them is covered
+      refill = (any_weighted_eligible || (in.other_want != '0)) && !any_able
+            && (in.other_able == '0);
       return expected;
     endfunction
 
@@ -314,43 +332,46 @@ package qos_arb_model_pkg;
 
       in.cfg = cfg_late;
 
-      // Deficits
+      // Deficits, charged by both pseudo-channels
       for (int r = 0; r < NUM_REQS; r++) begin
         if (in.cfg.weight[r] != 0) begin
           if (grant == r) begin
             deficit[r] -= cost_of(in.req[r]);
             charged[r] += cost_of(in.req[r]);
-            if (deficit[r] < DEFICIT_MIN) deficit[r] = DEFICIT_MIN;
           end
+          if (in.other_grant == r) begin
+            deficit[r] -= in.other_row ? ROW_COST : 1;
+          end
+          if (deficit[r] < DEFICIT_MIN) deficit[r] = DEFICIT_MIN;
           if (refill) begin
             deficit[r] += last_refill[r];
             if (deficit[r] > int'(in.cfg.deficit_cap)) deficit[r] = in.cfg.deficit_cap;
           end
         end
-        // Weight times quantum takes one cycle to reach the refill
+        // Weight times quantum, at most the cap, takes one cycle to reach
+        // the refill
         last_refill[r] = int'(in.cfg.weight[r]) * int'(in.cfg.quantum);
+        if (last_refill[r] > int'(in.cfg.deficit_cap)) last_refill[r] = in.cfg.deficit_cap;
       end
 
-      if (round_pick && grant >= 0) turn = grant;
-
-      // Held refill cycles since the previous refill
-      if (refill) held_cycles = 0;
-      else if (refill_held) held_cycles++;
+      // A visit lasts up to the holder's weight in admissions and ends at a
+      // row request, and the turn then passes to the next requester
+      if (round_pick && grant >= 0) begin
+        int run_if;
+        run_if = ((turn == grant) ? run : 0) + 1;
+        if (in.req[grant].row || (run_if >= int'(in.cfg.weight[grant]))) begin
+          turn = (grant + 1) % NUM_REQS;
+          run  = 0;
+        end else begin
+          turn = grant;
+          run  = run_if;
+        end
+      end
 
       // Head age
       for (int r = 0; r < NUM_REQS; r++) begin
         if (!in.valid[r] || grant == r) age[r] = 0;
         else if (age[r] < AGE_MAX) age[r]++;
-      end
-
-      // Time since each queue last had a head
-      for (int r = 0; r < NUM_REQS; r++) begin
-        if (in.valid[r]) begin
-          gap[r]      = 0;
-          last_row[r] = in.req[r].row;
-        end else if (gap[r] < REFILL_HOLD) begin
-          gap[r]++;
-        end
       end
 
       // Claims

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_qos_arb.sv : unit testbench of the QoS admission arbiter
+// tb_qos_arb.sv : unit testbench of the channel QoS admission
 // =============================================================================
 
 module tb_qos_arb;
@@ -30,44 +30,72 @@ module tb_qos_arb;
   // ===========================================================================
   // DUT
   // ===========================================================================
-  logic                     clk;
-  logic                     rst_n;
-  qos_cfg_t                 cfg;
-  logic                     admit_en;
-  logic                     train_active;
-  logic     [ NUM_REQS-1:0] req_valid;
-  req_t     [ NUM_REQS-1:0] req;
-  logic     [ NUM_REQS-1:0] req_grant;
-  logic                     adm_valid;
-  adm_t                     adm;
-  logic                     rd_retire_valid;
-  req_id_t                  rd_retire_src;
-  logic                     wr_retire_valid;
-  req_id_t                  wr_retire_src;
-  logic                     row_retire_valid;
-  logic                     row_retire_write;
-  logic     [NUM_BANKS-1:0] col_pending;
-  logic     [ NUM_VBAS-1:0] row_pending;
+  logic                                   clk;
+  logic                                   rst_n;
+  qos_cfg_t                               cfg;
+  logic                                   admit_en;
+  logic                                   train_active;
+  logic     [ NUM_REQS-1:0]               req_valid;
+  req_t     [ NUM_REQS-1:0]               req;
+  logic     [ NUM_REQS-1:0]               req_grant;
+  logic                                   adm_valid;
+  adm_t                                   adm;
+  logic                                   rd_retire_valid;
+  req_id_t                                rd_retire_src;
+  logic                                   wr_retire_valid;
+  req_id_t                                wr_retire_src;
+  logic                                   row_retire_valid;
+  logic                                   row_retire_write;
+  logic     [NUM_BANKS-1:0]               col_pending;
+  logic     [ NUM_VBAS-1:0]               row_pending;
+  logic     [ NUM_VBAS-1:0]               vba_block;
 
-  cou_qos_arb u_dut (
+  // The other pseudo-channel, which shares the deficits. Its heads are
+  // column reads, retired by a simple back end below.
+  logic     [ NUM_REQS-1:0]               other_valid;
+  req_t     [ NUM_REQS-1:0]               other_req;
+  logic     [ NUM_REQS-1:0]               other_grant;
+  logic                                   other_adm_valid;
+  adm_t                                   other_adm;
+  logic                                   other_retire_valid;
+  req_id_t                                other_retire_src;
+  logic     [NUM_BANKS-1:0]               other_col_pending;
+
+  logic     [   NUM_PC-1:0][NUM_REQS-1:0] all_valid;
+  req_t     [   NUM_PC-1:0][NUM_REQS-1:0] all_req;
+  logic     [   NUM_PC-1:0][NUM_REQS-1:0] all_grant;
+  logic     [   NUM_PC-1:0]               all_adm_valid;
+  adm_t     [   NUM_PC-1:0]               all_adm;
+
+  assign all_valid       = {other_valid, req_valid};
+  assign all_req         = {other_req, req};
+  assign req_grant       = all_grant[0];
+  assign other_grant     = all_grant[1];
+  assign adm_valid       = all_adm_valid[0];
+  assign adm             = all_adm[0];
+  assign other_adm_valid = all_adm_valid[1];
+  assign other_adm       = all_adm[1];
+
+  cou_qos u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_cfg             (cfg),
       .i_admit_en        (admit_en),
       .i_train_active    (train_active),
-      .i_req_valid       (req_valid),
-      .i_req             (req),
-      .o_req_grant       (req_grant),
-      .o_adm_valid       (adm_valid),
-      .o_adm             (adm),
-      .i_rd_retire_valid (rd_retire_valid),
-      .i_rd_retire_src   (rd_retire_src),
-      .i_wr_retire_valid (wr_retire_valid),
-      .i_wr_retire_src   (wr_retire_src),
-      .i_row_retire_valid(row_retire_valid),
-      .i_row_retire_write(row_retire_write),
-      .i_col_pending     (col_pending),
-      .i_row_pending     (row_pending)
+      .i_req_valid       (all_valid),
+      .i_req             (all_req),
+      .o_req_grant       (all_grant),
+      .o_adm_valid       (all_adm_valid),
+      .o_adm             (all_adm),
+      .i_rd_retire_valid ({other_retire_valid, rd_retire_valid}),
+      .i_rd_retire_src   ({other_retire_src, rd_retire_src}),
+      .i_wr_retire_valid ({1'b0, wr_retire_valid}),
+      .i_wr_retire_src   ({req_id_t'(0), wr_retire_src}),
+      .i_row_retire_valid({1'b0, row_retire_valid}),
+      .i_row_retire_write({1'b0, row_retire_write}),
+      .i_col_pending     ({other_col_pending, col_pending}),
+      .i_row_pending     ({NUM_VBAS'(0), row_pending}),
+      .i_vba_block       ({NUM_VBAS'(0), vba_block})
   );
 
   initial clk = 1'b0;
@@ -76,41 +104,53 @@ module tb_qos_arb;
   // ===========================================================================
   // Testbench state
   // ===========================================================================
-  string        test_name;
-  qos_arb_model model;
-  arb_in_t      cur_in;
-  int           cycle;
-  bit           running;
-  int           errors;
-  int           last_grant;
-  req_t         last_grant_req;
+  string                        test_name;
+  qos_arb_model                 model;
+  arb_in_t                      cur_in;
+  int                           cycle;
+  bit                           running;
+  int                           errors;
+  int                           last_grant;
+  req_t                         last_grant_req;
 
   // Values the stimulus sets for the next cycle
-  qos_cfg_t     cfg_next;
-  bit           admit_next;
-  bit           train_next;
+  qos_cfg_t                     cfg_next;
+  bit                           admit_next;
+  bit                           train_next;
 
   // Sources
-  req_t         srcq           [NUM_REQS] [$];
-  int           head_since     [NUM_REQS];
+  req_t                         srcq                  [NUM_REQS] [$];
+  int                           head_since            [NUM_REQS];
 
   // Back end
-  entry_t       rd_list        [       $];
-  entry_t       wr_list        [       $];
-  entry_t       row_list       [       $];
-  int           row_busy_until;
-  int           col_hold_min;
-  int           col_hold_max;
-  int           retire_pct;
+  entry_t                       rd_list               [       $];
+  entry_t                       wr_list               [       $];
+  entry_t                       row_list              [       $];
+  int                           row_busy_until;
+  int                           col_hold_min;
+  int                           col_hold_max;
+  int                           retire_pct;
+
+  // Other pseudo-channel: heads, admitted reads and the inputs of the next
+  // cycle. Its admissions count toward the shares when other_count is set.
+  req_t                         other_q               [NUM_REQS] [$];
+  bit                           other_on              [NUM_REQS];
+  entry_t                       other_list            [       $];
+  bit                           other_count;
+  int                           other_grants          [NUM_REQS];
+  bit                           other_retire_next;
+  int                           other_retire_src_next;
+  bit           [NUM_BANKS-1:0] other_pending_next;
+  bit           [ NUM_VBAS-1:0] block_next;
 
   // Measurements
-  longint       win_cost       [NUM_REQS];
-  int           win_start;
-  int           wait_max       [NUM_REQS];
-  int           last_wait      [NUM_REQS];
-  int           grants         [NUM_REQS];
-  int           aged_grants;
-  int           min_deficit    [NUM_REQS];
+  longint                       win_cost              [NUM_REQS];
+  int                           win_start;
+  int                           wait_max              [NUM_REQS];
+  int                           last_wait             [NUM_REQS];
+  int                           grants                [NUM_REQS];
+  int                           aged_grants;
+  int                           min_deficit           [NUM_REQS];
 
   // ===========================================================================
   // Helpers
@@ -268,6 +308,9 @@ module tb_qos_arb;
     if (wr_in > WR_ENTRIES) fail("write queue overfilled");
     if (row_rd_in > ROW_QUEUE || row_wr_in > ROW_QUEUE) fail("row queue overfilled");
 
+    // Nothing goes to a VBA closed by refresh
+    if (cur_in.vba_block[vba]) fail($sformatf("admitted to VBA %0d while it is blocked", vba));
+
     // Training admits only the maintenance requester
     if (cur_in.train && g != MAINT_REQ) fail("client admitted during training");
     if (!cur_in.admit_en) fail("admission while disabled");
@@ -303,15 +346,15 @@ module tb_qos_arb;
     SRC_COL_RD_LOOP
   } src_kind_e;
 
-  src_kind_e src_kind[NUM_REQS];
-  int        src_vba [NUM_REQS];
+  src_kind_e src_kind   [NUM_REQS];
+  int        src_vba    [NUM_REQS];
 
   // Closed-loop sources: a read is issued again loop_delay cycles after it
   // retires, with at most loop_limit reads outstanding per source
   int        loop_limit;
   int        loop_delay;
-  int        loop_out[NUM_REQS];
-  int        loop_back[NUM_REQS] [$];
+  int        loop_out   [NUM_REQS];
+  int        loop_back  [NUM_REQS] [$];
 
   // Bank choice of a source without a fixed VBA
   localparam int SRC_ANY_BANK = -1;
@@ -319,6 +362,11 @@ module tb_qos_arb;
   localparam int SRC_HIGH_HALF = -3;
 
   function automatic void top_up();
+    for (int r = 0; r < NUM_REQS; r++) begin
+      while (other_on[r] && other_q[r].size() < 3) begin
+        other_q[r].push_back(make_req(0, 0, int'($urandom_range(NUM_BANKS - 1))));
+      end
+    end
     for (int r = 0; r < NUM_REQS; r++) begin
       while (loop_back[r].size() != 0 && loop_back[r][0] <= cycle) begin
         void'(loop_back[r].pop_front());
@@ -355,13 +403,21 @@ module tb_qos_arb;
       drive(cur_in);
     end else begin
       int      g;
+      int      g_other;
       int      expected;
       int      n;
       arb_in_t nxt;
 
-      // Grant of the cycle that ends here
+      // Grant of the cycle that ends here, with the other pseudo-channel's
+      // heads and grant as the shared deficits see them
       g = -1;
       for (int r = 0; r < NUM_REQS; r++) if (req_grant[r]) g = r;
+      g_other = -1;
+      for (int r = 0; r < NUM_REQS; r++) if (other_grant[r]) g_other = r;
+      cur_in.other_want = u_dut.want[1];
+      cur_in.other_able = u_dut.able[1];
+      cur_in.other_grant = g_other;
+      cur_in.other_row = (g_other >= 0) && u_dut.head_row[1][g_other];
       expected = model.evaluate(cur_in);
       if (expected != g) begin
         fail($sformatf(
@@ -386,6 +442,14 @@ module tb_qos_arb;
         check_admission(g, cur_in.req[g]);
         if (model.aged[g]) aged_grants++;
       end
+      for (int r = 0; r < NUM_REQS; r++) begin
+        if (cur_in.valid[r] && model.blocked[r]) blocked_seen++;
+      end
+      if (g >= 0 && model.weighted[g] && !model.aged[g] && model.deficit[g] < model.cost_of(
+              cur_in.req[g]
+          )) begin
+        owing_grants++;
+      end
       model.update(cur_in, g);
       for (int r = 0; r < NUM_REQS; r++) begin
         if (model.deficit[r] < min_deficit[r]) min_deficit[r] = model.deficit[r];
@@ -401,6 +465,21 @@ module tb_qos_arb;
         last_wait[g] = cycle - head_since[g];
         if (last_wait[g] > wait_max[g]) wait_max[g] = last_wait[g];
         head_since[g] = cycle + 1;
+      end
+      if (g_other >= 0) begin
+        entry_t e;
+        req_t   q;
+        q       = other_q[g_other].pop_front();
+        e.src   = g_other;
+        e.row   = 0;
+        e.write = 0;
+        e.bank  = q.bank;
+        e.admit = cycle;
+        e.ready = cycle + col_hold_min + int'($urandom_range(col_hold_max - col_hold_min));
+        other_list.push_back(e);
+        if (other_list.size() > RD_ENTRIES) fail("other read queue overfilled");
+        if (other_count) win_cost[g_other] += 1;
+        other_grants[g_other]++;
       end
       if (test_name != "random") check_reservations();
       cycle++;
@@ -445,6 +524,23 @@ module tb_qos_arb;
         end
       end
 
+      // Other pseudo-channel's retire and pending work
+      other_retire_next     = 0;
+      other_retire_src_next = 0;
+      if ($urandom_range(99) < retire_pct) begin
+        int i;
+        i = pick_retire(other_list, n);
+        if (i >= 0) begin
+          other_retire_next     = 1;
+          other_retire_src_next = other_list[i].src;
+          other_list.delete(i);
+        end
+      end
+      other_pending_next = '0;
+      foreach (other_list[i]) begin
+        if (other_list[i].admit <= n - 2) other_pending_next[other_list[i].bank] = 1;
+      end
+
       // Pending work shows two cycles after admission
       nxt.col_pending = '0;
       nxt.row_pending = '0;
@@ -461,11 +557,12 @@ module tb_qos_arb;
         if (!cur_in.valid[r] && nxt.valid[r] && !(g == r)) head_since[r] = n;
         if (!nxt.valid[r]) head_since[r] = n + 1;
       end
-      nxt.cfg      = cfg_next;
-      nxt.admit_en = admit_next;
-      nxt.train    = train_next;
+      nxt.cfg       = cfg_next;
+      nxt.admit_en  = admit_next;
+      nxt.train     = train_next;
+      nxt.vba_block = block_next;
 
-      cur_in       = nxt;
+      cur_in        = nxt;
       drive(nxt);
 
       if (cycle > WATCHDOG) begin
@@ -486,10 +583,16 @@ module tb_qos_arb;
     row_retire_write <= x.row_retire_write;
     col_pending      <= x.col_pending;
     row_pending      <= x.row_pending;
+    vba_block        <= x.vba_block;
     for (int r = 0; r < NUM_REQS; r++) begin
-      req_valid[r] <= x.valid[r];
-      req[r]       <= x.req[r];
+      req_valid[r]   <= x.valid[r];
+      req[r]         <= x.req[r];
+      other_valid[r] <= other_q[r].size() != 0;
+      other_req[r]   <= (other_q[r].size() != 0) ? other_q[r][0] : '0;
     end
+    other_retire_valid <= other_retire_next;
+    other_retire_src   <= req_id_t'(other_retire_src_next);
+    other_col_pending  <= other_pending_next;
   endtask
 
   // ===========================================================================
@@ -505,16 +608,10 @@ module tb_qos_arb;
   bit probe_live;
   int port0_peak;
 
-  // Refill hold against a flickering queue
-  localparam int REFILL_BUDGET = 1024;
-  int flicker_next;
-  int held_run;
-  int held_max;
-  int refills;
-  int cap_hits;
-  int starved_held;
-  int round_mark[NUM_REQS];
-  bit round_waiting[NUM_REQS];
+  // Admissions below zero deficit, and the grant and owing heads of the
+  // cycle that just ended
+  int owing_grants;
+  int blocked_seen;
 
   // Column probe of one requester, measured from head to admission
   function automatic void probe_check(int bound, string label);
@@ -719,57 +816,66 @@ module tb_qos_arb;
         end
       end
 
-      // Port 0 refills its queue every few dozen cycles with its deficit
-      // covering the head, while ports 1 to 3 wait out of deficit
-      "refill_flicker": begin
-        if (cycle >= flicker_next) begin
-          int count;
-          count = int'($urandom_range(1, 4));
-          for (int i = 0; i < count; i++) push(0, 0, 0, int'($urandom_range(NUM_BANKS - 1)));
-          flicker_next = cycle + int'($urandom_range(24, 60));
+      // Both pseudo-channels saturated at 8/4/2/2, shares over the channel
+      "channel_shares": begin
+        if (cycle == 5000) clear_window();
+        if (cycle > 5000 && cycle - win_start == WINDOW) begin
+          check_shares(8, 4, 2, 2, $sformatf("window %0d", phase));
+          phase++;
+          clear_window();
         end
+        if (phase == 2) finish_test();
+      end
 
-        // Held and due refills of the cycle that just ended
-        if (model.refill_due && !model.refill) begin
-          bit starved;
-          held_run++;
-          starved = 1;
+      // Port 0 moves between the pseudo-channels every few hundred cycles,
+      // so it runs dry on one while it is busy on the other
+      "channel_uneven": begin
+        if (cycle % 300 == 0) begin
+          bit here;
+          here        = (cycle / 300) % 2 == 0;
+          src_kind[0] = here ? SRC_COL_RD : SRC_IDLE;
+          other_on[0] = !here;
+        end
+        if (cycle == 5000) clear_window();
+        if (cycle > 5000 && cycle - win_start == WINDOW) begin
+          check_shares(8, 4, 2, 2, $sformatf("window %0d", phase));
+          phase++;
+          clear_window();
+        end
+        if (phase == 2) finish_test();
+      end
+
+      // Port 0 only on the other pseudo-channel. This one keeps admitting
+      // ports 1 to 3 when their deficits are spent while port 0 still holds
+      // deficit, charging them below zero.
+      "work_conserve": begin
+        if (cycle == 5000) clear_window();
+        if (cycle > 5000 && cycle - win_start == WINDOW) begin
+          check_shares(8, 4, 2, 2, $sformatf("window %0d", phase));
+          $display("  owing admissions %0d, lowest deficits %0d %0d %0d %0d", owing_grants,
+                   min_deficit[0], min_deficit[1], min_deficit[2], min_deficit[3]);
+          if (owing_grants < 100) fail("no admission below zero deficit was seen");
+          phase++;
+          clear_window();
+        end
+        if (phase == 2) finish_test();
+      end
+
+      // VBAs closed by refresh at random under saturated column and row
+      // traffic
+      "vba_block": begin
+        if (cycle % 50 == 0) begin
+          for (int v = 0; v < NUM_VBAS; v++) block_next[v] = ($urandom_range(3) == 0);
+        end
+        if (cycle == 60_000) begin
+          $display("  grants: %0d %0d %0d %0d, blocked heads seen %0d", grants[0], grants[1],
+                   grants[2], grants[3], blocked_seen);
+          if (blocked_seen < 1000) fail("too few blocked heads");
+          // Port 0's rows take ROW_SEQ cycles each in the back end
+          if (grants[0] < 60_000 / ROW_SEQ / 2) fail("row port starved under blocks");
           for (int r = 1; r < NUM_PORTS; r++) begin
-            if (!(model.eligible[r] && model.deficit[r] < 1)) starved = 0;
+            if (grants[r] < 1000) fail($sformatf("port %0d starved under blocks", r));
           end
-          if (starved) starved_held++;
-          if (held_run > REFILL_BUDGET) begin
-            fail($sformatf("refill held for %0d cycles since the previous refill", held_run));
-          end
-        end
-        if (model.refill) begin
-          if (cycle > 2000) begin
-            refills++;
-            if (held_run == REFILL_BUDGET) cap_hits++;
-            if (held_run > held_max) held_max = held_run;
-            for (int r = 1; r < NUM_PORTS; r++) begin
-              if (round_waiting[r] && (grants[r] == round_mark[r])) begin
-                fail($sformatf("port %0d not admitted between two refills", r));
-              end
-            end
-          end
-          for (int r = 0; r < NUM_REQS; r++) begin
-            round_mark[r]    = grants[r];
-            round_waiting[r] = model.eligible[r];
-          end
-          held_run = 0;
-        end
-
-        if (cycle == 100_000) begin
-          $display(
-              "  refills %0d, held to the limit %0d, longest hold %0d, held cycles with ports 1-3 waiting %0d",
-              refills, cap_hits, held_max, starved_held);
-          $display("  grants %0d %0d %0d %0d, longest head waits %0d %0d %0d %0d", grants[0],
-                   grants[1], grants[2], grants[3], wait_max[0], wait_max[1], wait_max[2],
-                   wait_max[3]);
-          if (refills < 50) fail("too few refills");
-          if (cap_hits < 20) fail("the hold limit was reached too rarely to be tested");
-          if (starved_held < 20 * REFILL_BUDGET) fail("ports 1-3 were rarely waiting out of deficit");
           finish_test();
         end
       end
@@ -792,6 +898,12 @@ module tb_qos_arb;
           retire_pct    = $urandom_range(30, 100);
         end
         if (cycle % 97 == 0) admit_next = ($urandom_range(9) != 0);
+        if (cycle % 211 == 0) begin
+          for (int v = 0; v < NUM_VBAS; v++) block_next[v] = ($urandom_range(7) == 0);
+        end
+        if (cycle % 1500 == 0) begin
+          for (int r = 0; r < NUM_REQS; r++) other_on[r] = ($urandom_range(1) == 0);
+        end
         if (cycle % 1013 == 0) train_next = ($urandom_range(4) == 0);
         if (cycle == 150_000) begin
           $display("  grants: %0d %0d %0d %0d %0d, aged %0d", grants[0], grants[1], grants[2],
@@ -839,12 +951,10 @@ module tb_qos_arb;
     retire_pct     = 90;
     loop_limit     = 0;
     loop_delay     = 0;
-    flicker_next   = 100;
-    held_run       = 0;
-    held_max       = 0;
-    refills        = 0;
-    cap_hits       = 0;
-    starved_held   = 0;
+    owing_grants   = 0;
+    blocked_seen   = 0;
+    other_count    = 0;
+    block_next     = '0;
     for (int r = 0; r < NUM_REQS; r++) begin
       src_kind[r]    = SRC_IDLE;
       src_vba[r]     = -1;
@@ -856,9 +966,9 @@ module tb_qos_arb;
       win_cost[r]    = 0;
       loop_out[r]    = 0;
     end
-    foreach (round_mark[r]) begin
-      round_mark[r]    = 0;
-      round_waiting[r] = 0;
+    foreach (other_on[r]) begin
+      other_on[r]     = 0;
+      other_grants[r] = 0;
     end
 
     // Inputs held during reset, driven by the cycle loop
@@ -873,6 +983,11 @@ module tb_qos_arb;
     cur_in.wr_retire_src    = 0;
     cur_in.row_retire       = 0;
     cur_in.row_retire_write = 0;
+    cur_in.vba_block        = '0;
+    cur_in.other_want       = '0;
+    cur_in.other_able       = '0;
+    cur_in.other_grant      = -1;
+    cur_in.other_row        = 0;
     for (int r = 0; r < NUM_REQS; r++) begin
       cur_in.valid[r] = 0;
       cur_in.req[r]   = '0;
@@ -929,16 +1044,42 @@ module tb_qos_arb;
         col_hold_min = 300;
         col_hold_max = 400;
       end
-      "refill_flicker": begin
-        set_weights(8, 1, 1, 1, 1);
-        for (int r = 1; r < NUM_PORTS; r++) src_kind[r] = SRC_COL_RD;
+      "channel_shares", "channel_uneven": begin
+        set_weights(8, 4, 2, 2, 1);
+
+        // Reserved entries of the other ports cap port 0 below half of one
+        // pseudo-channel, so they are left out where port 0 runs on one
+        if (test_name == "channel_uneven") begin
+          for (int r = 0; r < NUM_REQS; r++) cfg_next.resv_rd[r] = '0;
+        end
+        for (int r = 0; r < NUM_PORTS; r++) begin
+          src_kind[r] = SRC_COL_RD;
+          other_on[r] = 1;
+        end
+        other_count = 1;
+      end
+      "work_conserve": begin
+        set_weights(8, 4, 2, 2, 1);
+        for (int r = 0; r < NUM_REQS; r++) cfg_next.resv_rd[r] = '0;
+        other_on[0] = 1;
+        for (int r = 1; r < NUM_PORTS; r++) begin
+          src_kind[r] = SRC_COL_RD;
+          other_on[r] = 1;
+        end
+        other_count      = 1;
         cfg_next.age_cap = 12'd0;
+      end
+      "vba_block": begin
+        set_weights(8, 4, 2, 2, 1);
+        src_kind[0] = SRC_ROW_RD;
+        for (int r = 1; r < NUM_PORTS; r++) src_kind[r] = SRC_COL_MIX;
+        retire_pct = 100;
       end
       "random": begin
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
-    if (test_name == "age_charge") cfg_next.age_cap = 12'd40;
+    if (test_name == "age_charge") cfg_next.age_cap = 12'd24;
     cur_in.cfg = cfg_next;
     repeat (4) @(posedge clk);
 

@@ -1,0 +1,173 @@
+// =============================================================================
+// cou_qos.sv : channel admission, two arbiters and their deficits
+// =============================================================================
+
+module cou_qos
+  import cou_pkg::*;
+#(
+    parameter int PENDING_LAG = 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Configuration and mode
+    input qos_cfg_t i_cfg,
+    input logic     i_admit_en,
+    input logic     i_train_active,
+
+    // Requester heads, per pseudo-channel
+    input  logic [NUM_PC-1:0][NUM_REQS-1:0] i_req_valid,
+    input  req_t [NUM_PC-1:0][NUM_REQS-1:0] i_req,
+    output logic [NUM_PC-1:0][NUM_REQS-1:0] o_req_grant,
+
+    // Admission, per pseudo-channel
+    output logic [NUM_PC-1:0] o_adm_valid,
+    output adm_t [NUM_PC-1:0] o_adm,
+
+    // Queue credits returned by the back ends
+    input logic    [NUM_PC-1:0] i_rd_retire_valid,
+    input req_id_t [NUM_PC-1:0] i_rd_retire_src,
+    input logic    [NUM_PC-1:0] i_wr_retire_valid,
+    input req_id_t [NUM_PC-1:0] i_wr_retire_src,
+    input logic    [NUM_PC-1:0] i_row_retire_valid,
+    input logic    [NUM_PC-1:0] i_row_retire_write,
+
+    // Pending work per path, and VBAs closed by refresh
+    input logic [NUM_PC-1:0][NUM_BANKS-1:0] i_col_pending,
+    input logic [NUM_PC-1:0][ NUM_VBAS-1:0] i_row_pending,
+    input logic [NUM_PC-1:0][ NUM_VBAS-1:0] i_vba_block
+);
+
+  // ===========================================================================
+  // Deficits for the channel
+  // ===========================================================================
+  logic [  NUM_PC-1:0][NUM_REQS-1:0] head_row;
+  logic [  NUM_PC-1:0][NUM_REQS-1:0] want;
+  logic [  NUM_PC-1:0][NUM_REQS-1:0] able;
+  logic [NUM_REQS-1:0]               cover_col;
+  logic [NUM_REQS-1:0]               cover_row;
+  logic                              unused_refill;
+
+  cou_qos_deficit u_deficit (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cfg      (i_cfg),
+      .i_head_row (head_row),
+      .i_want     (want),
+      .i_able     (able),
+      .i_grant    (o_req_grant),
+      .o_cover_col(cover_col),
+      .o_cover_row(cover_row),
+      .o_refill   (unused_refill)
+  );
+
+  // ===========================================================================
+  // Arbiters, one per pseudo-channel
+  // ===========================================================================
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_arb
+    cou_qos_arb #(
+        .PENDING_LAG(PENDING_LAG)
+    ) u_arb (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_cfg             (i_cfg),
+        .i_admit_en        (i_admit_en),
+        .i_train_active    (i_train_active),
+        .i_req_valid       (i_req_valid[pc]),
+        .i_req             (i_req[pc]),
+        .o_req_grant       (o_req_grant[pc]),
+        .o_adm_valid       (o_adm_valid[pc]),
+        .o_adm             (o_adm[pc]),
+        .i_rd_retire_valid (i_rd_retire_valid[pc]),
+        .i_rd_retire_src   (i_rd_retire_src[pc]),
+        .i_wr_retire_valid (i_wr_retire_valid[pc]),
+        .i_wr_retire_src   (i_wr_retire_src[pc]),
+        .i_row_retire_valid(i_row_retire_valid[pc]),
+        .i_row_retire_write(i_row_retire_write[pc]),
+        .i_col_pending     (i_col_pending[pc]),
+        .i_row_pending     (i_row_pending[pc]),
+        .i_vba_block       (i_vba_block[pc]),
+        .i_cover_col       (cover_col),
+        .i_cover_row       (cover_row),
+        .o_head_row        (head_row[pc]),
+        .o_want            (want[pc]),
+        .o_able            (able[pc])
+    );
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Weighted service bound
+  // ---------------------------------------------------------------------------
+  // A weighted column head that stays eligible on one pseudo-channel, while
+  // its requester has no head on the other, is admitted within
+  // 4 x (D + 2 x W) + 2 cycles, with D the deficit cap and W the largest
+  // weight. The conditions are those of the formal proof fv_qos: the age cap
+  // is 0, every valid head has queue space, the configuration is unchanged
+  // and no weighted deficit is above the cap. A wait is counted from the
+  // first cycle in which they hold and restarts whenever one of them lapses.
+  localparam int WAIT_W = DEFICIT_W + WEIGHT_W + 3;
+
+  qos_cfg_t                                          cfg_r;
+  qos_cfg_t                                          cfg_last_r;
+  logic                                              steady;
+  logic     [NUM_REQS-1:0]                           deficit_in_cap;
+  logic     [WEIGHT_W-1:0]                           weight_max;
+  logic     [  NUM_PC-1:0][NUM_REQS-1:0]             space_all;
+  logic     [  NUM_PC-1:0][NUM_REQS-1:0]             waiting;
+  logic     [  NUM_PC-1:0][NUM_REQS-1:0][WAIT_W-1:0] wait_r;
+  logic     [  WAIT_W-1:0]                           wait_bound;
+
+  always_comb begin
+    weight_max = '0;
+    for (int r = 0; r < NUM_REQS; r++) begin
+      deficit_in_cap[r] = (cfg_r.weight[r] == '0) ||
+          (u_deficit.deficit_r[r] <= $signed({2'b00, cfg_r.deficit_cap}));
+      if (cfg_r.weight[r] > weight_max) begin
+        weight_max = cfg_r.weight[r];
+      end
+    end
+  end
+
+  assign space_all[0] = g_arb[0].u_arb.space_ok | ~i_req_valid[0];
+  assign space_all[1] = g_arb[1].u_arb.space_ok | ~i_req_valid[1];
+
+  assign steady = (cfg_r == cfg_last_r) && (cfg_r.age_cap == '0) && (cfg_r.quantum != '0)
+               && (cfg_r.deficit_cap != '0) && (space_all == '1) && (deficit_in_cap == '1);
+
+  always_comb begin
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      waiting[pc] = {NUM_REQS{steady}} & want[pc] & ~head_row[pc] & ~o_req_grant[pc]
+                  & ~i_req_valid[1-pc];
+    end
+  end
+
+  assign wait_bound = WAIT_W'(4) * (WAIT_W'(cfg_r.deficit_cap) + WAIT_W'(2) * WAIT_W'(weight_max))
+                    + WAIT_W'(2);
+
+  always_ff @(posedge i_clk) begin
+    cfg_r      <= i_cfg;
+    cfg_last_r <= cfg_r;
+    if (!i_rst_n) begin
+      wait_r <= '0;
+    end else begin
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        for (int r = 0; r < NUM_REQS; r++) begin
+          wait_r[pc][r] <= waiting[pc][r] ? wait_r[pc][r] + 1'b1 : '0;
+        end
+      end
+    end
+  end
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_service_check
+    for (genvar r = 0; r < NUM_REQS; r++) begin : g_req
+      a_served_in_bound :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[pc][r] <= wait_bound);
+    end
+  end
+`endif
+
+endmodule
