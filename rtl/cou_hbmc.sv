@@ -415,6 +415,31 @@ module cou_hbmc
   end
 
   // ===========================================================================
+  // Admission
+  // ===========================================================================
+  cou_qos u_qos (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (qos_cfg),
+      .i_admit_en        (ready),
+      .i_train_active    (1'b0),
+      .i_req_valid       (arb_req_valid),
+      .i_req             (arb_req),
+      .o_req_grant       (arb_req_grant),
+      .o_adm_valid       (adm_valid),
+      .o_adm             (adm),
+      .i_rd_retire_valid (rd_retire_valid),
+      .i_rd_retire_src   (rd_retire_src),
+      .i_wr_retire_valid (wr_retire_valid),
+      .i_wr_retire_src   (wr_retire_src),
+      .i_row_retire_valid(row_retire_valid),
+      .i_row_retire_write(row_retire_write),
+      .i_col_pending     (col_pending),
+      .i_row_pending     (row_pending),
+      .i_vba_block       (vba_block)
+  );
+
+  // ===========================================================================
   // Pseudo-channel back ends
   // ===========================================================================
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_pc
@@ -423,28 +448,6 @@ module cou_hbmc
 
     // Close requests of the row path and refresh to the column scheduler
     assign bank_need[pc] = rg_bank_need[pc] | ref_bank_need[pc];
-
-    // Admission
-    cou_qos_arb u_qos_arb (
-        .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
-        .i_cfg             (qos_cfg),
-        .i_admit_en        (ready),
-        .i_train_active    (1'b0),
-        .i_req_valid       (arb_req_valid[pc]),
-        .i_req             (arb_req[pc]),
-        .o_req_grant       (arb_req_grant[pc]),
-        .o_adm_valid       (adm_valid[pc]),
-        .o_adm             (adm[pc]),
-        .i_rd_retire_valid (rd_retire_valid[pc]),
-        .i_rd_retire_src   (rd_retire_src[pc]),
-        .i_wr_retire_valid (wr_retire_valid[pc]),
-        .i_wr_retire_src   (wr_retire_src[pc]),
-        .i_row_retire_valid(row_retire_valid[pc]),
-        .i_row_retire_write(row_retire_write[pc]),
-        .i_col_pending     (col_pending[pc]),
-        .i_row_pending     (row_pending[pc])
-    );
 
     // Column scheduler
     cou_col_sched u_col_sched (
