@@ -154,6 +154,170 @@ data path. After reset it holds every command for the recovery time and then
 issues PREA. cou_phy_if registers the granted commands and the write data
 onto the PHY ports.
 
+Row back end
+============
+
+Row command generator
+---------------------
+
+cou_row_gen expands each admitted RD_row or WR_row into its virtual-bank
+sequence: ACT A, ACT B, then 64 column commands alternating between bank A
+and bank B, with RDA or WRA on the last column to each bank. There is one
+instance per pseudo-channel. The entries sit in cou_row_gen_queue and the
+sequence pipeline in cou_row_gen.
+
+The queue holds four RD_row and four WR_row entries in flops. Each entry keeps
+the VBA, row, first buffer slot, requester and probe flag of its admission,
+and an age matrix orders the entries. An entry is the head of its VBA when no
+older valid entry has the same VBA. Only heads are candidates, so the requests
+to one VBA run in admission order while requests to different VBAs pass each
+other. The entry count per direction and the limit of two requests per VBA
+are kept by admission. The row generator checks both with assertions and
+never refuses an admission.
+
+Sequences pass through two slots. The next slot holds the chosen sequence
+while its activates are issued, and the run slot holds the sequence whose
+columns are on offer. A sequence moves from the next slot to the run slot once
+its ACT B has been granted and the run slot frees, which happens in the cycle
+in which the last column of the running sequence is granted. The column offer
+of the following cycle is then the first column of the new sequence, so two
+sequences stream without a gap when their timing allows. At most two
+sequences are activated and unfinished at a time, and they are on different
+VBAs.
+
+Choice of the next sequence
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The next sequence is chosen when the next slot is empty and either no
+sequence runs or the running sequence has started and has at most LEAD
+columns left to issue. The late choice lets a request of a heavier requester
+that arrives during a stream still go next. LEAD is
+(tRRDS + max(tRCDRD, tRCDWR)) / 2 + 8 cycles, rounded down and capped at 63,
+which is 17 cycles at the reset timings. The 8 cycles cover the choice and
+offer registers and an activate held for a few cycles behind other row-class
+commands.
+
+A candidate is a head entry that is not already chosen, was admitted at least
+two cycles earlier, and whose VBA is ready. A VBA is ready when all of the
+conditions below hold.
+
+.. table:: Conditions for a ready VBA
+
+   ========================================= =================================
+   Condition                                 Source
+   ========================================= =================================
+   i_ref_block and i_vba_refreshing low      refresh engine
+   tR2RS or tW2WS since the previous ACT A   own spacing counter of the VBA
+   on the VBA has run out at phase 0
+   Both banks closed                         i_bank_open
+   ACT ready for bank A in either phase      i_ready_act
+   ========================================= =================================
+
+Among the candidates the entry of the highest requester weight (QOS_WEIGHT)
+is taken, and the oldest among equal weights. An entry that has been passed
+over by a younger entry seven times while it was a candidate goes ahead of
+every weight, oldest first, so a light requester's row is delayed but never
+held back for good. The order between every pair of entries is registered a
+cycle ahead, and the pick itself is one AND-OR level over the candidates.
+
+Activates and the first column
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+ACT A of a chosen sequence is offered from the cycle after the choice and ACT
+B from the cycle after the grant of ACT A. The command arbiter's exact check
+spaces ACT B by tRRDS in whichever phase is free, so an odd tRRDS rounds up to
+the next usable phase. The row generator then times the first column from the
+phases at which the two activates were actually granted.
+
+Waits are kept as the tracker keeps them: in tCK still to run from phase 0 of
+the current cycle, reduced by 2 every cycle. A command may go in phase q of a
+cycle when its wait is at most q. The grants load the waits listed below.
+
+.. table:: Waits loaded by an activate granted in phase p
+
+   ========== ================================ ================================
+   Grant      Wait                             Value loaded (tCK)
+   ========== ================================ ================================
+   ACT A      first column of the sequence     tRCDRD + p (tRCDWR for writes),
+                                               if larger than the running wait
+   ACT B      first column of the sequence     tRCDRD - tCCDS + p (tRCDWR for
+                                               writes), if larger
+   ACT A      next ACT A on the same VBA       tR2RS + p after a read,
+                                               tW2WS + p after a write
+   ========== ================================ ================================
+
+The offers carry no phase, and the arbiter places a column in its earliest
+legal phase. The first column is therefore offered only in a cycle in which
+phase 0 already satisfies its wait, or in which a column granted in phase 1 of
+the previous cycle keeps the new one out of phase 0 (tCCDS of 2 tCK or more).
+ACT A is likewise offered only once the VBA spacing is satisfied at phase 0.
+Either rule can place a command one tCK later than the earliest legal phase,
+and never earlier.
+
+Offers and outputs
+^^^^^^^^^^^^^^^^^^
+
+The ACT offer, the column offer, o_col_first and o_seq_active come from
+registers. Once a column is granted, the next column of the sequence is
+offered in the following cycle, selected by the grant from values prepared in
+the previous cycle. A started sequence keeps its column on offer every cycle
+until its last grant, and the arbiter's check alone can hold one of its
+columns. The other outputs are listed below.
+
+.. table:: State outputs
+
+   ================== ==========================================================
+   Output             Meaning
+   ================== ==========================================================
+   o_row_pending[v]   A row request to VBA v is queued or running, from the
+                      cycle after its admission to the cycle after the grant of
+                      its last column
+   o_row_retire_*     Registered pulse in the cycle after a last column grant,
+                      with the direction of the freed entry
+   o_vba_state[v]     Registered. REFRESHING the cycle after
+                      i_vba_refreshing[v], otherwise READING or WRITING from
+                      the cycle after ACT A of a sequence on v to the cycle
+                      after its last column, otherwise IDLE
+   o_bank_need[b]     Bank b is open and its VBA has a row request but no
+                      sequence whose ACT A has been granted
+   ================== ==========================================================
+
+Admission keeps column requests off a VBA with row requests, so o_bank_need
+only ever closes an idle open row that the column path left behind.
+
+Refresh
+^^^^^^^
+
+A VBA with i_ref_block or i_vba_refreshing set is not ready, so no new
+sequence is chosen for it. A chosen sequence whose ACT A has not been granted
+returns to the queue when its VBA is blocked, keeping its age. Once ACT A has
+been granted, the sequence runs to its end, because its bank would otherwise
+stay open and the refresh could never issue. An ACT A granted in the same
+cycle as i_ref_block rises therefore completes, and the refresh engine sees
+the VBA as READING or WRITING from the next cycle.
+
+Measured results
+^^^^^^^^^^^^^^^^
+
+The unit testbench (dv/unit/row_gen, run by make test-unit) measured the
+column streams below, with no held commands and the queue kept full over
+rotating VBAs, 48 sequences per run.
+
+.. table:: Row streaming in the unit testbench
+
+   ============================== ================= =========================
+   Run                            Column commands   Sequence boundaries with
+                                  per cycle         a gap
+   ============================== ================= =========================
+   Reads, reset timings           1.000             0 of 47
+   Reads, tRRDS 4, tRCDRD 16      1.000             0 of 47
+   Reads, tRRDS 5, tRCDRD 17      1.000             0 of 47
+   Reads, tRRDS 2, tRCDRD 14      1.000             0 of 47
+   Writes, reset timings          1.000             0 of 47
+   Writes, tRRDS 5, tRCDWR 12     1.000             0 of 47
+   Reads and writes mixed         0.947             28 of 47 (turnarounds)
+   ============================== ================= =========================
+
 Data path
 =========
 

@@ -263,9 +263,48 @@ A row write whose data has any partially strobed 64-bit word (some but not
 all of its eight strobes set) is demoted to 64 column writes once all its
 data has arrived. Fully unstrobed words are not written in either case.
 
-In this release the row command generator is not present, and a row request
-is executed as its 64 column requests. Data and responses are those of a row
-request.
+A row request is executed as one fixed command sequence on its VBA, in the
+pseudo-channel of its address. Beat i (0 to 63) of the request is the 64-byte
+block at offset 64 i of the 4 KB block, in bank A when i is even and bank B
+when i is odd, at column i / 2 (rounded down). The sequence at the PHY is the
+following:
+
+* ACT to bank A with the row of the request (ACT A).
+* ACT to bank B with the same row (ACT B), at least tRRDS after ACT A.
+* 64 column commands (RD for a row read, WR for a row write) in beat order,
+  A0, B0, A1, B1, up to A31 and B31. A31 and B31 are RDA or WRA, and no other
+  column command of the sequence carries auto-precharge.
+
+The first column command is issued at a time ts (section `Command timing`_)
+no earlier than both ACT A + tRCDRD and ACT B + tRCDRD - tCCDS, measured from
+the times at which the two activates were actually issued (tRCDWR for a row
+write). Once the first column command has been issued, no other column
+command is issued on the pseudo-channel until the last one of the sequence,
+and the sequence's column commands go out one per cycle while the intervals
+allow. Row-class commands of other requests, including the ACTs of the next
+row sequence, can be issued between them.
+
+Row requests to one VBA are executed in admission order, and ACT A of a
+sequence is issued at least tR2RS after ACT A of the previous sequence on the
+same VBA when that one was a row read, or tW2WS when it was a row write. Row
+requests to different VBAs may be executed in any order. Of the row requests
+waiting on a pseudo-channel, the next sequence is taken from the requester of
+the highest weight (QOS_WEIGHT), and the oldest among equal weights, except
+that a request that seven younger row requests have passed while it could
+have started is taken first. At most two row requests per VBA are pending at
+a time, counted from admission to the last column command.
+
+The data read or written and the responses are the same as for 64 column
+requests to the blocks of the row request.
+
+A row request and a column request that meet on a VBA are ordered by
+admission (section `Ordering`_): a column request admitted after a row
+request to the same VBA issues its commands after the last column command of
+the sequence, and a row request admitted after column requests to either bank
+of its VBA issues ACT A after their last column command. Between sequences
+the command arbiter chooses between the row path and the column path.
+A refresh that closes a VBA never interrupts a sequence whose ACT A has been
+issued. Such a sequence runs to its end first.
 
 Outstanding bursts and flow control
 -----------------------------------

@@ -123,9 +123,10 @@ module tb_row_gen;
   // The interval model stands in for cou_timing. Its ready vectors are one
   // cycle old, as the tracker's may be, and the arbiter checks against the
   // current state. The arbiter places the column in its earliest legal
-  // phase and a row-class command in the other phase. It holds an ACT or a
-  // first column at random to model other row-class commands and the column
-  // path's window between sequences, and never holds a later column.
+  // phase and a row-class command in the other phase. It holds the ACT offer
+  // for runs of cycles, and a first column for single cycles, at random, to
+  // model other row-class commands and the column path's window between
+  // sequences. It never holds a later column.
   timing_model                                 tm;
   logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] ok_act;
   logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] ok_pre;
@@ -134,6 +135,8 @@ module tb_row_gen;
   logic                                        hold_act;
   logic                                        hold_first;
   int                                          hold_act_pct;
+  int                                          hold_act_len;
+  int                                          hold_act_left;
   int                                          hold_first_pct;
 
   // Column path of the testbench: one ACT or PRE at a time
@@ -240,8 +243,15 @@ module tb_row_gen;
     ok_rd      <= next_ok_rd;
     ok_wr      <= next_ok_wr;
     bank_open  <= next_open;
-    hold_act   <= ($urandom_range(99) < hold_act_pct);
     hold_first <= ($urandom_range(99) < hold_first_pct);
+    if (hold_act_left > 0) begin
+      hold_act_left <= hold_act_left - 1;
+    end else if ($urandom_range(99) < hold_act_pct) begin
+      hold_act      <= 1'b1;
+      hold_act_left <= $urandom_range(hold_act_len - 1);
+    end else begin
+      hold_act <= 1'b0;
+    end
   end
 
   // ===========================================================================
@@ -975,7 +985,11 @@ module tb_row_gen;
     if ($value$plusargs("T_RTW=%d", value)) timing.t_rtw = short_tck_t'(value);
     hold_act_pct   = 0;
     hold_first_pct = 0;
+    hold_act_len   = 1;
+    hold_act_left  = 0;
+    hold_act       = 1'b0;
     if ($value$plusargs("HOLD_ACT=%d", value)) hold_act_pct = value;
+    if ($value$plusargs("HOLD_ACT_LEN=%d", value)) hold_act_len = value;
     if ($value$plusargs("HOLD_FIRST=%d", value)) hold_first_pct = value;
 
     tm = new(timing);
