@@ -169,6 +169,9 @@ module cou_row_gen
   logic                                         next_act_a_nxt;
   logic                                         next_act_b_nxt;
   wait_t                                        next_wait_nxt;
+  wait_t                                        next_drained;
+  logic       [ NUM_PHASES-1:0]                 load_a_larger;
+  logic       [ NUM_PHASES-1:0]                 load_b_larger;
   logic                                         next_drop;
 
   // Running sequence: its columns are on offer
@@ -341,6 +344,17 @@ module cou_row_gen
   // ===========================================================================
   // Next sequence
   // ===========================================================================
+  // Both phases' loads are compared with the running wait ahead of the
+  // grant, so the grant and its phase only select.
+  assign next_drained = drain(next_wait_r);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      load_a_larger[p] = (load_r[next_seq_r.write][p].act_a > next_drained);
+      load_b_larger[p] = (load_r[next_seq_r.write][p].act_b > next_drained);
+    end
+  end
+
   // A chosen sequence returns to the queue if refresh blocks its VBA before
   // ACT A is granted. After ACT A it runs to its end.
   assign next_drop = next_valid_r && !next_act_a_r && !act_a_granted
@@ -353,12 +367,12 @@ module cou_row_gen
     next_seq_nxt   = next_seq_r;
     next_act_a_nxt = next_act_a_r || act_a_granted;
     next_act_b_nxt = next_act_b_r || act_b_granted;
-    next_wait_nxt  = drain(next_wait_r);
+    next_wait_nxt  = next_drained;
 
-    if (act_a_granted && (act_load.act_a > next_wait_nxt)) begin
+    if (act_a_granted && load_a_larger[act_phase]) begin
       next_wait_nxt = act_load.act_a;
     end
-    if (act_b_granted && (act_load.act_b > next_wait_nxt)) begin
+    if (act_b_granted && load_b_larger[act_phase]) begin
       next_wait_nxt = act_load.act_b;
     end
 
