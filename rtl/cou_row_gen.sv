@@ -56,6 +56,9 @@ module cou_row_gen
   localparam int WAIT_W = SHORT_T_W + 2;
   localparam int PASS_LIMIT = 7;
 
+  // Bank B of a VBA is bank A in the next bank group
+  localparam int GROUP_STRIDE = NUM_BANKS / NUM_GROUPS;
+
   // Cycles by which the choice of the next sequence precedes the end of the
   // running one, beyond the activate-to-column time: choice, offer and a few
   // cycles of an activate held behind other row-class commands.
@@ -89,7 +92,7 @@ module cou_row_gen
   endfunction
 
   function automatic bank_t seq_bank_b(vba_t vba);
-    return vba_bank_a(vba) | bank_t'(NUM_BANKS / 4);
+    return vba_bank_a(vba) | bank_t'(GROUP_STRIDE);
   endfunction
 
   function automatic wait_t drain(wait_t value);
@@ -681,7 +684,7 @@ module cou_row_gen
   a_shape_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (col_granted && (shape_count_r != 0)) |->
-      (o_col_cmd.bank == (shape_count_r[0] ? (shape_bank_a_r | bank_t'(NUM_BANKS / 4))
+      (o_col_cmd.bank == (shape_count_r[0] ? (shape_bank_a_r | bank_t'(GROUP_STRIDE))
                                            : shape_bank_a_r)));
   a_shape_column :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
