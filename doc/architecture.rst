@@ -207,8 +207,7 @@ conditions below hold.
    Condition                                 Source
    ========================================= =================================
    i_ref_block and i_vba_refreshing low      refresh engine
-   tR2RS or tW2WS since the previous ACT A   own spacing counter of the VBA
-   on the VBA has run out at phase 0
+   Spacing since the last ACT A has elapsed  tR2RS or tW2WS counter of the VBA
    Both banks closed                         i_bank_open
    ACT ready for bank A in either phase      i_ready_act
    ========================================= =================================
