@@ -582,9 +582,12 @@ two REFPB to the two banks of one VBA, bank A first and bank B at least
 tRREFD later, so that their tRFCpb overlap. Batches go to the VBAs in the
 fixed order 0, 1, ..., 7, 0, and a VBA never has more than one batch in
 progress. One batch becomes owed every 2 x tREFIpb tCK (T_REFIPB controller
-cycles), counted from the end of the sweep that follows reset. The engine
-keeps a count of owed batches, and the oldest owed batch is always the next
-VBA in order.
+cycles). The interval timer runs while refresh is enabled after the sweep
+that follows reset. Its first tick is T_REFIPB cycles after the cycle of the
+last REFPB of the sweep, or T_REFIPB - 1 cycles after the first cycle in
+which the engine sees refresh_en set again, and the batch is owed from the
+cycle after the tick. The engine keeps a count of owed batches, and the
+oldest owed batch is always the next VBA in order.
 
 An owed batch starts (its REFPB to bank A is offered) once its VBA is idle:
 no row request is queued or running on the VBA, no column request is queued
@@ -635,8 +638,9 @@ controller cycles apart, which is within the device deadline of
 below the number of batches already owed forces the owed batches one after
 another, and the count is again at most cap + 1 once they have been issued.
 
-A VBA is refreshing from the issue of its first REFPB until tRFCpb after its
-second, and neither path issues a command to its banks in that time. The
+A VBA is refreshing from the cycle after the issue of its first REFPB until
+the last cycle before the one whose phase 0 is at least tRFCpb after its
+second REFPB, and neither path issues a command to its banks in that time. The
 drift tracker treats any refreshing VBA as a refresh shadow. A row request
 to a VBA with a batch owed but not started is admitted and runs first, and
 the batch follows it. A WR_row to a VBA whose batch is forced waits at
@@ -645,8 +649,8 @@ the data written is the WR_row data.
 
 While CTRL.refresh_en is 0, no batch becomes owed, the owed count is
 cleared, and no batch starts. A batch whose first REFPB has been issued
-completes. When refresh_en is set again, the first batch is owed T_REFIPB
-cycles later, for the VBA next in order. Software that clears refresh_en is
+completes. When refresh_en is set again, the next batch is for the VBA next
+in order. Software that clears refresh_en is
 responsible for the device deadline.
 
 After a core reset the refresh schedule is lost, because the DRAM was not
