@@ -34,6 +34,7 @@ UNIT_OF = [
     ("cou_wbuf", "datapath"),
     ("cou_rdpath", "datapath"),
     ("cou_secded", "datapath"),
+    ("cou_refresh", "refresh"),
 ]
 name = path.split("/")[-1]
 unit = next(u for prefix, u in UNIT_OF if name.startswith(prefix))

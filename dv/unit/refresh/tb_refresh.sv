@@ -484,6 +484,27 @@ module tb_refresh;
     start_ok_last = idle_last && model.run && model.owed > 0 && !model.in_window && !ref_grant;
   endfunction
 
+  // Sweep batches are forced, so each one is issued within the bound of the
+  // one before it, or of recovery. The bound applies once every bank is past
+  // the tRFCpb of a REFPB issued before the reset.
+  int sweep_mark;
+  bit sweep_timed;
+  bit recovered_last;
+
+  function automatic void check_sweep();
+    if (recovered_q && !recovered_last) begin
+      sweep_mark  = cycle;
+      sweep_timed = (2 * longint'(cycle) >= last_any_ref_tck + longint'(timing.t_rfcpb));
+    end
+    recovered_last = recovered_q;
+    if (ref_grant && !model.swept && (model.ref_count % 2 == 1)) begin
+      if (sweep_timed && cycle - sweep_mark > cap_bound(timing)) begin
+        fail($sformatf("sweep batch took %0d cycles, bound %0d", cycle - sweep_mark, cap_bound(timing)));
+      end
+      sweep_mark = cycle + 1;
+    end
+  endfunction
+
   // ===========================================================================
   // One cycle
   // ===========================================================================
@@ -518,6 +539,7 @@ module tb_refresh;
     #1;
 
     check_cycle(phase);
+    check_sweep();
     if (ref_grant && trace) begin
       $display("cycle %0d: REFPB bank %0d phase %0d forced %0d owed %0d", cycle, ref_cmd.bank, phase,
                ref_cmd.forced, model.owed);
@@ -556,6 +578,7 @@ module tb_refresh;
       cycle++;
     end
     rst_n = 1'b1;
+    recovered_last = 1'b0;
     model.reset();
     block_last    = '0;
     start_ok_last = 0;
