@@ -31,6 +31,9 @@ rtl/cou_secded_dec.sv
 rtl/cou_wbuf.sv
 rtl/cou_rdpath.sv
 rtl/cou_apb_cdc.sv
+rtl/cou_regs_pkg.sv
+rtl/cou_regs_cfg.sv
+rtl/cou_regs_status.sv
 rtl/cou_regs_port_stats.sv
 rtl/cou_regs.sv
 rtl/cou_hbmc.sv

@@ -75,6 +75,15 @@
 #define COU_PHY_SEL_VREF                5u
 
 /* =============================================================================
+ * Training status and results (read only)
+ * ============================================================================= */
+#define COU_TRAIN_INFO                  0x018u
+#define COU_TRAIN_INFO_RESET            0x00000000u
+
+#define COU_NUM_TRAIN_RESULTS           256
+#define COU_TRAIN_RESULT(k)             (0x400u + 4u * (k))
+
+/* =============================================================================
  * Timing table (tCK, except RD_LAT in controller cycles)
  * ============================================================================= */
 #define COU_T_RRDS                      0x040u
@@ -204,6 +213,13 @@
 #define COU_REF_CTRL_RESET              4u
 #define COU_REF_CTRL_CAP_SHIFT          0
 #define COU_REF_CTRL_CAP_MASK           0x0000000Fu
+#define COU_REF_CTRL_CAP_LIMIT          7u
+
+/* Counters below saturate, and any write clears them */
+#define COU_REF_POSTPONED               0x174u
+#define COU_REF_POSTPONED_RESET         0x00000000u
+#define COU_REF_FORCED                  0x178u
+#define COU_REF_FORCED_RESET            0x00000000u
 
 #define COU_DRIFT_PERIOD                0x180u
 #define COU_DRIFT_PERIOD_RESET          2665u
@@ -214,6 +230,11 @@
 #define COU_DRIFT_BUDGET_RESET          16u
 #define COU_DRIFT_BUDGET_VALUE_SHIFT    0
 #define COU_DRIFT_BUDGET_VALUE_MASK     0x0000FFFFu
+
+#define COU_DRIFT_UPDATES               0x188u
+#define COU_DRIFT_UPDATES_RESET         0x00000000u
+#define COU_DRIFT_PROBES                0x18Cu
+#define COU_DRIFT_PROBES_RESET          0x00000000u
 
 /* =============================================================================
  * ECC error log and counts

@@ -10,6 +10,7 @@ module tb_regs;
   // ===========================================================================
   localparam int APB_TIMEOUT = 200;
   localparam int WATCHDOG = 400_000;
+  localparam int EVENT_COUNTERS[4] = '{'h174, 'h178, 'h188, 'h18C};
 
   // ===========================================================================
   // Clocks and resets
@@ -75,6 +76,14 @@ module tb_regs;
   logic        [     NUM_PORTS-1:0]            stat_rd_first;
   logic        [     NUM_PORTS-1:0][LAT_W-1:0] stat_rd_lat;
   logic                                        irq;
+  logic        [    APB_DATA_W-1:0]            train_info;
+  logic        [        NUM_PC-1:0]            ref_postpone_inc;
+  logic        [        NUM_PC-1:0]            ref_forced_inc;
+  logic                                        drift_update_inc;
+  logic                                        drift_probe_inc;
+  logic                                        res_req;
+  logic        [               7:0]            res_addr;
+  logic        [    APB_DATA_W-1:0]            res_data;
 
   cou_apb_cdc u_apb_cdc (
       .i_pclk     (pclk),
@@ -125,6 +134,7 @@ module tb_regs;
       .i_init_done     (1'b0),
       .i_train_busy    (1'b0),
       .i_train_error   (train_error),
+      .i_train_info    (train_info),
       .i_ecc_event     (ecc_event),
       .i_ecc_corr_inc  (ecc_corr_inc),
       .i_ecc_uncorr_inc(ecc_uncorr_inc),
@@ -133,8 +143,29 @@ module tb_regs;
       .i_stat_wr_beat  (stat_wr_beat),
       .i_stat_rd_first (stat_rd_first),
       .i_stat_rd_lat   (stat_rd_lat),
+      .i_ref_postpone_inc(ref_postpone_inc),
+      .i_ref_forced_inc(ref_forced_inc),
+      .i_drift_update_inc(drift_update_inc),
+      .i_drift_probe_inc(drift_probe_inc),
+      .o_res_req       (res_req),
+      .o_res_addr      (res_addr),
+      .i_res_data      (res_data),
       .o_irq           (irq)
   );
+
+  // Training result table: the word of an address is returned the cycle
+  // after its request, as the training engine does
+  logic [APB_DATA_W-1:0] result_table[256];
+  int                    res_reqs;
+
+  always @(posedge clk) begin
+    if (res_req) begin
+      res_data <= result_table[res_addr];
+      res_reqs++;
+    end else begin
+      res_data <= 32'hDEAD_BEEF;
+    end
+  end
 
   // ===========================================================================
   // Register map of the specification
@@ -284,6 +315,12 @@ module tb_regs;
     stat_wr_beat   = '0;
     stat_rd_first  = '0;
     stat_rd_lat    = '0;
+    train_info       = '0;
+    ref_postpone_inc = '0;
+    ref_forced_inc   = '0;
+    drift_update_inc = 1'b0;
+    drift_probe_inc  = 1'b0;
+    for (int k = 0; k < 256; k++) result_table[k] = $urandom();
   endtask
 
   task automatic core_reset(int cycles);
@@ -303,6 +340,8 @@ module tb_regs;
     for (int p = 0; p < 4; p++) begin
       for (int s = 0; s < 5; s++) expect_rd('h200 + 'h20 * p + 4 * s, 0, {what, " port counter"});
     end
+    expect_rd('h018, 0, {what, " TRAIN_INFO"});
+    foreach (EVENT_COUNTERS[i]) expect_rd(EVENT_COUNTERS[i], 0, {what, " event counter"});
   endtask
 
   // ===========================================================================
@@ -310,20 +349,20 @@ module tb_regs;
   // ===========================================================================
   task automatic test_reset_values();
     int unlisted[14] = '{
-        'h018,
+        'h01C,
         'h03C,
         'h098,
         'h0FC,
         'h134,
         'h150,
         'h16C,
-        'h174,
-        'h188,
+        'h17C,
+        'h190,
         'h1D0,
         'h214,
         'h21C,
         'h280,
-        'hFFC
+        'h3FC
     };
     check_reset_values("reset");
     if (timing != TIMING_DEFAULT) fail("o_timing is not TIMING_DEFAULT");
@@ -559,6 +598,107 @@ module tb_regs;
     expect_rd('h210 + 'h20 * 3, 32'h0000_FFFF, "RD_LAT_MAX");
   endtask
 
+  // Refresh and drift event counters: both pseudo-channels add, a write
+  // clears, and an event in the cycle of the clear is counted after it
+  task automatic stop_events();
+    ref_postpone_inc <= '0;
+    ref_forced_inc   <= '0;
+    drift_update_inc <= 1'b0;
+    drift_probe_inc  <= 1'b0;
+  endtask
+
+  task automatic test_event_counters();
+    int expect_count[4];
+    foreach (expect_count[i]) expect_count[i] = 0;
+    for (int i = 0; i < 400; i++) begin
+      @(posedge clk);
+      ref_postpone_inc <= NUM_PC'($urandom_range(3));
+      ref_forced_inc   <= NUM_PC'($urandom_range(3));
+      drift_update_inc <= 1'($urandom_range(1));
+      drift_probe_inc  <= 1'($urandom_range(1));
+    end
+    @(posedge clk);
+    stop_events();
+    repeat (2) @(posedge clk);
+    begin
+      int count_model[4];
+      foreach (count_model[i]) count_model[i] = event_count[i];
+      for (int i = 0; i < 4; i++) begin
+        expect_rd(EVENT_COUNTERS[i], count_model[i], $sformatf("event counter %0d", i));
+      end
+    end
+
+    // Clear while events keep arriving: the read after the clear sees only
+    // the events counted since it
+    for (int i = 0; i < 4; i++) begin
+      logic [31:0] data;
+      fork
+        begin
+          counting = 1;
+          wr(EVENT_COUNTERS[i], 32'hFFFF_FFFF);
+          counting = 0;
+        end
+        begin
+          while (counting) begin
+            @(posedge clk);
+            ref_postpone_inc <= 2'b11;
+            ref_forced_inc   <= 2'b11;
+            drift_update_inc <= 1'b1;
+            drift_probe_inc  <= 1'b1;
+          end
+          @(posedge clk);
+          stop_events();
+        end
+      join
+      repeat (3) @(posedge clk);
+      rd(EVENT_COUNTERS[i], data);
+      if (data == 0 || data != 32'(clear_window(i))) begin
+        fail($sformatf("counter %0d read %0d after a clear under events, expected %0d", i, data,
+                       clear_window(i)));
+      end
+    end
+  endtask
+
+  // Events seen by the register file, counted here from its inputs
+  int event_count[4];
+  bit counting;
+  int since_clear[4];
+  always @(posedge clk) begin
+    int add[4];
+    add[0] = int'(ref_postpone_inc[0]) + int'(ref_postpone_inc[1]);
+    add[1] = int'(ref_forced_inc[0]) + int'(ref_forced_inc[1]);
+    add[2] = int'(drift_update_inc);
+    add[3] = int'(drift_probe_inc);
+    for (int i = 0; i < 4; i++) begin
+      event_count[i] += add[i];
+      since_clear[i] += add[i];
+      if (reg_req && reg_write && (int'(reg_addr) == EVENT_COUNTERS[i])) since_clear[i] = add[i];
+    end
+  end
+
+  function automatic int clear_window(int i);
+    return since_clear[i];
+  endfunction
+
+  // TRAIN_INFO follows its input; TRAIN_RESULT[k] reads word k of the table
+  task automatic test_train_window();
+    int reqs_before;
+    train_info = 32'hA5C3_0F18;
+    expect_rd('h018, 32'hA5C3_0F18, "TRAIN_INFO");
+    for (int i = 0; i < 64; i++) begin
+      int k;
+      k = (i < 4) ? ((i == 0) ? 0 : (i == 1) ? 255 : i) : $urandom_range(255);
+      reqs_before = res_reqs;
+      expect_rd('h400 + 4 * k, result_table[k], $sformatf("TRAIN_RESULT[%0d]", k));
+      if (res_reqs != reqs_before + 1) fail("TRAIN_RESULT read did not make one request");
+    end
+    reqs_before = res_reqs;
+    wr('h400 + 4 * 7, 32'h1234_5678);
+    expect_rd('h000, 32'h434F_0100, "ID after a result read");
+    if (res_reqs != reqs_before) fail("write or other read made a result request");
+    expect_rd('h41C, result_table[7], "TRAIN_RESULT is read only");
+  endtask
+
   // Core reset alone: PSLVERR during it, defaults after it, first access works
   task automatic test_core_reset();
     logic [31:0] data;
@@ -698,6 +838,8 @@ module tb_regs;
       "counters":     test_counters();
       "core_reset":   test_core_reset();
       "apb_reset":    test_apb_reset();
+      "event_counters": test_event_counters();
+      "train_window": test_train_window();
       default:        $fatal(1, "unknown test %s", test_name);
     endcase
 
