@@ -893,8 +893,8 @@ the clear.
 STATUS.init_done, train_busy and train_error, CTRL.train_start, TRAIN_INFO
 and TRAIN_RESULT belong to the training engine, and DRIFT_PERIOD,
 DRIFT_BUDGET, DRIFT_UPDATES and DRIFT_PROBES to the drift tracker. A read of
-TRAIN_RESULT[k] returns the training engine's result word k. It takes one
-more core cycle than other registers, which the APB bridge hides.
+TRAIN_RESULT[k] returns the training engine's result word k, and writes to
+the window are ignored.
 
 The C header sw/cou_hbmc_regs.h gives the offsets, field positions and reset
 values of this map.
