@@ -232,6 +232,10 @@ module cou_hbmc
   logic        [        NUM_PC-1:0]                                  mrs_grant;
   logic        [        NUM_PC-1:0]                                  swept;
 
+  // Training result window of the register file
+  logic                                                              res_req;
+  logic        [               7:0]                                  res_addr;
+
   // Row path and refresh per pseudo-channel
   logic        [        NUM_PC-1:0]                                  row_retire_valid;
   logic        [        NUM_PC-1:0]                                  row_retire_write;
@@ -274,42 +278,50 @@ module cou_hbmc
   );
 
   cou_regs u_regs (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_reg_req       (reg_req),
-      .i_reg_write     (reg_write),
-      .i_reg_addr      (reg_addr),
-      .i_reg_wdata     (reg_wdata),
-      .o_reg_ack       (reg_ack),
-      .o_reg_rdata     (reg_rdata),
-      .o_timing        (timing),
-      .o_qos_cfg       (qos_cfg),
-      .o_partition     (partition),
-      .o_sched_cfg     (sched_cfg),
-      .o_ecc_en        (ecc_en),
-      .o_refresh_en    (refresh_en),
-      .o_ref_cap       (ref_cap),
-      .o_train_start   (train_start),
-      .o_drift_period  (drift_period),
-      .o_drift_budget  (drift_budget),
-      .o_phyctl_valid  (o_phyctl_valid),
-      .o_phyctl_pc     (o_phyctl_pc),
-      .o_phyctl_sel    (o_phyctl_sel),
-      .o_phyctl_index  (o_phyctl_index),
-      .o_phyctl_value  (o_phyctl_value),
-      .i_ready         (ready),
-      .i_init_done     (1'b0),
-      .i_train_busy    (1'b0),
-      .i_train_error   (1'b0),
-      .i_ecc_event     (ecc_event),
-      .i_ecc_corr_inc  (ecc_corr_inc),
-      .i_ecc_uncorr_inc(ecc_uncorr_inc),
-      .i_gate_error    (gate_error),
-      .i_stat_rd_beat  (stat_rd_beat),
-      .i_stat_wr_beat  (stat_wr_beat),
-      .i_stat_rd_first (stat_rd_first),
-      .i_stat_rd_lat   (stat_rd_lat),
-      .o_irq           (o_irq)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_reg_req         (reg_req),
+      .i_reg_write       (reg_write),
+      .i_reg_addr        (reg_addr),
+      .i_reg_wdata       (reg_wdata),
+      .o_reg_ack         (reg_ack),
+      .o_reg_rdata       (reg_rdata),
+      .o_timing          (timing),
+      .o_qos_cfg         (qos_cfg),
+      .o_partition       (partition),
+      .o_sched_cfg       (sched_cfg),
+      .o_ecc_en          (ecc_en),
+      .o_refresh_en      (refresh_en),
+      .o_ref_cap         (ref_cap),
+      .o_train_start     (train_start),
+      .o_drift_period    (drift_period),
+      .o_drift_budget    (drift_budget),
+      .o_phyctl_valid    (o_phyctl_valid),
+      .o_phyctl_pc       (o_phyctl_pc),
+      .o_phyctl_sel      (o_phyctl_sel),
+      .o_phyctl_index    (o_phyctl_index),
+      .o_phyctl_value    (o_phyctl_value),
+      .i_ready           (ready),
+      .i_init_done       (1'b0),
+      .i_train_busy      (1'b0),
+      .i_train_error     (1'b0),
+      .i_train_info      ('0),
+      .i_ref_postpone_inc(ref_postpone_inc),
+      .i_ref_forced_inc  (ref_forced_inc),
+      .i_drift_update_inc(1'b0),
+      .i_drift_probe_inc (1'b0),
+      .o_res_req         (res_req),
+      .o_res_addr        (res_addr),
+      .i_res_data        ('0),
+      .i_ecc_event       (ecc_event),
+      .i_ecc_corr_inc    (ecc_corr_inc),
+      .i_ecc_uncorr_inc  (ecc_uncorr_inc),
+      .i_gate_error      (gate_error),
+      .i_stat_rd_beat    (stat_rd_beat),
+      .i_stat_wr_beat    (stat_wr_beat),
+      .i_stat_rd_first   (stat_rd_first),
+      .i_stat_rd_lat     (stat_rd_lat),
+      .o_irq             (o_irq)
   );
 
   assign ready = &pc_ready;

@@ -21,10 +21,10 @@ lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'rd_inflight'*"
 lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'wr_inflight'*"
 lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'ref_shadow'*"
 
-// Refresh counter events for the register file, whose counter fields are
-// not in this build yet.
-lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'ref_postpone_inc'*"
-lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'ref_forced_inc'*"
+// The training result window is read by the training engine, which is not
+// in this build yet.
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'res_req'*"
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'res_addr'*"
 
 // The four-state VBA model is an observation output of the row generator.
 // Refresh and admission take the pending and refreshing vectors instead.
