@@ -105,6 +105,24 @@ group of the command on offer, because the ready vectors do not yet reflect
 its grant and a candidate in that group would be refused for tCCDL. That
 group is offered only when no other group has a ready candidate.
 
+The admission order of each queue is kept as one bit per pair of entries,
+which gives the full order that stage 2 uses. The same-bank order of stage 1
+is the full order masked by a compare of the two entries' bank fields, so it
+holds no state of its own. The hit flag of an entry changes only when its bank
+opens or closes. The row of the bank that opened is compared with every
+entry's row, which relies on at most one ACT per cycle. The command arbiter
+places one row-class command per cycle, and an assertion checks it.
+
+A bank that the row path or refresh needs (i_bank_need) keeps serving its
+live hits. It is precharged when none is left or when its hit run reaches the
+hit cap, and it is not opened again while the need lasts. A blocked bank
+(i_bank_block, refresh at its cap) takes no ACT, RD or WR and is precharged
+whatever hits are queued. An offer shown when the block rises can still be
+granted in that cycle and the next. The PRE then follows within
+4 + ceil(max(tRAS, WL + 2 + tWR) / 2) + 3 cycles, 24 at the default timings.
+Row requests shown at admission belong to the row command generator and are
+ignored.
+
 Writes are served in batches between the high and low watermarks, or when no
 read can issue. A write is urgent when a read waits on it by a hazard, when
 its bank is wanted by another user, or when it is older than the write age

@@ -62,6 +62,11 @@ module cou_col_sched
   logic       [     AGE_W-1:0]                 age_cap_r;
   logic       [  HITCAP_W-1:0]                 hit_cap_r;
 
+  // Banks opened
+  logic       [ NUM_BANKS-1:0]                 open_last_r;
+  logic       [ NUM_BANKS-1:0]                 bank_opened;
+  row_t                                        opened_row;
+
   // Admission stage
   logic                                        adm_column;
   logic                                        adm_valid_r;
@@ -199,6 +204,26 @@ module cou_col_sched
   end
 
   // ===========================================================================
+  // Banks opened
+  // ===========================================================================
+  // A queued hit flag changes only when its bank opens or closes. One row
+  // command issues per cycle, so at most one bank opens, and each entry
+  // compares its row with that bank's row instead of selecting its own
+  // bank's row. The copy of the open vector is a delay of the input and
+  // needs no reset.
+  always_ff @(posedge i_clk) begin
+    open_last_r <= i_bank_open;
+  end
+
+  always_comb begin
+    bank_opened = i_bank_open & ~open_last_r;
+    opened_row  = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      opened_row = opened_row | (i_bank_row[b] & {ROW_W{bank_opened[b]}});
+    end
+  end
+
+  // ===========================================================================
   // Admission stage
   // ===========================================================================
   // The admitted request is registered before it is compared with the
@@ -240,6 +265,8 @@ module cou_col_sched
       .i_offered    (off_rd_oh_r),
       .i_bank_open  (i_bank_open),
       .i_bank_row   (i_bank_row),
+      .i_bank_opened(bank_opened),
+      .i_opened_row (opened_row),
       .o_valid      (rd_valid),
       .o_bank       (rd_bank),
       .o_row        (rd_row),
@@ -278,6 +305,8 @@ module cou_col_sched
       .i_merge_entry  (merge_entry),
       .i_bank_open    (i_bank_open),
       .i_bank_row     (i_bank_row),
+      .i_bank_opened  (bank_opened),
+      .i_opened_row   (opened_row),
       .i_bank_need    (bank_closing),
       .i_rd_wait_on_wr(rd_wait_on_wr),
       .o_valid        (wr_valid),
@@ -623,15 +652,28 @@ module cou_col_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_col_cmd.valid && !off_write_r |-> o_bank_pending[o_col_cmd.bank]);
 
+  // Hit flags rely on one opening per cycle and on rows that change only
+  // across a closed cycle
+  a_one_opened :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank_opened));
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_open_check
+    a_row_steady :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_bank_open[b] && open_last_r[b]) |-> (i_bank_row[b] == $past(
+        i_bank_row[b]
+    )));
+  end
+
   // A bank blocked for two cycles has no column or ACT offer
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_block_check
     a_block_col :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (block_r[b] && $past(block_r[b])) |-> !(o_col_cmd.valid && (o_col_cmd.bank == bank_t'(b))));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (block_r[b] && $past(
+        block_r[b]
+    )) |-> !(o_col_cmd.valid && (o_col_cmd.bank == bank_t'(b))));
     a_block_act :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (block_r[b] && $past(block_r[b]))
-      |-> !(o_row_cmd.valid && (o_row_cmd.kind == CMD_ACT) && (o_row_cmd.bank == bank_t'(b))));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (block_r[b] && $past(
+        block_r[b]
+    )) |-> !(o_row_cmd.valid && (o_row_cmd.kind == CMD_ACT) && (o_row_cmd.bank == bank_t'(b))));
   end
 
   // Issue once: an admission takes exactly one free entry

@@ -26,6 +26,8 @@ module cou_col_sched_rdq
     // Bank state
     input logic [NUM_BANKS-1:0] i_bank_open,
     input row_t [NUM_BANKS-1:0] i_bank_row,
+    input logic [NUM_BANKS-1:0] i_bank_opened,
+    input row_t                 i_opened_row,
 
     // Entry fields
     output logic     [RD_ENTRIES-1:0] o_valid,
@@ -119,7 +121,11 @@ module cou_col_sched_rdq
             valid_r[e] <= 1'b0;
           end
           dep_r[e] <= dep_r[e] & ~i_wr_issue;
-          hit_r[e] <= i_bank_open[bank_r[e]] && (i_bank_row[bank_r[e]] == row_r[e]);
+          if (i_bank_opened[bank_r[e]]) begin
+            hit_r[e] <= (row_r[e] == i_opened_row);
+          end else if (!i_bank_open[bank_r[e]]) begin
+            hit_r[e] <= 1'b0;
+          end
           if (age_r[e] != '1) begin
             age_r[e] <= age_r[e] + AGE_W'(1);
           end

@@ -34,6 +34,8 @@ module cou_col_sched_wrq
     // Bank state and urgency sources
     input logic [ NUM_BANKS-1:0] i_bank_open,
     input row_t [ NUM_BANKS-1:0] i_bank_row,
+    input logic [ NUM_BANKS-1:0] i_bank_opened,
+    input row_t                  i_opened_row,
     input logic [ NUM_BANKS-1:0] i_bank_need,
     input logic [WR_ENTRIES-1:0] i_rd_wait_on_wr,
 
@@ -162,7 +164,11 @@ module cou_col_sched_wrq
           end
           dep_rd_r[j] <= dep_rd_r[j] & ~i_rd_issue;
           dep_wr_r[j] <= dep_wr_r[j] & ~i_issue;
-          hit_r[j]    <= i_bank_open[bank_r[j]] && (i_bank_row[bank_r[j]] == row_r[j]);
+          if (i_bank_opened[bank_r[j]]) begin
+            hit_r[j] <= (row_r[j] == i_opened_row);
+          end else if (!i_bank_open[bank_r[j]]) begin
+            hit_r[j] <= 1'b0;
+          end
           if (age_r[j] != '1) begin
             age_r[j] <= age_r[j] + AGE_W'(1);
           end

@@ -110,11 +110,13 @@ def main():
         totals[module] = (cells, flops, macros, cell_area)
         return totals[module]
 
-    print(f"{'instance':<44} {'module':<40} {'cells':>9} {'flops':>7} {'macros':>6} {'area_um2':>11}")
+    print(f"{'instance':<36} {'module':<24} {'cells':>9} {'flops':>7} {'macros':>6} {'area_um2':>11}")
 
+    # Yosys names a uniquified module after its first instance path
     def walk(module, path, level):
         cells, flops, macros, cell_area = total(module)
-        print(f"{path:<44} {module:<40} {cells:>9} {flops:>7} {macros:>6} {cell_area:>11.1f}")
+        base = module.split("$")[0]
+        print(f"{path:<36} {base:<24} {cells:>9} {flops:>7} {macros:>6} {cell_area:>11.1f}")
         if level == depth:
             return
         for kind, inst in modules[module]:
