@@ -84,6 +84,21 @@ foreach {class filter} $classes {
 report_tns -digits 1
 report_wns -digits 1
 
+# Every failing endpoint of the judged classes, worst path each
+set failing [open $::env(COU_REPORT).failing w]
+foreach {class filter} $classes {
+  if {$class in {in_to_out reset} || [llength [lindex $filter 1]] == 0} {
+    continue
+  }
+  foreach path_end [find_timing_paths -path_delay max -endpoint_path_count 1 \
+                      -group_path_count 100000 -slack_max -0.001 -sort_by_slack {*}$filter] {
+    puts $failing [format "%-10s %8.1f %s -> %s" $class [get_property $path_end slack] \
+      [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]]
+  }
+}
+close $failing
+
 # Nets the flow buffers only after placement show up here
 report_check_types -max_slew -max_capacitance -violators -digits 1
 sta::redirect_file_end

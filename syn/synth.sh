@@ -93,7 +93,7 @@ for top in "${tops[@]}"; do
   fi
 
   # Timing
-  rm -f "$report.summary" "$report.units"
+  rm -f "$report.summary" "$report.units" "$report.failing"
   if ! COU_TOP="$design" COU_BLACK_BOXES="$boxes" COU_NETLIST="$netlist" COU_LIBS="$libs" \
        COU_SDC="$repo/syn/constraint.sdc" COU_REPORT="$report" \
        timeout "$limit" sta -no_init -exit "$repo/syn/report_timing.tcl" > "$build/$top.sta.log" 2>&1 \
@@ -105,16 +105,24 @@ for top in "${tops[@]}"; do
 
   while read -r class slack fails path; do
     printf '%-14s %8s %10s  %-10s %10s %6s  %s\n' "$top" "${cells:-?}" "${area:-?}" "$class" "$slack" "$fails" "$path" >> "$summary"
-    # Two classes are reported but not judged. A unit's feed-through paths
-    # have no budget left after the two port delays, and are judged in the
-    # run of the full design. The reset fans out unbuffered until placement.
-    if [[ "$slack" == -* ]] && [[ "$class" != in_to_out && "$class" != reset ]] && [ "$status" -eq 0 ]; then
+    # A unit's feed-through paths have no budget left after the two port
+    # delays, so in_to_out is judged only in the run of the full design,
+    # where it is a path between the block's own ports. The reset fans out
+    # unbuffered until placement and is not judged.
+    judged=1
+    if [ "$class" = reset ] || { [ "$class" = in_to_out ] && [ "$design" != cou_hbmc ]; }; then
+      judged=0
+    fi
+    if [[ "$slack" == -* ]] && [ "$judged" -eq 1 ] && [ "$status" -eq 0 ]; then
       status=2
     fi
   done < "$report.summary"
 
   if [ -f "$report.units" ]; then
     sed "s/^/$top by unit: /" "$report.units" >> "$summary"
+  fi
+  if [ -s "$report.failing" ]; then
+    printf '%-14s failing endpoints listed in %s\n' "$top" "$report.failing" >> "$summary"
   fi
 done
 

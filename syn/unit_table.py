@@ -6,10 +6,11 @@
 #
 # Reads the hierarchical Yosys netlist and the Liberty files, and prints one
 # row per instance down to DEPTH levels below TOP, with the totals of its
-# subtree. Cells with an ff or latch group count as flops, and cells from a
-# Liberty file with no such group and a name starting with "fake" count as
-# macros. An instance of a cell that no Liberty file defines, or a module
-# that is neither a cell nor in the netlist, stops the script.
+# subtree. Cells with an ff or latch group count as flops, and cells with no
+# such group and a name starting with "fake" (the platform's RAM macros)
+# count as macros, with their area apart from the standard cells. An
+# instance of a module that is neither a Liberty cell nor in the netlist
+# stops the script.
 
 import gzip
 import re
@@ -89,34 +90,33 @@ def main():
     def total(module):
         if module in totals:
             return totals[module]
-        cells = flops = macros = 0
-        cell_area = 0.0
+        counts = [0, 0, 0, 0.0, 0.0]
         for kind, _ in modules[module]:
             if kind in modules:
-                sub = total(kind)
-                cells += sub[0]
-                flops += sub[1]
-                macros += sub[2]
-                cell_area += sub[3]
+                counts = [a + b for a, b in zip(counts, total(kind))]
             elif kind in area:
-                cells += 1
-                cell_area += area[kind]
+                counts[0] += 1
                 if kind in flop:
-                    flops += 1
-                elif kind.startswith("fake"):
-                    macros += 1
+                    counts[1] += 1
+                if kind.startswith("fake") and kind not in flop:
+                    counts[2] += 1
+                    counts[4] += area[kind]
+                else:
+                    counts[3] += area[kind]
             else:
                 sys.exit(f"unit_table.py: {kind} in {module} is neither a cell nor a module")
-        totals[module] = (cells, flops, macros, cell_area)
-        return totals[module]
+        totals[module] = counts
+        return counts
 
-    print(f"{'instance':<36} {'module':<24} {'cells':>9} {'flops':>7} {'macros':>6} {'area_um2':>11}")
+    print(f"{'instance':<36} {'module':<24} {'cells':>9} {'flops':>7} {'macros':>6} "
+          f"{'cell_um2':>10} {'macro_um2':>10}")
 
     # Yosys names a uniquified module after its first instance path
     def walk(module, path, level):
-        cells, flops, macros, cell_area = total(module)
+        cells, flops, macros, cell_area, macro_area = total(module)
         base = module.split("$")[0]
-        print(f"{path:<36} {base:<24} {cells:>9} {flops:>7} {macros:>6} {cell_area:>11.1f}")
+        print(f"{path:<36} {base:<24} {cells:>9} {flops:>7} {macros:>6} "
+              f"{cell_area:>10.1f} {macro_area:>10.1f}")
         if level == depth:
             return
         for kind, inst in modules[module]:
