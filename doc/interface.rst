@@ -613,8 +613,8 @@ The PHY holds per-lane read gate offsets, per-bit main and probe taps for
 reads and for writes (0 to 63), and a read Vref code, written through the PHY
 control port. A read or write command with probe = 1 is sampled or launched
 with the probe taps instead of the main ones. At reset the PHY's gate offsets
-are 0, its taps 32 and its Vref code 32. In this release the port is driven
-by the PHY_CTL register.
+are 0, its taps 32 and its Vref code 32. Who drives the port is given in
+section `PHY control ownership`_.
 
 Read-pattern mode
 -----------------
@@ -626,6 +626,264 @@ RD returns, on lane l at beat w, the low byte of the lane's LFSR state after
 {l[3:0], 12'h000}, and one step is s = {s[14:0], s[15] ^ s[13] ^ s[12] ^
 s[10]} (polynomial x^16 + x^14 + x^13 + x^11 + 1). Writes are unaffected.
 Other mode registers are accepted and ignored.
+
+Training and drift tracking
+===========================
+
+The training engine sets the PHY's read gate offsets, read and write taps and
+read Vref from measurements made through the normal data path, and the drift
+tracker keeps the taps centred afterwards. Both send their accesses to the
+maintenance region as maintenance requests (requester 4 of each
+pseudo-channel's arbiter), with the same admission, ordering, exclusion and
+claim rules as client requests. Maintenance reads bypass SECDED and return
+raw to the engines, so they never reach an AXI port, the error log or the
+ECC counters.
+
+Maintenance region use
+----------------------
+
+Every maintenance access is a 64-byte column access to bank 11 (bank A of
+VBA 7), row 16383 of its pseudo-channel, which is the byte address
+0x3FFF_E000 + 0x1000 x pc + 0x80 x col. Column 0 holds the drift read
+pattern and the other columns are used as listed below.
+
+.. table:: Maintenance region columns
+
+   ========= ====================================================
+   Column    Use
+   ========= ====================================================
+   0         Pattern P, written at the end of training, read by
+             drift read probes
+   1 to 4    Reads in read-pattern mode (contents not used)
+   8 to 15   Write deskew, sweep step t uses column 8 + (t mod 8)
+   16, 17    Drift write probes, left and right edge
+   ========= ====================================================
+
+The reads and writes of the engines follow every interval of section
+`Command timing`_. MRS is issued only when every bank of its
+pseudo-channel is idle, so open banks are precharged first.
+
+Patterns
+--------
+
+The pattern is the read-pattern mode data of section `Read-pattern mode`_
+with the training seed S = 0x0B5A (MRS opcode 0x16B5 to enable the mode,
+0x0000 to leave it). In read-pattern mode the expected byte of lane l (0 to
+8) at beat w is that LFSR byte. The write pattern P has, in word w, data byte
+l (0 to 7) equal to the expected read-pattern byte of lane l at beat w. Its
+check byte is written by the controller from the data like any other write,
+so the expected read-back of P in normal mode has the SECDED check byte of
+word w on lane 8.
+
+A DQ bit d of a returned burst passes when it equals the expected bit in all
+eight beats. A DQ bit is inverted when it equals the complement of the
+expected bit in all eight beats.
+
+PHY behaviour assumed by training
+---------------------------------
+
+Training and drift tracking rely on the following behaviour of the PHY, which
+the testbench PHY model implements.
+
+* Read bit d sampled with tap t at Vref code v is correct in every beat of a
+  burst when t lies in its read eye at v, and inverted in every beat
+  otherwise. The read eye is a window of consecutive taps, symmetric about
+  the bit's true read centre, whose half-width shrinks as v moves from the
+  bit's best Vref code.
+* Write bit d launched with tap t is stored correctly when t lies in its
+  write eye, and inverted otherwise. The write eye is a window of
+  consecutive taps symmetric about the bit's true write centre and does not
+  depend on Vref.
+* A lane whose gate offset differs from its true arrival skew returns its
+  bytes with beats 1, 3, 5 and 7 complemented, on top of the eye behaviour.
+  Gate offsets, arrival skews and the read data timing are those of section
+  `Read data`_.
+* A PHY control update takes effect for bursts whose command is issued after
+  the cycle in which the update is presented. Bursts are sampled and
+  launched with the taps and Vref in effect at their command.
+
+The engines change neither a tap nor the Vref nor a gate offset that a burst
+in flight on that pseudo-channel uses, so the last rule never decides an
+outcome. A main tap is updated only in a cycle in which no read burst (from
+its RD to its capture) and no write burst (from its WR to its data launch)
+is in flight on that pseudo-channel. Probe taps, gate offsets and the Vref
+code are changed by training only while none of its own bursts is in flight.
+
+Training
+--------
+
+A write of 1 to CTRL.train_start starts training when training is not
+running and STATUS.ready is set. It is ignored while training runs, and
+waits while STATUS.ready is clear. While training runs, STATUS.train_busy is
+set and client requests are not admitted on either pseudo-channel. Client
+requests already admitted complete normally, and AXI ports keep accepting
+bursts up to their queue limits. Training then drains each pseudo-channel
+until no request is pending and no burst is in flight, and trains PC0 and
+then PC1 in the steps below. All taps and offsets are swept over their whole
+range in increasing order.
+
+.. table:: Training steps, per pseudo-channel
+
+   ====== ========================== ===========================================
+   Step   Name                       Accesses
+   ====== ========================== ===========================================
+   1      Read gate                  MRS enable. For each gate offset g = 0 to
+                                     7: write g to all nine lanes, then two
+                                     reads (columns 1, 2) with main taps.
+   2      Read deskew                For each tap t = 0 to 63: write t to the
+                                     72 read probe taps, then two probe reads
+                                     (columns 1, 2). Then the 72 read main
+                                     taps are written with the centres.
+   3      Write deskew               MRS disable. For each tap t = 0 to 63:
+                                     write t to the 72 write probe taps, one
+                                     probe write of P to column 8 + (t mod 8),
+                                     then one read of that column with main
+                                     taps.
+   4      Read Vref sweep            MRS enable. For each Vref code v = 16,
+                                     20, ... 44: write v to VREF, then the
+                                     sweep of step 2 on the probe taps.
+   5      Finish                     Write the chosen Vref, the 72 read main
+                                     taps and the 72 write main taps. MRS
+                                     disable. Write P to column 0 with main
+                                     taps.
+   ====== ========================== ===========================================
+
+All PHY control updates of a sweep point are made before its first access,
+and the next point starts only after every access of the current point has
+returned. The two reads of a point are in flight together, and the write and
+read of a step 3 point are admitted back to back and ordered by the
+read-after-write rule of section `Ordering`_.
+
+The outcome of a point is decided per lane or bit as follows.
+
+* Step 1: lane l passes gate g when each of its eight DQ bits passes or is
+  inverted in both reads. The lane's gate offset is the lowest passing g.
+* Steps 2 to 4: bit d passes tap t when it passes in every access of the
+  point. The bit's window is its longest run of consecutive passing taps,
+  the lowest one on a tie, from lo to hi. Its centre is (lo + hi) / 2
+  rounded down, and its eye width is hi - lo + 1.
+* Step 4: the worst-bit width of a Vref code is the smallest read eye width
+  over the 72 bits. The chosen Vref is the code with the largest worst-bit
+  width, the lowest code on a tie, and the read taps are the centres found
+  at that code.
+
+Step 2 sets the read main taps used by the read-backs of step 3. Its widths
+are replaced by those of step 4.
+
+When every lane and bit of both pseudo-channels has a window, training sets
+STATUS.init_done, clears train_busy, and client admission resumes. When a
+lane in step 1, a bit in step 2 or 3, or a bit at every Vref code of step 4
+has no passing tap, training stops at the end of that step. It leaves the PHY
+as it is, sets STATUS.train_error and IRQ_STATUS.train_error, records the
+location in TRAIN_INFO, leaves init_done clear and clears train_busy, and
+client admission resumes. The location is the lowest lane or bit that failed
+in that step (for step 4, at the last Vref code). A new train_start clears
+init_done, train_error and TRAIN_INFO and trains again.
+
+With no client traffic waiting and the reset timings, training takes at most
+160,000 cycles (300 us) from the train_start write to init_done. Each sweep
+point costs up to 72 PHY control updates plus one maintenance round trip, and
+the 10 sweeps of 64 points per pseudo-channel dominate. Admissions of client
+requests that were queued when training started add their drain time.
+
+A core reset abandons training. init_done, train_busy, train_error,
+TRAIN_INFO and the result window return to their reset values, and the PHY
+keeps whatever settings training had written. Software starts training again
+after the reset. The maintenance region contents are lost.
+
+Training results
+----------------
+
+The results are read over APB in the window TRAIN_RESULT[k] (0x400 + 4k,
+k = 0 to 255), with the pseudo-channel in k[7]. Entries not listed read 0.
+The window shows the values as they stand, so it changes during training and
+its tap fields follow drift updates.
+
+.. table:: TRAIN_RESULT entries, pseudo-channel pc = k[7]
+
+   ================== =================================================
+   k[6:0]             Fields (reset value)
+   ================== =================================================
+   0                  [3l+2:3l] gate offset of lane l, l = 0 to 8 (0)
+   1                  [5:0] chosen Vref code (32), [14:8] worst-bit read
+                      eye width, [22:16] worst-bit write eye width (0)
+   8 + d, d = 0..71   [5:0] read main tap (32), [13:8] write main tap
+                      (32), [22:16] read eye width (0), [30:24] write eye
+                      width (0)
+   ================== =================================================
+
+TRAIN_INFO (0x018, RO) holds the training status as follows.
+
+.. table:: TRAIN_INFO fields
+
+   ======== ================================================================
+   Bits     Field (reset value 0)
+   ======== ================================================================
+   [2:0]    failing step, 1 to 4 (0 when no error)
+   [3]      pseudo-channel of the failure
+   [10:4]   lane (step 1) or DQ bit (steps 2 to 4) of the failure
+   [16]     error, set with STATUS.train_error
+   [17]     a PHY_CTL write was dropped (sticky until train_start)
+   [18]     done, training finished with or without error
+   ======== ================================================================
+
+PHY control ownership
+---------------------
+
+The PHY control port is driven by training while train_busy is set, by the
+drift tracker while it is enabled (init_done set and DRIFT_PERIOD not 0),
+and by the PHY_CTL register otherwise. A PHY_CTL write made while an engine
+owns the port completes on APB with OKAY and no effect, and sets
+TRAIN_INFO[17]. A PHY_CTL write made while no engine owns the port is
+presented the cycle after the register write, as before.
+
+Drift tracking
+--------------
+
+The drift tracker runs while init_done is set, DRIFT_PERIOD is not 0 and
+training does not run. Each pseudo-channel gets one round every DRIFT_PERIOD
+cycles, and the rounds of PC1 are half a period after those of PC0, so at
+the reset value of 2665 cycles (5 us) every read and write eye is probed at
+both edges every 5 us. A round covers all nine lanes of its pseudo-channel.
+
+Each bit keeps its main tap m and, from training, the distances from its
+centre to the last passing tap at each edge of its window, el = m - lo and
+eh = hi - m, separately for reads and writes. The probe taps of a round are
+placed at m - el and m + eh, clamped to 0 and 63. A round makes these
+accesses in order, each after the previous one has returned:
+
+1. Write m - el to the 72 read probe taps, then one probe read of column 0.
+2. Write m + eh to the 72 read probe taps, then one probe read of column 0.
+3. Write m - el to the 72 write probe taps, then one probe write of P to
+   column 16 and one read of column 16 with main taps.
+4. Write m + eh to the 72 write probe taps, then one probe write of P to
+   column 17 and one read of column 17 with main taps.
+
+A bit that fails at its low edge and passes at its high edge moves its main
+tap up by one. A bit that passes at its low edge and fails at its high edge
+moves it down by one. A bit that passes or fails at both edges keeps it. Read
+and write taps move separately, never below 0 or above 63. el and eh do not
+change, so the probe taps follow the main tap.
+
+The main-tap updates of a round are made after its last access, one per
+cycle in increasing order of read bits and then write bits, only in cycles
+in which no burst is in flight on that pseudo-channel. When updates have
+waited 64 cycles, the tracker stops client admission on that pseudo-channel
+until its updates are done, so updates are not starved by a stream. Each
+update counts once in DRIFT_UPDATES, and every probe read, probe write and
+read-back counts once in DRIFT_PROBES.
+
+A round uses six data cycles of its pseudo-channel. DRIFT_BUDGET limits the
+maintenance bursts of one pseudo-channel per DRIFT_PERIOD. A burst requested
+while that pseudo-channel's refresh engine signals a refresh shadow is not
+charged. A round that has used its budget waits for the next period of its
+pseudo-channel to go on. At the reset values (16 bursts per 2665 cycles)
+a round is never split. The maintenance bandwidth is then at most 0.23% of
+the data cycles of each pseudo-channel, plus the read-to-write turnarounds
+around its accesses.
+
+Before the first training, after a core reset and after a failed training,
+the drift tracker is idle and the PHY_CTL register owns the port.
 
 Data integrity
 ==============
