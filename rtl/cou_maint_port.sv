@@ -1,0 +1,262 @@
+// =============================================================================
+// cou_maint_port.sv : maintenance accesses of one pseudo-channel
+// =============================================================================
+
+module cou_maint_port
+  import cou_pkg::*;
+  import cou_maint_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Operation from the training engine or drift tracker
+    input  logic      i_op_valid,
+    input  maint_op_t i_op,
+    output logic      o_op_ready,
+    output logic      o_done,
+    output dq_mask_t  o_pass,
+    output dq_mask_t  o_inverted,
+    output logic      o_burst,
+
+    // Maintenance requester of the arbiter
+    output logic o_req_valid,
+    output req_t o_req,
+    input  logic i_req_grant,
+
+    // Maintenance region of the write buffer
+    output logic      o_wb_valid,
+    output wb_slot_t  o_wb_slot,
+    output axi_data_t o_wb_data,
+    output axi_strb_t o_wb_strb,
+    input  logic      i_wb_ready,
+    input  logic      i_wb_free_valid,
+    input  wb_slot_t  i_wb_free_slot,
+
+    // Raw maintenance read data, in issue order
+    input logic      i_maint_valid,
+    input phy_data_t i_maint_data
+);
+
+  localparam int SETTLE_CYCLES = 2;
+  localparam int PENDING_W = 2;
+  localparam logic [WB_SLOT_W-WB_OFFSET_W-1:0] MAINT_REGION = (WB_SLOT_W - WB_OFFSET_W)'(MAINT_REQ);
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_WB_WRITE,
+    ST_WB_SETTLE,
+    ST_REQ_WRITE,
+    ST_REQ_READ,
+    ST_WAIT
+  } state_e;
+
+  typedef logic [WB_OFFSET_W-1:0] offset_t;
+  typedef logic [PENDING_W-1:0] pending_t;
+
+  // ===========================================================================
+  // Operation sequence
+  // ===========================================================================
+  state_e                 state_r;
+  state_e                 state_nxt;
+  maint_op_t              op_r;
+  logic                   second_r;
+  logic [            1:0] settle_r;
+  offset_t                alloc_r;
+  wb_slot_t               slot_r;
+  logic [WB_MAINT_SLOTS-1:0] busy_r;
+  pending_t               pending_r;
+  logic                   read_grant;
+  logic                   write_grant;
+  logic                   accumulate;
+  logic                   slot_free_now;
+
+  assign o_op_ready  = (state_r == ST_IDLE);
+  assign read_grant  = (state_r == ST_REQ_READ) && i_req_grant;
+  assign write_grant = (state_r == ST_REQ_WRITE) && i_req_grant;
+  assign o_burst     = read_grant || write_grant;
+  assign slot_free_now = !busy_r[alloc_r];
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      ST_IDLE: begin
+        if (i_op_valid) begin
+          state_nxt = (i_op.kind == OP_READ) ? ST_REQ_READ : ST_WB_WRITE;
+        end
+      end
+      ST_WB_WRITE: begin
+        if (i_wb_ready) begin
+          state_nxt = ST_WB_SETTLE;
+        end
+      end
+      ST_WB_SETTLE: begin
+        if (settle_r == 2'(SETTLE_CYCLES - 1)) begin
+          state_nxt = ST_REQ_WRITE;
+        end
+      end
+      ST_REQ_WRITE: begin
+        if (i_req_grant) begin
+          state_nxt = (op_r.kind == OP_WRITE) ? ST_WAIT : ST_REQ_READ;
+        end
+      end
+      ST_REQ_READ: begin
+        if (i_req_grant && (second_r || !op_r.two_reads || op_r.kind != OP_READ)) begin
+          state_nxt = ST_WAIT;
+        end
+      end
+      ST_WAIT: begin
+        if (pending_r == '0) begin
+          state_nxt = ST_IDLE;
+        end
+      end
+      default: state_nxt = ST_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r  <= ST_IDLE;
+      op_r     <= '0;
+      second_r <= 1'b0;
+      settle_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      if (o_op_ready && i_op_valid) begin
+        op_r     <= i_op;
+        second_r <= 1'b0;
+      end
+      if (read_grant) begin
+        second_r <= 1'b1;
+      end
+      settle_r <= (state_r == ST_WB_SETTLE) ? settle_r + 2'd1 : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Write-buffer slots of the maintenance region
+  // ===========================================================================
+  assign o_wb_valid = (state_r == ST_WB_WRITE) && slot_free_now;
+  assign o_wb_slot  = wb_base(req_id_t'(MAINT_REQ)) | wb_slot_t'(alloc_r);
+  assign o_wb_data  = PATTERN_DATA;
+  assign o_wb_strb  = '1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_r <= '0;
+      slot_r  <= '0;
+      busy_r  <= '0;
+    end else begin
+      if (o_wb_valid && i_wb_ready) begin
+        alloc_r         <= alloc_r + offset_t'(1);
+        slot_r          <= o_wb_slot;
+        busy_r[alloc_r] <= 1'b1;
+      end
+      if (i_wb_free_valid && (i_wb_free_slot[WB_SLOT_W-1:WB_OFFSET_W] == MAINT_REGION)) begin
+        busy_r[i_wb_free_slot[WB_OFFSET_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Request to the arbiter
+  // ===========================================================================
+  always_comb begin
+    o_req              = '0;
+    o_req.write        = (state_r == ST_REQ_WRITE);
+    o_req.row          = 1'b0;
+    o_req.bank         = MAINT_BANK;
+    o_req.row_addr     = MAINT_ROW;
+    o_req.col          = op_r.col + col_t'(second_r && op_r.kind == OP_READ);
+    o_req.slot         = (state_r == ST_REQ_WRITE) ? slot_r : '0;
+    o_req.word_en      = '1;
+    o_req.word_partial = '0;
+    o_req.probe        = op_r.probe && !(state_r == ST_REQ_READ && op_r.kind == OP_WRITE_READ);
+  end
+
+  assign o_req_valid = (state_r == ST_REQ_WRITE) || (state_r == ST_REQ_READ);
+
+  // ===========================================================================
+  // Returned data compare
+  // ===========================================================================
+  logic      ret_valid_r;
+  phy_data_t ret_data_r;
+  dq_mask_t  ret_pass;
+  dq_mask_t  ret_inverted;
+  phy_data_t expected;
+
+  assign expected = op_r.pattern_mode ? PATTERN_BURST : READBACK_BURST;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ret_valid_r <= 1'b0;
+    end else begin
+      ret_valid_r <= i_maint_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_maint_valid) begin
+      ret_data_r <= i_maint_data;
+    end
+  end
+
+  always_comb begin
+    phy_data_t diff;
+    diff = ret_data_r ^ expected;
+    for (int d = 0; d < DQ_BITS; d++) begin
+      ret_pass[d]     = 1'b1;
+      ret_inverted[d] = 1'b1;
+      for (int w = 0; w < NUM_WORDS; w++) begin
+        ret_pass[d]     = ret_pass[d] && !diff[(WORD_W+CHECK_W)*w+d];
+        ret_inverted[d] = ret_inverted[d] && diff[(WORD_W+CHECK_W)*w+d];
+      end
+    end
+  end
+
+  assign accumulate = ret_valid_r && (pending_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r  <= '0;
+      o_pass     <= '1;
+      o_inverted <= '1;
+      o_done     <= 1'b0;
+    end else begin
+      pending_r <= pending_r + pending_t'(read_grant) - pending_t'(accumulate);
+      o_done    <= (state_r == ST_WAIT) && (pending_r == '0) && !o_done;
+      if (o_op_ready && i_op_valid) begin
+        o_pass     <= '1;
+        o_inverted <= '1;
+      end else if (accumulate) begin
+        o_pass     <= o_pass & ret_pass;
+        o_inverted <= o_inverted & ret_inverted;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_req_valid && !i_req_grant |=> o_req_valid && $stable(o_req));
+
+  a_no_stray_return :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ret_valid_r |-> pending_r != '0);
+
+  a_pending_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pending_r <= pending_t'(2));
+
+  a_wb_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wb_valid |-> !busy_r[o_wb_slot[WB_OFFSET_W-1:0]]);
+
+  a_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done |=> !o_done);
+`endif
+
+endmodule
