@@ -5,7 +5,11 @@
 module cou_drift
   import cou_pkg::*;
   import cou_maint_pkg::*;
-(
+#(
+    // Bits probed per pseudo-channel, reduced only in the formal harness
+    parameter int NUM_BITS = DQ_BITS
+) (
+
     input logic i_clk,
     input logic i_rst_n,
 
@@ -51,7 +55,7 @@ module cou_drift
   localparam int NUM_EDGES = 4;
   localparam int HOLD_AFTER = 64;
   localparam int WAIT_W = 7;
-  localparam dq_t LAST_BIT = dq_t'(DQ_BITS - 1);
+  localparam dq_t LAST_BIT = dq_t'(NUM_BITS - 1);
   localparam tap_t TAP_TOP = tap_t'(NUM_TAPS - 1);
 
   typedef enum logic [2:0] {

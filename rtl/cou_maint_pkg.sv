@@ -137,17 +137,24 @@ package cou_maint_pkg;
     return data;
   endfunction
 
-  // P as read back in normal mode, with its check bytes
+  // P as read back in normal mode, with its check bytes. The code columns are
+  // copied once into a local, because constant evaluation of the package
+  // constant inside the loop is very slow in Verilator.
   function automatic phy_data_t readback_burst();
-    phy_data_t           burst;
-    axi_data_t           data;
-    logic [WORD_W-1:0]   word;
-    logic [CHECK_W-1:0]  check;
-    data = pattern_data();
+    phy_data_t          burst;
+    axi_data_t          data;
+    columns_t           columns;
+    logic [WORD_W-1:0]  word;
+    logic [CHECK_W-1:0] check;
+    columns = build_columns();
+    data    = pattern_data();
     for (int w = 0; w < NUM_WORDS; w++) begin
-      word = data[WORD_W*w+:WORD_W];
-      for (int j = 0; j < CHECK_W; j++) begin
-        check[j] = ^(word & CHECK_MASKS[j]);
+      word  = data[WORD_W*w+:WORD_W];
+      check = '0;
+      for (int i = 0; i < WORD_W; i++) begin
+        if (word[i]) begin
+          check = check ^ columns[i];
+        end
       end
       burst[(WORD_W+CHECK_W)*w+:WORD_W+CHECK_W] = {check, word};
     end

@@ -200,17 +200,20 @@ module cou_maint_port
     end
   end
 
+  // A bit passes when no beat differs, and is inverted when every beat does
   always_comb begin
     phy_data_t diff;
-    diff = ret_data_r ^ expected;
-    for (int d = 0; d < DQ_BITS; d++) begin
-      ret_pass[d]     = 1'b1;
-      ret_inverted[d] = 1'b1;
-      for (int w = 0; w < NUM_WORDS; w++) begin
-        ret_pass[d]     = ret_pass[d] && !diff[(WORD_W+CHECK_W)*w+d];
-        ret_inverted[d] = ret_inverted[d] && diff[(WORD_W+CHECK_W)*w+d];
-      end
+    dq_mask_t  any_diff;
+    dq_mask_t  all_diff;
+    diff     = ret_data_r ^ expected;
+    any_diff = '0;
+    all_diff = '1;
+    for (int w = 0; w < NUM_WORDS; w++) begin
+      any_diff = any_diff | diff[DQ_BITS*w+:DQ_BITS];
+      all_diff = all_diff & diff[DQ_BITS*w+:DQ_BITS];
     end
+    ret_pass     = ~any_diff;
+    ret_inverted = all_diff;
   end
 
   assign accumulate = ret_valid_r && (pending_r != '0);

@@ -1,0 +1,18 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DSYNTHESIS cou_pkg.sv cou_secded_pkg.sv cou_maint_pkg.sv cou_drift.sv fv_drift.sv --top fv_drift
+prep -top fv_drift
+flatten
+opt_clean
+
+[files]
+../../rtl/cou_pkg.sv
+../../rtl/cou_secded_pkg.sv
+../../rtl/cou_maint_pkg.sv
+../../rtl/cou_drift.sv
+fv_drift.sv
