@@ -7,6 +7,7 @@ rtl/cou_axi_port_fifo.sv
 rtl/cou_axi_port_beat.sv
 rtl/cou_axi_port_row.sv
 rtl/cou_axi_port_accept.sv
+rtl/cou_axi_port_split.sv
 rtl/cou_axi_port_rd.sv
 rtl/cou_axi_port_wr.sv
 rtl/cou_axi_port.sv
@@ -22,7 +23,13 @@ rtl/cou_col_sched_bank.sv
 rtl/cou_col_sched_row.sv
 rtl/cou_col_sched_offer.sv
 rtl/cou_col_sched.sv
+rtl/cou_timing_pkg.sv
+rtl/cou_timing_load.sv
+rtl/cou_timing_ref.sv
 rtl/cou_timing.sv
+rtl/cou_row_gen_queue.sv
+rtl/cou_row_gen.sv
+rtl/cou_refresh.sv
 rtl/cou_cmd_arb.sv
 rtl/cou_phy_if.sv
 rtl/cou_secded_enc.sv
