@@ -75,24 +75,24 @@ module cou_drift
   // Round schedule
   // ===========================================================================
   // The two pseudo-channels are due half a period apart
-  period_t                 phase_r;
-  logic    [NUM_PC-1:0]    due;
-  logic    [NUM_PC-1:0]    pending_r;
-  budget_t [NUM_PC-1:0]    credit_r;
-  state_e                  state_r;
-  logic                    pc_r;
-  logic                    last_pc_r;
-  logic    [1:0]           edge_r;
-  dq_t                     index_r;
-  logic                    dir_r;
+  period_t                  phase_r;
+  logic     [   NUM_PC-1:0] due;
+  logic     [   NUM_PC-1:0] pending_r;
+  budget_t  [   NUM_PC-1:0] credit_r;
+  state_e                   state_r;
+  logic                     pc_r;
+  logic                     last_pc_r;
+  logic     [          1:0] edge_r;
+  dq_t                      index_r;
+  logic                     dir_r;
   dq_mask_t [NUM_EDGES-1:0] pass_r;
-  dq_mask_t [1:0]          up_r;
-  dq_mask_t [1:0]          down_r;
-  logic    [WAIT_W-1:0]    wait_r;
-  logic                    round_end;
-  logic                    op_take;
-  logic    [1:0]           need;
-  logic                    affordable;
+  dq_mask_t [          1:0] up_r;
+  dq_mask_t [          1:0] down_r;
+  logic     [   WAIT_W-1:0] wait_r;
+  logic                     round_end;
+  logic                     op_take;
+  logic     [          1:0] need;
+  logic                     affordable;
 
   assign due[0] = i_enable && (phase_r == '0);
   assign due[1] = i_enable && (phase_r == (i_period >> 1));
@@ -127,13 +127,13 @@ module cou_drift
   tap_t           probe_tap;
   logic           edge_high;
 
-  assign edge_high  = edge_r[0];
-  assign high_sum   = {1'b0, i_look_tap} + {1'b0, i_look_high};
+  assign edge_high = edge_r[0];
+  assign high_sum = {1'b0, i_look_tap} + {1'b0, i_look_high};
   assign probe_tap  = edge_high ? (high_sum[TAP_W] ? TAP_TOP : high_sum[TAP_W-1:0])
                                 : ((i_look_low > i_look_tap) ? '0 : i_look_tap - i_look_low);
-  assign need       = edge_r[1] ? 2'd2 : 2'd1;
+  assign need = edge_r[1] ? 2'd2 : 2'd1;
   assign affordable = i_shadow[pc_r] || (credit_r[pc_r] >= budget_t'(need));
-  assign op_take    = o_op_valid && i_op_ready;
+  assign op_take = o_op_valid && i_op_ready;
 
   always_comb begin
     o_op_valid = (state_r == ST_OP) && affordable && i_enable;

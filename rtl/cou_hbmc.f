@@ -36,6 +36,13 @@ rtl/cou_secded_enc.sv
 rtl/cou_secded_dec.sv
 rtl/cou_wbuf.sv
 rtl/cou_rdpath.sv
+rtl/cou_maint_pkg.sv
+rtl/cou_maint_port.sv
+rtl/cou_train_window.sv
+rtl/cou_train_store.sv
+rtl/cou_train.sv
+rtl/cou_drift.sv
+rtl/cou_maint.sv
 rtl/cou_apb_cdc.sv
 rtl/cou_regs_port_stats.sv
 rtl/cou_regs.sv

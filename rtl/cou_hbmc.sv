@@ -249,6 +249,28 @@ module cou_hbmc
 
   logic                                                              ready;
 
+  // Maintenance requester
+  logic                                                              sw_phyctl_valid;
+  logic                                                              sw_phyctl_pc;
+  phyctl_sel_e                                                       sw_phyctl_sel;
+  logic        [PHYCTL_INDEX_W-1:0]                                  sw_phyctl_index;
+  logic        [PHYCTL_VALUE_W-1:0]                                  sw_phyctl_value;
+  logic                                                              init_done;
+  logic                                                              train_busy;
+  logic                                                              train_error;
+  logic                                                              res_req;
+  logic        [               7:0]                                  res_addr;
+  // The register file has no TRAIN_INFO, result window or drift counter
+  // ports yet, so these outputs are not read in this build.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [              31:0]                                  train_info;
+  logic        [              31:0]                                  res_data;
+  logic                                                              drift_update_inc;
+  logic                                                              drift_probe_inc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [        NUM_PC-1:0]                                  train_active;
+  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 maint_bank_close;
+
   // ===========================================================================
   // APB bridge and registers
   // ===========================================================================
@@ -292,15 +314,15 @@ module cou_hbmc
       .o_train_start   (train_start),
       .o_drift_period  (drift_period),
       .o_drift_budget  (drift_budget),
-      .o_phyctl_valid  (o_phyctl_valid),
-      .o_phyctl_pc     (o_phyctl_pc),
-      .o_phyctl_sel    (o_phyctl_sel),
-      .o_phyctl_index  (o_phyctl_index),
-      .o_phyctl_value  (o_phyctl_value),
+      .o_phyctl_valid  (sw_phyctl_valid),
+      .o_phyctl_pc     (sw_phyctl_pc),
+      .o_phyctl_sel    (sw_phyctl_sel),
+      .o_phyctl_index  (sw_phyctl_index),
+      .o_phyctl_value  (sw_phyctl_value),
       .i_ready         (ready),
-      .i_init_done     (1'b0),
-      .i_train_busy    (1'b0),
-      .i_train_error   (1'b0),
+      .i_init_done     (init_done),
+      .i_train_busy    (train_busy),
+      .i_train_error   (train_error),
       .i_ecc_event     (ecc_event),
       .i_ecc_corr_inc  (ecc_corr_inc),
       .i_ecc_uncorr_inc(ecc_uncorr_inc),
@@ -404,25 +426,91 @@ module cou_hbmc
       assign port_rb_err[p][pc] = rb_err[pc];
     end
 
-    // The maintenance requester has no source until the training engine and
-    // drift tracker land.
-    assign arb_req_valid[pc][MAINT_REQ] = 1'b0;
-    assign arb_req[pc][MAINT_REQ]       = '0;
-    assign wb_wr_valid[pc][MAINT_REQ]   = 1'b0;
-    assign wb_wr_slot[pc][MAINT_REQ]    = '0;
-    assign wb_wr_data[pc][MAINT_REQ]    = '0;
-    assign wb_wr_strb[pc][MAINT_REQ]    = '0;
   end
+
+  // ===========================================================================
+  // Maintenance requester, training and drift tracking
+  // ===========================================================================
+  logic      [NUM_PC-1:0] maint_req_valid;
+  req_t      [NUM_PC-1:0] maint_req;
+  logic      [NUM_PC-1:0] maint_req_grant;
+  logic      [NUM_PC-1:0] maint_wb_valid;
+  wb_slot_t  [NUM_PC-1:0] maint_wb_slot;
+  axi_data_t [NUM_PC-1:0] maint_wb_data;
+  axi_strb_t [NUM_PC-1:0] maint_wb_strb;
+  logic      [NUM_PC-1:0] maint_wb_ready;
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_maint_xbar
+    assign arb_req_valid[pc][MAINT_REQ] = maint_req_valid[pc];
+    assign arb_req[pc][MAINT_REQ]       = maint_req[pc];
+    assign maint_req_grant[pc]          = arb_req_grant[pc][MAINT_REQ];
+    assign wb_wr_valid[pc][MAINT_REQ]   = maint_wb_valid[pc];
+    assign wb_wr_slot[pc][MAINT_REQ]    = maint_wb_slot[pc];
+    assign wb_wr_data[pc][MAINT_REQ]    = maint_wb_data[pc];
+    assign wb_wr_strb[pc][MAINT_REQ]    = maint_wb_strb[pc];
+    assign maint_wb_ready[pc]           = wb_wr_ready[pc][MAINT_REQ];
+  end
+
+  // The result window and the drift counters reach APB once the register
+  // file has their ports.
+  assign res_req  = 1'b0;
+  assign res_addr = '0;
+
+  cou_maint u_maint (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_train_start     (train_start),
+      .i_ready           (ready),
+      .i_drift_period    (drift_period),
+      .i_drift_budget    (drift_budget),
+      .i_col_pending     (col_pending),
+      .i_row_pending     (row_pending),
+      .i_rd_inflight     (rd_inflight),
+      .i_wr_inflight     (wr_inflight),
+      .i_shadow          (ref_shadow),
+      .o_req_valid       (maint_req_valid),
+      .o_req             (maint_req),
+      .i_req_grant       (maint_req_grant),
+      .o_train_active    (train_active),
+      .o_wb_valid        (maint_wb_valid),
+      .o_wb_slot         (maint_wb_slot),
+      .o_wb_data         (maint_wb_data),
+      .o_wb_strb         (maint_wb_strb),
+      .i_wb_ready        (maint_wb_ready),
+      .i_wb_free_valid   (wb_free_valid),
+      .i_wb_free_slot    (wb_free_slot),
+      .i_maint_valid     (maint_valid),
+      .i_maint_data      (maint_data),
+      .o_mrs_cmd         (mrs_cmd),
+      .i_mrs_grant       (mrs_grant),
+      .o_bank_close      (maint_bank_close),
+      .i_sw_phyctl_valid (sw_phyctl_valid),
+      .i_sw_phyctl_pc    (sw_phyctl_pc),
+      .i_sw_phyctl_sel   (sw_phyctl_sel),
+      .i_sw_phyctl_index (sw_phyctl_index),
+      .i_sw_phyctl_value (sw_phyctl_value),
+      .o_phyctl_valid    (o_phyctl_valid),
+      .o_phyctl_pc       (o_phyctl_pc),
+      .o_phyctl_sel      (o_phyctl_sel),
+      .o_phyctl_index    (o_phyctl_index),
+      .o_phyctl_value    (o_phyctl_value),
+      .o_init_done       (init_done),
+      .o_train_busy      (train_busy),
+      .o_train_error     (train_error),
+      .o_train_info      (train_info),
+      .i_res_req         (res_req),
+      .i_res_addr        (res_addr),
+      .o_res_data        (res_data),
+      .o_drift_update_inc(drift_update_inc),
+      .o_drift_probe_inc (drift_probe_inc)
+  );
 
   // ===========================================================================
   // Pseudo-channel back ends
   // ===========================================================================
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_pc
-    // The training engine is not in this build, so no MRS is offered
-    assign mrs_cmd[pc]   = '0;
-
-    // Close requests of the row path and refresh to the column scheduler
-    assign bank_need[pc] = rg_bank_need[pc] | ref_bank_need[pc];
+    // Close requests of the row path, refresh and training to the column scheduler
+    assign bank_need[pc] = rg_bank_need[pc] | ref_bank_need[pc] | maint_bank_close[pc];
 
     // Admission
     cou_qos_arb u_qos_arb (
@@ -430,7 +518,7 @@ module cou_hbmc
         .i_rst_n           (i_rst_n),
         .i_cfg             (qos_cfg),
         .i_admit_en        (ready),
-        .i_train_active    (1'b0),
+        .i_train_active    (train_active[pc]),
         .i_req_valid       (arb_req_valid[pc]),
         .i_req             (arb_req[pc]),
         .o_req_grant       (arb_req_grant[pc]),

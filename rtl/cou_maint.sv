@@ -41,23 +41,24 @@ module cou_maint
     input logic      [NUM_PC-1:0] i_maint_valid,
     input phy_data_t [NUM_PC-1:0] i_maint_data,
 
-    // Mode register writes
-    output row_cmd_t [NUM_PC-1:0] o_mrs_cmd,
-    input  logic     [NUM_PC-1:0] i_mrs_grant,
+    // Mode register writes, with every bank closed ahead of them
+    output row_cmd_t [NUM_PC-1:0]                o_mrs_cmd,
+    input  logic     [NUM_PC-1:0]                i_mrs_grant,
+    output logic     [NUM_PC-1:0][NUM_BANKS-1:0] o_bank_close,
 
     // PHY control from the PHY_CTL register
-    input logic                      i_sw_phyctl_valid,
-    input logic                      i_sw_phyctl_pc,
-    input phyctl_sel_e               i_sw_phyctl_sel,
-    input logic [PHYCTL_INDEX_W-1:0] i_sw_phyctl_index,
-    input logic [PHYCTL_VALUE_W-1:0] i_sw_phyctl_value,
+    input logic                             i_sw_phyctl_valid,
+    input logic                             i_sw_phyctl_pc,
+    input phyctl_sel_e                      i_sw_phyctl_sel,
+    input logic        [PHYCTL_INDEX_W-1:0] i_sw_phyctl_index,
+    input logic        [PHYCTL_VALUE_W-1:0] i_sw_phyctl_value,
 
     // PHY control port
-    output logic                      o_phyctl_valid,
-    output logic                      o_phyctl_pc,
-    output phyctl_sel_e               o_phyctl_sel,
-    output logic [PHYCTL_INDEX_W-1:0] o_phyctl_index,
-    output logic [PHYCTL_VALUE_W-1:0] o_phyctl_value,
+    output logic                             o_phyctl_valid,
+    output logic                             o_phyctl_pc,
+    output phyctl_sel_e                      o_phyctl_sel,
+    output logic        [PHYCTL_INDEX_W-1:0] o_phyctl_index,
+    output logic        [PHYCTL_VALUE_W-1:0] o_phyctl_value,
 
     // Status and results
     output logic                  o_init_done,
@@ -111,43 +112,44 @@ module cou_maint
   // ===========================================================================
   // Training engine
   // ===========================================================================
-  logic              train_busy;
-  logic              train_finished;
-  logic              train_op_valid;
-  logic              train_op_pc;
-  maint_op_t         train_op;
-  logic              train_mrs_valid;
-  logic              train_mrs_pc;
-  row_t              train_mrs_opcode;
-  phyctl_t           train_phyctl;
-  train_step_e       fail_step;
-  logic              fail_pc;
-  dq_t               fail_index;
-  logic              idle;
+  logic                     train_busy;
+  logic                     train_finished;
+  logic                     train_op_valid;
+  logic                     train_op_pc;
+  maint_op_t                train_op;
+  logic                     train_mrs_valid;
+  logic                     train_mrs_pc;
+  row_t                     train_mrs_opcode;
+  phyctl_t                  train_phyctl;
+  train_step_e              fail_step;
+  logic                     fail_pc;
+  dq_t                      fail_index;
+  logic                     idle;
+  logic                     drift_busy;
 
-  logic              store_clear;
-  logic              gate_we;
-  logic [LANE_W-1:0] gate_lane;
-  gate_t             gate_value;
-  logic              vref_we;
-  vref_t             vref_value;
-  eye_t              vref_width;
-  logic              wr_width_we;
-  eye_t              wr_width;
-  logic              bit_we;
-  logic              bit_dir;
-  dq_t               bit_index;
-  tap_t              bit_tap;
-  tap_t              bit_low;
-  tap_t              bit_high;
-  dq_t               train_look_index;
+  logic                     store_clear;
+  logic                     gate_we;
+  logic        [LANE_W-1:0] gate_lane;
+  gate_t                    gate_value;
+  logic                     vref_we;
+  vref_t                    vref_value;
+  eye_t                     vref_width;
+  logic                     wr_width_we;
+  eye_t                     wr_width;
+  logic                     bit_we;
+  logic                     bit_dir;
+  dq_t                      bit_index;
+  tap_t                     bit_tap;
+  tap_t                     bit_low;
+  tap_t                     bit_high;
+  dq_t                      train_look_index;
 
-  logic              look_pc;
-  logic              look_dir;
-  dq_t               look_index;
-  tap_t              look_tap;
-  tap_t              look_low;
-  tap_t              look_high;
+  logic                     look_pc;
+  logic                     look_dir;
+  dq_t                      look_index;
+  tap_t                     look_tap;
+  tap_t                     look_low;
+  tap_t                     look_high;
 
   always_comb begin
     idle = 1'b1;
@@ -211,27 +213,29 @@ module cou_maint
       o_mrs_cmd[pc].bank  = MR_PATTERN;
       o_mrs_cmd[pc].row   = train_mrs_opcode;
     end
+
+    // Open pages of the maintenance row would otherwise keep MRS waiting
+    assign o_bank_close[pc] = {NUM_BANKS{o_mrs_cmd[pc].valid}};
   end
 
   // ===========================================================================
   // Drift tracker
   // ===========================================================================
-  logic              drift_enable;
-  logic              drift_op_valid;
-  logic              drift_op_pc;
-  maint_op_t         drift_op;
-  phyctl_t           drift_phyctl;
-  logic              drift_look_pc;
-  logic              drift_look_dir;
-  dq_t               drift_look_index;
-  logic              tap_we;
-  logic              tap_pc;
-  logic              tap_dir;
-  dq_t               tap_index;
-  tap_t              tap_value;
-  logic [NUM_PC-1:0] drift_hold;
-  logic              drift_busy;
-  logic [NUM_PC-1:0] inflight;
+  logic                   drift_enable;
+  logic                   drift_op_valid;
+  logic                   drift_op_pc;
+  maint_op_t              drift_op;
+  phyctl_t                drift_phyctl;
+  logic                   drift_look_pc;
+  logic                   drift_look_dir;
+  dq_t                    drift_look_index;
+  logic                   tap_we;
+  logic                   tap_pc;
+  logic                   tap_dir;
+  dq_t                    tap_index;
+  tap_t                   tap_value;
+  logic      [NUM_PC-1:0] drift_hold;
+  logic      [NUM_PC-1:0] inflight;
 
   assign drift_enable = o_init_done && !train_busy && (i_drift_period != '0);
   assign inflight     = i_rd_inflight | i_wr_inflight;
@@ -363,13 +367,13 @@ module cou_maint
   end
 
   always_comb begin
-    o_train_info                                           = '0;
-    o_train_info[INFO_STEP_LSB+:3]                         = fail_step;
-    o_train_info[INFO_PC_BIT]                              = o_train_error && fail_pc;
-    o_train_info[INFO_INDEX_LSB+:DQ_W]                     = fail_index;
-    o_train_info[INFO_ERROR_BIT]                           = o_train_error;
-    o_train_info[INFO_DROPPED_BIT]                         = dropped_r;
-    o_train_info[INFO_DONE_BIT]                            = train_finished;
+    o_train_info                       = '0;
+    o_train_info[INFO_STEP_LSB+:3]     = fail_step;
+    o_train_info[INFO_PC_BIT]          = o_train_error && fail_pc;
+    o_train_info[INFO_INDEX_LSB+:DQ_W] = fail_index;
+    o_train_info[INFO_ERROR_BIT]       = o_train_error;
+    o_train_info[INFO_DROPPED_BIT]     = dropped_r;
+    o_train_info[INFO_DONE_BIT]        = train_finished;
   end
 
   // ===========================================================================
@@ -383,8 +387,7 @@ module cou_maint
       |-> !inflight[o_phyctl_pc]);
 
   a_one_engine_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(op_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(op_valid));
 
   a_drift_quiet_in_training :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -141,11 +141,11 @@ package cou_maint_pkg;
   // copied once into a local, because constant evaluation of the package
   // constant inside the loop is very slow in Verilator.
   function automatic phy_data_t readback_burst();
-    phy_data_t          burst;
-    axi_data_t          data;
-    columns_t           columns;
-    logic [WORD_W-1:0]  word;
-    logic [CHECK_W-1:0] check;
+    phy_data_t               burst;
+    axi_data_t               data;
+    columns_t                columns;
+    logic      [ WORD_W-1:0] word;
+    logic      [CHECK_W-1:0] check;
     columns = build_columns();
     data    = pattern_data();
     for (int w = 0; w < NUM_WORDS; w++) begin

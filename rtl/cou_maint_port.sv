@@ -56,24 +56,24 @@ module cou_maint_port
   // ===========================================================================
   // Operation sequence
   // ===========================================================================
-  state_e                 state_r;
-  state_e                 state_nxt;
-  maint_op_t              op_r;
-  logic                   second_r;
-  logic [            1:0] settle_r;
-  offset_t                alloc_r;
-  wb_slot_t               slot_r;
-  logic [WB_MAINT_SLOTS-1:0] busy_r;
-  pending_t               pending_r;
-  logic                   read_grant;
-  logic                   write_grant;
-  logic                   accumulate;
-  logic                   slot_free_now;
+  state_e                         state_r;
+  state_e                         state_nxt;
+  maint_op_t                      op_r;
+  logic                           second_r;
+  logic      [               1:0] settle_r;
+  offset_t                        alloc_r;
+  wb_slot_t                       slot_r;
+  logic      [WB_MAINT_SLOTS-1:0] busy_r;
+  pending_t                       pending_r;
+  logic                           read_grant;
+  logic                           write_grant;
+  logic                           accumulate;
+  logic                           slot_free_now;
 
-  assign o_op_ready  = (state_r == ST_IDLE);
-  assign read_grant  = (state_r == ST_REQ_READ) && i_req_grant;
-  assign write_grant = (state_r == ST_REQ_WRITE) && i_req_grant;
-  assign o_burst     = read_grant || write_grant;
+  assign o_op_ready    = (state_r == ST_IDLE);
+  assign read_grant    = (state_r == ST_REQ_READ) && i_req_grant;
+  assign write_grant   = (state_r == ST_REQ_WRITE) && i_req_grant;
+  assign o_burst       = read_grant || write_grant;
   assign slot_free_now = !busy_r[alloc_r];
 
   always_comb begin
@@ -243,23 +243,22 @@ module cou_maint_port
 `ifndef SYNTHESIS
   a_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_req_valid && !i_req_grant |=> o_req_valid && $stable(o_req));
+    o_req_valid && !i_req_grant |=> o_req_valid && $stable(
+      o_req
+  ));
 
   a_no_stray_return :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ret_valid_r |-> pending_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ret_valid_r |-> pending_r != '0);
 
   a_pending_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pending_r <= pending_t'(2));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= pending_t'(2));
 
   a_wb_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wb_valid |-> !busy_r[o_wb_slot[WB_OFFSET_W-1:0]]);
 
   a_done_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_done |=> !o_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
 `endif
 
 endmodule

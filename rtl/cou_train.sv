@@ -40,23 +40,23 @@ module cou_train
     output phyctl_t o_phyctl,
 
     // Result store
-    output logic              o_store_clear,
-    output logic              o_gate_we,
-    output logic [LANE_W-1:0] o_gate_lane,
-    output gate_t             o_gate_value,
-    output logic              o_vref_we,
-    output vref_t             o_vref_value,
-    output eye_t              o_vref_width,
-    output logic              o_wr_width_we,
-    output eye_t              o_wr_width,
-    output logic              o_bit_we,
-    output logic              o_bit_dir,
-    output dq_t               o_bit_index,
-    output tap_t              o_bit_tap,
-    output tap_t              o_bit_low,
-    output tap_t              o_bit_high,
-    output dq_t               o_look_index,
-    input  tap_t              i_look_tap
+    output logic               o_store_clear,
+    output logic               o_gate_we,
+    output logic  [LANE_W-1:0] o_gate_lane,
+    output gate_t              o_gate_value,
+    output logic               o_vref_we,
+    output vref_t              o_vref_value,
+    output eye_t               o_vref_width,
+    output logic               o_wr_width_we,
+    output eye_t               o_wr_width,
+    output logic               o_bit_we,
+    output logic               o_bit_dir,
+    output dq_t                o_bit_index,
+    output tap_t               o_bit_tap,
+    output tap_t               o_bit_low,
+    output tap_t               o_bit_high,
+    output dq_t                o_look_index,
+    input  tap_t               i_look_tap
 );
 
   localparam int DRAIN_CYCLES = 16;
@@ -100,7 +100,7 @@ module cou_train
   state_e                         mrs_next_r;
   logic                           mrs_on_r;
   logic                           start_pending_r;
-  logic        [DRAIN_W-1:0]      drain_r;
+  logic        [     DRAIN_W-1:0] drain_r;
   logic                           pc_r;
   train_step_e                    step_r;
   dq_t                            index_r;
@@ -109,8 +109,8 @@ module cou_train
   eye_t                           worst_r;
   eye_t                           best_worst_r;
   vref_t                          best_vref_r;
-  logic        [NUM_LANES-1:0]    gate_found_r;
-  gate_t       [NUM_LANES-1:0]    gate_value_r;
+  logic        [   NUM_LANES-1:0] gate_found_r;
+  gate_t       [   NUM_LANES-1:0] gate_value_r;
   logic                           fail_r;
   train_step_e                    fail_step_r;
   dq_t                            fail_index_r;
@@ -118,14 +118,14 @@ module cou_train
   // ===========================================================================
   // Windows
   // ===========================================================================
-  logic                   window_clear;
-  logic                   window_valid;
-  logic                   window_keep;
-  dq_mask_t               found;
-  tap_t     [DQ_BITS-1:0] window_lo;
-  tap_t     [DQ_BITS-1:0] window_hi;
-  tap_t     [DQ_BITS-1:0] kept_lo;
-  tap_t     [DQ_BITS-1:0] kept_hi;
+  logic                           window_clear;
+  logic                           window_valid;
+  logic                           window_keep;
+  dq_mask_t                       found;
+  tap_t        [     DQ_BITS-1:0] window_lo;
+  tap_t        [     DQ_BITS-1:0] window_hi;
+  tap_t        [     DQ_BITS-1:0] kept_lo;
+  tap_t        [     DQ_BITS-1:0] kept_hi;
 
   cou_train_window u_window (
       .i_clk    (i_clk),
@@ -143,15 +143,15 @@ module cou_train
   );
 
   // Centre of the bit at index_r, from the current or the kept window
-  tap_t              bit_lo;
-  tap_t              bit_hi;
-  eye_t              bit_sum;
-  tap_t              centre;
-  eye_t              width;
-  eye_t              scan_width;
-  eye_t              worst_nxt;
-  dq_t               first_missing;
-  dq_t               first_lane;
+  tap_t                 bit_lo;
+  tap_t                 bit_hi;
+  eye_t                 bit_sum;
+  tap_t                 centre;
+  eye_t                 width;
+  eye_t                 scan_width;
+  eye_t                 worst_nxt;
+  dq_t                  first_missing;
+  dq_t                  first_lane;
   logic [NUM_LANES-1:0] lane_ok;
 
   assign bit_lo     = (state_r == ST_FINISH_RD) ? kept_lo[index_r] : window_lo[index_r];
@@ -468,14 +468,14 @@ module cou_train
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign o_fail_step  = fail_step_r;
-  assign o_fail_pc    = pc_r;
+  assign o_fail_step = fail_step_r;
+  assign o_fail_pc = pc_r;
   assign o_fail_index = fail_index_r;
 
   assign window_clear = (state_r == ST_GATE_APPLY) || (state_r == ST_COMMIT && index_r == LAST_BIT)
                      || (state_r == ST_VREF_SET);
   assign window_valid = (state_r == ST_SWEEP_WAIT) && i_op_done;
-  assign window_keep  = (state_r == ST_VREF_KEEP) && (worst_r > best_worst_r);
+  assign window_keep = (state_r == ST_VREF_KEEP) && (worst_r > best_worst_r);
 
   // Operations
   always_comb begin
@@ -484,7 +484,13 @@ module cou_train
     case (state_r)
       ST_GATE_OP: begin
         o_op_valid = 1'b1;
-        o_op       = '{kind: OP_READ, col: COL_PATTERN_READ, two_reads: 1'b1, probe: 1'b0, pattern_mode: 1'b1};
+        o_op = '{
+            kind: OP_READ,
+            col: COL_PATTERN_READ,
+            two_reads: 1'b1,
+            probe: 1'b0,
+            pattern_mode: 1'b1
+        };
       end
       ST_SWEEP_OP: begin
         o_op_valid = 1'b1;
@@ -497,18 +503,30 @@ module cou_train
               pattern_mode: 1'b0
           };
         end else begin
-          o_op = '{kind: OP_READ, col: COL_PATTERN_READ, two_reads: 1'b1, probe: 1'b1, pattern_mode: 1'b1};
+          o_op = '{
+              kind: OP_READ,
+              col: COL_PATTERN_READ,
+              two_reads: 1'b1,
+              probe: 1'b1,
+              pattern_mode: 1'b1
+          };
         end
       end
       ST_FINAL_OP: begin
         o_op_valid = 1'b1;
-        o_op       = '{kind: OP_WRITE, col: COL_DRIFT_READ, two_reads: 1'b0, probe: 1'b0, pattern_mode: 1'b0};
+        o_op = '{
+            kind: OP_WRITE,
+            col: COL_DRIFT_READ,
+            two_reads: 1'b0,
+            probe: 1'b0,
+            pattern_mode: 1'b0
+        };
       end
       default: ;
     endcase
   end
 
-  assign o_op_pc = pc_r;
+  assign o_op_pc      = pc_r;
 
   // Mode register writes
   assign o_mrs_valid  = (state_r == ST_MRS);
@@ -590,25 +608,23 @@ module cou_train
   // ===========================================================================
 `ifndef SYNTHESIS
   a_busy_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r != ST_IDLE) |-> o_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r != ST_IDLE) |-> o_busy);
 
   a_done_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_init_done && o_error));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_init_done && o_error));
 
   a_op_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_op_valid && !i_op_ready |=> o_op_valid && $stable(o_op));
+    o_op_valid && !i_op_ready |=> o_op_valid && $stable(
+      o_op
+  ));
 
   a_index_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    index_r <= LAST_BIT);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) index_r <= LAST_BIT);
 
   // Taps of a sweep point change only while none of its accesses is in flight
   a_set_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_phyctl.valid |-> i_op_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phyctl.valid |-> i_op_ready);
 
   a_commit_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -11,10 +11,10 @@ module cou_train_store
     input logic i_clear,
 
     // Gate offset of one lane
-    input logic              i_gate_we,
-    input logic              i_gate_pc,
-    input logic [LANE_W-1:0] i_gate_lane,
-    input gate_t             i_gate_value,
+    input logic               i_gate_we,
+    input logic               i_gate_pc,
+    input logic  [LANE_W-1:0] i_gate_lane,
+    input gate_t              i_gate_value,
 
     // Chosen Vref and worst-bit widths
     input logic  i_vref_we,
@@ -64,16 +64,21 @@ module cou_train_store
     tap_t high;
   } bit_entry_t;
 
-  localparam bit_entry_t ENTRY_RESET = '{trained: 1'b0, tap: tap_t'(TAP_DEFAULT), low: '0, high: '0};
+  localparam bit_entry_t ENTRY_RESET = '{
+      trained: 1'b0,
+      tap: tap_t'(TAP_DEFAULT),
+      low: '0,
+      high: '0
+  };
 
   // ===========================================================================
   // Storage
   // ===========================================================================
-  bit_entry_t [NUM_PC-1:0][NUM_DIRS-1:0][DQ_BITS-1:0] entry_r;
-  gate_t      [NUM_PC-1:0][NUM_LANES-1:0]             gate_r;
-  vref_t      [NUM_PC-1:0]                            vref_r;
-  eye_t       [NUM_PC-1:0]                            rd_width_r;
-  eye_t       [NUM_PC-1:0]                            wr_width_r;
+  bit_entry_t [NUM_PC-1:0][ NUM_DIRS-1:0][DQ_BITS-1:0] entry_r;
+  gate_t      [NUM_PC-1:0][NUM_LANES-1:0]              gate_r;
+  vref_t      [NUM_PC-1:0]                             vref_r;
+  eye_t       [NUM_PC-1:0]                             rd_width_r;
+  eye_t       [NUM_PC-1:0]                             wr_width_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -123,12 +128,12 @@ module cou_train_store
   // ===========================================================================
   // Result window
   // ===========================================================================
-  logic                    res_pc;
-  logic [RES_ADDR_W-2:0]   res_entry;
-  dq_t                     res_bit;
-  bit_entry_t              res_rd;
-  bit_entry_t              res_wr;
-  logic [31:0]             res_data;
+  logic                        res_pc;
+  logic       [RES_ADDR_W-2:0] res_entry;
+  dq_t                         res_bit;
+  bit_entry_t                  res_rd;
+  bit_entry_t                  res_wr;
+  logic       [          31:0] res_data;
 
   assign res_pc    = i_res_addr[RES_ADDR_W-1];
   assign res_entry = i_res_addr[RES_ADDR_W-2:0];
@@ -172,8 +177,7 @@ module cou_train_store
   // ===========================================================================
 `ifndef SYNTHESIS
   a_one_tap_writer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_bit_we && i_tap_we));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_bit_we && i_tap_we));
 
   a_lane_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -19,7 +19,7 @@ module cou_train_window
     input logic i_keep,
 
     // Current windows
-    output dq_mask_t              o_found,
+    output dq_mask_t               o_found,
     output tap_t     [DQ_BITS-1:0] o_lo,
     output tap_t     [DQ_BITS-1:0] o_hi,
 
@@ -31,9 +31,9 @@ module cou_train_window
   // ===========================================================================
   // Longest run of passing taps
   // ===========================================================================
-  dq_mask_t                in_run_r;
+  dq_mask_t               in_run_r;
   tap_t     [DQ_BITS-1:0] run_lo_r;
-  dq_mask_t                found_r;
+  dq_mask_t               found_r;
   tap_t     [DQ_BITS-1:0] lo_r;
   tap_t     [DQ_BITS-1:0] hi_r;
 
@@ -89,8 +89,7 @@ module cou_train_window
 `ifndef SYNTHESIS
   for (genvar d = 0; d < DQ_BITS; d++) begin : g_check
     a_window_ordered :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      found_r[d] |-> lo_r[d] <= hi_r[d]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) found_r[d] |-> lo_r[d] <= hi_r[d]);
   end
 `endif
 

@@ -17,14 +17,14 @@ module fv_drift
     input logic [DRIFT_BUDGET_W-1:0] i_budget,
 
     // Back end and access ports, free each cycle
-    input logic [NUM_PC-1:0] i_shadow,
-    input logic [NUM_PC-1:0] i_burst_start,
-    input logic [NUM_PC-1:0] i_burst_end,
-    input logic              i_op_ready,
-    input logic              i_op_done,
-    input dq_mask_t          i_pass,
-    input tap_t              i_look_low,
-    input tap_t              i_look_high
+    input logic     [NUM_PC-1:0] i_shadow,
+    input logic     [NUM_PC-1:0] i_burst_start,
+    input logic     [NUM_PC-1:0] i_burst_end,
+    input logic                  i_op_ready,
+    input logic                  i_op_done,
+    input dq_mask_t              i_pass,
+    input tap_t                  i_look_low,
+    input tap_t                  i_look_high
 );
 
   // ===========================================================================
@@ -79,18 +79,18 @@ module fv_drift
   // ===========================================================================
   // Design under test
   // ===========================================================================
-  logic              op_valid;
-  logic              op_pc;
-  maint_op_t         op;
-  phyctl_t           phyctl;
-  logic              tap_we;
-  logic              tap_pc;
-  logic              tap_dir;
-  dq_t               tap_index;
-  tap_t              tap_value;
-  logic [NUM_PC-1:0] hold;
-  logic              busy;
-  logic              update_inc;
+  logic                   op_valid;
+  logic                   op_pc;
+  maint_op_t              op;
+  phyctl_t                phyctl;
+  logic                   tap_we;
+  logic                   tap_pc;
+  logic                   tap_dir;
+  dq_t                    tap_index;
+  tap_t                   tap_value;
+  logic      [NUM_PC-1:0] hold;
+  logic                   busy;
+  logic                   update_inc;
 
   cou_drift #(
       .NUM_BITS(NUM_BITS)

@@ -24,8 +24,8 @@ module tb_maint;
   // ===========================================================================
   // Clock, reset and DUT
   // ===========================================================================
-  logic clk;
-  logic rst_n;
+  logic   clk;
+  logic   rst_n;
   longint cycle;
 
   initial begin
@@ -33,49 +33,50 @@ module tb_maint;
     forever #CLK_HALF clk = ~clk;
   end
 
-  logic                                     train_start;
-  logic      [DRIFT_PERIOD_W-1:0]           drift_period;
-  logic      [DRIFT_BUDGET_W-1:0]           drift_budget;
-  logic      [NUM_PC-1:0][NUM_BANKS-1:0]    col_pending;
-  logic      [NUM_PC-1:0]                   rd_inflight;
-  logic      [NUM_PC-1:0]                   wr_inflight;
-  logic      [NUM_PC-1:0]                   shadow;
-  logic      [NUM_PC-1:0]                   req_valid;
-  req_t      [NUM_PC-1:0]                   req;
-  logic      [NUM_PC-1:0]                   req_grant;
-  logic      [NUM_PC-1:0]                   grant_en;
-  logic      [NUM_PC-1:0]                   train_active;
-  logic      [NUM_PC-1:0]                   wb_valid;
-  wb_slot_t  [NUM_PC-1:0]                   wb_slot;
-  axi_data_t [NUM_PC-1:0]                   wb_data;
-  axi_strb_t [NUM_PC-1:0]                   wb_strb;
-  logic      [NUM_PC-1:0]                   wb_ready;
-  logic      [NUM_PC-1:0]                   wb_free_valid;
-  wb_slot_t  [NUM_PC-1:0]                   wb_free_slot;
-  logic      [NUM_PC-1:0]                   maint_valid;
-  phy_data_t [NUM_PC-1:0]                   maint_data;
-  row_cmd_t  [NUM_PC-1:0]                   mrs_cmd;
-  logic      [NUM_PC-1:0]                   mrs_grant;
-  logic      [NUM_PC-1:0]                   mrs_en;
-  logic                                     sw_valid;
-  logic                                     sw_pc;
-  phyctl_sel_e                              sw_sel;
-  logic      [PHYCTL_INDEX_W-1:0]           sw_index;
-  logic      [PHYCTL_VALUE_W-1:0]           sw_value;
-  logic                                     phy_valid;
-  logic                                     phy_pc;
-  phyctl_sel_e                              phy_sel;
-  logic      [PHYCTL_INDEX_W-1:0]           phy_index;
-  logic      [PHYCTL_VALUE_W-1:0]           phy_value;
-  logic                                     init_done;
-  logic                                     train_busy;
-  logic                                     train_error;
-  logic      [31:0]                         train_info;
-  logic                                     res_req;
-  logic      [7:0]                          res_addr;
-  logic      [31:0]                         res_data;
-  logic                                     update_inc;
-  logic                                     probe_inc;
+  logic                                            train_start;
+  logic        [DRIFT_PERIOD_W-1:0]                drift_period;
+  logic        [DRIFT_BUDGET_W-1:0]                drift_budget;
+  logic        [        NUM_PC-1:0][NUM_BANKS-1:0] col_pending;
+  logic        [        NUM_PC-1:0]                rd_inflight;
+  logic        [        NUM_PC-1:0]                wr_inflight;
+  logic        [        NUM_PC-1:0]                shadow;
+  logic        [        NUM_PC-1:0]                req_valid;
+  req_t        [        NUM_PC-1:0]                req;
+  logic        [        NUM_PC-1:0]                req_grant;
+  logic        [        NUM_PC-1:0]                grant_en;
+  logic        [        NUM_PC-1:0]                train_active;
+  logic        [        NUM_PC-1:0]                wb_valid;
+  wb_slot_t    [        NUM_PC-1:0]                wb_slot;
+  axi_data_t   [        NUM_PC-1:0]                wb_data;
+  axi_strb_t   [        NUM_PC-1:0]                wb_strb;
+  logic        [        NUM_PC-1:0]                wb_ready;
+  logic        [        NUM_PC-1:0]                wb_free_valid;
+  wb_slot_t    [        NUM_PC-1:0]                wb_free_slot;
+  logic        [        NUM_PC-1:0]                maint_valid;
+  phy_data_t   [        NUM_PC-1:0]                maint_data;
+  row_cmd_t    [        NUM_PC-1:0]                mrs_cmd;
+  logic        [        NUM_PC-1:0]                mrs_grant;
+  logic        [        NUM_PC-1:0]                mrs_en;
+  logic        [        NUM_PC-1:0][NUM_BANKS-1:0] bank_close;
+  logic                                            sw_valid;
+  logic                                            sw_pc;
+  phyctl_sel_e                                     sw_sel;
+  logic        [PHYCTL_INDEX_W-1:0]                sw_index;
+  logic        [PHYCTL_VALUE_W-1:0]                sw_value;
+  logic                                            phy_valid;
+  logic                                            phy_pc;
+  phyctl_sel_e                                     phy_sel;
+  logic        [PHYCTL_INDEX_W-1:0]                phy_index;
+  logic        [PHYCTL_VALUE_W-1:0]                phy_value;
+  logic                                            init_done;
+  logic                                            train_busy;
+  logic                                            train_error;
+  logic        [              31:0]                train_info;
+  logic                                            res_req;
+  logic        [               7:0]                res_addr;
+  logic        [              31:0]                res_data;
+  logic                                            update_inc;
+  logic                                            probe_inc;
 
   assign req_grant = req_valid & grant_en;
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_mrs
@@ -109,6 +110,7 @@ module tb_maint;
       .i_maint_data      (maint_data),
       .o_mrs_cmd         (mrs_cmd),
       .i_mrs_grant       (mrs_grant),
+      .o_bank_close      (bank_close),
       .i_sw_phyctl_valid (sw_valid),
       .i_sw_phyctl_pc    (sw_pc),
       .i_sw_phyctl_sel   (sw_sel),
@@ -133,40 +135,43 @@ module tb_maint;
   // ===========================================================================
   // Eye model state
   // ===========================================================================
-  int  skew     [NUM_PC][LANES];
-  int  rd_centre[NUM_PC][BITS];
-  int  wr_centre[NUM_PC][BITS];
-  int  vref_opt [NUM_PC][BITS];
-  int  rd_dir   [NUM_PC][BITS];
-  int  wr_dir   [NUM_PC][BITS];
-  bit  no_eye   [NUM_PC][BITS];
+  int             skew               [NUM_PC] [LANES];
+  int             rd_centre          [NUM_PC] [ BITS];
+  int             wr_centre          [NUM_PC] [ BITS];
+  int             vref_opt           [NUM_PC] [ BITS];
+  int             rd_dir             [NUM_PC] [ BITS];
+  int             wr_dir             [NUM_PC] [ BITS];
+  bit             no_eye             [NUM_PC] [ BITS];
 
-  int  gate   [NUM_PC][LANES];
-  int  rd_main[NUM_PC][BITS];
-  int  rd_prb [NUM_PC][BITS];
-  int  wr_main[NUM_PC][BITS];
-  int  wr_prb [NUM_PC][BITS];
-  int  vref   [NUM_PC];
-  bit  pmode  [NUM_PC];
-  bit  [12:0] seed[NUM_PC];
+  int             gate               [NUM_PC] [LANES];
+  int             rd_main            [NUM_PC] [ BITS];
+  int             rd_prb             [NUM_PC] [ BITS];
+  int             wr_main            [NUM_PC] [ BITS];
+  int             wr_prb             [NUM_PC] [ BITS];
+  int             vref               [NUM_PC];
+  bit             pmode              [NUM_PC];
+  bit     [ 12:0] seed               [NUM_PC];
 
-  bit  [575:0] mem  [NUM_PC][32];
-  bit  [511:0] wbuf [NUM_PC][64];
+  bit     [575:0] mem                [NUM_PC] [   32];
+  bit     [511:0] wbuf               [NUM_PC] [   64];
 
   // Knobs set by the tests
-  int  load_pct = 0;
-  bit  drift_on = 0;
-  bit  check_track = 0;
-  int  track_limit = 2;
+  int             load_pct = 0;
+  bit             drift_on = 0;
+  bit             check_track = 0;
+  int             track_limit = 2;
 
   // Results
-  int  errors = 0;
-  longint data_errors = 0;
-  longint maint_bursts[NUM_PC];
-  longint updates_seen = 0;
-  longint probes_dut = 0;
-  longint updates_dut = 0;
-  int  worst_lag = 0;
+  int             errors = 0;
+  longint         data_errors = 0;
+  longint         maint_bursts       [NUM_PC];
+  longint         updates_seen = 0;
+  longint         probes_dut = 0;
+  longint         updates_dut = 0;
+  int             worst_lag = 0;
+  longint         client_bursts = 0;
+  longint         blocked_cycles = 0;
+  longint         held_cycles = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -207,12 +212,12 @@ module tb_maint;
     int     slot;
   } launch_t;
 
-  cmd_t    pipe    [NUM_PC][$];
-  ret_t    returns [NUM_PC][$];
-  launch_t launches[NUM_PC][$];
+  cmd_t    pipe        [NUM_PC] [$];
+  ret_t    returns     [NUM_PC] [$];
+  launch_t launches    [NUM_PC] [$];
   longint  client_until[NUM_PC];
   bit      client_write[NUM_PC];
-  longint  last_issue[NUM_PC];
+  longint  last_issue  [NUM_PC];
 
   function automatic bit [575:0] sample_read(int pc, int col, bit probe);
     bit [575:0] b;
@@ -292,7 +297,8 @@ module tb_maint;
           if (req[pc].bank != 4'd11 || req[pc].row_addr != '1 || req[pc].row) begin
             fail("maintenance request outside the maintenance region");
           end
-          if (req[pc].write && req[pc].slot[8:6] != 3'd4) fail("write slot outside the maintenance region");
+          if (req[pc].write && req[pc].slot[8:6] != 3'd4)
+            fail("write slot outside the maintenance region");
           pipe[pc].push_back(c);
           maint_bursts[pc]++;
         end
@@ -328,14 +334,20 @@ module tb_maint;
           pmode[pc] = mrs_cmd[pc].row[0];
           seed[pc]  = mrs_cmd[pc].row[13:1];
           if (mrs_cmd[pc].bank != 4'd15) fail("MRS to another mode register");
+          if (bank_close[pc] != '1) fail("MRS offered without a request to close every bank");
         end
 
         // Client bursts, stopped while admission is held
         if (client_until[pc] <= cycle && !train_active[pc] && $urandom_range(99) < load_pct) begin
           client_until[pc] = cycle + 1 + $urandom_range(20);
           client_write[pc] = $urandom_range(1);
+          client_bursts++;
           for (int d = 0; d < BITS; d++) begin
-            if (client_write[pc] ? !write_ok(pc, d, wr_main[pc][d]) : !read_ok(pc, d, rd_main[pc][d])) begin
+            if (client_write[pc] ? !write_ok(
+                    pc, d, wr_main[pc][d]
+                ) : !read_ok(
+                    pc, d, rd_main[pc][d]
+                )) begin
               data_errors++;
             end
           end
@@ -346,10 +358,12 @@ module tb_maint;
         shadow[pc] <= ((cycle + 1000 * pc) % REFRESH_EVERY) < SHADOW_CYCLES;
 
         // Random handshakes
-        grant_en[pc]    <= $urandom_range(3) != 0;
-        wb_ready[pc]    <= $urandom_range(1);
+        grant_en[pc] <= $urandom_range(3) != 0;
+        wb_ready[pc] <= $urandom_range(1);
         mrs_en[pc]      <= pipe[pc].size() == 0 && returns[pc].size() == 0 && launches[pc].size() == 0
-                           && $urandom_range(1);
+                           && $urandom_range(
+            1
+        );
         rd_inflight[pc] <= (returns[pc].size() != 0) || (client_until[pc] > cycle + 1 && !client_write[pc]);
         wr_inflight[pc] <= (launches[pc].size() != 0) || (client_until[pc] > cycle + 1 && client_write[pc]);
         col_pending[pc] <= (client_until[pc] > cycle + 1) ? 16'h0001 : '0;
@@ -358,6 +372,10 @@ module tb_maint;
       // PHY control takes effect for commands after this cycle
       if (phy_valid) apply_phyctl();
       if (update_inc) updates_dut++;
+      if (check_track && dut.u_drift.state_r == dut.u_drift.ST_UPDATE && dut.u_drift.move_legal
+          && !dut.u_drift.update_now)
+        blocked_cycles++;
+      if (check_track && train_active != '0) held_cycles++;
       if (probe_inc) probes_dut++;
     end
   end
@@ -368,22 +386,25 @@ module tb_maint;
 
   function automatic void apply_phyctl();
     int pc = int'(phy_pc);
-    int i  = int'(phy_index);
-    int v  = int'(phy_value);
+    int i = int'(phy_index);
+    int v = int'(phy_value);
     case (phy_sel)
-      PHYCTL_GATE: if (i < LANES) gate[pc][i] = v; else fail("gate index out of range");
+      PHYCTL_GATE: if (i < LANES) gate[pc][i] = v;
+ else fail("gate index out of range");
       PHYCTL_RD_MAIN, PHYCTL_WR_MAIN, PHYCTL_RD_PROBE, PHYCTL_WR_PROBE: begin
         if (i >= BITS || v >= TAPS) begin
           fail("tap update out of range");
         end else begin
           case (phy_sel)
             PHYCTL_RD_MAIN: begin
-              if (init_done && iabs(v - rd_main[pc][i]) > 1) fail("read main tap moved by more than one");
+              if (init_done && iabs(v - rd_main[pc][i]) > 1)
+                fail("read main tap moved by more than one");
               if (init_done) updates_seen++;
               rd_main[pc][i] = v;
             end
             PHYCTL_WR_MAIN: begin
-              if (init_done && iabs(v - wr_main[pc][i]) > 1) fail("write main tap moved by more than one");
+              if (init_done && iabs(v - wr_main[pc][i]) > 1)
+                fail("write main tap moved by more than one");
               if (init_done) updates_seen++;
               wr_main[pc][i] = v;
             end
@@ -393,7 +414,7 @@ module tb_maint;
         end
       end
       PHYCTL_VREF: vref[pc] = v;
-      default: fail("unknown PHY control select");
+      default:     fail("unknown PHY control select");
     endcase
   endfunction
 
@@ -406,8 +427,10 @@ module tb_maint;
     if (rst_n && drift_on && cycle % DRIFT_CYCLES == 0) begin
       for (int pc = 0; pc < NUM_PC; pc++) begin
         for (int d = 0; d < BITS; d++) begin
-          if (rd_centre[pc][d] + rd_dir[pc][d] < 14 || rd_centre[pc][d] + rd_dir[pc][d] > 50) rd_dir[pc][d] *= -1;
-          if (wr_centre[pc][d] + wr_dir[pc][d] < 14 || wr_centre[pc][d] + wr_dir[pc][d] > 50) wr_dir[pc][d] *= -1;
+          if (rd_centre[pc][d] + rd_dir[pc][d] < 14 || rd_centre[pc][d] + rd_dir[pc][d] > 50)
+            rd_dir[pc][d] *= -1;
+          if (wr_centre[pc][d] + wr_dir[pc][d] < 14 || wr_centre[pc][d] + wr_dir[pc][d] > 50)
+            wr_dir[pc][d] *= -1;
           rd_centre[pc][d] += rd_dir[pc][d];
           wr_centre[pc][d] += wr_dir[pc][d];
         end
@@ -420,7 +443,8 @@ module tb_maint;
           wlag = iabs(wr_main[pc][d] - wr_centre[pc][d]);
           if (wlag > lag) lag = wlag;
           if (lag > worst_lag) worst_lag = lag;
-          if (lag > track_limit) fail($sformatf("pc%0d bit %0d is %0d taps off centre", pc, d, lag));
+          if (lag > track_limit)
+            fail($sformatf("pc%0d bit %0d is %0d taps off centre", pc, d, lag));
         end
       end
     end
@@ -515,28 +539,35 @@ module tb_maint;
       end
       if (vref[pc] != best_v) fail($sformatf("pc%0d Vref %0d, expected %0d", pc, vref[pc], best_v));
       for (int l = 0; l < LANES; l++) begin
-        if (gate[pc][l] != skew[pc][l]) fail($sformatf("pc%0d lane %0d gate %0d, skew %0d", pc, l, gate[pc][l], skew[pc][l]));
+        if (gate[pc][l] != skew[pc][l])
+          fail($sformatf("pc%0d lane %0d gate %0d, skew %0d", pc, l, gate[pc][l], skew[pc][l]));
       end
       for (int d = 0; d < BITS; d++) begin
         if (iabs(rd_main[pc][d] - rd_centre[pc][d]) > 1) begin
-          fail($sformatf("pc%0d bit %0d read tap %0d, centre %0d", pc, d, rd_main[pc][d], rd_centre[pc][d]));
+          fail($sformatf(
+               "pc%0d bit %0d read tap %0d, centre %0d", pc, d, rd_main[pc][d], rd_centre[pc][d]));
         end
         if (iabs(wr_main[pc][d] - wr_centre[pc][d]) > 1) begin
-          fail($sformatf("pc%0d bit %0d write tap %0d, centre %0d", pc, d, wr_main[pc][d], wr_centre[pc][d]));
+          fail($sformatf(
+               "pc%0d bit %0d write tap %0d, centre %0d", pc, d, wr_main[pc][d], wr_centre[pc][d]));
         end
       end
       read_result(128 * pc + 0, data);
       for (int l = 0; l < LANES; l++) begin
-        if (int'(data[3*l+:3]) != skew[pc][l]) fail($sformatf("pc%0d result gate of lane %0d", pc, l));
+        if (int'(data[3*l+:3]) != skew[pc][l])
+          fail($sformatf("pc%0d result gate of lane %0d", pc, l));
       end
       read_result(128 * pc + 1, data);
       if (int'(data[5:0]) != best_v || int'(data[14:8]) != best_w || int'(data[22:16]) != 2 * WRITE_HALF + 1) begin
-        fail($sformatf("pc%0d result summary %h, expected Vref %0d width %0d", pc, data, best_v, best_w));
+        fail($sformatf(
+             "pc%0d result summary %h, expected Vref %0d width %0d", pc, data, best_v, best_w));
       end
       for (int d = 0; d < BITS; d++) begin
         read_result(128 * pc + 8 + d, data);
         if (int'(data[5:0]) != rd_main[pc][d] || int'(data[13:8]) != wr_main[pc][d]
-            || int'(data[22:16]) != width_at(pc, d, best_v) || int'(data[30:24]) != 2 * WRITE_HALF + 1) begin
+            || int'(data[22:16]) != width_at(
+                pc, d, best_v
+            ) || int'(data[30:24]) != 2 * WRITE_HALF + 1) begin
           fail($sformatf("pc%0d result of bit %0d is %h", pc, d, data));
         end
       end
@@ -552,7 +583,8 @@ module tb_maint;
     start_training();
     wait_training(took);
     $display("training took %0d cycles", took);
-    if (took > TRAIN_BOUND) fail($sformatf("training took %0d cycles, bound %0d", took, TRAIN_BOUND));
+    if (took > TRAIN_BOUND)
+      fail($sformatf("training took %0d cycles, bound %0d", took, TRAIN_BOUND));
     if (!init_done || train_error) fail("training did not succeed");
     if (train_info != 32'h0004_0000) fail($sformatf("TRAIN_INFO %h after success", train_info));
     check_trained();
@@ -565,7 +597,8 @@ module tb_maint;
     start_training();
     wait_training(took);
     if (init_done || !train_error) fail("training with a dead bit did not report an error");
-    if (train_info != (32'h0005_0000 | (37 << 4) | (1 << 3) | 2)) fail($sformatf("TRAIN_INFO %h", train_info));
+    if (train_info != (32'h0005_0000 | (37 << 4) | (1 << 3) | 2))
+      fail($sformatf("TRAIN_INFO %h", train_info));
     if (pmode[1]) fail("read-pattern mode left on after a failure");
   endtask
 
@@ -579,28 +612,35 @@ module tb_maint;
     wait_training(took);
     if (!init_done) fail("training failed");
     for (int pc = 0; pc < NUM_PC; pc++) maint_bursts[pc] = 0;
-    probes_dut   = 0;
-    updates_dut  = 0;
-    updates_seen = 0;
-    data_errors  = 0;
-    check_track  = 1;
-    drift_on     = 1;
-    t0 = cycle;
-    cycles = 24 * DRIFT_CYCLES;
+    probes_dut    = 0;
+    updates_dut   = 0;
+    updates_seen  = 0;
+    data_errors   = 0;
+    client_bursts = 0;
+    check_track   = 1;
+    drift_on      = 1;
+    t0            = cycle;
+    cycles        = 24 * DRIFT_CYCLES;
     repeat (cycles) @(posedge clk);
     drift_on    = 0;
     check_track = 0;
-    $display("drift: %0d cycles, worst offset %0d taps, %0d updates, bursts %0d/%0d, data errors %0d",
-             cycles, worst_lag, updates_seen, maint_bursts[0], maint_bursts[1], data_errors);
+    $display(
+        "drift: %0d cycles, worst offset %0d taps, %0d updates, bursts %0d/%0d, data errors %0d",
+        cycles, worst_lag, updates_seen, maint_bursts[0], maint_bursts[1], data_errors);
     for (int pc = 0; pc < NUM_PC; pc++) begin
       real pct = 100.0 * real'(maint_bursts[pc]) / real'(cycles);
       $display("pc%0d maintenance data cycles %0.3f%%", pc, pct);
       if (pct > 1.0) fail("maintenance bandwidth above 1%");
     end
     if (data_errors != 0) fail("client bursts sampled outside the eye");
-    if (updates_dut != updates_seen) fail($sformatf("DRIFT_UPDATES counted %0d, seen %0d", updates_dut, updates_seen));
+    if (updates_dut != updates_seen)
+      fail($sformatf("DRIFT_UPDATES counted %0d, seen %0d", updates_dut, updates_seen));
     if (probes_dut != maint_bursts[0] + maint_bursts[1]) fail("DRIFT_PROBES count differs");
     if (updates_seen < 40) fail("too few drift updates for the drift applied");
+    $display("client bursts %0d, updates blocked by a burst %0d cycles, admission held %0d cycles",
+             client_bursts, blocked_cycles, held_cycles);
+    if (load > 50 && blocked_cycles == 0) fail("no update met a burst in flight");
+    if (client_bursts == 0) fail("no client traffic");
   endtask
 
   task automatic test_reset();
@@ -610,7 +650,8 @@ module tb_maint;
     repeat (20000 + $urandom_range(60000)) @(posedge clk);
     if (!train_busy) fail("training not running at the reset");
     core_reset(3);
-    if (train_busy || init_done || train_error || train_info != 0) fail("status not cleared by a core reset");
+    if (train_busy || init_done || train_error || train_info != 0)
+      fail("status not cleared by a core reset");
     for (int pc = 0; pc < NUM_PC; pc++) begin
       pmode[pc] = 0;
       for (int c = 0; c < 32; c++) mem[pc][c] = '0;
@@ -695,14 +736,14 @@ module tb_maint;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
     case (name)
-      "train":       test_train();
-      "train_fail":  test_train_fail();
-      "drift":       test_drift(30);
-      "drift_busy":  test_drift(95);
-      "reset":       test_reset();
-      "phyctl":      test_phyctl();
-      "budget":      test_budget();
-      default:       fail({"unknown test ", name});
+      "train":      test_train();
+      "train_fail": test_train_fail();
+      "drift":      test_drift(30);
+      "drift_busy": test_drift(95);
+      "reset":      test_reset();
+      "phyctl":     test_phyctl();
+      "budget":     test_budget();
+      default:      fail({"unknown test ", name});
     endcase
     repeat (100) @(posedge clk);
     if (errors == 0) $display("TEST PASSED");

@@ -66,8 +66,8 @@ package tb_maint_eye_pkg;
     /*verilator no_inline_task*/
     bit [575:0] b;
     for (int w = 0; w < WORDS; w++) begin
-      b[72*w+:64]    = data[64*w+:64];
-      b[72*w+64+:8]  = check_byte(data[64*w+:64]);
+      b[72*w+:64]   = data[64*w+:64];
+      b[72*w+64+:8] = check_byte(data[64*w+:64]);
     end
     return b;
   endfunction
