@@ -310,6 +310,80 @@ to place tap updates between bursts. The signals are listed below.
    o_rd_inflight  cou_rdpath From the RD command cycle to the burst's release
    ============== ========== ==================================================
 
+Training and drift tracking
+===========================
+
+Maintenance requester
+---------------------
+
+cou_maint holds the training engine, the drift tracker, their result store
+and one cou_maint_port per pseudo-channel. An engine hands a port one
+operation at a time: one or two reads of a maintenance column, a write of
+the pattern P, or a write followed by a read of the same column. The port
+writes P into the next free slot of the maintenance region of the write
+buffer, waits two cycles for the RAM write, and then offers the write and
+its read to the arbiter as requester 4, holding each request until it is
+granted. Returned bursts arrive raw from cou_rdpath in issue order. Each is
+registered and compared with the expected burst (the read-pattern burst or P
+with its check bytes, both package constants), and the per-bit pass and
+inverted vectors are ANDed over the reads of the operation. Because an
+engine never has reads of two operations in flight, the port only counts
+returns and needs no tags.
+
+The PHY control port is muxed in cou_maint: training while it runs, the
+drift tracker while it is enabled, and the PHY_CTL register otherwise. A
+register write that arrives while an engine owns the port is dropped and
+flagged in TRAIN_INFO. The output is combinational from the engines, so a
+main-tap update can be gated by the in-flight signals of the same cycle.
+Training also asks the column scheduler to close every bank of its
+pseudo-channel while its MRS waits, through the bank-need input, because an
+open page of the maintenance row would keep the MRS from issuing.
+
+Training engine
+---------------
+
+cou_train is one sequencer for the channel. It holds client admission on
+both pseudo-channels (i_train_active of each arbiter), waits until both
+back ends and both ports have been idle for 16 cycles, and then trains PC0
+and PC1 in turn. Every sweep point writes the probe taps of all 72 bits, one
+PHY control update per cycle, and then issues its operation. The window of
+each bit is tracked by cou_train_window as the sweep goes: the current run
+of passing taps and the longest run so far, with a second copy that keeps
+the windows of the best Vref. Centres, edge distances and eye widths are
+computed for one bit per cycle while the main taps are written, and the
+worst-bit width of a Vref code is found by the same one-bit-per-cycle scan.
+
+The sweeps dominate the training time. A point costs 72 control updates and
+one maintenance round trip, and each pseudo-channel has ten sweeps of 64
+points (read deskew, write deskew and eight Vref codes), so training takes
+about 1,300 points of roughly 110 cycles. The unit testbench measures
+144,700 cycles with a round trip of about 30 cycles (make test-unit
+UNITS=maint), within the specification's 160,000.
+
+The results sit in cou_train_store in flops: per pseudo-channel the nine
+gate offsets, the chosen Vref and worst widths, and for each bit and
+direction the main tap and its distances to the two window edges. The
+register file reads the window one cycle after its request. The drift
+tracker reads the same entries and writes back moved main taps.
+
+Drift tracker
+-------------
+
+cou_drift keeps one phase counter. PC0 is due when it wraps and PC1 half a
+period later, and each due reloads that pseudo-channel's burst credit from
+DRIFT_BUDGET. A round runs the four edges in turn, each with 72 probe-tap
+updates followed by one operation, and keeps the 72 pass bits of each edge.
+From them it forms the up and down vectors of reads and writes, and walks
+the 144 entries one per cycle. An entry with a legal move is presented only
+in a cycle in which neither o_rd_inflight nor o_wr_inflight of its
+pseudo-channel is set. After 64 cycles of waiting the tracker raises
+i_train_active of that pseudo-channel, which stops client admission there,
+so a client stream cannot hold the updates off for long.
+
+A round issues six bursts. At the reset values both pseudo-channels are
+probed every 2665 cycles, and the maintenance share of the data bus is
+0.23% per pseudo-channel in the unit testbench.
+
 Bounds
 ======
 

@@ -797,7 +797,9 @@ The engines change neither a tap nor the Vref nor a gate offset that a burst
 in flight on that pseudo-channel uses, so the last rule never decides an
 outcome. A main tap is updated only in a cycle in which no read burst (from
 its RD to its capture) and no write burst (from its WR to its data launch)
-is in flight on that pseudo-channel. Probe taps, gate offsets and the Vref
+is in flight on that pseudo-channel. A burst whose command is granted in the
+cycle of an update reaches the PHY a cycle later and is sampled with the new
+tap. Probe taps, gate offsets and the Vref
 code are changed by training only while none of its own bursts is in flight.
 
 Training
@@ -864,10 +866,11 @@ are replaced by those of step 4.
 When every lane and bit of both pseudo-channels has a window, training sets
 STATUS.init_done, clears train_busy, and client admission resumes. When a
 lane in step 1, a bit in step 2 or 3, or a bit at every Vref code of step 4
-has no passing tap, training stops at the end of that step. It leaves the PHY
-as it is, sets STATUS.train_error and IRQ_STATUS.train_error, records the
-location in TRAIN_INFO, leaves init_done clear and clears train_busy, and
-client admission resumes. The location is the lowest lane or bit that failed
+has no passing tap, training stops at the end of that step. It disables
+read-pattern mode by MRS and leaves the PHY settings as they are. It then
+sets STATUS.train_error and IRQ_STATUS.train_error, records the location in
+TRAIN_INFO, leaves init_done clear and clears train_busy, and client
+admission resumes. The location is the lowest lane or bit that failed
 in that step (for step 4, at the last Vref code). A new train_start clears
 init_done, train_error and TRAIN_INFO and trains again.
 
@@ -965,9 +968,10 @@ update counts once in DRIFT_UPDATES, and every probe read, probe write and
 read-back counts once in DRIFT_PROBES.
 
 A round uses six data cycles of its pseudo-channel. DRIFT_BUDGET limits the
-maintenance bursts of one pseudo-channel per DRIFT_PERIOD. A burst requested
-while that pseudo-channel's refresh engine signals a refresh shadow is not
-charged. A round that has used its budget waits for the next period of its
+maintenance bursts of one pseudo-channel per DRIFT_PERIOD. The bursts of an
+access (one for a probe read, two for a probe write and its read-back) are
+charged when the access is requested, and not at all when that
+pseudo-channel's refresh engine signals a refresh shadow at that time. A round that has used its budget waits for the next period of its
 pseudo-channel to go on. At the reset values (16 bursts per 2665 cycles)
 a round is never split. The maintenance bandwidth is then at most 0.23% of
 the data cycles of each pseudo-channel, plus the read-to-write turnarounds

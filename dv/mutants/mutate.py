@@ -34,6 +34,9 @@ UNIT_OF = [
     ("cou_wbuf", "datapath"),
     ("cou_rdpath", "datapath"),
     ("cou_secded", "datapath"),
+    ("cou_train", "maint"),
+    ("cou_drift", "maint"),
+    ("cou_maint", "maint"),
 ]
 name = path.split("/")[-1]
 unit = next(u for prefix, u in UNIT_OF if name.startswith(prefix))
