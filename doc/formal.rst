@@ -175,8 +175,8 @@ Result
 ------
 
 Both proofs pass by k-induction at depth 16 with the row-path, refresh and
-MRS offers and the owner rule (``make formal``, about 27 minutes each on a
-loaded machine). ``cou_timing`` holds every
+MRS offers and the owner rule, in about 27 minutes each on a
+loaded machine. ``cou_timing`` holds every
 ACT, REFPB and MRS to a bank until tRP after the bank's latest RD or WR
 precharge condition, which covers the implied precharge of RDA and WRA. An
 earlier version timed the implied precharge of an RDA from the RDA alone,
