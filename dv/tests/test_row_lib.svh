@@ -254,15 +254,14 @@ endfunction
 task automatic row_wait_refpb(cou_env env, bit pc, longint limit, output longint cycle,
                               output int bank);
   longint start = env.cycle;
-  virtual cou_phy_bus_if vif = env.phy[pc].vif;
   cycle = -1;
   bank  = -1;
   while (env.cycle - start < limit) begin
-    @(negedge vif.clk);
+    @(negedge env.sys.clk);
     for (int p = 0; p < 2; p++) begin
-      if (vif.cmd_valid[p] === 1'b1 && vif.cmd_kind[p] == CMD_REFPB) begin
+      if (env.phy[pc].vif.cmd_valid[p] === 1'b1 && env.phy[pc].vif.cmd_kind[p] == CMD_REFPB) begin
         cycle = env.cycle;
-        bank  = vif.cmd_bank[p];
+        bank  = env.phy[pc].vif.cmd_bank[p];
         return;
       end
     end
