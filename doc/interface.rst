@@ -263,9 +263,48 @@ A row write whose data has any partially strobed 64-bit word (some but not
 all of its eight strobes set) is demoted to 64 column writes once all its
 data has arrived. Fully unstrobed words are not written in either case.
 
-In this release the row command generator is not present, and a row request
-is executed as its 64 column requests. Data and responses are those of a row
-request.
+A row request is executed as one fixed command sequence on its VBA, in the
+pseudo-channel of its address. Beat i (0 to 63) of the request is the 64-byte
+block at offset 64 i of the 4 KB block, in bank A when i is even and bank B
+when i is odd, at column i / 2 (rounded down). The sequence at the PHY is the
+following:
+
+* ACT to bank A with the row of the request (ACT A).
+* ACT to bank B with the same row (ACT B), at least tRRDS after ACT A.
+* 64 column commands (RD for a row read, WR for a row write) in beat order,
+  A0, B0, A1, B1, up to A31 and B31. A31 and B31 are RDA or WRA, and no other
+  column command of the sequence carries auto-precharge.
+
+The first column command is issued at a time ts (section `Command timing`_)
+no earlier than both ACT A + tRCDRD and ACT B + tRCDRD - tCCDS, measured from
+the times at which the two activates were actually issued (tRCDWR for a row
+write). Once the first column command has been issued, no other column
+command is issued on the pseudo-channel until the last one of the sequence,
+and the sequence's column commands go out one per cycle while the intervals
+allow. Row-class commands of other requests, including the ACTs of the next
+row sequence, can be issued between them.
+
+Row requests to one VBA are executed in admission order, and ACT A of a
+sequence is issued at least tR2RS after ACT A of the previous sequence on the
+same VBA when that one was a row read, or tW2WS when it was a row write. Row
+requests to different VBAs may be executed in any order. Of the row requests
+waiting on a pseudo-channel, the next sequence is taken from the requester of
+the highest weight (QOS_WEIGHT), and the oldest among equal weights, except
+that a request that seven younger row requests have passed while it could
+have started is taken first. At most two row requests per VBA are pending at
+a time, counted from admission to the last column command.
+
+The data read or written and the responses are the same as for 64 column
+requests to the blocks of the row request.
+
+A row request and a column request that meet on a VBA are ordered by
+admission (section `Ordering`_): a column request admitted after a row
+request to the same VBA issues its commands after the last column command of
+the sequence, and a row request admitted after column requests to either bank
+of its VBA issues ACT A after their last column command. Between sequences
+the command arbiter chooses between the row path and the column path.
+A refresh that closes a VBA never interrupts a sequence whose ACT A has been
+issued. Such a sequence runs to its end first.
 
 Outstanding bursts and flow control
 -----------------------------------
@@ -582,9 +621,12 @@ two REFPB to the two banks of one VBA, bank A first and bank B at least
 tRREFD later, so that their tRFCpb overlap. Batches go to the VBAs in the
 fixed order 0, 1, ..., 7, 0, and a VBA never has more than one batch in
 progress. One batch becomes owed every 2 x tREFIpb tCK (T_REFIPB controller
-cycles), counted from the end of the sweep that follows reset. The engine
-keeps a count of owed batches, and the oldest owed batch is always the next
-VBA in order.
+cycles). The interval timer runs while refresh is enabled after the sweep
+that follows reset. Its first tick is T_REFIPB cycles after the cycle of the
+last REFPB of the sweep, or T_REFIPB - 1 cycles after the first cycle in
+which the engine sees refresh_en set again, and the batch is owed from the
+cycle after the tick. The engine keeps a count of owed batches, and the
+oldest owed batch is always the next VBA in order.
 
 An owed batch starts (its REFPB to bank A is offered) once its VBA is idle:
 no row request is queued or running on the VBA, no column request is queued
@@ -635,8 +677,9 @@ controller cycles apart, which is within the device deadline of
 below the number of batches already owed forces the owed batches one after
 another, and the count is again at most cap + 1 once they have been issued.
 
-A VBA is refreshing from the issue of its first REFPB until tRFCpb after its
-second, and neither path issues a command to its banks in that time. The
+A VBA is refreshing from the cycle after the issue of its first REFPB until
+the last cycle before the one whose phase 0 is at least tRFCpb after its
+second REFPB, and neither path issues a command to its banks in that time. The
 drift tracker treats any refreshing VBA as a refresh shadow. A row request
 to a VBA with a batch owed but not started is admitted and runs first, and
 the batch follows it. A WR_row to a VBA whose batch is forced waits at
@@ -645,8 +688,8 @@ the data written is the WR_row data.
 
 While CTRL.refresh_en is 0, no batch becomes owed, the owed count is
 cleared, and no batch starts. A batch whose first REFPB has been issued
-completes. When refresh_en is set again, the first batch is owed T_REFIPB
-cycles later, for the VBA next in order. Software that clears refresh_en is
+completes. When refresh_en is set again, the next batch is for the VBA next
+in order. Software that clears refresh_en is
 responsible for the device deadline.
 
 After a core reset the refresh schedule is lost, because the DRAM was not
@@ -1151,8 +1194,8 @@ the clear.
 STATUS.init_done, train_busy and train_error, CTRL.train_start, TRAIN_INFO
 and TRAIN_RESULT belong to the training engine, and DRIFT_PERIOD,
 DRIFT_BUDGET, DRIFT_UPDATES and DRIFT_PROBES to the drift tracker. A read of
-TRAIN_RESULT[k] returns the training engine's result word k. It takes one
-more core cycle than other registers, which the APB bridge hides.
+TRAIN_RESULT[k] returns the training engine's result word k, and writes to
+the window are ignored.
 
 The C header sw/cou_hbmc_regs.h gives the offsets, field positions and reset
 values of this map.

@@ -12,7 +12,10 @@ rtl/cou_axi_port_rd.sv
 rtl/cou_axi_port_wr.sv
 rtl/cou_axi_port.sv
 rtl/cou_qos_credit.sv
+rtl/cou_qos_excl.sv
 rtl/cou_qos_arb.sv
+rtl/cou_qos_deficit.sv
+rtl/cou_qos.sv
 rtl/cou_col_sched_age.sv
 rtl/cou_col_sched_oldest.sv
 rtl/cou_col_sched_slots.sv
@@ -44,6 +47,9 @@ rtl/cou_train.sv
 rtl/cou_drift.sv
 rtl/cou_maint.sv
 rtl/cou_apb_cdc.sv
+rtl/cou_regs_pkg.sv
+rtl/cou_regs_cfg.sv
+rtl/cou_regs_status.sv
 rtl/cou_regs_port_stats.sv
 rtl/cou_regs.sv
 rtl/cou_hbmc.sv

@@ -296,42 +296,50 @@ module cou_hbmc
   );
 
   cou_regs u_regs (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_reg_req       (reg_req),
-      .i_reg_write     (reg_write),
-      .i_reg_addr      (reg_addr),
-      .i_reg_wdata     (reg_wdata),
-      .o_reg_ack       (reg_ack),
-      .o_reg_rdata     (reg_rdata),
-      .o_timing        (timing),
-      .o_qos_cfg       (qos_cfg),
-      .o_partition     (partition),
-      .o_sched_cfg     (sched_cfg),
-      .o_ecc_en        (ecc_en),
-      .o_refresh_en    (refresh_en),
-      .o_ref_cap       (ref_cap),
-      .o_train_start   (train_start),
-      .o_drift_period  (drift_period),
-      .o_drift_budget  (drift_budget),
-      .o_phyctl_valid  (sw_phyctl_valid),
-      .o_phyctl_pc     (sw_phyctl_pc),
-      .o_phyctl_sel    (sw_phyctl_sel),
-      .o_phyctl_index  (sw_phyctl_index),
-      .o_phyctl_value  (sw_phyctl_value),
-      .i_ready         (ready),
-      .i_init_done     (init_done),
-      .i_train_busy    (train_busy),
-      .i_train_error   (train_error),
-      .i_ecc_event     (ecc_event),
-      .i_ecc_corr_inc  (ecc_corr_inc),
-      .i_ecc_uncorr_inc(ecc_uncorr_inc),
-      .i_gate_error    (gate_error),
-      .i_stat_rd_beat  (stat_rd_beat),
-      .i_stat_wr_beat  (stat_wr_beat),
-      .i_stat_rd_first (stat_rd_first),
-      .i_stat_rd_lat   (stat_rd_lat),
-      .o_irq           (o_irq)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_reg_req         (reg_req),
+      .i_reg_write       (reg_write),
+      .i_reg_addr        (reg_addr),
+      .i_reg_wdata       (reg_wdata),
+      .o_reg_ack         (reg_ack),
+      .o_reg_rdata       (reg_rdata),
+      .o_timing          (timing),
+      .o_qos_cfg         (qos_cfg),
+      .o_partition       (partition),
+      .o_sched_cfg       (sched_cfg),
+      .o_ecc_en          (ecc_en),
+      .o_refresh_en      (refresh_en),
+      .o_ref_cap         (ref_cap),
+      .o_train_start     (train_start),
+      .o_drift_period    (drift_period),
+      .o_drift_budget    (drift_budget),
+      .o_phyctl_valid    (sw_phyctl_valid),
+      .o_phyctl_pc       (sw_phyctl_pc),
+      .o_phyctl_sel      (sw_phyctl_sel),
+      .o_phyctl_index    (sw_phyctl_index),
+      .o_phyctl_value    (sw_phyctl_value),
+      .i_ready           (ready),
+      .i_init_done       (init_done),
+      .i_train_busy      (train_busy),
+      .i_train_error     (train_error),
+      .i_train_info      (train_info),
+      .i_ref_postpone_inc(ref_postpone_inc),
+      .i_ref_forced_inc  (ref_forced_inc),
+      .i_drift_update_inc(drift_update_inc),
+      .i_drift_probe_inc (drift_probe_inc),
+      .o_res_req         (res_req),
+      .o_res_addr        (res_addr),
+      .i_res_data        (res_data),
+      .i_ecc_event       (ecc_event),
+      .i_ecc_corr_inc    (ecc_corr_inc),
+      .i_ecc_uncorr_inc  (ecc_uncorr_inc),
+      .i_gate_error      (gate_error),
+      .i_stat_rd_beat    (stat_rd_beat),
+      .i_stat_wr_beat    (stat_wr_beat),
+      .i_stat_rd_first   (stat_rd_first),
+      .i_stat_rd_lat     (stat_rd_lat),
+      .o_irq             (o_irq)
   );
 
   assign ready = &pc_ready;
@@ -429,6 +437,31 @@ module cou_hbmc
   end
 
   // ===========================================================================
+  // Admission
+  // ===========================================================================
+  cou_qos u_qos (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (qos_cfg),
+      .i_admit_en        (ready),
+      .i_train_active    (|train_active),
+      .i_req_valid       (arb_req_valid),
+      .i_req             (arb_req),
+      .o_req_grant       (arb_req_grant),
+      .o_adm_valid       (adm_valid),
+      .o_adm             (adm),
+      .i_rd_retire_valid (rd_retire_valid),
+      .i_rd_retire_src   (rd_retire_src),
+      .i_wr_retire_valid (wr_retire_valid),
+      .i_wr_retire_src   (wr_retire_src),
+      .i_row_retire_valid(row_retire_valid),
+      .i_row_retire_write(row_retire_write),
+      .i_col_pending     (col_pending),
+      .i_row_pending     (row_pending),
+      .i_vba_block       (vba_block)
+  );
+
+  // ===========================================================================
   // Maintenance requester, training and drift tracking
   // ===========================================================================
   logic      [NUM_PC-1:0] maint_req_valid;
@@ -450,11 +483,6 @@ module cou_hbmc
     assign wb_wr_strb[pc][MAINT_REQ]    = maint_wb_strb[pc];
     assign maint_wb_ready[pc]           = wb_wr_ready[pc][MAINT_REQ];
   end
-
-  // The result window and the drift counters reach APB once the register
-  // file has their ports.
-  assign res_req  = 1'b0;
-  assign res_addr = '0;
 
   cou_maint u_maint (
       .i_clk             (i_clk),
@@ -511,28 +539,6 @@ module cou_hbmc
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_pc
     // Close requests of the row path, refresh and training to the column scheduler
     assign bank_need[pc] = rg_bank_need[pc] | ref_bank_need[pc] | maint_bank_close[pc];
-
-    // Admission
-    cou_qos_arb u_qos_arb (
-        .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
-        .i_cfg             (qos_cfg),
-        .i_admit_en        (ready),
-        .i_train_active    (train_active[pc]),
-        .i_req_valid       (arb_req_valid[pc]),
-        .i_req             (arb_req[pc]),
-        .o_req_grant       (arb_req_grant[pc]),
-        .o_adm_valid       (adm_valid[pc]),
-        .o_adm             (adm[pc]),
-        .i_rd_retire_valid (rd_retire_valid[pc]),
-        .i_rd_retire_src   (rd_retire_src[pc]),
-        .i_wr_retire_valid (wr_retire_valid[pc]),
-        .i_wr_retire_src   (wr_retire_src[pc]),
-        .i_row_retire_valid(row_retire_valid[pc]),
-        .i_row_retire_write(row_retire_write[pc]),
-        .i_col_pending     (col_pending[pc]),
-        .i_row_pending     (row_pending[pc])
-    );
 
     // Column scheduler
     cou_col_sched u_col_sched (

@@ -56,6 +56,9 @@ module cou_row_gen
   localparam int WAIT_W = SHORT_T_W + 2;
   localparam int PASS_LIMIT = 7;
 
+  // Bank B of a VBA is bank A in the next bank group
+  localparam int GROUP_STRIDE = NUM_BANKS / NUM_GROUPS;
+
   // Cycles by which the choice of the next sequence precedes the end of the
   // running one, beyond the activate-to-column time: choice, offer and a few
   // cycles of an activate held behind other row-class commands.
@@ -89,7 +92,7 @@ module cou_row_gen
   endfunction
 
   function automatic bank_t seq_bank_b(vba_t vba);
-    return vba_bank_a(vba) | bank_t'(NUM_BANKS / 4);
+    return vba_bank_a(vba) | bank_t'(GROUP_STRIDE);
   endfunction
 
   function automatic wait_t drain(wait_t value);
@@ -169,6 +172,9 @@ module cou_row_gen
   logic                                         next_act_a_nxt;
   logic                                         next_act_b_nxt;
   wait_t                                        next_wait_nxt;
+  wait_t                                        next_drained;
+  logic       [ NUM_PHASES-1:0]                 load_a_larger;
+  logic       [ NUM_PHASES-1:0]                 load_b_larger;
   logic                                         next_drop;
 
   // Running sequence: its columns are on offer
@@ -341,6 +347,17 @@ module cou_row_gen
   // ===========================================================================
   // Next sequence
   // ===========================================================================
+  // Both phases' loads are compared with the running wait ahead of the
+  // grant, so the grant and its phase only select.
+  assign next_drained = drain(next_wait_r);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      load_a_larger[p] = (load_r[next_seq_r.write][p].act_a > next_drained);
+      load_b_larger[p] = (load_r[next_seq_r.write][p].act_b > next_drained);
+    end
+  end
+
   // A chosen sequence returns to the queue if refresh blocks its VBA before
   // ACT A is granted. After ACT A it runs to its end.
   assign next_drop = next_valid_r && !next_act_a_r && !act_a_granted
@@ -353,12 +370,12 @@ module cou_row_gen
     next_seq_nxt   = next_seq_r;
     next_act_a_nxt = next_act_a_r || act_a_granted;
     next_act_b_nxt = next_act_b_r || act_b_granted;
-    next_wait_nxt  = drain(next_wait_r);
+    next_wait_nxt  = next_drained;
 
-    if (act_a_granted && (act_load.act_a > next_wait_nxt)) begin
+    if (act_a_granted && load_a_larger[act_phase]) begin
       next_wait_nxt = act_load.act_a;
     end
-    if (act_b_granted && (act_load.act_b > next_wait_nxt)) begin
+    if (act_b_granted && load_b_larger[act_phase]) begin
       next_wait_nxt = act_load.act_b;
     end
 
@@ -667,7 +684,7 @@ module cou_row_gen
   a_shape_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (col_granted && (shape_count_r != 0)) |->
-      (o_col_cmd.bank == (shape_count_r[0] ? (shape_bank_a_r | bank_t'(NUM_BANKS / 4))
+      (o_col_cmd.bank == (shape_count_r[0] ? (shape_bank_a_r | bank_t'(GROUP_STRIDE))
                                            : shape_bank_a_r)));
   a_shape_column :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -34,6 +34,7 @@ UNIT_OF = [
     ("cou_wbuf", "datapath"),
     ("cou_rdpath", "datapath"),
     ("cou_secded", "datapath"),
+    ("cou_refresh", "refresh"),
     ("cou_train", "maint"),
     ("cou_drift", "maint"),
     ("cou_maint", "maint"),
