@@ -260,14 +260,10 @@ module cou_hbmc
   logic                                                              train_error;
   logic                                                              res_req;
   logic        [               7:0]                                  res_addr;
-  // The register file has no TRAIN_INFO, result window or drift counter
-  // ports yet, so these outputs are not read in this build.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic        [              31:0]                                  train_info;
   logic        [              31:0]                                  res_data;
   logic                                                              drift_update_inc;
   logic                                                              drift_probe_inc;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic        [        NUM_PC-1:0]                                  train_active;
   logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 maint_bank_close;
 
