@@ -866,6 +866,8 @@ range in increasing order.
    1      Read gate                  MRS enable. For each gate offset g = 0 to
                                      7: write g to all nine lanes, then two
                                      reads (columns 1, 2) with main taps.
+                                     Then the nine chosen offsets are
+                                     written.
    2      Read deskew                For each tap t = 0 to 63: write t to the
                                      72 read probe taps, then two probe reads
                                      (columns 1, 2). Then the 72 read main
@@ -979,7 +981,8 @@ Drift tracking
 
 The drift tracker runs while init_done is set, DRIFT_PERIOD is not 0 and
 training does not run. Each pseudo-channel gets one round every DRIFT_PERIOD
-cycles, and the rounds of PC1 are half a period after those of PC0, so at
+cycles, and the rounds of PC1 are half a period after those of PC0. The
+first round of PC0 is due in the cycle in which the tracker is enabled. At
 the reset value of 2665 cycles (5 us) every read and write eye is probed at
 both edges every 5 us. A round covers all nine lanes of its pseudo-channel.
 
@@ -1002,8 +1005,8 @@ moves it down by one. A bit that passes or fails at both edges keeps it. Read
 and write taps move separately, never below 0 or above 63. el and eh do not
 change, so the probe taps follow the main tap.
 
-The main-tap updates of a round are made after its last access, one per
-cycle in increasing order of read bits and then write bits, only in cycles
+The main-tap updates of a round are made after its last access, at most one
+per cycle, in increasing order of read bits and then write bits, only in cycles
 in which no burst is in flight on that pseudo-channel. When updates have
 waited 64 cycles, the tracker stops client admission on that pseudo-channel
 until its updates are done, so updates are not starved by a stream. Each
