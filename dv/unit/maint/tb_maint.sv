@@ -372,6 +372,9 @@ module tb_maint;
       // PHY control takes effect for commands after this cycle
       if (phy_valid) apply_phyctl();
       if (update_inc) updates_dut++;
+      if (train_busy && (train_error || train_info[16] || init_done)) begin
+        fail("training status not cleared while training runs");
+      end
       if (check_track && dut.u_drift.state_r == dut.u_drift.ST_UPDATE && dut.u_drift.move_legal
           && !dut.u_drift.update_now)
         blocked_cycles++;
@@ -600,6 +603,15 @@ module tb_maint;
     if (train_info != (32'h0005_0000 | (37 << 4) | (1 << 3) | 2))
       fail($sformatf("TRAIN_INFO %h", train_info));
     if (pmode[1]) fail("read-pattern mode left on after a failure");
+
+    // A new start clears the error and trains again
+    no_eye[1][37] = 0;
+    start_training();
+    wait_training(took);
+    if (!init_done || train_error) fail("training after a failure did not succeed");
+    if (train_info != 32'h0004_0000)
+      fail($sformatf("TRAIN_INFO %h after the retraining", train_info));
+    check_trained();
   endtask
 
   task automatic test_drift(int load);
