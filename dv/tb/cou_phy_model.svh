@@ -18,27 +18,49 @@
 
     // True device and board behavior
     int                    gate_skew[NUM_LANES];
-    int                    rd_center[DQ_BITS];
-    int                    wr_center[DQ_BITS];
+    real                   rd_center[DQ_BITS];
+    real                   wr_center[DQ_BITS];
     int                    vref_opt[DQ_BITS];
-    int                    eye_half_width = 8;
-    int                    vref_taps_per_code = 4;
-    int                    write_half_width = 8;
+    real                   eye_half_width = 8;
+    real                   vref_taps_per_code = 4;
+    real                   write_half_width = 8;
     bit                    ctl_range_check = 1;
 
+    // Board randomization knobs, in taps and Vref codes
+    int                    gate_skew_max = 7;
+    int                    rd_lane_spread = 6;
+    int                    rd_bit_spread = 3;
+    int                    wr_lane_spread = 6;
+    int                    wr_bit_spread = 3;
+    int                    vref_base_spread = 8;
+    int                    vref_bit_spread = 4;
+
+    // Drift in taps per microsecond. Each bit moves its read and its write
+    // center in its own direction and turns back at the drift limits, so
+    // that both eye edges stay inside the tap range.
+    real                   cycle_ns = 1.876;
+    real                   rd_drift_rate;
+    real                   wr_drift_rate;
+    real                   rd_drift_dir[DQ_BITS];
+    real                   wr_drift_dir[DQ_BITS];
+    real                   drift_low = 12.0;
+    real                   drift_high = 51.0;
+    real                   rd_drift_total;
+    real                   wr_drift_total;
+
     // Bits sampled outside the eye, recomputed on any change
-    bit [DQ_BITS-1:0]       bad_rd_main;
-    bit [DQ_BITS-1:0]       bad_rd_probe;
-    bit [DQ_BITS-1:0]       bad_wr_main;
-    bit [DQ_BITS-1:0]       bad_wr_probe;
+    bit [DQ_BITS-1:0]      bad_rd_main;
+    bit [DQ_BITS-1:0]      bad_rd_probe;
+    bit [DQ_BITS-1:0]      bad_wr_main;
+    bit [DQ_BITS-1:0]      bad_wr_probe;
     bit                    eye_dirty = 1;
 
     // Read lanes waiting to be presented, by cycle
     bit [575:0]            sched_data[longint];
     bit [8:0]              sched_valid[longint];
 
-    // Writes waiting for their data, by tck, holding the probe flag
-    bit                    wr_probe_by_tck[longint];
+    // Writes waiting for their data, by tck: bits outside the eye at the WR
+    bit [DQ_BITS-1:0]      wr_bad_by_tck[longint];
 
     // One-shot read error injection
     bit [22:0]             inject_key[$];
@@ -53,7 +75,21 @@
     longint                reads;
     longint                writes;
 
+    // Client data errors: non-probe accesses outside the maintenance region
+    // with a bit outside its eye or a lane at the wrong gate, and client
+    // reads served in read-pattern mode
+    longint                client_reads;
+    longint                client_writes;
+    longint                client_rd_errors;
+    longint                client_wr_errors;
+    longint                client_error_bits;
+    longint                client_pattern_reads;
+    string                 first_client_error;
+
+    `include "cou_phy_track.svh"
+
     function new(int pc, virtual cou_phy_bus_if vif, cou_dram_model dram);
+      int rate_ns;
       this.pc = pc;
       this.vif = vif;
       this.dram = dram;
@@ -70,8 +106,22 @@
         rd_center[d] = 32;
         wr_center[d] = 32;
         vref_opt[d] = 32;
+        rd_drift_dir[d] = 1;
+        wr_drift_dir[d] = 1;
       end
       vref = 32;
+
+      // Plusargs, for runs of tests that do not set the board themselves
+      if ($test$plusargs("PHY_BOARD")) randomize_board();
+      if ($value$plusargs("PHY_DRIFT_NS_PER_TAP=%d", rate_ns) && rate_ns > 0) begin
+        set_drift(1000.0 / rate_ns, 1000.0 / rate_ns);
+      end
+      if ($value$plusargs("PHY_RD_DRIFT_NS_PER_TAP=%d", rate_ns) && rate_ns > 0) begin
+        set_drift(1000.0 / rate_ns, wr_drift_rate);
+      end
+      if ($value$plusargs("PHY_WR_DRIFT_NS_PER_TAP=%d", rate_ns) && rate_ns > 0) begin
+        set_drift(rd_drift_rate, 1000.0 / rate_ns);
+      end
     endfunction
 
     function void err(string msg);
@@ -90,12 +140,12 @@
       gate_skew[lane] = s;
     endfunction
 
-    function void set_read_center(int d, int c);
+    function void set_read_center(int d, real c);
       rd_center[d] = c;
       eye_dirty = 1;
     endfunction
 
-    function void set_write_center(int d, int c);
+    function void set_write_center(int d, real c);
       wr_center[d] = c;
       eye_dirty = 1;
     endfunction
@@ -105,27 +155,63 @@
       eye_dirty = 1;
     endfunction
 
+    function int spread(int s);
+      return (s <= 0) ? 0 : $urandom_range(2 * s) - s;
+    endfunction
+
     function void randomize_skews(int max_gate, int center_spread, int vref_spread);
       for (int l = 0; l < NUM_LANES; l++) gate_skew[l] = $urandom_range(max_gate);
       for (int d = 0; d < DQ_BITS; d++) begin
-        rd_center[d] = 32 - center_spread + $urandom_range(2 * center_spread);
-        wr_center[d] = 32 - center_spread + $urandom_range(2 * center_spread);
-        vref_opt[d] = 32 - vref_spread + $urandom_range(2 * vref_spread);
+        rd_center[d] = 32 + spread(center_spread);
+        wr_center[d] = 32 + spread(center_spread);
+        vref_opt[d] = 32 + spread(vref_spread);
       end
       eye_dirty = 1;
     endfunction
 
-    function int abs_int(int x);
+    // Lane skews plus per-bit skews, and a Vref optimum that is off the
+    // reset code for the whole pseudo-channel and spread per bit
+    function void randomize_board();
+      int vref_base = 32 + spread(vref_base_spread);
+      for (int l = 0; l < NUM_LANES; l++) begin
+        int rd_lane = 32 + spread(rd_lane_spread);
+        int wr_lane = 32 + spread(wr_lane_spread);
+        gate_skew[l] = $urandom_range(gate_skew_max);
+        for (int i = 0; i < 8; i++) begin
+          int d = 8 * l + i;
+          rd_center[d] = rd_lane + spread(rd_bit_spread) + ($urandom_range(99) / 100.0 - 0.5);
+          wr_center[d] = wr_lane + spread(wr_bit_spread) + ($urandom_range(99) / 100.0 - 0.5);
+          vref_opt[d] = vref_base + spread(vref_bit_spread);
+          if (vref_opt[d] < 0) vref_opt[d] = 0;
+          if (vref_opt[d] > 63) vref_opt[d] = 63;
+        end
+      end
+      eye_dirty = 1;
+    endfunction
+
+    function void set_drift(real rd_taps_per_us, real wr_taps_per_us);
+      rd_drift_rate = rd_taps_per_us;
+      wr_drift_rate = wr_taps_per_us;
+      for (int d = 0; d < DQ_BITS; d++) begin
+        rd_drift_dir[d] = $urandom_range(1) ? 1.0 : -1.0;
+        wr_drift_dir[d] = $urandom_range(1) ? 1.0 : -1.0;
+      end
+    endfunction
+
+    function real abs_real(real x);
       return (x < 0) ? -x : x;
     endfunction
 
-    function bit read_ok(int d, int tap);
-      int half = eye_half_width - abs_int(int'(vref) - vref_opt[d]) / vref_taps_per_code;
-      return abs_int(tap - rd_center[d]) <= half;
+    function real read_half(int d, int code);
+      return eye_half_width - abs_real(real'(code - vref_opt[d])) / vref_taps_per_code;
+    endfunction
+
+    function bit read_ok(int d, int tap, int code = -1);
+      return abs_real(tap - rd_center[d]) <= read_half(d, (code < 0) ? vref : code);
     endfunction
 
     function bit write_ok(int d, int tap);
-      return abs_int(tap - wr_center[d]) <= write_half_width;
+      return abs_real(tap - wr_center[d]) <= write_half_width;
     endfunction
 
     function void update_eye();
@@ -138,6 +224,36 @@
       eye_dirty = 0;
     endfunction
 
+    function real move(real c, ref real dir, real step);
+      c += dir * step;
+      if (c > drift_high) begin
+        c = 2.0 * drift_high - c;
+        dir = -1.0;
+      end else if (c < drift_low) begin
+        c = 2.0 * drift_low - c;
+        dir = 1.0;
+      end
+      return c;
+    endfunction
+
+    function void drift();
+      real rd_step = rd_drift_rate * cycle_ns / 1000.0;
+      real wr_step = wr_drift_rate * cycle_ns / 1000.0;
+      if (rd_step == 0.0 && wr_step == 0.0) return;
+      for (int d = 0; d < DQ_BITS; d++) begin
+        if (rd_step != 0.0) rd_center[d] = move(rd_center[d], rd_drift_dir[d], rd_step);
+        if (wr_step != 0.0) wr_center[d] = move(wr_center[d], wr_drift_dir[d], wr_step);
+      end
+      rd_drift_total += rd_step;
+      wr_drift_total += wr_step;
+      eye_dirty = 1;
+    endfunction
+
+    // Region of training and drift patterns: row 16383 of VBA 7 (banks 11 and 15)
+    function bit maint_region(bit [3:0] bank, bit [13:0] row);
+      return (bank == 4'd11 || bank == 4'd15) && row == 14'h3FFF;
+    endfunction
+
     // -------------------------------------------------------------------------
     // PHY control port
     // -------------------------------------------------------------------------
@@ -146,21 +262,37 @@
       case (sel)
         PHYCTL_GATE: begin
           range_bad = (index >= NUM_LANES) || (value > 7);
-          if (index < NUM_LANES) gate[index] = 3'(value);
+          if (index < NUM_LANES) begin
+            track_update(sel, index, gate[index], value, cycle);
+            gate[index] = 3'(value);
+          end
         end
         PHYCTL_RD_MAIN, PHYCTL_RD_PROBE, PHYCTL_WR_MAIN, PHYCTL_WR_PROBE: begin
           range_bad = (index >= DQ_BITS) || (value > 63);
           if (index < DQ_BITS) begin
             case (sel)
-              PHYCTL_RD_MAIN:  rd_main[index] = 6'(value);
-              PHYCTL_RD_PROBE: rd_probe[index] = 6'(value);
-              PHYCTL_WR_MAIN:  wr_main[index] = 6'(value);
-              default:         wr_probe[index] = 6'(value);
+              PHYCTL_RD_MAIN: begin
+                track_update(sel, index, rd_main[index], value, cycle);
+                rd_main[index] = 6'(value);
+              end
+              PHYCTL_RD_PROBE: begin
+                track_update(sel, index, rd_probe[index], value, cycle);
+                rd_probe[index] = 6'(value);
+              end
+              PHYCTL_WR_MAIN: begin
+                track_update(sel, index, wr_main[index], value, cycle);
+                wr_main[index] = 6'(value);
+              end
+              default: begin
+                track_update(sel, index, wr_probe[index], value, cycle);
+                wr_probe[index] = 6'(value);
+              end
             endcase
           end
         end
         PHYCTL_VREF: begin
           range_bad = (value > 63);
+          track_update(sel, index, vref, value, cycle);
           vref = 6'(value);
         end
         default: begin
@@ -199,12 +331,14 @@
         quiet_until = cycle + RECOVERY_CYCLES;
         need_prea = 1;
       end
+      track_core_reset(cycle);
     endfunction
 
     // -------------------------------------------------------------------------
     // Cycle step
     // -------------------------------------------------------------------------
     function void step(longint cycle, bit armed, bit rst_now);
+      drift();
       if (eye_dirty) update_eye();
       if (armed) begin
         sample_commands(cycle);
@@ -215,6 +349,7 @@
                         cycle, PREA_SLACK, quiet_until));
         end
       end
+      track_cycle(cycle);
       drive(cycle + 1);
     endfunction
 
@@ -254,6 +389,7 @@
         cmd_e       kind;
         bit [575:0] rdata;
         bit         has_rdata;
+        bit         client;
         longint     t = 2 * cycle + p;
         if (!vif.cmd_valid[p]) continue;
         kind = vif.cmd_kind[p];
@@ -276,65 +412,107 @@
 
         dram.command(t, kind, vif.cmd_bank[p], vif.cmd_row[p], vif.cmd_col[p], vif.cmd_probe[p], rdata,
                      has_rdata);
-        if (has_rdata) schedule_read(cycle, p, kind, vif.cmd_bank[p], vif.cmd_col[p],
-                                     vif.cmd_probe[p], rdata);
+        client = !vif.cmd_probe[p] && !maint_region(vif.cmd_bank[p], dram.open_row[vif.cmd_bank[p]]);
+        if (has_rdata) begin
+          schedule_read(cycle, p, kind, vif.cmd_bank[p], vif.cmd_col[p], vif.cmd_probe[p], client, rdata);
+        end
         if (kind inside {CMD_WR, CMD_WRA}) begin
-          wr_probe_by_tck[t + dram.tm.t(TM_WL)] = vif.cmd_probe[p];
+          bit [DQ_BITS-1:0] bad = vif.cmd_probe[p] ? bad_wr_probe : bad_wr_main;
+          wr_bad_by_tck[t + dram.tm.t(TM_WL)] = bad;
+          if (client) begin
+            client_writes++;
+            if (bad != '0) begin
+              client_wr_errors++;
+              client_error_bits += $countones(bad) * NUM_WORDS;
+              client_error(cycle, $sformatf("%s bank %0d col %0d launched with DQ %s outside the write eye",
+                                            kind.name(), vif.cmd_bank[p], vif.cmd_col[p], bit_list(bad)));
+            end
+          end
+          track_write(cycle, t, vif.cmd_probe[p], client);
         end
       end
     endfunction
 
     function void schedule_read(longint cycle, int p, cmd_e kind, bit [3:0] bank, bit [4:0] col,
-                                bit probe, bit [575:0] burst);
-      bit [DQ_BITS-1:0] bad = probe ? bad_rd_probe : bad_rd_main;
+                                bit probe, bit client, bit [575:0] burst);
+      bit [DQ_BITS-1:0]   bad = probe ? bad_rd_probe : bad_rd_main;
+      bit [NUM_LANES-1:0] gate_bad = '0;
       bit [NUM_LANES-1:0] collide = '0;
-      longint base = cycle + (p + dram.tm.t(TM_RL)) / 2 + 2;
+      longint             base = cycle + (p + dram.tm.t(TM_RL)) / 2 + 2;
+      longint             present[NUM_LANES];
       reads++;
       burst = apply_injection({bank, dram.open_row[bank], col}, burst);
 
-      // Eye: a bit sampled outside its eye is inverted in every beat
+      // Eye and gate, with the taps in effect at the command. A bit outside
+      // its eye is inverted in every beat, and a lane at the wrong gate has
+      // beats 1, 3, 5 and 7 complemented on top.
       if (bad != '0) begin
         for (int w = 0; w < NUM_WORDS; w++) burst[72*w+:72] ^= bad;
+      end
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (gate[l] == gate_skew[l]) continue;
+        gate_bad[l] = 1;
+        for (int w = 1; w < NUM_WORDS; w += 2) burst[72*w+8*l+:8] = ~burst[72*w+8*l+:8];
+      end
+
+      if (client) begin
+        client_reads++;
+        if (dram.pattern_mode) begin
+          client_pattern_reads++;
+          client_error(cycle, $sformatf("%s bank %0d col %0d served in read-pattern mode", kind.name(),
+                                        bank, col));
+        end
+        if (bad != '0 || gate_bad != '0) begin
+          client_rd_errors++;
+          client_error_bits += $countones(bad) * NUM_WORDS + $countones(gate_bad) * 32;
+          client_error(cycle, $sformatf("%s bank %0d col %0d sampled with DQ %s outside the read eye, lanes %09b at the wrong gate",
+                                        kind.name(), bank, col, bit_list(bad), gate_bad));
+        end
       end
 
       for (int l = 0; l < NUM_LANES; l++) begin
         longint at = base + longint'(gate[l]);
-        bit [575:0] lane_data = burst;
-        if (gate[l] != gate_skew[l]) begin
-          for (int w = 0; w < NUM_WORDS; w++) lane_data[72*w+8*l+:8] = ~lane_data[72*w+8*l+:8];
-        end
+        present[l] = at;
         if (!sched_valid.exists(at)) begin
           sched_valid[at] = '0;
           sched_data[at] = '0;
         end
         if (sched_valid[at][l]) collide[l] = 1;
         sched_valid[at][l] = 1;
-        for (int w = 0; w < NUM_WORDS; w++) sched_data[at][72*w+8*l+:8] = lane_data[72*w+8*l+:8];
+        for (int w = 0; w < NUM_WORDS; w++) sched_data[at][72*w+8*l+:8] = burst[72*w+8*l+:8];
       end
       if (collide != '0) begin
         err($sformatf("cycle %0d: read of bank %0d col %0d lands on lanes %09b in the same cycle as an earlier read",
                       cycle, bank, col, collide));
       end
+      track_read(cycle, 2 * cycle + p, present, probe, client);
+    endfunction
+
+    function void client_error(longint cycle, string what);
+      if (first_client_error == "") first_client_error = $sformatf("cycle %0d: %s", cycle, what);
     endfunction
 
     function void sample_wdata(longint cycle);
       longint     t;
       bit [575:0] data;
-      bit [DQ_BITS-1:0] bad;
       if (!vif.wdata_valid) return;
       t = 2 * cycle + vif.wdata_phase;
       data = vif.wdata;
       writes++;
-      if (wr_probe_by_tck.exists(t)) begin
-        bad = wr_probe_by_tck[t] ? bad_wr_probe : bad_wr_main;
-        wr_probe_by_tck.delete(t);
-      end else begin
-        bad = bad_wr_main;
-      end
-      if (bad != '0) begin
+      if (wr_bad_by_tck.exists(t)) begin
+        bit [DQ_BITS-1:0] bad = wr_bad_by_tck[t];
         for (int w = 0; w < NUM_WORDS; w++) data[72*w+:72] ^= bad;
+        wr_bad_by_tck.delete(t);
       end
       dram.write_data(t, data, vif.wmask);
+    endfunction
+
+    function string bit_list(bit [DQ_BITS-1:0] bits);
+      string s = "";
+      for (int d = 0; d < DQ_BITS; d++) begin
+        if (bits[d]) s = (s == "") ? $sformatf("%0d", d) : $sformatf("%s,%0d", s, d);
+      end
+      return s;
     endfunction
 
     function void drive(longint next_cycle);
@@ -353,12 +531,16 @@
       end else begin
         vif.rdata_valid <= '0;
       end
-      // Drop probe flags of writes whose data never came (cut by a core reset)
-      if (wr_probe_by_tck.num() != 0) begin
+      // Drop write records whose data never came (cut by a core reset)
+      if (wr_bad_by_tck.num() != 0) begin
         longint first;
-        void'(wr_probe_by_tck.first(first));
-        if (first < 2 * next_cycle - 64) wr_probe_by_tck.delete(first);
+        void'(wr_bad_by_tck.first(first));
+        if (first < 2 * next_cycle - 64) wr_bad_by_tck.delete(first);
       end
+    endfunction
+
+    function longint client_errors();
+      return client_rd_errors + client_wr_errors + client_pattern_reads;
     endfunction
 
     function void final_check();

@@ -2,9 +2,23 @@
 // cou_tests_train.svh : training and drift test dispatch
 // =============================================================================
 
+`include "test_train_lib.svh"
+`include "test_train_selftest.svh"
+`include "test_train.svh"
+`include "test_train_drift.svh"
+
 task automatic run_test_train(cou_env env, string name, output bit found);
   found = 1;
   case (name)
-    default: found = 0;
+    "train_phy_selftest":  test_train_phy_selftest(env);
+    "train_center":        test_train_center(env);
+    "train_reset_traffic": test_train_reset_traffic(env);
+    "train_claim_vba7":    test_train_claim_vba7(env);
+    "train_error":         test_train_error(env);
+    "train_drift":         test_train_drift(env);
+    "train_drift_write":   test_train_drift_write(env);
+    "train_drift_collide": test_train_drift_collide(env);
+    "train_drift_fast":    test_train_drift_fast(env);
+    default:               found = 0;
   endcase
 endtask

@@ -1,0 +1,301 @@
+// =============================================================================
+// cou_phy_track.svh : PHY model checks of training and drift tracking
+// =============================================================================
+
+    // -------------------------------------------------------------------------
+    // Arming
+    // -------------------------------------------------------------------------
+    // The test arms the burst rules when it starts training, since software
+    // PHY_CTL writes are not bound by them, and the step rule and the
+    // center check once training has finished. A core reset disarms both,
+    // because the controller then waits to be trained again.
+    bit               rules;
+    bit               tracking;
+    bit               center_check;
+    real              center_limit = 2.0;
+    longint           tracking_from = -1;
+
+    // -------------------------------------------------------------------------
+    // Bursts in flight on this pseudo-channel
+    // -------------------------------------------------------------------------
+    // A read is in flight from its RD to the capture of its last lane, a
+    // write from its WR to its data launch. Every burst seen so far started
+    // at or before the current cycle, so the latest end of each kind tells
+    // whether one is in flight.
+    longint           end_any = -1;
+    longint           end_any_cmd = -1;
+    bit [2:0]         end_any_kind;
+    longint           end_read = -1;
+    longint           end_probe_read = -1;
+    longint           end_probe_write = -1;
+    longint           end_client = -1;
+
+    // Captures of maintenance reads, for the wait of the updates after them
+    longint           maint_capture[$];
+    longint           round_end = -1;
+    bit               round_end_busy;
+    bit               round_waited;
+
+    // -------------------------------------------------------------------------
+    // Figures
+    // -------------------------------------------------------------------------
+    longint           updates_checked;
+    longint           main_updates[2];
+    int               max_step;
+    longint           step_violations;
+    longint           burst_violations;
+    longint           waited_rounds;
+    longint           max_wait;
+    longint           other_updates;
+    real              max_rd_distance;
+    real              max_wr_distance;
+    longint           center_violations;
+    string            first_center_violation;
+
+    // Data bus use while tracking, in bursts of two tCK and in tCK of
+    // turnaround, timed by the data on the bus
+    longint           bus_from = -1;
+    longint           col_bursts;
+    longint           tracking_bursts;
+    longint           tracking_reads;
+    longint           tracking_writes;
+    longint           probe_reads;
+    longint           probe_writes;
+    longint           tracking_turn_tck;
+    longint           last_col_tck = -1;
+    bit               last_col_write;
+    bit               last_col_tracking;
+
+    function void arm_rules();
+      rules = 1;
+    endfunction
+
+    function void arm_tracking(longint cycle, real limit = 2.0);
+      rules = 1;
+      tracking = 1;
+      center_check = 1;
+      center_limit = limit;
+      tracking_from = cycle;
+      restart_figures(cycle);
+    endfunction
+
+    function void disarm_tracking();
+      rules = 0;
+      tracking = 0;
+      center_check = 0;
+    endfunction
+
+    function void restart_figures(longint cycle);
+      main_updates[0] = 0;
+      main_updates[1] = 0;
+      max_step = 0;
+      waited_rounds = 0;
+      max_wait = 0;
+      other_updates = 0;
+      max_rd_distance = 0;
+      max_wr_distance = 0;
+      bus_from = cycle;
+      col_bursts = 0;
+      tracking_bursts = 0;
+      tracking_reads = 0;
+      tracking_writes = 0;
+      probe_reads = 0;
+      probe_writes = 0;
+      tracking_turn_tck = 0;
+      last_col_tck = -1;
+    endfunction
+
+    function void track_core_reset(longint cycle);
+      if (rules) tb_info(name, $sformatf("training and tracking checks disarmed by the core reset at cycle %0d", cycle));
+      disarm_tracking();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Bursts
+    // -------------------------------------------------------------------------
+    function void add_busy(longint start, longint stop, bit [2:0] kind);
+      if (stop > end_any) begin
+        end_any = stop;
+        end_any_cmd = start;
+        end_any_kind = kind;
+      end
+      if (!kind[2] && stop > end_read) end_read = stop;
+      if (!kind[2] && kind[1] && stop > end_probe_read) end_probe_read = stop;
+      if (kind[2] && kind[1] && stop > end_probe_write) end_probe_write = stop;
+      if (kind[0] && stop > end_client) end_client = stop;
+    endfunction
+
+    function string kind_text(bit [2:0] kind);
+      return $sformatf("%s%s %s", kind[1] ? "probe " : "", kind[0] ? "client" : "maintenance",
+                       kind[2] ? "write" : "read");
+    endfunction
+
+    function void count_bus(longint t, bit write, bit probe, bit client);
+      if (!tracking) return;
+      col_bursts++;
+      if (!client) begin
+        tracking_bursts++;
+        if (write) tracking_writes++;
+        else tracking_reads++;
+      end
+      if (probe && write) probe_writes++;
+      if (probe && !write) probe_reads++;
+      if (last_col_tck >= 0 && write != last_col_write && (!client || last_col_tracking)) begin
+        if (t - last_col_tck > 2) tracking_turn_tck += t - last_col_tck - 2;
+      end
+      last_col_tck = t;
+      last_col_write = write;
+      last_col_tracking = !client;
+    endfunction
+
+    function void track_read(longint cycle, longint t, longint present[NUM_LANES], bit probe, bit client);
+      longint capture = present[0];
+      for (int l = 1; l < NUM_LANES; l++) if (present[l] > capture) capture = present[l];
+      add_busy(cycle, capture, {1'b0, probe, client});
+      if (!client) maint_capture.push_back(capture);
+      count_bus(t + dram.tm.t(TM_RL), 0, probe, client);
+    endfunction
+
+    function void track_write(longint cycle, longint t, bit probe, bit client);
+      longint launch = (t + dram.tm.t(TM_WL)) / 2;
+      add_busy(cycle, launch, {1'b1, probe, client});
+      count_bus(t + dram.tm.t(TM_WL), 1, probe, client);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // PHY control updates presented in a cycle
+    // -------------------------------------------------------------------------
+    // Main taps change only with no burst in flight on the pseudo-channel,
+    // probe taps only with no probe burst of their direction, and gate
+    // offsets and Vref only with no read. While tracking, a main tap moves
+    // by one tap at most.
+    function void track_update(phyctl_sel_e sel, int index, int old, int value, longint cycle);
+      bit     busy;
+      bit     main = (sel == PHYCTL_RD_MAIN || sel == PHYCTL_WR_MAIN);
+      longint busy_until;
+      string  what;
+      if (!rules) return;
+      updates_checked++;
+      case (sel)
+        PHYCTL_RD_MAIN, PHYCTL_WR_MAIN: begin
+          busy_until = end_any;
+          what = $sformatf("a %s burst issued in cycle %0d", kind_text(end_any_kind), end_any_cmd);
+        end
+        PHYCTL_RD_PROBE: begin
+          busy_until = end_probe_read;
+          what = "a probe read";
+        end
+        PHYCTL_WR_PROBE: begin
+          busy_until = end_probe_write;
+          what = "a probe write";
+        end
+        default: begin
+          busy_until = end_read;
+          what = "a read";
+        end
+      endcase
+      if (busy_until >= cycle) begin
+        burst_violations++;
+        err($sformatf("cycle %0d: %s index %0d set to %0d while %s is in flight until cycle %0d", cycle,
+                      sel.name(), index, value, what, busy_until));
+      end
+      if (!tracking) return;
+
+      if (!main) begin
+        other_updates++;
+        return;
+      end
+      begin
+        int step = (value > old) ? value - old : old - value;
+        main_updates[sel == PHYCTL_WR_MAIN]++;
+        if (step > max_step) max_step = step;
+        if (step > 1) begin
+          step_violations++;
+          err($sformatf("cycle %0d: %s of DQ %0d stepped from %0d to %0d, more than one tap", cycle, sel.name(),
+                        index, old, value));
+        end
+      end
+      if (round_end_busy && !round_waited) begin
+        waited_rounds++;
+        if (cycle - round_end > max_wait) max_wait = cycle - round_end;
+        round_waited = 1;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Every cycle: distance of the main taps to the true centers
+    // -------------------------------------------------------------------------
+    function void track_cycle(longint cycle);
+      while (maint_capture.size() != 0 && maint_capture[0] <= cycle) begin
+        round_end = maint_capture.pop_front();
+        round_end_busy = (end_client > round_end);
+        round_waited = 0;
+      end
+      if (!center_check) return;
+      for (int d = 0; d < DQ_BITS; d++) begin
+        real rd = abs_real(rd_main[d] - rd_center[d]);
+        real wr = abs_real(wr_main[d] - wr_center[d]);
+        if (rd > max_rd_distance) max_rd_distance = rd;
+        if (wr > max_wr_distance) max_wr_distance = wr;
+        if (rd > center_limit || wr > center_limit) begin
+          center_violations++;
+          if (first_center_violation == "") begin
+            first_center_violation = $sformatf(
+                "cycle %0d: DQ %0d read tap %0d for center %.2f, write tap %0d for center %.2f", cycle, d,
+                rd_main[d], rd_center[d], wr_main[d], wr_center[d]);
+            err($sformatf("%s, more than %.1f taps off", first_center_violation, center_limit));
+          end
+        end
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Reports
+    // -------------------------------------------------------------------------
+    // Worst distance of the trained state to the true eye
+    function void center_errors(output real rd_worst, output real wr_worst, output int gate_bad,
+                                output int rd_bit, output int wr_bit);
+      rd_worst = 0;
+      wr_worst = 0;
+      rd_bit = -1;
+      wr_bit = -1;
+      gate_bad = 0;
+      for (int l = 0; l < NUM_LANES; l++) if (gate[l] != gate_skew[l]) gate_bad++;
+      for (int d = 0; d < DQ_BITS; d++) begin
+        real rd = abs_real(rd_main[d] - rd_center[d]);
+        real wr = abs_real(wr_main[d] - wr_center[d]);
+        if (rd >= rd_worst) begin
+          rd_worst = rd;
+          rd_bit = d;
+        end
+        if (wr >= wr_worst) begin
+          wr_worst = wr;
+          wr_bit = d;
+        end
+      end
+    endfunction
+
+    function longint tracking_cycles(longint cycle);
+      return (bus_from < 0) ? 0 : cycle - bus_from;
+    endfunction
+
+    // Share of data-bus cycles taken by tracking bursts, and with the
+    // direction turns next to them
+    function real tracking_share(longint cycle);
+      longint n = tracking_cycles(cycle);
+      return (n <= 0) ? 0.0 : real'(tracking_bursts) / real'(n);
+    endfunction
+
+    function real tracking_share_turns(longint cycle);
+      longint n = tracking_cycles(cycle);
+      return (n <= 0) ? 0.0 : real'(2 * tracking_bursts + tracking_turn_tck) / real'(2 * n);
+    endfunction
+
+    function string tracking_summary(longint cycle);
+      return $sformatf(
+          "%0d cycles: %0d main updates (read %0d, write %0d, largest step %0d), %0d rounds ended with client data in flight (longest wait %0d cycles), %0d step and %0d burst violations, %0d gate or Vref updates, worst distance read %.2f write %.2f, tracking bursts %0d (probe reads %0d, probe writes %0d) = %.3f%% of data-bus cycles, %.3f%% with turnarounds, client errors %0d",
+          tracking_cycles(cycle), main_updates[0] + main_updates[1], main_updates[0], main_updates[1], max_step,
+          waited_rounds, max_wait, step_violations, burst_violations, other_updates, max_rd_distance, max_wr_distance,
+          tracking_bursts, probe_reads, probe_writes, 100.0 * tracking_share(cycle),
+          100.0 * tracking_share_turns(cycle), client_errors());
+    endfunction

@@ -1,0 +1,172 @@
+// =============================================================================
+// test_train_drift.svh : drift tracking under client traffic
+// =============================================================================
+
+// =============================================================================
+// Shared run
+// =============================================================================
+// Train on a random board, start drift at the given rates (taps per
+// microsecond) and run client traffic for the given time. The tracking
+// checks of the PHY model run from the end of training: every main tap
+// within center_limit taps of its true center in every cycle, no main tap
+// stepping by more than one, and no update with a burst in flight.
+task automatic train_drift_run(cou_env env, string what, real rd_rate, real wr_rate, real micros,
+                               test_traffic gen, int max_busy, real center_limit, output bit ok);
+  test_flag stop = new();
+  longint   cycles;
+  longint   run_cycles = longint'(micros * TRAIN_CYCLES_PER_US);
+  train_random_board(env);
+  train_and_track(env, 2 * TRAIN_MAX_CYCLES, center_limit, ok, cycles);
+  if (!ok) return;
+  train_check_centers(env, $sformatf("%s, after training", what));
+
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(rd_rate, wr_rate);
+  env.info($sformatf("%s: drift of %.3f read and %.3f write taps per us for %.0f us (%0d cycles)", what, rd_rate,
+                     wr_rate, micros, run_cycles));
+  stop.value = 0;
+  fork
+    train_traffic(env, gen, stop, max_busy);
+  join_none
+  env.wait_cycles(run_cycles);
+  stop.value = 1;
+  test_finish(env);
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.0, 0.0);
+endtask
+
+function automatic real train_drift_micros(real fallback);
+  int micros;
+  if ($value$plusargs("DRIFT_US=%d", micros)) return real'(micros);
+  return fallback;
+endfunction
+
+// =============================================================================
+// train_drift
+// =============================================================================
+// One tap per 10 us on every read and write eye for 210 us (21 taps) under
+// random client traffic on every port.
+task automatic test_train_drift(cou_env env);
+  test_traffic gen;
+  bit          ok;
+  real         micros = train_drift_micros(210.0);
+  test_begin(env, 1000000);
+  gen = new(24);
+  train_drift_run(env, "train_drift", 0.1, 0.1, micros, gen, 4, 2.0, ok);
+  if (!ok) return;
+  train_check_tracking(env, "train_drift", 1);
+  for (int pc = 0; pc < 2; pc++) begin
+    cou_phy_model phy = env.phy[pc];
+    if (phy.rd_drift_total < 0.1 * micros - 0.5 || phy.wr_drift_total < 0.1 * micros - 0.5) begin
+      env.error($sformatf("pc %0d: drift of %.2f read and %.2f write taps, expected %.1f", pc, phy.rd_drift_total,
+                          phy.wr_drift_total, 0.1 * micros));
+    end
+    if (phy.main_updates[0] == 0 || phy.main_updates[1] == 0) begin
+      env.error($sformatf("pc %0d: no read or no write main-tap updates under drift", pc));
+    end
+    env.info($sformatf("train_drift pc %0d: %.1f taps of drift, worst distance read %.2f write %.2f taps (limit 2), client data errors %0d, tracking %.3f%% of data-bus cycles (limit 1%%)",
+                       pc, phy.rd_drift_total, phy.max_rd_distance, phy.max_wr_distance, phy.client_errors(),
+                       100.0 * phy.tracking_share(env.cycle)));
+  end
+endtask
+
+// =============================================================================
+// train_drift_write
+// =============================================================================
+// Only the write eyes drift, so only the write probes can see it. Traffic is
+// mostly writes, read back by the scoreboard's later reads.
+task automatic test_train_drift_write(cou_env env);
+  test_traffic gen;
+  bit          ok;
+  real         micros = train_drift_micros(120.0);
+  test_begin(env, 800000);
+  gen = new(24);
+  gen.write_pct = 80;
+  train_drift_run(env, "train_drift_write", 0.0, 0.1, micros, gen, 4, 2.0, ok);
+  if (!ok) return;
+  train_check_tracking(env, "train_drift_write", 1);
+  for (int pc = 0; pc < 2; pc++) begin
+    cou_phy_model phy = env.phy[pc];
+    if (phy.probe_writes == 0) env.error($sformatf("pc %0d: no probe writes while the write eyes drifted", pc));
+    if (phy.main_updates[1] == 0) env.error($sformatf("pc %0d: no write main-tap updates under write drift", pc));
+    env.info($sformatf("train_drift_write pc %0d: %.1f taps of write drift, %0d probe writes, %0d write updates, worst write distance %.2f taps (limit 2), client data errors %0d",
+                       pc, phy.wr_drift_total, phy.probe_writes, phy.main_updates[1], phy.max_wr_distance,
+                       phy.client_errors()));
+  end
+endtask
+
+// =============================================================================
+// train_drift_collide
+// =============================================================================
+// The read eyes drift while four ports stream reads on PC0, so that read
+// data is returning on every byte when the tracker's updates fall due. The
+// updates must wait for a cycle with no burst in flight.
+task automatic test_train_drift_collide(cou_env env);
+  ext_stream streams[4];
+  test_flag  stop = new();
+  bit        ok;
+  longint    cycles;
+  real       micros = train_drift_micros(60.0);
+  test_begin(env, 800000);
+  train_random_board(env);
+  train_and_track(env, 2 * TRAIN_MAX_CYCLES, 2.0, ok, cycles);
+  if (!ok) return;
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.1, 0.0);
+
+  for (int p = 0; p < 4; p++) begin
+    streams[p]          = new(p);
+    streams[p].pc_only  = 1;
+    streams[p].pc_value = 0;
+    streams[p].depth    = 16;
+    streams[p].row_base = 200 + 4 * p;
+    streams[p].rows     = 4;
+    streams[p].preload(env);
+  end
+  fork
+    streams[0].run(env);
+    streams[1].run(env);
+    streams[2].run(env);
+    streams[3].run(env);
+  join_none
+  env.wait_cycles(longint'(micros * TRAIN_CYCLES_PER_US));
+  for (int p = 0; p < 4; p++) streams[p].stop = 1;
+  test_finish(env);
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.0, 0.0);
+
+  train_check_tracking(env, "train_drift_collide", 0);
+  begin
+    cou_phy_model phy = env.phy[0];
+    env.info($sformatf("train_drift_collide: %0d of the PC0 rounds ended with client read data in flight, their updates waited up to %0d cycles, %0d burst violations, worst read distance %.2f taps (limit 2)",
+                       phy.waited_rounds, phy.max_wait, phy.burst_violations, phy.max_rd_distance));
+    if (phy.waited_rounds == 0) env.error("no PC0 round ended with client data in flight, so no update had to wait");
+    if (phy.main_updates[0] == 0) env.error("no read main-tap updates on PC0 under drift");
+  end
+endtask
+
+// =============================================================================
+// train_drift_fast
+// =============================================================================
+// DRIFT_PERIOD halved to 1333 cycles (2.5 us) and drift at three times the
+// requirement's rate, one tap per 3.3 us, to produce many more updates under
+// heavier traffic. The target here is the update rules (one tap at most,
+// never with a burst in flight) and zero client data errors. Centers and
+// bandwidth are reported.
+task automatic test_train_drift_fast(cou_env env);
+  test_traffic gen;
+  bit          ok;
+  real         micros = train_drift_micros(40.0);
+  test_begin(env, 600000);
+  reg_write(env, cou_ref_model::REG_DRIFT_PERIOD, 32'd1333);
+  gen = new(24);
+  train_drift_run(env, "train_drift_fast", 0.3, 0.3, micros, gen, 8, 64.0, ok);
+  if (!ok) return;
+  train_check_tracking(env, "train_drift_fast", 0);
+  for (int pc = 0; pc < 2; pc++) begin
+    cou_phy_model phy = env.phy[pc];
+    env.info($sformatf("train_drift_fast pc %0d: %0d main-tap updates, largest step %0d, %0d step and %0d burst violations, worst distance read %.2f write %.2f taps, client data errors %0d",
+                       pc, phy.main_updates[0] + phy.main_updates[1], phy.max_step, phy.step_violations,
+                       phy.burst_violations, phy.max_rd_distance, phy.max_wr_distance, phy.client_errors()));
+    if (phy.main_updates[0] + phy.main_updates[1] < 72) begin
+      env.error($sformatf("pc %0d: only %0d main-tap updates under fast drift", pc,
+                          phy.main_updates[0] + phy.main_updates[1]));
+    end
+  end
+endtask

@@ -1,0 +1,333 @@
+// =============================================================================
+// test_train_lib.svh : helpers of the training and drift tests
+// =============================================================================
+
+// =============================================================================
+// Registers and limits (interface specification, Training and drift tracking)
+// =============================================================================
+localparam bit [11:0] TRAIN_REG_INFO     = 12'h018;
+localparam bit [11:0] TRAIN_REG_RESULT   = 12'h400;
+localparam int        TRAIN_STATUS_DONE  = 0;
+localparam int        TRAIN_STATUS_READY = 1;
+localparam int        TRAIN_STATUS_BUSY  = 2;
+localparam int        TRAIN_STATUS_ERROR = 3;
+
+// Training time with no client traffic waiting, from the train_start write
+// to init_done
+localparam longint    TRAIN_MAX_CYCLES   = 160000;
+
+// Vref codes of the read Vref sweep
+localparam int        TRAIN_VREF_FIRST   = 16;
+localparam int        TRAIN_VREF_STEP    = 4;
+localparam int        TRAIN_VREF_LAST    = 44;
+
+// STATUS polling interval while training runs, in core cycles
+localparam int        TRAIN_POLL_CYCLES  = 100;
+
+// One microsecond in core cycles at 533 MHz
+localparam real       TRAIN_CYCLES_PER_US = 533.0;
+
+// =============================================================================
+// Board
+// =============================================================================
+// Random skews and eyes on both pseudo-channels. The half-widths and the
+// Vref slope vary per seed inside the range in which every bit keeps a
+// window at some Vref code of the sweep.
+function automatic void train_random_board(cou_env env);
+  real half  = 6 + $urandom_range(3);
+  real write = 6 + $urandom_range(3);
+  real slope = 3 + $urandom_range(1);
+  for (int pc = 0; pc < 2; pc++) begin
+    env.phy[pc].eye_half_width     = half;
+    env.phy[pc].write_half_width   = write;
+    env.phy[pc].vref_taps_per_code = slope;
+    env.phy[pc].randomize_board();
+  end
+  env.info($sformatf("board: read half-width %.0f taps, write half-width %.0f taps, %.0f Vref codes per tap",
+                     half, write, slope));
+endfunction
+
+// Skews small enough that the reset settings (gate 0, taps 32, Vref 32) lie
+// inside every eye, for tests with client traffic before training
+function automatic void train_mild_board(cou_env env);
+  for (int pc = 0; pc < 2; pc++) begin
+    env.phy[pc].gate_skew_max    = 0;
+    env.phy[pc].rd_lane_spread   = 2;
+    env.phy[pc].rd_bit_spread    = 1;
+    env.phy[pc].wr_lane_spread   = 2;
+    env.phy[pc].wr_bit_spread    = 1;
+    env.phy[pc].vref_base_spread = 4;
+    env.phy[pc].vref_bit_spread  = 2;
+    env.phy[pc].randomize_board();
+  end
+endfunction
+
+// =============================================================================
+// Expected training outcome, from the specification's rules and the model's eye
+// =============================================================================
+class train_expect;
+  int gate[9];
+  int vref;
+  int rd_tap[72];
+  int wr_tap[72];
+  int rd_width[72];
+  int wr_width[72];
+  int rd_worst;
+  int wr_worst;
+  bit failed;
+  string why;
+
+  // Longest run of passing taps, the lowest on a tie
+  static function void window(bit pass[64], output int lo, output int hi);
+    int run_lo = -1;
+    lo = -1;
+    hi = -2;
+    for (int t = 0; t <= 64; t++) begin
+      if (t < 64 && pass[t]) begin
+        if (run_lo < 0) run_lo = t;
+      end else if (run_lo >= 0) begin
+        if (t - 1 - run_lo > hi - lo) begin
+          lo = run_lo;
+          hi = t - 1;
+        end
+        run_lo = -1;
+      end
+    end
+  endfunction
+
+  function void compute(cou_phy_model phy);
+    int best_worst = -1;
+    failed = 0;
+    for (int l = 0; l < 9; l++) gate[l] = phy.gate_skew[l];
+
+    // Write deskew
+    wr_worst = 64;
+    for (int d = 0; d < 72; d++) begin
+      bit pass[64];
+      int lo;
+      int hi;
+      for (int t = 0; t < 64; t++) pass[t] = phy.write_ok(d, t);
+      window(pass, lo, hi);
+      if (lo < 0) begin
+        failed = 1;
+        why = $sformatf("DQ %0d has no write window", d);
+        return;
+      end
+      wr_tap[d] = (lo + hi) / 2;
+      wr_width[d] = hi - lo + 1;
+      if (wr_width[d] < wr_worst) wr_worst = wr_width[d];
+    end
+
+    // Read Vref sweep, the largest worst-bit width and the lowest code on a tie
+    for (int v = TRAIN_VREF_FIRST; v <= TRAIN_VREF_LAST; v += TRAIN_VREF_STEP) begin
+      int worst = 64;
+      int tap[72];
+      int width[72];
+      for (int d = 0; d < 72; d++) begin
+        bit pass[64];
+        int lo;
+        int hi;
+        for (int t = 0; t < 64; t++) pass[t] = phy.read_ok(d, t, v);
+        window(pass, lo, hi);
+        width[d] = (lo < 0) ? 0 : hi - lo + 1;
+        tap[d] = (lo < 0) ? 0 : (lo + hi) / 2;
+        if (width[d] < worst) worst = width[d];
+      end
+      if (worst > best_worst) begin
+        best_worst = worst;
+        vref = v;
+        rd_tap = tap;
+        rd_width = width;
+      end
+    end
+    rd_worst = best_worst;
+    if (best_worst == 0) begin
+      failed = 1;
+      why = "a read bit has no window at the chosen Vref";
+    end
+  endfunction
+endclass
+
+// =============================================================================
+// Training runs
+// =============================================================================
+task automatic train_status(cou_env env, output bit [31:0] status);
+  reg_read(env, cou_ref_model::REG_STATUS, status);
+endtask
+
+// Write CTRL.train_start with the other CTRL fields at their reset values
+task automatic train_start(cou_env env);
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].arm_rules();
+  reg_write(env, cou_ref_model::REG_CTRL, 32'h0000_0103);
+endtask
+
+// Start training and wait for init_done or train_error. cycles is the time
+// from the start of the train_start write to the STATUS read that saw the
+// end, so it is late by up to one poll.
+task automatic train_run(cou_env env, longint limit, output bit ok, output longint cycles,
+                         input bit expect_error = 0);
+  bit [31:0] status;
+  longint    start = env.cycle;
+  ok = 0;
+  train_start(env);
+  forever begin
+    env.wait_cycles(TRAIN_POLL_CYCLES);
+    train_status(env, status);
+    cycles = env.cycle - start;
+    if (status[TRAIN_STATUS_DONE] && !status[TRAIN_STATUS_BUSY]) begin
+      bit [31:0] info;
+      reg_read(env, TRAIN_REG_INFO, info);
+      if (!info[18] || info[16] || status[TRAIN_STATUS_ERROR]) begin
+        env.error($sformatf("training done: expected TRAIN_INFO done and no error, seen TRAIN_INFO 0x%08h STATUS 0x%08h",
+                            info, status));
+      end
+      ok = 1;
+      break;
+    end
+    if (status[TRAIN_STATUS_ERROR] && !status[TRAIN_STATUS_BUSY] && !expect_error) begin
+      bit [31:0] info;
+      reg_read(env, TRAIN_REG_INFO, info);
+      env.error($sformatf("training ended with train_error after %0d cycles, TRAIN_INFO 0x%08h (step %0d, pc %0d, lane or bit %0d)",
+                          cycles, info, info[2:0], info[3], info[10:4]));
+      break;
+    end
+    if (status[TRAIN_STATUS_ERROR] && !status[TRAIN_STATUS_BUSY]) break;
+    if (cycles > limit) begin
+      env.error($sformatf("training not done %0d cycles after train_start, STATUS 0x%08h", cycles, status));
+      break;
+    end
+  end
+endtask
+
+// Train, then arm the tracking checks
+task automatic train_and_track(cou_env env, longint limit, real center_limit, output bit ok,
+                               output longint cycles);
+  train_run(env, limit, ok, cycles);
+  if (ok) begin
+    for (int pc = 0; pc < 2; pc++) env.phy[pc].arm_tracking(env.cycle, center_limit);
+  end
+endtask
+
+// =============================================================================
+// Results
+// =============================================================================
+// Trained state against the true eye centers, with the figure on one line
+function automatic void train_check_centers(cou_env env, string what, real limit = 1.0);
+  real rd_all   = 0;
+  real wr_all   = 0;
+  int  gate_bad = 0;
+  string where_rd;
+  string where_wr;
+  for (int pc = 0; pc < 2; pc++) begin
+    real rd;
+    real wr;
+    int  gates;
+    int  rd_bit;
+    int  wr_bit;
+    env.phy[pc].center_errors(rd, wr, gates, rd_bit, wr_bit);
+    gate_bad += gates;
+    if (rd >= rd_all) begin
+      rd_all = rd;
+      where_rd = $sformatf("pc %0d DQ %0d tap %0d center %.2f", pc, rd_bit, env.phy[pc].rd_main[rd_bit],
+                           env.phy[pc].rd_center[rd_bit]);
+    end
+    if (wr >= wr_all) begin
+      wr_all = wr;
+      where_wr = $sformatf("pc %0d DQ %0d tap %0d center %.2f", pc, wr_bit, env.phy[pc].wr_main[wr_bit],
+                           env.phy[pc].wr_center[wr_bit]);
+    end
+  end
+  env.info($sformatf("%s: worst read distance %.2f taps (%s), worst write distance %.2f taps (%s), %0d of 18 gate offsets wrong, limit %.1f",
+                     what, rd_all, where_rd, wr_all, where_wr, gate_bad, limit));
+  if (rd_all > limit) env.error($sformatf("%s: read tap %.2f taps from its true center (%s)", what, rd_all, where_rd));
+  if (wr_all > limit) env.error($sformatf("%s: write tap %.2f taps from its true center (%s)", what, wr_all, where_wr));
+  if (gate_bad != 0) env.error($sformatf("%s: %0d gate offsets differ from the true arrival skew", what, gate_bad));
+endfunction
+
+// PHY state and TRAIN_RESULT against the outcome that the specification's
+// rules give on the model's eyes
+task automatic train_check_results(cou_env env);
+  for (int pc = 0; pc < 2; pc++) begin
+    train_expect  e   = new();
+    cou_phy_model phy = env.phy[pc];
+    bit [31:0]    word;
+    bit [31:0]    gates = '0;
+    int           wrong = 0;
+    e.compute(phy);
+    if (e.failed) begin
+      env.error($sformatf("pc %0d: the board leaves no window (%s), so the test cannot decide", pc, e.why));
+      continue;
+    end
+
+    // PHY state
+    for (int l = 0; l < 9; l++) begin
+      gates[3*l+:3] = 3'(e.gate[l]);
+      if (phy.gate[l] != e.gate[l]) wrong++;
+    end
+    if (phy.vref != e.vref) wrong++;
+    for (int d = 0; d < 72; d++) begin
+      if (phy.rd_main[d] != e.rd_tap[d] || phy.wr_main[d] != e.wr_tap[d]) begin
+        if (wrong < 4) begin
+          env.error($sformatf("pc %0d DQ %0d: trained read tap %0d write tap %0d, expected %0d and %0d",
+                              pc, d, phy.rd_main[d], phy.wr_main[d], e.rd_tap[d], e.wr_tap[d]));
+        end
+        wrong++;
+      end
+    end
+    env.info($sformatf("pc %0d: Vref %0d (expected %0d), worst-bit read width %0d, write width %0d, %0d PHY settings differ from the expected outcome",
+                       pc, phy.vref, e.vref, e.rd_worst, e.wr_worst, wrong));
+    if (wrong != 0) env.error($sformatf("pc %0d: %0d PHY settings differ from the expected training outcome", pc, wrong));
+
+    // Result window
+    reg_expect(env, TRAIN_REG_RESULT + 12'(4 * (128 * pc)), gates, $sformatf("TRAIN_RESULT pc %0d gates", pc));
+    reg_expect(env, TRAIN_REG_RESULT + 12'(4 * (128 * pc + 1)),
+               {9'd0, 7'(e.wr_worst), 1'b0, 7'(e.rd_worst), 2'b0, 6'(e.vref)},
+               $sformatf("TRAIN_RESULT pc %0d Vref and worst widths", pc));
+    for (int d = 0; d < 72; d++) begin
+      reg_expect(env, TRAIN_REG_RESULT + 12'(4 * (128 * pc + 8 + d)),
+                 {1'b0, 7'(e.wr_width[d]), 1'b0, 7'(e.rd_width[d]), 2'b0, 6'(e.wr_tap[d]), 2'b0, 6'(e.rd_tap[d])},
+                 $sformatf("TRAIN_RESULT pc %0d DQ %0d", pc, d));
+    end
+  end
+endtask
+
+// =============================================================================
+// Traffic
+// =============================================================================
+// Random column traffic on every port until stopped
+task automatic train_traffic(cou_env env, test_traffic gen, test_flag stop, int max_busy);
+  while (!stop.value) begin
+    for (int p = 0; p < 4; p++) begin
+      if (env.port[p].busy() < max_busy) env.port[p].submit(gen.next());
+    end
+    env.wait_cycles(1);
+  end
+endtask
+
+function automatic longint train_responses(cou_env env);
+  longint n = 0;
+  for (int p = 0; p < 4; p++) n += env.port[p].responses;
+  return n;
+endfunction
+
+// Tracking figures of both pseudo-channels, and the checks every drift run makes
+function automatic void train_check_tracking(cou_env env, string what, bit check_share);
+  for (int pc = 0; pc < 2; pc++) begin
+    cou_phy_model phy = env.phy[pc];
+    env.info($sformatf("%s pc %0d: %s", what, pc, phy.tracking_summary(env.cycle)));
+    if (phy.client_errors() != 0) begin
+      env.error($sformatf("%s pc %0d: %0d client data errors, first at %s", what, pc, phy.client_errors(),
+                          phy.first_client_error));
+    end
+    if (check_share && phy.tracking_share(env.cycle) > 0.01) begin
+      env.error($sformatf("%s pc %0d: tracking used %.3f%% of data-bus cycles, above 1%%", what, pc,
+                          100.0 * phy.tracking_share(env.cycle)));
+    end
+    if (phy.tracking_bursts == 0) env.error($sformatf("%s pc %0d: no tracking bursts seen", what, pc));
+
+    // The tracker moves main and probe taps only
+    if (phy.other_updates != 0) begin
+      env.error($sformatf("%s pc %0d: %0d gate or Vref updates while tracking", what, pc, phy.other_updates));
+    end
+  end
+endfunction
