@@ -126,8 +126,9 @@
     endfunction
 
     function string kind_text(bit [2:0] kind);
-      return $sformatf("%s%s %s", kind[1] ? "probe " : "", kind[0] ? "client" : "maintenance",
-                       kind[2] ? "write" : "read");
+      string text = kind[0] ? "client" : "maintenance";
+      if (kind[1]) text = {"probe ", text};
+      return {text, kind[2] ? " write" : " read"};
     endfunction
 
     function void count_bus(longint t, bit write, bit probe, bit client);
