@@ -96,120 +96,180 @@ module cou_hbmc
   // ===========================================================================
   // Signals
   // ===========================================================================
+  // Candidates of the command arbiter's exact check
+  localparam int NUM_COL_CHK = 2;
+  localparam int NUM_ROW_CHK = 4;
+
   // Configuration
-  timing_t                                                         timing;
-  qos_cfg_t                                                        qos_cfg;
-  partition_t  [     NUM_PORTS-1:0]                                partition;
-  sched_cfg_t                                                      sched_cfg;
-  logic                                                            ecc_en;
-  logic                                                            refresh_en;
-  logic        [     REF_CAP_W-1:0]                                ref_cap;
-  logic                                                            train_start;
-  logic        [DRIFT_PERIOD_W-1:0]                                drift_period;
-  logic        [DRIFT_BUDGET_W-1:0]                                drift_budget;
+  timing_t                                                           timing;
+  qos_cfg_t                                                          qos_cfg;
+  partition_t  [     NUM_PORTS-1:0]                                  partition;
+  sched_cfg_t                                                        sched_cfg;
+  logic                                                              ecc_en;
+  logic                                                              refresh_en;
+  logic        [     REF_CAP_W-1:0]                                  ref_cap;
+  logic                                                              train_start;
+  logic        [DRIFT_PERIOD_W-1:0]                                  drift_period;
+  logic        [DRIFT_BUDGET_W-1:0]                                  drift_budget;
 
   // Register bridge
-  logic                                                            reg_req;
-  logic                                                            reg_write;
-  logic        [    APB_ADDR_W-1:0]                                reg_addr;
-  logic        [    APB_DATA_W-1:0]                                reg_wdata;
-  logic                                                            reg_ack;
-  logic        [    APB_DATA_W-1:0]                                reg_rdata;
+  logic                                                              reg_req;
+  logic                                                              reg_write;
+  logic        [    APB_ADDR_W-1:0]                                  reg_addr;
+  logic        [    APB_DATA_W-1:0]                                  reg_wdata;
+  logic                                                              reg_ack;
+  logic        [    APB_DATA_W-1:0]                                  reg_rdata;
 
   // Port to arbiter, per port and pseudo-channel
-  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_req_valid;
-  req_t        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_req;
-  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_req_grant;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_req_valid;
+  req_t        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_req;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_req_grant;
 
   // Port to write buffer
-  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_valid;
-  wb_slot_t    [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_slot;
-  axi_data_t   [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_data;
-  axi_strb_t   [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_strb;
-  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_ready;
-  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_free_valid;
-  wb_slot_t    [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_wb_free_slot;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_valid;
+  wb_slot_t    [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_slot;
+  axi_data_t   [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_data;
+  axi_strb_t   [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_strb;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_ready;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_free_valid;
+  wb_slot_t    [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_free_slot;
 
   // Read path to return buffers
-  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_rb_valid;
-  rb_slot_t    [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_rb_slot;
-  axi_data_t   [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_rb_data;
-  logic        [     NUM_PORTS-1:0][    NUM_PC-1:0]                port_rb_err;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_rb_valid;
+  rb_slot_t    [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_rb_slot;
+  axi_data_t   [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_rb_data;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_rb_err;
 
   // Port statistics
-  logic        [     NUM_PORTS-1:0]                                stat_rd_beat;
-  logic        [     NUM_PORTS-1:0]                                stat_wr_beat;
-  logic        [     NUM_PORTS-1:0]                                stat_rd_first;
-  logic        [     NUM_PORTS-1:0][     LAT_W-1:0]                stat_rd_lat;
+  logic        [     NUM_PORTS-1:0]                                  stat_rd_beat;
+  logic        [     NUM_PORTS-1:0]                                  stat_wr_beat;
+  logic        [     NUM_PORTS-1:0]                                  stat_rd_first;
+  logic        [     NUM_PORTS-1:0][      LAT_W-1:0]                 stat_rd_lat;
 
   // Per pseudo-channel back end
-  logic        [        NUM_PC-1:0][  NUM_REQS-1:0]                arb_req_valid;
-  req_t        [        NUM_PC-1:0][  NUM_REQS-1:0]                arb_req;
-  logic        [        NUM_PC-1:0][  NUM_REQS-1:0]                arb_req_grant;
-  logic        [        NUM_PC-1:0]                                adm_valid;
-  adm_t        [        NUM_PC-1:0]                                adm;
-  logic        [        NUM_PC-1:0]                                rd_retire_valid;
-  req_id_t     [        NUM_PC-1:0]                                rd_retire_src;
-  logic        [        NUM_PC-1:0]                                wr_retire_valid;
-  req_id_t     [        NUM_PC-1:0]                                wr_retire_src;
-  logic        [        NUM_PC-1:0][ NUM_BANKS-1:0]                col_pending;
+  logic        [        NUM_PC-1:0][   NUM_REQS-1:0]                 arb_req_valid;
+  req_t        [        NUM_PC-1:0][   NUM_REQS-1:0]                 arb_req;
+  logic        [        NUM_PC-1:0][   NUM_REQS-1:0]                 arb_req_grant;
+  logic        [        NUM_PC-1:0]                                  adm_valid;
+  adm_t        [        NUM_PC-1:0]                                  adm;
+  logic        [        NUM_PC-1:0]                                  rd_retire_valid;
+  req_id_t     [        NUM_PC-1:0]                                  rd_retire_src;
+  logic        [        NUM_PC-1:0]                                  wr_retire_valid;
+  req_id_t     [        NUM_PC-1:0]                                  wr_retire_src;
+  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 col_pending;
 
-  logic        [        NUM_PC-1:0][ NUM_BANKS-1:0]                bank_open;
-  row_t        [        NUM_PC-1:0][ NUM_BANKS-1:0]                bank_row;
-  logic        [        NUM_PC-1:0][NUM_PHASES-1:0][NUM_BANKS-1:0] ready_act;
-  logic        [        NUM_PC-1:0][NUM_PHASES-1:0][NUM_BANKS-1:0] ready_pre;
-  logic        [        NUM_PC-1:0][NUM_PHASES-1:0][NUM_BANKS-1:0] ready_rd;
-  logic        [        NUM_PC-1:0][NUM_PHASES-1:0][NUM_BANKS-1:0] ready_wr;
+  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 bank_open;
+  row_t        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 bank_row;
+  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0][ NUM_BANKS-1:0] ready_act;
+  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0][ NUM_BANKS-1:0] ready_pre;
+  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0][ NUM_BANKS-1:0] ready_rd;
+  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0][ NUM_BANKS-1:0] ready_wr;
 
-  col_cmd_t    [        NUM_PC-1:0]                                col_cmd;
-  logic        [        NUM_PC-1:0]                                col_grant;
-  row_cmd_t    [        NUM_PC-1:0]                                col_row_cmd;
-  logic        [        NUM_PC-1:0]                                col_row_grant;
+  col_cmd_t    [        NUM_PC-1:0]                                  col_cmd;
+  logic        [        NUM_PC-1:0]                                  col_grant;
+  row_cmd_t    [        NUM_PC-1:0]                                  col_row_cmd;
+  logic        [        NUM_PC-1:0]                                  col_row_grant;
 
-  cmd_e        [        NUM_PC-1:0]                                chk_col_kind;
-  bank_t       [        NUM_PC-1:0]                                chk_col_bank;
-  cmd_e        [        NUM_PC-1:0]                                chk_row_kind;
-  bank_t       [        NUM_PC-1:0]                                chk_row_bank;
-  logic        [        NUM_PC-1:0][NUM_PHASES-1:0]                chk_col_ok;
-  logic        [        NUM_PC-1:0][NUM_PHASES-1:0]                chk_row_ok;
+  cmd_e        [        NUM_PC-1:0][NUM_COL_CHK-1:0]                 chk_col_kind;
+  bank_t       [        NUM_PC-1:0][NUM_COL_CHK-1:0]                 chk_col_bank;
+  logic        [        NUM_PC-1:0][NUM_COL_CHK-1:0]                 chk_col_row_path;
+  cmd_e        [        NUM_PC-1:0][NUM_ROW_CHK-1:0]                 chk_row_kind;
+  bank_t       [        NUM_PC-1:0][NUM_ROW_CHK-1:0]                 chk_row_bank;
+  logic        [        NUM_PC-1:0][NUM_ROW_CHK-1:0]                 chk_row_row_path;
+  logic        [        NUM_PC-1:0][NUM_COL_CHK-1:0][NUM_PHASES-1:0] chk_col_ok;
+  logic        [        NUM_PC-1:0][NUM_ROW_CHK-1:0][NUM_PHASES-1:0] chk_row_ok;
 
-  issued_cmd_t [        NUM_PC-1:0][NUM_PHASES-1:0]                issued;
-  logic        [        NUM_PC-1:0]                                rd_issue_valid;
-  rtag_t       [        NUM_PC-1:0]                                rd_issue_tag;
-  logic        [        NUM_PC-1:0]                                wr_issue_valid;
-  logic        [        NUM_PC-1:0]                                wr_issue_phase;
-  wtag_t       [        NUM_PC-1:0]                                wr_issue_tag;
-  logic        [        NUM_PC-1:0]                                pc_ready;
+  issued_cmd_t [        NUM_PC-1:0][ NUM_PHASES-1:0]                 issued;
+  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0]                 issued_row_path;
+  logic        [        NUM_PC-1:0]                                  recovered;
+  logic        [        NUM_PC-1:0]                                  rd_inflight;
+  logic        [        NUM_PC-1:0]                                  wr_inflight;
+  logic        [        NUM_PC-1:0]                                  rd_issue_valid;
+  rtag_t       [        NUM_PC-1:0]                                  rd_issue_tag;
+  logic        [        NUM_PC-1:0]                                  wr_issue_valid;
+  logic        [        NUM_PC-1:0]                                  wr_issue_phase;
+  wtag_t       [        NUM_PC-1:0]                                  wr_issue_tag;
+  logic        [        NUM_PC-1:0]                                  pc_ready;
 
-  logic        [        NUM_PC-1:0][  NUM_REQS-1:0]                wb_wr_valid;
-  wb_slot_t    [        NUM_PC-1:0][  NUM_REQS-1:0]                wb_wr_slot;
-  axi_data_t   [        NUM_PC-1:0][  NUM_REQS-1:0]                wb_wr_data;
-  axi_strb_t   [        NUM_PC-1:0][  NUM_REQS-1:0]                wb_wr_strb;
-  logic        [        NUM_PC-1:0][  NUM_REQS-1:0]                wb_wr_ready;
-  logic        [        NUM_PC-1:0]                                wb_free_valid;
-  wb_slot_t    [        NUM_PC-1:0]                                wb_free_slot;
-  logic        [        NUM_PC-1:0]                                wdata_valid;
-  logic        [        NUM_PC-1:0]                                wdata_phase;
-  phy_data_t   [        NUM_PC-1:0]                                wdata;
-  word_mask_t  [        NUM_PC-1:0]                                wmask;
+  logic        [        NUM_PC-1:0][   NUM_REQS-1:0]                 wb_wr_valid;
+  wb_slot_t    [        NUM_PC-1:0][   NUM_REQS-1:0]                 wb_wr_slot;
+  axi_data_t   [        NUM_PC-1:0][   NUM_REQS-1:0]                 wb_wr_data;
+  axi_strb_t   [        NUM_PC-1:0][   NUM_REQS-1:0]                 wb_wr_strb;
+  logic        [        NUM_PC-1:0][   NUM_REQS-1:0]                 wb_wr_ready;
+  logic        [        NUM_PC-1:0]                                  wb_free_valid;
+  wb_slot_t    [        NUM_PC-1:0]                                  wb_free_slot;
+  logic        [        NUM_PC-1:0]                                  wdata_valid;
+  logic        [        NUM_PC-1:0]                                  wdata_phase;
+  phy_data_t   [        NUM_PC-1:0]                                  wdata;
+  word_mask_t  [        NUM_PC-1:0]                                  wmask;
 
-  logic        [        NUM_PC-1:0]                                rb_valid;
-  req_id_t     [        NUM_PC-1:0]                                rb_port;
-  rb_slot_t    [        NUM_PC-1:0]                                rb_slot;
-  axi_data_t   [        NUM_PC-1:0]                                rb_data;
-  logic        [        NUM_PC-1:0]                                rb_err;
-  logic        [        NUM_PC-1:0]                                rmw_valid;
-  rmw_idx_t    [        NUM_PC-1:0]                                rmw_idx;
-  axi_data_t   [        NUM_PC-1:0]                                rmw_data;
-  word_mask_t  [        NUM_PC-1:0]                                rmw_bad;
-  logic        [        NUM_PC-1:0]                                maint_valid;
-  phy_data_t   [        NUM_PC-1:0]                                maint_data;
-  ecc_event_t  [        NUM_PC-1:0]                                ecc_event;
-  logic        [        NUM_PC-1:0][           3:0]                ecc_corr_inc;
-  logic        [        NUM_PC-1:0][           3:0]                ecc_uncorr_inc;
-  logic        [        NUM_PC-1:0]                                gate_error;
+  logic        [        NUM_PC-1:0]                                  rb_valid;
+  req_id_t     [        NUM_PC-1:0]                                  rb_port;
+  rb_slot_t    [        NUM_PC-1:0]                                  rb_slot;
+  axi_data_t   [        NUM_PC-1:0]                                  rb_data;
+  logic        [        NUM_PC-1:0]                                  rb_err;
+  logic        [        NUM_PC-1:0]                                  rmw_valid;
+  rmw_idx_t    [        NUM_PC-1:0]                                  rmw_idx;
+  axi_data_t   [        NUM_PC-1:0]                                  rmw_data;
+  word_mask_t  [        NUM_PC-1:0]                                  rmw_bad;
+  logic        [        NUM_PC-1:0]                                  maint_valid;
+  phy_data_t   [        NUM_PC-1:0]                                  maint_data;
+  ecc_event_t  [        NUM_PC-1:0]                                  ecc_event;
+  logic        [        NUM_PC-1:0][            3:0]                 ecc_corr_inc;
+  logic        [        NUM_PC-1:0][            3:0]                 ecc_uncorr_inc;
+  logic        [        NUM_PC-1:0]                                  gate_error;
 
-  logic                                                            ready;
+  // Row generator, refresh engine and training offers per pseudo-channel
+  row_cmd_t    [        NUM_PC-1:0]                                  rg_act_cmd;
+  logic        [        NUM_PC-1:0]                                  rg_act_grant;
+  col_cmd_t    [        NUM_PC-1:0]                                  rg_col_cmd;
+  logic        [        NUM_PC-1:0]                                  rg_col_grant;
+  logic        [        NUM_PC-1:0]                                  rg_col_first;
+  logic        [        NUM_PC-1:0]                                  rg_seq_active;
+  ref_cmd_t    [        NUM_PC-1:0]                                  ref_cmd;
+  logic        [        NUM_PC-1:0]                                  ref_grant;
+  row_cmd_t    [        NUM_PC-1:0]                                  mrs_cmd;
+  logic        [        NUM_PC-1:0]                                  mrs_grant;
+  logic        [        NUM_PC-1:0]                                  swept;
+
+  // Row path and refresh per pseudo-channel
+  logic        [        NUM_PC-1:0]                                  row_retire_valid;
+  logic        [        NUM_PC-1:0]                                  row_retire_write;
+  logic        [        NUM_PC-1:0][   NUM_VBAS-1:0]                 row_pending;
+  vba_state_e  [        NUM_PC-1:0][   NUM_VBAS-1:0]                 vba_state;
+  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 rg_bank_need;
+  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 ref_bank_need;
+  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 ref_bank_block;
+  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 bank_need;
+  logic        [        NUM_PC-1:0][   NUM_VBAS-1:0]                 vba_block;
+  logic        [        NUM_PC-1:0][   NUM_VBAS-1:0]                 vba_refreshing;
+  logic        [        NUM_PC-1:0]                                  ref_shadow;
+  logic        [        NUM_PC-1:0]                                  ref_postpone_inc;
+  logic        [        NUM_PC-1:0]                                  ref_forced_inc;
+
+  logic                                                              ready;
+
+  // Maintenance requester
+  logic                                                              sw_phyctl_valid;
+  logic                                                              sw_phyctl_pc;
+  phyctl_sel_e                                                       sw_phyctl_sel;
+  logic        [PHYCTL_INDEX_W-1:0]                                  sw_phyctl_index;
+  logic        [PHYCTL_VALUE_W-1:0]                                  sw_phyctl_value;
+  logic                                                              init_done;
+  logic                                                              train_busy;
+  logic                                                              train_error;
+  logic                                                              res_req;
+  logic        [               7:0]                                  res_addr;
+  // The register file has no TRAIN_INFO, result window or drift counter
+  // ports yet, so these outputs are not read in this build.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [              31:0]                                  train_info;
+  logic        [              31:0]                                  res_data;
+  logic                                                              drift_update_inc;
+  logic                                                              drift_probe_inc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [        NUM_PC-1:0]                                  train_active;
+  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 maint_bank_close;
 
   // ===========================================================================
   // APB bridge and registers
@@ -254,15 +314,15 @@ module cou_hbmc
       .o_train_start   (train_start),
       .o_drift_period  (drift_period),
       .o_drift_budget  (drift_budget),
-      .o_phyctl_valid  (o_phyctl_valid),
-      .o_phyctl_pc     (o_phyctl_pc),
-      .o_phyctl_sel    (o_phyctl_sel),
-      .o_phyctl_index  (o_phyctl_index),
-      .o_phyctl_value  (o_phyctl_value),
+      .o_phyctl_valid  (sw_phyctl_valid),
+      .o_phyctl_pc     (sw_phyctl_pc),
+      .o_phyctl_sel    (sw_phyctl_sel),
+      .o_phyctl_index  (sw_phyctl_index),
+      .o_phyctl_value  (sw_phyctl_value),
       .i_ready         (ready),
-      .i_init_done     (1'b0),
-      .i_train_busy    (1'b0),
-      .i_train_error   (1'b0),
+      .i_init_done     (init_done),
+      .i_train_busy    (train_busy),
+      .i_train_error   (train_error),
       .i_ecc_event     (ecc_event),
       .i_ecc_corr_inc  (ecc_corr_inc),
       .i_ecc_uncorr_inc(ecc_uncorr_inc),
@@ -366,27 +426,99 @@ module cou_hbmc
       assign port_rb_err[p][pc] = rb_err[pc];
     end
 
-    // The maintenance requester has no source until the training engine and
-    // drift tracker land.
-    assign arb_req_valid[pc][MAINT_REQ] = 1'b0;
-    assign arb_req[pc][MAINT_REQ]       = '0;
-    assign wb_wr_valid[pc][MAINT_REQ]   = 1'b0;
-    assign wb_wr_slot[pc][MAINT_REQ]    = '0;
-    assign wb_wr_data[pc][MAINT_REQ]    = '0;
-    assign wb_wr_strb[pc][MAINT_REQ]    = '0;
   end
+
+  // ===========================================================================
+  // Maintenance requester, training and drift tracking
+  // ===========================================================================
+  logic      [NUM_PC-1:0] maint_req_valid;
+  req_t      [NUM_PC-1:0] maint_req;
+  logic      [NUM_PC-1:0] maint_req_grant;
+  logic      [NUM_PC-1:0] maint_wb_valid;
+  wb_slot_t  [NUM_PC-1:0] maint_wb_slot;
+  axi_data_t [NUM_PC-1:0] maint_wb_data;
+  axi_strb_t [NUM_PC-1:0] maint_wb_strb;
+  logic      [NUM_PC-1:0] maint_wb_ready;
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_maint_xbar
+    assign arb_req_valid[pc][MAINT_REQ] = maint_req_valid[pc];
+    assign arb_req[pc][MAINT_REQ]       = maint_req[pc];
+    assign maint_req_grant[pc]          = arb_req_grant[pc][MAINT_REQ];
+    assign wb_wr_valid[pc][MAINT_REQ]   = maint_wb_valid[pc];
+    assign wb_wr_slot[pc][MAINT_REQ]    = maint_wb_slot[pc];
+    assign wb_wr_data[pc][MAINT_REQ]    = maint_wb_data[pc];
+    assign wb_wr_strb[pc][MAINT_REQ]    = maint_wb_strb[pc];
+    assign maint_wb_ready[pc]           = wb_wr_ready[pc][MAINT_REQ];
+  end
+
+  // The result window and the drift counters reach APB once the register
+  // file has their ports.
+  assign res_req  = 1'b0;
+  assign res_addr = '0;
+
+  cou_maint u_maint (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_train_start     (train_start),
+      .i_ready           (ready),
+      .i_drift_period    (drift_period),
+      .i_drift_budget    (drift_budget),
+      .i_col_pending     (col_pending),
+      .i_row_pending     (row_pending),
+      .i_rd_inflight     (rd_inflight),
+      .i_wr_inflight     (wr_inflight),
+      .i_shadow          (ref_shadow),
+      .o_req_valid       (maint_req_valid),
+      .o_req             (maint_req),
+      .i_req_grant       (maint_req_grant),
+      .o_train_active    (train_active),
+      .o_wb_valid        (maint_wb_valid),
+      .o_wb_slot         (maint_wb_slot),
+      .o_wb_data         (maint_wb_data),
+      .o_wb_strb         (maint_wb_strb),
+      .i_wb_ready        (maint_wb_ready),
+      .i_wb_free_valid   (wb_free_valid),
+      .i_wb_free_slot    (wb_free_slot),
+      .i_maint_valid     (maint_valid),
+      .i_maint_data      (maint_data),
+      .o_mrs_cmd         (mrs_cmd),
+      .i_mrs_grant       (mrs_grant),
+      .o_bank_close      (maint_bank_close),
+      .i_sw_phyctl_valid (sw_phyctl_valid),
+      .i_sw_phyctl_pc    (sw_phyctl_pc),
+      .i_sw_phyctl_sel   (sw_phyctl_sel),
+      .i_sw_phyctl_index (sw_phyctl_index),
+      .i_sw_phyctl_value (sw_phyctl_value),
+      .o_phyctl_valid    (o_phyctl_valid),
+      .o_phyctl_pc       (o_phyctl_pc),
+      .o_phyctl_sel      (o_phyctl_sel),
+      .o_phyctl_index    (o_phyctl_index),
+      .o_phyctl_value    (o_phyctl_value),
+      .o_init_done       (init_done),
+      .o_train_busy      (train_busy),
+      .o_train_error     (train_error),
+      .o_train_info      (train_info),
+      .i_res_req         (res_req),
+      .i_res_addr        (res_addr),
+      .o_res_data        (res_data),
+      .o_drift_update_inc(drift_update_inc),
+      .o_drift_probe_inc (drift_probe_inc)
+  );
 
   // ===========================================================================
   // Pseudo-channel back ends
   // ===========================================================================
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_pc
+    // Close requests of the row path, refresh and training to the column scheduler
+    assign bank_need[pc] = rg_bank_need[pc] | ref_bank_need[pc] | maint_bank_close[pc];
+
     // Admission
     cou_qos_arb u_qos_arb (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
         .i_cfg             (qos_cfg),
         .i_admit_en        (ready),
-        .i_train_active    (1'b0),
+        .i_train_active    (train_active[pc]),
         .i_req_valid       (arb_req_valid[pc]),
         .i_req             (arb_req[pc]),
         .o_req_grant       (arb_req_grant[pc]),
@@ -396,10 +528,10 @@ module cou_hbmc
         .i_rd_retire_src   (rd_retire_src[pc]),
         .i_wr_retire_valid (wr_retire_valid[pc]),
         .i_wr_retire_src   (wr_retire_src[pc]),
-        .i_row_retire_valid(1'b0),
-        .i_row_retire_write(1'b0),
+        .i_row_retire_valid(row_retire_valid[pc]),
+        .i_row_retire_write(row_retire_write[pc]),
         .i_col_pending     (col_pending[pc]),
-        .i_row_pending     ('0)
+        .i_row_pending     (row_pending[pc])
     );
 
     // Column scheduler
@@ -414,7 +546,8 @@ module cou_hbmc
         .o_wr_retire_valid(wr_retire_valid[pc]),
         .o_wr_retire_src  (wr_retire_src[pc]),
         .o_bank_pending   (col_pending[pc]),
-        .i_bank_need      ('0),
+        .i_bank_need      (bank_need[pc]),
+        .i_bank_block     (ref_bank_block[pc]),
         .i_bank_open      (bank_open[pc]),
         .i_bank_row       (bank_row[pc]),
         .i_ready_act      (ready_act[pc]),
@@ -429,47 +562,125 @@ module cou_hbmc
         .i_rmw_done_idx   (rmw_idx[pc])
     );
 
+    // Row command generator
+    cou_row_gen #(
+        .PC(pc)
+    ) u_row_gen (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_timing          (timing),
+        .i_weight          (qos_cfg.weight),
+        .i_adm_valid       (adm_valid[pc]),
+        .i_adm             (adm[pc]),
+        .o_row_retire_valid(row_retire_valid[pc]),
+        .o_row_retire_write(row_retire_write[pc]),
+        .o_row_pending     (row_pending[pc]),
+        .o_vba_state       (vba_state[pc]),
+        .o_bank_need       (rg_bank_need[pc]),
+        .i_bank_open       (bank_open[pc]),
+        .i_ready_act       (ready_act[pc]),
+        .i_ready_rd        (ready_rd[pc]),
+        .i_ready_wr        (ready_wr[pc]),
+        .i_issued          (issued[pc]),
+        .i_ref_block       (vba_block[pc]),
+        .i_vba_refreshing  (vba_refreshing[pc]),
+        .o_act_cmd         (rg_act_cmd[pc]),
+        .i_act_grant       (rg_act_grant[pc]),
+        .o_col_cmd         (rg_col_cmd[pc]),
+        .i_col_grant       (rg_col_grant[pc]),
+        .o_col_first       (rg_col_first[pc]),
+        .o_seq_active      (rg_seq_active[pc])
+    );
+
+    // Refresh engine
+    cou_refresh u_refresh (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_refresh_en    (refresh_en),
+        .i_ref_cap       (ref_cap),
+        .i_timing        (timing),
+        .i_issued        (issued[pc]),
+        .i_recovered     (recovered[pc]),
+        .o_swept         (swept[pc]),
+        .i_row_pending   (row_pending[pc]),
+        .i_col_pending   (col_pending[pc]),
+        .i_bank_open     (bank_open[pc]),
+        .o_ref_cmd       (ref_cmd[pc]),
+        .i_ref_grant     (ref_grant[pc]),
+        .o_bank_need     (ref_bank_need[pc]),
+        .o_bank_block    (ref_bank_block[pc]),
+        .o_vba_block     (vba_block[pc]),
+        .o_vba_refreshing(vba_refreshing[pc]),
+        .o_shadow        (ref_shadow[pc]),
+        .o_postpone_inc  (ref_postpone_inc[pc]),
+        .o_forced_inc    (ref_forced_inc[pc])
+    );
+
     // Bank state and intervals
-    cou_timing u_timing (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_timing      (timing),
-        .i_issued      (issued[pc]),
-        .o_bank_open   (bank_open[pc]),
-        .o_bank_row    (bank_row[pc]),
-        .o_ready_act   (ready_act[pc]),
-        .o_ready_pre   (ready_pre[pc]),
-        .o_ready_rd    (ready_rd[pc]),
-        .o_ready_wr    (ready_wr[pc]),
-        .i_chk_col_kind(chk_col_kind[pc]),
-        .i_chk_col_bank(chk_col_bank[pc]),
-        .i_chk_row_kind(chk_row_kind[pc]),
-        .i_chk_row_bank(chk_row_bank[pc]),
-        .o_chk_col_ok  (chk_col_ok[pc]),
-        .o_chk_row_ok  (chk_row_ok[pc])
+    cou_timing #(
+        .NUM_COL_CHK(NUM_COL_CHK),
+        .NUM_ROW_CHK(NUM_ROW_CHK)
+    ) u_timing (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_timing          (timing),
+        .i_issued          (issued[pc]),
+        .i_issued_row_path (issued_row_path[pc]),
+        .o_bank_open       (bank_open[pc]),
+        .o_bank_row        (bank_row[pc]),
+        .o_ready_act       (ready_act[pc]),
+        .o_ready_pre       (ready_pre[pc]),
+        .o_ready_rd        (ready_rd[pc]),
+        .o_ready_wr        (ready_wr[pc]),
+        .i_chk_col_kind    (chk_col_kind[pc]),
+        .i_chk_col_bank    (chk_col_bank[pc]),
+        .i_chk_col_row_path(chk_col_row_path[pc]),
+        .i_chk_row_kind    (chk_row_kind[pc]),
+        .i_chk_row_bank    (chk_row_bank[pc]),
+        .i_chk_row_row_path(chk_row_row_path[pc]),
+        .o_chk_col_ok      (chk_col_ok[pc]),
+        .o_chk_row_ok      (chk_row_ok[pc])
     );
 
     // Command arbiter
-    cou_cmd_arb u_cmd_arb (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_col_cmd       (col_cmd[pc]),
-        .o_col_grant     (col_grant[pc]),
-        .i_row_cmd       (col_row_cmd[pc]),
-        .o_row_grant     (col_row_grant[pc]),
-        .o_chk_col_kind  (chk_col_kind[pc]),
-        .o_chk_col_bank  (chk_col_bank[pc]),
-        .o_chk_row_kind  (chk_row_kind[pc]),
-        .o_chk_row_bank  (chk_row_bank[pc]),
-        .i_chk_col_ok    (chk_col_ok[pc]),
-        .i_chk_row_ok    (chk_row_ok[pc]),
-        .o_issued        (issued[pc]),
-        .o_rd_issue_valid(rd_issue_valid[pc]),
-        .o_rd_issue_tag  (rd_issue_tag[pc]),
-        .o_wr_issue_valid(wr_issue_valid[pc]),
-        .o_wr_issue_phase(wr_issue_phase[pc]),
-        .o_wr_issue_tag  (wr_issue_tag[pc]),
-        .o_ready         (pc_ready[pc])
+    cou_cmd_arb #(
+        .NUM_COL_CHK(NUM_COL_CHK),
+        .NUM_ROW_CHK(NUM_ROW_CHK)
+    ) u_cmd_arb (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_col_cmd         (col_cmd[pc]),
+        .o_col_grant       (col_grant[pc]),
+        .i_row_cmd         (col_row_cmd[pc]),
+        .o_row_grant       (col_row_grant[pc]),
+        .i_rg_act_cmd      (rg_act_cmd[pc]),
+        .o_rg_act_grant    (rg_act_grant[pc]),
+        .i_rg_col_cmd      (rg_col_cmd[pc]),
+        .o_rg_col_grant    (rg_col_grant[pc]),
+        .i_rg_col_first    (rg_col_first[pc]),
+        .i_rg_seq_active   (rg_seq_active[pc]),
+        .i_ref_cmd         (ref_cmd[pc]),
+        .o_ref_grant       (ref_grant[pc]),
+        .i_mrs_cmd         (mrs_cmd[pc]),
+        .o_mrs_grant       (mrs_grant[pc]),
+        .o_chk_col_kind    (chk_col_kind[pc]),
+        .o_chk_col_bank    (chk_col_bank[pc]),
+        .o_chk_col_row_path(chk_col_row_path[pc]),
+        .o_chk_row_kind    (chk_row_kind[pc]),
+        .o_chk_row_bank    (chk_row_bank[pc]),
+        .o_chk_row_row_path(chk_row_row_path[pc]),
+        .i_chk_col_ok      (chk_col_ok[pc]),
+        .i_chk_row_ok      (chk_row_ok[pc]),
+        .o_issued          (issued[pc]),
+        .o_issued_row_path (issued_row_path[pc]),
+        .o_rd_issue_valid  (rd_issue_valid[pc]),
+        .o_rd_issue_tag    (rd_issue_tag[pc]),
+        .o_wr_issue_valid  (wr_issue_valid[pc]),
+        .o_wr_issue_phase  (wr_issue_phase[pc]),
+        .o_wr_issue_tag    (wr_issue_tag[pc]),
+        .o_recovered       (recovered[pc]),
+        .i_swept           (swept[pc]),
+        .o_ready           (pc_ready[pc])
     );
 
     // Write buffer
@@ -495,7 +706,8 @@ module cou_hbmc
         .o_wdata         (wdata[pc]),
         .o_wmask         (wmask[pc]),
         .o_free_valid    (wb_free_valid[pc]),
-        .o_free_slot     (wb_free_slot[pc])
+        .o_free_slot     (wb_free_slot[pc]),
+        .o_wr_inflight   (wr_inflight[pc])
     );
 
     // Read path
@@ -524,7 +736,8 @@ module cou_hbmc
         .o_ecc_event      (ecc_event[pc]),
         .o_ecc_corr_inc   (ecc_corr_inc[pc]),
         .o_ecc_uncorr_inc (ecc_uncorr_inc[pc]),
-        .o_gate_error     (gate_error[pc])
+        .o_gate_error     (gate_error[pc]),
+        .o_rd_inflight    (rd_inflight[pc])
     );
 
     // PHY interface
