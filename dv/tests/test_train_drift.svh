@@ -12,13 +12,15 @@
 // stepping by more than one, and no update with a burst in flight.
 task automatic train_drift_run(cou_env env, string what, real rd_rate, real wr_rate, real micros,
                                test_traffic gen, int max_busy, real center_limit, output bit ok);
-  test_flag stop = new();
-  longint   cycles;
-  longint   run_cycles = longint'(micros * TRAIN_CYCLES_PER_US);
+  test_flag      stop = new();
+  train_counters counters = new();
+  longint        cycles;
+  longint        run_cycles = longint'(micros * TRAIN_CYCLES_PER_US);
   train_random_board(env);
   train_and_track(env, 2 * TRAIN_MAX_CYCLES, center_limit, ok, cycles);
   if (!ok) return;
   train_check_centers(env, $sformatf("%s, after training", what));
+  counters.clear(env);
 
   for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(rd_rate, wr_rate);
   env.info($sformatf("%s: drift of %.3f read and %.3f write taps per us for %.0f us (%0d cycles)", what, rd_rate,
@@ -31,6 +33,7 @@ task automatic train_drift_run(cou_env env, string what, real rd_rate, real wr_r
   stop.value = 1;
   test_finish(env);
   for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.0, 0.0);
+  counters.check(env, what);
 endtask
 
 function automatic real train_drift_micros(real fallback);

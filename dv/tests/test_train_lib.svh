@@ -7,6 +7,8 @@
 // =============================================================================
 localparam bit [11:0] TRAIN_REG_INFO     = 12'h018;
 localparam bit [11:0] TRAIN_REG_RESULT   = 12'h400;
+localparam bit [11:0] TRAIN_REG_UPDATES  = 12'h188;
+localparam bit [11:0] TRAIN_REG_PROBES   = 12'h18C;
 localparam int        TRAIN_STATUS_DONE  = 0;
 localparam int        TRAIN_STATUS_READY = 1;
 localparam int        TRAIN_STATUS_BUSY  = 2;
@@ -331,3 +333,63 @@ function automatic void train_check_tracking(cou_env env, string what, bit check
     end
   end
 endfunction
+
+// =============================================================================
+// DRIFT_UPDATES and DRIFT_PROBES against the PHY model's counts
+// =============================================================================
+// The counters are cleared once tracking is armed and read at the end. The
+// model's counts are taken before and after each APB access, because the
+// clear and the read land at some cycle in between, so each counter must
+// lie in the bracket that gives. A probe access may be counted when it is
+// requested, before its bursts reach the PHY, and each pseudo-channel has
+// one access of at most two bursts outstanding, so the probe bracket is
+// widened by PROBE_SLACK at either end.
+class train_counters;
+  localparam int PROBE_SLACK = 4;
+
+  longint updates_before_clear;
+  longint updates_after_clear;
+  longint probes_before_clear;
+  longint probes_after_clear;
+
+  static function longint updates(cou_env env);
+    return env.phy[0].main_updates[0] + env.phy[0].main_updates[1] + env.phy[1].main_updates[0] +
+           env.phy[1].main_updates[1];
+  endfunction
+
+  static function longint probes(cou_env env);
+    return env.phy[0].tracking_bursts + env.phy[1].tracking_bursts;
+  endfunction
+
+  task clear(cou_env env);
+    updates_before_clear = updates(env);
+    probes_before_clear  = probes(env);
+    reg_write(env, TRAIN_REG_UPDATES, 32'h0);
+    reg_write(env, TRAIN_REG_PROBES, 32'h0);
+    updates_after_clear  = updates(env);
+    probes_after_clear   = probes(env);
+  endtask
+
+  task check(cou_env env, string what);
+    bit [31:0] seen_updates;
+    bit [31:0] seen_probes;
+    longint    updates_low  = updates(env) - updates_after_clear;
+    longint    probes_low   = probes(env) - probes_after_clear - PROBE_SLACK;
+    longint    updates_high;
+    longint    probes_high;
+    reg_read(env, TRAIN_REG_UPDATES, seen_updates);
+    reg_read(env, TRAIN_REG_PROBES, seen_probes);
+    updates_high = updates(env) - updates_before_clear;
+    probes_high  = probes(env) - probes_before_clear + PROBE_SLACK;
+    env.info($sformatf("%s: DRIFT_UPDATES %0d (model %0d to %0d), DRIFT_PROBES %0d (model %0d to %0d)", what,
+                       seen_updates, updates_low, updates_high, seen_probes, probes_low, probes_high));
+    if (seen_updates < updates_low || seen_updates > updates_high) begin
+      env.error($sformatf("%s: DRIFT_UPDATES %0d, expected %0d to %0d from the PHY control updates seen", what,
+                          seen_updates, updates_low, updates_high));
+    end
+    if (seen_probes < probes_low || seen_probes > probes_high) begin
+      env.error($sformatf("%s: DRIFT_PROBES %0d, expected %0d to %0d from the maintenance bursts seen", what,
+                          seen_probes, probes_low, probes_high));
+    end
+  endtask
+endclass
