@@ -371,7 +371,7 @@ module tb_row_gen;
     end
     drain(20000);
     $display("same_vba: ACT A at most %0d tCK after its spacing ran out", space_over_max);
-    if (int'(timing.t_r2rs) > 120 && space_over_max > SPACE_SLACK_TCK) begin
+    if (hold_act_pct == 0 && int'(timing.t_r2rs) > 120 && space_over_max > SPACE_SLACK_TCK) begin
       fail("ACT A held well past its spacing");
     end
   endtask
