@@ -287,11 +287,13 @@ row sequence, can be issued between them.
 Row requests to one VBA are executed in admission order, and ACT A of a
 sequence is issued at least tR2RS after ACT A of the previous sequence on the
 same VBA when that one was a row read, or tW2WS when it was a row write. Row
-requests to different VBAs may be executed in any order. Of the row requests
-waiting on a pseudo-channel, the next sequence is taken from the requester of
-the highest weight (QOS_WEIGHT), and the oldest among equal weights, except
-that a request that seven younger row requests have passed while it could
-have started is taken first. At most two row requests per VBA are pending at
+requests to different VBAs may be executed in any order. A row request can
+start when it is the oldest of its VBA, its VBA is not held by refresh and its
+spacing has elapsed. Of the row requests that can start on a pseudo-channel,
+the next sequence is taken from the requester of the highest weight
+(QOS_WEIGHT), and the oldest among equal weights, except that a request that
+seven younger row requests have passed while it could have started is taken
+first. At most two row requests per VBA are pending at
 a time, counted from admission to the last column command.
 
 The data read or written and the responses are the same as for 64 column
