@@ -55,11 +55,17 @@ pieces fit in the return-buffer bank of its pseudo-channel, and a write burst
 only when its pieces fit in the port's own region of the write buffer. Both
 are allocated as rings in acceptance order.
 
-A splitter walks each accepted read burst one piece per cycle and pushes the
-pieces into the request queue of the burst's pseudo-channel. Write beats are
-merged per piece in the port and written to the write buffer once per piece,
-and the piece then enters the queue. The queue head of each pseudo-channel is
-offered to that pseudo-channel's arbiter, which pops it on admission.
+A splitter (cou_axi_port_split) walks each accepted read burst one piece per
+cycle and pushes the pieces into the request queue of the burst's
+pseudo-channel. A row read leaves the splitter as one RD_row request that
+names the first of its 64 return-buffer slots. Write beats are merged per
+piece in the port and written to the write buffer once per piece, and the
+piece then enters the queue. A row write is held in the row store
+(cou_axi_port_row) until its 64 beats are in the write buffer and then leaves
+as one WR_row request, or as 64 column requests if any word was partially
+strobed. The queue head of each pseudo-channel is offered to that
+pseudo-channel's arbiter, which pops it on admission. A row request counts
+for all 64 pieces of its burst when B waits for admission.
 
 R beats are sent from the return buffer in ID order: a burst is eligible when
 no older burst of the same ID is outstanding and the slot of its next beat is
@@ -78,16 +84,41 @@ interface specification.
 QoS arbiter
 -----------
 
-cou_qos_arb admits at most one request per cycle per pseudo-channel from the
-four port queues and the maintenance requester by deficit-weighted round
-robin. It keeps the column and row queue credits per requester from its own
-admissions and the back end's retire reports, and applies bank exclusion with
-claims against the pending-work vectors of the two paths. The admission
-output is registered, so the scheduler receives a request in the cycle after
-its grant, and the arbiter folds its admission of the previous cycle into the
-pending vectors until the scheduler shows it. Retire reports and the QoS
-configuration are registered at its inputs, so an entry returns its credit a
-cycle after the report and a configuration write applies a cycle later.
+Admission is built from one cou_qos block for the channel. It holds a
+deficit unit (cou_qos_deficit) and one arbiter (cou_qos_arb) per
+pseudo-channel. Each arbiter admits at most one request per cycle from the
+four port queues and the maintenance requester. It keeps the column and row
+queue credits per requester from its own admissions and the back end's
+retire reports, and applies bank exclusion with claims (cou_qos_excl)
+against the pending-work vectors of the two paths and the VBAs closed by
+refresh. The admission output is registered, so the scheduler receives a
+request in the cycle after its grant, and the arbiter folds its admission of
+the previous cycle into the pending vectors until the scheduler shows it.
+Retire reports and the QoS configuration are registered at its inputs, so an
+entry returns its credit a cycle after the report and a configuration write
+applies a cycle later.
+
+The deficit unit keeps one deficit per requester for the whole channel. Both
+arbiters read the same registered cover flags (deficit at least 1, and at
+least 64), and the unit charges the grants of both in the cycle they are
+made, so a requester admitted on both pseudo-channels at once on one cover
+goes below zero by at most two costs. Every charge and refill outcome is
+prepared from the registered deficit and the head kinds, and the grants only
+select one.
+
+The arbiter interleaves the ports in visits of as many admissions as their
+weight (8, 4, 2 and 2 at the share target). A heavy port is then admitted at
+a steady rate rather than in runs of hundreds of requests, so its return
+buffer drains evenly, and the column queue holds work of every streaming
+port rather than of one VBA. An uncovered weighted head with queue space is
+admitted when no covered one can be, so admission does not stop while the
+other pseudo-channel still spends deficit. The debt is carried below zero
+and repaid from later refills, so no refill is ever held back.
+
+Note that the reserved column-queue entries limit one port to 64 minus the
+other requesters' unused reservations on one pseudo-channel (38 entries at
+the reset reservations), so a port whose requests all fall on one
+pseudo-channel for a while cannot take more than that share of it.
 
 Column back end
 ===============
@@ -202,20 +233,16 @@ refresh engine are present.
    One forced refresh batch (tRREFD + tRFCpb = 308 tCK)       154
    Admission turn of a port waiting for row-queue space       64
    Wait for a sequence boundary, not overlapped with the turn 32
-   Refills held for requesters whose queues ran empty         1024
    PRE and ACT of the read's bank (tRP + tRCDRD)              16
    Read latency to release (RD_LAT + 1)                       17
    SECDED, return buffer and R output                         6
-   Total                                                      1488
+   Total                                                      464
    ========================================================== =======
 
-The total is above the 600-cycle target. The refill hold term is the
-arbiter's budget of held cycles between two refills. A budget of 128 cycles
-would bring the total to 592, but then the weight-8 port at 8/4/2/2 reaches
-a share of only about 0.34, because it empties its queue many times between
-refills and each refill clips its unspent deficit. The 1024-cycle budget
-keeps the shares within 5% and leaves this bound unmet, which is listed as a
-known issue until the row generator is built and the case is measured.
+The arbiter never holds a refill back, because an uncovered head is admitted
+rather than left waiting, so no refill term enters the sum. The sum has not
+yet been measured against a row stream, because the row command generator is
+not yet part of the top level.
 
 Refresh at the postponement cap
 -------------------------------

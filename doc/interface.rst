@@ -285,6 +285,9 @@ its W data holds up only its own writes.
 The W beats of a burst are accepted only after its AW has been accepted. W
 bursts follow AW order.
 
+A row request holds the 64 return-buffer or write-buffer slots that its burst
+took at acceptance, and returns them as its columns complete.
+
 Responses
 ---------
 
@@ -387,36 +390,42 @@ reads and writes to one pseudo-channel is free.
 Quality of service
 ==================
 
-Each pseudo-channel has a deficit-weighted round-robin arbiter over five
-requesters: ports 0 to 3 and the maintenance requester (4). It admits at most
-one request per cycle.
+Each pseudo-channel has a weighted round-robin arbiter over five requesters:
+ports 0 to 3 and the maintenance requester (4). It admits at most one request
+per cycle. The deficits are kept for the channel, one per requester, and are
+charged by admissions on either pseudo-channel, so a port whose requests fall
+unevenly on the two pseudo-channels keeps its share of the channel.
 
-* A column request costs 1 and a row request costs 64 (data beats).
-* One weighted requester holds the turn. It is admitted whenever its head
-  is valid, not held, has queue space and is covered by its deficit, and it
-  keeps the turn while that stays true. Otherwise the turn passes to the next
-  such requester in index order. The cost of each admission is subtracted
-  from the deficit.
-* A refill happens in a cycle in which at least one weighted requester has an
-  eligible head and none of the eligible heads is covered by its deficit. At
-  a refill every weighted requester's deficit grows by its weight times the
-  quantum and is capped at the deficit cap. A weighted requester whose queue
-  became empty less than 128 cycles ago, and whose deficit still covers the
-  cost of its last head, holds back the refill as an eligible covered head
-  does, so a port whose head briefly runs dry does not lose its credit. Such
-  holding delays a refill by at most 1024 cycles in all, counted over the
-  cycles since the previous refill in which the refill was due but held, so
-  a requester that keeps running dry cannot delay it further.
+* A column request costs 1 and a row request costs 64 (data beats). The cost
+  of each admission is subtracted from the requester's deficit.
+* A head is eligible when it is valid and not held by bank exclusion, a
+  claim, a refresh block or training. It is covered when the deficit is at
+  least its cost.
+* One weighted requester holds the turn. A visit of the turn holder lasts
+  while its head is eligible, covered and has queue space, for at most as
+  many admissions as its weight, and ends after a row request. The turn then
+  passes to the next requester in index order. When the holder cannot be
+  admitted, the next requester in index order that can is admitted and takes
+  the turn.
+* When no eligible weighted head with queue space is covered, the next one in
+  the same order is admitted all the same and its deficit goes below zero.
+  Admission is therefore never idle while a weighted head could be admitted,
+  and the debt is repaid from later refills.
+* A refill happens in a cycle in which a weighted requester has an eligible
+  head on either pseudo-channel and no eligible weighted head on either
+  pseudo-channel is covered. At a refill every weighted requester's deficit
+  grows by its weight times the quantum, or by the deficit cap if that is
+  smaller, and the result is capped at the deficit cap.
 * A requester whose head request lacks queue space keeps its turn, because
-  space frees by itself. A head held by bank exclusion or a claim does not
-  keep its turn.
+  space frees by itself. A head held by bank exclusion, a claim or a refresh
+  block does not keep its turn.
 * A weight of 0 marks a background requester, served only when no weighted
   requester is eligible.
 * A head that has waited at the head of its queue longer than the age cap is
   admitted ahead of the round, and its cost is still charged, so its deficit
   may go negative. An age cap of 0 disables this.
 * A new weight takes effect at the requester's next refill, with its deficit
-  clamped to the new cap.
+  clamped to the new cap, and sets the length of its next visit.
 * Each requester has reserved entries in each column queue (QOS_RESERVE). A
   requester may take a free entry while it is under its reservation, or while
   the free entries exceed the other requesters' unused reservations.
@@ -429,7 +438,9 @@ A head request held this way places a claim on its bank (column) or VBA
 cycle after the head was first held, until the claimer is admitted. A request held by a claim places none. While training
 holds client admission, client claims are dropped and client heads place
 none, so maintenance requests to a claimed bank are not blocked. A client
-stopped by training does not hold the round-robin turn.
+stopped by training does not hold the round-robin turn. While refresh holds
+a VBA at its postponement cap, neither path admits a request to either of its
+banks, from clients or the maintenance requester.
 
 The row command generator chooses the next queued row sequence by requester
 weight as well as by age, keeping admission order within a VBA, so a heavily

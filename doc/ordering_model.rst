@@ -68,6 +68,10 @@ other at admission. The model contains the elements listed below.
      - At most one train_start, at any time. It stops client admission,
        waits until no request is pending, runs write deskew and then lets
        clients resume.
+   * - Refresh block
+     - With REFRESH_BLOCKS set to 1, one refresh at the postponement cap at
+       any time. It closes the VBA to admission and to column commands and
+       row sequences that have not started, until the batch issues.
 
 The addresses used in the model, and in the directed tests of section 5, are
 given below.
@@ -260,6 +264,10 @@ The architecture leaves the points below open. Each was decided as stated.
    order that DWRR, the age cap and reservations can produce. Weights,
    deficits and the rule that a head waiting for queue space keeps its turn
    are not modeled.
+#. The refresh block is off in the shipped model (REFRESH_BLOCKS is 0),
+   because with it the run exceeds the five-minute limit (it had explored
+   over 800,000 states after five minutes). The blocked VBA is the only VBA
+   of the model, so the block stops every admission while it lasts.
 #. Exclusion is evaluated on pending requests, which are admitted requests
    whose last column command has not issued. A row sequence is one step.
    While it is pending no column command can reach the bank, so its columns

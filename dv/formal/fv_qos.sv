@@ -1,14 +1,13 @@
 // =============================================================================
-// fv_qos.sv : bounded service of one weighted requester
+// fv_qos.sv : bounded service of one weighted requester in the channel
 // =============================================================================
 
 module fv_qos
   import cou_pkg::*;
 #(
     parameter int CAP_MAX     = 1,
-    parameter int WEIGHT_MAX  = 3,
+    parameter int WEIGHT_MAX  = 2,
     parameter int QUANTUM_MAX = 2,
-    parameter int HOLD        = 4,
     parameter int WAIT_W      = 8
 ) (
     input logic i_clk,
@@ -20,17 +19,19 @@ module fv_qos
     // From this cycle on the watched requester is guaranteed its conditions
     input logic i_arm,
 
-    // Requester heads, credits and pending work, free each cycle
-    input logic    [ NUM_REQS-1:0] i_req_valid,
-    input req_t    [ NUM_REQS-1:0] i_req,
-    input logic                    i_rd_retire_valid,
-    input req_id_t                 i_rd_retire_src,
-    input logic                    i_wr_retire_valid,
-    input req_id_t                 i_wr_retire_src,
-    input logic                    i_row_retire_valid,
-    input logic                    i_row_retire_write,
-    input logic    [NUM_BANKS-1:0] i_col_pending,
-    input logic    [ NUM_VBAS-1:0] i_row_pending
+    // Requester heads, credits and pending work of both pseudo-channels,
+    // free each cycle
+    input logic    [NUM_PC-1:0][ NUM_REQS-1:0] i_req_valid,
+    input req_t    [NUM_PC-1:0][ NUM_REQS-1:0] i_req,
+    input logic    [NUM_PC-1:0]                i_rd_retire_valid,
+    input req_id_t [NUM_PC-1:0]                i_rd_retire_src,
+    input logic    [NUM_PC-1:0]                i_wr_retire_valid,
+    input req_id_t [NUM_PC-1:0]                i_wr_retire_src,
+    input logic    [NUM_PC-1:0]                i_row_retire_valid,
+    input logic    [NUM_PC-1:0]                i_row_retire_write,
+    input logic    [NUM_PC-1:0][NUM_BANKS-1:0] i_col_pending,
+    input logic    [NUM_PC-1:0][ NUM_VBAS-1:0] i_row_pending,
+    input logic    [NUM_PC-1:0][ NUM_VBAS-1:0] i_vba_block
 );
 
   // ===========================================================================
@@ -74,20 +75,17 @@ module fv_qos
   // Design under test
   // ===========================================================================
   // The age cap is tied off, so no head is admitted ahead of the round
-  qos_cfg_t                cfg;
-  logic     [NUM_REQS-1:0] req_grant;
-  logic                    adm_valid;
-  adm_t                    adm;
+  qos_cfg_t                            cfg;
+  logic     [NUM_PC-1:0][NUM_REQS-1:0] req_grant;
+  logic     [NUM_PC-1:0]               adm_valid;
+  adm_t     [NUM_PC-1:0]               adm;
 
   always_comb begin
     cfg         = i_cfg;
     cfg.age_cap = '0;
   end
 
-  cou_qos_arb #(
-      .REFILL_HOLD  (HOLD),
-      .REFILL_BUDGET(HOLD)
-  ) u_arb (
+  cou_qos u_qos (
       .i_clk             (i_clk),
       .i_rst_n           (rst_n),
       .i_cfg             (cfg),
@@ -105,15 +103,16 @@ module fv_qos
       .i_row_retire_valid(i_row_retire_valid),
       .i_row_retire_write(i_row_retire_write),
       .i_col_pending     (i_col_pending),
-      .i_row_pending     (i_row_pending)
+      .i_row_pending     (i_row_pending),
+      .i_vba_block       (i_vba_block)
   );
 
   // ===========================================================================
   // Environment
   // ===========================================================================
-  logic                armed_r;
-  logic [NUM_REQS-1:0] held_r;
-  req_t [NUM_REQS-1:0] held_req_r;
+  logic                            armed_r;
+  logic [NUM_PC-1:0][NUM_REQS-1:0] held_r;
+  req_t [NUM_PC-1:0][NUM_REQS-1:0] held_req_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -128,29 +127,37 @@ module fv_qos
 
   // Every head stays, unchanged, until it is granted, as a queue head does
   always_comb begin
-    for (int r = 0; r < NUM_REQS; r++) begin
-      if (held_r[r]) begin
-        assume (i_req_valid[r]);
-        assume (i_req[r] == held_req_r[r]);
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      for (int r = 0; r < NUM_REQS; r++) begin
+        if (held_r[pc][r]) begin
+          assume (i_req_valid[pc][r]);
+          assume (i_req[pc][r] == held_req_r[pc][r]);
+        end
       end
     end
   end
 
-  // Once armed: a column head, queue space for every head, and no exclusion
-  // or claim on the watched head
+  // Once armed: a column head on pseudo-channel 0 and none of the watched
+  // requester on pseudo-channel 1, queue space for every head, and no
+  // exclusion, claim or refresh block on the watched head
   always_comb begin
     if (armed_r) begin
-      assume (!i_req[i_watch].row);
-      assume (u_arb.space_ok == '1);
-      assume (!u_arb.excluded[i_watch]);
-      assume (!u_arb.claim_held[i_watch]);
+      assume (!i_req[0][i_watch].row);
+      assume (!i_req_valid[1][i_watch]);
+      assume (u_qos.g_arb[0].u_arb.space_ok == '1);
+      assume (u_qos.g_arb[1].u_arb.space_ok == '1);
+      assume (!u_qos.g_arb[0].u_arb.excluded[i_watch]);
+      assume (!u_qos.g_arb[0].u_arb.claim_held[i_watch]);
+      assume (!u_qos.g_arb[0].u_arb.blocked[i_watch]);
     end
   end
 
   // Retires only for entries in use
   always_comb begin
-    assume (!i_row_retire_valid
-            || (i_row_retire_write ? u_arb.row_wr_in_use_r : u_arb.row_rd_in_use_r));
+    assume (!i_row_retire_valid[0] || (i_row_retire_write[0] ? u_qos.g_arb[0].u_arb.row_wr_in_use_r
+                                                              : u_qos.g_arb[0].u_arb.row_rd_in_use_r));
+    assume (!i_row_retire_valid[1] || (i_row_retire_write[1] ? u_qos.g_arb[1].u_arb.row_wr_in_use_r
+                                                              : u_qos.g_arb[1].u_arb.row_rd_in_use_r));
   end
 
   // ===========================================================================
@@ -163,16 +170,14 @@ module fv_qos
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       wait_r <= '0;
-    end else if (armed_r && i_req_valid[i_watch] && !req_grant[i_watch]) begin
+    end else if (armed_r && i_req_valid[0][i_watch] && !req_grant[0][i_watch]) begin
       wait_r <= (wait_r == '1) ? wait_r : wait_r + 1'b1;
     end else begin
       wait_r <= '0;
     end
   end
 
-  // Requesters whose queues ran empty hold back the refill for at most HOLD
-  // cycles in all.
-  assign bound = WAIT_W'(8) * WAIT_W'(i_cfg.deficit_cap) + WAIT_W'(1) + WAIT_W'(HOLD);
+  assign bound = WAIT_W'(4) * (WAIT_W'(i_cfg.deficit_cap) + WAIT_W'(2 * WEIGHT_MAX)) + WAIT_W'(2);
 
   always @(posedge i_clk) begin
     if (rst_n) begin

@@ -16,6 +16,7 @@ const
   COL_READ_ENTRIES    : 2;
   COL_WRITE_ENTRIES   : 1;
   ROW_ENTRIES         : 2;
+  REFRESH_BLOCKS      : 0;   -- 1 adds the refresh block, see the model document
   SLOTS               : 3;
   MAINT               : 2;
 
@@ -59,6 +60,8 @@ var
   shadow    : array [address_t] of value_t;
   memory    : array [address_t] of value_t;
   train     : train_t;
+  blocked   : boolean;
+  refreshes : 0..REFRESH_BLOCKS;
 
 -- ---------------------------------------------------------------------------
 -- Request helpers
@@ -207,10 +210,11 @@ begin
   endif;
 end;
 
+-- Refresh at its cap closes the VBA to admission of both paths
 function admissible(r : requester_t) : boolean;
 begin
   return head(r) < SLOTS & !client_stopped(r) & !held_by_exclusion(r) &
-         !held_by_claim(r) & has_space(r);
+         !held_by_claim(r) & has_space(r) & !blocked;
 end;
 
 function claims_counted(r : requester_t) : boolean;
@@ -430,7 +434,7 @@ end;
 ruleset r : requester_t; s : slot_t do
   rule "column issue"
     in_stage(r, s, PENDING) & !is_row(request[r][s].kind) &
-    !column_hazard(r, s)
+    !column_hazard(r, s) & !blocked
   ==>
   begin
     assert !pending_path(true) "column command inside a row sequence";
@@ -461,7 +465,8 @@ end;
 
 ruleset r : requester_t; s : slot_t do
   rule "row sequence"
-    in_stage(r, s, PENDING) & is_row(request[r][s].kind) & !older_row(r, s)
+    in_stage(r, s, PENDING) & is_row(request[r][s].kind) & !older_row(r, s) &
+    !blocked
   ==>
   begin
     assert !pending_path(false) "row sequence over a pending column";
@@ -491,6 +496,28 @@ end;
 -- Start state
 -- ---------------------------------------------------------------------------
 
+-- ---------------------------------------------------------------------------
+-- Refresh at the postponement cap
+-- ---------------------------------------------------------------------------
+
+-- The VBA is closed to admission and to new commands of either path while a
+-- refresh batch at its cap is owed. A row sequence is atomic here, so one
+-- that has started has already completed.
+rule "refresh at cap"
+  refreshes < REFRESH_BLOCKS & !blocked
+==>
+begin
+  blocked := true;
+  refreshes := refreshes + 1;
+end;
+
+rule "refresh issued"
+  blocked
+==>
+begin
+  blocked := false;
+end;
+
 startstate "reset"
 begin
   undefine request;
@@ -504,6 +531,8 @@ begin
     memory[a] := 0;
   endfor;
   train := TRAIN_IDLE;
+  blocked := false;
+  refreshes := 0;
 end;
 
 -- ---------------------------------------------------------------------------
