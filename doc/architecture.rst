@@ -115,6 +115,51 @@ admitted when no covered one can be, so admission does not stop while the
 other pseudo-channel still spends deficit. The debt is carried below zero
 and repaid from later refills, so no refill is ever held back.
 
+The latency of the weight-8 port in shares_8422 was split by stage with a
+monitor bound to cou_hbmc for one run of the test (seed 1). The monitor is not
+part of the repository's tests. The table below gives the mean over the port's
+R beats after the first 5,000 cycles, in cycles, for the arbiter with the
+refill hold and for the arbiter described here.
+
+.. table:: Read latency of port 0 in shares_8422 by stage
+
+   ============================================== =========== ===========
+   Stage                                          Refill hold This design
+   ============================================== =========== ===========
+   AR acceptance to the port's request queue      92          47
+   Request queue to admission                     5           6
+   Admission to column issue                      32          58
+   Column issue to the return buffer              21          21
+   Return buffer to the R beat                    94          77
+   AR acceptance to the first beat of a burst     240         205
+   ============================================== =========== ===========
+
+With the refill hold, the weight-8 port reached half of the beats only
+because the hold idled the data bus (1.54 beats per cycle), and most of its
+latency was spent waiting at the port for admission and in the return buffer
+for its own R channel. Its 16 KB of return space limits it to 256 beats in
+flight, which at one beat per cycle leaves 256 cycles for the whole trip.
+Interleaving the ports by weight admits it at a steady rate, so it keeps
+enough reads in flight to stream its R channel at about 0.95 beats per cycle
+while the scheduler queue runs fuller.
+
+The admission figures measured by the top-level tests of ``make test-top``
+(shares_8422 seed 1 and read_stream_bw seed 13) are given below. The targets
+are those of the interface specification.
+
+.. table:: Measured admission results
+
+   ================================ ================================ ===========================
+   Test                             Result                           Target
+   ================================ ================================ ===========================
+   shares_8422, window 0            0.4829 0.2587 0.1294 0.1290      each within 5% of its share
+   shares_8422, window 1            0.4822 0.2586 0.1295 0.1297      each within 5% of its share
+   shares_8422, data bus            1.977 beats per cycle            none
+   read_stream_bw, data bus         1.753 beats per cycle            at least 1.8
+   ================================ ================================ ===========================
+
+read_stream_bw remains below its target and is a listed known issue.
+
 Note that the reserved column-queue entries limit one port to 64 minus the
 other requesters' unused reservations on one pseudo-channel (38 entries at
 the reset reservations), so a port whose requests all fall on one

@@ -265,8 +265,9 @@ The architecture leaves the points below open. Each was decided as stated.
    deficits and the rule that a head waiting for queue space keeps its turn
    are not modeled.
 #. The refresh block is off in the shipped model (REFRESH_BLOCKS is 0),
-   because with it the run exceeds the five-minute limit (it had explored
-   over 800,000 states after five minutes). The blocked VBA is the only VBA
+   because with it the run exceeds the five-minute limit. Such a run
+   explored about 860,000 states in 144 s and was still proving liveness
+   when it was stopped at five minutes. The blocked VBA is the only VBA
    of the model, so the block stops every admission while it lasts.
 #. Exclusion is evaluated on pending requests, which are admitted requests
    whose last column command has not issued. A row sequence is one step.
