@@ -219,6 +219,44 @@ cycles have passed since its command. SECDED decoding is pipelined, and the
 corrected data goes to the owning port's return-buffer bank, to the write
 buffer's merge slots (read-modify-write) or to maintenance.
 
+Registers
+=========
+
+Register file
+-------------
+
+cou_regs decodes one access per request from the bridge and answers exactly
+one cycle later. It holds the register map in cou_regs_pkg and is split by
+function: cou_regs_cfg keeps the configuration registers (control, timing
+table, QoS, partitions, scheduler, refresh and drift settings, PHY_CTL)
+with their read-back, cou_regs_status keeps status, the interrupt
+registers, the ECC log and the saturating event counters, and one
+cou_regs_port_stats per port counts bandwidth and latency. Each block drives
+zero read data outside its own addresses, and the top ORs them. A
+TRAIN_RESULT read sends the word address to the training engine, whose
+answer arrives in the acknowledge cycle and bypasses the read data flop.
+
+APB bridge
+----------
+
+cou_apb_cdc carries one transfer at a time between the clocks with a
+four-phase request and acknowledge through cou_sync_2ff. The transfer fields
+stay in APB-side flops and are sampled by the core only while the request is
+up, and the read data and an error flag stay in core-side flops while the
+acknowledge is up. No part of the bridge counts cycles of the other clock,
+so it works at any ratio. Two handshakes keep a stale acknowledge from
+answering a later transfer:
+
+* after an APB reset the APB side raises a flush request and waits for its
+  acknowledge to rise and fall before the first transfer, and the core side
+  drops its acknowledge and discards the access in progress on the flush,
+* after a core reset the core side waits two cycles for its request
+  synchronizer and answers a request that is still high with the error flag
+  and no access, because it may have been raised before the reset.
+
+The APB side also refuses a new transfer at once, with PSLVERR, while the
+core is seen in reset.
+
 Bounds
 ======
 

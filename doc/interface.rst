@@ -44,8 +44,11 @@ reset.
    Clock      Reset     Frequency   Logic
    ========== ========= =========== =========================================
    i_clk      i_rst_n   533 MHz     AXI ports, arbiters, back ends, registers
-   i_pclk     i_prst_n  <= i_clk    APB slave side of the register bridge
+   i_pclk     i_prst_n  any         APB slave side of the register bridge
    ========== ========= =========== =========================================
+
+The two clocks are asynchronous, and i_pclk may be slower than, equal to or
+faster than i_clk.
 
 The DRAM command clock tCK is one command phase, half a controller cycle
 (0.938 ns at 533 MHz). A command in controller cycle c and phase p (0 or 1)
@@ -797,20 +800,24 @@ this can include writes whose B has been sent. Queued writes drain as soon as
 no read can issue, so once traffic has stopped for a few hundred cycles every
 write with a B has reached the DRAM and survives a core reset.
 
-APB transfers while the core is in reset complete with PSLVERR and no effect,
-with PRDATA 0, once the reset has been seen in the APB domain. The same holds
-for a few cycles after the reset ends, until the bridge has seen the core
-running again. A transfer in flight when a core reset begins completes with
-PSLVERR and no effect, or, if the core had already carried it out, with OKAY
-and its effect then undone by the reset.
+APB transfers that start while the core is in reset complete with PSLVERR and
+no effect, with PRDATA 0, once the reset has been seen in the APB domain. The
+same holds for a few cycles after the reset ends, until the bridge has seen
+the core running again. A transfer in flight when a core reset begins
+completes after the reset has ended. It completes with PSLVERR and no effect,
+or, if the core had already carried it out, with OKAY and its effect then
+undone by the reset, or, if it reached the core only after the reset, with
+OKAY and its effect kept. PREADY stays low while the transfer waits for the
+reset to end.
 
 APB reset alone
 ---------------
 
 While i_prst_n is low, PREADY is low. The APB transfer in flight is
-abandoned. Configuration and traffic are not affected. The first transfer
-after the reset completes normally, with PREADY low for a few cycles while
-the bridge resynchronizes.
+abandoned. A write abandoned this way may or may not take effect, and no
+other transfer is affected. Configuration and traffic are not affected. The
+first transfer after the reset completes normally, with PREADY low for a few
+cycles of each clock while the bridge resynchronizes.
 
 Register map
 ============

@@ -30,88 +30,91 @@ module cou_apb_cdc
 
   // Bridge protocol
   //
-  // The APB side raises req_r with the transfer held in write_r, addr_r and
-  // wdata_r, and keeps all four stable until it has seen ack_r high. The core
-  // side sees req_r through a synchronizer, sends one o_reg_req pulse to the
-  // register file, which answers with o_reg_ack and the read data exactly one
-  // cycle later, holds that data in rdata_r and raises ack_r. It drops ack_r
-  // once req_r has fallen. The core side also exports core_run_r, low while
-  // the core is in reset and until it has seen req_r low afterwards, so that
-  // a request held across a core reset always ends with PSLVERR on the APB
-  // side and is never carried out by the core.
+  // A four-phase handshake carries one transfer at a time: the APB side
+  // raises req_r with the transfer held in write_r, addr_r and wdata_r, the
+  // core side makes the access and raises ack_r with rdata_r and error_r, the
+  // APB side drops req_r, and the core side drops ack_r. The APB side raises
+  // a new request only after it has seen ack_r low. Nothing in the bridge
+  // counts cycles of the other clock, so any ratio of i_pclk to i_clk works.
+  //
+  // After an APB reset the APB side runs a flush handshake (flush_r, then
+  // flush_ack_r) before its first transfer. The core side drops ack_r and
+  // discards any access in progress when it sees flush_r, so no acknowledge
+  // of an abandoned transfer can answer a later one. After a core reset the
+  // core side waits for its request synchronizer to settle and answers a
+  // request that is still high with error_r set and no access, because that
+  // request may straddle the reset.
 
   // ===========================================================================
-  // Parameters and states
+  // States
   // ===========================================================================
-  // APB-side idle cycles with the acknowledge low before the first transfer
-  // after an APB reset. This lets the acknowledge of an abandoned transfer
-  // reach the APB side and fall again, for i_pclk no faster than i_clk.
-  localparam int SETTLE_CYCLES = 4;
-  localparam int SETTLE_W = 3;
+  localparam int SETTLE_CYCLES = 2;
+  localparam int SETTLE_W = 2;
 
-  // A request already raised ends with PSLVERR only after the core has been
-  // seen out of service for this many APB cycles. A shorter low pulse is a
-  // core reset that ended before the request reached the core, which then
-  // carries the request out. This holds for i_pclk no faster than i_clk.
-  localparam int RESET_SEEN_CYCLES = 12;
-  localparam int RESET_SEEN_W = 4;
-
-  typedef enum logic [1:0] {
-    APB_IDLE = 2'd0,
-    APB_WAIT = 2'd1,
-    APB_RESP = 2'd2
+  typedef enum logic [2:0] {
+    APB_FLUSH     = 3'd0,
+    APB_FLUSH_END = 3'd1,
+    APB_IDLE      = 3'd2,
+    APB_WAIT      = 3'd3,
+    APB_RESP      = 3'd4
   } apb_state_e;
 
-  typedef enum logic [1:0] {
-    CORE_STALE  = 2'd0,
-    CORE_IDLE   = 2'd1,
-    CORE_ACCESS = 2'd2,
-    CORE_DONE   = 2'd3
+  typedef enum logic [2:0] {
+    CORE_STALE  = 3'd0,
+    CORE_IDLE   = 3'd1,
+    CORE_ACCESS = 3'd2,
+    CORE_DONE   = 3'd3,
+    CORE_FLUSH  = 3'd4
   } core_state_e;
 
   // ===========================================================================
   // Signals
   // ===========================================================================
   // APB side
-  apb_state_e                     apb_state_r;
-  apb_state_e                     apb_state_nxt;
-  logic                           req_r;
-  logic                           req_nxt;
-  logic                           write_r;
-  logic                           write_nxt;
-  logic        [  APB_ADDR_W-1:0] addr_r;
-  logic        [  APB_ADDR_W-1:0] addr_nxt;
-  logic        [  APB_DATA_W-1:0] wdata_r;
-  logic        [  APB_DATA_W-1:0] wdata_nxt;
-  logic        [  APB_DATA_W-1:0] prdata_r;
-  logic        [  APB_DATA_W-1:0] prdata_nxt;
-  logic                           pslverr_r;
-  logic                           pslverr_nxt;
-  logic        [    SETTLE_W-1:0] settle_r;
-  logic        [    SETTLE_W-1:0] settle_nxt;
-  logic        [RESET_SEEN_W-1:0] down_r;
-  logic        [RESET_SEEN_W-1:0] down_nxt;
-  logic                           ack_sync;
-  logic                           core_run_sync;
-  logic                           apb_access;
+  apb_state_e                   apb_state_r;
+  apb_state_e                   apb_state_nxt;
+  logic                         req_r;
+  logic                         req_nxt;
+  logic                         flush_r;
+  logic                         flush_nxt;
+  logic        [APB_ADDR_W-1:0] addr_r;
+  logic        [APB_ADDR_W-1:0] addr_nxt;
+  logic                         write_r;
+  logic                         write_nxt;
+  logic        [APB_DATA_W-1:0] wdata_r;
+  logic        [APB_DATA_W-1:0] wdata_nxt;
+  logic        [APB_DATA_W-1:0] prdata_r;
+  logic        [APB_DATA_W-1:0] prdata_nxt;
+  logic                         pslverr_r;
+  logic                         pslverr_nxt;
+  logic                         ack_sync;
+  logic                         flush_ack_sync;
+  logic                         core_run_sync;
+  logic                         apb_access;
 
   // Core side
-  core_state_e                    core_state_r;
-  core_state_e                    core_state_nxt;
-  logic                           ack_r;
-  logic                           ack_nxt;
-  logic                           core_run_r;
-  logic                           core_run_nxt;
-  logic        [  APB_DATA_W-1:0] rdata_r;
-  logic        [  APB_DATA_W-1:0] rdata_nxt;
-  logic                           req_sync;
+  core_state_e                  core_state_r;
+  core_state_e                  core_state_nxt;
+  logic                         ack_r;
+  logic                         ack_nxt;
+  logic                         error_r;
+  logic                         error_nxt;
+  logic                         flush_ack_r;
+  logic                         core_run_r;
+  logic                         core_run_nxt;
+  logic        [  SETTLE_W-1:0] settle_r;
+  logic        [  SETTLE_W-1:0] settle_nxt;
+  logic        [APB_DATA_W-1:0] rdata_r;
+  logic        [APB_DATA_W-1:0] rdata_nxt;
+  logic                         req_sync;
+  logic                         flush_sync;
+  logic                         settled;
 
   // ===========================================================================
   // Synchronizers
   // ===========================================================================
-  // The acknowledge resets to 1 on the APB side: after an APB reset the core
-  // may still be acknowledging the abandoned transfer, so it must be seen low
-  // before a new request is raised.
+  // The acknowledge resets to 1 on the APB side, so that it must be seen low
+  // before the first request.
   cou_sync_2ff #(
       .WIDTH      (1),
       .RESET_VALUE(1'b1)
@@ -125,6 +128,16 @@ module cou_apb_cdc
   cou_sync_2ff #(
       .WIDTH      (1),
       .RESET_VALUE(1'b0)
+  ) u_sync_flush_ack (
+      .i_clk  (i_pclk),
+      .i_rst_n(i_prst_n),
+      .i_d    (flush_ack_r),
+      .o_q    (flush_ack_sync)
+  );
+
+  cou_sync_2ff #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
   ) u_sync_core_run (
       .i_clk  (i_pclk),
       .i_rst_n(i_prst_n),
@@ -132,8 +145,6 @@ module cou_apb_cdc
       .o_q    (core_run_sync)
   );
 
-  // The request resets to 1 on the core side, so a request still high when a
-  // core reset ends is treated as stale until it has been seen low.
   cou_sync_2ff #(
       .WIDTH      (1),
       .RESET_VALUE(1'b1)
@@ -144,6 +155,16 @@ module cou_apb_cdc
       .o_q    (req_sync)
   );
 
+  cou_sync_2ff #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_sync_flush (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (flush_r),
+      .o_q    (flush_sync)
+  );
+
   // ===========================================================================
   // APB side
   // ===========================================================================
@@ -152,22 +173,29 @@ module cou_apb_cdc
   always_comb begin
     apb_state_nxt = apb_state_r;
     req_nxt       = req_r;
+    flush_nxt     = flush_r;
     write_nxt     = write_r;
     addr_nxt      = addr_r;
     wdata_nxt     = wdata_r;
     prdata_nxt    = prdata_r;
     pslverr_nxt   = pslverr_r;
-    settle_nxt    = settle_r;
-    down_nxt      = '0;
-
-    // Settle count after reset
-    if (settle_r != SETTLE_W'(SETTLE_CYCLES)) begin
-      settle_nxt = ack_sync ? '0 : settle_r + 1'b1;
-    end
 
     unique case (apb_state_r)
+      APB_FLUSH: begin
+        if (flush_ack_sync) begin
+          flush_nxt     = 1'b0;
+          apb_state_nxt = APB_FLUSH_END;
+        end
+      end
+
+      APB_FLUSH_END: begin
+        if (!flush_ack_sync) begin
+          apb_state_nxt = APB_IDLE;
+        end
+      end
+
       APB_IDLE: begin
-        if (i_psel && !ack_sync && (settle_r == SETTLE_W'(SETTLE_CYCLES))) begin
+        if (i_psel && !ack_sync) begin
           write_nxt = i_pwrite;
           addr_nxt  = i_paddr;
           wdata_nxt = i_pwdata;
@@ -185,17 +213,9 @@ module cou_apb_cdc
       APB_WAIT: begin
         if (ack_sync) begin
           req_nxt       = 1'b0;
-          prdata_nxt    = write_r ? '0 : rdata_r;
-          pslverr_nxt   = 1'b0;
+          prdata_nxt    = (write_r || error_r) ? '0 : rdata_r;
+          pslverr_nxt   = error_r;
           apb_state_nxt = APB_RESP;
-        end else if (!core_run_sync) begin
-          down_nxt = down_r + 1'b1;
-          if (down_r == RESET_SEEN_W'(RESET_SEEN_CYCLES - 1)) begin
-            req_nxt       = 1'b0;
-            prdata_nxt    = '0;
-            pslverr_nxt   = 1'b1;
-            apb_state_nxt = APB_RESP;
-          end
         end
       end
 
@@ -213,25 +233,23 @@ module cou_apb_cdc
 
   always_ff @(posedge i_pclk) begin
     if (!i_prst_n) begin
-      apb_state_r <= APB_IDLE;
+      apb_state_r <= APB_FLUSH;
       req_r       <= 1'b0;
+      flush_r     <= 1'b1;
       write_r     <= 1'b0;
       addr_r      <= '0;
       wdata_r     <= '0;
       prdata_r    <= '0;
       pslverr_r   <= 1'b0;
-      settle_r    <= '0;
-      down_r      <= '0;
     end else begin
       apb_state_r <= apb_state_nxt;
       req_r       <= req_nxt;
+      flush_r     <= flush_nxt;
       write_r     <= write_nxt;
       addr_r      <= addr_nxt;
       wdata_r     <= wdata_nxt;
       prdata_r    <= prdata_nxt;
       pslverr_r   <= pslverr_nxt;
-      settle_r    <= settle_nxt;
-      down_r      <= down_nxt;
     end
   end
 
@@ -244,15 +262,27 @@ module cou_apb_cdc
   // ===========================================================================
   // Core side
   // ===========================================================================
+  assign settled   = (settle_r == SETTLE_W'(SETTLE_CYCLES));
+
   always_comb begin
     core_state_nxt = core_state_r;
     ack_nxt        = ack_r;
+    error_nxt      = error_r;
     rdata_nxt      = rdata_r;
+    settle_nxt     = settled ? settle_r : settle_r + 1'b1;
 
     unique case (core_state_r)
+      // A request seen high once the synchronizer has settled after a core
+      // reset may have been raised before the reset, so it is refused.
       CORE_STALE: begin
-        if (!req_sync) begin
-          core_state_nxt = CORE_IDLE;
+        if (settled) begin
+          if (req_sync) begin
+            ack_nxt        = 1'b1;
+            error_nxt      = 1'b1;
+            core_state_nxt = CORE_DONE;
+          end else begin
+            core_state_nxt = CORE_IDLE;
+          end
         end
       end
 
@@ -267,6 +297,7 @@ module cou_apb_cdc
       CORE_ACCESS: begin
         if (i_reg_ack) begin
           rdata_nxt = i_reg_rdata;
+          error_nxt = 1'b0;
           if (req_sync) begin
             ack_nxt        = 1'b1;
             core_state_nxt = CORE_DONE;
@@ -283,10 +314,24 @@ module cou_apb_cdc
         end
       end
 
+      // The APB side holds its request low from its reset to the end of the
+      // flush, so the core returns straight to idle.
+      CORE_FLUSH: begin
+        if (!flush_sync) begin
+          core_state_nxt = CORE_IDLE;
+        end
+      end
+
       default: begin
         core_state_nxt = CORE_STALE;
       end
     endcase
+
+    // A flush discards the transfer in progress and its acknowledge
+    if (flush_sync) begin
+      ack_nxt        = 1'b0;
+      core_state_nxt = CORE_FLUSH;
+    end
 
     core_run_nxt = (core_state_nxt != CORE_STALE);
   end
@@ -295,12 +340,18 @@ module cou_apb_cdc
     if (!i_rst_n) begin
       core_state_r <= CORE_STALE;
       ack_r        <= 1'b0;
+      error_r      <= 1'b0;
+      flush_ack_r  <= 1'b0;
       core_run_r   <= 1'b0;
+      settle_r     <= '0;
       rdata_r      <= '0;
     end else begin
       core_state_r <= core_state_nxt;
       ack_r        <= ack_nxt;
+      error_r      <= error_nxt;
+      flush_ack_r  <= (core_state_nxt == CORE_FLUSH);
       core_run_r   <= core_run_nxt;
+      settle_r     <= settle_nxt;
       rdata_r      <= rdata_nxt;
     end
   end
@@ -308,7 +359,7 @@ module cou_apb_cdc
   // The transfer fields come straight from the APB-side flops. They are
   // stable from before req_r rises until after ack_r is seen, so they are
   // only sampled by the core inside that window.
-  assign o_reg_req   = i_rst_n && (core_state_r == CORE_IDLE) && req_sync;
+  assign o_reg_req   = i_rst_n && (core_state_r == CORE_IDLE) && req_sync && !flush_sync;
   assign o_reg_write = write_r;
   assign o_reg_addr  = addr_r;
   assign o_reg_wdata = wdata_r;
@@ -318,27 +369,26 @@ module cou_apb_cdc
   // ===========================================================================
 `ifndef SYNTHESIS
   // Transfer fields held while the request is up
-  property p_req_stable;
-    @(posedge i_pclk) disable iff (!i_prst_n) req_r && $past(
-        req_r
-    ) |-> $stable(
-        addr_r
-    ) && $stable(
-        wdata_r
-    ) && $stable(
-        write_r
-    );
-  endproperty
   a_req_stable :
-  assert property (p_req_stable);
+  assert property (@(posedge i_pclk) disable iff (!i_prst_n) req_r && $past(
+      req_r
+  ) |-> $stable(
+      addr_r
+  ) && $stable(
+      wdata_r
+  ) && $stable(
+      write_r
+  ));
 
   // A response is only given in the access phase
   a_pready_access :
   assert property (@(posedge i_pclk) disable iff (!i_prst_n) o_pready |-> i_psel && i_penable);
 
-  // No request raised while the acknowledge is still up
+  // No request raised while the acknowledge is still up, or during a flush
   a_req_after_ack_low :
   assert property (@(posedge i_pclk) disable iff (!i_prst_n) $rose(req_r) |-> !$past(ack_sync));
+  a_no_req_in_flush :
+  assert property (@(posedge i_pclk) disable iff (!i_prst_n) flush_r |-> !req_r);
 
   // Register file answers one cycle after each request
   a_reg_ack_latency :
@@ -347,9 +397,21 @@ module cou_apb_cdc
   a_reg_ack_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reg_ack |-> $past(o_reg_req));
 
-  // Acknowledge only while the core is running
+  // Acknowledge only while the core is running, and never during a flush
   a_ack_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_r |-> core_run_r);
+  a_ack_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_ack_r |-> !ack_r);
+
+  // The error flag holds while acknowledged
+  a_error_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_r && $past(
+      ack_r
+  ) |-> $stable(
+      error_r
+  ) && $stable(
+      rdata_r
+  ));
 `endif
 
 endmodule

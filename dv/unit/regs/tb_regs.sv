@@ -21,8 +21,16 @@ module tb_regs;
   logic prst_n;
   int   pclk_half;
 
-  initial clk = 1'b0;
-  always #2 clk = ~clk;
+  int   clk_half;
+
+  initial begin
+    clk = 1'b0;
+    if (!$value$plusargs("CLK_HALF=%d", clk_half)) clk_half = 2;
+    // The half period comes from +CLK_HALF at run time and is never zero
+    /* verilator lint_off ZERODLY */
+    forever #(clk_half) clk = ~clk;
+    /* verilator lint_on ZERODLY */
+  end
 
   initial begin
     pclk = 1'b0;
@@ -699,6 +707,126 @@ module tb_regs;
     expect_rd('h41C, result_table[7], "TRAIN_RESULT is read only");
   endtask
 
+  // Bridge under resets of either domain at any ratio of the clocks. Every
+  // completed transfer is checked against a model of the registers: a read
+  // returns a value the register can hold, an OKAY write takes effect, and a
+  // PSLVERR transfer has none. A stale acknowledge shows up as a read of the
+  // wrong value or a write that did not land.
+  localparam int BRIDGE_REGS = 5;
+  localparam int BRIDGE_ADDR[BRIDGE_REGS] = '{'h118, 'h180, 'h184, 'h088, 'h06C};
+  localparam logic [31:0] BRIDGE_RESET[BRIDGE_REGS] = '{1024, 2665, 16, 4157, 299};
+  localparam logic [31:0] BRIDGE_MASK[BRIDGE_REGS] = '{'hFFFF, 'hFFFFFF, 'hFFFF, 'hFFFF, 'hFFFF};
+
+  task automatic test_bridge(int rounds);
+    // Values each register may hold: more than one after an abandoned write
+    logic [31:0] maybe    [BRIDGE_REGS][$];
+    int          okay;
+    int          refused;
+    int          abandoned;
+    bit          after_reset;
+    after_reset = 0;
+    okay        = 0;
+    refused     = 0;
+    abandoned   = 0;
+    for (int k = 0; k < BRIDGE_REGS; k++) maybe[k] = '{BRIDGE_RESET[k]};
+
+    for (int i = 0; i < rounds; i++) begin
+      int          r;
+      bit          write;
+      logic [31:0] wdata;
+      logic [31:0] data;
+      bit          slverr;
+      bit          done;
+      int          fault;
+      int          delay;
+      r      = $urandom_range(BRIDGE_REGS - 1);
+      write  = $urandom_range(1);
+      wdata  = $urandom() & BRIDGE_MASK[r];
+      fault  = $urandom_range(9);
+      delay  = $urandom_range(24);
+      done   = 0;
+      slverr = 0;
+      data   = '0;
+
+      fork
+        begin : xfer
+          apb(write, BRIDGE_ADDR[r], wdata, data, slverr);
+          done = 1;
+        end
+        begin
+          if (fault == 0) begin
+            // APB reset in the transfer
+            repeat (delay) @(posedge pclk);
+            if (!done) begin
+              prst_n <= 1'b0;
+              disable xfer;
+              psel    <= 1'b0;
+              penable <= 1'b0;
+              repeat (1 + $urandom_range(2)) @(posedge pclk);
+              prst_n <= 1'b1;
+            end
+          end else if (fault == 1) begin
+            // Core reset in the transfer
+            repeat (delay) @(posedge clk);
+            rst_n <= 1'b0;
+            repeat (1 + $urandom_range(6)) @(posedge clk);
+            rst_n <= 1'b1;
+          end
+        end
+      join
+
+      if (fault == 1) begin
+        // Every register is back at reset, except that a write made after
+        // the reset leaves its value
+        for (int k = 0; k < BRIDGE_REGS; k++) maybe[k] = '{BRIDGE_RESET[k]};
+        if (write && !slverr) maybe[r].push_back(wdata);
+        if (slverr && data != 0) fail("refused transfer returned data");
+        if (slverr) refused++;
+        else okay++;
+      end else if (!done) begin
+        abandoned++;
+        if (write) maybe[r].push_back(wdata);
+      end else if (slverr && after_reset) begin
+        // The bridge may still be seeing the core reset of the last round
+        refused++;
+        if (data != 0) fail("refused transfer returned data");
+      end else if (slverr) begin
+        fail($sformatf("transfer %0d to 0x%03x refused with no core reset", i, BRIDGE_ADDR[r]));
+      end else begin
+        okay++;
+        if (write) begin
+          maybe[r] = '{wdata};
+        end else if (data inside {maybe[r]}) begin
+          maybe[r] = '{data};
+        end else begin
+          fail($sformatf("read %0d of 0x%03x returned 0x%08x, which it cannot hold (%0d candidates, first 0x%08x)",
+                         i, BRIDGE_ADDR[r], data, maybe[r].size(), maybe[r][0]));
+        end
+      end
+      after_reset = (fault == 1) || (after_reset && slverr);
+    end
+
+    // Final check of every register, once the bridge answers again
+    for (int k = 0; k < BRIDGE_REGS; k++) begin
+      logic [31:0] data;
+      bit          slverr;
+      int          tries;
+      tries = 0;
+      do begin
+        apb(0, BRIDGE_ADDR[k], 0, data, slverr);
+        tries++;
+      end while (slverr && after_reset && tries < 4);
+      if (slverr) fail($sformatf("final read of 0x%03x refused", BRIDGE_ADDR[k]));
+      else if (!(data inside {maybe[k]})) begin
+        fail($sformatf("final 0x%03x read 0x%08x, which it cannot hold", BRIDGE_ADDR[k], data));
+      end
+      after_reset = 0;
+    end
+    $display("  bridge: %0d transfers completed, %0d refused around a core reset, %0d abandoned by an APB reset",
+             okay, refused, abandoned);
+    if (abandoned == 0 || refused == 0) fail("no transfer met a reset of each domain");
+  endtask
+
   // Core reset alone: PSLVERR during it, defaults after it, first access works
   task automatic test_core_reset();
     logic [31:0] data;
@@ -840,6 +968,7 @@ module tb_regs;
       "apb_reset":    test_apb_reset();
       "event_counters": test_event_counters();
       "train_window": test_train_window();
+      "bridge":       test_bridge(600);
       default:        $fatal(1, "unknown test %s", test_name);
     endcase
 
