@@ -1,3 +1,4 @@
++incdir+dv/unit/regs
 rtl/cou_pkg.sv
 rtl/cou_regs_pkg.sv
 rtl/cou_sync_2ff.sv
