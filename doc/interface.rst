@@ -651,10 +651,10 @@ admission until both REFPB have been issued, and then runs. In both cases
 the data written is the WR_row data.
 
 While CTRL.refresh_en is 0, no batch becomes owed, the owed count is
-cleared, and no batch starts. A batch whose first REFPB has been issued
+cleared, and no batch starts. A batch that has started to be offered
 completes. When refresh_en is set again, the next batch is for the VBA next
-in order. Software that clears refresh_en is
-responsible for the device deadline.
+in order. Software that clears refresh_en is responsible for the device
+deadline.
 
 After a core reset the refresh schedule is lost, because the DRAM was not
 reset. Once the recovery PREA has been issued, each pseudo-channel refreshes
