@@ -113,16 +113,6 @@ opens or closes. The row of the bank that opened is compared with every
 entry's row, which relies on at most one ACT per cycle. The command arbiter
 places one row-class command per cycle, and an assertion checks it.
 
-A bank that the row path or refresh needs (i_bank_need) keeps serving its
-live hits. It is precharged when none is left or when its hit run reaches the
-hit cap, and it is not opened again while the need lasts. A blocked bank
-(i_bank_block, refresh at its cap) takes no ACT, RD or WR and is precharged
-whatever hits are queued. An offer shown when the block rises can still be
-granted in that cycle and the next. The PRE then follows within
-4 + ceil(max(tRAS, WL + 2 + tWR) / 2) + 3 cycles, 24 at the default timings.
-Row requests shown at admission belong to the row command generator and are
-ignored.
-
 Writes are served in batches between the high and low watermarks, or when no
 read can issue. A write is urgent when a read waits on it by a hazard, when
 its bank is wanted by another user, or when it is older than the write age
@@ -135,6 +125,18 @@ blocked aged entry cannot pin the direction. Hazards between entries on one 64-b
 as dependency bits, so no search is made at issue. A partially strobed write
 first issues a read tagged as read-modify-write, and its write issues once
 the merged data is ready in the write buffer.
+
+A bank that the row path or refresh needs (i_bank_need) keeps serving its
+live hits. It is precharged when none is left or when its hit run reaches the
+hit cap, and it is not opened again while the need lasts. A blocked bank
+(i_bank_block, refresh at its cap) takes no ACT, RD or WR and is precharged
+whatever hits are queued. An offer shown when the block rises can still be
+granted in that cycle and the next. The PRE follows within 24 cycles at the
+default timings: four cycles to register the block, stage 1 and the row
+offer, the longer of tRAS and the write recovery (WL + 2 + tWR) in controller
+cycles, and three cycles for offers already in the pipeline.
+Row requests shown at admission belong to the row command generator and are
+ignored.
 
 Three rules keep the pipeline from locking up, and each came from a
 counterexample of the cycle-level ordering model (Courante-HBMC ordering
@@ -254,3 +256,133 @@ timings.
    REFPB to bank A, tRREFD, REFPB to bank B                   6
    Total                                                      100
    ========================================================== =======
+
+Synthesis results
+=================
+
+The block is synthesized with Yosys onto the ASAP7 standard cells through the
+OpenROAD flow, keeping the module hierarchy, and timed with OpenSTA at the slow
+corner (WC) against a 1.876 ns clock (533 MHz). Timing is taken before
+placement, so it includes no wires and an ideal clock. The return-buffer and
+write-buffer RAMs are the platform's register-file macros. The constraint file
+gives every block port half the period as input or output delay. Figures come
+from ``make synth``, which runs syn/synth.sh for each top. Each top below was
+run on its own as ``syn/synth.sh BUILD TOP``, the step that ``make synth``
+runs for it.
+
+Whole design
+------------
+
+The table below gives cou_hbmc per unit (``make synth``, top cou_hbmc). It was
+measured before the pair order, the hit-flag update and the bank block of the
+column scheduler were added, so its cou_col_sched row is the earlier version
+(the next table gives both). Units that the flow flattened into the top
+(cou_cmd_arb, cou_phy_if, cou_apb_cdc and the glue of cou_axi_port) are
+counted in the top-level row.
+
+.. table:: cou_hbmc cells, flops and area per unit
+
+   ============================ ====== ========= ======= ====== ========= =========
+   Unit                         Count  Cells     Flops   Macros Cell um2  Macro um2
+   ============================ ====== ========= ======= ====== ========= =========
+   cou_axi_port                 4      75,813    12,542  16     10,354.1  4,403.0
+   cou_col_sched                2      182,366   21,292  0      23,576.1  0.0
+   cou_wbuf                     2      24,366    3,919   27     3,358.9   7,430.1
+   cou_timing                   2      21,288    2,110   0      2,636.5   0.0
+   cou_rdpath                   2      20,549    4,989   10     3,341.9   2,339.1
+   cou_qos_arb                  2      14,448    709     0      1,719.0   0.0
+   cou_regs                     1      9,516     1,242   0      1,259.6   0.0
+   Top level                    1      14,686    3,319   0      2,178.0   0.0
+   cou_hbmc                     1      853,487   120,767 138    114,119.0 37,150.4
+   ============================ ====== ========= ======= ====== ========= =========
+
+Unit rows give one instance, and the cou_hbmc row the whole block. The two
+column schedulers hold 43% of the cells and 41% of the standard-cell area.
+
+The timing of the whole design is summarized below by path class. Between
+units, a path now has the full period.
+
+.. table:: cou_hbmc setup timing
+
+   ============ ========= ========= =============================================
+   Class        Slack ps  Failing   Worst path
+   ============ ========= ========= =============================================
+   reg_to_reg   -46.5     394       cou_timing pre_wait_r through cou_cmd_arb to
+                                    cou_timing act_wait_r (pseudo-channel 1)
+   in_to_reg    +2.8      0         i_axi_arlen to cou_axi_port_rd ready_r
+   reg_to_out   +234.0    0         cou_axi_port_accept avail_r to o_axi_arready
+   in_to_out    -658.9    9         i_axi_arlen to o_axi_arready through
+                                    cou_axi_port_accept
+   ============ ========= ========= =============================================
+
+The worst endpoint of each unit is listed below. Only cou_timing has a
+failing register-to-register endpoint. The 18 flops that the flow left in the
+top level with generated names are grouped with the block's output ports, so
+their worst slack is hidden behind the in_to_out path in this list.
+
+.. table:: cou_hbmc worst endpoint per unit
+
+   ============= ========= ===================================================
+   Unit          Slack ps  Worst path
+   ============= ========= ===================================================
+   cou_timing    -46.5     pre_wait_r through cou_cmd_arb to act_wait_r
+   cou_axi_port  +2.8      i_axi_arlen to cou_axi_port_rd ready_r
+   cou_wbuf      +112.0    internal register to o_free_slot
+   cou_col_sched +164.7    held column offer to column offer
+   cou_qos_arb   +228.2    cou_col_sched read queue bank to the credit flags
+   cou_regs      +231.2    i_axi_rready to the port statistics
+   cou_rdpath    +357.2    i_phy_rdata_valid to release_ram_r
+   cou_phy_if    +761.7    cou_timing pre_wait_r to o_phy_cmd_row
+   cou_cmd_arb   +820.8    cou_timing pre_wait_r to state_r
+   cou_apb_cdc   +4,643.9  i_apb_psel to pslverr_r (APB clock)
+   ============= ========= ===================================================
+
+The two unit misses on input paths (cou_qos_arb and cou_col_sched, measured
+with a half-period input budget) are met in the whole design, where those
+inputs come from registers of the neighbouring unit. The in_to_out paths are combinational paths between
+block ports (AXI AR length to AR ready, and APB PSEL to PREADY at -96.9 ps),
+which have no budget left after the two half-period port delays. The reset
+fans out unbuffered before placement and is not judged (-709.5 ps).
+
+Column scheduler
+----------------
+
+The table below compares one cou_col_sched before and after the pair order,
+the derived same-bank order and the hit-flag update (``make synth``, top
+cou_col_sched). The order matrices of the read and write queues fall from
+10,240 to 2,512 flops, and the hit flags no longer select a bank row per
+entry.
+
+.. table:: cou_col_sched cells, flops and area
+
+   ================================ ========= ======= ========= ========= ======= =========
+   Instance                         Cells     Flops   Cell um2  Cells     Flops   Cell um2
+                                    before    before  before    after     after   after
+   ================================ ========= ======= ========= ========= ======= =========
+   cou_col_sched                    181,472   21,292  23,503.8  140,504   13,596  18,233.6
+   u_rdq (read queue)               91,277    13,312  12,416.1  63,928    7,136   8,716.9
+   u_rdq.u_slots.u_age (order)      25,785    8,192   4,574.4   23,018    2,016   3,173.7
+   u_wrq (write queue)              52,192    7,174   6,882.8   37,806    5,622   5,229.1
+   u_wrq.u_slots.u_age (order)      7,435     2,048   1,239.1   5,664     496     782.3
+   u_bank (bank state, stage 1)     20,788    452     2,192.8   21,254    468     2,252.8
+   u_offer (stage 2)                11,761    0       1,344.9   11,769    0       1,345.7
+   u_row (row offer)                3,880     25      434.8     3,952     25      429.3
+   ================================ ========= ======= ========= ========= ======= =========
+
+The unit timing of cou_col_sched, with half the period on its ports, is given
+below. The bank block adds 16 flops to u_bank.
+
+.. table:: cou_col_sched setup timing, unit run
+
+   ============ ================= ================= ==========================================
+   Class        Slack ps before   Slack ps after    Worst path
+   ============ ================= ================= ==========================================
+   reg_to_reg   +143.7            +140.3            held column offer to column offer
+   in_to_reg    -285.7 (192)      -288.0 (192)      i_ready_rd through stage 2 to the offer
+   reg_to_out   +310.2            +387.7            read queue bank to o_bank_pending
+   ============ ================= ================= ==========================================
+
+The in_to_reg miss comes from the half-period input budget. In the whole
+design the ready vectors leave registers of cou_timing, and the worst
+cou_col_sched endpoint there has +164.7 ps, so the miss is not carried into
+the block. That figure is from the earlier RTL; stage 2 was not changed since.
