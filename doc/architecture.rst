@@ -315,10 +315,12 @@ units, a path now has the full period.
                                     cou_axi_port_accept
    ============ ========= ========= =============================================
 
-The worst endpoint of each unit is listed below. Only cou_timing has a
-failing register-to-register endpoint. The 18 flops that the flow left in the
-top level with generated names are grouped with the block's output ports, so
-their worst slack is hidden behind the in_to_out path in this list.
+The worst endpoint of each unit is listed below. The 18 flops that the flow
+left in the top level with generated names are grouped with the block's output
+ports in this list. Timed alone with OpenSTA on the same netlist, their worst
+endpoint has +247.3 ps (from the reset). Every failing register-to-register
+endpoint is therefore in cou_timing. syn/report_timing.tcl now also writes
+each failing endpoint to a file, which this run predates.
 
 .. table:: cou_hbmc worst endpoint per unit
 
