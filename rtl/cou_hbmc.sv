@@ -236,6 +236,7 @@ module cou_hbmc
   logic        [        NUM_PC-1:0]                                  row_retire_valid;
   logic        [        NUM_PC-1:0]                                  row_retire_write;
   logic        [        NUM_PC-1:0][   NUM_VBAS-1:0]                 row_pending;
+  logic        [        NUM_PC-1:0][   NUM_VBAS-1:0]                 row_vba_full;
   vba_state_e  [        NUM_PC-1:0][   NUM_VBAS-1:0]                 vba_state;
   logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 rg_bank_need;
   logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 ref_bank_need;
@@ -454,7 +455,8 @@ module cou_hbmc
       .i_row_retire_write(row_retire_write),
       .i_col_pending     (col_pending),
       .i_row_pending     (row_pending),
-      .i_vba_block       (vba_block)
+      .i_vba_block       (vba_block),
+      .i_vba_full        (row_vba_full)
   );
 
   // ===========================================================================
@@ -577,6 +579,7 @@ module cou_hbmc
         .o_row_retire_valid(row_retire_valid[pc]),
         .o_row_retire_write(row_retire_write[pc]),
         .o_row_pending     (row_pending[pc]),
+        .o_vba_full        (row_vba_full[pc]),
         .o_vba_state       (vba_state[pc]),
         .o_bank_need       (rg_bank_need[pc]),
         .i_bank_open       (bank_open[pc]),

@@ -35,7 +35,8 @@ module cou_qos
     // Pending work per path, and VBAs closed by refresh
     input logic [NUM_PC-1:0][NUM_BANKS-1:0] i_col_pending,
     input logic [NUM_PC-1:0][ NUM_VBAS-1:0] i_row_pending,
-    input logic [NUM_PC-1:0][ NUM_VBAS-1:0] i_vba_block
+    input logic [NUM_PC-1:0][ NUM_VBAS-1:0] i_vba_block,
+    input logic [NUM_PC-1:0][ NUM_VBAS-1:0] i_vba_full
 );
 
   // ===========================================================================
@@ -87,6 +88,7 @@ module cou_qos
         .i_col_pending     (i_col_pending[pc]),
         .i_row_pending     (i_row_pending[pc]),
         .i_vba_block       (i_vba_block[pc]),
+        .i_vba_full        (i_vba_full[pc]),
         .i_cover_col       (cover_col),
         .i_cover_row       (cover_row),
         .o_head_row        (head_row[pc]),

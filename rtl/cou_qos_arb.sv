@@ -40,6 +40,7 @@ module cou_qos_arb
     input logic [NUM_BANKS-1:0] i_col_pending,
     input logic [ NUM_VBAS-1:0] i_row_pending,
     input logic [ NUM_VBAS-1:0] i_vba_block,
+    input logic [ NUM_VBAS-1:0] i_vba_full,
 
     // Channel-wide deficit: cover of each requester's head, and this
     // arbiter's weighted heads that are eligible and covered
@@ -111,6 +112,8 @@ module cou_qos_arb
   logic     [ NUM_REQS-1:0]                excluded;
   logic     [ NUM_REQS-1:0]                claim_held;
   logic     [ NUM_REQS-1:0]                blocked;
+  logic     [ NUM_VBAS-1:0]                row_adm_vba_r;
+  logic     [ NUM_VBAS-1:0]                row_adm_vba_nxt;
   logic     [ NUM_REQS-1:0]                live;
   logic     [ NUM_REQS-1:0]                head_free;
   logic     [ NUM_REQS-1:0]                eligible;
@@ -334,7 +337,11 @@ module cou_qos_arb
       client[r]     = (r != MAINT_REQ);
       stopped[r]    = !i_admit_en || (i_train_active && client[r]);
       weighted[r]   = (cfg_r.weight[r] != '0);
-      blocked[r]    = i_vba_block[head_vba[r]];
+      // A VBA holds two row requests at most. The row generator counts an
+      // admission from the second cycle after its grant, so the VBA of the
+      // last cycle's row admission is held for one cycle as well.
+      blocked[r]    = i_vba_block[head_vba[r]]
+                   || (head_row[r] && (i_vba_full[head_vba[r]] || row_adm_vba_r[head_vba[r]]));
 
       // Queue space
       unique case (head_kind[r])
@@ -446,6 +453,24 @@ module cou_qos_arb
   end
 
   assign o_req_grant = grant;
+
+  // Row admission still to reach the row generator's count
+  always_comb begin
+    row_adm_vba_nxt = '0;
+    for (int r = 0; r < NUM_REQS; r++) begin
+      if (grant[r] && head_row[r]) begin
+        row_adm_vba_nxt[head_vba[r]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_adm_vba_r <= '0;
+    end else begin
+      row_adm_vba_r <= row_adm_vba_nxt;
+    end
+  end
 
   // ===========================================================================
   // Admission output

@@ -22,6 +22,7 @@ module cou_row_gen
     output logic                       o_row_retire_valid,
     output logic                       o_row_retire_write,
     output logic       [ NUM_VBAS-1:0] o_row_pending,
+    output logic       [ NUM_VBAS-1:0] o_vba_full,
     output vba_state_e [ NUM_VBAS-1:0] o_vba_state,
     output logic       [NUM_BANKS-1:0] o_bank_need,
 
@@ -312,7 +313,8 @@ module cou_row_gen
       .o_base        (q_base),
       .o_src         (q_src),
       .o_probe       (q_probe),
-      .o_pending     (q_pending)
+      .o_pending     (q_pending),
+      .o_full        (o_vba_full)
   );
 
   always_comb begin

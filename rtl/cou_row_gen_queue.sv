@@ -40,7 +40,8 @@ module cou_row_gen_queue
     output wb_slot_t [NUM_ENTRIES-1:0] o_base,
     output req_id_t  [NUM_ENTRIES-1:0] o_src,
     output logic     [NUM_ENTRIES-1:0] o_probe,
-    output logic     [   NUM_VBAS-1:0] o_pending
+    output logic     [   NUM_VBAS-1:0] o_pending,
+    output logic     [   NUM_VBAS-1:0] o_full
 );
 
   // ===========================================================================
@@ -243,6 +244,17 @@ module cou_row_gen_queue
       if (valid_r[e]) begin
         o_pending[vba_r[e]] = 1'b1;
       end
+    end
+  end
+
+  // VBAs holding ROW_PER_VBA requests
+  always_comb begin
+    for (int v = 0; v < NUM_VBAS; v++) begin
+      logic [NUM_ENTRIES-1:0] in_vba;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        in_vba[e] = valid_r[e] && (vba_r[e] == vba_t'(v));
+      end
+      o_full[v] = ($countones(in_vba) >= ROW_PER_VBA);
     end
   end
 

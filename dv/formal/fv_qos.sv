@@ -104,7 +104,8 @@ module fv_qos
       .i_row_retire_write(i_row_retire_write),
       .i_col_pending     (i_col_pending),
       .i_row_pending     (i_row_pending),
-      .i_vba_block       (i_vba_block)
+      .i_vba_block       (i_vba_block),
+      .i_vba_full        ('0)
   );
 
   // ===========================================================================

@@ -95,7 +95,8 @@ module tb_qos_arb;
       .i_row_retire_write({1'b0, row_retire_write}),
       .i_col_pending     ({other_col_pending, col_pending}),
       .i_row_pending     ({NUM_VBAS'(0), row_pending}),
-      .i_vba_block       ({NUM_VBAS'(0), vba_block})
+      .i_vba_block       ({NUM_VBAS'(0), vba_block}),
+      .i_vba_full        ('0)
   );
 
   initial clk = 1'b0;

@@ -65,6 +65,7 @@ module tb_row_gen;
   logic                                        retire_valid;
   logic                                        retire_write;
   logic        [  NUM_VBAS-1:0]                row_pending;
+  logic        [  NUM_VBAS-1:0]                vba_full;
   vba_state_e  [  NUM_VBAS-1:0]                vba_state;
   logic        [ NUM_BANKS-1:0]                bank_need;
   logic        [ NUM_BANKS-1:0]                bank_open;
@@ -100,6 +101,7 @@ module tb_row_gen;
       .o_row_retire_valid(retire_valid),
       .o_row_retire_write(retire_write),
       .o_row_pending     (row_pending),
+      .o_vba_full        (vba_full),
       .o_vba_state       (vba_state),
       .o_bank_need       (bank_need),
       .i_bank_open       (bank_open),

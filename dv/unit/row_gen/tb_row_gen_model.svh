@@ -400,13 +400,19 @@
   // Per-cycle checks of the outputs against the model
   task automatic check_outputs();
     logic       [NUM_VBAS-1:0] pend;
+    logic       [NUM_VBAS-1:0] full;
+    int                        count [NUM_VBAS];
     vba_state_e [NUM_VBAS-1:0] state;
     pend  = '0;
+    foreach (count[v]) count[v] = 0;
     state = {NUM_VBAS{VBA_IDLE}};
     foreach (recs[k]) begin
       bit live;
       live = (recs[k].adm_cyc < cyc) && !(recs[k].stage == STAGE_DONE && recs[k].last_cyc < cyc);
-      if (live) pend[recs[k].vba] = 1'b1;
+      if (live) begin
+        pend[recs[k].vba] = 1'b1;
+        count[recs[k].vba]++;
+      end
       if (recs[k].stage != STAGE_QUEUED && recs[k].act_a_cyc < cyc
           && !(recs[k].stage == STAGE_DONE && recs[k].last_cyc < cyc)) begin
         state[recs[k].vba] = recs[k].write ? VBA_WRITING : VBA_READING;
@@ -417,6 +423,10 @@
     end
     if (pend != row_pending) begin
       fail($sformatf("row pending %b, expected %b", row_pending, pend));
+    end
+    foreach (count[v]) full[v] = (count[v] >= 2);
+    if (full != vba_full) begin
+      fail($sformatf("VBA full %b, expected %b", vba_full, full));
     end
     if (state != vba_state) begin
       fail($sformatf("VBA state %h, expected %h", vba_state, state));
