@@ -242,6 +242,8 @@ module cou_hbmc
   logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 ref_bank_need;
   logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 ref_bank_block;
   logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 bank_need;
+  // Banks open for the row path, which the column scheduler must not close
+  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 bank_row_path;
   logic        [        NUM_PC-1:0][   NUM_VBAS-1:0]                 vba_block;
   logic        [        NUM_PC-1:0][   NUM_VBAS-1:0]                 vba_refreshing;
   logic        [        NUM_PC-1:0]                                  ref_shadow;
@@ -550,8 +552,8 @@ module cou_hbmc
         .o_wr_retire_valid(wr_retire_valid[pc]),
         .o_wr_retire_src  (wr_retire_src[pc]),
         .o_bank_pending   (col_pending[pc]),
-        .i_bank_need      (bank_need[pc]),
-        .i_bank_block     (ref_bank_block[pc]),
+        .i_bank_need      (bank_need[pc] & ~bank_row_path[pc]),
+        .i_bank_block     (ref_bank_block[pc] & ~bank_row_path[pc]),
         .i_bank_open      (bank_open[pc]),
         .i_bank_row       (bank_row[pc]),
         .i_ready_act      (ready_act[pc]),
@@ -632,6 +634,7 @@ module cou_hbmc
         .i_issued          (issued[pc]),
         .i_issued_row_path (issued_row_path[pc]),
         .o_bank_open       (bank_open[pc]),
+        .o_bank_row_path   (bank_row_path[pc]),
         .o_bank_row        (bank_row[pc]),
         .o_ready_act       (ready_act[pc]),
         .o_ready_pre       (ready_pre[pc]),

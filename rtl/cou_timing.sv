@@ -23,6 +23,7 @@ module cou_timing
 
     // Bank state and readiness, possibly one cycle old
     output logic [ NUM_BANKS-1:0]                o_bank_open,
+    output logic [ NUM_BANKS-1:0]                o_bank_row_path,
     output row_t [ NUM_BANKS-1:0]                o_bank_row,
     output logic [NUM_PHASES-1:0][NUM_BANKS-1:0] o_ready_act,
     output logic [NUM_PHASES-1:0][NUM_BANKS-1:0] o_ready_pre,
@@ -522,7 +523,8 @@ module cou_timing
   // ===========================================================================
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      o_bank_open[b] = (state_r[b] == BANK_OPEN);
+      o_bank_open[b]     = (state_r[b] == BANK_OPEN);
+      o_bank_row_path[b] = (state_r[b] == BANK_OPEN) && owner_row_r[b];
     end
   end
 
