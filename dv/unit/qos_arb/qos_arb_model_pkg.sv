@@ -91,6 +91,7 @@ package qos_arb_model_pkg;
     bit       weighted           [NUM_REQS];
     int       expected;
     int       charged            [NUM_REQS];
+    int       last_row_vba;
 
     function new();
       reset();
@@ -124,6 +125,7 @@ package qos_arb_model_pkg;
       row_rd_used        = 0;
       row_wr_used        = 0;
       last_adm           = 0;
+      last_row_vba       = -1;
     endfunction
 
     static function int vba_of(int bank);
@@ -262,7 +264,9 @@ package qos_arb_model_pkg;
           end
         endcase
         weighted[r] = in.cfg.weight[r] != 0;
-        blocked[r]  = in.vba_block[vba];
+        // A row head waits a cycle after a row admission to its VBA, until
+        // the row generator counts it against the two-per-VBA limit
+        blocked[r]  = in.vba_block[vba] || (q.row && (vba == last_row_vba));
         eligible[r] = in.valid[r] && !stopped && !excluded[r] && !claim_held[r] && !blocked[r];
         able[r]     = eligible[r] && weighted[r] && (deficit[r] >= cost_of(q));
         ready[r]    = able[r] && space_ok[r];
@@ -395,9 +399,11 @@ package qos_arb_model_pkg;
       end
 
       // Credits
+      last_row_vba = -1;
       if (grant >= 0) begin
         req_t q;
         q = in.req[grant];
+        if (q.row) last_row_vba = vba_of(q.bank);
         if (q.row && q.write) row_wr_used++;
         else if (q.row) row_rd_used++;
         else if (q.write) wr_used[grant]++;
