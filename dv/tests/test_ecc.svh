@@ -132,13 +132,12 @@ task automatic test_poison(cou_env env);
     part.strb[0] = strb;
     env.port[i % 4].submit(part);
     env.port[i % 4].wait_done(part);
-    env.wait_cycles(100);
 
-    // The merged word is stored poisoned
+    // The merged word is stored poisoned, once the write has drained
     old_value.error = pattern;
     new_value = test_model.apply_write(addr >> 6, old_value, strb, part.data[0]);
     if (!test_sb.set_value(addr, new_value)) env.error("block not quiet after the partial write");
-    check_device_block(env, addr, "partial write over a double-bit error");
+    wait_device_block(env, addr);
     read_block(env, (i + 1) % 4, addr, r);
     if (r.resp.size() == 0 || r.resp[0] != 2'b10) begin
       env.error($sformatf("round %0d: read of poisoned word %0d of 0x%08h: expected SLVERR, seen %0d",
