@@ -319,8 +319,11 @@ The worst endpoint of each unit is listed below. The 18 flops that the flow
 left in the top level with generated names are grouped with the block's output
 ports in this list. Timed alone with OpenSTA on the same netlist, their worst
 endpoint has +247.3 ps (from the reset). Every failing register-to-register
-endpoint is therefore in cou_timing. syn/report_timing.tcl now also writes
-each failing endpoint to a file, which this run predates.
+endpoint is therefore in cou_timing. A second OpenSTA run on the same netlist
+with the current syn/report_timing.tcl, which writes every failing endpoint to
+a file, lists the 394 endpoints. They start at pre_wait_r of pseudo-channel 1
+or ref_wait_r of pseudo-channel 0 and end at the act, pre, rd, rrd and wr
+wait registers of cou_timing, and 317 of them miss by less than 20 ps.
 
 .. table:: cou_hbmc worst endpoint per unit
 

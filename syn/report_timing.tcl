@@ -84,10 +84,10 @@ foreach {class filter} $classes {
 report_tns -digits 1
 report_wns -digits 1
 
-# Every failing endpoint of the judged classes, worst path each
+# Every failing endpoint of the classes other than reset, worst path each
 set failing [open $::env(COU_REPORT).failing w]
 foreach {class filter} $classes {
-  if {$class in {in_to_out reset} || [llength [lindex $filter 1]] == 0} {
+  if {$class eq "reset" || [llength [lindex $filter 1]] == 0} {
     continue
   }
   foreach path_end [find_timing_paths -path_delay max -endpoint_path_count 1 \
