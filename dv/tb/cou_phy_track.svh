@@ -202,10 +202,8 @@
       end
       if (!tracking) return;
 
-      if (!main) begin
-        other_updates++;
-        return;
-      end
+      if (sel == PHYCTL_GATE || sel == PHYCTL_VREF) other_updates++;
+      if (!main) return;
       begin
         int step = (value > old) ? value - old : old - value;
         main_updates[sel == PHYCTL_WR_MAIN]++;
