@@ -484,6 +484,27 @@ module cou_hbmc
     assign maint_wb_ready[pc]           = wb_wr_ready[pc][MAINT_REQ];
   end
 
+  // A burst stays in flight for the drift tracker through its capture or
+  // launch cycle, because a PHY control update applies the cycle after it is
+  // presented and a write launched in phase 1 runs into the next cycle.
+  logic [NUM_PC-1:0] rd_inflight_r;
+  logic [NUM_PC-1:0] wr_inflight_r;
+  logic [NUM_PC-1:0] rd_burst;
+  logic [NUM_PC-1:0] wr_burst;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_inflight_r <= '0;
+      wr_inflight_r <= '0;
+    end else begin
+      rd_inflight_r <= rd_inflight;
+      wr_inflight_r <= wr_inflight;
+    end
+  end
+
+  assign rd_burst = rd_inflight | rd_inflight_r;
+  assign wr_burst = wr_inflight | wr_inflight_r;
+
   cou_maint u_maint (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -493,8 +514,8 @@ module cou_hbmc
       .i_drift_budget    (drift_budget),
       .i_col_pending     (col_pending),
       .i_row_pending     (row_pending),
-      .i_rd_inflight     (rd_inflight),
-      .i_wr_inflight     (wr_inflight),
+      .i_rd_inflight     (rd_burst),
+      .i_wr_inflight     (wr_burst),
       .i_shadow          (ref_shadow),
       .o_req_valid       (maint_req_valid),
       .o_req             (maint_req),
