@@ -35,6 +35,7 @@ UNIT_OF = [
     ("cou_rdpath", "datapath"),
     ("cou_secded", "datapath"),
     ("cou_refresh", "refresh"),
+    ("cou_row_gen", "row_gen"),
     ("cou_train", "maint"),
     ("cou_drift", "maint"),
     ("cou_maint", "maint"),

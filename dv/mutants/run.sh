@@ -32,6 +32,16 @@ open(path, "w").write("\n".join(lines))
 PY
   local kind=${test%%:*} name=${test#*:}
   local tests verdict
+  # A surviving row proved equivalent to the design counts as waived
+  if [[ $kind == equiv ]]; then
+    if dv/mutants/equiv.sh "$build" "$id" > "$dir/run.log" 2>&1 \
+       && grep -q " EQUIVALENT$" "$dir/run.log"; then
+      echo "$id $unit EQUIVALENT"
+    else
+      echo "$id $unit NOT-PROVED"
+    fi
+    return
+  fi
   if [[ $kind == unit ]]; then
     (cd "$dir/src" && make -s test-unit UNITS="$name" BUILD="$dir/build") > "$dir/run.log" 2>&1
     tests=$dir/build/unit/results.txt
@@ -61,5 +71,5 @@ fi
 [[ -n $sel ]] || { echo "no mutants selected"; exit 1; }
 printf '%s\n' "$sel" | xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'one {}' \
   | sort | tee "$build/mutants/results.txt"
-echo "$(grep -c ' KILLED$' "$build/mutants/results.txt") passed, $(grep -vc ' KILLED$' "$build/mutants/results.txt") failed"
-! grep -qv " KILLED$" "$build/mutants/results.txt"
+echo "$(grep -c ' KILLED$' "$build/mutants/results.txt") killed, $(grep -c ' EQUIVALENT$' "$build/mutants/results.txt") proved equivalent, $(grep -Evc ' (KILLED|EQUIVALENT)$' "$build/mutants/results.txt") failed"
+! grep -Eqv " (KILLED|EQUIVALENT)$" "$build/mutants/results.txt"
