@@ -9,31 +9,39 @@ Formal proofs
 .. sectnum::
 
 
-Five properties of Courante-HBMC are checked with SymbiYosys on single units
+Seven properties of Courante-HBMC are checked with SymbiYosys on single units
 at small sizes: every command issued to the DRAM meets every programmed
 interval, the firewall keeps client requests inside their partitions, a
 weighted requester is admitted within a stated bound, every admitted column
-request is issued once and is not lost, and every accepted read returns its
-data once and in AXI ID order at the port. Each proof is a harness module
-``dv/formal/fv_<name>.sv`` with a script ``dv/formal/fv_<name>.sby``. The
-harness drives the unit's inputs freely within the assumptions listed for
-it, and checks the property with immediate assertions in always blocks,
-because that is the form Yosys reads in full. The same property is written
-as concurrent SVA for Verilator (section `Concurrent assertions`_).
+request is issued once and is not lost, every accepted read returns its data
+once and in AXI ID order at the port, refresh is never postponed past its cap,
+and the drift tracker moves a main tap only between bursts. Each proof is a
+harness module ``dv/formal/fv_<name>.sv`` with one or more scripts
+``dv/formal/fv_<name>.sby``. The harness drives the unit's inputs freely
+within the assumptions listed for it, and checks the property with immediate
+assertions in always blocks, because that is the form Yosys reads in full.
+The same property is written as concurrent SVA for Verilator (section
+`Concurrent assertions`_).
 
-All proofs are run by ``dv/formal/run.sh BUILD``, which prints one line per
-proof and fails when any proof fails, errors or ends undecided. The proofs
-are not part of CI.
+Every script in ``dv/formal`` is run by ``dv/formal/run.sh BUILD``, which
+``make formal`` calls. It prints one line per script and fails when any proof
+fails, errors or ends undecided, or when a cover point is not reached. The
+proofs are not part of CI.
 
 
 Results
 =======
 
-The proofs and their results are listed below. A bounded proof (BMC) holds
-for every trace of its depth from reset, counted in controller cycles. A
-k-induction proof holds for every reachable state. The times are the wall-clock
-times reported by ``dv/formal/run.sh`` on a shared, heavily loaded machine,
-and vary by a factor of two or more between runs.
+The proofs and their results for this release are listed below. A bounded
+proof (BMC) holds for every trace of its depth from reset, counted in
+controller cycles. A k-induction or PDR proof holds for every reachable
+state. Each figure comes from a run of the proof's own script under
+SymbiYosys, the step that ``make formal`` repeats for every script. The times
+are wall-clock times, which vary by a factor of two or more between runs, and
+"not recorded" marks a run whose time was not kept. ``fv_addr_map`` was not
+rerun for this release. Its harness, ``cou_addr_map`` and the package types
+it uses are unchanged since its last pass apart from formatting, so its row
+is the result of that run.
 
 .. list-table::
    :header-rows: 1
@@ -47,21 +55,22 @@ and vary by a factor of two or more between runs.
      - Time
    * - fv_timing
      - cou_timing, cou_cmd_arb
-     - No command violates a programmed interval
+     - No command of either path violates a programmed interval or the
+       owning path of its bank
      - smtbmc bitwuzla
      - Pass, k-induction depth 16
-     - 1108 s
+     - 1628 s
    * - fv_timing_rtp
      - cou_timing, cou_cmd_arb
      - As fv_timing, with tWTR + tRTP >= tWR
      - smtbmc bitwuzla
      - Pass, k-induction depth 16
-     - 1096 s
+     - 1588 s
    * - fv_addr_map
      - cou_addr_map
      - Every beat of an accepted burst is inside the partition
      - smtbmc yices
-     - Pass, k-induction depth 20
+     - Pass, k-induction depth 20 (not rerun)
      - 2 s
    * - fv_firewall
      - cou_axi_port
@@ -69,26 +78,45 @@ and vary by a factor of two or more between runs.
        region
      - abc bmc3
      - Pass, BMC depth 10
-     - 49 s
+     - Not recorded
    * - fv_qos
-     - cou_qos_arb
-     - A weighted head is admitted within the bound N of section
+     - cou_qos
+     - A weighted column head is admitted within the bound N of section
        `Weighted service bound`_
      - abc bmc3
-     - Pass, BMC depth 20
-     - 41 s
+     - Pass, BMC depth 26
+     - 115 s
    * - fv_col_sched
      - cou_col_sched
      - An admitted request is issued at most once and is held until then
      - abc bmc3
      - Pass, BMC depth 10
-     - 1179 s
+     - About 19 min
    * - fv_axi_rd_order
      - cou_axi_port
      - Every accepted read returns its data once, in AXI ID order
      - abc bmc3
      - Pass, BMC depth 14
-     - 182 s
+     - Not recorded
+   * - fv_refresh
+     - cou_refresh
+     - No more than cap + 1 batches are owed, and REFPB go in round-robin
+       order
+     - abc pdr
+     - Pass, unbounded
+     - 29 s
+   * - fv_drift
+     - cou_drift
+     - A main tap moves by one step, and never with a burst in flight
+     - abc pdr
+     - Pass, unbounded
+     - Not recorded
+   * - fv_drift_cover
+     - cou_drift
+     - Main-tap updates are reachable
+     - smtbmc yices, cover
+     - Pass, both cover points reached within depth 50
+     - Not recorded
 
 
 Command timing
@@ -175,17 +203,17 @@ Result
 ------
 
 Both proofs pass by k-induction at depth 16 with the row-path, refresh and
-MRS offers and the owner rule, in about 27 minutes each on a
-loaded machine. ``cou_timing`` holds every
-ACT, REFPB and MRS to a bank until tRP after the bank's latest RD or WR
-precharge condition, which covers the implied precharge of RDA and WRA. An
-earlier version timed the implied precharge of an RDA from the RDA alone,
-and the induction step of ``fv_timing`` found a WR, an RDA and then an ACT
-to one bank before the write recovery of the WR had run (WL 7, tWR 4, tWTR
-1, tRTP 2, tRP 4: WR at tCK 654, RDA at 664, ACT granted at 670 where 671
-was required). WR to RD spacing hides the case unless tWTR + tRTP < tWR, so
-``fv_timing_rtp`` assumes tWTR + tRTP >= tWR and passed on that version too.
-The unit test ``timing/rda_after_wr`` drives the same case in simulation.
+MRS offers and the owner rule, ``fv_timing`` in 1628 s and ``fv_timing_rtp``
+in 1588 s. ``cou_timing`` holds every ACT, REFPB and MRS to a bank until tRP
+after the bank's latest RD or WR precharge condition, which covers the
+implied precharge of RDA and WRA. An earlier version timed the implied
+precharge of an RDA from the RDA alone, and the induction step of
+``fv_timing`` found a WR, an RDA and then an ACT to one bank before the write
+recovery of the WR had run (WL 7, tWR 4, tWTR 1, tRTP 2, tRP 4: WR at tCK
+654, RDA at 664, ACT granted at 670 where 671 was required). WR to RD spacing
+hides the case unless tWTR + tRTP < tWR, which is why ``fv_timing_rtp``
+assumes tWTR + tRTP >= tWR. The unit test ``timing/rda_after_wr`` drives the
+same case in simulation.
 
 
 Firewall
@@ -236,15 +264,16 @@ below.
    * - Write-buffer ready and slot release
      - Free
 
+
 Result
 ------
 
-``fv_addr_map`` is proved by k-induction in 2 s. It has no state, so it
-holds for every burst and partition. ``fv_firewall`` holds to a BMC depth
-of 10 cycles, in 49 s. A read burst accepted in cycle 1 reaches the queue
-output in cycle 4, so the depth covers the first pieces of read and write
-bursts but not the later pieces of long ones. Deeper runs did not finish in
-10 minutes.
+``fv_addr_map`` passed by k-induction at depth 20 in 2 s in its last run,
+which was not repeated for this release. It has no state, so it holds for
+every burst and partition. ``fv_firewall`` holds to a BMC depth of 10
+cycles. A read burst accepted in cycle 1 reaches the queue output in cycle 4,
+so the depth covers the first pieces of read and write bursts but not the
+later pieces of long ones.
 
 
 Weighted service bound
@@ -253,32 +282,29 @@ Weighted service bound
 Property and bound
 ------------------
 
-A weighted requester whose column head stays valid is admitted within N
-cycles, where
+The deficit rules are those of the Courante-HBMC interface specification,
+section "Quality of service". Each requester has one deficit for the whole
+channel, charged by admissions on both pseudo-channels, so the two arbiters
+of ``cou_qos`` and the shared ``cou_qos_deficit`` are proved together. A
+weighted requester whose column head stays valid on one pseudo-channel, with
+no head of its own on the other, is admitted within N cycles, where
 
-   N = 8 x D + 1 + B
+   N = 4 x (D + 2W) + 2
 
-D is the deficit cap (QOS_DEFICIT_CAP) and B is the refill hold budget of
-``cou_qos_arb`` (parameter REFILL_BUDGET, 1024 in the block). The bound
-follows from the deficit rules of the Courante-HBMC interface specification,
-section "Quality of service". While the watched requester R waits, every
-cycle admits a request, refills, or is held back from refilling by a
-requester whose queue ran empty less than 128 cycles ago with its deficit
-still covering its last head. Holding delays a refill by at most B cycles in
-all since the previous refill. A refill gives R at least one column of
-credit, because its weight and the quantum are nonzero and D is at least 1,
-and no second refill can happen until R is admitted. Each of the four other
-requesters holds at most D of deficit before the refill and gains at most D
-from it, and a column admission costs 1, so the others take at most 8 x D
-admissions before R. One more cycle is the refill. At D = 1024 and
-B = 1024 the bound is 9,217 cycles. With the age cap on (1024 cycles at
-reset) a waiting head is admitted as aged after the age cap instead.
+D is the deficit cap (QOS_DEFICIT_CAP) and W the largest weight. The same
+bound is checked in simulation by ``a_served_in_bound`` in ``cou_qos``
+(section `Concurrent assertions`_). The proof checks it at the small values
+of the next section, with D = 1 and W = 2 (the largest weight the harness
+allows), where N is 22. No proof covers the formula at larger
+values.
 
 Harness and assumptions
 -----------------------
 
-The harness ``fv_qos`` drives ``cou_qos_arb`` with free requester heads,
-credits and pending vectors. A free input arms the watched requester. The
+The harness ``fv_qos`` drives ``cou_qos`` with free requester heads, retires
+and pending vectors on both pseudo-channels. A free input arms the watched
+requester, and from then on a counter in the harness counts the cycles in
+which the watched head on pseudo-channel 0 is valid and not granted. The
 assumptions are listed below.
 
 .. list-table::
@@ -287,39 +313,42 @@ assumptions are listed below.
 
    * - Input
      - Assumption
+   * - Reset
+     - Asserted in the first cycle only
    * - Configuration
-     - Constant. Weights 0 to 3, the watched requester's weight 1 to 3,
-       quantum 1 to 2, deficit cap 1. The age cap is tied to 0, and
-       REFILL_HOLD and REFILL_BUDGET are set to 4
+     - Constant. Every weight 0 to 2, the watched requester's weight nonzero,
+       quantum 1 to 2, deficit cap 1. The age cap is tied to 0
    * - Admission enable, training
      - Admission enabled, training inactive
    * - Every head
      - Stays valid and unchanged until granted, as a queue head does
-   * - Watched head
-     - From arming on, a column request that is not held by bank exclusion
-       or a claim
+   * - Watched requester
+     - From arming on, a column head on pseudo-channel 0 that is not held by
+       bank exclusion, a claim or a refresh block, and no head on
+       pseudo-channel 1
    * - Queue space
-     - From arming on, every head has queue space
+     - From arming on, every head on both pseudo-channels has queue space
    * - Row retires
      - Only for row entries in use
+   * - VBA full flags
+     - Tied low
+   * - VBA blocks, pending vectors, column retires
+     - Free every cycle
 
 Because queue space is assumed for every head, the credit signals
-``space_ok``, ``in_use`` and ``resv_ok`` are cut into free inputs before the
-proof (Yosys ``expose -cut``), which removes the credit counters from it.
-Other heads are otherwise free, so they may be rows, held by exclusion or
-claims, or of weight 0.
+``space_ok``, ``in_use`` and ``resv_ok`` of both arbiters are cut into free
+inputs before the proof (Yosys ``expose -cut``), which removes the credit
+counters from it. Other heads are otherwise free, so they may be rows, held
+by exclusion or claims, or of weight 0.
 
 Result
 ------
 
-The bound holds to a BMC depth of 20 cycles with the deficit cap at 1 and
-the hold and budget at 4, where N is 13, in 41 s. The depth exceeds N plus
-the cycles of reset and arming, so every wait that can reach the bound
-within the depth is checked. A copy with the charge dropped for column heads
-is caught at cycle 17 (fault F4). A copy with the earlier, unbudgeted hold
-was not shown to fail: its BMC run was stopped at frame 19 after 30
-minutes, and an ``abc pdr`` run of the proof was stopped undecided after 20
-minutes.
+The bound holds to a BMC depth of 26 cycles, in 115 s. The watched head can
+be armed in cycle 1 at the earliest and is counted from cycle 2, so a wait
+that passes N = 22 fails the assertion in cycle 25, the last of the run. A
+copy of the harness with the bound set to 12 fails at frame 16, which shows
+that the assertion is reached by real waits.
 
 
 Column scheduler issue
@@ -341,6 +370,7 @@ the admitted-minus-retired counts equal the entries, staged admissions and
 retires in flight, and a held offer names one valid entry whose tag it
 carries.
 
+
 Harness and assumptions
 -----------------------
 
@@ -357,11 +387,12 @@ are listed below.
    * - Reset
      - Asserted in the first cycle only
    * - Admission
-     - Free column requests, within the read and write credits as the QoS
-       arbiter counts them. The watched tag is admitted at most once
-   * - Bank state, ready vectors, bank need
+     - Free, row requests included, which the scheduler must ignore. Column
+       requests stay within the read and write credits as the QoS arbiter
+       counts them. The watched tag is admitted at most once
+   * - Bank state, bank block, ready vectors, bank need
      - Free every cycle
-   * - Grants
+   * - Column and row grants
      - Free, only for a valid offer
    * - Merge done
      - Only for a merge index whose read was issued
@@ -371,13 +402,13 @@ are listed below.
 Result
 ------
 
-The property holds to a BMC depth of 10 cycles, in 1179 s. A request admitted
-in cycle 1 is in its entry in cycle 3 and can be issued from cycle 5, so the
-depth covers admission, the first issue and the cycles after it. An
-induction at depth 2 failed on a state that cannot be reached from reset, in
-which the oldest-entry pick of the write queue selected no entry while the
-offer was valid. Excluding it needs a consistency invariant over the age
-matrices, which was not written.
+The property holds to a BMC depth of 10 cycles, in about 19 minutes. A
+request admitted in cycle 1 is in its entry in cycle 3 and can be issued from
+cycle 5, so the depth covers admission, the first issue and the cycles after
+it. In an earlier release an induction at depth 2 failed on a state that
+cannot be reached from reset, in which the oldest-entry pick of the write
+queue selected no entry while the offer was valid. Excluding it needs a
+consistency invariant over the age matrices, which is not written.
 
 
 Read data order
@@ -432,15 +463,138 @@ below.
 Only the low eight data bits are driven and checked, so the unused
 return-buffer bits are removed (Yosys ``opt_mem``).
 
+
 Result
 ------
 
-The property holds to a BMC depth of 14 cycles in 182 s. A cover run
-reaches a refused burst at cycle 7, and a two-piece burst and a burst behind
-another of its ID at cycle 12. The liveness bound K needs a depth of 20 and
-was not reached. Bursts of four beats with WRAP and FIXED reached depth 10
-in about three minutes, each frame taking about four times the one before,
-so the proof is kept to two-beat INCR bursts.
+The property holds to a BMC depth of 14 cycles. The liveness bound K = 18
+needs a depth of 20 and is not reached at that depth. In earlier runs, not
+repeated for this release, a cover run reached a refused burst at cycle 7
+and a two-piece burst and a burst behind another of its ID at cycle 12, and
+bursts of four beats with WRAP and FIXED reached depth 10 in about three
+minutes, each frame taking about four times the one before. The proof is
+therefore kept to two-beat INCR bursts.
+
+
+Refresh postponement
+====================
+
+Property
+--------
+
+Refresh is never postponed past the cap of the Courante-HBMC interface
+specification, section "Refresh". A reference schedule in the harness ticks
+every T_REFIPB cycles while refresh runs (after the sweep, with refresh
+enabled), the first tick T_REFIPB - 1 cycles after it starts, and counts the
+batches owed. A batch leaves the count when its first REFPB is granted. The
+harness checks the following:
+
+* the owed count never exceeds cap + 1, where the cap is the programmed value
+  clamped to 7 as ``cou_refresh`` clamps it,
+* while more than cap batches are owed, the next VBA in round-robin order is
+  blocked and any refresh offer is forced,
+* every granted REFPB goes to the next bank of the round-robin order, bank A
+  and then bank B of each VBA, VBA after VBA,
+* nothing is offered before recovery, and the sweep ends after 16 REFPB,
+* a postponement is counted only at a tick.
+
+Harness and assumptions
+-----------------------
+
+``fv_refresh`` instantiates ``cou_refresh`` with short intervals and turns
+each grant into an issued REFPB to the offered bank. The assumptions are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - Reset
+     - Asserted in the first cycle only
+   * - Timing
+     - Reset values, except T_REFIPB 16 cycles, tRREFD 3 and tRFCpb 5
+   * - Postponement cap
+     - Any value from 0 to 15, constant
+   * - Refresh enable
+     - Free every cycle
+   * - Recovery
+     - Free, stays asserted once asserted
+   * - Row pending, column pending, bank open
+     - Free every cycle
+   * - Grant
+     - Only for a valid offer, in either phase. A forced offer is granted
+       within 3 cycles
+
+The grant within 3 cycles stands for the refresh-at-cap bound of the
+Courante-HBMC microarchitecture, section "Bounds", which is 179 cycles
+against a T_REFIPB of 4157 cycles at the reset timings.
+
+Result
+------
+
+The property is proved by ``abc pdr`` for every reachable state, in 29 s. A
+copy of the harness with T_REFIPB cut to 6 cycles fails, which shows that the
+proof depends on the interval and is not met trivially.
+
+
+Drift updates
+=============
+
+Property
+--------
+
+The drift tracker moves a read or write main tap only while no burst is in
+flight on that tap's pseudo-channel. The harness keeps its own copy of every
+main tap from its reset value and checks the following:
+
+* no main-tap write to the PHY while a burst is in flight on its
+  pseudo-channel,
+* every tap update moves the stored value by exactly one step, up or down,
+* the PHY write of an update carries the same pseudo-channel and value as
+  the stored tap, and every main-tap write to the PHY is an update.
+
+Harness and assumptions
+-----------------------
+
+``fv_drift`` instantiates ``cou_drift`` with two bits per pseudo-channel. A
+counter per pseudo-channel in the harness tracks bursts in flight from free
+start and end pulses and drives ``i_inflight``, so any pattern of reads and
+writes is covered, including a burst that starts in the cycle of an update.
+The assumptions are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - Reset
+     - Asserted in the first cycle only
+   * - Drift period
+     - 1 to 8, constant
+   * - Update budget
+     - 0 to 4, constant
+   * - Enable
+     - Free every cycle
+   * - Burst start and end
+     - Free, at most seven bursts in flight per pseudo-channel
+   * - Shadow, operation ready and done, pass vector, look-ahead taps
+     - Free every cycle
+
+``fv_drift_cover`` runs the same harness in cover mode with two cover
+points: an update of a write main tap, and an update on pseudo-channel 1.
+
+Result
+------
+
+``fv_drift`` is proved by ``abc pdr`` for every reachable state. A copy of
+``cou_drift`` with the in-flight check of the main-tap update removed fails.
+``fv_drift_cover`` reaches both cover points within a depth of 50 cycles
+(``smtbmc yices``), so updates do happen under these assumptions. Neither
+cover point names pseudo-channel 0, so an update there is not shown
+reachable by its own cover point.
 
 
 Concurrent assertions
@@ -458,7 +612,7 @@ assertions are listed below.
      - Location
      - Assertions
    * - Command timing
-     - ``cou_timing``, assertions block
+     - ``cou_timing_ref``, instantiated in ``cou_timing``
      - ``a_ref_state``, ``a_ref_rcd``, ``a_ref_pre``, ``a_ref_act``,
        ``a_ref_rfc``, ``a_ref_rrd``, ``a_ref_faw``, ``a_ref_ccd``,
        ``a_ref_rtw``, ``a_ref_wtr``, ``a_ref_rrefd``, ``a_ref_bus``,
@@ -478,41 +632,57 @@ assertions are listed below.
        ``a_rd_refused``, from a table of accepted bursts numbered per ID in
        AR order
    * - Service bound
-     - ``cou_qos_arb``, assertions block
-     - ``a_served_in_bound``, ``a_hold_budget``
+     - ``cou_qos``, assertions block
+     - ``a_served_in_bound``, per pseudo-channel and requester
    * - Issue once
      - ``cou_col_sched``, assertions block
      - ``a_rd_alloc_one``, ``a_rd_alloc_none``, ``a_wr_alloc_one``,
        ``a_wr_alloc_none``, ``a_rd_issue_valid``, ``a_wr_issue_valid``,
        ``a_rd_kept``, ``a_rd_freed``, ``a_wr_kept``, ``a_wr_freed``
+   * - Refresh cap
+     - ``cou_refresh``, assertions block
+     - ``a_grant_offer``, ``a_offer_held``, ``a_grant_issued``,
+       ``a_ref_cap``, ``a_forced_blocks``, ``a_round_robin``,
+       ``a_spacing``, ``a_quiet_before_recovery``, ``a_swept_after_sweep``,
+       ``a_state_legal``
+   * - Drift updates
+     - ``cou_drift``, assertions block
+     - ``a_update_between_bursts``, ``a_one_tap``, ``a_no_double_move``,
+       ``a_op_needs_credit``
 
-The interval reference in ``cou_timing`` stores deadlines when each command
-is issued, because a new timing value applies only to intervals that start
-after the write. In the cycle a timing register changes it takes the smaller
-of the old and new value. The firewall assertions judge a request against
-the partition in force, and after a partition write they wait until every
-burst accepted before the write has completed, because a burst is judged at
-its handshake. The read-order table holds 36 bursts, because a burst leaves
-the port's own table when its last beat enters the R output queue, so up to
-36 reads can be outstanding at the AXI port. The service-bound assertion
-counts only cycles with the age cap at 0, space for every valid head, an
-unchanged configuration, every weighted deficit between 0 and the deficit
-cap and the column head eligible, and restarts the count when any of these
+The interval reference stores deadlines when each command is issued,
+because a new timing value applies only to intervals that start after the
+write. In the cycle a timing register changes it takes the smaller of the
+old and new value. The firewall assertions judge a request against the
+partition in force, and after a partition write they wait until every burst
+accepted before the write has completed, because a burst is judged at its
+handshake. The read-order table holds 36 bursts, because a burst leaves the
+port's own table when its last beat enters the R output queue, so up to 36
+reads can be outstanding at the AXI port. The service-bound assertion counts
+a requester's wait only while its column head is eligible and not granted,
+it has no head on the other pseudo-channel, the configuration is unchanged,
+the age cap is 0, every valid head has queue space and every weighted
+deficit is at most the deficit cap. It restarts the count when any of these
 lapses, so it does not count in tests that run with the age cap on.
 
-Each assertion was shown to fire on a deliberately broken copy of its unit,
-run with the unit test that reaches the broken logic, and never in the
-product. The assertions ran without firing in the unit tests of
-``axi_port``, ``qos_arb``, ``col_sched`` and ``timing`` and in the
-top-level suite (``make test``).
+In the previous release each timing, firewall, read-order, service-bound
+and issue-once assertion was shown to fire on a deliberately broken copy of
+its unit, run with the unit test that reaches the broken logic, and ran
+without firing in the unit tests of ``axi_port``, ``qos_arb``, ``col_sched``
+and ``timing`` and in the top-level suite (``make test``). That check was not
+repeated for this release. The service-bound assertion has since moved to
+``cou_qos`` with the new bound, and neither it nor the refresh and drift
+assertions has such a check on record.
 
 
 Planted faults
 ==============
 
-Each proof was shown to fail on a deliberate test bug, applied to a copy of
-the RTL by ``dv/formal/faults.sh BUILD`` and never to the product. The faults
-are listed below.
+The faults below are deliberate test bugs. ``dv/formal/faults.sh BUILD``
+applies each of F1 to F5 to a copy of the RTL, never to the product, and
+runs the named proof on the copy with the engine and depth given. A fault
+counts as caught when the engine returns a counterexample, whether or not
+its trace has been written within the run's 15 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -524,54 +694,69 @@ are listed below.
      - Proof
      - Outcome
    * - F1
-     - cou_timing.sv
+     - cou_timing_pkg.sv
      - ``phase_load`` subtracts one tCK more, so every interval is one tCK
        short
      - fv_timing_rtp (bmc3, depth 340)
-     - Caught, counterexample at cycle 324
+     - Caught at cycle 324 in the previous release
    * - F2
      - cou_addr_map.sv
      - ``a_in_range`` loses its upper bound
      - fv_addr_map
-     - Caught, counterexample at cycle 1
+     - Caught at cycle 1 in the previous release
    * - F3
      - cou_addr_map.sv
      - As F2
      - fv_firewall (bmc3, depth 8)
-     - Caught, counterexample at cycle 5
+     - Caught at cycle 5 in the previous release
    * - F4
-     - cou_qos_arb.sv
+     - cou_qos_deficit.sv
      - A grant is charged only for row requests
-     - fv_qos (bmc3, depth 20)
-     - Caught, counterexample at cycle 17
+     - fv_qos (bmc3, depth 34)
+     - Not run
    * - F5
      - cou_col_sched.sv
      - A granted column offer is not cleared
      - fv_col_sched (bmc3, depth 8)
-     - Caught, counterexample at cycle 7
+     - Caught at cycle 7 in the previous release
    * - F6
      - cou_axi_port.sv
      - The second of two ID 0 bursts is tracked as ID 8
      - fv_axi_rd_order (bmc3)
-     - Caught, counterexample at cycle 8 (RLAST check)
+     - Caught at cycle 8 (RLAST check) in the previous release
    * - F7
      - cou_axi_port.sv
      - Return-buffer writes land in the neighbouring slot
      - fv_axi_rd_order (bmc3)
-     - Caught, counterexample at cycle 11 (data check)
+     - Caught at cycle 11 (data check) in the previous release
    * - F8
      - cou_axi_port.sv
      - The first beat of an ID 1 burst is taken but not shown
      - fv_axi_rd_order (bmc3)
-     - Caught, counterexample at cycle 8 (held-beat check)
+     - Caught at cycle 8 (held-beat check) in the previous release
+   * - F9
+     - cou_drift.sv
+     - The in-flight check of a main-tap update is removed
+     - fv_drift (pdr)
+     - Caught in this release
 
-The timing fault needs a trace past the 320-cycle recovery after reset, so
-its run is a BMC of that depth rather than the induction of the proof, run
-against ``fv_timing_rtp``. F6 to F8 are not in ``faults.sh``. Each was
-applied to a copy of the port that wraps the unchanged unit under its own
-name, and run once with a copy of the proof script. A fault counts as caught when the
-engine returns a counterexample, whether or not its trace has been written
-within the run's 15 minutes.
+``faults.sh`` was not run for this release. The lines of F1 and F5 moved
+(F1 into the timing package, F5 to the renamed bank-block flag) and their
+rows were pointed at the same text, so their outcomes are those of the
+previous release's RTL. The line of the old F4 is gone, because the deficits
+moved from each arbiter into ``cou_qos_deficit``, which charges both
+pseudo-channels. F4 now makes the same change there, charging a grant only
+when the head is a row. The round-robin visits still bound the wait of a
+covered head, so the fault is expected to break the bound only through a
+watched requester that went into debt on a row admission before it was
+armed, while the other requesters, never charged for columns, keep their
+cover and so prevent any refill. Such a trace is expected to need about 27
+cycles, so F4 runs at depth 34. Its outcome is not known. The timing fault needs a trace past the
+320-cycle recovery after reset, so its run is a BMC of that depth rather
+than the induction of the proof. F6 to F9 are not in ``faults.sh``. F6 to F8
+were each applied to a copy of the port that wraps the unchanged unit under
+its own name and run once with a copy of the proof script. F9 was run once
+on a copy of ``cou_drift``.
 
 
 Not proved
@@ -579,10 +764,10 @@ Not proved
 
 The following are not proved, or are proved with limits.
 
-* The row command generator, the refresh engine and the drift tracker are
-  not in this release, so the proofs that refresh is never postponed past
-  its cap and that no delay update lands on a byte with a burst in flight are
-  not written.
+* The row command generator and the training engine are built but have no
+  proof of their own. The row generator's commands are checked only as free
+  offers in the timing proofs, so its sequencing, its per-VBA queue and its
+  choice by weight are covered by simulation alone.
 * Read data order at ``cou_axi_port`` is proved to a BMC depth of 14 with
   two IDs, two outstanding INCR bursts of at most two beats and the low eight
   data bits. Longer bursts, WRAP and FIXED are not covered by the proof, and
@@ -592,18 +777,32 @@ The following are not proved, or are proved with limits.
   constant. The write data-bus map of ``cou_timing`` covers RL - WL up to 128
   tCK and falls back to waiting for the end of a read burst beyond that, and
   the fallback is reached by no proof or test. Timing writes under traffic are
-  covered only by the concurrent reference in ``cou_timing``.
+  covered only by the concurrent reference in ``cou_timing_ref``.
 * The firewall proof of the whole port is bounded at 10 cycles, which covers
   the first pieces of a burst. The per-beat decision is proved for every
   burst by ``fv_addr_map``, and the splitter draws every piece from the
   accepted address, but later pieces of long bursts are not reached.
-* The service bound is proved with the age cap off, a deficit cap of 1, a
-  refill hold and budget of 4 and space for every head. It is bounded, so it holds for
-  waits that start within the depth. The formula for larger caps and holds
-  rests on the argument of section `Weighted service bound`_ and on the
-  concurrent checker, not on a proof. Aged admissions and queue-full turns
-  are not covered.
+  ``fv_addr_map`` was not rerun for this release.
+* The service bound is proved with the age cap off, a deficit cap of 1,
+  weights of at most 2, a quantum of at most 2, the VBA full flags low, space
+  for every head and no head of the watched requester on the other
+  pseudo-channel. It is bounded at 26 cycles, so only a wait that starts in
+  the first cycle after arming, two cycles after reset, can be followed past
+  the bound. Waits that start from later states, with deficits and the turn
+  away from their reset values, are checked only against a shorter count.
+  The formula for larger caps and weights rests on the concurrent checker,
+  not on a proof. Aged admissions, queue-full turns and a watched requester
+  with heads on both pseudo-channels are not covered.
 * The column scheduler proof is bounded at 10 cycles and has no progress
   part. A fair arbiter and a ready tracker are not modelled, so no bound on
   the time to issue is proved, only that a request is never issued twice and
   never lost within the depth.
+* The refresh proof uses T_REFIPB of 16 cycles, tRREFD of 3 and tRFCpb of 5,
+  and assumes a forced offer is granted within 3 cycles. That the command
+  path grants a forced REFPB within the refresh-at-cap bound at the reset
+  timings rests on the sum in the Courante-HBMC microarchitecture, section
+  "Bounds", not on a proof.
+* The drift proof uses two bits per pseudo-channel, a drift period of at
+  most 8 and a budget of at most 4. It takes ``i_inflight`` from the harness,
+  so that the back end reports every burst in flight to the tracker is not
+  proved.

@@ -26,12 +26,14 @@ export TMPDIR=/tmp
 # Each row, separated by ~: id, file, original line, faulty line, proof,
 # engine and depth for the faulty run. The timing fault needs a trace past
 # the 320-cycle recovery after reset, so its run uses abc bmc3 at that depth.
+# The QoS fault only shows once the watched requester has gone into debt on a
+# row admission before it is armed, so its run goes deeper than the proof.
 faults=(
-  "F1~rtl/cou_timing.sv~return (offset > sum_t'(CYCLE_TCK)) ? offset - sum_t'(CYCLE_TCK) : '0;~return (offset > sum_t'(CYCLE_TCK + 1)) ? offset - sum_t'(CYCLE_TCK + 1) : '0;~fv_timing_rtp~abc bmc3~340"
+  "F1~rtl/cou_timing_pkg.sv~return (offset > sum_t'(CYCLE_TCK)) ? offset - sum_t'(CYCLE_TCK) : '0;~return (offset > sum_t'(CYCLE_TCK + 1)) ? offset - sum_t'(CYCLE_TCK + 1) : '0;~fv_timing_rtp~abc bmc3~340"
   "F2~rtl/cou_addr_map.sv~assign a_in_range = (bank_a >= i_partition.bank_lo) && (bank_a <= i_partition.bank_hi);~assign a_in_range = (bank_a >= i_partition.bank_lo);~fv_addr_map~smtbmc yices~3"
   "F3~rtl/cou_addr_map.sv~assign a_in_range = (bank_a >= i_partition.bank_lo) && (bank_a <= i_partition.bank_hi);~assign a_in_range = (bank_a >= i_partition.bank_lo);~fv_firewall~abc bmc3~8"
-  "F4~rtl/cou_qos_arb.sv~choose(weighted[r] && grant[r], balance_charged[r], balance_kept[r]);~choose(weighted[r] && grant[r] && head_row[r], balance_charged[r], balance_kept[r]);~fv_qos~abc bmc3~20"
-  "F5~rtl/cou_col_sched.sv~end else if (col_granted || !col_offer_r.valid || need_r[col_offer_r.bank]) begin~end else if (!col_offer_r.valid || need_r[col_offer_r.bank]) begin~fv_col_sched~abc bmc3~8"
+  "F4~rtl/cou_qos_deficit.sv~charge[r][pc] = weighted[r] && i_grant[pc][r];~charge[r][pc] = weighted[r] && i_grant[pc][r] && i_head_row[pc][r];~fv_qos~abc bmc3~34"
+  "F5~rtl/cou_col_sched.sv~end else if (col_granted || !col_offer_r.valid || block_r[col_offer_r.bank]) begin~end else if (!col_offer_r.valid || block_r[col_offer_r.bank]) begin~fv_col_sched~abc bmc3~8"
 )
 
 # -----------------------------------------------------------------------------

@@ -39,6 +39,7 @@ prove() {
 
   case "$mode" in
     bmc) how="bmc depth ${depth}" ;;
+    cover) how="cover depth ${depth}" ;;
     prove)
       case "$engine" in
         smtbmc*) how="k-induction depth ${depth:-20}" ;;
