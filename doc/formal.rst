@@ -84,8 +84,8 @@ is the result of that run.
      - A weighted column head is admitted within the bound N of section
        `Weighted service bound`_
      - abc bmc3
-     - Pass, BMC depth 26
-     - 115 s
+     - Pass, BMC depth 26, rerun after the per-VBA row hold was added
+     - 17 s
    * - fv_col_sched
      - cou_col_sched
      - An admitted request is issued at most once and is held until then
