@@ -197,8 +197,10 @@ module cou_col_sched_bank
   // Row command per bank. A blocked or capped bank is precharged whatever
   // hits it holds. Otherwise an open bank is closed only when no live hit
   // remains and a miss waits or the bank is needed elsewhere, and a closed
-  // bank that is not needed is opened for the oldest entry of the direction
-  // it serves.
+  // bank is opened for the oldest entry of the direction it serves. A need
+  // does not hold queued work off a closed bank, because the refresh engine
+  // waits for that work to drain and the two would wait on each other until
+  // the postponement cap.
   //
   // A direction claims a bank when it has an eligible entry there and is
   // the current direction or urgent in that bank. The bank serves the one
@@ -227,9 +229,6 @@ module cou_col_sched_bank
         row_act_nxt[b] = 1'b0;
       end else if (open_r[b]) begin
         row_req_nxt[b] = !live_hit_bank[b] && (rd_elig_bank[b] || wr_elig_bank[b] || need_r[b]);
-        row_act_nxt[b] = 1'b0;
-      end else if (need_r[b]) begin
-        row_req_nxt[b] = 1'b0;
         row_act_nxt[b] = 1'b0;
       end else begin
         row_req_nxt[b] = rd_elig_bank[b] || wr_elig_bank[b];
