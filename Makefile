@@ -18,6 +18,7 @@ SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-initial unique --x-assign unique -O2 -j $(JOBS)
 LINT_FLAGS := --lint-only -Wall rtl/lint_waivers.vlt
 TOP_LIST   ?= dv/tests/top_tests.txt
+TEST_JOBS  ?= $(JOBS)
 
 UNITS      ?= $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 
@@ -66,7 +67,7 @@ test-top:
 	$(VERILATOR) $(SIM_FLAGS) -f dv/tb/tb.f --top-module tb_top \
 	  --Mdir $(BUILD)/top/obj -o sim > $(BUILD)/top/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/top/build.log; exit 1; }
-	@dv/run_tests.sh $(BUILD)/top/obj/sim $(TOP_LIST) $(BUILD)/top > $(BUILD)/top/results.txt
+	@TEST_JOBS=$(TEST_JOBS) dv/run_tests.sh $(BUILD)/top/obj/sim $(TOP_LIST) $(BUILD)/top > $(BUILD)/top/results.txt
 	@dv/summarize.sh $(BUILD)/top/results.txt
 
 # -----------------------------------------------------------------------------

@@ -689,8 +689,7 @@ Read latency while another port streams rows
 
 The bound on the wait of a 64-byte read on a port of nonzero weight, while
 another port streams rows on the same VBA, is the sum below in controller
-cycles at the default timings. It applies once the row command generator and
-refresh engine are present.
+cycles at the default timings.
 
 .. table:: Read latency bound
 
@@ -711,9 +710,10 @@ refresh engine are present.
    ========================================================== =======
 
 The arbiter never holds a refill back, because an uncovered head is admitted
-rather than left waiting, so no refill term enters the sum. The sum has not
-yet been measured against a row stream, because the row command generator is
-not yet part of the top level.
+rather than left waiting, so no refill term enters the sum. The top-level
+test row_read_latency measures the wait of 64-byte reads on a weight-2 port
+beside row streams on both pseudo-channels, with refresh on at a cap of one
+batch: the worst wait over three seeds is 465 cycles (``make test-top``).
 
 Refresh at the postponement cap
 -------------------------------

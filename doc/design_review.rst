@@ -19,10 +19,10 @@ fault that could be shown with a failing case is listed below with its
 severity, the fix that was made in the plan or the reason for none, and the
 test or run that covers it.
 
-A test named in the last column is in the project. A case whose unit is not
-yet built carries its rule in the interface specification and its test in the
-test plan, marked "planned". Test names refer to dv/tests/top_tests.txt (top
-level) or to a unit testbench (unit/test).
+A test named in the last column is in the project. Test names refer to
+dv/tests/top_tests.txt (top level), to a unit testbench (unit/test) or to a
+proof of dv/formal (make formal). A test that is listed as a known failure in
+the README says so here.
 
 First review
 ============
@@ -35,11 +35,11 @@ The first review produced the findings below.
    #   Failing case                     Severity Fix                               Test or run
    === ================================ ======== ================================= ===================================
    1   A column read to a VBA that one  high     A head held by exclusion places a qos_arb/excl_col_head,
-       port streams RD_row down waits            claim on its bank or VBA that     qos_arb/excl_row_head (unit).
-       forever, because each freed row           stops new admissions of the other Top-level mirror cases and the
-       entry admits the next RD_row.             path. A held head gives up its    drift probe case: planned with the
-       The mirror case starves a row             DWRR turn. A request held by a    row generator and drift tracker
-       request, and drift probes starve          claim places none.
+       port streams RD_row down waits            claim on its bank or VBA that     qos_arb/excl_row_head (unit),
+       forever, because each freed row           stops new admissions of the other row_read_latency,
+       entry admits the next RD_row.             path. A held head gives up its    row_starve_mirror,
+       The mirror case starves a row             DWRR turn. A request held by a    train_claim_vba7 (top level),
+       request, and drift probes starve          claim places none.                fv_qos
        behind a VBA-7 stream.
    2   Crossed WR_row pattern on two    high     Write-buffer space is allocated   crossed_wr_row (top level)
        ports fills both write buffers            at AW acceptance in AW order, W
@@ -52,10 +52,10 @@ The first review produced the findings below.
                                                                                    col_sched/wr_then_rd (unit)
        the write waits for a watermark.          refresh, and the write age cap
                                                  force the write out
-   4   Refresh at its cap while hits    high     At the cap the VBA is closed to   col_sched/bank_need (unit).
-       keep a bank open deadlocks.               admission, the column path        Top-level test and formal proof:
-                                                 precharges whatever hits are      planned with the refresh engine
-                                                 queued, and the batch issues
+   4   Refresh at its cap while hits    high     At the cap the VBA is closed to   col_sched/bank_block,
+       keep a bank open deadlocks.               admission, the column path        refresh/cap_rows (unit),
+                                                 precharges whatever hits are      refresh_cap_hits (top level),
+                                                 queued, and the batch issues      fv_refresh
                                                  within a stated bound
    5   Row-hinted write with a          high     WR_row is offered only with all   row_hint (top level)
        partially strobed word loses              64 beats, and is demoted to 64
@@ -67,24 +67,24 @@ The first review produced the findings below.
    7   Core reset during traffic        high     After a core reset: discard read  core_reset_traffic,
        shifts read tags, leaves banks            data for the maximum latency,     core_reset_after_b,
                                                                                    reset_recovery (top level),
-                                                                                   timing/arb_recovery (unit).
-       open inside tRAS and forgets              wait out tRAS, tRC and tWR, PREA, Refresh of every VBA and
-       owed refresh.                             refresh every VBA, then train     retraining: planned
-   8   Write eye drifts 2.48 taps while high     Write eyes are probed directly    planned with the drift tracker
-       only read edges are probed.               with probe-flagged writes at both
+                                                                                   timing/arb_recovery (unit),
+       open inside tRAS and forgets              wait out tRAS, tRC and tWR, PREA, refresh_core_reset,
+       owed refresh.                             refresh every VBA, then train     train_reset_traffic (top level)
+   8   Write eye drifts 2.48 taps while high     Write eyes are probed directly    train_drift_write (top level),
+       only read edges are probed.               with probe-flagged writes at both maint unit testbench
                                                  edges every 6 us at most
-   9   The 600-cycle latency budget     high     At most two pending row requests  planned with the row generator;
-       missed four row sequences and a           per VBA. The bound is an explicit the sum is in the architecture
-       forced batch.                             sum                               document
+   9   The 600-cycle latency budget     high     At most two pending row requests  row_read_latency (top level),
+       missed four row sequences and a           per VBA. The bound is an explicit worst 465 cycles; the sum is in
+       forced batch.                             sum                               the architecture document
    10  Odd tRRDS or tRREFD with a held  medium   Offsets derive from programmed    timing/rand_tracker (unit).
-       phase breaks fixed column                 values and actual activate times  Row streaming at odd and even
-       offsets.                                                                    timings: planned
+       phase breaks fixed column                 values and actual activate times  row_gen/pipeline_rd (unit),
+       offsets.                                                                    row_stream_odd (top level)
    11  A hot page reread by two ports   medium   The run of hits on a bank while   col_sched/hot_page (unit),
        starves a miss to that bank.              an older miss waits is capped     hot_page (top level)
    12  Uncharged aged admissions        medium   Aged admissions are charged and   qos_arb/age_charge (unit)
        distort shares.                           the deficit may go negative
-   13  Moving main taps to the eye      medium   A separate probe tap set selected planned with the drift tracker
-       edges disturbs nearby client              per burst; main taps move one
+   13  Moving main taps to the eye      medium   A separate probe tap set selected train_drift_collide (top level),
+       edges disturbs nearby client              per burst; main taps move one     fv_drift
        bursts.                                   tap at most, between bursts
    14  The share argument used the      medium   The specification bounds each     shares_8422 (top level),
        whole back-end backlog against            port's backlog through its        qos_arb/shares (unit)
@@ -103,9 +103,9 @@ with the outcome on the design as it stands.
    #   Failing case                     Severity Fix or reason                     Test or run
    === ================================ ======== ================================= ===================================
    1   Training starts while a client   high     While training holds client       qos_arb/train_claim (unit),
-       row head holds a claim on VBA 7.          admission, client claims are      ordering model (make model).
-       The claim outlives the stopped            dropped and client heads place    Top-level test: planned with the
-       client and blocks the                     none                              training engine
+       row head holds a claim on VBA 7.          admission, client claims are      ordering model (make model),
+       The claim outlives the stopped            dropped and client heads place    train_claim_vba7 (top level)
+       client and blocks the                     none
        maintenance writes of training
        in the same VBA, so training
        never ends.
@@ -122,13 +122,14 @@ with the outcome on the design as it stands.
        about 29% of poisoned words read          value reads as a double error
        as good or are miscorrected.
    5   A core reset right after a REFPB high     Recovery waits a fixed worst case timing/arb_recovery (unit),
-       lets PREA and a new REFPB reach           that covers tRFCpb before PREA    core_reset_traffic (top level)
+       lets PREA and a new REFPB reach           that covers tRFCpb before PREA    core_reset_traffic,
+                                                                                   refresh_core_reset (top level)
        a bank that is still refreshing.
-   6   The weight-8 port cannot reach   medium   Not built yet. The row generator  planned with the row generator
-       its share when every port                 will choose the next queued row
-       streams row reads, because its            sequence by port weight as well,
-       two rows of return space wait             keeping admission order within a
-       behind the row queue.                     VBA
+   6   The weight-8 port cannot reach   medium   The row generator chooses the     row_gen/weighted (unit),
+       its share when every port                 next queued row sequence by port  shares_8422_rows (top level),
+       streams row reads, because its            weight as well, keeping admission a known failure: every port
+       two rows of return space wait             order within a VBA                gets 0.25
+       behind the row queue.
    === ================================ ======== ================================= ===================================
 
 Verification findings
