@@ -190,4 +190,33 @@ found the faults below.
        a share of 0.34, because it               to 1,488 cycles, listed as a
        empties its queue many times              known issue
        between refills.
+   9   The shares at 8/4/2/2 held only  high     One deficit per requester for the shares_8422 (top level),
+       through the refill hold, which            channel, charged on either        qos_arb/channel_shares,
+       idled the data bus (1.54 of 2             pseudo-channel, weighted visits,  qos_arb/work_conserve (unit),
+       beats per cycle) and raised the           and an uncovered head admitted    fv_qos
+       latency sum to 1,488 cycles.              rather than admission left idle.
+                                                 The refill hold is gone and the
+                                                 sum is 464 cycles
+   10  Four ports each send a RD_row to high     The row generator flags every VBA row_stream_util, row_random
+       one VBA in the same cycles, and           that holds two row requests, and  (top level), qos_arb model
+       admission lets three or four be           the arbiter holds a row head for
+       pending there against the limit           such a VBA, and for one cycle
+       of two.                                   after its own row admission to it
+   11  Random row and column traffic:   medium   Close and block requests reach    row_random seeds 223 and 227
+       the column scheduler offers PRE           the column scheduler only for     (top level)
+       to a bank that the row path               banks the row path does not hold
+       holds open, because the row               open
+       generator or refresh asks for
+       the bank to be closed.
+   12  A batch is owed on a VBA with    high     A refresh need closes an open     read_behind_write_stream,
+       queued column reads. The column           bank once no hit is queued and no full_queues (top level),
+       scheduler keeps the closed bank           longer holds queued work off a    col_sched/bank_need (unit)
+       shut while the need lasts, and            closed bank, so the batch waits
+       the batch waits for those reads,          for the reads, up to its cap
+       so a read waits until the cap.
+   13  A drift update is presented in   medium   The drift tracker's in-flight     train_drift, train_drift_write
+       the data-launch cycle of a client         inputs are held one cycle past    (top level)
+       write, and applies the cycle              each capture and launch
+       after, while a phase-1 burst
+       still runs.
    === ================================ ======== ================================= ===================================

@@ -100,11 +100,58 @@ Every figure below names the make target that produced it. Simulation figures
 are from the top-level suite (`make test-top`) unless a unit testbench is
 named. They were measured on this release's RTL.
 
-MEASURED_TABLE
+| Target or check | Requirement | Measured | Make target |
+|---|---|---|---|
+| Row streaming, 4 KB RD_row on both pseudo-channels, refresh on, reset timings | at least 90% data-bus utilization | 100.00% over 100,000 cycles (48 x tREFIpb, 96 REFPB) | `make test-top` (row_stream_refresh) |
+| Refresh overhead: data-bus cycles lost with refresh on against the same stream with refresh off | at most 3.7% | 0.00% (100.00% on, 100.00% off), because a batch blocks one VBA while the stream runs on the others | `make test-top` (row_stream_refresh) |
+| Row streaming, refresh off | reported | 100.00% over 40,000 cycles, 1,250 RD_row sequences | `make test-top` (row_stream_util) |
+| Row streaming at odd timings (tRRDS 5, tRCDRD 17, tRREFD 11 tCK), refresh on | no break in the spacing | 100.00%, 0 of 1,250 sequences with a column gap | `make test-top` (row_stream_odd) |
+| Requirements' row examples (AR 0x0004_2000, len 63, 64 B, ARUSER.row; AW/W likewise) | one RD_row or WR_row; 64 column requests with the hint clear or unaligned; demotion of a partially strobed WR_row | exactly one sequence at the PHY (two ACTs, 64 alternating columns, RDA/WRA last on each bank); the other forms as 64 column commands; data checked | `make test-top` (row_ar_example, row_aw_example) |
+| 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch | at most 600 cycles | worst 465, 436 and 456 cycles over three seeds, 0 of 377 reads over 600 | `make test-top` (row_read_latency) |
+| Bound sum for that wait | at most 600 cycles | 464 cycles (doc/architecture.rst, Bounds) | |
+| Shares at 8/4/2/2, all ports saturated with 64-byte reads, 100,000-cycle windows | each within 5% of its weight share | SHARES_COL | `make test-top` (shares_8422) |
+| Shares at 8/4/2/2, every port streaming RD_row | each within 5% of its weight share | 0.2502/0.2501/0.2499/0.2498 at 2.000 beats per cycle; missed (known issue) | `make test-top` (shares_8422_rows) |
+| Shares at 8/4/2/2, half RD_row and half 64-byte reads | each within 5% of its weight share | 0.2837/0.2360/0.2278/0.2525 at 1.618 beats per cycle; missed (known issue) | `make test-top` (shares_8422_mix) |
+| Four ports streaming 4 KB column reads, two per pseudo-channel | at least 1.8 beats per cycle, a target of the specification | 1.587 beats per cycle; missed (known issue) | `make test-top` (read_stream_bw) |
+| Refresh at its cap while column hits keep a bank open | batch within the stated bound (179 cycles), no deadlock | second REFPB at most 4 cycles after the batch was forced | `make test-top` (refresh_cap_hits) |
+| Refresh after a core reset alone, REFPB just before the reset | every bank keeps tRFCpb, every VBA refreshed before admission | 2 resets, intervals checked by the device model, sweep before the first client command | `make test-top` (refresh_core_reset) |
+| Refresh never postponed past its cap | proved | unbounded proof (abc pdr) at small sizes, 29 s | `make formal` (fv_refresh) |
+| Training, every bit centered | within one tap of the model's true eye center, 20 seeds | worst 0.99 taps for read and for write eyes over 20 seeds; 18 of 20 seeds pass in all, 2 fail an end-of-test check on a drift probe still in flight (known issue) | `make test-top` (train_center) |
+| Training time | bounded and stated (160,000 cycles) | 139,633 cycles (seed 1); 144,567 to 144,722 in the unit testbench | `make test-top` (train_center), `make test-unit` (maint) |
+| Drift tracking at one tap per 10 us under client traffic | within two taps, zero data errors, at most 1% of data-bus cycles | unit testbench: worst 1 tap, 0 errors, 0.225% over 24 taps of drift; top level: see known issues | `make test-unit` (maint), `make test-top` (train_drift) |
+| Main-tap updates only between bursts, one tap at most | proved | unbounded proof (abc pdr) at small sizes | `make formal` (fv_drift) |
+| Top-level tests | all pass | TOP_RESULT | `make test-top` |
+| Unit testbenches | all pass | UNIT_RESULT | `make test-unit` |
+| Planted faults (deliberate test bugs applied to copies) | every one caught, at most two waived | MUT_RESULT | `make mutants-ci` |
+| SymbiYosys proofs | all proved | 10 scripts pass as listed in doc/formal.rst: timing and timing with tWTR + tRTP >= tWR by k-induction 16, including row-path commands; service bound over both arbiters BMC 26; column scheduler exactly-once BMC 10; firewall BMC 10; read order BMC 14; refresh cap and drift updates unbounded; address map not rerun | `make formal` |
+| Whole-design synthesis, ASAP7, hierarchical | finishes | 853,487 cells, 120,767 flops, 114,119 um2 of standard cells and 138 RAM macros (37,150 um2); Yosys 49 min, OpenSTA 19 min; run before the column scheduler size cut | `make synth` (top cou_hbmc) |
+| Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -46.5 ps (394 endpoints, all in cou_timing through cou_cmd_arb); input to register +2.8 ps; register to output +234.0 ps; input to output -658.9 ps (i_axi_arlen to o_axi_arready) and -96.9 ps (i_apb_psel to o_apb_pready). The earlier unit input misses of cou_qos_arb and cou_col_sched are met in the whole design (+228.2 and +164.7 ps) | `make synth` (top cou_hbmc) |
+| Column scheduler size | reduce | 181,472 to 140,504 cells, 21,292 to 13,596 flops, 23,503.8 to 18,233.6 um2 per instance, register to register +140.3 ps | `make synth` (top cou_col_sched) |
+| Murphi ordering models | no error, every cover point reached | admission: 286,998 states in 62 s with the refresh block off; the variant with the refresh block on was undecided after 5 minutes; column scheduler: unchanged, 2,020,001 states | `make model` |
 
 ## Known issues
 
 Each line is a missed target, a failing test, a feature limit or a weakness
 found by review, with its reason.
 
-KNOWN_TABLE
+| Item | Kind | Reason or figure |
+|---|---|---|
+| Row-stream shares at 8/4/2/2 (shares_8422_rows, shares_8422_mix) | failing tests, first attempt | Every port gets about 0.25 with all ports streaming RD_row, and the mix misses as well. Each port has return space for two row reads per pseudo-channel, so the weight-8 port cannot keep more rows queued than the others; the weighted choice of the next sequence does not make up for it |
+| Four-port column streaming (read_stream_bw) | failing test, second attempt | 1.587 beats per cycle against 1.8 (was 1.730); one port of each pseudo-channel gets most of the column queue |
+| weight_rewrite_rows | failing test | Port 2's share after its weight rose from 1 to 8 is 0.2494 against more than 0.2507 |
+| Drift tracking at the top level (train_drift, train_drift_write, train_drift_collide, train_drift_fast) | failing tests | DRIFT_RESULT |
+| Training tests at the end of the test | failing check | train_center seeds 13 and 16 ended with a drift probe still in flight at the PHY. The tests now stop drift tracking before their end checks; that change was not rerun before landing |
+| TRAIN_RESULTS_ROW | | |
+| Setup timing, register to register | missed, first whole-design attempt | -46.5 ps on 394 endpoints in cou_timing, through the flattened cou_cmd_arb and back (make synth, top cou_hbmc) |
+| Setup timing, input to output | missed, first whole-design attempt | i_axi_arlen to o_axi_arready -658.9 ps and i_apb_psel to o_apb_pready -96.9 ps: AR/AW and PREADY depend combinationally on the request |
+| Whole design with the smaller column scheduler | not run | The whole-design figures were taken before the column scheduler size cut |
+| QoS service bound proof | limit | fv_qos checks only waits that start right after reset, and assumes the watched requester has no head on the other pseudo-channel |
+| Per-VBA row limit in the arbiter's unit testbench | limit | The testbench ties the row generator's full flags low, so only the one-cycle hold after a row admission is checked there; the limit itself is checked by the row queue's assertion in every top-level test |
+| Drift in-flight granularity | weakness | Main-tap updates wait for every burst of the pseudo-channel, not only bursts on the byte, and hold client admission on that pseudo-channel for about 5% of cycles under load (unit testbench) |
+| Hit flags of the column scheduler | weakness | Queued hit flags change only when a bank opens or closes, which relies on at most one bank opening per cycle; an assertion checks it in simulation only |
+| Hot page with a large hit cap | weakness | The write-miss wait behind read hits grows with HIT_CAP: 352 cycles at HIT_CAP 63 against the 300-cycle bound that col_sched/hot_page_write states for the default of 16 |
+| Core reset between a WR and its data | specification | The write-data launch queue is reset with the core, so such a block holds whatever the PHY drove (specified as undefined) |
+| cou_timing write data-bus map | weakness | Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case |
+| Claim timing | weakness | A claim takes effect the cycle after its head is first held, so one admission of the other path can slip in |
+| Top-level build time | weakness | One coroutine of about 107,000 lines holds every top-level test task, and its C++ compile takes about 17 minutes on one core |
+| Layout | not run | `make pnr` is not set up |
