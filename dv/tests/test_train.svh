@@ -28,7 +28,6 @@ task automatic test_train_center(cou_env env);
   for (int pc = 0; pc < 2; pc++) env.phy[pc].arm_tracking(env.cycle, 1.0);
   gen = new(16);
   drive_traffic(env, gen, 50, 4);
-  train_quiesce(env);
   test_finish(env);
   for (int pc = 0; pc < 2; pc++) begin
     if (env.phy[pc].client_errors() != 0) begin
@@ -90,7 +89,6 @@ task automatic test_train_reset_traffic(cou_env env);
                      train_responses(env) - responses_before));
   if (train_responses(env) == responses_before) env.error("no client responses in the 5000 cycles after retraining");
   stop.value = 1;
-  train_quiesce(env);
   test_finish(env);
 
   // Reset during training, then train again
@@ -116,7 +114,6 @@ task automatic test_train_reset_traffic(cou_env env);
   for (int pc = 0; pc < 2; pc++) env.phy[pc].arm_tracking(env.cycle, 1.0);
   gen = new(16);
   drive_traffic(env, gen, 40, 4);
-  train_quiesce(env);
   test_finish(env);
   for (int pc = 0; pc < 2; pc++) begin
     if (env.phy[pc].client_errors() != 0) begin
@@ -171,7 +168,6 @@ task automatic test_train_claim_vba7(cou_env env);
                      cycles, 2 * TRAIN_MAX_CYCLES));
   if (!ok) return;
   train_check_centers(env, "train_claim_vba7");
-  train_quiesce(env);
   test_finish(env);
   if (!row_read.done || row_read.abandoned) env.error("the row read did not complete after training");
 endtask

@@ -31,7 +31,6 @@ task automatic train_drift_run(cou_env env, string what, real rd_rate, real wr_r
   join_none
   env.wait_cycles(run_cycles);
   stop.value = 1;
-  train_quiesce(env);
   test_finish(env);
   for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.0, 0.0);
   counters.check(env, what);
@@ -132,7 +131,6 @@ task automatic test_train_drift_collide(cou_env env);
   join_none
   env.wait_cycles(longint'(micros * TRAIN_CYCLES_PER_US));
   for (int p = 0; p < 4; p++) streams[p].stop = 1;
-  train_quiesce(env);
   test_finish(env);
   for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.0, 0.0);
 

@@ -393,10 +393,3 @@ class train_counters;
     end
   endtask
 endclass
-
-// Drift tracking stopped and its last round drained, so that no probe is in
-// flight when the end-of-test checks run
-task automatic train_quiesce(cou_env env);
-  reg_write(env, 12'h180, 32'h0);
-  env.wait_cycles(4000);
-endtask
