@@ -208,15 +208,15 @@ found the faults below.
        holds open, because the row               open
        generator or refresh asks for
        the bank to be closed.
-   12  A batch is owed on a VBA with    high     A refresh need closes an open     read_behind_write_stream,
-       queued column reads. The column           bank once no hit is queued and no full_queues (top level),
-       scheduler keeps the closed bank           longer holds queued work off a    col_sched/bank_need (unit)
-       shut while the need lasts, and            closed bank, so the batch waits
-       the batch waits for those reads,          for the reads, up to its cap
-       so a read waits until the cap.
+   12  A batch is owed on a VBA with    high     A refresh need closes an open     col_sched/bank_need (unit).
+       queued column reads. The column           bank once no hit is queued and no read_behind_write_stream and
+       scheduler keeps the closed bank           longer holds queued work off a    full_queues (top level) still
+       shut while the need lasts, and            closed bank, so the batch waits   fail, with a stall of the
+       the batch waits for those reads,          for the reads, up to its cap      pseudo-channel whose cause is
+       so a read waits until the cap.                                              not yet found (known issue)
    13  A drift update is presented in   medium   The drift tracker's in-flight     train_drift, train_drift_write
-       the data-launch cycle of a client         inputs are held one cycle past    (top level)
-       write, and applies the cycle              each capture and launch
-       after, while a phase-1 burst
+       the data-launch cycle of a client         inputs are held one cycle past    (top level), listed as known
+       write, and applies the cycle              each capture and launch           failures until the fix is
+       after, while a phase-1 burst                                                confirmed there
        still runs.
    === ================================ ======== ================================= ===================================

@@ -109,7 +109,7 @@ named. They were measured on this release's RTL.
 | Requirements' row examples (AR 0x0004_2000, len 63, 64 B, ARUSER.row; AW/W likewise) | one RD_row or WR_row; 64 column requests with the hint clear or unaligned; demotion of a partially strobed WR_row | exactly one sequence at the PHY (two ACTs, 64 alternating columns, RDA/WRA last on each bank); the other forms as 64 column commands; data checked | `make test-top` (row_ar_example, row_aw_example) |
 | 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch | at most 600 cycles | worst 465, 436 and 456 cycles over three seeds, 0 of 377 reads over 600 | `make test-top` (row_read_latency) |
 | Bound sum for that wait | at most 600 cycles | 464 cycles (doc/architecture.rst, Bounds) | |
-| Shares at 8/4/2/2, all ports saturated with 64-byte reads, 100,000-cycle windows | each within 5% of its weight share | SHARES_COL | `make test-top` (shares_8422) |
+| Shares at 8/4/2/2, all ports saturated with 64-byte reads, 100,000-cycle windows | each within 5% of its weight share | window 0: 0.4435/0.2713/0.1426/0.1426 at 0.380 beats per cycle; missed (known issue) | `make test-top` (shares_8422) |
 | Shares at 8/4/2/2, every port streaming RD_row | each within 5% of its weight share | 0.2502/0.2501/0.2499/0.2498 at 2.000 beats per cycle; missed (known issue) | `make test-top` (shares_8422_rows) |
 | Shares at 8/4/2/2, half RD_row and half 64-byte reads | each within 5% of its weight share | 0.2837/0.2360/0.2278/0.2525 at 1.618 beats per cycle; missed (known issue) | `make test-top` (shares_8422_mix) |
 | Four ports streaming 4 KB column reads, two per pseudo-channel | at least 1.8 beats per cycle, a target of the specification | 1.587 beats per cycle; missed (known issue) | `make test-top` (read_stream_bw) |
@@ -121,7 +121,7 @@ named. They were measured on this release's RTL.
 | Drift tracking at one tap per 10 us under client traffic | within two taps, zero data errors, at most 1% of data-bus cycles | unit testbench: worst 1 tap, 0 errors, 0.225% over 24 taps of drift; top level: see known issues | `make test-unit` (maint), `make test-top` (train_drift) |
 | Main-tap updates only between bursts, one tap at most | proved | unbounded proof (abc pdr) at small sizes | `make formal` (fv_drift) |
 | Top-level tests | all pass | TOP_RESULT | `make test-top` |
-| Unit testbenches | all pass | UNIT_RESULT | `make test-unit` |
+| Unit testbenches | all pass | 194 of 194 pass over nine unit testbenches | `make test-unit` |
 | Planted faults (deliberate test bugs applied to copies) | every one caught, at most two waived | MUT_RESULT | `make mutants-ci` |
 | SymbiYosys proofs | all proved | 10 scripts pass as listed in doc/formal.rst: timing and timing with tWTR + tRTP >= tWR by k-induction 16, including row-path commands; service bound over both arbiters BMC 26; column scheduler exactly-once BMC 10; firewall BMC 10; read order BMC 14; refresh cap and drift updates unbounded; address map not rerun | `make formal` |
 | Whole-design synthesis, ASAP7, hierarchical | finishes | 853,487 cells, 120,767 flops, 114,119 um2 of standard cells and 138 RAM macros (37,150 um2); Yosys 49 min, OpenSTA 19 min; run before the column scheduler size cut | `make synth` (top cou_hbmc) |
@@ -136,12 +136,15 @@ found by review, with its reason.
 
 | Item | Kind | Reason or figure |
 |---|---|---|
+| PC0 stall under write streams (read_behind_write_stream) | failing test, regression | While three ports stream writes, row-hinted bursts among them, PC0 issues no command for about 16,000 cycles (seed 12, cycles 5130 to 21361), so a 64-byte read gets no R beat within 5,000 cycles. The test passed before the row path and refresh were wired in; the cause is not yet found |
+| Column shares at 8/4/2/2 (shares_8422) | failing test, regression | 0.380 beats per cycle and port 0 at 0.4435 in window 0; before the row path and refresh were wired in, the same arbiter measured 1.977 beats per cycle and shares within tolerance |
+| Read after write under row load (write_read_load) | failing test, regression | Up to 1,246 cycles against the test's 600 |
+| Write drain after B (full_queues) | failing test, regression | A write reaches the device 513 cycles after its B, against the test's 512 |
 | Row-stream shares at 8/4/2/2 (shares_8422_rows, shares_8422_mix) | failing tests, first attempt | Every port gets about 0.25 with all ports streaming RD_row, and the mix misses as well. Each port has return space for two row reads per pseudo-channel, so the weight-8 port cannot keep more rows queued than the others; the weighted choice of the next sequence does not make up for it |
-| Four-port column streaming (read_stream_bw) | failing test, second attempt | 1.587 beats per cycle against 1.8 (was 1.730); one port of each pseudo-channel gets most of the column queue |
-| weight_rewrite_rows | failing test | Port 2's share after its weight rose from 1 to 8 is 0.2494 against more than 0.2507 |
-| Drift tracking at the top level (train_drift, train_drift_write, train_drift_collide, train_drift_fast) | failing tests | DRIFT_RESULT |
-| Training tests at the end of the test | failing check | train_center seeds 13 and 16 ended with a drift probe still in flight at the PHY. The tests now stop drift tracking before their end checks; that change was not rerun before landing |
-| TRAIN_RESULTS_ROW | | |
+| Weight rewrite with rows queued (weight_rewrite_rows) | failing test | Port 2's share after its weight rose from 1 to 8 is 0.2494 against more than 0.2507 |
+| Four-port column streaming (read_stream_bw) | failing test, second attempt | 1.587 beats per cycle against 1.8 (was 1.730) |
+| Drift tracking at the top level (train_drift, train_drift_write, train_drift_collide, train_drift_fast) | failing tests | Main-tap updates were presented in the data-launch cycle of client writes. The drift tracker now holds its in-flight inputs one cycle past each launch and capture; this was not yet confirmed at the top level. At three times the required rate (train_drift_fast) client reads return wrong data |
+| End of the training test (train_center) | failing test | Seeds 13 and 16 end with a drift probe's read data still at the PHY when the end-of-test check runs. Every bit is within one tap on all 20 seeds |
 | Setup timing, register to register | missed, first whole-design attempt | -46.5 ps on 394 endpoints in cou_timing, through the flattened cou_cmd_arb and back (make synth, top cou_hbmc) |
 | Setup timing, input to output | missed, first whole-design attempt | i_axi_arlen to o_axi_arready -658.9 ps and i_apb_psel to o_apb_pready -96.9 ps: AR/AW and PREADY depend combinationally on the request |
 | Whole design with the smaller column scheduler | not run | The whole-design figures were taken before the column scheduler size cut |
