@@ -107,7 +107,7 @@ named. They were measured on this release's RTL.
 | Row streaming, refresh off | reported | 100.00% over 40,000 cycles, 1,250 RD_row sequences | `make test-top` (row_stream_util) |
 | Row streaming at odd timings (tRRDS 5, tRCDRD 17, tRREFD 11 tCK), refresh on | no break in the spacing | 100.00%, 0 of 1,250 sequences with a column gap | `make test-top` (row_stream_odd) |
 | Requirements' row examples (AR 0x0004_2000, len 63, 64 B, ARUSER.row; AW/W likewise) | one RD_row or WR_row; 64 column requests with the hint clear or unaligned; demotion of a partially strobed WR_row | exactly one sequence at the PHY (two ACTs, 64 alternating columns, RDA/WRA last on each bank); the other forms as 64 column commands; data checked | `make test-top` (row_ar_example, row_aw_example) |
-| 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch | at most 600 cycles | worst 465, 436 and 456 cycles over three seeds, 0 of 377 reads over 600 | `make test-top` (row_read_latency) |
+| 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch | at most 600 cycles | worst 465, 436 and 456 cycles over three seeds, 0 of 377 reads over 600; no batch reached the cap in these runs (REF_FORCED 0) | `make test-top` (row_read_latency) |
 | Bound sum for that wait | at most 600 cycles | 464 cycles (doc/architecture.rst, Bounds) | |
 | Shares at 8/4/2/2, all ports saturated with 64-byte reads, 100,000-cycle windows | each within 5% of its weight share | window 0: 0.4435/0.2713/0.1426/0.1426 at 0.380 beats per cycle; missed (known issue) | `make test-top` (shares_8422) |
 | Shares at 8/4/2/2, every port streaming RD_row | each within 5% of its weight share | 0.2502/0.2501/0.2499/0.2498 at 2.000 beats per cycle; missed (known issue) | `make test-top` (shares_8422_rows) |
@@ -145,6 +145,7 @@ found by review, with its reason.
 | Four-port column streaming (read_stream_bw) | failing test, second attempt | 1.587 beats per cycle against 1.8 (was 1.730) |
 | Drift tracking at the top level (train_drift, train_drift_write, train_drift_collide, train_drift_fast) | failing tests | Main-tap updates were presented in the data-launch cycle of client writes. The drift tracker now holds its in-flight inputs one cycle past each launch and capture; this was not yet confirmed at the top level. At three times the required rate (train_drift_fast) client reads return wrong data |
 | End of the training test (train_center) | failing test | Seeds 13 and 16 end with a drift probe's read data still at the PHY when the end-of-test check runs. Every bit is within one tap on all 20 seeds |
+| Read latency beside row streams with a forced batch | not reached | row_read_latency runs at a cap of one batch, but no batch was forced in its three seeds, so the forced-batch term of the bound sum is not measured |
 | Setup timing, register to register | missed, first whole-design attempt | -46.5 ps on 394 endpoints in cou_timing, through the flattened cou_cmd_arb and back (make synth, top cou_hbmc) |
 | Setup timing, input to output | missed, first whole-design attempt | i_axi_arlen to o_axi_arready -658.9 ps and i_apb_psel to o_apb_pready -96.9 ps: AR/AW and PREADY depend combinationally on the request |
 | Whole design with the smaller column scheduler | not run | The whole-design figures were taken before the column scheduler size cut |
