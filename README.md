@@ -143,7 +143,7 @@ found by review, with its reason.
 | Row-stream shares at 8/4/2/2 (shares_8422_rows, shares_8422_mix) | failing tests, first attempt | Every port gets about 0.25 with all ports streaming RD_row, and the mix misses as well. Each port has return space for two row reads per pseudo-channel, so the weight-8 port cannot keep more rows queued than the others; the weighted choice of the next sequence does not make up for it |
 | Weight rewrite with rows queued (weight_rewrite_rows) | failing test | Port 2's share after its weight rose from 1 to 8 is 0.2494 against more than 0.2507 |
 | Four-port column streaming (read_stream_bw) | failing test, second attempt | 1.587 beats per cycle against 1.8 (was 1.730) |
-| Drift tracking at the top level (train_drift, train_drift_write, train_drift_collide, train_drift_fast) | failing tests | Main-tap updates were presented in the data-launch cycle of client writes. The drift tracker now holds its in-flight inputs one cycle past each launch and capture; this was not yet confirmed at the top level. At three times the required rate (train_drift_fast) client reads return wrong data |
+| Drift tracking at the top level (train_drift, train_drift_write, train_drift_collide, train_drift_fast) | failing tests | With the required drift of one tap per 10 us, tracking falls more than two taps behind the model's eye centre on some bits, for read and write eyes, and a client read later returns wrong data. train_drift_collide ends with a probe still in flight at the end check. At three times the rate (train_drift_fast) client reads return wrong data. Updates no longer land during a burst: the tracker holds its in-flight inputs one cycle past each launch and capture |
 | End of the training test (train_center) | failing test | Seeds 13 and 16 end with a drift probe's read data still at the PHY when the end-of-test check runs. Every bit is within one tap on all 20 seeds |
 | Read latency beside row streams with a forced batch | not reached | row_read_latency runs at a cap of one batch, but no batch was forced in its three seeds, so the forced-batch term of the bound sum is not measured |
 | Setup timing, register to register | missed, first whole-design attempt | -46.5 ps on 394 endpoints in cou_timing, through the flattened cou_cmd_arb and back (make synth, top cou_hbmc) |
