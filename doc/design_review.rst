@@ -215,8 +215,8 @@ found the faults below.
        the batch waits for those reads,          for the reads, up to its cap      pseudo-channel whose cause is
        so a read waits until the cap.                                              not yet found (known issue)
    13  A drift update is presented in   medium   The drift tracker's in-flight     train_drift, train_drift_write
-       the data-launch cycle of a client         inputs are held one cycle past    (top level), listed as known
-       write, and applies the cycle              each capture and launch           failures until the fix is
-       after, while a phase-1 burst                                                confirmed there
+       the data-launch cycle of a client         inputs are held one cycle past    (top level): no update lands in
+       write, and applies the cycle              each capture and launch           a burst; both still fail on
+       after, while a phase-1 burst                                                tracking accuracy (known issue)
        still runs.
    === ================================ ======== ================================= ===================================
