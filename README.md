@@ -122,7 +122,7 @@ named. They were measured on this release's RTL.
 | Main-tap updates only between bursts, one tap at most | proved | unbounded proof (abc pdr) at small sizes | `make formal` (fv_drift) |
 | Top-level tests | all pass | 89 runs of 52 tests: 56 pass, 18 of the 20 train_center seeds pass while the test is listed, and 15 runs of 13 listed tests fail (Known issues) | `make test-top` |
 | Unit testbenches | all pass | 194 of 194 pass over nine unit testbenches | `make test-unit` |
-| Planted faults (deliberate test bugs applied to copies) | every one caught, at most two waived | MUT_RESULT | `make mutants-ci` |
+| Planted faults (51 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 50 killed; 1 waived (M37, the reset value of a register that is always loaded before use), proved equivalent by a k-induction miter (dv/mutants/equiv.sh) | `make mutants-ci` |
 | SymbiYosys proofs | all proved | 10 scripts pass as listed in doc/formal.rst: timing and timing with tWTR + tRTP >= tWR by k-induction 16, including row-path commands; service bound over both arbiters BMC 26; column scheduler exactly-once BMC 10; firewall BMC 10; read order BMC 14; refresh cap and drift updates unbounded; address map not rerun | `make formal` |
 | Whole-design synthesis, ASAP7, hierarchical | finishes | 853,487 cells, 120,767 flops, 114,119 um2 of standard cells and 138 RAM macros (37,150 um2); Yosys 49 min, OpenSTA 19 min; run before the column scheduler size cut | `make synth` (top cou_hbmc) |
 | Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -46.5 ps (394 endpoints, all in cou_timing through cou_cmd_arb); input to register +2.8 ps; register to output +234.0 ps; input to output -658.9 ps (i_axi_arlen to o_axi_arready) and -96.9 ps (i_apb_psel to o_apb_pready). The earlier unit input misses of cou_qos_arb and cou_col_sched are met in the whole design (+228.2 and +164.7 ps) | `make synth` (top cou_hbmc) |
