@@ -121,7 +121,7 @@ named. They were measured on this release's RTL.
 | Drift tracking at one tap per 10 us under client traffic | within two taps, zero data errors, at most 1% of data-bus cycles | unit testbench: worst 1 tap, 0 errors, 0.225% over 24 taps of drift; top level: see known issues | `make test-unit` (maint), `make test-top` (train_drift) |
 | Main-tap updates only between bursts, one tap at most | proved | unbounded proof (abc pdr) at small sizes | `make formal` (fv_drift) |
 | Top-level tests | all pass | 89 runs of 52 tests: 56 pass, 18 of the 20 train_center seeds pass while the test is listed, and 15 runs of 13 listed tests fail (Known issues) | `make test-top` |
-| Unit testbenches | all pass | 194 of 194 pass over nine unit testbenches | `make test-unit` |
+| Unit testbenches | all pass | 196 of 196 runs pass over nine unit testbenches | `make test-unit` |
 | Planted faults (51 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 50 killed; 1 waived (M37, the reset value of a register that is always loaded before use), proved equivalent by a k-induction miter (dv/mutants/equiv.sh) | `make mutants-ci` |
 | SymbiYosys proofs | all proved | 10 scripts pass as listed in doc/formal.rst: timing and timing with tWTR + tRTP >= tWR by k-induction 16, including row-path commands; service bound over both arbiters BMC 26; column scheduler exactly-once BMC 10; firewall BMC 10; read order BMC 14; refresh cap and drift updates unbounded; address map not rerun | `make formal` |
 | Whole-design synthesis, ASAP7, hierarchical | finishes | 853,487 cells, 120,767 flops, 114,119 um2 of standard cells and 138 RAM macros (37,150 um2); Yosys 49 min, OpenSTA 19 min; run before the column scheduler size cut | `make synth` (top cou_hbmc) |
