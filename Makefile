@@ -22,7 +22,7 @@ TEST_JOBS  ?= $(JOBS)
 
 UNITS      ?= $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 
-.PHONY: all ci lint test test-unit test-top elab model formal mutants mutants-ci synth pnr clean
+.PHONY: all ci lint test test-unit sim-top test-top elab model formal mutants mutants-ci synth pnr clean
 
 all: lint test elab
 
@@ -62,13 +62,22 @@ $(BUILD)/unit/%.results: FORCE
 
 FORCE:
 
-test-top:
-	@mkdir -p $(BUILD)/top
-	$(VERILATOR) $(SIM_FLAGS) -f dv/tb/tb.f --top-module tb_top \
-	  --Mdir $(BUILD)/top/obj -o sim > $(BUILD)/top/build.log 2>&1 \
-	  || { tail -40 $(BUILD)/top/build.log; exit 1; }
-	@TEST_JOBS=$(TEST_JOBS) dv/run_tests.sh $(BUILD)/top/obj/sim $(TOP_LIST) $(BUILD)/top > $(BUILD)/top/results.txt
-	@dv/summarize.sh $(BUILD)/top/results.txt
+# TESTS=core|ext|row|train builds a binary with one group of the dispatch
+# only (a much shorter compile, for work on one area); the default builds all.
+TESTS      ?= all
+TEST_GROUPS := CORE EXT ROW TRAIN
+TOP_DIR    := $(BUILD)/top$(if $(filter all,$(TESTS)),,-$(TESTS))
+TOP_DEFS   := $(if $(filter all,$(TESTS)),,$(foreach g,$(filter-out $(shell echo $(TESTS) | tr a-z A-Z),$(TEST_GROUPS)),+define+COU_SKIP_$(g)))
+
+sim-top:
+	@mkdir -p $(TOP_DIR)
+	$(VERILATOR) $(SIM_FLAGS) $(TOP_DEFS) -f dv/tb/tb.f --top-module tb_top \
+	  --Mdir $(TOP_DIR)/obj -o sim > $(TOP_DIR)/build.log 2>&1 \
+	  || { tail -40 $(TOP_DIR)/build.log; exit 1; }
+
+test-top: sim-top
+	@TEST_JOBS=$(TEST_JOBS) dv/run_tests.sh $(TOP_DIR)/obj/sim $(TOP_LIST) $(TOP_DIR) > $(TOP_DIR)/results.txt
+	@dv/summarize.sh $(TOP_DIR)/results.txt
 
 # -----------------------------------------------------------------------------
 # Elaboration: Yosys reads the whole design and checks its structure

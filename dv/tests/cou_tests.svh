@@ -18,6 +18,7 @@
 task automatic run_test(cou_env env, string name);
   bit found;
   case (name)
+`ifndef COU_SKIP_CORE
     "env_selftest":          env_selftest(env);
     "smoke":                 test_smoke(env);
     "column_random":         test_column_random(env);
@@ -34,6 +35,7 @@ task automatic run_test(cou_env env, string name);
     "ecc_inject":            test_ecc_inject(env);
     "poison":                test_poison(env);
     "withheld_w":            test_withheld_w(env);
+`endif
     default: begin
       run_test_ext(env, name, found);
       if (!found) env.error($sformatf("unknown test '%s'", name));

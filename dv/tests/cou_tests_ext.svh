@@ -14,6 +14,7 @@
 task automatic run_test_ext(cou_env env, string name, output bit found);
   found = 1;
   case (name)
+`ifndef COU_SKIP_EXT
     "shares_8422":              test_ext_shares_8422(env);
     "weight_rewrite":           test_ext_weight_rewrite(env);
     "crossed_wr_row":           test_ext_crossed_wr_row(env);
@@ -26,6 +27,7 @@ task automatic run_test_ext(cou_env env, string name, output bit found);
     "write_read_load":          test_ext_write_read_load(env);
     "read_behind_write_stream": test_ext_read_behind_write_stream(env);
     "read_stream_bw":           test_ext_read_stream_bw(env);
+`endif
     default: begin
       run_test_row(env, name, found);
       if (!found) run_test_train(env, name, found);

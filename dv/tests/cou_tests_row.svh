@@ -12,6 +12,7 @@
 task automatic run_test_row(cou_env env, string name, output bit found);
   found = 1;
   case (name)
+`ifndef COU_SKIP_ROW
     "row_ar_example":      test_row_ar_example(env);
     "row_aw_example":      test_row_aw_example(env);
     "row_col_mix":         test_row_col_mix(env);
@@ -27,6 +28,7 @@ task automatic run_test_row(cou_env env, string name, output bit found);
     "row_wr_refresh_due":  test_row_wr_refresh_due(env);
     "refresh_cap_hits":    test_refresh_cap_hits(env);
     "refresh_core_reset":  test_refresh_core_reset(env);
+`endif
     default: found = 0;
   endcase
 endtask

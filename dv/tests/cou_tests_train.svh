@@ -10,6 +10,7 @@
 task automatic run_test_train(cou_env env, string name, output bit found);
   found = 1;
   case (name)
+`ifndef COU_SKIP_TRAIN
     "train_phy_selftest":  test_train_phy_selftest(env);
     "train_center":        test_train_center(env);
     "train_reset_traffic": test_train_reset_traffic(env);
@@ -19,6 +20,7 @@ task automatic run_test_train(cou_env env, string name, output bit found);
     "train_drift_write":   test_train_drift_write(env);
     "train_drift_collide": test_train_drift_collide(env);
     "train_drift_fast":    test_train_drift_fast(env);
+`endif
     default:               found = 0;
   endcase
 endtask
