@@ -62,22 +62,28 @@ $(BUILD)/unit/%.results: FORCE
 
 FORCE:
 
-# TESTS=core|ext|row|train builds a binary with one group of the dispatch
-# only (a much shorter compile, for work on one area); the default builds all.
-TESTS      ?= all
-TEST_GROUPS := CORE EXT ROW TRAIN
-TOP_DIR    := $(BUILD)/top$(if $(filter all,$(TESTS)),,-$(TESTS))
-TOP_DEFS   := $(if $(filter all,$(TESTS)),,$(foreach g,$(filter-out $(shell echo $(TESTS) | tr a-z A-Z),$(TEST_GROUPS)),+define+COU_SKIP_$(g)))
+# The top-level dispatch is split into four groups of tests, each built into
+# a binary of its own, because one binary with every test compiles for about
+# 20 minutes on one core. TESTS=<group> builds one of them.
+TOP_GROUPS ?= core ext row train
+TESTS      ?= core
+GROUP_JOBS ?= 2
+group_defs  = $(foreach g,$(filter-out $(1),$(TOP_GROUPS)),+define+COU_SKIP_$(shell echo $(g) | tr a-z A-Z))
 
 sim-top:
-	@mkdir -p $(TOP_DIR)
-	$(VERILATOR) $(SIM_FLAGS) $(TOP_DEFS) -f dv/tb/tb.f --top-module tb_top \
-	  --Mdir $(TOP_DIR)/obj -o sim > $(TOP_DIR)/build.log 2>&1 \
-	  || { tail -40 $(TOP_DIR)/build.log; exit 1; }
+	@mkdir -p $(BUILD)/top-$(TESTS)
+	$(VERILATOR) $(SIM_FLAGS) $(call group_defs,$(TESTS)) -f dv/tb/tb.f --top-module tb_top \
+	  --Mdir $(BUILD)/top-$(TESTS)/obj -o sim > $(BUILD)/top-$(TESTS)/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/top-$(TESTS)/build.log; exit 1; }
 
-test-top: sim-top
-	@TEST_JOBS=$(TEST_JOBS) dv/run_tests.sh $(TOP_DIR)/obj/sim $(TOP_LIST) $(TOP_DIR) > $(TOP_DIR)/results.txt
-	@dv/summarize.sh $(TOP_DIR)/results.txt
+sim-top-%:
+	@$(MAKE) --no-print-directory sim-top TESTS=$* JOBS=$(GROUP_JOBS)
+
+test-top:
+	@$(MAKE) --no-print-directory -j 4 $(addprefix sim-top-,$(TOP_GROUPS))
+	@mkdir -p $(BUILD)/top
+	@TEST_JOBS=$(TEST_JOBS) dv/run_tests.sh '$(BUILD)/top-%g/obj/sim' $(TOP_LIST) $(BUILD)/top > $(BUILD)/top/results.txt
+	@dv/summarize.sh $(BUILD)/top/results.txt
 
 # -----------------------------------------------------------------------------
 # Elaboration: Yosys reads the whole design and checks its structure

@@ -47,7 +47,10 @@ PY
     tests=$dir/build/unit/results.txt
   else
     (cd "$dir/src" && grep -E "^$name " dv/tests/top_tests.txt > "$dir/list.txt" \
-      && make -s test-top BUILD="$dir/build" TOP_LIST="$dir/list.txt") > "$dir/run.log" 2>&1
+      && group=$(grep -l "^[[:space:]]*\"$name\"[[:space:]]*:" dv/tests/cou_tests*.svh | head -1) \
+      && group=${group##*/cou_tests} && group=${group%.svh} && group=${group#_} \
+      && make -s test-top BUILD="$dir/build" TOP_LIST="$dir/list.txt" TOP_GROUPS="${group:-core}") \
+      > "$dir/run.log" 2>&1
     tests=$dir/build/top/results.txt
   fi
   if grep -q "BUILD FAILED\|build FAIL" "$dir/run.log" "$tests" 2> /dev/null || [[ ! -s $tests ]]; then

@@ -89,7 +89,8 @@ make ci
 
 It runs `make lint` (Verilator -Wall and slang), `make test` (unit
 testbenches and the top-level suite in Verilator with random initial state and
-assertions on), `make elab` (Yosys structural check) and `make mutants-ci`
+assertions on; the suite is built as four binaries, one per group of tests, in
+parallel), `make elab` (Yosys structural check) and `make mutants-ci`
 (the planted faults of the units whose tests pass). `.ci/run` installs what it
 needs and calls it. `make model`, `make formal` and `make synth` run outside
 CI; `make synth` needs FLOW_HOME set to the OpenROAD flow.
