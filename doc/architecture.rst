@@ -210,8 +210,11 @@ first issues a read tagged as read-modify-write, and its write issues once
 the merged data is ready in the write buffer.
 
 A bank that the row path or refresh needs (i_bank_need) keeps serving its
-live hits. It is precharged when none is left or when its hit run reaches the
-hit cap, and it is not opened again while the need lasts. A blocked bank
+queued requests. It is precharged when no live hit is left, and it is opened
+again only for a request still queued to it. The need does not cap the hit
+run. An owed refresh batch waits until no column request is queued for its
+VBA, so a need that held queued requests off a closed bank would stall that
+work and the batch together until the postponement cap. A blocked bank
 (i_bank_block, refresh at its cap) takes no ACT, RD or WR and is precharged
 whatever hits are queued. An offer shown when the block rises can still be
 granted in that cycle and the next. The PRE follows within 24 cycles at the

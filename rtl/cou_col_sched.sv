@@ -533,7 +533,7 @@ module cou_col_sched
       .i_row_act   (row_act_r),
       .i_row_need  (row_need_r),
       .i_settled   (settled),
-      .i_bank_need (bank_closing),
+      .i_bank_block(block_r),
       .i_ready_act (ready_act_any),
       .i_ready_pre (ready_pre_any),
       .i_col_valid (col_offer_r.valid),

@@ -200,16 +200,17 @@ module cou_col_sched_bank
   // bank is opened for the oldest entry of the direction it serves. A need
   // does not hold queued work off a closed bank, because the refresh engine
   // waits for that work to drain and the two would wait on each other until
-  // the postponement cap.
+  // the postponement cap. For the same reason a need does not cap the hit
+  // run: the row would only be opened again for the hits left behind.
   //
   // A direction claims a bank when it has an eligible entry there and is
   // the current direction or urgent in that bank. The bank serves the one
   // claimant, and when both claim it serves them in turn, passing on at
   // each column command of the served direction. The hit run is capped
-  // only for a miss of the served direction or a need, so the ACT after
-  // the cap opens the row of that miss and the turn stays until it is
-  // served. Capping for the other direction as well would let a cap of
-  // zero close and reopen the same row for ever.
+  // only for a miss of the served direction, so the ACT after the cap
+  // opens the row of that miss and the turn stays until it is served.
+  // Capping for the other direction as well would let a cap of zero close
+  // and reopen the same row for ever.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       rd_claim[b] = rd_elig_bank[b] && (!i_dir_write || rd_urgent_bank[b]);
@@ -221,8 +222,8 @@ module cou_col_sched_bank
       end else begin
         use_rd[b] = rd_elig_bank[b] && (!i_dir_write || !wr_elig_bank[b]);
       end
-      miss_wait_nxt[b] = open_r[b] && (need_r[b] || (use_rd[b] ? (rd_miss_bank[b] && rd_claim[b])
-                                                              : (wr_miss_bank[b] && wr_claim[b])));
+      miss_wait_nxt[b] = open_r[b] && (use_rd[b] ? (rd_miss_bank[b] && rd_claim[b])
+                                               : (wr_miss_bank[b] && wr_claim[b]));
       row_need_nxt[b] = (need_r[b] || block_r[b]) && open_r[b];
       if (blocked[b]) begin
         row_req_nxt[b] = open_r[b];

@@ -13,7 +13,7 @@ module cou_col_sched_row
     input logic [NUM_BANKS-1:0] i_row_act,
     input logic [NUM_BANKS-1:0] i_row_need,
     input logic [NUM_BANKS-1:0] i_settled,
-    input logic [NUM_BANKS-1:0] i_bank_need,
+    input logic [NUM_BANKS-1:0] i_bank_block,
 
     // Readiness per bank
     input logic [NUM_BANKS-1:0] i_ready_act,
@@ -57,13 +57,13 @@ module cou_col_sched_row
   // Row candidates
   // ---------------------------------------------------------------------------
   // A bank with a column offer in flight gets no row command, and refresh
-  // or row-path precharges go first.
+  // or row-path precharges go first. A needed bank may be opened again.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       row_base[b] = i_row_req[b] && i_settled[b]
                   && !(row_offer_r.valid && (row_offer_r.bank == bank_t'(b)))
                   && !(i_col_valid && (i_col_bank == bank_t'(b)));
-      row_act_ok[b] = row_base[b] && i_row_act[b] && !i_bank_need[b];
+      row_act_ok[b] = row_base[b] && i_row_act[b] && !i_bank_block[b];
       row_pre_ok[b] = row_base[b] && !i_row_act[b];
       row_ok[b] = (row_act_ok[b] && i_ready_act[b]) || (row_pre_ok[b] && i_ready_pre[b]);
     end
@@ -141,8 +141,8 @@ module cou_col_sched_row
   // Offer
   // ---------------------------------------------------------------------------
   // An offer that is not granted is held until a new candidate replaces it.
-  // A held ACT is dropped once its bank is needed elsewhere, because it
-  // would hold off the precharge.
+  // A held ACT is dropped once its bank is blocked, because it would hold
+  // off the precharge.
   assign o_granted = i_grant && row_offer_r.valid;
 
   always_ff @(posedge i_clk) begin
@@ -152,7 +152,7 @@ module cou_col_sched_row
     end else begin
       if (row_new_valid) begin
         row_offer_r <= row_new;
-      end else if (o_granted || ((row_offer_r.kind == CMD_ACT) && i_bank_need[row_offer_r.bank])) begin
+      end else if (o_granted || ((row_offer_r.kind == CMD_ACT) && i_bank_block[row_offer_r.bank])) begin
         row_offer_r <= '0;
       end
       if (o_granted) begin

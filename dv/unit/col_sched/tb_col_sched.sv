@@ -1039,23 +1039,22 @@ module tb_col_sched;
     drain(600);
   endtask
 
-  // A bank needed elsewhere keeps serving hits up to the hit cap and is then
-  // closed, and is not opened again while the need lasts
+  // A bank needed elsewhere keeps serving its queued requests, opening again
+  // for a miss, and is precharged and left closed once nothing is queued for
+  // it. The refresh engine waits for that queue to drain, so a request held
+  // off a needed bank would wait until the postponement cap.
   task automatic t_bank_need();
     longint need_at;
+    longint last_at;
     longint pre_at;
-    longint release_at;
     int     older;
     int     bound;
-    int     pre_bound;
-    int     hits;
     int     others;
     int     id;
     for (int k = 0; k < 40; k++) begin
       ask_q.push_back(mk(1'b0, 3, 7, k % 32, 0));
     end
     wait (issued_total >= 5);
-    pre_bound = 4 * (int'(cfg.hit_cap) + PIPE_SLACK) + BLOCK_PRE_BOUND;
     fork
       begin
         for (int k = 0; k < 900; k++) begin
@@ -1066,50 +1065,61 @@ module tb_col_sched;
         bank_need[3] <= 1'b1;
         @(posedge clk);
         need_at = cyc;
+        others  = 0;
+
+        // Hits to row 7 and a write miss to row 8, all served under the need
         ask_q.push_back(mk(1'b1, 3, 8, 0, 2));
+        find_rec(id, 1'b1, 3, 8, 0);
+        older = bank_cnt[3];
+        bound = 4 * older + NEED_WR_BASE;
+        last_at = -1;
+        while (bank_cnt[3] != 0 && cyc - need_at < 4 * bound) begin
+          @(posedge clk);
+          #1;
+          if (col_granted_now && recs[last_col_id].bank != 3) others++;
+          if (col_granted_now && recs[last_col_id].bank == 3) last_at = cyc;
+        end
+        $display("bank need: %0d requests of the needed bank served %0d cycles after the need (bound %0d)",
+                 older, (bank_cnt[3] == 0) ? last_at - need_at : -1, bound);
+        if (bank_cnt[3] != 0) begin
+          fail($sformatf("%0d requests of a needed bank held back", bank_cnt[3]));
+        end else if (last_at - need_at > bound) begin
+          fail("requests of a needed bank not served in time");
+        end
+
+        // Nothing queued: precharged, then no ACT while the need lasts
         pre_at = -1;
-        hits   = 0;
-        others = 0;
-        repeat (200) begin
+        repeat (BLOCK_PRE_BOUND + 100) begin
           @(posedge clk);
           #1;
           if (row_granted_now && last_row_kind == CMD_PRE && last_row_bank == 3 && pre_at < 0) begin
             pre_at = cyc;
           end
-          if (cyc > need_at + PIPE_SLACK) begin
-            if (row_granted_now && last_row_kind == CMD_ACT && last_row_bank == 3) begin
-              fail("ACT to a needed bank");
-            end
-          end
-          if (col_granted_now && recs[last_col_id].bank == 3) begin
-            hits++;
-            if (pre_at >= 0) fail("column command to a needed bank after its PRE");
+          if (row_granted_now && last_row_kind == CMD_ACT && last_row_bank == 3) begin
+            fail("ACT to a needed bank with nothing queued for it");
           end
           if (col_granted_now && recs[last_col_id].bank != 3) others++;
         end
-        $display("bank need: PRE %0d cycles after need (bound %0d), %0d hits (cap %0d), %0d other reads",
-                 pre_at - need_at, pre_bound, hits, cfg.hit_cap, others);
-        if (pre_at < 0 || pre_at - need_at > pre_bound) fail("needed bank not precharged in time");
-        if (hits > int'(cfg.hit_cap) + PIPE_SLACK) fail("hit run on a needed bank over the cap");
-        if (m_open[3]) fail("needed bank open at the end of the need");
+        $display("bank need: PRE %0d cycles after the last request (bound %0d), %0d other reads",
+                 pre_at - last_at, BLOCK_PRE_BOUND, others);
+        if (pre_at < 0 || pre_at - last_at > BLOCK_PRE_BOUND) begin
+          fail("needed bank not precharged in time");
+        end
+        if (m_open[3]) fail("needed bank open with nothing queued for it");
         if (others == 0) fail("no progress on other banks during the need");
-        bank_need[3] <= 1'b0;
-        find_rec(id, 1'b1, 3, 8, 0);
-        release_at = cyc;
 
-        // The write may wait for the older requests of its bank, at up to
-        // four cycles each, then for PRE and ACT
-        older = 0;
-        for (int k = 0; k < id; k++) begin
-          if (!recs[k].issued && recs[k].bank == 3) older++;
+        // A request to the closed needed bank opens it, and it closes again
+        ask_q.push_back(mk(1'b0, 3, 9, 4, 1));
+        find_rec(id, 1'b0, 3, 9, 4);
+        while (!recs[id].issued && cyc - recs[id].adm_cyc < 4 * NEED_WR_BASE) @(posedge clk);
+        $display("bank need: read of the closed needed bank issued %0d cycles after admission (bound %0d)",
+                 recs[id].issued ? recs[id].grant_cyc - recs[id].adm_cyc : -1, NEED_WR_BASE);
+        if (!recs[id].issued || recs[id].grant_cyc - recs[id].adm_cyc > NEED_WR_BASE) begin
+          fail("read of a closed needed bank not served in time");
         end
-        bound = 4 * older + NEED_WR_BASE;
-        while (!recs[id].issued && cyc - release_at < 4 * bound) @(posedge clk);
-        $display("bank need: write issued %0d cycles after the need ended (bound %0d, %0d older)",
-                 recs[id].issued ? recs[id].grant_cyc - release_at : -1, bound, older);
-        if (!recs[id].issued || recs[id].grant_cyc - release_at > bound) begin
-          fail("write held by the need not issued ahead of the watermarks");
-        end
+        wait_cycles(BLOCK_PRE_BOUND + 1);
+        if (m_open[3]) fail("needed bank open after its last request");
+        bank_need[3] <= 1'b0;
       end
     join
   endtask
