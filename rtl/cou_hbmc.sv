@@ -791,4 +791,46 @@ module cou_hbmc
     );
   end
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Progress of each pseudo-channel. While requests are queued in either
+  // path, some command issues at least every quiet_limit cycles. The longest
+  // legal gap is a VBA that holds all the queued work being closed and
+  // refreshed: write recovery and precharge of its last column, tRC, the
+  // tRFCpb of its batch, and the registered offers of the refresh-at-cap
+  // bound, with margin.
+  localparam int PROGRESS_MARGIN = 64;
+
+  logic [31:0] quiet_limit;
+
+  assign quiet_limit = ((32'(timing.t_rfcpb) + 32'(timing.t_rc) + 32'(timing.wl)
+                         + 32'(timing.t_wr) + 32'(timing.t_rp) + 32'd2) >> 1)
+                     + 32'(PROGRESS_MARGIN);
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_progress
+    logic [31:0] quiet_r;
+    logic        work_queued;
+    logic        issued_any;
+
+    assign work_queued = (|row_pending[pc]) || (|col_pending[pc]);
+    assign issued_any  = issued[pc][0].valid || issued[pc][1].valid;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        quiet_r <= '0;
+      end else if (issued_any || !work_queued) begin
+        quiet_r <= '0;
+      end else begin
+        quiet_r <= quiet_r + 1'b1;
+      end
+    end
+
+    a_pc_progress :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) quiet_r <= quiet_limit)
+    else $error("pseudo-channel %0d: no command for %0d cycles with requests queued", pc, quiet_r);
+  end
+`endif
+
 endmodule
