@@ -285,8 +285,13 @@ The column slot is shared between the two paths as follows.
 * When a sequence ends and the column path has work, the column path holds
   the slot for a window of up to 64 cycles. The window closes early in the
   first cycle in which the column path has no work. Work is a column or
-  row-class offer, or an ACT of the column path granted in the last 16
-  cycles, whose column is still to come.
+  row-class offer, an ACT of the column path granted in the last 16 cycles,
+  whose column is still to come, or a queued request that stage 1 finds
+  issuable (o_work of cou_col_sched). The last term is needed because the
+  scheduler offers only ready commands. A write behind a row read stream is
+  not ready until the stream pauses for tRTW and the data bus, so without it
+  the window would close at once and the write would wait until the row
+  path ran dry.
 * Outside a window, the first column of the next sequence goes as soon as it
   passes its check. While it does not pass, the column path may fill the
   slot for 16 cycles, and is then held until the first column goes, so a
@@ -745,6 +750,29 @@ A bank opened by the column path is closed faster than this: its PRE waits
 at most max(tRAS, tRCDWR + WL + 2 + tWR) + tRP = 54 tCK from its ACT. The
 bound is far below T_REFIPB (4157 cycles), so the owed count never passes
 cap + 1.
+
+Command progress
+----------------
+
+While requests are queued in either path of a pseudo-channel, some command
+issues on it at least once in every quiet_limit cycles. The assertion
+a_pc_progress at the end of cou_hbmc checks this in every top-level
+simulation, with the limit computed from the programmed timing. The longest
+legal gap is a VBA that holds all the queued work being closed and
+refreshed, and the limit adds up the waits that such a gap can contain, as
+listed below at the default timings.
+
+.. table:: Command progress limit
+
+   ========================================================== =======
+   Term                                                       Cycles
+   ========================================================== =======
+   tRFCpb of the batch (299 tCK)                              150
+   tRC (48 tCK)                                               24
+   Write recovery and precharge, WL + 2 + tWR + tRP (43 tCK)  21
+   Registered offers and column window, with margin           64
+   Total                                                      259
+   ========================================================== =======
 
 Synthesis results
 =================

@@ -16,6 +16,7 @@ module cou_cmd_arb
     output logic     o_col_grant,
     input  row_cmd_t i_row_cmd,
     output logic     o_row_grant,
+    input  logic     i_col_work,
 
     // Row path offers
     input  row_cmd_t i_rg_act_cmd,
@@ -180,7 +181,10 @@ module cou_cmd_arb
   // goes ahead. The column path fills the slots of a first column that does
   // not pass yet, for ROW_FILL cycles at most, so it cannot push the first
   // column back for ever by tCCDL or a bus turnaround.
-  assign col_busy = i_col_cmd.valid || i_row_cmd.valid || (grace_r != '0);
+  // Queued work with no offer counts too. A write behind a row read stream
+  // is not ready, and shows no offer, until the stream pauses for tRTW and
+  // the data bus, so a window that counted offers alone would close at once.
+  assign col_busy = i_col_cmd.valid || i_row_cmd.valid || i_col_work || (grace_r != '0);
   assign col_window = turn_col_r && col_busy;
 
   assign rg_allowed = i_rg_seq_active ? rg_next : (rg_first && !col_window);

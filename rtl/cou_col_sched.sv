@@ -38,6 +38,9 @@ module cou_col_sched
     output row_cmd_t o_row_cmd,
     input  logic     i_row_grant,
 
+    // A queued request has a hit or a row command to serve
+    output logic o_work,
+
     // Read-modify-write read data merged and ready
     input logic     i_rmw_done_valid,
     input rmw_idx_t i_rmw_done_idx
@@ -583,6 +586,11 @@ module cou_col_sched
 
   assign o_col_cmd = col_offer_r;
   assign o_row_cmd = row_offer;
+
+  // Work that shows no offer yet, such as a write waiting for the data bus
+  // behind a row read stream. The command arbiter keeps its column window
+  // open for it.
+  assign o_work    = rd_issuable_r || wr_issuable_r;
 
   assign rd_issue  = (col_granted && !off_write_r) ? off_rd_oh_r : '0;
   assign wr_issue  = (col_granted && off_write_r && !off_rmw_r) ? off_wr_oh_r : '0;

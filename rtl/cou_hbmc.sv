@@ -169,6 +169,7 @@ module cou_hbmc
   logic        [        NUM_PC-1:0]                                  col_grant;
   row_cmd_t    [        NUM_PC-1:0]                                  col_row_cmd;
   logic        [        NUM_PC-1:0]                                  col_row_grant;
+  logic        [        NUM_PC-1:0]                                  col_work;
 
   cmd_e        [        NUM_PC-1:0][NUM_COL_CHK-1:0]                 chk_col_kind;
   bank_t       [        NUM_PC-1:0][NUM_COL_CHK-1:0]                 chk_col_bank;
@@ -585,6 +586,7 @@ module cou_hbmc
         .i_col_grant      (col_grant[pc]),
         .o_row_cmd        (col_row_cmd[pc]),
         .i_row_grant      (col_row_grant[pc]),
+        .o_work           (col_work[pc]),
         .i_rmw_done_valid (rmw_valid[pc]),
         .i_rmw_done_idx   (rmw_idx[pc])
     );
@@ -682,6 +684,7 @@ module cou_hbmc
         .o_col_grant       (col_grant[pc]),
         .i_row_cmd         (col_row_cmd[pc]),
         .o_row_grant       (col_row_grant[pc]),
+        .i_col_work        (col_work[pc]),
         .i_rg_act_cmd      (rg_act_cmd[pc]),
         .o_rg_act_grant    (rg_act_grant[pc]),
         .i_rg_col_cmd      (rg_col_cmd[pc]),

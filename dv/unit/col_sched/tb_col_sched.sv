@@ -108,6 +108,7 @@ module tb_col_sched;
   logic                                       col_grant;
   row_cmd_t                                   row_cmd;
   logic                                       row_grant;
+  logic                                       col_work;
   logic                                       rmw_done_valid;
   rmw_idx_t                                   rmw_done_idx;
 
@@ -139,6 +140,7 @@ module tb_col_sched;
       .i_col_grant      (col_grant),
       .o_row_cmd        (row_cmd),
       .i_row_grant      (row_grant),
+      .o_work           (col_work),
       .i_rmw_done_valid (rmw_done_valid),
       .i_rmw_done_idx   (rmw_done_idx)
   );
