@@ -406,8 +406,8 @@ module cou_col_sched
   // ===========================================================================
   // Writes drain from the high watermark down to the low one and whenever an
   // urgent write is eligible. An urgent read overrides the drain. A direction
-  // is kept for BATCH_CYCLES and until it has issued once before a preference
-  // can turn it, unless it has nothing left to issue.
+  // is kept until it has issued once and for BATCH_CYCLES after that before
+  // a preference can turn it, unless it has nothing left to issue.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_r <= 1'b0;
@@ -418,9 +418,10 @@ module cou_col_sched
     end
   end
 
-  // With both directions urgent the batches alternate. The first command
-  // of a batch must issue before the turn, because the write-to-read turn
-  // alone can outlast BATCH_CYCLES.
+  // With both directions urgent the batches alternate. A batch is counted
+  // from its first command, because the write-to-read turn alone can outlast
+  // BATCH_CYCLES, and a write batch that first has to open its rows would
+  // otherwise end after a single write.
   assign wr_pref    = wr_urgent_r || (drain_r && !rd_urgent_r);
   assign rd_pref    = rd_urgent_r || !(drain_r || wr_urgent_r);
   assign batch_done = (batch_r == BATCH_W'(BATCH_CYCLES)) && served_r;
@@ -449,7 +450,7 @@ module cou_col_sched
         batch_r  <= '0;
         served_r <= 1'b0;
       end else begin
-        if (batch_r != BATCH_W'(BATCH_CYCLES)) begin
+        if (served_r && (batch_r != BATCH_W'(BATCH_CYCLES))) begin
           batch_r <= batch_r + BATCH_W'(1);
         end
         if (col_granted && (off_write_r == (dir_r == DIR_WRITE))) begin
