@@ -38,6 +38,9 @@ module cou_col_sched
     output row_cmd_t o_row_cmd,
     input  logic     i_row_grant,
 
+    // A queued request has a hit or a row command to serve
+    output logic o_work,
+
     // Read-modify-write read data merged and ready
     input logic     i_rmw_done_valid,
     input rmw_idx_t i_rmw_done_idx
@@ -403,8 +406,8 @@ module cou_col_sched
   // ===========================================================================
   // Writes drain from the high watermark down to the low one and whenever an
   // urgent write is eligible. An urgent read overrides the drain. A direction
-  // is kept for BATCH_CYCLES and until it has issued once before a preference
-  // can turn it, unless it has nothing left to issue.
+  // is kept until it has issued once and for BATCH_CYCLES after that before
+  // a preference can turn it, unless it has nothing left to issue.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_r <= 1'b0;
@@ -415,9 +418,10 @@ module cou_col_sched
     end
   end
 
-  // With both directions urgent the batches alternate. The first command
-  // of a batch must issue before the turn, because the write-to-read turn
-  // alone can outlast BATCH_CYCLES.
+  // With both directions urgent the batches alternate. A batch is counted
+  // from its first command, because the write-to-read turn alone can outlast
+  // BATCH_CYCLES, and a write batch that first has to open its rows would
+  // otherwise end after a single write.
   assign wr_pref    = wr_urgent_r || (drain_r && !rd_urgent_r);
   assign rd_pref    = rd_urgent_r || !(drain_r || wr_urgent_r);
   assign batch_done = (batch_r == BATCH_W'(BATCH_CYCLES)) && served_r;
@@ -446,7 +450,7 @@ module cou_col_sched
         batch_r  <= '0;
         served_r <= 1'b0;
       end else begin
-        if (batch_r != BATCH_W'(BATCH_CYCLES)) begin
+        if (served_r && (batch_r != BATCH_W'(BATCH_CYCLES))) begin
           batch_r <= batch_r + BATCH_W'(1);
         end
         if (col_granted && (off_write_r == (dir_r == DIR_WRITE))) begin
@@ -533,7 +537,7 @@ module cou_col_sched
       .i_row_act   (row_act_r),
       .i_row_need  (row_need_r),
       .i_settled   (settled),
-      .i_bank_need (bank_closing),
+      .i_bank_block(block_r),
       .i_ready_act (ready_act_any),
       .i_ready_pre (ready_pre_any),
       .i_col_valid (col_offer_r.valid),
@@ -583,6 +587,11 @@ module cou_col_sched
 
   assign o_col_cmd = col_offer_r;
   assign o_row_cmd = row_offer;
+
+  // Work that shows no offer yet, such as a write waiting for the data bus
+  // behind a row read stream. The command arbiter keeps its column window
+  // open for it.
+  assign o_work    = rd_issuable_r || wr_issuable_r;
 
   assign rd_issue  = (col_granted && !off_write_r) ? off_rd_oh_r : '0;
   assign wr_issue  = (col_granted && off_write_r && !off_rmw_r) ? off_wr_oh_r : '0;

@@ -169,6 +169,7 @@ module cou_hbmc
   logic        [        NUM_PC-1:0]                                  col_grant;
   row_cmd_t    [        NUM_PC-1:0]                                  col_row_cmd;
   logic        [        NUM_PC-1:0]                                  col_row_grant;
+  logic        [        NUM_PC-1:0]                                  col_work;
 
   cmd_e        [        NUM_PC-1:0][NUM_COL_CHK-1:0]                 chk_col_kind;
   bank_t       [        NUM_PC-1:0][NUM_COL_CHK-1:0]                 chk_col_bank;
@@ -585,6 +586,7 @@ module cou_hbmc
         .i_col_grant      (col_grant[pc]),
         .o_row_cmd        (col_row_cmd[pc]),
         .i_row_grant      (col_row_grant[pc]),
+        .o_work           (col_work[pc]),
         .i_rmw_done_valid (rmw_valid[pc]),
         .i_rmw_done_idx   (rmw_idx[pc])
     );
@@ -682,6 +684,7 @@ module cou_hbmc
         .o_col_grant       (col_grant[pc]),
         .i_row_cmd         (col_row_cmd[pc]),
         .o_row_grant       (col_row_grant[pc]),
+        .i_col_work        (col_work[pc]),
         .i_rg_act_cmd      (rg_act_cmd[pc]),
         .o_rg_act_grant    (rg_act_grant[pc]),
         .i_rg_col_cmd      (rg_col_cmd[pc]),
@@ -790,5 +793,47 @@ module cou_hbmc
         .o_phy_wmask      (o_phy_wmask[pc])
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Progress of each pseudo-channel. While requests are queued in either
+  // path, some command issues at least every quiet_limit cycles. The longest
+  // legal gap is a VBA that holds all the queued work being closed and
+  // refreshed: write recovery and precharge of its last column, tRC, the
+  // tRFCpb of its batch, and the registered offers of the refresh-at-cap
+  // bound, with margin.
+  localparam int PROGRESS_MARGIN = 64;
+
+  logic [31:0] quiet_limit;
+
+  assign quiet_limit = ((32'(timing.t_rfcpb) + 32'(timing.t_rc) + 32'(timing.wl)
+                         + 32'(timing.t_wr) + 32'(timing.t_rp) + 32'd2) >> 1)
+                     + 32'(PROGRESS_MARGIN);
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_progress
+    logic [31:0] quiet_r;
+    logic        work_queued;
+    logic        issued_any;
+
+    assign work_queued = (|row_pending[pc]) || (|col_pending[pc]);
+    assign issued_any  = issued[pc][0].valid || issued[pc][1].valid;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        quiet_r <= '0;
+      end else if (issued_any || !work_queued) begin
+        quiet_r <= '0;
+      end else begin
+        quiet_r <= quiet_r + 1'b1;
+      end
+    end
+
+    a_pc_progress :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) quiet_r <= quiet_limit)
+    else $error("pseudo-channel %0d: no command for %0d cycles with requests queued", pc, quiet_r);
+  end
+`endif
 
 endmodule
