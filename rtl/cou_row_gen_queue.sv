@@ -49,8 +49,10 @@ module cou_row_gen_queue
   // ===========================================================================
   // Entries 0 to ROW_ENTRIES-1 hold reads and the rest hold writes.
   localparam int PASS_W = $clog2(PASS_LIMIT + 1);
+  localparam int CREDIT_W = WEIGHT_W + 1;
 
   typedef logic [PASS_W-1:0] pass_t;
+  typedef logic [CREDIT_W-1:0] credit_t;
 
   // ===========================================================================
   // Signals
@@ -75,6 +77,13 @@ module cou_row_gen_queue
   logic     [   NUM_REQS-1:0][   WEIGHT_W-1:0] weight_r;
   logic     [NUM_ENTRIES-1:0][   WEIGHT_W-1:0] entry_weight;
   logic     [NUM_ENTRIES-1:0]                  urgent;
+  logic     [NUM_ENTRIES-1:0]                  in_credit;
+
+  // Sequences left to each requester in the current round
+  credit_t  [   NUM_REQS-1:0]                  credit_r;
+  credit_t  [   NUM_REQS-1:0]                  credit_nxt;
+  logic     [   NUM_REQS-1:0]                  pick_src;
+  logic                                        round_end;
 
   logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] same_vba;
   logic     [NUM_ENTRIES-1:0]                  head;
@@ -131,16 +140,22 @@ module cou_row_gen_queue
   // Choice
   // ===========================================================================
   // The order is registered one cycle ahead of its use, so an entry becomes
-  // a candidate from the second cycle after its admission.
+  // a candidate from the second cycle after its admission. Entries whose
+  // requester still has sequences left in the round go first, and among
+  // them the heavier requester, because a port with few return-buffer slots
+  // only reaches its share if its rows do not wait behind lighter ones.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       entry_weight[e] = weight_r[src_r[e]];
       urgent[e]       = (pass_r[e] == pass_t'(PASS_LIMIT));
+      in_credit[e]    = (credit_r[src_r[e]] != '0);
     end
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       for (int j = 0; j < NUM_ENTRIES; j++) begin
         if (urgent[e] != urgent[j]) begin
           first_nxt[e][j] = urgent[e];
+        end else if (!urgent[e] && (in_credit[e] != in_credit[j])) begin
+          first_nxt[e][j] = in_credit[e];
         end else if (!urgent[e] && (entry_weight[e] != entry_weight[j])) begin
           first_nxt[e][j] = (entry_weight[e] > entry_weight[j]);
         end else begin
@@ -180,6 +195,37 @@ module cou_row_gen_queue
   end
 
   // ===========================================================================
+  // Round credit
+  // ===========================================================================
+  // A round gives every requester as many sequences as its weight. It ends
+  // with a pick while no candidate has credit left, and each requester then
+  // gains its weight again, keeping at most one round unused so that a port
+  // that briefly had no row queued can catch up. A lowered weight clamps the
+  // credit at once.
+  always_comb begin
+    pick_src = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      if (o_pick[e]) begin
+        pick_src[src_r[e]] = 1'b1;
+      end
+    end
+    round_end = o_pick_valid && !(|(cand & in_credit));
+    for (int r = 0; r < NUM_REQS; r++) begin
+      credit_t topped;
+      credit_t limit;
+      limit  = {weight_r[r], 1'b0};
+      topped = credit_r[r] + credit_t'(weight_r[r]);
+      credit_nxt[r] = round_end ? topped : credit_r[r];
+      if (credit_nxt[r] > limit) begin
+        credit_nxt[r] = limit;
+      end
+      if (pick_src[r] && (credit_nxt[r] != '0)) begin
+        credit_nxt[r] = credit_nxt[r] - 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // State
   // ===========================================================================
   always_ff @(posedge i_clk) begin
@@ -191,9 +237,11 @@ module cou_row_gen_queue
       older_r  <= '0;
       first_r  <= '0;
       weight_r <= '0;
+      credit_r <= '0;
     end else begin
       weight_r <= i_weight;
       first_r  <= first_nxt;
+      credit_r <= credit_nxt;
       fresh_r  <= alloc;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         if (alloc[e]) begin
@@ -308,6 +356,13 @@ module cou_row_gen_queue
   ) && ((i_drop & valid_r & chosen_r) == i_drop)));
   a_one_chosen_per_vba :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((chosen_r & valid_r & ~head) == '0));
+
+  // Credit never above two rounds of the weight
+  for (genvar r = 0; r < NUM_REQS; r++) begin : g_credit
+    a_credit_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      credit_r[r] <= {1'b0, weight_r[r]} + {1'b0, weight_r[r]});
+  end
 
   // Age order is a strict order over valid entries
   for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_age

@@ -364,6 +364,59 @@ module tb_row_gen;
     if (younger > PASS_LIMIT) fail($sformatf("light request passed %0d times", younger));
   endtask
 
+  // Stops the producer of t_weighted_rounds. It is kept at module level
+  // because a process forked from a task may hold a copy of a local.
+  bit rounds_stop;
+
+  // Requesters of weight 3 and 1 keep two reads each queued on VBAs of their
+  // own, as a port does with its return buffer. The weight-3 requester must
+  // start three of every four sequences.
+  task automatic t_weighted_rounds();
+    localparam int SEQS = 160;
+    localparam real TOLERANCE = 0.05;
+    int  heavy_starts;
+    int  light_starts;
+    real share;
+    weight[0]   = 8'd3;
+    weight[1]   = 8'd1;
+    rounds_stop = 1'b0;
+    fork
+      begin
+        int next_vba[2];
+        int id;
+        bit sent;
+        next_vba = '{0, 0};
+        while (!rounds_stop) begin
+          sent = 1'b0;
+          for (int src = 0; src < 2; src++) begin
+            if (src_count(src) < 2) begin
+              admit(1'b0, 4 * src + next_vba[src], src, id);
+              next_vba[src] = (next_vba[src] + 1) % 4;
+              sent = 1'b1;
+            end
+          end
+          if (!sent) @(posedge clk);
+        end
+      end
+    join_none
+    while (start_order.size() < SEQS + 8) @(posedge clk);
+    rounds_stop = 1'b1;
+    drain(4000);
+    heavy_starts = 0;
+    light_starts = 0;
+    for (int n = 8; n < SEQS + 8; n++) begin
+      if (recs[start_order[n]].src == 0) heavy_starts++;
+      else light_starts++;
+    end
+    share = real'(heavy_starts) / real'(heavy_starts + light_starts);
+    $display("weighted_rounds: weight 3 started %0d and weight 1 %0d of %0d sequences, share %.3f against 0.750",
+             heavy_starts, light_starts, SEQS, share);
+    if (share > 0.75 + TOLERANCE || share < 0.75 - TOLERANCE) begin
+      fail($sformatf("weight-3 share of sequences: expected 0.750 +/- %.3f, seen %.3f", TOLERANCE,
+                     share));
+    end
+  endtask
+
   // Two requests on one VBA run in admission order, spaced by tR2RS or tW2WS
   task automatic t_same_vba();
     int id;
@@ -538,6 +591,7 @@ module tb_row_gen;
       "pipeline_mix": t_pipeline(1'b0, 1'b1, 48);
       "weighted":     t_weighted();
       "pass_limit":   t_pass_limit();
+      "weighted_rounds": t_weighted_rounds();
       "same_vba":     t_same_vba();
       "bank_need":    t_bank_need();
       "ref_block":    t_ref_block();

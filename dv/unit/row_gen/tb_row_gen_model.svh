@@ -194,6 +194,13 @@
     return n;
   endfunction
 
+  function automatic int src_count(int src);
+    int n;
+    n = 0;
+    foreach (recs[k]) if (recs[k].src == src && recs[k].stage != STAGE_DONE) n++;
+    return n;
+  endfunction
+
   function automatic int vba_count(int vba);
     int n;
     n = 0;
