@@ -60,8 +60,11 @@ module cou_qos_arb
   // then passes to the next requester in index order. If the holder only
   // lacks queue space while entries of that queue are in use, it keeps the
   // turn, and others are admitted meanwhile only into another queue or into
-  // their own reserved entries. When the holder is not ready, the next ready
-  // requester in index order is admitted and takes the turn.
+  // their own reserved entries. A row head whose VBA already holds two row
+  // requests keeps the turn in the same way, because that VBA frees as its
+  // rows run, and others may then still take row entries while one stays
+  // free. When the holder is not ready, the next ready requester in index
+  // order is admitted and takes the turn.
   //
   // Short visits interleave the ports in proportion to their weights, so the
   // column queue holds work of every port and a heavy port receives a steady
@@ -112,6 +115,10 @@ module cou_qos_arb
   logic     [ NUM_REQS-1:0]                excluded;
   logic     [ NUM_REQS-1:0]                claim_held;
   logic     [ NUM_REQS-1:0]                blocked;
+  logic     [ NUM_REQS-1:0]                vba_held;
+  logic     [ NUM_REQS-1:0]                vba_wait;
+  logic     [ NUM_REQS-1:0]                standing;
+  logic     [ NUM_REQS-1:0]                spare_ok;
   logic     [ NUM_VBAS-1:0]                row_adm_vba_r;
   logic     [ NUM_VBAS-1:0]                row_adm_vba_nxt;
   logic     [ NUM_REQS-1:0]                live;
@@ -129,6 +136,7 @@ module cou_qos_arb
   logic     [ NUM_REQS-1:0]                aged_go;
   logic     [ NUM_REQS-1:0]                background;
   logic                                    turn_wait;
+  logic                                    turn_vba_only;
 
   // Selection
   logic     [ NUM_REQS-1:0]                turn_oh_r;
@@ -197,6 +205,10 @@ module cou_qos_arb
   logic                                    row_rd_in_use_nxt;
   logic                                    row_wr_in_use_r;
   logic                                    row_wr_in_use_nxt;
+  logic                                    row_rd_spare_r;
+  logic                                    row_rd_spare_nxt;
+  logic                                    row_wr_spare_r;
+  logic                                    row_wr_spare_nxt;
 
   // Exclusion and claims
   logic     [ NUM_VBAS-1:0]                col_busy;
@@ -297,6 +309,10 @@ module cou_qos_arb
                       || (!adm_row_rd && (row_rd_base < ROW_CNT_W'(ROW_ENTRIES)));
   assign row_wr_ok_nxt = (adm_row_wr && (row_wr_base < ROW_CNT_W'(ROW_ENTRIES - 1)))
                       || (!adm_row_wr && (row_wr_base < ROW_CNT_W'(ROW_ENTRIES)));
+  assign row_rd_spare_nxt = (adm_row_rd && (row_rd_base < ROW_CNT_W'(ROW_ENTRIES - 2)))
+                         || (!adm_row_rd && (row_rd_base < ROW_CNT_W'(ROW_ENTRIES - 1)));
+  assign row_wr_spare_nxt = (adm_row_wr && (row_wr_base < ROW_CNT_W'(ROW_ENTRIES - 2)))
+                         || (!adm_row_wr && (row_wr_base < ROW_CNT_W'(ROW_ENTRIES - 1)));
   assign row_rd_in_use_nxt = adm_row_rd || (row_rd_base != '0);
   assign row_wr_in_use_nxt = adm_row_wr || (row_wr_base != '0);
 
@@ -339,9 +355,11 @@ module cou_qos_arb
       weighted[r]   = (cfg_r.weight[r] != '0);
       // A VBA holds two row requests at most. The row generator counts an
       // admission from the second cycle after its grant, so the VBA of the
-      // last cycle's row admission is held for one cycle as well.
-      blocked[r]    = i_vba_block[head_vba[r]]
-                   || (head_row[r] && (i_vba_full[head_vba[r]] || row_adm_vba_r[head_vba[r]]));
+      // last cycle's row admission is held for one cycle as well. A full
+      // VBA frees as its own rows run, so its head waits as for queue space.
+      vba_held[r]   = i_vba_block[head_vba[r]];
+      vba_wait[r]   = head_row[r] && (i_vba_full[head_vba[r]] || row_adm_vba_r[head_vba[r]]);
+      blocked[r]    = vba_held[r] || vba_wait[r];
 
       // Queue space
       unique case (head_kind[r])
@@ -357,13 +375,15 @@ module cou_qos_arb
         default: in_use[r] = row_wr_in_use_r;
       endcase
       resv_ok[r]    = !head_row[r] && (head_write[r] ? wr_resv[r] : rd_resv[r]);
+      spare_ok[r]   = head_row[r] && (head_write[r] ? row_wr_spare_r : row_rd_spare_r);
 
       // The bank lookups arrive last, so they are applied last
       covered[r]    = head_row[r] ? i_cover_row[r] : i_cover_col[r];
       live[r]       = i_req_valid[r] && !stopped[r];
       head_free[r]  = !excluded[r] && !claim_held[r] && !blocked[r];
+      standing[r]   = live[r] && !excluded[r] && !claim_held[r] && !vba_held[r];
       eligible[r]   = live[r] && head_free[r];
-      able[r]       = (live[r] && weighted[r] && covered[r]) && head_free[r];
+      able[r]       = standing[r] && weighted[r] && covered[r];
       ready[r]      = (live[r] && weighted[r] && covered[r] && space_ok[r]) && head_free[r];
       owing[r]      = (live[r] && weighted[r] && space_ok[r]) && head_free[r];
       aged_go[r]    = (live[r] && space_ok[r] && aged_r[r]) && head_free[r];
@@ -372,14 +392,15 @@ module cou_qos_arb
   end
 
   assign o_head_row = head_row;
-  assign o_want     = eligible & weighted;
+  assign o_want     = standing & weighted;
   assign o_able     = able;
 
   // ===========================================================================
   // Selection
   // ===========================================================================
   // The turn holder short of space blocks others from its own queue, except
-  // for entries they have reserved.
+  // for entries they have reserved. A holder that only waits for its VBA
+  // leaves others the row entries beyond one.
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       logic [NUM_REQS-1:0] column;
@@ -389,11 +410,12 @@ module cou_qos_arb
       turn_kind[k] = |(turn_oh_r & column);
     end
     for (int r = 0; r < NUM_REQS; r++) begin
-      alt_ok[r] = (head_kind[r] != turn_kind) || resv_ok[r];
+      alt_ok[r] = (head_kind[r] != turn_kind) || resv_ok[r] || (turn_vba_only && spare_ok[r]);
     end
   end
 
-  assign turn_wait    = |(turn_oh_r & able & ~space_ok & in_use);
+  assign turn_wait     = |(turn_oh_r & able & ((~space_ok & in_use) | vba_wait));
+  assign turn_vba_only = |(turn_oh_r & space_ok & vba_wait);
   assign any_aged     = |aged_go;
   assign any_ready    = |ready;
   assign any_owing    = |owing;
@@ -530,6 +552,8 @@ module cou_qos_arb
       row_wr_ok_r     <= 1'b1;
       row_rd_in_use_r <= 1'b0;
       row_wr_in_use_r <= 1'b0;
+      row_rd_spare_r  <= 1'b1;
+      row_wr_spare_r  <= 1'b1;
       age_r           <= '0;
       aged_r          <= '0;
     end else begin
@@ -546,6 +570,8 @@ module cou_qos_arb
       row_wr_ok_r     <= row_wr_ok_nxt;
       row_rd_in_use_r <= row_rd_in_use_nxt;
       row_wr_in_use_r <= row_wr_in_use_nxt;
+      row_rd_spare_r  <= row_rd_spare_nxt;
+      row_wr_spare_r  <= row_wr_spare_nxt;
       age_r           <= age_nxt;
       aged_r          <= aged_nxt;
     end
@@ -600,7 +626,9 @@ module cou_qos_arb
     (row_rd_now <= ROW_CNT_W'(ROW_ENTRIES)) && (row_wr_now <= ROW_CNT_W'(ROW_ENTRIES))
     && (row_rd_ok_r == (row_rd_now < ROW_CNT_W'(ROW_ENTRIES)))
     && (row_wr_ok_r == (row_wr_now < ROW_CNT_W'(ROW_ENTRIES)))
-    && (row_rd_in_use_r == (row_rd_now != '0)) && (row_wr_in_use_r == (row_wr_now != '0)));
+    && (row_rd_in_use_r == (row_rd_now != '0)) && (row_wr_in_use_r == (row_wr_now != '0))
+    && (row_rd_spare_r == (row_rd_now < ROW_CNT_W'(ROW_ENTRIES - 1)))
+    && (row_wr_spare_r == (row_wr_now < ROW_CNT_W'(ROW_ENTRIES - 1))));
 
   a_row_retire_held :
   assert property (

@@ -23,6 +23,7 @@ package qos_arb_model_pkg;
     bit                 row_retire;
     bit                 row_retire_write;
     bit [NUM_VBAS-1:0]  vba_block;
+    bit [NUM_VBAS-1:0]  vba_full;
 
     // The other pseudo-channel's arbiter, which shares the deficits: its
     // eligible and covered weighted heads, its grant and the kind of its
@@ -194,6 +195,9 @@ package qos_arb_model_pkg;
       int resv_rd[NUM_REQS];
       int resv_wr[NUM_REQS];
       bit able[NUM_REQS];
+      bit want[NUM_REQS];
+      bit vba_wait[NUM_REQS];
+      bit spare[NUM_REQS];
       bit ready[NUM_REQS];
       bit in_use[NUM_REQS];
       bit own_resv[NUM_REQS];
@@ -203,7 +207,9 @@ package qos_arb_model_pkg;
       bit any_weighted_eligible;
       bit any_owing;
       bit any_able;
+      bit any_want;
       bit turn_wait;
+      bit turn_vba_only;
       int sum_rd;
       int sum_wr;
 
@@ -225,6 +231,7 @@ package qos_arb_model_pkg;
       any_weighted_eligible = 0;
       any_owing = 0;
       any_able = 0;
+      any_want = 0;
       for (int r = 0; r < NUM_REQS; r++) begin
         req_t q;
         bit   stopped;
@@ -253,11 +260,13 @@ package qos_arb_model_pkg;
             own_resv[r] = !fresh && wr_used[r] < resv_wr[r] && sum_wr < WR_ENTRIES;
           end
           2: begin
+            spare[r]    = row_rd_used < ROW_QUEUE - 1;
             space_ok[r] = row_rd_used < ROW_QUEUE;
             in_use[r]   = row_rd_used != 0;
             own_resv[r] = 0;
           end
           default: begin
+            spare[r]    = row_wr_used < ROW_QUEUE - 1;
             space_ok[r] = row_wr_used < ROW_QUEUE;
             in_use[r]   = row_wr_used != 0;
             own_resv[r] = 0;
@@ -265,11 +274,16 @@ package qos_arb_model_pkg;
         endcase
         weighted[r] = in.cfg.weight[r] != 0;
         // A row head waits a cycle after a row admission to its VBA, until
-        // the row generator counts it against the two-per-VBA limit
-        blocked[r]  = in.vba_block[vba] || (q.row && (vba == last_row_vba));
+        // the row generator counts it against the two-per-VBA limit. That
+        // wait, like a full VBA, keeps the turn and holds the refill back.
+        vba_wait[r] = q.row && (in.vba_full[vba] || (vba == last_row_vba));
+        blocked[r]  = in.vba_block[vba] || vba_wait[r];
+        want[r]     = in.valid[r] && !stopped && !excluded[r] && !claim_held[r]
+                   && !in.vba_block[vba] && weighted[r];
         eligible[r] = in.valid[r] && !stopped && !excluded[r] && !claim_held[r] && !blocked[r];
-        able[r]     = eligible[r] && weighted[r] && (deficit[r] >= cost_of(q));
-        ready[r]    = able[r] && space_ok[r];
+        able[r]     = want[r] && (deficit[r] >= cost_of(q));
+        if (want[r]) any_want = 1;
+        ready[r]    = able[r] && !vba_wait[r] && space_ok[r];
         owing[r]    = eligible[r] && weighted[r] && space_ok[r];
         if (owing[r]) any_owing = 1;
         if (able[r]) any_able = 1;
@@ -279,7 +293,8 @@ package qos_arb_model_pkg;
         if (eligible[r] && weighted[r]) any_weighted_eligible = 1;
       end
 
-      turn_wait  = able[turn] && !space_ok[turn] && in_use[turn];
+      turn_wait     = able[turn] && ((!space_ok[turn] && in_use[turn]) || vba_wait[turn]);
+      turn_vba_only = space_ok[turn] && vba_wait[turn];
 
       // Uncovered weighted heads with space are admitted when no covered
       // one is, charged below zero
@@ -292,12 +307,14 @@ package qos_arb_model_pkg;
         bit any_alt;
         any_alt = 0;
         foreach (cand[r]) begin
-          cand[r] = ready[r] && ((kind_of(in.req[r]) != kind_of(in.req[turn])) || own_resv[r]);
+          cand[r] = ready[r] && ((kind_of(in.req[r]) != kind_of(in.req[turn])) || own_resv[r]
+                                 || (turn_vba_only && in.req[r].row && spare[r]));
           if (cand[r]) any_alt = 1;
         end
         if (!any_alt) begin
           foreach (cand[r]) begin
-            cand[r] = owing[r] && ((kind_of(in.req[r]) != kind_of(in.req[turn])) || own_resv[r]);
+            cand[r] = owing[r] && ((kind_of(in.req[r]) != kind_of(in.req[turn])) || own_resv[r]
+                                   || (turn_vba_only && in.req[r].row && spare[r]));
           end
         end
       end else if (any_ready) begin
@@ -323,7 +340,7 @@ package qos_arb_model_pkg;
 
       // Refill for the channel: a weighted head is eligible on either
       // pseudo-channel and none of them is covered
-      refill = (any_weighted_eligible || (in.other_want != '0)) && !any_able
+      refill = (any_want || (in.other_want != '0)) && !any_able
             && (in.other_able == '0);
       return expected;
     endfunction

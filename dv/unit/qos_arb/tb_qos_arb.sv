@@ -49,6 +49,7 @@ module tb_qos_arb;
   logic     [NUM_BANKS-1:0]               col_pending;
   logic     [ NUM_VBAS-1:0]               row_pending;
   logic     [ NUM_VBAS-1:0]               vba_block;
+  logic     [ NUM_VBAS-1:0]               vba_full;
 
   // The other pseudo-channel, which shares the deficits. Its heads are
   // column reads, retired by a simple back end below.
@@ -96,7 +97,7 @@ module tb_qos_arb;
       .i_col_pending     ({other_col_pending, col_pending}),
       .i_row_pending     ({NUM_VBAS'(0), row_pending}),
       .i_vba_block       ({NUM_VBAS'(0), vba_block}),
-      .i_vba_full        ('0)
+      .i_vba_full        ({NUM_VBAS'(0), vba_full})
   );
 
   initial clk = 1'b0;
@@ -254,6 +255,12 @@ module tb_qos_arb;
       row_busy_until = ((row_busy_until > cycle) ? row_busy_until : cycle) + ROW_SEQ;
       e.ready        = row_busy_until;
       row_list.push_back(e);
+      begin
+        int in_vba;
+        in_vba = 0;
+        foreach (row_list[i]) if (vba_of(row_list[i].bank) == vba_of(e.bank)) in_vba++;
+        if (in_vba > 2) fail($sformatf("VBA %0d holds %0d row requests", vba_of(e.bank), in_vba));
+      end
     end else begin
       e.ready = cycle + col_hold_min + int'($urandom_range(col_hold_max - col_hold_min));
       if (q.write) wr_list.push_back(e);
@@ -551,6 +558,16 @@ module tb_qos_arb;
         if (row_list[i].admit <= n - 2) nxt.row_pending[vba_of(row_list[i].bank)] = 1;
       end
 
+      // The row generator's two-per-VBA count, from the same cycle
+      begin
+        int in_vba[NUM_VBAS];
+        foreach (in_vba[v]) in_vba[v] = 0;
+        foreach (row_list[i]) begin
+          if (row_list[i].admit <= n - 2) in_vba[vba_of(row_list[i].bank)]++;
+        end
+        foreach (in_vba[v]) nxt.vba_full[v] = (in_vba[v] >= 2);
+      end
+
       // Heads
       for (int r = 0; r < NUM_REQS; r++) begin
         nxt.valid[r] = srcq[r].size() != 0;
@@ -585,6 +602,7 @@ module tb_qos_arb;
     col_pending      <= x.col_pending;
     row_pending      <= x.row_pending;
     vba_block        <= x.vba_block;
+    vba_full         <= x.vba_full;
     for (int r = 0; r < NUM_REQS; r++) begin
       req_valid[r]   <= x.valid[r];
       req[r]         <= x.req[r];
