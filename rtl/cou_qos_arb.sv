@@ -135,6 +135,7 @@ module cou_qos_arb
   logic     [ NUM_REQS-1:0]                alt_ok;
   logic     [ NUM_REQS-1:0]                aged_go;
   logic     [ NUM_REQS-1:0]                background;
+  logic     [ NUM_REQS-1:0]                holder;
   logic                                    turn_wait;
   logic                                    turn_vba_only;
 
@@ -398,24 +399,29 @@ module cou_qos_arb
   // ===========================================================================
   // Selection
   // ===========================================================================
-  // The turn holder short of space blocks others from its own queue, except
-  // for entries they have reserved. A holder that only waits for its VBA
-  // leaves others the row entries beyond one.
+  // The holder is the first covered weighted requester from the turn, so a
+  // turn that lands on a requester without a head passes on at once rather
+  // than to whichever head happens to be ready. A holder short of space
+  // blocks others from its own queue, except for entries they have reserved.
+  // A holder that only waits for its VBA leaves others the row entries
+  // beyond one.
+  assign holder = pick_turn(able, turn_ahead);
+
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       logic [NUM_REQS-1:0] column;
       for (int r = 0; r < NUM_REQS; r++) begin
         column[r] = head_kind[r][k];
       end
-      turn_kind[k] = |(turn_oh_r & column);
+      turn_kind[k] = |(holder & column);
     end
     for (int r = 0; r < NUM_REQS; r++) begin
       alt_ok[r] = (head_kind[r] != turn_kind) || resv_ok[r] || (turn_vba_only && spare_ok[r]);
     end
   end
 
-  assign turn_wait     = |(turn_oh_r & able & ((~space_ok & in_use) | vba_wait));
-  assign turn_vba_only = |(turn_oh_r & space_ok & vba_wait);
+  assign turn_wait     = |(holder & ((~space_ok & in_use) | vba_wait));
+  assign turn_vba_only = |(holder & space_ok & vba_wait);
   assign any_aged     = |aged_go;
   assign any_ready    = |ready;
   assign any_owing    = |owing;

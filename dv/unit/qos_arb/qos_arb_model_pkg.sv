@@ -210,6 +210,7 @@ package qos_arb_model_pkg;
       bit any_want;
       bit turn_wait;
       bit turn_vba_only;
+      int holder;
       int sum_rd;
       int sum_wr;
 
@@ -293,8 +294,16 @@ package qos_arb_model_pkg;
         if (eligible[r] && weighted[r]) any_weighted_eligible = 1;
       end
 
-      turn_wait     = able[turn] && ((!space_ok[turn] && in_use[turn]) || vba_wait[turn]);
-      turn_vba_only = space_ok[turn] && vba_wait[turn];
+      // The holder is the first covered weighted requester from the turn
+      holder = -1;
+      for (int i = 0; i < NUM_REQS; i++) begin
+        if (able[(turn + i) % NUM_REQS]) begin
+          holder = (turn + i) % NUM_REQS;
+          break;
+        end
+      end
+      turn_wait     = (holder >= 0) && ((!space_ok[holder] && in_use[holder]) || vba_wait[holder]);
+      turn_vba_only = (holder >= 0) && space_ok[holder] && vba_wait[holder];
 
       // Uncovered weighted heads with space are admitted when no covered
       // one is, charged below zero
@@ -307,13 +316,13 @@ package qos_arb_model_pkg;
         bit any_alt;
         any_alt = 0;
         foreach (cand[r]) begin
-          cand[r] = ready[r] && ((kind_of(in.req[r]) != kind_of(in.req[turn])) || own_resv[r]
+          cand[r] = ready[r] && ((kind_of(in.req[r]) != kind_of(in.req[holder])) || own_resv[r]
                                  || (turn_vba_only && in.req[r].row && spare[r]));
           if (cand[r]) any_alt = 1;
         end
         if (!any_alt) begin
           foreach (cand[r]) begin
-            cand[r] = owing[r] && ((kind_of(in.req[r]) != kind_of(in.req[turn])) || own_resv[r]
+            cand[r] = owing[r] && ((kind_of(in.req[r]) != kind_of(in.req[holder])) || own_resv[r]
                                    || (turn_vba_only && in.req[r].row && spare[r]));
           end
         end
