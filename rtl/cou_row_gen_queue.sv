@@ -140,10 +140,12 @@ module cou_row_gen_queue
   // Choice
   // ===========================================================================
   // The order is registered one cycle ahead of its use, so an entry becomes
-  // a candidate from the second cycle after its admission. Entries whose
-  // requester still has sequences left in the round go first, and among
-  // them the heavier requester, because a port with few return-buffer slots
-  // only reaches its share if its rows do not wait behind lighter ones.
+  // a candidate from the second cycle after its admission. Between
+  // requesters of different weights, the one with sequences left in the
+  // round goes first, and then the heavier one, because a port with few
+  // return-buffer slots only reaches its share if its rows do not wait
+  // behind lighter ones. Equal weights keep age order, which serves them
+  // equally and keeps a claimed VBA's rows from being passed.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       entry_weight[e] = weight_r[src_r[e]];
@@ -154,10 +156,9 @@ module cou_row_gen_queue
       for (int j = 0; j < NUM_ENTRIES; j++) begin
         if (urgent[e] != urgent[j]) begin
           first_nxt[e][j] = urgent[e];
-        end else if (!urgent[e] && (in_credit[e] != in_credit[j])) begin
-          first_nxt[e][j] = in_credit[e];
         end else if (!urgent[e] && (entry_weight[e] != entry_weight[j])) begin
-          first_nxt[e][j] = (entry_weight[e] > entry_weight[j]);
+          first_nxt[e][j] = (in_credit[e] != in_credit[j]) ? in_credit[e]
+                                                            : (entry_weight[e] > entry_weight[j]);
         end else begin
           first_nxt[e][j] = older_r[j][e];
         end
