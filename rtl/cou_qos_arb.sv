@@ -405,7 +405,7 @@ module cou_qos_arb
   // blocks others from its own queue, except for entries they have reserved.
   // A holder that only waits for its VBA leaves others the row entries
   // beyond one.
-  assign holder = pick_turn(able, turn_ahead);
+  assign holder     = pick_turn(able, turn_ahead);
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
@@ -422,10 +422,10 @@ module cou_qos_arb
 
   assign turn_wait     = |(holder & ((~space_ok & in_use) | vba_wait));
   assign turn_vba_only = |(holder & space_ok & vba_wait);
-  assign any_aged     = |aged_go;
-  assign any_ready    = |ready;
-  assign any_owing    = |owing;
-  assign any_weighted = |(eligible & weighted);
+  assign any_aged      = |aged_go;
+  assign any_ready     = |ready;
+  assign any_owing     = |owing;
+  assign any_weighted  = |(eligible & weighted);
 
   // Requester q is ahead of r when it comes first counting from the turn
   always_comb begin

@@ -214,7 +214,7 @@ module cou_row_gen_queue
     for (int r = 0; r < NUM_REQS; r++) begin
       credit_t topped;
       credit_t limit;
-      limit  = {weight_r[r], 1'b0};
+      limit = {weight_r[r], 1'b0};
       topped = credit_r[r] + credit_t'(weight_r[r]);
       credit_nxt[r] = round_end ? topped : credit_r[r];
       if (credit_nxt[r] > limit) begin

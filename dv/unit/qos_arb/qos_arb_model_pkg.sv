@@ -278,14 +278,14 @@ package qos_arb_model_pkg;
         // the row generator counts it against the two-per-VBA limit. That
         // wait, like a full VBA, keeps the turn and holds the refill back.
         vba_wait[r] = q.row && (in.vba_full[vba] || (vba == last_row_vba));
-        blocked[r]  = in.vba_block[vba] || vba_wait[r];
+        blocked[r] = in.vba_block[vba] || vba_wait[r];
         want[r]     = in.valid[r] && !stopped && !excluded[r] && !claim_held[r]
                    && !in.vba_block[vba] && weighted[r];
         eligible[r] = in.valid[r] && !stopped && !excluded[r] && !claim_held[r] && !blocked[r];
-        able[r]     = want[r] && (deficit[r] >= cost_of(q));
+        able[r] = want[r] && (deficit[r] >= cost_of(q));
         if (want[r]) any_want = 1;
-        ready[r]    = able[r] && !vba_wait[r] && space_ok[r];
-        owing[r]    = eligible[r] && weighted[r] && space_ok[r];
+        ready[r] = able[r] && !vba_wait[r] && space_ok[r];
+        owing[r] = eligible[r] && weighted[r] && space_ok[r];
         if (owing[r]) any_owing = 1;
         if (able[r]) any_able = 1;
         aged[r] = (prev_age_cap != 0) && (age[r] > prev_age_cap);
@@ -297,7 +297,7 @@ package qos_arb_model_pkg;
       // The holder is the first covered weighted requester from the turn
       holder = -1;
       for (int i = 0; i < NUM_REQS; i++) begin
-        if (able[(turn + i) % NUM_REQS]) begin
+        if (able[(turn+i)%NUM_REQS]) begin
           holder = (turn + i) % NUM_REQS;
           break;
         end
@@ -307,8 +307,8 @@ package qos_arb_model_pkg;
 
       // Uncovered weighted heads with space are admitted when no covered
       // one is, charged below zero
-      round_pick = 0;
-      owing_pick = 0;
+      round_pick    = 0;
+      owing_pick    = 0;
       foreach (cand[r]) cand[r] = 0;
       if (any_aged) begin
         foreach (cand[r]) cand[r] = eligible[r] && space_ok[r] && aged[r];
@@ -316,14 +316,14 @@ package qos_arb_model_pkg;
         bit any_alt;
         any_alt = 0;
         foreach (cand[r]) begin
-          cand[r] = ready[r] && ((kind_of(in.req[r]) != kind_of(in.req[holder])) || own_resv[r]
-                                 || (turn_vba_only && in.req[r].row && spare[r]));
+          cand[r] = ready[r] && ((kind_of(in.req[r]) != kind_of(in.req[holder])) || own_resv[r] ||
+                                 (turn_vba_only && in.req[r].row && spare[r]));
           if (cand[r]) any_alt = 1;
         end
         if (!any_alt) begin
           foreach (cand[r]) begin
-            cand[r] = owing[r] && ((kind_of(in.req[r]) != kind_of(in.req[holder])) || own_resv[r]
-                                   || (turn_vba_only && in.req[r].row && spare[r]));
+            cand[r] = owing[r] && ((kind_of(in.req[r]) != kind_of(in.req[holder])) || own_resv[r] ||
+                                   (turn_vba_only && in.req[r].row && spare[r]));
           end
         end
       end else if (any_ready) begin
@@ -349,8 +349,7 @@ package qos_arb_model_pkg;
 
       // Refill for the channel: a weighted head is eligible on either
       // pseudo-channel and none of them is covered
-      refill = (any_want || (in.other_want != '0)) && !any_able
-            && (in.other_able == '0);
+      refill = (any_want || (in.other_want != '0)) && !any_able && (in.other_able == '0);
       return expected;
     endfunction
 

@@ -409,11 +409,12 @@ module tb_row_gen;
       else light_starts++;
     end
     share = real'(heavy_starts) / real'(heavy_starts + light_starts);
-    $display("weighted_rounds: weight 3 started %0d and weight 1 %0d of %0d sequences, share %.3f against 0.750",
-             heavy_starts, light_starts, SEQS, share);
+    $display(
+        "weighted_rounds: weight 3 started %0d and weight 1 %0d of %0d sequences, share %.3f against 0.750",
+        heavy_starts, light_starts, SEQS, share);
     if (share > 0.75 + TOLERANCE || share < 0.75 - TOLERANCE) begin
-      fail($sformatf("weight-3 share of sequences: expected 0.750 +/- %.3f, seen %.3f", TOLERANCE,
-                     share));
+      fail($sformatf(
+           "weight-3 share of sequences: expected 0.750 +/- %.3f, seen %.3f", TOLERANCE, share));
     end
   endtask
 
@@ -583,20 +584,20 @@ module tb_row_gen;
     wait_cycles(2);
 
     case (test)
-      "single":       t_single();
-      "rand_rows":    t_rand_rows(300, 1'b0);
-      "rand_refresh": t_rand_rows(300, 1'b1);
-      "pipeline_rd":  t_pipeline(1'b0, 1'b0, 48);
-      "pipeline_wr":  t_pipeline(1'b1, 1'b0, 48);
-      "pipeline_mix": t_pipeline(1'b0, 1'b1, 48);
-      "weighted":     t_weighted();
-      "pass_limit":   t_pass_limit();
+      "single":          t_single();
+      "rand_rows":       t_rand_rows(300, 1'b0);
+      "rand_refresh":    t_rand_rows(300, 1'b1);
+      "pipeline_rd":     t_pipeline(1'b0, 1'b0, 48);
+      "pipeline_wr":     t_pipeline(1'b1, 1'b0, 48);
+      "pipeline_mix":    t_pipeline(1'b0, 1'b1, 48);
+      "weighted":        t_weighted();
+      "pass_limit":      t_pass_limit();
       "weighted_rounds": t_weighted_rounds();
-      "same_vba":     t_same_vba();
-      "bank_need":    t_bank_need();
-      "ref_block":    t_ref_block();
-      "reset_mid":    t_reset_mid();
-      default:        $fatal(1, "unknown test %s", test);
+      "same_vba":        t_same_vba();
+      "bank_need":       t_bank_need();
+      "ref_block":       t_ref_block();
+      "reset_mid":       t_reset_mid();
+      default:           $fatal(1, "unknown test %s", test);
     endcase
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
