@@ -122,6 +122,43 @@ admitted when no covered one can be, so admission does not stop while the
 other pseudo-channel still spends deficit. The debt is carried below zero
 and repaid from later refills, so no refill is ever held back.
 
+The requester that holds the turn for the purposes below is the first
+covered weighted requester counting from the turn. A turn that lands on a
+requester with no head therefore passes on at once, rather than to whichever
+head happens to be ready when an entry frees. The holder keeps the turn in
+two cases in which the resource it waits for frees by itself:
+
+* its head lacks queue space while entries of that queue are in use, and
+  others are then admitted only into another queue or into their own
+  reserved entries,
+* its head is a row request whose VBA already holds two row requests, or
+  received a row admission in the previous cycle, and others may then still
+  take row entries of that direction while at least one stays free.
+
+A row head that waits for its VBA also counts as wanting admission for the
+refill, so a covered heavy port that waits for its VBA is not refilled past
+while lighter ports are served. A head held by bank exclusion, a claim or a
+refresh block does neither.
+
+The VBA rule matters when every port streams RD_row. The streams walk the
+VBAs in the same order, so a port's next row usually targets a VBA that
+already holds two rows of other ports. Before the rule, such a head lost the
+turn and the refill came early, and admission fell to one row per port in
+turn. A monitor bound to cou_qos_arb and cou_row_gen_queue for one run of
+shares_8422_rows (seed 212), not part of the repository's tests, gave the
+figures below over the first 200,000 cycles, with the round credit of the
+row queue already in place and before the VBA rule.
+
+.. table:: Row admission of shares_8422_rows without the VBA rule, pseudo-channel 0
+
+   ====================================== ======= ======= ======= =======
+   Figure                                 Port 0  Port 1  Port 2  Port 3
+   ====================================== ======= ======= ======= =======
+   Row admissions                         783     783     777     776
+   Cycles with the head held by its VBA   120,679 85,946  160     1,040
+   Mean row-queue entries held            0.62    0.86    1.10    1.36
+   ====================================== ======= ======= ======= =======
+
 The latency of the weight-8 port in shares_8422 was split by stage with a
 monitor bound to cou_hbmc for one run of the test (seed 1). The monitor is not
 part of the repository's tests. The table below gives the mean over the port's
@@ -150,22 +187,53 @@ Interleaving the ports by weight admits it at a steady rate, so it keeps
 enough reads in flight to stream its R channel at about 0.95 beats per cycle
 while the scheduler queue runs fuller.
 
-The admission figures measured by the top-level tests of ``make test-top``
-(shares_8422 seed 1 and read_stream_bw seed 13) are given below. The targets
-are those of the interface specification.
+The admission figures below were measured by the top-level tests of ``make
+test-top`` on the design described here, with the seeds of
+dv/tests/top_tests.txt. The targets are those of the interface
+specification.
 
 .. table:: Measured admission results
 
-   ================================ ================================ ===========================
-   Test                             Result                           Target
-   ================================ ================================ ===========================
-   shares_8422, window 0            0.4829 0.2587 0.1294 0.1290      each within 5% of its share
-   shares_8422, window 1            0.4822 0.2586 0.1295 0.1297      each within 5% of its share
-   shares_8422, data bus            1.977 beats per cycle            none
-   read_stream_bw, data bus         1.753 beats per cycle            at least 1.8
-   ================================ ================================ ===========================
+   ============================ =============================== ===========================
+   Test                         Result                          Target
+   ============================ =============================== ===========================
+   shares_8422, window 0        0.4573 0.2746 0.1318 0.1363     each within 5% of its share
+   shares_8422, data bus        0.372 beats per cycle           none
+   shares_8422_rows, window 0   0.2502 0.2506 0.2497 0.2495     each within 5% of its share
+   shares_8422_rows, window 1   0.2662 0.2615 0.2363 0.2360     each within 5% of its share
+   shares_8422_mix, window 0    0.2852 0.2464 0.2373 0.2310     each within 5% of its share
+   shares_8422_mix, window 1    0.2613 0.2509 0.2441 0.2438     each within 5% of its share
+   shares_8422_mix, data bus    1.616 and 1.366 beats per cycle none
+   weight_rewrite_rows, port 2  0.2489 before, 0.3630 after     higher after the rewrite
+   read_stream_bw, data bus     1.587 beats per cycle           at least 1.8
+   row_read_latency, worst wait 465, 436 and 456 cycles         at most 600 cycles
+   ============================ =============================== ===========================
 
-read_stream_bw remains below its target and is a listed known issue.
+shares_8422 stops for about 16,000 cycles at a time on both pseudo-channels
+(the command trace of seed 1 shows no command from cycle 5,386 to 21,427 on
+PC0, and again from 25,673), which is outside admission. Before the row path
+and refresh were wired in, the same test measured 1.977 beats per cycle with
+every share within its tolerance.
+
+With every port streaming RD_row the shares still come out near 0.25 each.
+The monitor described above shows why. On PC0 the weight-8 port has no head
+in 43% of the cycles, because its four row reads in flight fill its return
+buffer, and when it has one, its VBA already holds two rows of lighter ports
+in 58% of those cycles. Rows on one VBA run in admission order and the
+streams walk the VBAs in the same order, so the heavy port's rows wait behind
+light ones. At a quarter of the data cycles each of its reads is in flight
+for about 512 cycles, against the 256 that half of the data cycles would
+need. Holding the light ports back while the heavy port is short of return
+space would trade data-bus cycles for shares, and it is not done. The mixed
+test misses for the same reason and because the weight-8 port's heads are
+held by bank exclusion in about three quarters of the cycles in which it has
+one.
+
+read_stream_bw is not changed by this design. On PC1 the weight-1 port 2
+holds 31 of the read entries on average and is granted 5,741 requests in
+30,000 cycles, while port 3 holds 13 and is granted 18,120, so the scheduler
+serves VBA 3 about three times as fast as VBA 2 and port 2's entries fill the
+queue. These figures are from the same monitor (seed 13).
 
 Note that the reserved column-queue entries limit one port to 64 minus the
 other requesters' unused reservations on one pseudo-channel (38 entries at
@@ -421,10 +489,20 @@ conditions below hold.
    ACT ready for bank A in either phase      i_ready_act
    ========================================= =================================
 
-Among the candidates the entry of the highest requester weight (QOS_WEIGHT)
-is taken, and the oldest among equal weights. An entry that has been passed
-over by a younger entry seven times while it was a candidate goes ahead of
-every weight, oldest first, so a light requester's row is delayed but never
+The choice runs in rounds. In a round a requester may start as many
+sequences as its weight (QOS_WEIGHT) on that pseudo-channel, counted by a
+credit per requester. Between entries of requesters of different weights,
+the one whose requester has credit left goes first, and otherwise the one of
+the higher weight. Entries of equal weight are taken oldest first, which
+serves them equally and does not pass the rows that hold a VBA claimed by the
+column path. The heavier requester goes first because a port has
+return-buffer space for two row reads per pseudo-channel only, and it reaches
+its share only if its rows do not wait behind lighter ones. A round ends with
+a pick while no candidate has credit left, and every requester then gains its
+weight again, keeping at most one round unused (a credit of twice the
+weight). A weight of 0 never has credit. An entry that has been passed over
+by a younger entry seven times while it was a candidate goes ahead of every
+other rule, oldest first, so a light requester's row is delayed but never
 held back for good. The order between every pair of entries is registered a
 cycle ahead, and the pick itself is one AND-OR level over the candidates.
 
@@ -709,8 +787,10 @@ cycles at the default timings.
    Total                                                      464
    ========================================================== =======
 
-The arbiter never holds a refill back, because an uncovered head is admitted
-rather than left waiting, so no refill term enters the sum. The top-level
+The arbiter never holds a refill back from a column head, because an
+uncovered head is admitted rather than left waiting. A row head that waits
+for its VBA does hold the refill, but a column head of another requester is
+then admitted uncovered all the same, so no refill term enters the sum. The top-level
 test row_read_latency measures the wait of 64-byte reads on a weight-2 port
 beside row streams on both pseudo-channels, with refresh on at a cap of one
 batch: the worst wait over three seeds is 465 cycles (``make test-top``).
