@@ -32,7 +32,7 @@ module cou_qos_deficit
   //
   // A refill happens in a cycle in which a weighted requester has an eligible
   // head on either pseudo-channel and no eligible weighted head on either is
-  // covered. Every weighted requester then gains weight x quantum, at most
+  // covered. A row head that only waits for its VBA counts as eligible here. Every weighted requester then gains weight x quantum, at most
   // the deficit cap, and the sum is clamped to the cap.
 
   // ===========================================================================
