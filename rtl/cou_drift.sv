@@ -22,13 +22,12 @@ module cou_drift
     input logic [NUM_PC-1:0] i_shadow,
     input logic [NUM_PC-1:0] i_inflight,
 
-    // Maintenance operations
-    output logic      o_op_valid,
-    output logic      o_op_pc,
-    output maint_op_t o_op,
-    input  logic      i_op_ready,
-    input  logic      i_op_done,
-    input  dq_mask_t  i_pass,
+    // Maintenance operations per pseudo-channel
+    output logic      [NUM_PC-1:0] o_op_valid,
+    output maint_op_t [NUM_PC-1:0] o_op,
+    input  logic      [NUM_PC-1:0] i_op_ready,
+    input  logic      [NUM_PC-1:0] i_op_done,
+    input  dq_mask_t  [NUM_PC-1:0] i_pass,
 
     // PHY control, taken whenever valid
     output phyctl_t o_phyctl,
@@ -52,21 +51,7 @@ module cou_drift
     output logic              o_update_inc
 );
 
-  localparam int NUM_EDGES = 4;
-  localparam int HOLD_AFTER = 64;
-  localparam int WAIT_W = 7;
-  localparam dq_t LAST_BIT = dq_t'(NUM_BITS - 1);
   localparam tap_t TAP_TOP = tap_t'(NUM_TAPS - 1);
-
-  typedef enum logic [2:0] {
-    ST_IDLE,
-    ST_SET,
-    ST_OP,
-    ST_WAIT,
-    ST_MOVES,
-    ST_UPDATE,
-    ST_END
-  } state_e;
 
   typedef logic [DRIFT_PERIOD_W-1:0] period_t;
   typedef logic [DRIFT_BUDGET_W-1:0] budget_t;
@@ -74,28 +59,27 @@ module cou_drift
   // ===========================================================================
   // Round schedule
   // ===========================================================================
-  // The two pseudo-channels are due half a period apart
-  period_t                  phase_r;
-  logic     [   NUM_PC-1:0] due;
-  logic     [   NUM_PC-1:0] pending_r;
-  budget_t  [   NUM_PC-1:0] credit_r;
-  state_e                   state_r;
-  logic                     pc_r;
-  logic                     last_pc_r;
-  logic     [          1:0] edge_r;
-  dq_t                      index_r;
-  logic                     dir_r;
-  dq_mask_t [NUM_EDGES-1:0] pass_r;
-  dq_mask_t [          1:0] up_r;
-  dq_mask_t [          1:0] down_r;
-  logic     [   WAIT_W-1:0] wait_r;
-  logic                     round_end;
-  logic                     op_take;
-  logic     [          1:0] need;
-  logic                     affordable;
+  // The two pseudo-channels are due half a period apart and run their rounds
+  // independently, so a slow access on one never delays the other.
+  period_t                           phase_r;
+  logic        [NUM_PC-1:0]          due;
+  logic        [NUM_PC-1:0]          pending_r;
+  budget_t     [NUM_PC-1:0]          credit_r;
+  logic        [NUM_PC-1:0]          affordable;
+  logic        [NUM_PC-1:0]          round_idle;
+  logic        [NUM_PC-1:0]          round_start;
+  logic        [NUM_PC-1:0][1:0]     need;
 
   assign due[0] = i_enable && (phase_r == '0);
   assign due[1] = i_enable && (phase_r == (i_period >> 1));
+
+  always_comb begin
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      need[pc]        = (o_op[pc].kind == OP_WRITE_READ) ? 2'd2 : 2'd1;
+      affordable[pc]  = i_shadow[pc] || (credit_r[pc] >= budget_t'(need[pc]));
+      round_start[pc] = pending_r[pc] && round_idle[pc];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
@@ -105,7 +89,7 @@ module cou_drift
     end else begin
       phase_r <= (phase_r >= i_period - period_t'(1)) ? '0 : phase_r + period_t'(1);
       for (int pc = 0; pc < NUM_PC; pc++) begin
-        if (round_end && (pc_r == 1'(pc))) begin
+        if (round_start[pc]) begin
           pending_r[pc] <= 1'b0;
         end
         if (due[pc]) begin
@@ -113,196 +97,98 @@ module cou_drift
         end
         if (due[pc]) begin
           credit_r[pc] <= i_budget;
-        end else if (op_take && (pc_r == 1'(pc)) && !i_shadow[pc]) begin
-          credit_r[pc] <= credit_r[pc] - budget_t'(need);
+        end else if (o_op_valid[pc] && i_op_ready[pc] && !i_shadow[pc]) begin
+          credit_r[pc] <= credit_r[pc] - budget_t'(need[pc]);
         end
       end
     end
   end
 
   // ===========================================================================
-  // Probes
+  // Rounds
   // ===========================================================================
-  logic [TAP_W:0] high_sum;
-  tap_t           probe_tap;
-  logic           edge_high;
+  logic        [NUM_PC-1:0] slot_req;
+  logic        [NUM_PC-1:0] slot_grant;
+  logic        [NUM_PC-1:0] look_dir;
+  dq_t         [NUM_PC-1:0] look_index;
+  logic        [NUM_PC-1:0] ctl_valid;
+  phyctl_sel_e [NUM_PC-1:0] ctl_sel;
+  tap_t        [NUM_PC-1:0] ctl_value;
+  logic        [NUM_PC-1:0] update;
+  logic        [NUM_PC-1:0] update_dir;
 
-  assign edge_high = edge_r[0];
-  assign high_sum = {1'b0, i_look_tap} + {1'b0, i_look_high};
-  assign probe_tap  = edge_high ? (high_sum[TAP_W] ? TAP_TOP : high_sum[TAP_W-1:0])
-                                : ((i_look_low > i_look_tap) ? '0 : i_look_tap - i_look_low);
-  assign need = edge_r[1] ? 2'd2 : 2'd1;
-  assign affordable = i_shadow[pc_r] || (credit_r[pc_r] >= budget_t'(need));
-  assign op_take = o_op_valid && i_op_ready;
-
-  always_comb begin
-    o_op_valid = (state_r == ST_OP) && affordable && i_enable;
-    o_op       = '0;
-    if (edge_r[1]) begin
-      o_op.kind = OP_WRITE_READ;
-      o_op.col  = edge_high ? COL_DRIFT_WRITE_HI : COL_DRIFT_WRITE_LO;
-    end else begin
-      o_op.kind = OP_READ;
-      o_op.col  = COL_DRIFT_READ;
-    end
-    o_op.two_reads    = 1'b0;
-    o_op.probe        = 1'b1;
-    o_op.pattern_mode = 1'b0;
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_round
+    cou_drift_round #(
+        .NUM_BITS(NUM_BITS)
+    ) u_round (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_enable    (i_enable),
+        .i_start     (round_start[pc]),
+        .o_idle      (round_idle[pc]),
+        .i_affordable(affordable[pc]),
+        .i_inflight  (i_inflight[pc]),
+        .o_op_valid  (o_op_valid[pc]),
+        .o_op        (o_op[pc]),
+        .i_op_ready  (i_op_ready[pc]),
+        .i_op_done   (i_op_done[pc]),
+        .i_pass      (i_pass[pc]),
+        .o_slot_req  (slot_req[pc]),
+        .i_slot_grant(slot_grant[pc]),
+        .o_look_dir  (look_dir[pc]),
+        .o_look_index(look_index[pc]),
+        .i_look_tap  (i_look_tap),
+        .i_look_low  (i_look_low),
+        .i_look_high (i_look_high),
+        .o_ctl_valid (ctl_valid[pc]),
+        .o_ctl_sel   (ctl_sel[pc]),
+        .o_ctl_value (ctl_value[pc]),
+        .o_update    (update[pc]),
+        .o_update_dir(update_dir[pc]),
+        .o_hold      (o_hold[pc])
+    );
   end
 
-  assign o_op_pc = pc_r;
-
   // ===========================================================================
-  // Main-tap updates
+  // PHY control and lookup slot
   // ===========================================================================
-  logic move_up;
-  logic move_down;
-  logic move_legal;
-  logic update_now;
-  tap_t moved_tap;
+  // One tap is looked up and written per cycle. The rounds take turns when
+  // both want the slot.
+  logic turn_r;
+  logic slot_pc;
 
-  assign move_up    = up_r[dir_r][index_r];
-  assign move_down  = down_r[dir_r][index_r];
-  assign move_legal = (move_up && i_look_tap != TAP_TOP) || (move_down && i_look_tap != '0);
-  assign moved_tap  = move_up ? i_look_tap + tap_t'(1) : i_look_tap - tap_t'(1);
-
-  // The update goes out only in a cycle with no burst in flight on the channel
-  assign update_now = (state_r == ST_UPDATE) && move_legal && !i_inflight[pc_r] && i_enable;
-
-  // ===========================================================================
-  // Round sequence
-  // ===========================================================================
-  logic advance;
-
-  assign advance   = (state_r == ST_UPDATE) && (!move_legal || update_now);
-  assign round_end = (state_r == ST_END);
+  assign slot_pc = (slot_req == 2'b11) ? turn_r : slot_req[1];
+  assign slot_grant[0] = slot_req[0] && !slot_pc;
+  assign slot_grant[1] = slot_req[1] && slot_pc;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r   <= ST_IDLE;
-      pc_r      <= 1'b0;
-      last_pc_r <= 1'b1;
-      edge_r    <= '0;
-      index_r   <= '0;
-      dir_r     <= 1'b0;
-      pass_r    <= '0;
-      up_r      <= '0;
-      down_r    <= '0;
-      wait_r    <= '0;
-    end else begin
-      case (state_r)
-        ST_IDLE: begin
-          edge_r  <= '0;
-          index_r <= '0;
-          dir_r   <= 1'b0;
-          wait_r  <= '0;
-          if (i_enable && (pending_r != '0)) begin
-            pc_r    <= (pending_r[0] && (!pending_r[1] || last_pc_r)) ? 1'b0 : 1'b1;
-            state_r <= ST_SET;
-          end
-        end
-
-        ST_SET: begin
-          index_r <= (index_r == LAST_BIT) ? '0 : index_r + dq_t'(1);
-          if (!i_enable) begin
-            state_r <= ST_IDLE;
-          end else if (index_r == LAST_BIT) begin
-            state_r <= ST_OP;
-          end
-        end
-
-        ST_OP: begin
-          if (!i_enable) begin
-            state_r <= ST_IDLE;
-          end else if (op_take) begin
-            state_r <= ST_WAIT;
-          end
-        end
-
-        ST_WAIT: begin
-          if (i_op_done) begin
-            pass_r[edge_r] <= i_pass;
-            edge_r         <= edge_r + 2'd1;
-            if (!i_enable) begin
-              state_r <= ST_IDLE;
-            end else begin
-              state_r <= (edge_r == 2'(NUM_EDGES - 1)) ? ST_MOVES : ST_SET;
-            end
-          end
-        end
-
-        // A bit failing at one edge only moves away from that edge
-        ST_MOVES: begin
-          for (int dir = 0; dir < 2; dir++) begin
-            up_r[dir]   <= ~pass_r[2*dir] & pass_r[2*dir+1];
-            down_r[dir] <= pass_r[2*dir] & ~pass_r[2*dir+1];
-          end
-          index_r <= '0;
-          dir_r   <= 1'b0;
-          state_r <= ST_UPDATE;
-        end
-
-        ST_UPDATE: begin
-          if (!i_enable) begin
-            state_r <= ST_IDLE;
-          end else begin
-            wait_r <= (move_legal && !update_now && wait_r != '1) ? wait_r + WAIT_W'(1) : wait_r;
-            if (advance) begin
-              index_r <= (index_r == LAST_BIT) ? '0 : index_r + dq_t'(1);
-              if (index_r == LAST_BIT) begin
-                dir_r <= 1'b1;
-                if (dir_r) begin
-                  state_r <= ST_END;
-                end
-              end
-            end
-          end
-        end
-
-        ST_END: begin
-          last_pc_r <= pc_r;
-          state_r   <= ST_IDLE;
-        end
-
-        default: state_r <= ST_IDLE;
-      endcase
+      turn_r <= 1'b0;
+    end else if (slot_req == 2'b11) begin
+      turn_r <= !turn_r;
     end
   end
 
-  // ===========================================================================
-  // Outputs
-  // ===========================================================================
-  assign o_look_pc    = pc_r;
-  assign o_look_dir   = (state_r == ST_UPDATE) ? dir_r : edge_r[1];
-  assign o_look_index = index_r;
+  assign o_look_pc    = slot_pc;
+  assign o_look_dir   = look_dir[slot_pc];
+  assign o_look_index = look_index[slot_pc];
 
   always_comb begin
     o_phyctl       = '0;
-    o_phyctl.pc    = pc_r;
-    o_phyctl.index = PHYCTL_INDEX_W'(index_r);
-    if (state_r == ST_SET && i_enable) begin
-      o_phyctl.valid = 1'b1;
-      o_phyctl.sel   = edge_r[1] ? PHYCTL_WR_PROBE : PHYCTL_RD_PROBE;
-      o_phyctl.value = PHYCTL_VALUE_W'(probe_tap);
-    end else if (update_now) begin
-      o_phyctl.valid = 1'b1;
-      o_phyctl.sel   = dir_r ? PHYCTL_WR_MAIN : PHYCTL_RD_MAIN;
-      o_phyctl.value = PHYCTL_VALUE_W'(moved_tap);
-    end
+    o_phyctl.valid = ctl_valid[slot_pc] && slot_grant[slot_pc];
+    o_phyctl.pc    = slot_pc;
+    o_phyctl.sel   = ctl_sel[slot_pc];
+    o_phyctl.index = PHYCTL_INDEX_W'(look_index[slot_pc]);
+    o_phyctl.value = PHYCTL_VALUE_W'(ctl_value[slot_pc]);
   end
 
-  assign o_tap_we     = update_now;
-  assign o_tap_pc     = pc_r;
-  assign o_tap_dir    = dir_r;
-  assign o_tap_index  = index_r;
-  assign o_tap_value  = moved_tap;
-  assign o_update_inc = update_now;
-  assign o_busy       = (state_r != ST_IDLE);
-
-  always_comb begin
-    o_hold = '0;
-    o_hold[pc_r] = (state_r == ST_UPDATE) && (wait_r >= WAIT_W'(HOLD_AFTER));
-  end
+  assign o_tap_we     = update[slot_pc] && slot_grant[slot_pc];
+  assign o_tap_pc     = slot_pc;
+  assign o_tap_dir    = update_dir[slot_pc];
+  assign o_tap_index  = look_index[slot_pc];
+  assign o_tap_value  = ctl_value[slot_pc];
+  assign o_update_inc = o_tap_we;
+  assign o_busy       = (round_idle != '1);
 
   // ===========================================================================
   // Assertions
@@ -320,13 +206,14 @@ module cou_drift
     o_tap_we |-> ((o_tap_value == i_look_tap + tap_t'(1)) && (i_look_tap != TAP_TOP))
               || ((o_tap_value == i_look_tap - tap_t'(1)) && (i_look_tap != '0)));
 
-  a_no_double_move :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_UPDATE) |-> !(move_up && move_down));
+  a_one_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_grant));
 
-  a_op_needs_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_op_valid |-> i_shadow[pc_r] || credit_r[pc_r] >= budget_t'(need));
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_assert
+    a_op_needs_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_op_valid[pc] |-> i_shadow[pc] || credit_r[pc] >= budget_t'(need[pc]));
+  end
 `endif
 
 endmodule

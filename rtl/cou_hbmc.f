@@ -44,6 +44,7 @@ rtl/cou_maint_port.sv
 rtl/cou_train_window.sv
 rtl/cou_train_store.sv
 rtl/cou_train.sv
+rtl/cou_drift_round.sv
 rtl/cou_drift.sv
 rtl/cou_maint.sv
 rtl/cou_apb_cdc.sv

@@ -76,7 +76,7 @@ module cou_maint
   // Per pseudo-channel access ports
   // ===========================================================================
   logic      [NUM_PC-1:0] op_valid;
-  maint_op_t              op;
+  maint_op_t [NUM_PC-1:0] op;
   logic      [NUM_PC-1:0] op_ready;
   logic      [NUM_PC-1:0] op_done;
   dq_mask_t  [NUM_PC-1:0] op_pass;
@@ -88,7 +88,7 @@ module cou_maint
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_op_valid     (op_valid[pc]),
-        .i_op           (op),
+        .i_op           (op[pc]),
         .o_op_ready     (op_ready[pc]),
         .o_done         (op_done[pc]),
         .o_pass         (op_pass[pc]),
@@ -222,9 +222,8 @@ module cou_maint
   // Drift tracker
   // ===========================================================================
   logic                   drift_enable;
-  logic                   drift_op_valid;
-  logic                   drift_op_pc;
-  maint_op_t              drift_op;
+  logic      [NUM_PC-1:0] drift_op_valid;
+  maint_op_t [NUM_PC-1:0] drift_op;
   phyctl_t                drift_phyctl;
   logic                   drift_look_pc;
   logic                   drift_look_dir;
@@ -249,11 +248,10 @@ module cou_maint
       .i_shadow    (i_shadow),
       .i_inflight  (inflight),
       .o_op_valid  (drift_op_valid),
-      .o_op_pc     (drift_op_pc),
       .o_op        (drift_op),
-      .i_op_ready  (op_ready[drift_op_pc]),
-      .i_op_done   (op_done[drift_op_pc]),
-      .i_pass      (op_pass[drift_op_pc]),
+      .i_op_ready  (op_ready),
+      .i_op_done   (op_done),
+      .i_pass      (op_pass),
       .o_phyctl    (drift_phyctl),
       .o_look_pc   (drift_look_pc),
       .o_look_dir  (drift_look_dir),
@@ -276,11 +274,9 @@ module cou_maint
   // ===========================================================================
   // Operation and lookup muxes
   // ===========================================================================
-  assign op = train_busy ? train_op : drift_op;
-
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_op
-    assign op_valid[pc] = train_busy ? (train_op_valid && train_op_pc == pc)
-                                     : (drift_op_valid && drift_op_pc == pc);
+    assign op[pc]       = train_busy ? train_op : drift_op[pc];
+    assign op_valid[pc] = train_busy ? (train_op_valid && train_op_pc == pc) : drift_op_valid[pc];
     assign o_train_active[pc] = train_busy || drift_hold[pc];
   end
 
@@ -387,7 +383,7 @@ module cou_maint
       |-> !inflight[o_phyctl_pc]);
 
   a_one_engine_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(op_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) train_busy |-> $onehot0(op_valid));
 
   a_drift_quiet_in_training :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -20,9 +20,9 @@ module fv_drift
     input logic     [NUM_PC-1:0] i_shadow,
     input logic     [NUM_PC-1:0] i_burst_start,
     input logic     [NUM_PC-1:0] i_burst_end,
-    input logic                  i_op_ready,
-    input logic                  i_op_done,
-    input dq_mask_t              i_pass,
+    input logic     [NUM_PC-1:0] i_op_ready,
+    input logic     [NUM_PC-1:0] i_op_done,
+    input dq_mask_t [NUM_PC-1:0] i_pass,
     input tap_t                  i_look_low,
     input tap_t                  i_look_high
 );
@@ -79,9 +79,8 @@ module fv_drift
   // ===========================================================================
   // Design under test
   // ===========================================================================
-  logic                   op_valid;
-  logic                   op_pc;
-  maint_op_t              op;
+  logic      [NUM_PC-1:0] op_valid;
+  maint_op_t [NUM_PC-1:0] op;
   phyctl_t                phyctl;
   logic                   tap_we;
   logic                   tap_pc;
@@ -103,7 +102,6 @@ module fv_drift
       .i_shadow    (i_shadow),
       .i_inflight  (inflight),
       .o_op_valid  (op_valid),
-      .o_op_pc     (op_pc),
       .o_op        (op),
       .i_op_ready  (i_op_ready),
       .i_op_done   (i_op_done),

@@ -375,13 +375,27 @@ module tb_maint;
       if (train_busy && (train_error || train_info[16] || init_done)) begin
         fail("training status not cleared while training runs");
       end
-      if (check_track && dut.u_drift.state_r == dut.u_drift.ST_UPDATE && dut.u_drift.move_legal
-          && !dut.u_drift.update_now)
-        blocked_cycles++;
+      if (check_track && (update_blocked(0) || update_blocked(1))) blocked_cycles++;
       if (check_track && train_active != '0) held_cycles++;
       if (probe_inc) probes_dut++;
     end
   end
+
+  // A round with a move to make that the in-flight input held back. The
+  // state is compared by value, because Verilator cannot reach an enum item
+  // through the hierarchy.
+  localparam int ROUND_UPDATE = 2;
+
+  function automatic bit update_blocked(int pc);
+    if (pc == 0) begin
+      return int'(dut.u_drift.g_round[0].u_round.state_r) == ROUND_UPDATE
+          && dut.u_drift.g_round[0].u_round.i_slot_grant && dut.u_drift.g_round[0].u_round.move_legal
+          && !dut.u_drift.g_round[0].u_round.update_now;
+    end
+    return int'(dut.u_drift.g_round[1].u_round.state_r) == ROUND_UPDATE
+        && dut.u_drift.g_round[1].u_round.i_slot_grant && dut.u_drift.g_round[1].u_round.move_legal
+        && !dut.u_drift.g_round[1].u_round.update_now;
+  endfunction
 
   // The in-flight inputs are registered here, so a burst that starts in this
   // cycle shows on them one cycle late. The check above and busy() use the
