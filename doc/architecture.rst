@@ -628,20 +628,36 @@ tracker reads the same entries and writes back moved main taps.
 Drift tracker
 -------------
 
-cou_drift keeps one phase counter. PC0 is due when it wraps and PC1 half a
-period later, and each due reloads that pseudo-channel's burst credit from
-DRIFT_BUDGET. A round runs the four edges in turn, each with 72 probe-tap
-updates followed by one operation, and keeps the 72 pass bits of each edge.
-From them it forms the up and down vectors of reads and writes, and walks
-the 144 entries one per cycle. An entry with a legal move is presented only
-in a cycle in which neither o_rd_inflight nor o_wr_inflight of its
-pseudo-channel is set. After 64 cycles of waiting the tracker raises
-i_train_active of that pseudo-channel, which stops client admission there,
-so a client stream cannot hold the updates off for long.
+cou_drift keeps one phase counter, the due flags and the burst credits, and
+runs one cou_drift_round per pseudo-channel. PC0 is due when the counter
+wraps and PC1 half a period later. Each due reloads that pseudo-channel's
+credit from DRIFT_BUDGET and sets its pending flag, which is cleared when a
+round starts, so a due that arrives during a long round starts the next one
+at once.
 
-A round issues six bursts. At the reset values both pseudo-channels are
-probed every 2665 cycles, and the maintenance share of the data bus is
-0.23% per pseudo-channel in the unit testbench.
+A round has a set pointer and an access pointer over its four edges, in the
+order read low, write low, read high, write high. The set pointer writes the
+72 probe taps of its edge, one per granted cycle, as soon as the access two
+edges back has returned. The access pointer hands the edge to the
+cou_maint_port once its taps are written and the previous access has
+returned. The taps of the next edge are therefore written while the current
+access is in flight, and a round costs about one tap sweep plus four access
+latencies. The 72 pass bits of each edge are kept, and the up and down
+vectors of reads and writes formed from them. The round then walks the 144
+entries one per granted cycle. An entry with a legal move is presented only
+in a cycle in which neither o_rd_inflight nor o_wr_inflight of its
+pseudo-channel is set. After 64 cycles of waiting the round raises its hold,
+and cou_maint drives i_train_active, which stops client admission, so a
+client stream cannot hold the updates off for long.
+
+The two rounds share the store lookup, the store write and the PHY control
+port through one slot per cycle. A round asks for the slot while it writes
+probe taps or walks its updates, and the rounds alternate when both ask.
+
+A round issues six bursts. At the reset values each pseudo-channel is
+probed every 2665 cycles while its rounds end within the period, and the
+maintenance share of the data bus is 0.23% per pseudo-channel in the unit
+testbench (make test-unit UNITS=maint).
 
 Registers
 =========

@@ -952,7 +952,7 @@ Training results
 The results are read over APB in the window TRAIN_RESULT[k] (0x400 + 4k,
 k = 0 to 255), with the pseudo-channel in k[7]. Entries not listed read 0.
 The window shows the values as they stand, so it changes during training and
-its tap fields follow drift updates.
+its tap and eye width fields follow the windows of the drift tracker.
 
 .. table:: TRAIN_RESULT entries, pseudo-channel pc = k[7]
 
@@ -996,48 +996,89 @@ Drift tracking
 --------------
 
 The drift tracker runs while init_done is set, DRIFT_PERIOD is not 0 and
-training does not run. Each pseudo-channel gets one round every DRIFT_PERIOD
-cycles, and the rounds of PC1 are half a period after those of PC0. The
-first round of PC0 is due in the cycle in which the tracker is enabled. At
-the reset value of 2665 cycles (5 us) every read and write eye is probed at
-both edges every 5 us. A round covers all nine lanes of its pseudo-channel.
+training does not run. Each pseudo-channel becomes due for a round every
+DRIFT_PERIOD cycles, and PC1 is due half a period after PC0. PC0 is first
+due in the cycle in which the tracker is enabled. The rounds of the two
+pseudo-channels run independently, so an access that waits on one
+pseudo-channel does not delay the other. A round starts when its
+pseudo-channel is due and no round of it is running. A due that falls while
+a round runs starts the next round as soon as that round ends, and is never
+lost. At the reset value of 2665 cycles (5 us) every read and write eye is
+probed at both edges every 5 us while each round ends within the period. A
+round covers all nine lanes of its pseudo-channel.
 
-Each bit keeps its main tap m and, from training, the distances from its
-centre to the last passing tap at each edge of its window, el = m - lo and
-eh = hi - m, separately for reads and writes. The probe taps of a round are
-placed at m - el and m + eh, clamped to 0 and 63. A round makes these
-accesses in order, each after the previous one has returned:
+Each bit keeps its main tap m and a window lo to hi around it, separately
+for reads and writes. Training sets m to the centre of the bit's window and
+lo and hi to its last passing taps, and the tracker moves all three. A round
+makes eight accesses in the order below, each after the previous one has
+returned. The inner probes of an edge sit on its last passing tap and the
+outer probes one tap beyond it, clamped to 0 and 63.
 
-1. Write m - el to the 72 read probe taps, then one probe read of column 0.
-2. Write m + eh to the 72 read probe taps, then one probe read of column 0.
-3. Write m - el to the 72 write probe taps, then one probe write of P to
-   column 16 and one read of column 16 with main taps.
-4. Write m + eh to the 72 write probe taps, then one probe write of P to
-   column 17 and one read of column 17 with main taps.
+.. table:: Accesses of a drift round
 
-A bit that fails at its low edge and passes at its high edge moves its main
-tap up by one. A bit that passes at its low edge and fails at its high edge
-moves it down by one. A bit that passes or fails at both edges keeps it. Read
-and write taps move separately, never below 0 or above 63. el and eh do not
-change, so the probe taps follow the main tap.
+   ====== =============================================================
+   Access Probe taps and burst
+   ====== =============================================================
+   1      read probe taps at lo, one probe read of column 0
+   2      write probe taps at lo, one probe write of P to column 16,
+          then one read of column 16 with main taps
+   3      read probe taps at hi, one probe read of column 0
+   4      write probe taps at hi, one probe write of P to column 17,
+          then one read of column 17 with main taps
+   5      read probe taps at lo - 1, as access 1
+   6      write probe taps at lo - 1, as access 2
+   7      read probe taps at hi + 1, as access 3
+   8      write probe taps at hi + 1, as access 4
+   ====== =============================================================
 
-The main-tap updates of a round are made after its last access, at most one
-per cycle, in increasing order of read bits and then write bits, only in cycles
-in which no burst is in flight on that pseudo-channel. When updates have
-waited 64 cycles, the tracker stops client admission on that pseudo-channel
-until its updates are done, so updates are not starved by a stream. Each
-update counts once in DRIFT_UPDATES, and every probe read, probe write and
-read-back counts once in DRIFT_PROBES.
+The 72 probe taps of an access are written before it is requested. Because
+neighbouring accesses use different probe-tap sets, the taps of the next
+access are written while the current one is in flight, and the taps of a
+set are written only after the access two places back, which used that set,
+has returned. The two pseudo-channels share the PHY control port and take
+turns, one update per cycle, when both have one to make.
 
-A round uses six data cycles of its pseudo-channel. DRIFT_BUDGET limits the
+After the last access each window edge moves by one tap at most. lo moves up
+when the bit fails at lo, and down when it passes at lo and at lo - 1 (not
+below 0). hi moves down when the bit fails at hi, and up when it passes at
+hi and at hi + 1 (not above 63). A window that would close keeps its old
+edges. The main tap then moves one tap towards floor((lo + hi) / 2), the
+centre of the new window, and stays when it is there. Read and write taps
+move separately. Tracking the two edges, rather than the centre alone, keeps
+the main tap within one tap of the true centre plus the drift since the
+last round, whatever the eye width.
+
+The window and main-tap updates of a round are made after its last access,
+one bit per cycle, in increasing order of read bits and then write bits. A
+bit whose main tap moves is updated only in a cycle in which no burst is in
+flight on that pseudo-channel, and the bits after it wait. When updates have
+waited 64 cycles, the tracker stops client admission on both
+pseudo-channels until its updates are done, so updates are not starved by a
+stream. Each main-tap update counts once in DRIFT_UPDATES, and every probe
+read, probe write and read-back counts once in DRIFT_PROBES.
+
+A round uses twelve data cycles of its pseudo-channel. DRIFT_BUDGET limits the
 maintenance bursts of one pseudo-channel per DRIFT_PERIOD. The bursts of an
 access (one for a probe read, two for a probe write and its read-back) are
 charged when the access is requested, and not at all when that
-pseudo-channel's refresh engine signals a refresh shadow at that time. A round that has used its budget waits for the next period of its
+pseudo-channel's refresh engine signals a refresh shadow at that time. A
+round that has used its budget waits for the next period of its
 pseudo-channel to go on. At the reset values (16 bursts per 2665 cycles)
-a round is never split. The maintenance bandwidth is then at most 0.23% of
+a round is never split. The maintenance bandwidth is then at most 0.45% of
 the data cycles of each pseudo-channel, plus the read-to-write turnarounds
 around its accesses.
+
+Writing DRIFT_PERIOD = 0 (or starting training) stops the tracker. From the
+cycle after the register write no probe tap is written, no main tap is
+updated and no new access is requested, and the round is abandoned. An access
+that was already requested is completed, because a maintenance request is
+held until it is admitted, and the tracker stays busy until its read data
+has returned. With no other request pending on its pseudo-channel and the
+reset timings, that access has returned its last burst from the PHY within
+512 cycles of the register write, which covers a refresh batch and the
+tRFCpb of the maintenance VBA ahead of it. A test that checks for an idle
+PHY therefore writes DRIFT_PERIOD = 0, drains its own traffic and then waits
+512 cycles.
 
 Before the first training, after a core reset and after a failed training,
 the drift tracker is idle and the PHY_CTL register owns the port.

@@ -44,6 +44,8 @@ module cou_drift
     output logic o_tap_dir,
     output dq_t  o_tap_index,
     output tap_t o_tap_value,
+    output tap_t o_tap_low,
+    output tap_t o_tap_high,
 
     // Status
     output logic [NUM_PC-1:0] o_hold,
@@ -115,7 +117,10 @@ module cou_drift
   phyctl_sel_e [NUM_PC-1:0] ctl_sel;
   tap_t        [NUM_PC-1:0] ctl_value;
   logic        [NUM_PC-1:0] update;
-  logic        [NUM_PC-1:0] update_dir;
+  logic        [NUM_PC-1:0] store_we;
+  tap_t        [NUM_PC-1:0] store_tap;
+  tap_t        [NUM_PC-1:0] store_low;
+  tap_t        [NUM_PC-1:0] store_high;
 
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_round
     cou_drift_round #(
@@ -144,7 +149,10 @@ module cou_drift
         .o_ctl_sel   (ctl_sel[pc]),
         .o_ctl_value (ctl_value[pc]),
         .o_update    (update[pc]),
-        .o_update_dir(update_dir[pc]),
+        .o_store_we  (store_we[pc]),
+        .o_store_tap (store_tap[pc]),
+        .o_store_low (store_low[pc]),
+        .o_store_high(store_high[pc]),
         .o_hold      (o_hold[pc])
     );
   end
@@ -152,8 +160,8 @@ module cou_drift
   // ===========================================================================
   // PHY control and lookup slot
   // ===========================================================================
-  // One tap is looked up and written per cycle. The rounds take turns when
-  // both want the slot.
+  // One bit is looked up and written per cycle, with at most one PHY control
+  // update. The rounds take turns when both want the slot.
   logic turn_r;
   logic slot_pc;
 
@@ -182,12 +190,14 @@ module cou_drift
     o_phyctl.value = PHYCTL_VALUE_W'(ctl_value[slot_pc]);
   end
 
-  assign o_tap_we     = update[slot_pc] && slot_grant[slot_pc];
+  assign o_tap_we     = store_we[slot_pc] && slot_grant[slot_pc];
   assign o_tap_pc     = slot_pc;
-  assign o_tap_dir    = update_dir[slot_pc];
+  assign o_tap_dir    = look_dir[slot_pc];
   assign o_tap_index  = look_index[slot_pc];
-  assign o_tap_value  = ctl_value[slot_pc];
-  assign o_update_inc = o_tap_we;
+  assign o_tap_value  = store_tap[slot_pc];
+  assign o_tap_low    = store_low[slot_pc];
+  assign o_tap_high   = store_high[slot_pc];
+  assign o_update_inc = update[slot_pc] && slot_grant[slot_pc];
   assign o_busy       = (round_idle != '1);
 
   // ===========================================================================
@@ -200,11 +210,18 @@ module cou_drift
     o_phyctl.valid && (o_phyctl.sel inside {PHYCTL_RD_MAIN, PHYCTL_WR_MAIN})
       |-> !i_inflight[o_phyctl.pc]);
 
-  // One tap at most
+  // One tap at most, and a moved tap reaches the PHY in the same cycle
   a_one_tap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tap_we |-> ((o_tap_value == i_look_tap + tap_t'(1)) && (i_look_tap != TAP_TOP))
+    o_tap_we |-> (o_tap_value == i_look_tap)
+              || ((o_tap_value == i_look_tap + tap_t'(1)) && (i_look_tap != TAP_TOP))
               || ((o_tap_value == i_look_tap - tap_t'(1)) && (i_look_tap != '0)));
+
+  a_moved_tap_to_phy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tap_we && (o_tap_value != i_look_tap) |-> o_update_inc && o_phyctl.valid
+      && (o_phyctl.sel inside {PHYCTL_RD_MAIN, PHYCTL_WR_MAIN})
+      && (PHYCTL_VALUE_W'(o_tap_value) == o_phyctl.value));
 
   a_one_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_grant));

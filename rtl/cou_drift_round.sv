@@ -27,7 +27,7 @@ module cou_drift_round
     input  logic      i_op_done,
     input  dq_mask_t  i_pass,
 
-    // Shared PHY control and lookup slot
+    // Shared PHY control, lookup and store slot
     output logic o_slot_req,
     input  logic i_slot_grant,
     output logic o_look_dir,
@@ -41,14 +41,20 @@ module cou_drift_round
     output phyctl_sel_e o_ctl_sel,
     output tap_t        o_ctl_value,
     output logic        o_update,
-    output logic        o_update_dir,
+
+    // Tracked window of the looked-up bit, written in the granted slot
+    output logic o_store_we,
+    output tap_t o_store_tap,
+    output tap_t o_store_low,
+    output tap_t o_store_high,
 
     // Updates have waited long enough to hold client admission
     output logic o_hold
 );
 
-  localparam int NUM_EDGES = 4;
-  localparam int EDGE_COUNT_W = 3;
+  localparam int NUM_EDGES = 8;
+  localparam int EDGE_W = 3;
+  localparam int EDGE_COUNT_W = EDGE_W + 1;
   localparam int HOLD_AFTER = 64;
   localparam int WAIT_W = 7;
   localparam dq_t LAST_BIT = dq_t'(NUM_BITS - 1);
@@ -61,10 +67,16 @@ module cou_drift_round
   } state_e;
 
   typedef logic [EDGE_COUNT_W-1:0] count_t;
+  typedef logic [EDGE_W-1:0] edge_t;
 
   // ===========================================================================
-  // Round state
+  // Edge order
   // ===========================================================================
+  // Edge bits are {outer, high, write}. The inner probes sit on the last
+  // passing tap of each edge and the outer probes one tap beyond, in the
+  // order read low, write low, read high, write high, inner first.
+  // Neighbouring edges use different probe-tap sets, so the taps of the next
+  // edge are written while the access of the current one is in flight.
   state_e                   state_r;
   count_t                   set_count_r;
   dq_t                      set_index_r;
@@ -73,13 +85,10 @@ module cou_drift_round
   dq_t                      index_r;
   logic                     dir_r;
   dq_mask_t [NUM_EDGES-1:0] pass_r;
-  dq_mask_t [          1:0] up_r;
-  dq_mask_t [          1:0] down_r;
   logic     [   WAIT_W-1:0] wait_r;
 
-  logic                     set_dir;
-  logic                     set_high;
-  logic                     issue_dir;
+  edge_t                    set_edge;
+  logic                     issue_write;
   logic                     issue_high;
   logic                     setting;
   logic                     set_step;
@@ -87,12 +96,8 @@ module cou_drift_round
   logic                     op_open;
   logic                     probes_done;
 
-  // Edges run read low, write low, read high, write high. Neighbouring edges
-  // use different probe-tap sets, so the taps of the next edge are written
-  // while the access of the current one is in flight.
-  assign set_dir    = set_count_r[0];
-  assign set_high   = set_count_r[1];
-  assign issue_dir  = issue_count_r[0];
+  assign set_edge = set_count_r[EDGE_W-1:0];
+  assign issue_write = issue_count_r[0];
   assign issue_high = issue_count_r[1];
 
   // The taps of an edge are written once the access two edges back, which
@@ -107,12 +112,20 @@ module cou_drift_round
   // ===========================================================================
   // Probe taps
   // ===========================================================================
-  logic [TAP_W:0] high_sum;
-  tap_t           probe_tap;
+  logic [TAP_W+1:0] high_sum;
+  logic [TAP_W+1:0] low_sum;
+  tap_t             probe_tap;
 
-  assign high_sum = {1'b0, i_look_tap} + {1'b0, i_look_high};
-  assign probe_tap = set_high ? (high_sum[TAP_W] ? TAP_TOP : high_sum[TAP_W-1:0])
-                              : ((i_look_low > i_look_tap) ? '0 : i_look_tap - i_look_low);
+  assign high_sum = {2'b00, i_look_tap} + {2'b00, i_look_high} + (TAP_W + 2)'(set_edge[2]);
+  assign low_sum  = {2'b00, i_look_low} + (TAP_W + 2)'(set_edge[2]);
+
+  always_comb begin
+    if (set_edge[1]) begin
+      probe_tap = (high_sum > (TAP_W + 2)'(TAP_TOP)) ? TAP_TOP : high_sum[TAP_W-1:0];
+    end else begin
+      probe_tap = (low_sum > {2'b00, i_look_tap}) ? '0 : i_look_tap - low_sum[TAP_W-1:0];
+    end
+  end
 
   // ===========================================================================
   // Accesses
@@ -122,7 +135,7 @@ module cou_drift_round
 
   always_comb begin
     o_op = '0;
-    if (issue_dir) begin
+    if (issue_write) begin
       o_op.kind = OP_WRITE_READ;
       o_op.col  = issue_high ? COL_DRIFT_WRITE_HI : COL_DRIFT_WRITE_LO;
     end else begin
@@ -135,21 +148,78 @@ module cou_drift_round
   end
 
   // ===========================================================================
-  // Main-tap updates
+  // Window and main-tap update of one bit
   // ===========================================================================
-  logic move_up;
-  logic move_down;
-  logic move_legal;
-  logic update_now;
-  logic advance;
+  // Each edge of the window moves by one: in when its inner probe fails, out
+  // when its outer probe passes. The main tap then steps one tap towards the
+  // centre of the new window. The edges stay on either side of the main tap,
+  // so the distances never go negative.
+  typedef logic signed [TAP_W+1:0] wide_t;
 
-  assign move_up = up_r[dir_r][index_r];
-  assign move_down = down_r[dir_r][index_r];
-  assign move_legal = (move_up && i_look_tap != TAP_TOP) || (move_down && i_look_tap != '0);
+  logic  inner_low;
+  logic  inner_high;
+  logic  outer_low;
+  logic  outer_high;
+  wide_t low_edge;
+  wide_t high_edge;
+  wide_t low_moved;
+  wide_t high_moved;
+  wide_t low_next;
+  wide_t high_next;
+  wide_t centre;
+  wide_t main_tap;
+  tap_t  tap_next;
+  logic  move;
+  logic  window_change;
+  logic  update_now;
+  logic  store_now;
+  logic  advance;
 
-  // An update goes out only in a cycle with no burst in flight on the channel
-  assign update_now = (state_r == ST_UPDATE) && i_slot_grant && move_legal && !i_inflight && i_enable;
-  assign advance = (state_r == ST_UPDATE) && i_slot_grant && (!move_legal || update_now);
+  assign inner_low  = pass_r[{2'b00, dir_r}][index_r];
+  assign inner_high = pass_r[{2'b01, dir_r}][index_r];
+  assign outer_low  = pass_r[{2'b10, dir_r}][index_r];
+  assign outer_high = pass_r[{2'b11, dir_r}][index_r];
+  assign main_tap   = wide_t'({2'b00, i_look_tap});
+  assign low_edge   = main_tap - wide_t'({2'b00, i_look_low});
+  assign high_edge  = main_tap + wide_t'({2'b00, i_look_high});
+
+  always_comb begin
+    if (!inner_low) begin
+      low_moved = low_edge + wide_t'(1);
+    end else if (outer_low && (low_edge != '0)) begin
+      low_moved = low_edge - wide_t'(1);
+    end else begin
+      low_moved = low_edge;
+    end
+    if (!inner_high) begin
+      high_moved = high_edge - wide_t'(1);
+    end else if (outer_high && (high_edge < wide_t'({2'b00, TAP_TOP}))) begin
+      high_moved = high_edge + wide_t'(1);
+    end else begin
+      high_moved = high_edge;
+    end
+
+    // A window that closed gives no information, so it is kept
+    if (low_moved > high_moved) begin
+      low_next  = low_edge;
+      high_next = high_edge;
+    end else begin
+      low_next  = low_moved;
+      high_next = high_moved;
+    end
+  end
+
+  assign centre = (low_next + high_next) >>> 1;
+  assign move = (centre != main_tap);
+  assign tap_next = (centre > main_tap) ? i_look_tap + tap_t'(1)
+                  : (move ? i_look_tap - tap_t'(1) : i_look_tap);
+  assign window_change = move || (low_next != low_edge) || (high_next != high_edge);
+
+  // A main-tap update goes out only in a cycle with no burst in flight
+  assign update_now = (state_r == ST_UPDATE) && i_slot_grant && move && !i_inflight && i_enable;
+  assign store_now = (state_r == ST_UPDATE) && i_slot_grant && window_change && (!move || update_now)
+                  && i_enable;
+  assign advance = (state_r == ST_UPDATE) && i_slot_grant && (!move || update_now);
 
   // ===========================================================================
   // Sequence
@@ -164,8 +234,6 @@ module cou_drift_round
       index_r       <= '0;
       dir_r         <= 1'b0;
       pass_r        <= '0;
-      up_r          <= '0;
-      down_r        <= '0;
       wait_r        <= '0;
     end else begin
       case (state_r)
@@ -193,19 +261,14 @@ module cou_drift_round
             issue_count_r <= issue_count_r + count_t'(1);
           end
           if (i_op_done && op_open) begin
-            pass_r[done_count_r[1:0]] <= i_pass;
-            done_count_r              <= done_count_r + count_t'(1);
+            pass_r[done_count_r[EDGE_W-1:0]] <= i_pass;
+            done_count_r                     <= done_count_r + count_t'(1);
           end
 
           // An access in flight is seen through before the round stops
           if (!i_enable && !op_open) begin
             state_r <= ST_IDLE;
           end else if (probes_done) begin
-            // A bit failing at one edge only moves away from that edge
-            for (int dir = 0; dir < 2; dir++) begin
-              up_r[dir]   <= ~pass_r[dir] & pass_r[2+dir];
-              down_r[dir] <= pass_r[dir] & ~pass_r[2+dir];
-            end
             state_r <= ST_UPDATE;
           end
         end
@@ -214,7 +277,7 @@ module cou_drift_round
           if (!i_enable) begin
             state_r <= ST_IDLE;
           end else begin
-            if (i_slot_grant && move_legal && !update_now && (wait_r != '1)) begin
+            if (i_slot_grant && move && !update_now && (wait_r != '1)) begin
               wait_r <= wait_r + WAIT_W'(1);
             end
             if (advance) begin
@@ -239,26 +302,29 @@ module cou_drift_round
   // ===========================================================================
   assign o_idle = (state_r == ST_IDLE);
   assign o_slot_req = (setting || (state_r == ST_UPDATE)) && i_enable;
-  assign o_look_dir = (state_r == ST_UPDATE) ? dir_r : set_dir;
+  assign o_look_dir = (state_r == ST_UPDATE) ? dir_r : set_edge[0];
   assign o_look_index = (state_r == ST_UPDATE) ? index_r : set_index_r;
 
   always_comb begin
-    o_ctl_valid  = 1'b0;
-    o_ctl_sel    = PHYCTL_RD_PROBE;
-    o_ctl_value  = probe_tap;
-    o_update     = update_now;
-    o_update_dir = dir_r;
+    o_ctl_valid = 1'b0;
+    o_ctl_sel   = PHYCTL_RD_PROBE;
+    o_ctl_value = probe_tap;
     if (set_step && i_enable) begin
       o_ctl_valid = 1'b1;
-      o_ctl_sel   = set_dir ? PHYCTL_WR_PROBE : PHYCTL_RD_PROBE;
+      o_ctl_sel   = set_edge[0] ? PHYCTL_WR_PROBE : PHYCTL_RD_PROBE;
     end else if (update_now) begin
       o_ctl_valid = 1'b1;
       o_ctl_sel   = dir_r ? PHYCTL_WR_MAIN : PHYCTL_RD_MAIN;
-      o_ctl_value = move_up ? i_look_tap + tap_t'(1) : i_look_tap - tap_t'(1);
+      o_ctl_value = tap_next;
     end
   end
 
-  assign o_hold = (state_r == ST_UPDATE) && (wait_r >= WAIT_W'(HOLD_AFTER));
+  assign o_update     = update_now;
+  assign o_store_we   = store_now;
+  assign o_store_tap  = tap_next;
+  assign o_store_low  = tap_t'(wide_t'({2'b00, tap_next}) - low_next);
+  assign o_store_high = tap_t'(high_next - wide_t'({2'b00, tap_next}));
+  assign o_hold       = (state_r == ST_UPDATE) && (wait_r >= WAIT_W'(HOLD_AFTER));
 
   // ===========================================================================
   // Assertions
@@ -267,9 +333,10 @@ module cou_drift_round
   a_update_between_bursts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_update |-> !i_inflight && i_slot_grant);
 
-  a_no_double_move :
+  // The main tap stays inside its window, so the stored distances are valid
+  a_window_around_tap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_UPDATE) |-> !(move_up && move_down));
+    o_store_we |-> (low_next <= wide_t'({2'b00, tap_next})) && (high_next >= wide_t'({2'b00, tap_next})));
 
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -278,7 +345,7 @@ module cou_drift_round
   // Probe taps of a set never change under an access that uses them
   a_probe_set_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    set_step |-> !(op_open && (done_count_r[0] == set_dir)));
+    set_step |-> !(op_open && (done_count_r[0] == set_edge[0])));
 
   a_op_after_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid |-> issue_count_r < set_count_r);

@@ -233,6 +233,8 @@ module cou_maint
   logic                   tap_dir;
   dq_t                    tap_index;
   tap_t                   tap_value;
+  tap_t                   tap_low;
+  tap_t                   tap_high;
   logic      [NUM_PC-1:0] drift_hold;
   logic      [NUM_PC-1:0] inflight;
 
@@ -264,6 +266,8 @@ module cou_maint
       .o_tap_dir   (tap_dir),
       .o_tap_index (tap_index),
       .o_tap_value (tap_value),
+      .o_tap_low   (tap_low),
+      .o_tap_high  (tap_high),
       .o_hold      (drift_hold),
       .o_busy      (drift_busy),
       .o_update_inc(o_drift_update_inc)
@@ -313,6 +317,8 @@ module cou_maint
       .i_tap_dir    (tap_dir),
       .i_tap_index  (tap_index),
       .i_tap_value  (tap_value),
+      .i_tap_low    (tap_low),
+      .i_tap_high   (tap_high),
       .i_look_pc    (look_pc),
       .i_look_dir   (look_dir),
       .i_look_index (look_index),

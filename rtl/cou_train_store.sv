@@ -33,12 +33,14 @@ module cou_train_store
     input tap_t i_bit_low,
     input tap_t i_bit_high,
 
-    // Main tap moved by the drift tracker
+    // Main tap and window tracked by the drift tracker
     input logic i_tap_we,
     input logic i_tap_pc,
     input logic i_tap_dir,
     input dq_t  i_tap_index,
     input tap_t i_tap_value,
+    input tap_t i_tap_low,
+    input tap_t i_tap_high,
 
     // Lookup of one bit
     input  logic i_look_pc,
@@ -113,7 +115,9 @@ module cou_train_store
         };
       end
       if (i_tap_we) begin
-        entry_r[i_tap_pc][i_tap_dir][i_tap_index].tap <= i_tap_value;
+        entry_r[i_tap_pc][i_tap_dir][i_tap_index].tap  <= i_tap_value;
+        entry_r[i_tap_pc][i_tap_dir][i_tap_index].low  <= i_tap_low;
+        entry_r[i_tap_pc][i_tap_dir][i_tap_index].high <= i_tap_high;
       end
     end
   end

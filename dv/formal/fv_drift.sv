@@ -87,6 +87,8 @@ module fv_drift
   logic                   tap_dir;
   dq_t                    tap_index;
   tap_t                   tap_value;
+  tap_t                   tap_low;
+  tap_t                   tap_high;
   logic      [NUM_PC-1:0] hold;
   logic                   busy;
   logic                   update_inc;
@@ -118,6 +120,8 @@ module fv_drift
       .o_tap_dir   (tap_dir),
       .o_tap_index (tap_index),
       .o_tap_value (tap_value),
+      .o_tap_low   (tap_low),
+      .o_tap_high  (tap_high),
       .o_hold      (hold),
       .o_busy      (busy),
       .o_update_inc(update_inc)
@@ -153,6 +157,10 @@ module fv_drift
   always_comb begin
     assume ((i_period != '0) && (32'(i_period) <= PERIOD_MAX));
     assume (32'(i_budget) <= 4);
+
+    // The store keeps both window edges inside the tap range
+    assume (i_look_low <= look_tap);
+    assume ((7'(look_tap) + 7'(i_look_high)) <= 7'(NUM_TAPS - 1));
     if (started_r) begin
       assume (i_period == period_r);
       assume (i_budget == budget_r);
@@ -173,13 +181,18 @@ module fv_drift
         assert (!inflight[phyctl.pc]);
       end
 
-      // One tap at most, and the PHY sees the value that is stored
+      // One tap at most, and a moved tap reaches the PHY in the same cycle
       if (tap_we) begin
-        assert ((tap_value == look_tap + tap_t'(1)) || (tap_value == look_tap - tap_t'(1)));
-        assert (main_update && (phyctl.pc == tap_pc) && (32'(phyctl.value) == 32'(tap_value)));
+        assert ((tap_value == look_tap) || (tap_value == look_tap + tap_t'(1))
+                || (tap_value == look_tap - tap_t'(1)));
+        assert (!((look_tap == '0) && (tap_value == tap_t'(NUM_TAPS - 1))));
+        assert (!((look_tap == tap_t'(NUM_TAPS - 1)) && (tap_value == '0)));
+        if (tap_value != look_tap) begin
+          assert (main_update && (phyctl.pc == tap_pc) && (32'(phyctl.value) == 32'(tap_value)));
+        end
       end
       if (main_update) begin
-        assert (tap_we);
+        assert (tap_we && (tap_value != look_tap) && (phyctl.pc == tap_pc));
       end
     end
   end
@@ -187,8 +200,8 @@ module fv_drift
   // Reachability of an update
   always_comb begin
     if (rst_n) begin
-      cover (tap_we && (tap_dir == 1'b1));
-      cover (tap_we && (tap_pc == 1'b1));
+      cover (main_update && (tap_dir == 1'b1));
+      cover (main_update && (tap_pc == 1'b1));
     end
   end
 
