@@ -635,28 +635,44 @@ credit from DRIFT_BUDGET and sets its pending flag, which is cleared when a
 round starts, so a due that arrives during a long round starts the next one
 at once.
 
-A round has a set pointer and an access pointer over its four edges, in the
-order read low, write low, read high, write high. The set pointer writes the
-72 probe taps of its edge, one per granted cycle, as soon as the access two
-edges back has returned. The access pointer hands the edge to the
-cou_maint_port once its taps are written and the previous access has
-returned. The taps of the next edge are therefore written while the current
-access is in flight, and a round costs about one tap sweep plus four access
-latencies. The 72 pass bits of each edge are kept, and the up and down
-vectors of reads and writes formed from them. The round then walks the 144
-entries one per granted cycle. An entry with a legal move is presented only
-in a cycle in which neither o_rd_inflight nor o_wr_inflight of its
-pseudo-channel is set. After 64 cycles of waiting the round raises its hold,
+A round has a set pointer and an access pointer over its eight edges. An
+edge is named by three bits (outer, high, write), so the order is read low,
+write low, read high, write high, first on the last passing taps and then
+one tap outside them. The set pointer writes the 72 probe taps of its edge,
+one per granted cycle, as soon as the access two edges back has returned.
+The access pointer hands the edge to the cou_maint_port once its taps are
+written and the previous access has returned. The taps of the next edge are
+therefore written while the current access is in flight, and a round costs
+about one tap sweep plus eight access latencies. The 72 pass bits of each
+edge are kept.
+
+The round then walks the 144 entries one per granted cycle. For each entry
+it reads the main tap and the two edge distances from cou_train_store,
+moves each window edge by at most one tap from the four pass bits, and
+steps the main tap one tap towards the centre of the new window. The
+window always contains the main tap, so the distances written back are never
+negative. An entry whose main tap moves is presented only in a cycle in
+which neither o_rd_inflight nor o_wr_inflight of its pseudo-channel is set,
+and the walk waits for it. An entry whose window changes without a move is
+written back at once. After 64 cycles of waiting the round raises its hold,
 and cou_maint drives i_train_active, which stops client admission, so a
 client stream cannot hold the updates off for long.
+
+Tracking the edges removes the error of a fixed pair of probes. With probes
+fixed at the trained edge distances, the main tap moves only once an edge
+has crossed a probe, and the dead band between the two crossings is up to
+two taps wide when the eye width is not a whole number of taps, which lets
+the tap lag the centre by up to 1.5 taps before drift is added. With both
+edges tracked, the tap stays within the rounding of the centre (one tap)
+plus the drift since the last round.
 
 The two rounds share the store lookup, the store write and the PHY control
 port through one slot per cycle. A round asks for the slot while it writes
 probe taps or walks its updates, and the rounds alternate when both ask.
 
-A round issues six bursts. At the reset values each pseudo-channel is
+A round issues twelve bursts. At the reset values each pseudo-channel is
 probed every 2665 cycles while its rounds end within the period, and the
-maintenance share of the data bus is 0.23% per pseudo-channel in the unit
+maintenance share of the data bus is 0.45% per pseudo-channel in the unit
 testbench (make test-unit UNITS=maint).
 
 Registers
