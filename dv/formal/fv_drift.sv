@@ -20,9 +20,9 @@ module fv_drift
     input logic     [NUM_PC-1:0] i_shadow,
     input logic     [NUM_PC-1:0] i_burst_start,
     input logic     [NUM_PC-1:0] i_burst_end,
-    input logic                  i_op_ready,
-    input logic                  i_op_done,
-    input dq_mask_t              i_pass,
+    input logic     [NUM_PC-1:0] i_op_ready,
+    input logic     [NUM_PC-1:0] i_op_done,
+    input dq_mask_t [NUM_PC-1:0] i_pass,
     input tap_t                  i_look_low,
     input tap_t                  i_look_high
 );
@@ -79,15 +79,16 @@ module fv_drift
   // ===========================================================================
   // Design under test
   // ===========================================================================
-  logic                   op_valid;
-  logic                   op_pc;
-  maint_op_t              op;
+  logic      [NUM_PC-1:0] op_valid;
+  maint_op_t [NUM_PC-1:0] op;
   phyctl_t                phyctl;
   logic                   tap_we;
   logic                   tap_pc;
   logic                   tap_dir;
   dq_t                    tap_index;
   tap_t                   tap_value;
+  tap_t                   tap_low;
+  tap_t                   tap_high;
   logic      [NUM_PC-1:0] hold;
   logic                   busy;
   logic                   update_inc;
@@ -103,7 +104,6 @@ module fv_drift
       .i_shadow    (i_shadow),
       .i_inflight  (inflight),
       .o_op_valid  (op_valid),
-      .o_op_pc     (op_pc),
       .o_op        (op),
       .i_op_ready  (i_op_ready),
       .i_op_done   (i_op_done),
@@ -120,6 +120,8 @@ module fv_drift
       .o_tap_dir   (tap_dir),
       .o_tap_index (tap_index),
       .o_tap_value (tap_value),
+      .o_tap_low   (tap_low),
+      .o_tap_high  (tap_high),
       .o_hold      (hold),
       .o_busy      (busy),
       .o_update_inc(update_inc)
@@ -155,6 +157,10 @@ module fv_drift
   always_comb begin
     assume ((i_period != '0) && (32'(i_period) <= PERIOD_MAX));
     assume (32'(i_budget) <= 4);
+
+    // The store keeps both window edges inside the tap range
+    assume (i_look_low <= look_tap);
+    assume ((7'(look_tap) + 7'(i_look_high)) <= 7'(NUM_TAPS - 1));
     if (started_r) begin
       assume (i_period == period_r);
       assume (i_budget == budget_r);
@@ -175,13 +181,18 @@ module fv_drift
         assert (!inflight[phyctl.pc]);
       end
 
-      // One tap at most, and the PHY sees the value that is stored
+      // One tap at most, and a moved tap reaches the PHY in the same cycle
       if (tap_we) begin
-        assert ((tap_value == look_tap + tap_t'(1)) || (tap_value == look_tap - tap_t'(1)));
-        assert (main_update && (phyctl.pc == tap_pc) && (32'(phyctl.value) == 32'(tap_value)));
+        assert ((tap_value == look_tap) || (tap_value == look_tap + tap_t'(1))
+                || (tap_value == look_tap - tap_t'(1)));
+        assert (!((look_tap == '0) && (tap_value == tap_t'(NUM_TAPS - 1))));
+        assert (!((look_tap == tap_t'(NUM_TAPS - 1)) && (tap_value == '0)));
+        if (tap_value != look_tap) begin
+          assert (main_update && (phyctl.pc == tap_pc) && (32'(phyctl.value) == 32'(tap_value)));
+        end
       end
       if (main_update) begin
-        assert (tap_we);
+        assert (tap_we && (tap_value != look_tap) && (phyctl.pc == tap_pc));
       end
     end
   end
@@ -189,8 +200,8 @@ module fv_drift
   // Reachability of an update
   always_comb begin
     if (rst_n) begin
-      cover (tap_we && (tap_dir == 1'b1));
-      cover (tap_we && (tap_pc == 1'b1));
+      cover (main_update && (tap_dir == 1'b1));
+      cover (main_update && (tap_pc == 1'b1));
     end
   end
 

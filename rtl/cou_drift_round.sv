@@ -1,0 +1,354 @@
+// =============================================================================
+// cou_drift_round.sv : drift round of one pseudo-channel
+// =============================================================================
+
+module cou_drift_round
+  import cou_pkg::*;
+  import cou_maint_pkg::*;
+#(
+    parameter int NUM_BITS = DQ_BITS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Round control
+    input  logic i_enable,
+    input  logic i_start,
+    output logic o_idle,
+
+    // Back-end state of this pseudo-channel
+    input logic i_affordable,
+    input logic i_inflight,
+
+    // Maintenance operations
+    output logic      o_op_valid,
+    output maint_op_t o_op,
+    input  logic      i_op_ready,
+    input  logic      i_op_done,
+    input  dq_mask_t  i_pass,
+
+    // Shared PHY control, lookup and store slot
+    output logic o_slot_req,
+    input  logic i_slot_grant,
+    output logic o_look_dir,
+    output dq_t  o_look_index,
+    input  tap_t i_look_tap,
+    input  tap_t i_look_low,
+    input  tap_t i_look_high,
+
+    // Probe-tap write or main-tap update in the granted slot
+    output logic        o_ctl_valid,
+    output phyctl_sel_e o_ctl_sel,
+    output tap_t        o_ctl_value,
+    output logic        o_update,
+
+    // Tracked window of the looked-up bit, written in the granted slot
+    output logic o_store_we,
+    output tap_t o_store_tap,
+    output tap_t o_store_low,
+    output tap_t o_store_high,
+
+    // Updates have waited long enough to hold client admission
+    output logic o_hold
+);
+
+  localparam int NUM_EDGES = 8;
+  localparam int EDGE_W = 3;
+  localparam int EDGE_COUNT_W = EDGE_W + 1;
+  localparam int HOLD_AFTER = 64;
+  localparam int WAIT_W = 7;
+  localparam dq_t LAST_BIT = dq_t'(NUM_BITS - 1);
+  localparam tap_t TAP_TOP = tap_t'(NUM_TAPS - 1);
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_PROBE,
+    ST_UPDATE
+  } state_e;
+
+  typedef logic [EDGE_COUNT_W-1:0] count_t;
+  typedef logic [EDGE_W-1:0] edge_t;
+
+  // ===========================================================================
+  // Edge order
+  // ===========================================================================
+  // Edge bits are {outer, high, write}. The inner probes sit on the last
+  // passing tap of each edge and the outer probes one tap beyond, in the
+  // order read low, write low, read high, write high, inner first.
+  // Neighbouring edges use different probe-tap sets, so the taps of the next
+  // edge are written while the access of the current one is in flight.
+  state_e                   state_r;
+  count_t                   set_count_r;
+  dq_t                      set_index_r;
+  count_t                   issue_count_r;
+  count_t                   done_count_r;
+  dq_t                      index_r;
+  logic                     dir_r;
+  dq_mask_t [NUM_EDGES-1:0] pass_r;
+  logic     [   WAIT_W-1:0] wait_r;
+
+  edge_t                    set_edge;
+  logic                     issue_write;
+  logic                     issue_high;
+  logic                     setting;
+  logic                     set_step;
+  logic                     op_take;
+  logic                     op_open;
+  logic                     probes_done;
+
+  assign set_edge = set_count_r[EDGE_W-1:0];
+  assign issue_write = issue_count_r[0];
+  assign issue_high = issue_count_r[1];
+
+  // The taps of an edge are written once the access two edges back, which
+  // uses the same set, has returned
+  assign setting = (state_r == ST_PROBE) && (set_count_r != count_t'(NUM_EDGES))
+                && ((set_count_r < count_t'(2)) || (done_count_r >= set_count_r - count_t'(1)));
+  assign set_step = setting && i_slot_grant;
+  assign op_open = (issue_count_r != done_count_r);
+  assign op_take = o_op_valid && i_op_ready;
+  assign probes_done = (done_count_r == count_t'(NUM_EDGES));
+
+  // ===========================================================================
+  // Probe taps
+  // ===========================================================================
+  logic [TAP_W+1:0] high_sum;
+  logic [TAP_W+1:0] low_sum;
+  tap_t             probe_tap;
+
+  assign high_sum = {2'b00, i_look_tap} + {2'b00, i_look_high} + (TAP_W + 2)'(set_edge[2]);
+  assign low_sum  = {2'b00, i_look_low} + (TAP_W + 2)'(set_edge[2]);
+
+  always_comb begin
+    if (set_edge[1]) begin
+      probe_tap = (high_sum > (TAP_W + 2)'(TAP_TOP)) ? TAP_TOP : high_sum[TAP_W-1:0];
+    end else begin
+      probe_tap = (low_sum > {2'b00, i_look_tap}) ? '0 : i_look_tap - low_sum[TAP_W-1:0];
+    end
+  end
+
+  // ===========================================================================
+  // Accesses
+  // ===========================================================================
+  assign o_op_valid = (state_r == ST_PROBE) && i_enable && !op_open
+                   && (issue_count_r < set_count_r) && i_affordable;
+
+  always_comb begin
+    o_op = '0;
+    if (issue_write) begin
+      o_op.kind = OP_WRITE_READ;
+      o_op.col  = issue_high ? COL_DRIFT_WRITE_HI : COL_DRIFT_WRITE_LO;
+    end else begin
+      o_op.kind = OP_READ;
+      o_op.col  = COL_DRIFT_READ;
+    end
+    o_op.two_reads    = 1'b0;
+    o_op.probe        = 1'b1;
+    o_op.pattern_mode = 1'b0;
+  end
+
+  // ===========================================================================
+  // Window and main-tap update of one bit
+  // ===========================================================================
+  // Each edge of the window moves by one: in when its inner probe fails, out
+  // when its outer probe passes. The main tap then steps one tap towards the
+  // centre of the new window. The edges stay on either side of the main tap,
+  // so the distances never go negative.
+  typedef logic signed [TAP_W+1:0] wide_t;
+
+  logic  inner_low;
+  logic  inner_high;
+  logic  outer_low;
+  logic  outer_high;
+  wide_t low_edge;
+  wide_t high_edge;
+  wide_t low_moved;
+  wide_t high_moved;
+  wide_t low_next;
+  wide_t high_next;
+  wide_t centre;
+  wide_t main_tap;
+  tap_t  tap_next;
+  logic  move;
+  logic  window_change;
+  logic  update_now;
+  logic  store_now;
+  logic  advance;
+
+  assign inner_low  = pass_r[{2'b00, dir_r}][index_r];
+  assign inner_high = pass_r[{2'b01, dir_r}][index_r];
+  assign outer_low  = pass_r[{2'b10, dir_r}][index_r];
+  assign outer_high = pass_r[{2'b11, dir_r}][index_r];
+  assign main_tap   = wide_t'({2'b00, i_look_tap});
+  assign low_edge   = main_tap - wide_t'({2'b00, i_look_low});
+  assign high_edge  = main_tap + wide_t'({2'b00, i_look_high});
+
+  always_comb begin
+    if (!inner_low) begin
+      low_moved = low_edge + wide_t'(1);
+    end else if (outer_low && (low_edge != '0)) begin
+      low_moved = low_edge - wide_t'(1);
+    end else begin
+      low_moved = low_edge;
+    end
+    if (!inner_high) begin
+      high_moved = high_edge - wide_t'(1);
+    end else if (outer_high && (high_edge < wide_t'({2'b00, TAP_TOP}))) begin
+      high_moved = high_edge + wide_t'(1);
+    end else begin
+      high_moved = high_edge;
+    end
+
+    // A window that closed gives no information, so it is kept
+    if (low_moved > high_moved) begin
+      low_next  = low_edge;
+      high_next = high_edge;
+    end else begin
+      low_next  = low_moved;
+      high_next = high_moved;
+    end
+  end
+
+  assign centre = (low_next + high_next) >>> 1;
+  assign move = (centre != main_tap);
+  assign tap_next = (centre > main_tap) ? i_look_tap + tap_t'(1)
+                  : (move ? i_look_tap - tap_t'(1) : i_look_tap);
+  assign window_change = move || (low_next != low_edge) || (high_next != high_edge);
+
+  // A main-tap update goes out only in a cycle with no burst in flight
+  assign update_now = (state_r == ST_UPDATE) && i_slot_grant && move && !i_inflight && i_enable;
+  assign store_now = (state_r == ST_UPDATE) && i_slot_grant && window_change && (!move || update_now)
+                  && i_enable;
+  assign advance = (state_r == ST_UPDATE) && i_slot_grant && (!move || update_now);
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r       <= ST_IDLE;
+      set_count_r   <= '0;
+      set_index_r   <= '0;
+      issue_count_r <= '0;
+      done_count_r  <= '0;
+      index_r       <= '0;
+      dir_r         <= 1'b0;
+      pass_r        <= '0;
+      wait_r        <= '0;
+    end else begin
+      case (state_r)
+        ST_IDLE: begin
+          set_count_r   <= '0;
+          set_index_r   <= '0;
+          issue_count_r <= '0;
+          done_count_r  <= '0;
+          index_r       <= '0;
+          dir_r         <= 1'b0;
+          wait_r        <= '0;
+          if (i_enable && i_start) begin
+            state_r <= ST_PROBE;
+          end
+        end
+
+        ST_PROBE: begin
+          if (set_step) begin
+            set_index_r <= (set_index_r == LAST_BIT) ? '0 : set_index_r + dq_t'(1);
+            if (set_index_r == LAST_BIT) begin
+              set_count_r <= set_count_r + count_t'(1);
+            end
+          end
+          if (op_take) begin
+            issue_count_r <= issue_count_r + count_t'(1);
+          end
+          if (i_op_done && op_open) begin
+            pass_r[done_count_r[EDGE_W-1:0]] <= i_pass;
+            done_count_r                     <= done_count_r + count_t'(1);
+          end
+
+          // An access in flight is seen through before the round stops
+          if (!i_enable && !op_open) begin
+            state_r <= ST_IDLE;
+          end else if (probes_done) begin
+            state_r <= ST_UPDATE;
+          end
+        end
+
+        ST_UPDATE: begin
+          if (!i_enable) begin
+            state_r <= ST_IDLE;
+          end else begin
+            if (i_slot_grant && move && !update_now && (wait_r != '1)) begin
+              wait_r <= wait_r + WAIT_W'(1);
+            end
+            if (advance) begin
+              index_r <= (index_r == LAST_BIT) ? '0 : index_r + dq_t'(1);
+              if (index_r == LAST_BIT) begin
+                dir_r <= 1'b1;
+                if (dir_r) begin
+                  state_r <= ST_IDLE;
+                end
+              end
+            end
+          end
+        end
+
+        default: state_r <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  assign o_idle = (state_r == ST_IDLE);
+  assign o_slot_req = (setting || (state_r == ST_UPDATE)) && i_enable;
+  assign o_look_dir = (state_r == ST_UPDATE) ? dir_r : set_edge[0];
+  assign o_look_index = (state_r == ST_UPDATE) ? index_r : set_index_r;
+
+  always_comb begin
+    o_ctl_valid = 1'b0;
+    o_ctl_sel   = PHYCTL_RD_PROBE;
+    o_ctl_value = probe_tap;
+    if (set_step && i_enable) begin
+      o_ctl_valid = 1'b1;
+      o_ctl_sel   = set_edge[0] ? PHYCTL_WR_PROBE : PHYCTL_RD_PROBE;
+    end else if (update_now) begin
+      o_ctl_valid = 1'b1;
+      o_ctl_sel   = dir_r ? PHYCTL_WR_MAIN : PHYCTL_RD_MAIN;
+      o_ctl_value = tap_next;
+    end
+  end
+
+  assign o_update     = update_now;
+  assign o_store_we   = store_now;
+  assign o_store_tap  = tap_next;
+  assign o_store_low  = tap_t'(wide_t'({2'b00, tap_next}) - low_next);
+  assign o_store_high = tap_t'(high_next - wide_t'({2'b00, tap_next}));
+  assign o_hold       = (state_r == ST_UPDATE) && (wait_r >= WAIT_W'(HOLD_AFTER));
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_update_between_bursts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_update |-> !i_inflight && i_slot_grant);
+
+  // The main tap stays inside its window, so the stored distances are valid
+  a_window_around_tap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_store_we |-> (low_next <= wide_t'({2'b00, tap_next})) && (high_next >= wide_t'({2'b00, tap_next})));
+
+  a_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue_count_r - done_count_r <= count_t'(1));
+
+  // Probe taps of a set never change under an access that uses them
+  a_probe_set_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    set_step |-> !(op_open && (done_count_r[0] == set_edge[0])));
+
+  a_op_after_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid |-> issue_count_r < set_count_r);
+`endif
+
+endmodule
