@@ -16,7 +16,7 @@ const
   COL_READ_ENTRIES    : 2;
   COL_WRITE_ENTRIES   : 1;
   ROW_ENTRIES         : 2;
-  REFRESH_BLOCKS      : 0;   -- 1 adds the refresh block, see the model document
+  REFRESH             : true;  -- refresh blocks the VBA at its cap
   SLOTS               : 3;
   MAINT               : 2;
 
@@ -61,7 +61,6 @@ var
   memory    : array [address_t] of value_t;
   train     : train_t;
   blocked   : boolean;
-  refreshes : 0..REFRESH_BLOCKS;
 
 -- ---------------------------------------------------------------------------
 -- Request helpers
@@ -502,13 +501,15 @@ end;
 
 -- The VBA is closed to admission and to new commands of either path while a
 -- refresh batch at its cap is owed. A row sequence is atomic here, so one
--- that has started has already completed.
+-- that has started has already completed. Batches may come at any time and
+-- any number of times. Blocks then form cycles in the state graph, which the
+-- liveness check allows for, because it asks only that quiescence stays
+-- reachable.
 rule "refresh at cap"
-  refreshes < REFRESH_BLOCKS & !blocked
+  REFRESH & !blocked
 ==>
 begin
   blocked := true;
-  refreshes := refreshes + 1;
 end;
 
 rule "refresh issued"
@@ -532,7 +533,6 @@ begin
   endfor;
   train := TRAIN_IDLE;
   blocked := false;
-  refreshes := 0;
 end;
 
 -- ---------------------------------------------------------------------------

@@ -41,7 +41,7 @@ check() {
   local name=$1 source=$2 deadlock=$3 expect=$4
   local log="$build/$name.log"
 
-  if ! rumur -q --deadlock-detection "$deadlock" "$source" -o "$build/$name.c" \
+  if ! rumur -q --threads 2 --deadlock-detection "$deadlock" "$source" -o "$build/$name.c" \
        > "$build/$name.rumur.log" 2>&1; then
     echo "FAIL  $name: rumur did not build the model"
     return 1
@@ -95,6 +95,16 @@ check() {
 
 admission=$here/admission.m
 check admission "$admission" stuck pass || status=1
+
+# The variants run without refresh blocks. With blocks every state has a step
+# to another state, so stuck detection cannot fire and a deadlock shows only
+# as a liveness failure, which takes several times longer to find.
+sed -E 's/^( *REFRESH *: *)true;/\1false;/' "$admission" > "$build/admission_quiet.m"
+if ! grep -Eq '^ *REFRESH *: *false;' "$build/admission_quiet.m"; then
+  echo "FAIL  admission_quiet: constant REFRESH not found"
+  status=1
+fi
+admission=$build/admission_quiet.m
 
 if variant "$admission" admission_plan TRAIN_DROPS_CLAIMS false &&
    sed -Ei 's/^( *TRAIN_IGNORES_HEADS *: *)true;/\1false;/' \
