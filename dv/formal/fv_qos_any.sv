@@ -1,0 +1,197 @@
+// =============================================================================
+// fv_qos_any.sv : service bound for a wait from any reachable state
+// =============================================================================
+
+module fv_qos_any
+  import cou_pkg::*;
+#(
+    parameter int CAP_MAX     = 1,
+    parameter int WEIGHT_MAX  = 2,
+    parameter int QUANTUM_MAX = 2,
+    parameter int WAIT_W      = 8
+) (
+    input logic i_clk,
+
+    // Configuration and requester under test, held by assumption
+    input qos_cfg_t i_cfg,
+    input req_id_t  i_watch,
+
+    // Starts a watch of the requester's head on pseudo-channel 0
+    input logic i_arm,
+
+    // Requester heads, credits and pending work of both pseudo-channels,
+    // free each cycle
+    input logic    [NUM_PC-1:0][ NUM_REQS-1:0] i_req_valid,
+    input req_t    [NUM_PC-1:0][ NUM_REQS-1:0] i_req,
+    input logic    [NUM_PC-1:0]                i_rd_retire_valid,
+    input req_id_t [NUM_PC-1:0]                i_rd_retire_src,
+    input logic    [NUM_PC-1:0]                i_wr_retire_valid,
+    input req_id_t [NUM_PC-1:0]                i_wr_retire_src,
+    input logic    [NUM_PC-1:0]                i_row_retire_valid,
+    input logic    [NUM_PC-1:0]                i_row_retire_write,
+    input logic    [NUM_PC-1:0][NUM_BANKS-1:0] i_col_pending,
+    input logic    [NUM_PC-1:0][ NUM_VBAS-1:0] i_row_pending,
+    input logic    [NUM_PC-1:0][ NUM_VBAS-1:0] i_vba_block
+);
+
+  // ===========================================================================
+  // Reset in the first cycle only
+  // ===========================================================================
+  logic rst_n;
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  assign rst_n = started_r;
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  qos_cfg_t cfg_r;
+  req_id_t  watch_r;
+
+  always_ff @(posedge i_clk) begin
+    cfg_r   <= i_cfg;
+    watch_r <= i_watch;
+  end
+
+  always_comb begin
+    if (started_r) begin
+      assume (i_cfg == cfg_r);
+      assume (i_watch == watch_r);
+    end
+    assume (32'(i_watch) < NUM_REQS);
+    assume ((i_cfg.quantum != '0) && (32'(i_cfg.quantum) <= QUANTUM_MAX));
+    assume ((i_cfg.deficit_cap != '0) && (32'(i_cfg.deficit_cap) <= CAP_MAX));
+    for (int r = 0; r < NUM_REQS; r++) begin
+      assume (32'(i_cfg.weight[r]) <= WEIGHT_MAX);
+    end
+    assume (i_cfg.weight[i_watch] != '0);
+  end
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+  // The age cap is tied off, so no head is admitted ahead of the round
+  qos_cfg_t                            cfg;
+  logic     [NUM_PC-1:0][NUM_REQS-1:0] req_grant;
+  logic     [NUM_PC-1:0]               adm_valid;
+  adm_t     [NUM_PC-1:0]               adm;
+
+  always_comb begin
+    cfg         = i_cfg;
+    cfg.age_cap = '0;
+  end
+
+  cou_qos u_qos (
+      .i_clk             (i_clk),
+      .i_rst_n           (rst_n),
+      .i_cfg             (cfg),
+      .i_admit_en        (1'b1),
+      .i_train_active    (1'b0),
+      .i_req_valid       (i_req_valid),
+      .i_req             (i_req),
+      .o_req_grant       (req_grant),
+      .o_adm_valid       (adm_valid),
+      .o_adm             (adm),
+      .i_rd_retire_valid (i_rd_retire_valid),
+      .i_rd_retire_src   (i_rd_retire_src),
+      .i_wr_retire_valid (i_wr_retire_valid),
+      .i_wr_retire_src   (i_wr_retire_src),
+      .i_row_retire_valid(i_row_retire_valid),
+      .i_row_retire_write(i_row_retire_write),
+      .i_col_pending     (i_col_pending),
+      .i_row_pending     (i_row_pending),
+      .i_vba_block       (i_vba_block),
+      .i_vba_full        ('0)
+  );
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+  // A watch starts on i_arm in any cycle and ends with the grant of the
+  // watched head on pseudo-channel 0. Outside a watch nothing is assumed of
+  // the watched requester, so each watch starts from a reachable state left
+  // by a free environment.
+  logic                            active_r;
+  logic                            watching;
+  logic [NUM_PC-1:0][NUM_REQS-1:0] held_r;
+  req_t [NUM_PC-1:0][NUM_REQS-1:0] held_req_r;
+
+  assign watching = active_r || i_arm;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      active_r <= 1'b0;
+      held_r  <= '0;
+    end else begin
+      active_r <= watching && !req_grant[0][i_watch];
+      held_r  <= i_req_valid & ~req_grant;
+    end
+    held_req_r <= i_req;
+  end
+
+  // Every head stays, unchanged, until it is granted, as a queue head does
+  always_comb begin
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      for (int r = 0; r < NUM_REQS; r++) begin
+        if (held_r[pc][r]) begin
+          assume (i_req_valid[pc][r]);
+          assume (i_req[pc][r] == held_req_r[pc][r]);
+        end
+      end
+    end
+  end
+
+  // During a watch: a column head on pseudo-channel 0 and none of the
+  // watched requester on pseudo-channel 1, queue space for every head, and
+  // no exclusion, claim or refresh block on the watched head
+  always_comb begin
+    if (watching) begin
+      assume (i_req_valid[0][i_watch]);
+      assume (!i_req[0][i_watch].row);
+      assume (!i_req_valid[1][i_watch]);
+      assume (u_qos.g_arb[0].u_arb.space_ok == '1);
+      assume (u_qos.g_arb[1].u_arb.space_ok == '1);
+      assume (!u_qos.g_arb[0].u_arb.excluded[i_watch]);
+      assume (!u_qos.g_arb[0].u_arb.claim_held[i_watch]);
+      assume (!u_qos.g_arb[0].u_arb.blocked[i_watch]);
+    end
+  end
+
+  // Retires only for entries in use
+  always_comb begin
+    assume (!i_row_retire_valid[0] || (i_row_retire_write[0] ? u_qos.g_arb[0].u_arb.row_wr_in_use_r
+                                                              : u_qos.g_arb[0].u_arb.row_rd_in_use_r));
+    assume (!i_row_retire_valid[1] || (i_row_retire_write[1] ? u_qos.g_arb[1].u_arb.row_wr_in_use_r
+                                                              : u_qos.g_arb[1].u_arb.row_rd_in_use_r));
+  end
+
+  // ===========================================================================
+  // Property
+  // ===========================================================================
+  // Cycles the watched head has waited in this watch
+  logic [WAIT_W-1:0] wait_r;
+  logic [WAIT_W-1:0] bound;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      wait_r <= '0;
+    end else if (watching && !req_grant[0][i_watch]) begin
+      wait_r <= (wait_r == '1) ? wait_r : wait_r + 1'b1;
+    end else begin
+      wait_r <= '0;
+    end
+  end
+
+  assign bound = WAIT_W'(4) * (WAIT_W'(i_cfg.deficit_cap) + WAIT_W'(2 * WEIGHT_MAX)) + WAIT_W'(2);
+
+  always @(posedge i_clk) begin
+    if (rst_n) begin
+      assert (wait_r <= bound);
+    end
+  end
+
+endmodule

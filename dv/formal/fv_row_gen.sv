@@ -1,0 +1,519 @@
+// =============================================================================
+// fv_row_gen.sv : row requests issued once, in order, as whole sequences
+// =============================================================================
+
+module fv_row_gen
+  import cou_pkg::*;
+#(
+    parameter bit LIVE       = 1'b0,
+    parameter int LIVE_TCK   = 8,
+    parameter int LIVE_BOUND = 255
+) (
+    input logic i_clk,
+
+    // Watched VBA, held by assumption
+    input vba_t i_watch,
+
+    // Configuration, admission, tracker, refresh and grants, free each cycle
+    input timing_t                                        i_timing,
+    input logic        [  NUM_REQS-1:0][WEIGHT_W-1:0]     i_weight,
+    input logic                                           i_adm_valid,
+    input adm_t                                           i_adm,
+    input logic        [ NUM_BANKS-1:0]                   i_bank_open,
+    input logic        [NUM_PHASES-1:0][NUM_BANKS-1:0]    i_ready_act,
+    input logic        [NUM_PHASES-1:0][NUM_BANKS-1:0]    i_ready_rd,
+    input logic        [NUM_PHASES-1:0][NUM_BANKS-1:0]    i_ready_wr,
+    input issued_cmd_t [NUM_PHASES-1:0]                   i_issued,
+    input logic        [  NUM_VBAS-1:0]                   i_ref_block,
+    input logic        [  NUM_VBAS-1:0]                   i_vba_refreshing,
+    input logic                                           i_act_grant,
+    input logic                                           i_col_grant
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam int SEQ_COLS = ROW_BEATS;
+  localparam int IDX_W = $clog2(SEQ_COLS);
+  localparam int USED_W = $clog2(ROW_ENTRIES + 1);
+  localparam int ROW_PER_VBA = 2;
+  localparam int LIVE_W = $clog2(LIVE_BOUND + 2);
+
+  typedef logic [IDX_W-1:0] idx_t;
+  typedef logic [USED_W-1:0] used_t;
+  typedef logic [1:0] count_t;
+
+  // Admitted request of the watched VBA
+  typedef struct packed {
+    logic     write;
+    row_t     row;
+    wb_slot_t base;
+    req_id_t  src;
+    logic     probe;
+  } entry_t;
+
+  // ===========================================================================
+  // Reset in the first cycle only
+  // ===========================================================================
+  logic rst_n;
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  assign rst_n = started_r;
+
+  // ===========================================================================
+  // Watched VBA
+  // ===========================================================================
+  vba_t watch_r;
+
+  always_ff @(posedge i_clk) begin
+    watch_r <= i_watch;
+  end
+
+  always_comb begin
+    if (started_r) begin
+      assume (i_watch == watch_r);
+    end
+  end
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+  logic                       retire_valid;
+  logic                       retire_write;
+  logic       [NUM_VBAS-1:0]  row_pending;
+  logic       [NUM_VBAS-1:0]  vba_full;
+  vba_state_e [NUM_VBAS-1:0]  vba_state;
+  logic       [NUM_BANKS-1:0] bank_need;
+  row_cmd_t                   act_cmd;
+  col_cmd_t                   col_cmd;
+  logic                       col_first;
+  logic                       seq_active;
+
+  cou_row_gen #(
+      .PC(0)
+  ) u_row_gen (
+      .i_clk             (i_clk),
+      .i_rst_n           (rst_n),
+      .i_timing          (i_timing),
+      .i_weight          (i_weight),
+      .i_adm_valid       (i_adm_valid),
+      .i_adm             (i_adm),
+      .o_row_retire_valid(retire_valid),
+      .o_row_retire_write(retire_write),
+      .o_row_pending     (row_pending),
+      .o_vba_full        (vba_full),
+      .o_vba_state       (vba_state),
+      .o_bank_need       (bank_need),
+      .i_bank_open       (i_bank_open),
+      .i_ready_act       (i_ready_act),
+      .i_ready_rd        (i_ready_rd),
+      .i_ready_wr        (i_ready_wr),
+      .i_issued          (i_issued),
+      .i_ref_block       (i_ref_block),
+      .i_vba_refreshing  (i_vba_refreshing),
+      .o_act_cmd         (act_cmd),
+      .i_act_grant       (i_act_grant),
+      .o_col_cmd         (col_cmd),
+      .i_col_grant       (i_col_grant),
+      .o_col_first       (col_first),
+      .o_seq_active      (seq_active)
+  );
+
+  // ===========================================================================
+  // Address helpers, from the interface address map
+  // ===========================================================================
+  function automatic vba_t vba_of(bank_t bank);
+    return {bank[3], bank[1:0]};
+  endfunction
+
+  function automatic bank_t bank_of(vba_t vba, logic member_b);
+    return {vba[2], member_b, vba[1:0]};
+  endfunction
+
+  // ===========================================================================
+  // Reference state
+  // ===========================================================================
+  // Per VBA: requests admitted and not finished, their directions in
+  // admission order, and the activates of the oldest. The watched VBA also
+  // keeps the payload of each request.
+  count_t [NUM_VBAS-1:0] count_r;
+  logic   [NUM_VBAS-1:0] dir_first_r;
+  logic   [NUM_VBAS-1:0] dir_second_r;
+  logic   [NUM_VBAS-1:0] act_a_r;
+  logic   [NUM_VBAS-1:0] act_b_r;
+  entry_t                watch_first_r;
+  entry_t                watch_second_r;
+
+  // Column stream of the running sequence
+  logic                  stream_r;
+  vba_t                  stream_vba_r;
+  idx_t                  stream_idx_r;
+
+  // Retire pulse owed, and credits as the arbiter counts them
+  logic                  retire_r;
+  logic                  retire_write_r;
+  used_t                 rd_used_r;
+  used_t                 wr_used_r;
+
+  // Previous cycle, for the offer rules
+  logic   [NUM_VBAS-1:0] blocked_r;
+  logic   [NUM_VBAS-1:0] refreshing_r;
+  row_cmd_t              act_prev_r;
+  logic                  act_wait_r;
+  logic                  act_may_drop_r;
+  col_cmd_t              col_prev_r;
+  logic                  col_wait_r;
+
+  // ===========================================================================
+  // Events of this cycle
+  // ===========================================================================
+  logic   adm_row;
+  vba_t   adm_vba;
+  entry_t adm_entry;
+  logic   act_granted;
+  vba_t   act_vba;
+  logic   act_member_b;
+  logic   col_granted;
+  vba_t   col_vba;
+  vba_t   seq_vba;
+  idx_t   seq_idx;
+  logic   seq_write;
+  logic   seq_last;
+  logic   bank_last;
+
+  assign adm_row = i_adm_valid && i_adm.req.row;
+  assign adm_vba = vba_of(i_adm.req.bank);
+
+  always_comb begin
+    adm_entry.write = i_adm.req.write;
+    adm_entry.row   = i_adm.req.row_addr;
+    adm_entry.base  = i_adm.req.slot;
+    adm_entry.src   = i_adm.src;
+    adm_entry.probe = i_adm.req.probe;
+  end
+
+  assign act_granted  = i_act_grant && act_cmd.valid;
+  assign act_vba      = vba_of(act_cmd.bank);
+  assign act_member_b = act_cmd.bank[2];
+
+  assign col_granted  = i_col_grant && col_cmd.valid;
+  assign col_vba      = vba_of(col_cmd.bank);
+  assign seq_vba      = stream_r ? stream_vba_r : col_vba;
+  assign seq_idx      = stream_r ? stream_idx_r : '0;
+  assign seq_write    = dir_first_r[seq_vba];
+  assign seq_last     = col_granted && (seq_idx == idx_t'(SEQ_COLS - 1));
+  assign bank_last    = (seq_idx >= idx_t'(SEQ_COLS - 2));
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+  // A row request names bank A of its VBA and is admitted only while its VBA
+  // holds fewer than two requests and its direction has a free entry. The
+  // arbiter returns a credit on the retire pulse. Grants go to valid offers
+  // only.
+  always_comb begin
+    if (adm_row) begin
+      assume (!i_adm.req.bank[2]);
+      assume (count_r[adm_vba] < count_t'(ROW_PER_VBA));
+      assume (i_adm.req.write ? (wr_used_r < used_t'(ROW_ENTRIES))
+                              : (rd_used_r < used_t'(ROW_ENTRIES)));
+    end
+    assume (!i_act_grant || act_cmd.valid);
+    assume (!i_col_grant || col_cmd.valid);
+  end
+
+  // For the progress check the environment is fair: every offer is granted
+  // at once, banks are closed and ready, refresh stays away and the
+  // intervals are short and constant.
+  timing_t timing_r;
+
+  always_ff @(posedge i_clk) begin
+    timing_r <= i_timing;
+  end
+
+  always_comb begin
+    if (LIVE) begin
+      if (started_r) begin
+        assume (i_timing == timing_r);
+      end
+      assume (32'(i_timing.t_rrds) <= LIVE_TCK);
+      assume (32'(i_timing.t_ccds) <= LIVE_TCK);
+      assume (32'(i_timing.t_rcdrd) <= LIVE_TCK);
+      assume (32'(i_timing.t_rcdwr) <= LIVE_TCK);
+      assume (32'(i_timing.t_r2rs) <= LIVE_TCK);
+      assume (32'(i_timing.t_w2ws) <= LIVE_TCK);
+      assume (i_act_grant == act_cmd.valid);
+      assume (i_col_grant == col_cmd.valid);
+      assume (i_bank_open == '0);
+      assume (i_ready_act == '1);
+      assume (i_ref_block == '0);
+      assume (i_vba_refreshing == '0);
+    end
+  end
+
+  // ===========================================================================
+  // Reference update
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      count_r      <= '0;
+      dir_first_r  <= '0;
+      dir_second_r <= '0;
+      act_a_r      <= '0;
+      act_b_r      <= '0;
+      stream_r     <= 1'b0;
+      stream_vba_r <= '0;
+      stream_idx_r <= '0;
+      retire_r     <= 1'b0;
+      retire_write_r <= 1'b0;
+      rd_used_r    <= '0;
+      wr_used_r    <= '0;
+    end else begin
+      for (int v = 0; v < NUM_VBAS; v++) begin
+        logic   done;
+        logic   push;
+        count_t left;
+        done = seq_last && (seq_vba == vba_t'(v));
+        push = adm_row && (adm_vba == vba_t'(v));
+        left = count_r[v] - count_t'(done);
+
+        // Finished request leaves the front
+        if (done) begin
+          dir_first_r[v] <= dir_second_r[v];
+          act_a_r[v]     <= 1'b0;
+          act_b_r[v]     <= 1'b0;
+        end else if (act_granted && (act_vba == vba_t'(v))) begin
+          if (act_member_b) begin
+            act_b_r[v] <= 1'b1;
+          end else begin
+            act_a_r[v] <= 1'b1;
+          end
+        end
+
+        // New request joins the back
+        if (push) begin
+          if (left == '0) begin
+            dir_first_r[v] <= i_adm.req.write;
+          end else begin
+            dir_second_r[v] <= i_adm.req.write;
+          end
+        end
+        count_r[v] <= left + count_t'(push);
+      end
+
+      // Column stream
+      if (col_granted) begin
+        stream_r     <= !seq_last;
+        stream_vba_r <= seq_vba;
+        stream_idx_r <= seq_idx + 1'b1;
+      end
+
+      retire_r       <= seq_last;
+      retire_write_r <= seq_write;
+      rd_used_r      <= rd_used_r + used_t'(adm_row && !i_adm.req.write)
+                      - used_t'(retire_r && !retire_write_r);
+      wr_used_r      <= wr_used_r + used_t'(adm_row && i_adm.req.write)
+                      - used_t'(retire_r && retire_write_r);
+    end
+  end
+
+  // Payloads of the watched VBA
+  always_ff @(posedge i_clk) begin
+    if (rst_n) begin
+      if (seq_last && (seq_vba == watch_r)) begin
+        watch_first_r <= watch_second_r;
+      end
+      if (adm_row && (adm_vba == watch_r)) begin
+        if ((count_r[watch_r] - count_t'(seq_last && (seq_vba == watch_r))) == '0) begin
+          watch_first_r <= adm_entry;
+        end else begin
+          watch_second_r <= adm_entry;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      blocked_r      <= '0;
+      refreshing_r   <= '0;
+      act_wait_r     <= 1'b0;
+      act_may_drop_r <= 1'b0;
+      col_wait_r     <= 1'b0;
+    end else begin
+      blocked_r      <= i_ref_block | i_vba_refreshing;
+      refreshing_r   <= i_vba_refreshing;
+      act_wait_r     <= act_cmd.valid && !i_act_grant;
+      act_may_drop_r <= !act_member_b && (i_ref_block[act_vba] || i_vba_refreshing[act_vba]);
+      col_wait_r     <= col_cmd.valid && !i_col_grant;
+    end
+    act_prev_r <= act_cmd;
+    col_prev_r <= col_cmd;
+  end
+
+  // Cycles since the watched VBA last finished a sequence while it had work
+  logic [LIVE_W-1:0] idle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      idle_r <= '0;
+    end else if ((count_r[watch_r] == '0) || (seq_last && (seq_vba == watch_r))) begin
+      idle_r <= '0;
+    end else if (idle_r != '1) begin
+      idle_r <= idle_r + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Expected outputs
+  // ===========================================================================
+  logic       [NUM_BANKS-1:0] need_expect;
+  vba_state_e [ NUM_VBAS-1:0] state_expect;
+  logic       [ NUM_VBAS-1:0] pending_expect;
+  logic       [ NUM_VBAS-1:0] full_expect;
+
+  always_comb begin
+    need_expect = '0;
+    for (int v = 0; v < NUM_VBAS; v++) begin
+      pending_expect[v] = (count_r[v] != '0);
+      full_expect[v]    = (count_r[v] == count_t'(ROW_PER_VBA));
+      if (refreshing_r[v]) begin
+        state_expect[v] = VBA_REFRESHING;
+      end else if (act_a_r[v]) begin
+        state_expect[v] = dir_first_r[v] ? VBA_WRITING : VBA_READING;
+      end else begin
+        state_expect[v] = VBA_IDLE;
+      end
+      if (pending_expect[v] && !act_a_r[v]) begin
+        need_expect[bank_of(vba_t'(v), 1'b0)] = i_bank_open[bank_of(vba_t'(v), 1'b0)];
+        need_expect[bank_of(vba_t'(v), 1'b1)] = i_bank_open[bank_of(vba_t'(v), 1'b1)];
+      end
+    end
+  end
+
+  // Column i of the oldest request of the watched VBA
+  col_cmd_t column_expect;
+
+  always_comb begin
+    column_expect       = '0;
+    column_expect.valid = 1'b1;
+    column_expect.bank  = bank_of(watch_r, seq_idx[0]);
+    column_expect.row   = watch_first_r.row;
+    column_expect.col   = col_t'(seq_idx >> 1);
+    column_expect.probe = watch_first_r.probe;
+    if (watch_first_r.write) begin
+      column_expect.kind         = bank_last ? CMD_WRA : CMD_WR;
+      column_expect.wtag.slot    = {watch_first_r.base[WB_SLOT_W-1:WB_OFFSET_W],
+                                    watch_first_r.base[WB_OFFSET_W-1:0] + WB_OFFSET_W'(seq_idx)};
+      column_expect.wtag.src     = watch_first_r.src;
+      column_expect.wtag.word_en = '1;
+    end else begin
+      column_expect.kind      = bank_last ? CMD_RDA : CMD_RD;
+      column_expect.rtag.kind = (watch_first_r.src == req_id_t'(MAINT_REQ)) ? RTAG_MAINT
+                                                                            : RTAG_CLIENT;
+      column_expect.rtag.src  = watch_first_r.src;
+      column_expect.rtag.slot = rb_slot_t'(watch_first_r.base) + rb_slot_t'(seq_idx);
+      column_expect.rtag.bank = column_expect.bank;
+      column_expect.rtag.row  = watch_first_r.row;
+      column_expect.rtag.col  = column_expect.col;
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+  always @(posedge i_clk) begin
+    if (rst_n) begin
+      // Activates: ACT A only for the oldest request of a VBA with no
+      // sequence started, ACT B only after it, with the request's row
+      if (act_cmd.valid) begin
+        assert (act_cmd.kind == CMD_ACT);
+        if (!act_member_b) begin
+          assert (!blocked_r[act_vba]);
+        end
+      end
+      if (act_granted) begin
+        if (!act_member_b) begin
+          assert ((count_r[act_vba] != '0) && !act_a_r[act_vba]);
+        end else begin
+          assert (act_a_r[act_vba] && !act_b_r[act_vba]);
+        end
+        if (act_vba == watch_r) begin
+          assert (act_cmd.row == watch_first_r.row);
+        end
+      end
+      assert ($countones(act_a_r) <= 2);
+
+      // An offer stays until granted. ACT A may be withdrawn when refresh
+      // blocks its VBA.
+      if (act_wait_r && !act_may_drop_r) begin
+        assert (act_cmd == act_prev_r);
+      end
+      if (act_wait_r && act_may_drop_r) begin
+        assert (!act_cmd.valid || (act_cmd == act_prev_r));
+      end
+      if (col_wait_r) begin
+        assert (col_cmd == col_prev_r);
+      end
+
+      // Columns: a started sequence keeps its column on offer, the first
+      // column is flagged and follows both activates, and column i goes to
+      // bank A or B by its parity, at column i / 2, with auto-precharge on
+      // the last of each bank and the direction of the request
+      assert (col_first == (col_cmd.valid && !stream_r));
+      assert (seq_active == stream_r);
+      if (stream_r) begin
+        assert (col_cmd.valid);
+      end
+      if (col_cmd.valid) begin
+        assert (is_col_kind(col_cmd.kind));
+      end
+      if (col_granted) begin
+        if (!stream_r) begin
+          assert (act_a_r[col_vba] && act_b_r[col_vba]);
+        end
+        assert (col_vba == seq_vba);
+        assert (col_cmd.bank[2] == seq_idx[0]);
+        assert (col_cmd.col == col_t'(seq_idx >> 1));
+        if (seq_write) begin
+          assert (col_cmd.kind == (bank_last ? CMD_WRA : CMD_WR));
+        end else begin
+          assert (col_cmd.kind == (bank_last ? CMD_RDA : CMD_RD));
+        end
+        if (seq_vba == watch_r) begin
+          assert (col_cmd.row == column_expect.row);
+          assert (col_cmd.probe == column_expect.probe);
+          if (seq_write) begin
+            assert (col_cmd.wtag.slot == column_expect.wtag.slot);
+            assert (col_cmd.wtag.src == column_expect.wtag.src);
+            assert (col_cmd.wtag.word_en == column_expect.wtag.word_en);
+          end else begin
+            assert (col_cmd.rtag == column_expect.rtag);
+          end
+        end
+      end
+
+      // Retired once, the cycle after the last column, with its direction
+      assert (retire_valid == retire_r);
+      if (retire_r) begin
+        assert (retire_write == retire_write_r);
+      end
+
+      // State outputs
+      assert (row_pending == pending_expect);
+      assert (vba_full == full_expect);
+      assert (vba_state == state_expect);
+      assert (bank_need == need_expect);
+
+      // Progress under a fair environment
+      if (LIVE) begin
+        assert (32'(idle_r) <= LIVE_BOUND);
+      end
+    end
+  end
+
+endmodule
