@@ -134,6 +134,37 @@ module fv_row_gen
     return {vba[2], member_b, vba[1:0]};
   endfunction
 
+  // Beat i of a request: bank A on even i and bank B on odd i, at column
+  // i / 2, in buffer slot i of the request's block, with auto-precharge on
+  // the last beat of each bank
+  function automatic col_cmd_t column_of(entry_t entry, vba_t vba, idx_t idx);
+    col_cmd_t cmd;
+    logic     last;
+    cmd       = '0;
+    last      = (idx >= idx_t'(SEQ_COLS - 2));
+    cmd.valid = 1'b1;
+    cmd.bank  = bank_of(vba, idx[0]);
+    cmd.row   = entry.row;
+    cmd.col   = col_t'(idx >> 1);
+    cmd.probe = entry.probe;
+    if (entry.write) begin
+      cmd.kind         = last ? CMD_WRA : CMD_WR;
+      cmd.wtag.slot    = {entry.base[WB_SLOT_W-1:WB_OFFSET_W],
+                          entry.base[WB_OFFSET_W-1:0] + WB_OFFSET_W'(idx)};
+      cmd.wtag.src     = entry.src;
+      cmd.wtag.word_en = '1;
+    end else begin
+      cmd.kind      = last ? CMD_RDA : CMD_RD;
+      cmd.rtag.kind = (entry.src == req_id_t'(MAINT_REQ)) ? RTAG_MAINT : RTAG_CLIENT;
+      cmd.rtag.src  = entry.src;
+      cmd.rtag.slot = rb_slot_t'(entry.base) + rb_slot_t'(idx);
+      cmd.rtag.bank = cmd.bank;
+      cmd.rtag.row  = entry.row;
+      cmd.rtag.col  = cmd.col;
+    end
+    return cmd;
+  endfunction
+
   // ===========================================================================
   // Reference state
   // ===========================================================================
@@ -229,16 +260,19 @@ module fv_row_gen
   // For the progress check the environment is fair: every offer is granted
   // at once, banks are closed and ready, refresh stays away and the
   // intervals are short and constant.
-  timing_t timing_r;
+  timing_t                               timing_r;
+  logic    [NUM_REQS-1:0][WEIGHT_W-1:0]  weight_r;
 
   always_ff @(posedge i_clk) begin
     timing_r <= i_timing;
+    weight_r <= i_weight;
   end
 
   always_comb begin
     if (LIVE) begin
       if (started_r) begin
         assume (i_timing == timing_r);
+        assume (i_weight == weight_r);
       end
       assume (32'(i_timing.t_rrds) <= LIVE_TCK);
       assume (32'(i_timing.t_ccds) <= LIVE_TCK);
@@ -398,35 +432,12 @@ module fv_row_gen
   // Column i of the oldest request of the watched VBA
   col_cmd_t column_expect;
 
-  always_comb begin
-    column_expect       = '0;
-    column_expect.valid = 1'b1;
-    column_expect.bank  = bank_of(watch_r, seq_idx[0]);
-    column_expect.row   = watch_first_r.row;
-    column_expect.col   = col_t'(seq_idx >> 1);
-    column_expect.probe = watch_first_r.probe;
-    if (watch_first_r.write) begin
-      column_expect.kind         = bank_last ? CMD_WRA : CMD_WR;
-      column_expect.wtag.slot    = {watch_first_r.base[WB_SLOT_W-1:WB_OFFSET_W],
-                                    watch_first_r.base[WB_OFFSET_W-1:0] + WB_OFFSET_W'(seq_idx)};
-      column_expect.wtag.src     = watch_first_r.src;
-      column_expect.wtag.word_en = '1;
-    end else begin
-      column_expect.kind      = bank_last ? CMD_RDA : CMD_RD;
-      column_expect.rtag.kind = (watch_first_r.src == req_id_t'(MAINT_REQ)) ? RTAG_MAINT
-                                                                            : RTAG_CLIENT;
-      column_expect.rtag.src  = watch_first_r.src;
-      column_expect.rtag.slot = rb_slot_t'(watch_first_r.base) + rb_slot_t'(seq_idx);
-      column_expect.rtag.bank = column_expect.bank;
-      column_expect.rtag.row  = watch_first_r.row;
-      column_expect.rtag.col  = column_expect.col;
-    end
-  end
+  assign column_expect = column_of(watch_first_r, watch_r, seq_idx);
 
   // ===========================================================================
   // Properties
   // ===========================================================================
-  always @(posedge i_clk) begin
+  always_comb begin
     if (rst_n) begin
       // Activates: ACT A only for the oldest request of a VBA with no
       // sequence started, ACT B only after it, with the request's row
@@ -485,15 +496,7 @@ module fv_row_gen
           assert (col_cmd.kind == (bank_last ? CMD_RDA : CMD_RD));
         end
         if (seq_vba == watch_r) begin
-          assert (col_cmd.row == column_expect.row);
-          assert (col_cmd.probe == column_expect.probe);
-          if (seq_write) begin
-            assert (col_cmd.wtag.slot == column_expect.wtag.slot);
-            assert (col_cmd.wtag.src == column_expect.wtag.src);
-            assert (col_cmd.wtag.word_en == column_expect.wtag.word_en);
-          end else begin
-            assert (col_cmd.rtag == column_expect.rtag);
-          end
+          assert (col_cmd == column_expect);
         end
       end
 
@@ -512,6 +515,165 @@ module fv_row_gen
       // Progress under a fair environment
       if (LIVE) begin
         assert (32'(idle_r) <= LIVE_BOUND);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Invariants for the induction
+  // ===========================================================================
+  // These tie the reference to the queue entries and the two sequence slots
+  // of the generator. They name internal signals, so they follow the RTL.
+  localparam int NUM_ENTRIES = 2 * ROW_ENTRIES;
+
+  logic   [NUM_ENTRIES-1:0] q_valid;
+  logic   [NUM_ENTRIES-1:0] q_fresh;
+  logic   [NUM_ENTRIES-1:0] q_chosen;
+  logic   [NUM_ENTRIES-1:0] q_head;
+  entry_t [NUM_ENTRIES-1:0] q_entry;
+  vba_t   [NUM_ENTRIES-1:0] q_vba;
+  entry_t                   next_entry;
+  entry_t                   run_entry;
+  logic   [NUM_ENTRIES-1:0] slot_entries;
+
+  always_comb begin
+    q_valid  = u_row_gen.u_queue.valid_r;
+    q_fresh  = u_row_gen.u_queue.fresh_r;
+    q_chosen = u_row_gen.u_queue.chosen_r;
+    q_head   = u_row_gen.u_queue.head;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      q_vba[e]         = u_row_gen.u_queue.vba_r[e];
+      q_entry[e].write = (e >= ROW_ENTRIES);
+      q_entry[e].row   = u_row_gen.u_queue.row_r[e];
+      q_entry[e].base  = u_row_gen.u_queue.base_r[e];
+      q_entry[e].src   = u_row_gen.u_queue.src_r[e];
+      q_entry[e].probe = u_row_gen.u_queue.probe_r[e];
+    end
+    next_entry.write = u_row_gen.next_seq_r.write;
+    next_entry.row   = u_row_gen.next_seq_r.row;
+    next_entry.base  = u_row_gen.next_seq_r.base;
+    next_entry.src   = u_row_gen.next_seq_r.src;
+    next_entry.probe = u_row_gen.next_seq_r.probe;
+    run_entry.write  = u_row_gen.run_seq_r.write;
+    run_entry.row    = u_row_gen.run_seq_r.row;
+    run_entry.base   = u_row_gen.run_seq_r.base;
+    run_entry.src    = u_row_gen.run_seq_r.src;
+    run_entry.probe  = u_row_gen.run_seq_r.probe;
+    slot_entries     = (u_row_gen.next_valid_r ? u_row_gen.next_entry_r : '0)
+                     | (u_row_gen.run_valid_r ? u_row_gen.run_entry_r : '0);
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // Entries per VBA and per direction
+      for (int v = 0; v < NUM_VBAS; v++) begin
+        logic [NUM_ENTRIES-1:0] in_vba;
+        for (int e = 0; e < NUM_ENTRIES; e++) begin
+          in_vba[e] = q_valid[e] && (q_vba[e] == vba_t'(v));
+        end
+        assert ($countones(in_vba) == 32'(count_r[v]));
+      end
+      assert ($countones(q_valid[ROW_ENTRIES-1:0]) + 32'(retire_r && !retire_write_r)
+              == 32'(rd_used_r));
+      assert ($countones(q_valid[NUM_ENTRIES-1:ROW_ENTRIES]) + 32'(retire_r && retire_write_r)
+              == 32'(wr_used_r));
+
+      // Age order is strict, and so is the choice order of settled entries
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (q_valid[e]) begin
+          assert (!u_row_gen.u_queue.older_r[e][e]);
+        end
+        for (int j = 0; j < NUM_ENTRIES; j++) begin
+          if ((e != j) && q_valid[e] && q_valid[j]) begin
+            assert (u_row_gen.u_queue.older_r[e][j] != u_row_gen.u_queue.older_r[j][e]);
+            if (!q_fresh[e] && !q_fresh[j]) begin
+              assert (u_row_gen.u_queue.first_r[e][j] != u_row_gen.u_queue.first_r[j][e]);
+            end
+          end
+        end
+      end
+
+      // The oldest entry of a VBA is the front of the reference, the other
+      // one its second request
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (q_valid[e]) begin
+          assert ((e >= ROW_ENTRIES) == (q_head[e] ? dir_first_r[q_vba[e]]
+                                                   : dir_second_r[q_vba[e]]));
+          if (q_vba[e] == watch_r) begin
+            assert (q_entry[e] == (q_head[e] ? watch_first_r : watch_second_r));
+          end
+        end
+      end
+      for (int v = 0; v < NUM_VBAS; v++) begin
+        if (count_r[v] == '0) begin
+          assert (!act_a_r[v] && !act_b_r[v]);
+        end
+      end
+
+      // Chosen entries are the ones in the slots, each the oldest of its VBA
+      assert (q_chosen == slot_entries);
+      assert ((q_chosen & ~(q_valid & q_head)) == '0);
+      if (u_row_gen.next_valid_r) begin
+        assert ($countones(u_row_gen.next_entry_r) == 1);
+        for (int e = 0; e < NUM_ENTRIES; e++) begin
+          if (u_row_gen.next_entry_r[e]) begin
+            assert (next_entry == q_entry[e]);
+            assert (u_row_gen.next_seq_r.vba == q_vba[e]);
+          end
+        end
+      end else begin
+        assert (!u_row_gen.next_act_a_r && !u_row_gen.next_act_b_r);
+      end
+      if (u_row_gen.run_valid_r) begin
+        assert ($countones(u_row_gen.run_entry_r) == 1);
+        for (int e = 0; e < NUM_ENTRIES; e++) begin
+          if (u_row_gen.run_entry_r[e]) begin
+            assert (run_entry == q_entry[e]);
+            assert (u_row_gen.run_seq_r.vba == q_vba[e]);
+          end
+        end
+      end
+      if (u_row_gen.next_valid_r && u_row_gen.run_valid_r) begin
+        assert (u_row_gen.next_seq_r.vba != u_row_gen.run_seq_r.vba);
+      end
+      if (u_row_gen.next_act_b_r) begin
+        assert (u_row_gen.next_act_a_r);
+      end
+
+      // Activates of the reference against the slots
+      for (int v = 0; v < NUM_VBAS; v++) begin
+        logic run_on;
+        logic next_on;
+        run_on  = u_row_gen.run_valid_r && (u_row_gen.run_seq_r.vba == vba_t'(v));
+        next_on = u_row_gen.next_valid_r && (u_row_gen.next_seq_r.vba == vba_t'(v));
+        assert (act_a_r[v] == (run_on || (next_on && u_row_gen.next_act_a_r)));
+        assert (act_b_r[v] == (run_on || (next_on && u_row_gen.next_act_b_r)));
+      end
+
+      // Offers against the slots
+      if (u_row_gen.act_offer_b_r) begin
+        assert (act_cmd.valid);
+      end
+      if (act_cmd.valid) begin
+        assert (u_row_gen.next_valid_r && !u_row_gen.next_act_b_r);
+        assert (u_row_gen.act_offer_b_r == u_row_gen.next_act_a_r);
+        assert (act_cmd.bank == bank_of(u_row_gen.next_seq_r.vba, u_row_gen.act_offer_b_r));
+        assert (act_cmd.row == u_row_gen.next_seq_r.row);
+      end
+      if (col_cmd.valid) begin
+        assert (u_row_gen.run_valid_r);
+        assert (col_cmd == column_of(run_entry, u_row_gen.run_seq_r.vba, u_row_gen.run_idx_r));
+      end
+      if (u_row_gen.run_valid_r && !u_row_gen.run_started_r) begin
+        assert (u_row_gen.run_idx_r == '0);
+      end
+      if (stream_r) begin
+        assert (u_row_gen.run_valid_r);
+        assert (stream_vba_r == u_row_gen.run_seq_r.vba);
+        assert (stream_idx_r == u_row_gen.run_idx_r);
+      end
+      if (retire_r) begin
+        assert (retire_write == retire_write_r);
       end
     end
   end

@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 !sed -E 's/^( *localparam int ROW_BEATS = )64;/\18;/' cou_pkg.sv > cou_pkg_small.sv
