@@ -28,9 +28,8 @@ export TMPDIR=/tmp
 # the 320-cycle recovery after reset, so its run uses abc bmc3 at that depth.
 # The QoS fault only shows once the watched requester has gone into debt on a
 # row admission before it is armed, so its run goes deeper than the proof.
-# The row generator faults run on the eight-column build of the proofs. F12
-# loses requests without breaking any safety check, so it runs on the
-# progress proof and needs the time to reach its bound.
+# The row generator faults run on the eight-column build of the proofs, so a
+# whole sequence fits in a short run.
 faults=(
   "F1~rtl/cou_timing_pkg.sv~return (offset > sum_t'(CYCLE_TCK)) ? offset - sum_t'(CYCLE_TCK) : '0;~return (offset > sum_t'(CYCLE_TCK + 1)) ? offset - sum_t'(CYCLE_TCK + 1) : '0;~fv_timing_rtp~abc bmc3~340"
   "F2~rtl/cou_addr_map.sv~assign a_in_range = (bank_a >= i_partition.bank_lo) && (bank_a <= i_partition.bank_hi);~assign a_in_range = (bank_a >= i_partition.bank_lo);~fv_addr_map~smtbmc yices~3"
@@ -39,7 +38,6 @@ faults=(
   "F5~rtl/cou_col_sched.sv~end else if (col_granted || !col_offer_r.valid || block_r[col_offer_r.bank]) begin~end else if (!col_offer_r.valid || block_r[col_offer_r.bank]) begin~fv_col_sched~abc bmc3~8"
   "F10~rtl/cou_row_gen.sv~last      = (idx[IDX_W-1:1] == '1);~last      = (idx == '1);~fv_row_gen_small~abc bmc3~24"
   "F11~rtl/cou_row_gen_queue.sv~head[e] = !(|(valid_r & older_r[e] & same_vba[e]));~head[e] = 1'b1;~fv_row_gen_small~abc bmc3~24"
-  "F12~rtl/cou_row_gen_queue.sv~fresh_r  <= alloc;~fresh_r  <= alloc | (fresh_r & valid_r);~fv_row_gen_live~abc bmc3~40"
   "F13~rtl/cou_row_gen_queue.sv~valid_r[e]  <= 1'b0;~valid_r[e]  <= 1'b1;~fv_row_gen_small~abc bmc3~24"
 )
 

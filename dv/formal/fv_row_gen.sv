@@ -43,7 +43,7 @@ module fv_row_gen
   typedef logic [USED_W-1:0] used_t;
   typedef logic [1:0] count_t;
 
-  // Admitted request of the watched VBA
+  // Payload of an admitted request
   typedef struct packed {
     logic     write;
     row_t     row;
