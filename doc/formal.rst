@@ -124,7 +124,7 @@ its last pass apart from formatting.
      - smtbmc bitwuzla
      - k-induction 2
      - Pass
-     - 36 s
+     - 70 s
      - make formal
    * - fv_row_gen_small
      - cou_row_gen, cou_row_gen_queue
@@ -132,7 +132,7 @@ its last pass apart from formatting.
      - smtbmc bitwuzla
      - k-induction 2
      - Pass
-     - SMALL_TIME
+     - 67 s
      - make formal
    * - fv_row_gen_live
      - cou_row_gen, cou_row_gen_queue
@@ -515,7 +515,8 @@ It follows the granted column commands as one stream and checks the
 following:
 
 * ACT A is granted only for the oldest request of a VBA whose sequence has
-  not started, and ACT B only after it, both with the request's row,
+  not started, and ACT B only after it, both with the request's row on the
+  watched VBA,
 * an ACT A is never offered for a VBA that refresh blocked in the cycle
   before, and at most two sequences are activated and unfinished,
 * the first column of a sequence follows both of its activates, carries
@@ -599,7 +600,20 @@ choice rule lets go first, each of at most 16 cycles, with room to spare.
 Result
 ------
 
-ROW_RESULT
+``fv_row_gen`` is proved by k-induction at depth 2 (``smtbmc bitwuzla``)
+in 70 s, for every reachable state at full size, and ``fv_row_gen_small``
+likewise at 8 columns in 67 s. Both ran through ``dv/formal/run.sh``, and a
+separate run of ``fv_row_gen`` took 36 s. Timing values, weights, grants, refresh
+flags and bank state are free every cycle, so the result holds for any
+timing writes and any arbiter that keeps the grant rule. Before the
+invariants were written, ``abc pdr`` was stopped undecided after 24 minutes
+at full size and after 13 minutes at 8 columns, and the induction step with
+``smtbmc yices`` at depth 3 had not finished after 15 minutes. The faults
+F10, F11 and F13 of section `Planted faults`_ show that the checks fail on
+a broken generator. F11 is caught by an invariant rather than by the
+external order check.
+
+LIVE_TEXT
 
 
 Read data order
@@ -899,7 +913,7 @@ listed below.
      - make model, two threads
      - 573,996
      - No error, every cover point reached, liveness proved
-     - 173 s
+     - 211 s
    * - admission.m, one block per run (earlier form)
      - Rumur, one thread, run once
      - 860,994
@@ -911,7 +925,12 @@ listed below.
      - Liveness violated, as expected for the planted variant
      - 262 s
 
-MODEL_RUN
+In the ``make model`` run for this release the three planted variants each
+stopped on the expected deadlock within 3 s, and the column scheduler model
+passed with 2,020,001 states in 136 s. The earlier form with one block per
+run also ends within five minutes when its verifier runs on one thread, as
+the table shows. It had been run with as many threads as the machine has
+cores, and ``dv/murphi/run.sh`` now builds every verifier for two threads.
 
 Planted faults
 ==============

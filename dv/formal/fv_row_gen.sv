@@ -7,7 +7,7 @@ module fv_row_gen
 #(
     parameter bit LIVE       = 1'b0,
     parameter int LIVE_TCK   = 8,
-    parameter int LIVE_BOUND = 255
+    parameter int LIVE_BOUND = 511
 ) (
     input logic i_clk,
 
@@ -260,7 +260,7 @@ module fv_row_gen
   // For the progress check the environment is fair: every offer is granted
   // at once, banks are closed and ready, refresh stays away and the
   // intervals are short and constant.
-  timing_t                               timing_r;
+  timing_t                              timing_r;
   logic    [NUM_REQS-1:0][WEIGHT_W-1:0]  weight_r;
 
   always_ff @(posedge i_clk) begin
