@@ -103,11 +103,12 @@ its last pass apart from formatting.
      - make formal
    * - fv_qos_any
      - cou_qos
-     - As fv_qos, for a wait that starts in any reachable state
+     - As fv_qos, for a wait that starts in any reachable state (deficits
+       of 8 bits)
      - abc pdr
      - Unbounded
-     - Fail, undecided when stopped (known issue)
-     - About 36 min
+     - Fail, counterexample at step 50 (known issue)
+     - QOS_TIME
      - make formal
    * - fv_col_sched
      - cou_col_sched
@@ -140,8 +141,8 @@ its last pass apart from formatting.
        within 511 cycles (8 columns)
      - abc pdr
      - Unbounded
-     - LIVE_RESULT
-     - LIVE_TIME
+     - Fail, undecided when stopped (known issue)
+     - 25 min
      - make formal
    * - fv_axi_rd_order
      - cou_axi_port
@@ -422,81 +423,31 @@ cover flags, and several watches can follow one another. The head must be
 valid from the first cycle of the watch. The configuration, the cut credit
 signals and the bound are those of ``fv_qos``.
 
-The proof is run by ``abc pdr`` for every reachable state and is
-undecided. A run for this release was stopped by hand after about 36
-minutes, with the engine at frame 26 and no counterexample, and the script
-now stops the engine after 1800 s, which ``make formal`` reports as a
-failure. That timed form of the script was not run. The property depends on
-the range of each requester's deficit, which a row admission at a cost of 64
-takes well below zero, and on how the turn and the cover flags relate to the
-deficits. PDR has to learn these relations over
-five 16-bit deficits of the shared ``cou_qos_deficit`` and the turn state of
-both arbiters, and it had not done so when it was stopped. An induction would
-need them written as invariants over internal registers of
-``cou_qos_deficit`` and ``cou_qos_arb``, which are not written. The bound
-for waits from later states therefore still rests on ``fv_qos`` within its
-depth and on the concurrent checker ``a_served_in_bound`` in simulation.
+The harness reads a copy of the package with DEFICIT_W cut from 16 to 8
+bits and AGE_W from 12 to 4, which the script makes and checks before
+reading the sources. The deficits of the configurations allowed here stay
+far inside the smaller range, and the age counters play no part with the age
+cap tied to 0. At full width ``abc pdr`` was stopped undecided after about
+36 minutes at frame 26.
 
+With the smaller widths ``abc pdr`` finds a counterexample at step 50, so
+the bound does not hold for every reachable state. The configuration is
+weights 0, 0, 2, 1 and 2 for requesters 0 to 4, quantum 2 and deficit cap 1,
+so N is 22. The watched requester is 4, of weight 2. Before its watch, two of
+its row heads are admitted while it is uncovered, because no covered head
+is ready, and each costs 64. Its deficit stands at -112 when the watch
+starts in cycle 26, and the refills of 4 each bring it back only slowly,
+while requesters 2 and 3 are admitted on pseudo-channel 0 in every cycle.
+Its column head there has waited 23 cycles, past N, when the trace ends.
+FULL_WIDTH
 
-Column scheduler issue
-======================
-
-Property
---------
-
-An admitted request is issued at most once, is issued only after it was
-admitted, and is held in exactly one place (the admission stage or one read
-or write entry) from its admission until it is issued. The harness watches
-the request that carries a free tag (source, direction and buffer slot). A
-read is issued by a granted RD offer that carries the tag and is not the
-read of a read-modify-write. A write is issued by a granted WR that carries
-it.
-
-The harness also checks three invariants that tie its view to the scheduler:
-the admitted-minus-retired counts equal the entries, staged admissions and
-retires in flight, and a held offer names one valid entry whose tag it
-carries.
-
-
-Harness and assumptions
------------------------
-
-``fv_col_sched`` runs ``cou_col_sched`` at full size (64 read and 32 write
-entries), because the entry counts are package constants. The assumptions
-are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Input
-     - Assumption
-   * - Reset
-     - Asserted in the first cycle only
-   * - Admission
-     - Free, row requests included, which the scheduler must ignore. Column
-       requests stay within the read and write credits as the QoS arbiter
-       counts them. The watched tag is admitted at most once
-   * - Bank state, bank block, ready vectors, bank need
-     - Free every cycle
-   * - Column and row grants
-     - Free, only for a valid offer
-   * - Merge done
-     - Only for a merge index whose read was issued
-   * - Configuration
-     - Constant
-
-Result
-------
-
-The property holds to a BMC depth of 10 cycles, in about 19 minutes. A
-request admitted in cycle 1 is in its entry in cycle 3 and can be issued from
-cycle 5, so the depth covers admission, the first issue and the cycles after
-it. In an earlier release an induction at depth 2 failed on a state that
-cannot be reached from reset, in which the oldest-entry pick of the write
-queue selected no entry while the offer was valid. Excluding it needs a
-consistency invariant over the age matrices, which is not written.
-
+The bound N therefore holds only for a wait that starts with the watched
+requester's deficit near zero, as after reset. A requester in debt from row
+admissions can wait about (debt / (weight x quantum)) refills longer. The
+concurrent checker ``a_served_in_bound`` restarts only on deficits above
+the cap, so it would fire in the same case. Whether the bound or the
+arbiter is to change is open (known issue). ``fv_qos_any`` stays in
+``make formal`` as a failing proof.
 
 Row command generator
 =====================
@@ -613,7 +564,14 @@ F10, F11 and F13 of section `Planted faults`_ show that the checks fail on
 a broken generator. F11 is caught by an invariant rather than by the
 external order check.
 
-LIVE_TEXT
+``fv_row_gen_live`` is undecided. Its run for this release was stopped by
+a 25-minute limit, with 108 of the harness's checks proved by ``abc pdr``
+and the others, the progress check among them, still open. The script now
+stops the engine after 1800 s, which ``make formal`` reports as a failure,
+and that form was not run. Progress of a held row request is therefore not
+proved (known issue). The safety checks show only that such a request is
+never dropped from ``o_row_pending`` and never issued out of its VBA's
+order.
 
 
 Read data order
