@@ -107,8 +107,8 @@ its last pass apart from formatting.
        of 8 bits)
      - abc pdr
      - Unbounded
-     - Fail, counterexample at step 50 (known issue)
-     - QOS_TIME
+     - Fail, counterexample at step 51 (known issue)
+     - 408 s
      - make formal
    * - fv_col_sched
      - cou_col_sched
@@ -430,20 +430,25 @@ far inside the smaller range, and the age counters play no part with the age
 cap tied to 0. At full width ``abc pdr`` was stopped undecided after about
 36 minutes at frame 26.
 
-With the smaller widths ``abc pdr`` finds a counterexample at step 50, so
-the bound does not hold for every reachable state. The configuration is
-weights 0, 0, 2, 1 and 2 for requesters 0 to 4, quantum 2 and deficit cap 1,
-so N is 22. The watched requester is 4, of weight 2. Before its watch, two of
-its row heads are admitted while it is uncovered, because no covered head
-is ready, and each costs 64. Its deficit stands at -112 when the watch
-starts in cycle 26, and the refills of 4 each bring it back only slowly,
-while requesters 2 and 3 are admitted on pseudo-channel 0 in every cycle.
-Its column head there has waited 23 cycles, past N, when the trace ends.
-FULL_WIDTH
+With the smaller widths ``abc pdr`` finds a counterexample, so the bound
+does not hold for every reachable state. Two runs of the same script ended
+on different traces, at steps 50 and 51, and in both the watched requester
+is in debt when its watch starts. In the first the configuration is weights
+0, 0, 2, 1 and 2 for requesters 0 to 4, quantum 2 and deficit cap 1, so N
+is 22, and the watched requester is 4. Before its watch, two of its row
+heads are admitted while it is uncovered, because no covered head is ready,
+and each costs 64. Its deficit stands at -112 when the watch starts in cycle
+26, and the refills of 4 each bring it back only slowly, while requesters 2
+and 3 are admitted on pseudo-channel 0 in every cycle. Its column head there
+has waited 23 cycles, past N, when the trace ends. In the second run the
+watched requester is 0, with weights 2, 0, 0, 2 and 2, and its deficit is
+-15 when the watch starts. The counterexample has not been reproduced at
+full width: a BMC run of the full-width harness to depth 52 (``abc bmc3``)
+had not passed frame 26 after 25 minutes and was stopped.
 
 The bound N therefore holds only for a wait that starts with the watched
-requester's deficit near zero, as after reset. A requester in debt from row
-admissions can wait about (debt / (weight x quantum)) refills longer. The
+requester's deficit near zero, as after reset. A requester in debt can wait
+about debt / (weight x quantum) refills longer. The
 concurrent checker ``a_served_in_bound`` restarts only on deficits above
 the cap, so it would fire in the same case. Whether the bound or the
 arbiter is to change is open (known issue). ``fv_qos_any`` stays in
@@ -1031,8 +1036,10 @@ The following are not proved, or are proved with limits.
   the first cycle after arming, two cycles after reset, can be followed past
   the bound. Waits that start from later states, with deficits and the turn
   away from their reset values, are checked only against a shorter count.
-  ``fv_qos_any``, which lets a wait start in any reachable state, is
-  undecided (known issue).
+  ``fv_qos_any``, which lets a wait start in any reachable state, fails with
+  8-bit deficits on a wait that starts while the watched requester is in
+  debt from row admissions (known issue, section `Waits from any reachable
+  state`_).
   The formula for larger caps and weights rests on the concurrent checker,
   not on a proof. Aged admissions, queue-full turns and a watched requester
   with heads on both pseudo-channels are not covered.

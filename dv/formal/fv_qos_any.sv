@@ -125,10 +125,10 @@ module fv_qos_any
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       active_r <= 1'b0;
-      held_r  <= '0;
+      held_r   <= '0;
     end else begin
       active_r <= watching && !req_grant[0][i_watch];
-      held_r  <= i_req_valid & ~req_grant;
+      held_r   <= i_req_valid & ~req_grant;
     end
     held_req_r <= i_req;
   end
