@@ -436,8 +436,7 @@ on different traces, at steps 50 and 51, and in both the watched requester
 is in debt when its watch starts. In the first the configuration is weights
 0, 0, 2, 1 and 2 for requesters 0 to 4, quantum 2 and deficit cap 1, so N
 is 22, and the watched requester is 4. Before its watch, two of its row
-heads are admitted while it is uncovered, because no covered head is ready,
-and each costs 64. Its deficit stands at -112 when the watch starts in cycle
+heads are admitted while it is uncovered, and each costs 64. Its deficit stands at -112 when the watch starts in cycle
 26, and the refills of 4 each bring it back only slowly, while requesters 2
 and 3 are admitted on pseudo-channel 0 in every cycle. Its column head there
 has waited 23 cycles, past N, when the trace ends. In the second run the
@@ -448,9 +447,10 @@ had not passed frame 26 after 25 minutes and was stopped.
 
 The bound N therefore holds only for a wait that starts with the watched
 requester's deficit near zero, as after reset. A requester in debt can wait
-about debt / (weight x quantum) refills longer. The
-concurrent checker ``a_served_in_bound`` restarts only on deficits above
-the cap, so it would fire in the same case. Whether the bound or the
+about debt / (weight x quantum) refills longer. The concurrent checker
+``a_served_in_bound`` restarts only on deficits above the cap, so it is
+expected to fire in the same case, which no simulation has been run to
+show. Whether the bound or the
 arbiter is to change is open (known issue). ``fv_qos_any`` stays in
 ``make formal`` as a failing proof.
 
@@ -563,11 +563,13 @@ separate run of ``fv_row_gen`` took 36 s. Timing values, weights, grants, refres
 flags and bank state are free every cycle, so the result holds for any
 timing writes and any arbiter that keeps the grant rule. Before the
 invariants were written, ``abc pdr`` was stopped undecided after 24 minutes
-at full size and after 13 minutes at 8 columns, and the induction step with
-``smtbmc yices`` at depth 3 had not finished after 15 minutes. The faults
-F10, F11 and F13 of section `Planted faults`_ show that the checks fail on
-a broken generator. F11 is caught by an invariant rather than by the
-external order check.
+at full size and after 13 minutes at 8 columns. With the invariants, the
+induction step of ``smtbmc yices`` at depth 3 had not finished after 15
+minutes on the 8-column build, which is why the scripts use bitwuzla. The
+faults F10, F11 and F13 of section `Planted faults`_ show that the checks
+fail on a broken generator and that whole sequences are reached on the
+8-column build. F11 is caught by an invariant rather than by the external
+order check. No cover run shows a whole 64-column sequence at full size.
 
 ``fv_row_gen_live`` is undecided. Its run for this release was stopped by
 a 25-minute limit, with 108 of the harness's checks proved by ``abc pdr``
@@ -888,12 +890,14 @@ listed below.
      - Liveness violated, as expected for the planted variant
      - 262 s
 
-In the ``make model`` run for this release the three planted variants each
-stopped on the expected deadlock within 3 s, and the column scheduler model
-passed with 2,020,001 states in 136 s. The earlier form with one block per
-run also ends within five minutes when its verifier runs on one thread, as
-the table shows. It had been run with as many threads as the machine has
-cores, and ``dv/murphi/run.sh`` now builds every verifier for two threads.
+In the ``make model`` run for this release (695 s in all) the three planted
+variants each stopped on the expected deadlock within 3 s, the column
+scheduler model passed with 2,020,001 states in 136 s, and its three
+variants stopped on their expected counterexamples. The earlier form with
+one block per run also ends within five minutes when its verifier runs on
+one thread, as the table shows, and took 303 s on two threads. It had been
+run with as many threads as the machine has cores, and
+``dv/murphi/run.sh`` now builds every verifier for two threads.
 
 Planted faults
 ==============
