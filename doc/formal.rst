@@ -441,9 +441,13 @@ heads are admitted while it is uncovered, and each costs 64. Its deficit stands 
 and 3 are admitted on pseudo-channel 0 in every cycle. Its column head there
 has waited 23 cycles, past N, when the trace ends. In the second run the
 watched requester is 0, with weights 2, 0, 0, 2 and 2, and its deficit is
--15 when the watch starts. The counterexample has not been reproduced at
-full width: a BMC run of the full-width harness to depth 52 (``abc bmc3``)
-had not passed frame 26 after 25 minutes and was stopped.
+-15 when the watch starts. At full width, a BMC run of the same
+harness without the width cut (``abc bmc3``, depth 52, run once) found a
+counterexample at step 26 in 895 s. There the watched requester is 1, with
+weights 2, 2, 2, 1 and 2, quantum 2 and deficit cap 1. Its row head is
+admitted in cycle 1 while it is uncovered, its watch starts in cycle 2 with
+a deficit of -64, and its column head on pseudo-channel 0 has waited 24
+cycles when the trace ends.
 
 The bound N therefore holds only for a wait that starts with the watched
 requester's deficit near zero, as after reset. A requester in debt can wait
