@@ -98,7 +98,8 @@ its last pass apart from formatting.
        `Weighted service bound`_
      - abc bmc3
      - BMC 26
-     - Pass, rerun after the per-VBA row hold was added
+     - Pass, rerun after the per-VBA row hold was added. Fails at depth 28
+       (known issue, section `Weighted service bound`_)
      - 17 s
      - make formal
    * - fv_qos_any
@@ -409,6 +410,15 @@ be armed in cycle 1 at the earliest and is counted from cycle 2, so a wait
 that passes N = 22 fails the assertion in cycle 25, the last of the run. A
 copy of the harness with the bound set to 12 fails at frame 16, which shows
 that the assertion is reached by real waits.
+
+The same script with the depth raised to 28, run once for this release with
+the harness unchanged, fails at step 26 in 251 s. All weights are 2, the
+quantum is 1 and the deficit cap is 1, so N is 22. In cycle 1, before
+arming, the watched requester 1 has a row admitted on one pseudo-channel
+and a column request on the other, while it is uncovered, which leaves its
+deficit at -65. It is armed in cycle 2, and its column head on
+pseudo-channel 0 has waited 23 cycles at step 26. The pass at depth 26 is
+therefore one cycle short of a violation of the bound (known issue).
 
 Waits from any reachable state
 ------------------------------
@@ -998,7 +1008,10 @@ covered head, so the fault is expected to break the bound only through a
 watched requester that went into debt on a row admission before it was
 armed, while the other requesters, never charged for columns, keep their
 cover and so prevent any refill. Such a trace is expected to need about 27
-cycles, so F4 runs at depth 34. Its outcome is not known. The timing fault needs a trace past the
+cycles, so F4 runs at depth 34. Its outcome is not known. A debt from a row
+admission before the wait breaks the bound without the fault as well
+(section `Waits from any reachable state`_), so a counterexample of F4 would
+not by itself show the fault. The timing fault needs a trace past the
 320-cycle recovery after reset, so its run is a BMC of that depth rather
 than the induction of the proof. F6 to F9 are not in ``faults.sh``. F6 to F8
 were each applied to a copy of the port that wraps the unchanged unit under
