@@ -1057,6 +1057,8 @@ The following are not proved, or are proved with limits.
   the first cycle after arming, two cycles after reset, can be followed past
   the bound. Waits that start from later states, with deficits and the turn
   away from their reset values, are checked only against a shorter count.
+  At depth 28 the same proof fails on a watched requester that went into
+  debt in cycle 1 (known issue).
   ``fv_qos_any``, which lets a wait start in any reachable state, fails with
   8-bit deficits on a wait that starts while the watched requester is in
   debt from row admissions (known issue, section `Waits from any reachable
