@@ -25,6 +25,7 @@
     real                   vref_taps_per_code = 4;
     real                   write_half_width = 8;
     bit                    ctl_range_check = 1;
+    bit                    ctl_trace;
 
     // Board randomization knobs, in taps and Vref codes
     int                    gate_skew_max = 7;
@@ -110,6 +111,8 @@
         wr_drift_dir[d] = 1;
       end
       vref = 32;
+
+      if ($test$plusargs("PHYCTL_TRACE")) ctl_trace = 1;
 
       // Plusargs, for runs of tests that do not set the board themselves
       if ($test$plusargs("PHY_BOARD")) randomize_board();
@@ -259,6 +262,7 @@
     // -------------------------------------------------------------------------
     function void apply_ctl(phyctl_sel_e sel, int index, int value, longint cycle);
       bit range_bad = 0;
+      if (ctl_trace) tb_info(name, $sformatf("PHY control %s index %0d value %0d at cycle %0d", sel.name(), index, value, cycle));
       case (sel)
         PHYCTL_GATE: begin
           range_bad = (index >= NUM_LANES) || (value > 7);
@@ -413,6 +417,13 @@
         dram.command(t, kind, vif.cmd_bank[p], vif.cmd_row[p], vif.cmd_col[p], vif.cmd_probe[p], rdata,
                      has_rdata);
         client = !vif.cmd_probe[p] && !maint_region(vif.cmd_bank[p], dram.open_row[vif.cmd_bank[p]]);
+        if (kind inside {CMD_RD, CMD_RDA, CMD_WR, CMD_WRA}) begin
+          if (vif.cmd_probe[p]) track_probe_edges(cycle, kind inside {CMD_WR, CMD_WRA});
+          if (!client && quiet_from >= 0) begin
+            quiet_error(cycle, $sformatf("maintenance %s bank %0d col %0d%s", kind.name(), vif.cmd_bank[p],
+                                         vif.cmd_col[p], vif.cmd_probe[p] ? " with probe taps" : ""));
+          end
+        end
         if (has_rdata) begin
           schedule_read(cycle, p, kind, vif.cmd_bank[p], vif.cmd_col[p], vif.cmd_probe[p], client, rdata);
         end

@@ -64,10 +64,33 @@
     longint           tracking_turn_tck;
     longint           last_col_tck = -1;
     bit               last_col_write;
-    bit               last_col_tracking;
+
+    // Turnarounds since the last client burst, for the share of them that
+    // the tracking bursts in between add
+    longint           turn_run_tck;
+    bit               turn_run_tracking;
+    bit               last_client_valid;
+    bit               last_client_write;
+
+    // Longest time between two probes of one edge of one bit, by direction
+    // (write) and edge (high), from the command of each probe burst
+    longint           probe_last[2][2][DQ_BITS];
+    longint           probe_interval_max[2];
+    int               probe_interval_bit[2];
+    longint           probe_interval_at[2];
+    longint           probe_level_skipped;
+
+    // End of the measurement of bus use and probe intervals
+    longint           figures_end = -1;
+
+    // Once the test has stopped the tracker, no maintenance burst and no
+    // PHY control update may follow
+    longint           quiet_from = -1;
+    longint           quiet_violations;
 
     function void arm_rules();
       rules = 1;
+      quiet_from = -1;
     endfunction
 
     function void arm_tracking(longint cycle, real limit = 2.0);
@@ -103,11 +126,24 @@
       probe_writes = 0;
       tracking_turn_tck = 0;
       last_col_tck = -1;
+      turn_run_tck = 0;
+      turn_run_tracking = 0;
+      last_client_valid = 0;
+      foreach (probe_last[w, e, d]) probe_last[w][e][d] = cycle;
+      probe_interval_max[0] = 0;
+      probe_interval_max[1] = 0;
+      probe_interval_bit[0] = -1;
+      probe_interval_bit[1] = -1;
+      probe_interval_at[0] = -1;
+      probe_interval_at[1] = -1;
+      figures_end = -1;
+      probe_level_skipped = 0;
     endfunction
 
     function void track_core_reset(longint cycle);
       if (rules) tb_info(name, $sformatf("training and tracking checks disarmed by the core reset at cycle %0d", cycle));
       disarm_tracking();
+      quiet_from = -1;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -131,8 +167,23 @@
       return {text, kind[2] ? " write" : " read"};
     endfunction
 
+    // Least data-bus gap, in tCK, that the timing forces between a burst
+    // and the next one of the other direction
+    function longint forced_gap(bit from_write, bit to_write);
+      longint gap;
+      if (from_write == to_write) return 0;
+      if (from_write) return dram.tm.t(TM_WTR) + dram.tm.t(TM_RL);
+      gap = dram.tm.t(TM_RTW) + dram.tm.t(TM_WL) - dram.tm.t(TM_RL) - 2;
+      return (gap > 0) ? gap : 0;
+    endfunction
+
+    // t is the first tCK of the burst's data on the bus. A direction turn
+    // is charged at the forced gap or the gap seen, whichever is smaller,
+    // so idle time is never charged. Turns in a run of bursts between two
+    // client bursts are charged to tracking when the run holds a tracking
+    // burst, less the turn the two client bursts would have needed anyway.
     function void count_bus(longint t, bit write, bit probe, bit client);
-      if (!tracking) return;
+      if (!tracking || figures_end >= 0) return;
       col_bursts++;
       if (!client) begin
         tracking_bursts++;
@@ -141,12 +192,80 @@
       end
       if (probe && write) probe_writes++;
       if (probe && !write) probe_reads++;
-      if (last_col_tck >= 0 && write != last_col_write && (!client || last_col_tracking)) begin
-        if (t - last_col_tck > 2) tracking_turn_tck += t - last_col_tck - 2;
+      if (last_col_tck >= 0 && write != last_col_write) begin
+        longint seen = t - last_col_tck - 2;
+        longint forced = forced_gap(last_col_write, write);
+        turn_run_tck += (seen < forced) ? seen : forced;
+      end
+      if (client) begin
+        if (turn_run_tracking) begin
+          longint base = last_client_valid ? forced_gap(last_client_write, write) : 0;
+          if (turn_run_tck > base) tracking_turn_tck += turn_run_tck - base;
+        end
+        turn_run_tck = 0;
+        turn_run_tracking = 0;
+        last_client_valid = 1;
+        last_client_write = write;
+      end else begin
+        turn_run_tracking = 1;
       end
       last_col_tck = t;
       last_col_write = write;
-      last_col_tracking = !client;
+    endfunction
+
+    // Turnaround tCK charged to tracking, with a run still open at the end
+    // charged in full
+    function longint turn_tck();
+      return tracking_turn_tck + (turn_run_tracking ? turn_run_tck : 0);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Probe edges
+    // -------------------------------------------------------------------------
+    // A probe burst probes, per bit, the low edge when its probe tap lies
+    // below the main tap and the high edge when above. A probe tap equal to
+    // the main tap probes neither and is counted.
+    function void note_interval(bit write, int d, longint gap, longint at);
+      if (gap > probe_interval_max[write]) begin
+        probe_interval_max[write] = gap;
+        probe_interval_bit[write] = d;
+        probe_interval_at[write] = at;
+      end
+    endfunction
+
+    function void track_probe_edges(longint cycle, bit write);
+      if (!tracking || figures_end >= 0) return;
+      for (int d = 0; d < DQ_BITS; d++) begin
+        int probe = write ? wr_probe[d] : rd_probe[d];
+        int main = write ? wr_main[d] : rd_main[d];
+        bit high = (probe > main);
+        if (probe == main) begin
+          probe_level_skipped++;
+          continue;
+        end
+        note_interval(write, d, cycle - probe_last[write][high][d], cycle);
+        probe_last[write][high][d] = cycle;
+      end
+    endfunction
+
+    // Ends the measurement of bus use and probe intervals, counting the
+    // time since each edge's last probe
+    function void close_figures(longint cycle);
+      if (!tracking || figures_end >= 0) return;
+      foreach (probe_last[w, e, d]) note_interval(w, d, cycle - probe_last[w][e][d], cycle);
+      figures_end = cycle;
+    endfunction
+
+    function void expect_quiet(longint cycle);
+      quiet_from = cycle;
+    endfunction
+
+    function void quiet_error(longint cycle, string what);
+      quiet_violations++;
+      if (quiet_violations <= 4) begin
+        err($sformatf("cycle %0d: %s, expected none after the tracker was stopped (checked from cycle %0d)", cycle,
+                      what, quiet_from));
+      end
     endfunction
 
     function void track_read(longint cycle, longint t, longint present[NUM_LANES], bit probe, bit client);
@@ -175,6 +294,7 @@
       bit     main = (sel == PHYCTL_RD_MAIN || sel == PHYCTL_WR_MAIN);
       longint busy_until;
       string  what;
+      if (quiet_from >= 0) quiet_error(cycle, $sformatf("PHY control %s index %0d value %0d", sel.name(), index, value));
       if (!rules) return;
       updates_checked++;
       case (sel)
@@ -275,7 +395,8 @@
     endfunction
 
     function longint tracking_cycles(longint cycle);
-      return (bus_from < 0) ? 0 : cycle - bus_from;
+      if (bus_from < 0) return 0;
+      return ((figures_end >= 0) ? figures_end : cycle) - bus_from;
     endfunction
 
     // Share of data-bus cycles taken by tracking bursts, and with the
@@ -287,14 +408,16 @@
 
     function real tracking_share_turns(longint cycle);
       longint n = tracking_cycles(cycle);
-      return (n <= 0) ? 0.0 : real'(2 * tracking_bursts + tracking_turn_tck) / real'(2 * n);
+      return (n <= 0) ? 0.0 : real'(2 * tracking_bursts + turn_tck()) / real'(2 * n);
     endfunction
 
     function string tracking_summary(longint cycle);
       return $sformatf(
-          "%0d cycles: %0d main updates (read %0d, write %0d, largest step %0d), %0d rounds ended with client data in flight (longest wait %0d cycles), %0d step and %0d burst violations, %0d gate or Vref updates, worst distance read %.2f write %.2f, tracking bursts %0d (probe reads %0d, probe writes %0d) = %.3f%% of data-bus cycles, %.3f%% with turnarounds, client errors %0d",
+          "%0d cycles: %0d main updates (read %0d, write %0d, largest step %0d), %0d rounds ended with client data in flight (longest wait %0d cycles), %0d step and %0d burst violations, %0d gate or Vref updates, worst distance read %.2f write %.2f, tracking bursts %0d (probe reads %0d, probe writes %0d) = %.3f%% of data-bus cycles, %.3f%% with %0d tCK of turnarounds, longest probe interval read %0d (DQ %0d, ending at cycle %0d) write %0d (DQ %0d, ending at cycle %0d) cycles, %0d probe taps level with the main tap, client errors %0d",
           tracking_cycles(cycle), main_updates[0] + main_updates[1], main_updates[0], main_updates[1], max_step,
           waited_rounds, max_wait, step_violations, burst_violations, other_updates, max_rd_distance, max_wr_distance,
           tracking_bursts, probe_reads, probe_writes, 100.0 * tracking_share(cycle),
-          100.0 * tracking_share_turns(cycle), client_errors());
+          100.0 * tracking_share_turns(cycle), turn_tck(), probe_interval_max[0], probe_interval_bit[0],
+          probe_interval_at[0], probe_interval_max[1], probe_interval_bit[1], probe_interval_at[1],
+          probe_level_skipped, client_errors());
     endfunction

@@ -28,7 +28,7 @@ task automatic test_train_center(cou_env env);
   for (int pc = 0; pc < 2; pc++) env.phy[pc].arm_tracking(env.cycle, 1.0);
   gen = new(16);
   drive_traffic(env, gen, 50, 4);
-  test_finish(env);
+  train_finish(env);
   for (int pc = 0; pc < 2; pc++) begin
     if (env.phy[pc].client_errors() != 0) begin
       env.error($sformatf("pc %0d: %0d client data errors after training, first at %s", pc,
@@ -114,7 +114,7 @@ task automatic test_train_reset_traffic(cou_env env);
   for (int pc = 0; pc < 2; pc++) env.phy[pc].arm_tracking(env.cycle, 1.0);
   gen = new(16);
   drive_traffic(env, gen, 40, 4);
-  test_finish(env);
+  train_finish(env);
   for (int pc = 0; pc < 2; pc++) begin
     if (env.phy[pc].client_errors() != 0) begin
       env.error($sformatf("pc %0d: %0d client data errors after retraining, first at %s", pc,
@@ -168,7 +168,7 @@ task automatic test_train_claim_vba7(cou_env env);
                      cycles, 2 * TRAIN_MAX_CYCLES));
   if (!ok) return;
   train_check_centers(env, "train_claim_vba7");
-  test_finish(env);
+  train_finish(env);
   if (!row_read.done || row_read.abandoned) env.error("the row read did not complete after training");
 endtask
 
@@ -225,4 +225,5 @@ task automatic test_train_error(cou_env env);
   reg_read(env, TRAIN_REG_INFO, info);
   expect_eq(env, "TRAIN_INFO after the second training", 32'h0004_0000, info);
   train_check_centers(env, "train_error, second training");
+  train_finish(env);
 endtask

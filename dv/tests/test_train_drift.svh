@@ -33,6 +33,7 @@ task automatic train_drift_run(cou_env env, string what, real rd_rate, real wr_r
   stop.value = 1;
   test_finish(env);
   for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.0, 0.0);
+  train_quiesce(env);
   counters.check(env, what);
 endtask
 
@@ -65,9 +66,6 @@ task automatic test_train_drift(cou_env env);
     if (phy.main_updates[0] == 0 || phy.main_updates[1] == 0) begin
       env.error($sformatf("pc %0d: no read or no write main-tap updates under drift", pc));
     end
-    env.info($sformatf("train_drift pc %0d: %.1f taps of drift, worst distance read %.2f write %.2f taps (limit 2), client data errors %0d, tracking %.3f%% of data-bus cycles (limit 1%%)",
-                       pc, phy.rd_drift_total, phy.max_rd_distance, phy.max_wr_distance, phy.client_errors(),
-                       100.0 * phy.tracking_share(env.cycle)));
   end
 endtask
 
@@ -90,9 +88,6 @@ task automatic test_train_drift_write(cou_env env);
     cou_phy_model phy = env.phy[pc];
     if (phy.probe_writes == 0) env.error($sformatf("pc %0d: no probe writes while the write eyes drifted", pc));
     if (phy.main_updates[1] == 0) env.error($sformatf("pc %0d: no write main-tap updates under write drift", pc));
-    env.info($sformatf("train_drift_write pc %0d: %.1f taps of write drift, %0d probe writes, %0d write updates, worst write distance %.2f taps (limit 2), client data errors %0d",
-                       pc, phy.wr_drift_total, phy.probe_writes, phy.main_updates[1], phy.max_wr_distance,
-                       phy.client_errors()));
   end
 endtask
 
@@ -133,6 +128,7 @@ task automatic test_train_drift_collide(cou_env env);
   for (int p = 0; p < 4; p++) streams[p].stop = 1;
   test_finish(env);
   for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.0, 0.0);
+  train_quiesce(env);
 
   train_check_tracking(env, "train_drift_collide", 0);
   begin
@@ -161,15 +157,96 @@ task automatic test_train_drift_fast(cou_env env);
   gen = new(24);
   train_drift_run(env, "train_drift_fast", 0.3, 0.3, micros, gen, 8, 64.0, ok);
   if (!ok) return;
-  train_check_tracking(env, "train_drift_fast", 0);
+  train_check_tracking(env, "train_drift_fast", 0, 0);
   for (int pc = 0; pc < 2; pc++) begin
     cou_phy_model phy = env.phy[pc];
-    env.info($sformatf("train_drift_fast pc %0d: %0d main-tap updates, largest step %0d, %0d step and %0d burst violations, worst distance read %.2f write %.2f taps, client data errors %0d",
-                       pc, phy.main_updates[0] + phy.main_updates[1], phy.max_step, phy.step_violations,
-                       phy.burst_violations, phy.max_rd_distance, phy.max_wr_distance, phy.client_errors()));
     if (phy.main_updates[0] + phy.main_updates[1] < 72) begin
       env.error($sformatf("pc %0d: only %0d main-tap updates under fast drift", pc,
                           phy.main_updates[0] + phy.main_updates[1]));
     end
   end
+endtask
+
+// =============================================================================
+// train_reset_drift
+// =============================================================================
+// Tracking under drift and client traffic, a core reset a few cycles after a
+// probe burst of PC0 so that it lands inside a round, then retraining with
+// the traffic waiting and tracking again. The PHY model checks every PHY
+// control update throughout: no main or probe tap change with a burst of its
+// kind in flight, and while tracking no main-tap step of more than one tap
+// and every bit within two taps of its true center. Between the reset and
+// the next train_start the tracker must stay idle. Drift is stopped from the
+// reset until retraining ends, because nothing tracks it then.
+task automatic train_reset_drift_window(cou_env env, string what, real micros, output bit ok);
+  longint cycles;
+  train_and_track(env, 3 * TRAIN_MAX_CYCLES, 2.0, ok, cycles);
+  env.info($sformatf("%s: training took %0d cycles", what, cycles));
+  if (!ok) return;
+  train_check_centers(env, what);
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.1, 0.1);
+  env.wait_cycles(longint'(micros * TRAIN_CYCLES_PER_US));
+endtask
+
+task automatic test_train_reset_drift(cou_env env);
+  test_traffic   gen;
+  test_flag      stop = new();
+  train_counters counters = new();
+  bit            ok;
+  bit [31:0]     status;
+  longint        probes;
+  longint        waited = 0;
+  int            delay = $urandom_range(40);
+  test_begin(env, 1500000);
+  env.set_progress_timeout(2 * TRAIN_MAX_CYCLES);
+  train_random_board(env);
+  gen = new(16);
+  stop.value = 0;
+  fork
+    train_traffic(env, gen, stop, 4);
+  join_none
+
+  // Tracking, then a reset inside a round
+  train_reset_drift_window(env, "train_reset_drift, first training", 40.0, ok);
+  if (!ok) begin
+    stop.value = 1;
+    return;
+  end
+  probes = env.phy[0].probe_reads + env.phy[0].probe_writes;
+  while (env.phy[0].probe_reads + env.phy[0].probe_writes == probes && waited < 4 * 2665) begin
+    env.wait_cycles(1);
+    waited++;
+  end
+  if (waited >= 4 * 2665) env.error("no PC0 probe burst within four drift periods before the reset");
+  env.wait_cycles(delay);
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].close_figures(env.cycle);
+  train_check_tracking(env, "train_reset_drift before the reset", 1);
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.0, 0.0);
+  env.info($sformatf("core reset %0d cycles after a PC0 probe burst", delay));
+  env.core_reset(2 + $urandom_range(10));
+  wait_ready(env);
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].expect_quiet(env.cycle);
+  train_status(env, status);
+  if (status[TRAIN_STATUS_DONE] || status[TRAIN_STATUS_BUSY] || status[TRAIN_STATUS_ERROR]) begin
+    env.error($sformatf("STATUS after a core reset: expected init_done, train_busy and train_error 0, seen 0x%08h",
+                        status));
+  end
+
+  // The tracker stays idle until trained again
+  env.wait_cycles(3 * 2665);
+
+  // Retraining with traffic waiting, and tracking again
+  train_reset_drift_window(env, "train_reset_drift, retraining", 0.0, ok);
+  if (!ok) begin
+    stop.value = 1;
+    return;
+  end
+  counters.clear(env);
+  env.wait_cycles(longint'(60.0 * TRAIN_CYCLES_PER_US));
+  stop.value = 1;
+  test_finish(env);
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.0, 0.0);
+  train_quiesce(env);
+  counters.check(env, "train_reset_drift");
+  train_check_tracking(env, "train_reset_drift", 1);
 endtask

@@ -29,6 +29,21 @@ localparam int        TRAIN_POLL_CYCLES  = 100;
 // One microsecond in core cycles at 533 MHz
 localparam real       TRAIN_CYCLES_PER_US = 533.0;
 
+// Tracking limits at the reset values of DRIFT_PERIOD and DRIFT_BUDGET: the
+// share of data-bus cycles, and the longest time between two probes of one
+// edge of one bit (6 us)
+localparam real       TRAIN_SHARE_MAX     = 0.01;
+localparam longint    TRAIN_PROBE_GAP_MAX = 3198;
+
+// Reset DRIFT_PERIOD, and the bursts of one round (two probe reads, two
+// probe writes and their read-backs)
+localparam longint    TRAIN_DRIFT_PERIOD  = 2665;
+localparam longint    TRAIN_ROUND_BURSTS  = 6;
+
+// Wait after DRIFT_PERIOD = 0 for the access in progress and its updates,
+// a bound of this testbench
+localparam int        TRAIN_QUIET_CYCLES  = 1000;
+
 // =============================================================================
 // Board
 // =============================================================================
@@ -312,8 +327,60 @@ function automatic longint train_responses(cou_env env);
   return n;
 endfunction
 
-// Tracking figures of both pseudo-channels, and the checks every drift run makes
-function automatic void train_check_tracking(cou_env env, string what, bit check_share);
+// =============================================================================
+// Stopping the tracker
+// =============================================================================
+// Software stops tracking by writing DRIFT_PERIOD = 0. The specification
+// gives no status that tells software when the round in progress has
+// finished, so the test waits TRAIN_QUIET_CYCLES, checks that DRIFT_PROBES
+// has stopped counting, and has the PHY model flag any maintenance burst or
+// PHY control update from then on. The probe-interval measurement ends at
+// the DRIFT_PERIOD write.
+task automatic train_quiesce(cou_env env);
+  bit [31:0] first;
+  bit [31:0] second;
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].close_figures(env.cycle);
+  reg_write(env, cou_ref_model::REG_DRIFT_PERIOD, 32'd0);
+  env.wait_cycles(TRAIN_QUIET_CYCLES);
+  reg_read(env, TRAIN_REG_PROBES, first);
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].expect_quiet(env.cycle);
+  env.wait_cycles(TRAIN_QUIET_CYCLES);
+  reg_read(env, TRAIN_REG_PROBES, second);
+  if (first != second) begin
+    env.error($sformatf("DRIFT_PROBES went from %0d to %0d more than %0d cycles after DRIFT_PERIOD = 0", first,
+                        second, TRAIN_QUIET_CYCLES));
+  end
+endtask
+
+// End of a test that leaves the block trained: client traffic drained,
+// tracking stopped
+task automatic train_finish(cou_env env);
+  test_finish(env);
+  train_quiesce(env);
+endtask
+
+// =============================================================================
+// Tracking figures
+// =============================================================================
+// Figures of both pseudo-channels, one line per pseudo-channel, then the
+// test's figures on one line (worst of the two). Client data errors, gate
+// and Vref updates and missing tracking bursts fail on every run. The share
+// of data-bus cycles (tracking bursts, and with the turnarounds they add)
+// and the longest probe interval are checked against their limits when
+// asked, since they hold at the reset values of DRIFT_PERIOD and
+// DRIFT_BUDGET only.
+function automatic void train_check_tracking(cou_env env, string what, bit check_share, bit check_gap = 1);
+  real    share = 0;
+  real    share_turns = 0;
+  real    rd_distance = 0;
+  real    wr_distance = 0;
+  real    rd_drift = 0;
+  real    wr_drift = 0;
+  longint rd_gap = 0;
+  longint wr_gap = 0;
+  longint errors = 0;
+  longint updates = 0;
+  int     step = 0;
   for (int pc = 0; pc < 2; pc++) begin
     cou_phy_model phy = env.phy[pc];
     env.info($sformatf("%s pc %0d: %s", what, pc, phy.tracking_summary(env.cycle)));
@@ -321,17 +388,50 @@ function automatic void train_check_tracking(cou_env env, string what, bit check
       env.error($sformatf("%s pc %0d: %0d client data errors, first at %s", what, pc, phy.client_errors(),
                           phy.first_client_error));
     end
-    if (check_share && phy.tracking_share(env.cycle) > 0.01) begin
-      env.error($sformatf("%s pc %0d: tracking used %.3f%% of data-bus cycles, above 1%%", what, pc,
-                          100.0 * phy.tracking_share(env.cycle)));
-    end
     if (phy.tracking_bursts == 0) env.error($sformatf("%s pc %0d: no tracking bursts seen", what, pc));
+    if (phy.figures_end < 0) env.error($sformatf("%s pc %0d: probe intervals not measured", what, pc));
 
     // The tracker moves main and probe taps only
     if (phy.other_updates != 0) begin
       env.error($sformatf("%s pc %0d: %0d gate or Vref updates while tracking", what, pc, phy.other_updates));
     end
+    // One round per period, with one round of allowance at either end of
+    // the measurement
+    if (check_share && phy.tracking_bursts >
+        TRAIN_ROUND_BURSTS * (phy.tracking_cycles(env.cycle) / TRAIN_DRIFT_PERIOD + 2)) begin
+      env.error($sformatf("%s pc %0d: %0d tracking bursts in %0d cycles, more than %0d per %0d cycles", what, pc,
+                          phy.tracking_bursts, phy.tracking_cycles(env.cycle), TRAIN_ROUND_BURSTS,
+                          TRAIN_DRIFT_PERIOD));
+    end
+    if (check_share && phy.tracking_share_turns(env.cycle) > TRAIN_SHARE_MAX) begin
+      env.error($sformatf("%s pc %0d: tracking used %.3f%% of data-bus cycles with its turnarounds (%.3f%% in bursts), above %.0f%%",
+                          what, pc, 100.0 * phy.tracking_share_turns(env.cycle),
+                          100.0 * phy.tracking_share(env.cycle), 100.0 * TRAIN_SHARE_MAX));
+    end
+    for (int w = 0; w < 2; w++) begin
+      string eye = (w == 1) ? "write" : "read";
+      if (check_gap && phy.probe_interval_max[w] > TRAIN_PROBE_GAP_MAX) begin
+        env.error($sformatf("%s pc %0d: an edge of the %s eye of DQ %0d went %0d cycles without a probe (up to cycle %0d), above %0d (6 us)",
+                            what, pc, eye, phy.probe_interval_bit[w], phy.probe_interval_max[w],
+                            phy.probe_interval_at[w], TRAIN_PROBE_GAP_MAX));
+      end
+    end
+
+    if (phy.tracking_share(env.cycle) > share) share = phy.tracking_share(env.cycle);
+    if (phy.tracking_share_turns(env.cycle) > share_turns) share_turns = phy.tracking_share_turns(env.cycle);
+    if (phy.max_rd_distance > rd_distance) rd_distance = phy.max_rd_distance;
+    if (phy.max_wr_distance > wr_distance) wr_distance = phy.max_wr_distance;
+    if (phy.rd_drift_total > rd_drift) rd_drift = phy.rd_drift_total;
+    if (phy.wr_drift_total > wr_drift) wr_drift = phy.wr_drift_total;
+    if (phy.probe_interval_max[0] > rd_gap) rd_gap = phy.probe_interval_max[0];
+    if (phy.probe_interval_max[1] > wr_gap) wr_gap = phy.probe_interval_max[1];
+    if (phy.max_step > step) step = phy.max_step;
+    errors += phy.client_errors();
+    updates += phy.main_updates[0] + phy.main_updates[1];
   end
+  env.info($sformatf("%s figures: drift read %.1f write %.1f taps, worst distance read %.2f write %.2f taps, %0d main updates, largest step %0d, client data errors %0d, tracking %.3f%% of data-bus cycles, %.3f%% with turnarounds (limit %.0f%%), longest probe interval read %0d write %0d cycles (limit %0d)",
+                     what, rd_drift, wr_drift, rd_distance, wr_distance, updates, step, errors, 100.0 * share,
+                     100.0 * share_turns, 100.0 * TRAIN_SHARE_MAX, rd_gap, wr_gap, TRAIN_PROBE_GAP_MAX));
 endfunction
 
 // =============================================================================
