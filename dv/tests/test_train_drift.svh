@@ -130,7 +130,7 @@ task automatic test_train_drift_collide(cou_env env);
   for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.0, 0.0);
   train_quiesce(env);
 
-  train_check_tracking(env, "train_drift_collide", 0);
+  train_check_tracking(env, "train_drift_collide", 1);
   begin
     cou_phy_model phy = env.phy[0];
     env.info($sformatf("train_drift_collide: %0d of the PC0 rounds ended with client read data in flight, their updates waited up to %0d cycles, %0d burst violations, worst read distance %.2f taps (limit 2)",
@@ -178,40 +178,33 @@ endtask
 // and every bit within two taps of its true center. Between the reset and
 // the next train_start the tracker must stay idle. Drift is stopped from the
 // reset until retraining ends, because nothing tracks it then.
-task automatic train_reset_drift_window(cou_env env, string what, real micros, output bit ok);
-  longint cycles;
-  train_and_track(env, 3 * TRAIN_MAX_CYCLES, 2.0, ok, cycles);
-  env.info($sformatf("%s: training took %0d cycles", what, cycles));
-  if (!ok) return;
-  train_check_centers(env, what);
-  for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.1, 0.1);
-  env.wait_cycles(longint'(micros * TRAIN_CYCLES_PER_US));
-endtask
-
 task automatic test_train_reset_drift(cou_env env);
   test_traffic   gen;
   test_flag      stop = new();
   train_counters counters = new();
   bit            ok;
   bit [31:0]     status;
+  longint        cycles;
   longint        probes;
   longint        waited = 0;
   int            delay = $urandom_range(40);
   test_begin(env, 1500000);
   env.set_progress_timeout(2 * TRAIN_MAX_CYCLES);
   train_random_board(env);
+
+  // Tracking under traffic, then a reset inside a round. Traffic starts
+  // after the first training, because the untrained PHY reads this board
+  // wrongly.
+  train_and_track(env, 2 * TRAIN_MAX_CYCLES, 2.0, ok, cycles);
+  if (!ok) return;
+  train_check_centers(env, "train_reset_drift, first training");
   gen = new(16);
   stop.value = 0;
   fork
     train_traffic(env, gen, stop, 4);
   join_none
-
-  // Tracking, then a reset inside a round
-  train_reset_drift_window(env, "train_reset_drift, first training", 40.0, ok);
-  if (!ok) begin
-    stop.value = 1;
-    return;
-  end
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.1, 0.1);
+  env.wait_cycles(longint'(40.0 * TRAIN_CYCLES_PER_US));
   probes = env.phy[0].probe_reads + env.phy[0].probe_writes;
   while (env.phy[0].probe_reads + env.phy[0].probe_writes == probes && waited < 4 * 2665) begin
     env.wait_cycles(1);
@@ -236,11 +229,14 @@ task automatic test_train_reset_drift(cou_env env);
   env.wait_cycles(3 * 2665);
 
   // Retraining with traffic waiting, and tracking again
-  train_reset_drift_window(env, "train_reset_drift, retraining", 0.0, ok);
+  train_and_track(env, 3 * TRAIN_MAX_CYCLES, 2.0, ok, cycles);
+  env.info($sformatf("train_reset_drift: retraining under traffic took %0d cycles", cycles));
   if (!ok) begin
     stop.value = 1;
     return;
   end
+  train_check_centers(env, "train_reset_drift, retraining");
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.1, 0.1);
   counters.clear(env);
   env.wait_cycles(longint'(60.0 * TRAIN_CYCLES_PER_US));
   stop.value = 1;
