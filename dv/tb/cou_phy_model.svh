@@ -419,9 +419,9 @@
         client = !vif.cmd_probe[p] && !maint_region(vif.cmd_bank[p], dram.open_row[vif.cmd_bank[p]]);
         if (kind inside {CMD_RD, CMD_RDA, CMD_WR, CMD_WRA}) begin
           if (vif.cmd_probe[p]) track_probe_edges(cycle, kind inside {CMD_WR, CMD_WRA});
-          if (!client && quiet_from >= 0) begin
+          if (!client && quiet_from >= 0 && cycle >= quiet_from) begin
             quiet_error(cycle, $sformatf("maintenance %s bank %0d col %0d%s", kind.name(), vif.cmd_bank[p],
-                                         vif.cmd_col[p], vif.cmd_probe[p] ? " with probe taps" : ""));
+                                         vif.cmd_col[p], vif.cmd_probe[p] ? " with probe taps" : ""), quiet_from);
           end
         end
         if (has_rdata) begin

@@ -83,13 +83,15 @@
     // End of the measurement of bus use and probe intervals
     longint           figures_end = -1;
 
-    // Once the test has stopped the tracker, no maintenance burst and no
-    // PHY control update may follow
+    // Once the test has stopped the tracker, no PHY control update and,
+    // from a later cycle, no maintenance burst may follow
+    longint           quiet_ctl_from = -1;
     longint           quiet_from = -1;
     longint           quiet_violations;
 
     function void arm_rules();
       rules = 1;
+      quiet_ctl_from = -1;
       quiet_from = -1;
     endfunction
 
@@ -143,6 +145,7 @@
     function void track_core_reset(longint cycle);
       if (rules) tb_info(name, $sformatf("training and tracking checks disarmed by the core reset at cycle %0d", cycle));
       disarm_tracking();
+      quiet_ctl_from = -1;
       quiet_from = -1;
     endfunction
 
@@ -256,15 +259,16 @@
       figures_end = cycle;
     endfunction
 
-    function void expect_quiet(longint cycle);
-      quiet_from = cycle;
+    function void expect_quiet(longint ctl_cycle, longint burst_cycle);
+      quiet_ctl_from = ctl_cycle;
+      quiet_from = burst_cycle;
     endfunction
 
-    function void quiet_error(longint cycle, string what);
+    function void quiet_error(longint cycle, string what, longint from);
       quiet_violations++;
       if (quiet_violations <= 4) begin
         err($sformatf("cycle %0d: %s, expected none after the tracker was stopped (checked from cycle %0d)", cycle,
-                      what, quiet_from));
+                      what, from));
       end
     endfunction
 
@@ -294,7 +298,9 @@
       bit     main = (sel == PHYCTL_RD_MAIN || sel == PHYCTL_WR_MAIN);
       longint busy_until;
       string  what;
-      if (quiet_from >= 0) quiet_error(cycle, $sformatf("PHY control %s index %0d value %0d", sel.name(), index, value));
+      if (quiet_ctl_from >= 0 && cycle >= quiet_ctl_from) begin
+        quiet_error(cycle, $sformatf("PHY control %s index %0d value %0d", sel.name(), index, value), quiet_ctl_from);
+      end
       if (!rules) return;
       updates_checked++;
       case (sel)

@@ -218,7 +218,7 @@ task automatic test_train_reset_drift(cou_env env);
   env.info($sformatf("core reset %0d cycles after a PC0 probe burst", delay));
   env.core_reset(2 + $urandom_range(10));
   wait_ready(env);
-  for (int pc = 0; pc < 2; pc++) env.phy[pc].expect_quiet(env.cycle);
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].expect_quiet(env.cycle, env.cycle);
   train_status(env, status);
   if (status[TRAIN_STATUS_DONE] || status[TRAIN_STATUS_BUSY] || status[TRAIN_STATUS_ERROR]) begin
     env.error($sformatf("STATUS after a core reset: expected init_done, train_busy and train_error 0, seen 0x%08h",

@@ -35,14 +35,14 @@ localparam real       TRAIN_CYCLES_PER_US = 533.0;
 localparam real       TRAIN_SHARE_MAX     = 0.01;
 localparam longint    TRAIN_PROBE_GAP_MAX = 3198;
 
-// Reset DRIFT_PERIOD, and the bursts of one round (two probe reads, two
+// Reset DRIFT_PERIOD, and the bursts of one round (four probe reads, four
 // probe writes and their read-backs)
 localparam longint    TRAIN_DRIFT_PERIOD  = 2665;
-localparam longint    TRAIN_ROUND_BURSTS  = 6;
+localparam longint    TRAIN_ROUND_BURSTS  = 12;
 
-// Wait after DRIFT_PERIOD = 0 for the access in progress and its updates,
-// a bound of this testbench
-localparam int        TRAIN_QUIET_CYCLES  = 1000;
+// Time from DRIFT_PERIOD = 0 until the access in progress has returned, with
+// no other request pending and the reset timings
+localparam int        TRAIN_QUIET_CYCLES  = 512;
 
 // =============================================================================
 // Board
@@ -330,20 +330,23 @@ endfunction
 // =============================================================================
 // Stopping the tracker
 // =============================================================================
-// Software stops tracking by writing DRIFT_PERIOD = 0. The specification
-// gives no status that tells software when the round in progress has
-// finished, so the test waits TRAIN_QUIET_CYCLES, checks that DRIFT_PROBES
-// has stopped counting, and has the PHY model flag any maintenance burst or
-// PHY control update from then on. The probe-interval measurement ends at
-// the DRIFT_PERIOD write.
+// Software stops tracking by writing DRIFT_PERIOD = 0 with its own traffic
+// drained. The tracker writes no PHY control update from the cycle after the
+// register write, which lies before the end of the APB transfer, and the
+// access in progress has returned within TRAIN_QUIET_CYCLES of the write.
+// The PHY model flags any update or maintenance burst past those points,
+// and DRIFT_PROBES must then stay still. The measurement of bus use and
+// probe intervals ends at the write.
 task automatic train_quiesce(cou_env env);
   bit [31:0] first;
   bit [31:0] second;
+  longint    written;
   for (int pc = 0; pc < 2; pc++) env.phy[pc].close_figures(env.cycle);
   reg_write(env, cou_ref_model::REG_DRIFT_PERIOD, 32'd0);
+  written = env.cycle;
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].expect_quiet(written, written + TRAIN_QUIET_CYCLES);
   env.wait_cycles(TRAIN_QUIET_CYCLES);
   reg_read(env, TRAIN_REG_PROBES, first);
-  for (int pc = 0; pc < 2; pc++) env.phy[pc].expect_quiet(env.cycle);
   env.wait_cycles(TRAIN_QUIET_CYCLES);
   reg_read(env, TRAIN_REG_PROBES, second);
   if (first != second) begin
