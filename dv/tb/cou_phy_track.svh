@@ -101,6 +101,7 @@
       center_check = 1;
       center_limit = limit;
       tracking_from = cycle;
+      first_center_violation = "";
       restart_figures(cycle);
     endfunction
 
