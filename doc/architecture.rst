@@ -62,6 +62,14 @@ pieces fit in the return-buffer bank of its pseudo-channel, and a write burst
 only when its pieces fit in the port's own region of the write buffer. Both
 are allocated as rings in acceptance order.
 
+AR and AW are first taken into a two-entry skid buffer each, together with
+their decode, so ARREADY and AWREADY come from flops and never depend on the
+request. The firewall judges a burst with the partition in force at its
+handshake. The slot check, the table entry and the ring allocation work on
+the buffer head one cycle later, which adds one cycle between the handshake
+and the request queue. A port still accepts one address per cycle while the
+slots allow, and a read's latency is counted from its handshake.
+
 A splitter (cou_axi_port_split) walks each accepted read burst one piece per
 cycle and pushes the pieces into the request queue of the burst's
 pseudo-channel. A row read leaves the splitter as one RD_row request that
@@ -679,7 +687,9 @@ answering a later transfer:
   and no access, because it may have been raised before the reset.
 
 The APB side also refuses a new transfer at once, with PSLVERR, while the
-core is seen in reset.
+core is seen in reset. PREADY is decoded from the APB-side state alone. The
+response state is only entered after a setup phase, so PSEL and PENABLE are
+not needed to qualify it.
 
 Bounds
 ======
@@ -697,7 +707,7 @@ refresh engine are present.
    ========================================================== =======
    Term                                                       Cycles
    ========================================================== =======
-   AR acceptance, map and split to the queue head             4
+   AR acceptance, skid buffer, map and split to queue head    5
    Two row sequences pending on the claimed VBA (2 x 64)      128
    Re-open between them (tRP + tRCDRD = 30 tCK)               15
    Remainder of tR2RS not hidden by streaming                 28
@@ -707,7 +717,7 @@ refresh engine are present.
    PRE and ACT of the read's bank (tRP + tRCDRD)              16
    Read latency to release (RD_LAT + 1)                       17
    SECDED, return buffer and R output                         6
-   Total                                                      464
+   Total                                                      465
    ========================================================== =======
 
 The arbiter never holds a refill back, because an uncovered head is admitted

@@ -315,16 +315,19 @@ Outstanding bursts and flow control
 -----------------------------------
 
 Each port accepts up to 32 outstanding read bursts and 32 outstanding write
-bursts. A read burst is outstanding from the AR handshake to its last R beat,
-and a write burst from the AW handshake to its B handshake.
+bursts into its burst tables, and holds up to two more of each in a two-entry
+AR buffer and a two-entry AW buffer in front of them. A read burst is
+outstanding from the AR handshake to its last R beat, and a write burst from
+the AW handshake to its B handshake.
 
 Each port owns a return buffer of two banks of 128 slots of 64 bytes, one bank
-per pseudo-channel. A read burst takes one slot per piece when it is accepted,
-and AR is held off until the burst's slots are free. Each port also owns 64
-slots of 64 bytes in each pseudo-channel's write buffer. A write burst takes
-one slot per piece at AW acceptance, and AW is held off until its slots are
-free. A port never waits for another port's data, so a port that withholds
-its W data holds up only its own writes.
+per pseudo-channel. A read burst takes one slot per piece when it leaves the
+AR buffer, and waits there until the burst's slots are free. Each port also
+owns 64 slots of 64 bytes in each pseudo-channel's write buffer. A write
+burst takes one slot per piece when it leaves the AW buffer, and waits there
+until its slots are free. AR or AW is held off while both entries of its
+buffer are taken. A port never waits for another port's data, so a port that
+withholds its W data holds up only its own writes.
 
 The W beats of a burst are accepted only after its AW has been accepted. W
 bursts follow AW order.

@@ -253,9 +253,11 @@ module cou_apb_cdc
     end
   end
 
-  // PREADY is gated by the reset input so that it is low from the first
-  // cycle of an APB reset, whatever the state flops hold.
-  assign o_pready  = i_prst_n && (apb_state_r == APB_RESP) && apb_access;
+  // PREADY comes from the state alone, without PSEL or PENABLE. RESP is only
+  // entered after a setup phase, so the master is in its access phase there.
+  // It is gated by the reset input so that it is low from the first cycle of
+  // an APB reset, whatever the state flops hold.
+  assign o_pready  = i_prst_n && (apb_state_r == APB_RESP);
   assign o_prdata  = (apb_state_r == APB_RESP) ? prdata_r : '0;
   assign o_pslverr = (apb_state_r == APB_RESP) && pslverr_r;
 

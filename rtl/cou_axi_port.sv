@@ -83,6 +83,19 @@ module cou_axi_port
 
   localparam int REQ_DEPTH = 4;
 
+  // Address held in a skid buffer with its decode
+  typedef struct packed {
+    axi_id_t    id;
+    axi_addr_t  addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic       pc;
+    logic       row;
+    logic       error;
+    logic [6:0] pieces;
+  } addr_entry_t;
+
   // ===========================================================================
   // Burst decode
   // ===========================================================================
@@ -122,6 +135,121 @@ module cou_axi_port
   );
 
   // ===========================================================================
+  // AR and AW skid buffers
+  // ===========================================================================
+  // An address is taken into a two-entry buffer whenever the buffer has room,
+  // so ARREADY and AWREADY come from flops and never from the request. The
+  // burst is decoded, and so judged by the firewall, at the port handshake.
+  // The slot check and allocation work on the buffer head one cycle later.
+  localparam int SKID_DEPTH = 2;
+  localparam int SKID_W = $clog2(SKID_DEPTH + 1);
+
+  addr_entry_t ar_push_entry;
+  addr_entry_t ar_head;
+  logic        ar_skid_empty;
+  logic        ar_skid_full;
+  logic        ar_head_ready;
+  logic        ar_take;
+  addr_entry_t aw_push_entry;
+  addr_entry_t aw_head;
+  logic        aw_skid_empty;
+  logic        aw_skid_full;
+  logic        aw_head_ready;
+  logic        aw_take;
+
+  always_comb begin
+    ar_push_entry        = '0;
+    ar_push_entry.id     = i_arid;
+    ar_push_entry.addr   = i_araddr;
+    ar_push_entry.len    = i_arlen;
+    ar_push_entry.size   = i_arsize;
+    ar_push_entry.burst  = i_arburst;
+    ar_push_entry.pc     = ar_pc;
+    ar_push_entry.row    = ar_row;
+    ar_push_entry.error  = ar_error;
+    ar_push_entry.pieces = ar_pieces;
+  end
+
+  always_comb begin
+    aw_push_entry        = '0;
+    aw_push_entry.id     = i_awid;
+    aw_push_entry.addr   = i_awaddr;
+    aw_push_entry.len    = i_awlen;
+    aw_push_entry.size   = i_awsize;
+    aw_push_entry.burst  = i_awburst;
+    aw_push_entry.pc     = aw_pc;
+    aw_push_entry.row    = aw_row;
+    aw_push_entry.error  = aw_error;
+    aw_push_entry.pieces = aw_pieces;
+  end
+
+  assign o_arready = i_rst_n && !ar_skid_full;
+  assign o_awready = i_rst_n && !aw_skid_full;
+  assign ar_take   = !ar_skid_empty && ar_head_ready;
+  assign aw_take   = !aw_skid_empty && aw_head_ready;
+
+  cou_axi_port_fifo #(
+      .DEPTH(SKID_DEPTH),
+      .T    (addr_entry_t)
+  ) u_ar_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_arvalid && o_arready),
+      .i_data (ar_push_entry),
+      .i_pop  (ar_take),
+      .o_head (ar_head),
+      .o_empty(ar_skid_empty),
+      .o_full (ar_skid_full)
+  );
+
+  // Handshake time of each buffered AR, head first, for the latency count.
+  // An AR can wait here past the largest latency that can be counted, so each
+  // entry keeps a flag that saturates its count.
+  logic [ LAT_W-1:0] now;
+  logic [ LAT_W-1:0] now_next;
+  logic [ LAT_W-1:0] ar_stamp_r  [SKID_DEPTH];
+  logic              ar_late_r   [SKID_DEPTH];
+  logic              ar_late_seen[SKID_DEPTH];
+  logic [SKID_W-1:0] ar_kept;
+
+  assign now_next = now + LAT_W'(1);
+  assign ar_kept  = SKID_W'(!ar_skid_empty) + SKID_W'(ar_skid_full) - SKID_W'(ar_take);
+
+  always_comb begin
+    for (int k = 0; k < SKID_DEPTH; k++) begin
+      ar_late_seen[k] = ar_late_r[k] || (now_next == ar_stamp_r[k]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < SKID_DEPTH; k++) begin
+      if (i_arvalid && o_arready && (ar_kept == SKID_W'(k))) begin
+        ar_stamp_r[k] <= now;
+        ar_late_r[k]  <= 1'b0;
+      end else if (ar_take && (k < SKID_DEPTH - 1)) begin
+        ar_stamp_r[k] <= ar_stamp_r[k+1];
+        ar_late_r[k]  <= ar_late_seen[k+1];
+      end else begin
+        ar_late_r[k] <= ar_late_seen[k];
+      end
+    end
+  end
+
+  cou_axi_port_fifo #(
+      .DEPTH(SKID_DEPTH),
+      .T    (addr_entry_t)
+  ) u_aw_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_awvalid && o_awready),
+      .i_data (aw_push_entry),
+      .i_pop  (aw_take),
+      .o_head (aw_head),
+      .o_empty(aw_skid_empty),
+      .o_full (aw_skid_full)
+  );
+
+  // ===========================================================================
   // Read and write sides
   // ===========================================================================
   logic   [NUM_PC-1:0] rd_piece_valid;
@@ -137,17 +265,20 @@ module cou_axi_port
   cou_axi_port_rd u_rd (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_arvalid      (i_arvalid),
-      .o_arready      (o_arready),
-      .i_arid         (i_arid),
-      .i_araddr       (i_araddr),
-      .i_arlen        (i_arlen),
-      .i_arsize       (i_arsize),
-      .i_arburst      (i_arburst),
-      .i_ar_pc        (ar_pc),
-      .i_ar_row       (ar_row),
-      .i_ar_error     (ar_error),
-      .i_ar_pieces    (ar_pieces),
+      .o_now          (now),
+      .i_arvalid      (!ar_skid_empty),
+      .o_arready      (ar_head_ready),
+      .i_arid         (ar_head.id),
+      .i_araddr       (ar_head.addr),
+      .i_arlen        (ar_head.len),
+      .i_arsize       (ar_head.size),
+      .i_arburst      (ar_head.burst),
+      .i_ar_pc        (ar_head.pc),
+      .i_ar_row       (ar_head.row),
+      .i_ar_error     (ar_head.error),
+      .i_ar_pieces    (ar_head.pieces),
+      .i_ar_stamp     (ar_stamp_r[0]),
+      .i_ar_late      (ar_late_r[0]),
       .o_rvalid       (o_rvalid),
       .i_rready       (i_rready),
       .o_rid          (o_rid),
@@ -170,17 +301,17 @@ module cou_axi_port
   ) u_wr (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_awvalid      (i_awvalid),
-      .o_awready      (o_awready),
-      .i_awid         (i_awid),
-      .i_awaddr       (i_awaddr),
-      .i_awlen        (i_awlen),
-      .i_awsize       (i_awsize),
-      .i_awburst      (i_awburst),
-      .i_aw_pc        (aw_pc),
-      .i_aw_row       (aw_row),
-      .i_aw_error     (aw_error),
-      .i_aw_pieces    (aw_pieces),
+      .i_awvalid      (!aw_skid_empty),
+      .o_awready      (aw_head_ready),
+      .i_awid         (aw_head.id),
+      .i_awaddr       (aw_head.addr),
+      .i_awlen        (aw_head.len),
+      .i_awsize       (aw_head.size),
+      .i_awburst      (aw_head.burst),
+      .i_aw_pc        (aw_head.pc),
+      .i_aw_row       (aw_head.row),
+      .i_aw_error     (aw_head.error),
+      .i_aw_pieces    (aw_head.pieces),
       .i_wvalid       (i_wvalid),
       .o_wready       (o_wready),
       .i_wdata        (i_wdata),

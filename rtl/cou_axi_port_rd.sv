@@ -8,18 +8,23 @@ module cou_axi_port_rd
     input logic i_clk,
     input logic i_rst_n,
 
-    // AXI read address, with its decode
-    input  logic            i_arvalid,
-    output logic            o_arready,
-    input  axi_id_t         i_arid,
-    input  axi_addr_t       i_araddr,
-    input  logic      [7:0] i_arlen,
-    input  logic      [2:0] i_arsize,
-    input  logic      [1:0] i_arburst,
-    input  logic            i_ar_pc,
-    input  logic            i_ar_row,
-    input  logic            i_ar_error,
-    input  logic      [6:0] i_ar_pieces,
+    // Time base, for the handshake time of an AR
+    output logic [LAT_W-1:0] o_now,
+
+    // Read address from the skid buffer, with its decode and handshake time
+    input  logic                  i_arvalid,
+    output logic                  o_arready,
+    input  axi_id_t               i_arid,
+    input  axi_addr_t             i_araddr,
+    input  logic      [      7:0] i_arlen,
+    input  logic      [      2:0] i_arsize,
+    input  logic      [      1:0] i_arburst,
+    input  logic                  i_ar_pc,
+    input  logic                  i_ar_row,
+    input  logic                  i_ar_error,
+    input  logic      [      6:0] i_ar_pieces,
+    input  logic      [LAT_W-1:0] i_ar_stamp,
+    input  logic                  i_ar_late,
 
     // AXI read data
     output logic            o_rvalid,
@@ -73,6 +78,7 @@ module cou_axi_port_rd
   end
 
   assign now_plus_one = now_r + stamp_t'(1);
+  assign o_now        = now_r;
 
   // ===========================================================================
   // Burst table
@@ -332,7 +338,7 @@ module cou_axi_port_rd
         selected_r[alloc_idx] <= 1'b0;
         blocked_r[alloc_idx]  <= tail_valid_r[i_arid]
                               && !(finish && (tail_idx_r[i_arid] == ctx_idx_r));
-        ovf_r[alloc_idx] <= 1'b0;
+        ovf_r[alloc_idx] <= i_ar_late || (now_plus_one == i_ar_stamp);
       end
 
       // A burst refused by the firewall is ready once decoded. This comes
@@ -354,7 +360,7 @@ module cou_axi_port_rd
       tbl_len_r[alloc_idx]   <= i_arlen;
       tbl_size_r[alloc_idx]  <= i_arsize;
       tbl_burst_r[alloc_idx] <= i_arburst;
-      tbl_stamp_r[alloc_idx] <= now_r;
+      tbl_stamp_r[alloc_idx] <= i_ar_stamp;
       tbl_pred_r[alloc_idx]  <= tail_idx_r[i_arid];
     end
   end

@@ -302,6 +302,7 @@ module tb_axi_port;
   tb_burst aw_q               [ $];
   tb_burst next_ar_q          [ $];
   tb_burst next_aw_q          [ $];
+  tb_burst aw_skid_q          [ $];
   tb_burst w_q_burst          [ $];
   int      w_q_beat           [ $];
   tb_burst r_by_id            [64] [ $];
@@ -365,6 +366,7 @@ module tb_axi_port;
   function automatic void flush();
     ar_q.delete();
     aw_q.delete();
+    aw_skid_q.delete();
     w_q_burst.delete();
     w_q_beat.delete();
     for (int i = 0; i < 64; i++) begin
@@ -431,6 +433,19 @@ module tb_axi_port;
     b_by_id[b.id].push_back(b);
     if (b.error) stat_wr_err++;
     if (b.row) stat_rows++;
+    aw_skid_q.push_back(b);
+  endfunction
+
+  // The port takes an AW into its skid buffer at the handshake and allocates
+  // its write-buffer slots when the AW leaves the buffer, so the slots are
+  // checked and modelled at that point, in AW order.
+  function automatic void on_aw_alloc();
+    tb_burst b;
+    if (aw_skid_q.size() == 0) begin
+      fail("write-buffer allocation without a waiting AW");
+      return;
+    end
+    b = aw_skid_q.pop_front();
     foreach (b.pieces[k]) begin
       int off;
       off = wb_next[b.pc];
@@ -692,6 +707,7 @@ module tb_axi_port;
     end else if (rst_req == 0) begin
       // Handshakes of the cycle that just ended
       if (arvalid && arready) on_ar(cur_ar);
+      if (u_dut.aw_take) on_aw_alloc();
       if (awvalid && awready) on_aw(cur_aw);
       if (wvalid && wready) on_w(cur_w, cur_w_beat);
       for (int pc = 0; pc < 2; pc++) begin
