@@ -845,6 +845,23 @@ block ports (AXI AR length to AR ready, and APB PSEL to PREADY at -96.9 ps),
 which have no budget left after the two half-period port delays. The reset
 fans out unbuffered before placement and is not judged (-709.5 ps).
 
+Both in_to_out paths were removed after this run by the AR and AW skid
+buffers and by decoding PREADY from the bridge state, and the whole design
+has not been synthesized since. The table below gives the in_to_out class of
+cou_axi_port synthesized alone (``syn/synth.sh``, top cou_axi_port) before
+and after the skid buffers. The remaining path ends at the latency strobe
+for cou_regs, not at an AXI port, and its logic did not change.
+
+.. table:: cou_axi_port in_to_out paths, unit synthesis
+
+   ================================== ========= =========
+   Path                               Before ps After ps
+   ================================== ========= =========
+   i_arlen to o_arready               -582.2    No path
+   i_awlen to o_awready               -566.2    No path
+   i_rready to o_stat_rd_first        -91.1     -139.3
+   ================================== ========= =========
+
 Column scheduler
 ----------------
 
