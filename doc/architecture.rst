@@ -850,7 +850,9 @@ buffers and by decoding PREADY from the bridge state, and the whole design
 has not been synthesized since. The table below gives the in_to_out class of
 cou_axi_port synthesized alone (``syn/synth.sh``, top cou_axi_port) before
 and after the skid buffers. The remaining path ends at the latency strobe
-for cou_regs, not at an AXI port, and its logic did not change.
+for cou_regs, not at an AXI port, and its logic did not change. Synthesized
+alone in the same way, cou_apb_cdc had i_psel to o_pready at -84.8 ps before
+the change and has no in_to_out path after it.
 
 .. table:: cou_axi_port in_to_out paths, unit synthesis
 
