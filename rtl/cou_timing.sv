@@ -70,9 +70,27 @@ module cou_timing
   tck_t        [ NUM_BANKS-1:0]                ref_wait_r;
   tck_t        [ NUM_BANKS-1:0]                ref_wait_nxt;
 
+  // Counter at most each slack, per bank
+  slack_done_t [ NUM_BANKS-1:0]                act_done_r;
+  slack_done_t [ NUM_BANKS-1:0]                act_done_nxt;
+  slack_done_t [ NUM_BANKS-1:0]                pre_done_r;
+  slack_done_t [ NUM_BANKS-1:0]                pre_done_nxt;
+  slack_done_t [ NUM_BANKS-1:0]                implied_done_r;
+  slack_done_t [ NUM_BANKS-1:0]                implied_done_nxt;
+  slack_done_t [ NUM_BANKS-1:0]                rd_done_r;
+  slack_done_t [ NUM_BANKS-1:0]                rd_done_nxt;
+  slack_done_t [ NUM_BANKS-1:0]                wr_done_r;
+  slack_done_t [ NUM_BANKS-1:0]                wr_done_nxt;
+  slack_done_t [ NUM_BANKS-1:0]                rrd_done_r;
+  slack_done_t [ NUM_BANKS-1:0]                rrd_done_nxt;
+  slack_done_t [ NUM_BANKS-1:0]                ref_done_r;
+  slack_done_t [ NUM_BANKS-1:0]                ref_done_nxt;
+
   // Per bank group
   short_wait_t [NUM_GROUPS-1:0]                ccd_wait_r;
   short_wait_t [NUM_GROUPS-1:0]                ccd_wait_nxt;
+  slack_done_t [NUM_GROUPS-1:0]                ccd_done_r;
+  slack_done_t [NUM_GROUPS-1:0]                ccd_done_nxt;
 
   // Per pseudo-channel
   short_wait_t [  FAW_ACTS-1:0]                faw_wait_r;
@@ -90,6 +108,18 @@ module cou_timing
   bus_window_t                                 wr_block_r;
   bus_window_t                                 wr_block_nxt;
   logic        [NUM_PHASES-1:0]                read_issued_r;
+  slack_done_t                                 faw_done_r;
+  slack_done_t                                 faw_done_nxt;
+  slack_done_t                                 rtw_done_r;
+  slack_done_t                                 rtw_done_nxt;
+  slack_done_t                                 wtr_done_r;
+  slack_done_t                                 wtr_done_nxt;
+  slack_done_t                                 rrefd_done_r;
+  slack_done_t                                 rrefd_done_nxt;
+  slack_done_t                                 rd_bus_done_r;
+  slack_done_t                                 rd_bus_done_nxt;
+  slack_done_t                                 wr_bus_done_r;
+  slack_done_t                                 wr_bus_done_nxt;
 
   // Issued commands
   logic                                        row_valid;
@@ -116,6 +146,10 @@ module cou_timing
   logic        [ NUM_BANKS-1:0]                wr_hit;
   logic        [ NUM_BANKS-1:0]                auto_pre;
   logic        [ NUM_BANKS-1:0]                rrd_hit;
+  logic        [ NUM_BANKS-1:0]                act_load;
+  logic        [ NUM_BANKS-1:0]                pre_load;
+  logic        [ NUM_BANKS-1:0]                col_hit;
+  wait_t                                       implied_value;
   wait_t       [ NUM_BANKS-1:0]                act_value;
   wait_t       [ NUM_BANKS-1:0]                pre_value;
   short_wait_t [ NUM_BANKS-1:0]                rrd_value;
@@ -239,24 +273,42 @@ module cou_timing
   // precharge (ACT + tRAS + tRP is in act_wait_r already). ACT, REFPB and
   // MRS all wait for it. After a PRE or PREA it runs out no later than
   // act_wait_r, so only a bank closed by RDA or WRA is held by it.
+  //
+  // Each counter also keeps a registered flag per slack, set when its next
+  // value is at most that slack. The legality terms read the flags, which
+  // keeps the wide zero compares of the counters off the grant path.
+  assign implied_value = col_read ? col_load.rda_act : col_load.wra_act;
+
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      act_wait_nxt[b] = wait_t'(wait_next(tck_t'(act_wait_r[b]), act_hit[b] || pre_hit[b] ||
-                                          prea_hit, tck_t'(act_value[b])));
-      implied_wait_nxt[b] = wait_t'(wait_next(
-        tck_t'(implied_wait_r[b]),
-        rd_hit[b] || wr_hit[b],
-        col_read ? tck_t'(col_load.rda_act) : tck_t'(col_load.wra_act)
-      ));
-      pre_wait_nxt[b] = wait_t'(wait_next(tck_t'(pre_wait_r[b]), act_hit[b] || rd_hit[b] ||
-                                          wr_hit[b], tck_t'(pre_value[b])));
+      act_load[b] = act_hit[b] || pre_hit[b] || prea_hit;
+      pre_load[b] = act_hit[b] || rd_hit[b] || wr_hit[b];
+      col_hit[b]  = rd_hit[b] || wr_hit[b];
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      act_wait_nxt[b] =
+          wait_t'(wait_next(tck_t'(act_wait_r[b]), act_load[b], tck_t'(act_value[b])));
+      act_done_nxt[b] = done_next(tck_t'(act_wait_r[b]), act_load[b], tck_t'(act_value[b]));
+      implied_wait_nxt[b] =
+          wait_t'(wait_next(tck_t'(implied_wait_r[b]), col_hit[b], tck_t'(implied_value)));
+      implied_done_nxt[b] = done_next(tck_t'(implied_wait_r[b]), col_hit[b], tck_t'(implied_value));
+      pre_wait_nxt[b] =
+          wait_t'(wait_next(tck_t'(pre_wait_r[b]), pre_load[b], tck_t'(pre_value[b])));
+      pre_done_nxt[b] = done_next(tck_t'(pre_wait_r[b]), pre_load[b], tck_t'(pre_value[b]));
       rd_wait_nxt[b] =
           short_wait_t'(wait_next(tck_t'(rd_wait_r[b]), act_hit[b], tck_t'(row_load.act_rd)));
+      rd_done_nxt[b] = done_next(tck_t'(rd_wait_r[b]), act_hit[b], tck_t'(row_load.act_rd));
       wr_wait_nxt[b] =
           short_wait_t'(wait_next(tck_t'(wr_wait_r[b]), act_hit[b], tck_t'(row_load.act_wr)));
+      wr_done_nxt[b] = done_next(tck_t'(wr_wait_r[b]), act_hit[b], tck_t'(row_load.act_wr));
       rrd_wait_nxt[b] =
           short_wait_t'(wait_next(tck_t'(rrd_wait_r[b]), rrd_hit[b], tck_t'(rrd_value[b])));
+      rrd_done_nxt[b] = done_next(tck_t'(rrd_wait_r[b]), rrd_hit[b], tck_t'(rrd_value[b]));
       ref_wait_nxt[b] = wait_next(ref_wait_r[b], ref_hit[b], row_load.ref_bank);
+      ref_done_nxt[b] = done_next(ref_wait_r[b], ref_hit[b], row_load.ref_bank);
     end
   end
 
@@ -273,7 +325,7 @@ module cou_timing
       end else if (pre_hit[b] || prea_hit || auto_pre[b]) begin
         state_nxt[b] = BANK_CLOSED;
       end else if (ref_hit[b] || (state_r[b] == BANK_REFRESH)) begin
-        state_nxt[b] = (ref_wait_nxt[b] != '0) ? BANK_REFRESH : BANK_CLOSED;
+        state_nxt[b] = ref_done_nxt[b][0] ? BANK_CLOSED : BANK_REFRESH;
       end
     end
   end
@@ -295,6 +347,10 @@ module cou_timing
     logic                act_any;
     logic                ref_any;
     tck_t [FAW_ACTS-1:0] faw_shift;
+    logic                rd_bus_load;
+    tck_t                rd_bus_value;
+    logic                wr_bus_load;
+    tck_t                wr_bus_value;
 
     act_any = row_valid && (row_kind == CMD_ACT);
     ref_any = row_valid && (row_kind == CMD_REFPB);
@@ -303,6 +359,7 @@ module cou_timing
     for (int g = 0; g < NUM_GROUPS; g++) begin
       ccd_wait_nxt[g] =
           short_wait_t'(wait_next(tck_t'(ccd_wait_r[g]), col_valid, tck_t'(ccd_value[g])));
+      ccd_done_nxt[g] = done_next(tck_t'(ccd_wait_r[g]), col_valid, tck_t'(ccd_value[g]));
     end
 
     // Four-activate window, newest first
@@ -317,32 +374,34 @@ module cou_timing
     if (act_any) begin
       faw_wait_nxt[0] = row_load.faw;
     end
+    faw_done_nxt = done_next(faw_shift[FAW_ACTS-1], 1'b0, '0);
 
     // Turnarounds and refresh spacing
     rtw_wait_nxt =
         short_wait_t'(wait_next(tck_t'(rtw_wait_r), col_valid && col_read, tck_t'(col_load.rd_wr)));
+    rtw_done_nxt = done_next(tck_t'(rtw_wait_r), col_valid && col_read, tck_t'(col_load.rd_wr));
     wtr_wait_nxt =
         wait_t'(wait_next(tck_t'(wtr_wait_r), col_valid && !col_read, tck_t'(col_load.wr_rd)));
+    wtr_done_nxt = done_next(tck_t'(wtr_wait_r), col_valid && !col_read, tck_t'(col_load.wr_rd));
     rrefd_wait_nxt =
         short_wait_t'(wait_next(tck_t'(rrefd_wait_r), ref_any, tck_t'(row_load.ref_ref)));
+    rrefd_done_nxt = done_next(tck_t'(rrefd_wait_r), ref_any, tck_t'(row_load.ref_ref));
 
     // Data bus, reads. A read burst always lands after every earlier burst,
     // because WR to RD already spaces it past the write burst.
-    rd_bus_wait_nxt = wait_t'(wait_next(
-      tck_t'(rd_bus_wait_r),
-      col_valid,
-      col_read ? tck_t'(col_load.same_bus) : tck_t'(col_load.wr_bus_rd)
-    ));
+    rd_bus_load = col_valid;
+    rd_bus_value = col_read ? tck_t'(col_load.same_bus) : tck_t'(col_load.wr_bus_rd);
+    rd_bus_wait_nxt = wait_t'(wait_next(tck_t'(rd_bus_wait_r), rd_bus_load, rd_bus_value));
+    rd_bus_done_nxt = done_next(tck_t'(rd_bus_wait_r), rd_bus_load, rd_bus_value);
 
     // Data bus, writes. A write burst can fit ahead of an earlier read burst
     // when RL > WL + tRTW + 1, so each read blocks only the three write slots
     // whose bursts would overlap its own. A read whose slots lie beyond the
     // map blocks every write until its burst ends instead.
-    wr_bus_wait_nxt = wait_t'(wait_next(
-      tck_t'(wr_bus_wait_r),
-      col_valid && (!col_read || rd_beyond_window[col_phase]),
-      col_read ? tck_t'(col_load.rd_bus_wr) : tck_t'(col_load.same_bus)
-    ));
+    wr_bus_load = col_valid && (!col_read || rd_beyond_window[col_phase]);
+    wr_bus_value = col_read ? tck_t'(col_load.rd_bus_wr) : tck_t'(col_load.same_bus);
+    wr_bus_wait_nxt = wait_t'(wait_next(tck_t'(wr_bus_wait_r), wr_bus_load, wr_bus_value));
+    wr_bus_done_nxt = done_next(tck_t'(wr_bus_wait_r), wr_bus_load, wr_bus_value);
 
     // A read marks at once only the slots read in the next cycle, and the
     // rest one cycle later from read_issued_r. This keeps the wide update off
@@ -398,6 +457,20 @@ module cou_timing
       wr_bus_wait_r  <= '0;
       wr_block_r     <= '0;
       read_issued_r  <= '0;
+      act_done_r     <= '1;
+      pre_done_r     <= '1;
+      implied_done_r <= '1;
+      rd_done_r      <= '1;
+      wr_done_r      <= '1;
+      rrd_done_r     <= '1;
+      ref_done_r     <= '1;
+      ccd_done_r     <= '1;
+      faw_done_r     <= '1;
+      rtw_done_r     <= '1;
+      wtr_done_r     <= '1;
+      rrefd_done_r   <= '1;
+      rd_bus_done_r  <= '1;
+      wr_bus_done_r  <= '1;
     end else begin
       state_r        <= state_nxt;
       row_r          <= row_nxt;
@@ -417,6 +490,20 @@ module cou_timing
       rd_bus_wait_r  <= rd_bus_wait_nxt;
       wr_bus_wait_r  <= wr_bus_wait_nxt;
       wr_block_r     <= wr_block_nxt;
+      act_done_r     <= act_done_nxt;
+      pre_done_r     <= pre_done_nxt;
+      implied_done_r <= implied_done_nxt;
+      rd_done_r      <= rd_done_nxt;
+      wr_done_r      <= wr_done_nxt;
+      rrd_done_r     <= rrd_done_nxt;
+      ref_done_r     <= ref_done_nxt;
+      ccd_done_r     <= ccd_done_nxt;
+      faw_done_r     <= faw_done_nxt;
+      rtw_done_r     <= rtw_done_nxt;
+      wtr_done_r     <= wtr_done_nxt;
+      rrefd_done_r   <= rrefd_done_nxt;
+      rd_bus_done_r  <= rd_bus_done_nxt;
+      wr_bus_done_r  <= wr_bus_done_nxt;
       for (int p = 0; p < NUM_PHASES; p++) begin
         read_issued_r[p] <= i_issued[p].valid
                          && ((i_issued[p].kind == CMD_RD) || (i_issued[p].kind == CMD_RDA));
@@ -432,19 +519,16 @@ module cou_timing
   // of other banks.
   always_comb begin
     for (int s = 0; s < NUM_SLACK; s++) begin
-      wr_bus_free[s] = wait_done(tck_t'(wr_bus_wait_r), 2'(s)) && !wr_block_r[s];
+      wr_bus_free[s] = wr_bus_done_r[s] && !wr_block_r[s];
       for (int b = 0; b < NUM_BANKS; b++) begin
-        bank_idle[s][b] = !o_bank_open[b] && wait_done(tck_t'(act_wait_r[b]), 2'(s)) &&
-            wait_done(tck_t'(implied_wait_r[b]), 2'(s)) && wait_done(ref_wait_r[b], 2'(s));
-        act_ok[s][b] = bank_idle[s][b] && wait_done(tck_t'(rrd_wait_r[b]), 2'(s)) &&
-            wait_done(tck_t'(faw_wait_r[FAW_ACTS-1]), 2'(s));
-        pre_ok[s][b] = o_bank_open[b] && wait_done(tck_t'(pre_wait_r[b]), 2'(s));
-        rd_ok[s][b] = o_bank_open[b] && wait_done(tck_t'(rd_wait_r[b]), 2'(s)) &&
-            wait_done(tck_t'(ccd_wait_r[bank_group(bank_t'(b))]), 2'(s)) &&
-            wait_done(tck_t'(wtr_wait_r), 2'(s)) && wait_done(tck_t'(rd_bus_wait_r), 2'(s));
-        wr_ok[s][b] = o_bank_open[b] && wait_done(tck_t'(wr_wait_r[b]), 2'(s)) &&
-            wait_done(tck_t'(ccd_wait_r[bank_group(bank_t'(b))]), 2'(s)) &&
-            wait_done(tck_t'(rtw_wait_r), 2'(s)) && wr_bus_free[s];
+        bank_idle[s][b] = !o_bank_open[b] && act_done_r[b][s] && implied_done_r[b][s] &&
+            ref_done_r[b][s];
+        act_ok[s][b] = bank_idle[s][b] && rrd_done_r[b][s] && faw_done_r[s];
+        pre_ok[s][b] = o_bank_open[b] && pre_done_r[b][s];
+        rd_ok[s][b] = o_bank_open[b] && rd_done_r[b][s] && ccd_done_r[bank_group(bank_t'(b))][s] &&
+            wtr_done_r[s] && rd_bus_done_r[s];
+        wr_ok[s][b] = o_bank_open[b] && wr_done_r[b][s] && ccd_done_r[bank_group(bank_t'(b))][s] &&
+            rtw_done_r[s] && wr_bus_free[s];
       end
     end
   end
@@ -455,9 +539,8 @@ module cou_timing
   always_comb begin
     for (int p = 0; p < NUM_PHASES; p++) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        ref_ok[p][b] = bank_idle[p][b] && wait_done(tck_t'(rrefd_wait_r), 2'(p));
-        prea_bank_ok[p][b] = wait_done(tck_t'(pre_wait_r[b]), 2'(p)) &&
-            wait_done(ref_wait_r[b], 2'(p));
+        ref_ok[p][b] = bank_idle[p][b] && rrefd_done_r[p];
+        prea_bank_ok[p][b] = pre_done_r[b][p] && ref_done_r[b][p];
       end
       prea_ok[p] = &prea_bank_ok[p];
       mrs_ok[p]  = &bank_idle[p];
@@ -599,6 +682,65 @@ module cou_timing
     a_implied_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(implied_wait_r[b]) <= WAIT_MAX);
   end
+
+  // Done flags against their counters
+  localparam int BANK_FLAGS = 7;
+  localparam int CHANNEL_FLAGS = 6 + NUM_GROUPS;
+
+  logic [NUM_SLACK-1:0][    NUM_BANKS-1:0][BANK_FLAGS-1:0] bank_done_seen;
+  logic [NUM_SLACK-1:0][    NUM_BANKS-1:0][BANK_FLAGS-1:0] bank_done_want;
+  logic [NUM_SLACK-1:0][CHANNEL_FLAGS-1:0]                 channel_done_seen;
+  logic [NUM_SLACK-1:0][CHANNEL_FLAGS-1:0]                 channel_done_want;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLACK; s++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        bank_done_seen[s][b] = {
+          act_done_r[b][s],
+          pre_done_r[b][s],
+          implied_done_r[b][s],
+          rd_done_r[b][s],
+          wr_done_r[b][s],
+          rrd_done_r[b][s],
+          ref_done_r[b][s]
+        };
+        bank_done_want[s][b] = {
+          wait_done(tck_t'(act_wait_r[b]), 2'(s)),
+          wait_done(tck_t'(pre_wait_r[b]), 2'(s)),
+          wait_done(tck_t'(implied_wait_r[b]), 2'(s)),
+          wait_done(tck_t'(rd_wait_r[b]), 2'(s)),
+          wait_done(tck_t'(wr_wait_r[b]), 2'(s)),
+          wait_done(tck_t'(rrd_wait_r[b]), 2'(s)),
+          wait_done(ref_wait_r[b], 2'(s))
+        };
+      end
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        channel_done_seen[s][g] = ccd_done_r[g][s];
+        channel_done_want[s][g] = wait_done(tck_t'(ccd_wait_r[g]), 2'(s));
+      end
+      channel_done_seen[s][CHANNEL_FLAGS-1:NUM_GROUPS] = {
+        faw_done_r[s],
+        rtw_done_r[s],
+        wtr_done_r[s],
+        rrefd_done_r[s],
+        rd_bus_done_r[s],
+        wr_bus_done_r[s]
+      };
+      channel_done_want[s][CHANNEL_FLAGS-1:NUM_GROUPS] = {
+        wait_done(tck_t'(faw_wait_r[FAW_ACTS-1]), 2'(s)),
+        wait_done(tck_t'(rtw_wait_r), 2'(s)),
+        wait_done(tck_t'(wtr_wait_r), 2'(s)),
+        wait_done(tck_t'(rrefd_wait_r), 2'(s)),
+        wait_done(tck_t'(rd_bus_wait_r), 2'(s)),
+        wait_done(tck_t'(wr_bus_wait_r), 2'(s))
+      };
+    end
+  end
+
+  a_bank_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_done_seen == bank_done_want);
+  a_channel_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) channel_done_seen == channel_done_want);
 
   // Channel counters in range
   a_wtr_range :

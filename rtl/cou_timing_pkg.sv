@@ -26,6 +26,7 @@ package cou_timing_pkg;
   typedef logic [WAIT_W-1:0] wait_t;
   typedef logic [SUM_W-1:0] sum_t;
   typedef logic [BUS_WINDOW-1:0] bus_window_t;
+  typedef logic [NUM_SLACK-1:0] slack_done_t;
 
   typedef enum logic [1:0] {
     BANK_CLOSED  = 2'd0,
@@ -91,6 +92,17 @@ package cou_timing_pkg;
 
   function automatic logic wait_done(tck_t value, logic [1:0] slack);
     return value <= tck_t'(slack);
+  endfunction
+
+  // wait_done of wait_next for every slack, without the wide compare on the
+  // next value. The drained value is at most s exactly when the current one
+  // is at most s + CYCLE_TCK, and a load only matters when it exceeds s.
+  function automatic slack_done_t done_next(tck_t value, logic load, tck_t interval);
+    slack_done_t done;
+    for (int s = 0; s < NUM_SLACK; s++) begin
+      done[s] = (value <= tck_t'(s + CYCLE_TCK)) && !(load && (interval > tck_t'(s)));
+    end
+    return done;
   endfunction
 
 endpackage
