@@ -864,6 +864,44 @@ the change and has no in_to_out path after it.
    i_rready to o_stat_rd_first        -91.1     -139.3
    ================================== ========= =========
 
+Timing tracker
+--------------
+
+The failing paths of the whole-design run above started at a wait counter of
+cou_timing, passed about ten levels of OR gates that compare the counter with
+a slack of 0 to 3 tCK, and went on through the exact check and the grant of
+cou_cmd_arb back into the counter loads. Each counter now keeps a registered
+flag per slack beside it. The flag is loaded with the compare of the
+counter's next value, which is formed from the current value compared with
+slack + 2 and from whether a load larger than the slack arrives, so that no
+wide compare follows the grant. The legality terms and the exact check read
+the flags only. An assertion checks every flag against its counter in
+simulation, and the proofs fv_timing and fv_timing_rtp pass by k-induction at
+depth 16 on the flagged tracker.
+
+The table below gives cou_timing synthesized alone (``make synth``, top
+cou_timing, run as ``syn/synth.sh BUILD cou_timing``) with the flags. Its
+ports carry half the period as input or output delay, so the paths through
+cou_cmd_arb are not part of this run. The in_to_out class (the bank select of
+a candidate to its check result) is combinational inside the unit and is
+judged only in the whole design.
+
+.. table:: cou_timing setup timing, unit run
+
+   ============ ========= ======= =============================================
+   Class        Slack ps  Failing Worst path
+   ============ ========= ======= =============================================
+   reg_to_reg   +974.0    0       ref_wait_r to ref_wait_r
+   in_to_reg    +82.3     0       i_issued to rrd_wait_r
+   reg_to_out   +348.7    0       state_r to o_chk_row_ok
+   in_to_out    -460.3    12      i_chk_row_bank to o_chk_row_ok (not judged)
+   ============ ========= ======= =============================================
+
+The unit has 24,294 cells, 2,612 flops and 3,076.1 um2 of cells. The check of
+a row candidate now leaves the unit 589.3 ps after the clock, where the
+whole-design run above reached the same point at 825.3 ps through the OR
+chain. The flags add 488 flops per instance.
+
 Column scheduler
 ----------------
 
