@@ -239,3 +239,95 @@ class ext_cmd_log;
                      c.pc, c.bank, c.row, c.col, c.cycle, c.phase);
   endfunction
 endclass
+
+// =============================================================================
+// Share windows
+// =============================================================================
+// R beats of every port are sampled every step cycles, so that every window
+// of whole steps can be checked, not only back-to-back windows. A port with
+// no read waiting to be presented on AR in a cycle is counted as idle, since
+// a share target holds only while every port is backlogged.
+class ext_share_log;
+  longint step;
+  longint points[$];
+  longint beats[4][$];
+  longint idle[4];
+  longint cycles;
+
+  function new(longint step);
+    this.step = step;
+  endfunction
+
+  task run(cou_env env, int steps);
+    for (int p = 0; p < 4; p++) beats[p].push_back(env.port[p].r_beats);
+    points.push_back(env.cycle);
+    for (int k = 0; k < steps; k++) begin
+      for (longint c = 0; c < step; c++) begin
+        env.wait_cycles(1);
+        cycles++;
+        for (int p = 0; p < 4; p++) begin
+          if (!env.port[p].ar_busy && env.port[p].ar_pend.size() == 0) idle[p]++;
+        end
+      end
+      for (int p = 0; p < 4; p++) beats[p].push_back(env.port[p].r_beats);
+      points.push_back(env.cycle);
+    end
+  endtask
+
+  function int windows(int length);
+    return points.size() - length;
+  endfunction
+
+  // R beats per port in the window of length steps starting at step first
+  function void window(int first, int length, output longint counts[4]);
+    for (int p = 0; p < 4; p++) counts[p] = beats[p][first + length] - beats[p][first];
+  endfunction
+endclass
+
+// Shares over every window of a share log against 8/4/2/2-style weights.
+// The specification asks for each share within 5% of its weight share; this
+// is read as a relative error, which is the stricter reading.
+function automatic int ext_check_shares(cou_env env, string label, ext_share_log log, longint window,
+                                        int weights[4], output longint all_beats);
+  localparam real TOLERANCE = 0.05;
+  int  length = int'(window / log.step);
+  int  failed = 0;
+  real weight_sum = 0.0;
+  all_beats = 0;
+  for (int p = 0; p < 4; p++) weight_sum += real'(weights[p]);
+  for (int k = 0; k < log.windows(length); k++) begin
+    longint counts[4];
+    longint total = 0;
+    real    share[4];
+    string  line = "";
+    log.window(k, length, counts);
+    for (int p = 0; p < 4; p++) total += counts[p];
+    for (int p = 0; p < 4; p++) share[p] = (total == 0) ? 0.0 : real'(counts[p]) / real'(total);
+    if (k % length == 0) all_beats += total;
+    $display("%s window %0d (cycles %0d to %0d): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, targets %.4f %.4f %.4f %.4f, %0d R beats, %.3f beats per cycle",
+             label, k, log.points[k], log.points[k + length] - 1, share[0], share[1], share[2], share[3],
+             weights[0] / weight_sum, weights[1] / weight_sum, weights[2] / weight_sum,
+             weights[3] / weight_sum, total, real'(total) / real'(window));
+    if (total == 0) begin
+      env.error($sformatf("%s window %0d: expected R beats, seen none", label, k));
+      failed++;
+      continue;
+    end
+    for (int p = 0; p < 4; p++) begin
+      real target   = real'(weights[p]) / weight_sum;
+      real relative = (share[p] - target) / target;
+      if (relative > TOLERANCE || relative < -TOLERANCE) line = {line, $sformatf(" port %0d %.4f", p, share[p])};
+    end
+    if (line != "") begin
+      env.error($sformatf("%s window %0d: shares outside 5%% of the weight shares:%s", label, k, line));
+      failed++;
+    end
+  end
+  for (int p = 0; p < 4; p++) begin
+    if (log.idle[p] != 0) begin
+      env.error($sformatf("%s: port %0d had no read to present on AR in %0d of %0d cycles, so it was not backlogged",
+                          label, p, log.idle[p], log.cycles));
+    end
+  end
+  return failed;
+endfunction

@@ -32,14 +32,12 @@ task automatic test_ext_shares_8422(cou_env env);
   localparam longint WARMUP    = 5000;
   localparam longint WINDOW    = 100000;
   localparam int     WINDOWS   = 2;
-  localparam real    TOLERANCE = 0.05;  // relative to the weight share
-  int        weights[4] = '{8, 4, 2, 2};
-  ext_stream streams[4];
-  longint    beats[4];
-  real       share[4];
-  longint    total;
-  longint    all_beats = 0;
-  bit [31:0] reserve;
+  localparam longint STEP      = 10000;
+  int           weights[4] = '{8, 4, 2, 2};
+  ext_stream    streams[4];
+  ext_share_log log;
+  longint       all_beats = 0;
+  bit [31:0]    reserve;
   test_begin(env, WARMUP + WINDOWS * WINDOW + 60000);
   wait_ready(env);
 
@@ -57,37 +55,20 @@ task automatic test_ext_shares_8422(cou_env env);
     streams[p].preload(env);
   end
   env.info("shares: every port keeps 40 INCR reads of 8 x 64 bytes queued (32 outstanding, IDs 0-7), balanced over both pseudo-channels, over 8 VBAs and 2 rows per port");
-  env.info("shares: a share is the port's R beats over all R beats in the window. Within 5% is read as a relative error of at most 5% of the weight share (0.125 +/- 0.00625), and the absolute error is printed too");
+  env.info("shares: a share is the port's R beats over all R beats in the window, checked over every 100,000-cycle window that starts on a 10,000-cycle step. Within 5% is read as a relative error of at most 5% of the weight share (0.125 +/- 0.00625)");
 
   ext_start_streams(env, streams);
   env.wait_cycles(WARMUP);
 
-  for (int w = 0; w < WINDOWS; w++) begin
-    ext_window(env, WINDOW, beats);
-    ext_shares(beats, share, total);
-    all_beats += total;
-    $display("SHARES window %0d (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, targets 0.5000 0.2500 0.1250 0.1250, %0d R beats, %.3f beats per cycle",
-             w, WINDOW, share[0], share[1], share[2], share[3], total,
-             real'(total) / real'(WINDOW));
-    for (int p = 0; p < 4; p++) begin
-      real target   = real'(weights[p]) / 16.0;
-      real absolute = share[p] - target;
-      real relative = absolute / target;
-      env.info($sformatf("window %0d port %0d: share expected %.4f +/- %.4f, seen %.4f (%0d beats), absolute error %.4f, relative error %.1f%%",
-                         w, p, target, TOLERANCE * target, share[p], beats[p], absolute, 100.0 * relative));
-      if (relative > TOLERANCE || relative < -TOLERANCE) begin
-        env.error($sformatf("window %0d port %0d share: expected %.4f +/- %.4f, seen %.4f", w, p, target,
-                            TOLERANCE * target, share[p]));
-      end
-    end
-    if (total == 0) env.error($sformatf("window %0d: expected R beats, seen none", w));
-    env.info($sformatf("window %0d: mean read latency so far %0d %0d %0d %0d cycles (ports 0 to 3)", w,
-                       streams[0].mean_latency(), streams[1].mean_latency(),
-                       streams[2].mean_latency(), streams[3].mean_latency()));
+  log = new(STEP);
+  log.run(env, int'(WINDOWS * WINDOW / STEP));
+  void'(ext_check_shares(env, "SHARES_8422", log, WINDOW, weights, all_beats));
+  for (int p = 0; p < 4; p++) begin
+    env.info($sformatf("port %0d: mean read latency %0d cycles from AR to RLAST", p,
+                       streams[p].mean_latency()));
   end
-
-  $display("SHARES_8422 bandwidth: %.3f R beats per cycle over %0d windows of %0d cycles, %.1f%% of the peak of 2",
-           real'(all_beats) / real'(WINDOWS * WINDOW), WINDOWS, WINDOW,
+  $display("SHARES_8422 bandwidth: %.3f R beats per cycle over %0d cycles, %.1f%% of the peak of 2",
+           real'(all_beats) / real'(WINDOWS * WINDOW), WINDOWS * WINDOW,
            50.0 * real'(all_beats) / real'(WINDOWS * WINDOW));
 
   ext_stop_streams(env, streams);
@@ -128,8 +109,8 @@ task automatic test_ext_weight_rewrite(cou_env env);
   env.wait_cycles(WARMUP);
   ext_window(env, WINDOW, beats);
   ext_shares(beats, earlier, total);
-  $display("SHARES weights 1/1/1/1 (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, %0d R beats",
-           WINDOW, earlier[0], earlier[1], earlier[2], earlier[3], total);
+  $display("SHARES weights 1/1/1/1 (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, %0d R beats, %.3f beats per cycle",
+           WINDOW, earlier[0], earlier[1], earlier[2], earlier[3], total, real'(total) / real'(WINDOW));
 
   // Rewrite with port 2 holding queued requests
   queued_before = env.port[2].outstanding();
@@ -144,8 +125,8 @@ task automatic test_ext_weight_rewrite(cou_env env);
 
   ext_window(env, WINDOW, beats);
   ext_shares(beats, later, total);
-  $display("SHARES weights 1/1/8/1 (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, %0d R beats",
-           WINDOW, later[0], later[1], later[2], later[3], total);
+  $display("SHARES weights 1/1/8/1 (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, %0d R beats, %.3f beats per cycle",
+           WINDOW, later[0], later[1], later[2], later[3], total, real'(total) / real'(WINDOW));
   env.info($sformatf("port 2 share: %.4f at weight 1 (weight share 0.2500), %.4f at weight 8 (weight share %.4f)",
                      earlier[2], later[2], 8.0 / 11.0));
   if (!(later[2] > earlier[2])) begin

@@ -164,9 +164,13 @@ endtask
 // =============================================================================
 // full_queues
 // =============================================================================
+// The specification makes a write older than WR_AGE_CAP urgent, served after
+// the current batch, but gives no figure for the time from B to the device
+// under read load. The drain is therefore checked against a hang limit only,
+// and the worst time is reported.
 task automatic test_ext_full_queues(cou_env env);
-  localparam int    AGE_ALLOWANCE = 256;
-  localparam longint LIMIT        = 80000;
+  localparam longint DRAIN_LIMIT = 5000;
+  localparam longint LIMIT       = 80000;
   cou_axi_txn writes[$];
   cou_axi_txn batch[$];
   bit [29:0]  pool[$];
@@ -174,14 +178,13 @@ task automatic test_ext_full_queues(cou_env env);
   int         peak_rd = 0;
   int         peak_wr = 0;
   longint     worst;
-  longint     drain_bound;
+  longint     worst_under;
   int         wr_age_cap;
   bit         ok;
   test_begin(env, 600000);
 
   // WR_AGE_CAP is left at its reset value, taken from the model's register map
-  wr_age_cap  = int'(test_model.reg_by_addr[cou_ref_model::REG_WR_AGE_CAP].reset);
-  drain_bound = wr_age_cap + AGE_ALLOWANCE;
+  wr_age_cap = int'(test_model.reg_by_addr[cou_ref_model::REG_WR_AGE_CAP].reset);
 
   // Read targets: two rows of every VBA of PC0
   for (int vba = 0; vba < 8; vba++) begin
@@ -250,8 +253,8 @@ task automatic test_ext_full_queues(cou_env env);
   // Write drain under a read flood, below and above the programmed high watermark
   reg_expect(env, cou_ref_model::REG_WR_AGE_CAP, wr_age_cap, "WR_AGE_CAP at reset");
   reg_write(env, cou_ref_model::REG_WR_WATERMARK, (32'd2 << 8) | 32'd8);
-  env.info($sformatf("WR_WATERMARK high 8 low 2, WR_AGE_CAP %0d (reset value): a write must reach the device within %0d cycles of its B (WR_AGE_CAP + %0d)",
-                     wr_age_cap, drain_bound, AGE_ALLOWANCE));
+  env.info($sformatf("WR_WATERMARK high 8 low 2, WR_AGE_CAP %0d (reset value): each write must reach the device while the reads go on; the specification states no time for it, so %0d cycles after its B is a hang limit",
+                     wr_age_cap, DRAIN_LIMIT));
   fork
     ext_block_reader(env, 0, pool, 40, stop);
     ext_block_reader(env, 1, pool, 40, stop);
@@ -262,16 +265,16 @@ task automatic test_ext_full_queues(cou_env env);
   batch.delete();
   for (int i = 0; i < 4; i++) batch.push_back(new_write(6'(i), block_address(0, 2 * i, i % 2, 320, i), 0));
   foreach (batch[i]) env.port[3].submit(batch[i]);
-  ext_device_drain(env, batch, drain_bound, "4 writes under the watermark", worst);
-  env.info($sformatf("4 writes below the high watermark: worst B to device %0d cycles", worst));
+  ext_device_drain(env, batch, DRAIN_LIMIT, "4 writes under the watermark", worst_under);
 
   batch.delete();
   for (int i = 0; i < 20; i++) begin
     batch.push_back(new_write(6'(i % 4), block_address(0, i % 8, i % 2, 321 + i / 8, i), 0));
   end
   foreach (batch[i]) env.port[3].submit(batch[i]);
-  ext_device_drain(env, batch, drain_bound, "20 writes over the watermark", worst);
-  env.info($sformatf("20 writes over the high watermark: worst B to device %0d cycles", worst));
+  ext_device_drain(env, batch, DRAIN_LIMIT, "20 writes over the watermark", worst);
+  $display("FULL_QUEUES write drain under a read flood: worst %0d cycles from B to the device for 4 writes below the high watermark, %0d for 20 writes over it (WR_AGE_CAP %0d, no figure stated, hang limit %0d)",
+           worst_under, worst, wr_age_cap, DRAIN_LIMIT);
 
   stop.value = 1;
   test_finish(env);
@@ -471,16 +474,16 @@ task automatic ext_write_read_phase(cou_env env, string label, bit row_load, int
       env.error($sformatf("%s: read 0x%08h not done within 20000 cycles", label, addr));
       break;
     end
-    latency = r.done_cycle - r.accept_cycle;
+    latency = r.done_cycle - r.present_cycle;
     sum += latency;
     if (latency > worst) worst = latency;
     if (r.rdata[0] != w.data[0]) begin
       env.error($sformatf("%s: read of 0x%08h after its B: expected %h, seen %h", label, addr, w.data[0],
                           r.rdata[0]));
     end
-    if (latency > READ_BOUND) begin
-      env.error($sformatf("%s: read after write latency of 0x%08h expected at most %0d cycles, seen %0d",
-                          label, addr, READ_BOUND, latency));
+    if (row_load && latency > READ_BOUND) begin
+      env.error($sformatf("%s: read after write of 0x%08h expected within %0d cycles of its ARVALID, seen %0d (AR handshake at +%0d)",
+                          label, addr, READ_BOUND, latency, r.accept_cycle - r.present_cycle));
     end
     env.wait_cycles($urandom_range(200));
   end
@@ -500,10 +503,10 @@ task automatic test_ext_write_read_load(cou_env env);
       end
     end
   end
-  env.info("write_read_load: bound 600 cycles from AR to R, the specification's wait limit for a 64-byte read on a weighted port (Quality of service). It is stated for row streaming and is applied to column read load too");
+  env.info("write_read_load: a read on port 3 (weight 1) after the B of a write to its block. Under row load the bound is the specification's 600 cycles for a 64-byte read while another port streams rows, from ARVALID to the R beat. Under column read load the specification states no figure, so the wait is reported only");
   ext_write_read_phase(env, "column load", 0, 16, 500, worst[0], mean[0]);
   ext_write_read_phase(env, "row load", 1, 16, 501, worst[1], mean[1]);
-  $display("WRITE_READ_LOAD read latency after B: column load worst %0d mean %0d, row load worst %0d mean %0d cycles, bound 600",
+  $display("WRITE_READ_LOAD read wait after B from ARVALID: column load worst %0d mean %0d (no figure stated), row load worst %0d mean %0d cycles (bound 600)",
            worst[0], mean[0], worst[1], mean[1]);
   expect_at_least(env, "R beats checked by the scoreboard", 32, test_sb.beats_checked);
 endtask

@@ -208,7 +208,7 @@ task automatic test_ext_read_behind_write_stream(cou_env env);
       writers[q].run(env);
     join_none
   end
-  env.info($sformatf("read_behind_write_stream: WR_AGE_CAP %0d (reset value), ports 1 to 3 keep %0d writes each queued to VBAs 0 to 3 of PC0 (%0d%% of them 4 KB column writes), port 0 reads one 64-byte block at a time, bound %0d cycles from AR to the first R beat",
+  env.info($sformatf("read_behind_write_stream: WR_AGE_CAP %0d (reset value), ports 1 to 3 keep %0d writes each queued to VBAs 0 to 3 of PC0 (%0d%% of them 4 KB column writes), port 0 reads one 64-byte block at a time, bound %0d cycles from ARVALID to the first R beat",
                      age_cap, writers[0].depth, writers[0].block_pct, READ_BOUND));
   env.wait_cycles(WARMUP);
 
@@ -238,8 +238,8 @@ task automatic test_ext_read_behind_write_stream(cou_env env);
 
   // Latency of every read, with the writes issued while it waited
   foreach (reads[k]) begin
-    longint latency = reads[k].done_cycle - reads[k].accept_cycle;
-    int     during  = ext_count_cmds(log, 0, 1, reads[k].accept_cycle, reads[k].done_cycle);
+    longint latency = reads[k].done_cycle - reads[k].present_cycle;
+    int     during  = ext_count_cmds(log, 0, 1, reads[k].present_cycle, reads[k].done_cycle);
     sum += latency;
     if (latency > worst) worst = latency;
     if (during > 0) waits_with_writes++;
@@ -247,7 +247,7 @@ task automatic test_ext_read_behind_write_stream(cou_env env);
                        k, (k % 2 == 0) ? "row miss on a written VBA" : "unwritten VBA",
                        reads[k].addr, reads[k].addr[15:13], latency, during));
     if (latency > READ_BOUND) begin
-      env.error($sformatf("sample %0d: read of 0x%08h expected within %0d cycles of its AR, seen %0d",
+      env.error($sformatf("sample %0d: read of 0x%08h expected within %0d cycles of its ARVALID, seen %0d",
                           k, reads[k].addr, READ_BOUND, latency));
       over++;
     end

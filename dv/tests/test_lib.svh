@@ -154,13 +154,15 @@ endclass
 
 class test_traffic;
   bit [29:0] hot[$];
-  int        rows       = 8;
-  int        hot_pct    = 50;
-  int        write_pct  = 50;
+  int        rows        = 8;
+  int        hot_pct     = 50;
+  int        write_pct   = 50;
   int        partial_pct = 20;
-  int        max_id     = 3;
-  bit        pc_only    = 0;
-  bit        pc_value   = 0;
+  int        illegal_pct = 0;
+  int        max_id      = 3;
+  bit        pc_only     = 0;
+  bit        pc_value    = 0;
+  int        illegal;
 
   function new(int hot_blocks);
     for (int i = 0; i < hot_blocks; i++) begin
@@ -169,7 +171,7 @@ class test_traffic;
     end
   endfunction
 
-  function bit [29:0] base_block();
+  virtual function bit [29:0] base_block();
     bit [29:0] a;
     if (hot.size() > 0 && $urandom_range(99) < hot_pct) a = hot[$urandom_range(hot.size() - 1)];
     else a = block_address($urandom_range(1), $urandom_range(7), $urandom_range(1),
@@ -178,7 +180,54 @@ class test_traffic;
     return a;
   endfunction
 
-  // One legal column burst inside the 4 KB block of a random base
+  // Beats of a given size that fit between an address and the end of its 4 KB block
+  static function int room_beats(bit [29:0] addr, int size);
+    return (4096 - ((addr & ~((1 << size) - 1)) % 4096)) >> size;
+  endfunction
+
+  // A burst the specification calls illegal: across 4 KB, a WRAP of a bad
+  // length or start, a FIXED of more than 16 beats, or AxSIZE above 6
+  function cou_axi_txn illegal_burst(bit write, bit [5:0] id, bit [29:0] base);
+    int         kind = $urandom_range(3);
+    bit [29:0]  addr = base & ~30'hFFF;
+    int         size = 6;
+    int         len;
+    bit [1:0]   burst = 2'b01;
+    illegal++;
+    case (kind)
+      0: begin
+        addr = addr + 30'(64 * $urandom_range(1, 63));
+        len  = room_beats(addr, 6) + $urandom_range(7);
+      end
+      1: begin
+        int lens[4] = '{2, 5, 6, 31};
+        size  = 3 + $urandom_range(3);
+        burst = 2'b10;
+        len   = lens[$urandom_range(3)];
+        addr  = base;
+        if ($urandom_range(1) == 1) begin
+          len  = 7;
+          addr = base + 30'(1 << (size - 1));
+        end
+      end
+      2: begin
+        burst = 2'b00;
+        len   = 16 + $urandom_range(15);
+        addr  = base;
+      end
+      default: begin
+        size = 7;
+        len  = $urandom_range(3);
+        addr = base;
+      end
+    endcase
+    if (write) return new_write(id, addr, len, size, burst, 0, 0);
+    return new_read(id, addr, len, size, burst);
+  endfunction
+
+  // One legal column burst inside the 4 KB block of a random base. Every
+  // AxSIZE of 0 to 6 is drawn for INCR, WRAP and FIXED, and INCR runs up to
+  // 256 beats or the end of the 4 KB block.
   virtual function cou_axi_txn next();
     bit [29:0]  base  = base_block();
     bit [29:0]  addr;
@@ -189,29 +238,45 @@ class test_traffic;
     bit         write = ($urandom_range(99) < write_pct);
     bit [5:0]   id    = 6'($urandom_range(max_id));
     int         room;
-    if (kind < 45) begin
+    if ($urandom_range(99) < illegal_pct) return illegal_burst(write, id, base);
+    if (kind < 35) begin
       size  = 6;
       burst = 2'b01;
       addr  = base;
-      room  = (4096 - (addr % 4096)) / 64;
+      room  = room_beats(addr, size);
       len   = $urandom_range((room < 8 ? room : 8) - 1);
-    end else if (kind < 65) begin
+    end else if (kind < 42) begin
+      // Unaligned start of a full-width INCR
+      size  = 6;
+      burst = 2'b01;
+      addr  = base + $urandom_range(1, 63);
+      room  = room_beats(addr, size);
+      len   = $urandom_range((room < 8 ? room : 8) - 1);
+    end else if (kind < 58) begin
       size  = $urandom_range(5);
       burst = 2'b01;
       addr  = base + $urandom_range(63);
       len   = $urandom_range(15);
-      room  = (4096 - ((addr & ~((1 << size) - 1)) % 4096)) >> size;
+      room  = room_beats(addr, size);
       if (len > room - 1) len = room - 1;
-    end else if (kind < 85) begin
+    end else if (kind < 63) begin
+      // Long INCR, up to the AXI4 limit of 256 beats
+      size  = $urandom_range(6);
+      burst = 2'b01;
+      addr  = base + (30'($urandom_range(63)) & ~30'((1 << size) - 1));
+      room  = room_beats(addr, size);
+      len   = $urandom_range(16, 255);
+      if (len > room - 1) len = room - 1;
+    end else if (kind < 83) begin
       int lens[4] = '{1, 3, 7, 15};
-      size  = 3 + $urandom_range(3);
+      size  = $urandom_range(6);
       burst = 2'b10;
       len   = lens[$urandom_range(3)];
       addr  = base + (30'($urandom_range(63)) & ~30'((1 << size) - 1));
     end else begin
       size  = $urandom_range(6);
       burst = 2'b00;
-      len   = $urandom_range(7);
+      len   = $urandom_range(15);
       addr  = base + $urandom_range(63);
     end
     if (write) return new_write(id, addr, len, size, burst, 0, partial_pct);

@@ -157,6 +157,11 @@ class row_stream;
   longint   row_bursts;
   longint   col_bursts;
 
+  // Row reads in flight, for the wait of each from AR to RLAST
+  cou_axi_txn inflight[$];
+  longint     row_wait_sum;
+  longint     row_waits;
+
   function new(int port, int row_base);
     this.port     = port;
     this.row_base = row_base;
@@ -187,6 +192,7 @@ class row_stream;
     if ($urandom_range(99) < row_pct) begin
       t = row_read(id, base);
       row_bursts++;
+      inflight.push_back(t);
     end else begin
       t = new_read(id, base + 30'(512 * $urandom_range(7)), 7);
       col_bursts++;
@@ -195,9 +201,25 @@ class row_stream;
     return t;
   endfunction
 
+  function void retire();
+    for (int i = inflight.size() - 1; i >= 0; i--) begin
+      if (!inflight[i].done) continue;
+      if (!inflight[i].abandoned) begin
+        row_wait_sum += inflight[i].done_cycle - inflight[i].accept_cycle;
+        row_waits++;
+      end
+      inflight.delete(i);
+    end
+  endfunction
+
+  function longint mean_row_wait();
+    return (row_waits == 0) ? 0 : row_wait_sum / row_waits;
+  endfunction
+
   task run(cou_env env);
     stop = 0;
     while (!stop) begin
+      retire();
       while (env.port[port].busy() < depth) env.port[port].submit(next());
       env.wait_cycles(1);
     end

@@ -3,39 +3,86 @@
 // =============================================================================
 
 // =============================================================================
-// row_read_latency
+// row_read_latency, row_read_latency_forced
 // =============================================================================
-// Port 0 (weight 2) reads one 64-byte block at a time while port 1 (weight
-// 8) streams rows over both pseudo-channels and port 2 (weight 4) streams
-// rows into the reader's own VBA. REF_CTRL is set to a cap of 1, so the
-// refresh of the streamed VBA is forced while its rows keep coming.
-task automatic test_row_read_latency(cou_env env);
+// A read waits from its ARVALID to its first R beat. The specification does
+// not say from which event the 600 cycles run, so the earliest one is taken,
+// and the wait from the AR handshake is reported beside it.
+function automatic longint row_read_wait(cou_axi_txn r);
+  return r.done_cycle - r.present_cycle;
+endfunction
+
+// VBA of the next refresh batch of a pseudo-channel, and the cycle of the
+// latest first REFPB of a batch (-1 if none yet)
+function automatic void row_next_batch(cou_env env, bit pc, output int vba, output longint first);
+  cou_cmd_monitor m = env.dram[pc].mon;
+  int             last = m.ref_bank.size() - 1;
+  vba   = 0;
+  first = -1;
+  if (last < 0) return;
+  vba = ({m.ref_bank[last][3], m.ref_bank[last][1:0]} + 1) % 8;
+  for (int i = last; i >= 0; i--) begin
+    if (!m.ref_bank[i][2]) begin
+      first = m.ref_time[i] / 2;
+      return;
+    end
+  end
+endfunction
+
+// REFPB to either bank of a VBA in [first, last] cycles
+function automatic bit row_batch_between(cou_env env, bit pc, int vba, longint first, longint last);
+  bit [15:0] banks = row_refreshed(env, pc, first, last);
+  bit [3:0]  bank_a = cou_ref_model::vba_bank_a(3'(vba));
+  return banks[bank_a] || banks[bank_a + 4];
+endfunction
+
+// Port 0 reads one 64-byte block at a time while port 1 (weight 8) streams
+// rows over both pseudo-channels and port 2 (weight 4) streams rows into the
+// reader's own VBA.
+//
+// Without forced: port 0 has weight 2, REF_CTRL has a cap of 1 and half the
+// reads go to VBA 3 of PC0, which port 2 streams.
+//
+// With forced: port 0 has weight 1, REF_CTRL has a cap of 0 so every batch is
+// forced when it becomes owed, and port 2 streams into the VBA of the next
+// batch of PC0. Every read goes to that VBA, timed around the interval tick,
+// so it meets the rows pending there and the forced batch together.
+task automatic row_latency_run(cou_env env, string label, bit forced);
   localparam int     MIN_SAMPLES = 60;
   localparam longint MIN_CYCLES  = 40000;
+  localparam int     TICKS       = 14;
   localparam longint HANG        = 10000;
   localparam int     OWN_PC      = 0;
   localparam int     OWN_VBA     = 3;
   localparam int     MISS_ROW    = 700;
-  int         weights[4] = '{2, 8, 4, 2};
+  int         weights[4];
   row_stream  streams[$];
   row_stream  s;
   cou_axi_txn reads[$];
   bit         own[$];
+  bit         met[$];
   longint     worst = 0;
   longint     worst_own = 0;
+  longint     worst_met = 0;
+  longint     worst_handshake = 0;
   longint     sum = 0;
   int         over = 0;
+  int         batches_met = 0;
   longint     first;
   longint     last;
   bit [15:0]  refreshed;
-  bit [31:0]  forced;
+  bit [31:0]  forced_count;
+  longint     t_refi;
   bit [3:0]   bank_a = cou_ref_model::vba_bank_a(3'(OWN_VBA));
   test_begin(env, MIN_CYCLES + 200000);
   wait_ready(env);
 
+  weights = '{2, 8, 4, 2};
+  if (forced) weights[0] = 1;
   for (int p = 0; p < 4; p++) reg_write(env, cou_ref_model::REG_QOS_WEIGHT + 12'(4 * p), weights[p]);
-  reg_write(env, ROW_REG_REF_CTRL, 32'd1);
+  reg_write(env, ROW_REG_REF_CTRL, forced ? 32'd0 : 32'd1);
   reg_write(env, ROW_REG_REF_FORCED, 32'd0);
+  t_refi = env.dram[OWN_PC].get_timing("T_REFIPB");
   for (int pc = 0; pc < 2; pc++) begin
     for (int vba = 0; vba < 8; vba++) ext_preload_row(env, 1'(pc), vba, MISS_ROW);
   end
@@ -49,54 +96,122 @@ task automatic test_row_read_latency(cou_env env);
   s.rows     = 4;
   s.preload(env);
   streams.push_back(s);
+  if (forced) begin
+    int     vba;
+    longint batch;
+    row_next_batch(env, 1'(OWN_PC), vba, batch);
+    s.only_vba = vba;
+  end
   row_start_streams(env, streams);
   env.wait_cycles(3000);
 
   first = env.cycle;
-  for (int k = 0; k < 100000 && (k < MIN_SAMPLES || env.cycle - first < MIN_CYCLES); k++) begin
-    bit         to_own = (k % 2 == 0);
-    bit         pc     = to_own ? 1'(OWN_PC) : 1'($urandom_range(1));
-    int         vba    = to_own ? OWN_VBA : $urandom_range(7);
-    bit [29:0]  addr   = block_address(pc, vba, 1'($urandom_range(1)), MISS_ROW, $urandom_range(31));
-    cou_axi_txn r      = new_read(6'(k % 8), addr, 0);
-    bit         ok;
-    env.port[0].submit(r);
-    ext_wait_done(env, r, HANG, ok);
-    if (!ok) begin
-      env.error($sformatf("sample %0d: read of 0x%08h without its R beat after %0d cycles", k, addr, HANG));
-      break;
+  if (!forced) begin
+    for (int k = 0; k < 100000 && (k < MIN_SAMPLES || env.cycle - first < MIN_CYCLES); k++) begin
+      bit         to_own = (k % 2 == 0);
+      bit         pc     = to_own ? 1'(OWN_PC) : 1'($urandom_range(1));
+      int         vba    = to_own ? OWN_VBA : $urandom_range(7);
+      bit [29:0]  addr   = block_address(pc, vba, 1'($urandom_range(1)), MISS_ROW, $urandom_range(31));
+      cou_axi_txn r      = new_read(6'(k % 8), addr, 0);
+      bit         ok;
+      env.port[0].submit(r);
+      ext_wait_done(env, r, HANG, ok);
+      if (!ok) begin
+        env.error($sformatf("sample %0d: read of 0x%08h without its R beat after %0d cycles", k, addr, HANG));
+        break;
+      end
+      reads.push_back(r);
+      own.push_back(to_own);
+      met.push_back(row_batch_between(env, r.addr[12], r.addr[15:13], r.present_cycle, r.done_cycle));
+      env.wait_cycles(50 + $urandom_range(200));
     end
-    reads.push_back(r);
-    own.push_back(to_own);
-    env.wait_cycles(50 + $urandom_range(200));
+  end else begin
+    for (int tick = 0; tick < TICKS; tick++) begin
+      int     vba;
+      longint batch;
+      longint target;
+      longint limit;
+      bit     seen = 0;
+      row_next_batch(env, 1'(OWN_PC), vba, batch);
+      streams[1].only_vba = vba;
+      target = batch + t_refi - 60;
+      env.wait_cycles((target - 350 + $urandom_range(250)) - env.cycle);
+
+      // Reads back to back until the batch of the VBA has been issued
+      limit = env.cycle + 2000;
+      while (!seen && env.cycle < limit) begin
+        bit [29:0]  addr = block_address(1'(OWN_PC), vba, 1'($urandom_range(1)), MISS_ROW,
+                                         $urandom_range(31));
+        cou_axi_txn r    = new_read(6'(reads.size() % 8), addr, 0);
+        bit         ok;
+        env.port[0].submit(r);
+        ext_wait_done(env, r, HANG, ok);
+        if (!ok) begin
+          env.error($sformatf("tick %0d: read of 0x%08h without its R beat after %0d cycles", tick, addr,
+                              HANG));
+          break;
+        end
+        reads.push_back(r);
+        own.push_back(1'b1);
+        met.push_back(row_batch_between(env, 1'(OWN_PC), vba, r.present_cycle, r.done_cycle));
+        if (met[$]) seen = 1;
+        if (row_batch_between(env, 1'(OWN_PC), vba, target - t_refi / 2, env.cycle)) begin
+          seen = 1;
+        end
+      end
+      if (!seen) env.info($sformatf("tick %0d: no batch of PC%0d VBA %0d seen by cycle %0d", tick, OWN_PC,
+                                    vba, env.cycle));
+    end
   end
   last = env.cycle;
   refreshed = row_refreshed(env, 1'(OWN_PC), first, last);
-  reg_read(env, ROW_REG_REF_FORCED, forced);
+  reg_read(env, ROW_REG_REF_FORCED, forced_count);
 
   foreach (reads[k]) begin
-    longint latency = reads[k].done_cycle - reads[k].accept_cycle;
+    longint latency   = row_read_wait(reads[k]);
+    longint handshake = reads[k].done_cycle - reads[k].accept_cycle;
     sum += latency;
     if (latency > worst) worst = latency;
+    if (handshake > worst_handshake) worst_handshake = handshake;
     if (own[k] && latency > worst_own) worst_own = latency;
+    if (met[k]) begin
+      batches_met++;
+      if (latency > worst_met) worst_met = latency;
+    end
     if (latency > ROW_READ_BOUND) begin
-      env.error($sformatf("sample %0d: 64-byte read of 0x%08h (%s) expected within %0d cycles of its AR, seen %0d",
-                          k, reads[k].addr, own[k] ? "streamed VBA" : "other VBA", ROW_READ_BOUND, latency));
+      env.error($sformatf("sample %0d: 64-byte read of 0x%08h (%s%s) expected within %0d cycles of its ARVALID, seen %0d (AR handshake at +%0d)",
+                          k, reads[k].addr, own[k] ? "streamed VBA" : "other VBA",
+                          met[k] ? ", batch of its VBA during the wait" : "", ROW_READ_BOUND, latency,
+                          reads[k].accept_cycle - reads[k].present_cycle));
       over++;
     end
   end
-  $display("ROW_READ_LATENCY 64-byte reads on a weight-2 port beside row streams, refresh on, REF_CTRL cap 1: worst %0d cycles (%0d to the streamed VBA), mean %0d over %0d reads and %0d cycles, bound %0d, %0d over, REF_FORCED %0d",
-           worst, worst_own, (reads.size() == 0) ? 0 : sum / reads.size(), reads.size(), last - first,
-           ROW_READ_BOUND, over, forced);
+  $display("%s 64-byte reads on a weight-%0d port beside row streams, refresh on, REF_CTRL cap %0d: worst %0d cycles from ARVALID (%0d from the AR handshake), %0d to the streamed VBA, %0d with a batch of its VBA during the wait (%0d such reads), mean %0d over %0d reads and %0d cycles, bound %0d, %0d over, REF_FORCED %0d",
+           label, weights[0], forced ? 0 : 1, worst, worst_handshake, worst_own, worst_met, batches_met,
+           (reads.size() == 0) ? 0 : sum / reads.size(), reads.size(), last - first, ROW_READ_BOUND,
+           over, forced_count);
   env.info($sformatf("row bursts streamed: port 1 %0d, port 2 %0d; banks of PC%0d refreshed while sampling %016b",
                      streams[0].row_bursts, streams[1].row_bursts, OWN_PC, refreshed));
-  if (!refreshed[bank_a] || !refreshed[bank_a + 4]) begin
+  if (!forced && (!refreshed[bank_a] || !refreshed[bank_a + 4])) begin
     env.error($sformatf("expected a refresh batch of the streamed VBA %0d (banks %0d and %0d) while sampling, seen banks %016b",
                         OWN_VBA, bank_a, bank_a + 4, refreshed));
   end
-  expect_at_least(env, "reads measured", MIN_SAMPLES, reads.size());
+  if (forced) begin
+    expect_at_least(env, "forced batches (REF_FORCED) at a cap of 0", TICKS, forced_count);
+    expect_at_least(env, "reads whose wait saw a forced batch of their own VBA", TICKS / 2, batches_met);
+  end else begin
+    expect_at_least(env, "reads measured", MIN_SAMPLES, reads.size());
+  end
   row_stop_streams(env, streams);
   test_finish(env);
+endtask
+
+task automatic test_row_read_latency(cou_env env);
+  row_latency_run(env, "ROW_READ_LATENCY", 0);
+endtask
+
+task automatic test_row_read_latency_forced(cou_env env);
+  row_latency_run(env, "ROW_READ_LATENCY_FORCED", 1);
 endtask
 
 // =============================================================================
@@ -163,13 +278,11 @@ task automatic row_shares(cou_env env, string label, int row_pct);
   localparam longint WARMUP    = 5000;
   localparam longint WINDOW    = 100000;
   localparam int     WINDOWS   = 2;
-  localparam real    TOLERANCE = 0.05;
-  int        weights[4] = '{8, 4, 2, 2};
-  row_stream streams[$];
-  longint    beats[4];
-  real       share[4];
-  longint    total;
-  longint    all_beats = 0;
+  localparam longint STEP      = 10000;
+  int           weights[4] = '{8, 4, 2, 2};
+  row_stream    streams[$];
+  ext_share_log log;
+  longint       all_beats = 0;
   test_begin(env, WARMUP + WINDOWS * WINDOW + 80000);
   wait_ready(env);
 
@@ -181,28 +294,21 @@ task automatic row_shares(cou_env env, string label, int row_pct);
     s.preload(env);
     streams.push_back(s);
   end
-  env.info($sformatf("%s: every port reads consecutive 4 KB blocks of its own rows over both pseudo-channels, %0d%% of them RD_row and the rest 8 x 64-byte column reads, weights 8/4/2/2",
+  env.info($sformatf("%s: every port reads consecutive 4 KB blocks of its own rows over both pseudo-channels, %0d%% of them RD_row and the rest 8 x 64-byte column reads, weights 8/4/2/2, every 100,000-cycle window on a 10,000-cycle step checked",
                      label, row_pct));
   row_start_streams(env, streams);
   env.wait_cycles(WARMUP);
 
-  for (int w = 0; w < WINDOWS; w++) begin
-    ext_window(env, WINDOW, beats);
-    ext_shares(beats, share, total);
-    all_beats += total;
-    $display("%s window %0d (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, targets 0.5000 0.2500 0.1250 0.1250, %.3f beats per cycle",
-             label, w, WINDOW, share[0], share[1], share[2], share[3], real'(total) / real'(WINDOW));
-    for (int p = 0; p < 4; p++) begin
-      real target   = real'(weights[p]) / 16.0;
-      real relative = (share[p] - target) / target;
-      if (relative > TOLERANCE || relative < -TOLERANCE) begin
-        env.error($sformatf("%s window %0d port %0d share: expected %.4f +/- %.4f, seen %.4f", label, w, p,
-                            target, TOLERANCE * target, share[p]));
-      end
-    end
-  end
-  $display("%s bandwidth: %.3f R beats per cycle over %0d windows of %0d cycles, %.1f%% of the peak of 2",
-           label, real'(all_beats) / real'(WINDOWS * WINDOW), WINDOWS, WINDOW,
+  log = new(STEP);
+  log.run(env, int'(WINDOWS * WINDOW / STEP));
+  void'(ext_check_shares(env, label, log, WINDOW, weights, all_beats));
+
+  // A weight-8 port whose rows pass the lighter ports' queued rows waits less
+  env.info($sformatf("%s: mean RD_row wait from AR to RLAST %0d %0d %0d %0d cycles (ports 0 to 3)", label,
+                     streams[0].mean_row_wait(), streams[1].mean_row_wait(),
+                     streams[2].mean_row_wait(), streams[3].mean_row_wait()));
+  $display("%s bandwidth: %.3f R beats per cycle over %0d cycles, %.1f%% of the peak of 2",
+           label, real'(all_beats) / real'(WINDOWS * WINDOW), WINDOWS * WINDOW,
            50.0 * real'(all_beats) / real'(WINDOWS * WINDOW));
   row_stop_streams(env, streams);
   test_finish(env);
