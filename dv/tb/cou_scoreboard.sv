@@ -32,7 +32,6 @@ endclass
 class cou_sb_read;
   int unsigned block;
   cou_ref_read candidates[string];
-  bit          clean;
   bit          seen;
   bit [511:0]  seen_data;
   bit [1:0]    seen_resp;
@@ -117,6 +116,7 @@ class cou_scoreboard extends cou_axi_observer;
   int           open_reads;
   int           ordered_reads;
   int           degraded;
+  int           narrowed;
   int           verbose;
 
   function new(cou_ref_model ref_model, cou_env env);
@@ -221,7 +221,6 @@ class cou_scoreboard extends cou_axi_observer;
     if (b.reads.size() == 0) return;
     closure(b, all);
     foreach (b.reads[i]) begin
-      b.reads[i].clean = 1'b0;
       foreach (all[j]) b.reads[i].add(ref_model.expect_read(b.block, all[j].value));
     end
   endfunction
@@ -370,7 +369,6 @@ class cou_scoreboard extends cou_axi_observer;
         cou_sb_read  r = new();
         cou_sb_state all[$];
         r.block = b.block;
-        r.clean = (b.writes.size() == 0);
         r.seen  = 1'b0;
         closure(b, all);
         foreach (all[j]) r.add(ref_model.expect_read(b.block, all[j].value));
@@ -470,19 +468,28 @@ class cou_scoreboard extends cou_axi_observer;
         break;
       end
     end
-    if (r.clean && b.writes.size() == 0 && b.states.size() > 1) collapse(b, data, resp);
+    narrow(b, data, resp);
     release_block(b);
   endfunction
 
-  // A read that saw no write in flight pins the block to the value it returned
-  function void collapse(cou_sb_block b, bit [511:0] data, bit [1:0] resp);
+  // A read is admitted after its AR, so one whose AR follows this beat is
+  // admitted after this read and sees at least the writes it saw. The block
+  // keeps only the outcomes that match the value returned; later writes are
+  // added back by the closure.
+  function void narrow(cou_sb_block b, bit [511:0] data, bit [1:0] resp);
+    cou_sb_state all[$];
     cou_sb_state kept[$];
-    foreach (b.states[i]) begin
+    if (b.states.size() == 1 && b.writes.size() == 0) return;
+    closure(b, all);
+    foreach (all[i]) begin
       cou_sb_read probe = new();
-      probe.add(ref_model.expect_read(b.block, b.states[i].value));
-      if (probe.accepts(data, resp)) kept.push_back(b.states[i]);
+      probe.add(ref_model.expect_read(b.block, all[i].value));
+      if (probe.accepts(data, resp)) kept.push_back(all[i]);
     end
-    if (kept.size() > 0) b.states = kept;
+    if (kept.size() > 0 && kept.size() < all.size()) begin
+      b.states = kept;
+      narrowed++;
+    end
   endfunction
 
   virtual function void core_reset(longint cycle);
@@ -547,9 +554,9 @@ class cou_scoreboard extends cou_axi_observer;
         end
       end
     end
-    $display("scoreboard: %0d R beats checked, %0d read and %0d write bursts, %0d SLVERR reads, %0d SLVERR writes, %0d reads with several legal values, %0d degraded blocks, %0d errors",
+    $display("scoreboard: %0d R beats checked, %0d read and %0d write bursts, %0d SLVERR reads, %0d SLVERR writes, %0d reads with several legal values, %0d outcome sets narrowed by a read, %0d degraded blocks, %0d errors",
              beats_checked, bursts_read, bursts_written, slverr_reads, slverr_writes, ordered_reads,
-             degraded, errors);
+             narrowed, degraded, errors);
   endfunction
 
   // Value a quiet block holds, for direct checks against the device model
