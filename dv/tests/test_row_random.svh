@@ -119,7 +119,7 @@ endclass
 // sequence is exercised as well as the default equal weights.
 task automatic test_row_random(cou_env env);
   row_traffic gen;
-  int         per_port = 120;
+  int         per_port = 200;
   int         final_reads;
   int         weights[4];
   row_snap    a;
