@@ -31,6 +31,7 @@ endclass
 // =============================================================================
 class cou_sb_read;
   int unsigned block;
+  int          cuts;
   cou_ref_read candidates[string];
   bit          seen;
   bit [511:0]  seen_data;
@@ -67,6 +68,7 @@ class cou_sb_block;
   cou_sb_state states[$];
   cou_sb_read  reads[$];
   bit [63:0]   used_slots;
+  int          cuts;
 endclass
 
 // =============================================================================
@@ -253,6 +255,7 @@ class cou_scoreboard extends cou_axi_observer;
       end
     end
     b.used_slots[w.slot] = 1'b0;
+    b.cuts++;
     release_block(b);
   endfunction
 
@@ -369,6 +372,7 @@ class cou_scoreboard extends cou_axi_observer;
         cou_sb_read  r = new();
         cou_sb_state all[$];
         r.block = b.block;
+        r.cuts  = b.cuts;
         r.seen  = 1'b0;
         closure(b, all);
         foreach (all[j]) r.add(ref_model.expect_read(b.block, all[j].value));
@@ -468,14 +472,18 @@ class cou_scoreboard extends cou_axi_observer;
         break;
       end
     end
-    narrow(b, data, resp);
+    if (r.cuts == b.cuts) narrow(b, data, resp);
     release_block(b);
   endfunction
 
   // A read is admitted after its AR, so one whose AR follows this beat is
   // admitted after this read and sees at least the writes it saw. The block
   // keeps only the outcomes that match the value returned; later writes are
-  // added back by the closure.
+  // added back by the closure. This holds only while the outcomes still
+  // include every state the block could be in when the read was admitted,
+  // so no outcome may have been cut since its AR: after a B, an outcome
+  // with that write applied in another order can match the value by an
+  // overwrite and stand in wrongly for the true one.
   function void narrow(cou_sb_block b, bit [511:0] data, bit [1:0] resp);
     cou_sb_state all[$];
     cou_sb_state kept[$];
@@ -488,6 +496,7 @@ class cou_scoreboard extends cou_axi_observer;
     end
     if (kept.size() > 0 && kept.size() < all.size()) begin
       b.states = kept;
+      b.cuts++;
       narrowed++;
     end
   endfunction
