@@ -31,8 +31,8 @@ endclass
 // =============================================================================
 class cou_sb_read;
   int unsigned block;
+  int          cuts;
   cou_ref_read candidates[string];
-  bit          clean;
   bit          seen;
   bit [511:0]  seen_data;
   bit [1:0]    seen_resp;
@@ -68,6 +68,7 @@ class cou_sb_block;
   cou_sb_state states[$];
   cou_sb_read  reads[$];
   bit [63:0]   used_slots;
+  int          cuts;
 endclass
 
 // =============================================================================
@@ -117,6 +118,7 @@ class cou_scoreboard extends cou_axi_observer;
   int           open_reads;
   int           ordered_reads;
   int           degraded;
+  int           narrowed;
   int           verbose;
 
   function new(cou_ref_model ref_model, cou_env env);
@@ -221,7 +223,6 @@ class cou_scoreboard extends cou_axi_observer;
     if (b.reads.size() == 0) return;
     closure(b, all);
     foreach (b.reads[i]) begin
-      b.reads[i].clean = 1'b0;
       foreach (all[j]) b.reads[i].add(ref_model.expect_read(b.block, all[j].value));
     end
   endfunction
@@ -254,6 +255,7 @@ class cou_scoreboard extends cou_axi_observer;
       end
     end
     b.used_slots[w.slot] = 1'b0;
+    b.cuts++;
     release_block(b);
   endfunction
 
@@ -370,7 +372,7 @@ class cou_scoreboard extends cou_axi_observer;
         cou_sb_read  r = new();
         cou_sb_state all[$];
         r.block = b.block;
-        r.clean = (b.writes.size() == 0);
+        r.cuts  = b.cuts;
         r.seen  = 1'b0;
         closure(b, all);
         foreach (all[j]) r.add(ref_model.expect_read(b.block, all[j].value));
@@ -470,19 +472,33 @@ class cou_scoreboard extends cou_axi_observer;
         break;
       end
     end
-    if (r.clean && b.writes.size() == 0 && b.states.size() > 1) collapse(b, data, resp);
+    if (r.cuts == b.cuts) narrow(b, data, resp);
     release_block(b);
   endfunction
 
-  // A read that saw no write in flight pins the block to the value it returned
-  function void collapse(cou_sb_block b, bit [511:0] data, bit [1:0] resp);
+  // A read is admitted after its AR, so one whose AR follows this beat is
+  // admitted after this read and sees at least the writes it saw. The block
+  // keeps only the outcomes that match the value returned; later writes are
+  // added back by the closure. This holds only while the outcomes still
+  // include every state the block could be in when the read was admitted,
+  // so no outcome may have been cut since its AR: after a B, an outcome
+  // with that write applied in another order can match the value by an
+  // overwrite and stand in wrongly for the true one.
+  function void narrow(cou_sb_block b, bit [511:0] data, bit [1:0] resp);
+    cou_sb_state all[$];
     cou_sb_state kept[$];
-    foreach (b.states[i]) begin
+    if (b.states.size() == 1 && b.writes.size() == 0) return;
+    closure(b, all);
+    foreach (all[i]) begin
       cou_sb_read probe = new();
-      probe.add(ref_model.expect_read(b.block, b.states[i].value));
-      if (probe.accepts(data, resp)) kept.push_back(b.states[i]);
+      probe.add(ref_model.expect_read(b.block, all[i].value));
+      if (probe.accepts(data, resp)) kept.push_back(all[i]);
     end
-    if (kept.size() > 0) b.states = kept;
+    if (kept.size() > 0 && kept.size() < all.size()) begin
+      b.states = kept;
+      b.cuts++;
+      narrowed++;
+    end
   endfunction
 
   virtual function void core_reset(longint cycle);
@@ -547,9 +563,9 @@ class cou_scoreboard extends cou_axi_observer;
         end
       end
     end
-    $display("scoreboard: %0d R beats checked, %0d read and %0d write bursts, %0d SLVERR reads, %0d SLVERR writes, %0d reads with several legal values, %0d degraded blocks, %0d errors",
+    $display("scoreboard: %0d R beats checked, %0d read and %0d write bursts, %0d SLVERR reads, %0d SLVERR writes, %0d reads with several legal values, %0d outcome sets narrowed by a read, %0d degraded blocks, %0d errors",
              beats_checked, bursts_read, bursts_written, slverr_reads, slverr_writes, ordered_reads,
-             degraded, errors);
+             narrowed, degraded, errors);
   endfunction
 
   // Value a quiet block holds, for direct checks against the device model
