@@ -82,7 +82,7 @@ sim-top-%:
 test-top:
 	@$(MAKE) --no-print-directory -j 4 $(addprefix sim-top-,$(TOP_GROUPS))
 	@mkdir -p $(BUILD)/top
-	@TEST_JOBS=$(TEST_JOBS) dv/run_tests.sh '$(BUILD)/top-%g/obj/sim' $(TOP_LIST) $(BUILD)/top > $(BUILD)/top/results.txt
+	@TEST_JOBS=$(TEST_JOBS) KNOWN_FAIL=dv/tests/known_fail.txt dv/run_tests.sh '$(BUILD)/top-%g/obj/sim' $(TOP_LIST) $(BUILD)/top > $(BUILD)/top/results.txt
 	@dv/summarize.sh $(BUILD)/top/results.txt
 
 # -----------------------------------------------------------------------------

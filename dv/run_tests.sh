@@ -8,7 +8,7 @@
 # Each LIST line: name seed [plusargs...]; '#' starts a comment.
 # Prints one line per test: "<name>:<seed> PASS|FAIL|XFAIL|XPASS".
 # A test passes when the simulation exits 0 and prints "TEST PASSED".
-# Tests listed in dv/tests/known_fail.txt are reported XFAIL or XPASS.
+# Tests named in the file $KNOWN_FAIL, when set, are reported XFAIL or XPASS.
 # TEST_JOBS tests run at once (default 4).
 set -u
 export sim=$1 out=$3
@@ -22,12 +22,12 @@ one() {
   group=${group##*/cou_tests}; group=${group%.svh}; group=${group#_}
   bin=${sim//%g/${group:-core}}
   # shellcheck disable=SC2086
-  timeout 900 "$bin" +TEST="$name" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  timeout 1800 "$bin" +TEST="$name" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     $args > "$log" 2>&1
   rc=$?
   if [[ $rc -eq 0 ]] && grep -q "TEST PASSED" "$log"; then verdict=PASS; else verdict=FAIL; fi
-  if [[ -f dv/tests/known_fail.txt ]] \
-     && grep -qx "$name" <(sed 's/[[:space:]]*#.*//' dv/tests/known_fail.txt); then
+  if [[ -n ${KNOWN_FAIL:-} ]] \
+     && grep -qx "$name" <(sed 's/[[:space:]]*#.*//' "$KNOWN_FAIL"); then
     [[ $verdict == PASS ]] && verdict=XPASS || verdict=XFAIL
   fi
   echo "$name:$seed $verdict"

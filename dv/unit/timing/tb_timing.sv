@@ -180,6 +180,7 @@ module tb_timing;
     .i_clk             (clk),
     .i_rst_n           (arb_rst_n),
     .i_col_cmd         (a_col_cmd),
+    .i_col_work        (1'b0),
     .o_col_grant       (a_col_grant),
     .i_row_cmd         (a_row_cmd),
     .o_row_grant       (a_row_grant),
