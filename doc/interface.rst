@@ -292,11 +292,15 @@ sequence is issued at least tR2RS after ACT A of the previous sequence on the
 same VBA when that one was a row read, or tW2WS when it was a row write. Row
 requests to different VBAs may be executed in any order. A row request can
 start when it is the oldest of its VBA, its VBA is not held by refresh and its
-spacing has elapsed. Of the row requests that can start on a pseudo-channel,
-the next sequence is taken from the requester of the highest weight
-(QOS_WEIGHT), and the oldest among equal weights, except that a request that
-seven younger row requests have passed while it could have started is taken
-first. At most two row requests per VBA are pending at
+spacing has elapsed. The choice among the row requests that can start on a
+pseudo-channel runs in rounds, in which each requester may start as many
+sequences as its weight (QOS_WEIGHT). Between requesters of different
+weights, the one with sequences left in the round goes first, and otherwise
+the one of the higher weight. Requests of equal weight are taken oldest
+first. A round ends when a sequence starts while no candidate has sequences
+left in it, and every requester may carry at most one round unused into the
+next. A request that seven younger row requests have passed while it could
+have started is taken first. At most two row requests per VBA are pending at
 a time, counted from admission to the last column command.
 
 The data read or written and the responses are the same as for 64 column
@@ -463,9 +467,14 @@ unevenly on the two pseudo-channels keeps its share of the channel.
   pseudo-channel is covered. At a refill every weighted requester's deficit
   grows by its weight times the quantum, or by the deficit cap if that is
   smaller, and the result is capped at the deficit cap.
+* The turn holder is the first covered weighted requester with an eligible
+  head, counting from the turn.
 * A requester whose head request lacks queue space keeps its turn, because
-  space frees by itself. A head held by bank exclusion, a claim or a refresh
-  block does not keep its turn.
+  space frees by itself. So does a row head whose VBA already holds two row
+  requests or received a row request in the previous cycle. Meanwhile other
+  requesters may take row entries of that direction while one stays free. A
+  head held by bank exclusion, a claim or a refresh block does not keep its
+  turn.
 * A weight of 0 marks a background requester, served only when no weighted
   requester is eligible.
 * A head that has waited at the head of its queue longer than the age cap is
@@ -491,8 +500,7 @@ banks, from clients or the maintenance requester.
 
 The row command generator chooses the next queued row sequence by requester
 weight as well as by age, keeping admission order within a VBA, so a heavily
-weighted port's rows pass a backlog of lighter ports' rows and two rows of
-return space per pseudo-channel are enough for its share.
+weighted port's rows pass a backlog of lighter ports' rows.
 
 In each column scheduler, a request older than the write age cap
 (WR_AGE_CAP) is urgent, whether read or write, and its direction is served
