@@ -208,15 +208,63 @@ found the faults below.
        holds open, because the row               open
        generator or refresh asks for
        the bank to be closed.
-   12  A batch is owed on a VBA with    high     A refresh need closes an open     col_sched/bank_need (unit).
-       queued column reads. The column           bank once no hit is queued and no read_behind_write_stream and
-       scheduler keeps the closed bank           longer holds queued work off a    full_queues (top level) still
-       shut while the need lasts, and            closed bank, so the batch waits   fail, with a stall of the
-       the batch waits for those reads,          for the reads, up to its cap      pseudo-channel whose cause is
-       so a read waits until the cap.                                              not yet found (known issue)
+   12  A batch is owed on a VBA with    high     A refresh need closes an open     col_sched/bank_need (unit),
+       queued column reads. The column           bank once no hit is queued and no read_behind_write_stream (top
+       scheduler keeps the closed bank           longer holds queued work off a    level); the row offer still held
+       shut while the need lasts, and            closed bank, so the batch waits   the ACT back, see finding 14
+       the batch waits for those reads,          for the reads, up to its cap
+       so a read waits until the cap.
    13  A drift update is presented in   medium   The drift tracker's in-flight     train_drift, train_drift_write
        the data-launch cycle of a client         inputs are held one cycle past    (top level): no update lands in
        write, and applies the cycle              each capture and launch           a burst; both still fail on
        after, while a phase-1 burst                                                tracking accuracy (known issue)
        still runs.
+   14  Three ports stream writes to the high     Only a refresh block keeps an ACT col_sched/bank_need (unit),
+       VBAs of PC0. An owed batch waits          off a bank. A need no longer caps read_behind_write_stream,
+       for the column queue of its VBA,          the hit run, and a needed bank    shares_8422 (top level), and the
+       while the column row offer keeps          opens again for requests queued   command-progress assertion of
+       every ACT off the needed banks,           to it                             cou_hbmc in every top-level test
+       so neither moves until the cap
+       and PC0 issues no command for
+       about 16,000 cycles.
+   15  A 64-byte write waits behind a   high     The column scheduler reports      write_read_load (top level)
+       row read stream. It shows no              queued work that can issue
+       offer until the stream pauses,            (o_work), and the command
+       so the command arbiter closes             arbiter keeps the column window
+       the column window at once, and            open for it
+       a read behind the write waits
+       2,148 cycles against 600.
+   16  Reads and writes both past the   medium   A batch is counted from its first full_queues (top level)
+       age cap alternate batches, and a          command
+       write batch that first had to
+       precharge and activate ends
+       after one write.
+   17  Under client traffic each eye is high     Each pseudo-channel runs its own  maint unit testbench,
+       probed every 32 to 62 us against          rounds, a round that falls due    train_drift, train_drift_write,
+       6 us. One engine served both              during another is kept, and a     train_reset_drift (top level),
+       pseudo-channels in turn, a round          round tracks both edges of every  known failures: see the README
+       that fell due during another was          eye and steps the main tap
+       lost, and the fixed pair of               towards the centre of the
+       probes left a dead band of up to          tracked window
+       1.5 taps.
+   18  A requester whose row and column high     None yet. The service bound does  fv_qos at depth 28, fv_qos_any
+       admissions on both pseudo-                not include a term for a          (make formal): counterexamples,
+       channels leave its deficit at -65         requester's own debt              known issue
+       waits 23 cycles for a head whose
+       stated bound is 22.
+   19  Every port streams RD_row at     medium   A row head whose VBA holds two    row_gen/weighted_rounds (unit),
+       8/4/2/2. The weight-8 port's head         rows keeps its turn, and the next shares_8422_rows (top level),
+       is held by the two-per-VBA limit          sequence is chosen by rounds of   which still misses (known issue)
+       in 60% of cycles and loses its            per-requester credit
+       turn each time.
+   20  The timing tracker's zero tests  medium   Each wait counter has registered  timing unit tests, fv_timing,
+       on wide counters, the command             flags per slack, set from the     make synth (top cou_hbmc)
+       arbiter's grant and the counter           counter's next value, and
+       load form one path of 1.92 ns             legality reads only the flags
+       against 1.876 ns.
+   21  A 64-byte read on a weight-1     medium   None yet. The bound sum of 464    row_read_latency_forced (top
+       port meets a forced batch of its          cycles misses a term              level); within the 600 cycles of
+       own VBA beside a row stream and                                             the specification
+       waits 558 cycles, more than the
+       bound sum of 464.
    === ================================ ======== ================================= ===================================

@@ -208,7 +208,8 @@ endtask
 // admission reopens. A read presented in the first cycle after the reset is
 // served after that.
 task automatic test_refresh_core_reset(cou_env env);
-  localparam int ROUNDS = 2;
+  localparam int ROUNDS           = 2;
+  localparam int SLVERR_READS_MAX = 4;
   ext_cmd_log  log;
   test_traffic gen;
   test_begin(env, 400000);
@@ -232,6 +233,8 @@ task automatic test_refresh_core_reset(cou_env env);
     bit [31:0]  status;
     longint     ready_cycle = -1;
     bit         ok;
+    bit         slverr;
+    int         slverr_reads;
 
     // Traffic, then the reset on the next REFPB of the pseudo-channel
     for (int p = 0; p < 4; p++) for (int i = 0; i < 6; i++) env.port[p].submit(gen.next());
@@ -249,10 +252,17 @@ task automatic test_refresh_core_reset(cou_env env);
     env.info($sformatf("round %0d: REFPB bank %0d of PC%0d at cycle %0d, core reset released at cycle %0d",
                        round, ref_bank, pc, ref_cycle, release_cycle));
 
-    // STATUS.ready
+    // STATUS.ready. A read that starts before the bridge has seen the core
+    // running again completes with PSLVERR, so those are counted, not failed.
+    slverr_reads = 0;
     for (int i = 0; i < 200 && ready_cycle < 0; i++) begin
-      reg_read(env, cou_ref_model::REG_STATUS, status);
-      if (status[1]) ready_cycle = env.cycle;
+      env.apb.read(cou_ref_model::REG_STATUS, status, slverr);
+      if (slverr) begin
+        slverr_reads++;
+        if (slverr_reads > SLVERR_READS_MAX) env.error($sformatf("round %0d: STATUS read %0d completes with PSLVERR", round, i));
+      end else if (status[1]) begin
+        ready_cycle = env.cycle;
+      end
     end
     ext_wait_done(env, early, 5000, ok);
     if (!ok) env.error($sformatf("round %0d: read presented in the first cycle after the reset not served", round));

@@ -103,23 +103,30 @@ named. They were measured on this release's RTL.
 
 | Target or check | Requirement | Measured | Make target |
 |---|---|---|---|
-| Row streaming, 4 KB RD_row on both pseudo-channels, refresh on, reset timings | at least 90% data-bus utilization | 100.00% over 100,000 cycles (48 x tREFIpb, 96 REFPB) | `make test-top` (row_stream_refresh) |
-| Refresh overhead: data-bus cycles lost with refresh on against the same stream with refresh off | at most 3.7% | 0.00% (100.00% on, 100.00% off), because a batch blocks one VBA while the stream runs on the others | `make test-top` (row_stream_refresh) |
+| Row streaming, 4 KB RD_row on both pseudo-channels, refresh on, reset timings | at least 90% data-bus utilization | 99.97% over 100,000 cycles (48 x tREFIpb, 96 REFPB) | `make test-top` (row_stream_refresh) |
+| Refresh overhead: data-bus cycles lost with refresh on against the same stream with refresh off | at most 3.7% | 0.03% (99.97% on, 100.00% off), because a batch blocks one VBA while the stream runs on the others | `make test-top` (row_stream_refresh) |
 | Row streaming, refresh off | reported | 100.00% over 40,000 cycles, 1,250 RD_row sequences | `make test-top` (row_stream_util) |
 | Row streaming at odd timings (tRRDS 5, tRCDRD 17, tRREFD 11 tCK), refresh on | no break in the spacing | 100.00%, 0 of 1,250 sequences with a column gap | `make test-top` (row_stream_odd) |
 | Requirements' row examples (AR 0x0004_2000, len 63, 64 B, ARUSER.row; AW/W likewise) | one RD_row or WR_row; 64 column requests with the hint clear or unaligned; demotion of a partially strobed WR_row | exactly one sequence at the PHY (two ACTs, 64 alternating columns, RDA/WRA last on each bank); the other forms as 64 column commands; data checked | `make test-top` (row_ar_example, row_aw_example) |
-| 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch | at most 600 cycles | worst 465, 436 and 456 cycles over three seeds, 0 of 377 reads over 600; no batch reached the cap in these runs (REF_FORCED 0) | `make test-top` (row_read_latency) |
-| Bound sum for that wait | at most 600 cycles | 464 cycles (doc/architecture.rst, Bounds) | |
-| Shares at 8/4/2/2, all ports saturated with 64-byte reads, 100,000-cycle windows | each within 5% of its weight share | window 0: 0.4435/0.2713/0.1426/0.1426 at 0.380 beats per cycle; missed (known issue) | `make test-top` (shares_8422) |
-| Shares at 8/4/2/2, every port streaming RD_row | each within 5% of its weight share | 0.2502/0.2501/0.2499/0.2498 at 2.000 beats per cycle; missed (known issue) | `make test-top` (shares_8422_rows) |
-| Shares at 8/4/2/2, half RD_row and half 64-byte reads | each within 5% of its weight share | 0.2837/0.2360/0.2278/0.2525 at 1.618 beats per cycle; missed (known issue) | `make test-top` (shares_8422_mix) |
-| Four ports streaming 4 KB column reads, two per pseudo-channel | at least 1.8 beats per cycle, a target of the specification | 1.587 beats per cycle; missed (known issue) | `make test-top` (read_stream_bw) |
-| Refresh at its cap while column hits keep a bank open | batch within the stated bound (179 cycles), no deadlock | second REFPB at most 4 cycles after the batch was forced | `make test-top` (refresh_cap_hits) |
+| 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch, measured from ARVALID to the first R beat | at most 600 cycles | worst 439, 419 and 430 cycles over three seeds, 0 of 383 reads over 600 (REF_FORCED 0 in these runs) | `make test-top` (row_read_latency) |
+| The same with a weight-1 reader and refresh at a cap of 0, so that batches of the reader's own VBA are forced during its waits | at most 600 cycles | worst 477 and 518 cycles over two seeds, 28 of 28 refresh ticks forced, 14 reads per seed waited through a forced batch of their VBA | `make test-top` (row_read_latency_forced) |
+| Bound sum for that wait | at most 600 cycles | 464 cycles (doc/architecture.rst, Bounds); the 518 cycles measured above exceed it, so the sum misses a term (known issue) | |
+| Shares at 8/4/2/2, all ports saturated with 64-byte reads, every 100,000-cycle window on a 10,000-cycle step | each within 5% of its weight share | window 0: 0.4816/0.2592/0.1296/0.1296 at 1.977 beats per cycle; worst relative error 4.32% over 11 windows | `make test-top` (shares_8422) |
+| Shares at 8/4/2/2, every port streaming RD_row | each within 5% of its weight share | window 0: 0.2502/0.2506/0.2497/0.2495 at 1.999 beats per cycle, port 0 rising to 0.3053 in the last of 11 windows; missed after two attempts (known issue) | `make test-top` (shares_8422_rows) |
+| Shares at 8/4/2/2, half RD_row and half 64-byte reads | each within 5% of its weight share | window 0: 0.2644/0.2628/0.2332/0.2396 at 1.842 beats per cycle; missed after two attempts (known issue) | `make test-top` (shares_8422_mix) |
+| Weight rewrite with rows queued, port 2 from weight 1 to 8 | share rises | 0.2490 before, 0.3630 after, at 2.000 beats per cycle | `make test-top` (weight_rewrite_rows) |
+| 64-byte read after the B of a write to its block, under row load | at most 600 cycles | worst 419 cycles from ARVALID (was 2,148 before the column-work input of the command arbiter) | `make test-top` (write_read_load) |
+| 64-byte reads behind three write streams on PC0 | at most 600 cycles | worst 318 and 336 cycles over two seeds | `make test-top` (read_behind_write_stream) |
+| Four ports streaming 4 KB column reads, two per pseudo-channel | at least 1.8 beats per cycle, a target of the specification | 1.755 beats per cycle (0.439 per port); missed after three attempts (known issue) | `make test-top` (read_stream_bw) |
+| Refresh at its cap while column hits keep a bank open | batch within the stated bound (179 cycles), no deadlock | second REFPB at most 17 cycles after the batch was forced | `make test-top` (refresh_cap_hits) |
 | Refresh after a core reset alone, REFPB just before the reset | every bank keeps tRFCpb, every VBA refreshed before admission | 2 resets, intervals checked by the device model, sweep before the first client command | `make test-top` (refresh_core_reset) |
 | Refresh never postponed past its cap | proved | unbounded proof (abc pdr) at small sizes, 29 s | `make formal` (fv_refresh) |
-| Training, every bit centered | within one tap of the model's true eye center, 20 seeds | worst 0.99 taps for read and for write eyes over 20 seeds; 18 of 20 seeds pass in all, 2 fail an end-of-test check on a drift probe still in flight (known issue) | `make test-top` (train_center) |
+| Training, every bit centered | within one tap of the model's true eye center, 20 seeds | worst 0.99 taps for read and for write eyes; 20 of 20 seeds pass | `make test-top` (train_center) |
 | Training time | bounded and stated (160,000 cycles) | 139,633 cycles (seed 1); 144,567 to 144,722 in the unit testbench | `make test-top` (train_center), `make test-unit` (maint) |
-| Drift tracking at one tap per 10 us under client traffic | within two taps, zero data errors, at most 1% of data-bus cycles | unit testbench: worst 1 tap, 0 errors, 0.225% over 24 taps of drift; top level: see known issues | `make test-unit` (maint), `make test-top` (train_drift) |
+| Drift tracking at one tap per 10 us under client traffic | within two taps, zero data errors, at most 1% of data-bus cycles | top level, under random client traffic on all ports, 21.2 taps of drift over 210 us: worst 1.69 taps (read) and 1.69 (write), 0 client data errors, 0.455% of data-bus cycles in tracking bursts and 0.888% with the turnarounds they force, longest probe interval 2,785 cycles against 3,198 (6 us); unit testbench: worst 1 tap, 0 errors, 0.450% | `make test-top` (train_drift), `make test-unit` (maint) |
+| Write-eye drift tracked by write probes | within two taps, zero errors, at most 1% | 12.2 taps of write drift: worst 1.75 taps, 0 errors, 0.458% in bursts; 1.281% with turnarounds, missed (known issue) | `make test-top` (train_drift_write) |
+| Drift update colliding with read data on the byte | the update waits for the burst | 12 rounds ended with client read data in flight, updates waited up to 229 cycles, 0 updates during a burst; 2.319% of the bus with turnarounds, missed (known issue) | `make test-top` (train_drift_collide) |
+| Drift at three times the required rate | no data errors | 0 client data errors, worst 3.22 taps | `make test-top` (train_drift_fast) |
 | Main-tap updates only between bursts, one tap at most | proved | unbounded proof (abc pdr) at small sizes | `make formal` (fv_drift) |
 | Top-level tests | all pass | 89 runs of 52 tests: 56 pass, 18 of the 20 train_center seeds pass while the test is listed, and 15 runs of 13 listed tests fail (Known issues) | `make test-top` |
 | Unit testbenches | all pass | 196 of 196 runs pass over nine unit testbenches | `make test-unit` |
@@ -137,26 +144,24 @@ found by review, with its reason.
 
 | Item | Kind | Reason or figure |
 |---|---|---|
-| PC0 stall under write streams (read_behind_write_stream) | failing test, regression | While three ports stream writes, row-hinted bursts among them, PC0 issues no command for about 16,000 cycles (seed 12, cycles 5130 to 21361), so a 64-byte read gets no R beat within 5,000 cycles. The test passed before the row path and refresh were wired in; the cause is not yet found |
-| Column shares at 8/4/2/2 (shares_8422) | failing test, regression | 0.380 beats per cycle and port 0 at 0.4435 in window 0; before the row path and refresh were wired in, the same arbiter measured 1.977 beats per cycle and shares within tolerance |
-| Read after write under row load (write_read_load) | failing test, regression | Up to 1,246 cycles against the test's 600 |
-| Write drain after B (full_queues) | failing test, regression | A write reaches the device 513 cycles after its B, against the test's 512 |
-| Row-stream shares at 8/4/2/2 (shares_8422_rows, shares_8422_mix) | failing tests, first attempt | Every port gets about 0.25 with all ports streaming RD_row, and the mix misses as well. Each port has return space for two row reads per pseudo-channel, so the weight-8 port cannot keep more rows queued than the others; the weighted choice of the next sequence does not make up for it |
-| Weight rewrite with rows queued (weight_rewrite_rows) | failing test | Port 2's share after its weight rose from 1 to 8 is 0.2494 against more than 0.2507 |
-| Four-port column streaming (read_stream_bw) | failing test, second attempt | 1.587 beats per cycle against 1.8 (was 1.730) |
-| Drift tracking at the top level (train_drift, train_drift_write, train_drift_collide, train_drift_fast) | failing tests | With the required drift of one tap per 10 us, tracking falls more than two taps behind the model's eye centre on some bits, for read and write eyes, and a client read later returns wrong data. train_drift_collide ends with a probe still in flight at the end check. At three times the rate (train_drift_fast) client reads return wrong data. Updates no longer land during a burst: the tracker holds its in-flight inputs one cycle past each launch and capture |
-| End of the training test (train_center) | failing test | Seeds 13 and 16 end with a drift probe's read data still at the PHY when the end-of-test check runs. Every bit is within one tap on all 20 seeds |
-| Read latency beside row streams with a forced batch | not reached | row_read_latency runs at a cap of one batch, but no batch was forced in its three seeds, so the forced-batch term of the bound sum is not measured |
-| Setup timing, register to register | missed, first whole-design attempt | -46.5 ps on 394 endpoints in cou_timing, through the flattened cou_cmd_arb and back (make synth, top cou_hbmc) |
-| Setup timing, input to output | missed, first whole-design attempt | i_axi_arlen to o_axi_arready -658.9 ps and i_apb_psel to o_apb_pready -96.9 ps: AR/AW and PREADY depend combinationally on the request |
-| Whole design with the smaller column scheduler | not run | The whole-design figures were taken before the column scheduler size cut |
-| QoS service bound proof | limit | fv_qos checks only waits that start right after reset, and assumes the watched requester has no head on the other pseudo-channel |
-| Per-VBA row limit in the arbiter's unit testbench | limit | The testbench ties the row generator's full flags low, so only the one-cycle hold after a row admission is checked there; the limit itself is checked by the row queue's assertion in every top-level test |
-| Drift in-flight granularity | weakness | Main-tap updates wait for every burst of the pseudo-channel, not only bursts on the byte, and hold client admission on that pseudo-channel for about 5% of cycles under load (unit testbench) |
+| Row-stream shares at 8/4/2/2 (shares_8422_rows, shares_8422_mix) | failing tests, missed after two attempts | With every port streaming RD_row, port 0 (weight 8) gets 0.250 to 0.305 of the data cycles against 0.5, and 0.264 to 0.269 with half RD_row and half 64-byte reads. Its two row reads of return space per pseudo-channel are full in 43% of cycles, and when it has a head, that head waits behind lighter ports' rows on the same VBA in 58% of them. The remaining step would hold lighter ports' row admissions while a covered heavier port is short of return space, which gives up data-bus cycles for the shares |
+| Four-port column streaming (read_stream_bw) | failing test, missed after three attempts | 1.755 beats per cycle against 1.8 (1.587 and 1.730 before). Each port's bursts wait about 460 cycles from AR to the first beat |
+| Drift tracking bandwidth with turnarounds (train_drift_write, train_drift_collide, train_reset_drift) | failing tests | Tracking bursts take 0.44% to 0.47% of the data-bus cycles, but the bus turnarounds that its probe writes and read-backs force among client bursts bring it to 1.05% to 2.32% on the busier pseudo-channel, against 1%. The tests count the turnarounds as cycles used by tracking. Tracking accuracy, the absence of data errors and the probe interval are met in these tests |
+| Drift at three times the rate (train_drift_fast) | limit | No data errors, but the taps trail the eye by up to 3.22 taps; the requirement's two taps are stated for one tap per 10 us |
+| QoS service bound with a requester in debt | missed proof | fv_qos passes at depth 26 and fails at depth 28: a requester whose row and column admissions on the two pseudo-channels left its deficit at -65 waits 23 cycles against the stated bound of 22. fv_qos_any (a wait starting in any reachable state, reduced widths) fails the same way. The bound has no term for a requester's own debt |
+| Row exactly-once liveness | undecided proof | fv_row_gen proves that no admitted row request is dropped or duplicated and that each runs as one well-formed sequence (k-induction), but fv_row_gen_live (every pending request finishes within 511 cycles under a fair environment) was undecided after 25 minutes of abc pdr |
+| Bound sum for a 64-byte read beside row streams | weakness | The architecture's sum of 464 cycles is exceeded by a measured 518 cycles when a forced batch of the reader's own VBA falls in the wait (row_read_latency_forced). The specification's 600 cycles hold |
+| Per-VBA row limit in the service-bound proof | limit | fv_qos ties the row generator's full flags low, so only the one-cycle hold after a row admission is proved there; the limit itself is checked by the arbiter's unit testbench and by the row queue's assertion in every top-level test |
+| Column window held by work that cannot issue yet | weakness | The column scheduler's work flag keeps the command arbiter's column window open for up to 64 cycles while its only issuable work still waits on an interval, which can cost row throughput in mixed traffic; not measured beyond the listed tests |
+| Refresh behind a stream of hits | specification | A batch waits until no column request is queued for its VBA, so under a continuous stream of hits to that VBA it waits for its postponement cap, as specified |
+| Drift hold scope | limit | A main-tap update holds client admission on both pseudo-channels, not only the one whose byte is updated |
+| Scoreboard | weakness | Reads in flight at the same time are not checked against each other (two outstanding reads of one port need not see non-decreasing values), and B order per ID is assumed rather than observed |
+| Drift checks in the testbench | weakness | The direction of each main-tap update and the placement of the probe taps are checked only through the two-tap distance check, and the one-tap step check starts when the test sees INIT_DONE, up to about 100 cycles late |
+| Specification gaps found by the tests | specification | The specification does not say whether the 5% share tolerance is relative (the tests take it so), between which events the 600-cycle wait runs (the tests take ARVALID to the first R beat), or give a figure for a write's time from B to the device, a 64-byte read under column-only load, a RD_row behind 64-byte reads, or shares at weights other than 8/4/2/2 |
 | Hit flags of the column scheduler | weakness | Queued hit flags change only when a bank opens or closes, which relies on at most one bank opening per cycle; an assertion checks it in simulation only |
 | Hot page with a large hit cap | weakness | The write-miss wait behind read hits grows with HIT_CAP: 352 cycles at HIT_CAP 63 against the 300-cycle bound that col_sched/hot_page_write states for the default of 16 |
 | Core reset between a WR and its data | specification | The write-data launch queue is reset with the core, so such a block holds whatever the PHY drove (specified as undefined) |
 | cou_timing write data-bus map | weakness | Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case |
 | Claim timing | weakness | A claim takes effect the cycle after its head is first held, so one admission of the other path can slip in |
-| Top-level build time | weakness | One coroutine of about 107,000 lines holds every top-level test task, and its C++ compile takes about 17 minutes on one core |
+| Top-level file size | weakness | cou_hbmc.sv holds 676 lines of logic, most of them the instances and wiring of the units, against about 600; it is not yet split into a pseudo-channel back end and the rest |
 | Layout | not run | `make pnr` is not set up |
