@@ -70,12 +70,15 @@ The first review produced the findings below.
                                                                                    timing/arb_recovery (unit),
        open inside tRAS and forgets              wait out tRAS, tRC and tWR, PREA, refresh_core_reset,
        owed refresh.                             refresh every VBA, then train     train_reset_traffic (top level)
-   8   Write eye drifts 2.48 taps while high     Write eyes are probed directly    train_drift_write (top level),
-       only read edges are probed.               with probe-flagged writes at both maint unit testbench
-                                                 edges every 6 us at most
-   9   The 600-cycle latency budget     high     At most two pending row requests  row_read_latency (top level),
-       missed four row sequences and a           per VBA. The bound is an explicit worst 465 cycles; the sum is in
-       forced batch.                             sum                               the architecture document
+   8   Write eye drifts 2.48 taps while high     Write eyes are probed directly    train_drift_write (top level):
+       only read edges are probed.               with probe-flagged writes at both worst 1.75 taps, 0 errors; listed
+                                                 edges every 6 us at most          for its 1.28% bus share with
+                                                                                   turnarounds; maint unit testbench
+   9   The 600-cycle latency budget     high     At most two pending row requests  row_read_latency (worst 439),
+       missed four row sequences and a           per VBA. The bound is an explicit row_read_latency_forced (worst
+       forced batch.                             sum                               518 with forced batches, above
+                                                                                   the sum, see finding 21 of the
+                                                                                   verification findings)
    10  Odd tRRDS or tRREFD with a held  medium   Offsets derive from programmed    timing/rand_tracker (unit).
        phase breaks fixed column                 values and actual activate times  row_gen/pipeline_rd (unit),
        offsets.                                                                    row_stream_odd (top level)
@@ -84,8 +87,9 @@ The first review produced the findings below.
    12  Uncharged aged admissions        medium   Aged admissions are charged and   qos_arb/age_charge (unit)
        distort shares.                           the deficit may go negative
    13  Moving main taps to the eye      medium   A separate probe tap set selected train_drift_collide (top level),
-       edges disturbs nearby client              per burst; main taps move one     fv_drift
-       bursts.                                   tap at most, between bursts
+       edges disturbs nearby client              per burst; main taps move one     0 updates during a burst, listed
+       bursts.                                   tap at most, between bursts       for its bus share with
+                                                                                   turnarounds; fv_drift
    14  The share argument used the      medium   The specification bounds each     shares_8422 (top level),
        whole back-end backlog against            port's backlog through its        qos_arb/shares (unit)
        a weight-2 port's margin.                 reservations and DWRR order
@@ -125,11 +129,11 @@ with the outcome on the design as it stands.
        lets PREA and a new REFPB reach           that covers tRFCpb before PREA    core_reset_traffic,
                                                                                    refresh_core_reset (top level)
        a bank that is still refreshing.
-   6   The weight-8 port cannot reach   medium   The row generator chooses the     row_gen/weighted (unit),
-       its share when every port                 next queued row sequence by port  shares_8422_rows (top level),
-       streams row reads, because its            weight as well, keeping admission a known failure: every port
-       two rows of return space wait             order within a VBA                gets 0.25
-       behind the row queue.
+   6   The weight-8 port cannot reach   medium   The row generator chooses the     row_gen/weighted,
+       its share when every port                 next queued row sequence by port  row_gen/weighted_rounds (unit),
+       streams row reads, because its            weight in rounds, keeping         shares_8422_rows (top level),
+       two rows of return space wait             admission order within a VBA      a known failure: port 0 gets
+       behind the row queue.                                                       0.25 to 0.31
    === ================================ ======== ================================= ===================================
 
 Verification findings
