@@ -219,10 +219,10 @@ found the faults below.
        the batch waits for those reads,          for the reads, up to its cap
        so a read waits until the cap.
    13  A drift update is presented in   medium   The drift tracker's in-flight     train_drift, train_drift_write
-       the data-launch cycle of a client         inputs are held one cycle past    (top level): no update lands in
-       write, and applies the cycle              each capture and launch           a burst; both still fail on
-       after, while a phase-1 burst                                                tracking accuracy (known issue)
-       still runs.
+       the data-launch cycle of a                inputs are held one cycle past    (top level): 0 step and 0 burst
+       client write, and applies the             each capture and launch           violations
+       cycle after, while a phase-1
+       burst still runs.
    14  Three ports stream writes to the high     Only a refresh block keeps an ACT col_sched/bank_need (unit),
        VBAs of PC0. An owed batch waits          off a bank. A need no longer caps read_behind_write_stream,
        for the column queue of its VBA,          the hit run, and a needed bank    shares_8422 (top level), and the
@@ -253,14 +253,14 @@ found the faults below.
        1.5 taps.
    18  A requester whose row and column high     None yet. The service bound does  fv_qos at depth 28, fv_qos_any
        admissions on both pseudo-                not include a term for a          (make formal): counterexamples,
-       channels leave its deficit at -65         requester's own debt              known issue
-       waits 23 cycles for a head whose
-       stated bound is 22.
+       channels leave its deficit at             requester's own debt              known issue
+       -65 waits 23 cycles for a head
+       whose stated bound is 22.
    19  Every port streams RD_row at     medium   A row head whose VBA holds two    row_gen/weighted_rounds (unit),
-       8/4/2/2. The weight-8 port's head         rows keeps its turn, and the next shares_8422_rows (top level),
-       is held by the two-per-VBA limit          sequence is chosen by rounds of   which still misses (known issue)
-       in 60% of cycles and loses its            per-requester credit
-       turn each time.
+       8/4/2/2. The weight-8 port's              rows keeps its turn, and the next shares_8422_rows (top level),
+       head is held by the two-per-VBA           sequence is chosen by rounds of   which still misses (known issue)
+       limit in 60% of cycles and loses          per-requester credit
+       its turn each time.
    20  The timing tracker's zero tests  medium   Each wait counter has registered  timing unit tests, fv_timing,
        on wide counters, the command             flags per slack, set from the     make synth (top cou_hbmc)
        arbiter's grant and the counter           counter's next value, and
