@@ -69,9 +69,10 @@ other at admission. The model contains the elements listed below.
        waits until no request is pending, runs write deskew and then lets
        clients resume.
    * - Refresh block
-     - With REFRESH_BLOCKS set to 1, one refresh at the postponement cap at
-       any time. It closes the VBA to admission and to column commands and
-       row sequences that have not started, until the batch issues.
+     - With REFRESH set to true (the shipped model), a refresh at the
+       postponement cap may start and end any number of times, at any time.
+       While it lasts it closes the VBA to admission and to column commands
+       and row sequences that have not started.
 
 The addresses used in the model, and in the directed tests of section 5, are
 given below.
@@ -264,11 +265,13 @@ The architecture leaves the points below open. Each was decided as stated.
    order that DWRR, the age cap and reservations can produce. Weights,
    deficits and the rule that a head waiting for queue space keeps its turn
    are not modeled.
-#. The refresh block is off in the shipped model (REFRESH_BLOCKS is 0),
-   because with it the run exceeds the five-minute limit. Such a run
-   explored about 860,000 states in 144 s and was still proving liveness
-   when it was stopped at five minutes. The blocked VBA is the only VBA
-   of the model, so the block stops every admission while it lasts.
+#. The refresh block is on in the shipped model and may repeat, which
+   adds one state bit. The run explores 573,996 states in 211 s with two
+   threads. The blocked VBA is the only VBA of the model, so the block stops
+   every admission while it lasts. Because blocks can repeat, a stuck state
+   can always be left by a block's end, so deadlocks are caught by the
+   liveness check rather than the stuck-state check, and the planted
+   variants run with REFRESH false so that they stop on their deadlocks.
 #. Exclusion is evaluated on pending requests, which are admitted requests
    whose last column command has not issued. A row sequence is one step.
    While it is pending no column command can reach the bank, so its columns
@@ -521,8 +524,6 @@ The admission model leaves out the items listed below.
   channel, write-buffer allocation and return-buffer slot counts.
 * Pseudo-channel 1, other VBAs and bank 15 of VBA 7. With one VBA, a second
   bank does not change any exclusion or claim.
-* Refresh, including the closing of a VBA to admission at the postponement
-  cap.
 * Reset, AXI and APB backpressure, and more than three client requests, one
   drift probe and one training run.
 
