@@ -769,34 +769,49 @@ runs for it.
 Whole design
 ------------
 
-The table below gives cou_hbmc per unit (``make synth``, top cou_hbmc). It was
-measured before the pair order, the hit-flag update and the bank block of the
-column scheduler were added, so its cou_col_sched row is the earlier version
-(the next table gives both). Units that the flow flattened into the top
-(cou_cmd_arb, cou_phy_if, cou_apb_cdc and the glue of cou_axi_port) are
-counted in the top-level row.
+The table below gives cou_hbmc per unit (``make synth``, top cou_hbmc). This
+run has the done flags of cou_timing, the AR and AW skid buffers of
+cou_axi_port, PREADY decoded from the bridge state and the smaller column
+scheduler. Logic that the flow flattened into the top (cou_phy_if,
+cou_apb_cdc and the glue of cou_maint, cou_qos and cou_axi_port) is counted in
+the top-level row. Unit rows give one instance, and the cou_hbmc row the whole
+block.
 
 .. table:: cou_hbmc cells, flops and area per unit
 
    ============================ ====== ========= ======= ====== ========= =========
    Unit                         Count  Cells     Flops   Macros Cell um2  Macro um2
    ============================ ====== ========= ======= ====== ========= =========
-   cou_axi_port                 4      75,813    12,542  16     10,354.1  4,403.0
-   cou_col_sched                2      182,366   21,292  0      23,576.1  0.0
-   cou_wbuf                     2      24,366    3,919   27     3,358.9   7,430.1
-   cou_timing                   2      21,288    2,110   0      2,636.5   0.0
-   cou_rdpath                   2      20,549    4,989   10     3,341.9   2,339.1
-   cou_qos_arb                  2      14,448    709     0      1,719.0   0.0
-   cou_regs                     1      9,516     1,242   0      1,259.6   0.0
-   Top level                    1      14,686    3,319   0      2,178.0   0.0
-   cou_hbmc                     1      853,487   120,767 138    114,119.0 37,150.4
+   cou_axi_port                 4      80,193    13,327  16     10,975.8  4,403.0
+   cou_col_sched                2      140,053   13,596  0      18,200.1  0.0
+   cou_train_store              1      49,003    5,597   0      5,932.7   0.0
+   cou_timing                   2      25,352    2,612   0      3,179.1   0.0
+   cou_wbuf                     2      24,354    3,919   27     3,354.7   7,430.1
+   cou_train                    1      21,323    2,410   0      2,716.6   0.0
+   cou_rdpath                   2      20,453    4,989   10     3,343.0   2,339.1
+   cou_qos_deficit              1      11,199    244     0      1,266.7   0.0
+   cou_regs                     1      10,578    1,371   0      1,398.0   0.0
+   cou_row_gen                  2      6,921     879     0      930.8     0.0
+   cou_qos_arb                  2      6,474     466     0      808.3     0.0
+   cou_drift                    1      4,116     656     0      548.9     0.0
+   cou_maint_port               2      4,070     820     0      572.7     0.0
+   cou_refresh                  2      1,195     175     0      167.2     0.0
+   cou_cmd_arb                  2      720       29      0      76.0      0.0
+   Top level                    1      4,221     1,433   0      763.7     0.0
+   cou_hbmc                     1      881,714   119,989 138    117,874.5 37,150.4
    ============================ ====== ========= ======= ====== ========= =========
 
-Unit rows give one instance, and the cou_hbmc row the whole block. The two
-column schedulers hold 43% of the cells and 41% of the standard-cell area.
+The two column schedulers hold 32% of the cells and 31% of the standard-cell
+area. Instances of one unit differ by at most 3% in cells, and the table
+gives the first of each.
 
-The timing of the whole design is summarized below by path class. Between
-units, a path now has the full period.
+The timing tables below are from the earlier whole-design run, which had
+none of these changes and counted 853,487 cells, 120,767 flops and
+114,119.0 um2 of standard cells. Setup timing of this run is not yet
+reported.
+
+The timing of the earlier run is summarized below by path class. Between
+units, a path has the full period.
 
 .. table:: cou_hbmc setup timing
 
@@ -846,8 +861,8 @@ which have no budget left after the two half-period port delays. The reset
 fans out unbuffered before placement and is not judged (-709.5 ps).
 
 Both in_to_out paths were removed after this run by the AR and AW skid
-buffers and by decoding PREADY from the bridge state, and the whole design
-has not been synthesized since. The table below gives the in_to_out class of
+buffers and by decoding PREADY from the bridge state, and whole-design
+timing with them is not yet reported. The table below gives the in_to_out class of
 cou_axi_port synthesized alone (``syn/synth.sh``, top cou_axi_port) before
 and after the skid buffers. The remaining path ends at the latency strobe
 for cou_regs, not at an AXI port, and its logic did not change. Synthesized
