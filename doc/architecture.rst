@@ -948,10 +948,55 @@ The two column schedulers hold 32% of the cells and 31% of the standard-cell
 area. Instances of one unit differ by at most 3% in cells, and the table
 gives the first of each.
 
+This run synthesized the RTL before the latest changes to the column
+scheduler's refresh need and work flag, to admission and the row choice,
+and to the drift rounds, so those changes have not been timed. Yosys took
+1 hour 50 minutes under a load of 20 to 40. The OpenSTA step of
+``make synth`` was stopped before it wrote its summary, and OpenSTA was run
+again alone on the same netlist with syn/report_timing.tcl. Its result is
+summarized below by path class.
+
+.. table:: cou_hbmc setup timing, second run
+
+   ============ ========= ========= =============================================
+   Class        Slack ps  Failing   Worst path
+   ============ ========= ========= =============================================
+   reg_to_reg   -125.0    2,962     cou_col_sched read-queue bank through the
+                                    exclusion and grant of cou_qos_arb to the
+                                    burst counter of cou_axi_port_wr
+   in_to_reg    +150.2    0         i_axi_wvalid to the W border counter
+   reg_to_out   -478.8    9         cou_drift o_tap_dir through the PHY control
+                                    mux to o_phyctl_value
+   in_to_out    no path   0         removed by the skid buffers and PREADY
+   ============ ========= ========= =============================================
+
+The failing register-to-register endpoints fall into four groups, given
+below by the unit that starts the path and the unit that ends it. Half of
+them miss by more than 50 ps.
+
+.. table:: cou_hbmc failing endpoints, second run
+
+   ================================ =========
+   From unit to unit                Endpoints
+   ================================ =========
+   cou_row_gen to cou_timing        1,369
+   cou_timing to cou_timing         1,240
+   cou_col_sched to cou_axi_port    321
+   cou_col_sched to cou_regs        32
+   ================================ =========
+
+The done flags removed the OR chain from the paths that start in
+cou_timing, but the grant of cou_cmd_arb still feeds the wait-counter loads
+in the same cycle, now from the row generator's column offer as well. The
+column scheduler's pending-bank vectors reach cou_axi_port through the
+exclusion of cou_qos_arb and its grant, which updates the port's burst
+counters in the same cycle. Registering the grant into the counter loads of
+cou_timing, and the admission grant into cou_axi_port, are the next steps.
+Neither was made.
+
 The timing tables below are from the earlier whole-design run, which had
 none of these changes and counted 853,487 cells, 120,767 flops and
-114,119.0 um2 of standard cells. Setup timing of this run is not yet
-reported.
+114,119.0 um2 of standard cells.
 
 The timing of the earlier run is summarized below by path class. Between
 units, a path has the full period.
@@ -1004,8 +1049,8 @@ which have no budget left after the two half-period port delays. The reset
 fans out unbuffered before placement and is not judged (-709.5 ps).
 
 Both in_to_out paths were removed after this run by the AR and AW skid
-buffers and by decoding PREADY from the bridge state, and whole-design
-timing with them is not yet reported. The table below gives the in_to_out class of
+buffers and by decoding PREADY from the bridge state, and the second run
+has no in_to_out path. The table below gives the in_to_out class of
 cou_axi_port synthesized alone (``syn/synth.sh``, top cou_axi_port) before
 and after the skid buffers. The remaining path ends at the latency strobe
 for cou_regs, not at an AXI port, and its logic did not change. Synthesized

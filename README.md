@@ -132,8 +132,8 @@ named. They were measured on this release's RTL.
 | Unit testbenches | all pass | 196 of 196 runs pass over nine unit testbenches | `make test-unit` |
 | Planted faults (51 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 50 killed; 1 waived (M37, the reset value of a register that is always loaded before use), proved equivalent by a k-induction miter (dv/mutants/equiv.sh) | `make mutants-ci` |
 | SymbiYosys proofs | all proved | 10 scripts pass as listed in doc/formal.rst: timing and timing with tWTR + tRTP >= tWR by k-induction 16, including row-path commands; service bound over both arbiters BMC 26; column scheduler exactly-once BMC 10; firewall BMC 10; read order BMC 14; refresh cap and drift updates unbounded; address map not rerun | `make formal` |
-| Whole-design synthesis, ASAP7, hierarchical | finishes | 853,487 cells, 120,767 flops, 114,119 um2 of standard cells and 138 RAM macros (37,150 um2); Yosys 49 min, OpenSTA 19 min; run before the column scheduler size cut | `make synth` (top cou_hbmc) |
-| Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -46.5 ps (394 endpoints, all in cou_timing through cou_cmd_arb); input to register +2.8 ps; register to output +234.0 ps; input to output -658.9 ps (i_axi_arlen to o_axi_arready) and -96.9 ps (i_apb_psel to o_apb_pready). The earlier unit input misses of cou_qos_arb and cou_col_sched are met in the whole design (+228.2 and +164.7 ps) | `make synth` (top cou_hbmc) |
+| Whole-design synthesis, ASAP7, hierarchical | finishes | second run: 881,714 cells, 119,989 flops, 117,874.5 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 50 min under load; its OpenSTA step was stopped before its summary and OpenSTA was rerun alone on the netlist (about 28 min). The run predates the latest column-scheduler, admission and drift-round changes | `make synth` (top cou_hbmc) |
+| Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | second run: register to register -125.0 ps on 2,962 endpoints (row generator to timing tracker 1,369, timing tracker to itself 1,240, column scheduler through admission to the AXI ports 321, to the registers 32); input to register +150.2 ps; register to output -478.8 ps (9 endpoints, drift tap direction to o_phyctl_value); no input-to-output path. First run: register to register -46.5 ps on 394 endpoints, input to output -658.9 ps | `make synth` (top cou_hbmc) |
 | Column scheduler size | reduce | 181,472 to 140,504 cells, 21,292 to 13,596 flops, 23,503.8 to 18,233.6 um2 per instance, register to register +140.3 ps | `make synth` (top cou_col_sched) |
 | Murphi ordering models | no error, every cover point reached | admission: 286,998 states in 62 s with the refresh block off; the variant with the refresh block on was undecided after 5 minutes; column scheduler: unchanged, 2,020,001 states | `make model` |
 
@@ -164,4 +164,5 @@ found by review, with its reason.
 | cou_timing write data-bus map | weakness | Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case |
 | Claim timing | weakness | A claim takes effect the cycle after its head is first held, so one admission of the other path can slip in |
 | Top-level file size | weakness | cou_hbmc.sv holds 676 lines of logic, most of them the instances and wiring of the units, against about 600; it is not yet split into a pseudo-channel back end and the rest |
+| Setup timing at 533 MHz | missed after two attempts | Best register-to-register figure -46.5 ps (first run, 394 endpoints). The second run, with registered done flags in the timing tracker, AR and AW skid buffers and PREADY from the bridge state, removed the input-to-output paths but has -125.0 ps on 2,962 endpoints: the command grant still loads the timing counters in the same cycle (now from the row generator as well), and the admission grant updates the AXI ports' burst counters in the same cycle as the exclusion check. Its register-to-output path from the drift tracker to o_phyctl_value misses by 478.8 ps. The latest RTL changes have not been synthesized |
 | Layout | not run | `make pnr` is not set up |
