@@ -815,35 +815,104 @@ Bounds
 Read latency while another port streams rows
 --------------------------------------------
 
-The bound on the wait of a 64-byte read on a port of nonzero weight, while
-another port streams rows on the same VBA, is the sum below in controller
-cycles at the default timings.
+A 64-byte read to a VBA that holds row requests is excluded at admission
+until they have run. Its head places a claim on the VBA, which stops further
+row admissions there, so the read waits for two row sequences on the claimed
+VBA at most (the limit per VBA). The bound below covers a read on a port of
+nonzero weight while other ports stream RD_row on its VBA and on the others,
+with no WR_row and no 64-byte traffic of other requesters, and with at most
+one refresh batch of the read's VBA during the wait. At a postponement cap
+of 0 or 1, as in both tests, at most two batches are owed, and a second
+batch of the same VBA needs eight more ticks of T_REFIPB. It is given in
+controller cycles at the default timings, as a base sum plus 65 cycles for
+each row sequence that the row generator chooses ahead of a claimed row while
+that row is a candidate (P such passes, each a sequence and one idle cycle).
 
 .. table:: Read latency bound
 
-   ========================================================== =======
-   Term                                                       Cycles
-   ========================================================== =======
-   AR acceptance, skid buffer, map and split to queue head    5
-   Two row sequences pending on the claimed VBA (2 x 64)      128
-   Re-open between them (tRP + tRCDRD = 30 tCK)               15
-   Remainder of tR2RS not hidden by streaming                 28
-   One forced refresh batch (tRREFD + tRFCpb = 308 tCK)       154
-   Admission turn of a port waiting for row-queue space       64
-   Wait for a sequence boundary, not overlapped with the turn 32
-   PRE and ACT of the read's bank (tRP + tRCDRD)              16
-   Read latency to release (RD_LAT + 1)                       17
-   SECDED, return buffer and R output                         6
-   Total                                                      465
-   ========================================================== =======
+   ============================================================== =======
+   Term                                                           Cycles
+   ============================================================== =======
+   AR acceptance, skid buffer, map and split to queue head        5
+   Sequence on another VBA holding the column slot at arrival     64
+   Two row sequences on the claimed VBA (2 x 64)                  128
+   Precharge after the first one's last RDA (tRTP + tRP = 23 tCK) 12
+   Refresh batch of the VBA (tRREFD + tRFCpb = 308 tCK)           154
+   Registered offers of refresh, row generator and arbiter        16
+   Sequence on another VBA chosen before the VBA is ready, LEAD   81
+   Sequence on another VBA chosen during the last claimed row     64
+   Idle cycles at sequence boundaries and window registers        8
+   Read latency to release (RD_LAT + 1)                           17
+   SECDED, return buffer and R output                             7
+   Base sum (P = 0)                                               556
+   Each sequence chosen ahead of a candidate claimed row          65
+   ============================================================== =======
+
+The next row sequence is chosen with LEAD (17) columns of the running one
+left. When the running sequence is a claimed row, the banks of its VBA are
+still open at that point, so the next claimed row is not a candidate and a
+sequence on another VBA is chosen whenever one is queued. The same happens
+while the VBA is blocked or refreshing. A forced batch placed between the two
+claimed rows therefore waits for the precharge of the first, its own two
+REFPB and tRFCpb, and the registered offers, and the second row then follows
+a sequence of another VBA chosen just before its VBA became ready, which can
+start as late as one sequence and LEAD after that point (64 + 17). Placing
+the batch before the first claimed row, or after the read's admission while
+its bank is blocked, gives the same total or a smaller one.
+
+After the last claimed row retires, the read is admitted and its bank is
+activated while the sequence chosen during that row runs, and its RD goes in
+the column window that follows. This holds when the admission, the precharge
+of the RDA (tRTP + tRP) and tRCDRD fit in that sequence. In the case covered
+the only heads that can be admitted ahead of the read are row requests, one
+per free row entry, so the admission takes a few cycles, and in both traces
+below the read's ACT came 12 cycles after the last claimed column, when the
+precharge allowed it. The idle cycles allow one empty cycle at each of the
+four sequence boundaries of the wait and two for the window to open, with
+margin. The last two terms add up to the 24 cycles from the RD to the first
+R beat seen in both traces.
 
 The arbiter never holds a refill back from a column head, because an
 uncovered head is admitted rather than left waiting. A row head that waits
 for its VBA does hold the refill, but a column head of another requester is
-then admitted uncovered all the same, so no refill term enters the sum. The top-level
-test row_read_latency measures the wait of 64-byte reads on a weight-2 port
-beside row streams on both pseudo-channels, with refresh on at a cap of one
-batch: the worst wait over three seeds is 465 cycles (``make test-top``).
+then admitted uncovered all the same, so no refill term enters the sum.
+
+The design does not bound the passes tightly. A claimed row that is a
+candidate is passed by the entry of a requester of another weight that comes
+first by round credit or weight, and its priority rises only after
+PASS_LIMIT (7) passes by younger entries. Together with the three other
+RD_row entries that may be older, P is at most 10 for each claimed row and
+20 in all, which bounds the wait at 556 + 20 x 65 = 1,856 cycles. The base
+sum of 556 cycles is within the 600 cycles of the requirement, but a single
+pass takes the bound to 621, so the bound stays within the requirement only
+while no claimed row is passed. With port 1 at weight 8 streaming beside the
+weight-4 rows of port 2, passes do occur in the tests.
+
+The two top-level tests below measure the wait from ARVALID to the first R
+beat with the row-group binary of ``make test-top`` (``make sim-top
+TESTS=row``) at the seeds of dv/tests/top_tests.txt.
+
+.. table:: Measured read latency beside row streams
+
+   ======================= ====================================== ==============
+   Test                    Configuration                          Worst wait
+   ======================= ====================================== ==============
+   row_read_latency        port 0 at weight 2, cap 1, seeds       439, 419, 430
+                           208 to 210
+   row_read_latency_forced port 0 at weight 1, cap 0, forced      477, 518
+                           batch of its VBA, seeds 215 and 216
+   ======================= ====================================== ==============
+
+The worst reads of row_read_latency_forced were followed in the column
+commands that ``+DRAM_TRACE`` logs, with the REFPB and ACT times taken from
+a log of row-class commands added to the DRAM model for that run only. The
+worst read of seed 215 meets no pass. It waits for 51 cycles of a sequence
+on another VBA, the first claimed row, the batch, a sequence on another VBA,
+the second claimed row and one more sequence before its RD. The worst read
+of seed 216 finds one claimed row left, and port 1 then places two
+sequences ahead of it while it is a candidate (P = 2, bound 686) before the
+batch is forced. Both tests stay within 600 cycles, but the bound for the
+case they run does not.
 
 Refresh at the postponement cap
 -------------------------------
