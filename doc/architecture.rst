@@ -205,23 +205,21 @@ specification.
    ============================ =============================== ===========================
    Test                         Result                          Target
    ============================ =============================== ===========================
-   shares_8422, window 0        0.4573 0.2746 0.1318 0.1363     each within 5% of its share
-   shares_8422, data bus        0.372 beats per cycle           none
+   shares_8422, window 0        0.4816 0.2592 0.1296 0.1296     each within 5% of its share
+   shares_8422, data bus        1.977 beats per cycle           none
    shares_8422_rows, window 0   0.2502 0.2506 0.2497 0.2495     each within 5% of its share
-   shares_8422_rows, window 1   0.2662 0.2615 0.2363 0.2360     each within 5% of its share
-   shares_8422_mix, window 0    0.2852 0.2464 0.2373 0.2310     each within 5% of its share
-   shares_8422_mix, window 1    0.2613 0.2509 0.2441 0.2438     each within 5% of its share
-   shares_8422_mix, data bus    1.616 and 1.366 beats per cycle none
-   weight_rewrite_rows, port 2  0.2489 before, 0.3630 after     higher after the rewrite
-   read_stream_bw, data bus     1.587 beats per cycle           at least 1.8
-   row_read_latency, worst wait 465, 436 and 456 cycles         at most 600 cycles
+   shares_8422_rows, window 10  port 0 at 0.3049                each within 5% of its share
+   shares_8422_mix, window 0    0.2644 0.2628 0.2332 0.2396     each within 5% of its share
+   shares_8422_mix, data bus    1.842 beats per cycle           none
+   weight_rewrite_rows, port 2  0.2490 before, 0.3630 after     higher after the rewrite
+   read_stream_bw, data bus     1.755 beats per cycle           at least 1.8
+   row_read_latency, worst wait 439, 419 and 430 cycles         at most 600 cycles
    ============================ =============================== ===========================
 
-shares_8422 stops for about 16,000 cycles at a time on both pseudo-channels
-(the command trace of seed 1 shows no command from cycle 5,386 to 21,427 on
-PC0, and again from 25,673), which is outside admission. Before the row path
-and refresh were wired in, the same test measured 1.977 beats per cycle with
-every share within its tolerance.
+shares_8422 meets every share in all 11 windows (worst relative error
+4.32%) since the column scheduler opens a bank that refresh needs for the
+requests queued to it. Before that fix both pseudo-channels stopped for
+about 16,000 cycles at a time in this test.
 
 With every port streaming RD_row the shares still come out near 0.25 each.
 The monitor described above shows why. On PC0 the weight-8 port has no head
@@ -237,11 +235,12 @@ test misses for the same reason and because the weight-8 port's heads are
 held by bank exclusion in about three quarters of the cycles in which it has
 one.
 
-read_stream_bw is not changed by this design. On PC1 the weight-1 port 2
-holds 31 of the read entries on average and is granted 5,741 requests in
-30,000 cycles, while port 3 holds 13 and is granted 18,120, so the scheduler
-serves VBA 3 about three times as fast as VBA 2 and port 2's entries fill the
-queue. These figures are from the same monitor (seed 13).
+read_stream_bw rose from 1.587 to 1.755 beats per cycle with the same fix.
+Before it, on PC1 the weight-1 port 2 held 31 of the read entries on average
+and was granted 5,741 requests in 30,000 cycles, while port 3 held 13 and
+was granted 18,120, so the scheduler served VBA 3 about three times as fast
+as VBA 2 and port 2's entries filled the queue. These figures are from the
+same monitor (seed 13) and were not measured again after the fix.
 
 Note that the reserved column-queue entries limit one port to 64 minus the
 other requesters' unused reservations on one pseudo-channel (38 entries at

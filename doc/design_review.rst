@@ -266,9 +266,13 @@ found the faults below.
        arbiter's grant and the counter           counter's next value, and
        load form one path of 1.92 ns             legality reads only the flags
        against 1.876 ns.
-   21  A 64-byte read on a weight-1     medium   None yet. The bound sum of 464    row_read_latency_forced (top
-       port meets a forced batch of its          cycles misses a term              level); within the 600 cycles of
-       own VBA beside a row stream and                                             the specification
-       waits 558 cycles, more than the
-       bound sum of 464.
+   21  A 64-byte read on a weight-1     high     None yet. The corrected bound     row_read_latency_forced (top
+       port meets a forced batch of its          sum is 556 cycles with no pass    level): worst 518 cycles, two
+       own VBA beside a row stream and           of the claimed row and 621 with   passes; within the 600 cycles
+       waits 518 cycles, more than the           one. A claimed row can be passed  of the specification in every
+       bound sum of 465, because the             by up to 20 rows of other weights run, but not guaranteed (known
+       claimed VBA's rows can be passed          (1,856 cycles), so 600 cycles     issue)
+       by other weights' rows and a              is not guaranteed
+       sequence on another VBA runs
+       between rows on one VBA.
    === ================================ ======== ================================= ===================================

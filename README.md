@@ -110,7 +110,7 @@ named. They were measured on this release's RTL.
 | Requirements' row examples (AR 0x0004_2000, len 63, 64 B, ARUSER.row; AW/W likewise) | one RD_row or WR_row; 64 column requests with the hint clear or unaligned; demotion of a partially strobed WR_row | exactly one sequence at the PHY (two ACTs, 64 alternating columns, RDA/WRA last on each bank); the other forms as 64 column commands; data checked | `make test-top` (row_ar_example, row_aw_example) |
 | 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch, measured from ARVALID to the first R beat | at most 600 cycles | worst 439, 419 and 430 cycles over three seeds, 0 of 383 reads over 600 (REF_FORCED 0 in these runs) | `make test-top` (row_read_latency) |
 | The same with a weight-1 reader and refresh at a cap of 0, so that batches of the reader's own VBA are forced during its waits | at most 600 cycles | worst 477 and 518 cycles over two seeds, 28 of 28 refresh ticks forced, 14 reads per seed waited through a forced batch of their VBA | `make test-top` (row_read_latency_forced) |
-| Bound sum for that wait | at most 600 cycles | 464 cycles (doc/architecture.rst, Bounds); the 518 cycles measured above exceed it, so the sum misses a term (known issue) | |
+| Bound sum for that wait | at most 600 cycles | 556 cycles while no row of the claimed VBA is passed (doc/architecture.rst, Bounds); 621 with one pass and up to 1,856 with the 20 passes the row choice allows, so 600 cycles is not guaranteed (known issue) | |
 | Shares at 8/4/2/2, all ports saturated with 64-byte reads, every 100,000-cycle window on a 10,000-cycle step | each within 5% of its weight share | window 0: 0.4816/0.2592/0.1296/0.1296 at 1.977 beats per cycle; worst relative error 4.32% over 11 windows | `make test-top` (shares_8422) |
 | Shares at 8/4/2/2, every port streaming RD_row | each within 5% of its weight share | window 0: 0.2502/0.2506/0.2497/0.2495 at 1.999 beats per cycle, port 0 rising to 0.3053 in the last of 11 windows; missed after two attempts (known issue) | `make test-top` (shares_8422_rows) |
 | Shares at 8/4/2/2, half RD_row and half 64-byte reads | each within 5% of its weight share | window 0: 0.2644/0.2628/0.2332/0.2396 at 1.842 beats per cycle; missed after two attempts (known issue) | `make test-top` (shares_8422_mix) |
@@ -150,7 +150,7 @@ found by review, with its reason.
 | Drift at three times the rate (train_drift_fast) | limit | No data errors, but the taps trail the eye by up to 3.22 taps; the requirement's two taps are stated for one tap per 10 us |
 | QoS service bound with a requester in debt | missed proof | fv_qos passes at depth 26 and fails at depth 28: a requester whose row and column admissions on the two pseudo-channels left its deficit at -65 waits 23 cycles against the stated bound of 22. fv_qos_any (a wait starting in any reachable state, reduced widths) fails the same way. The bound has no term for a requester's own debt |
 | Row exactly-once liveness | undecided proof | fv_row_gen proves that no admitted row request is dropped or duplicated and that each runs as one well-formed sequence (k-induction), but fv_row_gen_live (every pending request finishes within 511 cycles under a fair environment) was undecided after 25 minutes of abc pdr |
-| Bound sum for a 64-byte read beside row streams | weakness | The architecture's sum of 464 cycles is exceeded by a measured 518 cycles when a forced batch of the reader's own VBA falls in the wait (row_read_latency_forced). The specification's 600 cycles hold |
+| 600-cycle read wait beside row streams not guaranteed | design finding | The corrected bound sum is 556 cycles only while no row of the claimed VBA is passed. The row choice lets rows of other weights pass a claimed row (by round credit or weight) up to 20 times in all, which bounds the wait at 1,856 cycles. The tests measure at most 518 cycles (two passes, row_read_latency_forced). A fix would make the head row of a VBA claimed by the column path urgent in the row queue; it was not made |
 | Per-VBA row limit in the service-bound proof | limit | fv_qos ties the row generator's full flags low, so only the one-cycle hold after a row admission is proved there; the limit itself is checked by the arbiter's unit testbench and by the row queue's assertion in every top-level test |
 | Column window held by work that cannot issue yet | weakness | The column scheduler's work flag keeps the command arbiter's column window open for up to 64 cycles while its only issuable work still waits on an interval, which can cost row throughput in mixed traffic; not measured beyond the listed tests |
 | Refresh behind a stream of hits | specification | A batch waits until no column request is queued for its VBA, so under a continuous stream of hits to that VBA it waits for its postponement cap, as specified |
