@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 26
+depth 30
 
 [engines]
 abc bmc3

@@ -8,7 +8,7 @@ module fv_qos_any
     parameter int CAP_MAX     = 1,
     parameter int WEIGHT_MAX  = 2,
     parameter int QUANTUM_MAX = 2,
-    parameter int WAIT_W      = 8
+    parameter int WAIT_W      = DEFICIT_W + 6
 ) (
     input logic i_clk,
 
@@ -172,25 +172,60 @@ module fv_qos_any
   // ===========================================================================
   // Property
   // ===========================================================================
-  // Cycles the watched head has waited in this watch
-  logic [WAIT_W-1:0] wait_r;
-  logic [WAIT_W-1:0] bound;
+  // The bound is N plus one refill period of 4 x D + 1 cycles for every
+  // refill the watched requester needs to repay its debt at the start of the
+  // wait. A refill adds weight x quantum, or D if that is smaller.
+  localparam int DEBT_W   = DEFICIT_W + 2;
+  localparam int CAP_W    = $clog2(CAP_MAX + 1);
+  localparam int PERIOD_W = $clog2(4 * CAP_MAX + 2);
+  localparam int BOUND_W  = WAIT_W + 2;
 
+  logic                       counting;
+  logic        [ WAIT_W-1:0] wait_r;
+  logic signed [ DEBT_W-1:0] deficit_now;
+  logic        [ DEBT_W-1:0] debt_now;
+  logic        [ DEBT_W-1:0] debt_r;
+  logic        [  CAP_W-1:0] cap;
+  logic        [  CAP_W-1:0] refill_amount;
+  logic        [PERIOD_W-1:0] period;
+  logic        [ DEBT_W-1:0] refills;
+  logic        [BOUND_W-1:0] bound;
+
+  assign counting    = watching && !req_grant[0][i_watch];
+  assign deficit_now = u_qos.u_deficit.deficit_r[i_watch];
+  assign debt_now    = (deficit_now < 0) ? DEBT_W'(-deficit_now) : '0;
+
+  // Cycles the watched head has waited, and its debt when the wait began
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       wait_r <= '0;
-    end else if (watching && !req_grant[0][i_watch]) begin
+      debt_r <= '0;
+    end else if (counting) begin
       wait_r <= (wait_r == '1) ? wait_r : wait_r + 1'b1;
+      if (wait_r == '0) begin
+        debt_r <= debt_now;
+      end
     end else begin
       wait_r <= '0;
     end
   end
 
-  assign bound = WAIT_W'(4) * (WAIT_W'(i_cfg.deficit_cap) + WAIT_W'(2 * WEIGHT_MAX)) + WAIT_W'(2);
+  // The cap is at most CAP_MAX by assumption, so it is narrowed here
+  always_comb begin
+    cap = CAP_W'(i_cfg.deficit_cap);
+    refill_amount = cap;
+    if ((32'(i_cfg.weight[i_watch]) * 32'(i_cfg.quantum)) < 32'(cap)) begin
+      refill_amount = CAP_W'(32'(i_cfg.weight[i_watch]) * 32'(i_cfg.quantum));
+    end
+    period  = PERIOD_W'(4) * PERIOD_W'(cap) + PERIOD_W'(1);
+    refills = (debt_r + DEBT_W'(refill_amount) - DEBT_W'(1)) / DEBT_W'(refill_amount);
+    bound   = BOUND_W'(4) * (BOUND_W'(cap) + BOUND_W'(2 * WEIGHT_MAX)) + BOUND_W'(2)
+            + BOUND_W'(period) * BOUND_W'(refills);
+  end
 
   always @(posedge i_clk) begin
     if (rst_n) begin
-      assert (wait_r <= bound);
+      assert (BOUND_W'(wait_r) <= bound);
     end
   end
 
