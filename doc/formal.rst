@@ -40,11 +40,11 @@ state. Each figure comes from a run of the proof's own script under
 SymbiYosys, the step that ``make formal`` repeats for every script, so every
 row is measured by ``make formal``. The times are wall-clock times, which
 vary by a factor of two or more between runs, and "not recorded" marks a run
-whose time was not kept. Only the row generator proofs and ``fv_qos_any``
-were run for this release. The other rows are the results of their last
-runs, and ``fv_addr_map`` was not rerun for the release before either. Its
-harness, ``cou_addr_map`` and the package types it uses are unchanged since
-its last pass apart from formatting.
+whose time was not kept. Only the row generator proofs, ``fv_qos`` and
+``fv_qos_any`` were run for this release. The other rows are the results of
+their last runs, and ``fv_addr_map`` was not rerun for the release before
+either. Its harness, ``cou_addr_map`` and the package types it uses are
+unchanged since its last pass apart from formatting.
 
 .. list-table::
    :header-rows: 1
@@ -94,13 +94,12 @@ its last pass apart from formatting.
      - make formal
    * - fv_qos
      - cou_qos
-     - A weighted column head is admitted within the bound N of section
-       `Weighted service bound`_
+     - A weighted column head is admitted within the bound N(B) of section
+       `Weighted service bound`_, which adds the requester's own debt
      - abc bmc3
-     - BMC 26
-     - Pass, rerun after the per-VBA row hold was added. Fails at depth 28
-       (known issue, section `Weighted service bound`_)
-     - 17 s
+     - BMC 30
+     - Pass
+     - 410 s
      - make formal
    * - fv_qos_any
      - cou_qos
@@ -108,8 +107,9 @@ its last pass apart from formatting.
        of 8 bits)
      - abc pdr
      - Unbounded
-     - Fail, counterexample at step 51 (known issue)
-     - 408 s
+     - Fail, undecided at frame 25 when stopped by the time limit (known
+       issue)
+     - 1500 s
      - make formal
    * - fv_col_sched
      - cou_col_sched
@@ -348,16 +348,55 @@ section "Quality of service". Each requester has one deficit for the whole
 channel, charged by admissions on both pseudo-channels, so the two arbiters
 of ``cou_qos`` and the shared ``cou_qos_deficit`` are proved together. A
 weighted requester whose column head stays valid on one pseudo-channel, with
-no head of its own on the other, is admitted within N cycles, where
+no head of its own on the other, is admitted within N(B) cycles, where
+
+   N(B) = N + (4D + 1) x ceil(B / A)
 
    N = 4 x (D + 2W) + 2
 
-D is the deficit cap (QOS_DEFICIT_CAP) and W the largest weight. The same
-bound is checked in simulation by ``a_served_in_bound`` in ``cou_qos``
-(section `Concurrent assertions`_). The proof checks it at the small values
-of the next section, with D = 1 and W = 2 (the largest weight the harness
-allows), where N is 22. No proof covers the formula at larger
+D is the deficit cap (QOS_DEFICIT_CAP) and W the largest weight. B is the
+debt of the waiting requester when the wait starts (minus its deficit, or 0
+when the deficit is not negative), and A is the amount one refill adds to
+its deficit, its own weight times the quantum or D if that is smaller. With
+no debt the bound is N. The proof checks it at the small values of the next
+section, with D = 1 and W = 2 (the largest weight the harness allows), where
+N is 22, A is 1 and N(B) is 22 + 5B. No proof covers the formula at larger
 values.
+
+The debt term follows from the arbiter rules as below, for an age cap of 0,
+queue space for every head and D below the row cost of 64. It was derived
+from the rules, not fitted to the counterexamples of section `Waits from any
+reachable state`_.
+
+1. While the waiting requester is not covered (deficit below 1), only a
+   refill raises its deficit, because its one head is not granted. It needs
+   ceil((B + 1) / A) refills to be covered, which is at most 1 + ceil(B / A).
+2. A refill happens in every cycle in which no weighted head on either
+   pseudo-channel is eligible and covered. With D below 64 no row head is
+   ever covered, so an eligible covered head is a column head with nothing
+   to wait for, and its pseudo-channel admits a covered head in that cycle.
+   Every other requester starts a stretch between refills at a deficit of
+   at most D, and each of its covered admissions costs at least 1, so it is
+   admitted covered in at most D cycles of the stretch. With four other
+   requesters a refill comes at least once every 4D + 1 cycles.
+3. Once covered, the waiting head stays covered and is ready in every cycle.
+   The turn then only moves forward to it, and each requester ahead of it
+   takes at most its weight of admissions, which is at most 4W cycles.
+
+The wait is therefore at most (4D + 1) x (1 + ceil(B / A)) + 4W cycles,
+which is no more than N(B). An uncovered requester is admitted only in a
+cycle in which no head of its pseudo-channel is covered and the turn
+reaches it, and covered requesters admitted between refills can move the
+turn past it before every such cycle. The debt term is therefore needed,
+and the trace in the result below shows a requester with a deficit of -64
+waiting while the others are served. For D of 64 or more a covered row head can wait a cycle for its
+VBA and hold off a refill without being admitted, and the derivation does
+not cover that case.
+
+The bound without the debt term is checked in simulation by
+``a_served_in_bound`` in ``cou_qos`` (section `Concurrent assertions`_). That
+assertion does not restart on a debt, so it can fire on a legal wait of a
+requester in debt (known issue).
 
 Harness and assumptions
 -----------------------
@@ -366,7 +405,10 @@ The harness ``fv_qos`` drives ``cou_qos`` with free requester heads, retires
 and pending vectors on both pseudo-channels. A free input arms the watched
 requester, and from then on a counter in the harness counts the cycles in
 which the watched head on pseudo-channel 0 is valid and not granted. The
-assumptions are listed below.
+debt B is read from the deficit of ``cou_qos_deficit`` in the first cycle of
+the wait and held for the rest of it. The counter saturates well above the
+largest N(B) of the configurations allowed. The assumptions are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -405,26 +447,34 @@ by exclusion or claims, or of weight 0.
 Result
 ------
 
-The bound holds to a BMC depth of 26 cycles, in 115 s. The watched head can
-be armed in cycle 1 at the earliest and is counted from cycle 2, so a wait
-that passes N = 22 fails the assertion in cycle 25, the last of the run. A
-copy of the harness with the bound set to 12 fails at frame 16, which shows
-that the assertion is reached by real waits.
+The bound N(B) holds to a BMC depth of 30 cycles (``abc bmc3``, 410 s). The
+watched head can be armed in cycle 1 at the earliest and is counted from
+cycle 2, so every wait that starts at arming is followed for up to 28
+cycles, past N = 22 for a requester without debt.
 
-The same script with the depth raised to 28, run once for this release with
-the harness unchanged, fails at step 26 in 251 s. All weights are 2, the
-quantum is 1 and the deficit cap is 1, so N is 22. In cycle 1, before
-arming, the watched requester 1 has a row admitted on one pseudo-channel
-and a column request on the other, while it is uncovered, which leaves its
-deficit at -65. It is armed in cycle 2, and its column head on
-pseudo-channel 0 has waited 23 cycles at step 26. The pass at depth 26 is
-therefore one cycle short of a violation of the bound (known issue).
+The bound N without the debt term fails at depth 28, at step 26, in an
+earlier run of the harness before the debt term was added. All weights are
+2, the quantum is 1 and the deficit cap is 1, so N is 22. In cycle 1, before
+arming, the watched requester 1 has a row admitted on one pseudo-channel and
+a column request on the other while it is uncovered, which leaves its deficit
+at -65. It is armed in cycle 2, and its column head on pseudo-channel 0 has
+waited 23 cycles at step 26. With B = 65 the corrected bound for that wait
+is 22 + 5 x 65 = 347 cycles.
+
+A copy of the current harness with the debt term multiplied by 0, which
+checks N alone, was run once outside ``make formal`` (``abc bmc3``, depth
+28). It fails at step 26 in 765 s, so the assertion is reached by real
+waits. In that trace the watched requester 1 has a row admitted while
+uncovered in cycle 1 and starts its wait in cycle 2 with a deficit of -64.
+Requesters 0, 2, 3 and 4 go on being admitted, its deficit rises by one
+refill at a time to -50, and its head has waited 24 cycles at step 26,
+well inside N(64) = 342.
 
 Waits from any reachable state
 ------------------------------
 
-``fv_qos`` follows a wait past the bound only when it starts at arming, two
-cycles after reset. ``fv_qos_any`` lifts that limit. Its watch starts on a
+``fv_qos`` follows a wait past N only when it starts at arming, two cycles
+after reset. ``fv_qos_any`` lifts that limit. Its watch starts on a
 free input in any cycle and ends with the grant of the watched head, and the
 watched requester's assumptions of the table above hold only during the
 watch. Before a watch the environment is free, so a watch can start from
@@ -435,38 +485,61 @@ signals and the bound are those of ``fv_qos``.
 
 The harness reads a copy of the package with DEFICIT_W cut from 16 to 8
 bits and AGE_W from 12 to 4, which the script makes and checks before
-reading the sources. The deficits of the configurations allowed here stay
-far inside the smaller range, and the age counters play no part with the age
-cap tied to 0. At full width ``abc pdr`` was stopped undecided after about
-36 minutes at frame 26.
+reading the sources. The age counters play no part with the age cap tied to
+0. A deficit can reach the floor of -256 after a few row admissions in debt,
+where the deficit unit saturates it, so the smaller widths forgive debt that
+the full widths keep. The harness reads B from the saturated deficit, so the
+bound stays consistent with the model it checks. With the bound N and full
+widths, ``abc pdr`` was stopped undecided after about 36 minutes at frame
+26.
 
-With the smaller widths ``abc pdr`` finds a counterexample, so the bound
-does not hold for every reachable state. Two runs of the same script ended
-on different traces, at steps 50 and 51, and in both the watched requester
-is in debt when its watch starts. In the first the configuration is weights
-0, 0, 2, 1 and 2 for requesters 0 to 4, quantum 2 and deficit cap 1, so N
-is 22, and the watched requester is 4. Before its watch, two of its row
-heads are admitted while it is uncovered, and each costs 64. Its deficit stands at -112 when the watch starts in cycle
-26, and the refills of 4 each bring it back only slowly, while requesters 2
-and 3 are admitted on pseudo-channel 0 in every cycle. Its column head there
-has waited 23 cycles, past N, when the trace ends. In the second run the
-watched requester is 0, with weights 2, 0, 0, 2 and 2, and its deficit is
--15 when the watch starts. At full width, a BMC run of the same
-harness without the width cut (``abc bmc3``, depth 52, run once) found a
-counterexample at step 26 in 895 s. There the watched requester is 1, with
-weights 2, 2, 2, 1 and 2, quantum 2 and deficit cap 1. Its row head is
-admitted in cycle 1 while it is uncovered, its watch starts in cycle 2 with
-a deficit of -64, and its column head on pseudo-channel 0 has waited 24
-cycles when the trace ends.
+Before the debt term was added, ``abc pdr`` found counterexamples to the
+bound N with the smaller widths, and every one started a watch while the
+watched requester was in debt. The traces and their corrected bounds are
+listed below. The refill amount A is 1 in all of them, because the deficit
+cap of 1 is no larger than any weight times the quantum.
 
-The bound N therefore holds only for a wait that starts with the watched
-requester's deficit near zero, as after reset. A requester in debt can wait
-about debt / (weight x quantum) refills longer. The concurrent checker
-``a_served_in_bound`` restarts only on deficits above the cap, so it is
-expected to fire in the same case, which no simulation has been run to
-show. Whether the bound or the
-arbiter is to change is open (known issue). ``fv_qos_any`` stays in
-``make formal`` as a failing proof.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 12 12 12 12
+
+   * - Run
+     - Weights, quantum
+     - Debt B
+     - Wait seen
+     - N
+     - N(B)
+   * - ``abc pdr``, 8-bit deficits, requester 4
+     - 0, 0, 2, 1, 2, quantum 2
+     - 112
+     - 23
+     - 22
+     - 582
+   * - ``abc pdr``, 8-bit deficits, requester 0
+     - 2, 0, 0, 2, 2, quantum not recorded
+     - 15
+     - Above 22
+     - 22
+     - 97
+   * - ``abc bmc3`` depth 52, 16-bit deficits, requester 1
+     - 2, 2, 2, 1, 2, quantum 2
+     - 64
+     - 24
+     - 22
+     - 342
+
+In the first trace two row heads of requester 4 are admitted while it is
+uncovered before its watch, and requesters 2 and 3 are then admitted on
+pseudo-channel 0 in every cycle. In the third, one row head of requester 1
+is admitted while it is uncovered in cycle 1. None of the waits exceeds
+N(B).
+
+With the debt term, ``abc pdr`` with the smaller widths was stopped
+undecided at frame 25 after 1500 s, the time limit of the script.
+It found no counterexample in that time, and it proved nothing, so the
+result is a failure. The bound N(B) for a wait that starts in any reachable
+state is therefore neither proved nor refuted (known issue). ``fv_qos_any``
+stays in ``make formal`` as a failing proof.
 
 Row command generator
 =====================
@@ -1053,19 +1126,21 @@ The following are not proved, or are proved with limits.
 * The service bound is proved with the age cap off, a deficit cap of 1,
   weights of at most 2, a quantum of at most 2, the VBA full flags low, space
   for every head and no head of the watched requester on the other
-  pseudo-channel. It is bounded at 26 cycles, so only a wait that starts in
-  the first cycle after arming, two cycles after reset, can be followed past
-  the bound. Waits that start from later states, with deficits and the turn
-  away from their reset values, are checked only against a shorter count.
-  At depth 28 the same proof fails on a watched requester that went into
-  debt in cycle 1 (known issue).
-  ``fv_qos_any``, which lets a wait start in any reachable state, fails with
-  8-bit deficits on a wait that starts while the watched requester is in
-  debt from row admissions (known issue, section `Waits from any reachable
-  state`_).
-  The formula for larger caps and weights rests on the concurrent checker,
-  not on a proof. Aged admissions, queue-full turns and a watched requester
-  with heads on both pseudo-channels are not covered.
+  pseudo-channel. ``fv_qos`` is bounded at 30 cycles, which follows a wait
+  for at most 28 cycles. N(B) is at least 32 for a debt B of 2 or more, so
+  that proof checks the bound only for waits that start with a debt of 0 or
+  1. ``fv_qos_any`` is undecided, so the debt term rests on the derivation
+  of section `Weighted service bound`_ alone. The derivation assumes a
+  deficit cap below 64 and shows nothing for the reset cap of 1024.
+* The planted fault F4 (columns not charged) starves only a requester that
+  is in debt from a row admission, because the others then stay covered and
+  no refill comes. Its debt is then at least 63, so N(B) is more than 300
+  cycles and ``fv_qos`` at depth 34 cannot catch it. This follows from the
+  rules and was not run.
+* The formula for larger caps and weights rests on the derivation and on
+  the concurrent checker, not on a proof, and the concurrent checker leaves
+  out the debt term (known issue). Aged admissions, queue-full turns and a
+  watched requester with heads on both pseudo-channels are not covered.
 * The column scheduler proof is bounded at 10 cycles and has no progress
   part. A fair arbiter and a ready tracker are not modelled, so no bound on
   the time to issue is proved, only that a request is never issued twice and
