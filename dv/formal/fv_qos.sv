@@ -167,21 +167,21 @@ module fv_qos
   // The bound is N plus one refill period of 4 x D + 1 cycles for every
   // refill the watched requester needs to repay its debt at the start of the
   // wait. A refill adds weight x quantum, or D if that is smaller.
-  localparam int DEBT_W   = DEFICIT_W + 2;
-  localparam int CAP_W    = $clog2(CAP_MAX + 1);
+  localparam int DEBT_W = DEFICIT_W + 2;
+  localparam int CAP_W = $clog2(CAP_MAX + 1);
   localparam int PERIOD_W = $clog2(4 * CAP_MAX + 2);
-  localparam int BOUND_W  = WAIT_W + 2;
+  localparam int BOUND_W = WAIT_W + 2;
 
   logic                       counting;
-  logic        [ WAIT_W-1:0] wait_r;
-  logic signed [ DEBT_W-1:0] deficit_now;
-  logic        [ DEBT_W-1:0] debt_now;
-  logic        [ DEBT_W-1:0] debt_r;
-  logic        [  CAP_W-1:0] cap;
-  logic        [  CAP_W-1:0] refill_amount;
+  logic        [  WAIT_W-1:0] wait_r;
+  logic signed [  DEBT_W-1:0] deficit_now;
+  logic        [  DEBT_W-1:0] debt_now;
+  logic        [  DEBT_W-1:0] debt_r;
+  logic        [   CAP_W-1:0] cap;
+  logic        [   CAP_W-1:0] refill_amount;
   logic        [PERIOD_W-1:0] period;
-  logic        [ DEBT_W-1:0] refills;
-  logic        [BOUND_W-1:0] bound;
+  logic        [  DEBT_W-1:0] refills;
+  logic        [ BOUND_W-1:0] bound;
 
   assign counting    = armed_r && i_req_valid[0][i_watch] && !req_grant[0][i_watch];
   assign deficit_now = u_qos.u_deficit.deficit_r[i_watch];
@@ -209,7 +209,7 @@ module fv_qos
     if ((32'(i_cfg.weight[i_watch]) * 32'(i_cfg.quantum)) < 32'(cap)) begin
       refill_amount = CAP_W'(32'(i_cfg.weight[i_watch]) * 32'(i_cfg.quantum));
     end
-    period  = PERIOD_W'(4) * PERIOD_W'(cap) + PERIOD_W'(1);
+    period = PERIOD_W'(4) * PERIOD_W'(cap) + PERIOD_W'(1);
     refills = (debt_r + DEBT_W'(refill_amount) - DEBT_W'(1)) / DEBT_W'(refill_amount);
     bound   = BOUND_W'(4) * (BOUND_W'(cap) + BOUND_W'(2 * WEIGHT_MAX)) + BOUND_W'(2)
             + BOUND_W'(period) * BOUND_W'(refills);
