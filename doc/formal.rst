@@ -389,9 +389,9 @@ cycle in which no head of its pseudo-channel is covered and the turn
 reaches it, and covered requesters admitted between refills can move the
 turn past it before every such cycle. The debt term is therefore needed,
 and the trace in the result below shows a requester with a deficit of -64
-waiting while the others are served. For D of 64 or more a covered row head can wait a cycle for its
-VBA and hold off a refill without being admitted, and the derivation does
-not cover that case.
+waiting while the others are served. For D of 64 or more a covered row
+head can wait a cycle for its VBA and hold off a refill without being
+admitted, and the derivation does not cover that case.
 
 The bound without the debt term is checked in simulation by
 ``a_served_in_bound`` in ``cou_qos`` (section `Concurrent assertions`_). That
