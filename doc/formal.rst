@@ -1025,7 +1025,7 @@ its trace has been written within the run's 15 minutes.
      - cou_qos_deficit.sv
      - A grant is charged only for row requests
      - fv_qos (bmc3, depth 34)
-     - Not run
+     - Missed, no counterexample at depth 34 against N(B) (known issue)
    * - F5
      - cou_col_sched.sv
      - A granted column offer is not cleared
@@ -1070,7 +1070,7 @@ its trace has been written within the run's 15 minutes.
      - Caught at step 15 in this release, by the pending check and the
        entry count invariants
 
-``faults.sh`` was not run for this release. The lines of F1 and F5 moved
+``faults.sh`` was run for this release for F4 only. The lines of F1 and F5 moved
 (F1 into the timing package, F5 to the renamed bank-block flag) and their
 rows were pointed at the same text, so their outcomes are those of the
 previous release's RTL. The line of the old F4 is gone, because the deficits
@@ -1080,11 +1080,9 @@ when the head is a row. The round-robin visits still bound the wait of a
 covered head, so the fault is expected to break the bound only through a
 watched requester that went into debt on a row admission before it was
 armed, while the other requesters, never charged for columns, keep their
-cover and so prevent any refill. Such a trace is expected to need about 27
-cycles, so F4 runs at depth 34. Its outcome is not known. A debt from a row
-admission before the wait breaks the bound without the fault as well
-(section `Waits from any reachable state`_), so a counterexample of F4 would
-not by itself show the fault. The timing fault needs a trace past the
+cover and so prevent any refill. The bound N(B) now allows for that debt,
+so such a wait only breaks it after more than 170 cycles, and the run at
+depth 34 passes in 330 s with the fault in place (missed, known issue). The timing fault needs a trace past the
 320-cycle recovery after reset, so its run is a BMC of that depth rather
 than the induction of the proof. F6 to F9 are not in ``faults.sh``. F6 to F8
 were each applied to a copy of the port that wraps the unchanged unit under
@@ -1134,9 +1132,11 @@ The following are not proved, or are proved with limits.
   deficit cap below 64 and shows nothing for the reset cap of 1024.
 * The planted fault F4 (columns not charged) starves only a requester that
   is in debt from a row admission, because the others then stay covered and
-  no refill comes. Its debt is then at least 63, so N(B) is more than 300
-  cycles and ``fv_qos`` at depth 34 cannot catch it. This follows from the
-  rules and was not run.
+  no refill comes. A row leaves a debt of at least 63, repaid by one per
+  refill, so in a trace of 34 cycles the debt at the start of a wait is
+  still at least 30 and N(B) is above 170 cycles. ``fv_qos`` at depth 34
+  therefore misses F4, as a run of ``dv/formal/faults.sh`` for F4 showed
+  (known issue).
 * The formula for larger caps and weights rests on the derivation and on
   the concurrent checker, not on a proof, and the concurrent checker leaves
   out the debt term (known issue). Aged admissions, queue-full turns and a
