@@ -1082,9 +1082,10 @@ watched requester that went into debt on a row admission before it was
 armed, while the other requesters, never charged for columns, keep their
 cover and so prevent any refill. The bound N(B) now allows for that debt,
 so such a wait only breaks it after more than 170 cycles, and the run at
-depth 34 passes in 330 s with the fault in place (missed, known issue). The timing fault needs a trace past the
-320-cycle recovery after reset, so its run is a BMC of that depth rather
-than the induction of the proof. F6 to F9 are not in ``faults.sh``. F6 to F8
+depth 34 passes in 330 s with the fault in place (missed, known issue).
+The timing fault needs a trace past the 320-cycle recovery after reset, so
+its run is a BMC of that depth rather than the induction of the proof. F6 to
+F9 are not in ``faults.sh``. F6 to F8
 were each applied to a copy of the port that wraps the unchanged unit under
 its own name and run once with a copy of the proof script. F9 was run once
 on a copy of ``cou_drift``.
