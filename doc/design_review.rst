@@ -251,11 +251,11 @@ found the faults below.
        lost, and the fixed pair of               towards the centre of the
        probes left a dead band of up to          tracked window
        1.5 taps.
-   18  A requester whose row and column high     None yet. The service bound does  fv_qos at depth 28, fv_qos_any
-       admissions on both pseudo-                not include a term for a          (make formal): counterexamples,
-       channels leave its deficit at             requester's own debt              known issue
-       -65 waits 23 cycles for a head
-       whose stated bound is 22.
+   18  A requester whose row and column high     The service bound gains a term    fv_qos BMC 30 (make formal),
+       admissions on both pseudo-                for the waiter's own debt B:      passes with the debt term and
+       channels leave its deficit at             N + (4D + 1) x ceil(B / A), A the fails without it; fv_qos_any
+       -65 waits 23 cycles for a head            refill of one turn. Derived for   undecided, known issue
+       whose stated bound is 22.                 deficit caps below 64 only
    19  Every port streams RD_row at     medium   A row head whose VBA holds two    row_gen/weighted_rounds (unit),
        8/4/2/2. The weight-8 port's              rows keeps its turn, and the next shares_8422_rows (top level),
        head is held by the two-per-VBA           sequence is chosen by rounds of   which still misses (known issue)

@@ -116,8 +116,8 @@ unchanged since its last pass apart from formatting.
      - An admitted request is issued at most once and is held until then
      - abc bmc3
      - BMC 10
-     - Pass
-     - About 19 min
+     - Pass, rerun after the refresh-need change of the column scheduler
+     - 238 s
      - make formal
    * - fv_row_gen
      - cou_row_gen, cou_row_gen_queue
@@ -125,8 +125,8 @@ unchanged since its last pass apart from formatting.
        in its VBA's admission order, and retired once
      - smtbmc bitwuzla
      - k-induction 2
-     - Pass
-     - 70 s
+     - Pass, rerun after the round credit of the row choice
+     - 19 s
      - make formal
    * - fv_row_gen_small
      - cou_row_gen, cou_row_gen_queue

@@ -131,7 +131,7 @@ named. They were measured on this release's RTL.
 | Top-level tests | all pass | 96 runs of 54 tests: 90 pass and 6 runs of 6 listed tests fail (Known issues); none fails unlisted | `make test-top` |
 | Unit testbenches | all pass | 197 of 197 runs pass over nine unit testbenches | `make test-unit` |
 | Planted faults (51 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 50 killed; 1 waived (M37, the reset value of a register that is always loaded before use), proved equivalent by a k-induction miter (dv/mutants/equiv.sh) | `make mutants-ci` |
-| SymbiYosys proofs | all proved | As listed in doc/formal.rst. Proved: timing and timing with tWTR + tRTP >= tWR by k-induction 16 on the tracker with done flags (not rerun after the command arbiter's column-work input); row generator exactly-once safety by k-induction 2 at full size and with 8-column sequences (rerun on this release's RTL, 19 s and 21 s); column scheduler exactly-once BMC 10 (rerun on this release's RTL, 238 s); refresh cap and drift updates unbounded; firewall BMC 10 and read order BMC 14 (not rerun). Not proved: the weighted service bound with a requester in debt (fv_qos, fv_qos_any) and the row liveness bound (fv_row_gen_live, undecided), see Known issues | `make formal` |
+| SymbiYosys proofs | all proved | As listed in doc/formal.rst. Proved: timing and timing with tWTR + tRTP >= tWR by k-induction 16 on the tracker with done flags (not rerun after the command arbiter's column-work input); row generator exactly-once safety by k-induction 2 at full size and with 8-column sequences (rerun on this release's RTL, 19 s and 21 s); column scheduler exactly-once BMC 10 (rerun on this release's RTL, 238 s); refresh cap and drift updates unbounded; firewall BMC 10 and read order BMC 14 (not rerun). Weighted service bound with a debt term BMC 30 (fv_qos); not proved: the same from any reachable state (fv_qos_any, undecided) and the row liveness bound (fv_row_gen_live, undecided), see Known issues | `make formal` |
 | Whole-design synthesis, ASAP7, hierarchical | finishes | second run: 881,714 cells, 119,989 flops, 117,874.5 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 50 min under load; its OpenSTA step was stopped before its summary and OpenSTA was rerun alone on the netlist (about 28 min). The run predates the latest column-scheduler, admission and drift-round changes | `make synth` (top cou_hbmc) |
 | Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | second run: register to register -125.0 ps on 2,962 endpoints (row generator to timing tracker 1,369, timing tracker to itself 1,240, column scheduler through admission to the AXI ports 321, to the registers 32); input to register +150.2 ps; register to output -478.8 ps (9 endpoints, drift tap direction to o_phyctl_value); no input-to-output path. First run: register to register -46.5 ps on 394 endpoints, input to output -658.9 ps | `make synth` (top cou_hbmc) |
 | Column scheduler size | reduce | 181,472 to 140,504 cells, 21,292 to 13,596 flops, 23,503.8 to 18,233.6 um2 per instance, register to register +140.3 ps | `make synth` (top cou_col_sched) |
@@ -148,7 +148,7 @@ found by review, with its reason.
 | Four-port column streaming (read_stream_bw) | failing test, missed after three attempts | 1.755 beats per cycle against 1.8 (1.587 and 1.730 before). Each port's bursts wait about 460 cycles from AR to the first beat |
 | Drift tracking bandwidth with turnarounds (train_drift_write, train_drift_collide, train_reset_drift) | failing tests | Tracking bursts take 0.44% to 0.47% of the data-bus cycles, but the bus turnarounds that its probe writes and read-backs force among client bursts bring it to 1.05% to 2.32% on the busier pseudo-channel, against 1%. The tests count the turnarounds as cycles used by tracking. Tracking accuracy, the absence of data errors and the probe interval are met in these tests |
 | Drift at three times the rate (train_drift_fast) | limit | No data errors, but the taps trail the eye by up to 3.22 taps; the requirement's two taps are stated for one tap per 10 us |
-| QoS service bound with a requester in debt | missed proof | fv_qos passes at depth 26 and fails at depth 28: a requester whose row and column admissions on the two pseudo-channels left its deficit at -65 waits 23 cycles against the stated bound of 22. fv_qos_any (a wait starting in any reachable state, reduced widths) fails the same way. The bound has no term for a requester's own debt |
+| QoS service bound with a requester in debt | missed proof, limit | The bound now carries a term for the waiter's own debt, N + (4D + 1) x ceil(B / A), derived for deficit caps below 64 only (the reset cap is 1024, where a covered row head waiting for its VBA can hold off a refill). fv_qos passes BMC 30 with it, which reaches only waits that start with a debt of 0 or 1, and fv_qos_any (a wait from any reachable state) was undecided after 1,500 s of abc pdr. The simulation assertion a_served_in_bound in cou_qos still uses the bound without the debt term; it has not fired in any test. The planted fault F4 (columns not charged) is no longer caught by fv_qos at depth 34 |
 | Row exactly-once liveness | undecided proof | fv_row_gen proves that no admitted row request is dropped or duplicated and that each runs as one well-formed sequence (k-induction), but fv_row_gen_live (every pending request finishes within 511 cycles under a fair environment) was undecided after 25 minutes of abc pdr |
 | 600-cycle read wait beside row streams not guaranteed | design finding | The corrected bound sum is 556 cycles only while no row of the claimed VBA is passed. The row choice lets rows of other weights pass a claimed row (by round credit or weight) up to 20 times in all, which bounds the wait at 1,856 cycles. The tests measure at most 518 cycles (two passes, row_read_latency_forced). A fix would make the head row of a VBA claimed by the column path urgent in the row queue; it was not made |
 | Per-VBA row limit in the service-bound proof | limit | fv_qos ties the row generator's full flags low, so only the one-cycle hold after a row admission is proved there; the limit itself is checked by the arbiter's unit testbench and by the row queue's assertion in every top-level test |
