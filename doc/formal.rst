@@ -64,16 +64,18 @@ unchanged since its last pass apart from formatting.
        owning path of its bank
      - smtbmc bitwuzla
      - k-induction 16
-     - Pass
-     - 1628 s
+     - Pass on the tracker with done flags, not rerun after the command
+       arbiter's column-work input
+     - 2558 s (loaded machine)
      - make formal
    * - fv_timing_rtp
      - cou_timing, cou_cmd_arb
      - As fv_timing, with tWTR + tRTP >= tWR
      - smtbmc bitwuzla
      - k-induction 16
-     - Pass
-     - 1588 s
+     - Pass on the tracker with done flags, not rerun after the command
+       arbiter's column-work input
+     - 2478 s (loaded machine)
      - make formal
    * - fv_addr_map
      - cou_addr_map
