@@ -26,8 +26,8 @@ The target clock is 533 MHz on ASAP7.
 The list below is what this release contains and what its tests exercise.
 
 * Four AXI4 slave ports of 512 bits: INCR, WRAP and FIXED bursts, narrow
-  transfers, 32 outstanding read and 32 outstanding write bursts per port, R
-  in AXI ID order from a 16 KB return buffer per port, B after WLAST and
+  transfers, 32 outstanding read and 32 outstanding write bursts per port
+  plus two of each in the AR and AW skid buffers, R in AXI ID order from a 16 KB return buffer per port, B after WLAST and
   admission.
 * Address mapper and firewall: pseudo-channel, virtual bank, bank, row and
   column decode, row and column classification, per-port partitions, the
