@@ -60,7 +60,9 @@ The list below is what this release contains and what its tests exercise.
   refresh of every VBA after a core reset before admission reopens.
 * Training engine and drift tracker through the normal data path: read
   gate, per-bit read and write deskew, a read Vref by read delay sweep, and
-  periodic read and write eye probes with one-tap updates between bursts.
+  periodic rounds per pseudo-channel that track both edges of every read and
+  write eye with probe taps and step the main taps one tap at a time between
+  bursts.
 * Data path: write launch at WL with phase and word mask, SECDED (72,64),
   poisoned check bits after an uncorrectable read-modify-write, per-lane read
   capture, error log, counters and interrupt.
