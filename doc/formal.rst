@@ -64,9 +64,9 @@ unchanged since its last pass apart from formatting.
        owning path of its bank
      - smtbmc bitwuzla
      - k-induction 16
-     - Pass on the tracker with done flags, not rerun after the command
-       arbiter's column-work input
-     - 2558 s (loaded machine)
+     - Pass, rerun with the done flags and the command arbiter's
+       column-work input as a free input
+     - 369 s
      - make formal
    * - fv_timing_rtp
      - cou_timing, cou_cmd_arb

@@ -129,6 +129,7 @@ module miter_row_gen
       assert (gold.u_queue.pass_r == gate.u_queue.pass_r);
       assert (gold.u_queue.older_r == gate.u_queue.older_r);
       assert (gold.u_queue.weight_r == gate.u_queue.weight_r);
+      assert (gold.u_queue.credit_r == gate.u_queue.credit_r);
       for (int e = 0; e < 8; e++) begin
         if (gold.u_queue.valid_r[e]) begin
           assert (gold.u_queue.vba_r[e] == gate.u_queue.vba_r[e]);
