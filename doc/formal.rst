@@ -73,9 +73,9 @@ unchanged since its last pass apart from formatting.
      - As fv_timing, with tWTR + tRTP >= tWR
      - smtbmc bitwuzla
      - k-induction 16
-     - Pass on the tracker with done flags, not rerun after the command
-       arbiter's column-work input
-     - 2478 s (loaded machine)
+     - Pass, rerun with the done flags and the command arbiter's
+       column-work input as a free input
+     - 429 s
      - make formal
    * - fv_addr_map
      - cou_addr_map

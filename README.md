@@ -132,8 +132,8 @@ named. They were measured on this release's RTL.
 | Main-tap updates only between bursts, one tap at most | proved | unbounded proof (abc pdr) at small sizes | `make formal` (fv_drift) |
 | Top-level tests | all pass | 96 runs of 54 tests: 90 pass and 6 runs of 6 listed tests fail (Known issues); none fails unlisted | `make test-top` |
 | Unit testbenches | all pass | 197 of 197 runs pass over nine unit testbenches | `make test-unit` |
-| Planted faults (51 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 50 killed; 1 waived (M37, the reset value of a register that is always loaded before use), proved equivalent by a k-induction miter (dv/mutants/equiv.sh) | `make mutants-ci` |
-| SymbiYosys proofs | all proved | As listed in doc/formal.rst. Proved: timing by k-induction 16 on this release's RTL (369 s), and timing with tWTR + tRTP >= tWR by k-induction 16 on the tracker with done flags (RTP_PLACEHOLDER); row generator exactly-once safety by k-induction 2 at full size and with 8-column sequences (rerun on this release's RTL, 19 s and 21 s); column scheduler exactly-once BMC 10 (rerun on this release's RTL, 238 s); refresh cap and drift updates unbounded; firewall BMC 10 and read order BMC 14 (not rerun). Weighted service bound with a debt term BMC 30 (fv_qos); not proved: the same from any reachable state (fv_qos_any, undecided) and the row liveness bound (fv_row_gen_live, undecided), see Known issues | `make formal` |
+| Planted faults (51 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 50 killed; 1 waived (M37, the reset value of a register that is always loaded before use), proved equivalent by a k-induction miter (dv/mutants/equiv.sh, 9 min) after the miter was given the row queue's round credit | `make mutants-ci` |
+| SymbiYosys proofs | all proved | As listed in doc/formal.rst. Proved: timing by k-induction 16 on this release's RTL (369 s), and timing with tWTR + tRTP >= tWR by k-induction 16 on the tracker with done flags (rerun on this release's RTL, 429 s); row generator exactly-once safety by k-induction 2 at full size and with 8-column sequences (rerun on this release's RTL, 19 s and 21 s); column scheduler exactly-once BMC 10 (rerun on this release's RTL, 238 s); refresh cap and drift updates unbounded; firewall BMC 10 and read order BMC 14 (not rerun). Weighted service bound with a debt term BMC 30 (fv_qos); not proved: the same from any reachable state (fv_qos_any, undecided) and the row liveness bound (fv_row_gen_live, undecided), see Known issues | `make formal` |
 | Whole-design synthesis, ASAP7, hierarchical | finishes | second run: 881,714 cells, 119,989 flops, 117,874.5 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 50 min under load; its OpenSTA step was stopped before its summary and OpenSTA was rerun alone on the netlist (about 28 min). The run predates the latest column-scheduler, admission and drift-round changes | `make synth` (top cou_hbmc) |
 | Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | second run: register to register -125.0 ps on 2,962 endpoints (row generator to timing tracker 1,369, timing tracker to itself 1,240, column scheduler through admission to the AXI ports 321, to the registers 32); input to register +150.2 ps; register to output -478.8 ps (9 endpoints, drift tap direction to o_phyctl_value); no input-to-output path. First run: register to register -46.5 ps on 394 endpoints, input to output -658.9 ps | `make synth` (top cou_hbmc) |
 | Column scheduler size | reduce | 181,472 to 140,504 cells, 21,292 to 13,596 flops, 23,503.8 to 18,233.6 um2 per instance, register to register +140.3 ps | `make synth` (top cou_col_sched) |
