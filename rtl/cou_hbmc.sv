@@ -238,6 +238,7 @@ module cou_hbmc
   logic        [        NUM_PC-1:0]                                  row_retire_write;
   logic        [        NUM_PC-1:0][   NUM_VBAS-1:0]                 row_pending;
   logic        [        NUM_PC-1:0][   NUM_VBAS-1:0]                 row_vba_full;
+  logic        [        NUM_PC-1:0][   NUM_VBAS-1:0]                 col_claim;
   vba_state_e  [        NUM_PC-1:0][   NUM_VBAS-1:0]                 vba_state;
   logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 rg_bank_need;
   logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 ref_bank_need;
@@ -459,7 +460,8 @@ module cou_hbmc
       .i_col_pending     (col_pending),
       .i_row_pending     (row_pending),
       .i_vba_block       (vba_block),
-      .i_vba_full        (row_vba_full)
+      .i_vba_full        (row_vba_full),
+      .o_col_claim       (col_claim)
   );
 
   // ===========================================================================
@@ -601,6 +603,7 @@ module cou_hbmc
         .i_weight          (qos_cfg.weight),
         .i_adm_valid       (adm_valid[pc]),
         .i_adm             (adm[pc]),
+        .i_col_claim       (col_claim[pc]),
         .o_row_retire_valid(row_retire_valid[pc]),
         .o_row_retire_write(row_retire_write[pc]),
         .o_row_pending     (row_pending[pc]),

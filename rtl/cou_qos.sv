@@ -36,7 +36,10 @@ module cou_qos
     input logic [NUM_PC-1:0][NUM_BANKS-1:0] i_col_pending,
     input logic [NUM_PC-1:0][ NUM_VBAS-1:0] i_row_pending,
     input logic [NUM_PC-1:0][ NUM_VBAS-1:0] i_vba_block,
-    input logic [NUM_PC-1:0][ NUM_VBAS-1:0] i_vba_full
+    input logic [NUM_PC-1:0][ NUM_VBAS-1:0] i_vba_full,
+
+    // VBAs claimed by a held column head, per pseudo-channel
+    output logic [NUM_PC-1:0][ NUM_VBAS-1:0] o_col_claim
 );
 
   // ===========================================================================
@@ -93,7 +96,8 @@ module cou_qos
         .i_cover_row       (cover_row),
         .o_head_row        (head_row[pc]),
         .o_want            (want[pc]),
-        .o_able            (able[pc])
+        .o_able            (able[pc]),
+        .o_col_claim       (o_col_claim[pc])
     );
   end
 

@@ -48,7 +48,10 @@ module cou_qos_arb
     input  logic [NUM_REQS-1:0] i_cover_row,
     output logic [NUM_REQS-1:0] o_head_row,
     output logic [NUM_REQS-1:0] o_want,
-    output logic [NUM_REQS-1:0] o_able
+    output logic [NUM_REQS-1:0] o_able,
+
+    // VBAs claimed by a held column head, for the row queue
+    output logic [NUM_VBAS-1:0] o_col_claim
 );
 
   // Round rule
@@ -395,6 +398,7 @@ module cou_qos_arb
   assign o_head_row = head_row;
   assign o_want     = standing & weighted;
   assign o_able     = able;
+  assign o_col_claim = col_claim;
 
   // ===========================================================================
   // Selection

@@ -18,6 +18,9 @@ module cou_row_gen
     input logic i_adm_valid,
     input adm_t i_adm,
 
+    // VBAs claimed by a held column head
+    input logic [NUM_VBAS-1:0] i_col_claim,
+
     // Entry release and row-path state
     output logic                       o_row_retire_valid,
     output logic                       o_row_retire_write,
@@ -299,6 +302,7 @@ module cou_row_gen
       .i_weight      (i_weight),
       .i_adm_valid   (i_adm_valid),
       .i_adm         (i_adm),
+      .i_col_claim   (i_col_claim),
       .i_choose      (choose),
       .i_vba_ready   (vba_ready),
       .o_pick_valid  (pick_valid),

@@ -19,6 +19,9 @@ module cou_row_gen_queue
     input logic i_adm_valid,
     input adm_t i_adm,
 
+    // VBAs claimed by a held column head
+    input logic [NUM_VBAS-1:0] i_col_claim,
+
     // Choice of the next sequence
     input  logic                   i_choose,
     input  logic [   NUM_VBAS-1:0] i_vba_ready,
@@ -149,7 +152,7 @@ module cou_row_gen_queue
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       entry_weight[e] = weight_r[src_r[e]];
-      urgent[e]       = (pass_r[e] == pass_t'(PASS_LIMIT));
+      urgent[e]       = (pass_r[e] == pass_t'(PASS_LIMIT)) || i_col_claim[vba_r[e]];
       in_credit[e]    = (credit_r[src_r[e]] != '0);
     end
     for (int e = 0; e < NUM_ENTRIES; e++) begin

@@ -105,7 +105,8 @@ module fv_qos_any
       .i_col_pending     (i_col_pending),
       .i_row_pending     (i_row_pending),
       .i_vba_block       (i_vba_block),
-      .i_vba_full        ('0)
+      .i_vba_full        ('0),
+      .o_col_claim       ()
   );
 
   // ===========================================================================

@@ -97,7 +97,8 @@ module tb_qos_arb;
       .i_col_pending     ({other_col_pending, col_pending}),
       .i_row_pending     ({NUM_VBAS'(0), row_pending}),
       .i_vba_block       ({NUM_VBAS'(0), vba_block}),
-      .i_vba_full        ({NUM_VBAS'(0), vba_full})
+      .i_vba_full        ({NUM_VBAS'(0), vba_full}),
+      .o_col_claim       ()
   );
 
   initial clk = 1'b0;

@@ -98,6 +98,7 @@ module tb_row_gen;
       .i_weight          (weight),
       .i_adm_valid       (adm_valid),
       .i_adm             (adm),
+      .i_col_claim       ('0),
       .o_row_retire_valid(retire_valid),
       .o_row_retire_write(retire_write),
       .o_row_pending     (row_pending),
