@@ -40,6 +40,7 @@ PY
     else
       echo "$id $unit NOT-PROVED"
     fi
+    rm -rf "$dir/src"
     return
   fi
   if [[ $kind == unit ]]; then
@@ -60,6 +61,11 @@ PY
   else
     verdict=SURVIVED
   fi
+
+  # Keep the logs and drop the copy and its binaries, which hold about 170 MB
+  # per top-level mutant
+  [[ -s $tests ]] && cp "$tests" "$dir/results.txt"
+  rm -rf "$dir/src" "$dir/build"
   echo "$id $unit $verdict"
 }
 export -f one
