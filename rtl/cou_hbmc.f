@@ -53,4 +53,5 @@ rtl/cou_regs_cfg.sv
 rtl/cou_regs_status.sv
 rtl/cou_regs_port_stats.sv
 rtl/cou_regs.sv
+rtl/cou_hbmc_pc.sv
 rtl/cou_hbmc.sv

@@ -96,181 +96,121 @@ module cou_hbmc
   // ===========================================================================
   // Signals
   // ===========================================================================
-  // Candidates of the command arbiter's exact check
-  localparam int NUM_COL_CHK = 2;
-  localparam int NUM_ROW_CHK = 4;
-
   // Configuration
-  timing_t                                                           timing;
-  qos_cfg_t                                                          qos_cfg;
-  partition_t  [     NUM_PORTS-1:0]                                  partition;
-  sched_cfg_t                                                        sched_cfg;
-  logic                                                              ecc_en;
-  logic                                                              refresh_en;
-  logic        [     REF_CAP_W-1:0]                                  ref_cap;
-  logic                                                              train_start;
-  logic        [DRIFT_PERIOD_W-1:0]                                  drift_period;
-  logic        [DRIFT_BUDGET_W-1:0]                                  drift_budget;
+  timing_t                                         timing;
+  qos_cfg_t                                        qos_cfg;
+  partition_t  [     NUM_PORTS-1:0]                partition;
+  sched_cfg_t                                      sched_cfg;
+  logic                                            ecc_en;
+  logic                                            refresh_en;
+  logic        [     REF_CAP_W-1:0]                ref_cap;
+  logic                                            train_start;
+  logic        [DRIFT_PERIOD_W-1:0]                drift_period;
+  logic        [DRIFT_BUDGET_W-1:0]                drift_budget;
 
   // Register bridge
-  logic                                                              reg_req;
-  logic                                                              reg_write;
-  logic        [    APB_ADDR_W-1:0]                                  reg_addr;
-  logic        [    APB_DATA_W-1:0]                                  reg_wdata;
-  logic                                                              reg_ack;
-  logic        [    APB_DATA_W-1:0]                                  reg_rdata;
+  logic                                            reg_req;
+  logic                                            reg_write;
+  logic        [    APB_ADDR_W-1:0]                reg_addr;
+  logic        [    APB_DATA_W-1:0]                reg_wdata;
+  logic                                            reg_ack;
+  logic        [    APB_DATA_W-1:0]                reg_rdata;
 
   // Port to arbiter, per port and pseudo-channel
-  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_req_valid;
-  req_t        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_req;
-  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_req_grant;
+  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_req_valid;
+  req_t        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_req;
+  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_req_grant;
 
   // Port to write buffer
-  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_valid;
-  wb_slot_t    [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_slot;
-  axi_data_t   [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_data;
-  axi_strb_t   [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_strb;
-  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_ready;
-  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_free_valid;
-  wb_slot_t    [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_wb_free_slot;
+  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_valid;
+  wb_slot_t    [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_slot;
+  axi_data_t   [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_data;
+  axi_strb_t   [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_strb;
+  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_ready;
+  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_free_valid;
+  wb_slot_t    [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_free_slot;
 
   // Read path to return buffers
-  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_rb_valid;
-  rb_slot_t    [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_rb_slot;
-  axi_data_t   [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_rb_data;
-  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0]                 port_rb_err;
+  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_rb_valid;
+  rb_slot_t    [     NUM_PORTS-1:0][   NUM_PC-1:0] port_rb_slot;
+  axi_data_t   [     NUM_PORTS-1:0][   NUM_PC-1:0] port_rb_data;
+  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_rb_err;
 
   // Port statistics
-  logic        [     NUM_PORTS-1:0]                                  stat_rd_beat;
-  logic        [     NUM_PORTS-1:0]                                  stat_wr_beat;
-  logic        [     NUM_PORTS-1:0]                                  stat_rd_first;
-  logic        [     NUM_PORTS-1:0][      LAT_W-1:0]                 stat_rd_lat;
+  logic        [     NUM_PORTS-1:0]                stat_rd_beat;
+  logic        [     NUM_PORTS-1:0]                stat_wr_beat;
+  logic        [     NUM_PORTS-1:0]                stat_rd_first;
+  logic        [     NUM_PORTS-1:0][    LAT_W-1:0] stat_rd_lat;
 
-  // Per pseudo-channel back end
-  logic        [        NUM_PC-1:0][   NUM_REQS-1:0]                 arb_req_valid;
-  req_t        [        NUM_PC-1:0][   NUM_REQS-1:0]                 arb_req;
-  logic        [        NUM_PC-1:0][   NUM_REQS-1:0]                 arb_req_grant;
-  logic        [        NUM_PC-1:0]                                  adm_valid;
-  adm_t        [        NUM_PC-1:0]                                  adm;
-  logic        [        NUM_PC-1:0]                                  rd_retire_valid;
-  req_id_t     [        NUM_PC-1:0]                                  rd_retire_src;
-  logic        [        NUM_PC-1:0]                                  wr_retire_valid;
-  req_id_t     [        NUM_PC-1:0]                                  wr_retire_src;
-  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 col_pending;
+  // Admission and retirement per pseudo-channel
+  logic        [        NUM_PC-1:0][ NUM_REQS-1:0] arb_req_valid;
+  req_t        [        NUM_PC-1:0][ NUM_REQS-1:0] arb_req;
+  logic        [        NUM_PC-1:0][ NUM_REQS-1:0] arb_req_grant;
+  logic        [        NUM_PC-1:0]                adm_valid;
+  adm_t        [        NUM_PC-1:0]                adm;
+  logic        [        NUM_PC-1:0]                rd_retire_valid;
+  req_id_t     [        NUM_PC-1:0]                rd_retire_src;
+  logic        [        NUM_PC-1:0]                wr_retire_valid;
+  req_id_t     [        NUM_PC-1:0]                wr_retire_src;
+  logic        [        NUM_PC-1:0][NUM_BANKS-1:0] col_pending;
+  logic        [        NUM_PC-1:0]                pc_ready;
 
-  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 bank_open;
-  row_t        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 bank_row;
-  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0][ NUM_BANKS-1:0] ready_act;
-  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0][ NUM_BANKS-1:0] ready_pre;
-  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0][ NUM_BANKS-1:0] ready_rd;
-  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0][ NUM_BANKS-1:0] ready_wr;
+  // Write data and slot release per pseudo-channel
+  logic        [        NUM_PC-1:0][ NUM_REQS-1:0] wb_wr_valid;
+  wb_slot_t    [        NUM_PC-1:0][ NUM_REQS-1:0] wb_wr_slot;
+  axi_data_t   [        NUM_PC-1:0][ NUM_REQS-1:0] wb_wr_data;
+  axi_strb_t   [        NUM_PC-1:0][ NUM_REQS-1:0] wb_wr_strb;
+  logic        [        NUM_PC-1:0][ NUM_REQS-1:0] wb_wr_ready;
+  logic        [        NUM_PC-1:0]                wb_free_valid;
+  wb_slot_t    [        NUM_PC-1:0]                wb_free_slot;
 
-  col_cmd_t    [        NUM_PC-1:0]                                  col_cmd;
-  logic        [        NUM_PC-1:0]                                  col_grant;
-  row_cmd_t    [        NUM_PC-1:0]                                  col_row_cmd;
-  logic        [        NUM_PC-1:0]                                  col_row_grant;
-  logic        [        NUM_PC-1:0]                                  col_work;
-
-  cmd_e        [        NUM_PC-1:0][NUM_COL_CHK-1:0]                 chk_col_kind;
-  bank_t       [        NUM_PC-1:0][NUM_COL_CHK-1:0]                 chk_col_bank;
-  logic        [        NUM_PC-1:0][NUM_COL_CHK-1:0]                 chk_col_row_path;
-  cmd_e        [        NUM_PC-1:0][NUM_ROW_CHK-1:0]                 chk_row_kind;
-  bank_t       [        NUM_PC-1:0][NUM_ROW_CHK-1:0]                 chk_row_bank;
-  logic        [        NUM_PC-1:0][NUM_ROW_CHK-1:0]                 chk_row_row_path;
-  logic        [        NUM_PC-1:0][NUM_COL_CHK-1:0][NUM_PHASES-1:0] chk_col_ok;
-  logic        [        NUM_PC-1:0][NUM_ROW_CHK-1:0][NUM_PHASES-1:0] chk_row_ok;
-
-  issued_cmd_t [        NUM_PC-1:0][ NUM_PHASES-1:0]                 issued;
-  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0]                 issued_row_path;
-  logic        [        NUM_PC-1:0]                                  recovered;
-  logic        [        NUM_PC-1:0]                                  rd_inflight;
-  logic        [        NUM_PC-1:0]                                  wr_inflight;
-  logic        [        NUM_PC-1:0]                                  rd_issue_valid;
-  rtag_t       [        NUM_PC-1:0]                                  rd_issue_tag;
-  logic        [        NUM_PC-1:0]                                  wr_issue_valid;
-  logic        [        NUM_PC-1:0]                                  wr_issue_phase;
-  wtag_t       [        NUM_PC-1:0]                                  wr_issue_tag;
-  logic        [        NUM_PC-1:0]                                  pc_ready;
-
-  logic        [        NUM_PC-1:0][   NUM_REQS-1:0]                 wb_wr_valid;
-  wb_slot_t    [        NUM_PC-1:0][   NUM_REQS-1:0]                 wb_wr_slot;
-  axi_data_t   [        NUM_PC-1:0][   NUM_REQS-1:0]                 wb_wr_data;
-  axi_strb_t   [        NUM_PC-1:0][   NUM_REQS-1:0]                 wb_wr_strb;
-  logic        [        NUM_PC-1:0][   NUM_REQS-1:0]                 wb_wr_ready;
-  logic        [        NUM_PC-1:0]                                  wb_free_valid;
-  wb_slot_t    [        NUM_PC-1:0]                                  wb_free_slot;
-  logic        [        NUM_PC-1:0]                                  wdata_valid;
-  logic        [        NUM_PC-1:0]                                  wdata_phase;
-  phy_data_t   [        NUM_PC-1:0]                                  wdata;
-  word_mask_t  [        NUM_PC-1:0]                                  wmask;
-
-  logic        [        NUM_PC-1:0]                                  rb_valid;
-  req_id_t     [        NUM_PC-1:0]                                  rb_port;
-  rb_slot_t    [        NUM_PC-1:0]                                  rb_slot;
-  axi_data_t   [        NUM_PC-1:0]                                  rb_data;
-  logic        [        NUM_PC-1:0]                                  rb_err;
-  logic        [        NUM_PC-1:0]                                  rmw_valid;
-  rmw_idx_t    [        NUM_PC-1:0]                                  rmw_idx;
-  axi_data_t   [        NUM_PC-1:0]                                  rmw_data;
-  word_mask_t  [        NUM_PC-1:0]                                  rmw_bad;
-  logic        [        NUM_PC-1:0]                                  maint_valid;
-  phy_data_t   [        NUM_PC-1:0]                                  maint_data;
-  ecc_event_t  [        NUM_PC-1:0]                                  ecc_event;
-  logic        [        NUM_PC-1:0][            3:0]                 ecc_corr_inc;
-  logic        [        NUM_PC-1:0][            3:0]                 ecc_uncorr_inc;
-  logic        [        NUM_PC-1:0]                                  gate_error;
-
-  // Row generator, refresh engine and training offers per pseudo-channel
-  row_cmd_t    [        NUM_PC-1:0]                                  rg_act_cmd;
-  logic        [        NUM_PC-1:0]                                  rg_act_grant;
-  col_cmd_t    [        NUM_PC-1:0]                                  rg_col_cmd;
-  logic        [        NUM_PC-1:0]                                  rg_col_grant;
-  logic        [        NUM_PC-1:0]                                  rg_col_first;
-  logic        [        NUM_PC-1:0]                                  rg_seq_active;
-  ref_cmd_t    [        NUM_PC-1:0]                                  ref_cmd;
-  logic        [        NUM_PC-1:0]                                  ref_grant;
-  row_cmd_t    [        NUM_PC-1:0]                                  mrs_cmd;
-  logic        [        NUM_PC-1:0]                                  mrs_grant;
-  logic        [        NUM_PC-1:0]                                  swept;
+  // Read data, training captures and status per pseudo-channel
+  logic        [        NUM_PC-1:0]                rb_valid;
+  req_id_t     [        NUM_PC-1:0]                rb_port;
+  rb_slot_t    [        NUM_PC-1:0]                rb_slot;
+  axi_data_t   [        NUM_PC-1:0]                rb_data;
+  logic        [        NUM_PC-1:0]                rb_err;
+  logic        [        NUM_PC-1:0]                maint_valid;
+  phy_data_t   [        NUM_PC-1:0]                maint_data;
+  ecc_event_t  [        NUM_PC-1:0]                ecc_event;
+  logic        [        NUM_PC-1:0][          3:0] ecc_corr_inc;
+  logic        [        NUM_PC-1:0][          3:0] ecc_uncorr_inc;
+  logic        [        NUM_PC-1:0]                gate_error;
 
   // Row path and refresh per pseudo-channel
-  logic        [        NUM_PC-1:0]                                  row_retire_valid;
-  logic        [        NUM_PC-1:0]                                  row_retire_write;
-  logic        [        NUM_PC-1:0][   NUM_VBAS-1:0]                 row_pending;
-  logic        [        NUM_PC-1:0][   NUM_VBAS-1:0]                 row_vba_full;
-  logic        [        NUM_PC-1:0][   NUM_VBAS-1:0]                 col_claim;
-  vba_state_e  [        NUM_PC-1:0][   NUM_VBAS-1:0]                 vba_state;
-  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 rg_bank_need;
-  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 ref_bank_need;
-  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 ref_bank_block;
-  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 bank_need;
-  // Banks open for the row path, which the column scheduler must not close
-  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 bank_row_path;
-  logic        [        NUM_PC-1:0][   NUM_VBAS-1:0]                 vba_block;
-  logic        [        NUM_PC-1:0][   NUM_VBAS-1:0]                 vba_refreshing;
-  logic        [        NUM_PC-1:0]                                  ref_shadow;
-  logic        [        NUM_PC-1:0]                                  ref_postpone_inc;
-  logic        [        NUM_PC-1:0]                                  ref_forced_inc;
+  logic        [        NUM_PC-1:0]                row_retire_valid;
+  logic        [        NUM_PC-1:0]                row_retire_write;
+  logic        [        NUM_PC-1:0][ NUM_VBAS-1:0] row_pending;
+  logic        [        NUM_PC-1:0][ NUM_VBAS-1:0] row_vba_full;
+  logic        [        NUM_PC-1:0][ NUM_VBAS-1:0] col_claim;
+  logic        [        NUM_PC-1:0][ NUM_VBAS-1:0] vba_block;
+  logic        [        NUM_PC-1:0]                ref_shadow;
+  logic        [        NUM_PC-1:0]                ref_postpone_inc;
+  logic        [        NUM_PC-1:0]                ref_forced_inc;
 
-  logic                                                              ready;
+  logic                                            ready;
 
   // Maintenance requester
-  logic                                                              sw_phyctl_valid;
-  logic                                                              sw_phyctl_pc;
-  phyctl_sel_e                                                       sw_phyctl_sel;
-  logic        [PHYCTL_INDEX_W-1:0]                                  sw_phyctl_index;
-  logic        [PHYCTL_VALUE_W-1:0]                                  sw_phyctl_value;
-  logic                                                              init_done;
-  logic                                                              train_busy;
-  logic                                                              train_error;
-  logic                                                              res_req;
-  logic        [               7:0]                                  res_addr;
-  logic        [              31:0]                                  train_info;
-  logic        [              31:0]                                  res_data;
-  logic                                                              drift_update_inc;
-  logic                                                              drift_probe_inc;
-  logic        [        NUM_PC-1:0]                                  train_active;
-  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0]                 maint_bank_close;
+  logic                                            sw_phyctl_valid;
+  logic                                            sw_phyctl_pc;
+  phyctl_sel_e                                     sw_phyctl_sel;
+  logic        [PHYCTL_INDEX_W-1:0]                sw_phyctl_index;
+  logic        [PHYCTL_VALUE_W-1:0]                sw_phyctl_value;
+  logic                                            init_done;
+  logic                                            train_busy;
+  logic                                            train_error;
+  logic                                            res_req;
+  logic        [               7:0]                res_addr;
+  logic        [              31:0]                train_info;
+  logic        [              31:0]                res_data;
+  logic                                            drift_update_inc;
+  logic                                            drift_probe_inc;
+  logic        [        NUM_PC-1:0]                train_active;
+  row_cmd_t    [        NUM_PC-1:0]                mrs_cmd;
+  logic        [        NUM_PC-1:0]                mrs_grant;
+  logic        [        NUM_PC-1:0]                rd_inflight;
+  logic        [        NUM_PC-1:0]                wr_inflight;
+  logic        [        NUM_PC-1:0][NUM_BANKS-1:0] maint_bank_close;
 
   // ===========================================================================
   // APB bridge and registers
@@ -561,282 +501,70 @@ module cou_hbmc
   // Pseudo-channel back ends
   // ===========================================================================
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_pc
-    // Close requests of the row path, refresh and training to the column scheduler
-    assign bank_need[pc] = rg_bank_need[pc] | ref_bank_need[pc] | maint_bank_close[pc];
-
-    // Column scheduler
-    cou_col_sched u_col_sched (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_cfg            (sched_cfg),
-        .i_adm_valid      (adm_valid[pc]),
-        .i_adm            (adm[pc]),
-        .o_rd_retire_valid(rd_retire_valid[pc]),
-        .o_rd_retire_src  (rd_retire_src[pc]),
-        .o_wr_retire_valid(wr_retire_valid[pc]),
-        .o_wr_retire_src  (wr_retire_src[pc]),
-        .o_bank_pending   (col_pending[pc]),
-        .i_bank_need      (bank_need[pc] & ~bank_row_path[pc]),
-        .i_bank_block     (ref_bank_block[pc] & ~bank_row_path[pc]),
-        .i_bank_open      (bank_open[pc]),
-        .i_bank_row       (bank_row[pc]),
-        .i_ready_act      (ready_act[pc]),
-        .i_ready_pre      (ready_pre[pc]),
-        .i_ready_rd       (ready_rd[pc]),
-        .i_ready_wr       (ready_wr[pc]),
-        .o_col_cmd        (col_cmd[pc]),
-        .i_col_grant      (col_grant[pc]),
-        .o_row_cmd        (col_row_cmd[pc]),
-        .i_row_grant      (col_row_grant[pc]),
-        .o_work           (col_work[pc]),
-        .i_rmw_done_valid (rmw_valid[pc]),
-        .i_rmw_done_idx   (rmw_idx[pc])
-    );
-
-    // Row command generator
-    cou_row_gen #(
+    cou_hbmc_pc #(
         .PC(pc)
-    ) u_row_gen (
+    ) u_pc (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
         .i_timing          (timing),
+        .i_sched_cfg       (sched_cfg),
         .i_weight          (qos_cfg.weight),
+        .i_ecc_en          (ecc_en),
+        .i_refresh_en      (refresh_en),
+        .i_ref_cap         (ref_cap),
         .i_adm_valid       (adm_valid[pc]),
         .i_adm             (adm[pc]),
         .i_col_claim       (col_claim[pc]),
+        .o_rd_retire_valid (rd_retire_valid[pc]),
+        .o_rd_retire_src   (rd_retire_src[pc]),
+        .o_wr_retire_valid (wr_retire_valid[pc]),
+        .o_wr_retire_src   (wr_retire_src[pc]),
         .o_row_retire_valid(row_retire_valid[pc]),
         .o_row_retire_write(row_retire_write[pc]),
+        .o_col_pending     (col_pending[pc]),
         .o_row_pending     (row_pending[pc]),
         .o_vba_full        (row_vba_full[pc]),
-        .o_vba_state       (vba_state[pc]),
-        .o_bank_need       (rg_bank_need[pc]),
-        .i_bank_open       (bank_open[pc]),
-        .i_ready_act       (ready_act[pc]),
-        .i_ready_rd        (ready_rd[pc]),
-        .i_ready_wr        (ready_wr[pc]),
-        .i_issued          (issued[pc]),
-        .i_ref_block       (vba_block[pc]),
-        .i_vba_refreshing  (vba_refreshing[pc]),
-        .o_act_cmd         (rg_act_cmd[pc]),
-        .i_act_grant       (rg_act_grant[pc]),
-        .o_col_cmd         (rg_col_cmd[pc]),
-        .i_col_grant       (rg_col_grant[pc]),
-        .o_col_first       (rg_col_first[pc]),
-        .o_seq_active      (rg_seq_active[pc])
-    );
-
-    // Refresh engine
-    cou_refresh u_refresh (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_refresh_en    (refresh_en),
-        .i_ref_cap       (ref_cap),
-        .i_timing        (timing),
-        .i_issued        (issued[pc]),
-        .i_recovered     (recovered[pc]),
-        .o_swept         (swept[pc]),
-        .i_row_pending   (row_pending[pc]),
-        .i_col_pending   (col_pending[pc]),
-        .i_bank_open     (bank_open[pc]),
-        .o_ref_cmd       (ref_cmd[pc]),
-        .i_ref_grant     (ref_grant[pc]),
-        .o_bank_need     (ref_bank_need[pc]),
-        .o_bank_block    (ref_bank_block[pc]),
-        .o_vba_block     (vba_block[pc]),
-        .o_vba_refreshing(vba_refreshing[pc]),
-        .o_shadow        (ref_shadow[pc]),
-        .o_postpone_inc  (ref_postpone_inc[pc]),
-        .o_forced_inc    (ref_forced_inc[pc])
-    );
-
-    // Bank state and intervals
-    cou_timing #(
-        .NUM_COL_CHK(NUM_COL_CHK),
-        .NUM_ROW_CHK(NUM_ROW_CHK)
-    ) u_timing (
-        .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
-        .i_timing          (timing),
-        .i_issued          (issued[pc]),
-        .i_issued_row_path (issued_row_path[pc]),
-        .o_bank_open       (bank_open[pc]),
-        .o_bank_row_path   (bank_row_path[pc]),
-        .o_bank_row        (bank_row[pc]),
-        .o_ready_act       (ready_act[pc]),
-        .o_ready_pre       (ready_pre[pc]),
-        .o_ready_rd        (ready_rd[pc]),
-        .o_ready_wr        (ready_wr[pc]),
-        .i_chk_col_kind    (chk_col_kind[pc]),
-        .i_chk_col_bank    (chk_col_bank[pc]),
-        .i_chk_col_row_path(chk_col_row_path[pc]),
-        .i_chk_row_kind    (chk_row_kind[pc]),
-        .i_chk_row_bank    (chk_row_bank[pc]),
-        .i_chk_row_row_path(chk_row_row_path[pc]),
-        .o_chk_col_ok      (chk_col_ok[pc]),
-        .o_chk_row_ok      (chk_row_ok[pc])
-    );
-
-    // Command arbiter
-    cou_cmd_arb #(
-        .NUM_COL_CHK(NUM_COL_CHK),
-        .NUM_ROW_CHK(NUM_ROW_CHK)
-    ) u_cmd_arb (
-        .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
-        .i_col_cmd         (col_cmd[pc]),
-        .o_col_grant       (col_grant[pc]),
-        .i_row_cmd         (col_row_cmd[pc]),
-        .o_row_grant       (col_row_grant[pc]),
-        .i_col_work        (col_work[pc]),
-        .i_rg_act_cmd      (rg_act_cmd[pc]),
-        .o_rg_act_grant    (rg_act_grant[pc]),
-        .i_rg_col_cmd      (rg_col_cmd[pc]),
-        .o_rg_col_grant    (rg_col_grant[pc]),
-        .i_rg_col_first    (rg_col_first[pc]),
-        .i_rg_seq_active   (rg_seq_active[pc]),
-        .i_ref_cmd         (ref_cmd[pc]),
-        .o_ref_grant       (ref_grant[pc]),
+        .o_vba_block       (vba_block[pc]),
+        .o_ready           (pc_ready[pc]),
+        .i_wb_valid        (wb_wr_valid[pc]),
+        .i_wb_slot         (wb_wr_slot[pc]),
+        .i_wb_data         (wb_wr_data[pc]),
+        .i_wb_strb         (wb_wr_strb[pc]),
+        .o_wb_ready        (wb_wr_ready[pc]),
+        .o_wb_free_valid   (wb_free_valid[pc]),
+        .o_wb_free_slot    (wb_free_slot[pc]),
+        .o_rb_valid        (rb_valid[pc]),
+        .o_rb_port         (rb_port[pc]),
+        .o_rb_slot         (rb_slot[pc]),
+        .o_rb_data         (rb_data[pc]),
+        .o_rb_err          (rb_err[pc]),
         .i_mrs_cmd         (mrs_cmd[pc]),
         .o_mrs_grant       (mrs_grant[pc]),
-        .o_chk_col_kind    (chk_col_kind[pc]),
-        .o_chk_col_bank    (chk_col_bank[pc]),
-        .o_chk_col_row_path(chk_col_row_path[pc]),
-        .o_chk_row_kind    (chk_row_kind[pc]),
-        .o_chk_row_bank    (chk_row_bank[pc]),
-        .o_chk_row_row_path(chk_row_row_path[pc]),
-        .i_chk_col_ok      (chk_col_ok[pc]),
-        .i_chk_row_ok      (chk_row_ok[pc]),
-        .o_issued          (issued[pc]),
-        .o_issued_row_path (issued_row_path[pc]),
-        .o_rd_issue_valid  (rd_issue_valid[pc]),
-        .o_rd_issue_tag    (rd_issue_tag[pc]),
-        .o_wr_issue_valid  (wr_issue_valid[pc]),
-        .o_wr_issue_phase  (wr_issue_phase[pc]),
-        .o_wr_issue_tag    (wr_issue_tag[pc]),
-        .o_recovered       (recovered[pc]),
-        .i_swept           (swept[pc]),
-        .o_ready           (pc_ready[pc])
-    );
-
-    // Write buffer
-    cou_wbuf u_wbuf (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_wl            (timing.wl),
-        .i_ecc_en        (ecc_en),
-        .i_wr_valid      (wb_wr_valid[pc]),
-        .i_wr_slot       (wb_wr_slot[pc]),
-        .i_wr_data       (wb_wr_data[pc]),
-        .i_wr_strb       (wb_wr_strb[pc]),
-        .o_wr_ready      (wb_wr_ready[pc]),
-        .i_wr_issue_valid(wr_issue_valid[pc]),
-        .i_wr_issue_phase(wr_issue_phase[pc]),
-        .i_wr_issue_tag  (wr_issue_tag[pc]),
-        .i_rmw_valid     (rmw_valid[pc]),
-        .i_rmw_idx       (rmw_idx[pc]),
-        .i_rmw_data      (rmw_data[pc]),
-        .i_rmw_bad       (rmw_bad[pc]),
-        .o_wdata_valid   (wdata_valid[pc]),
-        .o_wdata_phase   (wdata_phase[pc]),
-        .o_wdata         (wdata[pc]),
-        .o_wmask         (wmask[pc]),
-        .o_free_valid    (wb_free_valid[pc]),
-        .o_free_slot     (wb_free_slot[pc]),
-        .o_wr_inflight   (wr_inflight[pc])
-    );
-
-    // Read path
-    cou_rdpath #(
-        .PC(pc)
-    ) u_rdpath (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_rd_lat         (timing.rd_lat),
-        .i_ecc_en         (ecc_en),
-        .i_phy_rdata_valid(i_phy_rdata_valid[pc]),
-        .i_phy_rdata      (i_phy_rdata[pc]),
-        .i_rd_issue_valid (rd_issue_valid[pc]),
-        .i_rd_issue_tag   (rd_issue_tag[pc]),
-        .o_rb_valid       (rb_valid[pc]),
-        .o_rb_port        (rb_port[pc]),
-        .o_rb_slot        (rb_slot[pc]),
-        .o_rb_data        (rb_data[pc]),
-        .o_rb_err         (rb_err[pc]),
-        .o_rmw_valid      (rmw_valid[pc]),
-        .o_rmw_idx        (rmw_idx[pc]),
-        .o_rmw_data       (rmw_data[pc]),
-        .o_rmw_bad        (rmw_bad[pc]),
-        .o_maint_valid    (maint_valid[pc]),
-        .o_maint_data     (maint_data[pc]),
-        .o_ecc_event      (ecc_event[pc]),
-        .o_ecc_corr_inc   (ecc_corr_inc[pc]),
-        .o_ecc_uncorr_inc (ecc_uncorr_inc[pc]),
-        .o_gate_error     (gate_error[pc]),
-        .o_rd_inflight    (rd_inflight[pc])
-    );
-
-    // PHY interface
-    cou_phy_if u_phy_if (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_issued         (issued[pc]),
-        .i_wdata_valid    (wdata_valid[pc]),
-        .i_wdata_phase    (wdata_phase[pc]),
-        .i_wdata          (wdata[pc]),
-        .i_wmask          (wmask[pc]),
-        .o_phy_cmd_valid  (o_phy_cmd_valid[pc]),
-        .o_phy_cmd_kind   (o_phy_cmd_kind[pc]),
-        .o_phy_cmd_bank   (o_phy_cmd_bank[pc]),
-        .o_phy_cmd_row    (o_phy_cmd_row[pc]),
-        .o_phy_cmd_col    (o_phy_cmd_col[pc]),
-        .o_phy_cmd_probe  (o_phy_cmd_probe[pc]),
-        .o_phy_wdata_valid(o_phy_wdata_valid[pc]),
-        .o_phy_wdata_phase(o_phy_wdata_phase[pc]),
-        .o_phy_wdata      (o_phy_wdata[pc]),
-        .o_phy_wmask      (o_phy_wmask[pc])
+        .i_maint_bank_close(maint_bank_close[pc]),
+        .o_maint_valid     (maint_valid[pc]),
+        .o_maint_data      (maint_data[pc]),
+        .o_rd_inflight     (rd_inflight[pc]),
+        .o_wr_inflight     (wr_inflight[pc]),
+        .o_ref_shadow      (ref_shadow[pc]),
+        .o_ecc_event       (ecc_event[pc]),
+        .o_ecc_corr_inc    (ecc_corr_inc[pc]),
+        .o_ecc_uncorr_inc  (ecc_uncorr_inc[pc]),
+        .o_gate_error      (gate_error[pc]),
+        .o_ref_postpone_inc(ref_postpone_inc[pc]),
+        .o_ref_forced_inc  (ref_forced_inc[pc]),
+        .o_phy_cmd_valid   (o_phy_cmd_valid[pc]),
+        .o_phy_cmd_kind    (o_phy_cmd_kind[pc]),
+        .o_phy_cmd_bank    (o_phy_cmd_bank[pc]),
+        .o_phy_cmd_row     (o_phy_cmd_row[pc]),
+        .o_phy_cmd_col     (o_phy_cmd_col[pc]),
+        .o_phy_cmd_probe   (o_phy_cmd_probe[pc]),
+        .o_phy_wdata_valid (o_phy_wdata_valid[pc]),
+        .o_phy_wdata_phase (o_phy_wdata_phase[pc]),
+        .o_phy_wdata       (o_phy_wdata[pc]),
+        .o_phy_wmask       (o_phy_wmask[pc]),
+        .i_phy_rdata_valid (i_phy_rdata_valid[pc]),
+        .i_phy_rdata       (i_phy_rdata[pc])
     );
   end
-
-  // ---------------------------------------------------------------------------
-  // Assertions
-  // ---------------------------------------------------------------------------
-`ifndef SYNTHESIS
-  // Progress of each pseudo-channel. While requests are queued in either
-  // path, some command issues at least every quiet_limit cycles. The longest
-  // legal gap is a VBA that holds all the queued work being closed and
-  // refreshed: write recovery and precharge of its last column, tRC, the
-  // tRFCpb of its batch, and the registered offers of the refresh-at-cap
-  // bound, with margin.
-  localparam int PROGRESS_MARGIN = 64;
-
-  logic [31:0] quiet_limit;
-
-  assign quiet_limit = ((32'(timing.t_rfcpb) + 32'(timing.t_rc) + 32'(timing.wl)
-                         + 32'(timing.t_wr) + 32'(timing.t_rp) + 32'd2) >> 1)
-                     + 32'(PROGRESS_MARGIN);
-
-  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_progress
-    logic [31:0] quiet_r;
-    logic        work_queued;
-    logic        issued_any;
-
-    assign work_queued = (|row_pending[pc]) || (|col_pending[pc]);
-    assign issued_any  = issued[pc][0].valid || issued[pc][1].valid;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        quiet_r <= '0;
-      end else if (issued_any || !work_queued) begin
-        quiet_r <= '0;
-      end else begin
-        quiet_r <= quiet_r + 1'b1;
-      end
-    end
-
-    a_pc_progress :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) quiet_r <= quiet_limit)
-    else $error("pseudo-channel %0d: no command for %0d cycles with requests queued", pc, quiet_r);
-  end
-`endif
 
 endmodule

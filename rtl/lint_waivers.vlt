@@ -6,4 +6,4 @@ lint_off -rule UNUSEDSIGNAL -file "*cou_pkg.sv" -match "Bits of function variabl
 
 // The four-state VBA model is an observation output of the row generator.
 // Refresh and admission take the pending and refreshing vectors instead.
-lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc.sv" -match "*'vba_state'*"
+lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc_pc.sv" -match "*'vba_state'*"
