@@ -107,12 +107,14 @@ close $summary
 # -----------------------------------------------------------------------------
 # Worst endpoint per unit of the full design
 # -----------------------------------------------------------------------------
-# Units are told apart by the first u_ instance in the flattened endpoint
-# name, and paths from the resets are left out. Only the worst
-# endpoint_limit endpoints of each clock are searched, and a unit that does
-# not appear among them is listed as such.
+# Units are told apart by the first u_ instance in the endpoint name, and
+# paths from the resets are left out. The pseudo-channel back end (u_pc)
+# holds only wiring, so an endpoint below it goes to the u_ instance one
+# level down. Only the worst endpoint_limit endpoints of each clock are
+# searched, and a unit that does not appear among them is listed as such.
 if {$::env(COU_TOP) eq "cou_hbmc"} {
   set endpoint_limit 100000
+  set back_end       u_pc
   set units [open $::env(COU_REPORT).units w]
   array set unit_worst {}
   foreach path_end [find_timing_paths -path_delay max -endpoint_path_count 1 \
@@ -120,15 +122,19 @@ if {$::env(COU_TOP) eq "cou_hbmc"} {
                       -from [concat $reg_starts $data_inputs]] {
     set start [get_full_name [get_property $path_end startpoint]]
     set end [get_full_name [get_property $path_end endpoint]]
-    if {![regexp {(?:^|[./])(u_[a-z0-9_]+)} $end -> unit]} {
-      set unit top
+    set unit top
+    foreach {match name} [regexp -all -inline {(?:^|[./])(u_[a-z0-9_]+)} $end] {
+      set unit $name
+      if {$name ne $back_end} {
+        break
+      }
     }
     if {![info exists unit_worst($unit)]} {
       set unit_worst($unit) [format "%-14s %10.1f %s -> %s" $unit \
         [get_property $path_end slack] $start $end]
     }
   }
-  set expected {u_apb_cdc u_regs u_axi_port u_qos_arb u_col_sched u_timing u_cmd_arb u_wbuf u_rdpath u_phy_if}
+  set expected {u_apb_cdc u_regs u_axi_port u_qos u_maint u_col_sched u_row_gen u_refresh u_timing u_cmd_arb u_wbuf u_rdpath u_phy_if}
   foreach unit [lsort -unique [concat $expected [array names unit_worst]]] {
     set module "cou_[string range $unit 2 end]"
     if {$module in [env_var_or_empty COU_BLACK_BOXES]} {

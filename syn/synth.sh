@@ -42,8 +42,8 @@ flow_var() {
 }
 
 # cou_hbmc_cmd is cou_hbmc with the large units black-boxed. It times the
-# command path through cou_cmd_arb, cou_timing and cou_phy_if as wired at
-# the top level.
+# command path through cou_cmd_arb, cou_timing and cou_phy_if as wired in
+# the pseudo-channel back end.
 black_boxes="cou_axi_port cou_qos_arb cou_col_sched cou_wbuf cou_rdpath cou_regs"
 
 printf '%-14s %8s %10s  %-10s %10s %6s  %s\n' top cells area_um2 class slack_ps fails path > "$summary"
@@ -86,8 +86,14 @@ for top in "${tops[@]}"; do
   area=$(awk '/Chip area for (top )?module/ {a = $NF} END {print a}' "$reports/synth_stat.txt")
 
   # Cells, flops and area per instance, two levels down, from the netlist.
-  # A top with black boxes has no complete netlist to count.
-  if [ -z "$boxes" ] && ! python3 "$repo/syn/unit_table.py" "$netlist" "$design" 2 $libs > "$build/$top.cells" 2> "$build/$top.cells.log"; then
+  # The full design goes one level further to reach the parts of the units
+  # in the pseudo-channel back end. A top with black boxes has no complete
+  # netlist to count.
+  depth=2
+  if [ "$design" = cou_hbmc ]; then
+    depth=3
+  fi
+  if [ -z "$boxes" ] && ! python3 "$repo/syn/unit_table.py" "$netlist" "$design" "$depth" $libs > "$build/$top.cells" 2> "$build/$top.cells.log"; then
     printf '%-14s FAIL cell table, see %s\n' "$top" "$build/$top.cells.log" >> "$summary"
     status=1
   fi
