@@ -44,8 +44,14 @@ arbiter's MRS offer.
 
    APB --> cou_apb_cdc --> cou_regs (timing table, QoS, partitions, log, counters)
 
-Every unit is in its own file with the prefix cou\_. Shared types, sizes and
-encodings are in the package cou_pkg, and the tracker's counter types are in
+Every unit is in its own file with the prefix cou\_. The top level cou_hbmc
+holds the AXI ports, admission (cou_qos, which contains the QoS arbiter of
+each pseudo-channel and the deficits they share), the maintenance requester,
+the APB bridge and the registers. It instantiates one cou_hbmc_pc per
+pseudo-channel, which holds the column scheduler, row command generator,
+refresh engine, timing tracker, command arbiter, PHY interface, write buffer
+and read path of that pseudo-channel. Shared types, sizes and encodings are
+in the package cou_pkg, and the tracker's counter types are in
 cou_timing_pkg. RAMs sit behind cou_ram_1r1w and synchronizers behind
 cou_sync_2ff.
 
@@ -946,7 +952,7 @@ Command progress
 
 While requests are queued in either path of a pseudo-channel, some command
 issues on it at least once in every quiet_limit cycles. The assertion
-a_pc_progress at the end of cou_hbmc checks this in every top-level
+a_pc_progress at the end of cou_hbmc_pc checks this in every top-level
 simulation, with the limit computed from the programmed timing. The longest
 legal gap is a VBA that holds all the queued work being closed and
 refreshed, and the limit adds up the waits that such a gap can contain, as
