@@ -79,7 +79,8 @@ module cou_row_gen_queue
 
   logic     [   NUM_REQS-1:0][   WEIGHT_W-1:0] weight_r;
   logic     [NUM_ENTRIES-1:0][   WEIGHT_W-1:0] entry_weight;
-  logic     [NUM_ENTRIES-1:0]                  urgent;
+  logic     [NUM_ENTRIES-1:0]                  claimed;
+  logic     [NUM_ENTRIES-1:0]                  overdue;
   logic     [NUM_ENTRIES-1:0]                  in_credit;
 
   // Sequences left to each requester in the current round
@@ -143,23 +144,30 @@ module cou_row_gen_queue
   // Choice
   // ===========================================================================
   // The order is registered one cycle ahead of its use, so an entry becomes
-  // a candidate from the second cycle after its admission. Between
-  // requesters of different weights, the one with sequences left in the
-  // round goes first, and then the heavier one, because a port with few
-  // return-buffer slots only reaches its share if its rows do not wait
-  // behind lighter ones. Equal weights keep age order, which serves them
-  // equally and keeps a claimed VBA's rows from being passed.
+  // a candidate from the second cycle after its admission, and a claim
+  // counts from the second cycle after the arbiter shows it. Rows of a
+  // claimed VBA go first, in age order, because a read held at admission
+  // waits for them. Entries passed PASS_LIMIT times come next, in age order.
+  // Between other requesters of different weights, the one with sequences
+  // left in the round goes first, and then the heavier one, because a port
+  // with few return-buffer slots only reaches its share if its rows do not
+  // wait behind lighter ones. Equal weights keep age order.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       entry_weight[e] = weight_r[src_r[e]];
-      urgent[e]       = (pass_r[e] == pass_t'(PASS_LIMIT)) || i_col_claim[vba_r[e]];
+      claimed[e]      = i_col_claim[vba_r[e]];
+      overdue[e]      = (pass_r[e] == pass_t'(PASS_LIMIT));
       in_credit[e]    = (credit_r[src_r[e]] != '0);
     end
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       for (int j = 0; j < NUM_ENTRIES; j++) begin
-        if (urgent[e] != urgent[j]) begin
-          first_nxt[e][j] = urgent[e];
-        end else if (!urgent[e] && (entry_weight[e] != entry_weight[j])) begin
+        if (claimed[e] != claimed[j]) begin
+          first_nxt[e][j] = claimed[e];
+        end else if (claimed[e]) begin
+          first_nxt[e][j] = older_r[j][e];
+        end else if (overdue[e] != overdue[j]) begin
+          first_nxt[e][j] = overdue[e];
+        end else if (!overdue[e] && (entry_weight[e] != entry_weight[j])) begin
           first_nxt[e][j] = (in_credit[e] != in_credit[j]) ? in_credit[e]
                                                             : (entry_weight[e] > entry_weight[j]);
         end else begin
@@ -186,7 +194,8 @@ module cou_row_gen_queue
 
   // Candidates older than the chosen entry have been passed once more. An
   // entry passed PASS_LIMIT times goes ahead of every weight, so a light
-  // requester's row is never held back for good by a heavy one.
+  // requester's row is never held back for good by a heavy one. Only rows
+  // of claimed VBAs still pass it, at most ROW_PER_VBA for each claim.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       logic younger_pick;
@@ -205,7 +214,10 @@ module cou_row_gen_queue
   // with a pick while no candidate has credit left, and each requester then
   // gains its weight again, keeping at most one round unused so that a port
   // that briefly had no row queued can catch up. A lowered weight clamps the
-  // credit at once.
+  // credit at once. A claimed row is charged like any other while its
+  // requester has credit. Without credit it is taken free and the round goes
+  // on, because the credit cannot go below zero. This gives the requester at
+  // most ROW_PER_VBA sequences beyond its weight for each claim.
   always_comb begin
     pick_src = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
@@ -360,6 +372,28 @@ module cou_row_gen_queue
   ) && ((i_drop & valid_r & chosen_r) == i_drop)));
   a_one_chosen_per_vba :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((chosen_r & valid_r & ~head) == '0));
+
+  // Claimed rows first: a candidate of a VBA claimed in the previous cycle
+  // is passed only by an older row of a claimed VBA
+  logic [NUM_VBAS-1:0] claim_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claim_r <= '0;
+    end else begin
+      claim_r <= i_col_claim;
+    end
+  end
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_claim_first
+    for (genvar j = 0; j < NUM_ENTRIES; j++) begin : g_pair
+      if (e != j) begin : g_other
+        a_claim_first :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (o_pick[j] && cand[e] && claim_r[vba_r[e]]) |-> (claim_r[vba_r[j]] && older_r[e][j]));
+      end
+    end
+  end
 
   // Credit never above two rounds of the weight
   for (genvar r = 0; r < NUM_REQS; r++) begin : g_credit
