@@ -81,6 +81,7 @@ module tb_row_gen;
   logic                                        col_grant;
   logic                                        col_first;
   logic                                        seq_active;
+  logic        [  NUM_VBAS-1:0]                col_claim;
 
   initial begin
     clk = 1'b0;
@@ -98,7 +99,7 @@ module tb_row_gen;
       .i_weight          (weight),
       .i_adm_valid       (adm_valid),
       .i_adm             (adm),
-      .i_col_claim       ('0),
+      .i_col_claim       (col_claim),
       .o_row_retire_valid(retire_valid),
       .o_row_retire_write(retire_write),
       .o_row_pending     (row_pending),
@@ -419,6 +420,139 @@ module tb_row_gen;
     end
   endtask
 
+  // ===========================================================================
+  // Claimed VBAs
+  // ===========================================================================
+  function automatic int starts_before(int id);
+    foreach (start_order[n]) if (start_order[n] == id) return n;
+    return -1;
+  endfunction
+
+  // Two light reads on VBA 7 are claimed while heavier reads and writes of
+  // requester 0, with credit left, wait beside them. The claimed reads must
+  // be the next two sequences, apart from one sequence that may run while
+  // VBA 7 precharges after the first. Without the claim they would go last.
+  task automatic t_claim_first();
+    weight[0] = 8'd8;
+    weight[1] = 8'd1;
+    for (int round = 0; round < 3; round++) begin
+      int running;
+      int claimed_a;
+      int claimed_b;
+      int heavy[$];
+      int id;
+      int pos_a;
+      int pos_b;
+      int pos_run;
+      heavy.delete();
+      start_order.delete();
+      admit(1'b0, 0, 0, running);
+      while (recs[running].stage == STAGE_QUEUED) @(posedge clk);
+      admit(1'b0, 7, 1, claimed_a);
+      admit(1'b0, 7, 1, claimed_b);
+      admit(1'b0, 1, 0, id);
+      heavy.push_back(id);
+      for (int v = 2; v < 6; v++) begin
+        admit(1'b1, v, 0, id);
+        heavy.push_back(id);
+      end
+      if (start_order.size() != 1 || recs[running].ncols > SEQ_COLS / 2) begin
+        fail("claim stimulus too late: the next sequence may already be chosen");
+      end
+      col_claim[7] <= 1'b1;
+      while (recs[claimed_b].stage == STAGE_QUEUED) @(posedge clk);
+      col_claim[7] <= 1'b0;
+      drain(5000);
+
+      pos_run = starts_before(running);
+      pos_a   = starts_before(claimed_a);
+      pos_b   = starts_before(claimed_b);
+      $display("claim_first: round %0d, claimed reads started at positions %0d and %0d", round,
+               pos_a, pos_b);
+      if (pos_run != 0) fail("running sequence not first");
+      if (pos_a != 1)
+        fail($sformatf("first claimed read started at position %0d, expected 1", pos_a));
+      if (pos_b < pos_a || pos_b > pos_a + 2) begin
+        fail($sformatf(
+             "second claimed read started at position %0d, expected %0d or %0d",
+             pos_b,
+             pos_a + 1,
+             pos_a + 2
+             ));
+      end
+      foreach (heavy[k]) begin
+        if (starts_before(heavy[k]) < 0) fail($sformatf("request %0d never started", heavy[k]));
+      end
+    end
+  endtask
+
+  // A light read on VBA 7 is passed PASS_LIMIT times by reads of weight 15
+  // and becomes overdue.
+  // A younger light write on VBA 6 is then admitted and claimed, and must
+  // start before the overdue read. Age order would put the read first.
+  bit overdue_stop;
+
+  task automatic t_claim_overdue();
+    weight[0] = 8'd15;
+    weight[3] = 8'd1;
+    weight[4] = 8'd1;
+    for (int round = 0; round < 2; round++) begin
+      int light;
+      int claimed;
+      int pos_light;
+      int pos_claimed;
+      start_order.delete();
+      light        = -1;
+      overdue_stop = 1'b0;
+      claimed      = -1;
+      fork
+        begin
+          int id;
+          int k;
+          k = 0;
+          while (!overdue_stop) begin
+            admit(1'b0, k % 6, 0, id);
+            if (k == 3) admit(1'b0, 7, 3, light);
+            k++;
+          end
+        end
+        begin
+          // The queue's pass count only times the stimulus here
+          while (!light_overdue()) begin
+            if (light >= 0 && recs[light].stage != STAGE_QUEUED) break;
+            @(posedge clk);
+          end
+          if (light < 0 || recs[light].stage != STAGE_QUEUED) begin
+            fail("light read started before it was overdue");
+          end
+          admit(1'b1, 6, 4, claimed);
+          col_claim[6] <= 1'b1;
+          while (recs[claimed].stage == STAGE_QUEUED) @(posedge clk);
+          col_claim[6] <= 1'b0;
+          overdue_stop = 1'b1;
+        end
+      join
+      drain(8000);
+      pos_light   = starts_before(light);
+      pos_claimed = starts_before(claimed);
+      $display("claim_overdue: round %0d, overdue read at position %0d, claimed write at %0d",
+               round, pos_light, pos_claimed);
+      if (pos_light < 0 || pos_claimed < 0) fail("a light request never started");
+      else if (pos_claimed > pos_light) fail("overdue read went ahead of a claimed row");
+    end
+  endtask
+
+  // A queued row on VBA 7 has reached PASS_LIMIT
+  function automatic bit light_overdue();
+    for (int e = 0; e < 2 * ROW_ENTRIES; e++) begin
+      if (u_dut.u_queue.valid_r[e] && (u_dut.u_queue.vba_r[e] == vba_t'(7))
+          && (u_dut.u_queue.pass_r[e] == PASS_LIMIT)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Two requests on one VBA run in admission order, spaced by tR2RS or tW2WS
   task automatic t_same_vba();
     int id;
@@ -578,6 +712,7 @@ module tb_row_gen;
     ref_block            = '0;
     refreshing           = '0;
     cp_cmd               = '0;
+    col_claim            = '0;
     model_reset();
     monitor_on = 1'b1;
     wait_cycles(5);
@@ -594,6 +729,8 @@ module tb_row_gen;
       "weighted":        t_weighted();
       "pass_limit":      t_pass_limit();
       "weighted_rounds": t_weighted_rounds();
+      "claim_first":     t_claim_first();
+      "claim_overdue":   t_claim_overdue();
       "same_vba":        t_same_vba();
       "bank_need":       t_bank_need();
       "ref_block":       t_ref_block();
