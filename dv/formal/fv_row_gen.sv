@@ -288,6 +288,11 @@ module fv_row_gen
       assume (i_ready_act == '1);
       assume (i_ref_block == '0);
       assume (i_vba_refreshing == '0);
+
+      // A claimed VBA goes ahead of every other and the harness does not stop
+      // admissions to it, so claims elsewhere could hold the watched VBA back
+      // for good. Only the watched VBA may be claimed here.
+      assume ((i_col_claim & ~(NUM_VBAS'(1) << watch_r)) == '0);
     end
   end
 
