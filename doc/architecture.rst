@@ -509,17 +509,48 @@ sequences as its weight (QOS_WEIGHT) on that pseudo-channel, counted by a
 credit per requester. Between entries of requesters of different weights,
 the one whose requester has credit left goes first, and otherwise the one of
 the higher weight. Entries of equal weight are taken oldest first, which
-serves them equally and does not pass the rows that hold a VBA claimed by the
-column path. The heavier requester goes first because a port has
+serves them equally. The heavier requester goes first because a port has
 return-buffer space for two row reads per pseudo-channel only, and it reaches
 its share only if its rows do not wait behind lighter ones. A round ends with
 a pick while no candidate has credit left, and every requester then gains its
 weight again, keeping at most one round unused (a credit of twice the
 weight). A weight of 0 never has credit. An entry that has been passed over
-by a younger entry seven times while it was a candidate goes ahead of every
-other rule, oldest first, so a light requester's row is delayed but never
-held back for good. The order between every pair of entries is registered a
-cycle ahead, and the pick itself is one AND-OR level over the candidates.
+by a younger entry seven times while it was a candidate (PASS_LIMIT) goes
+ahead of the weights and credits, oldest first, so a light requester's row
+is delayed but never held back for good.
+
+The rows of a VBA claimed by a held column head (i_col_claim, from the QoS
+arbiter) go ahead of every other row, overdue entries included, oldest
+first, because the 64-byte read that holds the claim cannot be admitted
+before they have run. The full order between two candidates is given below.
+
+.. table:: Order between two candidate rows
+
+   ===== =================================================================
+   Rank  Entry that goes first
+   ===== =================================================================
+   1     The row of a claimed VBA, or the older of two such rows
+   2     The entry passed PASS_LIMIT (7) times, or the older of two
+   3     Between different weights, the one whose requester has credit
+   4     Between different weights, with credit on both or neither, the
+         heavier one
+   5     Otherwise the older entry
+   ===== =================================================================
+
+A claimed row can therefore pass an overdue entry. A claim stops row
+admission to its VBA, so each claim adds at most ROW_PER_VBA (2) sequences
+to the wait of an overdue entry. The number of claims is not limited, so
+64-byte reads that keep claiming other VBAs with rows queued could delay an
+overdue entry without bound. No test or proof covers that case (known
+issue). A claimed row is charged to its requester's
+round credit like any other pick while that credit is above zero. With no
+credit left it is taken free and the round does not end, since the credit
+cannot go below zero, so a claim gives the requester at most two sequences
+beyond its weight. The order between every pair of entries is registered a
+cycle ahead, and the pick itself is one AND-OR level over the candidates. A
+claim therefore counts from the second cycle after the arbiter raises it.
+The assertion a_claim_first checks that a candidate of a VBA claimed in the
+previous cycle is passed only by an older row of a claimed VBA.
 
 Activates and the first column
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -817,15 +848,16 @@ Read latency while another port streams rows
 A 64-byte read to a VBA that holds row requests is excluded at admission
 until they have run. Its head places a claim on the VBA, which stops further
 row admissions there, so the read waits for two row sequences on the claimed
-VBA at most (the limit per VBA). The bound below covers a read on a port of
-nonzero weight while other ports stream RD_row on its VBA and on the others,
-with no WR_row and no 64-byte traffic of other requesters, and with at most
-one refresh batch of the read's VBA during the wait. At a postponement cap
-of 0 or 1, as in both tests, at most two batches are owed, and a second
-batch of the same VBA needs eight more ticks of T_REFIPB. It is given in
-controller cycles at the default timings, as a base sum plus 65 cycles for
-each row sequence that the row generator chooses ahead of a claimed row while
-that row is a candidate (P such passes, each a sequence and one idle cycle).
+VBA at most (the limit per VBA). The row queue puts the rows of a claimed VBA
+ahead of every other row, so once the claim counts in the queue no other row
+is chosen ahead of a claimed row that is a candidate. The bound below covers
+a read on a port of nonzero weight while other ports stream RD_row on its VBA
+and on the others, with no WR_row, no 64-byte traffic of other requesters and
+no training round (the arbiter drops client claims while training is active),
+and with at most one refresh batch of the read's VBA during the wait. At a
+postponement cap of 0 or 1, as in both tests, at most two batches are owed,
+and a second batch of the same VBA needs eight more ticks of T_REFIPB. It is
+given in controller cycles at the default timings.
 
 .. table:: Read latency bound
 
@@ -834,6 +866,7 @@ that row is a candidate (P such passes, each a sequence and one idle cycle).
    ============================================================== =======
    AR acceptance, skid buffer, map and split to queue head        5
    Sequence on another VBA holding the column slot at arrival     64
+   Sequence on another VBA chosen before the claim counts         19
    Two row sequences on the claimed VBA (2 x 64)                  128
    Precharge after the first one's last RDA (tRTP + tRP = 23 tCK) 12
    Refresh batch of the VBA (tRREFD + tRFCpb = 308 tCK)           154
@@ -843,13 +876,19 @@ that row is a candidate (P such passes, each a sequence and one idle cycle).
    Idle cycles at sequence boundaries and window registers        8
    Read latency to release (RD_LAT + 1)                           17
    SECDED, return buffer and R output                             7
-   Base sum (P = 0)                                               556
-   Each sequence chosen ahead of a candidate claimed row          65
+   Total                                                          575
    ============================================================== =======
 
-The next row sequence is chosen with LEAD (17) columns of the running one
-left. When the running sequence is a claimed row, the banks of its VBA are
-still open at that point, so the next claimed row is not a candidate and a
+The claim is registered once in the arbiter and once more in the row
+queue's pair order, so it counts for the choice from the second cycle after
+the read's head is first held. A sequence on another VBA chosen up to that
+cycle still runs ahead of the claimed rows. Such a choice is made with at
+most LEAD (17) columns of the running sequence left, so it adds LEAD + 2
+cycles to the sequence that holds the column slot at arrival.
+
+The next row sequence is chosen with LEAD columns of the running one left.
+When the running sequence is a claimed row, the banks of its VBA are still
+open at that point, so the next claimed row is not a candidate and a
 sequence on another VBA is chosen whenever one is queued. The same happens
 while the VBA is blocked or refreshing. A forced batch placed between the two
 claimed rows therefore waits for the precharge of the first, its own two
@@ -859,33 +898,35 @@ start as late as one sequence and LEAD after that point (64 + 17). Placing
 the batch before the first claimed row, or after the read's admission while
 its bank is blocked, gives the same total or a smaller one.
 
+The choice does not wait for a claimed VBA whose banks are still closing. In
+the case that sets the bound the VBA is refreshing between the two claimed
+rows, and waiting through the batch would leave the column path idle for
+more than 154 cycles. Waiting only while the VBA precharges would shorten
+the waits without a batch, which are not the largest, so the bound would
+stay at 575 cycles while every claim left the column path idle for the
+precharge, the choice and tRCD.
+
 After the last claimed row retires, the read is admitted and its bank is
 activated while the sequence chosen during that row runs, and its RD goes in
 the column window that follows. This holds when the admission, the precharge
 of the RDA (tRTP + tRP) and tRCDRD fit in that sequence. In the case covered
 the only heads that can be admitted ahead of the read are row requests, one
-per free row entry, so the admission takes a few cycles, and in both traces
-below the read's ACT came 12 cycles after the last claimed column, when the
-precharge allowed it. The idle cycles allow one empty cycle at each of the
-four sequence boundaries of the wait and two for the window to open, with
-margin. The last two terms add up to the 24 cycles from the RD to the first
-R beat seen in both traces.
+per free row entry, so the admission takes a few cycles. The idle cycles
+allow one empty cycle at each of the five sequence boundaries of the wait
+and two for the window to open, with margin. The last two terms add up to
+the 24 cycles from the RD to the first R beat.
 
 The arbiter never holds a refill back from a column head, because an
 uncovered head is admitted rather than left waiting. A row head that waits
 for its VBA does hold the refill, but a column head of another requester is
 then admitted uncovered all the same, so no refill term enters the sum.
 
-The design does not bound the passes tightly. A claimed row that is a
-candidate is passed by the entry of a requester of another weight that comes
-first by round credit or weight, and its priority rises only after
-PASS_LIMIT (7) passes by younger entries. Together with the three other
-RD_row entries that may be older, P is at most 10 for each claimed row and
-20 in all, which bounds the wait at 556 + 20 x 65 = 1,856 cycles. The base
-sum of 556 cycles is within the 600 cycles of the requirement, but a single
-pass takes the bound to 621, so the bound stays within the requirement only
-while no claimed row is passed. With port 1 at weight 8 streaming beside the
-weight-4 rows of port 2, passes do occur in the tests.
+Within the case covered only the read's VBA is claimed, so no row is chosen
+ahead of a claimed candidate and no pass term remains. Outside it, 64-byte
+reads of other requesters can claim further VBAs. Claimed rows are taken
+oldest first among themselves, so every older row of another claimed VBA
+can add one sequence and one idle cycle (65 cycles) to the wait. Rows that
+reached PASS_LIMIT no longer go ahead of a claimed row.
 
 The two top-level tests below measure the wait from ARVALID to the first R
 beat with the row-group binary of ``make test-top`` (``make sim-top

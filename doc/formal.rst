@@ -615,6 +615,8 @@ freely, with the assumptions below.
      - Free every cycle
    * - Refresh block and refreshing flags
      - Free every cycle
+   * - Column claims
+     - Free every cycle
    * - Watched VBA
      - Free constant
 
@@ -625,8 +627,10 @@ choice order of settled entries are strict, the oldest entry of each VBA has
 the direction (and on the watched VBA the payload) at the front of the
 reference, the chosen entries are exactly those in the two sequence slots,
 the slots hold their entries' fields, the reference's activates match the
-slots, and the ACT and column offers are those of the slots. These are the
-only checks that name internal signals of the generator.
+slots, and the ACT and column offers are those of the slots. One further
+check covers the claim order of the choice: a candidate of a VBA claimed in
+the previous cycle is passed only by an older row of a claimed VBA. These
+are the only checks that name internal signals of the generator.
 
 ``fv_row_gen_small`` runs the same harness on a copy of the package with
 ROW_BEATS set to 8, which the script makes before reading the sources and
@@ -637,6 +641,9 @@ run.
 every offer is granted in the cycle it is made, banks are closed and ready
 for ACT, refresh stays away, and the timing registers and weights are
 constant with tRRDS, tCCDS, tRCDRD, tRCDWR, tR2RS and tW2WS of at most 8 tCK.
+Only the watched VBA may be claimed. The harness does not stop admissions to
+a claimed VBA as the arbiter does, so a claim held on another VBA would let
+its rows go ahead of the watched VBA without end.
 A counter in the harness counts the cycles in which the watched VBA holds a
 request and finishes no sequence, and it must stay within 511. The bound
 allows for the seven older entries and the seven younger passes that the

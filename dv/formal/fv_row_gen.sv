@@ -685,4 +685,29 @@ module fv_row_gen
     end
   end
 
+  // ===========================================================================
+  // Claim order
+  // ===========================================================================
+  // A candidate of a VBA claimed in the previous cycle is passed only by an
+  // older row of a claimed VBA.
+  logic [NUM_VBAS-1:0] claim_r;
+
+  always_ff @(posedge i_clk) begin
+    claim_r <= i_col_claim;
+  end
+
+  always_comb begin
+    if (started_r) begin
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        for (int j = 0; j < NUM_ENTRIES; j++) begin
+          if ((e != j) && u_row_gen.u_queue.o_pick[j] && u_row_gen.u_queue.cand[e]
+              && claim_r[q_vba[e]]) begin
+            assert (claim_r[q_vba[j]]);
+            assert (u_row_gen.u_queue.older_r[e][j]);
+          end
+        end
+      end
+    end
+  end
+
 endmodule
