@@ -127,16 +127,16 @@ unchanged since its last pass apart from formatting.
        in its VBA's admission order, and retired once
      - smtbmc bitwuzla
      - k-induction 2
-     - Pass, rerun after the round credit of the row choice
-     - 19 s
+     - Pass, rerun after the claim order of the row choice
+     - 44 s
      - make formal
    * - fv_row_gen_small
      - cou_row_gen, cou_row_gen_queue
      - As fv_row_gen, with sequences of 8 columns
      - smtbmc bitwuzla
      - k-induction 2
-     - Pass
-     - 67 s
+     - Pass, rerun after the claim order of the row choice
+     - 48 s
      - make formal
    * - fv_row_gen_live
      - cou_row_gen, cou_row_gen_queue
@@ -145,7 +145,7 @@ unchanged since its last pass apart from formatting.
      - abc pdr
      - Unbounded
      - Fail, undecided when stopped (known issue)
-     - 25 min
+     - 20 min
      - make formal
    * - fv_axi_rd_order
      - cou_axi_port
@@ -653,11 +653,16 @@ Result
 ------
 
 ``fv_row_gen`` is proved by k-induction at depth 2 (``smtbmc bitwuzla``)
-in 70 s, for every reachable state at full size, and ``fv_row_gen_small``
-likewise at 8 columns in 67 s. Both ran through ``dv/formal/run.sh``, and a
-separate run of ``fv_row_gen`` took 36 s. Timing values, weights, grants, refresh
-flags and bank state are free every cycle, so the result holds for any
-timing writes and any arbiter that keeps the grant rule. Before the
+in 44 s, for every reachable state at full size, and ``fv_row_gen_small``
+likewise at 8 columns in 48 s. Both were run with ``sby`` directly on the
+scripts that ``dv/formal/run.sh`` uses, with the claim order check in place,
+and neither needed a new invariant. Timing values, weights, claims, grants,
+refresh flags and bank state are free every cycle, so the result holds for
+any timing writes and any arbiter that keeps the grant rule. The claim order
+check was not shown to fail on a broken choice. With claimed and overdue
+rows ranked together in age order, as in an earlier form of the queue, the
+depth-2 base case passed and only the induction step failed, which gives no
+trace from reset. The unit test claim_overdue does fail on that form. Before the
 invariants were written, ``abc pdr`` was stopped undecided after 24 minutes
 at full size and after 13 minutes at 8 columns. With the invariants, the
 induction step of ``smtbmc yices`` at depth 3 had not finished after 15
@@ -667,9 +672,11 @@ fail on a broken generator and that whole sequences are reached on the
 8-column build. F11 is caught by an invariant rather than by the external
 order check. No cover run shows a whole 64-column sequence at full size.
 
-``fv_row_gen_live`` is undecided. Its run for this release was stopped by
-a 25-minute limit, with 108 of the harness's checks proved by ``abc pdr``
-and the others, the progress check among them, still open. The script now
+``fv_row_gen_live`` is undecided. Its run for this release, with claims
+kept to the watched VBA, was stopped by a 20-minute limit in frame 12 of
+``abc pdr``, with 91 of the harness's checks proved and the others still
+open. The engine's log counts the proved checks without naming them, so it
+is not known whether the progress check was among them. The script
 stops the engine after 1800 s, which ``make formal`` reports as a failure,
 and that form was not run. Progress of a held row request is therefore not
 proved (known issue). The safety checks show only that such a request is
@@ -1107,7 +1114,7 @@ The following are not proved, or are proved with limits.
 
 * The training engine has no proof of its own. The row generator's choice
   by weight, its pass count and its timing of the first column are not
-  checked by ``fv_row_gen``, which takes any choice and any timing the
+  checked by ``fv_row_gen`` (only the claim order of the choice is), which takes any choice and any timing the
   generator makes, and they rest on simulation and, for the intervals, on
   the timing proofs. That every held row request is eventually issued is
   checked only by ``fv_row_gen_live``, with 8-column sequences and a fair
