@@ -487,9 +487,9 @@ module tb_row_gen;
   endtask
 
   // A light read on VBA 7 is passed PASS_LIMIT times by reads of weight 15
-  // and becomes overdue.
-  // A younger light write on VBA 6 is then admitted and claimed, and must
-  // start before the overdue read. Age order would put the read first.
+  // and becomes overdue. A younger light write on VBA 6 is then admitted and
+  // claimed, and must start before the overdue read. Age order would put the
+  // read first.
   bit overdue_stop;
 
   task automatic t_claim_overdue();
