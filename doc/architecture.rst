@@ -937,22 +937,18 @@ TESTS=row``) at the seeds of dv/tests/top_tests.txt.
    ======================= ====================================== ==============
    Test                    Configuration                          Worst wait
    ======================= ====================================== ==============
-   row_read_latency        port 0 at weight 2, cap 1, seeds       439, 419, 430
-                           208 to 210
-   row_read_latency_forced port 0 at weight 1, cap 0, forced      477, 518
-                           batch of its VBA, seeds 215 and 216
+   row_read_latency        port 0 at weight 2, cap 1, seeds       347, 360, 370
+                           208 to 210, 389 reads
+   row_read_latency_forced port 0 at weight 1, cap 0, forced      477, 492
+                           batch of its VBA, seeds 215 and 216,
+                           22 reads each
    ======================= ====================================== ==============
 
-The worst reads of row_read_latency_forced were followed in the column
-commands that ``+DRAM_TRACE`` logs, with the REFPB and ACT times taken from
-a log of row-class commands added to the DRAM model for that run only. The
-worst read of seed 215 meets no pass. It waits for 51 cycles of a sequence
-on another VBA, the first claimed row, the batch, a sequence on another VBA,
-the second claimed row and one more sequence before its RD. The worst read
-of seed 216 finds one claimed row left, and port 1 then places two
-sequences ahead of it while it is a candidate (P = 2, bound 686) before the
-batch is forced. Both tests stay within 600 cycles, but the bound for the
-case they run does not.
+No read of either test waited more than 600 cycles. Before claimed rows went
+first, the same tests gave 439, 419 and 430 cycles, and 477 and 518 cycles,
+where the worst read of seed 216 had two sequences of port 1 placed ahead of
+a claimed row that was a candidate. The worst reads of this table were not
+followed in a trace.
 
 Refresh at the postponement cap
 -------------------------------
