@@ -884,7 +884,10 @@ queue's pair order, so it counts for the choice from the second cycle after
 the read's head is first held. A sequence on another VBA chosen up to that
 cycle still runs ahead of the claimed rows. Such a choice is made with at
 most LEAD (17) columns of the running sequence left, so it adds LEAD + 2
-cycles to the sequence that holds the column slot at arrival.
+cycles to the sequence that holds the column slot at arrival. The arbiter
+places one claim per cycle, lowest port first, so the term assumes that no
+other head places a claim in the cycle the read's head is first held. A
+claim placed later moves this term by the same number of cycles.
 
 The next row sequence is chosen with LEAD columns of the running one left.
 When the running sequence is a claimed row, the banks of its VBA are still
