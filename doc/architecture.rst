@@ -887,7 +887,7 @@ most LEAD (17) columns of the running sequence left, so it adds LEAD + 2
 cycles to the sequence that holds the column slot at arrival. The arbiter
 places one claim per cycle, lowest port first, so the term assumes that no
 other head places a claim in the cycle the read's head is first held. A
-claim placed later moves this term by the same number of cycles.
+claim placed later adds the same number of cycles to this term.
 
 The next row sequence is chosen with LEAD columns of the running one left.
 When the running sequence is a claimed row, the banks of its VBA are still
