@@ -288,6 +288,11 @@ module fv_row_gen
       assume (i_ready_act == '1);
       assume (i_ref_block == '0);
       assume (i_vba_refreshing == '0);
+
+      // A claimed VBA goes ahead of every other and the harness does not stop
+      // admissions to it, so claims elsewhere could hold the watched VBA back
+      // for good. Only the watched VBA may be claimed here.
+      assume ((i_col_claim & ~(NUM_VBAS'(1) << watch_r)) == '0);
     end
   end
 
@@ -676,6 +681,31 @@ module fv_row_gen
       end
       if (retire_r) begin
         assert (retire_write == retire_write_r);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Claim order
+  // ===========================================================================
+  // A candidate of a VBA claimed in the previous cycle is passed only by an
+  // older row of a claimed VBA.
+  logic [NUM_VBAS-1:0] claim_r;
+
+  always_ff @(posedge i_clk) begin
+    claim_r <= i_col_claim;
+  end
+
+  always_comb begin
+    if (started_r) begin
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        for (int j = 0; j < NUM_ENTRIES; j++) begin
+          if ((e != j) && u_row_gen.u_queue.o_pick[j] && u_row_gen.u_queue.cand[e]
+              && claim_r[q_vba[e]]) begin
+            assert (claim_r[q_vba[j]]);
+            assert (u_row_gen.u_queue.older_r[e][j]);
+          end
+        end
       end
     end
   end
