@@ -39,7 +39,7 @@ module cou_qos
     input logic [NUM_PC-1:0][ NUM_VBAS-1:0] i_vba_full,
 
     // VBAs claimed by a held column head, per pseudo-channel
-    output logic [NUM_PC-1:0][ NUM_VBAS-1:0] o_col_claim
+    output logic [NUM_PC-1:0][NUM_VBAS-1:0] o_col_claim
 );
 
   // ===========================================================================
@@ -110,22 +110,39 @@ module cou_qos
   // ---------------------------------------------------------------------------
   // A weighted column head that stays eligible on one pseudo-channel, while
   // its requester has no head on the other, is admitted within
-  // 4 x (D + 2 x W) + 2 cycles, with D the deficit cap and W the largest
-  // weight. The conditions are those of the formal proof fv_qos: the age cap
-  // is 0, every valid head has queue space, the configuration is unchanged
-  // and no weighted deficit is above the cap. A wait is counted from the
-  // first cycle in which they hold and restarts whenever one of them lapses.
+  // N + (4D + 1) x ceil(B / A) cycles, with D the deficit cap, W the largest
+  // weight, B the debt at the start of the wait and A the refill amount of
+  // the requester. N is 4 x (D + 2W) + 2 for a cap below the row cost and
+  // 4 x (2D + 2W) + 2 from it on, where every cycle in which a covered row
+  // head on either pseudo-channel waits for its VBA is added as well. The
+  // conditions are those of fv_qos: the age cap is 0, every valid head has
+  // queue space, the configuration is unchanged and no weighted deficit is
+  // above the cap. A wait restarts whenever one of them lapses.
+  //
+  // The debt term is built up one refill period per cycle from the start of
+  // the wait, so no divider is needed. While it grows the allowance stays
+  // ahead of the wait (N is at least 14 and a period at least 5), so the
+  // check fires exactly when the wait passes the bound.
   localparam int WAIT_W = DEFICIT_W + WEIGHT_W + 3;
+  localparam int DEBT_W = DEFICIT_W + 2;
+  localparam int ALLOW_W = 2 * DEFICIT_W + 8;
 
-  qos_cfg_t                                          cfg_r;
-  qos_cfg_t                                          cfg_last_r;
-  logic                                              steady;
-  logic     [NUM_REQS-1:0]                           deficit_in_cap;
-  logic     [WEIGHT_W-1:0]                           weight_max;
-  logic     [  NUM_PC-1:0][NUM_REQS-1:0]             space_all;
-  logic     [  NUM_PC-1:0][NUM_REQS-1:0]             waiting;
-  logic     [  NUM_PC-1:0][NUM_REQS-1:0][WAIT_W-1:0] wait_r;
-  logic     [  WAIT_W-1:0]                           wait_bound;
+  qos_cfg_t                                           cfg_r;
+  qos_cfg_t                                           cfg_last_r;
+  logic                                               steady;
+  logic                                               row_cap;
+  logic     [NUM_REQS-1:0]                            deficit_in_cap;
+  logic     [WEIGHT_W-1:0]                            weight_max;
+  logic     [  NUM_PC-1:0][NUM_REQS-1:0]              space_all;
+  logic     [  NUM_PC-1:0][NUM_REQS-1:0]              waiting;
+  logic                                               vba_hold;
+  logic     [NUM_REQS-1:0][  DEBT_W-1:0]              debt_now;
+  logic     [NUM_REQS-1:0][  DEBT_W-1:0]              refill_amount;
+  logic     [ ALLOW_W-1:0]                            allow_base;
+  logic     [ ALLOW_W-1:0]                            refill_period;
+  logic     [  NUM_PC-1:0][NUM_REQS-1:0][ WAIT_W-1:0] wait_r;
+  logic     [  NUM_PC-1:0][NUM_REQS-1:0][ DEBT_W-1:0] debt_left_r;
+  logic     [  NUM_PC-1:0][NUM_REQS-1:0][ALLOW_W-1:0] allow_r;
 
   always_comb begin
     weight_max = '0;
@@ -151,18 +168,60 @@ module cou_qos
     end
   end
 
-  assign wait_bound = WAIT_W'(4) * (WAIT_W'(cfg_r.deficit_cap) + WAIT_W'(2) * WAIT_W'(weight_max))
-                    + WAIT_W'(2);
+  // Covered row head held for its VBA, which keeps the refill back
+  assign row_cap = (32'(cfg_r.deficit_cap) >= ROW_BEATS);
+  assign vba_hold = |(g_arb[0].u_arb.able & g_arb[0].u_arb.head_row & g_arb[0].u_arb.vba_wait)
+                 || |(g_arb[1].u_arb.able & g_arb[1].u_arb.head_row & g_arb[1].u_arb.vba_wait);
+
+  // Bound terms
+  always_comb begin
+    for (int r = 0; r < NUM_REQS; r++) begin
+      debt_now[r] = (u_deficit.deficit_r[r] < 0) ? DEBT_W'(-u_deficit.deficit_r[r]) : '0;
+      refill_amount[r] = DEBT_W'(cfg_r.deficit_cap);
+      if ((32'(cfg_r.weight[r]) * 32'(cfg_r.quantum)) < 32'(cfg_r.deficit_cap)) begin
+        refill_amount[r] = DEBT_W'(32'(cfg_r.weight[r]) * 32'(cfg_r.quantum));
+      end
+    end
+    refill_period = ALLOW_W'(4) * ALLOW_W'(cfg_r.deficit_cap) + ALLOW_W'(1);
+    allow_base    = ALLOW_W'(4) * (ALLOW_W'(cfg_r.deficit_cap) + ALLOW_W'(2) * ALLOW_W'(weight_max))
+                  + ALLOW_W'(2);
+    if (row_cap) begin
+      allow_base = allow_base + ALLOW_W'(4) * ALLOW_W'(cfg_r.deficit_cap);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     cfg_r      <= i_cfg;
     cfg_last_r <= cfg_r;
     if (!i_rst_n) begin
-      wait_r <= '0;
+      wait_r      <= '0;
+      debt_left_r <= '0;
+      allow_r     <= '0;
     end else begin
       for (int pc = 0; pc < NUM_PC; pc++) begin
         for (int r = 0; r < NUM_REQS; r++) begin
-          wait_r[pc][r] <= waiting[pc][r] ? wait_r[pc][r] + 1'b1 : '0;
+          if (!waiting[pc][r]) begin
+            wait_r[pc][r] <= '0;
+          end else begin
+            if (wait_r[pc][r] != '1) begin
+              wait_r[pc][r] <= wait_r[pc][r] + 1'b1;
+            end
+
+            // First cycle loads N and the debt, later cycles add a refill
+            // period for each refill amount still owed, and each VBA hold
+            if (wait_r[pc][r] == '0) begin
+              debt_left_r[pc][r] <= debt_now[r];
+              allow_r[pc][r]     <= allow_base + ALLOW_W'(row_cap && vba_hold);
+            end else begin
+              if (debt_left_r[pc][r] != '0) begin
+                debt_left_r[pc][r] <= (debt_left_r[pc][r] > refill_amount[r])
+                                    ? debt_left_r[pc][r] - refill_amount[r] : '0;
+              end
+              allow_r[pc][r] <= allow_r[pc][r]
+                              + ((debt_left_r[pc][r] != '0) ? refill_period : '0)
+                              + ALLOW_W'(row_cap && vba_hold);
+            end
+          end
         end
       end
     end
@@ -171,7 +230,8 @@ module cou_qos
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_service_check
     for (genvar r = 0; r < NUM_REQS; r++) begin : g_req
       a_served_in_bound :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[pc][r] <= wait_bound);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ALLOW_W'(wait_r[pc][r]) <= allow_r[pc][r]);
     end
   end
 `endif

@@ -14,6 +14,7 @@ module tb_qos_arb;
   localparam int ROW_QUEUE = 4;
   localparam int WATCHDOG = 2_000_000;
   localparam real SHARE_TOL = 0.05;
+  localparam int DEBT_WAITS_MIN = 100;
 
   // ===========================================================================
   // Types
@@ -154,6 +155,12 @@ module tb_qos_arb;
   int                           grants                [NUM_REQS];
   int                           aged_grants;
   int                           min_deficit           [NUM_REQS];
+
+  // Waits checked by the service-bound assertion, per deficit cap range
+  int                           debt_waits            [       2];
+  int                           debt_wait_max         [       2];
+  longint                       debt_wait_allow       [       2];
+  int                           hold_cycles;
 
   // ===========================================================================
   // Helpers
@@ -403,6 +410,29 @@ module tb_qos_arb;
       end
     end
   endfunction
+
+  // ===========================================================================
+  // Service-bound coverage
+  // ===========================================================================
+  // Waits on pseudo-channel 0 that start in debt while the assertion's
+  // conditions hold, split by a deficit cap below or from the row cost
+  always @(negedge clk) begin
+    if (running && rst_n) begin
+      int range;
+      range = (int'(u_dut.cfg_r.deficit_cap) >= ROW_SEQ) ? 1 : 0;
+      if (u_dut.row_cap && u_dut.vba_hold) hold_cycles++;
+      for (int r = 0; r < NUM_REQS; r++) begin
+        if (u_dut.waiting[0][r] && (u_dut.wait_r[0][r] == '0) && (u_dut.debt_now[r] != '0)) begin
+          debt_waits[range]++;
+        end
+        if (u_dut.waiting[0][r] && (u_dut.debt_left_r[0][r] == '0)
+            && (int'(u_dut.wait_r[0][r]) > debt_wait_max[range])) begin
+          debt_wait_max[range]   = int'(u_dut.wait_r[0][r]);
+          debt_wait_allow[range] = longint'(u_dut.allow_r[0][r]);
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Cycle loop
@@ -900,6 +930,30 @@ module tb_qos_arb;
         end
       end
 
+      // Ports 1 and 3 go into debt on row admissions with the age cap off,
+      // first at a deficit cap below the row cost and then at the reset cap,
+      // so the service-bound assertion checks waits that start in debt
+      "service_debt": begin
+        if (cycle == 40_000) begin
+          c.quantum     = 8'd64;
+          c.deficit_cap = 16'd1024;
+        end
+        if (cycle == 80_000) begin
+          $display("  grants: %0d %0d %0d %0d %0d", grants[0], grants[1], grants[2], grants[3],
+                   grants[4]);
+          for (int i = 0; i < 2; i++) begin
+            $display("  cap %s 64: waits from debt %0d, longest %0d cycles (bound %0d)",
+                     (i == 0) ? "below" : "from", debt_waits[i], debt_wait_max[i],
+                     debt_wait_allow[i]);
+          end
+          $display("  cycles with a covered row head held for its VBA: %0d", hold_cycles);
+          if (debt_waits[0] < DEBT_WAITS_MIN || debt_waits[1] < DEBT_WAITS_MIN) begin
+            fail("too few waits from debt reached the service-bound assertion");
+          end
+          finish_test();
+        end
+      end
+
       // Everything random, checked against the model cycle by cycle
       "random": begin
         if (cycle % 1500 == 0) begin
@@ -975,6 +1029,12 @@ module tb_qos_arb;
     blocked_seen   = 0;
     other_count    = 0;
     block_next     = '0;
+    hold_cycles    = 0;
+    foreach (debt_waits[i]) begin
+      debt_waits[i]      = 0;
+      debt_wait_max[i]   = 0;
+      debt_wait_allow[i] = 0;
+    end
     for (int r = 0; r < NUM_REQS; r++) begin
       src_kind[r]    = SRC_IDLE;
       src_vba[r]     = -1;
@@ -1094,6 +1154,22 @@ module tb_qos_arb;
         src_kind[0] = SRC_ROW_RD;
         for (int r = 1; r < NUM_PORTS; r++) src_kind[r] = SRC_COL_MIX;
         retire_pct = 100;
+      end
+      "service_debt": begin
+        set_weights(8, 4, 2, 2, 1);
+        src_kind[0] = SRC_COL_RD;
+        src_kind[1] = SRC_ANY;
+        src_kind[2] = SRC_COL_MIX;
+        src_kind[3] = SRC_ANY;
+        src_kind[4] = SRC_COL_RD;
+        other_on[0] = 1;
+        other_on[2] = 1;
+        col_hold_min = 3;
+        col_hold_max = 12;
+        retire_pct = 100;
+        cfg_next.age_cap = 12'd0;
+        cfg_next.quantum = 8'd4;
+        cfg_next.deficit_cap = 16'd48;
       end
       "random": begin
       end
