@@ -113,8 +113,8 @@ module cou_qos
   // N + (4D + 1) x ceil(B / A) cycles, with D the deficit cap, W the largest
   // weight, B the debt at the start of the wait and A the refill amount of
   // the requester. N is 4 x (D + 2W) + 2 for a cap below the row cost and
-  // 4 x (2D + 2W) + 2 from it on, where every cycle in which a covered row
-  // head on either pseudo-channel waits for its VBA is added as well. The
+  // 4 x (2D + 2W) + 2 from it on, where every cycle in which the turn holder
+  // of either pseudo-channel waits for its VBA is added as well. The
   // conditions are those of fv_qos: the age cap is 0, every valid head has
   // queue space, the configuration is unchanged and no weighted deficit is
   // above the cap. A wait restarts whenever one of them lapses.
@@ -168,10 +168,10 @@ module cou_qos
     end
   end
 
-  // Covered row head held for its VBA, which keeps the refill back
+  // Turn holder waiting for its VBA, which keeps the refill back
   assign row_cap = (32'(cfg_r.deficit_cap) >= ROW_BEATS);
-  assign vba_hold = |(g_arb[0].u_arb.able & g_arb[0].u_arb.head_row & g_arb[0].u_arb.vba_wait)
-                 || |(g_arb[1].u_arb.able & g_arb[1].u_arb.head_row & g_arb[1].u_arb.vba_wait);
+  assign vba_hold = |(g_arb[0].u_arb.holder & g_arb[0].u_arb.vba_wait)
+                 || |(g_arb[1].u_arb.holder & g_arb[1].u_arb.vba_wait);
 
   // Bound terms
   always_comb begin

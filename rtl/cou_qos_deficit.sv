@@ -32,8 +32,10 @@ module cou_qos_deficit
   //
   // A refill happens in a cycle in which a weighted requester has an eligible
   // head on either pseudo-channel and no eligible weighted head on either is
-  // covered. A row head that only waits for its VBA counts as eligible here. Every weighted requester then gains weight x quantum, at most
-  // the deficit cap, and the sum is clamped to the cap.
+  // covered. A row head that only waits for its VBA counts as eligible here,
+  // so from a deficit cap of 64 a covered row head can hold the refill back
+  // until its VBA frees. Every weighted requester then gains weight x
+  // quantum, at most the deficit cap, and the sum is clamped to the cap.
 
   // ===========================================================================
   // Sizes

@@ -946,7 +946,7 @@ module tb_qos_arb;
                      (i == 0) ? "below" : "from", debt_waits[i], debt_wait_max[i],
                      debt_wait_allow[i]);
           end
-          $display("  cycles with a covered row head held for its VBA: %0d", hold_cycles);
+          $display("  cycles with a turn holder waiting for its VBA: %0d", hold_cycles);
           if (debt_waits[0] < DEBT_WAITS_MIN || debt_waits[1] < DEBT_WAITS_MIN) begin
             fail("too few waits from debt reached the service-bound assertion");
           end
