@@ -8,7 +8,9 @@ module fv_qos_any
     parameter int CAP_MAX     = 1,
     parameter int WEIGHT_MAX  = 2,
     parameter int QUANTUM_MAX = 2,
-    parameter int WAIT_W      = DEFICIT_W + 6
+    parameter int WAIT_W      = DEFICIT_W + 6,
+    // Heads carry only kind and bank, on banks 0, 1, 4 and 5 (VBAs 0 and 1)
+    parameter bit SMALL_HEADS = 1'b0
 ) (
     input logic i_clk,
 
@@ -72,6 +74,45 @@ module fv_qos_any
   end
 
   // ===========================================================================
+  // Head shaping
+  // ===========================================================================
+  // The small form drops the payload that admission does not read and keeps
+  // two VBAs, so the fields become constants in the netlist rather than
+  // assumptions the engine must carry.
+  localparam bank_t SMALL_BANK_MASK = bank_t'(4'b0101);
+
+  req_t [NUM_PC-1:0][ NUM_REQS-1:0] req_in;
+  logic [NUM_PC-1:0][NUM_BANKS-1:0] col_pending_in;
+  logic [NUM_PC-1:0][ NUM_VBAS-1:0] row_pending_in;
+  logic [NUM_PC-1:0][ NUM_VBAS-1:0] vba_block_in;
+
+  always_comb begin
+    req_in         = i_req;
+    col_pending_in = i_col_pending;
+    row_pending_in = i_row_pending;
+    vba_block_in   = i_vba_block;
+    if (SMALL_HEADS) begin
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        for (int r = 0; r < NUM_REQS; r++) begin
+          req_in[pc][r]       = '0;
+          req_in[pc][r].write = i_req[pc][r].write;
+          req_in[pc][r].row   = i_req[pc][r].row;
+          req_in[pc][r].bank  = i_req[pc][r].bank & SMALL_BANK_MASK;
+        end
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if ((bank_t'(b) & ~SMALL_BANK_MASK) != '0) begin
+            col_pending_in[pc][b] = 1'b0;
+          end
+        end
+        for (int v = 2; v < NUM_VBAS; v++) begin
+          row_pending_in[pc][v] = 1'b0;
+          vba_block_in[pc][v]   = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Design under test
   // ===========================================================================
   // The age cap is tied off, so no head is admitted ahead of the round
@@ -92,7 +133,7 @@ module fv_qos_any
       .i_admit_en        (1'b1),
       .i_train_active    (1'b0),
       .i_req_valid       (i_req_valid),
-      .i_req             (i_req),
+      .i_req             (req_in),
       .o_req_grant       (req_grant),
       .o_adm_valid       (adm_valid),
       .o_adm             (adm),
@@ -102,9 +143,9 @@ module fv_qos_any
       .i_wr_retire_src   (i_wr_retire_src),
       .i_row_retire_valid(i_row_retire_valid),
       .i_row_retire_write(i_row_retire_write),
-      .i_col_pending     (i_col_pending),
-      .i_row_pending     (i_row_pending),
-      .i_vba_block       (i_vba_block),
+      .i_col_pending     (col_pending_in),
+      .i_row_pending     (row_pending_in),
+      .i_vba_block       (vba_block_in),
       .i_vba_full        ('0),
       .o_col_claim       ()
   );
@@ -131,7 +172,7 @@ module fv_qos_any
       active_r <= watching && !req_grant[0][i_watch];
       held_r   <= i_req_valid & ~req_grant;
     end
-    held_req_r <= i_req;
+    held_req_r <= req_in;
   end
 
   // Every head stays, unchanged, until it is granted, as a queue head does
@@ -140,7 +181,7 @@ module fv_qos_any
       for (int r = 0; r < NUM_REQS; r++) begin
         if (held_r[pc][r]) begin
           assume (i_req_valid[pc][r]);
-          assume (i_req[pc][r] == held_req_r[pc][r]);
+          assume (req_in[pc][r] == held_req_r[pc][r]);
         end
       end
     end
@@ -152,7 +193,7 @@ module fv_qos_any
   always_comb begin
     if (watching) begin
       assume (i_req_valid[0][i_watch]);
-      assume (!i_req[0][i_watch].row);
+      assume (!req_in[0][i_watch].row);
       assume (!i_req_valid[1][i_watch]);
       assume (u_qos.g_arb[0].u_arb.space_ok == '1);
       assume (u_qos.g_arb[1].u_arb.space_ok == '1);

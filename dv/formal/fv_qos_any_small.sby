@@ -1,0 +1,25 @@
+[options]
+mode prove
+timeout 1500
+
+[engines]
+abc pdr
+
+[script]
+!sed -E -e 's/^( *localparam int DEFICIT_W = )16;/\18;/' -e 's/^( *localparam int AGE_W = )12;/\14;/' cou_pkg.sv > cou_pkg_small.sv
+!grep -Eq '^ *localparam int DEFICIT_W = 8;' cou_pkg_small.sv
+!grep -Eq '^ *localparam int AGE_W = 4;' cou_pkg_small.sv
+read_slang -DSYNTHESIS cou_pkg_small.sv cou_qos_credit.sv cou_qos_excl.sv cou_qos_arb.sv cou_qos_deficit.sv cou_qos.sv fv_qos_any.sv --top fv_qos_any -G SMALL_HEADS=1
+prep -top fv_qos_any
+flatten
+expose -cut w:u_qos.g_arb[0].u_arb.space_ok w:u_qos.g_arb[0].u_arb.in_use w:u_qos.g_arb[0].u_arb.resv_ok w:u_qos.g_arb[1].u_arb.space_ok w:u_qos.g_arb[1].u_arb.in_use w:u_qos.g_arb[1].u_arb.resv_ok
+opt_clean
+
+[files]
+../../rtl/cou_pkg.sv
+../../rtl/cou_qos_credit.sv
+../../rtl/cou_qos_excl.sv
+../../rtl/cou_qos_arb.sv
+../../rtl/cou_qos_deficit.sv
+../../rtl/cou_qos.sv
+fv_qos_any.sv
