@@ -148,6 +148,19 @@ refill, so a covered heavy port that waits for its VBA is not refilled past
 while lighter ports are served. A head held by bank exclusion, a claim or a
 refresh block does neither.
 
+This rule weakens the service bound of a weighted column head. Below a
+deficit cap of 64 no row head is ever covered, so the rule never applies,
+and the wait of a requester in debt grows only by one refill period of
+4D + 1 cycles for each refill that its debt needs. From a cap of 64 a
+holder that waits for its VBA keeps both the refill and the turn, while
+others are admitted past it from other queues. The bound then gains every
+cycle of such a hold, and the wait after the head is covered is limited by
+the others' deficits (4D) rather than by their weights. One holder waits
+only until its VBA frees, but the arbiter rules set no limit on the number
+of such holds in one wait, so at the reset cap of 1024 the bound is known
+only with the holds counted. The formulas and their derivation are given in
+the formal proofs document, section "Weighted service bound".
+
 The VBA rule matters when every port streams RD_row. The streams walk the
 VBAs in the same order, so a port's next row usually targets a VBA that
 already holds two rows of other ports. Before the rule, such a head lost the

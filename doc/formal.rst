@@ -40,8 +40,11 @@ state. Each figure comes from a run of the proof's own script under
 SymbiYosys, the step that ``make formal`` repeats for every script, so every
 row is measured by ``make formal``. The times are wall-clock times, which
 vary by a factor of two or more between runs, and "not recorded" marks a run
-whose time was not kept. Only the row generator proofs, ``fv_qos`` and
-``fv_qos_any`` were run for this release. The other rows are the results of
+whose time was not kept. Only the row generator proofs, ``fv_qos``,
+``fv_qos_any`` and ``fv_qos_any_small`` were run for this release, and
+``fv_qos`` and ``fv_qos_any`` not since the service-bound assertion of
+``cou_qos`` changed, because the proofs read that file without its
+assertions. The other rows are the results of
 their last runs, and ``fv_addr_map`` was not rerun for the release before
 either. Its harness, ``cou_addr_map`` and the package types it uses are
 unchanged since its last pass apart from formatting.
@@ -112,6 +115,15 @@ unchanged since its last pass apart from formatting.
      - Fail, undecided at frame 25 when stopped by the time limit (known
        issue)
      - 1500 s
+     - make formal
+   * - fv_qos_any_small
+     - cou_qos
+     - As fv_qos_any, with heads reduced to kind and bank on two VBAs
+     - abc pdr
+     - Unbounded
+     - Fail, undecided at frame 30 when stopped by the time limit (known
+       issue)
+     - 1503 s
      - make formal
    * - fv_col_sched
      - cou_col_sched
@@ -350,25 +362,35 @@ section "Quality of service". Each requester has one deficit for the whole
 channel, charged by admissions on both pseudo-channels, so the two arbiters
 of ``cou_qos`` and the shared ``cou_qos_deficit`` are proved together. A
 weighted requester whose column head stays valid on one pseudo-channel, with
-no head of its own on the other, is admitted within N(B) cycles, where
+no head of its own on the other, is admitted within N(B) cycles. For a
+deficit cap D below the row cost of 64
 
    N(B) = N + (4D + 1) x ceil(B / A)
 
    N = 4 x (D + 2W) + 2
 
+and for a cap of 64 or more
+
+   N(B) = 4 x (2D + 2W) + 2 + (4D + 1) x ceil(B / A) + S
+
 D is the deficit cap (QOS_DEFICIT_CAP) and W the largest weight. B is the
 debt of the waiting requester when the wait starts (minus its deficit, or 0
 when the deficit is not negative), and A is the amount one refill adds to
-its deficit, its own weight times the quantum or D if that is smaller. With
-no debt the bound is N. The proof checks it at the small values of the next
-section, with D = 1 and W = 2 (the largest weight the harness allows), where
-N is 22, A is 1 and N(B) is 22 + 5B. No proof covers the formula at larger
-values.
+its deficit, its own weight times the quantum or D if that is smaller. S is
+the number of cycles of the wait in which the turn holder of either
+pseudo-channel is a row head that waits for its VBA (section `VBA hold`_).
+With no debt and a cap below 64 the bound is N. The proof checks the first
+form at the small values of the next section, with D = 1 and W = 2 (the
+largest weight the harness allows), where N is 22, A is 1 and N(B) is
+22 + 5B. No proof covers either form at larger values.
+
+Caps below the row cost
+~~~~~~~~~~~~~~~~~~~~~~~
 
 The debt term follows from the arbiter rules as below, for an age cap of 0,
-queue space for every head and D below the row cost of 64. It was derived
-from the rules, not fitted to the counterexamples of section `Waits from any
-reachable state`_.
+queue space for every head and D below 64. It was derived from the rules,
+not fitted to the counterexamples of section `Waits from any reachable
+state`_.
 
 1. While the waiting requester is not covered (deficit below 1), only a
    refill raises its deficit, because its one head is not granted. It needs
@@ -391,14 +413,93 @@ cycle in which no head of its pseudo-channel is covered and the turn
 reaches it, and covered requesters admitted between refills can move the
 turn past it before every such cycle. The debt term is therefore needed,
 and the trace in the result below shows a requester with a deficit of -64
-waiting while the others are served. For D of 64 or more a covered row
-head can wait a cycle for its VBA and hold off a refill without being
-admitted, and the derivation does not cover that case.
+waiting while the others are served.
 
-The bound without the debt term is checked in simulation by
-``a_served_in_bound`` in ``cou_qos`` (section `Concurrent assertions`_). That
-assertion does not restart on a debt, so it can fire on a legal wait of a
-requester in debt (known issue).
+Caps of 64 and more
+~~~~~~~~~~~~~~~~~~~
+
+From a cap of 64 a row head can be covered. A covered row head whose VBA
+holds two row requests, or received a row admission in the previous cycle,
+still counts as eligible and covered for the refill, so it holds the refill
+back without being admitted. When it is the turn holder the turn stays with
+it, and the others are admitted past it only from other queues or spare row
+entries. Under the same assumptions the three steps change as follows.
+
+1. Unchanged.
+2. In a cycle without a refill some weighted head is eligible and covered.
+   If the turn holder of its pseudo-channel can be admitted, a covered head
+   is admitted there in that cycle. With queue space for every head, a
+   covered head that cannot be admitted is a row head that waits for its
+   VBA, so a cycle with neither a refill nor a covered admission is one in
+   which the holder of a pseudo-channel waits for its VBA, and it is counted
+   in S. A stretch between refills therefore holds at most 4D cycles with a
+   covered admission of another requester, the refill and cycles of S.
+3. Once covered, the waiting column head can be admitted in every cycle,
+   also beside a holder that waits for its VBA, whose head is a row. Its
+   pseudo-channel then admits a covered head in every cycle until it is
+   chosen. No refill comes while it is covered, so at most 4D admissions of
+   other requesters go first. The limit of 4W from step 3 above does not
+   hold, because a holder that waits for its VBA keeps the turn while the
+   others are admitted.
+
+The wait is therefore at most (4D + 1) x (1 + ceil(B / A)) + S + 4D cycles,
+which is no more than N(B). Below a cap of 64 no row head is covered, so S
+is 0 there.
+
+VBA hold
+~~~~~~~~
+
+A turn holder that waits for its VBA is admitted in the cycle in which the
+VBA frees, because it is then the first covered requester from the turn and
+can be admitted. One holder therefore adds at most H + 1 cycles to S for one
+period in which its VBA holds two row requests, where H is the longest such
+period and the extra cycle is the one after a row admission. A VBA frees
+when its older request retires, so H is the time the row generator takes to
+finish the oldest request of a VBA. The sum below gives H at the default
+timings. Its terms are those of the Courante-HBMC microarchitecture, section
+"Bounds", together with a column window of up to 64 cycles after every
+sequence. Six older entries of other VBAs and PASS_LIMIT (7) passes by
+younger ones can go first while the request is a candidate. The sum is not
+proved and was not measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 80 20
+
+   * - Term
+     - Cycles
+   * - Sequence on another VBA running at the start, and a column window
+     - 128
+   * - Precharge after the previous sequence on the VBA (tRTP + tRP)
+     - 12
+   * - Refresh batch of the VBA (tRREFD + tRFCpb) and registered offers
+     - 170
+   * - Sequence on another VBA chosen before the VBA is ready (64 + LEAD)
+     - 81
+   * - 13 sequences chosen first, each 64 columns, an idle cycle and a
+       column window (13 x 129)
+     - 1,677
+   * - Activates of the request to its first column (tRRDS + tRCDRD)
+     - 9
+   * - Its 64 columns
+     - 64
+   * - Idle cycles at sequence boundaries and window registers
+     - 8
+   * - H
+     - 2,149
+
+S is therefore at most H + 1 for each pair of a holder and a period in
+which its VBA is full. The number of such pairs in one wait has no closed
+bound from the arbiter rules. A covered row head that is not the holder when
+its VBA frees can see the VBA filled again by another row admission and then
+wait once more as the holder, and the arbiter does not limit how often that
+happens. For caps of 64 and more, including the reset cap of 1024, the bound
+is therefore stated with S as counted during the wait, and no bound in the
+configuration alone is derived (known issue).
+
+The simulation assertion ``a_served_in_bound`` in ``cou_qos`` (section
+`Concurrent assertions`_) checks N(B) in both forms, with S counted from the
+holders of the two arbiters.
 
 Harness and assumptions
 -----------------------
@@ -539,9 +640,23 @@ N(B).
 With the debt term, ``abc pdr`` with the smaller widths was stopped
 undecided at frame 25 after 1500 s, the time limit of the script.
 It found no counterexample in that time, and it proved nothing, so the
-result is a failure. The bound N(B) for a wait that starts in any reachable
-state is therefore neither proved nor refuted (known issue). ``fv_qos_any``
-stays in ``make formal`` as a failing proof.
+result is a failure.
+
+``fv_qos_any_small`` runs the same harness with the parameter SMALL_HEADS
+set. Every head then carries only its direction, its row flag and a bank
+among 0, 1, 4 and 5 (VBAs 0 and 1), and the pending vectors and refresh
+blocks of the other VBAs are tied low. The payload and the exclusion state
+of the other VBAs become constants in the netlist instead of assumptions
+that the engine must carry. The arbiter reads no other field of a head, and
+the bound does not depend on the number of VBAs, but exclusion and claims
+are then exercised on two VBAs only. ``abc pdr`` was stopped undecided at
+frame 30 after 1503 s, the time limit of the script, with no
+counterexample, so this result is a failure as well.
+
+The bound N(B) for a wait that starts in any reachable state is therefore
+neither proved nor refuted (known issue). Both scripts stay in ``make
+formal`` as failing proofs. A k-induction with invariants on the deficits,
+the cover flags and the turn was not tried.
 
 Row command generator
 =====================
@@ -922,16 +1037,92 @@ a requester's wait only while its column head is eligible and not granted,
 it has no head on the other pseudo-channel, the configuration is unchanged,
 the age cap is 0, every valid head has queue space and every weighted
 deficit is at most the deficit cap. It restarts the count when any of these
-lapses, so it does not count in tests that run with the age cap on.
+lapses, so it does not count in tests that run with the age cap on. It
+checks N(B) of section `Weighted service bound`_ in both forms. B is read
+from the deficit in the first cycle of the wait, and A, D and W from the
+configuration. The debt term is added one refill period per cycle from the
+start of the wait, which avoids a divider. The allowance stays ahead of the
+wait while it grows, so the check is exact. From a cap of 64 the allowance
+also grows by one in every cycle in which the turn holder of either arbiter
+is a row head that waits for its VBA.
+
+Every top-level test leaves QOS_AGE_CAP at its reset value of 1024, so the
+service-bound assertion counts no wait there (found by reading the tests).
+In the unit tests it counts waits in ``service_debt`` and in the segments of
+``random`` that draw an age cap of 0. ``service_debt`` drives ports 1 and 3
+with one row in four, so they go into debt, with the age cap off, for 40,000
+cycles at a cap of 48 and a quantum of 4 and then for 40,000 cycles at a cap
+of 1024 and a quantum of 64. It fails unless at least 100 waits that start
+in debt reach the assertion at each cap. The results of seed 17 are listed
+below (``make test-unit UNITS=qos_arb``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Cap 48
+     - Cap 1024
+     - Both
+   * - Waits that start in debt
+     - 402
+     - 136
+     -
+   * - Longest such wait once the debt term is complete (cycles)
+     - 3,656
+     - 7,071
+     -
+   * - Bound N(B) of that wait (cycles)
+     - 32,103
+     - 90,198
+     -
+   * - Cycles with a turn holder that waits for its VBA
+     -
+     -
+     - 6
+
+At a cap of 48, N alone is 258 cycles, so the earlier form of the assertion
+without the debt term would have fired on legal waits of this test.
 
 In the previous release each timing, firewall, read-order, service-bound
 and issue-once assertion was shown to fire on a deliberately broken copy of
 its unit, run with the unit test that reaches the broken logic, and ran
 without firing in the unit tests of ``axi_port``, ``qos_arb``, ``col_sched``
 and ``timing`` and in the top-level suite (``make test``). That check was not
-repeated for this release. The service-bound assertion has since moved to
-``cou_qos`` with the new bound, and neither it nor the refresh and drift
-assertions has such a check on record.
+repeated for this release except for the service-bound assertion, and the
+refresh and drift assertions have no such check on record.
+
+The service-bound assertion was shown to fire in this release on two
+deliberately broken copies of the QoS sources, run outside ``make`` with the
+``qos_arb`` testbench and ``+verilator+error+limit`` raised so that the run
+goes on past the testbench's own grant check. These are deliberate test
+bugs, applied to copies only. The results are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Broken copy
+     - Test, seed
+     - Result
+   * - ``cou_qos_arb``: requester 4 is never ready or owing
+     - ``service_debt``, 17
+     - Fires for requester 4 on pseudo-channel 0 in testbench cycle 260 (the
+       testbench's grant check fails from cycle 5)
+   * - As above
+     - ``random``, 10 and 11
+     - Does not fire. The count restarts at each configuration change,
+       every 1,500 cycles, and runs only in segments that draw an age cap of
+       0 (grant check fails)
+   * - ``cou_qos_deficit``: a grant is charged only for a row (fault F4)
+     - ``service_debt``, 17
+     - Fires for requester 1 on pseudo-channel 0 in testbench cycle 4,694
+       (the testbench's grant check fails from cycle 19)
+   * - As above
+     - ``random``, 10 and 11
+     - Does not fire (grant check fails)
+
+The unbroken sources pass all 17 ``qos_arb`` tests without a firing.
 
 
 Admission model with refresh blocks
@@ -1027,7 +1218,8 @@ its trace has been written within the run's 15 minutes.
      - cou_qos_deficit.sv
      - A grant is charged only for row requests
      - fv_qos (bmc3, depth 34)
-     - Missed, no counterexample at depth 34 against N(B) (known issue)
+     - Missed, no counterexample at depth 34 against N(B) (known issue).
+       Caught in simulation, see below
    * - F5
      - cou_col_sched.sv
      - A granted column offer is not cleared
@@ -1085,6 +1277,13 @@ armed, while the other requesters, never charged for columns, keep their
 cover and so prevent any refill. The bound N(B) now allows for that debt,
 so such a wait only breaks it after more than 170 cycles, and the run at
 depth 34 passes in 330 s with the fault in place (missed, known issue).
+The same fault on a copy of the sources is caught in simulation. The
+``qos_arb`` testbench's grant check against its reference model fails in
+12 of the 17 ``qos_arb`` tests (all but ``reserve``, ``excl_col_head``,
+``train_claim``, ``vba_block`` and ``work_conserve``, which fails on its
+share check instead), and ``a_served_in_bound`` fires in ``service_debt``
+(section `Concurrent assertions`_). These runs were made by hand on a copy
+and are not part of ``faults.sh``.
 The timing fault needs a trace past the 320-cycle recovery after reset, so
 its run is a BMC of that depth rather than the induction of the proof. F6 to
 F9 are not in ``faults.sh``. F6 to F8
@@ -1130,20 +1329,24 @@ The following are not proved, or are proved with limits.
   pseudo-channel. ``fv_qos`` is bounded at 30 cycles, which follows a wait
   for at most 28 cycles. N(B) is at least 32 for a debt B of 2 or more, so
   that proof checks the bound only for waits that start with a debt of 0 or
-  1. ``fv_qos_any`` is undecided, so the debt term rests on the derivation
-  of section `Weighted service bound`_ alone. The derivation assumes a
-  deficit cap below 64 and shows nothing for the reset cap of 1024.
+  1. ``fv_qos_any`` and ``fv_qos_any_small`` are undecided, so the debt term
+  rests on the derivation of section `Weighted service bound`_ alone. For a
+  deficit cap of 64 or more, including the reset cap of 1024, the bound
+  carries the counted term S, and no bound in the configuration alone is
+  derived. The hold H of one VBA is a sum at the default timings that is
+  neither proved nor measured.
 * The planted fault F4 (columns not charged) starves only a requester that
   is in debt from a row admission, because the others then stay covered and
   no refill comes. A row leaves a debt of at least 63, repaid by one per
   refill, so in a trace of 34 cycles the debt at the start of a wait is
   still at least 30 and N(B) is above 170 cycles. ``fv_qos`` at depth 34
   therefore misses F4, as a run of ``dv/formal/faults.sh`` for F4 showed
-  (known issue).
+  (known issue). The ``qos_arb`` unit tests catch it.
 * The formula for larger caps and weights rests on the derivation and on
-  the concurrent checker, not on a proof, and the concurrent checker leaves
-  out the debt term (known issue). Aged admissions, queue-full turns and a
-  watched requester with heads on both pseudo-channels are not covered.
+  the concurrent checker, not on a proof. The concurrent checker counts no
+  wait in the top-level tests, which run with the age cap on. Aged
+  admissions, queue-full turns and a watched requester with heads on both
+  pseudo-channels are not covered.
 * The column scheduler proof is bounded at 10 cycles and has no progress
   part. A fair arbiter and a ready tracker are not modelled, so no bound on
   the time to issue is proved, only that a request is never issued twice and
