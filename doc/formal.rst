@@ -382,7 +382,13 @@ pseudo-channel is a row head that waits for its VBA (section `VBA hold`_).
 With no debt and a cap below 64 the bound is N. The proof checks the first
 form at the small values of the next section, with D = 1 and W = 2 (the
 largest weight the harness allows), where N is 22, A is 1 and N(B) is
-22 + 5B. No proof covers either form at larger values.
+22 + 5B. No proof covers either form at larger values. The harness takes W
+as 2 whatever the weights, while the concurrent assertion takes the largest
+weight configured. Where every weight is 1 the proof therefore checks a
+bound 8 cycles looser than the assertion does. A run of ``fv_qos`` with W
+taken from the configuration reached depth 26 of 30 without a
+counterexample in 2,238 s and was stopped before completing, so it is not
+a result and the harness was left unchanged.
 
 Caps below the row cost
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1046,8 +1052,10 @@ wait while it grows, so the check is exact. From a cap of 64 the allowance
 also grows by one in every cycle in which the turn holder of either arbiter
 is a row head that waits for its VBA.
 
-Every top-level test leaves QOS_AGE_CAP at its reset value of 1024, so the
-service-bound assertion counts no wait there (found by reading the tests).
+The top-level share and latency tests (``shares_8422``, ``weight_rewrite``,
+``full_queues`` and their row forms, ``row_read_latency``) leave
+QOS_AGE_CAP at its reset value of 1024, as their sources show, so the
+service-bound assertion counts no wait in them.
 In the unit tests it counts waits in ``service_debt`` and in the segments of
 ``random`` that draw an age cap of 0. ``service_debt`` drives ports 1 and 3
 with one row in four, so they go into debt, with the age cap off, for 40,000
@@ -1344,7 +1352,8 @@ The following are not proved, or are proved with limits.
   (known issue). The ``qos_arb`` unit tests catch it.
 * The formula for larger caps and weights rests on the derivation and on
   the concurrent checker, not on a proof. The concurrent checker counts no
-  wait in the top-level tests, which run with the age cap on. Aged
+  wait in the top-level share and latency tests, which run with the age cap
+  on. Aged
   admissions, queue-full turns and a watched requester with heads on both
   pseudo-channels are not covered.
 * The column scheduler proof is bounded at 10 cycles and has no progress
