@@ -649,7 +649,8 @@ It found no counterexample in that time, and it proved nothing, so the
 result is a failure.
 
 ``fv_qos_any_small`` runs the same harness with the parameter SMALL_HEADS
-set. Every head then carries only its direction, its row flag and a bank
+set. The parameter was added after the run of ``fv_qos_any`` above and is
+off in that script, where it leaves the harness as it was. Every head then carries only its direction, its row flag and a bank
 among 0, 1, 4 and 5 (VBAs 0 and 1), and the pending vectors and refresh
 blocks of the other VBAs are tied low. The payload and the exclusion state
 of the other VBAs become constants in the netlist instead of assumptions
