@@ -227,7 +227,7 @@ found the faults below.
        VBAs of PC0. An owed batch waits          off a bank. A need no longer caps read_behind_write_stream,
        for the column queue of its VBA,          the hit run, and a needed bank    shares_8422 (top level), and the
        while the column row offer keeps          opens again for requests queued   command-progress assertion of
-       every ACT off the needed banks,           to it                             cou_hbmc in every top-level test
+       every ACT off the needed banks,           to it                             cou_hbmc_pc in every top-level test
        so neither moves until the cap
        and PC0 issues no command for
        about 16,000 cycles.

@@ -244,7 +244,7 @@ Harness and assumptions
 -----------------------
 
 The harness ``fv_timing`` instantiates ``cou_timing`` and ``cou_cmd_arb`` as
-they are connected in ``cou_hbmc``. The assumptions are listed below.
+they are connected in ``cou_hbmc_pc``. The assumptions are listed below.
 
 .. list-table::
    :header-rows: 1

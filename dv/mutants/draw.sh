@@ -11,7 +11,7 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=${1:-30} seed=${2:-1}
 table=dv/mutants/mutants.tsv
-units=$(grep -v -e _pkg.sv -e cou_hbmc.sv -e cou_ram_1r1w -e cou_sync_2ff rtl/cou_hbmc.f)
+units=$(grep -v -e _pkg.sv -e cou_hbmc -e cou_ram_1r1w -e cou_sync_2ff rtl/cou_hbmc.f)
 
 # Candidate lines: logic statements outside comments, declarations and assertions
 candidates() {
