@@ -759,15 +759,6 @@ the tap lag the centre by up to 1.5 taps before drift is added. With both
 edges tracked, the tap stays within the rounding of the centre (one tap)
 plus the drift since the last round.
 
-An access is requested only while the data bus of its pseudo-channel runs
-in the direction of its first burst, or is idle. cou_maint keeps the
-direction of the last RD or WR granted on each pseudo-channel, and counts the
-bus as idle when no burst is in flight and no column request is pending. A
-probe read then joins a run of client reads and a probe write a run of
-client writes, so neither forces a turnaround of its own. An access that has
-waited 32 cycles for its direction is requested anyway, which bounds the
-delay of a round at 256 cycles and keeps every edge probed within 6 us.
-
 The two rounds share the store lookup, the store write and the PHY control
 port through one slot per cycle. A round asks for the slot while it writes
 probe taps or walks its updates, and the rounds alternate when both ask.

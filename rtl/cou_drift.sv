@@ -21,8 +21,6 @@ module cou_drift
     // Back-end state per pseudo-channel
     input logic [NUM_PC-1:0] i_shadow,
     input logic [NUM_PC-1:0] i_inflight,
-    input logic [NUM_PC-1:0] i_bus_write,
-    input logic [NUM_PC-1:0] i_bus_idle,
 
     // Maintenance operations per pseudo-channel
     output logic      [NUM_PC-1:0] o_op_valid,
@@ -135,8 +133,6 @@ module cou_drift
         .o_idle      (round_idle[pc]),
         .i_affordable(affordable[pc]),
         .i_inflight  (i_inflight[pc]),
-        .i_bus_write (i_bus_write[pc]),
-        .i_bus_idle  (i_bus_idle[pc]),
         .o_op_valid  (o_op_valid[pc]),
         .o_op        (o_op[pc]),
         .i_op_ready  (i_op_ready[pc]),

@@ -19,8 +19,6 @@ module cou_drift_round
     // Back-end state of this pseudo-channel
     input logic i_affordable,
     input logic i_inflight,
-    input logic i_bus_write,
-    input logic i_bus_idle,
 
     // Maintenance operations
     output logic      o_op_valid,
@@ -59,8 +57,6 @@ module cou_drift_round
   localparam int EDGE_COUNT_W = EDGE_W + 1;
   localparam int HOLD_AFTER = 64;
   localparam int WAIT_W = 7;
-  localparam int DIRECTION_WAIT = 32;
-  localparam int DIRECTION_WAIT_W = 6;
   localparam dq_t LAST_BIT = dq_t'(NUM_BITS - 1);
   localparam tap_t TAP_TOP = tap_t'(NUM_TAPS - 1);
 
@@ -134,28 +130,8 @@ module cou_drift_round
   // ===========================================================================
   // Accesses
   // ===========================================================================
-  // An access waits for the data bus to run in its own direction, or to be
-  // idle, so that it adds no turnaround among client bursts. The wait is
-  // capped to keep the probe interval of every edge bounded.
-  logic                        op_wanted;
-  logic                        direction_fits;
-  logic [DIRECTION_WAIT_W-1:0] direction_wait_r;
-
-  assign op_wanted = (state_r == ST_PROBE) && i_enable && !op_open
-                       && (issue_count_r < set_count_r) && i_affordable;
-  assign direction_fits = i_bus_idle || (issue_write == i_bus_write)
-                       || (direction_wait_r == DIRECTION_WAIT_W'(DIRECTION_WAIT));
-  assign o_op_valid = op_wanted && direction_fits;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      direction_wait_r <= '0;
-    end else if (!op_wanted || op_take) begin
-      direction_wait_r <= '0;
-    end else if (!direction_fits) begin
-      direction_wait_r <= direction_wait_r + DIRECTION_WAIT_W'(1);
-    end
-  end
+  assign o_op_valid = (state_r == ST_PROBE) && i_enable && !op_open
+                   && (issue_count_r < set_count_r) && i_affordable;
 
   always_comb begin
     o_op = '0;
@@ -373,10 +349,6 @@ module cou_drift_round
 
   a_op_after_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid |-> issue_count_r < set_count_r);
-
-  a_direction_wait_capped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    direction_wait_r <= DIRECTION_WAIT_W'(DIRECTION_WAIT));
 `endif
 
 endmodule

@@ -20,8 +20,6 @@ module cou_maint
     input logic [NUM_PC-1:0][ NUM_VBAS-1:0] i_row_pending,
     input logic [NUM_PC-1:0]                i_rd_inflight,
     input logic [NUM_PC-1:0]                i_wr_inflight,
-    input logic [NUM_PC-1:0]                i_rd_issue,
-    input logic [NUM_PC-1:0]                i_wr_issue,
     input logic [NUM_PC-1:0]                i_shadow,
 
     // Maintenance requester of each arbiter
@@ -239,26 +237,9 @@ module cou_maint
   tap_t                   tap_high;
   logic      [NUM_PC-1:0] drift_hold;
   logic      [NUM_PC-1:0] inflight;
-  logic      [NUM_PC-1:0] bus_write_r;
-  logic      [NUM_PC-1:0] bus_idle;
 
   assign drift_enable = o_init_done && !train_busy && (i_drift_period != '0);
   assign inflight     = i_rd_inflight | i_wr_inflight;
-
-  // Data-bus direction per pseudo-channel
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bus_write_r <= '0;
-    end else begin
-      bus_write_r <= (bus_write_r | i_wr_issue) & ~i_rd_issue;
-    end
-  end
-
-  always_comb begin
-    for (int pc = 0; pc < NUM_PC; pc++) begin
-      bus_idle[pc] = !inflight[pc] && (i_col_pending[pc] == '0);
-    end
-  end
 
   cou_drift u_drift (
       .i_clk       (i_clk),
@@ -268,8 +249,6 @@ module cou_maint
       .i_budget    (i_drift_budget),
       .i_shadow    (i_shadow),
       .i_inflight  (inflight),
-      .i_bus_write (bus_write_r),
-      .i_bus_idle  (bus_idle),
       .o_op_valid  (drift_op_valid),
       .o_op        (drift_op),
       .i_op_ready  (op_ready),

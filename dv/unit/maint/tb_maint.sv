@@ -39,8 +39,6 @@ module tb_maint;
   logic        [        NUM_PC-1:0][NUM_BANKS-1:0] col_pending;
   logic        [        NUM_PC-1:0]                rd_inflight;
   logic        [        NUM_PC-1:0]                wr_inflight;
-  logic        [        NUM_PC-1:0]                rd_issue;
-  logic        [        NUM_PC-1:0]                wr_issue;
   logic        [        NUM_PC-1:0]                shadow;
   logic        [        NUM_PC-1:0]                req_valid;
   req_t        [        NUM_PC-1:0]                req;
@@ -96,8 +94,6 @@ module tb_maint;
       .i_row_pending     ('0),
       .i_rd_inflight     (rd_inflight),
       .i_wr_inflight     (wr_inflight),
-      .i_rd_issue        (rd_issue),
-      .i_wr_issue        (wr_issue),
       .i_shadow          (shadow),
       .o_req_valid       (req_valid),
       .o_req             (req),
@@ -267,8 +263,6 @@ module tb_maint;
   // ===========================================================================
   always @(posedge clk) begin
     cmd_t c;
-    bit   issued_rd;
-    bit   issued_wr;
     cycle <= cycle + 1;
     if (!rst_n) begin
       for (int pc = 0; pc < NUM_PC; pc++) begin
@@ -284,8 +278,6 @@ module tb_maint;
       mrs_en        <= '0;
       rd_inflight   <= '0;
       wr_inflight   <= '0;
-      rd_issue      <= '0;
-      wr_issue      <= '0;
       col_pending   <= '0;
     end else begin
       for (int pc = 0; pc < NUM_PC; pc++) begin
@@ -316,11 +308,7 @@ module tb_maint;
         end
 
         // Commands issue in order
-        issued_rd = 1'b0;
-        issued_wr = 1'b0;
         while (pipe[pc].size() != 0 && pipe[pc][0].at <= cycle) begin
-          issued_rd = issued_rd || !pipe[pc][0].write;
-          issued_wr = issued_wr || pipe[pc][0].write;
           issue(pc, pipe[pc].pop_front());
         end
 
@@ -354,8 +342,6 @@ module tb_maint;
           client_until[pc] = cycle + 1 + $urandom_range(20);
           client_write[pc] = $urandom_range(1);
           client_bursts++;
-          issued_rd = issued_rd || !client_write[pc];
-          issued_wr = issued_wr || client_write[pc];
           for (int d = 0; d < BITS; d++) begin
             if (client_write[pc] ? !write_ok(
                     pc, d, wr_main[pc][d]
@@ -381,8 +367,6 @@ module tb_maint;
         rd_inflight[pc] <= (returns[pc].size() != 0) || (client_until[pc] > cycle + 1 && !client_write[pc]);
         wr_inflight[pc] <= (launches[pc].size() != 0) || (client_until[pc] > cycle + 1 && client_write[pc]);
         col_pending[pc] <= (client_until[pc] > cycle + 1) ? 16'h0001 : '0;
-        rd_issue[pc]    <= issued_rd;
-        wr_issue[pc]    <= issued_wr;
       end
 
       // PHY control takes effect for commands after this cycle
