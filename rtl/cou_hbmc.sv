@@ -519,6 +519,8 @@ module cou_hbmc
       .i_row_pending     (row_pending),
       .i_rd_inflight     (rd_burst),
       .i_wr_inflight     (wr_burst),
+      .i_rd_issue        (rd_issue_valid),
+      .i_wr_issue        (wr_issue_valid),
       .i_shadow          (ref_shadow),
       .o_req_valid       (maint_req_valid),
       .o_req             (maint_req),
