@@ -771,6 +771,13 @@ probed every 2665 cycles while its rounds end within the period, and the
 maintenance share of the data bus is 0.45% per pseudo-channel in the unit
 testbench (make test-unit UNITS=maint).
 
+The accesses are requested as soon as the round is ready, whatever the
+direction of the data bus. Holding each access for up to 32 cycles until the
+bus ran in its direction, or was idle, raised the share with turnarounds in
+the top-level drift tests (make test-top): train_drift went from 0.888% to
+0.974% on PC0, train_drift_write from 1.281% to 1.353%, and
+train_drift_collide stayed at 2.320%.
+
 Registers
 =========
 
