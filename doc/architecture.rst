@@ -735,8 +735,11 @@ returns and needs no tags.
 The PHY control port is muxed in cou_maint: training while it runs, the
 drift tracker while it is enabled, and the PHY_CTL register otherwise. A
 register write that arrives while an engine owns the port is dropped and
-flagged in TRAIN_INFO. The output is combinational from the engines, so a
-main-tap update can be gated by the in-flight signals of the same cycle.
+flagged in TRAIN_INFO. The mux output is registered, so the port is driven
+from flops and an update reaches the PHY one cycle after its owner made it.
+A column command granted in the cycle in which a main-tap update is made
+reaches the PHY together with it, so the drift tracker counts the RD and WR
+grants of cou_cmd_arb in that cycle as bursts in flight.
 Training also asks the column scheduler to close every bank of its
 pseudo-channel while its MRS waits, through the bank-need input, because an
 open page of the maintenance row would keep the MRS from issuing.
@@ -817,6 +820,13 @@ A round issues twelve bursts. At the reset values each pseudo-channel is
 probed every 2665 cycles while its rounds end within the period, and the
 maintenance share of the data bus is 0.45% per pseudo-channel in the unit
 testbench (make test-unit UNITS=maint).
+
+The accesses are requested as soon as the round is ready, whatever the
+direction of the data bus. Holding each access for up to 32 cycles until the
+bus ran in its direction, or was idle, raised the share with turnarounds in
+the top-level drift tests (make test-top): train_drift went from 0.888% to
+0.974% on PC0, train_drift_write from 1.281% to 1.353%, and
+train_drift_collide stayed at 2.320%.
 
 Registers
 =========
