@@ -210,6 +210,8 @@ module cou_hbmc
   logic        [        NUM_PC-1:0]                mrs_grant;
   logic        [        NUM_PC-1:0]                rd_inflight;
   logic        [        NUM_PC-1:0]                wr_inflight;
+  logic        [        NUM_PC-1:0]                rd_issue_valid;
+  logic        [        NUM_PC-1:0]                wr_issue_valid;
   logic        [        NUM_PC-1:0][NUM_BANKS-1:0] maint_bank_close;
 
   // ===========================================================================
@@ -547,6 +549,8 @@ module cou_hbmc
         .o_maint_data      (maint_data[pc]),
         .o_rd_inflight     (rd_inflight[pc]),
         .o_wr_inflight     (wr_inflight[pc]),
+        .o_rd_issue        (rd_issue_valid[pc]),
+        .o_wr_issue        (wr_issue_valid[pc]),
         .o_ref_shadow      (ref_shadow[pc]),
         .o_ecc_event       (ecc_event[pc]),
         .o_ecc_corr_inc    (ecc_corr_inc[pc]),
