@@ -83,6 +83,9 @@ module cou_regs_status
   logic       [NUM_COUNTERS-1:0][COUNT_W-1:0] count_r;
   logic       [NUM_COUNTERS-1:0][COUNT_W-1:0] count_nxt;
   logic       [NUM_COUNTERS-1:0][COUNT_W-1:0] count_inc;
+  logic       [NUM_COUNTERS-1:0][COUNT_W-1:0] count_inc_r;
+  logic       [NUM_COUNTERS-1:0]              count_clear;
+  logic       [NUM_COUNTERS-1:0]              count_clear_r;
 
   // ===========================================================================
   // Events
@@ -107,6 +110,12 @@ module cou_regs_status
     irq_set[IRQ_ECC_UNCORR]  = (count_inc[CNT_ECC_UNCORR] != '0);
     irq_set[IRQ_TRAIN_ERROR] = i_train_error && !train_error_r;
     irq_set[IRQ_GATE_ERROR]  = |i_gate_error;
+  end
+
+  always_comb begin
+    for (int k = 0; k < NUM_COUNTERS; k++) begin
+      count_clear[k] = i_wr_en && (int'(i_word) == COUNTER_ADDR[k]);
+    end
   end
 
   // ===========================================================================
@@ -135,17 +144,17 @@ module cou_regs_status
         log_syndrome_nxt = '0;
         log_uncorr_nxt   = 1'b0;
       end
-      for (int k = 0; k < NUM_COUNTERS; k++) begin
-        if (int'(i_word) == COUNTER_ADDR[k]) begin
-          count_nxt[k] = '0;
-        end
-      end
     end
 
-    // Events win over a clear in the same cycle
+    // Events win over a clear in the same cycle. The counters see the clear
+    // and the increments one cycle late, to keep the late event inputs from
+    // the back end off the adders.
     irq_status_nxt = irq_status_nxt | irq_set;
     for (int k = 0; k < NUM_COUNTERS; k++) begin
-      count_nxt[k] = sat_add(count_nxt[k], count_inc[k]);
+      if (count_clear_r[k]) begin
+        count_nxt[k] = '0;
+      end
+      count_nxt[k] = sat_add(count_nxt[k], count_inc_r[k]);
     end
 
     // Error log holds the first failing word until cleared
@@ -213,6 +222,8 @@ module cou_regs_status
       log_syndrome_r <= '0;
       log_uncorr_r   <= 1'b0;
       count_r        <= '0;
+      count_inc_r    <= '0;
+      count_clear_r  <= '0;
     end else begin
       irq_status_r   <= irq_status_nxt;
       irq_enable_r   <= irq_enable_nxt;
@@ -223,6 +234,8 @@ module cou_regs_status
       log_syndrome_r <= log_syndrome_nxt;
       log_uncorr_r   <= log_uncorr_nxt;
       count_r        <= count_nxt;
+      count_inc_r    <= count_inc;
+      count_clear_r  <= count_clear;
     end
   end
 
@@ -253,7 +266,7 @@ module cou_regs_status
   for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_count_check
     a_count_monotonic :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_wr_en && (int'(i_word) == COUNTER_ADDR[k])) |=> count_r[k] >= $past(
+      !count_clear_r[k] |=> count_r[k] >= $past(
         count_r[k]
     ));
   end
