@@ -34,44 +34,48 @@ module cou_qos_excl
     output logic [NUM_VBAS-1:0] o_row_claim
 );
 
-  localparam int SHADOW_W = (PENDING_LAG > 0) ? PENDING_LAG : 1;
+  // The pending vectors are registered here, so own admissions are covered
+  // for one cycle more than the lag of the scheduler.
+  localparam int SHADOW_W = PENDING_LAG + 1;
 
   // ===========================================================================
   // Signals
   // ===========================================================================
-  logic  [NUM_REQS-1:0]               client;
-  vba_t  [NUM_REQS-1:0]               head_vba;
-  logic  [NUM_REQS-1:0][NUM_VBAS-1:0] head_col_mark;
-  logic  [NUM_REQS-1:0][NUM_VBAS-1:0] head_row_mark;
-  logic  [NUM_REQS-1:0]               claim_client;
-  logic  [NUM_REQS-1:0]               claim_maint;
+  logic  [ NUM_REQS-1:0]               client;
+  vba_t  [ NUM_REQS-1:0]               head_vba;
+  logic  [ NUM_REQS-1:0][NUM_VBAS-1:0] head_col_mark;
+  logic  [ NUM_REQS-1:0][NUM_VBAS-1:0] head_row_mark;
+  logic  [ NUM_REQS-1:0]               claim_client;
+  logic  [ NUM_REQS-1:0]               claim_maint;
 
-  logic  [SHADOW_W-1:0][NUM_VBAS-1:0] col_shadow_r;
-  logic  [SHADOW_W-1:0][NUM_VBAS-1:0] row_shadow_r;
-  logic  [NUM_VBAS-1:0]               col_shadow_nxt;
-  logic  [NUM_VBAS-1:0]               row_shadow_nxt;
-  logic  [NUM_VBAS-1:0]               col_busy;
-  logic  [NUM_VBAS-1:0]               row_busy;
+  logic  [ SHADOW_W-1:0][NUM_VBAS-1:0] col_shadow_r;
+  logic  [ SHADOW_W-1:0][NUM_VBAS-1:0] row_shadow_r;
+  logic  [ NUM_VBAS-1:0]               col_shadow_nxt;
+  logic  [NUM_BANKS-1:0]               col_pending_r;
+  logic  [ NUM_VBAS-1:0]               row_pending_r;
+  logic  [ NUM_VBAS-1:0]               row_shadow_nxt;
+  logic  [ NUM_VBAS-1:0]               col_busy;
+  logic  [ NUM_VBAS-1:0]               row_busy;
 
-  logic  [NUM_REQS-1:0]               claim_valid_r;
-  logic  [NUM_REQS-1:0]               claim_valid_nxt;
-  logic  [NUM_REQS-1:0]               claim_row_r;
-  logic  [NUM_REQS-1:0]               claim_row_nxt;
-  bank_t [NUM_REQS-1:0]               claim_bank_r;
-  bank_t [NUM_REQS-1:0]               claim_bank_nxt;
-  logic  [NUM_REQS-1:0]               claim_place;
-  logic  [NUM_REQS-1:0]               claim_new;
-  logic  [NUM_REQS-1:0]               claim_keep;
-  logic  [NUM_REQS-1:0][NUM_VBAS-1:0] claim_col_mark;
-  logic  [NUM_REQS-1:0][NUM_VBAS-1:0] claim_row_mark;
-  logic  [NUM_VBAS-1:0]               col_claim_client_r;
-  logic  [NUM_VBAS-1:0]               col_claim_client_nxt;
-  logic  [NUM_VBAS-1:0]               col_claim_maint_r;
-  logic  [NUM_VBAS-1:0]               col_claim_maint_nxt;
-  logic  [NUM_VBAS-1:0]               row_claim_client_r;
-  logic  [NUM_VBAS-1:0]               row_claim_client_nxt;
-  logic  [NUM_VBAS-1:0]               row_claim_maint_r;
-  logic  [NUM_VBAS-1:0]               row_claim_maint_nxt;
+  logic  [ NUM_REQS-1:0]               claim_valid_r;
+  logic  [ NUM_REQS-1:0]               claim_valid_nxt;
+  logic  [ NUM_REQS-1:0]               claim_row_r;
+  logic  [ NUM_REQS-1:0]               claim_row_nxt;
+  bank_t [ NUM_REQS-1:0]               claim_bank_r;
+  bank_t [ NUM_REQS-1:0]               claim_bank_nxt;
+  logic  [ NUM_REQS-1:0]               claim_place;
+  logic  [ NUM_REQS-1:0]               claim_new;
+  logic  [ NUM_REQS-1:0]               claim_keep;
+  logic  [ NUM_REQS-1:0][NUM_VBAS-1:0] claim_col_mark;
+  logic  [ NUM_REQS-1:0][NUM_VBAS-1:0] claim_row_mark;
+  logic  [ NUM_VBAS-1:0]               col_claim_client_r;
+  logic  [ NUM_VBAS-1:0]               col_claim_client_nxt;
+  logic  [ NUM_VBAS-1:0]               col_claim_maint_r;
+  logic  [ NUM_VBAS-1:0]               col_claim_maint_nxt;
+  logic  [ NUM_VBAS-1:0]               row_claim_client_r;
+  logic  [ NUM_VBAS-1:0]               row_claim_client_nxt;
+  logic  [ NUM_VBAS-1:0]               row_claim_maint_r;
+  logic  [ NUM_VBAS-1:0]               row_claim_maint_nxt;
 
   // ===========================================================================
   // Helpers
@@ -102,12 +106,14 @@ module cou_qos_excl
   // ===========================================================================
   // Column work and column claims are kept per VBA, because only row heads
   // look at them, and a row head covers both banks of its VBA. The arbiter's
-  // own admissions are folded in until the pending vectors show them.
+  // own admissions are folded in until the registered pending vectors show
+  // them. Work that ends is seen one cycle late, which only holds a head
+  // for that cycle.
   always_comb begin
     for (int v = 0; v < NUM_VBAS; v++) begin
-      col_busy[v] = i_col_pending[vba_bank_a(vba_t'(v))] || i_col_pending[vba_bank_b(vba_t'(v))];
+      col_busy[v] = col_pending_r[vba_bank_a(vba_t'(v))] || col_pending_r[vba_bank_b(vba_t'(v))];
     end
-    row_busy = i_row_pending;
+    row_busy = row_pending_r;
     for (int s = 0; s < SHADOW_W; s++) begin
       col_busy = col_busy | col_shadow_r[s];
       row_busy = row_busy | row_shadow_r[s];
@@ -210,6 +216,8 @@ module cou_qos_excl
     if (!i_rst_n) begin
       col_shadow_r       <= '0;
       row_shadow_r       <= '0;
+      col_pending_r      <= '0;
+      row_pending_r      <= '0;
       claim_valid_r      <= '0;
       claim_row_r        <= '0;
       claim_bank_r       <= '0;
@@ -225,13 +233,15 @@ module cou_qos_excl
       col_claim_maint_r  <= col_claim_maint_nxt;
       row_claim_client_r <= row_claim_client_nxt;
       row_claim_maint_r  <= row_claim_maint_nxt;
+      col_pending_r      <= i_col_pending;
+      row_pending_r      <= i_row_pending;
 
       for (int s = SHADOW_W - 1; s > 0; s--) begin
         col_shadow_r[s] <= col_shadow_r[s-1];
         row_shadow_r[s] <= row_shadow_r[s-1];
       end
-      col_shadow_r[0] <= (PENDING_LAG > 0) ? col_shadow_nxt : '0;
-      row_shadow_r[0] <= (PENDING_LAG > 0) ? row_shadow_nxt : '0;
+      col_shadow_r[0] <= col_shadow_nxt;
+      row_shadow_r[0] <= row_shadow_nxt;
     end
   end
 

@@ -70,6 +70,14 @@ package qos_arb_model_pkg;
     bit       last_adm_row;
     int       last_adm_bank;
 
+    // The design sees the pending vectors one cycle late and covers its
+    // admissions of the last two cycles
+    bit       older_adm;
+    bit       older_adm_row;
+    int       older_adm_bank;
+    bit [NUM_BANKS-1:0] prev_col_pending;
+    bit [NUM_VBAS-1:0]  prev_row_pending;
+
     // Reservation flags and the age flag are registered in the design, so
     // they follow the configuration of the previous cycle. The first cycle
     // after reset sees no column space.
@@ -126,6 +134,9 @@ package qos_arb_model_pkg;
       row_rd_used        = 0;
       row_wr_used        = 0;
       last_adm           = 0;
+      older_adm          = 0;
+      prev_col_pending   = '0;
+      prev_row_pending   = '0;
       last_row_vba       = -1;
     endfunction
 
@@ -137,13 +148,16 @@ package qos_arb_model_pkg;
       return ((vba >> 2) << 3) | (vba & 3);
     endfunction
 
-    // Column or row work of the other path, including the last admission
+    // Column or row work of the other path, including the last two admissions
     function bit col_busy(arb_in_t in, int bank);
-      return in.col_pending[bank] || (last_adm && !last_adm_row && (last_adm_bank == bank));
+      return prev_col_pending[bank] || (last_adm && !last_adm_row && (last_adm_bank == bank))
+          || (older_adm && !older_adm_row && (older_adm_bank == bank));
     endfunction
 
     function bit row_busy(arb_in_t in, int vba);
-      return in.row_pending[vba] || (last_adm && last_adm_row && (vba_of(last_adm_bank) == vba));
+      return prev_row_pending[vba]
+          || (last_adm && last_adm_row && (vba_of(last_adm_bank) == vba))
+          || (older_adm && older_adm_row && (vba_of(older_adm_bank) == vba));
     endfunction
 
     function bit col_claimed(arb_in_t in, int bank);
@@ -450,6 +464,12 @@ package qos_arb_model_pkg;
       prev_age_cap = in.cfg.age_cap;
       fresh        = 0;
       cfg_late     = cfg_now;
+
+      older_adm        = last_adm;
+      older_adm_row    = last_adm_row;
+      older_adm_bank   = last_adm_bank;
+      prev_col_pending = in.col_pending;
+      prev_row_pending = in.row_pending;
 
       last_adm     = grant >= 0;
       if (grant >= 0) begin
