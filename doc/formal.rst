@@ -64,18 +64,16 @@ unchanged since its last pass apart from formatting.
        owning path of its bank
      - smtbmc bitwuzla
      - k-induction 16
-     - Pass, rerun with the done flags and the command arbiter's
-       column-work input as a free input
-     - 369 s
+     - Pass, rerun with the counters one cycle behind the grant
+     - 773 s
      - make formal
    * - fv_timing_rtp
      - cou_timing, cou_cmd_arb
      - As fv_timing, with tWTR + tRTP >= tWR
      - smtbmc bitwuzla
      - k-induction 16
-     - Pass, rerun with the done flags and the command arbiter's
-       column-work input as a free input
-     - 429 s
+     - Pass, rerun with the counters one cycle behind the grant
+     - 756 s
      - make formal
    * - fv_addr_map
      - cou_addr_map

@@ -44,9 +44,14 @@ module cou_timing
   // ===========================================================================
   // Signals
   // ===========================================================================
-  // Load tables
+  // Load tables, for the grant cycle and one cycle later
   row_load_t   [NUM_PHASES-1:0]                row_load_r;
   col_load_t   [NUM_PHASES-1:0]                col_load_r;
+  row_load_t   [NUM_PHASES-1:0]                row_late_r;
+  col_load_t   [NUM_PHASES-1:0]                col_late_r;
+
+  // Commands of the previous cycle
+  late_cmd_t   [NUM_PHASES-1:0]                issued_r;
 
   // Per bank
   bank_state_e [ NUM_BANKS-1:0]                state_r;
@@ -107,7 +112,8 @@ module cou_timing
   wait_t                                       wr_bus_wait_nxt;
   bus_window_t                                 wr_block_r;
   bus_window_t                                 wr_block_nxt;
-  logic        [NUM_PHASES-1:0]                read_issued_r;
+  logic        [NUM_PHASES-1:0]                read_issued;
+  bus_window_t                                 wr_block_now;
   slack_done_t                                 faw_done_r;
   slack_done_t                                 faw_done_nxt;
   slack_done_t                                 rtw_done_r;
@@ -121,30 +127,57 @@ module cou_timing
   slack_done_t                                 wr_bus_done_r;
   slack_done_t                                 wr_bus_done_nxt;
 
-  // Issued commands
+  // Counter at most each slack once the previous cycle's command is counted
+  slack_done_t [ NUM_BANKS-1:0]                act_done;
+  slack_done_t [ NUM_BANKS-1:0]                pre_done;
+  slack_done_t [ NUM_BANKS-1:0]                implied_done;
+  slack_done_t [ NUM_BANKS-1:0]                rd_done;
+  slack_done_t [ NUM_BANKS-1:0]                wr_done;
+  slack_done_t [ NUM_BANKS-1:0]                rrd_done;
+  slack_done_t [ NUM_BANKS-1:0]                ref_done;
+  slack_done_t [NUM_GROUPS-1:0]                ccd_done;
+  slack_done_t                                 faw_done;
+  slack_done_t                                 faw_next_done_r;
+  slack_done_t                                 faw_next_done_nxt;
+  slack_done_t                                 rtw_done;
+  slack_done_t                                 wtr_done;
+  slack_done_t                                 rrefd_done;
+  slack_done_t                                 rd_bus_done;
+  slack_done_t                                 wr_bus_done;
+
+  // Commands granted this cycle, for the bank state
+  logic        [ NUM_BANKS-1:0]                act_now;
+  logic        [ NUM_BANKS-1:0]                pre_now;
+  logic        [ NUM_BANKS-1:0]                close_now;
+  logic        [ NUM_BANKS-1:0]                rd_now;
+  logic        [ NUM_BANKS-1:0]                wr_now;
+  logic        [ NUM_BANKS-1:0]                ref_now;
+  row_t                                        act_now_row;
+  logic                                        act_now_path;
+  logic                                        ref_now_short;
+
+  // Commands of the previous cycle, for the counters
   logic                                        row_valid;
   logic                                        row_phase;
-  logic                                        row_path;
   cmd_e                                        row_kind;
   bank_t                                       row_bank;
-  row_t                                        row_addr;
   logic                                        col_valid;
   logic                                        col_phase;
   cmd_e                                        col_kind;
   bank_t                                       col_bank;
   logic                                        col_read;
-  logic                                        col_auto_pre;
   row_load_t                                   row_load;
   col_load_t                                   col_load;
+  row_load_t                                   row_early;
+  col_load_t                                   col_early;
 
   // Per-bank events and loads
-  logic        [ NUM_BANKS-1:0]                act_hit;
-  logic        [ NUM_BANKS-1:0]                pre_hit;
+  logic        [ NUM_BANKS-1:0]                act_hit_r;
+  logic        [ NUM_BANKS-1:0]                pre_hit_r;
   logic                                        prea_hit;
-  logic        [ NUM_BANKS-1:0]                ref_hit;
-  logic        [ NUM_BANKS-1:0]                rd_hit;
-  logic        [ NUM_BANKS-1:0]                wr_hit;
-  logic        [ NUM_BANKS-1:0]                auto_pre;
+  logic        [ NUM_BANKS-1:0]                ref_hit_r;
+  logic        [ NUM_BANKS-1:0]                rd_hit_r;
+  logic        [ NUM_BANKS-1:0]                wr_hit_r;
   logic        [ NUM_BANKS-1:0]                rrd_hit;
   logic        [ NUM_BANKS-1:0]                act_load;
   logic        [ NUM_BANKS-1:0]                pre_load;
@@ -154,6 +187,11 @@ module cou_timing
   wait_t       [ NUM_BANKS-1:0]                pre_value;
   short_wait_t [ NUM_BANKS-1:0]                rrd_value;
   short_wait_t [NUM_GROUPS-1:0]                ccd_value;
+  wait_t                                       implied_early;
+  wait_t       [ NUM_BANKS-1:0]                act_early;
+  wait_t       [ NUM_BANKS-1:0]                pre_early;
+  short_wait_t [ NUM_BANKS-1:0]                rrd_early;
+  short_wait_t [NUM_GROUPS-1:0]                ccd_early;
   bus_window_t [NUM_PHASES-1:0]                rd_block_wr;
   logic        [NUM_PHASES-1:0]                rd_beyond_window;
 
@@ -182,46 +220,100 @@ module cou_timing
       .i_clk     (i_clk),
       .i_timing  (i_timing),
       .o_row_load(row_load_r),
-      .o_col_load(col_load_r)
+      .o_col_load(col_load_r),
+      .o_row_late(row_late_r),
+      .o_col_late(col_late_r)
   );
 
   // ===========================================================================
   // Issued command decode
   // ===========================================================================
+  // The bank state follows the grant at once. The counters take the command
+  // one cycle later, from issued_r and the registered bank hits, with loads
+  // one cycle shorter. In that cycle its loads hold the done flags through
+  // load_held. This keeps the grant off the wide counter updates.
+  always_comb begin
+    act_now       = '0;
+    pre_now       = '0;
+    close_now     = '0;
+    ref_now       = '0;
+    rd_now        = '0;
+    wr_now        = '0;
+    act_now_row   = '0;
+    act_now_path  = 1'b0;
+    ref_now_short = 1'b0;
+
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (i_issued[p].valid) begin
+        unique case (i_issued[p].kind)
+          CMD_ACT: begin
+            act_now[i_issued[p].bank] = 1'b1;
+            act_now_row               = i_issued[p].row;
+            act_now_path              = i_issued_row_path[p];
+          end
+          CMD_PRE: begin
+            pre_now[i_issued[p].bank]   = 1'b1;
+            close_now[i_issued[p].bank] = 1'b1;
+          end
+          CMD_PREA: close_now = '1;
+          CMD_REFPB: begin
+            ref_now[i_issued[p].bank] = 1'b1;
+            ref_now_short             = (row_load_r[p].ref_bank == '0);
+          end
+          CMD_RD:   rd_now[i_issued[p].bank] = 1'b1;
+          CMD_RDA: begin
+            rd_now[i_issued[p].bank]    = 1'b1;
+            close_now[i_issued[p].bank] = 1'b1;
+          end
+          CMD_WR:   wr_now[i_issued[p].bank] = 1'b1;
+          CMD_WRA: begin
+            wr_now[i_issued[p].bank]    = 1'b1;
+            close_now[i_issued[p].bank] = 1'b1;
+          end
+          default:  ;
+        endcase
+      end
+    end
+  end
+
   always_comb begin
     row_valid = 1'b0;
     row_phase = 1'b0;
     row_kind  = CMD_NOP;
     row_bank  = '0;
-    row_addr  = '0;
-    row_path  = 1'b0;
     col_valid = 1'b0;
     col_phase = 1'b0;
     col_kind  = CMD_NOP;
     col_bank  = '0;
 
     for (int p = 0; p < NUM_PHASES; p++) begin
-      if (i_issued[p].valid && is_row_kind(i_issued[p].kind)) begin
+      if (issued_r[p].valid && is_row_kind(issued_r[p].kind)) begin
         row_valid = 1'b1;
         row_phase = 1'(p);
-        row_kind  = i_issued[p].kind;
-        row_bank  = i_issued[p].bank;
-        row_addr  = i_issued[p].row;
-        row_path  = i_issued_row_path[p];
+        row_kind  = issued_r[p].kind;
+        row_bank  = issued_r[p].bank;
       end
-      if (i_issued[p].valid && is_col_kind(i_issued[p].kind)) begin
+      if (issued_r[p].valid && is_col_kind(issued_r[p].kind)) begin
         col_valid = 1'b1;
         col_phase = 1'(p);
-        col_kind  = i_issued[p].kind;
-        col_bank  = i_issued[p].bank;
+        col_kind  = issued_r[p].kind;
+        col_bank  = issued_r[p].bank;
       end
+      read_issued[p] = issued_r[p].valid
+                    && ((issued_r[p].kind == CMD_RD) || (issued_r[p].kind == CMD_RDA));
     end
   end
 
-  assign col_read     = (col_kind == CMD_RD) || (col_kind == CMD_RDA);
-  assign col_auto_pre = (col_kind == CMD_RDA) || (col_kind == CMD_WRA);
-  assign row_load     = row_load_r[row_phase];
-  assign col_load     = col_load_r[col_phase];
+  assign col_read  = (col_kind == CMD_RD) || (col_kind == CMD_RDA);
+  assign row_load  = row_late_r[row_phase];
+  assign col_load  = col_late_r[col_phase];
+  assign row_early = row_load_r[row_phase];
+  assign col_early = col_load_r[col_phase];
+
+  // An ACT reaches the four-activate window only once it is counted, because
+  // the window is checked on its fourth-newest entry.
+  logic unused_early;
+  assign unused_early = ^row_early.faw;
 
   // ===========================================================================
   // Per-bank state and counters
@@ -229,41 +321,42 @@ module cou_timing
   // A row-class and a column command never meet on one bank in a cycle, and
   // PREA never shares a cycle with a column command, so each bank takes at
   // most one load per counter.
-  assign prea_hit     = row_valid && (row_kind == CMD_PREA);
+  assign prea_hit = row_valid && (row_kind == CMD_PREA);
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      act_hit[b]  = row_valid && (row_kind == CMD_ACT) && (row_bank == bank_t'(b));
-      pre_hit[b]  = row_valid && (row_kind == CMD_PRE) && (row_bank == bank_t'(b));
-      ref_hit[b]  = row_valid && (row_kind == CMD_REFPB) && (row_bank == bank_t'(b));
-      rd_hit[b]   = col_valid && col_read && (col_bank == bank_t'(b));
-      wr_hit[b]   = col_valid && !col_read && (col_bank == bank_t'(b));
-      auto_pre[b] = col_valid && col_auto_pre && (col_bank == bank_t'(b));
-      rrd_hit[b]  = row_valid && (row_kind == CMD_ACT) && (row_bank != bank_t'(b));
+      rrd_hit[b] = row_valid && (row_kind == CMD_ACT) && !act_hit_r[b];
     end
   end
 
-  // Load values per bank
+  // Load values per bank, for the counters and for the flags they hold now
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (act_hit[b]) begin
+      if (act_hit_r[b]) begin
         act_value[b] = row_load.act_act;
+        act_early[b] = row_early.act_act;
       end else begin
         act_value[b] = row_load.pre_act;
+        act_early[b] = row_early.pre_act;
       end
 
-      if (act_hit[b]) begin
+      if (act_hit_r[b]) begin
         pre_value[b] = wait_t'(row_load.act_pre);
+        pre_early[b] = wait_t'(row_early.act_pre);
       end else if (col_read) begin
         pre_value[b] = col_load.rd_pre;
+        pre_early[b] = col_early.rd_pre;
       end else begin
         pre_value[b] = col_load.wr_pre;
+        pre_early[b] = col_early.wr_pre;
       end
 
       if (bank_group(row_bank) == bank_group(bank_t'(b))) begin
         rrd_value[b] = row_load.rrd_group;
+        rrd_early[b] = row_early.rrd_group;
       end else begin
         rrd_value[b] = row_load.rrd_other;
+        rrd_early[b] = row_early.rrd_other;
       end
     end
   end
@@ -278,12 +371,13 @@ module cou_timing
   // value is at most that slack. The legality terms read the flags, which
   // keeps the wide zero compares of the counters off the grant path.
   assign implied_value = col_read ? col_load.rda_act : col_load.wra_act;
+  assign implied_early = col_read ? col_early.rda_act : col_early.wra_act;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      act_load[b] = act_hit[b] || pre_hit[b] || prea_hit;
-      pre_load[b] = act_hit[b] || rd_hit[b] || wr_hit[b];
-      col_hit[b]  = rd_hit[b] || wr_hit[b];
+      act_load[b] = act_hit_r[b] || pre_hit_r[b] || prea_hit;
+      pre_load[b] = act_hit_r[b] || rd_hit_r[b] || wr_hit_r[b];
+      col_hit[b]  = rd_hit_r[b] || wr_hit_r[b];
     end
   end
 
@@ -299,16 +393,29 @@ module cou_timing
           wait_t'(wait_next(tck_t'(pre_wait_r[b]), pre_load[b], tck_t'(pre_value[b])));
       pre_done_nxt[b] = done_next(tck_t'(pre_wait_r[b]), pre_load[b], tck_t'(pre_value[b]));
       rd_wait_nxt[b] =
-          short_wait_t'(wait_next(tck_t'(rd_wait_r[b]), act_hit[b], tck_t'(row_load.act_rd)));
-      rd_done_nxt[b] = done_next(tck_t'(rd_wait_r[b]), act_hit[b], tck_t'(row_load.act_rd));
+          short_wait_t'(wait_next(tck_t'(rd_wait_r[b]), act_hit_r[b], tck_t'(row_load.act_rd)));
+      rd_done_nxt[b] = done_next(tck_t'(rd_wait_r[b]), act_hit_r[b], tck_t'(row_load.act_rd));
       wr_wait_nxt[b] =
-          short_wait_t'(wait_next(tck_t'(wr_wait_r[b]), act_hit[b], tck_t'(row_load.act_wr)));
-      wr_done_nxt[b] = done_next(tck_t'(wr_wait_r[b]), act_hit[b], tck_t'(row_load.act_wr));
+          short_wait_t'(wait_next(tck_t'(wr_wait_r[b]), act_hit_r[b], tck_t'(row_load.act_wr)));
+      wr_done_nxt[b] = done_next(tck_t'(wr_wait_r[b]), act_hit_r[b], tck_t'(row_load.act_wr));
       rrd_wait_nxt[b] =
           short_wait_t'(wait_next(tck_t'(rrd_wait_r[b]), rrd_hit[b], tck_t'(rrd_value[b])));
       rrd_done_nxt[b] = done_next(tck_t'(rrd_wait_r[b]), rrd_hit[b], tck_t'(rrd_value[b]));
-      ref_wait_nxt[b] = wait_next(ref_wait_r[b], ref_hit[b], row_load.ref_bank);
-      ref_done_nxt[b] = done_next(ref_wait_r[b], ref_hit[b], row_load.ref_bank);
+      ref_wait_nxt[b] = wait_next(ref_wait_r[b], ref_hit_r[b], row_load.ref_bank);
+      ref_done_nxt[b] = done_next(ref_wait_r[b], ref_hit_r[b], row_load.ref_bank);
+    end
+  end
+
+  // Flags with the previous cycle's command counted
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      act_done[b] = act_done_r[b] & ~load_held(act_load[b], tck_t'(act_early[b]));
+      implied_done[b] = implied_done_r[b] & ~load_held(col_hit[b], tck_t'(implied_early));
+      pre_done[b] = pre_done_r[b] & ~load_held(pre_load[b], tck_t'(pre_early[b]));
+      rd_done[b] = rd_done_r[b] & ~load_held(act_hit_r[b], tck_t'(row_early.act_rd));
+      wr_done[b] = wr_done_r[b] & ~load_held(act_hit_r[b], tck_t'(row_early.act_wr));
+      rrd_done[b] = rrd_done_r[b] & ~load_held(rrd_hit[b], tck_t'(rrd_early[b]));
+      ref_done[b] = ref_done_r[b] & ~load_held(ref_hit_r[b], row_early.ref_bank);
     end
   end
 
@@ -318,13 +425,15 @@ module cou_timing
       state_nxt[b]     = state_r[b];
       row_nxt[b]       = row_r[b];
       owner_row_nxt[b] = owner_row_r[b];
-      if (act_hit[b]) begin
+      if (act_now[b]) begin
         state_nxt[b]     = BANK_OPEN;
-        row_nxt[b]       = row_addr;
-        owner_row_nxt[b] = row_path;
-      end else if (pre_hit[b] || prea_hit || auto_pre[b]) begin
+        row_nxt[b]       = act_now_row;
+        owner_row_nxt[b] = act_now_path;
+      end else if (close_now[b]) begin
         state_nxt[b] = BANK_CLOSED;
-      end else if (ref_hit[b] || (state_r[b] == BANK_REFRESH)) begin
+      end else if (ref_now[b]) begin
+        state_nxt[b] = ref_now_short ? BANK_CLOSED : BANK_REFRESH;
+      end else if (state_r[b] == BANK_REFRESH) begin
         state_nxt[b] = ref_done_nxt[b][0] ? BANK_CLOSED : BANK_REFRESH;
       end
     end
@@ -337,8 +446,10 @@ module cou_timing
     for (int g = 0; g < NUM_GROUPS; g++) begin
       if (bank_group(col_bank) == group_t'(g)) begin
         ccd_value[g] = col_load.ccd_group;
+        ccd_early[g] = col_early.ccd_group;
       end else begin
         ccd_value[g] = col_load.ccd_other;
+        ccd_early[g] = col_early.ccd_other;
       end
     end
   end
@@ -351,6 +462,8 @@ module cou_timing
     tck_t                rd_bus_value;
     logic                wr_bus_load;
     tck_t                wr_bus_value;
+    tck_t                rd_bus_early;
+    tck_t                wr_bus_early;
 
     act_any = row_valid && (row_kind == CMD_ACT);
     ref_any = row_valid && (row_kind == CMD_REFPB);
@@ -360,6 +473,7 @@ module cou_timing
       ccd_wait_nxt[g] =
           short_wait_t'(wait_next(tck_t'(ccd_wait_r[g]), col_valid, tck_t'(ccd_value[g])));
       ccd_done_nxt[g] = done_next(tck_t'(ccd_wait_r[g]), col_valid, tck_t'(ccd_value[g]));
+      ccd_done[g] = ccd_done_r[g] & ~load_held(col_valid, tck_t'(ccd_early[g]));
     end
 
     // Four-activate window, newest first
@@ -375,6 +489,11 @@ module cou_timing
       faw_wait_nxt[0] = row_load.faw;
     end
     faw_done_nxt = done_next(faw_shift[FAW_ACTS-1], 1'b0, '0);
+    faw_next_done_nxt = done_next(faw_shift[FAW_ACTS-2], 1'b0, '0);
+
+    // An ACT of the previous cycle is not yet in the window, so the oldest of
+    // the four is the one next to it.
+    faw_done = act_any ? faw_next_done_r : faw_done_r;
 
     // Turnarounds and refresh spacing
     rtw_wait_nxt =
@@ -386,6 +505,9 @@ module cou_timing
     rrefd_wait_nxt =
         short_wait_t'(wait_next(tck_t'(rrefd_wait_r), ref_any, tck_t'(row_load.ref_ref)));
     rrefd_done_nxt = done_next(tck_t'(rrefd_wait_r), ref_any, tck_t'(row_load.ref_ref));
+    rtw_done = rtw_done_r & ~load_held(col_valid && col_read, tck_t'(col_early.rd_wr));
+    wtr_done = wtr_done_r & ~load_held(col_valid && !col_read, tck_t'(col_early.wr_rd));
+    rrefd_done = rrefd_done_r & ~load_held(ref_any, tck_t'(row_early.ref_ref));
 
     // Data bus, reads. A read burst always lands after every earlier burst,
     // because WR to RD already spaces it past the write burst.
@@ -393,6 +515,8 @@ module cou_timing
     rd_bus_value = col_read ? tck_t'(col_load.same_bus) : tck_t'(col_load.wr_bus_rd);
     rd_bus_wait_nxt = wait_t'(wait_next(tck_t'(rd_bus_wait_r), rd_bus_load, rd_bus_value));
     rd_bus_done_nxt = done_next(tck_t'(rd_bus_wait_r), rd_bus_load, rd_bus_value);
+    rd_bus_early = col_read ? tck_t'(col_early.same_bus) : tck_t'(col_early.wr_bus_rd);
+    rd_bus_done = rd_bus_done_r & ~load_held(rd_bus_load, rd_bus_early);
 
     // Data bus, writes. A write burst can fit ahead of an earlier read burst
     // when RL > WL + tRTW + 1, so each read blocks only the three write slots
@@ -402,20 +526,17 @@ module cou_timing
     wr_bus_value = col_read ? tck_t'(col_load.rd_bus_wr) : tck_t'(col_load.same_bus);
     wr_bus_wait_nxt = wait_t'(wait_next(tck_t'(wr_bus_wait_r), wr_bus_load, wr_bus_value));
     wr_bus_done_nxt = done_next(tck_t'(wr_bus_wait_r), wr_bus_load, wr_bus_value);
+    wr_bus_early = col_read ? tck_t'(col_early.rd_bus_wr) : tck_t'(col_early.same_bus);
+    wr_bus_done = wr_bus_done_r & ~load_held(wr_bus_load, wr_bus_early);
 
-    // A read marks at once only the slots read in the next cycle, and the
-    // rest one cycle later from read_issued_r. This keeps the wide update off
-    // the command decode.
-    wr_block_nxt = wr_block_r >> CYCLE_TCK;
-    if (col_valid && col_read) begin
-      wr_block_nxt[NUM_SLACK-1:0] = wr_block_nxt[NUM_SLACK-1:0]
-                                  | rd_block_wr[col_phase][NUM_SLACK-1:0];
-    end
+    // Write slots blocked by the reads up to the previous cycle
+    wr_block_now = wr_block_r;
     for (int p = 0; p < NUM_PHASES; p++) begin
-      if (read_issued_r[p]) begin
-        wr_block_nxt = wr_block_nxt | (rd_block_wr[p] >> CYCLE_TCK);
+      if (read_issued[p]) begin
+        wr_block_now = wr_block_now | rd_block_wr[p];
       end
     end
+    wr_block_nxt = wr_block_now >> CYCLE_TCK;
   end
 
   // Write slots of the next cycle onward that a read in phase p blocks,
@@ -438,76 +559,89 @@ module cou_timing
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r        <= {NUM_BANKS{BANK_CLOSED}};
-      row_r          <= '0;
-      owner_row_r    <= '0;
-      act_wait_r     <= '0;
-      pre_wait_r     <= '0;
-      implied_wait_r <= '0;
-      rd_wait_r      <= '0;
-      wr_wait_r      <= '0;
-      rrd_wait_r     <= '0;
-      ref_wait_r     <= '0;
-      ccd_wait_r     <= '0;
-      faw_wait_r     <= '0;
-      rtw_wait_r     <= '0;
-      wtr_wait_r     <= '0;
-      rrefd_wait_r   <= '0;
-      rd_bus_wait_r  <= '0;
-      wr_bus_wait_r  <= '0;
-      wr_block_r     <= '0;
-      read_issued_r  <= '0;
-      act_done_r     <= '1;
-      pre_done_r     <= '1;
-      implied_done_r <= '1;
-      rd_done_r      <= '1;
-      wr_done_r      <= '1;
-      rrd_done_r     <= '1;
-      ref_done_r     <= '1;
-      ccd_done_r     <= '1;
-      faw_done_r     <= '1;
-      rtw_done_r     <= '1;
-      wtr_done_r     <= '1;
-      rrefd_done_r   <= '1;
-      rd_bus_done_r  <= '1;
-      wr_bus_done_r  <= '1;
+      state_r         <= {NUM_BANKS{BANK_CLOSED}};
+      row_r           <= '0;
+      owner_row_r     <= '0;
+      act_wait_r      <= '0;
+      pre_wait_r      <= '0;
+      implied_wait_r  <= '0;
+      rd_wait_r       <= '0;
+      wr_wait_r       <= '0;
+      rrd_wait_r      <= '0;
+      ref_wait_r      <= '0;
+      ccd_wait_r      <= '0;
+      faw_wait_r      <= '0;
+      rtw_wait_r      <= '0;
+      wtr_wait_r      <= '0;
+      rrefd_wait_r    <= '0;
+      rd_bus_wait_r   <= '0;
+      wr_bus_wait_r   <= '0;
+      wr_block_r      <= '0;
+      issued_r        <= '0;
+      act_hit_r       <= '0;
+      pre_hit_r       <= '0;
+      ref_hit_r       <= '0;
+      rd_hit_r        <= '0;
+      wr_hit_r        <= '0;
+      act_done_r      <= '1;
+      pre_done_r      <= '1;
+      implied_done_r  <= '1;
+      rd_done_r       <= '1;
+      wr_done_r       <= '1;
+      rrd_done_r      <= '1;
+      ref_done_r      <= '1;
+      ccd_done_r      <= '1;
+      faw_done_r      <= '1;
+      faw_next_done_r <= '1;
+      rtw_done_r      <= '1;
+      wtr_done_r      <= '1;
+      rrefd_done_r    <= '1;
+      rd_bus_done_r   <= '1;
+      wr_bus_done_r   <= '1;
     end else begin
-      state_r        <= state_nxt;
-      row_r          <= row_nxt;
-      owner_row_r    <= owner_row_nxt;
-      act_wait_r     <= act_wait_nxt;
-      pre_wait_r     <= pre_wait_nxt;
-      implied_wait_r <= implied_wait_nxt;
-      rd_wait_r      <= rd_wait_nxt;
-      wr_wait_r      <= wr_wait_nxt;
-      rrd_wait_r     <= rrd_wait_nxt;
-      ref_wait_r     <= ref_wait_nxt;
-      ccd_wait_r     <= ccd_wait_nxt;
-      faw_wait_r     <= faw_wait_nxt;
-      rtw_wait_r     <= rtw_wait_nxt;
-      wtr_wait_r     <= wtr_wait_nxt;
-      rrefd_wait_r   <= rrefd_wait_nxt;
-      rd_bus_wait_r  <= rd_bus_wait_nxt;
-      wr_bus_wait_r  <= wr_bus_wait_nxt;
-      wr_block_r     <= wr_block_nxt;
-      act_done_r     <= act_done_nxt;
-      pre_done_r     <= pre_done_nxt;
-      implied_done_r <= implied_done_nxt;
-      rd_done_r      <= rd_done_nxt;
-      wr_done_r      <= wr_done_nxt;
-      rrd_done_r     <= rrd_done_nxt;
-      ref_done_r     <= ref_done_nxt;
-      ccd_done_r     <= ccd_done_nxt;
-      faw_done_r     <= faw_done_nxt;
-      rtw_done_r     <= rtw_done_nxt;
-      wtr_done_r     <= wtr_done_nxt;
-      rrefd_done_r   <= rrefd_done_nxt;
-      rd_bus_done_r  <= rd_bus_done_nxt;
-      wr_bus_done_r  <= wr_bus_done_nxt;
+      state_r         <= state_nxt;
+      row_r           <= row_nxt;
+      owner_row_r     <= owner_row_nxt;
+      act_wait_r      <= act_wait_nxt;
+      pre_wait_r      <= pre_wait_nxt;
+      implied_wait_r  <= implied_wait_nxt;
+      rd_wait_r       <= rd_wait_nxt;
+      wr_wait_r       <= wr_wait_nxt;
+      rrd_wait_r      <= rrd_wait_nxt;
+      ref_wait_r      <= ref_wait_nxt;
+      ccd_wait_r      <= ccd_wait_nxt;
+      faw_wait_r      <= faw_wait_nxt;
+      rtw_wait_r      <= rtw_wait_nxt;
+      wtr_wait_r      <= wtr_wait_nxt;
+      rrefd_wait_r    <= rrefd_wait_nxt;
+      rd_bus_wait_r   <= rd_bus_wait_nxt;
+      wr_bus_wait_r   <= wr_bus_wait_nxt;
+      wr_block_r      <= wr_block_nxt;
+      act_done_r      <= act_done_nxt;
+      pre_done_r      <= pre_done_nxt;
+      implied_done_r  <= implied_done_nxt;
+      rd_done_r       <= rd_done_nxt;
+      wr_done_r       <= wr_done_nxt;
+      rrd_done_r      <= rrd_done_nxt;
+      ref_done_r      <= ref_done_nxt;
+      ccd_done_r      <= ccd_done_nxt;
+      faw_done_r      <= faw_done_nxt;
+      faw_next_done_r <= faw_next_done_nxt;
+      rtw_done_r      <= rtw_done_nxt;
+      wtr_done_r      <= wtr_done_nxt;
+      rrefd_done_r    <= rrefd_done_nxt;
+      rd_bus_done_r   <= rd_bus_done_nxt;
+      wr_bus_done_r   <= wr_bus_done_nxt;
       for (int p = 0; p < NUM_PHASES; p++) begin
-        read_issued_r[p] <= i_issued[p].valid
-                         && ((i_issued[p].kind == CMD_RD) || (i_issued[p].kind == CMD_RDA));
+        issued_r[p].valid <= i_issued[p].valid;
+        issued_r[p].kind  <= i_issued[p].kind;
+        issued_r[p].bank  <= i_issued[p].bank;
       end
+      act_hit_r <= act_now;
+      pre_hit_r <= pre_now;
+      ref_hit_r <= ref_now;
+      rd_hit_r  <= rd_now;
+      wr_hit_r  <= wr_now;
     end
   end
 
@@ -519,16 +653,15 @@ module cou_timing
   // of other banks.
   always_comb begin
     for (int s = 0; s < NUM_SLACK; s++) begin
-      wr_bus_free[s] = wr_bus_done_r[s] && !wr_block_r[s];
+      wr_bus_free[s] = wr_bus_done[s] && !wr_block_now[s];
       for (int b = 0; b < NUM_BANKS; b++) begin
-        bank_idle[s][b] = !o_bank_open[b] && act_done_r[b][s] && implied_done_r[b][s] &&
-            ref_done_r[b][s];
-        act_ok[s][b] = bank_idle[s][b] && rrd_done_r[b][s] && faw_done_r[s];
-        pre_ok[s][b] = o_bank_open[b] && pre_done_r[b][s];
-        rd_ok[s][b] = o_bank_open[b] && rd_done_r[b][s] && ccd_done_r[bank_group(bank_t'(b))][s] &&
-            wtr_done_r[s] && rd_bus_done_r[s];
-        wr_ok[s][b] = o_bank_open[b] && wr_done_r[b][s] && ccd_done_r[bank_group(bank_t'(b))][s] &&
-            rtw_done_r[s] && wr_bus_free[s];
+        bank_idle[s][b] = !o_bank_open[b] && act_done[b][s] && implied_done[b][s] && ref_done[b][s];
+        act_ok[s][b] = bank_idle[s][b] && rrd_done[b][s] && faw_done[s];
+        pre_ok[s][b] = o_bank_open[b] && pre_done[b][s];
+        rd_ok[s][b] = o_bank_open[b] && rd_done[b][s] && ccd_done[bank_group(bank_t'(b))][s] &&
+            wtr_done[s] && rd_bus_done[s];
+        wr_ok[s][b] = o_bank_open[b] && wr_done[b][s] && ccd_done[bank_group(bank_t'(b))][s] &&
+            rtw_done[s] && wr_bus_free[s];
       end
     end
   end
@@ -539,8 +672,8 @@ module cou_timing
   always_comb begin
     for (int p = 0; p < NUM_PHASES; p++) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        ref_ok[p][b] = bank_idle[p][b] && rrefd_done_r[p];
-        prea_bank_ok[p][b] = pre_done_r[b][p] && ref_done_r[b][p];
+        ref_ok[p][b] = bank_idle[p][b] && rrefd_done[p];
+        prea_bank_ok[p][b] = pre_done[b][p] && ref_done[b][p];
       end
       prea_ok[p] = &prea_bank_ok[p];
       mrs_ok[p]  = &bank_idle[p];
@@ -674,7 +807,7 @@ module cou_timing
       state_r[b] inside {BANK_CLOSED, BANK_OPEN, BANK_REFRESH});
     a_refresh_counts :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r[b] == BANK_REFRESH) == (ref_wait_r[b] != '0));
+      (state_r[b] == BANK_REFRESH) == !ref_done[b][0]);
     a_act_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(act_wait_r[b]) <= WAIT_MAX);
     a_pre_range :
@@ -739,6 +872,75 @@ module cou_timing
 
   a_bank_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_done_seen == bank_done_want);
+
+  // Flags with the previous cycle's command, against the larger of its
+  // load and the counter
+  function automatic tck_t wait_now(tck_t value, logic load, tck_t interval);
+    return (load && (interval > value)) ? interval : value;
+  endfunction
+
+  logic [NUM_SLACK-1:0][NUM_BANKS-1:0][BANK_FLAGS-1:0] bank_now_seen;
+  logic [NUM_SLACK-1:0][NUM_BANKS-1:0][BANK_FLAGS-1:0] bank_now_want;
+  logic [NUM_SLACK-1:0][          5:0]                 channel_now_seen;
+  logic [NUM_SLACK-1:0][          5:0]                 channel_now_want;
+
+  always_comb begin
+    logic col_write;
+    logic act_any;
+    logic ref_any;
+    tck_t faw_oldest;
+    col_write = col_valid && !col_read;
+    act_any = row_valid && (row_kind == CMD_ACT);
+    ref_any = row_valid && (row_kind == CMD_REFPB);
+    faw_oldest = act_any ? tck_t'(faw_wait_r[FAW_ACTS-2]) : tck_t'(faw_wait_r[FAW_ACTS-1]);
+    for (int s = 0; s < NUM_SLACK; s++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        bank_now_seen[s][b] = {
+          act_done[b][s],
+          pre_done[b][s],
+          implied_done[b][s],
+          rd_done[b][s],
+          wr_done[b][s],
+          rrd_done[b][s],
+          ref_done[b][s]
+        };
+        bank_now_want[s][b] = {
+          wait_done(wait_now(tck_t'(act_wait_r[b]), act_load[b], tck_t'(act_early[b])), 2'(s)),
+          wait_done(wait_now(tck_t'(pre_wait_r[b]), pre_load[b], tck_t'(pre_early[b])), 2'(s)),
+          wait_done(wait_now(tck_t'(implied_wait_r[b]), col_hit[b], tck_t'(implied_early)), 2'(s)),
+          wait_done(wait_now(tck_t'(rd_wait_r[b]), act_hit_r[b], tck_t'(row_early.act_rd)), 2'(s)),
+          wait_done(wait_now(tck_t'(wr_wait_r[b]), act_hit_r[b], tck_t'(row_early.act_wr)), 2'(s)),
+          wait_done(wait_now(tck_t'(rrd_wait_r[b]), rrd_hit[b], tck_t'(rrd_early[b])), 2'(s)),
+          wait_done(wait_now(ref_wait_r[b], ref_hit_r[b], row_early.ref_bank), 2'(s))
+        };
+      end
+      channel_now_seen[s] = {
+        faw_done[s], rtw_done[s], wtr_done[s], rrefd_done[s], rd_bus_done[s], ccd_done[0][s]
+      };
+      channel_now_want[s] = {
+        wait_done(faw_oldest, 2'(s)),
+        wait_done(
+          wait_now(tck_t'(rtw_wait_r), col_valid && col_read, tck_t'(col_early.rd_wr)), 2'(s)
+        ),
+        wait_done(wait_now(tck_t'(wtr_wait_r), col_write, tck_t'(col_early.wr_rd)), 2'(s)),
+        wait_done(wait_now(tck_t'(rrefd_wait_r), ref_any, tck_t'(row_early.ref_ref)), 2'(s)),
+        wait_done(
+          wait_now(
+            tck_t'(rd_bus_wait_r),
+            col_valid,
+            col_read ? tck_t'(col_early.same_bus) : tck_t'(col_early.wr_bus_rd)
+          ),
+          2'(s)
+        ),
+        wait_done(wait_now(tck_t'(ccd_wait_r[0]), col_valid, tck_t'(ccd_early[0])), 2'(s))
+      };
+    end
+  end
+
+  a_bank_now :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_now_seen == bank_now_want);
+  a_channel_now :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) channel_now_seen == channel_now_want);
   a_channel_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) channel_done_seen == channel_done_want);
 

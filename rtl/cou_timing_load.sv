@@ -10,13 +10,19 @@ module cou_timing_load
     input timing_t i_timing,
 
     output row_load_t [NUM_PHASES-1:0] o_row_load,
-    output col_load_t [NUM_PHASES-1:0] o_col_load
+    output col_load_t [NUM_PHASES-1:0] o_col_load,
+    output row_load_t [NUM_PHASES-1:0] o_row_late,
+    output col_load_t [NUM_PHASES-1:0] o_col_late
 );
 
   row_load_t [NUM_PHASES-1:0] row_load_r;
   row_load_t [NUM_PHASES-1:0] row_load_nxt;
   col_load_t [NUM_PHASES-1:0] col_load_r;
   col_load_t [NUM_PHASES-1:0] col_load_nxt;
+  row_load_t [NUM_PHASES-1:0] row_late_r;
+  row_load_t [NUM_PHASES-1:0] row_late_nxt;
+  col_load_t [NUM_PHASES-1:0] col_late_r;
+  col_load_t [NUM_PHASES-1:0] col_late_nxt;
 
   // The sums are registered, so a timing write reaches the counters one
   // cycle later. Software changes timings only while no traffic runs.
@@ -67,6 +73,35 @@ module cou_timing_load
     end
   end
 
+  // The same loads one cycle later, for a command that reaches the counters
+  // in the cycle after its grant
+  always_comb begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      row_late_nxt[p].act_act   = wait_t'(cycle_less(tck_t'(row_load_nxt[p].act_act)));
+      row_late_nxt[p].pre_act   = wait_t'(cycle_less(tck_t'(row_load_nxt[p].pre_act)));
+      row_late_nxt[p].act_pre   = short_wait_t'(cycle_less(tck_t'(row_load_nxt[p].act_pre)));
+      row_late_nxt[p].act_rd    = short_wait_t'(cycle_less(tck_t'(row_load_nxt[p].act_rd)));
+      row_late_nxt[p].act_wr    = short_wait_t'(cycle_less(tck_t'(row_load_nxt[p].act_wr)));
+      row_late_nxt[p].rrd_other = short_wait_t'(cycle_less(tck_t'(row_load_nxt[p].rrd_other)));
+      row_late_nxt[p].rrd_group = short_wait_t'(cycle_less(tck_t'(row_load_nxt[p].rrd_group)));
+      row_late_nxt[p].faw       = short_wait_t'(cycle_less(tck_t'(row_load_nxt[p].faw)));
+      row_late_nxt[p].ref_ref   = short_wait_t'(cycle_less(tck_t'(row_load_nxt[p].ref_ref)));
+      row_late_nxt[p].ref_bank  = cycle_less(row_load_nxt[p].ref_bank);
+
+      col_late_nxt[p].rda_act   = wait_t'(cycle_less(tck_t'(col_load_nxt[p].rda_act)));
+      col_late_nxt[p].wra_act   = wait_t'(cycle_less(tck_t'(col_load_nxt[p].wra_act)));
+      col_late_nxt[p].rd_pre    = wait_t'(cycle_less(tck_t'(col_load_nxt[p].rd_pre)));
+      col_late_nxt[p].wr_pre    = wait_t'(cycle_less(tck_t'(col_load_nxt[p].wr_pre)));
+      col_late_nxt[p].ccd_other = short_wait_t'(cycle_less(tck_t'(col_load_nxt[p].ccd_other)));
+      col_late_nxt[p].ccd_group = short_wait_t'(cycle_less(tck_t'(col_load_nxt[p].ccd_group)));
+      col_late_nxt[p].rd_wr     = short_wait_t'(cycle_less(tck_t'(col_load_nxt[p].rd_wr)));
+      col_late_nxt[p].wr_rd     = wait_t'(cycle_less(tck_t'(col_load_nxt[p].wr_rd)));
+      col_late_nxt[p].rd_bus_wr = wait_t'(cycle_less(tck_t'(col_load_nxt[p].rd_bus_wr)));
+      col_late_nxt[p].wr_bus_rd = wait_t'(cycle_less(tck_t'(col_load_nxt[p].wr_bus_rd)));
+      col_late_nxt[p].same_bus  = wait_t'(cycle_less(tck_t'(col_load_nxt[p].same_bus)));
+    end
+  end
+
   // Row-sequence spacing, refresh interval and read latency belong to the
   // row generator, refresh engine and read path.
   logic unused_timing;
@@ -77,9 +112,13 @@ module cou_timing_load
   always_ff @(posedge i_clk) begin
     row_load_r <= row_load_nxt;
     col_load_r <= col_load_nxt;
+    row_late_r <= row_late_nxt;
+    col_late_r <= col_late_nxt;
   end
 
   assign o_row_load = row_load_r;
   assign o_col_load = col_load_r;
+  assign o_row_late = row_late_r;
+  assign o_col_late = col_late_r;
 
 endmodule

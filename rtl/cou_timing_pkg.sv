@@ -34,6 +34,13 @@ package cou_timing_pkg;
     BANK_REFRESH = 2'd2
   } bank_state_e;
 
+  // Granted command as the counters take it, one cycle after its grant
+  typedef struct packed {
+    logic  valid;
+    cmd_e  kind;
+    bank_t bank;
+  } late_cmd_t;
+
   // Counter loads for a command in one phase, each already reduced by the
   // cycle that passes before the counter is next read
   typedef struct packed {
@@ -83,11 +90,26 @@ package cou_timing_pkg;
     return (ahead > sum_t'(second_lat)) ? ahead - sum_t'(second_lat) : '0;
   endfunction
 
+  // One cycle of draining, saturating at zero
+  function automatic tck_t cycle_less(tck_t value);
+    return (value > tck_t'(CYCLE_TCK)) ? value - tck_t'(CYCLE_TCK) : '0;
+  endfunction
+
   // One cycle of draining, then the larger of that and a new load
   function automatic tck_t wait_next(tck_t value, logic load, tck_t interval);
     tck_t drained;
-    drained = (value > tck_t'(CYCLE_TCK)) ? value - tck_t'(CYCLE_TCK) : '0;
+    drained = cycle_less(value);
     return (load && (interval > drained)) ? interval : drained;
+  endfunction
+
+  // Slacks that a load of the previous cycle still holds, before it reaches
+  // its counter
+  function automatic slack_done_t load_held(logic load, tck_t interval);
+    slack_done_t held;
+    for (int s = 0; s < NUM_SLACK; s++) begin
+      held[s] = load && (interval > tck_t'(s));
+    end
+    return held;
   endfunction
 
   function automatic logic wait_done(tck_t value, logic [1:0] slack);
