@@ -107,8 +107,11 @@ queue credits per requester from its own admissions and the back end's
 retire reports, and applies bank exclusion with claims (cou_qos_excl)
 against the pending-work vectors of the two paths and the VBAs closed by
 refresh. The admission output is registered, so the scheduler receives a
-request in the cycle after its grant, and the arbiter folds its admission of
-the previous cycle into the pending vectors until the scheduler shows it.
+request in the cycle after its grant. The exclusion registers the pending
+vectors at its input and folds in the arbiter's admissions of the last two
+cycles, which the registered vectors do not show yet. Work that ends is
+seen a cycle late, which can hold a head of the other path for one more
+cycle.
 Retire reports and the QoS configuration are registered at its inputs, so an
 entry returns its credit a cycle after the report and a configuration write
 applies a cycle later.
@@ -327,6 +330,17 @@ arbiter's candidates against the current counters. The row path issues the
 same command kinds as the column path (ACT and RD, RDA, WR or WRA), so its
 commands are checked and counted by the same logic.
 
+The bank state, its row and its owner follow a grant in the same cycle. The
+counters take a granted command one cycle later, from its registered decode
+and per-bank hits, with loads one cycle shorter. In that cycle the done
+flags are cleared for every slack that the command's full load exceeds, so
+the legality terms and the exact check see every command granted up to the
+previous cycle, as before. The slacks each load exceeds are registered
+beside the loads, and those of the granted command are picked by phase
+before its register, so that neither a compare nor the phase select
+follows the decode. This keeps the grant of cou_cmd_arb off the wide
+counter updates.
+
 The tracker also keeps the owning path of each open bank, taken from the
 path that issued its ACT. A column command or PRE passes the check only from
 the owning path, and an assertion reports any offer of the other path to an
@@ -339,7 +353,8 @@ unit is split into three modules, listed below.
    Module            Function
    ================= ======================================================
    cou_timing        Bank state, owner, counters, exact check, ready vectors
-   cou_timing_load   Counter loads per phase, registered from the timing table
+   cou_timing_load   Counter loads per phase, the same one cycle shorter and
+                     the slacks each exceeds, registered from the timing table
    cou_timing_ref    Reference interval checker in absolute tCK (simulation)
    ================= ======================================================
 
@@ -779,7 +794,8 @@ one cycle later. It holds the register map in cou_regs_pkg and is split by
 function: cou_regs_cfg keeps the configuration registers (control, timing
 table, QoS, partitions, scheduler, refresh and drift settings, PHY_CTL)
 with their read-back, cou_regs_status keeps status, the interrupt
-registers, the ECC log and the saturating event counters, and one
+registers, the ECC log and the saturating event counters, which take their
+increments and clears one cycle late from a register, and one
 cou_regs_port_stats per port counts bandwidth and latency. Each block drives
 zero read data outside its own addresses, and the top ORs them. A
 TRAIN_RESULT read sends the word address to the training engine, whose
@@ -1058,9 +1074,11 @@ cou_timing, but the grant of cou_cmd_arb still feeds the wait-counter loads
 in the same cycle, now from the row generator's column offer as well. The
 column scheduler's pending-bank vectors reach cou_axi_port through the
 exclusion of cou_qos_arb and its grant, which updates the port's burst
-counters in the same cycle. Registering the grant into the counter loads of
-cou_timing, and the admission grant into cou_axi_port, are the next steps.
-Neither was made.
+counters in the same cycle. Since this run the counters of cou_timing take
+a grant one cycle later (Timing tracker below), the exclusion of
+cou_qos_excl reads registered pending vectors, and the event counters of
+cou_regs_status take registered increments. None of these changes has been
+through a whole-design run.
 
 The timing tables below are from the earlier whole-design run, which had
 none of these changes and counted 853,487 cells, 120,767 flops and
@@ -1172,6 +1190,36 @@ The unit has 24,294 cells, 2,612 flops and 3,076.1 um2 of cells. The check of
 a row candidate now leaves the unit 589.3 ps after the clock, where the
 whole-design run above reached the same point at 825.3 ps through the OR
 chain. The flags add 488 flops per instance.
+
+The grant still reached the counter loads through the command decode and
+the wide load compare in the same cycle. In the run of the command path
+(``make synth``, top cou_hbmc_cmd, run as ``syn/synth.sh BUILD cou_hbmc_cmd``)
+on the RTL before the change below, 1,152 endpoints from the row generator's
+column offer through cou_cmd_arb into the wait counters of cou_timing miss,
+the worst by 157.5 ps.
+
+The counters now take a command one cycle after its grant, and the done
+flags of that cycle are held by the slacks its loads exceed, which are
+registered beside the loads and picked by phase and kind before the
+command's register. The table below compares the unit run before and after.
+
+.. table:: cou_timing setup timing, unit run, before and after the late counter loads
+
+   ============ ========= ========= =============================================
+   Class        Before ps After ps  Worst path after
+   ============ ========= ========= =============================================
+   reg_to_reg   +974.0    +1,009.9  ref_wait_r to ref_wait_r
+   in_to_reg    +82.3     +160.7    i_timing to the load table
+   reg_to_out   +348.7    +202.5    col_bank_r to o_chk_col_ok
+   in_to_out    -460.3    -438.9    i_chk_row_bank to o_chk_row_ok (not judged)
+   ============ ========= ========= =============================================
+
+The unit has 26,535 cells and 3,367.8 um2 of cells after the change. No
+path from i_issued is the worst input path any more, so every one has at
+least 160.7 ps. The check now leaves the unit 735.5 ps after the clock,
+146 ps later than before, because the held slacks of the previous cycle's
+command are combined with the done flags in front of the check. The run
+of cou_hbmc_cmd on the new tracker had not finished when this was written.
 
 Column scheduler
 ----------------

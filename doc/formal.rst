@@ -65,7 +65,7 @@ unchanged since its last pass apart from formatting.
      - smtbmc bitwuzla
      - k-induction 16
      - Pass, rerun with the counters one cycle behind the grant
-     - 773 s
+     - 404 s
      - make formal
    * - fv_timing_rtp
      - cou_timing, cou_cmd_arb
@@ -73,7 +73,7 @@ unchanged since its last pass apart from formatting.
      - smtbmc bitwuzla
      - k-induction 16
      - Pass, rerun with the counters one cycle behind the grant
-     - 756 s
+     - 420 s
      - make formal
    * - fv_addr_map
      - cou_addr_map

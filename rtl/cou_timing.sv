@@ -49,9 +49,9 @@ module cou_timing
   col_load_t   [NUM_PHASES-1:0]                col_load_r;
   row_load_t   [NUM_PHASES-1:0]                row_late_r;
   col_load_t   [NUM_PHASES-1:0]                col_late_r;
+  row_over_t   [NUM_PHASES-1:0]                row_over_r;
+  col_over_t   [NUM_PHASES-1:0]                col_over_r;
 
-  // Commands of the previous cycle
-  late_cmd_t   [NUM_PHASES-1:0]                issued_r;
 
   // Per bank
   bank_state_e [ NUM_BANKS-1:0]                state_r;
@@ -112,7 +112,8 @@ module cou_timing
   wait_t                                       wr_bus_wait_nxt;
   bus_window_t                                 wr_block_r;
   bus_window_t                                 wr_block_nxt;
-  logic        [NUM_PHASES-1:0]                read_issued;
+  logic        [NUM_PHASES-1:0]                read_issued_r;
+  logic        [NUM_PHASES-1:0]                read_issued_nxt;
   bus_window_t                                 wr_block_now;
   slack_done_t                                 faw_done_r;
   slack_done_t                                 faw_done_nxt;
@@ -157,15 +158,23 @@ module cou_timing
   logic                                        ref_now_short;
 
   // Commands of the previous cycle, for the counters
-  logic                                        row_valid;
-  logic                                        row_phase;
-  cmd_e                                        row_kind;
-  bank_t                                       row_bank;
-  logic                                        col_valid;
-  logic                                        col_phase;
-  cmd_e                                        col_kind;
-  bank_t                                       col_bank;
-  logic                                        col_read;
+  logic                                        row_valid_r;
+  logic                                        row_valid_nxt;
+  logic                                        row_phase_r;
+  logic                                        row_phase_nxt;
+  cmd_e                                        row_kind_r;
+  cmd_e                                        row_kind_nxt;
+  bank_t                                       row_bank_r;
+  bank_t                                       row_bank_nxt;
+  logic                                        col_valid_r;
+  logic                                        col_valid_nxt;
+  logic                                        col_phase_r;
+  logic                                        col_phase_nxt;
+  cmd_e                                        col_kind_nxt;
+  bank_t                                       col_bank_r;
+  bank_t                                       col_bank_nxt;
+  logic                                        col_read_r;
+  logic                                        col_read_nxt;
   row_load_t                                   row_load;
   col_load_t                                   col_load;
   row_load_t                                   row_early;
@@ -192,6 +201,27 @@ module cou_timing
   wait_t       [ NUM_BANKS-1:0]                pre_early;
   short_wait_t [ NUM_BANKS-1:0]                rrd_early;
   short_wait_t [NUM_GROUPS-1:0]                ccd_early;
+  row_over_t                                   row_cmd_over_r;
+  slack_done_t                                 ccd_group_over_r;
+  slack_done_t                                 ccd_other_over_r;
+  slack_done_t                                 ccd_group_over_nxt;
+  slack_done_t                                 ccd_other_over_nxt;
+  slack_done_t                                 implied_over_r;
+  slack_done_t                                 implied_over_nxt;
+  slack_done_t                                 col_pre_over_r;
+  slack_done_t                                 col_pre_over_nxt;
+  slack_done_t                                 rtw_held_r;
+  slack_done_t                                 rtw_held_nxt;
+  slack_done_t                                 wtr_held_r;
+  slack_done_t                                 wtr_held_nxt;
+  slack_done_t                                 rd_bus_held_r;
+  slack_done_t                                 rd_bus_held_nxt;
+  slack_done_t                                 wr_bus_held_r;
+  slack_done_t                                 wr_bus_held_nxt;
+  slack_done_t [ NUM_BANKS-1:0]                act_over;
+  slack_done_t [ NUM_BANKS-1:0]                pre_over;
+  slack_done_t [ NUM_BANKS-1:0]                rrd_over;
+  slack_done_t [NUM_GROUPS-1:0]                ccd_over;
   bus_window_t [NUM_PHASES-1:0]                rd_block_wr;
   logic        [NUM_PHASES-1:0]                rd_beyond_window;
 
@@ -222,16 +252,19 @@ module cou_timing
       .o_row_load(row_load_r),
       .o_col_load(col_load_r),
       .o_row_late(row_late_r),
-      .o_col_late(col_late_r)
+      .o_col_late(col_late_r),
+      .o_row_over(row_over_r),
+      .o_col_over(col_over_r)
   );
 
   // ===========================================================================
   // Issued command decode
   // ===========================================================================
   // The bank state follows the grant at once. The counters take the command
-  // one cycle later, from issued_r and the registered bank hits, with loads
-  // one cycle shorter. In that cycle its loads hold the done flags through
-  // load_held. This keeps the grant off the wide counter updates.
+  // one cycle later, from the registered decode and bank hits, with loads
+  // one cycle shorter. In that cycle the slacks its full loads exceed hold
+  // the done flags through load_held. This keeps the grant off the wide
+  // counter updates and the compares off the check.
   always_comb begin
     act_now       = '0;
     pre_now       = '0;
@@ -277,38 +310,38 @@ module cou_timing
   end
 
   always_comb begin
-    row_valid = 1'b0;
-    row_phase = 1'b0;
-    row_kind  = CMD_NOP;
-    row_bank  = '0;
-    col_valid = 1'b0;
-    col_phase = 1'b0;
-    col_kind  = CMD_NOP;
-    col_bank  = '0;
+    row_valid_nxt = 1'b0;
+    row_phase_nxt = 1'b0;
+    row_kind_nxt  = CMD_NOP;
+    row_bank_nxt  = '0;
+    col_valid_nxt = 1'b0;
+    col_phase_nxt = 1'b0;
+    col_kind_nxt  = CMD_NOP;
+    col_bank_nxt  = '0;
 
     for (int p = 0; p < NUM_PHASES; p++) begin
-      if (issued_r[p].valid && is_row_kind(issued_r[p].kind)) begin
-        row_valid = 1'b1;
-        row_phase = 1'(p);
-        row_kind  = issued_r[p].kind;
-        row_bank  = issued_r[p].bank;
+      if (i_issued[p].valid && is_row_kind(i_issued[p].kind)) begin
+        row_valid_nxt = 1'b1;
+        row_phase_nxt = 1'(p);
+        row_kind_nxt  = i_issued[p].kind;
+        row_bank_nxt  = i_issued[p].bank;
       end
-      if (issued_r[p].valid && is_col_kind(issued_r[p].kind)) begin
-        col_valid = 1'b1;
-        col_phase = 1'(p);
-        col_kind  = issued_r[p].kind;
-        col_bank  = issued_r[p].bank;
+      if (i_issued[p].valid && is_col_kind(i_issued[p].kind)) begin
+        col_valid_nxt = 1'b1;
+        col_phase_nxt = 1'(p);
+        col_kind_nxt  = i_issued[p].kind;
+        col_bank_nxt  = i_issued[p].bank;
       end
-      read_issued[p] = issued_r[p].valid
-                    && ((issued_r[p].kind == CMD_RD) || (issued_r[p].kind == CMD_RDA));
+      read_issued_nxt[p] = i_issued[p].valid
+                        && ((i_issued[p].kind == CMD_RD) || (i_issued[p].kind == CMD_RDA));
     end
   end
 
-  assign col_read  = (col_kind == CMD_RD) || (col_kind == CMD_RDA);
-  assign row_load  = row_late_r[row_phase];
-  assign col_load  = col_late_r[col_phase];
-  assign row_early = row_load_r[row_phase];
-  assign col_early = col_load_r[col_phase];
+  assign col_read_nxt = (col_kind_nxt == CMD_RD) || (col_kind_nxt == CMD_RDA);
+  assign row_load = row_late_r[row_phase_r];
+  assign col_load = col_late_r[col_phase_r];
+  assign row_early = row_load_r[row_phase_r];
+  assign col_early = col_load_r[col_phase_r];
 
   // An ACT reaches the four-activate window only once it is counted, because
   // the window is checked on its fourth-newest entry.
@@ -321,11 +354,11 @@ module cou_timing
   // A row-class and a column command never meet on one bank in a cycle, and
   // PREA never shares a cycle with a column command, so each bank takes at
   // most one load per counter.
-  assign prea_hit = row_valid && (row_kind == CMD_PREA);
+  assign prea_hit = row_valid_r && (row_kind_r == CMD_PREA);
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      rrd_hit[b] = row_valid && (row_kind == CMD_ACT) && !act_hit_r[b];
+      rrd_hit[b] = row_valid_r && (row_kind_r == CMD_ACT) && !act_hit_r[b];
     end
   end
 
@@ -335,28 +368,35 @@ module cou_timing
       if (act_hit_r[b]) begin
         act_value[b] = row_load.act_act;
         act_early[b] = row_early.act_act;
+        act_over[b]  = row_cmd_over_r.act_act;
       end else begin
         act_value[b] = row_load.pre_act;
         act_early[b] = row_early.pre_act;
+        act_over[b]  = row_cmd_over_r.pre_act;
       end
 
       if (act_hit_r[b]) begin
         pre_value[b] = wait_t'(row_load.act_pre);
         pre_early[b] = wait_t'(row_early.act_pre);
-      end else if (col_read) begin
+        pre_over[b]  = row_cmd_over_r.act_pre;
+      end else if (col_read_r) begin
         pre_value[b] = col_load.rd_pre;
         pre_early[b] = col_early.rd_pre;
+        pre_over[b]  = col_pre_over_r;
       end else begin
         pre_value[b] = col_load.wr_pre;
         pre_early[b] = col_early.wr_pre;
+        pre_over[b]  = col_pre_over_r;
       end
 
-      if (bank_group(row_bank) == bank_group(bank_t'(b))) begin
+      if (bank_group(row_bank_r) == bank_group(bank_t'(b))) begin
         rrd_value[b] = row_load.rrd_group;
         rrd_early[b] = row_early.rrd_group;
+        rrd_over[b]  = row_cmd_over_r.rrd_group;
       end else begin
         rrd_value[b] = row_load.rrd_other;
         rrd_early[b] = row_early.rrd_other;
+        rrd_over[b]  = row_cmd_over_r.rrd_other;
       end
     end
   end
@@ -370,8 +410,8 @@ module cou_timing
   // Each counter also keeps a registered flag per slack, set when its next
   // value is at most that slack. The legality terms read the flags, which
   // keeps the wide zero compares of the counters off the grant path.
-  assign implied_value = col_read ? col_load.rda_act : col_load.wra_act;
-  assign implied_early = col_read ? col_early.rda_act : col_early.wra_act;
+  assign implied_value = col_read_r ? col_load.rda_act : col_load.wra_act;
+  assign implied_early = col_read_r ? col_early.rda_act : col_early.wra_act;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -409,13 +449,13 @@ module cou_timing
   // Flags with the previous cycle's command counted
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      act_done[b] = act_done_r[b] & ~load_held(act_load[b], tck_t'(act_early[b]));
-      implied_done[b] = implied_done_r[b] & ~load_held(col_hit[b], tck_t'(implied_early));
-      pre_done[b] = pre_done_r[b] & ~load_held(pre_load[b], tck_t'(pre_early[b]));
-      rd_done[b] = rd_done_r[b] & ~load_held(act_hit_r[b], tck_t'(row_early.act_rd));
-      wr_done[b] = wr_done_r[b] & ~load_held(act_hit_r[b], tck_t'(row_early.act_wr));
-      rrd_done[b] = rrd_done_r[b] & ~load_held(rrd_hit[b], tck_t'(rrd_early[b]));
-      ref_done[b] = ref_done_r[b] & ~load_held(ref_hit_r[b], row_early.ref_bank);
+      act_done[b] = act_done_r[b] & ~load_held(act_load[b], act_over[b]);
+      implied_done[b] = implied_done_r[b] & ~load_held(col_hit[b], implied_over_r);
+      pre_done[b] = pre_done_r[b] & ~load_held(pre_load[b], pre_over[b]);
+      rd_done[b] = rd_done_r[b] & ~load_held(act_hit_r[b], row_cmd_over_r.act_rd);
+      wr_done[b] = wr_done_r[b] & ~load_held(act_hit_r[b], row_cmd_over_r.act_wr);
+      rrd_done[b] = rrd_done_r[b] & ~load_held(rrd_hit[b], rrd_over[b]);
+      ref_done[b] = ref_done_r[b] & ~load_held(ref_hit_r[b], row_cmd_over_r.ref_bank);
     end
   end
 
@@ -444,12 +484,14 @@ module cou_timing
   // ===========================================================================
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      if (bank_group(col_bank) == group_t'(g)) begin
+      if (bank_group(col_bank_r) == group_t'(g)) begin
         ccd_value[g] = col_load.ccd_group;
         ccd_early[g] = col_early.ccd_group;
+        ccd_over[g]  = ccd_group_over_r;
       end else begin
         ccd_value[g] = col_load.ccd_other;
         ccd_early[g] = col_early.ccd_other;
+        ccd_over[g]  = ccd_other_over_r;
       end
     end
   end
@@ -462,18 +504,16 @@ module cou_timing
     tck_t                rd_bus_value;
     logic                wr_bus_load;
     tck_t                wr_bus_value;
-    tck_t                rd_bus_early;
-    tck_t                wr_bus_early;
 
-    act_any = row_valid && (row_kind == CMD_ACT);
-    ref_any = row_valid && (row_kind == CMD_REFPB);
+    act_any = row_valid_r && (row_kind_r == CMD_ACT);
+    ref_any = row_valid_r && (row_kind_r == CMD_REFPB);
 
     // Column to column
     for (int g = 0; g < NUM_GROUPS; g++) begin
       ccd_wait_nxt[g] =
-          short_wait_t'(wait_next(tck_t'(ccd_wait_r[g]), col_valid, tck_t'(ccd_value[g])));
-      ccd_done_nxt[g] = done_next(tck_t'(ccd_wait_r[g]), col_valid, tck_t'(ccd_value[g]));
-      ccd_done[g] = ccd_done_r[g] & ~load_held(col_valid, tck_t'(ccd_early[g]));
+          short_wait_t'(wait_next(tck_t'(ccd_wait_r[g]), col_valid_r, tck_t'(ccd_value[g])));
+      ccd_done_nxt[g] = done_next(tck_t'(ccd_wait_r[g]), col_valid_r, tck_t'(ccd_value[g]));
+      ccd_done[g] = ccd_done_r[g] & ~load_held(col_valid_r, ccd_over[g]);
     end
 
     // Four-activate window, newest first
@@ -496,43 +536,42 @@ module cou_timing
     faw_done = act_any ? faw_next_done_r : faw_done_r;
 
     // Turnarounds and refresh spacing
-    rtw_wait_nxt =
-        short_wait_t'(wait_next(tck_t'(rtw_wait_r), col_valid && col_read, tck_t'(col_load.rd_wr)));
-    rtw_done_nxt = done_next(tck_t'(rtw_wait_r), col_valid && col_read, tck_t'(col_load.rd_wr));
+    rtw_wait_nxt = short_wait_t
+        '(wait_next(tck_t'(rtw_wait_r), col_valid_r && col_read_r, tck_t'(col_load.rd_wr)));
+    rtw_done_nxt = done_next(tck_t'(rtw_wait_r), col_valid_r && col_read_r, tck_t'(col_load.rd_wr));
     wtr_wait_nxt =
-        wait_t'(wait_next(tck_t'(wtr_wait_r), col_valid && !col_read, tck_t'(col_load.wr_rd)));
-    wtr_done_nxt = done_next(tck_t'(wtr_wait_r), col_valid && !col_read, tck_t'(col_load.wr_rd));
+        wait_t'(wait_next(tck_t'(wtr_wait_r), col_valid_r && !col_read_r, tck_t'(col_load.wr_rd)));
+    wtr_done_nxt =
+        done_next(tck_t'(wtr_wait_r), col_valid_r && !col_read_r, tck_t'(col_load.wr_rd));
     rrefd_wait_nxt =
         short_wait_t'(wait_next(tck_t'(rrefd_wait_r), ref_any, tck_t'(row_load.ref_ref)));
     rrefd_done_nxt = done_next(tck_t'(rrefd_wait_r), ref_any, tck_t'(row_load.ref_ref));
-    rtw_done = rtw_done_r & ~load_held(col_valid && col_read, tck_t'(col_early.rd_wr));
-    wtr_done = wtr_done_r & ~load_held(col_valid && !col_read, tck_t'(col_early.wr_rd));
-    rrefd_done = rrefd_done_r & ~load_held(ref_any, tck_t'(row_early.ref_ref));
+    rtw_done = rtw_done_r & ~rtw_held_r;
+    wtr_done = wtr_done_r & ~wtr_held_r;
+    rrefd_done = rrefd_done_r & ~load_held(ref_any, row_cmd_over_r.ref_ref);
 
     // Data bus, reads. A read burst always lands after every earlier burst,
     // because WR to RD already spaces it past the write burst.
-    rd_bus_load = col_valid;
-    rd_bus_value = col_read ? tck_t'(col_load.same_bus) : tck_t'(col_load.wr_bus_rd);
+    rd_bus_load = col_valid_r;
+    rd_bus_value = col_read_r ? tck_t'(col_load.same_bus) : tck_t'(col_load.wr_bus_rd);
     rd_bus_wait_nxt = wait_t'(wait_next(tck_t'(rd_bus_wait_r), rd_bus_load, rd_bus_value));
     rd_bus_done_nxt = done_next(tck_t'(rd_bus_wait_r), rd_bus_load, rd_bus_value);
-    rd_bus_early = col_read ? tck_t'(col_early.same_bus) : tck_t'(col_early.wr_bus_rd);
-    rd_bus_done = rd_bus_done_r & ~load_held(rd_bus_load, rd_bus_early);
+    rd_bus_done = rd_bus_done_r & ~rd_bus_held_r;
 
     // Data bus, writes. A write burst can fit ahead of an earlier read burst
     // when RL > WL + tRTW + 1, so each read blocks only the three write slots
     // whose bursts would overlap its own. A read whose slots lie beyond the
     // map blocks every write until its burst ends instead.
-    wr_bus_load = col_valid && (!col_read || rd_beyond_window[col_phase]);
-    wr_bus_value = col_read ? tck_t'(col_load.rd_bus_wr) : tck_t'(col_load.same_bus);
+    wr_bus_load = col_valid_r && (!col_read_r || rd_beyond_window[col_phase_r]);
+    wr_bus_value = col_read_r ? tck_t'(col_load.rd_bus_wr) : tck_t'(col_load.same_bus);
     wr_bus_wait_nxt = wait_t'(wait_next(tck_t'(wr_bus_wait_r), wr_bus_load, wr_bus_value));
     wr_bus_done_nxt = done_next(tck_t'(wr_bus_wait_r), wr_bus_load, wr_bus_value);
-    wr_bus_early = col_read ? tck_t'(col_early.rd_bus_wr) : tck_t'(col_early.same_bus);
-    wr_bus_done = wr_bus_done_r & ~load_held(wr_bus_load, wr_bus_early);
+    wr_bus_done = wr_bus_done_r & ~wr_bus_held_r;
 
     // Write slots blocked by the reads up to the previous cycle
     wr_block_now = wr_block_r;
     for (int p = 0; p < NUM_PHASES; p++) begin
-      if (read_issued[p]) begin
+      if (read_issued_r[p]) begin
         wr_block_now = wr_block_now | rd_block_wr[p];
       end
     end
@@ -552,6 +591,35 @@ module cou_timing
       end
       rd_beyond_window[p] = (col_load_r[p].rd_bus_wr > wait_t'(BUS_WINDOW));
     end
+  end
+
+  // The slacks of the granted command's loads are picked by phase and kind
+  // before the register, which keeps those selects and their fan-out off the
+  // check.
+  always_comb begin
+    col_over_t col_pick;
+    col_pick = col_over_r[col_phase_nxt];
+    ccd_group_over_nxt = col_pick.ccd_group;
+    ccd_other_over_nxt = col_pick.ccd_other;
+    col_pre_over_nxt = col_read_nxt ? col_pick.rd_pre : col_pick.wr_pre;
+    implied_over_nxt = col_read_nxt ? col_pick.rda_act : col_pick.wra_act;
+    rtw_held_nxt = load_held(col_valid_nxt && col_read_nxt, col_pick.rd_wr);
+    wtr_held_nxt = load_held(col_valid_nxt && !col_read_nxt, col_pick.wr_rd);
+    rd_bus_held_nxt =
+        load_held(col_valid_nxt, col_read_nxt ? col_pick.same_bus : col_pick.wr_bus_rd);
+    wr_bus_held_nxt = load_held(
+      col_valid_nxt && (!col_read_nxt || rd_beyond_window[col_phase_nxt]),
+      col_read_nxt ? col_pick.rd_bus_wr : col_pick.same_bus
+    );
+  end
+
+  // Like the load tables these follow the timing registers and need no reset
+  always_ff @(posedge i_clk) begin
+    row_cmd_over_r   <= row_over_r[row_phase_nxt];
+    ccd_group_over_r <= ccd_group_over_nxt;
+    ccd_other_over_r <= ccd_other_over_nxt;
+    col_pre_over_r   <= col_pre_over_nxt;
+    implied_over_r   <= implied_over_nxt;
   end
 
   // ===========================================================================
@@ -577,7 +645,19 @@ module cou_timing
       rd_bus_wait_r   <= '0;
       wr_bus_wait_r   <= '0;
       wr_block_r      <= '0;
-      issued_r        <= '0;
+      row_valid_r     <= 1'b0;
+      row_phase_r     <= 1'b0;
+      row_kind_r      <= CMD_NOP;
+      row_bank_r      <= '0;
+      col_valid_r     <= 1'b0;
+      col_phase_r     <= 1'b0;
+      col_bank_r      <= '0;
+      read_issued_r   <= '0;
+      rtw_held_r      <= '0;
+      wtr_held_r      <= '0;
+      rd_bus_held_r   <= '0;
+      wr_bus_held_r   <= '0;
+      col_read_r      <= 1'b0;
       act_hit_r       <= '0;
       pre_hit_r       <= '0;
       ref_hit_r       <= '0;
@@ -632,16 +712,24 @@ module cou_timing
       rrefd_done_r    <= rrefd_done_nxt;
       rd_bus_done_r   <= rd_bus_done_nxt;
       wr_bus_done_r   <= wr_bus_done_nxt;
-      for (int p = 0; p < NUM_PHASES; p++) begin
-        issued_r[p].valid <= i_issued[p].valid;
-        issued_r[p].kind  <= i_issued[p].kind;
-        issued_r[p].bank  <= i_issued[p].bank;
-      end
-      act_hit_r <= act_now;
-      pre_hit_r <= pre_now;
-      ref_hit_r <= ref_now;
-      rd_hit_r  <= rd_now;
-      wr_hit_r  <= wr_now;
+      row_valid_r     <= row_valid_nxt;
+      row_phase_r     <= row_phase_nxt;
+      row_kind_r      <= row_kind_nxt;
+      row_bank_r      <= row_bank_nxt;
+      col_valid_r     <= col_valid_nxt;
+      col_phase_r     <= col_phase_nxt;
+      col_bank_r      <= col_bank_nxt;
+      read_issued_r   <= read_issued_nxt;
+      rtw_held_r      <= rtw_held_nxt;
+      wtr_held_r      <= wtr_held_nxt;
+      rd_bus_held_r   <= rd_bus_held_nxt;
+      wr_bus_held_r   <= wr_bus_held_nxt;
+      col_read_r      <= col_read_nxt;
+      act_hit_r       <= act_now;
+      pre_hit_r       <= pre_now;
+      ref_hit_r       <= ref_now;
+      rd_hit_r        <= rd_now;
+      wr_hit_r        <= wr_now;
     end
   end
 
@@ -795,10 +883,10 @@ module cou_timing
     (issued_row | issued_col) == {i_issued[1].valid, i_issued[0].valid});
   a_no_same_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (row_valid && col_valid) |-> (row_bank != col_bank));
+    (row_valid_r && col_valid_r) |-> (row_bank_r != col_bank_r));
   a_no_prea_mrs_with_col :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (row_valid && col_valid) |-> !(row_kind inside {CMD_PREA, CMD_MRS}));
+    (row_valid_r && col_valid_r) |-> !(row_kind_r inside {CMD_PREA, CMD_MRS}));
 
   // Bank state against counters
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
@@ -879,19 +967,21 @@ module cou_timing
     return (load && (interval > value)) ? interval : value;
   endfunction
 
-  logic [NUM_SLACK-1:0][NUM_BANKS-1:0][BANK_FLAGS-1:0] bank_now_seen;
-  logic [NUM_SLACK-1:0][NUM_BANKS-1:0][BANK_FLAGS-1:0] bank_now_want;
-  logic [NUM_SLACK-1:0][          5:0]                 channel_now_seen;
-  logic [NUM_SLACK-1:0][          5:0]                 channel_now_want;
+  logic [NUM_SLACK-1:0][ NUM_BANKS-1:0][BANK_FLAGS-1:0] bank_now_seen;
+  logic [NUM_SLACK-1:0][ NUM_BANKS-1:0][BANK_FLAGS-1:0] bank_now_want;
+  logic [NUM_SLACK-1:0][           5:0]                 channel_now_seen;
+  logic [NUM_SLACK-1:0][           5:0]                 channel_now_want;
+  logic [NUM_SLACK-1:0][NUM_GROUPS-1:0]                 group_now_seen;
+  logic [NUM_SLACK-1:0][NUM_GROUPS-1:0]                 group_now_want;
 
   always_comb begin
     logic col_write;
     logic act_any;
     logic ref_any;
     tck_t faw_oldest;
-    col_write = col_valid && !col_read;
-    act_any = row_valid && (row_kind == CMD_ACT);
-    ref_any = row_valid && (row_kind == CMD_REFPB);
+    col_write = col_valid_r && !col_read_r;
+    act_any = row_valid_r && (row_kind_r == CMD_ACT);
+    ref_any = row_valid_r && (row_kind_r == CMD_REFPB);
     faw_oldest = act_any ? tck_t'(faw_wait_r[FAW_ACTS-2]) : tck_t'(faw_wait_r[FAW_ACTS-1]);
     for (int s = 0; s < NUM_SLACK; s++) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -915,25 +1005,37 @@ module cou_timing
         };
       end
       channel_now_seen[s] = {
-        faw_done[s], rtw_done[s], wtr_done[s], rrefd_done[s], rd_bus_done[s], ccd_done[0][s]
+        faw_done[s], rtw_done[s], wtr_done[s], rrefd_done[s], rd_bus_done[s], wr_bus_done[s]
       };
       channel_now_want[s] = {
         wait_done(faw_oldest, 2'(s)),
         wait_done(
-          wait_now(tck_t'(rtw_wait_r), col_valid && col_read, tck_t'(col_early.rd_wr)), 2'(s)
+          wait_now(tck_t'(rtw_wait_r), col_valid_r && col_read_r, tck_t'(col_early.rd_wr)), 2'(s)
         ),
         wait_done(wait_now(tck_t'(wtr_wait_r), col_write, tck_t'(col_early.wr_rd)), 2'(s)),
         wait_done(wait_now(tck_t'(rrefd_wait_r), ref_any, tck_t'(row_early.ref_ref)), 2'(s)),
         wait_done(
           wait_now(
             tck_t'(rd_bus_wait_r),
-            col_valid,
-            col_read ? tck_t'(col_early.same_bus) : tck_t'(col_early.wr_bus_rd)
+            col_valid_r,
+            col_read_r ? tck_t'(col_early.same_bus) : tck_t'(col_early.wr_bus_rd)
           ),
           2'(s)
         ),
-        wait_done(wait_now(tck_t'(ccd_wait_r[0]), col_valid, tck_t'(ccd_early[0])), 2'(s))
+        wait_done(
+          wait_now(
+            tck_t'(wr_bus_wait_r),
+            col_valid_r && (!col_read_r || rd_beyond_window[col_phase_r]),
+            col_read_r ? tck_t'(col_early.rd_bus_wr) : tck_t'(col_early.same_bus)
+          ),
+          2'(s)
+        )
       };
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        group_now_seen[s][g] = ccd_done[g][s];
+        group_now_want[s][g] =
+            wait_done(wait_now(tck_t'(ccd_wait_r[g]), col_valid_r, tck_t'(ccd_early[g])), 2'(s));
+      end
     end
   end
 
@@ -941,6 +1043,8 @@ module cou_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_now_seen == bank_now_want);
   a_channel_now :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) channel_now_seen == channel_now_want);
+  a_group_now :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_now_seen == group_now_want);
   a_channel_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) channel_done_seen == channel_done_want);
 

@@ -12,7 +12,9 @@ module cou_timing_load
     output row_load_t [NUM_PHASES-1:0] o_row_load,
     output col_load_t [NUM_PHASES-1:0] o_col_load,
     output row_load_t [NUM_PHASES-1:0] o_row_late,
-    output col_load_t [NUM_PHASES-1:0] o_col_late
+    output col_load_t [NUM_PHASES-1:0] o_col_late,
+    output row_over_t [NUM_PHASES-1:0] o_row_over,
+    output col_over_t [NUM_PHASES-1:0] o_col_over
 );
 
   row_load_t [NUM_PHASES-1:0] row_load_r;
@@ -23,6 +25,10 @@ module cou_timing_load
   row_load_t [NUM_PHASES-1:0] row_late_nxt;
   col_load_t [NUM_PHASES-1:0] col_late_r;
   col_load_t [NUM_PHASES-1:0] col_late_nxt;
+  row_over_t [NUM_PHASES-1:0] row_over_r;
+  row_over_t [NUM_PHASES-1:0] row_over_nxt;
+  col_over_t [NUM_PHASES-1:0] col_over_r;
+  col_over_t [NUM_PHASES-1:0] col_over_nxt;
 
   // The sums are registered, so a timing write reaches the counters one
   // cycle later. Software changes timings only while no traffic runs.
@@ -102,6 +108,33 @@ module cou_timing_load
     end
   end
 
+  // Slacks each load exceeds, so that no compare follows the command decode
+  always_comb begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      row_over_nxt[p].act_act   = slack_over(tck_t'(row_load_nxt[p].act_act));
+      row_over_nxt[p].pre_act   = slack_over(tck_t'(row_load_nxt[p].pre_act));
+      row_over_nxt[p].act_pre   = slack_over(tck_t'(row_load_nxt[p].act_pre));
+      row_over_nxt[p].act_rd    = slack_over(tck_t'(row_load_nxt[p].act_rd));
+      row_over_nxt[p].act_wr    = slack_over(tck_t'(row_load_nxt[p].act_wr));
+      row_over_nxt[p].rrd_other = slack_over(tck_t'(row_load_nxt[p].rrd_other));
+      row_over_nxt[p].rrd_group = slack_over(tck_t'(row_load_nxt[p].rrd_group));
+      row_over_nxt[p].ref_ref   = slack_over(tck_t'(row_load_nxt[p].ref_ref));
+      row_over_nxt[p].ref_bank  = slack_over(row_load_nxt[p].ref_bank);
+
+      col_over_nxt[p].rda_act   = slack_over(tck_t'(col_load_nxt[p].rda_act));
+      col_over_nxt[p].wra_act   = slack_over(tck_t'(col_load_nxt[p].wra_act));
+      col_over_nxt[p].rd_pre    = slack_over(tck_t'(col_load_nxt[p].rd_pre));
+      col_over_nxt[p].wr_pre    = slack_over(tck_t'(col_load_nxt[p].wr_pre));
+      col_over_nxt[p].ccd_other = slack_over(tck_t'(col_load_nxt[p].ccd_other));
+      col_over_nxt[p].ccd_group = slack_over(tck_t'(col_load_nxt[p].ccd_group));
+      col_over_nxt[p].rd_wr     = slack_over(tck_t'(col_load_nxt[p].rd_wr));
+      col_over_nxt[p].wr_rd     = slack_over(tck_t'(col_load_nxt[p].wr_rd));
+      col_over_nxt[p].rd_bus_wr = slack_over(tck_t'(col_load_nxt[p].rd_bus_wr));
+      col_over_nxt[p].wr_bus_rd = slack_over(tck_t'(col_load_nxt[p].wr_bus_rd));
+      col_over_nxt[p].same_bus  = slack_over(tck_t'(col_load_nxt[p].same_bus));
+    end
+  end
+
   // Row-sequence spacing, refresh interval and read latency belong to the
   // row generator, refresh engine and read path.
   logic unused_timing;
@@ -114,11 +147,15 @@ module cou_timing_load
     col_load_r <= col_load_nxt;
     row_late_r <= row_late_nxt;
     col_late_r <= col_late_nxt;
+    row_over_r <= row_over_nxt;
+    col_over_r <= col_over_nxt;
   end
 
   assign o_row_load = row_load_r;
   assign o_col_load = col_load_r;
   assign o_row_late = row_late_r;
   assign o_col_late = col_late_r;
+  assign o_row_over = row_over_r;
+  assign o_col_over = col_over_r;
 
 endmodule

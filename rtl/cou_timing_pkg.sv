@@ -34,13 +34,6 @@ package cou_timing_pkg;
     BANK_REFRESH = 2'd2
   } bank_state_e;
 
-  // Granted command as the counters take it, one cycle after its grant
-  typedef struct packed {
-    logic  valid;
-    cmd_e  kind;
-    bank_t bank;
-  } late_cmd_t;
-
   // Counter loads for a command in one phase, each already reduced by the
   // cycle that passes before the counter is next read
   typedef struct packed {
@@ -69,6 +62,33 @@ package cou_timing_pkg;
     wait_t       wr_bus_rd;
     wait_t       same_bus;
   } col_load_t;
+
+  // Slacks that each load exceeds, for a command not yet in its counter
+  typedef struct packed {
+    slack_done_t act_act;
+    slack_done_t pre_act;
+    slack_done_t act_pre;
+    slack_done_t act_rd;
+    slack_done_t act_wr;
+    slack_done_t rrd_other;
+    slack_done_t rrd_group;
+    slack_done_t ref_ref;
+    slack_done_t ref_bank;
+  } row_over_t;
+
+  typedef struct packed {
+    slack_done_t rda_act;
+    slack_done_t wra_act;
+    slack_done_t rd_pre;
+    slack_done_t wr_pre;
+    slack_done_t ccd_other;
+    slack_done_t ccd_group;
+    slack_done_t rd_wr;
+    slack_done_t wr_rd;
+    slack_done_t rd_bus_wr;
+    slack_done_t wr_bus_rd;
+    slack_done_t same_bus;
+  } col_over_t;
 
   function automatic sum_t larger(sum_t first, sum_t second);
     return (first > second) ? first : second;
@@ -102,14 +122,18 @@ package cou_timing_pkg;
     return (load && (interval > drained)) ? interval : drained;
   endfunction
 
+  function automatic slack_done_t slack_over(tck_t interval);
+    slack_done_t over;
+    for (int s = 0; s < NUM_SLACK; s++) begin
+      over[s] = interval > tck_t'(s);
+    end
+    return over;
+  endfunction
+
   // Slacks that a load of the previous cycle still holds, before it reaches
   // its counter
-  function automatic slack_done_t load_held(logic load, tck_t interval);
-    slack_done_t held;
-    for (int s = 0; s < NUM_SLACK; s++) begin
-      held[s] = load && (interval > tck_t'(s));
-    end
-    return held;
+  function automatic slack_done_t load_held(logic load, slack_done_t over);
+    return {NUM_SLACK{load}} & over;
   endfunction
 
   function automatic logic wait_done(tck_t value, logic [1:0] slack);
