@@ -1214,12 +1214,13 @@ command's register. The table below compares the unit run before and after.
    in_to_out    -460.3    -438.9    i_chk_row_bank to o_chk_row_ok (not judged)
    ============ ========= ========= =============================================
 
-The unit has 26,535 cells and 3,367.8 um2 of cells after the change. No
-path from i_issued is the worst input path any more, so every one has at
-least 160.7 ps. The check now leaves the unit 735.5 ps after the clock,
-146 ps later than before, because the held slacks of the previous cycle's
-command are combined with the done flags in front of the check. The run
-of cou_hbmc_cmd on the new tracker had not finished when this was written.
+The unit has 26,535 cells, 2,978 flops (366 more) and 3,367.8 um2 of cells
+after the change. No path from i_issued is the worst input path any more,
+so every one has at least 160.7 ps. The check now leaves the unit 735.5 ps
+after the clock, 146 ps later than before, because the held slacks of the
+previous cycle's command are combined with the done flags in front of the
+check. The run of cou_hbmc_cmd on the new tracker had not finished when
+this was written.
 
 Column scheduler
 ----------------
