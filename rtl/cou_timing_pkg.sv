@@ -63,6 +63,33 @@ package cou_timing_pkg;
     wait_t       same_bus;
   } col_load_t;
 
+  // Slacks that each load exceeds, for a command not yet in its counter
+  typedef struct packed {
+    slack_done_t act_act;
+    slack_done_t pre_act;
+    slack_done_t act_pre;
+    slack_done_t act_rd;
+    slack_done_t act_wr;
+    slack_done_t rrd_other;
+    slack_done_t rrd_group;
+    slack_done_t ref_ref;
+    slack_done_t ref_bank;
+  } row_over_t;
+
+  typedef struct packed {
+    slack_done_t rda_act;
+    slack_done_t wra_act;
+    slack_done_t rd_pre;
+    slack_done_t wr_pre;
+    slack_done_t ccd_other;
+    slack_done_t ccd_group;
+    slack_done_t rd_wr;
+    slack_done_t wr_rd;
+    slack_done_t rd_bus_wr;
+    slack_done_t wr_bus_rd;
+    slack_done_t same_bus;
+  } col_over_t;
+
   function automatic sum_t larger(sum_t first, sum_t second);
     return (first > second) ? first : second;
   endfunction
@@ -83,11 +110,30 @@ package cou_timing_pkg;
     return (ahead > sum_t'(second_lat)) ? ahead - sum_t'(second_lat) : '0;
   endfunction
 
+  // One cycle of draining, saturating at zero
+  function automatic tck_t cycle_less(tck_t value);
+    return (value > tck_t'(CYCLE_TCK)) ? value - tck_t'(CYCLE_TCK) : '0;
+  endfunction
+
   // One cycle of draining, then the larger of that and a new load
   function automatic tck_t wait_next(tck_t value, logic load, tck_t interval);
     tck_t drained;
-    drained = (value > tck_t'(CYCLE_TCK)) ? value - tck_t'(CYCLE_TCK) : '0;
+    drained = cycle_less(value);
     return (load && (interval > drained)) ? interval : drained;
+  endfunction
+
+  function automatic slack_done_t slack_over(tck_t interval);
+    slack_done_t over;
+    for (int s = 0; s < NUM_SLACK; s++) begin
+      over[s] = interval > tck_t'(s);
+    end
+    return over;
+  endfunction
+
+  // Slacks that a load of the previous cycle still holds, before it reaches
+  // its counter
+  function automatic slack_done_t load_held(logic load, slack_done_t over);
+    return {NUM_SLACK{load}} & over;
   endfunction
 
   function automatic logic wait_done(tck_t value, logic [1:0] slack);
