@@ -88,6 +88,7 @@
     string                 first_client_error;
 
     `include "cou_phy_track.svh"
+    `include "cou_phy_round.svh"
 
     function new(int pc, virtual cou_phy_bus_if vif, cou_dram_model dram);
       int rate_ns;
@@ -198,6 +199,21 @@
       for (int d = 0; d < DQ_BITS; d++) begin
         rd_drift_dir[d] = $urandom_range(1) ? 1.0 : -1.0;
         wr_drift_dir[d] = $urandom_range(1) ? 1.0 : -1.0;
+      end
+    endfunction
+
+    // Every bit of a lane drifts one way, +1.0 up or -1.0 down
+    function void set_lane_drift_dir(int lane, real rd_dir, real wr_dir);
+      for (int i = 0; i < 8; i++) begin
+        rd_drift_dir[8*lane+i] = rd_dir;
+        wr_drift_dir[8*lane+i] = wr_dir;
+      end
+    endfunction
+
+    function void reverse_drift();
+      for (int d = 0; d < DQ_BITS; d++) begin
+        rd_drift_dir[d] = -rd_drift_dir[d];
+        wr_drift_dir[d] = -wr_drift_dir[d];
       end
     endfunction
 
@@ -418,7 +434,10 @@
                      has_rdata);
         client = !vif.cmd_probe[p] && !maint_region(vif.cmd_bank[p], dram.open_row[vif.cmd_bank[p]]);
         if (kind inside {CMD_RD, CMD_RDA, CMD_WR, CMD_WRA}) begin
-          if (vif.cmd_probe[p]) track_probe_edges(cycle, kind inside {CMD_WR, CMD_WRA});
+          if (vif.cmd_probe[p]) begin
+            track_probe_edges(cycle, kind inside {CMD_WR, CMD_WRA});
+            round_probe(cycle, kind inside {CMD_WR, CMD_WRA});
+          end
           if (!client && quiet_from >= 0 && cycle >= quiet_from) begin
             quiet_error(cycle, $sformatf("maintenance %s bank %0d col %0d%s", kind.name(), vif.cmd_bank[p],
                                          vif.cmd_col[p], vif.cmd_probe[p] ? " with probe taps" : ""), quiet_from);

@@ -6,9 +6,11 @@
     // Arming
     // -------------------------------------------------------------------------
     // The test arms the burst rules when it starts training, since software
-    // PHY_CTL writes are not bound by them, and the step rule and the
-    // center check once training has finished. A core reset disarms both,
-    // because the controller then waits to be trained again.
+    // PHY_CTL writes are not bound by them, and the center check once it
+    // sees training finished. The step rule and the round checks arm
+    // themselves at the last training write of the main taps. A core reset
+    // disarms all of them, because the controller then waits to be trained
+    // again.
     bit               rules;
     bit               tracking;
     bit               center_check;
@@ -93,6 +95,7 @@
       rules = 1;
       quiet_ctl_from = -1;
       quiet_from = -1;
+      round_restart_training();
     endfunction
 
     function void arm_tracking(longint cycle, real limit = 2.0);
@@ -148,6 +151,7 @@
       disarm_tracking();
       quiet_ctl_from = -1;
       quiet_from = -1;
+      round_restart_training();
     endfunction
 
     // -------------------------------------------------------------------------
@@ -260,9 +264,11 @@
       figures_end = cycle;
     endfunction
 
+    // A stopped tracker abandons its round, so the round checks stop too
     function void expect_quiet(longint ctl_cycle, longint burst_cycle);
       quiet_ctl_from = ctl_cycle;
       quiet_from = burst_cycle;
+      round_reset();
     endfunction
 
     function void quiet_error(longint cycle, string what, longint from);
@@ -292,7 +298,7 @@
     // -------------------------------------------------------------------------
     // Main taps change only with no burst in flight on the pseudo-channel,
     // probe taps only with no probe burst of their direction, and gate
-    // offsets and Vref only with no read. While tracking, a main tap moves
+    // offsets and Vref only with no read. After training, a main tap moves
     // by one tap at most.
     function void track_update(phyctl_sel_e sel, int index, int old, int value, longint cycle);
       bit     busy;
@@ -304,6 +310,7 @@
       end
       if (!rules) return;
       updates_checked++;
+      round_watch_training(sel, index, cycle);
       case (sel)
         PHYCTL_RD_MAIN, PHYCTL_WR_MAIN: begin
           busy_until = end_any;
@@ -327,13 +334,8 @@
         err($sformatf("cycle %0d: %s index %0d set to %0d while %s is in flight until cycle %0d", cycle,
                       sel.name(), index, value, what, busy_until));
       end
-      if (!tracking) return;
-
-      if (sel == PHYCTL_GATE || sel == PHYCTL_VREF) other_updates++;
-      if (!main) return;
-      begin
+      if (main && (tracking || (trained_at >= 0 && trained_at < cycle))) begin
         int step = (value > old) ? value - old : old - value;
-        main_updates[sel == PHYCTL_WR_MAIN]++;
         if (step > max_step) max_step = step;
         if (step > 1) begin
           step_violations++;
@@ -341,6 +343,14 @@
                         index, old, value));
         end
       end
+      if (main && trained_at >= 0 && trained_at < cycle) begin
+        round_main_update(sel == PHYCTL_WR_MAIN, index, old, value, cycle);
+      end
+      if (!tracking) return;
+
+      if (sel == PHYCTL_GATE || sel == PHYCTL_VREF) other_updates++;
+      if (!main) return;
+      main_updates[sel == PHYCTL_WR_MAIN]++;
       if (round_end_busy && !round_waited) begin
         waited_rounds++;
         if (cycle - round_end > max_wait) max_wait = cycle - round_end;
@@ -352,6 +362,9 @@
     // Every cycle: distance of the main taps to the true centers
     // -------------------------------------------------------------------------
     function void track_cycle(longint cycle);
+      if (rules && trained_at >= 0 && trained_at < cycle && !round_started) begin
+        round_start_windows(cycle);
+      end
       while (maint_capture.size() != 0 && maint_capture[0] <= cycle) begin
         round_end = maint_capture.pop_front();
         round_end_busy = (end_client > round_end);

@@ -198,6 +198,12 @@ task automatic train_run(cou_env env, longint limit, output bit ok, output longi
         env.error($sformatf("training done: expected TRAIN_INFO done and no error, seen TRAIN_INFO 0x%08h STATUS 0x%08h",
                             info, status));
       end
+      if (env.phy[1].trained_at < 0) begin
+        env.error("training done, but the PHY model saw no full set of PC1 main taps after its last Vref update, so the step and round checks never armed");
+      end else begin
+        env.info($sformatf("step and round checks armed at cycle %0d, %0d cycles before init_done was read",
+                           env.phy[1].trained_at, env.cycle - env.phy[1].trained_at));
+      end
       ok = 1;
       break;
     end
@@ -392,6 +398,13 @@ function automatic void train_check_tracking(cou_env env, string what, bit check
                           phy.first_client_error));
     end
     if (phy.tracking_bursts == 0) env.error($sformatf("%s pc %0d: no tracking bursts seen", what, pc));
+
+    // Drift rounds against the reference windows
+    env.info($sformatf("%s pc %0d rounds: %s", what, pc, phy.round_summary()));
+    if (phy.rounds_done == 0 || phy.moves_checked == 0) begin
+      env.error($sformatf("%s pc %0d: the round checks saw %0d finished rounds and %0d main-tap updates, so they did not run",
+                          what, pc, phy.rounds_done, phy.moves_checked));
+    end
     if (phy.figures_end < 0) env.error($sformatf("%s pc %0d: probe intervals not measured", what, pc));
 
     // The tracker moves main and probe taps only
