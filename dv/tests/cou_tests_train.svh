@@ -21,6 +21,7 @@ task automatic run_test_train(cou_env env, string name, output bit found);
     "train_drift_collide": test_train_drift_collide(env);
     "train_drift_fast":    test_train_drift_fast(env);
     "train_reset_drift":   test_train_reset_drift(env);
+    "train_drift_reverse": test_train_drift_reverse(env);
 `endif
     default:               found = 0;
   endcase

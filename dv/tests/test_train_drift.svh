@@ -246,3 +246,108 @@ task automatic test_train_reset_drift(cou_env env);
   counters.check(env, "train_reset_drift");
   train_check_tracking(env, "train_reset_drift", 1);
 endtask
+
+// =============================================================================
+// train_drift_reverse
+// =============================================================================
+// One tap per 10 us under random client traffic, each lane drifting its own
+// way (read and write eyes of a lane opposite, neighbouring lanes opposite,
+// the two pseudo-channels opposite), and every eye turning back half way.
+// Besides the tracking checks, every main tap must follow its eye in both
+// halves: its net move over a half lies within four taps (two at either
+// end) of its eye's move.
+task automatic train_drift_reverse_follow(cou_env env, string half, real rd_from[2][72], real wr_from[2][72],
+                                          int rd_tap_from[2][72], int wr_tap_from[2][72]);
+  int wrong = 0;
+  for (int pc = 0; pc < 2; pc++) begin
+    cou_phy_model phy = env.phy[pc];
+    for (int d = 0; d < 72; d++) begin
+      real rd_eye = phy.rd_center[d] - rd_from[pc][d];
+      real wr_eye = phy.wr_center[d] - wr_from[pc][d];
+      int  rd_tap = int'(phy.rd_main[d]) - rd_tap_from[pc][d];
+      int  wr_tap = int'(phy.wr_main[d]) - wr_tap_from[pc][d];
+      if (phy.abs_real(rd_tap - rd_eye) > 4.0 || phy.abs_real(wr_tap - wr_eye) > 4.0) begin
+        if (wrong < 4) begin
+          env.error($sformatf("%s, pc %0d DQ %0d: read eye moved %.2f and its tap %0d, write eye moved %.2f and its tap %0d",
+                              half, pc, d, rd_eye, rd_tap, wr_eye, wr_tap));
+        end
+        wrong++;
+      end
+    end
+  end
+  env.info($sformatf("train_drift_reverse %s: %0d of 144 bits with a tap that did not follow its eye", half, wrong));
+endtask
+
+task automatic test_train_drift_reverse(cou_env env);
+  test_traffic   gen;
+  test_flag      stop = new();
+  train_counters counters = new();
+  bit            ok;
+  longint        cycles;
+  real           micros = train_drift_micros(160.0);
+  longint        half = longint'(micros / 2.0 * TRAIN_CYCLES_PER_US);
+  int            first = $urandom_range(1);
+  real           rd_from[2][72];
+  real           wr_from[2][72];
+  int            rd_tap_from[2][72];
+  int            wr_tap_from[2][72];
+  test_begin(env, 1200000);
+  train_random_board(env);
+  train_and_track(env, 2 * TRAIN_MAX_CYCLES, 2.0, ok, cycles);
+  if (!ok) return;
+  train_check_centers(env, "train_drift_reverse, after training");
+  counters.clear(env);
+
+  // Directions by lane
+  for (int pc = 0; pc < 2; pc++) begin
+    string lanes = "";
+    env.phy[pc].set_drift(0.1, 0.1);
+    for (int l = 0; l < 9; l++) begin
+      real dir = ((l + pc + first) % 2 == 0) ? 1.0 : -1.0;
+      env.phy[pc].set_lane_drift_dir(l, dir, -dir);
+      lanes = {lanes, (dir > 0) ? "+" : "-"};
+    end
+    env.info($sformatf("train_drift_reverse pc %0d: read eyes of lanes 0 to 8 drift %s, write eyes the other way",
+                       pc, lanes));
+  end
+  foreach (rd_from[pc, d]) begin
+    rd_from[pc][d] = env.phy[pc].rd_center[d];
+    wr_from[pc][d] = env.phy[pc].wr_center[d];
+    rd_tap_from[pc][d] = env.phy[pc].rd_main[d];
+    wr_tap_from[pc][d] = env.phy[pc].wr_main[d];
+  end
+
+  gen = new(24);
+  stop.value = 0;
+  fork
+    train_traffic(env, gen, stop, 4);
+  join_none
+  env.wait_cycles(half);
+  train_drift_reverse_follow(env, "first half", rd_from, wr_from, rd_tap_from, wr_tap_from);
+
+  // Every eye turns back
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].reverse_drift();
+  env.info($sformatf("train_drift_reverse: every eye turned back at cycle %0d", env.cycle));
+  foreach (rd_from[pc, d]) begin
+    rd_from[pc][d] = env.phy[pc].rd_center[d];
+    wr_from[pc][d] = env.phy[pc].wr_center[d];
+    rd_tap_from[pc][d] = env.phy[pc].rd_main[d];
+    wr_tap_from[pc][d] = env.phy[pc].wr_main[d];
+  end
+  env.wait_cycles(half);
+  train_drift_reverse_follow(env, "second half", rd_from, wr_from, rd_tap_from, wr_tap_from);
+
+  stop.value = 1;
+  test_finish(env);
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.0, 0.0);
+  train_quiesce(env);
+  counters.check(env, "train_drift_reverse");
+  train_check_tracking(env, "train_drift_reverse", 1);
+  for (int pc = 0; pc < 2; pc++) begin
+    cou_phy_model phy = env.phy[pc];
+    if (phy.rd_drift_total < 0.1 * micros - 0.5 || phy.wr_drift_total < 0.1 * micros - 0.5) begin
+      env.error($sformatf("pc %0d: drift of %.2f read and %.2f write taps, expected %.1f", pc, phy.rd_drift_total,
+                          phy.wr_drift_total, 0.1 * micros));
+    end
+  end
+endtask
