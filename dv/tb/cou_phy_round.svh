@@ -141,7 +141,7 @@
           eye_window(w == 1, d, ref_lo[w][d], ref_hi[w][d]);
           if (ref_lo[w][d] < 0) begin
             round_error($sformatf("cycle %0d: DQ %0d has no %s window at the end of training", cycle, d,
-                                  (w == 1) ? "write" : "read"));
+                                  eye_name(w == 1)));
             return;
           end
         end
@@ -159,6 +159,20 @@
     // Every one of the 72 probe taps of the burst's direction must sit there
     // at the command. Before the first access of a round, every main tap
     // due from the round before must have been moved.
+    function string eye_name(bit write);
+      if (write) return "write";
+      return "read";
+    endfunction
+
+    function string place_name(int access);
+      case (access[2:1])
+        2'b00:   return "lo";
+        2'b01:   return "hi";
+        2'b10:   return "lo - 1";
+        default: return "hi + 1";
+      endcase
+    endfunction
+
     function int probe_place(int access, int d);
       bit write = access[0];
       bit high = access[1];
@@ -180,7 +194,7 @@
       end
       if (write != round_access[0]) begin
         round_error($sformatf("cycle %0d: probe %s as access %0d of a round, expected a probe %s", cycle,
-                              write ? "write" : "read", round_access + 1, round_access[0] ? "write" : "read"));
+                              eye_name(write), round_access + 1, eye_name(round_access[0])));
       end
 
       for (int d = 0; d < DQ_BITS; d++) begin
@@ -198,9 +212,8 @@
         int tap = write ? wr_probe[first_bit] : rd_probe[first_bit];
         probe_misplaced += misplaced;
         round_error($sformatf("cycle %0d: access %0d of a round (probe %s at %s) has %0d probe taps off their place, first DQ %0d at %0d, expected %0d (window %0d to %0d)",
-                              cycle, round_access + 1, write ? "write" : "read",
-                              round_access[2] ? (round_access[1] ? "hi + 1" : "lo - 1")
-                                              : (round_access[1] ? "hi" : "lo"), misplaced, first_bit, tap,
+                              cycle, round_access + 1, eye_name(write),
+                              place_name(round_access), misplaced, first_bit, tap,
                               probe_place(round_access, first_bit), ref_lo[write][first_bit],
                               ref_hi[write][first_bit]));
       end
@@ -250,7 +263,7 @@
           if (move_to[w][d] >= 0 && main != move_to[w][d]) begin
             moves_missing++;
             round_error($sformatf("cycle %0d: next round started with the %s main tap of DQ %0d at %0d, expected %0d (one tap towards the window centre %0d)",
-                                  cycle, (w == 1) ? "write" : "read", d, main, move_to[w][d], move_centre[w][d]));
+                                  cycle, eye_name(w == 1), d, main, move_to[w][d], move_centre[w][d]));
           end
           move_to[w][d] = -1;
         end
@@ -272,11 +285,11 @@
       if (move_to[write][index] < 0) begin
         moves_wrong++;
         round_error($sformatf("cycle %0d: %s main tap of DQ %0d set from %0d to %0d with no round update due",
-                              cycle, write ? "write" : "read", index, old, value));
+                              cycle, eye_name(write), index, old, value));
       end else if (value != move_to[write][index]) begin
         moves_wrong++;
         round_error($sformatf("cycle %0d: %s main tap of DQ %0d set from %0d to %0d, expected %0d (one tap towards the window centre %0d, window %0d to %0d)",
-                              cycle, write ? "write" : "read", index, old, value, move_to[write][index],
+                              cycle, eye_name(write), index, old, value, move_to[write][index],
                               move_centre[write][index], ref_lo[write][index], ref_hi[write][index]));
       end
       move_to[write][index] = -1;
@@ -291,7 +304,7 @@
         if (dist_after > band) begin
           direction_violations++;
           round_error($sformatf("cycle %0d: %s main tap of DQ %0d moved from %0d to %0d, away from the true centre %.2f and %.2f taps off it, beyond the %.2f allowed",
-                                cycle, write ? "write" : "read", index, old, value, centre, dist_after, band));
+                                cycle, eye_name(write), index, old, value, centre, dist_after, band));
         end
       end
     endfunction
