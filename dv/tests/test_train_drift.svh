@@ -9,7 +9,8 @@
 // microsecond) and run client traffic for the given time. The tracking
 // checks of the PHY model run from the end of training: every main tap
 // within center_limit taps of its true center in every cycle, no main tap
-// stepping by more than one, and no update with a burst in flight.
+// stepping by more than one, no update with a burst in flight, and every
+// round's probe taps and main-tap moves as the window rules give them.
 task automatic train_drift_run(cou_env env, string what, real rd_rate, real wr_rate, real micros,
                                test_traffic gen, int max_busy, real center_limit, output bit ok);
   test_flag      stop = new();
