@@ -1149,6 +1149,56 @@ cou_qos_excl reads registered pending vectors, and the event counters of
 cou_regs_status take registered increments. None of these changes has been
 through a whole-design run.
 
+A third run synthesized the RTL that was current before these changes, with
+the column scheduler's refresh need and work flag, the admission changes and
+the drift rounds per pseudo-channel. It counted 895,360 cells, 120,712 flops
+and 119,559.3 um2 of standard cells with the same 138 macros. Yosys took 1
+hour 18 minutes under load and OpenSTA about 30 minutes. Its timing is
+summarized below by path class.
+
+.. table:: cou_hbmc setup timing, third run
+
+   ============ ========= ========= =============================================
+   Class        Slack ps  Failing   Worst path
+   ============ ========= ========= =============================================
+   reg_to_reg   -1,160.5  7,577     DRIFT_PERIOD through both drift rounds and
+                                    the training store lookup to a store entry
+   in_to_reg    +187.0    0         i_axi_wvalid to the W border counter
+   reg_to_out   -1,881.2  9         the same chain to o_phyctl_value
+   in_to_out    no path   0
+   ============ ========= ========= =============================================
+
+The failing register-to-register endpoints of the third run are grouped
+below by the unit that starts the path and the unit that ends it.
+
+.. table:: cou_hbmc failing endpoints, third run
+
+   ================================ ========= ========
+   From unit to unit                Endpoints Worst ps
+   ================================ ========= ========
+   cou_regs to cou_train_store      5,184     -1,160.5
+   cou_timing to the back end       1,259     -74.5
+   cou_col_sched to cou_axi_port    899       -426.0
+   cou_col_sched to cou_qos         137       -191.3
+   cou_regs to cou_drift            34        -882.0
+   cou_regs to cou_regs             32        -1,119.2
+   cou_col_sched to cou_regs        32        -394.9
+   ================================ ========= ========
+
+The drift rounds of the two pseudo-channels share one lookup slot into
+cou_train_store. The round schedule starts a round from a compare with
+DRIFT_PERIOD, the granted round's index selects a bit of the store, the
+looked-up taps feed the round's tap step, and the result is written back to
+the store and to the PHY control mux in the same cycle. When both rounds want
+the slot, the grant of one depends on the other's request, so the chain passes
+through both rounds. Registering the lookup, so that a bit is read in one
+cycle and stepped and written in the next, breaks the chain. That change has
+not been made. The PHY control outputs are registered in this release
+(Maintenance requester above), which removes the register-to-output miss but
+not the chain into the store. The two cou_regs groups start at DRIFT_PERIOD as
+well and pass through the same chain. The other groups are the ones that the
+changes of this release target, as described above.
+
 The timing tables below are from the earlier whole-design run, which had
 none of these changes and counted 853,487 cells, 120,767 flops and
 114,119.0 um2 of standard cells.

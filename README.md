@@ -10,7 +10,7 @@ decoded-command PHY interface with two command phases per controller cycle.
 The target clock is 533 MHz on ASAP7.
 
 ```
- AXI0..3 --> cou_axi_port x4 --------------+          per pseudo-channel (x2)
+ AXI0..3 --> cou_axi_port x4 --------------+          cou_hbmc_pc x2 (per pseudo-channel)
    ^         (cou_addr_map, return buffer)  v
    |          cou_qos (channel deficits) --> cou_qos_arb --+--> cou_col_sched --+
    |                  ^  maintenance port                  +--> cou_row_gen ----+--> cou_cmd_arb --> cou_phy_if --> PHY
@@ -110,12 +110,12 @@ named. They were measured on this release's RTL.
 | Row streaming, refresh off | reported | 100.00% over 40,000 cycles, 1,250 RD_row sequences | `make test-top` (row_stream_util) |
 | Row streaming at odd timings (tRRDS 5, tRCDRD 17, tRREFD 11 tCK), refresh on | no break in the spacing | 100.00%, 0 of 1,250 sequences with a column gap | `make test-top` (row_stream_odd) |
 | Requirements' row examples (AR 0x0004_2000, len 63, 64 B, ARUSER.row; AW/W likewise) | one RD_row or WR_row; 64 column requests with the hint clear or unaligned; demotion of a partially strobed WR_row | exactly one sequence at the PHY (two ACTs, 64 alternating columns, RDA/WRA last on each bank); the other forms as 64 column commands; data checked | `make test-top` (row_ar_example, row_aw_example) |
-| 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch, measured from ARVALID to the first R beat | at most 600 cycles | worst 439, 419 and 430 cycles over three seeds, 0 of 383 reads over 600 (REF_FORCED 0 in these runs) | `make test-top` (row_read_latency) |
-| The same with a weight-1 reader and refresh at a cap of 0, so that batches of the reader's own VBA are forced during its waits | at most 600 cycles | worst 477 and 518 cycles over two seeds, 28 of 28 refresh ticks forced, 14 reads per seed waited through a forced batch of their VBA | `make test-top` (row_read_latency_forced) |
-| Bound sum for that wait | at most 600 cycles | 556 cycles while no row of the claimed VBA is passed (doc/architecture.rst, Bounds); 621 with one pass and up to 1,856 with the 20 passes the row choice allows, so 600 cycles is not guaranteed (known issue) | |
+| 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch, measured from ARVALID to the first R beat | at most 600 cycles | worst 347, 360 and 370 cycles over three seeds, 0 of 389 reads over 600 | `make test-top` (row_read_latency) |
+| The same with a weight-1 reader and refresh at a cap of 0, so that batches of the reader's own VBA are forced during its waits | at most 600 cycles | worst 477 and 492 cycles over two seeds, 28 of 28 refresh ticks forced | `make test-top` (row_read_latency_forced) |
+| Bound sum for that wait | at most 600 cycles | 575 cycles (doc/architecture.rst, Bounds), now that the rows of a VBA claimed by a waiting 64-byte read go ahead of every other row; it was 556 cycles plus 65 for each of up to 20 passes of a claimed row | |
 | Shares at 8/4/2/2, all ports saturated with 64-byte reads, every 100,000-cycle window on a 10,000-cycle step | each within 5% of its weight share | window 0: 0.4816/0.2592/0.1296/0.1296 at 1.977 beats per cycle; worst relative error 4.32% over 11 windows | `make test-top` (shares_8422) |
 | Shares at 8/4/2/2, every port streaming RD_row | each within 5% of its weight share | window 0: 0.2502/0.2506/0.2497/0.2495 at 1.999 beats per cycle, port 0 rising to 0.3053 in the last of 11 windows; missed after two attempts (known issue) | `make test-top` (shares_8422_rows) |
-| Shares at 8/4/2/2, half RD_row and half 64-byte reads | each within 5% of its weight share | window 0: 0.2644/0.2628/0.2332/0.2396 at 1.842 beats per cycle; missed after two attempts (known issue) | `make test-top` (shares_8422_mix) |
+| Shares at 8/4/2/2, half RD_row and half 64-byte reads | each within 5% of its weight share | window 0: 0.2676/0.2621/0.2306/0.2397 at 1.851 beats per cycle, port 0 between 0.265 and 0.278 over 11 windows; missed after two attempts (known issue) | `make test-top` (shares_8422_mix) |
 | Weight rewrite with rows queued, port 2 from weight 1 to 8 | share rises | 0.2490 before, 0.3630 after, at 2.000 beats per cycle | `make test-top` (weight_rewrite_rows) |
 | 64-byte read after the B of a write to its block, under row load | at most 600 cycles | worst 419 cycles from ARVALID (was 2,148 before the column-work input of the command arbiter) | `make test-top` (write_read_load) |
 | 64-byte reads behind three write streams on PC0 | at most 600 cycles | worst 318 and 336 cycles over two seeds | `make test-top` (read_behind_write_stream) |
@@ -134,8 +134,8 @@ named. They were measured on this release's RTL.
 | Unit testbenches | all pass | 197 of 197 runs pass over nine unit testbenches | `make test-unit` |
 | Planted faults (51 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 50 killed; 1 waived (M37, the reset value of a register that is always loaded before use), proved equivalent by a k-induction miter (dv/mutants/equiv.sh, 9 min) after the miter was given the row queue's round credit | `make mutants-ci` |
 | SymbiYosys proofs | all proved | As listed in doc/formal.rst. Proved: timing by k-induction 16 on this release's RTL (369 s), and timing with tWTR + tRTP >= tWR by k-induction 16 on the tracker with done flags (rerun on this release's RTL, 429 s); row generator exactly-once safety by k-induction 2 at full size and with 8-column sequences (rerun on this release's RTL, 19 s and 21 s); column scheduler exactly-once BMC 10 (rerun on this release's RTL, 238 s); refresh cap and drift updates unbounded; firewall BMC 10 and read order BMC 14 (not rerun). Weighted service bound with a debt term BMC 30 (fv_qos); not proved: the same from any reachable state (fv_qos_any, undecided) and the row liveness bound (fv_row_gen_live, undecided), see Known issues | `make formal` |
-| Whole-design synthesis, ASAP7, hierarchical | finishes | second run: 881,714 cells, 119,989 flops, 117,874.5 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 50 min under load; its OpenSTA step was stopped before its summary and OpenSTA was rerun alone on the netlist (about 28 min). The run predates the latest column-scheduler, admission and drift-round changes | `make synth` (top cou_hbmc) |
-| Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | second run: register to register -125.0 ps on 2,962 endpoints (row generator to timing tracker 1,369, timing tracker to itself 1,240, column scheduler through admission to the AXI ports 321, to the registers 32); input to register +150.2 ps; register to output -478.8 ps (9 endpoints, drift tap direction to o_phyctl_value); no input-to-output path. First run: register to register -46.5 ps on 394 endpoints, input to output -658.9 ps | `make synth` (top cou_hbmc) |
+| Whole-design synthesis, ASAP7, hierarchical | finishes | third run, on the RTL before this release's changes: 895,360 cells, 120,712 flops, 119,559.3 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 18 min under load, OpenSTA about 30 min. This release's changes (back end split into cou_hbmc_pc, claimed rows first, registered PHY control outputs, exclusion inputs, timing counter loads and event counters) have not been synthesized as a whole | `make synth` (top cou_hbmc) |
+| Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | third run: register to register -1,160.5 ps on 7,577 endpoints (drift round lookup chain into the training store 5,184, timing tracker 1,259, column scheduler through admission to the AXI ports 899, to the deficits 85, to the registers 32 and others); input to register +187.0 ps; register to output -1,881.2 ps (9 endpoints, the drift chain to o_phyctl_value); no input-to-output path; the synchronous reset net, not judged, -745.4 ps on 16,143 endpoints before buffering. Second run: -125.0 ps on 2,962 endpoints; first run: -46.5 ps on 394 endpoints. Missed after three attempts (known issue) | `make synth` (top cou_hbmc) |
 | Column scheduler size | reduce | 181,472 to 140,504 cells, 21,292 to 13,596 flops, 23,503.8 to 18,233.6 um2 per instance, register to register +140.3 ps | `make synth` (top cou_col_sched) |
 | Murphi ordering models | no error, every cover point reached | admission with a refresh block that may repeat at any time: 573,996 states in 211 s, no error, liveness proved, every cover point reached; column scheduler: unchanged, 2,020,001 states | `make model` |
 
@@ -148,23 +148,22 @@ found by review, with its reason.
 |---|---|---|
 | Row-stream shares at 8/4/2/2 (shares_8422_rows, shares_8422_mix) | failing tests, missed after two attempts | With every port streaming RD_row, port 0 (weight 8) gets 0.250 to 0.305 of the data cycles against 0.5, and 0.264 to 0.269 with half RD_row and half 64-byte reads. Its two row reads of return space per pseudo-channel are full in 43% of cycles, and when it has a head, that head waits behind lighter ports' rows on the same VBA in 58% of them. The remaining step would hold lighter ports' row admissions while a covered heavier port is short of return space, which gives up data-bus cycles for the shares |
 | Four-port column streaming (read_stream_bw) | failing test, missed after three attempts | 1.755 beats per cycle against 1.8 (1.587 and 1.730 before). Each port's bursts wait about 460 cycles from AR to the first beat |
-| Drift tracking bandwidth with turnarounds (train_drift_write, train_drift_collide, train_reset_drift) | failing tests | Tracking bursts take 0.44% to 0.47% of the data-bus cycles, but the bus turnarounds that its probe writes and read-backs force among client bursts bring it to 1.05% to 2.32% on the busier pseudo-channel, against 1%. The tests count the turnarounds as cycles used by tracking. Tracking accuracy, the absence of data errors and the probe interval are met in these tests |
+| Drift tracking bandwidth with turnarounds (train_drift_write, train_drift_collide, train_reset_drift, train_drift_reverse) | failing tests, missed after three attempts | Tracking bursts take 0.44% to 0.47% of the data-bus cycles, but the bus turnarounds that its probe writes and read-backs force among client bursts bring it to 1.01% to 2.32% on the busier pseudo-channel, against 1%. The tests count the turnarounds as cycles used by tracking. At the reset timings a write-to-read turn costs 22 tCK, and the 1% of a 2,665-cycle period leaves about 29 tCK for turns beside the 12 bursts of a round, so at most one write-to-read turn fits, while a round under a pure read stream forces four (about 2.25%). Holding each drift access for up to 32 cycles until the bus ran in its direction was tried and raised the share (train_drift PC0 0.888% to 0.974%), so it was not kept. Tracking accuracy, the absence of data errors and the probe interval are met in these tests |
 | Drift at three times the rate (train_drift_fast) | limit | No data errors, but the taps trail the eye by up to 3.22 taps; the requirement's two taps are stated for one tap per 10 us |
-| QoS service bound with a requester in debt | missed proof, limit | The bound now carries a term for the waiter's own debt, N + (4D + 1) x ceil(B / A), derived for deficit caps below 64 only (the reset cap is 1024, where a covered row head waiting for its VBA can hold off a refill). fv_qos passes BMC 30 with it, which reaches only waits that start with a debt of 0 or 1, and fv_qos_any (a wait from any reachable state) was undecided after 1,500 s of abc pdr. The simulation assertion a_served_in_bound in cou_qos still uses the bound without the debt term; it has not fired in any test. The planted fault F4 (columns not charged) is no longer caught by fv_qos at depth 34 |
+| QoS service bound with a requester in debt | missed proof, limit | The bound N + (4D + 1) x ceil(B / A) for a waiter that starts with debt B is derived for deficit caps below 64 and checked by a_served_in_bound in cou_qos and by fv_qos (BMC 30). From a cap of 64 (the reset cap is 1024) a covered row head waiting for its VBA holds the refill and the turn, and the bound carries a counted term S for those cycles with no closed limit (one hold lasts at most H = 2,149 cycles at default timings, derived but not proved or measured). fv_qos_any and fv_qos_any_small (a wait from any reachable state) are undecided after 1,500 s. The assertion counts waits only with the age cap at 0, so the top-level share and latency tests (cap 1024) do not reach it; the qos_arb unit test service_debt does (402 and 136 waits starting in debt at caps 48 and 1024). The planted fault F4 (columns not charged) is missed by fv_qos at depth 34 but caught by the qos_arb unit tests and by the assertion in service_debt |
 | Row exactly-once liveness | undecided proof | fv_row_gen proves that no admitted row request is dropped or duplicated and that each runs as one well-formed sequence (k-induction), but fv_row_gen_live (every pending request finishes within 511 cycles under a fair environment) was undecided after 25 minutes of abc pdr |
-| 600-cycle read wait beside row streams not guaranteed | design finding | The corrected bound sum is 556 cycles only while no row of the claimed VBA is passed. The row choice lets rows of other weights pass a claimed row (by round credit or weight) up to 20 times in all, which bounds the wait at 1,856 cycles. The tests measure at most 518 cycles (two passes, row_read_latency_forced). A fix would make the head row of a VBA claimed by the column path urgent in the row queue; it was not made |
+| Claimed rows ahead of overdue rows | weakness | The rows of a VBA claimed by a waiting 64-byte read go ahead of every other row, including a row passed PASS_LIMIT (7) times. Each claim adds at most two sequences to such a row's wait, but the number of claims is not limited, so 64-byte reads that keep claiming other VBAs with rows queued could hold an overdue row back without bound. No test or proof covers that case. fv_row_gen_live, which would bound it with claims only on the watched VBA, stayed undecided after 20 minutes |
 | Per-VBA row limit in the service-bound proof | limit | fv_qos ties the row generator's full flags low, so only the one-cycle hold after a row admission is proved there; the limit itself is checked by the arbiter's unit testbench and by the row queue's assertion in every top-level test |
 | Column window held by work that cannot issue yet | weakness | The column scheduler's work flag keeps the command arbiter's column window open for up to 64 cycles while its only issuable work still waits on an interval, which can cost row throughput in mixed traffic; not measured beyond the listed tests |
 | Refresh behind a stream of hits | specification | A batch waits until no column request is queued for its VBA, so under a continuous stream of hits to that VBA it waits for its postponement cap, as specified |
-| Drift hold scope | limit | A main-tap update holds client admission on both pseudo-channels, not only the one whose byte is updated |
+| Drift hold scope | limit | A main-tap update holds client admission on both pseudo-channels, not only the one whose byte is updated. cou_maint produces the hold per pseudo-channel, but cou_qos takes a single training flag |
 | Scoreboard | weakness | Reads in flight at the same time are not checked against each other (two outstanding reads of one port need not see non-decreasing values), and B order per ID is assumed rather than observed |
-| Drift checks in the testbench | weakness | The direction of each main-tap update and the placement of the probe taps are checked only through the two-tap distance check, and the one-tap step check starts when the test sees INIT_DONE, up to about 100 cycles late |
+| Drift checks in the testbench | weakness | The round checks rebuild the tracker's windows from the training windows on the model's eyes, so a test whose eyes drift during training cannot run them and fails. A write probe's pass is taken from the write eye at the probe write, not from its read-back, and the read-back's main read tap is assumed to be inside the read eye, which the two-tap check enforces |
 | Specification gaps found by the tests | specification | The specification does not say whether the 5% share tolerance is relative (the tests take it so), between which events the 600-cycle wait runs (the tests take ARVALID to the first R beat), or give a figure for a write's time from B to the device, a 64-byte read under column-only load, a RD_row behind 64-byte reads, or shares at weights other than 8/4/2/2 |
 | Hit flags of the column scheduler | weakness | Queued hit flags change only when a bank opens or closes, which relies on at most one bank opening per cycle; an assertion checks it in simulation only |
 | Hot page with a large hit cap | weakness | The write-miss wait behind read hits grows with HIT_CAP: 352 cycles at HIT_CAP 63 against the 300-cycle bound that col_sched/hot_page_write states for the default of 16 |
 | Core reset between a WR and its data | specification | The write-data launch queue is reset with the core, so such a block holds whatever the PHY drove (specified as undefined) |
 | cou_timing write data-bus map | weakness | Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case |
 | Claim timing | weakness | A claim takes effect the cycle after its head is first held, so one admission of the other path can slip in |
-| Top-level file size | weakness | cou_hbmc.sv holds 676 lines of logic, most of them the instances and wiring of the units, against about 600; it is not yet split into a pseudo-channel back end and the rest |
-| Setup timing at 533 MHz | missed after two attempts | Best register-to-register figure -46.5 ps (first run, 394 endpoints). The second run, with registered done flags in the timing tracker, AR and AW skid buffers and PREADY from the bridge state, removed the input-to-output paths but has -125.0 ps on 2,962 endpoints: the command grant still loads the timing counters in the same cycle (now from the row generator as well), and the admission grant updates the AXI ports' burst counters in the same cycle as the exclusion check. Its register-to-output path from the drift tracker to o_phyctl_value misses by 478.8 ps. The latest RTL changes have not been synthesized |
+| Setup timing at 533 MHz | missed after three attempts | Best register-to-register figure -46.5 ps (first run, 394 endpoints, on an earlier RTL). The third run, on the RTL before this release's changes, has -1,160.5 ps on 7,577 endpoints and a register-to-output miss of 1,881.2 ps. 5,184 of the endpoints, and the output miss, are one combinational chain of the drift tracker: the round schedule (from DRIFT_PERIOD) starts a round, its lookup index selects a bit of the training store, the other pseudo-channel's round computes its tap from the looked-up value and writes the store in the same cycle. The fix is to register the store lookup so that a bit is read in one cycle and updated in the next; it was not made. The rest: column scheduler pending banks through admission into the AXI ports' burst counters (899, worst -426.0 ps) and into the deficits (85, -191.3 ps), the timing tracker (1,259, -74.5 ps). This release registers the PHY control outputs, the pending vectors at the admission exclusion, the timing counter loads and the event counter increments, which target all of these except the drift lookup chain; it has not been synthesized as a whole, and the unit run of cou_timing shows its counter paths improved (+1,009.9 ps) and its check outputs 146 ps later |
 | Layout | not run | `make pnr` is not set up |
