@@ -1195,9 +1195,9 @@ through both rounds. Registering the lookup, so that a bit is read in one
 cycle and stepped and written in the next, breaks the chain. That change has
 not been made. The PHY control outputs are registered in this release
 (Maintenance requester above), which removes the register-to-output miss but
-not the chain into the store. The two cou_regs groups start at DRIFT_PERIOD as
-well and pass through the same chain. The other groups are the ones that the
-changes of this release target, as described above.
+not the chain into the store. The worst paths of the two cou_regs groups start
+at DRIFT_PERIOD as well and pass through the same chain. The other groups are
+the ones that the changes of this release target, as described above.
 
 The timing tables below are from the earlier whole-design run, which had
 none of these changes and counted 853,487 cells, 120,767 flops and
