@@ -6,6 +6,7 @@
 `include "test_row_basic.svh"
 `include "test_row_stream.svh"
 `include "test_row_qos.svh"
+`include "test_row_latency.svh"
 `include "test_row_random.svh"
 `include "test_row_refresh.svh"
 
@@ -21,6 +22,7 @@ task automatic run_test_row(cou_env env, string name, output bit found);
     "row_stream_refresh":      test_row_stream_refresh(env);
     "row_read_latency":        test_row_read_latency(env);
     "row_read_latency_forced": test_row_read_latency_forced(env);
+    "row_read_latency_passes": test_row_read_latency_passes(env);
     "row_starve_mirror":       test_row_starve_mirror(env);
     "shares_8422_rows":        test_row_shares_rows(env);
     "shares_8422_mix":         test_row_shares_mix(env);
