@@ -91,13 +91,14 @@ endclass
 // pseudo-channels, the targets move every phase, and each read starts after
 // a random gap to sweep its arrival over the rounds of the row choice.
 task automatic test_row_read_latency_passes(cou_env env);
-  localparam int     PHASES      = 4;
-  localparam int     READS       = 24;
-  localparam int     MAX_GAP     = 400;
-  localparam longint SETTLE      = 2000;
-  localparam longint HANG        = 10000;
-  localparam int     MISS_ROW    = 900;
-  localparam int     READER      = 3;
+  localparam int     PHASES       = 4;
+  localparam int     READS        = 24;
+  localparam int     MAX_GAP      = 400;
+  localparam longint SETTLE       = 2000;
+  localparam longint HANG         = 10000;
+  localparam int     MISS_ROW     = 900;
+  localparam int     READER       = 3;
+  localparam int     MAX_REPORTED = 10;
   int         weights[4];
   pass_stream streams[$];
   pass_stream feeder;
@@ -109,6 +110,7 @@ task automatic test_row_read_latency_passes(cou_env env);
   longint     sum = 0;
   int         worst_index = -1;
   int         over = 0;
+  int         reported;
   longint     first;
   longint     last;
   bit         ok;
@@ -181,12 +183,7 @@ task automatic test_row_read_latency_passes(cou_env env);
     if (latency > worst[pc]) worst[pc] = latency;
     if (worst_index < 0 || latency > row_read_wait(reads[worst_index])) worst_index = k;
     if (handshake > worst_handshake) worst_handshake = handshake;
-    if (latency > ROW_READ_BOUND) begin
-      env.error($sformatf("read %0d: 64-byte read of 0x%08h (PC%0d VBA %0d) expected within %0d cycles of its ARVALID, seen %0d (AR handshake at +%0d, %0d row sequences of its VBA and %0d of others began during the wait)",
-                          k, reads[k].addr, pc, reads[k].addr[15:13], ROW_READ_BOUND, latency,
-                          reads[k].accept_cycle - reads[k].present_cycle, seqs_own[k], seqs_other[k]));
-      over++;
-    end
+    if (latency > ROW_READ_BOUND) over++;
   end
   $display("ROW_READ_LATENCY_PASSES 64-byte reads on port 3 (weight %0d) to a VBA fed by port 2 (weight %0d) beside rows of weights %0d and %0d: worst %0d cycles from ARVALID (PC0 %0d, PC1 %0d, %0d from the AR handshake), mean %0d over %0d reads and %0d cycles, bound %0d, %0d over",
            weights[3], weights[2], weights[0], weights[1], (worst[0] > worst[1]) ? worst[0] : worst[1],
@@ -195,6 +192,20 @@ task automatic test_row_read_latency_passes(cou_env env);
   if (worst_index >= 0) begin
     env.info($sformatf("worst read 0x%08h: %0d row sequences of its VBA and %0d of other VBAs began between its ARVALID and its R beat",
                        reads[worst_index].addr, seqs_own[worst_index], seqs_other[worst_index]));
+  end
+
+  // Reads over the bound, the first few one by one to stay under the error limit
+  reported = 0;
+  foreach (reads[k]) begin
+    longint latency = row_read_wait(reads[k]);
+    if (latency <= ROW_READ_BOUND || reported >= MAX_REPORTED) continue;
+    env.error($sformatf("read %0d: 64-byte read of 0x%08h (PC%0d VBA %0d) expected within %0d cycles of its ARVALID, seen %0d (AR handshake at +%0d, %0d row sequences of its VBA and %0d of others began during the wait)",
+                        k, reads[k].addr, reads[k].addr[12], reads[k].addr[15:13], ROW_READ_BOUND, latency,
+                        reads[k].accept_cycle - reads[k].present_cycle, seqs_own[k], seqs_other[k]));
+    reported++;
+  end
+  if (over > reported) begin
+    env.error($sformatf("%0d more reads over %0d cycles, %0d in all", over - reported, ROW_READ_BOUND, over));
   end
   env.info($sformatf("RD_row bursts streamed: port 0 %0d, port 1 %0d, port 2 %0d", streams[0].bursts,
                      streams[1].bursts, feeder.bursts));
