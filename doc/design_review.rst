@@ -74,11 +74,11 @@ The first review produced the findings below.
        only read edges are probed.               with probe-flagged writes at both worst 1.75 taps, 0 errors; listed
                                                  edges every 6 us at most          for its 1.28% bus share with
                                                                                    turnarounds; maint unit testbench
-   9   The 600-cycle latency budget     high     At most two pending row requests  row_read_latency (worst 439),
+   9   The 600-cycle latency budget     high     At most two pending row requests  row_read_latency (worst 370),
        missed four row sequences and a           per VBA. The bound is an explicit row_read_latency_forced (worst
-       forced batch.                             sum                               518 with forced batches, above
-                                                                                   the sum, see finding 21 of the
-                                                                                   verification findings)
+       forced batch.                             sum (575 cycles)                  492), row_read_latency_passes
+                                                                                   (worst 483), see finding 21 of
+                                                                                   the verification findings
    10  Odd tRRDS or tRREFD with a held  medium   Offsets derive from programmed    timing/rand_tracker (unit).
        phase breaks fixed column                 values and actual activate times  row_gen/pipeline_rd (unit),
        offsets.                                                                    row_stream_odd (top level)
@@ -266,13 +266,13 @@ found the faults below.
        arbiter's grant and the counter           counter's next value, and
        load form one path of 1.92 ns             legality reads only the flags
        against 1.876 ns.
-   21  A 64-byte read on a weight-1     high     None yet. The corrected bound     row_read_latency_forced (top
-       port meets a forced batch of its          sum is 556 cycles with no pass    level): worst 518 cycles, two
-       own VBA beside a row stream and           of the claimed row and 621 with   passes; within the 600 cycles
-       waits 518 cycles, more than the           one. A claimed row can be passed  of the specification in every
-       bound sum of 465, because the             by up to 20 rows of other weights run, but not guaranteed (known
-       claimed VBA's rows can be passed          (1,856 cycles), so 600 cycles     issue)
-       by other weights' rows and a              is not guaranteed
-       sequence on another VBA runs
-       between rows on one VBA.
+   21  A 64-byte read on a weight-1     high     The rows of a VBA claimed by a    row_read_latency_passes (top
+       port meets a forced batch of its          held column head go ahead of      level): worst 470 to 483 cycles
+       own VBA beside a row stream and           every other row. The bound sum    over four seeds, 0 of 384 reads
+       waits 518 cycles, more than the           is 575 cycles with the sequence   over 600 (955 to 1,205 cycles
+       bound sum of 465, because the             chosen before the claim counts    before the change);
+       claimed VBA's rows can be passed                                            row_read_latency_forced: worst
+       by other weights' rows and a                                                477 and 492; row_gen/claim_first
+       sequence on another VBA runs                                                and claim_overdue (unit);
+       between rows on one VBA.                                                    fv_row_gen claim order
    === ================================ ======== ================================= ===================================

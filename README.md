@@ -112,6 +112,7 @@ named. They were measured on this release's RTL.
 | Requirements' row examples (AR 0x0004_2000, len 63, 64 B, ARUSER.row; AW/W likewise) | one RD_row or WR_row; 64 column requests with the hint clear or unaligned; demotion of a partially strobed WR_row | exactly one sequence at the PHY (two ACTs, 64 alternating columns, RDA/WRA last on each bank); the other forms as 64 column commands; data checked | `make test-top` (row_ar_example, row_aw_example) |
 | 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch, measured from ARVALID to the first R beat | at most 600 cycles | worst 347, 360 and 370 cycles over three seeds, 0 of 389 reads over 600 | `make test-top` (row_read_latency) |
 | The same with a weight-1 reader and refresh at a cap of 0, so that batches of the reader's own VBA are forced during its waits | at most 600 cycles | worst 477 and 492 cycles over two seeds, 28 of 28 refresh ticks forced | `make test-top` (row_read_latency_forced) |
+| The same with a weight-1 reader whose VBA a weight-1 or weight-2 port keeps full of RD_row while weight-8 and weight-4 ports stream rows to the other VBAs, 96 reads per seed at random arrival times | at most 600 cycles | worst 478, 483, 476 and 470 cycles over four seeds, 0 of 384 reads over 600; 955 to 1,205 cycles on the RTL before claimed rows went first | `make test-top` (row_read_latency_passes) |
 | Bound sum for that wait | at most 600 cycles | 575 cycles (doc/architecture.rst, Bounds), now that the rows of a VBA claimed by a waiting 64-byte read go ahead of every other row; it was 556 cycles plus 65 for each of up to 20 passes of a claimed row | |
 | Shares at 8/4/2/2, all ports saturated with 64-byte reads, every 100,000-cycle window on a 10,000-cycle step | each within 5% of its weight share | window 0: 0.4816/0.2592/0.1296/0.1296 at 1.977 beats per cycle; worst relative error 4.32% over 11 windows | `make test-top` (shares_8422) |
 | Shares at 8/4/2/2, every port streaming RD_row | each within 5% of its weight share | window 0: 0.2502/0.2506/0.2497/0.2495 at 1.999 beats per cycle, port 0 rising to 0.3053 in the last of 11 windows; missed after two attempts (known issue) | `make test-top` (shares_8422_rows) |
