@@ -750,11 +750,8 @@ returns and needs no tags.
 The PHY control port is muxed in cou_maint: training while it runs, the
 drift tracker while it is enabled, and the PHY_CTL register otherwise. A
 register write that arrives while an engine owns the port is dropped and
-flagged in TRAIN_INFO. The mux output is registered, so the port is driven
-from flops and an update reaches the PHY one cycle after its owner made it.
-A column command granted in the cycle in which a main-tap update is made
-reaches the PHY together with it, so the drift tracker counts the RD and WR
-grants of cou_cmd_arb in that cycle as bursts in flight.
+flagged in TRAIN_INFO. The output is combinational from the engines, so a
+main-tap update can be gated by the in-flight signals of the same cycle.
 Training also asks the column scheduler to close every bank of its
 pseudo-channel while its MRS waits, through the bank-need input, because an
 open page of the maintenance row would keep the MRS from issuing.

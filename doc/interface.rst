@@ -867,9 +867,9 @@ The engines change neither a tap nor the Vref nor a gate offset that a burst
 in flight on that pseudo-channel uses, so the last rule never decides an
 outcome. A main tap is updated only in a cycle in which no read burst (from
 its RD to its capture) and no write burst (from its WR to its data launch)
-is in flight on that pseudo-channel when the update is presented, which
-includes a burst whose command reaches the PHY in that cycle. Probe taps,
-gate offsets and the Vref
+is in flight on that pseudo-channel. A burst whose command is granted in the
+cycle of an update reaches the PHY a cycle later and is sampled with the new
+tap. Probe taps, gate offsets and the Vref
 code are changed by training only while none of its own bursts is in flight.
 
 Training
@@ -1001,9 +1001,7 @@ drift tracker while it is enabled (init_done set and DRIFT_PERIOD not 0),
 and by the PHY_CTL register otherwise. A PHY_CTL write made while an engine
 owns the port completes on APB with OKAY and no effect, and sets
 TRAIN_INFO[17]. A PHY_CTL write made while no engine owns the port is
-presented two cycles after the register write. The port is driven from
-flops, so every update, whoever makes it, is presented one cycle after its
-owner made it.
+presented the cycle after the register write, as before.
 
 Drift tracking
 --------------
@@ -1082,9 +1080,8 @@ the data cycles of each pseudo-channel, plus the read-to-write turnarounds
 around its accesses.
 
 Writing DRIFT_PERIOD = 0 (or starting training) stops the tracker. From the
-second cycle after the register write no probe tap is written and no main
-tap is updated, from the cycle after it no new access is requested, and the
-round is abandoned. An access
+cycle after the register write no probe tap is written, no main tap is
+updated and no new access is requested, and the round is abandoned. An access
 that was already requested is completed, because a maintenance request is
 held until it is admitted, and the tracker stays busy until its read data
 has returned. With no other request pending on its pseudo-channel and the

@@ -210,8 +210,6 @@ module cou_hbmc
   logic        [        NUM_PC-1:0]                mrs_grant;
   logic        [        NUM_PC-1:0]                rd_inflight;
   logic        [        NUM_PC-1:0]                wr_inflight;
-  logic        [        NUM_PC-1:0]                rd_issue_valid;
-  logic        [        NUM_PC-1:0]                wr_issue_valid;
   logic        [        NUM_PC-1:0][NUM_BANKS-1:0] maint_bank_close;
 
   // ===========================================================================
@@ -461,8 +459,6 @@ module cou_hbmc
       .i_row_pending     (row_pending),
       .i_rd_inflight     (rd_burst),
       .i_wr_inflight     (wr_burst),
-      .i_rd_issue        (rd_issue_valid),
-      .i_wr_issue        (wr_issue_valid),
       .i_shadow          (ref_shadow),
       .o_req_valid       (maint_req_valid),
       .o_req             (maint_req),
@@ -549,8 +545,6 @@ module cou_hbmc
         .o_maint_data      (maint_data[pc]),
         .o_rd_inflight     (rd_inflight[pc]),
         .o_wr_inflight     (wr_inflight[pc]),
-        .o_rd_issue        (rd_issue_valid[pc]),
-        .o_wr_issue        (wr_issue_valid[pc]),
         .o_ref_shadow      (ref_shadow[pc]),
         .o_ecc_event       (ecc_event[pc]),
         .o_ecc_corr_inc    (ecc_corr_inc[pc]),

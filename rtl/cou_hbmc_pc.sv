@@ -59,8 +59,6 @@ module cou_hbmc_pc
     output phy_data_t                 o_maint_data,
     output logic                      o_rd_inflight,
     output logic                      o_wr_inflight,
-    output logic                      o_rd_issue,
-    output logic                      o_wr_issue,
     output logic                      o_ref_shadow,
 
     // Status counts
@@ -400,10 +398,6 @@ module cou_hbmc_pc
       .o_phy_wdata      (o_phy_wdata),
       .o_phy_wmask      (o_phy_wmask)
   );
-
-  // Column grants, for the drift tracker's update decision
-  assign o_rd_issue = rd_issue_valid;
-  assign o_wr_issue = wr_issue_valid;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -20,8 +20,6 @@ module cou_maint
     input logic [NUM_PC-1:0][ NUM_VBAS-1:0] i_row_pending,
     input logic [NUM_PC-1:0]                i_rd_inflight,
     input logic [NUM_PC-1:0]                i_wr_inflight,
-    input logic [NUM_PC-1:0]                i_rd_issue,
-    input logic [NUM_PC-1:0]                i_wr_issue,
     input logic [NUM_PC-1:0]                i_shadow,
 
     // Maintenance requester of each arbiter
@@ -241,10 +239,7 @@ module cou_maint
   logic      [NUM_PC-1:0] inflight;
 
   assign drift_enable = o_init_done && !train_busy && (i_drift_period != '0);
-
-  // A command granted in this cycle reaches the PHY together with an update
-  // made in this cycle, so it counts as in flight for the main taps.
-  assign inflight = i_rd_inflight | i_wr_inflight | i_rd_issue | i_wr_issue;
+  assign inflight     = i_rd_inflight | i_wr_inflight;
 
   cou_drift u_drift (
       .i_clk       (i_clk),
@@ -338,51 +333,32 @@ module cou_maint
   // ===========================================================================
   // PHY control ownership
   // ===========================================================================
-  // The port is driven from flops, so every update reaches the PHY one cycle
-  // after its owner made it.
-  logic    engine_owns;
-  logic    dropped_r;
-  phyctl_t phyctl_nxt;
-  phyctl_t phyctl_r;
+  logic engine_owns;
+  logic dropped_r;
 
   assign engine_owns = train_busy || drift_enable;
 
   always_comb begin
     if (train_busy) begin
-      phyctl_nxt = train_phyctl;
+      o_phyctl_valid = train_phyctl.valid;
+      o_phyctl_pc    = train_phyctl.pc;
+      o_phyctl_sel   = train_phyctl.sel;
+      o_phyctl_index = train_phyctl.index;
+      o_phyctl_value = train_phyctl.value;
     end else if (drift_enable) begin
-      phyctl_nxt = drift_phyctl;
+      o_phyctl_valid = drift_phyctl.valid;
+      o_phyctl_pc    = drift_phyctl.pc;
+      o_phyctl_sel   = drift_phyctl.sel;
+      o_phyctl_index = drift_phyctl.index;
+      o_phyctl_value = drift_phyctl.value;
     end else begin
-      phyctl_nxt.valid = i_sw_phyctl_valid;
-      phyctl_nxt.pc    = i_sw_phyctl_pc;
-      phyctl_nxt.sel   = i_sw_phyctl_sel;
-      phyctl_nxt.index = i_sw_phyctl_index;
-      phyctl_nxt.value = i_sw_phyctl_value;
+      o_phyctl_valid = i_sw_phyctl_valid;
+      o_phyctl_pc    = i_sw_phyctl_pc;
+      o_phyctl_sel   = i_sw_phyctl_sel;
+      o_phyctl_index = i_sw_phyctl_index;
+      o_phyctl_value = i_sw_phyctl_value;
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      phyctl_r.valid <= 1'b0;
-    end else begin
-      phyctl_r.valid <= phyctl_nxt.valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (phyctl_nxt.valid) begin
-      phyctl_r.pc    <= phyctl_nxt.pc;
-      phyctl_r.sel   <= phyctl_nxt.sel;
-      phyctl_r.index <= phyctl_nxt.index;
-      phyctl_r.value <= phyctl_nxt.value;
-    end
-  end
-
-  assign o_phyctl_valid = phyctl_r.valid;
-  assign o_phyctl_pc    = phyctl_r.pc;
-  assign o_phyctl_sel   = phyctl_r.sel;
-  assign o_phyctl_index = phyctl_r.index;
-  assign o_phyctl_value = phyctl_r.value;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || store_clear) begin
@@ -406,12 +382,11 @@ module cou_maint
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  // No main-tap update while a burst is in flight on its pseudo-channel,
-  // counting the command granted in the cycle before the update is presented
+  // No main-tap update while a burst is in flight on its pseudo-channel
   a_main_tap_between_bursts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    phyctl_nxt.valid && engine_owns && (phyctl_nxt.sel inside {PHYCTL_RD_MAIN, PHYCTL_WR_MAIN})
-      |-> !inflight[phyctl_nxt.pc]);
+    o_phyctl_valid && engine_owns && (o_phyctl_sel inside {PHYCTL_RD_MAIN, PHYCTL_WR_MAIN})
+      |-> !inflight[o_phyctl_pc]);
 
   a_one_engine_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) train_busy |-> $onehot0(op_valid));

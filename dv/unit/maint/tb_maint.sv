@@ -39,8 +39,6 @@ module tb_maint;
   logic        [        NUM_PC-1:0][NUM_BANKS-1:0] col_pending;
   logic        [        NUM_PC-1:0]                rd_inflight;
   logic        [        NUM_PC-1:0]                wr_inflight;
-  logic        [        NUM_PC-1:0]                rd_issue;
-  logic        [        NUM_PC-1:0]                wr_issue;
   logic        [        NUM_PC-1:0]                shadow;
   logic        [        NUM_PC-1:0]                req_valid;
   req_t        [        NUM_PC-1:0]                req;
@@ -96,8 +94,6 @@ module tb_maint;
       .i_row_pending     ('0),
       .i_rd_inflight     (rd_inflight),
       .i_wr_inflight     (wr_inflight),
-      .i_rd_issue        (rd_issue),
-      .i_wr_issue        (wr_issue),
       .i_shadow          (shadow),
       .o_req_valid       (req_valid),
       .o_req             (req),
@@ -216,14 +212,12 @@ module tb_maint;
     int     slot;
   } launch_t;
 
-  cmd_t    pipe             [NUM_PC] [$];
-  ret_t    returns          [NUM_PC] [$];
-  launch_t launches         [NUM_PC] [$];
-  longint  client_until     [NUM_PC];
-  bit      client_next      [NUM_PC];
-  bit      client_next_write[NUM_PC];
-  bit      client_write     [NUM_PC];
-  longint  last_issue       [NUM_PC];
+  cmd_t    pipe        [NUM_PC] [$];
+  ret_t    returns     [NUM_PC] [$];
+  launch_t launches    [NUM_PC] [$];
+  longint  client_until[NUM_PC];
+  bit      client_write[NUM_PC];
+  longint  last_issue  [NUM_PC];
 
   function automatic bit [575:0] sample_read(int pc, int col, bit probe);
     bit [575:0] b;
@@ -269,8 +263,6 @@ module tb_maint;
   // ===========================================================================
   always @(posedge clk) begin
     cmd_t c;
-    bit   issued_rd;
-    bit   issued_wr;
     cycle <= cycle + 1;
     if (!rst_n) begin
       for (int pc = 0; pc < NUM_PC; pc++) begin
@@ -278,7 +270,6 @@ module tb_maint;
         returns[pc].delete();
         launches[pc].delete();
         client_until[pc] = 0;
-        client_next[pc]  = 0;
       end
       maint_valid   <= '0;
       wb_free_valid <= '0;
@@ -287,8 +278,6 @@ module tb_maint;
       mrs_en        <= '0;
       rd_inflight   <= '0;
       wr_inflight   <= '0;
-      rd_issue      <= '0;
-      wr_issue      <= '0;
       col_pending   <= '0;
     end else begin
       for (int pc = 0; pc < NUM_PC; pc++) begin
@@ -348,11 +337,10 @@ module tb_maint;
           if (bank_close[pc] != '1) fail("MRS offered without a request to close every bank");
         end
 
-        // Client bursts, stopped while admission is held. Each is chosen a
-        // cycle ahead, because the DUT sees a command in its grant cycle.
-        if (client_next[pc]) begin
+        // Client bursts, stopped while admission is held
+        if (client_until[pc] <= cycle && !train_active[pc] && $urandom_range(99) < load_pct) begin
           client_until[pc] = cycle + 1 + $urandom_range(20);
-          client_write[pc] = client_next_write[pc];
+          client_write[pc] = $urandom_range(1);
           client_bursts++;
           for (int d = 0; d < BITS; d++) begin
             if (client_write[pc] ? !write_ok(
@@ -365,17 +353,6 @@ module tb_maint;
           end
         end
         if (train_active[pc] && client_until[pc] > cycle + 40) client_until[pc] = cycle + 40;
-        client_next[pc] = (client_until[pc] <= cycle + 1) && !train_active[pc] &&
-            ($urandom_range(99) < load_pct);
-        client_next_write[pc] = $urandom_range(1);
-
-        // Commands of the next cycle
-        issued_rd = client_next[pc] && !client_next_write[pc];
-        issued_wr = client_next[pc] && client_next_write[pc];
-        if (pipe[pc].size() != 0 && pipe[pc][0].at <= cycle + 1) begin
-          issued_rd = issued_rd || !pipe[pc][0].write;
-          issued_wr = issued_wr || pipe[pc][0].write;
-        end
 
         // Refresh shadows
         shadow[pc] <= ((cycle + 1000 * pc) % REFRESH_EVERY) < SHADOW_CYCLES;
@@ -390,8 +367,6 @@ module tb_maint;
         rd_inflight[pc] <= (returns[pc].size() != 0) || (client_until[pc] > cycle + 1 && !client_write[pc]);
         wr_inflight[pc] <= (launches[pc].size() != 0) || (client_until[pc] > cycle + 1 && client_write[pc]);
         col_pending[pc] <= (client_until[pc] > cycle + 1) ? 16'h0001 : '0;
-        rd_issue[pc] <= issued_rd;
-        wr_issue[pc] <= issued_wr;
       end
 
       // PHY control takes effect for commands after this cycle
@@ -726,7 +701,7 @@ module tb_maint;
     sw_value <= 8'd5;
     @(posedge clk);
     sw_valid <= 1'b0;
-    repeat (2) @(posedge clk);
+    @(posedge clk);
     if (gate[1][3] != 5) fail("PHY_CTL write not applied while no engine owns the port");
     gate[1][3] = 0;
     start_training();
