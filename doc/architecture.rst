@@ -1190,11 +1190,13 @@ the store and to the PHY control mux in the same cycle. When both rounds want
 the slot, the grant of one depends on the other's request, so the chain passes
 through both rounds. Registering the lookup, so that a bit is read in one
 cycle and stepped and written in the next, breaks the chain. That change has
-not been made. The PHY control outputs are registered in this release
-(Maintenance requester above), which removes the register-to-output miss but
-not the chain into the store. The worst paths of the two cou_regs groups start
-at DRIFT_PERIOD as well and pass through the same chain. The other groups are
-the ones that the changes of this release target, as described above.
+not been made. Registering the PHY control outputs removes the register-to-
+output miss but not the chain into the store. It was tried in this release and
+taken out again, because the update a cycle later moved the drift probes among
+client bursts and raised the tracking share with turnarounds of train_drift on
+PC0 from 0.888% to 1.078%. The worst paths of the two cou_regs groups start at
+DRIFT_PERIOD as well and pass through the same chain. The other groups are the
+ones that the changes of this release target, as described above.
 
 The timing tables below are from the earlier whole-design run, which had
 none of these changes and counted 853,487 cells, 120,767 flops and

@@ -135,7 +135,7 @@ named. They were measured on this release's RTL.
 | Unit testbenches | all pass | 197 of 197 runs pass over nine unit testbenches | `make test-unit` |
 | Planted faults (51 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 50 killed; 1 waived (M37, the reset value of a register that is always loaded before use), proved equivalent by a k-induction miter (dv/mutants/equiv.sh, 9 min) after the miter was given the row queue's round credit | `make mutants-ci` |
 | SymbiYosys proofs | all proved | As listed in doc/formal.rst. Proved: timing by k-induction 16 on this release's RTL (369 s), and timing with tWTR + tRTP >= tWR by k-induction 16 on the tracker with done flags (rerun on this release's RTL, 429 s); row generator exactly-once safety by k-induction 2 at full size and with 8-column sequences (rerun on this release's RTL, 19 s and 21 s); column scheduler exactly-once BMC 10 (rerun on this release's RTL, 238 s); refresh cap and drift updates unbounded; firewall BMC 10 and read order BMC 14 (not rerun). Weighted service bound with a debt term BMC 30 (fv_qos); not proved: the same from any reachable state (fv_qos_any, undecided) and the row liveness bound (fv_row_gen_live, undecided), see Known issues | `make formal` |
-| Whole-design synthesis, ASAP7, hierarchical | finishes | third run, on the RTL before this release's changes: 895,360 cells, 120,712 flops, 119,559.3 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 18 min under load, OpenSTA about 30 min. This release's changes (back end split into cou_hbmc_pc, claimed rows first, registered PHY control outputs, exclusion inputs, timing counter loads and event counters) have not been synthesized as a whole | `make synth` (top cou_hbmc) |
+| Whole-design synthesis, ASAP7, hierarchical | finishes | third run, on the RTL before this release's changes: 895,360 cells, 120,712 flops, 119,559.3 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 18 min under load, OpenSTA about 30 min. This release's changes (back end split into cou_hbmc_pc, claimed rows first, registered exclusion inputs, timing counter loads and event counters) have not been synthesized as a whole | `make synth` (top cou_hbmc) |
 | Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | third run: register to register -1,160.5 ps on 7,577 endpoints (drift round lookup chain into the training store 5,184, timing tracker 1,259, column scheduler through admission to the AXI ports 899, to the deficits 85, to the registers 32 and others); input to register +187.0 ps; register to output -1,881.2 ps (9 endpoints, the drift chain to o_phyctl_value); no input-to-output path; the synchronous reset net, not judged, -745.4 ps on 16,143 endpoints before buffering. Second run: -125.0 ps on 2,962 endpoints; first run: -46.5 ps on 394 endpoints. Missed after three attempts (known issue) | `make synth` (top cou_hbmc) |
 | Column scheduler size | reduce | 181,472 to 140,504 cells, 21,292 to 13,596 flops, 23,503.8 to 18,233.6 um2 per instance, register to register +140.3 ps | `make synth` (top cou_col_sched) |
 | Murphi ordering models | no error, every cover point reached | admission with a refresh block that may repeat at any time: 573,996 states in 211 s, no error, liveness proved, every cover point reached; column scheduler: unchanged, 2,020,001 states | `make model` |
@@ -166,5 +166,5 @@ found by review, with its reason.
 | Core reset between a WR and its data | specification | The write-data launch queue is reset with the core, so such a block holds whatever the PHY drove (specified as undefined) |
 | cou_timing write data-bus map | weakness | Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case |
 | Claim timing | weakness | A claim takes effect the cycle after its head is first held, so one admission of the other path can slip in |
-| Setup timing at 533 MHz | missed after three attempts | Best register-to-register figure -46.5 ps (first run, 394 endpoints, on an earlier RTL). The third run, on the RTL before this release's changes, has -1,160.5 ps on 7,577 endpoints and a register-to-output miss of 1,881.2 ps. 5,184 of the endpoints, and the output miss, are one combinational chain of the drift tracker: the round schedule (from DRIFT_PERIOD) starts a round, its lookup index selects a bit of the training store, the other pseudo-channel's round computes its tap from the looked-up value and writes the store in the same cycle. The fix is to register the store lookup so that a bit is read in one cycle and updated in the next; it was not made. The rest: column scheduler pending banks through admission into the AXI ports' burst counters (899, worst -426.0 ps) and into the deficits (85, -191.3 ps), the timing tracker (1,259, -74.5 ps). This release registers the PHY control outputs, the pending vectors at the admission exclusion, the timing counter loads and the event counter increments, which target all of these except the drift lookup chain; it has not been synthesized as a whole, and the unit run of cou_timing shows its counter paths improved (+1,009.9 ps) and its check outputs 146 ps later |
+| Setup timing at 533 MHz | missed after three attempts | Best register-to-register figure -46.5 ps (first run, 394 endpoints, on an earlier RTL). The third run, on the RTL before this release's changes, has -1,160.5 ps on 7,577 endpoints and a register-to-output miss of 1,881.2 ps. 5,184 of the endpoints, and the output miss, are one combinational chain of the drift tracker: the round schedule (from DRIFT_PERIOD) starts a round, its lookup index selects a bit of the training store, the other pseudo-channel's round computes its tap from the looked-up value and writes the store in the same cycle. The fix is to register the store lookup so that a bit is read in one cycle and updated in the next; it was not made. The rest: column scheduler pending banks through admission into the AXI ports' burst counters (899, worst -426.0 ps) and into the deficits (85, -191.3 ps), the timing tracker (1,259, -74.5 ps). This release registers the pending vectors at the admission exclusion, the timing counter loads and the event counter increments, which target all of these except the drift lookup chain and the output path through it; registering the PHY control outputs was tried and taken out again, because it moved the drift probes among client bursts and raised train_drift's tracking share with turnarounds from 0.888% to 1.078%; it has not been synthesized as a whole, and the unit run of cou_timing shows its counter paths improved (+1,009.9 ps) and its check outputs 146 ps later |
 | Layout | not run | `make pnr` is not set up |
