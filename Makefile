@@ -65,10 +65,11 @@ FORCE:
 # The top-level dispatch is split into four groups of tests, each built into
 # a binary of its own, because one binary with every test compiles for about
 # 20 minutes on one core. TESTS=<group> builds one of them.
-TOP_GROUPS ?= core ext row train
+ALL_GROUPS  = core ext row train
+TOP_GROUPS ?= $(ALL_GROUPS)
 TESTS      ?= core
 GROUP_JOBS ?= 2
-group_defs  = $(foreach g,$(filter-out $(1),$(TOP_GROUPS)),+define+COU_SKIP_$(shell echo $(g) | tr a-z A-Z))
+group_defs  = $(foreach g,$(filter-out $(1),$(ALL_GROUPS)),+define+COU_SKIP_$(shell echo $(g) | tr a-z A-Z))
 
 sim-top:
 	@mkdir -p $(BUILD)/top-$(TESTS)
