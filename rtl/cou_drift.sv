@@ -63,17 +63,29 @@ module cou_drift
   // ===========================================================================
   // The two pseudo-channels are due half a period apart and run their rounds
   // independently, so a slow access on one never delays the other.
-  period_t                           phase_r;
-  logic        [NUM_PC-1:0]          due;
-  logic        [NUM_PC-1:0]          pending_r;
-  budget_t     [NUM_PC-1:0]          credit_r;
-  logic        [NUM_PC-1:0]          affordable;
-  logic        [NUM_PC-1:0]          round_idle;
-  logic        [NUM_PC-1:0]          round_start;
-  logic        [NUM_PC-1:0][1:0]     need;
+  period_t                   phase_r;
+  period_t                   phase_nxt;
+  logic    [NUM_PC-1:0]      due_r;
+  logic    [NUM_PC-1:0]      due;
+  logic    [NUM_PC-1:0]      pending_r;
+  budget_t [NUM_PC-1:0]      credit_r;
+  logic    [NUM_PC-1:0]      affordable;
+  logic    [NUM_PC-1:0]      round_idle;
+  logic    [NUM_PC-1:0]      round_start;
+  logic    [NUM_PC-1:0][1:0] need;
 
-  assign due[0] = i_enable && (phase_r == '0);
-  assign due[1] = i_enable && (phase_r == (i_period >> 1));
+  // The due compares are made on the next phase and registered, so the
+  // period compare stays out of the round and slot logic. PC0 is due at phase
+  // 0, which is also the reset phase.
+  always_comb begin
+    if (!i_enable || (phase_r >= i_period - period_t'(1))) begin
+      phase_nxt = '0;
+    end else begin
+      phase_nxt = phase_r + period_t'(1);
+    end
+  end
+
+  assign due = due_r & {NUM_PC{i_enable}};
 
   always_comb begin
     for (int pc = 0; pc < NUM_PC; pc++) begin
@@ -84,12 +96,21 @@ module cou_drift
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= '0;
+      due_r   <= NUM_PC'(1);
+    end else begin
+      phase_r  <= phase_nxt;
+      due_r[0] <= (phase_nxt == '0);
+      due_r[1] <= (phase_nxt == (i_period >> 1));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
-      phase_r   <= '0;
       pending_r <= '0;
       credit_r  <= '0;
     end else begin
-      phase_r <= (phase_r >= i_period - period_t'(1)) ? '0 : phase_r + period_t'(1);
       for (int pc = 0; pc < NUM_PC; pc++) begin
         if (round_start[pc]) begin
           pending_r[pc] <= 1'b0;
@@ -110,7 +131,10 @@ module cou_drift
   // Rounds
   // ===========================================================================
   logic        [NUM_PC-1:0] slot_req;
-  logic        [NUM_PC-1:0] slot_grant;
+  logic        [NUM_PC-1:0] step_grant;
+  tap_t                     look_tap_r;
+  tap_t                     look_low_r;
+  tap_t                     look_high_r;
   logic        [NUM_PC-1:0] look_dir;
   dq_t         [NUM_PC-1:0] look_index;
   logic        [NUM_PC-1:0] ctl_valid;
@@ -139,12 +163,12 @@ module cou_drift
         .i_op_done   (i_op_done[pc]),
         .i_pass      (i_pass[pc]),
         .o_slot_req  (slot_req[pc]),
-        .i_slot_grant(slot_grant[pc]),
+        .i_slot_grant(step_grant[pc]),
         .o_look_dir  (look_dir[pc]),
         .o_look_index(look_index[pc]),
-        .i_look_tap  (i_look_tap),
-        .i_look_low  (i_look_low),
-        .i_look_high (i_look_high),
+        .i_look_tap  (look_tap_r),
+        .i_look_low  (look_low_r),
+        .i_look_high (look_high_r),
         .o_ctl_valid (ctl_valid[pc]),
         .o_ctl_sel   (ctl_sel[pc]),
         .o_ctl_value (ctl_value[pc]),
@@ -158,46 +182,73 @@ module cou_drift
   end
 
   // ===========================================================================
-  // PHY control and lookup slot
+  // Lookup slot
   // ===========================================================================
-  // One bit is looked up and written per cycle, with at most one PHY control
-  // update. The rounds take turns when both want the slot.
-  logic turn_r;
-  logic slot_pc;
+  // A granted round looks up one bit, and steps and writes it in the next
+  // cycle from the registered taps. A round is not granted a lookup in its
+  // own step cycle, so its position and the looked-up entry cannot change
+  // in between, and the other round takes the lookup instead. The grant uses
+  // only registered state.
+  logic [NUM_PC-1:0] look_req;
+  logic [NUM_PC-1:0] look_grant;
+  logic              look_pc;
+  logic              turn_r;
+  logic [NUM_PC-1:0] step_r;
+  logic              step_pc;
 
-  assign slot_pc = (slot_req == 2'b11) ? turn_r : slot_req[1];
-  assign slot_grant[0] = slot_req[0] && !slot_pc;
-  assign slot_grant[1] = slot_req[1] && slot_pc;
+  assign look_req   = slot_req & ~step_r;
+  assign step_grant = step_r & {NUM_PC{i_enable}};
+  assign step_pc    = step_r[1];
+
+  assign look_pc = (look_req == 2'b11) ? turn_r : look_req[1];
+  assign look_grant[0] = look_req[0] && !look_pc;
+  assign look_grant[1] = look_req[1] && look_pc;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       turn_r <= 1'b0;
-    end else if (slot_req == 2'b11) begin
-      turn_r <= !turn_r;
+      step_r <= '0;
+    end else begin
+      if (look_req == 2'b11) begin
+        turn_r <= !turn_r;
+      end
+      step_r <= look_grant;
     end
   end
 
-  assign o_look_pc    = slot_pc;
-  assign o_look_dir   = look_dir[slot_pc];
-  assign o_look_index = look_index[slot_pc];
-
-  always_comb begin
-    o_phyctl       = '0;
-    o_phyctl.valid = ctl_valid[slot_pc] && slot_grant[slot_pc];
-    o_phyctl.pc    = slot_pc;
-    o_phyctl.sel   = ctl_sel[slot_pc];
-    o_phyctl.index = PHYCTL_INDEX_W'(look_index[slot_pc]);
-    o_phyctl.value = PHYCTL_VALUE_W'(ctl_value[slot_pc]);
+  // Looked-up taps
+  always_ff @(posedge i_clk) begin
+    if (look_grant != '0) begin
+      look_tap_r  <= i_look_tap;
+      look_low_r  <= i_look_low;
+      look_high_r <= i_look_high;
+    end
   end
 
-  assign o_tap_we     = store_we[slot_pc] && slot_grant[slot_pc];
-  assign o_tap_pc     = slot_pc;
-  assign o_tap_dir    = look_dir[slot_pc];
-  assign o_tap_index  = look_index[slot_pc];
-  assign o_tap_value  = store_tap[slot_pc];
-  assign o_tap_low    = store_low[slot_pc];
-  assign o_tap_high   = store_high[slot_pc];
-  assign o_update_inc = update[slot_pc] && slot_grant[slot_pc];
+  assign o_look_pc    = look_pc;
+  assign o_look_dir   = look_dir[look_pc];
+  assign o_look_index = look_index[look_pc];
+
+  // ===========================================================================
+  // Step, store write and PHY control
+  // ===========================================================================
+  always_comb begin
+    o_phyctl       = '0;
+    o_phyctl.valid = ctl_valid[step_pc] && step_grant[step_pc];
+    o_phyctl.pc    = step_pc;
+    o_phyctl.sel   = ctl_sel[step_pc];
+    o_phyctl.index = PHYCTL_INDEX_W'(look_index[step_pc]);
+    o_phyctl.value = PHYCTL_VALUE_W'(ctl_value[step_pc]);
+  end
+
+  assign o_tap_we     = store_we[step_pc] && step_grant[step_pc];
+  assign o_tap_pc     = step_pc;
+  assign o_tap_dir    = look_dir[step_pc];
+  assign o_tap_index  = look_index[step_pc];
+  assign o_tap_value  = store_tap[step_pc];
+  assign o_tap_low    = store_low[step_pc];
+  assign o_tap_high   = store_high[step_pc];
+  assign o_update_inc = update[step_pc] && step_grant[step_pc];
   assign o_busy       = (round_idle != '1);
 
   // ===========================================================================
@@ -210,21 +261,43 @@ module cou_drift
     o_phyctl.valid && (o_phyctl.sel inside {PHYCTL_RD_MAIN, PHYCTL_WR_MAIN})
       |-> !i_inflight[o_phyctl.pc]);
 
-  // One tap at most, and a moved tap reaches the PHY in the same cycle
+  // One tap at most against the tap looked up in the cycle before, and a
+  // moved tap reaches the PHY in the cycle of its store write
   a_one_tap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tap_we |-> (o_tap_value == i_look_tap)
-              || ((o_tap_value == i_look_tap + tap_t'(1)) && (i_look_tap != TAP_TOP))
-              || ((o_tap_value == i_look_tap - tap_t'(1)) && (i_look_tap != '0)));
+    o_tap_we |-> (o_tap_value == look_tap_r)
+              || ((o_tap_value == look_tap_r + tap_t'(1)) && (look_tap_r != TAP_TOP))
+              || ((o_tap_value == look_tap_r - tap_t'(1)) && (look_tap_r != '0)));
 
   a_moved_tap_to_phy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tap_we && (o_tap_value != i_look_tap) |-> o_update_inc && o_phyctl.valid
+    o_tap_we && (o_tap_value != look_tap_r) |-> o_update_inc && o_phyctl.valid
       && (o_phyctl.sel inside {PHYCTL_RD_MAIN, PHYCTL_WR_MAIN})
       && (PHYCTL_VALUE_W'(o_tap_value) == o_phyctl.value));
 
-  a_one_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_grant));
+  a_one_look :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(look_grant));
+
+  a_one_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(step_r));
+
+  // A bit is never looked up in the cycle in which it is written
+  a_no_stale_look :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tap_we && (look_grant != '0) |->
+      (o_look_pc != o_tap_pc) || (o_look_dir != o_tap_dir) || (o_look_index != o_tap_index));
+
+  // The stepped bit is the one looked up in the cycle before
+  a_step_after_look :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      look_grant != '0
+  ) && i_enable |-> step_grant[$past(
+      look_pc
+  )] && (o_tap_dir == $past(
+      o_look_dir
+  )) && (o_tap_index == $past(
+      o_look_index
+  )));
 
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_assert
     a_op_needs_credit :

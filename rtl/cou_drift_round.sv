@@ -56,6 +56,7 @@ module cou_drift_round
   localparam int EDGE_W = 3;
   localparam int EDGE_COUNT_W = EDGE_W + 1;
   localparam int HOLD_AFTER = 64;
+  localparam int STEP_CYCLES = 2;
   localparam int WAIT_W = 7;
   localparam dq_t LAST_BIT = dq_t'(NUM_BITS - 1);
   localparam tap_t TAP_TOP = tap_t'(NUM_TAPS - 1);
@@ -152,68 +153,78 @@ module cou_drift_round
   // ===========================================================================
   // Each edge of the window moves by one: in when its inner probe fails, out
   // when its outer probe passes. The main tap then steps one tap towards the
-  // centre of the new window. The edges stay on either side of the main tap,
-  // so the distances never go negative.
+  // centre of the new window. The step is worked out on the distances from
+  // the main tap, which keeps the adders at eight bits and off the tap itself.
+  // With d = high - low, the centre floor((2 tap + d) / 2) lies above the
+  // tap when d >= 2 and below it when d < 0. The edges stay on either side of
+  // the main tap, so the stored distances never go negative.
   typedef logic signed [TAP_W+1:0] wide_t;
 
   logic  inner_low;
   logic  inner_high;
   logic  outer_low;
   logic  outer_high;
-  wide_t low_edge;
-  wide_t high_edge;
+  logic  low_at_zero;
+  logic  high_at_top;
+  wide_t low_dist;
+  wide_t high_dist;
   wide_t low_moved;
   wide_t high_moved;
   wide_t low_next;
   wide_t high_next;
-  wide_t centre;
-  wide_t main_tap;
-  tap_t  tap_next;
+  wide_t spread;
+  wide_t shift;
   logic  move;
+  logic  move_up;
+  tap_t  tap_next;
   logic  window_change;
   logic  update_now;
   logic  store_now;
   logic  advance;
 
-  assign inner_low  = pass_r[{2'b00, dir_r}][index_r];
-  assign inner_high = pass_r[{2'b01, dir_r}][index_r];
-  assign outer_low  = pass_r[{2'b10, dir_r}][index_r];
-  assign outer_high = pass_r[{2'b11, dir_r}][index_r];
-  assign main_tap   = wide_t'({2'b00, i_look_tap});
-  assign low_edge   = main_tap - wide_t'({2'b00, i_look_low});
-  assign high_edge  = main_tap + wide_t'({2'b00, i_look_high});
+  assign inner_low   = pass_r[{2'b00, dir_r}][index_r];
+  assign inner_high  = pass_r[{2'b01, dir_r}][index_r];
+  assign outer_low   = pass_r[{2'b10, dir_r}][index_r];
+  assign outer_high  = pass_r[{2'b11, dir_r}][index_r];
+  assign low_dist    = wide_t'({2'b00, i_look_low});
+  assign high_dist   = wide_t'({2'b00, i_look_high});
+  assign low_at_zero = (i_look_tap == i_look_low);
+  assign high_at_top = ({1'b0, i_look_tap} + {1'b0, i_look_high}) >= {1'b0, TAP_TOP};
 
+  // Edge moves as distances from the main tap
   always_comb begin
     if (!inner_low) begin
-      low_moved = low_edge + wide_t'(1);
-    end else if (outer_low && (low_edge != '0)) begin
-      low_moved = low_edge - wide_t'(1);
+      low_moved = low_dist - wide_t'(1);
+    end else if (outer_low && !low_at_zero) begin
+      low_moved = low_dist + wide_t'(1);
     end else begin
-      low_moved = low_edge;
+      low_moved = low_dist;
     end
     if (!inner_high) begin
-      high_moved = high_edge - wide_t'(1);
-    end else if (outer_high && (high_edge < wide_t'({2'b00, TAP_TOP}))) begin
-      high_moved = high_edge + wide_t'(1);
+      high_moved = high_dist - wide_t'(1);
+    end else if (outer_high && !high_at_top) begin
+      high_moved = high_dist + wide_t'(1);
     end else begin
-      high_moved = high_edge;
+      high_moved = high_dist;
     end
 
     // A window that closed gives no information, so it is kept
-    if (low_moved > high_moved) begin
-      low_next  = low_edge;
-      high_next = high_edge;
+    if ((low_moved + high_moved) < 0) begin
+      low_next  = low_dist;
+      high_next = high_dist;
     end else begin
       low_next  = low_moved;
       high_next = high_moved;
     end
   end
 
-  assign centre = (low_next + high_next) >>> 1;
-  assign move = (centre != main_tap);
-  assign tap_next = (centre > main_tap) ? i_look_tap + tap_t'(1)
-                  : (move ? i_look_tap - tap_t'(1) : i_look_tap);
-  assign window_change = move || (low_next != low_edge) || (high_next != high_edge);
+  // Main-tap step
+  assign spread = high_next - low_next;
+  assign move_up = (spread >= wide_t'(2));
+  assign move = move_up || (spread < 0);
+  assign shift = move_up ? wide_t'(1) : (move ? -wide_t'(1) : '0);
+  assign tap_next = i_look_tap + tap_t'(shift);
+  assign window_change = move || (low_next != low_dist) || (high_next != high_dist);
 
   // A main-tap update goes out only in a cycle with no burst in flight
   assign update_now = (state_r == ST_UPDATE) && i_slot_grant && move && !i_inflight && i_enable;
@@ -277,8 +288,10 @@ module cou_drift_round
           if (!i_enable) begin
             state_r <= ST_IDLE;
           end else begin
-            if (i_slot_grant && move && !update_now && (wait_r != '1)) begin
-              wait_r <= wait_r + WAIT_W'(1);
+            // A round steps at most every other cycle, so a blocked step
+            // counts two cycles of waiting
+            if (i_slot_grant && move && !update_now && (wait_r < WAIT_W'(HOLD_AFTER))) begin
+              wait_r <= wait_r + WAIT_W'(STEP_CYCLES);
             end
             if (advance) begin
               index_r <= (index_r == LAST_BIT) ? '0 : index_r + dq_t'(1);
@@ -322,8 +335,8 @@ module cou_drift_round
   assign o_update     = update_now;
   assign o_store_we   = store_now;
   assign o_store_tap  = tap_next;
-  assign o_store_low  = tap_t'(wide_t'({2'b00, tap_next}) - low_next);
-  assign o_store_high = tap_t'(high_next - wide_t'({2'b00, tap_next}));
+  assign o_store_low  = tap_t'(low_next + shift);
+  assign o_store_high = tap_t'(high_next - shift);
   assign o_hold       = (state_r == ST_UPDATE) && (wait_r >= WAIT_W'(HOLD_AFTER));
 
   // ===========================================================================
@@ -336,7 +349,13 @@ module cou_drift_round
   // The main tap stays inside its window, so the stored distances are valid
   a_window_around_tap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_store_we |-> (low_next <= wide_t'({2'b00, tap_next})) && (high_next >= wide_t'({2'b00, tap_next})));
+    o_store_we |-> (low_next + shift >= 0) && (high_next - shift >= 0));
+
+  // The distance form of the step holds only for a window inside the tap range
+  a_window_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_UPDATE) && i_slot_grant |-> (i_look_low <= i_look_tap)
+      && ({1'b0, i_look_tap} + {1'b0, i_look_high} <= {1'b0, TAP_TOP}));
 
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -73,6 +73,7 @@ module fv_drift
   logic                                 look_dir;
   dq_t                                  look_index;
   tap_t                                 look_tap;
+  tap_t                                 old_tap;
 
   assign look_tap = (32'(look_index) < NUM_BITS) ? tap_r[look_pc][look_dir][look_index] : '0;
 
@@ -170,7 +171,12 @@ module fv_drift
   // ===========================================================================
   // Properties
   // ===========================================================================
+  // The tracker steps a bit in the cycle after its lookup, so a written tap
+  // is checked against the harness copy of that bit, which also catches a
+  // step made from a stale lookup.
   logic main_update;
+
+  assign old_tap = (32'(tap_index) < NUM_BITS) ? tap_r[tap_pc][tap_dir][tap_index] : '0;
 
   assign main_update = phyctl.valid && (phyctl.sel == PHYCTL_RD_MAIN || phyctl.sel == PHYCTL_WR_MAIN);
 
@@ -183,16 +189,17 @@ module fv_drift
 
       // One tap at most, and a moved tap reaches the PHY in the same cycle
       if (tap_we) begin
-        assert ((tap_value == look_tap) || (tap_value == look_tap + tap_t'(1))
-                || (tap_value == look_tap - tap_t'(1)));
-        assert (!((look_tap == '0) && (tap_value == tap_t'(NUM_TAPS - 1))));
-        assert (!((look_tap == tap_t'(NUM_TAPS - 1)) && (tap_value == '0)));
-        if (tap_value != look_tap) begin
+        assert (32'(tap_index) < NUM_BITS);
+        assert ((tap_value == old_tap) || (tap_value == old_tap + tap_t'(1))
+                || (tap_value == old_tap - tap_t'(1)));
+        assert (!((old_tap == '0) && (tap_value == tap_t'(NUM_TAPS - 1))));
+        assert (!((old_tap == tap_t'(NUM_TAPS - 1)) && (tap_value == '0)));
+        if (tap_value != old_tap) begin
           assert (main_update && (phyctl.pc == tap_pc) && (32'(phyctl.value) == 32'(tap_value)));
         end
       end
       if (main_update) begin
-        assert (tap_we && (tap_value != look_tap) && (phyctl.pc == tap_pc));
+        assert (tap_we && (tap_value != old_tap) && (phyctl.pc == tap_pc));
       end
     end
   end
