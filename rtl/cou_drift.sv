@@ -132,11 +132,15 @@ module cou_drift
   // ===========================================================================
   logic        [NUM_PC-1:0] slot_req;
   logic        [NUM_PC-1:0] step_grant;
+  logic                     look_dir_r;
+  dq_t                      look_index_r;
   tap_t                     look_tap_r;
   tap_t                     look_low_r;
   tap_t                     look_high_r;
   logic        [NUM_PC-1:0] look_dir;
   dq_t         [NUM_PC-1:0] look_index;
+  logic        [NUM_PC-1:0] step_dir;
+  dq_t         [NUM_PC-1:0] step_index;
   logic        [NUM_PC-1:0] ctl_valid;
   phyctl_sel_e [NUM_PC-1:0] ctl_sel;
   tap_t        [NUM_PC-1:0] ctl_value;
@@ -150,34 +154,38 @@ module cou_drift
     cou_drift_round #(
         .NUM_BITS(NUM_BITS)
     ) u_round (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_enable    (i_enable),
-        .i_start     (round_start[pc]),
-        .o_idle      (round_idle[pc]),
-        .i_affordable(affordable[pc]),
-        .i_inflight  (i_inflight[pc]),
-        .o_op_valid  (o_op_valid[pc]),
-        .o_op        (o_op[pc]),
-        .i_op_ready  (i_op_ready[pc]),
-        .i_op_done   (i_op_done[pc]),
-        .i_pass      (i_pass[pc]),
-        .o_slot_req  (slot_req[pc]),
-        .i_slot_grant(step_grant[pc]),
-        .o_look_dir  (look_dir[pc]),
-        .o_look_index(look_index[pc]),
-        .i_look_tap  (look_tap_r),
-        .i_look_low  (look_low_r),
-        .i_look_high (look_high_r),
-        .o_ctl_valid (ctl_valid[pc]),
-        .o_ctl_sel   (ctl_sel[pc]),
-        .o_ctl_value (ctl_value[pc]),
-        .o_update    (update[pc]),
-        .o_store_we  (store_we[pc]),
-        .o_store_tap (store_tap[pc]),
-        .o_store_low (store_low[pc]),
-        .o_store_high(store_high[pc]),
-        .o_hold      (o_hold[pc])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_enable      (i_enable),
+        .i_start       (round_start[pc]),
+        .o_idle        (round_idle[pc]),
+        .i_affordable  (affordable[pc]),
+        .i_inflight    (i_inflight[pc]),
+        .o_op_valid    (o_op_valid[pc]),
+        .o_op          (o_op[pc]),
+        .i_op_ready    (i_op_ready[pc]),
+        .i_op_done     (i_op_done[pc]),
+        .i_pass        (i_pass[pc]),
+        .o_slot_req    (slot_req[pc]),
+        .i_step        (step_grant[pc]),
+        .i_looked_dir  (look_dir_r),
+        .i_looked_index(look_index_r),
+        .o_look_dir    (look_dir[pc]),
+        .o_look_index  (look_index[pc]),
+        .i_look_tap    (look_tap_r),
+        .i_look_low    (look_low_r),
+        .i_look_high   (look_high_r),
+        .o_step_dir    (step_dir[pc]),
+        .o_step_index  (step_index[pc]),
+        .o_ctl_valid   (ctl_valid[pc]),
+        .o_ctl_sel     (ctl_sel[pc]),
+        .o_ctl_value   (ctl_value[pc]),
+        .o_update      (update[pc]),
+        .o_store_we    (store_we[pc]),
+        .o_store_tap   (store_tap[pc]),
+        .o_store_low   (store_low[pc]),
+        .o_store_high  (store_high[pc]),
+        .o_hold        (o_hold[pc])
     );
   end
 
@@ -185,31 +193,26 @@ module cou_drift
   // Lookup slot
   // ===========================================================================
   // A granted round looks up one bit, and steps and writes it in the next
-  // cycle from the registered taps. A round is not granted a lookup in its
-  // own step cycle, so its position and the looked-up entry cannot change
-  // in between, and the other round takes the lookup instead. The grant uses
-  // only registered state.
-  logic [NUM_PC-1:0] look_req;
+  // cycle from the registered lookup. The grant uses only registered state.
   logic [NUM_PC-1:0] look_grant;
   logic              look_pc;
   logic              turn_r;
   logic [NUM_PC-1:0] step_r;
   logic              step_pc;
 
-  assign look_req   = slot_req & ~step_r;
   assign step_grant = step_r & {NUM_PC{i_enable}};
   assign step_pc    = step_r[1];
 
-  assign look_pc = (look_req == 2'b11) ? turn_r : look_req[1];
-  assign look_grant[0] = look_req[0] && !look_pc;
-  assign look_grant[1] = look_req[1] && look_pc;
+  assign look_pc = (slot_req == 2'b11) ? turn_r : slot_req[1];
+  assign look_grant[0] = slot_req[0] && !look_pc;
+  assign look_grant[1] = slot_req[1] && look_pc;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       turn_r <= 1'b0;
       step_r <= '0;
     end else begin
-      if (look_req == 2'b11) begin
+      if (slot_req == 2'b11) begin
         turn_r <= !turn_r;
       end
       step_r <= look_grant;
@@ -219,9 +222,11 @@ module cou_drift
   // Looked-up taps
   always_ff @(posedge i_clk) begin
     if (look_grant != '0) begin
-      look_tap_r  <= i_look_tap;
-      look_low_r  <= i_look_low;
-      look_high_r <= i_look_high;
+      look_dir_r   <= o_look_dir;
+      look_index_r <= o_look_index;
+      look_tap_r   <= i_look_tap;
+      look_low_r   <= i_look_low;
+      look_high_r  <= i_look_high;
     end
   end
 
@@ -237,14 +242,14 @@ module cou_drift
     o_phyctl.valid = ctl_valid[step_pc] && step_grant[step_pc];
     o_phyctl.pc    = step_pc;
     o_phyctl.sel   = ctl_sel[step_pc];
-    o_phyctl.index = PHYCTL_INDEX_W'(look_index[step_pc]);
+    o_phyctl.index = PHYCTL_INDEX_W'(step_index[step_pc]);
     o_phyctl.value = PHYCTL_VALUE_W'(ctl_value[step_pc]);
   end
 
   assign o_tap_we     = store_we[step_pc] && step_grant[step_pc];
   assign o_tap_pc     = step_pc;
-  assign o_tap_dir    = look_dir[step_pc];
-  assign o_tap_index  = look_index[step_pc];
+  assign o_tap_dir    = step_dir[step_pc];
+  assign o_tap_index  = step_index[step_pc];
   assign o_tap_value  = store_tap[step_pc];
   assign o_tap_low    = store_low[step_pc];
   assign o_tap_high   = store_high[step_pc];
@@ -287,17 +292,11 @@ module cou_drift
     o_tap_we && (look_grant != '0) |->
       (o_look_pc != o_tap_pc) || (o_look_dir != o_tap_dir) || (o_look_index != o_tap_index));
 
-  // The stepped bit is the one looked up in the cycle before
+  // A written bit is the one looked up in the cycle before
   a_step_after_look :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      look_grant != '0
-  ) && i_enable |-> step_grant[$past(
-      look_pc
-  )] && (o_tap_dir == $past(
-      o_look_dir
-  )) && (o_tap_index == $past(
-      o_look_index
-  )));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tap_we |-> (o_tap_pc == $past(
+      o_look_pc
+  )) && (o_tap_dir == look_dir_r) && (o_tap_index == look_index_r));
 
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_assert
     a_op_needs_credit :

@@ -27,22 +27,28 @@ module cou_drift_round
     input  logic      i_op_done,
     input  dq_mask_t  i_pass,
 
-    // Shared PHY control, lookup and store slot
+    // Shared lookup slot, and the registered lookup of the cycle before
     output logic o_slot_req,
-    input  logic i_slot_grant,
     output logic o_look_dir,
     output dq_t  o_look_index,
+    input  logic i_step,
+    input  logic i_looked_dir,
+    input  dq_t  i_looked_index,
     input  tap_t i_look_tap,
     input  tap_t i_look_low,
     input  tap_t i_look_high,
 
-    // Probe-tap write or main-tap update in the granted slot
+    // Bit in hand
+    output logic o_step_dir,
+    output dq_t  o_step_index,
+
+    // Probe-tap write or main-tap update in the step cycle
     output logic        o_ctl_valid,
     output phyctl_sel_e o_ctl_sel,
     output tap_t        o_ctl_value,
     output logic        o_update,
 
-    // Tracked window of the looked-up bit, written in the granted slot
+    // Tracked window of the bit in hand, written in the step cycle
     output logic o_store_we,
     output tap_t o_store_tap,
     output tap_t o_store_low,
@@ -93,6 +99,11 @@ module cou_drift_round
   logic                     issue_high;
   logic                     setting;
   logic                     set_step;
+  logic                     pos_dir;
+  dq_t                      pos_index;
+  logic                     next_dir;
+  dq_t                      next_index;
+  logic                     step_ok;
   logic                     op_take;
   logic                     op_open;
   logic                     probes_done;
@@ -105,10 +116,33 @@ module cou_drift_round
   // uses the same set, has returned
   assign setting = (state_r == ST_PROBE) && (set_count_r != count_t'(NUM_EDGES))
                 && ((set_count_r < count_t'(2)) || (done_count_r >= set_count_r - count_t'(1)));
-  assign set_step = setting && i_slot_grant;
+  assign set_step = setting && step_ok;
   assign op_open = (issue_count_r != done_count_r);
   assign op_take = o_op_valid && i_op_ready;
   assign probes_done = (done_count_r == count_t'(NUM_EDGES));
+
+  // ===========================================================================
+  // Lookup position
+  // ===========================================================================
+  // The bit in hand is stepped from the lookup of the cycle before when that
+  // lookup names it. While it is stepped, the bit after it is looked up, so
+  // a round keeps one bit per cycle. When the step does not advance, the
+  // next lookup names the wrong bit and the bit in hand is looked up again.
+  assign pos_dir = (state_r == ST_UPDATE) ? dir_r : set_edge[0];
+  assign pos_index = (state_r == ST_UPDATE) ? index_r : set_index_r;
+  assign next_index = (pos_index == LAST_BIT) ? '0 : pos_index + dq_t'(1);
+
+  always_comb begin
+    if (pos_index != LAST_BIT) begin
+      next_dir = pos_dir;
+    end else if (state_r == ST_UPDATE) begin
+      next_dir = 1'b1;
+    end else begin
+      next_dir = !set_edge[0];
+    end
+  end
+
+  assign step_ok = i_step && (i_looked_dir == pos_dir) && (i_looked_index == pos_index);
 
   // ===========================================================================
   // Probe taps
@@ -227,10 +261,10 @@ module cou_drift_round
   assign window_change = move || (low_next != low_dist) || (high_next != high_dist);
 
   // A main-tap update goes out only in a cycle with no burst in flight
-  assign update_now = (state_r == ST_UPDATE) && i_slot_grant && move && !i_inflight && i_enable;
-  assign store_now = (state_r == ST_UPDATE) && i_slot_grant && window_change && (!move || update_now)
+  assign update_now = (state_r == ST_UPDATE) && step_ok && move && !i_inflight && i_enable;
+  assign store_now = (state_r == ST_UPDATE) && step_ok && window_change && (!move || update_now)
                   && i_enable;
-  assign advance = (state_r == ST_UPDATE) && i_slot_grant && (!move || update_now);
+  assign advance = (state_r == ST_UPDATE) && step_ok && (!move || update_now);
 
   // ===========================================================================
   // Sequence
@@ -288,9 +322,9 @@ module cou_drift_round
           if (!i_enable) begin
             state_r <= ST_IDLE;
           end else begin
-            // A round steps at most every other cycle, so a blocked step
-            // counts two cycles of waiting
-            if (i_slot_grant && move && !update_now && (wait_r < WAIT_W'(HOLD_AFTER))) begin
+            // A blocked bit is looked up again before its next step, so each
+            // blocked step counts two cycles of waiting
+            if (step_ok && move && !update_now && (wait_r < WAIT_W'(HOLD_AFTER))) begin
               wait_r <= wait_r + WAIT_W'(STEP_CYCLES);
             end
             if (advance) begin
@@ -315,8 +349,10 @@ module cou_drift_round
   // ===========================================================================
   assign o_idle = (state_r == ST_IDLE);
   assign o_slot_req = (setting || (state_r == ST_UPDATE)) && i_enable;
-  assign o_look_dir = (state_r == ST_UPDATE) ? dir_r : set_edge[0];
-  assign o_look_index = (state_r == ST_UPDATE) ? index_r : set_index_r;
+  assign o_step_dir = pos_dir;
+  assign o_step_index = pos_index;
+  assign o_look_dir = step_ok ? next_dir : pos_dir;
+  assign o_look_index = step_ok ? next_index : pos_index;
 
   always_comb begin
     o_ctl_valid = 1'b0;
@@ -344,7 +380,7 @@ module cou_drift_round
   // ===========================================================================
 `ifndef SYNTHESIS
   a_update_between_bursts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_update |-> !i_inflight && i_slot_grant);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_update |-> !i_inflight && step_ok);
 
   // The main tap stays inside its window, so the stored distances are valid
   a_window_around_tap :
@@ -354,7 +390,7 @@ module cou_drift_round
   // The distance form of the step holds only for a window inside the tap range
   a_window_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_UPDATE) && i_slot_grant |-> (i_look_low <= i_look_tap)
+    (state_r == ST_UPDATE) && step_ok |-> (i_look_low <= i_look_tap)
       && ({1'b0, i_look_tap} + {1'b0, i_look_high} <= {1'b0, TAP_TOP}));
 
   a_one_access :

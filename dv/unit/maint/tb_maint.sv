@@ -415,11 +415,11 @@ module tb_maint;
   function automatic bit update_blocked(int pc);
     if (pc == 0) begin
       return int'(dut.u_drift.g_round[0].u_round.state_r) == ROUND_UPDATE
-          && dut.u_drift.g_round[0].u_round.i_slot_grant && dut.u_drift.g_round[0].u_round.move
+          && dut.u_drift.g_round[0].u_round.step_ok && dut.u_drift.g_round[0].u_round.move
           && !dut.u_drift.g_round[0].u_round.update_now;
     end
     return int'(dut.u_drift.g_round[1].u_round.state_r) == ROUND_UPDATE
-        && dut.u_drift.g_round[1].u_round.i_slot_grant && dut.u_drift.g_round[1].u_round.move
+        && dut.u_drift.g_round[1].u_round.step_ok && dut.u_drift.g_round[1].u_round.move
         && !dut.u_drift.g_round[1].u_round.update_now;
   endfunction
 
