@@ -794,28 +794,37 @@ runs one cou_drift_round per pseudo-channel. PC0 is due when the counter
 wraps and PC1 half a period later. Each due reloads that pseudo-channel's
 credit from DRIFT_BUDGET and sets its pending flag, which is cleared when a
 round starts, so a due that arrives during a long round starts the next one
-at once.
+at once. The due flags are registered. Each is compared on the phase that the
+counter takes in the next cycle, so the DRIFT_PERIOD compare ends at a flop
+and the flags keep the cycle of the phase they name.
 
 A round has a set pointer and an access pointer over its eight edges. An
 edge is named by three bits (outer, high, write), so the order is read low,
 write low, read high, write high, first on the last passing taps and then
 one tap outside them. The set pointer writes the 72 probe taps of its edge,
-one per granted cycle, as soon as the access two edges back has returned.
+one per step cycle, as soon as the access two edges back has returned.
 The access pointer hands the edge to the cou_maint_port once its taps are
 written and the previous access has returned. The taps of the next edge are
 therefore written while the current access is in flight, and a round costs
 about one tap sweep plus eight access latencies. The 72 pass bits of each
 edge are kept.
 
-The round then walks the 144 entries one per granted cycle. For each entry
+The round then walks the 144 entries one per step cycle. For each entry
 it reads the main tap and the two edge distances from cou_train_store,
 moves each window edge by at most one tap from the four pass bits, and
 steps the main tap one tap towards the centre of the new window. The
 window always contains the main tap, so the distances written back are never
-negative. An entry whose main tap moves is presented only in a cycle in
+negative. The step is computed on the distances rather than on tap
+positions. With d the high distance minus the low distance of the new
+window, the centre lies above the main tap when d is 2 or more and below it
+when d is negative, so the step needs one eight-bit subtraction after the
+edge moves. This form equals the position form for every window inside the
+tap range, which a_window_in_range checks on every step of the walk. An entry whose main tap moves is presented only in a cycle in
 which neither o_rd_inflight nor o_wr_inflight of its pseudo-channel is set,
-and the walk waits for it. An entry whose window changes without a move is
-written back at once. After 64 cycles of waiting the round raises its hold,
+and the walk waits for it. A waiting entry is looked up and stepped again
+every second cycle, and each blocked step counts two cycles. An entry whose
+window changes without a move is written back at once. After 64 cycles of
+waiting the round raises its hold,
 and cou_maint drives i_train_active, which stops client admission, so a
 client stream cannot hold the updates off for long.
 
@@ -828,8 +837,43 @@ edges tracked, the tap stays within the rounding of the centre (one tap)
 plus the drift since the last round.
 
 The two rounds share the store lookup, the store write and the PHY control
-port through one slot per cycle. A round asks for the slot while it writes
-probe taps or walks its updates, and the rounds alternate when both ask.
+port through a slot of two stages. A round asks for the slot while it writes
+probe taps or walks its updates. The grant is made from registered round
+state only, and the rounds alternate when both ask. In the lookup cycle the
+granted round's entry is selected in cou_train_store, and its main tap, edge
+distances, direction and index are registered in cou_drift. In the step
+cycle that round steps the entry from the registered values, writes it back
+and makes its PHY control update. No path runs from the store lookup to the
+store write or to the PHY control port in one cycle.
+
+A round that is stepping an entry looks up the entry after it in the same
+cycle, so a round alone still handles one entry per cycle. The step goes
+ahead only when the registered direction and index name the round's entry
+in hand. When a step does not advance, because a move waits for a burst or
+a probe set ends, the lookup made beside it names the next entry, so the
+following step cycle does nothing and the entry in hand is looked up again.
+A lookup never names the entry being written in the same cycle, because the
+round looks up the entry after the one it writes and the other round's
+entries belong to the other pseudo-channel (a_no_stale_look). The signals
+that the PHY and the store receive are those of the step cycle, so an update
+still goes out only in a cycle with no burst in flight.
+
+The table below lists the flops of the slot.
+
+.. table:: Lookup slot registers in cou_drift
+
+   ============== ======= =================================================
+   Register       Width   Content
+   ============== ======= =================================================
+   due_r          2       due flags, one per pseudo-channel
+   turn_r         1       round that wins the next contested lookup
+   step_r         2       round granted a lookup in the previous cycle
+   look_dir_r     1       direction of the registered lookup
+   look_index_r   7       bit index of the registered lookup
+   look_tap_r     6       main tap of the registered lookup
+   look_low_r     6       low edge distance of the registered lookup
+   look_high_r    6       high edge distance of the registered lookup
+   ============== ======= =================================================
 
 A round issues twelve bursts. At the reset values each pseudo-channel is
 probed every 2665 cycles while its rounds end within the period, and the
@@ -1185,19 +1229,20 @@ below by the unit that starts the path and the unit that ends it.
    cou_col_sched to cou_regs        32        -394.9
    ================================ ========= ========
 
-The drift rounds of the two pseudo-channels share one lookup slot into
-cou_train_store. The round schedule starts a round from a compare with
-DRIFT_PERIOD, the granted round's index selects a bit of the store, the
-looked-up taps feed the round's tap step, and the result is written back to
-the store and to the PHY control mux in the same cycle. When both rounds want
-the slot, the grant of one depends on the other's request, so the chain passes
-through both rounds. Registering the lookup, so that a bit is read in one
-cycle and stepped and written in the next, breaks the chain. That change has
-not been made. The PHY control outputs are registered in this release
-(Maintenance requester above), which removes the register-to-output miss but
-not the chain into the store. The worst paths of the two cou_regs groups start
-at DRIFT_PERIOD as well and pass through the same chain. The other groups are
-the ones that the changes of this release target, as described above.
+In the RTL of the third run the drift rounds of the two pseudo-channels shared
+one lookup slot into cou_train_store. The round schedule started a round from
+a compare with DRIFT_PERIOD, the granted round's index selected a bit of the
+store, the looked-up taps fed the round's tap step, and the result was written
+back to the store and to the PHY control mux in the same cycle. When both
+rounds wanted the slot, the grant of one depended on the other's request, so
+the chain passed through both rounds. The worst paths of the two cou_regs
+groups started at DRIFT_PERIOD as well and passed through the same chain.
+This release registers the due flags and the store lookup and grants the slot
+from registered round state (Drift tracker above, and the unit run under Drift
+lookup below), and it registers the PHY control outputs (Maintenance requester
+above). The other groups are the ones that the other changes of this release
+target, as described above. None of these changes has been through a
+whole-design run.
 
 The timing tables below are from the earlier whole-design run, which had
 none of these changes and counted 853,487 cells, 120,767 flops and
@@ -1271,6 +1316,49 @@ the change and has no in_to_out path after it.
    i_awlen to o_awready               -566.2    No path
    i_rready to o_stat_rd_first        -91.1     -139.3
    ================================== ========= =========
+
+Drift lookup
+------------
+
+The table below gives cou_maint synthesized alone (``make synth`` step, run as
+``syn/synth.sh BUILD cou_maint``) on the RTL before and after the drift
+lookup was registered. cou_maint is not in the default list of tops, and
+syn/config.mk takes it as a flat design (DESIGN_NAME=cou_maint). Its ports
+carry half the period as input or output delay, so DRIFT_PERIOD arrives at
+938 ps, where in the whole design it comes from a flop of cou_regs_cfg.
+
+.. table:: cou_maint setup timing, unit run, before and after the registered lookup
+
+   ============ ========= ======== ========= ======== ==========================================
+   Class        Before ps Failing  After ps  Failing  Worst path after
+   ============ ========= ======== ========= ======== ==========================================
+   reg_to_reg   -648.6    5,238    +497.8    0        round index_r through the pass bits and
+                                                      the tap step to a store entry
+   in_to_reg    -1,496.0  5,285    -282.7    77       i_drift_period through the enable and the
+                                                      lookup grant to look_high_r
+   reg_to_out   -1,168.8  1        -240.3    1        round index_r through the tap step to
+                                                      o_drift_update_inc
+   in_to_out    -2,009.8  2        -576.7    2        i_drift_period to o_drift_update_inc
+                                                      (not judged)
+   ============ ========= ======== ========= ======== ==========================================
+
+Before the change the worst register path ran from a round's access counter
+through the slot grant, the store lookup and the other round's tap step into
+a store entry, and every one of the 5,184 entry flops missed. After it the
+worst register path starts at the round's bit index, selects the four pass
+bits of the bit and goes through the tap step and the store write decode. The
+unit has 92,755 cells, 10,975 flops (28 more) and 11,450.8 um2 of cells after
+the change, against 92,835 cells and 11,504.5 um2 before.
+
+The unit run still misses on two judged classes. Of the 77 failing input
+endpoints, 50 are reached from DRIFT_PERIOD, which enables the tracker: the
+phase counter and due flags (26), the registered lookup (18) and the PHY
+control register (6). The other 27 are the result window register, reached
+from the result address, which missed by up to 45.5 ps before the change as
+well. The output miss is the DRIFT_UPDATES increment, which leaves
+cou_drift from the tap step without a register. In the whole design both
+paths start at a flop, so they have the half period of the port budget in
+hand, but they have not been timed there.
 
 Timing tracker
 --------------
