@@ -9,6 +9,7 @@
 `include "test_row_latency.svh"
 `include "test_row_random.svh"
 `include "test_row_refresh.svh"
+`include "test_row_overdue.svh"
 
 task automatic run_test_row(cou_env env, string name, output bit found);
   found = 1;
@@ -23,6 +24,7 @@ task automatic run_test_row(cou_env env, string name, output bit found);
     "row_read_latency":        test_row_read_latency(env);
     "row_read_latency_forced": test_row_read_latency_forced(env);
     "row_read_latency_passes": test_row_read_latency_passes(env);
+    "row_overdue_claims":      test_row_overdue_claims(env);
     "row_starve_mirror":       test_row_starve_mirror(env);
     "shares_8422_rows":        test_row_shares_rows(env);
     "shares_8422_mix":         test_row_shares_mix(env);
