@@ -134,21 +134,24 @@ endclass
 // =============================================================================
 // Claiming 64-byte reads
 // =============================================================================
-// One 64-byte read at a time, each to the VBA of PC0 with the most queued
-// streamed rows, so that its head is held by bank exclusion and claims that
-// VBA. A VBA whose latest row was accepted in the last few cycles is skipped,
+// Up to depth 64-byte reads at a time, each to the VBA of PC0 with the most
+// queued streamed rows and no read of its own, so that the read's head is
+// held by bank exclusion and claims that VBA. The next read waits in the
+// port queue behind the held one, ready to claim as soon as it is admitted.
+// A VBA whose latest row was accepted in the last few cycles is skipped,
 // since the read could be admitted ahead of it.
 class ovd_claimer;
   localparam longint ADMIT_CYCLES = 8;
   int         port;
   int         miss_row;
   int         first_id;
+  int         depth  = 2;
   bit         enable = 1;
   bit         stop;
-  bit         busy;
   int         next_id;
   longint     hang;
   ovd_tracker track;
+  cou_axi_txn inflight[$];
   cou_axi_txn reads[$];
 
   function new(int port, int miss_row, int first_id, longint hang, ovd_tracker track);
@@ -174,30 +177,39 @@ class ovd_claimer;
     return best;
   endfunction
 
+  function void retire();
+    for (int i = inflight.size() - 1; i >= 0; i--) begin
+      if (!inflight[i].done) continue;
+      track.claimers_on[inflight[i].addr[15:13]]--;
+      reads.push_back(inflight[i]);
+      inflight.delete(i);
+    end
+  endfunction
+
   task run(cou_env env);
     stop = 0;
     while (!stop) begin
-      int vba = enable ? pick_vba(env) : -1;
-      if (vba < 0) begin
-        env.wait_cycles(1);
-      end else begin
+      int vba;
+      retire();
+      if (inflight.size() != 0 && inflight[0].present_cycle >= 0 && env.cycle - inflight[0].present_cycle > hang) begin
+        env.error($sformatf("64-byte read of 0x%08h on port %0d without its R beat after %0d cycles",
+                            inflight[0].addr, port, hang));
+        return;
+      end
+      vba = (enable && inflight.size() < depth) ? pick_vba(env) : -1;
+      if (vba >= 0) begin
         bit [29:0]  addr = block_address(0, vba, 1'($urandom_range(1)), miss_row, $urandom_range(31));
         cou_axi_txn r    = new_read(6'(first_id + next_id), addr, 0);
-        bit         ok;
         next_id = (next_id + 1) % 4;
-        busy    = 1;
         track.claimers_on[vba]++;
         env.port[port].submit(r);
-        ext_wait_done(env, r, hang, ok);
-        track.claimers_on[vba]--;
-        busy = 0;
-        if (!ok) begin
-          env.error($sformatf("64-byte read of 0x%08h on port %0d without its R beat after %0d cycles", addr,
-                              port, hang));
-          return;
-        end
-        reads.push_back(r);
+        inflight.push_back(r);
       end
+      env.wait_cycles(1);
+    end
+    while (inflight.size() != 0) begin
+      retire();
+      env.wait_cycles(1);
     end
   endtask
 endclass
@@ -259,6 +271,7 @@ task automatic test_row_overdue_claims(cou_env env);
   int           victims_per_phase = 16;
   int           max_gap           = 300;
   int           pair_pct          = 50;
+  int           claim_depth       = 2;
   int           weights[4]        = '{8, 4, 2, 1};
   ovd_tracker   track;
   ovd_claimer   claimer;
@@ -283,6 +296,7 @@ task automatic test_row_overdue_claims(cou_env env);
   void'($value$plusargs("VICTIMS=%d", victims_per_phase));
   void'($value$plusargs("MAX_GAP=%d", max_gap));
   void'($value$plusargs("PAIR_PCT=%d", pair_pct));
+  void'($value$plusargs("CLAIM_DEPTH=%d", claim_depth));
   test_begin(env, PHASES * (SETTLE + victims_per_phase * (max_gap + VICTIM_HANG / 4)) + 80000);
   wait_ready(env);
 
@@ -306,14 +320,17 @@ task automatic test_row_overdue_claims(cou_env env);
     s.pair_pct = pair_pct;
     streams.push_back(s);
   end
-  claimer = new(2, MISS_ROW, 0, CLAIM_HANG, track);
+  claimer       = new(2, MISS_ROW, 0, CLAIM_HANG, track);
+  claimer.depth = claim_depth;
   claimers.push_back(claimer);
-  claimer = new(VICTIM_PORT, MISS_ROW, VICTIM_ID + 1, CLAIM_HANG, track);
+  claimer        = new(VICTIM_PORT, MISS_ROW, VICTIM_ID + 1, CLAIM_HANG, track);
+  claimer.depth  = claim_depth;
   claimer.enable = 0;
   claimers.push_back(claimer);
   track.victim_vba = $urandom_range(7);
-  env.info($sformatf("weights %0d/%0d/%0d/%0d, ports 0 and 1 stream RD_row on PC0, ports 2 and 3 claim, %0d victims per phase, gaps up to %0d, pair_pct %0d",
-                     weights[0], weights[1], weights[2], weights[3], victims_per_phase, max_gap, pair_pct));
+  env.info($sformatf("weights %0d/%0d/%0d/%0d, ports 0 and 1 stream RD_row on PC0, ports 2 and 3 claim with up to %0d reads each, %0d victims per phase, gaps up to %0d, pair_pct %0d",
+                     weights[0], weights[1], weights[2], weights[3], claim_depth, victims_per_phase, max_gap,
+                     pair_pct));
   fork
     track.run(env);
   join_none
