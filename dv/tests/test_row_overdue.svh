@@ -257,6 +257,12 @@ endfunction
 // taken here as a victim that has its last beat within VICTIM_HANG cycles of
 // its ARVALID while the claims go on. The worst waits and the claimed
 // sequences that began ahead of the victim are reported as figures.
+//
+// The plusargs PAIR_PCT, CLAIM_DEPTH and MAX_GAP set how often a stream
+// adds a second row to a VBA, how many claiming reads each port keeps
+// queued and the longest gap before a victim. The test list runs the
+// hardest setting found (100, 3 and 0), which holds victims far longer than
+// the defaults.
 task automatic test_row_overdue_claims(cou_env env);
   localparam int     PHASES       = 4;
   localparam longint SETTLE       = 1500;
