@@ -252,8 +252,10 @@ endfunction
 // microarchitecture, Row back end, Choice of the next sequence), and the
 // specification gives no bound for the wait of a RD_row that claims keep
 // passing, so none is asserted. The test asserts what the specification does
-// give: every burst completes with data that matches the reference model,
-// and an overdue row is delayed but never held back for good (same section),
+// give. Every burst completes with data that matches the reference model. No
+// claiming 64-byte read waits more than 600 cycles while ports 0 and 1 stream
+// rows (interface specification, Quality of service). An overdue row is
+// delayed but never held back for good (the microarchitecture section above),
 // taken here as a victim that has its last beat within VICTIM_HANG cycles of
 // its ARVALID while the claims go on. The worst waits and the claimed
 // sequences that began ahead of the victim are reported as figures.
@@ -294,6 +296,7 @@ task automatic test_row_overdue_claims(cou_env env);
   int           with_claimed = 0;
   longint       claim_worst = 0;
   int           claim_reads = 0;
+  int           claim_over = 0;
   longint       row_beats = 0;
   longint       first;
   longint       last;
@@ -447,6 +450,7 @@ task automatic test_row_overdue_claims(cou_env env);
     foreach (claimer.reads[i]) begin
       longint wait_cycles = row_read_wait(claimer.reads[i]);
       if (wait_cycles > claim_worst) claim_worst = wait_cycles;
+      if (wait_cycles > ROW_READ_BOUND) claim_over++;
       claim_reads++;
     end
   end
@@ -461,6 +465,10 @@ task automatic test_row_overdue_claims(cou_env env);
   end
   env.info($sformatf("64-byte claiming reads: %0d, worst %0d cycles from ARVALID; RD_row streamed: port 0 %0d, port 1 %0d",
                      claim_reads, claim_worst, streams[0].bursts, streams[1].bursts));
+
+  if (claim_over != 0)
+    env.error($sformatf("%0d of %0d claiming 64-byte reads waited over %0d cycles from ARVALID to the R beat, worst %0d",
+                        claim_over, claim_reads, ROW_READ_BOUND, claim_worst));
 
   test_finish(env);
   expect_at_least(env, "victims measured", PHASES * victims_per_phase, victims.size());

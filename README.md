@@ -113,7 +113,7 @@ named. They were measured on this release's RTL.
 | 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch, measured from ARVALID to the first R beat | at most 600 cycles | worst 347, 360 and 370 cycles over three seeds, 0 of 389 reads over 600 | `make test-top` (row_read_latency) |
 | The same with a weight-1 reader and refresh at a cap of 0, so that batches of the reader's own VBA are forced during its waits | at most 600 cycles | worst 477 and 492 cycles over two seeds, 28 of 28 refresh ticks forced | `make test-top` (row_read_latency_forced) |
 | The same with a weight-1 reader whose VBA a weight-1 or weight-2 port keeps full of RD_row while weight-8 and weight-4 ports stream rows to the other VBAs, 96 reads per seed at random arrival times | at most 600 cycles | worst 478, 483, 476 and 470 cycles over four seeds, 0 of 384 reads over 600; 955 to 1,205 cycles on the RTL before claimed rows went first | `make test-top` (row_read_latency_passes) |
-| RD_row of a weight-1 port to a VBA of its own on PC0 while weight-8 and weight-4 ports stream RD_row to the other VBAs of PC0 and two ports keep up to three 64-byte reads each on the VBAs with queued rows, so that those VBAs are claimed in turn, 64 victims per seed | no bound given; every burst completes with data checked | worst 7,058, 9,334 and 8,930 cycles from ARVALID to the first R beat (7,121, 9,397 and 8,993 to RLAST) over three seeds, with 106, 141 and 134 sequences of claimed VBAs started in an unbroken run ahead of the worst victim's ACT A | `make test-top` (row_overdue_claims) |
+| RD_row of a weight-1 port to a VBA of its own on PC0 while weight-8 and weight-4 ports stream RD_row to the other VBAs of PC0 and two ports keep up to three 64-byte reads each on the VBAs with queued rows, so that those VBAs are claimed in turn, 64 victims per seed | no bound given for the RD_row; every burst completes with data checked; the claiming 64-byte reads at most 600 cycles | worst 7,058, 9,334 and 8,930 cycles from ARVALID to the first R beat (7,121, 9,397 and 8,993 to RLAST) over three seeds, with 106, 141 and 134 sequences of claimed VBAs started in an unbroken run ahead of the worst victim's ACT A; claiming reads worst 650, 781 and 649 cycles, missed (known issue) | `make test-top` (row_overdue_claims) |
 | Bound sum for that wait | at most 600 cycles | 575 cycles (doc/architecture.rst, Bounds), now that the rows of a VBA claimed by a waiting 64-byte read go ahead of every other row; it was 556 cycles plus 65 for each of up to 20 passes of a claimed row | |
 | Shares at 8/4/2/2, all ports saturated with 64-byte reads, every 100,000-cycle window on a 10,000-cycle step | each within 5% of its weight share | window 0: 0.4816/0.2592/0.1296/0.1296 at 1.977 beats per cycle; worst relative error 4.32% over 11 windows | `make test-top` (shares_8422) |
 | Shares at 8/4/2/2, every port streaming RD_row | each within 5% of its weight share | window 0: 0.2502/0.2506/0.2497/0.2495 at 1.999 beats per cycle, port 0 rising to 0.3053 in the last of 11 windows; missed after two attempts (known issue) | `make test-top` (shares_8422_rows) |
@@ -155,7 +155,7 @@ found by review, with its reason.
 | QoS service bound with a requester in debt | missed proof, limit | The bound N + (4D + 1) x ceil(B / A) for a waiter that starts with debt B is derived for deficit caps below 64 and checked by a_served_in_bound in cou_qos and by fv_qos (BMC 30). From a cap of 64 (the reset cap is 1024) a covered row head waiting for its VBA holds the refill and the turn, and the bound carries a counted term S for those cycles with no closed limit (one hold lasts at most H = 2,149 cycles at default timings, derived but not proved or measured). fv_qos_any and fv_qos_any_small (a wait from any reachable state) are undecided after 1,500 s. The assertion counts waits only with the age cap at 0, so the top-level share and latency tests (cap 1024) do not reach it; the qos_arb unit test service_debt does (402 and 136 waits starting in debt at caps 48 and 1024). The planted fault F4 (columns not charged) is missed by fv_qos at depth 34 but caught by the qos_arb unit tests and by the assertion in service_debt |
 | Row exactly-once liveness | undecided proof | fv_row_gen proves that no admitted row request is dropped or duplicated and that each runs as one well-formed sequence (k-induction), but fv_row_gen_live (every pending request finishes within 511 cycles under a fair environment) was undecided after 25 minutes of abc pdr |
 | Claimed rows ahead of overdue rows | weakness | The rows of a VBA claimed by a waiting 64-byte read go ahead of every other row, including a row passed PASS_LIMIT (7) times. Each claim adds at most two sequences to such a row's wait, but the number of claims is not limited, so 64-byte reads that keep claiming other VBAs with rows queued hold an overdue row back for as long as they keep coming. row_overdue_claims shows it at the ports: a weight-1 RD_row waited up to 9,334 cycles from ARVALID to its first R beat (7,058 to 9,334 over three seeds) while 106 to 141 sequences of claimed VBAs ran ahead of it without a break (`make test-top`, row_overdue_claims). The specification gives no bound for that wait, so the test asserts only completion within 20,000 cycles and the data. fv_row_gen_live, which would bound it with claims only on the watched VBA, stayed undecided after 20 minutes |
-| 64-byte reads that claim VBAs one after another | weakness | In row_overdue_claims the claiming 64-byte reads of ports 2 (weight 2) and 3 (weight 1), queued three deep behind their own port's held reads while ports 0 and 1 stream rows, waited up to 650, 781 and 649 cycles from ARVALID to the R beat over three seeds, against the 600-cycle target. The test does not assert that target for them, and the wait was not split into the time behind the port's own reads and the time held by exclusion |
+| 64-byte reads that claim VBAs one after another (row_overdue_claims) | failing test | In row_overdue_claims the claiming 64-byte reads of ports 2 (weight 2) and 3 (weight 1), queued three deep behind their own port's held reads while ports 0 and 1 stream rows, waited up to 650, 781 and 649 cycles from ARVALID to the R beat over three seeds, against the 600-cycle target. The test asserts that target and fails on it (listed in dv/tests/known_fail.txt). The wait was not split into the time behind the port's own reads and the time held by exclusion |
 | Per-VBA row limit in the service-bound proof | limit | fv_qos ties the row generator's full flags low, so only the one-cycle hold after a row admission is proved there; the limit itself is checked by the arbiter's unit testbench and by the row queue's assertion in every top-level test |
 | Column window held by work that cannot issue yet | weakness | The column scheduler's work flag keeps the command arbiter's column window open for up to 64 cycles while its only issuable work still waits on an interval, which can cost row throughput in mixed traffic; not measured beyond the listed tests |
 | Refresh behind a stream of hits | specification | A batch waits until no column request is queued for its VBA, so under a continuous stream of hits to that VBA it waits for its postponement cap, as specified |
