@@ -40,14 +40,16 @@ state. Each figure comes from a run of the proof's own script under
 SymbiYosys, the step that ``make formal`` repeats for every script, so every
 row is measured by ``make formal``. The times are wall-clock times, which
 vary by a factor of two or more between runs, and "not recorded" marks a run
-whose time was not kept. Only the row generator proofs, ``fv_qos``,
-``fv_qos_any`` and ``fv_qos_any_small`` were run for this release, and
-``fv_qos`` and ``fv_qos_any`` not since the service-bound assertion of
-``cou_qos`` changed, because the proofs read that file without its
-assertions. The other rows are the results of
-their last runs, and ``fv_addr_map`` was not rerun for the release before
-either. Its harness, ``cou_addr_map`` and the package types it uses are
-unchanged since its last pass apart from formatting.
+whose time was not kept. Every script in the table was run on this
+release's RTL. ``fv_qos`` and ``fv_qos_any`` were not rerun after the
+service-bound assertion of ``cou_qos`` changed, because the proofs read that
+file without its assertions. ``fv_addr_map``, ``fv_firewall``,
+``fv_col_sched``, ``fv_axi_rd_order``, ``fv_refresh``, ``fv_drift`` and
+``fv_drift_cover`` were run last, one script at a time, on a machine with a
+load average of 17 to 27 on 8 cores, so their wall-clock times are long
+against their process times (``fv_axi_rd_order`` took 1,435 s of wall-clock
+time and 360 s of process time). ``fv_drift`` and ``fv_drift_cover`` ran
+with the registered store lookup of ``cou_drift``.
 
 .. list-table::
    :header-rows: 1
@@ -83,8 +85,8 @@ unchanged since its last pass apart from formatting.
      - Every beat of an accepted burst is inside the partition
      - smtbmc yices
      - k-induction 20
-     - Pass (not rerun)
-     - 2 s
+     - Pass
+     - 4 s
      - make formal
    * - fv_firewall
      - cou_axi_port
@@ -93,7 +95,7 @@ unchanged since its last pass apart from formatting.
      - abc bmc3
      - BMC 10
      - Pass
-     - Not recorded
+     - 112 s
      - make formal
    * - fv_qos
      - cou_qos
@@ -128,8 +130,8 @@ unchanged since its last pass apart from formatting.
      - An admitted request is issued at most once and is held until then
      - abc bmc3
      - BMC 10
-     - Pass, rerun after the refresh-need change of the column scheduler
-     - 238 s
+     - Pass
+     - 372 s
      - make formal
    * - fv_row_gen
      - cou_row_gen, cou_row_gen_queue
@@ -163,7 +165,7 @@ unchanged since its last pass apart from formatting.
      - abc bmc3
      - BMC 14
      - Pass
-     - Not recorded
+     - 1,435 s
      - make formal
    * - fv_refresh
      - cou_refresh
@@ -172,7 +174,7 @@ unchanged since its last pass apart from formatting.
      - abc pdr
      - Unbounded
      - Pass
-     - 29 s
+     - 21 s
      - make formal
    * - fv_drift
      - cou_drift
@@ -180,7 +182,7 @@ unchanged since its last pass apart from formatting.
      - abc pdr
      - Unbounded
      - Pass
-     - Not recorded
+     - 84 s
      - make formal
    * - fv_drift_cover
      - cou_drift
@@ -188,7 +190,7 @@ unchanged since its last pass apart from formatting.
      - smtbmc yices, cover
      - Cover 50
      - Pass, both cover points reached within depth 50
-     - Not recorded
+     - 52 s
      - make formal
 
 
@@ -341,9 +343,8 @@ below.
 Result
 ------
 
-``fv_addr_map`` passed by k-induction at depth 20 in 2 s in its last run,
-which was not repeated for this release. It has no state, so it holds for
-every burst and partition. ``fv_firewall`` holds to a BMC depth of 10
+``fv_addr_map`` passes by k-induction at depth 20 in 4 s. It has no state,
+so it holds for every burst and partition. ``fv_firewall`` holds to a BMC depth of 10
 cycles. A read burst accepted in cycle 1 reaches the queue output in cycle 4,
 so the depth covers the first pieces of read and write bursts but not the
 later pieces of long ones.
@@ -927,9 +928,10 @@ against a T_REFIPB of 4157 cycles at the reset timings.
 Result
 ------
 
-The property is proved by ``abc pdr`` for every reachable state, in 29 s. A
-copy of the harness with T_REFIPB cut to 6 cycles fails, which shows that the
-proof depends on the interval and is not met trivially.
+The property is proved by ``abc pdr`` for every reachable state, in 21 s. A
+copy of the harness with T_REFIPB cut to 6 cycles failed in an earlier
+release, which shows that the proof depends on the interval and is not met
+trivially. That copy was not run again for this release.
 
 
 Drift updates
@@ -982,10 +984,12 @@ points: an update of a write main tap, and an update on pseudo-channel 1.
 Result
 ------
 
-``fv_drift`` is proved by ``abc pdr`` for every reachable state. A copy of
-``cou_drift`` with the in-flight check of the main-tap update removed fails.
-``fv_drift_cover`` reaches both cover points within a depth of 50 cycles
-(``smtbmc yices``), so updates do happen under these assumptions. Neither
+``fv_drift`` is proved by ``abc pdr`` for every reachable state, in 84 s,
+with the registered store lookup. A copy of the RTL with the in-flight check
+of the main-tap update removed fails at step 52 (fault F9, section `Planted
+faults`_). ``fv_drift_cover`` reaches the write main-tap update at step
+28 and the update on pseudo-channel 1 at step 30 (``smtbmc yices``, depth
+50), so updates do happen under these assumptions. Neither
 cover point names pseudo-channel 0, so an update there is not shown
 reachable by its own cover point.
 
@@ -1262,10 +1266,10 @@ its trace has been written within the run's 15 minutes.
      - fv_axi_rd_order (bmc3)
      - Caught at cycle 8 (held-beat check) in the previous release
    * - F9
-     - cou_drift.sv
+     - cou_drift_round.sv
      - The in-flight check of a main-tap update is removed
      - fv_drift (pdr)
-     - Caught in this release
+     - Caught at step 52 in this release, by the in-flight check
    * - F10
      - cou_row_gen.sv
      - Auto-precharge only on the last column of bank B
@@ -1310,7 +1314,9 @@ its run is a BMC of that depth rather than the induction of the proof. F6 to
 F9 are not in ``faults.sh``. F6 to F8
 were each applied to a copy of the port that wraps the unchanged unit under
 its own name and run once with a copy of the proof script. F9 was run once
-on a copy of ``cou_drift``.
+on a copy of the RTL with the registered store lookup, by removing
+``!i_inflight`` from ``update_now`` in ``cou_drift_round``, and ``abc pdr``
+returned its counterexample in 228 s.
 
 
 Not proved
@@ -1343,7 +1349,6 @@ The following are not proved, or are proved with limits.
   the first pieces of a burst. The per-beat decision is proved for every
   burst by ``fv_addr_map``, and the splitter draws every piece from the
   accepted address, but later pieces of long bursts are not reached.
-  ``fv_addr_map`` was not rerun for this release.
 * The service bound is proved with the age cap off, a deficit cap of 1,
   weights of at most 2, a quantum of at most 2, the VBA full flags low, space
   for every head and no head of the watched requester on the other
