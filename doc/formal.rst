@@ -1233,12 +1233,12 @@ its trace has been written within the run's 15 minutes.
      - cou_addr_map.sv
      - ``a_in_range`` loses its upper bound
      - fv_addr_map
-     - Caught at cycle 1 in the previous release
+     - Caught at step 1 in this release
    * - F3
      - cou_addr_map.sv
      - As F2
      - fv_firewall (bmc3, depth 8)
-     - Caught at cycle 5 in the previous release
+     - Caught at step 7 in this release
    * - F4
      - cou_qos_deficit.sv
      - A grant is charged only for row requests
@@ -1249,7 +1249,8 @@ its trace has been written within the run's 15 minutes.
      - cou_col_sched.sv
      - A granted column offer is not cleared
      - fv_col_sched (bmc3, depth 8)
-     - Caught at cycle 7 in the previous release
+     - Caught at step 7 in this release, by the check that an offered read
+       is a pending read
    * - F6
      - cou_axi_port.sv
      - The second of two ID 0 bursts is tracked as ID 8
@@ -1289,11 +1290,12 @@ its trace has been written within the run's 15 minutes.
      - Caught at step 15 in this release, by the pending check and the
        entry count invariants
 
-``faults.sh`` was run for this release for F4 only. The lines of F1 and F5 moved
-(F1 into the timing package, F5 to the renamed bank-block flag) and their
-rows were pointed at the same text, so their outcomes are those of the
-previous release's RTL. The line of the old F4 is gone, because the deficits
-moved from each arbiter into ``cou_qos_deficit``, which charges both
+``faults.sh`` was run for this release for F2, F3, F4 and F5, one fault at a
+time. The trace of F3 was still being written when the run was cut off after
+15 minutes, and the engine had already returned its counterexample. The line
+of F1 moved into the timing package and its row was pointed at the same
+text, so its outcome is that of the previous release's RTL. The line of the
+old F4 is gone, because the deficits moved from each arbiter into ``cou_qos_deficit``, which charges both
 pseudo-channels. F4 now makes the same change there, charging a grant only
 when the head is a row. The round-robin visits still bound the wait of a
 covered head, so the fault is expected to break the bound only through a
