@@ -1295,8 +1295,8 @@ time. The trace of F3 was still being written when the run was cut off after
 15 minutes, and the engine had already returned its counterexample. The line
 of F1 moved into the timing package and its row was pointed at the same
 text, so its outcome is that of the previous release's RTL. The line of the
-old F4 is gone, because the deficits moved from each arbiter into ``cou_qos_deficit``, which charges both
-pseudo-channels. F4 now makes the same change there, charging a grant only
+old F4 is gone, because the deficits moved from each arbiter into
+``cou_qos_deficit``, which charges both pseudo-channels. F4 now makes the same change there, charging a grant only
 when the head is a row. The round-robin visits still bound the wait of a
 covered head, so the fault is expected to break the bound only through a
 watched requester that went into debt on a row admission before it was
