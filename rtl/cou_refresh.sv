@@ -59,45 +59,57 @@ module cou_refresh
   // ===========================================================================
   // Signals
   // ===========================================================================
-  ref_state_e                state_r;
-  ref_state_e                state_nxt;
-  tck_t                      interval_r;
-  tck_t                      interval_nxt;
-  owed_t                     owed_r;
-  owed_t                     owed_nxt;
-  owed_t                     cap_r;
-  owed_t                     cap_nxt;
-  vba_t                      head_r;
-  vba_t                      head_nxt;
-  vba_t                      batch_vba_r;
-  vba_t                      batch_vba_nxt;
-  logic                      batch_forced_r;
-  logic                      batch_forced_nxt;
-  logic                      batch_sweep_r;
-  logic                      batch_sweep_nxt;
-  logic                      swept_r;
-  logic                      swept_nxt;
-  sweep_t                    sweep_left_r;
-  sweep_t                    sweep_left_nxt;
-  short_tck_t                spacing_r;
-  short_tck_t                spacing_nxt;
-  tck_t       [NUM_VBAS-1:0] rfc_left_r;
-  tck_t       [NUM_VBAS-1:0] rfc_left_nxt;
+  ref_state_e                  state_r;
+  ref_state_e                  state_nxt;
+  tck_t                        interval_r;
+  tck_t                        interval_nxt;
+  owed_t                       owed_r;
+  owed_t                       owed_nxt;
+  owed_t                       cap_r;
+  owed_t                       cap_nxt;
+  vba_t                        head_r;
+  vba_t                        head_nxt;
+  vba_t                        batch_vba_r;
+  vba_t                        batch_vba_nxt;
+  logic                        batch_forced_r;
+  logic                        batch_forced_nxt;
+  logic                        batch_sweep_r;
+  logic                        batch_sweep_nxt;
+  logic                        swept_r;
+  logic                        swept_nxt;
+  sweep_t                      sweep_left_r;
+  sweep_t                      sweep_left_nxt;
+  short_tck_t                  spacing_r;
+  short_tck_t                  spacing_nxt;
+  tck_t       [  NUM_VBAS-1:0] rfc_left_r;
+  tck_t       [  NUM_VBAS-1:0] rfc_left_nxt;
+  logic                        grant_phase_r;
+  logic                        spacing_load_r;
+  logic                        spacing_hold_r;
+  logic                        spacing_hold_nxt;
+  logic                        rfc_load_r;
+  logic                        rfc_hold_r;
+  logic                        rfc_hold_nxt;
 
-  logic                      run;
-  logic                      tick;
-  logic                      start;
-  logic                      finish;
-  logic                      owed_dec;
-  logic                      forced_due;
-  logic                      grant_phase;
-  bank_t                     head_bank_a;
-  bank_t                     head_bank_b;
-  logic                      head_idle;
-  logic                      sweep_go;
-  logic                      normal_go;
-  logic       [NUM_VBAS-1:0] head_need;
-  timing_t                   unused_timing;
+  logic                        run;
+  logic                        tick;
+  logic                        start;
+  logic                        finish;
+  logic                        owed_dec;
+  logic                        forced_due;
+  logic                        grant_phase;
+  bank_t                       head_bank_a;
+  bank_t                       head_bank_b;
+  logic                        head_idle;
+  logic                        sweep_go;
+  logic                        normal_go;
+  logic       [  NUM_VBAS-1:0] head_need;
+  logic       [  NUM_VBAS-1:0] rfc_busy;
+  short_tck_t                  spacing_late;
+  tck_t                        rfc_late;
+  logic       [NUM_PHASES-1:0] spacing_long;
+  logic       [NUM_PHASES-1:0] rfc_long;
+  timing_t                     unused_timing;
 
   // ===========================================================================
   // Bank pair of a VBA
@@ -222,15 +234,34 @@ module cou_refresh
   // ===========================================================================
   // After a REFPB at phase p the next offer waits until a phase at least
   // tRREFD later exists in its cycle: (p + tRREFD) / 2 cycles, rounded down.
+  // The VBA stays refreshing for (p + tRFCpb) / 2 cycles, rounded up.
+  //
+  // Both counters take a grant one cycle later with a load one smaller, to
+  // keep the grant and its phase from cou_cmd_arb off the adders. In that
+  // cycle the hold flags, picked by phase before their registers, keep the
+  // offer back and the VBA refreshing wherever a load in the grant cycle
+  // would have been nonzero.
   always_comb begin
-    logic [SHORT_T_W:0] spacing_cycles;
-    logic [ TIMING_W:0] rfc_cycles;
+    logic [SHORT_T_W:0] spacing_cycles[NUM_PHASES];
+    logic [ TIMING_W:0] rfc_cycles    [NUM_PHASES];
 
-    spacing_cycles = ({1'b0, i_timing.t_rrefd} + (SHORT_T_W + 1)'(grant_phase)) >> 1;
-    rfc_cycles     = ({1'b0, i_timing.t_rfcpb} + (TIMING_W + 1)'(grant_phase) + 1'b1) >> 1;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      spacing_cycles[p] = ({1'b0, i_timing.t_rrefd} + (SHORT_T_W + 1)'(p)) >> 1;
+      rfc_cycles[p]     = ({1'b0, i_timing.t_rfcpb} + (TIMING_W + 1)'(p) + 1'b1) >> 1;
+      spacing_long[p]   = (spacing_cycles[p] >= (SHORT_T_W + 1)'(2));
+      rfc_long[p]       = (rfc_cycles[p] >= (TIMING_W + 1)'(2));
+    end
 
-    if (i_ref_grant) begin
-      spacing_nxt = (spacing_cycles == '0) ? '0 : short_tck_t'(spacing_cycles - 1'b1);
+    spacing_late = spacing_long[grant_phase_r] ?
+        short_tck_t'(spacing_cycles[grant_phase_r] - (SHORT_T_W + 1)'(2)) : '0;
+    rfc_late = rfc_long[grant_phase_r] ?
+        tck_t'(rfc_cycles[grant_phase_r] - (TIMING_W + 1)'(2)) : '0;
+
+    spacing_hold_nxt = i_ref_grant && spacing_long[grant_phase];
+    rfc_hold_nxt = finish && rfc_long[grant_phase];
+
+    if (spacing_load_r) begin
+      spacing_nxt = spacing_late;
     end else if (spacing_r != '0) begin
       spacing_nxt = spacing_r - 1'b1;
     end else begin
@@ -238,12 +269,12 @@ module cou_refresh
     end
 
     for (int v = 0; v < NUM_VBAS; v++) begin
-      if (finish && (batch_vba_r == vba_t'(v))) begin
-        rfc_left_nxt[v] = (rfc_cycles == '0) ? '0 : tck_t'(rfc_cycles - 1'b1);
-      end else if (rfc_left_r[v] != '0) begin
-        rfc_left_nxt[v] = rfc_left_r[v] - 1'b1;
+      if (rfc_load_r && (batch_vba_r == vba_t'(v))) begin
+        rfc_left_nxt[v] = rfc_late;
+        rfc_busy[v]     = rfc_hold_r;
       end else begin
-        rfc_left_nxt[v] = '0;
+        rfc_left_nxt[v] = (rfc_left_r[v] != '0) ? rfc_left_r[v] - 1'b1 : '0;
+        rfc_busy[v]     = (rfc_left_r[v] != '0);
       end
     end
   end
@@ -265,6 +296,11 @@ module cou_refresh
       sweep_left_r   <= sweep_t'(NUM_VBAS);
       spacing_r      <= '0;
       rfc_left_r     <= '0;
+      grant_phase_r  <= 1'b0;
+      spacing_load_r <= 1'b0;
+      spacing_hold_r <= 1'b0;
+      rfc_load_r     <= 1'b0;
+      rfc_hold_r     <= 1'b0;
     end else begin
       state_r        <= state_nxt;
       interval_r     <= interval_nxt;
@@ -278,6 +314,11 @@ module cou_refresh
       sweep_left_r   <= sweep_left_nxt;
       spacing_r      <= spacing_nxt;
       rfc_left_r     <= rfc_left_nxt;
+      grant_phase_r  <= grant_phase;
+      spacing_load_r <= i_ref_grant;
+      spacing_hold_r <= spacing_hold_nxt;
+      rfc_load_r     <= finish;
+      rfc_hold_r     <= rfc_hold_nxt;
     end
   end
 
@@ -286,7 +327,7 @@ module cou_refresh
   // ===========================================================================
   assign o_swept = swept_r;
 
-  assign o_ref_cmd.valid = (state_r != REF_IDLE) && (spacing_r == '0);
+  assign o_ref_cmd.valid = (state_r != REF_IDLE) && (spacing_r == '0) && !spacing_hold_r;
 
   // The second REFPB always goes as forced, so that its tRFCpb overlaps the
   // first and no lower-priority traffic can stretch the batch.
@@ -319,8 +360,7 @@ module cou_refresh
     end
 
     for (int v = 0; v < NUM_VBAS; v++) begin
-      o_vba_refreshing[v] = ((state_r == REF_SECOND) && (batch_vba_r == vba_t'(v)))
-                         || (rfc_left_r[v] != '0);
+      o_vba_refreshing[v] = ((state_r == REF_SECOND) && (batch_vba_r == vba_t'(v))) || rfc_busy[v];
     end
   end
 
@@ -365,6 +405,7 @@ module cou_refresh
   logic [   31:0] last_ref_at_r;
   logic           ref_seen_r;
   logic [    4:0] sweep_refs_r;
+  logic [   31:0] rfc_end_r     [NUM_VBAS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -373,8 +414,14 @@ module cou_refresh
       last_ref_at_r <= '0;
       ref_seen_r    <= 1'b0;
       sweep_refs_r  <= '0;
+      for (int v = 0; v < NUM_VBAS; v++) begin
+        rfc_end_r[v] <= '0;
+      end
     end else begin
       cycle_r <= cycle_r + 1'b1;
+      if (finish) begin
+        rfc_end_r[batch_vba_r] <= 2 * cycle_r + 32'(grant_phase) + 32'(i_timing.t_rfcpb);
+      end
       if (i_ref_grant) begin
         order_r       <= order_r + 1'b1;
         last_ref_at_r <= 2 * cycle_r + 32'(grant_phase);
@@ -399,6 +446,29 @@ module cou_refresh
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_ref_grant && ref_seen_r)
         |-> (2 * cycle_r + 32'(grant_phase) - last_ref_at_r >= 32'(i_timing.t_rrefd)));
+
+  // Late loads: an offer returns at the first cycle whose phase 1 is tRREFD
+  // after the last REFPB, and a VBA refreshes from its second REFPB until
+  // the cycle that holds the tCK where its tRFCpb ends.
+  a_spacing_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r != REF_IDLE)
+        |-> (o_ref_cmd.valid
+             == (!ref_seen_r || (2 * cycle_r + 1 >= last_ref_at_r + 32'(i_timing.t_rrefd)))));
+
+  for (genvar v = 0; v < NUM_VBAS; v++) begin : g_rfc_window
+    a_rfc_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_vba_refreshing[v]
+          == (((state_r == REF_SECOND) && (batch_vba_r == vba_t'(v)))
+              || (2 * cycle_r < rfc_end_r[v])));
+  end
+
+  a_rfc_load_vba :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rfc_load_r |-> (state_r == REF_IDLE) && $stable(
+      batch_vba_r
+  ));
 
   // Sweep: nothing before recovery, and every VBA once before o_swept
   a_quiet_before_recovery :

@@ -1,13 +1,13 @@
 // =============================================================================
-// fv_refresh.sv : refresh never postponed past its cap
+// fv_refresh.sv : refresh cap, order, spacing and tRFCpb window
 // =============================================================================
 
 module fv_refresh
   import cou_pkg::*;
 #(
     parameter int REFI      = 16,
-    parameter int RREFD     = 3,
-    parameter int RFCPB     = 5,
+    parameter int RREFD_MAX = 3,
+    parameter int RFCPB_MAX = 7,
     parameter int GRANT_MAX = 3,
     parameter int CAP_LIMIT = 7
 ) (
@@ -17,6 +17,8 @@ module fv_refresh
     input logic [REF_CAP_W-1:0] i_ref_cap,
     input logic                 i_refresh_en,
     input logic                 i_recovered,
+    input logic [          2:0] i_rrefd,
+    input logic [          2:0] i_rfcpb,
 
     // Scheduler state, free each cycle
     input logic [ NUM_VBAS-1:0] i_row_pending,
@@ -41,15 +43,15 @@ module fv_refresh
   assign rst_n = started_r;
 
   // ===========================================================================
-  // Timing table with small intervals
+  // Timing table with small intervals, tRREFD and tRFCpb held from reset
   // ===========================================================================
   timing_t timing;
 
   always_comb begin
     timing          = TIMING_DEFAULT;
     timing.t_refipb = tck_t'(REFI);
-    timing.t_rrefd  = short_tck_t'(RREFD);
-    timing.t_rfcpb  = tck_t'(RFCPB);
+    timing.t_rrefd  = short_tck_t'(i_rrefd);
+    timing.t_rfcpb  = tck_t'(i_rfcpb);
   end
 
   // ===========================================================================
@@ -105,11 +107,15 @@ module fv_refresh
   // GRANT_MAX cycles, which stands for the specification's bound at the cap.
   logic [REF_CAP_W-1:0] cap_r;
   logic                 recovered_r;
+  logic [          2:0] rrefd_r;
+  logic [          2:0] rfcpb_r;
   logic [          3:0] forced_wait_r;
 
   always_ff @(posedge i_clk) begin
     cap_r       <= i_ref_cap;
     recovered_r <= i_recovered;
+    rrefd_r     <= i_rrefd;
+    rfcpb_r     <= i_rfcpb;
     if (!rst_n || !ref_cmd.valid || !ref_cmd.forced || i_ref_grant) begin
       forced_wait_r <= '0;
     end else begin
@@ -121,7 +127,11 @@ module fv_refresh
     if (started_r) begin
       assume (i_ref_cap == cap_r);
       assume (!recovered_r || i_recovered);
+      assume (i_rrefd == rrefd_r);
+      assume (i_rfcpb == rfcpb_r);
     end
+    assume ((i_rrefd != '0) && (32'(i_rrefd) <= RREFD_MAX));
+    assume ((i_rfcpb != '0) && (32'(i_rfcpb) <= RFCPB_MAX));
     assume (!i_ref_grant || ref_cmd.valid);
     assume (!(ref_cmd.valid && ref_cmd.forced && !i_ref_grant
               && (32'(forced_wait_r) >= GRANT_MAX - 1)));
@@ -185,6 +195,42 @@ module fv_refresh
   end
 
   // ===========================================================================
+  // Spacing and tRFCpb in tCK
+  // ===========================================================================
+  // tCK still to run at phase 0 of this cycle, counted down by two a cycle:
+  // tRREFD from the last REFPB and tRFCpb from the second REFPB of each VBA.
+  localparam int REM_W = 5;
+
+  logic [REM_W-1:0] gap_rem_r;
+  logic [REM_W-1:0] rfc_rem_r [NUM_VBAS];
+
+  function automatic logic [REM_W-1:0] after_cycle(int value);
+    return (value > 2) ? REM_W'(value - 2) : '0;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      gap_rem_r <= '0;
+      for (int v = 0; v < NUM_VBAS; v++) begin
+        rfc_rem_r[v] <= '0;
+      end
+    end else begin
+      if (i_ref_grant) begin
+        gap_rem_r <= after_cycle(32'(i_grant_phase) + 32'(i_rrefd));
+      end else begin
+        gap_rem_r <= after_cycle(32'(gap_rem_r));
+      end
+      for (int v = 0; v < NUM_VBAS; v++) begin
+        if (i_ref_grant && refs_r[0] && (refs_r[3:1] == v[2:0])) begin
+          rfc_rem_r[v] <= after_cycle(32'(i_grant_phase) + 32'(i_rfcpb));
+        end else begin
+          rfc_rem_r[v] <= after_cycle(32'(rfc_rem_r[v]));
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
   always_comb begin
@@ -214,6 +260,20 @@ module fv_refresh
 
       // Postponements are counted at ticks only
       assert (!postpone_inc || tick);
+
+      // An offer waits until phase 1 of its cycle is tRREFD after the last
+      // REFPB, and the second REFPB of a batch is offered from that cycle on
+      assert (!ref_cmd.valid || (gap_rem_r <= 1));
+      if (refs_r[0]) begin
+        assert (ref_cmd.valid == (gap_rem_r <= 1));
+      end
+
+      // A VBA is refreshing from its second REFPB to the end of its tRFCpb
+      for (int v = 0; v < NUM_VBAS; v++) begin
+        assert (vba_refreshing[v]
+                == ((refs_r[0] && (refs_r[3:1] == v[2:0])) || (rfc_rem_r[v] != '0)));
+      end
+      assert (shadow == |vba_refreshing);
     end
   end
 
