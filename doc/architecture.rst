@@ -455,6 +455,16 @@ the batch at the head is forced while the owed count exceeds it. A sweep
 counter runs the eight batches after the recovery PREA and then raises
 o_swept, which the command arbiter uses to open admission.
 
+The spacing and tRFCpb counters take a grant one cycle after it, from the
+registered grant and phase, with a load one cycle smaller. In that cycle a
+hold flag per counter keeps the offer back and the VBA refreshing wherever
+the load would have been nonzero. The flags are picked by the phase of the
+grant before their registers, so the grant of cou_cmd_arb reaches only a
+two-input select and no adder. The offer spacing and the refreshing window
+are the same as with loads in the grant cycle. The assertions a_spacing_exact
+and a_rfc_window check both against the tCK of the grants in simulation, and
+fv_refresh proves them for tRREFD of 1 to 3 and tRFCpb of 1 to 7 tCK.
+
 The engine's outputs reach the other units of its pseudo-channel as listed
 below.
 

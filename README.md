@@ -123,7 +123,7 @@ named. They were measured on this release's RTL.
 | Four ports streaming 4 KB column reads, two per pseudo-channel | at least 1.8 beats per cycle, a target of the specification | 1.755 beats per cycle (0.439 per port); missed after three attempts (known issue) | `make test-top` (read_stream_bw) |
 | Refresh at its cap while column hits keep a bank open | batch within the stated bound (179 cycles), no deadlock | second REFPB at most 17 cycles after the batch was forced | `make test-top` (refresh_cap_hits) |
 | Refresh after a core reset alone, REFPB just before the reset | every bank keeps tRFCpb, every VBA refreshed before admission | 2 resets, intervals checked by the device model, sweep before the first client command | `make test-top` (refresh_core_reset) |
-| Refresh never postponed past its cap | proved | unbounded proof (abc pdr) at small sizes, 29 s | `make formal` (fv_refresh) |
+| Refresh never postponed past its cap | proved | unbounded proof (abc pdr) at small sizes, with the offer spacing and the refreshing window of the counters loaded a cycle after the grant exact for tRREFD 1 to 3 and tRFCpb 1 to 7 tCK, 64 s | `make formal` (fv_refresh) |
 | Training, every bit centered | within one tap of the model's true eye center, 20 seeds | worst 0.99 taps for read and for write eyes; 20 of 20 seeds pass | `make test-top` (train_center) |
 | Training time | bounded and stated (160,000 cycles) | 139,633 cycles (seed 1); 144,567 to 144,722 in the unit testbench | `make test-top` (train_center), `make test-unit` (maint) |
 | Drift tracking at one tap per 10 us under client traffic | within two taps, zero data errors, at most 1% of data-bus cycles | top level, under random client traffic on all ports, 21.2 taps of drift over 210 us: worst 1.69 taps (read) and 1.69 (write), 0 client data errors, 0.455% of data-bus cycles in tracking bursts and 0.888% with the turnarounds they force, longest probe interval 2,785 cycles against 3,198 (6 us); unit testbench: worst 1 tap, 0 errors, 0.450% | `make test-top` (train_drift), `make test-unit` (maint) |
@@ -134,7 +134,7 @@ named. They were measured on this release's RTL.
 | Top-level tests | all pass | 96 runs of 54 tests: 90 pass and 6 runs of 6 listed tests fail (Known issues); none fails unlisted | `make test-top` |
 | Unit testbenches | all pass | 197 of 197 runs pass over nine unit testbenches | `make test-unit` |
 | Planted faults (51 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 50 killed; 1 waived (M37, the reset value of a register that is always loaded before use), proved equivalent by a k-induction miter (dv/mutants/equiv.sh, 9 min) after the miter was given the row queue's round credit | `make mutants-ci` |
-| SymbiYosys proofs | all proved | As listed in doc/formal.rst. Proved on this release's RTL: timing by k-induction 16 with the counters loaded a cycle after the grant (404 s), and timing with tWTR + tRTP >= tWR (420 s); row generator exactly-once safety with the claim order, by k-induction at full size and with 8-column sequences (44 s and 48 s); weighted service bound with the debt term, BMC 30 (fv_qos, 6 min, with the registered exclusion inputs). Column scheduler exactly-once BMC 10, refresh cap and drift updates unbounded, firewall BMC 10 and read order BMC 14 were not rerun on this release. Not proved: the service bound from any reachable state (fv_qos_any, and fv_qos_any_small with a reduced head, undecided after 1,500 s) and the row liveness bound (fv_row_gen_live, undecided after 20 minutes), see Known issues | `make formal` |
+| SymbiYosys proofs | all proved | As listed in doc/formal.rst. Proved on this release's RTL: timing by k-induction 16 with the counters loaded a cycle after the grant (404 s), and timing with tWTR + tRTP >= tWR (420 s); row generator exactly-once safety with the claim order, by k-induction at full size and with 8-column sequences (44 s and 48 s); weighted service bound with the debt term, BMC 30 (fv_qos, 6 min, with the registered exclusion inputs); refresh cap, spacing and tRFCpb window unbounded (fv_refresh, 64 s). Column scheduler exactly-once BMC 10, drift updates unbounded, firewall BMC 10 and read order BMC 14 were not rerun on this release. Not proved: the service bound from any reachable state (fv_qos_any, and fv_qos_any_small with a reduced head, undecided after 1,500 s) and the row liveness bound (fv_row_gen_live, undecided after 20 minutes), see Known issues | `make formal` |
 | Whole-design synthesis, ASAP7, hierarchical | finishes | third run, on the RTL before this release's changes: 895,360 cells, 120,712 flops, 119,559.3 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 18 min under load, OpenSTA about 30 min. This release's changes (back end split into cou_hbmc_pc, claimed rows first, registered exclusion inputs, timing counter loads and event counters) have not been synthesized as a whole | `make synth` (top cou_hbmc) |
 | Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | third run: register to register -1,160.5 ps on 7,577 endpoints (drift round lookup chain into the training store 5,184, timing tracker 1,259, column scheduler through admission to the AXI ports 899, to the deficits 85, to the registers 32 and others); input to register +187.0 ps; register to output -1,881.2 ps (9 endpoints, the drift chain to o_phyctl_value); no input-to-output path; the synchronous reset net, not judged, -745.4 ps on 16,143 endpoints before buffering. Second run: -125.0 ps on 2,962 endpoints; first run: -46.5 ps on 394 endpoints. Missed after three attempts (known issue) | `make synth` (top cou_hbmc) |
 | Column scheduler size | reduce | 181,472 to 140,504 cells, 21,292 to 13,596 flops, 23,503.8 to 18,233.6 um2 per instance, register to register +140.3 ps | `make synth` (top cou_col_sched) |
