@@ -1435,8 +1435,57 @@ after the change. No path from i_issued is the worst input path any more,
 so every one has at least 160.7 ps. The check now leaves the unit 735.5 ps
 after the clock, 146 ps later than before, because the held slacks of the
 previous cycle's command are combined with the done flags in front of the
-check. The run of cou_hbmc_cmd on the new tracker had not finished when
-this was written.
+check. The run of cou_hbmc_cmd on the new tracker is given under Command
+path below.
+
+Command path
+------------
+
+In an earlier run of cou_hbmc_cmd the worst register-to-register path
+(-82.6 ps) ended at rfc_left_r of cou_refresh, which was loaded from the
+REFPB grant in the same cycle. The refresh engine now loads its spacing and
+tRFCpb counters one cycle after the grant (Refresh engine above). The run
+below is of this release's RTL with the late loads in both cou_timing and
+cou_refresh (``make synth``, top cou_hbmc_cmd, run as
+``NUM_CORES=2 SYNTH_TIME_LIMIT=5400 syn/synth.sh BUILD cou_hbmc_cmd``).
+The RTL before the refresh change was not run again, so the table gives
+no before column.
+
+.. table:: cou_hbmc_cmd setup timing, late refresh counter loads
+
+   ============ ========= ======= =============================================
+   Class        Slack ps  Failing Worst path
+   ============ ========= ======= =============================================
+   reg_to_reg   +301.6    0       drift round index_r to a training store
+                                  entry
+   in_to_reg    +4,688.4  0       i_apb_psel to the APB read data register
+   reg_to_out   -595.8    9       drift round index_r to o_phyctl_value
+   in_to_out    none      0       no constrained path
+   ============ ========= ======= =============================================
+
+The register-to-output misses are the PHY control port, which is not
+registered in this release. The reset net (i_prst_n to o_apb_pready,
+-160.1 ps) is not judged before buffering. The worst register-to-register
+endpoint of each unit on the command path is given below.
+
+.. table:: cou_hbmc_cmd worst endpoint per unit
+
+   ============ ========= ====================================================
+   Unit         Slack ps  Worst path
+   ============ ========= ====================================================
+   cou_row_gen  +315.8    rfc_left_r of cou_refresh through o_vba_refreshing
+                          to the queue credit
+   cou_timing   +338.8    row generator column offer to o_bank_row
+   cou_refresh  +472.0    row_cmd_over_r of cou_timing through the grant of
+                          cou_cmd_arb to rfc_hold_r
+   cou_phy_if   +538.0    row generator column offer to the PHY bank register
+   cou_cmd_arb  +837.0    row_cmd_over_r of cou_timing to grace_r
+   ============ ========= ====================================================
+
+Every endpoint in cou_refresh has at least 472.0 ps, so the paths into
+rfc_left_r and spacing_r are no longer the worst of the unit. The run counted 170,323 cells
+and 21,440.2 um2 with the six large units as black boxes. Yosys took 1 hour
+29 minutes under a load of 17 to 30 and OpenSTA about 9 minutes.
 
 Column scheduler
 ----------------

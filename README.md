@@ -137,6 +137,7 @@ named. They were measured on this release's RTL.
 | SymbiYosys proofs | all proved | As listed in doc/formal.rst. Proved on this release's RTL: timing by k-induction 16 with the counters loaded a cycle after the grant (404 s), and timing with tWTR + tRTP >= tWR (420 s); row generator exactly-once safety with the claim order, by k-induction at full size and with 8-column sequences (44 s and 48 s); weighted service bound with the debt term, BMC 30 (fv_qos, 6 min, with the registered exclusion inputs); refresh cap, spacing and tRFCpb window unbounded (fv_refresh, 64 s). Column scheduler exactly-once BMC 10, drift updates unbounded, firewall BMC 10 and read order BMC 14 were not rerun on this release. Not proved: the service bound from any reachable state (fv_qos_any, and fv_qos_any_small with a reduced head, undecided after 1,500 s) and the row liveness bound (fv_row_gen_live, undecided after 20 minutes), see Known issues | `make formal` |
 | Whole-design synthesis, ASAP7, hierarchical | finishes | third run, on the RTL before this release's changes: 895,360 cells, 120,712 flops, 119,559.3 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 18 min under load, OpenSTA about 30 min. This release's changes (back end split into cou_hbmc_pc, claimed rows first, registered exclusion inputs, timing counter loads and event counters) have not been synthesized as a whole | `make synth` (top cou_hbmc) |
 | Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | third run: register to register -1,160.5 ps on 7,577 endpoints (drift round lookup chain into the training store 5,184, timing tracker 1,259, column scheduler through admission to the AXI ports 899, to the deficits 85, to the registers 32 and others); input to register +187.0 ps; register to output -1,881.2 ps (9 endpoints, the drift chain to o_phyctl_value); no input-to-output path; the synchronous reset net, not judged, -745.4 ps on 16,143 endpoints before buffering. Second run: -125.0 ps on 2,962 endpoints; first run: -46.5 ps on 394 endpoints. Missed after three attempts (known issue) | `make synth` (top cou_hbmc) |
+| Setup timing of the command path at 533 MHz, ASAP7 WC, before placement, with the large units as black boxes | no negative slack | register to register +301.6 ps, 0 failing (worst in the drift rounds; cou_refresh +472.0 ps, cou_timing +338.8 ps, cou_cmd_arb +837.0 ps); input to register +4,688.4 ps; register to output -595.8 ps on 9 endpoints (the drift chain to the PHY control port, not registered in this release); 170,323 cells. Run on the RTL with the refresh and timing counters loaded a cycle after the grant | `make synth` (top cou_hbmc_cmd) |
 | Column scheduler size | reduce | 181,472 to 140,504 cells, 21,292 to 13,596 flops, 23,503.8 to 18,233.6 um2 per instance, register to register +140.3 ps | `make synth` (top cou_col_sched) |
 | Murphi ordering models | no error, every cover point reached | admission with a refresh block that may repeat at any time: 573,996 states in 211 s, no error, liveness proved, every cover point reached; column scheduler: unchanged, 2,020,001 states | `make model` |
 
