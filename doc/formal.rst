@@ -169,12 +169,12 @@ with the registered store lookup of ``cou_drift``.
      - make formal
    * - fv_refresh
      - cou_refresh
-     - No more than cap + 1 batches are owed, and REFPB go in round-robin
-       order
+     - No more than cap + 1 batches are owed, REFPB go in round-robin
+       order, and tRREFD and tRFCpb are kept exactly
      - abc pdr
      - Unbounded
      - Pass
-     - 21 s
+     - 64 s
      - make formal
    * - fv_drift
      - cou_drift
@@ -890,7 +890,16 @@ harness checks the following:
 * every granted REFPB goes to the next bank of the round-robin order, bank A
   and then bank B of each VBA, VBA after VBA,
 * nothing is offered before recovery, and the sweep ends after 16 REFPB,
-* a postponement is counted only at a tick.
+* a postponement is counted only at a tick,
+* an offer waits until phase 1 of its cycle is tRREFD after the last REFPB,
+  and the second REFPB of a batch is offered from that cycle on,
+* a VBA is flagged refreshing from its second REFPB to the end of its tRFCpb,
+  counted in tCK with the phase of each grant, and the refresh shadow is the
+  OR of those flags.
+
+The last two properties check that the spacing and tRFCpb counters, which are
+loaded in the cycle after the grant, keep the same intervals in tCK as a load
+in the grant cycle.
 
 Harness and assumptions
 -----------------------
@@ -908,7 +917,8 @@ listed below.
    * - Reset
      - Asserted in the first cycle only
    * - Timing
-     - Reset values, except T_REFIPB 16 cycles, tRREFD 3 and tRFCpb 5
+     - Reset values, except T_REFIPB 16 cycles, tRREFD any value from 1 to 3
+       tCK and tRFCpb any value from 1 to 7 tCK, each constant
    * - Postponement cap
      - Any value from 0 to 15, constant
    * - Refresh enable
@@ -928,7 +938,8 @@ against a T_REFIPB of 4157 cycles at the reset timings.
 Result
 ------
 
-The property is proved by ``abc pdr`` for every reachable state, in 21 s. A
+The properties are proved by ``abc pdr`` for every reachable state, in 64 s
+with the counters loaded a cycle after the grant. A
 copy of the harness with T_REFIPB cut to 6 cycles failed in an earlier
 release, which shows that the proof depends on the interval and is not met
 trivially. That copy was not run again for this release.
