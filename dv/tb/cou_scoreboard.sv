@@ -15,32 +15,18 @@ class cou_sb_write;
 endclass
 
 // =============================================================================
-// One admission-order outcome: writes applied so far and the block value
-// =============================================================================
-class cou_sb_state;
-  bit [63:0]    applied;
-  cou_ref_value value;
-
-  function string key();
-    return $sformatf("%h_%s", applied, value.key());
-  endfunction
-endclass
-
-// =============================================================================
 // Read piece waiting for its first beat
 // =============================================================================
 class cou_sb_read;
   int unsigned block;
-  int          cuts;
-  cou_ref_read candidates[string];
+  int          port;
+  int          serial;
   bit          seen;
   bit [511:0]  seen_data;
   bit [1:0]    seen_resp;
 
-  function void add(cou_ref_read r);
-    string k = $sformatf("%h_%h_%0d_%0d", r.data & expand(r.checked), r.checked, r.slverr,
-                         r.any_resp);
-    candidates[k] = r;
+  static function string read_key(cou_ref_read r);
+    return $sformatf("%h_%h_%0d_%0d", r.data & expand(r.checked), r.checked, r.slverr, r.any_resp);
   endfunction
 
   static function bit [511:0] expand(bit [63:0] bytes);
@@ -49,13 +35,33 @@ class cou_sb_read;
     return mask;
   endfunction
 
-  function bit accepts(bit [511:0] data, bit [1:0] resp);
-    foreach (candidates[k]) begin
-      cou_ref_read c = candidates[k];
-      bit resp_ok = c.any_resp || (resp == (c.slverr ? 2'b10 : 2'b00));
-      if (resp_ok && (((data ^ c.data) & expand(c.checked)) == '0)) return 1'b1;
-    end
-    return 1'b0;
+  static function bit accepts(cou_ref_read c, bit [511:0] data, bit [1:0] resp);
+    bit resp_ok = c.any_resp || (resp == (c.slverr ? 2'b10 : 2'b00));
+    return resp_ok && (((data ^ c.data) & expand(c.checked)) == '0);
+  endfunction
+endclass
+
+// =============================================================================
+// One admission-order outcome: writes applied so far, the block value and
+// the value each open read was admitted with
+// =============================================================================
+class cou_sb_state;
+  bit [63:0]    applied;
+  cou_ref_value value;
+  cou_ref_read  got[int];
+
+  function string key();
+    string k = $sformatf("%h_%s", applied, value.key());
+    foreach (got[serial]) k = {k, $sformatf("/%0d:%s", serial, cou_sb_read::read_key(got[serial]))};
+    return k;
+  endfunction
+
+  function cou_sb_state copy();
+    cou_sb_state n = new();
+    n.applied = applied;
+    n.value   = value;
+    n.got     = got;
+    return n;
   endfunction
 endclass
 
@@ -68,7 +74,6 @@ class cou_sb_block;
   cou_sb_state states[$];
   cou_sb_read  reads[$];
   bit [63:0]   used_slots;
-  int          cuts;
 endclass
 
 // =============================================================================
@@ -107,6 +112,7 @@ class cou_scoreboard extends cou_axi_observer;
   cou_sb_burst  wr_queue[NUM_PORTS][NUM_IDS][$];
   cou_sb_burst  rd_active[NUM_PORTS];
   longint       wr_seq[NUM_PORTS];
+  int           read_serial;
 
   // Counts
   int           errors;
@@ -160,7 +166,19 @@ class cou_scoreboard extends cou_axi_observer;
     return 1'b1;
   endfunction
 
-  // Every state reachable by admitting more of the writes in flight
+  // A read is admitted after every open read of its port to the block with
+  // an earlier AR, because a port's pieces to a pseudo-channel are admitted
+  // in AR order.
+  function bit admissible(cou_sb_block b, cou_sb_state s, cou_sb_read r);
+    if (s.got.exists(r.serial)) return 1'b0;
+    foreach (b.reads[i]) begin
+      cou_sb_read o = b.reads[i];
+      if (o.port == r.port && o.serial < r.serial && !s.got.exists(o.serial)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Every state reachable by admitting more of the writes and reads in flight
   function void closure(cou_sb_block b, ref cou_sb_state result[$]);
     bit          seen[string];
     cou_sb_state work[$];
@@ -175,20 +193,29 @@ class cou_scoreboard extends cou_axi_observer;
     end
     while (work.size() > 0) begin
       cou_sb_state s = work.pop_front();
+      cou_sb_state next[$];
       foreach (b.writes[i]) begin
         cou_sb_write w = b.writes[i];
         if (applicable(b, s, w)) begin
-          cou_sb_state n = new();
-          string       k;
-          n.applied       = s.applied;
+          cou_sb_state n = s.copy();
           n.applied[w.slot] = 1'b1;
-          n.value         = ref_model.apply_write(b.block, s.value, w.strb, w.data);
-          k = n.key();
-          if (!seen.exists(k)) begin
-            seen[k] = 1'b1;
-            work.push_back(n);
-            result.push_back(n);
-          end
+          n.value           = ref_model.apply_write(b.block, s.value, w.strb, w.data);
+          next.push_back(n);
+        end
+      end
+      foreach (b.reads[i]) begin
+        if (admissible(b, s, b.reads[i])) begin
+          cou_sb_state n = s.copy();
+          n.got[b.reads[i].serial] = ref_model.expect_read(b.block, s.value);
+          next.push_back(n);
+        end
+      end
+      foreach (next[i]) begin
+        string k = next[i].key();
+        if (!seen.exists(k)) begin
+          seen[k] = 1'b1;
+          work.push_back(next[i]);
+          result.push_back(next[i]);
         end
       end
       if (result.size() > STATE_LIMIT) begin
@@ -198,7 +225,8 @@ class cou_scoreboard extends cou_axi_observer;
     end
   endfunction
 
-  // Fall back to a single state with the differing bytes unknown
+  // Fall back to a single state with the differing bytes unknown. Open reads
+  // lose their admission values and are admitted afresh from it.
   function void degrade(cou_sb_block b, ref cou_sb_state result[$]);
     cou_sb_state s = new();
     s.applied = '0;
@@ -215,16 +243,6 @@ class cou_scoreboard extends cou_axi_observer;
              ref_model.block_addr(b.block), STATE_LIMIT);
     result.delete();
     result.push_back(s);
-  endfunction
-
-  // Add every value the block can hold now to each read waiting on it
-  function void widen_reads(cou_sb_block b);
-    cou_sb_state all[$];
-    if (b.reads.size() == 0) return;
-    closure(b, all);
-    foreach (b.reads[i]) begin
-      foreach (all[j]) b.reads[i].add(ref_model.expect_read(b.block, all[j].value));
-    end
   endfunction
 
   // A B was received: the write is admitted in every outcome
@@ -255,7 +273,6 @@ class cou_scoreboard extends cou_axi_observer;
       end
     end
     b.used_slots[w.slot] = 1'b0;
-    b.cuts++;
     release_block(b);
   endfunction
 
@@ -311,7 +328,6 @@ class cou_scoreboard extends cou_axi_observer;
         end
         b.writes.push_back(w);
         sb.writes.push_back(w);
-        widen_reads(b);
       end
     end
     wr_queue[port][txn.id].push_back(sb);
@@ -332,22 +348,43 @@ class cou_scoreboard extends cou_axi_observer;
                    txn.id, txn.addr));
   endfunction
 
+  // A write can take a B once its WLAST has been accepted, and only with its
+  // own response. The B of an ID must fit the oldest write of that ID; one
+  // that fits only a younger write is reported as out of AW order. Two OKAY
+  // writes of one ID whose WLASTs are both in look the same at the port, so
+  // their order is checked through the reads that follow each B.
+  function bit b_fits(cou_sb_burst sb, bit [1:0] resp, longint cycle);
+    bit [1:0] expected = sb.decoded.slverr() ? 2'b10 : 2'b00;
+    return sb.w_done && cycle > sb.w_done_cycle && resp == expected;
+  endfunction
+
   virtual function void b_received(int port, bit [5:0] id, bit [1:0] resp, longint cycle);
     cou_sb_burst sb;
     bit [1:0]    expected;
+    int          fits = -1;
     if (wr_queue[port][id].size() == 0) begin
       fail($sformatf("port %0d: B id %0d with no write outstanding on that ID", port, id));
       return;
     end
+    foreach (wr_queue[port][id][i]) begin
+      if (fits < 0 && b_fits(wr_queue[port][id][i], resp, cycle)) fits = i;
+    end
     sb = wr_queue[port][id].pop_front();
     expected = sb.decoded.slverr() ? 2'b10 : 2'b00;
-    if (resp != expected) begin
-      fail($sformatf("port %0d: BRESP of write id %0d addr 0x%08h len %0d: expected %0d, seen %0d",
-                     port, id, sb.txn.addr, sb.txn.len, expected, resp));
-    end
-    if (!sb.w_done || cycle <= sb.w_done_cycle) begin
-      fail($sformatf("port %0d: B of write id %0d addr 0x%08h at cycle %0d before its WLAST", port,
-                     id, sb.txn.addr, cycle));
+    if (fits > 0) begin
+      cou_sb_burst younger = wr_queue[port][id][fits - 1];
+      fail($sformatf("port %0d: B id %0d resp %0d at cycle %0d out of AW order: it fits the write %0d places behind the oldest of the ID (addr 0x%08h), not the oldest (addr 0x%08h, expected resp %0d, WLAST %s)",
+                     port, id, resp, cycle, fits, younger.txn.addr, sb.txn.addr, expected,
+                     sb.w_done ? $sformatf("at cycle %0d", sb.w_done_cycle) : "not yet accepted"));
+    end else begin
+      if (resp != expected) begin
+        fail($sformatf("port %0d: BRESP of write id %0d addr 0x%08h len %0d: expected %0d, seen %0d",
+                       port, id, sb.txn.addr, sb.txn.len, expected, resp));
+      end
+      if (!sb.w_done || cycle <= sb.w_done_cycle) begin
+        fail($sformatf("port %0d: B of write id %0d addr 0x%08h at cycle %0d before its WLAST", port,
+                       id, sb.txn.addr, cycle));
+      end
     end
     if (resp == 2'b10) slverr_writes++;
     if (verbose > 0) trace("B ", port, sb.txn, resp == 2'b10, cycle);
@@ -370,12 +407,10 @@ class cou_scoreboard extends cou_axi_observer;
       foreach (sb.decoded.pieces[i]) begin
         cou_sb_block b = track(sb.decoded.pieces[i].block);
         cou_sb_read  r = new();
-        cou_sb_state all[$];
-        r.block = b.block;
-        r.cuts  = b.cuts;
-        r.seen  = 1'b0;
-        closure(b, all);
-        foreach (all[j]) r.add(ref_model.expect_read(b.block, all[j].value));
+        r.block  = b.block;
+        r.port   = port;
+        r.serial = read_serial++;
+        r.seen   = 1'b0;
         b.reads.push_back(r);
         sb.reads.push_back(r);
         open_reads++;
@@ -441,64 +476,91 @@ class cou_scoreboard extends cou_axi_observer;
       return;
     end
 
-    if (r.candidates.size() > 1) ordered_reads++;
     r.seen      = 1'b1;
     r.seen_data = data;
     r.seen_resp = resp;
     open_reads--;
-    if (!r.accepts(data, resp)) begin
-      string exp = "";
-      int    n   = 0;
-      foreach (r.candidates[k]) begin
-        if (n < 3) begin
-          string note = "";
-          if (r.candidates[k].checked != '1) note = " (unknown bytes unchecked)";
-          exp = {exp, $sformatf("\n    expected %s resp %0d%s", short_hex(r.candidates[k].data),
-                                r.candidates[k].slverr ? 2 : 0, note)};
-        end
-        n++;
-      end
-      fail($sformatf("port %0d: read id %0d addr 0x%08h beat %0d block 0x%08h: data or resp matches none of %0d legal outcomes, seen %s resp %0d%s",
-                     port, sb.txn.id, sb.txn.addr, sb.beat, ref_model.block_addr(r.block),
-                     r.candidates.size(), short_hex(data), resp, exp));
-    end
+    b = blocks[r.block];
+    settle_read(port, sb, b, r, data, resp);
 
     // Retire the read from its block
-    if (!blocks.exists(r.block)) return;
-    b = blocks[r.block];
     foreach (b.reads[i]) begin
       if (b.reads[i] == r) begin
         b.reads.delete(i);
         break;
       end
     end
-    if (r.cuts == b.cuts) narrow(b, data, resp);
     release_block(b);
   endfunction
 
-  // A read is admitted after its AR, so one whose AR follows this beat is
-  // admitted after this read and sees at least the writes it saw. The block
-  // keeps only the outcomes that match the value returned; later writes are
-  // added back by the closure. This holds only while the outcomes still
-  // include every state the block could be in when the read was admitted,
-  // so no outcome may have been cut since its AR: after a B, an outcome
-  // with that write applied in another order can match the value by an
-  // overwrite and stand in wrongly for the true one.
-  function void narrow(cou_sb_block b, bit [511:0] data, bit [1:0] resp);
+  // The outcomes kept are those in which the read was admitted with the value
+  // returned. Every other open read of the block is checked against the same
+  // outcomes, so two reads in flight must fit one admission order between
+  // them and the writes, and a port's later read never sees an older value
+  // than its earlier one. A read whose AR follows this beat starts from the
+  // kept outcomes, so it sees at least what this read saw.
+  function void settle_read(int port, cou_sb_burst sb, cou_sb_block b, cou_sb_read r,
+                            bit [511:0] data, bit [1:0] resp);
     cou_sb_state all[$];
     cou_sb_state kept[$];
-    if (b.states.size() == 1 && b.writes.size() == 0) return;
-    closure(b, all);
+    cou_ref_read legal[string];
+    bit          seen[string];
+    bit          fresh;
+    int          degraded_at_start = degraded;
+
+    // One value and nothing to order: no other read is affected
+    if (b.writes.size() == 0 && b.states.size() == 1 && b.states[0].got.size() == 0) begin
+      cou_ref_read c = ref_model.expect_read(b.block, b.states[0].value);
+      legal[cou_sb_read::read_key(c)] = c;
+      if (cou_sb_read::accepts(c, data, resp)) return;
+      all = b.states;
+    end else begin
+      closure(b, all);
+    end
+
+    // A degraded block has lost every admission value, so the read is
+    // admitted from the single state that is left
+    fresh = (degraded != degraded_at_start);
     foreach (all[i]) begin
-      cou_sb_read probe = new();
-      probe.add(ref_model.expect_read(b.block, all[i].value));
-      if (probe.accepts(data, resp)) kept.push_back(all[i]);
+      cou_ref_read c;
+      if (all[i].got.exists(r.serial)) c = all[i].got[r.serial];
+      else if (fresh) c = ref_model.expect_read(b.block, all[i].value);
+      else continue;
+      legal[cou_sb_read::read_key(c)] = c;
+      if (cou_sb_read::accepts(c, data, resp)) kept.push_back(all[i]);
     end
-    if (kept.size() > 0 && kept.size() < all.size()) begin
-      b.states = kept;
-      b.cuts++;
-      narrowed++;
+    if (legal.size() > 1) ordered_reads++;
+
+    if (kept.size() == 0) begin
+      string exp = "";
+      int    n   = 0;
+      foreach (legal[k]) begin
+        if (n < 3) begin
+          string note = "";
+          if (legal[k].checked != '1) note = " (unknown bytes unchecked)";
+          exp = {exp, $sformatf("\n    expected %s resp %0d%s", short_hex(legal[k].data),
+                                legal[k].slverr ? 2 : 0, note)};
+        end
+        n++;
+      end
+      fail($sformatf("port %0d: read id %0d addr 0x%08h beat %0d block 0x%08h: data or resp matches none of %0d legal outcomes beside the block's other reads, seen %s resp %0d%s",
+                     port, sb.txn.id, sb.txn.addr, sb.beat, ref_model.block_addr(r.block),
+                     legal.size(), short_hex(data), resp, exp));
+      return;
     end
+
+    b.states.delete();
+    foreach (kept[i]) begin
+      string k;
+      kept[i] = kept[i].copy();
+      kept[i].got.delete(r.serial);
+      k = kept[i].key();
+      if (!seen.exists(k)) begin
+        seen[k] = 1'b1;
+        b.states.push_back(kept[i]);
+      end
+    end
+    if (kept.size() < all.size()) narrowed++;
   endfunction
 
   virtual function void core_reset(longint cycle);
