@@ -24,6 +24,11 @@ class cou_sb_read;
   bit          seen;
   bit [511:0]  seen_data;
   bit [1:0]    seen_resp;
+  cou_ref_read candidates[string];
+
+  function void add(cou_ref_read c);
+    candidates[read_key(c)] = c;
+  endfunction
 
   static function string read_key(cou_ref_read r);
     return $sformatf("%h_%h_%0d_%0d", r.data & expand(r.checked), r.checked, r.slverr, r.any_resp);
@@ -74,6 +79,7 @@ class cou_sb_block;
   cou_sb_state states[$];
   cou_sb_read  reads[$];
   bit [63:0]   used_slots;
+  bit          loose;
 endclass
 
 // =============================================================================
@@ -124,6 +130,7 @@ class cou_scoreboard extends cou_axi_observer;
   int           open_reads;
   int           ordered_reads;
   int           degraded;
+  int           fallen_back;
   int           narrowed;
   int           verbose;
 
@@ -180,6 +187,26 @@ class cou_scoreboard extends cou_axi_observer;
 
   // Every state reachable by admitting more of the writes and reads in flight
   function void closure(cou_sb_block b, ref cou_sb_state result[$]);
+    if (!b.loose && b.reads.size() > 0) begin
+      if (explore(b, 1'b1, result)) return;
+      loosen(b);
+      write_closure(b, result);
+      foreach (b.reads[i]) begin
+        foreach (result[j]) b.reads[i].add(ref_model.expect_read(b.block, result[j].value));
+      end
+      return;
+    end
+    write_closure(b, result);
+  endfunction
+
+  function void write_closure(cou_sb_block b, ref cou_sb_state result[$]);
+    if (explore(b, 1'b0, result)) return;
+    degrade(b);
+    result = b.states;
+  endfunction
+
+  // Breadth-first search over admissions, given up past STATE_LIMIT outcomes
+  function bit explore(cou_sb_block b, bit with_reads, ref cou_sb_state result[$]);
     bit          seen[string];
     cou_sb_state work[$];
     result.delete();
@@ -203,11 +230,13 @@ class cou_scoreboard extends cou_axi_observer;
           next.push_back(n);
         end
       end
-      foreach (b.reads[i]) begin
-        if (admissible(b, s, b.reads[i])) begin
-          cou_sb_state n = s.copy();
-          n.got[b.reads[i].serial] = ref_model.expect_read(b.block, s.value);
-          next.push_back(n);
+      if (with_reads) begin
+        foreach (b.reads[i]) begin
+          if (admissible(b, s, b.reads[i])) begin
+            cou_sb_state n = s.copy();
+            n.got[b.reads[i].serial] = ref_model.expect_read(b.block, s.value);
+            next.push_back(n);
+          end
         end
       end
       foreach (next[i]) begin
@@ -218,31 +247,82 @@ class cou_scoreboard extends cou_axi_observer;
           result.push_back(next[i]);
         end
       end
-      if (result.size() > STATE_LIMIT) begin
-        degrade(b, result);
-        return;
-      end
+      if (result.size() > STATE_LIMIT) return 1'b0;
     end
+    return 1'b1;
   endfunction
 
-  // Fall back to a single state with the differing bytes unknown. Open reads
-  // lose their admission values and are admitted afresh from it.
-  function void degrade(cou_sb_block b, ref cou_sb_state result[$]);
+  // Stop tracking read admissions on a block with too many outcomes. Each
+  // open read keeps the values it was already admitted with in some outcome,
+  // and the caller adds every value the writes in flight can still make. Its
+  // data is then checked against these alone, as for a read with no other
+  // read beside it, until the last open read of the block has retired.
+  function void loosen(cou_sb_block b);
+    bit          seen[string];
+    cou_sb_state kept[$];
+    foreach (b.reads[i]) begin
+      foreach (b.states[j]) begin
+        if (b.states[j].got.exists(b.reads[i].serial)) begin
+          b.reads[i].add(b.states[j].got[b.reads[i].serial]);
+        end
+      end
+    end
+    foreach (b.states[j]) begin
+      cou_sb_state n = b.states[j].copy();
+      string       k;
+      n.got.delete();
+      k = n.key();
+      if (!seen.exists(k)) begin
+        seen[k] = 1'b1;
+        kept.push_back(n);
+      end
+    end
+    b.states = kept;
+    b.loose  = 1'b1;
+    fallen_back++;
+    $display("NOTE scoreboard: block 0x%08h has over %0d outcomes with its reads, reads in flight now checked one by one",
+             ref_model.block_addr(b.block), STATE_LIMIT);
+  endfunction
+
+  // Fall back to a single state that covers every outcome. Bytes that differ
+  // between the states, and every word a write in flight touches, become
+  // unknown. The writes in flight are marked applied in it, because one may
+  // already be in the DRAM and re-applying it later could hide a younger
+  // write that has since taken its B.
+  function void degrade(cou_sb_block b);
     cou_sb_state s = new();
     s.applied = '0;
-    s.value   = result[0].value.copy();
-    foreach (result[i]) begin
+    s.value   = b.states[0].value.copy();
+    foreach (b.states[i]) begin
       for (int k = 0; k < 64; k++) begin
-        if (result[i].value.data[8*k +: 8] != s.value.data[8*k +: 8]) s.value.unknown[k] = 1'b1;
-        if (result[i].value.unknown[k]) s.value.unknown[k] = 1'b1;
+        if (b.states[i].value.data[8*k +: 8] != s.value.data[8*k +: 8]) s.value.unknown[k] = 1'b1;
+        if (b.states[i].value.unknown[k]) s.value.unknown[k] = 1'b1;
       end
-      s.value.error |= result[i].value.error;
+      s.value.error |= b.states[i].value.error;
     end
-    degraded++;
-    $display("NOTE scoreboard: block 0x%08h has over %0d ordering outcomes, differing bytes now unchecked",
-             ref_model.block_addr(b.block), STATE_LIMIT);
-    result.delete();
-    result.push_back(s);
+    foreach (b.writes[i]) begin
+      s.applied[b.writes[i].slot] = 1'b1;
+      for (int w = 0; w < 8; w++) begin
+        if (b.writes[i].strb[8*w +: 8] != '0) s.value.unknown[8*w +: 8] = '1;
+      end
+    end
+    if (b.writes.size() > 0) begin
+      degraded++;
+      $display("NOTE scoreboard: block 0x%08h has over %0d write orders, bytes of its writes in flight now unchecked",
+               ref_model.block_addr(b.block), STATE_LIMIT);
+    end
+    b.states.delete();
+    b.states.push_back(s);
+  endfunction
+
+  // Add every value the block can take to each open read, once it is loose
+  function void widen_reads(cou_sb_block b);
+    cou_sb_state all[$];
+    if (!b.loose || b.reads.size() == 0) return;
+    closure(b, all);
+    foreach (b.reads[i]) begin
+      foreach (all[j]) b.reads[i].add(ref_model.expect_read(b.block, all[j].value));
+    end
   endfunction
 
   // A B was received: the write is admitted in every outcome
@@ -255,7 +335,6 @@ class cou_scoreboard extends cou_axi_observer;
     foreach (all[i]) any |= all[i].applied[w.slot];
     b.states.delete();
     foreach (all[i]) begin
-      // A degraded block keeps its one state, which has no write applied
       if (all[i].applied[w.slot] || !any) begin
         string k;
         all[i].applied[w.slot] = 1'b0;
@@ -328,6 +407,7 @@ class cou_scoreboard extends cou_axi_observer;
         end
         b.writes.push_back(w);
         sb.writes.push_back(w);
+        widen_reads(b);
       end
     end
     wr_queue[port][txn.id].push_back(sb);
@@ -411,6 +491,11 @@ class cou_scoreboard extends cou_axi_observer;
         r.port   = port;
         r.serial = read_serial++;
         r.seen   = 1'b0;
+        if (b.loose) begin
+          cou_sb_state all[$];
+          closure(b, all);
+          foreach (all[j]) r.add(ref_model.expect_read(b.block, all[j].value));
+        end
         b.reads.push_back(r);
         sb.reads.push_back(r);
         open_reads++;
@@ -490,6 +575,7 @@ class cou_scoreboard extends cou_axi_observer;
         break;
       end
     end
+    if (b.reads.size() == 0) b.loose = 1'b0;
     release_block(b);
   endfunction
 
@@ -505,11 +591,11 @@ class cou_scoreboard extends cou_axi_observer;
     cou_sb_state kept[$];
     cou_ref_read legal[string];
     bit          seen[string];
-    bit          fresh;
-    int          degraded_at_start = degraded;
+    bit          match;
 
     // One value and nothing to order: no other read is affected
-    if (b.writes.size() == 0 && b.states.size() == 1 && b.states[0].got.size() == 0) begin
+    if (!b.loose && b.writes.size() == 0 && b.states.size() == 1 &&
+        b.states[0].got.size() == 0) begin
       cou_ref_read c = ref_model.expect_read(b.block, b.states[0].value);
       legal[cou_sb_read::read_key(c)] = c;
       if (cou_sb_read::accepts(c, data, resp)) return;
@@ -518,34 +604,26 @@ class cou_scoreboard extends cou_axi_observer;
       closure(b, all);
     end
 
-    // A degraded block has lost every admission value, so the read is
-    // admitted from the single state that is left
-    fresh = (degraded != degraded_at_start);
+    // Loose block
+    if (b.loose) begin
+      legal = r.candidates;
+      foreach (legal[k]) match |= cou_sb_read::accepts(legal[k], data, resp);
+      if (legal.size() > 1) ordered_reads++;
+      if (!match) report_read(port, sb, r, legal, data, resp);
+      return;
+    end
+
     foreach (all[i]) begin
       cou_ref_read c;
-      if (all[i].got.exists(r.serial)) c = all[i].got[r.serial];
-      else if (fresh) c = ref_model.expect_read(b.block, all[i].value);
-      else continue;
+      if (!all[i].got.exists(r.serial)) continue;
+      c = all[i].got[r.serial];
       legal[cou_sb_read::read_key(c)] = c;
       if (cou_sb_read::accepts(c, data, resp)) kept.push_back(all[i]);
     end
     if (legal.size() > 1) ordered_reads++;
 
     if (kept.size() == 0) begin
-      string exp = "";
-      int    n   = 0;
-      foreach (legal[k]) begin
-        if (n < 3) begin
-          string note = "";
-          if (legal[k].checked != '1) note = " (unknown bytes unchecked)";
-          exp = {exp, $sformatf("\n    expected %s resp %0d%s", short_hex(legal[k].data),
-                                legal[k].slverr ? 2 : 0, note)};
-        end
-        n++;
-      end
-      fail($sformatf("port %0d: read id %0d addr 0x%08h beat %0d block 0x%08h: data or resp matches none of %0d legal outcomes beside the block's other reads, seen %s resp %0d%s",
-                     port, sb.txn.id, sb.txn.addr, sb.beat, ref_model.block_addr(r.block),
-                     legal.size(), short_hex(data), resp, exp));
+      report_read(port, sb, r, legal, data, resp);
       return;
     end
 
@@ -561,6 +639,24 @@ class cou_scoreboard extends cou_axi_observer;
       end
     end
     if (kept.size() < all.size()) narrowed++;
+  endfunction
+
+  function void report_read(int port, cou_sb_burst sb, cou_sb_read r, cou_ref_read legal[string],
+                            bit [511:0] data, bit [1:0] resp);
+    string exp = "";
+    int    n   = 0;
+    foreach (legal[k]) begin
+      if (n < 3) begin
+        string note = "";
+        if (legal[k].checked != '1) note = " (unknown bytes unchecked)";
+        exp = {exp, $sformatf("\n    expected %s resp %0d%s", short_hex(legal[k].data),
+                              legal[k].slverr ? 2 : 0, note)};
+      end
+      n++;
+    end
+    fail($sformatf("port %0d: read id %0d addr 0x%08h beat %0d block 0x%08h: data or resp matches none of %0d legal outcomes beside the block's other reads, seen %s resp %0d%s",
+                   port, sb.txn.id, sb.txn.addr, sb.beat, ref_model.block_addr(r.block),
+                   legal.size(), short_hex(data), resp, exp));
   endfunction
 
   virtual function void core_reset(longint cycle);
@@ -579,10 +675,8 @@ class cou_scoreboard extends cou_axi_observer;
       if (b.writes.size() > 0 || recent.exists(b.block)) begin
         ref_model.forget_block(b.block);
       end else begin
-        cou_sb_state all[$];
-        all = b.states;
-        if (all.size() > 1) degrade(b, all);
-        ref_model.set_block(b.block, all[0].value);
+        if (b.states.size() > 1) degrade(b);
+        ref_model.set_block(b.block, b.states[0].value);
       end
     end
     blocks.delete();
@@ -625,9 +719,9 @@ class cou_scoreboard extends cou_axi_observer;
         end
       end
     end
-    $display("scoreboard: %0d R beats checked, %0d read and %0d write bursts, %0d SLVERR reads, %0d SLVERR writes, %0d reads with several legal values, %0d outcome sets narrowed by a read, %0d degraded blocks, %0d errors",
+    $display("scoreboard: %0d R beats checked, %0d read and %0d write bursts, %0d SLVERR reads, %0d SLVERR writes, %0d reads with several legal values, %0d outcome sets narrowed by a read, %0d fallbacks to reads checked one by one, %0d degraded blocks, %0d errors",
              beats_checked, bursts_read, bursts_written, slverr_reads, slverr_writes, ordered_reads,
-             narrowed, degraded, errors);
+             narrowed, fallen_back, degraded, errors);
   endfunction
 
   // Value a quiet block holds, for direct checks against the device model
