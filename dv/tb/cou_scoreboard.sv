@@ -2,98 +2,7 @@
 // cou_scoreboard.sv : AXI response checker against the reference model
 // =============================================================================
 
-// =============================================================================
-// Write piece in flight to one block
-// =============================================================================
-class cou_sb_write;
-  int unsigned block;
-  int          slot;
-  int          port;
-  longint      seq;
-  bit [63:0]   strb;
-  bit [511:0]  data;
-endclass
-
-// =============================================================================
-// Read piece waiting for its first beat
-// =============================================================================
-class cou_sb_read;
-  int unsigned block;
-  int          port;
-  int          serial;
-  bit          seen;
-  bit [511:0]  seen_data;
-  bit [1:0]    seen_resp;
-  cou_ref_read candidates[string];
-
-  function void add(cou_ref_read c);
-    candidates[read_key(c)] = c;
-  endfunction
-
-  static function string read_key(cou_ref_read r);
-    return $sformatf("%h_%h_%0d_%0d", r.data & expand(r.checked), r.checked, r.slverr, r.any_resp);
-  endfunction
-
-  static function bit [511:0] expand(bit [63:0] bytes);
-    bit [511:0] mask;
-    for (int k = 0; k < 64; k++) mask[8*k +: 8] = {8{bytes[k]}};
-    return mask;
-  endfunction
-
-  static function bit accepts(cou_ref_read c, bit [511:0] data, bit [1:0] resp);
-    bit resp_ok = c.any_resp || (resp == (c.slverr ? 2'b10 : 2'b00));
-    return resp_ok && (((data ^ c.data) & expand(c.checked)) == '0);
-  endfunction
-endclass
-
-// =============================================================================
-// One admission-order outcome: writes applied so far, the block value and
-// the value each open read was admitted with
-// =============================================================================
-class cou_sb_state;
-  bit [63:0]    applied;
-  cou_ref_value value;
-  cou_ref_read  got[int];
-
-  function string key();
-    string k = $sformatf("%h_%s", applied, value.key());
-    foreach (got[serial]) k = {k, $sformatf("/%0d:%s", serial, cou_sb_read::read_key(got[serial]))};
-    return k;
-  endfunction
-
-  function cou_sb_state copy();
-    cou_sb_state n = new();
-    n.applied = applied;
-    n.value   = value;
-    n.got     = got;
-    return n;
-  endfunction
-endclass
-
-// =============================================================================
-// Tracked block with writes or reads in flight
-// =============================================================================
-class cou_sb_block;
-  int unsigned block;
-  cou_sb_write writes[$];
-  cou_sb_state states[$];
-  cou_sb_read  reads[$];
-  bit [63:0]   used_slots;
-  bit          loose;
-endclass
-
-// =============================================================================
-// Burst waiting for its response
-// =============================================================================
-class cou_sb_burst;
-  cou_axi_txn   txn;
-  cou_ref_burst decoded;
-  int           beat;
-  bit           w_done;
-  longint       w_done_cycle;
-  cou_sb_read   reads[$];
-  cou_sb_write  writes[$];
-endclass
+`include "cou_scoreboard_items.svh"
 
 // =============================================================================
 // Scoreboard
@@ -103,6 +12,10 @@ class cou_scoreboard extends cou_axi_observer;
   localparam int NUM_PORTS   = 4;
   localparam int NUM_IDS     = 64;
   localparam int STATE_LIMIT = 16384;
+
+  // Outcomes that track read admissions are given up sooner, because each
+  // read in flight multiplies them and the search is repeated at every beat
+  localparam int READ_STATE_LIMIT = 2048;
 
   cou_ref_model ref_model;
   cou_env       env;
@@ -119,6 +32,16 @@ class cou_scoreboard extends cou_axi_observer;
   cou_sb_burst  rd_active[NUM_PORTS];
   longint       wr_seq[NUM_PORTS];
   int           read_serial;
+  int           write_serial;
+
+  // Block and read values held by outcomes, by index, with the results of
+  // applying a write or a read to a block value
+  cou_ref_value block_values[$];
+  int           block_indices[string];
+  int           write_results[string];
+  cou_ref_read  read_values[$];
+  int           read_indices[string];
+  int           read_results[int];
 
   // Counts
   int           errors;
@@ -158,7 +81,7 @@ class cou_scoreboard extends cou_axi_observer;
     b.used_slots = '0;
     s = new();
     s.applied = '0;
-    s.value   = ref_model.block_value(block);
+    set_state_value(s, ref_model.block_value(block));
     b.states.push_back(s);
     blocks[block] = b;
     return b;
@@ -169,6 +92,64 @@ class cou_scoreboard extends cou_axi_observer;
     foreach (b.writes[i]) begin
       cou_sb_write o = b.writes[i];
       if (o.port == w.port && o.seq < w.seq && !s.applied[o.slot]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Value tables
+  // ===========================================================================
+  function void set_state_value(cou_sb_state s, cou_ref_value v);
+    string k = v.key();
+    if (!block_indices.exists(k)) begin
+      block_indices[k] = block_values.size();
+      block_values.push_back(v);
+    end
+    s.value_index = block_indices[k];
+    s.value       = block_values[s.value_index];
+  endfunction
+
+  function void apply_to(cou_sb_block b, cou_sb_state s, cou_sb_write w);
+    string k = $sformatf("%0d_%0d_%0d", s.value_index, w.uid, ref_model.ecc_en);
+    if (!write_results.exists(k)) begin
+      cou_sb_state n = new();
+      set_state_value(n, ref_model.apply_write(b.block, s.value, w.strb, w.data));
+      write_results[k] = n.value_index;
+    end
+    s.value_index = write_results[k];
+    s.value       = block_values[s.value_index];
+  endfunction
+
+  function int read_index(cou_ref_read c);
+    string k = cou_sb_read::read_key(c);
+    if (!read_indices.exists(k)) begin
+      read_indices[k] = read_values.size();
+      read_values.push_back(c);
+    end
+    return read_indices[k];
+  endfunction
+
+  // The ECC enable is part of the key, because it decides what a read returns
+  function int read_of(cou_sb_block b, cou_sb_state s);
+    int k = 2 * s.value_index + ref_model.ecc_en;
+    if (!read_results.exists(k)) begin
+      read_results[k] = read_index(ref_model.expect_read(b.block, s.value));
+    end
+    return read_results[k];
+  endfunction
+
+  function void clear_tables();
+    block_values.delete();
+    block_indices.delete();
+    write_results.delete();
+    read_values.delete();
+    read_indices.delete();
+    read_results.delete();
+  endfunction
+
+  function bit settled(cou_sb_block b, cou_sb_state s);
+    foreach (b.writes[i]) begin
+      if (!s.applied[b.writes[i].slot]) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -192,7 +173,7 @@ class cou_scoreboard extends cou_axi_observer;
       loosen(b);
       write_closure(b, result);
       foreach (b.reads[i]) begin
-        foreach (result[j]) b.reads[i].add(ref_model.expect_read(b.block, result[j].value));
+        foreach (result[j]) b.reads[i].add(read_values[read_of(b, result[j])]);
       end
       return;
     end
@@ -207,6 +188,7 @@ class cou_scoreboard extends cou_axi_observer;
 
   // Breadth-first search over admissions, given up past STATE_LIMIT outcomes
   function bit explore(cou_sb_block b, bit with_reads, ref cou_sb_state result[$]);
+    int          limit = with_reads ? READ_STATE_LIMIT : STATE_LIMIT;
     bit          seen[string];
     cou_sb_state work[$];
     result.delete();
@@ -226,15 +208,21 @@ class cou_scoreboard extends cou_axi_observer;
         if (applicable(b, s, w)) begin
           cou_sb_state n = s.copy();
           n.applied[w.slot] = 1'b1;
-          n.value           = ref_model.apply_write(b.block, s.value, w.strb, w.data);
+          apply_to(b, n, w);
           next.push_back(n);
         end
       end
-      if (with_reads) begin
+      // Reads branch only while a write can still come after them. Once
+      // every write is applied, a read takes the block value whenever it is
+      // admitted, and settle_read takes it from the outcome itself. This keeps
+      // reads without writes beside them from multiplying the outcomes.
+      if (with_reads && next.size() > 0) begin
+        int here = -1;
         foreach (b.reads[i]) begin
           if (admissible(b, s, b.reads[i])) begin
             cou_sb_state n = s.copy();
-            n.got[b.reads[i].serial] = ref_model.expect_read(b.block, s.value);
+            if (here < 0) here = read_of(b, s);
+            n.got[b.reads[i].serial] = here;
             next.push_back(n);
           end
         end
@@ -247,7 +235,7 @@ class cou_scoreboard extends cou_axi_observer;
           result.push_back(next[i]);
         end
       end
-      if (result.size() > STATE_LIMIT) return 1'b0;
+      if (result.size() > limit) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -263,7 +251,7 @@ class cou_scoreboard extends cou_axi_observer;
     foreach (b.reads[i]) begin
       foreach (b.states[j]) begin
         if (b.states[j].got.exists(b.reads[i].serial)) begin
-          b.reads[i].add(b.states[j].got[b.reads[i].serial]);
+          b.reads[i].add(read_values[b.states[j].got[b.reads[i].serial]]);
         end
       end
     end
@@ -281,7 +269,7 @@ class cou_scoreboard extends cou_axi_observer;
     b.loose  = 1'b1;
     fallen_back++;
     $display("NOTE scoreboard: block 0x%08h has over %0d outcomes with its reads, reads in flight now checked one by one",
-             ref_model.block_addr(b.block), STATE_LIMIT);
+             ref_model.block_addr(b.block), READ_STATE_LIMIT);
   endfunction
 
   // Fall back to a single state that covers every outcome. Bytes that differ
@@ -306,6 +294,7 @@ class cou_scoreboard extends cou_axi_observer;
         if (b.writes[i].strb[8*w +: 8] != '0) s.value.unknown[8*w +: 8] = '1;
       end
     end
+    set_state_value(s, s.value);
     if (b.writes.size() > 0) begin
       degraded++;
       $display("NOTE scoreboard: block 0x%08h has over %0d write orders, bytes of its writes in flight now unchecked",
@@ -321,7 +310,7 @@ class cou_scoreboard extends cou_axi_observer;
     if (!b.loose || b.reads.size() == 0) return;
     closure(b, all);
     foreach (b.reads[i]) begin
-      foreach (all[j]) b.reads[i].add(ref_model.expect_read(b.block, all[j].value));
+      foreach (all[j]) b.reads[i].add(read_values[read_of(b, all[j])]);
     end
   endfunction
 
@@ -360,6 +349,7 @@ class cou_scoreboard extends cou_axi_observer;
       ref_model.set_block(b.block, b.states[0].value);
       blocks.delete(b.block);
     end
+    if (blocks.size() == 0) clear_tables();
   endfunction
 
   function int alloc_slot(cou_sb_block b);
@@ -397,6 +387,7 @@ class cou_scoreboard extends cou_axi_observer;
         w.block = p.block;
         w.slot  = alloc_slot(b);
         w.port  = port;
+        w.uid   = write_serial++;
         w.seq   = wr_seq[port]++;
         w.strb  = p.strb;
         w.data  = p.data;
@@ -494,7 +485,7 @@ class cou_scoreboard extends cou_axi_observer;
         if (b.loose) begin
           cou_sb_state all[$];
           closure(b, all);
-          foreach (all[j]) r.add(ref_model.expect_read(b.block, all[j].value));
+          foreach (all[j]) r.add(read_values[read_of(b, all[j])]);
         end
         b.reads.push_back(r);
         sb.reads.push_back(r);
@@ -589,70 +580,89 @@ class cou_scoreboard extends cou_axi_observer;
                             bit [511:0] data, bit [1:0] resp);
     cou_sb_state all[$];
     cou_sb_state kept[$];
-    cou_ref_read legal[string];
+    cou_ref_read legal[$];
+    bit          listed[int];
     bit          seen[string];
-    bit          match;
 
-    // One value and nothing to order: no other read is affected
+    // One value and nothing to order
     if (!b.loose && b.writes.size() == 0 && b.states.size() == 1 &&
         b.states[0].got.size() == 0) begin
-      cou_ref_read c = ref_model.expect_read(b.block, b.states[0].value);
-      legal[cou_sb_read::read_key(c)] = c;
-      if (cou_sb_read::accepts(c, data, resp)) return;
+      if (cou_sb_read::accepts(read_values[read_of(b, b.states[0])], data, resp)) return;
       all = b.states;
-    end else begin
+    end else if (!b.loose) begin
       closure(b, all);
     end
 
-    // Loose block
+    // Loose block, before or after this search
     if (b.loose) begin
-      legal = r.candidates;
-      foreach (legal[k]) match |= cou_sb_read::accepts(legal[k], data, resp);
+      bit match = 1'b0;
+      foreach (r.candidates[k]) begin
+        legal.push_back(r.candidates[k]);
+        match |= cou_sb_read::accepts(r.candidates[k], data, resp);
+      end
       if (legal.size() > 1) ordered_reads++;
       if (!match) report_read(port, sb, r, legal, data, resp);
       return;
     end
 
+    // An outcome with every write applied admits the read, and the earlier
+    // reads of its port that it has not admitted yet, at the block value
     foreach (all[i]) begin
-      cou_ref_read c;
-      if (!all[i].got.exists(r.serial)) continue;
-      c = all[i].got[r.serial];
-      legal[cou_sb_read::read_key(c)] = c;
-      if (cou_sb_read::accepts(c, data, resp)) kept.push_back(all[i]);
+      cou_sb_state s = all[i];
+      int          index;
+      if (s.got.exists(r.serial)) begin
+        index = s.got[r.serial];
+      end else if (settled(b, s)) begin
+        index = read_of(b, s);
+        s     = s.copy();
+        foreach (b.reads[j]) begin
+          cou_sb_read o = b.reads[j];
+          if (o.port == r.port && o.serial <= r.serial && !s.got.exists(o.serial)) begin
+            s.got[o.serial] = index;
+          end
+        end
+      end else begin
+        continue;
+      end
+      if (!listed.exists(index)) begin
+        listed[index] = 1'b1;
+        legal.push_back(read_values[index]);
+      end
+      if (cou_sb_read::accepts(read_values[index], data, resp)) kept.push_back(s);
     end
     if (legal.size() > 1) ordered_reads++;
 
+    // Go on from every outcome after a mismatch, so one error is not repeated
     if (kept.size() == 0) begin
       report_read(port, sb, r, legal, data, resp);
-      return;
+      kept = all;
+    end else if (kept.size() < all.size()) begin
+      narrowed++;
     end
 
     b.states.delete();
     foreach (kept[i]) begin
-      string k;
-      kept[i] = kept[i].copy();
-      kept[i].got.delete(r.serial);
-      k = kept[i].key();
+      cou_sb_state n = kept[i].copy();
+      string       k;
+      n.got.delete(r.serial);
+      k = n.key();
       if (!seen.exists(k)) begin
         seen[k] = 1'b1;
-        b.states.push_back(kept[i]);
+        b.states.push_back(n);
       end
     end
-    if (kept.size() < all.size()) narrowed++;
   endfunction
 
-  function void report_read(int port, cou_sb_burst sb, cou_sb_read r, cou_ref_read legal[string],
+  function void report_read(int port, cou_sb_burst sb, cou_sb_read r, cou_ref_read legal[$],
                             bit [511:0] data, bit [1:0] resp);
     string exp = "";
-    int    n   = 0;
-    foreach (legal[k]) begin
-      if (n < 3) begin
+    foreach (legal[i]) begin
+      if (i < 3) begin
         string note = "";
-        if (legal[k].checked != '1) note = " (unknown bytes unchecked)";
-        exp = {exp, $sformatf("\n    expected %s resp %0d%s", short_hex(legal[k].data),
-                              legal[k].slverr ? 2 : 0, note)};
+        if (legal[i].checked != '1) note = " (unknown bytes unchecked)";
+        exp = {exp, $sformatf("\n    expected %s resp %0d%s", short_hex(legal[i].data),
+                              legal[i].slverr ? 2 : 0, note)};
       end
-      n++;
     end
     fail($sformatf("port %0d: read id %0d addr 0x%08h beat %0d block 0x%08h: data or resp matches none of %0d legal outcomes beside the block's other reads, seen %s resp %0d%s",
                    port, sb.txn.id, sb.txn.addr, sb.beat, ref_model.block_addr(r.block),
@@ -688,6 +698,7 @@ class cou_scoreboard extends cou_axi_observer;
       rd_active[p] = null;
     end
     open_reads = 0;
+    clear_tables();
     ref_model.config_reset();
   endfunction
 
@@ -728,8 +739,12 @@ class cou_scoreboard extends cou_axi_observer;
   function bit expected_block(bit [29:0] addr, output cou_ref_value v);
     int unsigned block = addr >> 6;
     if (blocks.exists(block)) begin
-      if (blocks[block].writes.size() > 0 || blocks[block].states.size() != 1) return 1'b0;
-      v = blocks[block].states[0].value.copy();
+      cou_sb_block b = blocks[block];
+      if (b.writes.size() > 0) return 1'b0;
+      foreach (b.states[i]) begin
+        if (b.states[i].value.key() != b.states[0].value.key()) return 1'b0;
+      end
+      v = b.states[0].value.copy();
       return 1'b1;
     end
     v = ref_model.block_value(block);
