@@ -2,101 +2,18 @@
 // cou_scoreboard.sv : AXI response checker against the reference model
 // =============================================================================
 
-// =============================================================================
-// Write piece in flight to one block
-// =============================================================================
-class cou_sb_write;
-  int unsigned block;
-  int          slot;
-  int          port;
-  longint      seq;
-  bit [63:0]   strb;
-  bit [511:0]  data;
-endclass
-
-// =============================================================================
-// One admission-order outcome: writes applied so far and the block value
-// =============================================================================
-class cou_sb_state;
-  bit [63:0]    applied;
-  cou_ref_value value;
-
-  function string key();
-    return $sformatf("%h_%s", applied, value.key());
-  endfunction
-endclass
-
-// =============================================================================
-// Read piece waiting for its first beat
-// =============================================================================
-class cou_sb_read;
-  int unsigned block;
-  int          cuts;
-  cou_ref_read candidates[string];
-  bit          seen;
-  bit [511:0]  seen_data;
-  bit [1:0]    seen_resp;
-
-  function void add(cou_ref_read r);
-    string k = $sformatf("%h_%h_%0d_%0d", r.data & expand(r.checked), r.checked, r.slverr,
-                         r.any_resp);
-    candidates[k] = r;
-  endfunction
-
-  static function bit [511:0] expand(bit [63:0] bytes);
-    bit [511:0] mask;
-    for (int k = 0; k < 64; k++) mask[8*k +: 8] = {8{bytes[k]}};
-    return mask;
-  endfunction
-
-  function bit accepts(bit [511:0] data, bit [1:0] resp);
-    foreach (candidates[k]) begin
-      cou_ref_read c = candidates[k];
-      bit resp_ok = c.any_resp || (resp == (c.slverr ? 2'b10 : 2'b00));
-      if (resp_ok && (((data ^ c.data) & expand(c.checked)) == '0)) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-endclass
-
-// =============================================================================
-// Tracked block with writes or reads in flight
-// =============================================================================
-class cou_sb_block;
-  int unsigned block;
-  cou_sb_write writes[$];
-  cou_sb_state states[$];
-  cou_sb_read  reads[$];
-  bit [63:0]   used_slots;
-  int          cuts;
-endclass
-
-// =============================================================================
-// Burst waiting for its response
-// =============================================================================
-class cou_sb_burst;
-  cou_axi_txn   txn;
-  cou_ref_burst decoded;
-  int           beat;
-  bit           w_done;
-  longint       w_done_cycle;
-  cou_sb_read   reads[$];
-  cou_sb_write  writes[$];
-endclass
+`include "cou_scoreboard_items.svh"
+`include "cou_scoreboard_outcomes.svh"
 
 // =============================================================================
 // Scoreboard
 // =============================================================================
-class cou_scoreboard extends cou_axi_observer;
+class cou_scoreboard extends cou_sb_outcomes;
 
   localparam int NUM_PORTS   = 4;
   localparam int NUM_IDS     = 64;
-  localparam int STATE_LIMIT = 16384;
 
-  cou_ref_model ref_model;
   cou_env       env;
-
-  cou_sb_block  blocks[int unsigned];
 
   // Cycle of the last B per block. A core reset loses writes that have their
   // B but have not reached the DRAM, and queued writes drain within this
@@ -107,6 +24,8 @@ class cou_scoreboard extends cou_axi_observer;
   cou_sb_burst  wr_queue[NUM_PORTS][NUM_IDS][$];
   cou_sb_burst  rd_active[NUM_PORTS];
   longint       wr_seq[NUM_PORTS];
+  int           read_serial;
+  int           write_serial;
 
   // Counts
   int           errors;
@@ -117,7 +36,6 @@ class cou_scoreboard extends cou_axi_observer;
   int           slverr_writes;
   int           open_reads;
   int           ordered_reads;
-  int           degraded;
   int           narrowed;
   int           verbose;
 
@@ -131,149 +49,6 @@ class cou_scoreboard extends cou_axi_observer;
     errors++;
     if (env != null) env.error({"scoreboard: ", msg});
     else $display("ERROR scoreboard: %s", msg);
-  endfunction
-
-  // ===========================================================================
-  // Block tracking
-  // ===========================================================================
-  function cou_sb_block track(int unsigned block);
-    cou_sb_block b;
-    cou_sb_state s;
-    if (blocks.exists(block)) return blocks[block];
-    b = new();
-    b.block      = block;
-    b.used_slots = '0;
-    s = new();
-    s.applied = '0;
-    s.value   = ref_model.block_value(block);
-    b.states.push_back(s);
-    blocks[block] = b;
-    return b;
-  endfunction
-
-  function bit applicable(cou_sb_block b, cou_sb_state s, cou_sb_write w);
-    if (s.applied[w.slot]) return 1'b0;
-    foreach (b.writes[i]) begin
-      cou_sb_write o = b.writes[i];
-      if (o.port == w.port && o.seq < w.seq && !s.applied[o.slot]) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
-  // Every state reachable by admitting more of the writes in flight
-  function void closure(cou_sb_block b, ref cou_sb_state result[$]);
-    bit          seen[string];
-    cou_sb_state work[$];
-    result.delete();
-    foreach (b.states[i]) begin
-      string k = b.states[i].key();
-      if (!seen.exists(k)) begin
-        seen[k] = 1'b1;
-        work.push_back(b.states[i]);
-        result.push_back(b.states[i]);
-      end
-    end
-    while (work.size() > 0) begin
-      cou_sb_state s = work.pop_front();
-      foreach (b.writes[i]) begin
-        cou_sb_write w = b.writes[i];
-        if (applicable(b, s, w)) begin
-          cou_sb_state n = new();
-          string       k;
-          n.applied       = s.applied;
-          n.applied[w.slot] = 1'b1;
-          n.value         = ref_model.apply_write(b.block, s.value, w.strb, w.data);
-          k = n.key();
-          if (!seen.exists(k)) begin
-            seen[k] = 1'b1;
-            work.push_back(n);
-            result.push_back(n);
-          end
-        end
-      end
-      if (result.size() > STATE_LIMIT) begin
-        degrade(b, result);
-        return;
-      end
-    end
-  endfunction
-
-  // Fall back to a single state with the differing bytes unknown
-  function void degrade(cou_sb_block b, ref cou_sb_state result[$]);
-    cou_sb_state s = new();
-    s.applied = '0;
-    s.value   = result[0].value.copy();
-    foreach (result[i]) begin
-      for (int k = 0; k < 64; k++) begin
-        if (result[i].value.data[8*k +: 8] != s.value.data[8*k +: 8]) s.value.unknown[k] = 1'b1;
-        if (result[i].value.unknown[k]) s.value.unknown[k] = 1'b1;
-      end
-      s.value.error |= result[i].value.error;
-    end
-    degraded++;
-    $display("NOTE scoreboard: block 0x%08h has over %0d ordering outcomes, differing bytes now unchecked",
-             ref_model.block_addr(b.block), STATE_LIMIT);
-    result.delete();
-    result.push_back(s);
-  endfunction
-
-  // Add every value the block can hold now to each read waiting on it
-  function void widen_reads(cou_sb_block b);
-    cou_sb_state all[$];
-    if (b.reads.size() == 0) return;
-    closure(b, all);
-    foreach (b.reads[i]) begin
-      foreach (all[j]) b.reads[i].add(ref_model.expect_read(b.block, all[j].value));
-    end
-  endfunction
-
-  // A B was received: the write is admitted in every outcome
-  function void force_write(cou_sb_write w);
-    cou_sb_block b = blocks[w.block];
-    cou_sb_state all[$];
-    bit          seen[string];
-    bit          any;
-    closure(b, all);
-    foreach (all[i]) any |= all[i].applied[w.slot];
-    b.states.delete();
-    foreach (all[i]) begin
-      // A degraded block keeps its one state, which has no write applied
-      if (all[i].applied[w.slot] || !any) begin
-        string k;
-        all[i].applied[w.slot] = 1'b0;
-        k = all[i].key();
-        if (!seen.exists(k)) begin
-          seen[k] = 1'b1;
-          b.states.push_back(all[i]);
-        end
-      end
-    end
-    foreach (b.writes[i]) begin
-      if (b.writes[i] == w) begin
-        b.writes.delete(i);
-        break;
-      end
-    end
-    b.used_slots[w.slot] = 1'b0;
-    b.cuts++;
-    release_block(b);
-  endfunction
-
-  function void release_block(cou_sb_block b);
-    if (b.writes.size() == 0 && b.reads.size() == 0 && b.states.size() == 1) begin
-      ref_model.set_block(b.block, b.states[0].value);
-      blocks.delete(b.block);
-    end
-  endfunction
-
-  function int alloc_slot(cou_sb_block b);
-    for (int i = 0; i < 64; i++) begin
-      if (!b.used_slots[i]) begin
-        b.used_slots[i] = 1'b1;
-        return i;
-      end
-    end
-    return -1;
   endfunction
 
   function void trace(string what, int port, cou_axi_txn txn, bit error, longint cycle);
@@ -301,6 +76,7 @@ class cou_scoreboard extends cou_axi_observer;
         w.block = p.block;
         w.slot  = alloc_slot(b);
         w.port  = port;
+        w.uid   = write_serial++;
         w.seq   = wr_seq[port]++;
         w.strb  = p.strb;
         w.data  = p.data;
@@ -332,22 +108,43 @@ class cou_scoreboard extends cou_axi_observer;
                    txn.id, txn.addr));
   endfunction
 
+  // A write can take a B once its WLAST has been accepted, and only with its
+  // own response. The B of an ID must fit the oldest write of that ID; one
+  // that fits only a younger write is reported as out of AW order. Two OKAY
+  // writes of one ID whose WLASTs are both in look the same at the port, so
+  // their order is checked through the reads that follow each B.
+  function bit b_fits(cou_sb_burst sb, bit [1:0] resp, longint cycle);
+    bit [1:0] expected = sb.decoded.slverr() ? 2'b10 : 2'b00;
+    return sb.w_done && cycle > sb.w_done_cycle && resp == expected;
+  endfunction
+
   virtual function void b_received(int port, bit [5:0] id, bit [1:0] resp, longint cycle);
     cou_sb_burst sb;
     bit [1:0]    expected;
+    int          fits = -1;
     if (wr_queue[port][id].size() == 0) begin
       fail($sformatf("port %0d: B id %0d with no write outstanding on that ID", port, id));
       return;
     end
+    foreach (wr_queue[port][id][i]) begin
+      if (fits < 0 && b_fits(wr_queue[port][id][i], resp, cycle)) fits = i;
+    end
     sb = wr_queue[port][id].pop_front();
     expected = sb.decoded.slverr() ? 2'b10 : 2'b00;
-    if (resp != expected) begin
-      fail($sformatf("port %0d: BRESP of write id %0d addr 0x%08h len %0d: expected %0d, seen %0d",
-                     port, id, sb.txn.addr, sb.txn.len, expected, resp));
-    end
-    if (!sb.w_done || cycle <= sb.w_done_cycle) begin
-      fail($sformatf("port %0d: B of write id %0d addr 0x%08h at cycle %0d before its WLAST", port,
-                     id, sb.txn.addr, cycle));
+    if (fits > 0) begin
+      cou_sb_burst younger = wr_queue[port][id][fits - 1];
+      fail($sformatf("port %0d: B id %0d resp %0d at cycle %0d out of AW order: it fits the write %0d places behind the oldest of the ID (addr 0x%08h), not the oldest (addr 0x%08h, expected resp %0d, WLAST %s)",
+                     port, id, resp, cycle, fits, younger.txn.addr, sb.txn.addr, expected,
+                     sb.w_done ? $sformatf("at cycle %0d", sb.w_done_cycle) : "not yet accepted"));
+    end else begin
+      if (resp != expected) begin
+        fail($sformatf("port %0d: BRESP of write id %0d addr 0x%08h len %0d: expected %0d, seen %0d",
+                       port, id, sb.txn.addr, sb.txn.len, expected, resp));
+      end
+      if (!sb.w_done || cycle <= sb.w_done_cycle) begin
+        fail($sformatf("port %0d: B of write id %0d addr 0x%08h at cycle %0d before its WLAST", port,
+                       id, sb.txn.addr, cycle));
+      end
     end
     if (resp == 2'b10) slverr_writes++;
     if (verbose > 0) trace("B ", port, sb.txn, resp == 2'b10, cycle);
@@ -370,12 +167,15 @@ class cou_scoreboard extends cou_axi_observer;
       foreach (sb.decoded.pieces[i]) begin
         cou_sb_block b = track(sb.decoded.pieces[i].block);
         cou_sb_read  r = new();
-        cou_sb_state all[$];
-        r.block = b.block;
-        r.cuts  = b.cuts;
-        r.seen  = 1'b0;
-        closure(b, all);
-        foreach (all[j]) r.add(ref_model.expect_read(b.block, all[j].value));
+        r.block  = b.block;
+        r.port   = port;
+        r.serial = read_serial++;
+        r.seen   = 1'b0;
+        if (b.loose) begin
+          cou_sb_state all[$];
+          closure(b, all);
+          foreach (all[j]) r.add(read_values[read_of(b, all[j])]);
+        end
         b.reads.push_back(r);
         sb.reads.push_back(r);
         open_reads++;
@@ -441,64 +241,121 @@ class cou_scoreboard extends cou_axi_observer;
       return;
     end
 
-    if (r.candidates.size() > 1) ordered_reads++;
     r.seen      = 1'b1;
     r.seen_data = data;
     r.seen_resp = resp;
     open_reads--;
-    if (!r.accepts(data, resp)) begin
-      string exp = "";
-      int    n   = 0;
-      foreach (r.candidates[k]) begin
-        if (n < 3) begin
-          string note = "";
-          if (r.candidates[k].checked != '1) note = " (unknown bytes unchecked)";
-          exp = {exp, $sformatf("\n    expected %s resp %0d%s", short_hex(r.candidates[k].data),
-                                r.candidates[k].slverr ? 2 : 0, note)};
-        end
-        n++;
-      end
-      fail($sformatf("port %0d: read id %0d addr 0x%08h beat %0d block 0x%08h: data or resp matches none of %0d legal outcomes, seen %s resp %0d%s",
-                     port, sb.txn.id, sb.txn.addr, sb.beat, ref_model.block_addr(r.block),
-                     r.candidates.size(), short_hex(data), resp, exp));
-    end
+    b = blocks[r.block];
+    settle_read(port, sb, b, r, data, resp);
 
     // Retire the read from its block
-    if (!blocks.exists(r.block)) return;
-    b = blocks[r.block];
     foreach (b.reads[i]) begin
       if (b.reads[i] == r) begin
         b.reads.delete(i);
         break;
       end
     end
-    if (r.cuts == b.cuts) narrow(b, data, resp);
+    if (b.reads.size() == 0) b.loose = 1'b0;
     release_block(b);
   endfunction
 
-  // A read is admitted after its AR, so one whose AR follows this beat is
-  // admitted after this read and sees at least the writes it saw. The block
-  // keeps only the outcomes that match the value returned; later writes are
-  // added back by the closure. This holds only while the outcomes still
-  // include every state the block could be in when the read was admitted,
-  // so no outcome may have been cut since its AR: after a B, an outcome
-  // with that write applied in another order can match the value by an
-  // overwrite and stand in wrongly for the true one.
-  function void narrow(cou_sb_block b, bit [511:0] data, bit [1:0] resp);
+  // The outcomes kept are those in which the read was admitted with the value
+  // returned. Every other open read of the block is checked against the same
+  // outcomes, so two reads in flight must fit one admission order between
+  // them and the writes, and a port's later read never sees an older value
+  // than its earlier one. A read whose AR follows this beat starts from the
+  // kept outcomes, so it sees at least what this read saw.
+  function void settle_read(int port, cou_sb_burst sb, cou_sb_block b, cou_sb_read r,
+                            bit [511:0] data, bit [1:0] resp);
     cou_sb_state all[$];
     cou_sb_state kept[$];
-    if (b.states.size() == 1 && b.writes.size() == 0) return;
-    closure(b, all);
-    foreach (all[i]) begin
-      cou_sb_read probe = new();
-      probe.add(ref_model.expect_read(b.block, all[i].value));
-      if (probe.accepts(data, resp)) kept.push_back(all[i]);
+    cou_ref_read legal[$];
+    bit          listed[int];
+    bit          seen[string];
+
+    // One value and nothing to order
+    if (!b.loose && b.writes.size() == 0 && b.states.size() == 1 &&
+        b.states[0].got.size() == 0) begin
+      if (cou_sb_read::accepts(read_values[read_of(b, b.states[0])], data, resp)) return;
+      all = b.states;
+    end else if (!b.loose) begin
+      closure(b, all);
     end
-    if (kept.size() > 0 && kept.size() < all.size()) begin
-      b.states = kept;
-      b.cuts++;
+
+    // Loose block, before or after this search
+    if (b.loose) begin
+      bit match = 1'b0;
+      foreach (r.candidates[k]) begin
+        legal.push_back(r.candidates[k]);
+        match |= cou_sb_read::accepts(r.candidates[k], data, resp);
+      end
+      if (legal.size() > 1) ordered_reads++;
+      if (!match) report_read(port, sb, r, legal, data, resp);
+      return;
+    end
+
+    // An outcome with every write applied admits the read, and the earlier
+    // reads of its port that it has not admitted yet, at the block value
+    foreach (all[i]) begin
+      cou_sb_state s = all[i];
+      int          index;
+      if (s.got.exists(r.serial)) begin
+        index = s.got[r.serial];
+      end else if (settled(b, s)) begin
+        index = read_of(b, s);
+        s     = s.copy();
+        foreach (b.reads[j]) begin
+          cou_sb_read o = b.reads[j];
+          if (o.port == r.port && o.serial <= r.serial && !s.got.exists(o.serial)) begin
+            s.got[o.serial] = index;
+          end
+        end
+      end else begin
+        continue;
+      end
+      if (!listed.exists(index)) begin
+        listed[index] = 1'b1;
+        legal.push_back(read_values[index]);
+      end
+      if (cou_sb_read::accepts(read_values[index], data, resp)) kept.push_back(s);
+    end
+    if (legal.size() > 1) ordered_reads++;
+
+    // Go on from every outcome after a mismatch, so one error is not repeated
+    if (kept.size() == 0) begin
+      report_read(port, sb, r, legal, data, resp);
+      kept = all;
+    end else if (kept.size() < all.size()) begin
       narrowed++;
     end
+
+    b.states.delete();
+    foreach (kept[i]) begin
+      cou_sb_state n = kept[i].copy();
+      string       k;
+      n.got.delete(r.serial);
+      k = n.key();
+      if (!seen.exists(k)) begin
+        seen[k] = 1'b1;
+        b.states.push_back(n);
+      end
+    end
+  endfunction
+
+  function void report_read(int port, cou_sb_burst sb, cou_sb_read r, cou_ref_read legal[$],
+                            bit [511:0] data, bit [1:0] resp);
+    string exp = "";
+    foreach (legal[i]) begin
+      if (i < 3) begin
+        string note = "";
+        if (legal[i].checked != '1) note = " (unknown bytes unchecked)";
+        exp = {exp, $sformatf("\n    expected %s resp %0d%s", short_hex(legal[i].data),
+                              legal[i].slverr ? 2 : 0, note)};
+      end
+    end
+    fail($sformatf("port %0d: read id %0d addr 0x%08h beat %0d block 0x%08h: data or resp matches none of %0d legal outcomes beside the block's other reads, seen %s resp %0d%s",
+                   port, sb.txn.id, sb.txn.addr, sb.beat, ref_model.block_addr(r.block),
+                   legal.size(), short_hex(data), resp, exp));
   endfunction
 
   virtual function void core_reset(longint cycle);
@@ -517,10 +374,8 @@ class cou_scoreboard extends cou_axi_observer;
       if (b.writes.size() > 0 || recent.exists(b.block)) begin
         ref_model.forget_block(b.block);
       end else begin
-        cou_sb_state all[$];
-        all = b.states;
-        if (all.size() > 1) degrade(b, all);
-        ref_model.set_block(b.block, all[0].value);
+        if (b.states.size() > 1) degrade(b);
+        ref_model.set_block(b.block, b.states[0].value);
       end
     end
     blocks.delete();
@@ -532,6 +387,7 @@ class cou_scoreboard extends cou_axi_observer;
       rd_active[p] = null;
     end
     open_reads = 0;
+    clear_tables();
     ref_model.config_reset();
   endfunction
 
@@ -563,17 +419,21 @@ class cou_scoreboard extends cou_axi_observer;
         end
       end
     end
-    $display("scoreboard: %0d R beats checked, %0d read and %0d write bursts, %0d SLVERR reads, %0d SLVERR writes, %0d reads with several legal values, %0d outcome sets narrowed by a read, %0d degraded blocks, %0d errors",
+    $display("scoreboard: %0d R beats checked, %0d read and %0d write bursts, %0d SLVERR reads, %0d SLVERR writes, %0d reads with several legal values, %0d outcome sets narrowed by a read, %0d fallbacks to reads checked one by one, %0d degraded blocks, %0d errors",
              beats_checked, bursts_read, bursts_written, slverr_reads, slverr_writes, ordered_reads,
-             narrowed, degraded, errors);
+             narrowed, fallen_back, degraded, errors);
   endfunction
 
   // Value a quiet block holds, for direct checks against the device model
   function bit expected_block(bit [29:0] addr, output cou_ref_value v);
     int unsigned block = addr >> 6;
     if (blocks.exists(block)) begin
-      if (blocks[block].writes.size() > 0 || blocks[block].states.size() != 1) return 1'b0;
-      v = blocks[block].states[0].value.copy();
+      cou_sb_block b = blocks[block];
+      if (b.writes.size() > 0) return 1'b0;
+      foreach (b.states[i]) begin
+        if (b.states[i].value.key() != b.states[0].value.key()) return 1'b0;
+      end
+      v = b.states[0].value.copy();
       return 1'b1;
     end
     v = ref_model.block_value(block);
