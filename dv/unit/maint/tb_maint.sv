@@ -166,7 +166,6 @@ module tb_maint;
   longint         data_errors = 0;
   longint         maint_bursts       [NUM_PC];
   longint         updates_seen = 0;
-  longint         updates_counted = 0;
   longint         probes_dut = 0;
   longint         updates_dut = 0;
   int             worst_lag = 0;
@@ -651,11 +650,6 @@ module tb_maint;
     repeat (cycles) @(posedge clk);
     drift_on    = 0;
     check_track = 0;
-
-    // The PHY control port is registered, so an update counted in the last
-    // cycle reaches the PHY one cycle later
-    updates_counted = updates_dut;
-    @(posedge clk);
     $display(
         "drift: %0d cycles, worst offset %0d taps, %0d updates, bursts %0d/%0d, data errors %0d",
         cycles, worst_lag, updates_seen, maint_bursts[0], maint_bursts[1], data_errors);
@@ -665,8 +659,8 @@ module tb_maint;
       if (pct > 1.0) fail("maintenance bandwidth above 1%");
     end
     if (data_errors != 0) fail("client bursts sampled outside the eye");
-    if (updates_counted != updates_seen)
-      fail($sformatf("DRIFT_UPDATES counted %0d, seen %0d", updates_counted, updates_seen));
+    if (updates_dut != updates_seen)
+      fail($sformatf("DRIFT_UPDATES counted %0d, seen %0d", updates_dut, updates_seen));
     if (probes_dut != maint_bursts[0] + maint_bursts[1]) fail("DRIFT_PROBES count differs");
     if (updates_seen < 40) fail("too few drift updates for the drift applied");
     $display("client bursts %0d, updates blocked by a burst %0d cycles, admission held %0d cycles",
