@@ -875,7 +875,9 @@ The table below lists the flops of the slot.
 A round issues twelve bursts. At the reset values each pseudo-channel is
 probed every 2665 cycles while its rounds end within the period, and the
 maintenance share of the data bus is 0.45% per pseudo-channel in the unit
-testbench (make test-unit UNITS=maint).
+testbench (make test-unit UNITS=maint). Under random client traffic in the
+top-level test train_drift (make test-top), tracking takes 0.453% of the PC0
+data-bus cycles in bursts and 0.937% with the turnarounds it forces.
 
 The accesses are requested as soon as the round is ready, whatever the
 direction of the data bus. Holding each access for up to 32 cycles until the
@@ -1325,6 +1327,11 @@ lookup was registered. cou_maint is not in the default list of tops, and
 syn/config.mk takes it as a flat design (DESIGN_NAME=cou_maint). Its ports
 carry half the period as input or output delay, so DRIFT_PERIOD arrives at
 938 ps, where in the whole design it comes from a flop of cou_regs_cfg.
+Both runs had the PHY control outputs registered in cou_maint, which this
+release does not (Maintenance requester above). The same step on the RTL of
+this release was stopped by its 40-minute limit before Yosys finished, so
+cou_maint with the registered lookup and the PHY control port driven from
+the ownership mux has not been timed.
 
 .. table:: cou_maint setup timing, unit run, before and after the registered lookup
 
@@ -1357,7 +1364,11 @@ from the result address, which missed by up to 45.5 ps before the change as
 well. The output miss is the DRIFT_UPDATES increment, which leaves
 cou_drift from the tap step without a register. In the whole design both
 paths start at a flop, so they have the half period of the port budget in
-hand, but they have not been timed there.
+hand, but they have not been timed there. Without the PHY control register,
+the main-tap update of the step cycle also leaves cou_maint through the
+ownership mux to o_phyctl_value. It starts at the registered lookup and
+round index, as the DRIFT_UPDATES increment does, and passes the same tap
+step.
 
 Timing tracker
 --------------

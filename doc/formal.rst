@@ -40,8 +40,9 @@ state. Each figure comes from a run of the proof's own script under
 SymbiYosys, the step that ``make formal`` repeats for every script, so every
 row is measured by ``make formal``. The times are wall-clock times, which
 vary by a factor of two or more between runs, and "not recorded" marks a run
-whose time was not kept. Only the row generator proofs, ``fv_qos``,
-``fv_qos_any`` and ``fv_qos_any_small`` were run for this release, and
+whose time was not kept. Only the row generator proofs, ``fv_drift``,
+``fv_drift_cover``, ``fv_qos``, ``fv_qos_any`` and ``fv_qos_any_small`` were
+run for this release, and
 ``fv_qos`` and ``fv_qos_any`` not since the service-bound assertion of
 ``cou_qos`` changed, because the proofs read that file without its
 assertions. The other rows are the results of
@@ -179,16 +180,17 @@ unchanged since its last pass apart from formatting.
      - A main tap moves by one step, and never with a burst in flight
      - abc pdr
      - Unbounded
-     - Pass
-     - Not recorded
+     - Pass, rerun with the registered lookup
+     - 26 s
      - make formal
    * - fv_drift_cover
      - cou_drift
      - Main-tap updates are reachable
      - smtbmc yices, cover
      - Cover 50
-     - Pass, both cover points reached within depth 50
-     - Not recorded
+     - Pass, both cover points reached (steps 28 and 30), rerun with the
+       registered lookup
+     - 570 s
      - make formal
 
 
@@ -944,9 +946,10 @@ main tap from its reset value and checks the following:
 
 * no main-tap write to the PHY while a burst is in flight on its
   pseudo-channel,
-* every tap update moves the stored value by exactly one step, up or down,
-* the PHY write of an update carries the same pseudo-channel and value as
-  the stored tap, and every main-tap write to the PHY is an update.
+* every store write keeps the main tap or moves it by one step, up or down,
+  without wrapping,
+* the PHY write of a moved tap carries the same pseudo-channel and value as
+  the store write, and every main-tap write to the PHY moves a stored tap.
 
 Harness and assumptions
 -----------------------
@@ -955,7 +958,10 @@ Harness and assumptions
 counter per pseudo-channel in the harness tracks bursts in flight from free
 start and end pulses and drives ``i_inflight``, so any pattern of reads and
 writes is covered, including a burst that starts in the cycle of an update.
-The assumptions are listed below.
+The tracker looks a bit up in one cycle and steps and writes it in the next,
+so the harness answers each lookup from its own copy of the main taps and
+checks a store write against its copy of the written bit. A step made from
+a stale lookup therefore fails the check. The assumptions are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -973,8 +979,10 @@ The assumptions are listed below.
      - Free every cycle
    * - Burst start and end
      - Free, at most seven bursts in flight per pseudo-channel
-   * - Shadow, operation ready and done, pass vector, look-ahead taps
+   * - Shadow, operation ready and done, pass vector
      - Free every cycle
+   * - Looked-up edge distances
+     - Free every cycle, with both window edges inside the tap range
 
 ``fv_drift_cover`` runs the same harness in cover mode with two cover
 points: an update of a write main tap, and an update on pseudo-channel 1.
@@ -1039,9 +1047,12 @@ assertions are listed below.
        ``a_spacing``, ``a_quiet_before_recovery``, ``a_swept_after_sweep``,
        ``a_state_legal``
    * - Drift updates
-     - ``cou_drift``, assertions block
-     - ``a_update_between_bursts``, ``a_one_tap``, ``a_no_double_move``,
-       ``a_op_needs_credit``
+     - ``cou_drift`` and ``cou_drift_round``, assertions blocks
+     - ``a_update_between_bursts``, ``a_one_tap``, ``a_moved_tap_to_phy``,
+       ``a_one_look``, ``a_one_step``, ``a_no_stale_look``,
+       ``a_step_after_look``, ``a_op_needs_credit``, ``a_window_around_tap``,
+       ``a_window_in_range``, ``a_one_access``, ``a_probe_set_free``,
+       ``a_op_after_set``
 
 The interval reference stores deadlines when each command is issued,
 because a new timing value applies only to intervals that start after the

@@ -126,16 +126,16 @@ named. They were measured on this release's RTL.
 | Refresh never postponed past its cap | proved | unbounded proof (abc pdr) at small sizes, 29 s | `make formal` (fv_refresh) |
 | Training, every bit centered | within one tap of the model's true eye center, 20 seeds | worst 0.99 taps for read and for write eyes; 20 of 20 seeds pass | `make test-top` (train_center) |
 | Training time | bounded and stated (160,000 cycles) | 139,633 cycles (seed 1); 144,567 to 144,722 in the unit testbench | `make test-top` (train_center), `make test-unit` (maint) |
-| Drift tracking at one tap per 10 us under client traffic | within two taps, zero data errors, at most 1% of data-bus cycles | top level, under random client traffic on all ports, 21.2 taps of drift over 210 us: worst 1.69 taps (read) and 1.69 (write), 0 client data errors, 0.455% of data-bus cycles in tracking bursts and 0.888% with the turnarounds they force, longest probe interval 2,785 cycles against 3,198 (6 us); unit testbench: worst 1 tap, 0 errors, 0.450% | `make test-top` (train_drift), `make test-unit` (maint) |
-| Write-eye drift tracked by write probes | within two taps, zero errors, at most 1% | 12.2 taps of write drift: worst 1.75 taps, 0 errors, 0.458% in bursts; 1.281% with turnarounds, missed (known issue) | `make test-top` (train_drift_write) |
-| Drift update colliding with read data on the byte | the update waits for the burst | 12 rounds ended with client read data in flight, updates waited up to 229 cycles, 0 updates during a burst; 2.319% of the bus with turnarounds, missed (known issue) | `make test-top` (train_drift_collide) |
-| Drift at three times the required rate | no data errors | 0 client data errors, worst 3.22 taps | `make test-top` (train_drift_fast) |
-| Main-tap updates only between bursts, one tap at most | proved | unbounded proof (abc pdr) at small sizes | `make formal` (fv_drift) |
+| Drift tracking at one tap per 10 us under client traffic | within two taps, zero data errors, at most 1% of data-bus cycles | top level, under random client traffic on all ports, 21.3 taps of drift over 210 us: worst 1.65 taps (read) and 1.73 (write), 0 client data errors, 0.453% of data-bus cycles in tracking bursts and 0.937% with the turnarounds they force on PC0 (PC1 0.452% and 0.884%), longest probe interval 2,809 cycles against 3,198 (6 us); unit testbench: worst 1 tap, 0 errors, 0.450% | `make test-top` (train_drift), `make test-unit` (maint) |
+| Write-eye drift tracked by write probes | within two taps, zero errors, at most 1% | 12.2 taps of write drift: worst 1.75 taps, 0 errors, 0.458% in bursts; 1.336% with turnarounds on PC0, missed (known issue) | `make test-top` (train_drift_write) |
+| Drift update colliding with read data on the byte | the update waits for the burst | 12 rounds ended with client read data in flight, updates waited up to 229 cycles, 0 updates during a burst; 2.320% of the bus with turnarounds on PC0, missed (known issue) | `make test-top` (train_drift_collide) |
+| Drift at three times the required rate | no data errors | 0 client data errors, worst 3.61 taps | `make test-top` (train_drift_fast) |
+| Main-tap updates only between bursts, one tap at most | proved | unbounded proof (abc pdr) at small sizes, 26 s on the registered lookup; both cover points of fv_drift_cover reached (steps 28 and 30, 570 s) | `make formal` (fv_drift) |
 | Top-level tests | all pass | 96 runs of 54 tests: 90 pass and 6 runs of 6 listed tests fail (Known issues); none fails unlisted | `make test-top` |
 | Unit testbenches | all pass | 197 of 197 runs pass over nine unit testbenches | `make test-unit` |
 | Planted faults (51 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 50 killed; 1 waived (M37, the reset value of a register that is always loaded before use), proved equivalent by a k-induction miter (dv/mutants/equiv.sh, 9 min) after the miter was given the row queue's round credit | `make mutants-ci` |
-| SymbiYosys proofs | all proved | As listed in doc/formal.rst. Proved on this release's RTL: timing by k-induction 16 with the counters loaded a cycle after the grant (404 s), and timing with tWTR + tRTP >= tWR (420 s); row generator exactly-once safety with the claim order, by k-induction at full size and with 8-column sequences (44 s and 48 s); weighted service bound with the debt term, BMC 30 (fv_qos, 6 min, with the registered exclusion inputs). Column scheduler exactly-once BMC 10, refresh cap and drift updates unbounded, firewall BMC 10 and read order BMC 14 were not rerun on this release. Not proved: the service bound from any reachable state (fv_qos_any, and fv_qos_any_small with a reduced head, undecided after 1,500 s) and the row liveness bound (fv_row_gen_live, undecided after 20 minutes), see Known issues | `make formal` |
-| Whole-design synthesis, ASAP7, hierarchical | finishes | third run, on the RTL before this release's changes: 895,360 cells, 120,712 flops, 119,559.3 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 18 min under load, OpenSTA about 30 min. This release's changes (back end split into cou_hbmc_pc, claimed rows first, registered exclusion inputs, timing counter loads and event counters) have not been synthesized as a whole | `make synth` (top cou_hbmc) |
+| SymbiYosys proofs | all proved | As listed in doc/formal.rst. Proved on this release's RTL: timing by k-induction 16 with the counters loaded a cycle after the grant (404 s), and timing with tWTR + tRTP >= tWR (420 s); row generator exactly-once safety with the claim order, by k-induction at full size and with 8-column sequences (44 s and 48 s); weighted service bound with the debt term, BMC 30 (fv_qos, 6 min, with the registered exclusion inputs); drift updates, unbounded, with the registered lookup (fv_drift, 26 s). Column scheduler exactly-once BMC 10, refresh cap unbounded, firewall BMC 10 and read order BMC 14 were not rerun on this release. Not proved: the service bound from any reachable state (fv_qos_any, and fv_qos_any_small with a reduced head, undecided after 1,500 s) and the row liveness bound (fv_row_gen_live, undecided after 20 minutes), see Known issues | `make formal` |
+| Whole-design synthesis, ASAP7, hierarchical | finishes | third run, on the RTL before this release's changes: 895,360 cells, 120,712 flops, 119,559.3 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 18 min under load, OpenSTA about 30 min. This release's changes (back end split into cou_hbmc_pc, claimed rows first, registered exclusion inputs, timing counter loads, event counters and the registered drift lookup) have not been synthesized as a whole | `make synth` (top cou_hbmc) |
 | Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | third run: register to register -1,160.5 ps on 7,577 endpoints (drift round lookup chain into the training store 5,184, timing tracker 1,259, column scheduler through admission to the AXI ports 899, to the deficits 85, to the registers 32 and others); input to register +187.0 ps; register to output -1,881.2 ps (9 endpoints, the drift chain to o_phyctl_value); no input-to-output path; the synchronous reset net, not judged, -745.4 ps on 16,143 endpoints before buffering. Second run: -125.0 ps on 2,962 endpoints; first run: -46.5 ps on 394 endpoints. Missed after three attempts (known issue) | `make synth` (top cou_hbmc) |
 | Column scheduler size | reduce | 181,472 to 140,504 cells, 21,292 to 13,596 flops, 23,503.8 to 18,233.6 um2 per instance, register to register +140.3 ps | `make synth` (top cou_col_sched) |
 | Murphi ordering models | no error, every cover point reached | admission with a refresh block that may repeat at any time: 573,996 states in 211 s, no error, liveness proved, every cover point reached; column scheduler: unchanged, 2,020,001 states | `make model` |
@@ -149,8 +149,8 @@ found by review, with its reason.
 |---|---|---|
 | Row-stream shares at 8/4/2/2 (shares_8422_rows, shares_8422_mix) | failing tests, missed after two attempts | With every port streaming RD_row, port 0 (weight 8) gets 0.250 to 0.305 of the data cycles against 0.5, and 0.264 to 0.269 with half RD_row and half 64-byte reads. Its two row reads of return space per pseudo-channel are full in 43% of cycles, and when it has a head, that head waits behind lighter ports' rows on the same VBA in 58% of them. The remaining step would hold lighter ports' row admissions while a covered heavier port is short of return space, which gives up data-bus cycles for the shares |
 | Four-port column streaming (read_stream_bw) | failing test, missed after three attempts | 1.755 beats per cycle against 1.8 (1.587 and 1.730 before). Each port's bursts wait about 460 cycles from AR to the first beat |
-| Drift tracking bandwidth with turnarounds (train_drift_write, train_drift_collide, train_reset_drift, train_drift_reverse) | failing tests, missed after three attempts | Tracking bursts take 0.44% to 0.47% of the data-bus cycles, but the bus turnarounds that its probe writes and read-backs force among client bursts bring it to 1.01% to 2.32% on the busier pseudo-channel, against 1%. The tests count the turnarounds as cycles used by tracking. At the reset timings a write-to-read turn costs 22 tCK, and the 1% of a 2,665-cycle period leaves about 29 tCK for turns beside the 12 bursts of a round, so at most one write-to-read turn fits, while a round under a pure read stream forces four (about 2.25%). Holding each drift access for up to 32 cycles until the bus ran in its direction was tried and raised the share (train_drift PC0 0.888% to 0.974%), so it was not kept. Tracking accuracy, the absence of data errors and the probe interval are met in these tests |
-| Drift at three times the rate (train_drift_fast) | limit | No data errors, but the taps trail the eye by up to 3.22 taps; the requirement's two taps are stated for one tap per 10 us |
+| Drift tracking bandwidth with turnarounds (train_drift_write, train_drift_collide, train_reset_drift) | failing tests, missed after three attempts | Tracking bursts take 0.44% to 0.47% of the data-bus cycles, but the bus turnarounds that its probe writes and read-backs force among client bursts bring it to 1.18% to 2.32% on the busier pseudo-channel, against 1%. train_drift_reverse, listed here before the lookup was registered, now passes with 0.929% (seed 1) and 0.972% (seed 2) on PC1. The tests count the turnarounds as cycles used by tracking. At the reset timings a write-to-read turn costs 22 tCK, and the 1% of a 2,665-cycle period leaves about 29 tCK for turns beside the 12 bursts of a round, so at most one write-to-read turn fits, while a round under a pure read stream forces four (about 2.25%). Holding each drift access for up to 32 cycles until the bus ran in its direction was tried and raised the share (train_drift PC0 0.888% to 0.974%), so it was not kept. Tracking accuracy, the absence of data errors and the probe interval are met in these tests |
+| Drift at three times the rate (train_drift_fast) | limit | No data errors, but the taps trail the eye by up to 3.61 taps; the requirement's two taps are stated for one tap per 10 us |
 | QoS service bound with a requester in debt | missed proof, limit | The bound N + (4D + 1) x ceil(B / A) for a waiter that starts with debt B is derived for deficit caps below 64 and checked by a_served_in_bound in cou_qos and by fv_qos (BMC 30). From a cap of 64 (the reset cap is 1024) a covered row head waiting for its VBA holds the refill and the turn, and the bound carries a counted term S for those cycles with no closed limit (one hold lasts at most H = 2,149 cycles at default timings, derived but not proved or measured). fv_qos_any and fv_qos_any_small (a wait from any reachable state) are undecided after 1,500 s. The assertion counts waits only with the age cap at 0, so the top-level share and latency tests (cap 1024) do not reach it; the qos_arb unit test service_debt does (402 and 136 waits starting in debt at caps 48 and 1024). The planted fault F4 (columns not charged) is missed by fv_qos at depth 34 but caught by the qos_arb unit tests and by the assertion in service_debt |
 | Row exactly-once liveness | undecided proof | fv_row_gen proves that no admitted row request is dropped or duplicated and that each runs as one well-formed sequence (k-induction), but fv_row_gen_live (every pending request finishes within 511 cycles under a fair environment) was undecided after 25 minutes of abc pdr |
 | Claimed rows ahead of overdue rows | weakness | The rows of a VBA claimed by a waiting 64-byte read go ahead of every other row, including a row passed PASS_LIMIT (7) times. Each claim adds at most two sequences to such a row's wait, but the number of claims is not limited, so 64-byte reads that keep claiming other VBAs with rows queued could hold an overdue row back without bound. No test or proof covers that case. fv_row_gen_live, which would bound it with claims only on the watched VBA, stayed undecided after 20 minutes |
@@ -166,5 +166,5 @@ found by review, with its reason.
 | Core reset between a WR and its data | specification | The write-data launch queue is reset with the core, so such a block holds whatever the PHY drove (specified as undefined) |
 | cou_timing write data-bus map | weakness | Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case |
 | Claim timing | weakness | A claim takes effect the cycle after its head is first held, so one admission of the other path can slip in |
-| Setup timing at 533 MHz | missed after three attempts | Best register-to-register figure -46.5 ps (first run, 394 endpoints, on an earlier RTL). The third run, on the RTL before this release's changes, has -1,160.5 ps on 7,577 endpoints and a register-to-output miss of 1,881.2 ps. 5,184 of the endpoints, and the output miss, are one combinational chain of the drift tracker: the round schedule (from DRIFT_PERIOD) starts a round, its lookup index selects a bit of the training store, the other pseudo-channel's round computes its tap from the looked-up value and writes the store in the same cycle. The fix is to register the store lookup so that a bit is read in one cycle and updated in the next; it was not made. The rest: column scheduler pending banks through admission into the AXI ports' burst counters (899, worst -426.0 ps) and into the deficits (85, -191.3 ps), the timing tracker (1,259, -74.5 ps). This release registers the pending vectors at the admission exclusion, the timing counter loads and the event counter increments, which target all of these except the drift lookup chain and the output path through it; registering the PHY control outputs was tried and taken out again, because it moved the drift probes among client bursts and raised train_drift's tracking share with turnarounds from 0.888% to 1.078%; it has not been synthesized as a whole, and the unit run of cou_timing shows its counter paths improved (+1,009.9 ps) and its check outputs 146 ps later |
+| Setup timing at 533 MHz | missed after three attempts | Best register-to-register figure -46.5 ps (first run, 394 endpoints, on an earlier RTL). The third run, on the RTL before this release's changes, has -1,160.5 ps on 7,577 endpoints and a register-to-output miss of 1,881.2 ps. 5,184 of the endpoints, and the output miss, are one combinational chain of the drift tracker: the round schedule (from DRIFT_PERIOD) starts a round, its lookup index selects a bit of the training store, the other pseudo-channel's round computes its tap from the looked-up value and writes the store in the same cycle. This release registers the due flags and the store lookup, so a bit is read in one cycle and stepped and written in the next. cou_maint synthesized alone with that change and with the PHY control outputs registered had register to register +497.8 ps (from -648.6 ps), but its step on this release's RTL, where the PHY control port is driven from the ownership mux, was stopped by its 40-minute limit, so the lookup has not been timed as it landed and the update path to o_phyctl_value still leaves the block without a register. The rest: column scheduler pending banks through admission into the AXI ports' burst counters (899, worst -426.0 ps) and into the deficits (85, -191.3 ps), the timing tracker (1,259, -74.5 ps). This release registers the pending vectors at the admission exclusion, the timing counter loads and the event counter increments, which target the rest; registering the PHY control outputs was tried and taken out again, because it moved the drift probes among client bursts and raised train_drift's tracking share with turnarounds from 0.888% to 1.078%; it has not been synthesized as a whole, and the unit run of cou_timing shows its counter paths improved (+1,009.9 ps) and its check outputs 146 ps later |
 | Layout | not run | `make pnr` is not set up |
