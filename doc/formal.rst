@@ -991,7 +991,10 @@ Result
 ------
 
 ``fv_drift`` is proved by ``abc pdr`` for every reachable state. A copy of
-``cou_drift`` with the in-flight check of the main-tap update removed fails.
+the tracker with the in-flight check of the main-tap update removed failed
+before the lookup was registered. With the registered lookup, the same copy
+ran 500 s without a result, so that fault is not shown caught by the proof
+on this release (F9 in section `Planted faults`_).
 ``fv_drift_cover`` reaches both cover points within a depth of 50 cycles
 (``smtbmc yices``), so updates do happen under these assumptions. Neither
 cover point names pseudo-channel 0, so an update there is not shown
@@ -1273,10 +1276,11 @@ its trace has been written within the run's 15 minutes.
      - fv_axi_rd_order (bmc3)
      - Caught at cycle 8 (held-beat check) in the previous release
    * - F9
-     - cou_drift.sv
+     - cou_drift_round.sv
      - The in-flight check of a main-tap update is removed
      - fv_drift (pdr)
-     - Caught in this release
+     - Caught before the lookup was registered. On the registered lookup
+       the run was stopped undecided after 500 s (pdr at frame 21)
    * - F10
      - cou_row_gen.sv
      - Auto-precharge only on the last column of bank B
@@ -1321,7 +1325,8 @@ its run is a BMC of that depth rather than the induction of the proof. F6 to
 F9 are not in ``faults.sh``. F6 to F8
 were each applied to a copy of the port that wraps the unchanged unit under
 its own name and run once with a copy of the proof script. F9 was run once
-on a copy of ``cou_drift``.
+on a copy of ``cou_drift``, and once for this release on a copy of
+``cou_drift_round``, where the check now sits.
 
 
 Not proved
