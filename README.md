@@ -160,6 +160,7 @@ found by review, with its reason.
 | Drift hold scope | limit | A main-tap update holds client admission on both pseudo-channels, not only the one whose byte is updated. cou_maint produces the hold per pseudo-channel, but cou_qos takes a single training flag |
 | Scoreboard | weakness | Reads in flight at the same time are not checked against each other (two outstanding reads of one port need not see non-decreasing values), and B order per ID is assumed rather than observed |
 | Drift checks in the testbench | weakness | The round checks rebuild the tracker's windows from the training windows on the model's eyes, so a test whose eyes drift during training cannot run them and fails. A write probe's pass is taken from the write eye at the probe write, not from its read-back, and the read-back's main read tap is assumed to be inside the read eye, which the two-tap check enforces |
+| Drift in-flight fault and the proof | weakness | With the store lookup registered, a copy of cou_drift_round without the in-flight check of the main-tap update (planted fault F9 of doc/formal.rst) ran 500 s under fv_drift (abc pdr) without a result, so the proof is not shown to catch that fault on this release. It was caught before the lookup was registered |
 | Specification gaps found by the tests | specification | The specification does not say whether the 5% share tolerance is relative (the tests take it so), between which events the 600-cycle wait runs (the tests take ARVALID to the first R beat), or give a figure for a write's time from B to the device, a 64-byte read under column-only load, a RD_row behind 64-byte reads, or shares at weights other than 8/4/2/2 |
 | Hit flags of the column scheduler | weakness | Queued hit flags change only when a bank opens or closes, which relies on at most one bank opening per cycle; an assertion checks it in simulation only |
 | Hot page with a large hit cap | weakness | The write-miss wait behind read hits grows with HIT_CAP: 352 cycles at HIT_CAP 63 against the 300-cycle bound that col_sched/hot_page_write states for the default of 16 |
