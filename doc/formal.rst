@@ -957,9 +957,10 @@ main tap from its reset value and checks the following:
 
 * no main-tap write to the PHY while a burst is in flight on its
   pseudo-channel,
-* every tap update moves the stored value by exactly one step, up or down,
-* the PHY write of an update carries the same pseudo-channel and value as
-  the stored tap, and every main-tap write to the PHY is an update.
+* every store write keeps the main tap or moves it by one step, up or down,
+  without wrapping,
+* the PHY write of a moved tap carries the same pseudo-channel and value as
+  the store write, and every main-tap write to the PHY moves a stored tap.
 
 Harness and assumptions
 -----------------------
@@ -968,7 +969,10 @@ Harness and assumptions
 counter per pseudo-channel in the harness tracks bursts in flight from free
 start and end pulses and drives ``i_inflight``, so any pattern of reads and
 writes is covered, including a burst that starts in the cycle of an update.
-The assumptions are listed below.
+The tracker looks a bit up in one cycle and steps and writes it in the next,
+so the harness answers each lookup from its own copy of the main taps and
+checks a store write against its copy of the written bit. A step made from
+a stale lookup therefore fails the check. The assumptions are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -986,8 +990,10 @@ The assumptions are listed below.
      - Free every cycle
    * - Burst start and end
      - Free, at most seven bursts in flight per pseudo-channel
-   * - Shadow, operation ready and done, pass vector, look-ahead taps
+   * - Shadow, operation ready and done, pass vector
      - Free every cycle
+   * - Looked-up edge distances
+     - Free every cycle, with both window edges inside the tap range
 
 ``fv_drift_cover`` runs the same harness in cover mode with two cover
 points: an update of a write main tap, and an update on pseudo-channel 1.
@@ -1054,9 +1060,12 @@ assertions are listed below.
        ``a_spacing``, ``a_quiet_before_recovery``, ``a_swept_after_sweep``,
        ``a_state_legal``
    * - Drift updates
-     - ``cou_drift``, assertions block
-     - ``a_update_between_bursts``, ``a_one_tap``, ``a_no_double_move``,
-       ``a_op_needs_credit``
+     - ``cou_drift`` and ``cou_drift_round``, assertions blocks
+     - ``a_update_between_bursts``, ``a_one_tap``, ``a_moved_tap_to_phy``,
+       ``a_one_look``, ``a_one_step``, ``a_no_stale_look``,
+       ``a_step_after_look``, ``a_op_needs_credit``, ``a_window_around_tap``,
+       ``a_window_in_range``, ``a_one_access``, ``a_probe_set_free``,
+       ``a_op_after_set``
 
 The interval reference stores deadlines when each command is issued,
 because a new timing value applies only to intervals that start after the
@@ -1329,7 +1338,9 @@ were each applied to a copy of the port that wraps the unchanged unit under
 its own name and run once with a copy of the proof script. F9 was run once
 on a copy of the RTL with the registered store lookup, by removing
 ``!i_inflight`` from ``update_now`` in ``cou_drift_round``, and ``abc pdr``
-returned its counterexample in 228 s.
+returned its counterexample in 228 s. A second run on another copy with the
+same fault was stopped after 500 s without a result (``abc pdr`` at frame
+21). A second run of ``fv_drift`` itself passed in 26 s.
 
 
 Not proved
