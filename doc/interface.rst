@@ -1060,7 +1060,9 @@ the main tap within one tap of the true centre plus the drift since the
 last round, whatever the eye width.
 
 The window and main-tap updates of a round are made after its last access,
-one bit per cycle, in increasing order of read bits and then write bits. A
+at most one bit per cycle, in increasing order of read bits and then write
+bits. The two pseudo-channels share one lookup of the stored taps, so when
+both have updates to make they take it in turn. A
 bit whose main tap moves is updated only in a cycle in which no burst is in
 flight on that pseudo-channel, and the bits after it wait. When updates have
 waited 64 cycles, the tracker stops client admission on both
