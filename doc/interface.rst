@@ -1059,16 +1059,16 @@ move separately. Tracking the two edges, rather than the centre alone, keeps
 the main tap within one tap of the true centre plus the drift since the
 last round, whatever the eye width.
 
-The window and main-tap updates of a round are made after its last access,
-at most one bit per cycle, in increasing order of read bits and then write
-bits. The two pseudo-channels share one lookup of the stored taps, so when
-both have updates to make they take it in turn. A
-bit whose main tap moves is updated only in a cycle in which no burst is in
-flight on that pseudo-channel, and the bits after it wait. When updates have
-waited 64 cycles, the tracker stops client admission on both
-pseudo-channels until its updates are done, so updates are not starved by a
-stream. Each main-tap update counts once in DRIFT_UPDATES, and every probe
-read, probe write and read-back counts once in DRIFT_PROBES.
+The window and main-tap updates of a round are made after its last access, at
+most one bit per cycle, in increasing order of read bits and then write bits.
+The two pseudo-channels share one lookup of the stored taps, so when both have
+updates to make they take it in turn. A bit whose main tap moves is updated
+only in a cycle in which no burst is in flight on that pseudo-channel, and the
+bits after it wait. When updates have waited 64 cycles, the tracker stops
+client admission on both pseudo-channels until its updates are done, so
+updates are not starved by a stream. Each main-tap update counts once in
+DRIFT_UPDATES, and every probe read, probe write and read-back counts once in
+DRIFT_PROBES.
 
 A round uses twelve data cycles of its pseudo-channel. DRIFT_BUDGET limits the
 maintenance bursts of one pseudo-channel per DRIFT_PERIOD. The bursts of an
