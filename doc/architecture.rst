@@ -1199,8 +1199,8 @@ exclusion of cou_qos_arb and its grant, which updates the port's burst
 counters in the same cycle. Since this run the counters of cou_timing take
 a grant one cycle later (Timing tracker below), the exclusion of
 cou_qos_excl reads registered pending vectors, and the event counters of
-cou_regs_status take registered increments. None of these changes has been
-through a whole-design run.
+cou_regs_status take registered increments. The fourth run below includes
+them.
 
 A third run synthesized the RTL that was current before these changes, with
 the column scheduler's refresh need and work flag, the admission changes and
@@ -1254,6 +1254,39 @@ later moved the drift probes among client bursts and raised the tracking share
 with turnarounds of train_drift on PC0 from 0.888% to 1.078%. The other groups
 are the ones that the other changes of this release target, as described
 above.
+
+A fourth run synthesized this release's RTL except the last change of
+cou_refresh, which loads its counters a cycle after the grant. It counted 900,765 cells, 122,216
+flops and 120,371.2 um2 of standard cells with the same 138 macros
+(37,150.4 um2). Yosys took 1 hour 14 minutes and OpenSTA about 25 minutes,
+under load. Its timing is summarized below by path class.
+
+.. table:: cou_hbmc setup timing, fourth run
+
+   ============ ========= ========= =============================================
+   Class        Slack ps  Failing   Worst path
+   ============ ========= ========= =============================================
+   reg_to_reg   -255.2    906       a flop of cou_axi_port (port 0) through the
+                                    exclusion and grant of cou_qos_arb
+                                    (pseudo-channel 1) to the write burst
+                                    counters of cou_axi_port_wr
+   in_to_reg    +214.3    0         i_axi_wvalid to the W border counter
+   reg_to_out   -712.4    9         drift round index through the PHY control
+                                    mux to o_phyctl_value
+   in_to_out    no path   0
+   reset        -801.3    26,719    i_rst_n before buffering, not judged
+   ============ ========= ========= =============================================
+
+All 906 failing register-to-register endpoints start at the same flop of
+cou_axi_port. 893 end at the write burst counters (remaining_r) of
+cou_axi_port_wr and 13 at the deficits of cou_qos_deficit (worst -73.7 ps).
+The worst endpoint of every other unit has a positive slack, the smallest
+being cou_refresh at +64.1 ps and cou_timing at +83.3 ps. The drift lookup
+chain of the third run is gone, and the tracker's worst register-to-register
+endpoint inside cou_maint has +139.1 ps. The register-to-output miss remains
+because the PHY control outputs are not registered. The admission path would
+be cut by updating the port's burst counters from a registered grant, which
+has not been done.
 
 The timing tables below are from the earlier whole-design run, which had
 none of these changes and counted 853,487 cells, 120,767 flops and

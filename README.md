@@ -136,8 +136,8 @@ named. They were measured on this release's RTL.
 | Unit testbenches | all pass | 197 of 197 runs pass over nine unit testbenches | `make test-unit` |
 | Planted faults (51 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 50 killed; 1 waived (M37, the reset value of a register that is always loaded before use), proved equivalent by a k-induction miter (dv/mutants/equiv.sh, 9 min) after the miter was given the row queue's round credit | `make mutants-ci` |
 | SymbiYosys proofs | all proved | As listed in doc/formal.rst. Proved on this release's RTL: timing by k-induction 16 with the counters loaded a cycle after the grant (404 s), and timing with tWTR + tRTP >= tWR (420 s); row generator exactly-once safety with the claim order, by k-induction at full size and with 8-column sequences (44 s and 48 s); weighted service bound with the debt term, BMC 30 (fv_qos, 6 min, with the registered exclusion inputs); column scheduler exactly-once BMC 10 (372 s); refresh cap, spacing and tRFCpb window unbounded by PDR with the counters loaded a cycle after the grant (fv_refresh, 64 s); drift updates unbounded by PDR with the registered store lookup (84 s), their cover points reached at steps 28 and 30; firewall BMC 10 (112 s) and per-beat decision by k-induction (4 s); read order BMC 14 (1,435 s wall, 360 s process, at a load average near 20 on 8 cores). fv_qos and fv_qos_any were not rerun after the service-bound assertion of cou_qos changed, which the proofs do not read. Not proved: the service bound from any reachable state (fv_qos_any, and fv_qos_any_small with a reduced head, undecided after 1,500 s) and the row liveness bound (fv_row_gen_live, undecided after 20 minutes), see Known issues | `make formal` |
-| Whole-design synthesis, ASAP7, hierarchical | finishes | third run, on the RTL before this release's changes: 895,360 cells, 120,712 flops, 119,559.3 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 18 min under load, OpenSTA about 30 min. This release's changes (back end split into cou_hbmc_pc, claimed rows first, registered exclusion inputs, timing counter loads, event counters and the registered drift lookup) have not been synthesized as a whole | `make synth` (top cou_hbmc) |
-| Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | third run: register to register -1,160.5 ps on 7,577 endpoints (drift round lookup chain into the training store 5,184, timing tracker 1,259, column scheduler through admission to the AXI ports 899, to the deficits 85, to the registers 32 and others); input to register +187.0 ps; register to output -1,881.2 ps (9 endpoints, the drift chain to o_phyctl_value); no input-to-output path; the synchronous reset net, not judged, -745.4 ps on 16,143 endpoints before buffering. Second run: -125.0 ps on 2,962 endpoints; first run: -46.5 ps on 394 endpoints. Missed after three attempts (known issue) | `make synth` (top cou_hbmc) |
+| Whole-design synthesis, ASAP7, hierarchical | finishes | fourth run, on this release's RTL except the late refresh counter loads: 900,765 cells, 122,216 flops, 120,371.2 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 14 min and OpenSTA about 25 min under load. Third run, on the RTL before this release: 895,360 cells, 120,712 flops, 119,559.3 um2. Per-unit figures in doc/architecture.rst | `make synth` (top cou_hbmc) |
+| Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | fourth run: register to register -255.2 ps on 906 endpoints, all starting at one flop of cou_axi_port and running through the exclusion and grant of cou_qos_arb to the ports' write burst counters (893) and the deficits (13, -73.7 ps); every other unit's worst endpoint positive (smallest cou_refresh +64.1 ps, cou_timing +83.3 ps); input to register +214.3 ps; register to output -712.4 ps (9 endpoints, the drift round index through the PHY control mux to o_phyctl_value); no input-to-output path; the synchronous reset net, not judged, -801.3 ps on 26,719 endpoints before buffering. Third run -1,160.5 ps on 7,577 endpoints, second -125.0 ps on 2,962, first -46.5 ps on 394 (earlier RTL). Missed after four attempts (known issue) | `make synth` (top cou_hbmc) |
 | Setup timing of the command path at 533 MHz, ASAP7 WC, before placement, with the large units as black boxes | no negative slack | register to register +301.6 ps, 0 failing (worst in the drift rounds; cou_refresh +472.0 ps, cou_timing +338.8 ps, cou_cmd_arb +837.0 ps); input to register +4,688.4 ps; register to output -595.8 ps on 9 endpoints (the drift chain to the PHY control port, not registered in this release); 170,323 cells. Run on the RTL with the refresh and timing counters loaded a cycle after the grant | `make synth` (top cou_hbmc_cmd) |
 | Column scheduler size | reduce | 181,472 to 140,504 cells, 21,292 to 13,596 flops, 23,503.8 to 18,233.6 um2 per instance, register to register +140.3 ps | `make synth` (top cou_col_sched) |
 | Murphi ordering models | no error, every cover point reached | admission with a refresh block that may repeat at any time: 573,996 states in 211 s, no error, liveness proved, every cover point reached; column scheduler: unchanged, 2,020,001 states | `make model` |
@@ -170,5 +170,5 @@ found by review, with its reason.
 | Core reset between a WR and its data | specification | The write-data launch queue is reset with the core, so such a block holds whatever the PHY drove (specified as undefined) |
 | cou_timing write data-bus map | weakness | Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case |
 | Claim timing | weakness | A claim takes effect the cycle after its head is first held, so one admission of the other path can slip in |
-| Setup timing at 533 MHz | missed after three attempts | Best register-to-register figure -46.5 ps (first run, 394 endpoints, on an earlier RTL). The third run, on the RTL before this release's changes, has -1,160.5 ps on 7,577 endpoints and a register-to-output miss of 1,881.2 ps. 5,184 of the endpoints, and the output miss, are one combinational chain of the drift tracker: the round schedule (from DRIFT_PERIOD) starts a round, its lookup index selects a bit of the training store, the other pseudo-channel's round computes its tap from the looked-up value and writes the store in the same cycle. This release registers the due flags and the store lookup, so a bit is read in one cycle and stepped and written in the next. cou_maint synthesized alone with that change and with the PHY control outputs registered had register to register +497.8 ps (from -648.6 ps), but its step on this release's RTL, where the PHY control port is driven from the ownership mux, was stopped by its 40-minute limit, so the lookup has not been timed as it landed and the update path to o_phyctl_value still leaves the block without a register. The rest: column scheduler pending banks through admission into the AXI ports' burst counters (899, worst -426.0 ps) and into the deficits (85, -191.3 ps), the timing tracker (1,259, -74.5 ps). This release registers the pending vectors at the admission exclusion, the timing counter loads and the event counter increments, which target the rest; registering the PHY control outputs was tried and taken out again, because it moved the drift probes among client bursts and raised train_drift's tracking share with turnarounds from 0.888% to 1.078%; it has not been synthesized as a whole, and the unit run of cou_timing shows its counter paths improved (+1,009.9 ps) and its check outputs 146 ps later |
+| Setup timing at 533 MHz | missed after four attempts | Best register-to-register figure -46.5 ps (first run, 394 endpoints, on an earlier RTL without the row path, refresh or drift). The fourth run, on this release's RTL, has -255.2 ps on 906 endpoints and a register-to-output miss of 712.4 ps. The register-to-register misses are one path family: a flop of cou_axi_port feeds the exclusion and grant of cou_qos_arb, and the grant updates the port's write burst counters (and the deficits) in the same cycle. Updating the counters from a registered grant would cut it and has not been done. The output miss is the drift update through the PHY control mux, because the PHY control outputs are not registered: registering them was tried and taken out again, because it moved the drift probes among client bursts and raised train_drift's tracking share with turnarounds from 0.888% to 1.078%. The third run's drift lookup chain (5,184 endpoints, -1,160.5 ps) is gone with the registered store lookup, and its timing tracker, column scheduler and register groups are met |
 | Layout | not run | `make pnr` is not set up |
