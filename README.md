@@ -156,7 +156,7 @@ found by review, with its reason.
 | QoS service bound with a requester in debt | missed proof, limit | The bound N + (4D + 1) x ceil(B / A) for a waiter that starts with debt B is derived for deficit caps below 64 and checked by a_served_in_bound in cou_qos and by fv_qos (BMC 30). From a cap of 64 (the reset cap is 1024) a covered row head waiting for its VBA holds the refill and the turn, and the bound carries a counted term S for those cycles with no closed limit (one hold lasts at most H = 2,149 cycles at default timings, derived but not proved or measured). fv_qos_any and fv_qos_any_small (a wait from any reachable state) are undecided after 1,500 s. The assertion counts waits only with the age cap at 0, so the top-level share and latency tests (cap 1024) do not reach it; the qos_arb unit test service_debt does (402 and 136 waits starting in debt at caps 48 and 1024). The planted fault F4 (columns not charged) is missed by fv_qos at depth 34 but caught by the qos_arb unit tests and by the assertion in service_debt |
 | Row exactly-once liveness | undecided proof | fv_row_gen proves that no admitted row request is dropped or duplicated and that each runs as one well-formed sequence (k-induction), but fv_row_gen_live (every pending request finishes within 511 cycles under a fair environment) was undecided after 25 minutes of abc pdr |
 | Claimed rows ahead of overdue rows | weakness | The rows of a VBA claimed by a waiting 64-byte read go ahead of every other row, including a row passed PASS_LIMIT (7) times. Each claim adds at most two sequences to such a row's wait, but the number of claims is not limited, so 64-byte reads that keep claiming other VBAs with rows queued hold an overdue row back for as long as they keep coming. row_overdue_claims shows it at the ports: a weight-1 RD_row waited up to 9,334 cycles from ARVALID to its first R beat (7,058 to 9,334 over three seeds) while 106 to 141 sequences of claimed VBAs ran ahead of it without a break (`make test-top`, row_overdue_claims). The specification gives no bound for that wait, so the test asserts only completion within 20,000 cycles and the data. fv_row_gen_live, which would bound it with claims only on the watched VBA, stayed undecided after 20 minutes |
-| 64-byte reads that claim VBAs one after another (row_overdue_claims) | failing test | In row_overdue_claims the claiming 64-byte reads of ports 2 (weight 2) and 3 (weight 1), queued three deep behind their own port's held reads while ports 0 and 1 stream rows, waited up to 650, 781 and 649 cycles from ARVALID to the R beat over three seeds, against the 600-cycle target. The test asserts that target and fails on it (listed in dv/tests/known_fail.txt). The wait was not split into the time behind the port's own reads and the time held by exclusion |
+| 64-byte reads that claim VBAs one after another (row_overdue_claims) | failing test | In row_overdue_claims the claiming 64-byte reads of ports 2 (weight 2) and 3 (weight 1), queued three deep behind their own port's held reads while ports 0 and 1 stream rows, waited up to 650, 781 and 649 cycles from ARVALID to the R beat over three seeds, against the 600-cycle target (6 of 1,390, 12 of 1,738 and 6 of 1,503 reads over 600). The test asserts that target and fails on it (listed in dv/tests/known_fail.txt). The wait was not split into the time behind the port's own reads and the time held by exclusion |
 | Per-VBA row limit in the service-bound proof | limit | fv_qos ties the row generator's full flags low, so only the one-cycle hold after a row admission is proved there; the limit itself is checked by the arbiter's unit testbench and by the row queue's assertion in every top-level test |
 | Column window held by work that cannot issue yet | weakness | The column scheduler's work flag keeps the command arbiter's column window open for up to 64 cycles while its only issuable work still waits on an interval, which can cost row throughput in mixed traffic; not measured beyond the listed tests |
 | Refresh behind a stream of hits | specification | A batch waits until no column request is queued for its VBA, so under a continuous stream of hits to that VBA it waits for its postponement cap, as specified |
