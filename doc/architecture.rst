@@ -235,7 +235,7 @@ specification.
    shares_8422_mix, data bus    1.842 beats per cycle           none
    weight_rewrite_rows, port 2  0.2490 before, 0.3630 after     higher after the rewrite
    read_stream_bw, data bus     1.755 beats per cycle           at least 1.8
-   row_read_latency, worst wait 439, 419 and 430 cycles         at most 600 cycles
+   row_read_latency, worst wait 358, 376 and 363 cycles         at most 600 cycles
    ============================ =============================== ===========================
 
 shares_8422 meets every share in all 11 windows (worst relative error
@@ -1038,15 +1038,18 @@ TESTS=row``) at the seeds of dv/tests/top_tests.txt.
    ======================= ====================================== ==============
    Test                    Configuration                          Worst wait
    ======================= ====================================== ==============
-   row_read_latency        port 0 at weight 2, cap 1, seeds       347, 360, 370
-                           208 to 210, 389 reads
-   row_read_latency_forced port 0 at weight 1, cap 0, forced      477, 492
+   row_read_latency        port 0 at weight 2, cap 1, seeds       358, 376, 363
+                           208 to 210, 384 reads
+   row_read_latency_forced port 0 at weight 1, cap 0, forced      447, 478
                            batch of its VBA, seeds 215 and 216,
-                           22 reads each
+                           25 and 22 reads
    ======================= ====================================== ==============
 
-No read of either test waited more than 600 cycles. Before claimed rows went
-first, the same tests gave 439, 419 and 430 cycles, and 477 and 518 cycles,
+No read of either test waited more than 600 cycles. The figures are from the
+RTL with the registered drift lookup, which moves the drift probes and so the
+client traffic around them. Before that change the same tests gave 347, 360
+and 370 cycles, and 477 and 492 cycles. Before claimed rows went first, they
+gave 439, 419 and 430 cycles, and 477 and 518 cycles,
 where the worst read of seed 216 had two sequences of port 1 placed ahead of
 a claimed row that was a candidate. The worst reads of this table were not
 followed in a trace.

@@ -110,9 +110,9 @@ named. They were measured on this release's RTL.
 | Row streaming, refresh off | reported | 100.00% over 40,000 cycles, 1,250 RD_row sequences | `make test-top` (row_stream_util) |
 | Row streaming at odd timings (tRRDS 5, tRCDRD 17, tRREFD 11 tCK), refresh on | no break in the spacing | 100.00%, 0 of 1,250 sequences with a column gap | `make test-top` (row_stream_odd) |
 | Requirements' row examples (AR 0x0004_2000, len 63, 64 B, ARUSER.row; AW/W likewise) | one RD_row or WR_row; 64 column requests with the hint clear or unaligned; demotion of a partially strobed WR_row | exactly one sequence at the PHY (two ACTs, 64 alternating columns, RDA/WRA last on each bank); the other forms as 64 column commands; data checked | `make test-top` (row_ar_example, row_aw_example) |
-| 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch, measured from ARVALID to the first R beat | at most 600 cycles | worst 347, 360 and 370 cycles over three seeds, 0 of 389 reads over 600 | `make test-top` (row_read_latency) |
-| The same with a weight-1 reader and refresh at a cap of 0, so that batches of the reader's own VBA are forced during its waits | at most 600 cycles | worst 477 and 492 cycles over two seeds, 28 of 28 refresh ticks forced | `make test-top` (row_read_latency_forced) |
-| The same with a weight-1 reader whose VBA a weight-1 or weight-2 port keeps full of RD_row while weight-8 and weight-4 ports stream rows to the other VBAs, 96 reads per seed at random arrival times | at most 600 cycles | worst 478, 483, 476 and 470 cycles over four seeds, 0 of 384 reads over 600; 955 to 1,205 cycles on the RTL before claimed rows went first | `make test-top` (row_read_latency_passes) |
+| 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch, measured from ARVALID to the first R beat | at most 600 cycles | worst 358, 376 and 363 cycles over three seeds, 0 of 384 reads over 600 | `make test-top` (row_read_latency) |
+| The same with a weight-1 reader and refresh at a cap of 0, so that batches of the reader's own VBA are forced during its waits | at most 600 cycles | worst 447 and 478 cycles over two seeds, 0 of 47 reads over 600, REF_FORCED 28 in each | `make test-top` (row_read_latency_forced) |
+| The same with a weight-1 reader whose VBA a weight-1 or weight-2 port keeps full of RD_row while weight-8 and weight-4 ports stream rows to the other VBAs, 96 reads per seed at random arrival times | at most 600 cycles | worst 365, 466, 476 and 470 cycles over four seeds, 0 of 384 reads over 600; 955 to 1,205 cycles on the RTL before claimed rows went first | `make test-top` (row_read_latency_passes) |
 | RD_row of a weight-1 port to a VBA of its own on PC0 while weight-8 and weight-4 ports stream RD_row to the other VBAs of PC0 and two ports keep up to three 64-byte reads each on the VBAs with queued rows, so that those VBAs are claimed in turn, 64 victims per seed | no bound given for the RD_row; every burst completes with data checked; the claiming 64-byte reads at most 600 cycles | worst 7,058, 9,334 and 8,930 cycles from ARVALID to the first R beat (7,121, 9,397 and 8,993 to RLAST) over three seeds, with 106, 141 and 134 sequences of claimed VBAs started in an unbroken run ahead of the worst victim's ACT A; claiming reads worst 650, 781 and 649 cycles, missed (known issue) | `make test-top` (row_overdue_claims) |
 | Bound sum for that wait | at most 600 cycles | 575 cycles (doc/architecture.rst, Bounds), now that the rows of a VBA claimed by a waiting 64-byte read go ahead of every other row; it was 556 cycles plus 65 for each of up to 20 passes of a claimed row | |
 | Shares at 8/4/2/2, all ports saturated with 64-byte reads, every 100,000-cycle window on a 10,000-cycle step | each within 5% of its weight share | window 0: 0.4816/0.2592/0.1296/0.1296 at 1.977 beats per cycle; worst relative error 4.32% over 11 windows | `make test-top` (shares_8422) |
@@ -132,8 +132,8 @@ named. They were measured on this release's RTL.
 | Drift update colliding with read data on the byte | the update waits for the burst | 12 rounds ended with client read data in flight, updates waited up to 229 cycles, 0 updates during a burst; 2.320% of the bus with turnarounds on PC0, missed (known issue) | `make test-top` (train_drift_collide) |
 | Drift at three times the required rate | no data errors | 0 client data errors, worst 3.61 taps | `make test-top` (train_drift_fast) |
 | Main-tap updates only between bursts, one tap at most | proved | unbounded proof (abc pdr) at small sizes, 84 s and 26 s in two runs on the registered lookup, a copy without the in-flight check caught at step 52; both cover points of fv_drift_cover reached (steps 28 and 30) | `make formal` (fv_drift) |
-| Top-level tests | all pass | 96 runs of 54 tests: 90 pass and 6 runs of 6 listed tests fail (Known issues); none fails unlisted. row_overdue_claims (3 runs) was added after this count and run alone on the row-group binary (`make sim-top TESTS=row`, dv/run_tests.sh): 3 of 3 pass | `make test-top` |
-| Unit testbenches | all pass | 197 of 197 runs pass over nine unit testbenches | `make test-unit` |
+| Top-level tests | all pass | 105 runs of 57 tests: 96 pass and 9 runs of 7 listed tests fail (Known issues); none fails unlisted, and no listed test passes | `make test-top` |
+| Unit testbenches | all pass | 202 of 202 runs pass over nine unit testbenches | `make test-unit` |
 | Planted faults (51 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 50 killed; 1 waived (M37, the reset value of a register that is always loaded before use), proved equivalent by a k-induction miter (dv/mutants/equiv.sh, 9 min) after the miter was given the row queue's round credit | `make mutants-ci` |
 | SymbiYosys proofs | all proved | As listed in doc/formal.rst. Proved on this release's RTL: timing by k-induction 16 with the counters loaded a cycle after the grant (404 s), and timing with tWTR + tRTP >= tWR (420 s); row generator exactly-once safety with the claim order, by k-induction at full size and with 8-column sequences (44 s and 48 s); weighted service bound with the debt term, BMC 30 (fv_qos, 6 min, with the registered exclusion inputs); column scheduler exactly-once BMC 10 (372 s); refresh cap, spacing and tRFCpb window unbounded by PDR with the counters loaded a cycle after the grant (fv_refresh, 64 s); drift updates unbounded by PDR with the registered store lookup (84 s), their cover points reached at steps 28 and 30; firewall BMC 10 (112 s) and per-beat decision by k-induction (4 s); read order BMC 14 (1,435 s wall, 360 s process, at a load average near 20 on 8 cores). fv_qos and fv_qos_any were not rerun after the service-bound assertion of cou_qos changed, which the proofs do not read. Not proved: the service bound from any reachable state (fv_qos_any, and fv_qos_any_small with a reduced head, undecided after 1,500 s) and the row liveness bound (fv_row_gen_live, undecided after 20 minutes), see Known issues | `make formal` |
 | Whole-design synthesis, ASAP7, hierarchical | finishes | fourth run, on this release's RTL except the late refresh counter loads: 900,765 cells, 122,216 flops, 120,371.2 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 14 min and OpenSTA about 25 min under load. Third run, on the RTL before this release: 895,360 cells, 120,712 flops, 119,559.3 um2. Per-unit figures in doc/architecture.rst | `make synth` (top cou_hbmc) |
