@@ -72,12 +72,12 @@ The first review produced the findings below.
        owed refresh.                             refresh every VBA, then train     train_reset_traffic (top level)
    8   Write eye drifts 2.48 taps while high     Write eyes are probed directly    train_drift_write (top level):
        only read edges are probed.               with probe-flagged writes at both worst 1.75 taps, 0 errors; listed
-                                                 edges every 6 us at most          for its 1.28% bus share with
+                                                 edges every 6 us at most          for its 1.34% bus share with
                                                                                    turnarounds; maint unit testbench
-   9   The 600-cycle latency budget     high     At most two pending row requests  row_read_latency (worst 370),
+   9   The 600-cycle latency budget     high     At most two pending row requests  row_read_latency (worst 376),
        missed four row sequences and a           per VBA. The bound is an explicit row_read_latency_forced (worst
-       forced batch.                             sum (575 cycles)                  492), row_read_latency_passes
-                                                                                   (worst 483), see finding 21 of
+       forced batch.                             sum (575 cycles)                  478), row_read_latency_passes
+                                                                                   (worst 476), see finding 21 of
                                                                                    the verification findings
    10  Odd tRRDS or tRREFD with a held  medium   Offsets derive from programmed    timing/rand_tracker (unit).
        phase breaks fixed column                 values and actual activate times  row_gen/pipeline_rd (unit),
@@ -267,12 +267,12 @@ found the faults below.
        load form one path of 1.92 ns             legality reads only the flags
        against 1.876 ns.
    21  A 64-byte read on a weight-1     high     The rows of a VBA claimed by a    row_read_latency_passes (top
-       port meets a forced batch of its          held column head go ahead of      level): worst 470 to 483 cycles
+       port meets a forced batch of its          held column head go ahead of      level): worst 365 to 476 cycles
        own VBA beside a row stream and           every other row. The bound sum    over four seeds, 0 of 384 reads
        waits 518 cycles, more than the           is 575 cycles with the sequence   over 600 (955 to 1,205 cycles
        bound sum of 465, because the             chosen before the claim counts    before the change);
        claimed VBA's rows can be passed                                            row_read_latency_forced: worst
-       by other weights' rows and a                                                477 and 492; row_gen/claim_first
+       by other weights' rows and a                                                447 and 478; row_gen/claim_first
        sequence on another VBA runs                                                and claim_overdue (unit);
        between rows on one VBA.                                                    fv_row_gen claim order
    === ================================ ======== ================================= ===================================
