@@ -134,7 +134,7 @@ named. They were measured on this release's RTL.
 | Main-tap updates only between bursts, one tap at most | proved | unbounded proof (abc pdr) at small sizes, 84 s and 26 s in two runs on the registered lookup, a copy without the in-flight check caught at step 52; both cover points of fv_drift_cover reached (steps 28 and 30) | `make formal` (fv_drift) |
 | Top-level tests | all pass | 105 runs of 57 tests: 96 pass and 9 runs of 7 listed tests fail (Known issues); none fails unlisted, and no listed test passes | `make test-top` |
 | Unit testbenches | all pass | 202 of 202 runs pass over nine unit testbenches | `make test-unit` |
-| Planted faults (51 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 50 killed; 1 waived (M37, the reset value of a register that is always loaded before use), proved equivalent by a k-induction miter (dv/mutants/equiv.sh, 9 min) after the miter was given the row queue's round credit | `make mutants-ci` |
+| Planted faults (53 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 52 killed; 1 waived (M37, the reset value of a register that is always loaded before use), proved equivalent by a k-induction miter (dv/mutants/equiv.sh, 3 min) once the miter drove the column claims into both copies; without them the two copies saw different claims and the proof failed | `make mutants-ci` |
 | SymbiYosys proofs | all proved | As listed in doc/formal.rst. Proved on this release's RTL: timing by k-induction 16 with the counters loaded a cycle after the grant (404 s), and timing with tWTR + tRTP >= tWR (420 s); row generator exactly-once safety with the claim order, by k-induction at full size and with 8-column sequences (44 s and 48 s); weighted service bound with the debt term, BMC 30 (fv_qos, 6 min, with the registered exclusion inputs); column scheduler exactly-once BMC 10 (372 s); refresh cap, spacing and tRFCpb window unbounded by PDR with the counters loaded a cycle after the grant (fv_refresh, 64 s); drift updates unbounded by PDR with the registered store lookup (84 s), their cover points reached at steps 28 and 30; firewall BMC 10 (112 s) and per-beat decision by k-induction (4 s); read order BMC 14 (1,435 s wall, 360 s process, at a load average near 20 on 8 cores). fv_qos and fv_qos_any were not rerun after the service-bound assertion of cou_qos changed, which the proofs do not read. Not proved: the service bound from any reachable state (fv_qos_any, and fv_qos_any_small with a reduced head, undecided after 1,500 s) and the row liveness bound (fv_row_gen_live, undecided after 20 minutes), see Known issues | `make formal` |
 | Whole-design synthesis, ASAP7, hierarchical | finishes | fourth run, on this release's RTL except the late refresh counter loads: 900,765 cells, 122,216 flops, 120,371.2 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 14 min and OpenSTA about 25 min under load. Third run, on the RTL before this release: 895,360 cells, 120,712 flops, 119,559.3 um2. Per-unit figures in doc/architecture.rst | `make synth` (top cou_hbmc) |
 | Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | fourth run: register to register -255.2 ps on 906 endpoints, all starting at one flop of cou_axi_port and running through the exclusion and grant of cou_qos_arb to the ports' write burst counters (893) and the deficits (13, -73.7 ps); every other unit's worst endpoint positive (smallest cou_refresh +64.1 ps, cou_timing +83.3 ps); input to register +214.3 ps; register to output -712.4 ps (9 endpoints, the drift round index through the PHY control mux to o_phyctl_value); no input-to-output path; the synchronous reset net, not judged, -801.3 ps on 26,719 endpoints before buffering. Third run -1,160.5 ps on 7,577 endpoints, second -125.0 ps on 2,962, first -46.5 ps on 394 (earlier RTL). Missed after four attempts (known issue) | `make synth` (top cou_hbmc) |
