@@ -29,6 +29,8 @@ rtl/cou_col_sched.sv
 rtl/cou_timing_pkg.sv
 rtl/cou_timing_load.sv
 rtl/cou_timing_ref.sv
+rtl/cou_timing_bank.sv
+rtl/cou_timing_bus.sv
 rtl/cou_timing.sv
 rtl/cou_row_gen_queue.sv
 rtl/cou_row_gen.sv

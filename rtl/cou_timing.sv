@@ -52,81 +52,14 @@ module cou_timing
   row_over_t   [NUM_PHASES-1:0]                row_over_r;
   col_over_t   [NUM_PHASES-1:0]                col_over_r;
 
-
-  // Per bank
+  // Bank state
   bank_state_e [ NUM_BANKS-1:0]                state_r;
   bank_state_e [ NUM_BANKS-1:0]                state_nxt;
   row_t        [ NUM_BANKS-1:0]                row_r;
   row_t        [ NUM_BANKS-1:0]                row_nxt;
   logic        [ NUM_BANKS-1:0]                owner_row_r;
   logic        [ NUM_BANKS-1:0]                owner_row_nxt;
-  wait_t       [ NUM_BANKS-1:0]                act_wait_r;
-  wait_t       [ NUM_BANKS-1:0]                act_wait_nxt;
-  wait_t       [ NUM_BANKS-1:0]                pre_wait_r;
-  wait_t       [ NUM_BANKS-1:0]                pre_wait_nxt;
-  wait_t       [ NUM_BANKS-1:0]                implied_wait_r;
-  wait_t       [ NUM_BANKS-1:0]                implied_wait_nxt;
-  short_wait_t [ NUM_BANKS-1:0]                rd_wait_r;
-  short_wait_t [ NUM_BANKS-1:0]                rd_wait_nxt;
-  short_wait_t [ NUM_BANKS-1:0]                wr_wait_r;
-  short_wait_t [ NUM_BANKS-1:0]                wr_wait_nxt;
-  short_wait_t [ NUM_BANKS-1:0]                rrd_wait_r;
-  short_wait_t [ NUM_BANKS-1:0]                rrd_wait_nxt;
-  tck_t        [ NUM_BANKS-1:0]                ref_wait_r;
-  tck_t        [ NUM_BANKS-1:0]                ref_wait_nxt;
-
-  // Counter at most each slack, per bank
-  slack_done_t [ NUM_BANKS-1:0]                act_done_r;
-  slack_done_t [ NUM_BANKS-1:0]                act_done_nxt;
-  slack_done_t [ NUM_BANKS-1:0]                pre_done_r;
-  slack_done_t [ NUM_BANKS-1:0]                pre_done_nxt;
-  slack_done_t [ NUM_BANKS-1:0]                implied_done_r;
-  slack_done_t [ NUM_BANKS-1:0]                implied_done_nxt;
-  slack_done_t [ NUM_BANKS-1:0]                rd_done_r;
-  slack_done_t [ NUM_BANKS-1:0]                rd_done_nxt;
-  slack_done_t [ NUM_BANKS-1:0]                wr_done_r;
-  slack_done_t [ NUM_BANKS-1:0]                wr_done_nxt;
-  slack_done_t [ NUM_BANKS-1:0]                rrd_done_r;
-  slack_done_t [ NUM_BANKS-1:0]                rrd_done_nxt;
-  slack_done_t [ NUM_BANKS-1:0]                ref_done_r;
-  slack_done_t [ NUM_BANKS-1:0]                ref_done_nxt;
-
-  // Per bank group
-  short_wait_t [NUM_GROUPS-1:0]                ccd_wait_r;
-  short_wait_t [NUM_GROUPS-1:0]                ccd_wait_nxt;
-  slack_done_t [NUM_GROUPS-1:0]                ccd_done_r;
-  slack_done_t [NUM_GROUPS-1:0]                ccd_done_nxt;
-
-  // Per pseudo-channel
-  short_wait_t [  FAW_ACTS-1:0]                faw_wait_r;
-  short_wait_t [  FAW_ACTS-1:0]                faw_wait_nxt;
-  short_wait_t                                 rtw_wait_r;
-  short_wait_t                                 rtw_wait_nxt;
-  wait_t                                       wtr_wait_r;
-  wait_t                                       wtr_wait_nxt;
-  short_wait_t                                 rrefd_wait_r;
-  short_wait_t                                 rrefd_wait_nxt;
-  wait_t                                       rd_bus_wait_r;
-  wait_t                                       rd_bus_wait_nxt;
-  wait_t                                       wr_bus_wait_r;
-  wait_t                                       wr_bus_wait_nxt;
-  bus_window_t                                 wr_block_r;
-  bus_window_t                                 wr_block_nxt;
-  logic        [NUM_PHASES-1:0]                read_issued_r;
-  logic        [NUM_PHASES-1:0]                read_issued_nxt;
-  bus_window_t                                 wr_block_now;
-  slack_done_t                                 faw_done_r;
-  slack_done_t                                 faw_done_nxt;
-  slack_done_t                                 rtw_done_r;
-  slack_done_t                                 rtw_done_nxt;
-  slack_done_t                                 wtr_done_r;
-  slack_done_t                                 wtr_done_nxt;
-  slack_done_t                                 rrefd_done_r;
-  slack_done_t                                 rrefd_done_nxt;
-  slack_done_t                                 rd_bus_done_r;
-  slack_done_t                                 rd_bus_done_nxt;
-  slack_done_t                                 wr_bus_done_r;
-  slack_done_t                                 wr_bus_done_nxt;
+  logic        [ NUM_BANKS-1:0]                ref_end;
 
   // Counter at most each slack once the previous cycle's command is counted
   slack_done_t [ NUM_BANKS-1:0]                act_done;
@@ -138,13 +71,11 @@ module cou_timing
   slack_done_t [ NUM_BANKS-1:0]                ref_done;
   slack_done_t [NUM_GROUPS-1:0]                ccd_done;
   slack_done_t                                 faw_done;
-  slack_done_t                                 faw_next_done_r;
-  slack_done_t                                 faw_next_done_nxt;
   slack_done_t                                 rtw_done;
   slack_done_t                                 wtr_done;
   slack_done_t                                 rrefd_done;
   slack_done_t                                 rd_bus_done;
-  slack_done_t                                 wr_bus_done;
+  slack_done_t                                 wr_bus_free;
 
   // Commands granted this cycle, for the bank state
   logic        [ NUM_BANKS-1:0]                act_now;
@@ -175,55 +106,26 @@ module cou_timing
   bank_t                                       col_bank_nxt;
   logic                                        col_read_r;
   logic                                        col_read_nxt;
+  logic        [NUM_PHASES-1:0]                read_issued_r;
+  logic        [NUM_PHASES-1:0]                read_issued_nxt;
   row_load_t                                   row_load;
   col_load_t                                   col_load;
   row_load_t                                   row_early;
   col_load_t                                   col_early;
-
-  // Per-bank events and loads
   logic        [ NUM_BANKS-1:0]                act_hit_r;
   logic        [ NUM_BANKS-1:0]                pre_hit_r;
-  logic                                        prea_hit;
   logic        [ NUM_BANKS-1:0]                ref_hit_r;
   logic        [ NUM_BANKS-1:0]                rd_hit_r;
   logic        [ NUM_BANKS-1:0]                wr_hit_r;
-  logic        [ NUM_BANKS-1:0]                rrd_hit;
-  logic        [ NUM_BANKS-1:0]                act_load;
-  logic        [ NUM_BANKS-1:0]                pre_load;
-  logic        [ NUM_BANKS-1:0]                col_hit;
-  wait_t                                       implied_value;
-  wait_t       [ NUM_BANKS-1:0]                act_value;
-  wait_t       [ NUM_BANKS-1:0]                pre_value;
-  short_wait_t [ NUM_BANKS-1:0]                rrd_value;
-  short_wait_t [NUM_GROUPS-1:0]                ccd_value;
-  wait_t                                       implied_early;
-  wait_t       [ NUM_BANKS-1:0]                act_early;
-  wait_t       [ NUM_BANKS-1:0]                pre_early;
-  short_wait_t [ NUM_BANKS-1:0]                rrd_early;
-  short_wait_t [NUM_GROUPS-1:0]                ccd_early;
+
+  // Slacks of the previous cycle's loads
   row_over_t                                   row_cmd_over_r;
-  slack_done_t                                 ccd_group_over_r;
-  slack_done_t                                 ccd_other_over_r;
-  slack_done_t                                 ccd_group_over_nxt;
-  slack_done_t                                 ccd_other_over_nxt;
   slack_done_t                                 implied_over_r;
   slack_done_t                                 implied_over_nxt;
   slack_done_t                                 col_pre_over_r;
   slack_done_t                                 col_pre_over_nxt;
-  slack_done_t                                 rtw_held_r;
-  slack_done_t                                 rtw_held_nxt;
-  slack_done_t                                 wtr_held_r;
-  slack_done_t                                 wtr_held_nxt;
-  slack_done_t                                 rd_bus_held_r;
-  slack_done_t                                 rd_bus_held_nxt;
-  slack_done_t                                 wr_bus_held_r;
-  slack_done_t                                 wr_bus_held_nxt;
-  slack_done_t [ NUM_BANKS-1:0]                act_over;
-  slack_done_t [ NUM_BANKS-1:0]                pre_over;
-  slack_done_t [ NUM_BANKS-1:0]                rrd_over;
-  slack_done_t [NUM_GROUPS-1:0]                ccd_over;
-  bus_window_t [NUM_PHASES-1:0]                rd_block_wr;
-  logic        [NUM_PHASES-1:0]                rd_beyond_window;
+  col_over_t                                   col_pick;
+  logic                                        unused_pick;
 
   // Legality per slack (phases 0 and 1 now, 2 and 3 next cycle)
   logic        [ NUM_SLACK-1:0][NUM_BANKS-1:0] bank_idle;
@@ -231,7 +133,6 @@ module cou_timing
   logic        [ NUM_SLACK-1:0][NUM_BANKS-1:0] pre_ok;
   logic        [ NUM_SLACK-1:0][NUM_BANKS-1:0] rd_ok;
   logic        [ NUM_SLACK-1:0][NUM_BANKS-1:0] wr_ok;
-  logic        [ NUM_SLACK-1:0]                wr_bus_free;
   logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] ref_ok;
   logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] prea_bank_ok;
   logic        [NUM_PHASES-1:0]                prea_ok;
@@ -256,6 +157,7 @@ module cou_timing
       .o_row_over(row_over_r),
       .o_col_over(col_over_r)
   );
+
 
   // ===========================================================================
   // Issued command decode
@@ -343,123 +245,91 @@ module cou_timing
   assign row_early = row_load_r[row_phase_r];
   assign col_early = col_load_r[col_phase_r];
 
-  // An ACT reaches the four-activate window only once it is counted, because
-  // the window is checked on its fourth-newest entry.
-  logic unused_early;
-  assign unused_early = ^row_early.faw;
 
   // ===========================================================================
-  // Per-bank state and counters
+  // Interval counters
   // ===========================================================================
-  // A row-class and a column command never meet on one bank in a cycle, and
-  // PREA never shares a cycle with a column command, so each bank takes at
-  // most one load per counter.
-  assign prea_hit = row_valid_r && (row_kind_r == CMD_PREA);
+  cou_timing_bank u_bank (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_row_load    (row_load),
+      .i_col_load    (col_load),
+      .i_row_early   (row_early),
+      .i_col_early   (col_early),
+      .i_row_over    (row_cmd_over_r),
+      .i_col_pre_over(col_pre_over_r),
+      .i_implied_over(implied_over_r),
+      .i_row_valid   (row_valid_r),
+      .i_row_kind    (row_kind_r),
+      .i_row_bank    (row_bank_r),
+      .i_col_read    (col_read_r),
+      .i_act_hit     (act_hit_r),
+      .i_pre_hit     (pre_hit_r),
+      .i_ref_hit     (ref_hit_r),
+      .i_rd_hit      (rd_hit_r),
+      .i_wr_hit      (wr_hit_r),
+      .o_act_done    (act_done),
+      .o_pre_done    (pre_done),
+      .o_implied_done(implied_done),
+      .o_rd_done     (rd_done),
+      .o_wr_done     (wr_done),
+      .o_rrd_done    (rrd_done),
+      .o_ref_done    (ref_done),
+      .o_ref_end     (ref_end)
+  );
+
+  cou_timing_bus u_bus (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_col_load_now (col_load_r),
+      .i_col_over_now (col_over_r),
+      .i_row_load     (row_load),
+      .i_col_load     (col_load),
+      .i_row_early    (row_early),
+      .i_col_early    (col_early),
+      .i_row_over     (row_cmd_over_r),
+      .i_col_valid_nxt(col_valid_nxt),
+      .i_col_phase_nxt(col_phase_nxt),
+      .i_col_read_nxt (col_read_nxt),
+      .i_row_valid    (row_valid_r),
+      .i_row_kind     (row_kind_r),
+      .i_col_valid    (col_valid_r),
+      .i_col_phase    (col_phase_r),
+      .i_col_bank     (col_bank_r),
+      .i_col_read     (col_read_r),
+      .i_read_issued  (read_issued_r),
+      .o_ccd_done     (ccd_done),
+      .o_faw_done     (faw_done),
+      .o_rtw_done     (rtw_done),
+      .o_wtr_done     (wtr_done),
+      .o_rrefd_done   (rrefd_done),
+      .o_rd_bus_done  (rd_bus_done),
+      .o_wr_bus_free  (wr_bus_free)
+  );
+
+  // The slacks of the granted command's loads are picked by phase and kind
+  // before the register, which keeps those selects and their fan-out off the
+  // check.
+  assign col_pick = col_over_r[col_phase_nxt];
 
   always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      rrd_hit[b] = row_valid_r && (row_kind_r == CMD_ACT) && !act_hit_r[b];
-    end
+    col_pre_over_nxt = col_read_nxt ? col_pick.rd_pre : col_pick.wr_pre;
+    implied_over_nxt = col_read_nxt ? col_pick.rda_act : col_pick.wra_act;
   end
 
-  // Load values per bank, for the counters and for the flags they hold now
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (act_hit_r[b]) begin
-        act_value[b] = row_load.act_act;
-        act_early[b] = row_early.act_act;
-        act_over[b]  = row_cmd_over_r.act_act;
-      end else begin
-        act_value[b] = row_load.pre_act;
-        act_early[b] = row_early.pre_act;
-        act_over[b]  = row_cmd_over_r.pre_act;
-      end
+  // The column slacks of the counters are picked in cou_timing_bus
+  assign unused_pick = ^col_pick;
 
-      if (act_hit_r[b]) begin
-        pre_value[b] = wait_t'(row_load.act_pre);
-        pre_early[b] = wait_t'(row_early.act_pre);
-        pre_over[b]  = row_cmd_over_r.act_pre;
-      end else if (col_read_r) begin
-        pre_value[b] = col_load.rd_pre;
-        pre_early[b] = col_early.rd_pre;
-        pre_over[b]  = col_pre_over_r;
-      end else begin
-        pre_value[b] = col_load.wr_pre;
-        pre_early[b] = col_early.wr_pre;
-        pre_over[b]  = col_pre_over_r;
-      end
-
-      if (bank_group(row_bank_r) == bank_group(bank_t'(b))) begin
-        rrd_value[b] = row_load.rrd_group;
-        rrd_early[b] = row_early.rrd_group;
-        rrd_over[b]  = row_cmd_over_r.rrd_group;
-      end else begin
-        rrd_value[b] = row_load.rrd_other;
-        rrd_early[b] = row_early.rrd_other;
-        rrd_over[b]  = row_cmd_over_r.rrd_other;
-      end
-    end
+  // Like the load tables these follow the timing registers and need no reset
+  always_ff @(posedge i_clk) begin
+    row_cmd_over_r <= row_over_r[row_phase_nxt];
+    col_pre_over_r <= col_pre_over_nxt;
+    implied_over_r <= implied_over_nxt;
   end
 
-  // Counters per bank. implied_wait_r runs to tRP after the latest RD or WR
-  // precharge condition of the bank, the earliest ACT after an implied
-  // precharge (ACT + tRAS + tRP is in act_wait_r already). ACT, REFPB and
-  // MRS all wait for it. After a PRE or PREA it runs out no later than
-  // act_wait_r, so only a bank closed by RDA or WRA is held by it.
-  //
-  // Each counter also keeps a registered flag per slack, set when its next
-  // value is at most that slack. The legality terms read the flags, which
-  // keeps the wide zero compares of the counters off the grant path.
-  assign implied_value = col_read_r ? col_load.rda_act : col_load.wra_act;
-  assign implied_early = col_read_r ? col_early.rda_act : col_early.wra_act;
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      act_load[b] = act_hit_r[b] || pre_hit_r[b] || prea_hit;
-      pre_load[b] = act_hit_r[b] || rd_hit_r[b] || wr_hit_r[b];
-      col_hit[b]  = rd_hit_r[b] || wr_hit_r[b];
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      act_wait_nxt[b] =
-          wait_t'(wait_next(tck_t'(act_wait_r[b]), act_load[b], tck_t'(act_value[b])));
-      act_done_nxt[b] = done_next(tck_t'(act_wait_r[b]), act_load[b], tck_t'(act_value[b]));
-      implied_wait_nxt[b] =
-          wait_t'(wait_next(tck_t'(implied_wait_r[b]), col_hit[b], tck_t'(implied_value)));
-      implied_done_nxt[b] = done_next(tck_t'(implied_wait_r[b]), col_hit[b], tck_t'(implied_value));
-      pre_wait_nxt[b] =
-          wait_t'(wait_next(tck_t'(pre_wait_r[b]), pre_load[b], tck_t'(pre_value[b])));
-      pre_done_nxt[b] = done_next(tck_t'(pre_wait_r[b]), pre_load[b], tck_t'(pre_value[b]));
-      rd_wait_nxt[b] =
-          short_wait_t'(wait_next(tck_t'(rd_wait_r[b]), act_hit_r[b], tck_t'(row_load.act_rd)));
-      rd_done_nxt[b] = done_next(tck_t'(rd_wait_r[b]), act_hit_r[b], tck_t'(row_load.act_rd));
-      wr_wait_nxt[b] =
-          short_wait_t'(wait_next(tck_t'(wr_wait_r[b]), act_hit_r[b], tck_t'(row_load.act_wr)));
-      wr_done_nxt[b] = done_next(tck_t'(wr_wait_r[b]), act_hit_r[b], tck_t'(row_load.act_wr));
-      rrd_wait_nxt[b] =
-          short_wait_t'(wait_next(tck_t'(rrd_wait_r[b]), rrd_hit[b], tck_t'(rrd_value[b])));
-      rrd_done_nxt[b] = done_next(tck_t'(rrd_wait_r[b]), rrd_hit[b], tck_t'(rrd_value[b]));
-      ref_wait_nxt[b] = wait_next(ref_wait_r[b], ref_hit_r[b], row_load.ref_bank);
-      ref_done_nxt[b] = done_next(ref_wait_r[b], ref_hit_r[b], row_load.ref_bank);
-    end
-  end
-
-  // Flags with the previous cycle's command counted
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      act_done[b] = act_done_r[b] & ~load_held(act_load[b], act_over[b]);
-      implied_done[b] = implied_done_r[b] & ~load_held(col_hit[b], implied_over_r);
-      pre_done[b] = pre_done_r[b] & ~load_held(pre_load[b], pre_over[b]);
-      rd_done[b] = rd_done_r[b] & ~load_held(act_hit_r[b], row_cmd_over_r.act_rd);
-      wr_done[b] = wr_done_r[b] & ~load_held(act_hit_r[b], row_cmd_over_r.act_wr);
-      rrd_done[b] = rrd_done_r[b] & ~load_held(rrd_hit[b], rrd_over[b]);
-      ref_done[b] = ref_done_r[b] & ~load_held(ref_hit_r[b], row_cmd_over_r.ref_bank);
-    end
-  end
-
+  // ===========================================================================
   // Bank state
+  // ===========================================================================
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       state_nxt[b]     = state_r[b];
@@ -474,152 +344,9 @@ module cou_timing
       end else if (ref_now[b]) begin
         state_nxt[b] = ref_now_short ? BANK_CLOSED : BANK_REFRESH;
       end else if (state_r[b] == BANK_REFRESH) begin
-        state_nxt[b] = ref_done_nxt[b][0] ? BANK_CLOSED : BANK_REFRESH;
+        state_nxt[b] = ref_end[b] ? BANK_CLOSED : BANK_REFRESH;
       end
     end
-  end
-
-  // ===========================================================================
-  // Per-group and channel counters
-  // ===========================================================================
-  always_comb begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      if (bank_group(col_bank_r) == group_t'(g)) begin
-        ccd_value[g] = col_load.ccd_group;
-        ccd_early[g] = col_early.ccd_group;
-        ccd_over[g]  = ccd_group_over_r;
-      end else begin
-        ccd_value[g] = col_load.ccd_other;
-        ccd_early[g] = col_early.ccd_other;
-        ccd_over[g]  = ccd_other_over_r;
-      end
-    end
-  end
-
-  always_comb begin
-    logic                act_any;
-    logic                ref_any;
-    tck_t [FAW_ACTS-1:0] faw_shift;
-    logic                rd_bus_load;
-    tck_t                rd_bus_value;
-    logic                wr_bus_load;
-    tck_t                wr_bus_value;
-
-    act_any = row_valid_r && (row_kind_r == CMD_ACT);
-    ref_any = row_valid_r && (row_kind_r == CMD_REFPB);
-
-    // Column to column
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      ccd_wait_nxt[g] =
-          short_wait_t'(wait_next(tck_t'(ccd_wait_r[g]), col_valid_r, tck_t'(ccd_value[g])));
-      ccd_done_nxt[g] = done_next(tck_t'(ccd_wait_r[g]), col_valid_r, tck_t'(ccd_value[g]));
-      ccd_done[g] = ccd_done_r[g] & ~load_held(col_valid_r, ccd_over[g]);
-    end
-
-    // Four-activate window, newest first
-    for (int i = 0; i < FAW_ACTS; i++) begin
-      if (act_any && (i > 0)) begin
-        faw_shift[i] = tck_t'(faw_wait_r[i-1]);
-      end else begin
-        faw_shift[i] = tck_t'(faw_wait_r[i]);
-      end
-      faw_wait_nxt[i] = short_wait_t'(wait_next(faw_shift[i], 1'b0, '0));
-    end
-    if (act_any) begin
-      faw_wait_nxt[0] = row_load.faw;
-    end
-    faw_done_nxt = done_next(faw_shift[FAW_ACTS-1], 1'b0, '0);
-    faw_next_done_nxt = done_next(faw_shift[FAW_ACTS-2], 1'b0, '0);
-
-    // An ACT of the previous cycle is not yet in the window, so the oldest of
-    // the four is the one next to it.
-    faw_done = act_any ? faw_next_done_r : faw_done_r;
-
-    // Turnarounds and refresh spacing
-    rtw_wait_nxt = short_wait_t
-        '(wait_next(tck_t'(rtw_wait_r), col_valid_r && col_read_r, tck_t'(col_load.rd_wr)));
-    rtw_done_nxt = done_next(tck_t'(rtw_wait_r), col_valid_r && col_read_r, tck_t'(col_load.rd_wr));
-    wtr_wait_nxt =
-        wait_t'(wait_next(tck_t'(wtr_wait_r), col_valid_r && !col_read_r, tck_t'(col_load.wr_rd)));
-    wtr_done_nxt =
-        done_next(tck_t'(wtr_wait_r), col_valid_r && !col_read_r, tck_t'(col_load.wr_rd));
-    rrefd_wait_nxt =
-        short_wait_t'(wait_next(tck_t'(rrefd_wait_r), ref_any, tck_t'(row_load.ref_ref)));
-    rrefd_done_nxt = done_next(tck_t'(rrefd_wait_r), ref_any, tck_t'(row_load.ref_ref));
-    rtw_done = rtw_done_r & ~rtw_held_r;
-    wtr_done = wtr_done_r & ~wtr_held_r;
-    rrefd_done = rrefd_done_r & ~load_held(ref_any, row_cmd_over_r.ref_ref);
-
-    // Data bus, reads. A read burst always lands after every earlier burst,
-    // because WR to RD already spaces it past the write burst.
-    rd_bus_load = col_valid_r;
-    rd_bus_value = col_read_r ? tck_t'(col_load.same_bus) : tck_t'(col_load.wr_bus_rd);
-    rd_bus_wait_nxt = wait_t'(wait_next(tck_t'(rd_bus_wait_r), rd_bus_load, rd_bus_value));
-    rd_bus_done_nxt = done_next(tck_t'(rd_bus_wait_r), rd_bus_load, rd_bus_value);
-    rd_bus_done = rd_bus_done_r & ~rd_bus_held_r;
-
-    // Data bus, writes. A write burst can fit ahead of an earlier read burst
-    // when RL > WL + tRTW + 1, so each read blocks only the three write slots
-    // whose bursts would overlap its own. A read whose slots lie beyond the
-    // map blocks every write until its burst ends instead.
-    wr_bus_load = col_valid_r && (!col_read_r || rd_beyond_window[col_phase_r]);
-    wr_bus_value = col_read_r ? tck_t'(col_load.rd_bus_wr) : tck_t'(col_load.same_bus);
-    wr_bus_wait_nxt = wait_t'(wait_next(tck_t'(wr_bus_wait_r), wr_bus_load, wr_bus_value));
-    wr_bus_done_nxt = done_next(tck_t'(wr_bus_wait_r), wr_bus_load, wr_bus_value);
-    wr_bus_done = wr_bus_done_r & ~wr_bus_held_r;
-
-    // Write slots blocked by the reads up to the previous cycle
-    wr_block_now = wr_block_r;
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      if (read_issued_r[p]) begin
-        wr_block_now = wr_block_now | rd_block_wr[p];
-      end
-    end
-    wr_block_nxt = wr_block_now >> CYCLE_TCK;
-  end
-
-  // Write slots of the next cycle onward that a read in phase p blocks,
-  // [lead - 3, lead - 1] with lead = RL - WL + p
-  always_comb begin
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      logic [BUS_WINDOW+2:0] lead_hot;
-      for (int j = 0; j < BUS_WINDOW + 3; j++) begin
-        lead_hot[j] = (col_load_r[p].rd_bus_wr == wait_t'(j));
-      end
-      for (int k = 0; k < BUS_WINDOW; k++) begin
-        rd_block_wr[p][k] = |lead_hot[k+1+:3];
-      end
-      rd_beyond_window[p] = (col_load_r[p].rd_bus_wr > wait_t'(BUS_WINDOW));
-    end
-  end
-
-  // The slacks of the granted command's loads are picked by phase and kind
-  // before the register, which keeps those selects and their fan-out off the
-  // check.
-  always_comb begin
-    col_over_t col_pick;
-    col_pick = col_over_r[col_phase_nxt];
-    ccd_group_over_nxt = col_pick.ccd_group;
-    ccd_other_over_nxt = col_pick.ccd_other;
-    col_pre_over_nxt = col_read_nxt ? col_pick.rd_pre : col_pick.wr_pre;
-    implied_over_nxt = col_read_nxt ? col_pick.rda_act : col_pick.wra_act;
-    rtw_held_nxt = load_held(col_valid_nxt && col_read_nxt, col_pick.rd_wr);
-    wtr_held_nxt = load_held(col_valid_nxt && !col_read_nxt, col_pick.wr_rd);
-    rd_bus_held_nxt =
-        load_held(col_valid_nxt, col_read_nxt ? col_pick.same_bus : col_pick.wr_bus_rd);
-    wr_bus_held_nxt = load_held(
-      col_valid_nxt && (!col_read_nxt || rd_beyond_window[col_phase_nxt]),
-      col_read_nxt ? col_pick.rd_bus_wr : col_pick.same_bus
-    );
-  end
-
-  // Like the load tables these follow the timing registers and need no reset
-  always_ff @(posedge i_clk) begin
-    row_cmd_over_r   <= row_over_r[row_phase_nxt];
-    ccd_group_over_r <= ccd_group_over_nxt;
-    ccd_other_over_r <= ccd_other_over_nxt;
-    col_pre_over_r   <= col_pre_over_nxt;
-    implied_over_r   <= implied_over_nxt;
   end
 
   // ===========================================================================
@@ -627,109 +354,41 @@ module cou_timing
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r         <= {NUM_BANKS{BANK_CLOSED}};
-      row_r           <= '0;
-      owner_row_r     <= '0;
-      act_wait_r      <= '0;
-      pre_wait_r      <= '0;
-      implied_wait_r  <= '0;
-      rd_wait_r       <= '0;
-      wr_wait_r       <= '0;
-      rrd_wait_r      <= '0;
-      ref_wait_r      <= '0;
-      ccd_wait_r      <= '0;
-      faw_wait_r      <= '0;
-      rtw_wait_r      <= '0;
-      wtr_wait_r      <= '0;
-      rrefd_wait_r    <= '0;
-      rd_bus_wait_r   <= '0;
-      wr_bus_wait_r   <= '0;
-      wr_block_r      <= '0;
-      row_valid_r     <= 1'b0;
-      row_phase_r     <= 1'b0;
-      row_kind_r      <= CMD_NOP;
-      row_bank_r      <= '0;
-      col_valid_r     <= 1'b0;
-      col_phase_r     <= 1'b0;
-      col_bank_r      <= '0;
-      read_issued_r   <= '0;
-      rtw_held_r      <= '0;
-      wtr_held_r      <= '0;
-      rd_bus_held_r   <= '0;
-      wr_bus_held_r   <= '0;
-      col_read_r      <= 1'b0;
-      act_hit_r       <= '0;
-      pre_hit_r       <= '0;
-      ref_hit_r       <= '0;
-      rd_hit_r        <= '0;
-      wr_hit_r        <= '0;
-      act_done_r      <= '1;
-      pre_done_r      <= '1;
-      implied_done_r  <= '1;
-      rd_done_r       <= '1;
-      wr_done_r       <= '1;
-      rrd_done_r      <= '1;
-      ref_done_r      <= '1;
-      ccd_done_r      <= '1;
-      faw_done_r      <= '1;
-      faw_next_done_r <= '1;
-      rtw_done_r      <= '1;
-      wtr_done_r      <= '1;
-      rrefd_done_r    <= '1;
-      rd_bus_done_r   <= '1;
-      wr_bus_done_r   <= '1;
+      state_r       <= {NUM_BANKS{BANK_CLOSED}};
+      row_r         <= '0;
+      owner_row_r   <= '0;
+      row_valid_r   <= 1'b0;
+      row_phase_r   <= 1'b0;
+      row_kind_r    <= CMD_NOP;
+      row_bank_r    <= '0;
+      col_valid_r   <= 1'b0;
+      col_phase_r   <= 1'b0;
+      col_bank_r    <= '0;
+      col_read_r    <= 1'b0;
+      read_issued_r <= '0;
+      act_hit_r     <= '0;
+      pre_hit_r     <= '0;
+      ref_hit_r     <= '0;
+      rd_hit_r      <= '0;
+      wr_hit_r      <= '0;
     end else begin
-      state_r         <= state_nxt;
-      row_r           <= row_nxt;
-      owner_row_r     <= owner_row_nxt;
-      act_wait_r      <= act_wait_nxt;
-      pre_wait_r      <= pre_wait_nxt;
-      implied_wait_r  <= implied_wait_nxt;
-      rd_wait_r       <= rd_wait_nxt;
-      wr_wait_r       <= wr_wait_nxt;
-      rrd_wait_r      <= rrd_wait_nxt;
-      ref_wait_r      <= ref_wait_nxt;
-      ccd_wait_r      <= ccd_wait_nxt;
-      faw_wait_r      <= faw_wait_nxt;
-      rtw_wait_r      <= rtw_wait_nxt;
-      wtr_wait_r      <= wtr_wait_nxt;
-      rrefd_wait_r    <= rrefd_wait_nxt;
-      rd_bus_wait_r   <= rd_bus_wait_nxt;
-      wr_bus_wait_r   <= wr_bus_wait_nxt;
-      wr_block_r      <= wr_block_nxt;
-      act_done_r      <= act_done_nxt;
-      pre_done_r      <= pre_done_nxt;
-      implied_done_r  <= implied_done_nxt;
-      rd_done_r       <= rd_done_nxt;
-      wr_done_r       <= wr_done_nxt;
-      rrd_done_r      <= rrd_done_nxt;
-      ref_done_r      <= ref_done_nxt;
-      ccd_done_r      <= ccd_done_nxt;
-      faw_done_r      <= faw_done_nxt;
-      faw_next_done_r <= faw_next_done_nxt;
-      rtw_done_r      <= rtw_done_nxt;
-      wtr_done_r      <= wtr_done_nxt;
-      rrefd_done_r    <= rrefd_done_nxt;
-      rd_bus_done_r   <= rd_bus_done_nxt;
-      wr_bus_done_r   <= wr_bus_done_nxt;
-      row_valid_r     <= row_valid_nxt;
-      row_phase_r     <= row_phase_nxt;
-      row_kind_r      <= row_kind_nxt;
-      row_bank_r      <= row_bank_nxt;
-      col_valid_r     <= col_valid_nxt;
-      col_phase_r     <= col_phase_nxt;
-      col_bank_r      <= col_bank_nxt;
-      read_issued_r   <= read_issued_nxt;
-      rtw_held_r      <= rtw_held_nxt;
-      wtr_held_r      <= wtr_held_nxt;
-      rd_bus_held_r   <= rd_bus_held_nxt;
-      wr_bus_held_r   <= wr_bus_held_nxt;
-      col_read_r      <= col_read_nxt;
-      act_hit_r       <= act_now;
-      pre_hit_r       <= pre_now;
-      ref_hit_r       <= ref_now;
-      rd_hit_r        <= rd_now;
-      wr_hit_r        <= wr_now;
+      state_r       <= state_nxt;
+      row_r         <= row_nxt;
+      owner_row_r   <= owner_row_nxt;
+      row_valid_r   <= row_valid_nxt;
+      row_phase_r   <= row_phase_nxt;
+      row_kind_r    <= row_kind_nxt;
+      row_bank_r    <= row_bank_nxt;
+      col_valid_r   <= col_valid_nxt;
+      col_phase_r   <= col_phase_nxt;
+      col_bank_r    <= col_bank_nxt;
+      col_read_r    <= col_read_nxt;
+      read_issued_r <= read_issued_nxt;
+      act_hit_r     <= act_now;
+      pre_hit_r     <= pre_now;
+      ref_hit_r     <= ref_now;
+      rd_hit_r      <= rd_now;
+      wr_hit_r      <= wr_now;
     end
   end
 
@@ -741,7 +400,6 @@ module cou_timing
   // of other banks.
   always_comb begin
     for (int s = 0; s < NUM_SLACK; s++) begin
-      wr_bus_free[s] = wr_bus_done[s] && !wr_block_now[s];
       for (int b = 0; b < NUM_BANKS; b++) begin
         bank_idle[s][b] = !o_bank_open[b] && act_done[b][s] && implied_done[b][s] && ref_done[b][s];
         act_ok[s][b] = bank_idle[s][b] && rrd_done[b][s] && faw_done[s];
@@ -896,165 +554,7 @@ module cou_timing
     a_refresh_counts :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r[b] == BANK_REFRESH) == !ref_done[b][0]);
-    a_act_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(act_wait_r[b]) <= WAIT_MAX);
-    a_pre_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pre_wait_r[b]) <= WAIT_MAX);
-    a_implied_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(implied_wait_r[b]) <= WAIT_MAX);
   end
-
-  // Done flags against their counters
-  localparam int BANK_FLAGS = 7;
-  localparam int CHANNEL_FLAGS = 6 + NUM_GROUPS;
-
-  logic [NUM_SLACK-1:0][    NUM_BANKS-1:0][BANK_FLAGS-1:0] bank_done_seen;
-  logic [NUM_SLACK-1:0][    NUM_BANKS-1:0][BANK_FLAGS-1:0] bank_done_want;
-  logic [NUM_SLACK-1:0][CHANNEL_FLAGS-1:0]                 channel_done_seen;
-  logic [NUM_SLACK-1:0][CHANNEL_FLAGS-1:0]                 channel_done_want;
-
-  always_comb begin
-    for (int s = 0; s < NUM_SLACK; s++) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        bank_done_seen[s][b] = {
-          act_done_r[b][s],
-          pre_done_r[b][s],
-          implied_done_r[b][s],
-          rd_done_r[b][s],
-          wr_done_r[b][s],
-          rrd_done_r[b][s],
-          ref_done_r[b][s]
-        };
-        bank_done_want[s][b] = {
-          wait_done(tck_t'(act_wait_r[b]), 2'(s)),
-          wait_done(tck_t'(pre_wait_r[b]), 2'(s)),
-          wait_done(tck_t'(implied_wait_r[b]), 2'(s)),
-          wait_done(tck_t'(rd_wait_r[b]), 2'(s)),
-          wait_done(tck_t'(wr_wait_r[b]), 2'(s)),
-          wait_done(tck_t'(rrd_wait_r[b]), 2'(s)),
-          wait_done(ref_wait_r[b], 2'(s))
-        };
-      end
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        channel_done_seen[s][g] = ccd_done_r[g][s];
-        channel_done_want[s][g] = wait_done(tck_t'(ccd_wait_r[g]), 2'(s));
-      end
-      channel_done_seen[s][CHANNEL_FLAGS-1:NUM_GROUPS] = {
-        faw_done_r[s],
-        rtw_done_r[s],
-        wtr_done_r[s],
-        rrefd_done_r[s],
-        rd_bus_done_r[s],
-        wr_bus_done_r[s]
-      };
-      channel_done_want[s][CHANNEL_FLAGS-1:NUM_GROUPS] = {
-        wait_done(tck_t'(faw_wait_r[FAW_ACTS-1]), 2'(s)),
-        wait_done(tck_t'(rtw_wait_r), 2'(s)),
-        wait_done(tck_t'(wtr_wait_r), 2'(s)),
-        wait_done(tck_t'(rrefd_wait_r), 2'(s)),
-        wait_done(tck_t'(rd_bus_wait_r), 2'(s)),
-        wait_done(tck_t'(wr_bus_wait_r), 2'(s))
-      };
-    end
-  end
-
-  a_bank_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_done_seen == bank_done_want);
-
-  // Flags with the previous cycle's command, against the larger of its
-  // load and the counter
-  function automatic tck_t wait_now(tck_t value, logic load, tck_t interval);
-    return (load && (interval > value)) ? interval : value;
-  endfunction
-
-  logic [NUM_SLACK-1:0][ NUM_BANKS-1:0][BANK_FLAGS-1:0] bank_now_seen;
-  logic [NUM_SLACK-1:0][ NUM_BANKS-1:0][BANK_FLAGS-1:0] bank_now_want;
-  logic [NUM_SLACK-1:0][           5:0]                 channel_now_seen;
-  logic [NUM_SLACK-1:0][           5:0]                 channel_now_want;
-  logic [NUM_SLACK-1:0][NUM_GROUPS-1:0]                 group_now_seen;
-  logic [NUM_SLACK-1:0][NUM_GROUPS-1:0]                 group_now_want;
-
-  always_comb begin
-    logic col_write;
-    logic act_any;
-    logic ref_any;
-    tck_t faw_oldest;
-    col_write = col_valid_r && !col_read_r;
-    act_any = row_valid_r && (row_kind_r == CMD_ACT);
-    ref_any = row_valid_r && (row_kind_r == CMD_REFPB);
-    faw_oldest = act_any ? tck_t'(faw_wait_r[FAW_ACTS-2]) : tck_t'(faw_wait_r[FAW_ACTS-1]);
-    for (int s = 0; s < NUM_SLACK; s++) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        bank_now_seen[s][b] = {
-          act_done[b][s],
-          pre_done[b][s],
-          implied_done[b][s],
-          rd_done[b][s],
-          wr_done[b][s],
-          rrd_done[b][s],
-          ref_done[b][s]
-        };
-        bank_now_want[s][b] = {
-          wait_done(wait_now(tck_t'(act_wait_r[b]), act_load[b], tck_t'(act_early[b])), 2'(s)),
-          wait_done(wait_now(tck_t'(pre_wait_r[b]), pre_load[b], tck_t'(pre_early[b])), 2'(s)),
-          wait_done(wait_now(tck_t'(implied_wait_r[b]), col_hit[b], tck_t'(implied_early)), 2'(s)),
-          wait_done(wait_now(tck_t'(rd_wait_r[b]), act_hit_r[b], tck_t'(row_early.act_rd)), 2'(s)),
-          wait_done(wait_now(tck_t'(wr_wait_r[b]), act_hit_r[b], tck_t'(row_early.act_wr)), 2'(s)),
-          wait_done(wait_now(tck_t'(rrd_wait_r[b]), rrd_hit[b], tck_t'(rrd_early[b])), 2'(s)),
-          wait_done(wait_now(ref_wait_r[b], ref_hit_r[b], row_early.ref_bank), 2'(s))
-        };
-      end
-      channel_now_seen[s] = {
-        faw_done[s], rtw_done[s], wtr_done[s], rrefd_done[s], rd_bus_done[s], wr_bus_done[s]
-      };
-      channel_now_want[s] = {
-        wait_done(faw_oldest, 2'(s)),
-        wait_done(
-          wait_now(tck_t'(rtw_wait_r), col_valid_r && col_read_r, tck_t'(col_early.rd_wr)), 2'(s)
-        ),
-        wait_done(wait_now(tck_t'(wtr_wait_r), col_write, tck_t'(col_early.wr_rd)), 2'(s)),
-        wait_done(wait_now(tck_t'(rrefd_wait_r), ref_any, tck_t'(row_early.ref_ref)), 2'(s)),
-        wait_done(
-          wait_now(
-            tck_t'(rd_bus_wait_r),
-            col_valid_r,
-            col_read_r ? tck_t'(col_early.same_bus) : tck_t'(col_early.wr_bus_rd)
-          ),
-          2'(s)
-        ),
-        wait_done(
-          wait_now(
-            tck_t'(wr_bus_wait_r),
-            col_valid_r && (!col_read_r || rd_beyond_window[col_phase_r]),
-            col_read_r ? tck_t'(col_early.rd_bus_wr) : tck_t'(col_early.same_bus)
-          ),
-          2'(s)
-        )
-      };
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        group_now_seen[s][g] = ccd_done[g][s];
-        group_now_want[s][g] =
-            wait_done(wait_now(tck_t'(ccd_wait_r[g]), col_valid_r, tck_t'(ccd_early[g])), 2'(s));
-      end
-    end
-  end
-
-  a_bank_now :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_now_seen == bank_now_want);
-  a_channel_now :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) channel_now_seen == channel_now_want);
-  a_group_now :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_now_seen == group_now_want);
-  a_channel_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) channel_done_seen == channel_done_want);
-
-  // Channel counters in range
-  a_wtr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wtr_wait_r) <= WAIT_MAX);
-  a_rd_bus_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rd_bus_wait_r) <= BUS_MAX);
-  a_wr_bus_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wr_bus_wait_r) <= BUS_MAX);
 
   // Owning path. Admission keeps the two paths off each other's banks, so
   // an offer to an open bank of the other path is an ordering fault.

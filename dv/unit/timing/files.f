@@ -2,6 +2,8 @@ rtl/cou_pkg.sv
 rtl/cou_timing_pkg.sv
 rtl/cou_timing_load.sv
 rtl/cou_timing_ref.sv
+rtl/cou_timing_bank.sv
+rtl/cou_timing_bus.sv
 rtl/cou_timing.sv
 rtl/cou_cmd_arb.sv
 rtl/cou_phy_if.sv
