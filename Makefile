@@ -102,9 +102,6 @@ model:
 formal:
 	dv/formal/run.sh $(BUILD)/formal
 
-synth:
-	syn/synth.sh $(BUILD)/synth
-
 # Mutants: every row of the table, or only the units that have joined CI
 mutants:
 	dv/mutants/run.sh $(BUILD) $$(tail -n +2 dv/mutants/mutants.tsv | cut -f1)
@@ -114,3 +111,29 @@ mutants-ci:
 
 clean:
 	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Sign-off: synthesis, layout and netlist checks, outside CI
+# -----------------------------------------------------------------------------
+# PNR_UNITS lists the units laid out by make pnr, and NETLIST_UNIT the laid-out
+# unit whose netlist the two netlist checks take.
+PNR_UNITS    ?= cou_cmd_arb cou_refresh cou_apb_cdc cou_addr_map cou_regs cou_rdpath cou_timing
+NETLIST_UNIT ?= cou_refresh
+ASAP7_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+.PHONY: netlist-top netlist-reset
+
+synth:
+	syn/synth.sh $(BUILD)/synth
+
+pnr:
+	syn/pnr.sh $(BUILD)/pnr $(PNR_UNITS)
+
+netlist-top:
+	syn/netlist_top.sh $(BUILD)/pnr $(NETLIST_UNIT)
+
+netlist-reset:
+	@mkdir -p $(BUILD)/pnr/netlist-reset-$(NETLIST_UNIT)
+	syn/netlist_reset.py $(BUILD)/pnr/orfs/results/asap7/courante/$(NETLIST_UNIT)/6_final.v \
+	  $(NETLIST_UNIT) $(BUILD)/pnr/netlist-reset-$(NETLIST_UNIT) \
+	  $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v

@@ -52,3 +52,9 @@ export ADDITIONAL_LEFS  = $(foreach m,$(COU_MACROS),$(PLATFORM_DIR)/lef/$(m).lef
 export ADDITIONAL_LIBS  = $(foreach m,$(COU_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
