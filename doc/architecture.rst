@@ -1498,6 +1498,16 @@ previous cycle's command are combined with the done flags in front of the
 check. The run of cou_hbmc_cmd on the new tracker is given under Command
 path below.
 
+After the tracker was split into cou_timing, cou_timing_bank and
+cou_timing_bus, the same unit run gave 26,901 cells and 3,394.4 um2, with
+register to register +942.1 ps, input to register +140.0 ps (i_timing to
+the load table), register to output +179.2 ps (col_bank_r to
+o_chk_col_ok) and input to output -460.6 ps on 12 endpoints
+(i_chk_row_bank to o_chk_row_ok, not judged). The exact check is the only
+path from an input of the unit to an output. It is combinational by design,
+because cou_cmd_arb checks its candidates against the counters in the cycle
+it grants.
+
 Command path
 ------------
 
@@ -1589,3 +1599,111 @@ The in_to_reg miss comes from the half-period input budget. In the whole
 design the ready vectors leave registers of cou_timing, and the worst
 cou_col_sched endpoint there has +164.7 ps, so the miss is not carried into
 the block. That figure is from the earlier RTL; stage 2 was not changed since.
+
+Admission grant
+---------------
+
+The fourth whole-design run failed on one path family: from a flop of
+cou_axi_port through the exclusion and grant of cou_qos_arb back into the
+write burst counters of cou_axi_port_wr (893 endpoints) and the deficits of
+cou_qos_deficit (13). The burst counters now count a registered copy of the
+grant, and the deficits register every charge and refill outcome for the
+registered grant and refill to pick in the next cycle (QoS arbiter above).
+The whole design has not been synthesized again since, so the family is
+judged below from unit runs (``syn/synth.sh BUILD TOP``, the step that
+``make synth`` runs for each top), which keep half the period on every
+port.
+
+.. table:: Admission path segments, unit runs
+
+   ================================== ============= =====================================
+   Segment                            Delay ps      Run
+   ================================== ============= =====================================
+   Clock to o_req of cou_axi_port     378.0         cou_axi_port, reg_to_out to o_req
+   i_req to o_req_grant of cou_qos    1,197.0       cou_qos, in_to_out
+   i_req_grant to a flop, with setup  194.5         cou_axi_port, worst from i_req_grant
+   Sum                                1,769.5       against 1,876
+   ================================== ============= =====================================
+
+The sum leaves about 106 ps, but it adds three flat unit netlists and is no
+substitute for a run of the whole design. The worst endpoint from
+i_req_grant is now the request queue count, and no path from the grant
+reaches the burst counters. In cou_qos the grant and the refill end at
+flops of the deficit unit, and the cover flags picked from them reach
+o_req_grant 1,353.6 ps after the clock, which leaves the grant registers of
+the ports about 330 ps. The unit has 23,008 cells and 1,828 flops, against
+22,642 cells and 1,423 flops before the refill was registered.
+
+Layout
+======
+
+The units are laid out one at a time with the stock OpenROAD flow scripts on
+ASAP7 (``make pnr``, which runs syn/pnr.sh). Every unit takes the same
+syn/config.mk and syn/constraint.sdc as synthesis, at 40% core utilization
+and a placement density of 0.60, with the slow corner (WC) for optimization
+and both corners (WC and BC) loaded. The constraint file gives every port
+half the period as maximum input or output delay and zero as minimum delay,
+so a unit is held to the budget it has in the whole design. The whole design
+(about 900,000 cells) and its large units are not laid out here.
+
+After the flow's final report, syn/pnr_check.tcl reads the routed database,
+the extracted parasitics and the constraint file with clocks propagated,
+and checks both corners. A unit passes when every signal net is routed, the
+router's DRC report lists no violation, and no path has a negative setup or
+hold slack at either corner. The worst path of each class is written beside
+the verdict.
+
+The results of the units laid out so far are given below. Area counts every
+placed cell except fillers, taps and end caps.
+
+.. table:: Routed units (make pnr)
+
+   ============ ====== ======== ===== ======== ======= ======== ======= ==== ======== =======
+   Unit         Cells  Area um2 Util  Setup WC Hold WC Setup BC Hold BC DRC  Unrouted Verdict
+   ============ ====== ======== ===== ======== ======= ======== ======= ==== ======== =======
+   cou_refresh  1,433  193.9    44.5% -233.3   +4.4    -109.4   +2.3    0    0        fail
+   ============ ====== ======== ===== ======== ======= ======== ======= ==== ======== =======
+
+Every negative slack of cou_refresh is on a path from an input to an output.
+The table below gives the worst path of each class at the slow corner.
+
+.. table:: cou_refresh routed timing by class, slow corner
+
+   ============ ======== ======== ===========================================
+   Class        Setup ps Hold ps  Worst setup path
+   ============ ======== ======== ===========================================
+   reg_to_reg   +1,218.6 +97.0    interval_r to interval_r
+   in_to_reg    +449.4   +4.4     i_timing to interval_r
+   reg_to_out   +154.5   +263.3   rfc_left_r to o_shadow
+   in_to_out    -233.3   +156.9   i_refresh_en to o_bank_need
+   ============ ======== ======== ===========================================
+
+The bank-need outputs are decoded from i_refresh_en without a register. With
+half the period on each side a unit has no budget for such a path, so the
+layout check fails on it, as the synthesis runs would if they judged the
+class in a unit. In the whole design i_refresh_en leaves a register of the
+configuration and o_bank_need enters the column scheduler, so the path
+there is the sum of three segments and is timed only by a whole-design run.
+
+Netlist checks
+--------------
+
+Two checks run on the routed netlist of one laid-out unit (NETLIST_UNIT,
+cou_refresh by default), because the whole design is too large to simulate
+at gate level. ``make netlist-reset`` writes a testbench for the unit's
+ports, runs the netlist in Icarus Verilog with the platform's RVT cell
+models, holds the reset for 16 cycles with every other input at zero, and
+requires every output to be free of X and Z on each of the 64 cycles that
+follow. ``make netlist-top`` builds the core group of the top-level
+testbench in Verilator with the netlist and the cell models in place of the
+unit's RTL, for both pseudo-channels, and runs the smoke test with its data
+checks.
+
+.. table:: Netlist checks
+
+   ================== =========== ======================================================
+   Check              Netlist     Result
+   ================== =========== ======================================================
+   make netlist-reset cou_refresh pass, 9 outputs known on every cycle of 64; the same
+                                  testbench without the reset gives 448 unknown samples
+   ================== =========== ======================================================
