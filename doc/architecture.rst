@@ -1706,4 +1706,7 @@ checks.
    ================== =========== ======================================================
    make netlist-reset cou_refresh pass, 9 outputs known on every cycle of 64; the same
                                   testbench without the reset gives 448 unknown samples
+   make netlist-top   cou_refresh pass, smoke seed 1 in 1,706 cycles, 16 REFPB issued by
+                                  the two netlist instances, 4 R beats checked against
+                                  the reference model, 0 errors
    ================== =========== ======================================================
