@@ -122,7 +122,7 @@ named. They were measured on this release's RTL.
 | Shares at 8/4/2/2, every port streaming RD_row | each within 5% of its weight share | window 0: 0.2502/0.2506/0.2497/0.2495 at 1.999 beats per cycle, port 0 rising to 0.3053 in the last of 11 windows; missed after two attempts (known issue) | `make test-top` (shares_8422_rows) |
 | Shares at 8/4/2/2, half RD_row and half 64-byte reads | each within 5% of its weight share | window 0: 0.2676/0.2621/0.2306/0.2397 at 1.851 beats per cycle, port 0 between 0.265 and 0.278 over 11 windows; missed after two attempts (known issue) | `make test-top` (shares_8422_mix) |
 | Weight rewrite with rows queued, port 2 from weight 1 to 8 | share rises | 0.2490 before, 0.3630 after, at 2.000 beats per cycle | `make test-top` (weight_rewrite_rows) |
-| 64-byte read after the B of a write to its block, under row load | at most 600 cycles | worst 482 cycles from ARVALID (mean 200) on the RTL with the registered admission grant; 419 on the RTL before it, and 2,148 before the column-work input of the command arbiter. The change from 419 was not traced to a cause | `make test-top` (write_read_load) |
+| 64-byte read after the B of a write to its block, under row load | at most 600 cycles | worst 482 cycles from ARVALID (mean 200) on the RTL with the registered admission grant; 419 in an earlier measurement, not repeated on the RTL without the change, and 2,148 before the column-work input of the command arbiter. The change from 419 was not traced to a cause | `make test-top` (write_read_load) |
 | 64-byte reads behind three write streams on PC0 | at most 600 cycles | worst 318 and 336 cycles over two seeds | `make test-top` (read_behind_write_stream) |
 | Four ports streaming 4 KB column reads, two per pseudo-channel | at least 1.8 beats per cycle, a target of the specification | 1.755 beats per cycle (0.439 per port); missed after three attempts (known issue) | `make test-top` (read_stream_bw) |
 | Refresh at its cap while column hits keep a bank open | batch within the stated bound (179 cycles), no deadlock | second REFPB at most 17 cycles after the batch was forced | `make test-top` (refresh_cap_hits) |
