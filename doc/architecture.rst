@@ -1662,6 +1662,7 @@ placed cell except fillers, taps and end caps.
    Unit         Cells  Area um2 Util  Setup WC Hold WC Setup BC Hold BC DRC  Unrouted Verdict
    ============ ====== ======== ===== ======== ======= ======== ======= ==== ======== =======
    cou_refresh  1,433  193.9    44.5% -233.3   +4.4    -109.4   +2.3    0    0        fail
+   cou_cmd_arb  1,197  124.3    64.8% -670.5   +6.0    -308.6   -1.2    0    0        fail
    ============ ====== ======== ===== ======== ======= ======== ======= ==== ======== =======
 
 Every negative slack of cou_refresh is on a path from an input to an output.
@@ -1684,6 +1685,13 @@ layout check fails on it, as the synthesis runs would if they judged the
 class in a unit. In the whole design i_refresh_en leaves a register of the
 configuration and o_bank_need enters the column scheduler, so the path
 there is the sum of three segments and is timed only by a whole-design run.
+
+cou_cmd_arb fails in the same way on its grant (i_col_cmd to o_issued,
+-670.5 ps WC), which is combinational by design, and its register paths meet
+setup with +1,149.6 ps WC. It also misses hold at the fast corner by 1.2 ps
+from i_rst_n to recovery_count_r, an input path with a minimum delay of zero
+that the flow's hold repair left in place. Its utilization rose from 40% to
+64.8% through the buffers that the flow added.
 
 Netlist checks
 --------------

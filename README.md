@@ -146,6 +146,7 @@ named. They were measured on this release's RTL.
 | Timing tracker after the split into three modules, unit run | no negative slack (input to output not judged in a unit) | 26,901 cells; register to register +942.1 ps, input to register +140.0 ps, register to output +179.2 ps, input to output -460.6 ps on 12 endpoints (the exact check) | `make synth` step (top cou_timing) |
 | Timing proofs on the split tracker | proved | fv_timing by k-induction 16 (787 s wall, 411 s process) and fv_timing_rtp (915 s wall, 357 s process), each run from a copy of its .sby file with cou_timing_bank.sv and cou_timing_bus.sv added, because the proofs' file lists do not name them yet (Known issues) | `make formal` (fv_timing, fv_timing_rtp), with the file lists above |
 | Layout of cou_refresh, ASAP7, 533 MHz, 40% utilization | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 1,433 cells, 193.9 um2, 44.5% utilization, 0 DRC violations, 0 unrouted nets; setup -233.3 ps WC and -109.4 ps BC, both on the input-to-output path i_refresh_en to o_bank_need; register to register +1,218.6 ps WC; hold +4.4 ps WC and +2.3 ps BC; fails (known issue) | `make pnr` (PNR_UNITS=cou_refresh) |
+| Layout of cou_cmd_arb, ASAP7, 533 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 1,197 cells, 124.3 um2, 64.8% utilization, 0 DRC violations, 0 unrouted nets; setup -670.5 ps WC and -308.6 ps BC on the input-to-output grant path i_col_cmd to o_issued; register to register +1,149.6 ps WC; hold +6.0 ps WC and -1.2 ps BC (i_rst_n to recovery_count_r); fails (known issue) | `make pnr` (PNR_UNITS=cou_cmd_arb) |
 | Routed netlist from X through reset, Icarus | every control output known | cou_refresh: 9 outputs known on each of 64 cycles after a 16-cycle reset; without the reset the same testbench reports 448 unknown samples | `make netlist-reset` |
 | Top-level test with a routed netlist | passes with data checked | cou_refresh netlist in both pseudo-channels: smoke seed 1 passes, 4 R beats checked, 0 errors, 16 REFPB from the netlist | `make netlist-top` |
 | Column scheduler size | reduce | 181,472 to 140,504 cells, 21,292 to 13,596 flops, 23,503.8 to 18,233.6 um2 per instance, register to register +140.3 ps | `make synth` (top cou_col_sched) |
@@ -180,6 +181,6 @@ found by review, with its reason.
 | cou_timing write data-bus map | weakness | Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case |
 | Claim timing | weakness | A claim takes effect the cycle after its head is first held, so one admission of the other path can slip in |
 | Setup timing at 533 MHz | missed after four attempts | Best register-to-register figure -46.5 ps (first run, 394 endpoints, on an earlier RTL without the row path, refresh or drift). The fourth run, on this release's RTL, has -255.2 ps on 906 endpoints and a register-to-output miss of 712.4 ps. The register-to-register misses are one path family: a flop of cou_axi_port feeds the exclusion and grant of cou_qos_arb, and the grant updated the port's write burst counters (and the deficits) in the same cycle. The counters and the deficits now take registered grants, which unit runs put at about 106 ps of slack for the family (doc/architecture.rst, Admission grant), but the whole design has not been synthesized again to confirm it. The output miss is the drift update through the PHY control mux, because the PHY control outputs are not registered: registering them was tried and taken out again, because it moved the drift probes among client bursts and raised train_drift's tracking share with turnarounds from 0.888% to 1.078%. The third run's drift lookup chain (5,184 endpoints, -1,160.5 ps) is gone with the registered store lookup, and its timing tracker, column scheduler and register groups are met |
-| Layout (make pnr) | failing check, partial | cou_refresh is routed with no DRC violation and no unrouted net, and every register path meets setup and hold at both corners, but the check fails on the path from i_refresh_en to o_bank_need (-233.3 ps WC, -109.4 ps BC), which is combinational and has no budget under half-period port delays. The layout of cou_timing was stopped at clock-tree synthesis, placed at 40% utilization, because the machine was loaded about five times over and the routing would not have ended in time, and that of cou_apb_cdc was stopped in detailed routing (8 violations left after the third pass) when the machine ran out of memory. The other units of PNR_UNITS, the units over 40,000 cells and reduced sizes were not laid out |
+| Layout (make pnr) | failing check, partial | cou_cmd_arb is routed with no DRC violation and no unrouted net but fails setup on its combinational grant (-670.5 ps WC) and hold at the fast corner by 1.2 ps from i_rst_n. cou_refresh is routed with no DRC violation and no unrouted net, and every register path meets setup and hold at both corners, but the check fails on the path from i_refresh_en to o_bank_need (-233.3 ps WC, -109.4 ps BC), which is combinational and has no budget under half-period port delays. The layout of cou_timing was stopped at clock-tree synthesis, placed at 40% utilization, because the machine was loaded about five times over and the routing would not have ended in time, and that of cou_apb_cdc was stopped in detailed routing (8 violations left after the third pass) when the machine ran out of memory. The other units of PNR_UNITS, the units over 40,000 cells and reduced sizes were not laid out |
 | Formal file lists | open | dv/formal/fv_timing.sby and fv_timing_rtp.sby do not name cou_timing_bank.sv and cou_timing_bus.sv, and fv_qos.sv and fv_qos_any.sv read u_deficit.deficit_r, which is now the combinational u_deficit.deficit, so `make formal` cannot build those proofs until they are updated. fv_timing was proved from a copy of its file list with the two files added |
 | Unit input-to-output paths | weakness | Some units pass an input to an output without a register: the exact check of cou_timing (i_chk_row_bank to o_chk_row_ok, 12 endpoints, -460.6 ps in the unit run), the grant of cou_qos (i_req to o_req_grant, -1,197.0 ps, and i_train_active to o_col_claim), i_rready to o_stat_rd_first in cou_axi_port (-139.3 ps) and i_refresh_en to o_bank_need in cou_refresh. Their slack in the block depends on the neighbouring units and is measured only by a whole-design run |
