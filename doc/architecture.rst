@@ -86,11 +86,7 @@ piece then enters the queue. A row write is held in the row store
 as one WR_row request, or as 64 column requests if any word was partially
 strobed. The queue head of each pseudo-channel is offered to that
 pseudo-channel's arbiter, which pops it on admission. A row request counts
-for all 64 pieces of its burst when B waits for admission. The burst
-counters take a registered copy of the grant and count it a cycle later,
-because the grant arrives late in the cycle from the arbiter's exclusion, so
-B can leave no earlier than two cycles after the last admission of its
-burst.
+for all 64 pieces of its burst when B waits for admission.
 
 R beats are sent from the return buffer in ID order: a burst is eligible when
 no older burst of the same ID is outstanding and the slot of its next beat is
@@ -127,16 +123,12 @@ entry returns its credit a cycle after the report and a configuration write
 applies a cycle later.
 
 The deficit unit keeps one deficit per requester for the whole channel. Both
-arbiters read the same cover flags (deficit at least 1, and at least 64),
-and the unit charges the grants of both in the cycle they are made, so a
-requester admitted on both pseudo-channels at once on one cover goes below
-zero by at most two costs. Every charge outcome (none, either
-pseudo-channel, both), with and without the refill, is prepared from the
-current deficit and the head kinds and registered. In the next cycle the
-registered refill and grants pick one of the eight, and that pick is the
-current deficit with its cover flags. The grants and the refill therefore
-end at flops, and the arbiters see the same cover flags in every cycle as
-they would from a deficit register loaded through them.
+arbiters read the same registered cover flags (deficit at least 1, and at
+least 64), and the unit charges the grants of both in the cycle they are
+made, so a requester admitted on both pseudo-channels at once on one cover
+goes below zero by at most two costs. Every charge and refill outcome is
+prepared from the registered deficit and the head kinds, and the grants only
+select one.
 
 The arbiter interleaves the ports in visits of as many admissions as their
 weight (8, 4, 2 and 2 at the share target). A heavy port is then admitted at
@@ -372,19 +364,14 @@ The tracker also keeps the owning path of each open bank, taken from the
 path that issued its ACT. A column command or PRE passes the check only from
 the owning path, and an assertion reports any offer of the other path to an
 open bank, because admission keeps the two paths off each other's banks. The
-unit is split into five modules, listed below.
+unit is split into three modules, listed below.
 
 .. table:: Timing unit modules
 
    ================= ======================================================
    Module            Function
    ================= ======================================================
-   cou_timing        Bank state, owner, command decode, legality, exact
-                     check, ready vectors
-   cou_timing_bank   Per-bank counters (ACT, PRE, implied precharge, RD, WR,
-                     ACT to ACT, REFPB) and their done flags
-   cou_timing_bus    Bank-group column spacing, four-activate window,
-                     turnarounds, REFPB spacing and the data-bus counters
+   cou_timing        Bank state, owner, counters, exact check, ready vectors
    cou_timing_load   Counter loads per phase, the same one cycle shorter and
                      the slacks each exceeds, registered from the timing table
    cou_timing_ref    Reference interval checker in absolute tCK (simulation)

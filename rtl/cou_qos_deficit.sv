@@ -37,12 +37,10 @@ module cou_qos_deficit
   // until its VBA frees. Every weighted requester then gains weight x
   // quantum, at most the deficit cap, and the sum is clamped to the cap.
   //
-  // The grants and the refill come late from the arbiters' exclusion, so
-  // every charge outcome of a cycle, with and without the refill, is
-  // registered, and the registered refill and grants pick one in the next
-  // cycle. The current deficit and its cover flags are that pick, and they
-  // equal what a register loaded through the refill and the grants would
-  // hold.
+  // The grants come late from the arbiters' exclusion, so every charge
+  // outcome of a cycle is registered and the registered grant picks one in
+  // the next cycle. The current deficit and its cover flags are that pick,
+  // and they equal what a register loaded through the grant would hold.
 
   // ===========================================================================
   // Sizes
@@ -78,9 +76,8 @@ module cou_qos_deficit
   deficit_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] charged;
   balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] balance_plain;
   balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] balance_topped;
-  balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] balance_plain_r;
-  balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] balance_topped_r;
-  logic     [ NUM_REQS-1:0]                  topped_r;
+  balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] balance_pick;
+  balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] balance_pick_r;
 
   // ===========================================================================
   // Helpers
@@ -120,7 +117,8 @@ module cou_qos_deficit
   // Outcomes
   // ===========================================================================
   // Every charge outcome, with and without the refill, is prepared from the
-  // current deficit and the head kinds
+  // current deficit and the head kinds, and the refill selects one of each
+  // pair before they are registered.
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
       deficit_t cost0;
@@ -134,8 +132,10 @@ module cou_qos_deficit
       charged[r][3] = sat_low(deficit[r] - cost0 - cost1);
 
       for (int c = 0; c < NUM_CHARGES; c++) begin
-        balance_plain[r][c]  = with_cover(charged[r][c]);
+        balance_plain[r][c] = with_cover(charged[r][c]);
         balance_topped[r][c] = with_cover(add_refill(charged[r][c], refill_amount_r[r], cap_r));
+        balance_pick[r][c] =
+            choose(weighted[r] && refill, balance_topped[r][c], balance_plain[r][c]);
       end
     end
   end
@@ -145,14 +145,10 @@ module cou_qos_deficit
   // ===========================================================================
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
-      balance_t [NUM_CHARGES-1:0] pick;
-      balance_t                   no_charge;
-      balance_t                   one_charge;
-      for (int c = 0; c < NUM_CHARGES; c++) begin
-        pick[c] = choose(topped_r[r], balance_topped_r[r][c], balance_plain_r[r][c]);
-      end
-      no_charge = choose(charge_r[r] == 2'b11, pick[3], pick[0]);
-      one_charge = choose(charge_r[r][0], pick[1], pick[2]);
+      balance_t no_charge;
+      balance_t one_charge;
+      no_charge = choose(charge_r[r] == 2'b11, balance_pick_r[r][3], balance_pick_r[r][0]);
+      one_charge = choose(charge_r[r][0], balance_pick_r[r][1], balance_pick_r[r][2]);
       {cover_row[r], cover_col[r], deficit[r]} =
           choose(charge_r[r][0] ^ charge_r[r][1], one_charge, no_charge);
     end
@@ -163,15 +159,11 @@ module cou_qos_deficit
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      balance_plain_r  <= '0;
-      balance_topped_r <= '0;
-      topped_r         <= '0;
-      charge_r         <= '0;
-      refill_amount_r  <= '0;
+      balance_pick_r  <= '0;
+      charge_r        <= '0;
+      refill_amount_r <= '0;
     end else begin
-      balance_plain_r  <= balance_plain;
-      balance_topped_r <= balance_topped;
-      topped_r         <= weighted & {NUM_REQS{refill}};
+      balance_pick_r <= balance_pick;
       for (int r = 0; r < NUM_REQS; r++) begin
         for (int pc = 0; pc < NUM_PC; pc++) begin
           charge_r[r][pc] <= weighted[r] && i_grant[pc][r];
