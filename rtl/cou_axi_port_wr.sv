@@ -565,30 +565,10 @@ module cou_axi_port_wr
   end
 
   // Pieces still to be admitted. A row request stands for all of them.
-  // The grants arrive late in the cycle from the arbiters' exclusion, so
-  // they are registered first and charged to the counters a cycle later. A
-  // response therefore waits one more cycle, and the entry cannot be reused
-  // with a charge pending because B needs a zero count.
-  logic       [NUM_PC-1:0] grant_valid_r;
-  logic       [NUM_PC-1:0] grant_row_r;
-  burst_t     [NUM_PC-1:0] grant_burst_r;
   piece_cnt_t [NUM_PC-1:0] grant_cost;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      grant_valid_r <= '0;
-    end else begin
-      grant_valid_r <= i_grant_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    grant_row_r   <= i_grant_row;
-    grant_burst_r <= i_grant_burst;
-  end
-
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_cost
-    assign grant_cost[pc] = grant_row_r[pc] ? piece_cnt_t'(ROW_BEATS) : piece_cnt_t'(1);
+    assign grant_cost[pc] = i_grant_row[pc] ? piece_cnt_t'(ROW_BEATS) : piece_cnt_t'(1);
   end
 
   always_ff @(posedge i_clk) begin
@@ -599,8 +579,8 @@ module cou_axi_port_wr
         remaining_r[e] <= acc_error ? '0 : acc_pieces;
       end else begin
         remaining_r[e] <= remaining_r[e]
-            - ((grant_valid_r[0] && (grant_burst_r[0] == burst_t'(e))) ? grant_cost[0] : '0)
-            - ((grant_valid_r[1] && (grant_burst_r[1] == burst_t'(e))) ? grant_cost[1] : '0);
+            - ((i_grant_valid[0] && (i_grant_burst[0] == burst_t'(e))) ? grant_cost[0] : '0)
+            - ((i_grant_valid[1] && (i_grant_burst[1] == burst_t'(e))) ? grant_cost[1] : '0);
       end
     end
   end
@@ -668,17 +648,6 @@ module cou_axi_port_wr
   // ---------------------------------------------------------------------------
   // verilog_format: off
 `ifndef SYNTHESIS
-  // Pieces still to be admitted, with the registered grants charged
-  piece_cnt_t remaining_now[MAX_BURSTS];
-
-  always_comb begin
-    for (int e = 0; e < MAX_BURSTS; e++) begin
-      remaining_now[e] = remaining_r[e]
-          - ((grant_valid_r[0] && (grant_burst_r[0] == burst_t'(e))) ? grant_cost[0] : '0)
-          - ((grant_valid_r[1] && (grant_burst_r[1] == burst_t'(e))) ? grant_cost[1] : '0);
-    end
-  end
-
   // Master obligations on AW and W
   a_aw_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_awvalid && !o_awready)
@@ -702,12 +671,10 @@ module cou_axi_port_wr
       |-> (i_wb_free_slot[pc][WB_SLOT_W-1:WB_OFFSET_W] == (WB_SLOT_W - WB_OFFSET_W)'(PORT)));
     a_grant_pending  : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_grant_valid[pc]
-      |-> (valid_r[i_grant_burst[pc]] && (remaining_now[i_grant_burst[pc]] != '0)));
+      |-> (valid_r[i_grant_burst[pc]] && (remaining_r[i_grant_burst[pc]] != '0)));
     a_grant_row_all  : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_grant_valid[pc] && i_grant_row[pc])
-      |-> (remaining_now[i_grant_burst[pc]] == piece_cnt_t'(ROW_BEATS)));
-    a_no_acc_charge  : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (grant_valid_r[pc] && acc_valid) |-> (grant_burst_r[pc] != acc_idx));
+      |-> (remaining_r[i_grant_burst[pc]] == piece_cnt_t'(ROW_BEATS)));
   end
 
   // Burst table

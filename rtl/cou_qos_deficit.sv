@@ -36,11 +36,6 @@ module cou_qos_deficit
   // so from a deficit cap of 64 a covered row head can hold the refill back
   // until its VBA frees. Every weighted requester then gains weight x
   // quantum, at most the deficit cap, and the sum is clamped to the cap.
-  //
-  // The grants come late from the arbiters' exclusion, so every charge
-  // outcome of a cycle is registered and the registered grant picks one in
-  // the next cycle. The current deficit and its cover flags are that pick,
-  // and they equal what a register loaded through the grant would hold.
 
   // ===========================================================================
   // Sizes
@@ -67,17 +62,19 @@ module cou_qos_deficit
   logic     [ NUM_REQS-1:0]                  weighted;
   logic                                      refill;
 
-  deficit_t [ NUM_REQS-1:0]                  deficit;
-  logic     [ NUM_REQS-1:0]                  cover_col;
-  logic     [ NUM_REQS-1:0]                  cover_row;
+  deficit_t [ NUM_REQS-1:0]                  deficit_r;
+  deficit_t [ NUM_REQS-1:0]                  deficit_nxt;
+  logic     [ NUM_REQS-1:0]                  cover_col_r;
+  logic     [ NUM_REQS-1:0]                  cover_col_nxt;
+  logic     [ NUM_REQS-1:0]                  cover_row_r;
+  logic     [ NUM_REQS-1:0]                  cover_row_nxt;
   logic     [ NUM_REQS-1:0][  DEFICIT_W-1:0] refill_amount_r;
-  logic     [ NUM_REQS-1:0][     NUM_PC-1:0] charge_r;
 
   deficit_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] charged;
   balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] balance_plain;
   balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] balance_topped;
   balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] balance_pick;
-  balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] balance_pick_r;
+  logic     [ NUM_REQS-1:0][     NUM_PC-1:0] charge;
 
   // ===========================================================================
   // Helpers
@@ -117,8 +114,9 @@ module cou_qos_deficit
   // Outcomes
   // ===========================================================================
   // Every charge outcome, with and without the refill, is prepared from the
-  // current deficit and the head kinds, and the refill selects one of each
-  // pair before they are registered.
+  // registered deficit and the head kinds, and the refill and then the grants
+  // only select one. The selects are AND-OR so synthesis keeps the adders
+  // ahead of the grant.
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
       deficit_t cost0;
@@ -126,10 +124,10 @@ module cou_qos_deficit
       cost0 = i_head_row[0][r] ? deficit_t'(ROW_COST) : deficit_t'(1);
       cost1 = i_head_row[1][r] ? deficit_t'(ROW_COST) : deficit_t'(1);
 
-      charged[r][0] = deficit[r];
-      charged[r][1] = sat_low(deficit[r] - cost0);
-      charged[r][2] = sat_low(deficit[r] - cost1);
-      charged[r][3] = sat_low(deficit[r] - cost0 - cost1);
+      charged[r][0] = deficit_r[r];
+      charged[r][1] = sat_low(deficit_r[r] - cost0);
+      charged[r][2] = sat_low(deficit_r[r] - cost1);
+      charged[r][3] = sat_low(deficit_r[r] - cost0 - cost1);
 
       for (int c = 0; c < NUM_CHARGES; c++) begin
         balance_plain[r][c] = with_cover(charged[r][c]);
@@ -140,17 +138,17 @@ module cou_qos_deficit
     end
   end
 
-  // ===========================================================================
-  // Current balance
-  // ===========================================================================
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
       balance_t no_charge;
       balance_t one_charge;
-      no_charge = choose(charge_r[r] == 2'b11, balance_pick_r[r][3], balance_pick_r[r][0]);
-      one_charge = choose(charge_r[r][0], balance_pick_r[r][1], balance_pick_r[r][2]);
-      {cover_row[r], cover_col[r], deficit[r]} =
-          choose(charge_r[r][0] ^ charge_r[r][1], one_charge, no_charge);
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        charge[r][pc] = weighted[r] && i_grant[pc][r];
+      end
+      no_charge = choose(charge[r] == 2'b11, balance_pick[r][3], balance_pick[r][0]);
+      one_charge = choose(charge[r][0], balance_pick[r][1], balance_pick[r][2]);
+      {cover_row_nxt[r], cover_col_nxt[r], deficit_nxt[r]} =
+          choose(charge[r][0] ^ charge[r][1], one_charge, no_charge);
     end
   end
 
@@ -159,16 +157,14 @@ module cou_qos_deficit
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      balance_pick_r  <= '0;
-      charge_r        <= '0;
+      deficit_r       <= '0;
+      cover_col_r     <= '0;
+      cover_row_r     <= '0;
       refill_amount_r <= '0;
     end else begin
-      balance_pick_r <= balance_pick;
-      for (int r = 0; r < NUM_REQS; r++) begin
-        for (int pc = 0; pc < NUM_PC; pc++) begin
-          charge_r[r][pc] <= weighted[r] && i_grant[pc][r];
-        end
-      end
+      deficit_r   <= deficit_nxt;
+      cover_col_r <= cover_col_nxt;
+      cover_row_r <= cover_row_nxt;
 
       // Weight times quantum, no more than the cap, registered off the
       // refill path. Limiting the amount rather than only the sum keeps a
@@ -191,8 +187,8 @@ module cou_qos_deficit
     cap_r     <= i_cfg.deficit_cap;
   end
 
-  assign o_cover_col = cover_col;
-  assign o_cover_row = cover_row;
+  assign o_cover_col = cover_col_r;
+  assign o_cover_row = cover_row_r;
 
   // ===========================================================================
   // Assertions
@@ -203,13 +199,13 @@ module cou_qos_deficit
     a_deficit_range :
     assert property (
       @(posedge i_clk) disable iff (!i_rst_n)
-      (deficit[r] >= DEF_MIN) && (deficit[r] <= deficit_t'({DEFICIT_W{1'b1}})));
+      (deficit_r[r] >= DEF_MIN) && (deficit_r[r] <= deficit_t'({DEFICIT_W{1'b1}})));
 
     a_cover_flags :
     assert property (
       @(posedge i_clk) disable iff (!i_rst_n)
-      (cover_col[r] == (deficit[r] >= deficit_t'(1)))
-      && (cover_row[r] == (deficit[r] >= deficit_t'(ROW_COST))));
+      (cover_col_r[r] == (deficit_r[r] >= deficit_t'(1)))
+      && (cover_row_r[r] == (deficit_r[r] >= deficit_t'(ROW_COST))));
   end
 
   // Able heads are eligible weighted heads
