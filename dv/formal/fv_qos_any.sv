@@ -216,26 +216,34 @@ module fv_qos_any
   // ===========================================================================
   // The bound is N plus one refill period of 4 x D + 1 cycles for every
   // refill the watched requester needs to repay its debt at the start of the
-  // wait. A refill adds weight x quantum, or D if that is smaller.
+  // wait. The proof runs at a deficit cap of 1, where a refill adds exactly
+  // 1, so the number of refills is the debt itself and no divider is needed.
   localparam int DEBT_W = DEFICIT_W + 2;
   localparam int CAP_W = $clog2(CAP_MAX + 1);
   localparam int PERIOD_W = $clog2(4 * CAP_MAX + 2);
-  localparam int BOUND_W = WAIT_W + 2;
+  localparam int BOUND_W = WAIT_W + 4;
+  localparam logic signed [DEBT_W-1:0] DEFICIT_FLOOR = -(DEBT_W'(1) <<< DEFICIT_W);
+
+  if (CAP_MAX != 1) begin : g_cap_check
+    $error("fv_qos_any states the bound for a deficit cap of 1 only");
+  end
 
   logic                       counting;
+  logic                       covered;
+  logic                       refill;
   logic        [  WAIT_W-1:0] wait_r;
   logic signed [  DEBT_W-1:0] deficit_now;
   logic        [  DEBT_W-1:0] debt_now;
   logic        [  DEBT_W-1:0] debt_r;
   logic        [   CAP_W-1:0] cap;
-  logic        [   CAP_W-1:0] refill_amount;
   logic        [PERIOD_W-1:0] period;
-  logic        [  DEBT_W-1:0] refills;
   logic        [ BOUND_W-1:0] bound;
 
   assign counting    = watching && !req_grant[0][i_watch];
   assign deficit_now = u_qos.u_deficit.deficit_r[i_watch];
   assign debt_now    = (deficit_now < 0) ? DEBT_W'(-deficit_now) : '0;
+  assign covered     = u_qos.u_deficit.cover_col_r[i_watch];
+  assign refill      = u_qos.u_deficit.refill;
 
   // Cycles the watched head has waited, and its debt when the wait began
   always_ff @(posedge i_clk) begin
@@ -254,20 +262,125 @@ module fv_qos_any
 
   // The cap is at most CAP_MAX by assumption, so it is narrowed here
   always_comb begin
-    cap = CAP_W'(i_cfg.deficit_cap);
-    refill_amount = cap;
-    if ((32'(i_cfg.weight[i_watch]) * 32'(i_cfg.quantum)) < 32'(cap)) begin
-      refill_amount = CAP_W'(32'(i_cfg.weight[i_watch]) * 32'(i_cfg.quantum));
-    end
+    cap    = CAP_W'(i_cfg.deficit_cap);
     period = PERIOD_W'(4) * PERIOD_W'(cap) + PERIOD_W'(1);
-    refills = (debt_r + DEBT_W'(refill_amount) - DEBT_W'(1)) / DEBT_W'(refill_amount);
-    bound   = BOUND_W'(4) * (BOUND_W'(cap) + BOUND_W'(2 * WEIGHT_MAX)) + BOUND_W'(2)
-            + BOUND_W'(period) * BOUND_W'(refills);
+    bound  = BOUND_W'(4) * (BOUND_W'(cap) + BOUND_W'(2 * WEIGHT_MAX)) + BOUND_W'(2)
+           + BOUND_W'(period) * BOUND_W'(debt_r);
   end
 
   always @(posedge i_clk) begin
     if (rst_n) begin
       assert (BOUND_W'(wait_r) <= bound);
+    end
+  end
+
+  // ===========================================================================
+  // Steps of the bound
+  // ===========================================================================
+  // The wait is split into its cycles before and after the watched head is
+  // covered. Before, every other weighted requester starts a stretch between
+  // refills with at most one covered head and each cycle without a refill
+  // admits one of them, so a refill comes within five cycles and adds one.
+  // After, no refill comes and each cycle admits the watched head or uncovers
+  // another requester. These checks carry the proof and are asserted with the
+  // bound, so none of them is assumed.
+  logic [  WAIT_W-1:0] before_r;
+  logic [  WAIT_W-1:0] after_r;
+  logic [  WAIT_W-1:0] refills_r;
+  logic [         2:0] gap_r;
+  logic [         2:0] others_covered;
+  logic                settled;
+  logic [         1:0] settle_r;
+
+  always_comb begin
+    others_covered = '0;
+    for (int r = 0; r < NUM_REQS; r++) begin
+      if ((req_id_t'(r) != i_watch) && (i_cfg.weight[r] != '0)) begin
+        others_covered = others_covered + 3'(u_qos.u_deficit.cover_col_r[r]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      before_r  <= '0;
+      after_r   <= '0;
+      refills_r <= '0;
+      gap_r     <= '0;
+      settle_r  <= '0;
+    end else begin
+      if (settle_r != 2'd3) begin
+        settle_r <= settle_r + 1'b1;
+      end
+      if (!counting) begin
+        before_r  <= '0;
+        after_r   <= '0;
+        refills_r <= '0;
+        gap_r     <= '0;
+      end else if (covered) begin
+        after_r <= (after_r == '1) ? after_r : after_r + 1'b1;
+        gap_r   <= '0;
+      end else begin
+        before_r  <= (before_r == '1) ? before_r : before_r + 1'b1;
+        refills_r <= (refills_r == '1) || !refill ? refills_r : refills_r + 1'b1;
+        gap_r     <= refill ? '0 : (gap_r == '1) ? gap_r : gap_r + 1'b1;
+      end
+    end
+  end
+
+  assign settled = (settle_r == 2'd3);
+
+  // The refill amount register is loaded in the cycle after reset, so a
+  // watch starts once it holds weight x quantum
+  always_comb begin
+    if (!settled) begin
+      assume (!i_arm);
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (rst_n) begin
+      // Deficit unit: cover flags follow the deficit, which stays within the
+      // cap, and the refill amount is loaded
+      for (int r = 0; r < NUM_REQS; r++) begin
+        assert (u_qos.u_deficit.cover_col_r[r] == (u_qos.u_deficit.deficit_r[r] >= 1));
+        assert (u_qos.u_deficit.deficit_r[r] <= $signed({2'b00, cap}));
+        assert (u_qos.u_deficit.deficit_r[r] >= DEFICIT_FLOOR);
+        assert (!u_qos.u_deficit.cover_row_r[r]);
+        if (settled) begin
+          assert (u_qos.u_deficit.refill_amount_r[r] == ((i_cfg.weight[r] != '0) ? DEFICIT_W'(1)
+                                                                                  : '0));
+        end
+      end
+
+      // Arbiters: no head ages with the age cap tied off
+      assert (u_qos.g_arb[0].u_arb.aged_r == '0);
+      assert (u_qos.g_arb[1].u_arb.aged_r == '0);
+
+      // Debt at the start of the wait, at most the deficit floor
+      assert (debt_r <= DEBT_W'(-DEFICIT_FLOOR));
+
+      if (wait_r != '0) begin
+        // Split of the wait
+        assert (BOUND_W'(wait_r) == BOUND_W'(before_r) + BOUND_W'(after_r));
+        assert (BOUND_W'(before_r) <= BOUND_W'(period) * BOUND_W'(refills_r) + BOUND_W'(gap_r));
+
+        // Before cover: one refill in five cycles, each adding one
+        if (!covered) begin
+          assert (BOUND_W'(gap_r) + BOUND_W'(others_covered) <= BOUND_W'(4) * BOUND_W'(cap));
+          assert (BOUND_W'(refills_r) <= BOUND_W'(debt_r));
+          assert (deficit_now == $signed(DEBT_W'(refills_r)) - $signed(debt_r));
+          assert (after_r == '0);
+        end else begin
+          assert (BOUND_W'(refills_r) <= BOUND_W'(debt_r) + BOUND_W'(1));
+          assert (gap_r == '0);
+        end
+
+        // After cover: each cycle admits the watched head or uncovers another
+        if (covered) begin
+          assert (BOUND_W'(after_r) + BOUND_W'(others_covered) <= BOUND_W'(4) * BOUND_W'(cap));
+        end
+      end
     end
   end
 
