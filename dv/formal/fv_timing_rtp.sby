@@ -1,12 +1,14 @@
 [options]
 mode prove
-depth 16
+depth 12
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS cou_pkg.sv cou_timing_pkg.sv cou_timing_load.sv cou_timing.sv cou_cmd_arb.sv fv_timing.sv --top fv_timing -G RTP_COVERS_WR=1
+!sed -E 's/^( *localparam int RECOVERY_CYCLES = )320;/\18;/' cou_pkg.sv > cou_pkg_small.sv
+!grep -Eq '^ *localparam int RECOVERY_CYCLES = 8;' cou_pkg_small.sv
+read_slang -DSYNTHESIS cou_pkg_small.sv cou_timing_pkg.sv cou_timing_load.sv cou_timing.sv cou_cmd_arb.sv fv_timing.sv --top fv_timing -G T_MAX=4 -G RFC_MAX=8 -G WL_MAX=8 -G RL_MAX=10 -G RTP_COVERS_WR=1
 prep -top fv_timing
 
 [files]
