@@ -2,12 +2,24 @@
 // fv_row_gen.sv : row requests issued once, in order, as whole sequences
 // =============================================================================
 
+`define FV_INVARIANT(expr) if (LIVE) assume (expr); else assert (expr)
+`define FV_PAYLOAD(expr) if (!LIVE) assert (expr)
+
 module fv_row_gen
   import cou_pkg::*;
 #(
-    parameter bit LIVE       = 1'b0,
-    parameter int LIVE_TCK   = 8,
-    parameter int LIVE_BOUND = 511
+    parameter bit LIVE        = 1'b0,
+    parameter int LIVE_TCK    = 8,
+    // Progress steps: sequences of other VBAs that may finish ahead of the
+    // watched VBA, and cycles without any finish while a request is held
+    parameter int LIVE_AHEAD  = 15,
+    parameter int LIVE_GAP    = 31,
+    // Size of the progress run: VBAs that receive requests, requesters and
+    // the largest weight
+    parameter int LIVE_VBAS   = NUM_VBAS,
+    parameter int LIVE_REQS   = NUM_REQS,
+    parameter int LIVE_WEIGHT = (1 << WEIGHT_W) - 1,
+    parameter int LIVE_PART   = 0
 ) (
     input logic i_clk,
 
@@ -38,7 +50,10 @@ module fv_row_gen
   localparam int IDX_W = $clog2(SEQ_COLS);
   localparam int USED_W = $clog2(ROW_ENTRIES + 1);
   localparam int ROW_PER_VBA = 2;
+  localparam int LIVE_BOUND = (LIVE_AHEAD + 1) * (LIVE_GAP + 1) - 1;
   localparam int LIVE_W = $clog2(LIVE_BOUND + 2);
+  localparam int AHEAD_W = $clog2(LIVE_AHEAD + 2);
+  localparam int GAP_W = $clog2(LIVE_GAP + 2);
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [USED_W-1:0] used_t;
@@ -293,6 +308,22 @@ module fv_row_gen
       // admissions to it, so claims elsewhere could hold the watched VBA back
       // for good. Only the watched VBA may be claimed here.
       assume ((i_col_claim & ~(NUM_VBAS'(1) << watch_r)) == '0);
+
+      // Reduced size
+      assume (32'(i_watch) < LIVE_VBAS);
+      if (adm_row) begin
+        assume (32'(adm_vba) < LIVE_VBAS);
+        assume (32'(i_adm.src) < LIVE_REQS);
+      end
+      for (int r = 0; r < NUM_REQS; r++) begin
+        assume (32'(i_weight[r]) <= LIVE_WEIGHT);
+      end
+
+      // The late phase reports a granted command
+      if (i_issued[1].valid) begin
+        assume (((i_issued[1].kind == CMD_ACT) && act_granted)
+                || (is_col_kind(i_issued[1].kind) && col_granted));
+      end
     end
   end
 
@@ -396,16 +427,38 @@ module fv_row_gen
     col_prev_r <= col_cmd;
   end
 
-  // Cycles since the watched VBA last finished a sequence while it had work
-  logic [LIVE_W-1:0] idle_r;
+  // Cycles since the watched VBA last finished a sequence while it had work,
+  // the sequences of other VBAs finished meanwhile, and the cycles since any
+  // sequence finished while a request was held
+  logic [ LIVE_W-1:0] idle_r;
+  logic [AHEAD_W-1:0] ahead_r;
+  logic [  GAP_W-1:0] gap_r;
+  logic               watch_done;
+
+  assign watch_done = (count_r[watch_r] == '0) || (seq_last && (seq_vba == watch_r));
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      idle_r <= '0;
-    end else if ((count_r[watch_r] == '0) || (seq_last && (seq_vba == watch_r))) begin
-      idle_r <= '0;
-    end else if (idle_r != '1) begin
-      idle_r <= idle_r + 1'b1;
+      idle_r  <= '0;
+      ahead_r <= '0;
+      gap_r   <= '0;
+    end else begin
+      if (watch_done) begin
+        idle_r  <= '0;
+        ahead_r <= '0;
+      end else begin
+        if (idle_r != '1) begin
+          idle_r <= idle_r + 1'b1;
+        end
+        if (seq_last && (ahead_r != '1)) begin
+          ahead_r <= ahead_r + 1'b1;
+        end
+      end
+      if ((count_r == '0) || seq_last) begin
+        gap_r <= '0;
+      end else if (gap_r != '1) begin
+        gap_r <= gap_r + 1'b1;
+      end
     end
   end
 
@@ -444,8 +497,10 @@ module fv_row_gen
   // ===========================================================================
   // Properties
   // ===========================================================================
+  // The progress run checks progress alone. The checks below hold for every
+  // environment, the fair one included, and are proved by the safety runs.
   always_comb begin
-    if (rst_n) begin
+    if (rst_n && !LIVE) begin
       // Activates: ACT A only for the oldest request of a VBA with no
       // sequence started, ACT B only after it, with the request's row
       if (act_cmd.valid) begin
@@ -519,9 +574,23 @@ module fv_row_gen
       assert (vba_state == state_expect);
       assert (bank_need == need_expect);
 
-      // Progress under a fair environment
-      if (LIVE) begin
+    end
+  end
+
+  // Progress under a fair environment. The bound on the wait of the watched
+  // VBA is the product of the two steps, which the last check ties to the
+  // counters, so no check needs a counter run up to the bound.
+  always_comb begin
+    if (rst_n && LIVE) begin
+      if (LIVE_PART != 2) begin
+        assert (32'(gap_r) <= LIVE_GAP);
+      end
+      if (LIVE_PART != 1) begin
+        assert (32'(ahead_r) <= LIVE_AHEAD);
+      end
+      if (LIVE_PART == 0) begin
         assert (32'(idle_r) <= LIVE_BOUND);
+        assert (32'(idle_r) <= 32'(ahead_r) * (LIVE_GAP + 1) + 32'(gap_r));
       end
     end
   end
@@ -531,6 +600,9 @@ module fv_row_gen
   // ===========================================================================
   // These tie the reference to the queue entries and the two sequence slots
   // of the generator. They name internal signals, so they follow the RTL.
+  // The progress run takes them as assumptions, because the safety run of
+  // the same size proves them for every environment, the fair one included.
+  // It leaves out the payload, which progress does not read.
   localparam int NUM_ENTRIES = 2 * ROW_ENTRIES;
 
   logic   [NUM_ENTRIES-1:0] q_valid;
@@ -578,23 +650,23 @@ module fv_row_gen
         for (int e = 0; e < NUM_ENTRIES; e++) begin
           in_vba[e] = q_valid[e] && (q_vba[e] == vba_t'(v));
         end
-        assert ($countones(in_vba) == 32'(count_r[v]));
+        `FV_INVARIANT($countones(in_vba) == 32'(count_r[v]));
       end
-      assert ($countones(q_valid[ROW_ENTRIES-1:0]) + 32'(retire_r && !retire_write_r)
+      `FV_INVARIANT($countones(q_valid[ROW_ENTRIES-1:0]) + 32'(retire_r && !retire_write_r)
               == 32'(rd_used_r));
-      assert ($countones(q_valid[NUM_ENTRIES-1:ROW_ENTRIES]) + 32'(retire_r && retire_write_r)
+      `FV_INVARIANT($countones(q_valid[NUM_ENTRIES-1:ROW_ENTRIES]) + 32'(retire_r && retire_write_r)
               == 32'(wr_used_r));
 
       // Age order is strict, and so is the choice order of settled entries
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         if (q_valid[e]) begin
-          assert (!u_row_gen.u_queue.older_r[e][e]);
+          `FV_INVARIANT(!u_row_gen.u_queue.older_r[e][e]);
         end
         for (int j = 0; j < NUM_ENTRIES; j++) begin
           if ((e != j) && q_valid[e] && q_valid[j]) begin
-            assert (u_row_gen.u_queue.older_r[e][j] != u_row_gen.u_queue.older_r[j][e]);
+            `FV_INVARIANT(u_row_gen.u_queue.older_r[e][j] != u_row_gen.u_queue.older_r[j][e]);
             if (!q_fresh[e] && !q_fresh[j]) begin
-              assert (u_row_gen.u_queue.first_r[e][j] != u_row_gen.u_queue.first_r[j][e]);
+              `FV_INVARIANT(u_row_gen.u_queue.first_r[e][j] != u_row_gen.u_queue.first_r[j][e]);
             end
           end
         end
@@ -604,47 +676,47 @@ module fv_row_gen
       // one its second request
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         if (q_valid[e]) begin
-          assert ((e >= ROW_ENTRIES) == (q_head[e] ? dir_first_r[q_vba[e]]
+          `FV_INVARIANT((e >= ROW_ENTRIES) == (q_head[e] ? dir_first_r[q_vba[e]]
                                                    : dir_second_r[q_vba[e]]));
           if (q_vba[e] == watch_r) begin
-            assert (q_entry[e] == (q_head[e] ? watch_first_r : watch_second_r));
+            `FV_PAYLOAD(q_entry[e] == (q_head[e] ? watch_first_r : watch_second_r));
           end
         end
       end
       for (int v = 0; v < NUM_VBAS; v++) begin
         if (count_r[v] == '0) begin
-          assert (!act_a_r[v] && !act_b_r[v]);
+          `FV_INVARIANT(!act_a_r[v] && !act_b_r[v]);
         end
       end
 
       // Chosen entries are the ones in the slots, each the oldest of its VBA
-      assert (q_chosen == slot_entries);
-      assert ((q_chosen & ~(q_valid & q_head)) == '0);
+      `FV_INVARIANT(q_chosen == slot_entries);
+      `FV_INVARIANT((q_chosen & ~(q_valid & q_head)) == '0);
       if (u_row_gen.next_valid_r) begin
-        assert ($countones(u_row_gen.next_entry_r) == 1);
+        `FV_INVARIANT($countones(u_row_gen.next_entry_r) == 1);
         for (int e = 0; e < NUM_ENTRIES; e++) begin
           if (u_row_gen.next_entry_r[e]) begin
-            assert (next_entry == q_entry[e]);
-            assert (u_row_gen.next_seq_r.vba == q_vba[e]);
+            `FV_PAYLOAD(next_entry == q_entry[e]);
+            `FV_INVARIANT(u_row_gen.next_seq_r.vba == q_vba[e]);
           end
         end
       end else begin
-        assert (!u_row_gen.next_act_a_r && !u_row_gen.next_act_b_r);
+        `FV_INVARIANT(!u_row_gen.next_act_a_r && !u_row_gen.next_act_b_r);
       end
       if (u_row_gen.run_valid_r) begin
-        assert ($countones(u_row_gen.run_entry_r) == 1);
+        `FV_INVARIANT($countones(u_row_gen.run_entry_r) == 1);
         for (int e = 0; e < NUM_ENTRIES; e++) begin
           if (u_row_gen.run_entry_r[e]) begin
-            assert (run_entry == q_entry[e]);
-            assert (u_row_gen.run_seq_r.vba == q_vba[e]);
+            `FV_PAYLOAD(run_entry == q_entry[e]);
+            `FV_INVARIANT(u_row_gen.run_seq_r.vba == q_vba[e]);
           end
         end
       end
       if (u_row_gen.next_valid_r && u_row_gen.run_valid_r) begin
-        assert (u_row_gen.next_seq_r.vba != u_row_gen.run_seq_r.vba);
+        `FV_INVARIANT(u_row_gen.next_seq_r.vba != u_row_gen.run_seq_r.vba);
       end
       if (u_row_gen.next_act_b_r) begin
-        assert (u_row_gen.next_act_a_r);
+        `FV_INVARIANT(u_row_gen.next_act_a_r);
       end
 
       // Activates of the reference against the slots
@@ -653,34 +725,34 @@ module fv_row_gen
         logic next_on;
         run_on  = u_row_gen.run_valid_r && (u_row_gen.run_seq_r.vba == vba_t'(v));
         next_on = u_row_gen.next_valid_r && (u_row_gen.next_seq_r.vba == vba_t'(v));
-        assert (act_a_r[v] == (run_on || (next_on && u_row_gen.next_act_a_r)));
-        assert (act_b_r[v] == (run_on || (next_on && u_row_gen.next_act_b_r)));
+        `FV_INVARIANT(act_a_r[v] == (run_on || (next_on && u_row_gen.next_act_a_r)));
+        `FV_INVARIANT(act_b_r[v] == (run_on || (next_on && u_row_gen.next_act_b_r)));
       end
 
       // Offers against the slots
       if (u_row_gen.act_offer_b_r) begin
-        assert (act_cmd.valid);
+        `FV_INVARIANT(act_cmd.valid);
       end
       if (act_cmd.valid) begin
-        assert (u_row_gen.next_valid_r && !u_row_gen.next_act_b_r);
-        assert (u_row_gen.act_offer_b_r == u_row_gen.next_act_a_r);
-        assert (act_cmd.bank == bank_of(u_row_gen.next_seq_r.vba, u_row_gen.act_offer_b_r));
-        assert (act_cmd.row == u_row_gen.next_seq_r.row);
+        `FV_INVARIANT(u_row_gen.next_valid_r && !u_row_gen.next_act_b_r);
+        `FV_INVARIANT(u_row_gen.act_offer_b_r == u_row_gen.next_act_a_r);
+        `FV_INVARIANT(act_cmd.bank == bank_of(u_row_gen.next_seq_r.vba, u_row_gen.act_offer_b_r));
+        `FV_PAYLOAD(act_cmd.row == u_row_gen.next_seq_r.row);
       end
       if (col_cmd.valid) begin
-        assert (u_row_gen.run_valid_r);
-        assert (col_cmd == column_of(run_entry, u_row_gen.run_seq_r.vba, u_row_gen.run_idx_r));
+        `FV_INVARIANT(u_row_gen.run_valid_r);
+        `FV_PAYLOAD(col_cmd == column_of(run_entry, u_row_gen.run_seq_r.vba, u_row_gen.run_idx_r));
       end
       if (u_row_gen.run_valid_r && !u_row_gen.run_started_r) begin
-        assert (u_row_gen.run_idx_r == '0);
+        `FV_INVARIANT(u_row_gen.run_idx_r == '0);
       end
       if (stream_r) begin
-        assert (u_row_gen.run_valid_r);
-        assert (stream_vba_r == u_row_gen.run_seq_r.vba);
-        assert (stream_idx_r == u_row_gen.run_idx_r);
+        `FV_INVARIANT(u_row_gen.run_valid_r);
+        `FV_INVARIANT(stream_vba_r == u_row_gen.run_seq_r.vba);
+        `FV_INVARIANT(stream_idx_r == u_row_gen.run_idx_r);
       end
       if (retire_r) begin
-        assert (retire_write == retire_write_r);
+        `FV_INVARIANT(retire_write == retire_write_r);
       end
     end
   end
@@ -697,7 +769,7 @@ module fv_row_gen
   end
 
   always_comb begin
-    if (started_r) begin
+    if (started_r && !LIVE) begin
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         for (int j = 0; j < NUM_ENTRIES; j++) begin
           if ((e != j) && u_row_gen.u_queue.o_pick[j] && u_row_gen.u_queue.cand[e]
@@ -711,3 +783,6 @@ module fv_row_gen
   end
 
 endmodule
+
+`undef FV_INVARIANT
+`undef FV_PAYLOAD

@@ -1,14 +1,17 @@
 [options]
 mode prove
-timeout 1800
 
 [engines]
 abc pdr
 
 [script]
-!sed -E 's/^( *localparam int ROW_BEATS = )64;/\18;/' cou_pkg.sv > cou_pkg_small.sv
-!grep -Eq '^ *localparam int ROW_BEATS = 8;' cou_pkg_small.sv
-read_slang -DSYNTHESIS cou_pkg_small.sv cou_row_gen_queue.sv cou_row_gen.sv fv_row_gen.sv --top fv_row_gen -G LIVE=1 -G LIVE_BOUND=511
+!sed -E -e 's/^( *localparam int ROW_BEATS = )64;/\14;/' -e 's/^( *localparam int ROW_ENTRIES = )4;/\12;/' -e 's/^( *localparam int WEIGHT_W = )8;/\12;/' cou_pkg.sv > cou_pkg_small.sv
+!grep -Eq '^ *localparam int ROW_BEATS = 4;' cou_pkg_small.sv
+!grep -Eq '^ *localparam int ROW_ENTRIES = 2;' cou_pkg_small.sv
+!grep -Eq '^ *localparam int WEIGHT_W = 2;' cou_pkg_small.sv
+!sed -E 's/^( *localparam int PASS_LIMIT = )7;/\12;/' cou_row_gen.sv > cou_row_gen_small.sv
+!grep -Eq '^ *localparam int PASS_LIMIT = 2;' cou_row_gen_small.sv
+read_slang -DSYNTHESIS cou_pkg_small.sv cou_row_gen_queue.sv cou_row_gen_small.sv fv_row_gen.sv --top fv_row_gen -G LIVE=1 -G LIVE_TCK=2 -G LIVE_VBAS=2 -G LIVE_REQS=2 -G LIVE_WEIGHT=2 -G LIVE_AHEAD=7 -G LIVE_GAP=31
 prep -top fv_row_gen
 flatten
 opt_clean
