@@ -27,8 +27,8 @@ export YOSYS_MAX_THREADS=1
 # Proof list
 # -----------------------------------------------------------------------------
 # The longest proofs start first so that the short ones fill in behind them.
-first=(fv_qos_any fv_axi_rd_order fv_row_gen_live fv_timing fv_timing_rtp fv_col_sched
-  fv_qos fv_firewall)
+first=(fv_row_gen_live fv_timing fv_timing_rtp fv_qos fv_col_sched fv_axi_rd_order
+  fv_firewall fv_drift)
 
 if [ $# -gt 0 ]; then
   names=("$@")
