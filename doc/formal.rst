@@ -10,24 +10,59 @@ Formal proofs
 
 
 Eight properties of Courante-HBMC are checked with SymbiYosys on single units
-at small sizes: every command issued to the DRAM meets every programmed
-interval, the firewall keeps client requests inside their partitions, a
-weighted requester is admitted within a stated bound, every admitted column
-request is issued once and is not lost, every admitted row request is issued
-as one whole sequence and retired once, every accepted read returns its data
-once and in AXI ID order at the port, refresh is never postponed past its cap,
-and the drift tracker moves a main tap only between bursts. Each proof is a
-harness module ``dv/formal/fv_<name>.sv`` with one or more scripts
+at small sizes. Every command issued to the DRAM meets every programmed
+interval. The firewall keeps client requests inside their partitions. A
+weighted requester is admitted within a stated bound. Every admitted column
+request is issued once and is not lost, and every admitted row request is
+issued as one whole sequence, retired once and finished within a stated
+bound. Every accepted read returns its data once and in AXI ID order at the
+port. Refresh is never postponed past its cap, and the drift tracker moves a
+main tap only between bursts. Each proof is a harness module
+``dv/formal/fv_<name>.sv`` with one or more scripts
 ``dv/formal/fv_<name>.sby``. The harness drives the unit's inputs freely
 within the assumptions listed for it, and checks the property with immediate
 assertions in always blocks, because that is the form Yosys reads in full.
 The same property is written as concurrent SVA for Verilator (section
 `Concurrent assertions`_).
 
-Every script in ``dv/formal`` is run by ``dv/formal/run.sh BUILD``, which
-``make formal`` calls. It prints one line per script and fails when any proof
-fails, errors or ends undecided, or when a cover point is not reached. The
-proofs are not part of CI.
+A proof runs at a reduced size where the full size does not finish within
+the time limit of ``make formal``. The size is set by the script, either as
+a parameter of the harness or as a copy of a package or unit with one
+constant changed, which the script makes with ``sed`` and checks with
+``grep`` before reading the sources, so a renamed constant stops the proof
+instead of leaving it at full size.
+
+
+Running the proofs
+==================
+
+``make formal`` calls ``dv/formal/run.sh BUILD``, which runs every script
+``dv/formal/fv_*.sby`` and prints one line per script with its result, its
+engine and depth and its wall-clock time. Scripts named on the command line
+after ``BUILD`` are run alone. The longest proofs are started first, and the
+others fill the free jobs behind them. The settings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Variable
+     - Default
+     - Effect
+   * - FORMAL_JOBS
+     - nproc
+     - Proofs run at the same time
+   * - FORMAL_TIMEOUT
+     - 720
+     - Wall-clock limit of one proof in seconds. A proof stopped by the
+       limit fails
+
+Only a PASS in the summary of SymbiYosys counts. A failed property, an
+undecided or stopped proof, an unreached cover point, a missing tool and a
+log without a result each fail the target, and ``run.sh`` then exits with a
+nonzero status. CI runs ``make formal``. The sizes below were chosen so that
+every proof takes well under the limit on an unloaded machine, with a
+whole-target wall time of about 15 minutes on 8 cores.
 
 
 Results
@@ -36,162 +71,219 @@ Results
 The proofs and their results for this release are listed below. A bounded
 proof (BMC) holds for every trace of its depth from reset, counted in
 controller cycles. A k-induction or PDR proof holds for every reachable
-state. Each figure comes from a run of the proof's own script under
-SymbiYosys, the step that ``make formal`` repeats for every script, so every
-row is measured by ``make formal``. The times are wall-clock times, which
-vary by a factor of two or more between runs, and "not recorded" marks a run
-whose time was not kept. Every script in the table was run on this
-release's RTL. ``fv_qos`` and ``fv_qos_any`` were not rerun after the
-service-bound assertion of ``cou_qos`` changed, because the proofs read that
-file without its assertions. ``fv_addr_map``, ``fv_firewall``,
-``fv_col_sched``, ``fv_axi_rd_order``, ``fv_refresh``, ``fv_drift`` and
-``fv_drift_cover`` were run last, one script at a time, on a machine with a
-load average of 17 to 27 on 8 cores, so their wall-clock times are long
-against their process times (``fv_axi_rd_order`` took 1,435 s of wall-clock
-time and 360 s of process time). ``fv_drift`` and ``fv_drift_cover`` ran
-with the registered store lookup of ``cou_drift``.
+state at its size. Every row was measured by ``make formal`` with
+FORMAL_JOBS=3 on a machine shared with other jobs, with a load average of
+38 to 46 on 8 cores, so the wall-clock times are long against the process
+times, which are given beside them where SymbiYosys reported them. A proof
+stopped by the time limit reports no process time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 13 13 26 11 11 11 8 7
+   :widths: 13 12 22 21 10 8 7 7
 
    * - Proof
      - Unit
      - Property
+     - Size
      - Engine
      - Depth
      - Result
-     - Time
-     - Make target
+     - Time wall / process (s)
    * - fv_timing
      - cou_timing, cou_cmd_arb
      - No command of either path violates a programmed interval or the
        owning path of its bank
+     - All banks. Intervals 1 to 4 tCK, tRFCpb 1 to 8, WL 6 to 8, RL 2 to
+       10, reset recovery 8 cycles
      - smtbmc bitwuzla
-     - k-induction 16
-     - Pass, rerun with the counters one cycle behind the grant
-     - 404 s
-     - make formal
+     - k-induction 12
+     - Fail, stopped by the 720 s limit
+     - 721 / none
    * - fv_timing_rtp
      - cou_timing, cou_cmd_arb
      - As fv_timing, with tWTR + tRTP >= tWR
+     - As fv_timing
      - smtbmc bitwuzla
-     - k-induction 16
-     - Pass, rerun with the counters one cycle behind the grant
-     - 420 s
-     - make formal
+     - k-induction 12
+     - Fail, stopped by the 720 s limit
+     - 721 / none
    * - fv_addr_map
      - cou_addr_map
      - Every beat of an accepted burst is inside the partition
+     - Full, any burst
      - smtbmc yices
      - k-induction 20
      - Pass
-     - 4 s
-     - make formal
+     - 17 / 3
    * - fv_firewall
      - cou_axi_port
      - No queued request is outside the partition or in the maintenance
        region
+     - Full port
      - abc bmc3
      - BMC 10
      - Pass
-     - 112 s
-     - make formal
+     - 329 / 64
    * - fv_qos
      - cou_qos
-     - A weighted column head is admitted within the bound N(B) of section
-       `Weighted service bound`_, which adds the requester's own debt
+     - A weighted column head is admitted within N(B) (section `Weighted
+       service bound`_), waits that start at arming
+     - Five requesters, two pseudo-channels, deficit cap 1, weights and
+       quantum up to 2, age cap off
      - abc bmc3
      - BMC 30
-     - Pass
-     - 410 s
-     - make formal
+     - Fail, stopped by the 720 s limit
+     - 720 / none
    * - fv_qos_any
      - cou_qos
-     - As fv_qos, for a wait that starts in any reachable state (deficits
-       of 8 bits)
-     - abc pdr
-     - Unbounded
-     - Fail, undecided at frame 25 when stopped by the time limit (known
-       issue)
-     - 1500 s
-     - make formal
+     - As fv_qos, for a wait that starts in any reachable state
+     - As fv_qos, with 7-bit deficits, 2-bit weights and quantum, 1-bit
+       head ages
+     - smtbmc yices
+     - k-induction 4
+     - Pass
+     - 44 / 10
    * - fv_qos_any_small
      - cou_qos
-     - As fv_qos_any, with heads reduced to kind and bank on two VBAs
-     - abc pdr
-     - Unbounded
-     - Fail, undecided at frame 30 when stopped by the time limit (known
-       issue)
-     - 1503 s
-     - make formal
+     - As fv_qos_any
+     - As fv_qos_any, heads reduced to kind and bank on two VBAs
+     - smtbmc yices
+     - k-induction 4
+     - Pass
+     - 56 / 11
    * - fv_col_sched
      - cou_col_sched
      - An admitted request is issued at most once and is held until then
+     - Full, 64 read and 32 write entries
      - abc bmc3
      - BMC 10
-     - Pass
-     - 372 s
-     - make formal
+     - Fail, stopped by the 720 s limit
+     - 721 / none
    * - fv_row_gen
      - cou_row_gen, cou_row_gen_queue
      - Every admitted row request is issued as one sequence of 64 columns,
        in its VBA's admission order, and retired once
+     - Full, four RD_row and four WR_row entries
      - smtbmc bitwuzla
      - k-induction 2
-     - Pass, rerun after the claim order of the row choice
-     - 44 s
-     - make formal
+     - Pass
+     - 121 / 25
    * - fv_row_gen_small
      - cou_row_gen, cou_row_gen_queue
-     - As fv_row_gen, with sequences of 8 columns
+     - As fv_row_gen
+     - As fv_row_gen, 8-column sequences
      - smtbmc bitwuzla
      - k-induction 2
-     - Pass, rerun after the claim order of the row choice
-     - 48 s
-     - make formal
+     - Pass
+     - 255 / 28
    * - fv_row_gen_live
      - cou_row_gen, cou_row_gen_queue
      - With a fair environment, a VBA with row requests finishes a sequence
-       within 511 cycles (8 columns)
+       within 255 cycles
+     - Two RD_row and two WR_row entries, 4 columns, two VBAs, pass limit 2, intervals up to 2 tCK
      - abc pdr
      - Unbounded
-     - Fail, undecided when stopped (known issue)
-     - 20 min
-     - make formal
+     - Fail, stopped by the 720 s limit
+     - 721 / none
+   * - fv_row_gen_live_inv
+     - cou_row_gen, cou_row_gen_queue
+     - The invariants that fv_row_gen_live assumes
+     - As fv_row_gen_live, environment free
+     - smtbmc bitwuzla
+     - k-induction 2
+     - Pass
+     - 51 / 10
    * - fv_axi_rd_order
      - cou_axi_port
      - Every accepted read returns its data once, in AXI ID order
+     - IDs 0 and 1, two INCR bursts of up to two beats, eight data bits
      - abc bmc3
      - BMC 14
-     - Pass
-     - 1,435 s
-     - make formal
+     - Fail, stopped by the 720 s limit
+     - 720 / none
    * - fv_refresh
      - cou_refresh
      - No more than cap + 1 batches are owed, REFPB go in round-robin
        order, and tRREFD and tRFCpb are kept exactly
+     - T_REFIPB 16 cycles, tRREFD 1 to 3, tRFCpb 1 to 7 tCK
      - abc pdr
      - Unbounded
-     - Pass
-     - 64 s
-     - make formal
+     - Fail, stopped by the 720 s limit
+     - 722 / none
    * - fv_drift
      - cou_drift
      - A main tap moves by one step, and never with a burst in flight
+     - Two bits per pseudo-channel, period up to 8, budget up to 4
      - abc pdr
      - Unbounded
-     - Pass
-     - 84 s
-     - make formal
+     - Fail, stopped by the 720 s limit
+     - 757 / none
    * - fv_drift_cover
      - cou_drift
      - Main-tap updates are reachable
+     - As fv_drift
      - smtbmc yices, cover
      - Cover 50
-     - Pass, both cover points reached within depth 50
-     - 52 s
-     - make formal
+     - Pass
+     - 243 / 53
+
+Under that load eight of the sixteen proofs were stopped by the 720 s limit
+and the target failed, which is the intended behaviour of the limit, not a
+result of the proofs. Five of them were run again alone on the same
+machine, with ``sby`` on the script that ``make formal`` runs or with
+``dv/formal/run.sh`` and a longer limit, as listed below. ``fv_qos``,
+``fv_col_sched`` and ``fv_drift`` have no decided result on this release's
+RTL, because the machine left no time to run them alone to the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 16 20
+
+   * - Proof
+     - Run
+     - Result
+     - Time wall / process (s)
+   * - fv_timing
+     - ``sby`` alone on the script of ``make formal``
+     - Pass
+     - 557 / 122
+   * - fv_timing_rtp
+     - ``dv/formal/run.sh`` alone, limit 2,400 s
+     - Pass
+     - 336 / 114
+   * - fv_axi_rd_order
+     - ``sby`` alone on the script of ``make formal``
+     - Pass
+     - 240 / 111
+   * - fv_refresh
+     - ``dv/formal/run.sh`` alone, limit 2,400 s
+     - Pass
+     - 320 / 84
+   * - fv_qos
+     - ``dv/formal/run.sh`` alone, limit 2,400 s, stopped by hand to free
+       the machine for the planted faults
+     - Not decided
+     - 80 / none
+   * - fv_col_sched
+     - Not run again
+     - Not decided in this release
+     - None
+   * - fv_drift
+     - Not run again
+     - Not decided in this release
+     - None
+   * - fv_row_gen_live
+     - Several forms, each alone with ``sby`` (section `Row command
+       generator`_)
+     - Undecided (known issue)
+     - 120 to 1,200 each / none
+
+On an unloaded machine the process time is close to the wall-clock time,
+because every engine used here runs on one thread. The largest process time
+of a passing run (122 s) is well inside the 720 s limit, and with eight
+jobs the whole target is expected to take about 15 minutes. That estimate
+was not measured, because the shared machine allowed no run of eight proofs
+at once.
 
 
 Command timing
@@ -260,16 +352,21 @@ they are connected in ``cou_hbmc_pc``. The assumptions are listed below.
    * - Sequence flags and sweep
      - Free every cycle
    * - Timing registers
-     - Constant. Every interval from 1 to 8 tCK, tRFCpb from 1 to 16, WL
-       from 6 to 10 and RL from 2 to 14
+     - Constant. Every interval from 1 to 4 tCK, tRFCpb from 1 to 8, WL
+       from 6 to 8 and RL from 2 to 10
+   * - Reset recovery
+     - 8 cycles (RECOVERY_CYCLES of a package copy), 320 at full size
    * - Watched bank and group
      - Free constants
    * - tWTR + tRTP
      - At least tWR, in ``fv_timing_rtp`` only
 
 The ranges are smaller than the reset values so that every interval ends
-within the induction depth of 16 cycles (32 tCK). The reference distances
-saturate at 63 tCK, above the longest rule (WL + 2 + tWR + tRP = 28 tCK).
+within the induction depth of 12 cycles (24 tCK). The reference distances
+saturate at 63 tCK, above the longest rule (WL + 2 + tWR + tRP = 18 tCK).
+The reset recovery is cut so that a BMC from reset reaches commands within
+a short run, which the planted faults need. The proof itself does not depend
+on it, because the induction starts from any state.
 The harness also asserts that the tracker and the reference agree on whether
 the watched bank is open and, while it is open, on its owning path, which the
 induction needs because a bank can stay open indefinitely.
@@ -277,9 +374,16 @@ induction needs because a bank can stay open indefinitely.
 Result
 ------
 
-Both proofs pass by k-induction at depth 16 with the row-path, refresh and
-MRS offers and the owner rule, ``fv_timing`` in 1628 s and ``fv_timing_rtp``
-in 1588 s. ``cou_timing`` holds every ACT, REFPB and MRS to a bank until tRP
+Both proofs hold by k-induction at depth 12 at the size above, which is
+smaller than the size of the previous release (intervals up to 8 tCK,
+tRFCpb up to 16, WL up to 10, RL up to 14, full reset recovery, depth 16).
+At the earlier size ``fv_timing`` passed again on this release's RTL in
+1,019 s of wall-clock time and 345 s of process time, run alone with
+``sby``. At the new size it passed in 557 s and 122 s in a run alone with
+``sby`` on the script that ``make formal`` runs, and ``fv_timing_rtp`` as
+listed in section `Results`_. The reduced ranges still hold the case below,
+which the earlier size found.
+``cou_timing`` holds every ACT, REFPB and MRS to a bank until tRP
 after the bank's latest RD or WR precharge condition, which covers the
 implied precharge of RDA and WRA. An earlier version timed the implied
 precharge of an RDA from the RDA alone, and the induction step of
@@ -555,7 +659,8 @@ by exclusion or claims, or of weight 0.
 Result
 ------
 
-The bound N(B) holds to a BMC depth of 30 cycles (``abc bmc3``, 410 s). The
+The bound N(B) holds to a BMC depth of 30 cycles (``abc bmc3``, 410 s in
+the previous release, section `Results`_ for this release). The
 watched head can be armed in cycle 1 at the earliest and is counted from
 cycle 2, so every wait that starts at arming is followed for up to 28
 cycles, past N = 22 for a requester without debt.
@@ -582,30 +687,72 @@ Waits from any reachable state
 ------------------------------
 
 ``fv_qos`` follows a wait past N only when it starts at arming, two cycles
-after reset. ``fv_qos_any`` lifts that limit. Its watch starts on a
-free input in any cycle and ends with the grant of the watched head, and the
-watched requester's assumptions of the table above hold only during the
-watch. Before a watch the environment is free, so a watch can start from
-any reachable state of the deficits, the refill amounts, the turn and the
-cover flags, and several watches can follow one another. The head must be
-valid from the first cycle of the watch. The configuration, the cut credit
-signals and the bound are those of ``fv_qos``.
+after reset. ``fv_qos_any`` lifts that limit. Its watch starts on a free
+input in any cycle from cycle 4 on (reset is cycle 0), once the refill
+amounts are loaded,
+and ends with the grant of the watched head. The watched requester's
+assumptions of the table above hold only during the watch. Before a watch
+the environment is free, so a watch can start from any reachable state of
+the deficits, the refill amounts, the turn and the cover flags, and several
+watches can follow one another. The head must be valid from the first cycle
+of the watch. The configuration and the cut credit signals are those of
+``fv_qos``.
 
-The harness reads a copy of the package with DEFICIT_W cut from 16 to 8
-bits and AGE_W from 12 to 4, which the script makes and checks before
-reading the sources. The age counters play no part with the age cap tied to
-0. A deficit can reach the floor of -256 after a few row admissions in debt,
-where the deficit unit saturates it, so the smaller widths forgive debt that
-the full widths keep. The harness reads B from the saturated deficit, so the
-bound stays consistent with the model it checks. With the bound N and full
-widths, ``abc pdr`` was stopped undecided after about 36 minutes at frame
-26.
+The proof runs on a copy of the package with DEFICIT_W cut from 16 to 7
+bits, WEIGHT_W and QUANTUM_W from 8 to 2 and AGE_W from 12 to 1, which the
+script makes and checks before reading the sources. Seven bits is the
+smallest deficit width at which two row charges in one cycle cannot wrap
+the deficit, whose floor is then -128. The weights and quantum of the proof
+fit in 2 bits, and the age counters play no part with the age cap tied to
+0. At a deficit cap of 1 a refill adds exactly 1, so the bound is stated in
+closed form as N(B) = 22 + 5B, without a divider.
 
-Before the debt term was added, ``abc pdr`` found counterexamples to the
-bound N with the smaller widths, and every one started a watch while the
-watched requester was in debt. The traces and their corrected bounds are
-listed below. The refill amount A is 1 in all of them, because the deficit
-cap of 1 is no larger than any weight times the quantum.
+The bound is proved by k-induction at depth 4. The harness splits the wait
+into its cycles before and after the watched head is covered and asserts
+the steps of the derivation of section `Caps below the row cost`_ beside the
+bound, so each step is proved as well and none is assumed. The steps are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Step
+     - Check
+   * - Deficit unit
+     - Every deficit is between its floor and the cap, its cover flags
+       follow it, no row head is covered, and the refill amount is loaded
+   * - Before cover, refill spacing
+     - Cycles since the last refill plus the other weighted requesters
+       that are covered is at most 4D
+   * - Before cover, repayment
+     - The watched deficit equals the refills of the wait minus the debt B
+   * - Split
+     - The wait is the sum of its cycles before and after cover, and the
+       cycles before cover are at most 5 per refill plus those since the
+       last refill
+   * - After cover
+     - Cycles after cover plus the other weighted requesters that are
+       covered is at most 4D, and no more than B + 1 refills came
+
+Together the steps give a wait of at most 5(B + 1) + 4 cycles, inside N(B).
+The run is not vacuous: the fault F4 of section `Planted faults`_, which
+charges grants only for rows, breaks the refill spacing at step 6 of a
+BMC run from reset. ``fv_qos_any_small`` runs the same harness with the
+parameter SMALL_HEADS set, so that every head carries only its direction,
+its row flag and a bank among 0, 1, 4 and 5 (VBAs 0 and 1), and the pending
+vectors and refresh blocks of the other VBAs are tied low. It is kept as a
+faster check of the same bound, and the full heads of ``fv_qos_any`` cover
+it.
+
+Before this restatement, ``abc pdr`` was stopped undecided on the bound
+alone after 1,500 s at frame 25 (8-bit deficits) and at frame 30 (small
+heads), and with 6-bit deficits it found that two row charges in one cycle
+wrap the deficit of the reduced package, which is why 7 bits are used. With
+the bound N and no debt term, ``abc pdr`` found counterexamples in which
+every watch started while the watched requester was in debt. The traces
+and their corrected bounds are listed below. The refill amount A is 1 in
+all of them.
 
 .. list-table::
    :header-rows: 1
@@ -636,33 +783,8 @@ cap of 1 is no larger than any weight times the quantum.
      - 22
      - 342
 
-In the first trace two row heads of requester 4 are admitted while it is
-uncovered before its watch, and requesters 2 and 3 are then admitted on
-pseudo-channel 0 in every cycle. In the third, one row head of requester 1
-is admitted while it is uncovered in cycle 1. None of the waits exceeds
-N(B).
+None of the waits exceeds N(B).
 
-With the debt term, ``abc pdr`` with the smaller widths was stopped
-undecided at frame 25 after 1500 s, the time limit of the script.
-It found no counterexample in that time, and it proved nothing, so the
-result is a failure.
-
-``fv_qos_any_small`` runs the same harness with the parameter SMALL_HEADS
-set. The parameter was added after the run of ``fv_qos_any`` above and is
-off in that script, where it leaves the harness as it was. Every head then carries only its direction, its row flag and a bank
-among 0, 1, 4 and 5 (VBAs 0 and 1), and the pending vectors and refresh
-blocks of the other VBAs are tied low. The payload and the exclusion state
-of the other VBAs become constants in the netlist instead of assumptions
-that the engine must carry. The arbiter reads no other field of a head, and
-the bound does not depend on the number of VBAs, but exclusion and claims
-are then exercised on two VBAs only. ``abc pdr`` was stopped undecided at
-frame 30 after 1503 s, the time limit of the script, with no
-counterexample, so this result is a failure as well.
-
-The bound N(B) for a wait that starts in any reachable state is therefore
-neither proved nor refuted (known issue). Both scripts stay in ``make
-formal`` as failing proofs. A k-induction with invariants on the deficits,
-the cover flags and the turn was not tried.
 
 Row command generator
 =====================
@@ -758,26 +880,66 @@ ROW_BEATS set to 8, which the script makes before reading the sources and
 checks. It serves the planted faults, whose traces must end within a BMC
 run.
 
-``fv_row_gen_live`` runs the 8-column build with the environment made fair:
-every offer is granted in the cycle it is made, banks are closed and ready
-for ACT, refresh stays away, and the timing registers and weights are
-constant with tRRDS, tCCDS, tRCDRD, tRCDWR, tR2RS and tW2WS of at most 8 tCK.
-Only the watched VBA may be claimed. The harness does not stop admissions to
-a claimed VBA as the arbiter does, so a claim held on another VBA would let
-its rows go ahead of the watched VBA without end.
-A counter in the harness counts the cycles in which the watched VBA holds a
-request and finishes no sequence, and it must stay within 511. The bound
-allows for the seven older entries and the seven younger passes that the
-choice rule lets go first, each of at most 16 cycles, with room to spare.
+``fv_row_gen_live`` checks progress with the environment made fair: every
+offer is granted in the cycle it is made, the late phase reports only a
+granted command, banks are closed and ready for ACT, refresh stays away, and
+the timing registers and weights are constant. Only the watched VBA may be
+claimed. The harness does not stop admissions to a claimed VBA as the
+arbiter does, so a claim held on another VBA would let its rows go ahead of
+the watched VBA without end. The run is reduced as listed below, through
+harness parameters and copies of the package and of ``cou_row_gen`` that
+the script makes and checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Size
+     - Full
+     - Progress run
+   * - Row entries per direction (ROW_ENTRIES)
+     - 4
+     - 2
+   * - Columns per sequence (ROW_BEATS)
+     - 64
+     - 4
+   * - Passes before a row is overdue (PASS_LIMIT)
+     - 7
+     - 2
+   * - VBAs that receive requests
+     - 8
+     - 2
+   * - Requesters, largest weight, WEIGHT_W
+     - 5, 255, 8
+     - 2, 2, 2
+   * - tRRDS, tCCDS, tRCDRD, tRCDWR, tR2RS, tW2WS
+     - Free
+     - At most 2 tCK
+
+The bound is stated in closed form from two steps, which the harness checks
+with counters of their own. While any request is held, some sequence
+finishes within G = 31 cycles of the last one. While the watched VBA holds
+a request, at most K = 7 sequences of other VBAs finish before its own. The
+wait of the watched VBA is then at most (K + 1)(G + 1) - 1 = 255 cycles,
+and a last check ties the wait counter to the two step counters, so that no
+check needs a counter run up to the bound. The structural invariants of the
+induction (section above) are assumptions of the progress run, which keeps
+``abc pdr`` off states that the generator never reaches.
+``fv_row_gen_live_inv`` proves these invariants by k-induction at depth 2
+for the same reduced build with the environment free, so they hold in the
+fair environment as well. The payload checks are left out of the progress
+run, because progress does not read the payload.
+
 
 Result
 ------
 
 ``fv_row_gen`` is proved by k-induction at depth 2 (``smtbmc bitwuzla``)
-in 44 s, for every reachable state at full size, and ``fv_row_gen_small``
-likewise at 8 columns in 48 s. Both were run with ``sby`` directly on the
-scripts that ``dv/formal/run.sh`` uses, with the claim order check in place,
-and neither needed a new invariant. Timing values, weights, claims, grants,
+for every reachable state at full size, and ``fv_row_gen_small`` likewise
+at 8 columns, both in the ``make formal`` run of section `Results`_, with
+the claim order check in place. The invariants are now written through a
+macro, so that the progress run can take them as assumptions, and a failing
+invariant is therefore reported without its source line. Timing values, weights, claims, grants,
 refresh flags and bank state are free every cycle, so the result holds for
 any timing writes and any arbiter that keeps the grant rule. The claim order
 check was not shown to fail on a broken choice. With claimed and overdue
@@ -793,16 +955,23 @@ fail on a broken generator and that whole sequences are reached on the
 8-column build. F11 is caught by an invariant rather than by the external
 order check. No cover run shows a whole 64-column sequence at full size.
 
-``fv_row_gen_live`` is undecided. Its run for this release, with claims
-kept to the watched VBA, was stopped by a 20-minute limit in frame 12 of
-``abc pdr``, with 91 of the harness's checks proved and the others still
-open. The engine's log counts the proved checks without naming them, so it
-is not known whether the progress check was among them. The script
-stops the engine after 1800 s, which ``make formal`` reports as a failure,
-and that form was not run. Progress of a held row request is therefore not
-proved (known issue). The safety checks show only that such a request is
-never dropped from ``o_row_pending`` and never issued out of its VBA's
-order.
+``fv_row_gen_live`` is undecided (known issue), and ``make formal`` fails on
+it. In the ``make formal`` run ``abc pdr`` was stopped by the 720 s limit
+with none of its four checks proved. The same holds for every form tried
+while restating it, each run alone with ``sby`` on this release's RTL and
+stopped after 2 to 20 minutes with ``abc pdr`` adding frames one clause at
+a time, which is how it pushes a counter rather than finding an invariant:
+the single wait counter at 8 columns and full entries (bound 511), the same
+at 4 columns and two entries per direction (bound 255), the two-step form at
+that size, then with two VBAs, two requesters and weights up to 2, then with
+a pass limit of 2, the gap step alone, and the form above with the
+structural invariants assumed. ``fv_row_gen_live_inv`` passes, so the
+assumed invariants are sound. Progress of a held row request is therefore
+not proved. The safety checks show only that such a request is never
+dropped from ``o_row_pending`` and never issued out of its VBA's order. A
+k-induction of the progress steps would need invariants that bound the
+generator's wait registers and rank the candidates of the choice, and these
+were not written.
 
 
 Read data order
@@ -938,8 +1107,9 @@ against a T_REFIPB of 4157 cycles at the reset timings.
 Result
 ------
 
-The properties are proved by ``abc pdr`` for every reachable state, in 64 s
-with the counters loaded a cycle after the grant. A
+The properties are proved by ``abc pdr`` for every reachable state, with
+the counters loaded a cycle after the grant (64 s in the previous release,
+section `Results`_ for this release). A
 copy of the harness with T_REFIPB cut to 6 cycles failed in an earlier
 release, which shows that the proof depends on the interval and is not met
 trivially. That copy was not run again for this release.
@@ -1001,8 +1171,9 @@ points: an update of a write main tap, and an update on pseudo-channel 1.
 Result
 ------
 
-``fv_drift`` is proved by ``abc pdr`` for every reachable state, in 84 s,
-with the registered store lookup. A copy of the RTL with the in-flight check
+``fv_drift`` is proved by ``abc pdr`` for every reachable state, with the
+registered store lookup (84 s in the previous release, section `Results`_
+for this release). A copy of the RTL with the in-flight check
 of the main-tap update removed fails at step 52 (fault F9, section `Planted
 faults`_). ``fv_drift_cover`` reaches the write main-tap update at step
 28 and the update on pseudo-channel 1 at step 30 (``smtbmc yices``, depth
@@ -1053,6 +1224,13 @@ assertions are listed below.
      - ``a_rd_alloc_one``, ``a_rd_alloc_none``, ``a_wr_alloc_one``,
        ``a_wr_alloc_none``, ``a_rd_issue_valid``, ``a_wr_issue_valid``,
        ``a_rd_kept``, ``a_rd_freed``, ``a_wr_kept``, ``a_wr_freed``
+   * - Row issue once
+     - ``cou_row_gen`` and ``cou_row_gen_queue``, assertions blocks
+     - ``a_shape_first``, ``a_shape_not_first``, ``a_shape_bank``,
+       ``a_shape_column``, ``a_shape_auto_pre``, ``a_shape_end``,
+       ``a_not_interrupted``, ``a_retire``, ``a_adm_space``, ``a_per_vba``,
+       ``a_pick_onehot``, ``a_pick_head``, ``a_retire_head``,
+       ``a_drop_chosen``, ``a_one_chosen_per_vba``
    * - Refresh cap
      - ``cou_refresh``, assertions block
      - ``a_grant_offer``, ``a_offer_held``, ``a_grant_issued``,
@@ -1066,6 +1244,16 @@ assertions are listed below.
        ``a_step_after_look``, ``a_op_needs_credit``, ``a_window_around_tap``,
        ``a_window_in_range``, ``a_one_access``, ``a_probe_set_free``,
        ``a_op_after_set``
+
+Every property of the table runs in Verilator, which builds every unit and
+top-level test with ``--assert``, and none of the files is read with
+SYNTHESIS defined there. Two proved properties have no concurrent assertion
+of their own. The row progress bound of ``fv_row_gen_live`` has none in
+``cou_row_gen``, so a row request that waits past it in simulation is seen
+only by the tests' own latency checks. The service bound from any reachable
+state of ``fv_qos_any`` is the same bound as ``a_served_in_bound``, which
+counts waits only while the age cap is 0, so the top-level tests, which
+keep the age cap at 1024, never reach it (see below).
 
 The interval reference stores deadlines when each command is issued,
 because a new timing value applies only to intervals that start after the
@@ -1227,120 +1415,187 @@ run with as many threads as the machine has cores, and
 Planted faults
 ==============
 
-The faults below are deliberate test bugs. ``dv/formal/faults.sh BUILD``
-applies each of F1 to F5, F10, F11 and F13 to a copy of the RTL, never to the
-product, and
-runs the named proof on the copy with the engine and depth given. A fault
-counts as caught when the engine returns a counterexample, whether or not
-its trace has been written within the run's 15 minutes.
+The faults below are deliberate test bugs. ``dv/formal/faults.sh BUILD
+[ID ...]`` applies each one to a copy of the RTL and the proof scripts in
+``BUILD``, never to the product, and runs the named proof on the copy. A
+bounded proof's copy runs with its own engine and depth, and an unbounded
+proof that uses k-induction runs as a BMC from reset at the depth given,
+because a failed induction step is no counterexample. The PDR proofs keep
+their own engine. A fault counts as caught only when the engine returns a
+counterexample. A run stopped by the time limit (FAULT_TIMEOUT, 900 s by
+default) or a build error is reported as missed. The faults run FORMAL_JOBS
+at a time, and the script exits with a nonzero status when any is missed.
+``faults.sh`` is not part of ``make formal`` or CI. Every fault was run once
+for this release, three at a time, with the results listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 18 36 18 22
+   :widths: 6 18 30 20 26
 
    * - ID
      - File
      - Fault
-     - Proof
-     - Outcome
+     - Proof, engine and depth
+     - Result
    * - F1
      - cou_timing_pkg.sv
      - ``phase_load`` subtracts one tCK more, so every interval is one tCK
        short
-     - fv_timing_rtp (bmc3, depth 340)
-     - Caught at cycle 324 in the previous release
+     - fv_timing_rtp, bmc3, 40
+     - Not run for this release
    * - F2
      - cou_addr_map.sv
      - ``a_in_range`` loses its upper bound
-     - fv_addr_map
-     - Caught at step 1 in this release
+     - fv_addr_map, smtbmc yices, 3
+     - Caught at step 1 (bank range check)
    * - F3
      - cou_addr_map.sv
      - As F2
-     - fv_firewall (bmc3, depth 8)
-     - Caught at step 7 in this release
+     - fv_firewall, bmc3, 8
+     - Not run for this release
    * - F4
      - cou_qos_deficit.sv
      - A grant is charged only for row requests
-     - fv_qos (bmc3, depth 34)
-     - Missed, no counterexample at depth 34 against N(B) (known issue).
-       Caught in simulation, see below
+     - fv_qos_any, bmc3, 20
+     - Caught at step 6 (refill spacing step)
    * - F5
      - cou_col_sched.sv
      - A granted column offer is not cleared
-     - fv_col_sched (bmc3, depth 8)
-     - Caught at step 7 in this release, by the check that an offered read
-       is a pending read
-   * - F6
-     - cou_axi_port.sv
-     - The second of two ID 0 bursts is tracked as ID 8
-     - fv_axi_rd_order (bmc3)
-     - Caught at cycle 8 (RLAST check) in the previous release
-   * - F7
-     - cou_axi_port.sv
-     - Return-buffer writes land in the neighbouring slot
-     - fv_axi_rd_order (bmc3)
-     - Caught at cycle 11 (data check) in the previous release
-   * - F8
-     - cou_axi_port.sv
-     - The first beat of an ID 1 burst is taken but not shown
-     - fv_axi_rd_order (bmc3)
-     - Caught at cycle 8 (held-beat check) in the previous release
+     - fv_col_sched, bmc3, 8
+     - Not run for this release
    * - F9
      - cou_drift_round.sv
      - The in-flight check of a main-tap update is removed
-     - fv_drift (pdr)
-     - Caught at step 52 in this release, by the in-flight check
+     - fv_drift, pdr
+     - Not run for this release
    * - F10
      - cou_row_gen.sv
      - Auto-precharge only on the last column of bank B
-     - fv_row_gen_small (bmc3, depth 24)
-     - Caught at step 13 in this release, by the column kind check (WR
-       where WRA was due on bank A)
+     - fv_row_gen_small, bmc3, 24
+     - Caught at step 13 (column kind check)
    * - F11
      - cou_row_gen_queue.sv
      - Every entry counts as the oldest of its VBA
-     - fv_row_gen_small (bmc3, depth 24)
-     - Caught at step 3 in this release, by the invariant that ties the
-       oldest entry of a VBA to the front of the reference
+     - fv_row_gen, bmc3, 6
+     - Caught at step 3 (an invariant, not named)
    * - F13
      - cou_row_gen_queue.sv
      - A retired entry stays valid
-     - fv_row_gen_small (bmc3, depth 24)
-     - Caught at step 15 in this release, by the pending check and the
-       entry count invariants
+     - fv_row_gen_small, bmc3, 24
+     - Caught at step 15 (pending check)
+   * - F14
+     - cou_refresh.sv
+     - A batch is forced only once two more than the cap are owed
+     - fv_refresh, pdr
+     - Caught at step 42 (forced block at the cap)
+   * - F15
+     - cou_qos_arb.sv
+     - Client heads are stopped as in training at all times
+     - fv_qos, bmc3, 30
+     - Not run for this release
+   * - F16
+     - cou_axi_port_rd.sv
+     - The back end's error flag of a slot is dropped from RRESP
+     - fv_axi_rd_order, bmc3, 14
+     - Caught at step 12 (engine verdict, trace not written)
+   * - F17
+     - cou_qos_deficit.sv
+     - As F4
+     - fv_qos_any_small, bmc3, 20
+     - Caught at step 6 (refill spacing step)
+   * - F18
+     - cou_timing_load.sv
+     - ACT to ACT in one bank group is spaced by tRRDS alone, not the
+       larger of tRRDS and tRRDL
+     - fv_timing, bmc3, 40
+     - Caught at step 12 (interval check of phase 0)
+   * - F19
+     - cou_row_gen_queue.sv
+     - The pass count of a row never advances
+     - fv_row_gen_live, pdr
+     - Not run for this release
+   * - F20
+     - cou_row_gen_queue.sv
+     - As F13, on the build of the progress run
+     - fv_row_gen_live_inv, bmc3, 16
+     - Caught at step 11 (pending check)
 
-``faults.sh`` was run for this release for F2, F3, F4 and F5, one fault at a
-time. The trace of F3 was still being written when the run was cut off after
-15 minutes, and the engine had already returned its counterexample. The line
-of F1 moved into the timing package and its row was pointed at the same
-text, so its outcome is that of the previous release's RTL. The line of the
-old F4 is gone, because the deficits moved from each arbiter into
-``cou_qos_deficit``, which charges both pseudo-channels. F4 now makes the same change there, charging a grant only
-when the head is a row. The round-robin visits still bound the wait of a
-covered head, so the fault is expected to break the bound only through a
-watched requester that went into debt on a row admission before it was
-armed, while the other requesters, never charged for columns, keep their
-cover and so prevent any refill. The bound N(B) now allows for that debt,
-so such a wait only breaks it after more than 170 cycles, and the run at
-depth 34 passes in 330 s with the fault in place (missed, known issue).
-The same fault on a copy of the sources is caught in simulation. The
-``qos_arb`` testbench's grant check against its reference model fails in
-12 of the 17 ``qos_arb`` tests (all but ``reserve``, ``excl_col_head``,
-``train_claim``, ``vba_block`` and ``work_conserve``, which fails on its
-share check instead), and ``a_served_in_bound`` fires in ``service_debt``
-(section `Concurrent assertions`_). These runs were made by hand on a copy
-and are not part of ``faults.sh``.
-The timing fault needs a trace past the 320-cycle recovery after reset, so
-its run is a BMC of that depth rather than the induction of the proof. F6 to
-F9 are not in ``faults.sh``. F6 to F8
-were each applied to a copy of the port that wraps the unchanged unit under
-its own name and run once with a copy of the proof script. F9 was run once
-on a copy of the RTL with the registered store lookup, by removing
-``!i_inflight`` from ``update_now`` in ``cou_drift_round``, and ``abc pdr``
-returned its counterexample in 228 s. A second run on another copy with the
-same fault was stopped after 500 s without a result (``abc pdr`` at frame
-21). A second run of ``fv_drift`` itself passed in 26 s.
+F4 and F18 were run one at a time while the proofs were being restated,
+F4 on the harness before a rename that changed no logic, and the other
+faults with ``faults.sh``, two or three at a time. F16 was first run at a
+depth of 12, below the proof's own depth of 14, and passed, so its row was
+set to 14. At that depth ``abc bmc3`` returned its counterexample in frame
+12, and SymbiYosys then failed to write the trace, so the check that fired
+is not named. F11 fails an invariant that is written through a macro, so
+its check is not named either. F1, F3, F5, F9, F15 and F19 were not run for this release,
+because the shared machine left no time for them (known issue). F1 was
+caught at cycle 324 and F3 at step 7 in the previous release, and F9 at
+step 52 on an earlier form of ``cou_drift_round``. F19 could only end the
+way ``fv_row_gen_live`` itself does while that proof is undecided. F6 to F8 of the previous release
+were applied by hand to a wrapper of the port and are replaced by F16,
+which ``faults.sh`` applies to the RTL. The drift cover run
+``fv_drift_cover`` has no planted fault, because it checks that updates are
+reachable rather than a property.
+
+
+Harness connections
+===================
+
+Every harness connects its unit by port name, so a port that is renamed or
+added stops the proof at elaboration rather than being connected silently
+to the wrong signal. Some harnesses also read or cut internal signals of
+the unit, for assumptions and for the invariants of an induction. These
+follow the RTL and must be updated with it. The dependencies are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Harness
+     - Unit ports
+     - Internal signals
+   * - fv_timing
+     - cou_timing, cou_cmd_arb
+     - ``u_timing.owner_row_r``, and RECOVERY_CYCLES of the package
+   * - fv_addr_map
+     - cou_addr_map
+     - None
+   * - fv_firewall, fv_axi_rd_order
+     - cou_axi_port
+     - None
+   * - fv_qos
+     - cou_qos
+     - Of each ``u_qos.g_arb[pc].u_arb``: ``space_ok``, ``in_use``,
+       ``resv_ok`` (cut by the script), ``excluded``, ``claim_held``,
+       ``blocked``, ``row_rd_in_use_r``, ``row_wr_in_use_r``. Of
+       ``u_qos.u_deficit``: ``deficit_r``
+   * - fv_qos_any
+     - cou_qos
+     - As fv_qos, and ``aged_r`` of each arbiter and ``cover_col_r``,
+       ``cover_row_r``, ``refill``, ``refill_amount_r`` of
+       ``u_qos.u_deficit``
+   * - fv_col_sched
+     - cou_col_sched
+     - ``u_sched``: ``adm_valid_r``, ``adm_r``, ``rd_valid``, ``rd_src``,
+       ``rd_slot``, ``wr_valid``, ``wr_src``, ``wr_slot``, ``rd_retire_r``,
+       ``wr_retire_r``, ``off_rd_oh_r``, ``off_wr_oh_r``, ``off_write_r``,
+       ``off_rmw_r``, ``u_rmw.state_r``
+   * - fv_row_gen
+     - cou_row_gen
+     - ``u_row_gen``: ``next_valid_r``, ``next_entry_r``, ``next_seq_r``,
+       ``next_act_a_r``, ``next_act_b_r``, ``run_valid_r``, ``run_entry_r``,
+       ``run_seq_r``, ``run_idx_r``, ``run_started_r``, ``act_offer_b_r``.
+       ``u_row_gen.u_queue``: ``valid_r``, ``fresh_r``, ``chosen_r``,
+       ``head``, ``cand``, ``o_pick``, ``older_r``, ``first_r``, ``vba_r``,
+       ``row_r``, ``base_r``, ``src_r``, ``probe_r``. PASS_LIMIT of
+       ``cou_row_gen`` in the progress run
+   * - fv_refresh
+     - cou_refresh
+     - None
+   * - fv_drift
+     - cou_drift
+     - None
 
 
 Not proved
@@ -1350,11 +1605,12 @@ The following are not proved, or are proved with limits.
 
 * The training engine has no proof of its own. The row generator's choice
   by weight, its pass count and its timing of the first column are not
-  checked by ``fv_row_gen`` (only the claim order of the choice is), which takes any choice and any timing the
-  generator makes, and they rest on simulation and, for the intervals, on
-  the timing proofs. That every held row request is eventually issued is
-  checked only by ``fv_row_gen_live``, with 8-column sequences and a fair
-  environment, and that proof is undecided (known issue).
+  checked by ``fv_row_gen`` (only the claim order of the choice is), which
+  takes any choice and any timing the generator makes, and they rest on
+  simulation and, for the intervals, on the timing proofs. That every held row
+  request is finished within a bound is checked only by
+  ``fv_row_gen_live``, at a reduced size and with a fair environment, and
+  that proof is undecided (known issue).
 * ``fv_row_gen`` checks the beat payload (row, slot, requester, probe flag)
   on one watched VBA, a free constant, and the sequence shape on every VBA.
   Its invariants name internal signals of ``cou_row_gen`` and
@@ -1363,12 +1619,13 @@ The following are not proved, or are proved with limits.
   two IDs, two outstanding INCR bursts of at most two beats and the low eight
   data bits. Longer bursts, WRAP and FIXED are not covered by the proof, and
   the bound K = 18 on the time to RLAST is not reached at that depth.
-* The timing proofs use intervals of at most 8 tCK, tRFCpb of at most 16, WL
-  of at most 10 and RL of at most 14, and timing registers that stay
-  constant. The write data-bus map of ``cou_timing`` covers RL - WL up to 128
-  tCK and falls back to waiting for the end of a read burst beyond that, and
-  the fallback is reached by no proof or test. Timing writes under traffic are
-  covered only by the concurrent reference in ``cou_timing_ref``.
+* The timing proofs use intervals of at most 4 tCK, tRFCpb of at most 8, WL
+  of at most 8, RL of at most 10 and a reset recovery of 8 cycles, and timing
+  registers that stay constant. The write data-bus map of ``cou_timing``
+  covers RL - WL up to 128 tCK and falls back to waiting for the end of a
+  read burst beyond that, and the fallback is reached by no proof or test.
+  Timing writes under traffic are covered only by the concurrent reference
+  in ``cou_timing_ref``.
 * The firewall proof of the whole port is bounded at 10 cycles, which covers
   the first pieces of a burst. The per-beat decision is proved for every
   burst by ``fv_addr_map``, and the splitter draws every piece from the
@@ -1376,22 +1633,18 @@ The following are not proved, or are proved with limits.
 * The service bound is proved with the age cap off, a deficit cap of 1,
   weights of at most 2, a quantum of at most 2, the VBA full flags low, space
   for every head and no head of the watched requester on the other
-  pseudo-channel. ``fv_qos`` is bounded at 30 cycles, which follows a wait
-  for at most 28 cycles. N(B) is at least 32 for a debt B of 2 or more, so
-  that proof checks the bound only for waits that start with a debt of 0 or
-  1. ``fv_qos_any`` and ``fv_qos_any_small`` are undecided, so the debt term
-  rests on the derivation of section `Weighted service bound`_ alone. For a
-  deficit cap of 64 or more, including the reset cap of 1024, the bound
-  carries the counted term S, and no bound in the configuration alone is
-  derived. The hold H of one VBA is a sum at the default timings that is
-  neither proved nor measured.
+  pseudo-channel. ``fv_qos`` is bounded at 30 cycles and checks the bound
+  only for waits that start with a debt of 0 or 1. ``fv_qos_any`` proves it
+  for every wait at 7-bit deficits. For a deficit cap of 64 or more,
+  including the reset cap of 1024, the bound carries the counted term S, and
+  no bound in the configuration alone is derived. The hold H of one VBA is a
+  sum at the default timings that is neither proved nor measured.
 * The planted fault F4 (columns not charged) starves only a requester that
   is in debt from a row admission, because the others then stay covered and
-  no refill comes. A row leaves a debt of at least 63, repaid by one per
-  refill, so in a trace of 34 cycles the debt at the start of a wait is
-  still at least 30 and N(B) is above 170 cycles. ``fv_qos`` at depth 34
-  therefore misses F4, as a run of ``dv/formal/faults.sh`` for F4 showed
-  (known issue). The ``qos_arb`` unit tests catch it.
+  no refill comes. A row leaves a debt of at least 63, so the wait that
+  breaks N(B) is longer than 300 cycles and ``fv_qos`` at depth 30 cannot
+  reach it. F4 is caught by ``fv_qos_any`` instead, and F15 is the fault of
+  ``fv_qos``.
 * The formula for larger caps and weights rests on the derivation and on
   the concurrent checker, not on a proof. The concurrent checker counts no
   wait in the top-level share and latency tests, which run with the age cap

@@ -85,9 +85,9 @@ prove() {
   esac
 
   if [ "$result" = PASS ]; then
-    printf 'PASS  %-17s %-34s %5s s\n' "$name" "$how" "$seconds" > "$build/$name.result"
+    printf 'PASS  %-19s %-34s %5s s\n' "$name" "$how" "$seconds" > "$build/$name.result"
   else
-    printf 'FAIL  %-17s %-34s %5s s  %s (log %s)\n' "$name" "$how" "$seconds" \
+    printf 'FAIL  %-19s %-34s %5s s  %s (log %s)\n' "$name" "$how" "$seconds" \
       "${result:-no result}" "$log" > "$build/$name.result"
   fi
 }
@@ -114,7 +114,7 @@ for name in "${names[@]}"; do
     cat "$build/$name.result"
     grep -q '^PASS' "$build/$name.result" || status=1
   else
-    printf 'FAIL  %-17s no result\n' "$name"
+    printf 'FAIL  %-19s no result\n' "$name"
     status=1
   fi
 done
