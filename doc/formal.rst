@@ -60,9 +60,10 @@ others fill the free jobs behind them. The settings are listed below.
 Only a PASS in the summary of SymbiYosys counts. A failed property, an
 undecided or stopped proof, an unreached cover point, a missing tool and a
 log without a result each fail the target, and ``run.sh`` then exits with a
-nonzero status. CI runs ``make formal``. The sizes below were chosen so that
-every proof takes well under the limit on an unloaded machine, with a
-whole-target wall time of about 15 minutes on 8 cores.
+nonzero status. CI runs ``make formal``. The sizes below were chosen from
+the process times of section `Results`_, so that every proof is expected to
+take well under the limit on an unloaded machine, with a whole-target wall
+time of about 15 minutes on 8 cores.
 
 
 Results
@@ -1425,8 +1426,8 @@ their own engine. A fault counts as caught only when the engine returns a
 counterexample. A run stopped by the time limit (FAULT_TIMEOUT, 900 s by
 default) or a build error is reported as missed. The faults run FORMAL_JOBS
 at a time, and the script exits with a nonzero status when any is missed.
-``faults.sh`` is not part of ``make formal`` or CI. Every fault was run once
-for this release, three at a time, with the results listed below.
+``faults.sh`` is not part of ``make formal`` or CI. The faults were run for
+this release two or three at a time, with the results listed below.
 
 .. list-table::
    :header-rows: 1

@@ -18,8 +18,7 @@ module fv_row_gen
     // the largest weight
     parameter int LIVE_VBAS   = NUM_VBAS,
     parameter int LIVE_REQS   = NUM_REQS,
-    parameter int LIVE_WEIGHT = (1 << WEIGHT_W) - 1,
-    parameter int LIVE_PART   = 0
+    parameter int LIVE_WEIGHT = (1 << WEIGHT_W) - 1
 ) (
     input logic i_clk,
 
@@ -582,16 +581,10 @@ module fv_row_gen
   // counters, so no check needs a counter run up to the bound.
   always_comb begin
     if (rst_n && LIVE) begin
-      if (LIVE_PART != 2) begin
-        assert (32'(gap_r) <= LIVE_GAP);
-      end
-      if (LIVE_PART != 1) begin
-        assert (32'(ahead_r) <= LIVE_AHEAD);
-      end
-      if (LIVE_PART == 0) begin
-        assert (32'(idle_r) <= LIVE_BOUND);
-        assert (32'(idle_r) <= 32'(ahead_r) * (LIVE_GAP + 1) + 32'(gap_r));
-      end
+      assert (32'(gap_r) <= LIVE_GAP);
+      assert (32'(ahead_r) <= LIVE_AHEAD);
+      assert (32'(idle_r) <= LIVE_BOUND);
+      assert (32'(idle_r) <= 32'(ahead_r) * (LIVE_GAP + 1) + 32'(gap_r));
     end
   end
 
