@@ -1175,8 +1175,8 @@ Result
 ``fv_drift`` is proved by ``abc pdr`` for every reachable state, with the
 registered store lookup (84 s in the previous release, section `Results`_
 for this release). A copy of the RTL with the in-flight check
-of the main-tap update removed fails at step 52 (fault F9, section `Planted
-faults`_). ``fv_drift_cover`` reaches the write main-tap update at step
+of the main-tap update removed failed at step 52 on an earlier form and at
+step 41 in this release (fault F9, section `Planted faults`_). ``fv_drift_cover`` reaches the write main-tap update at step
 28 and the update on pseudo-channel 1 at step 30 (``smtbmc yices``, depth
 50), so updates do happen under these assumptions. Neither
 cover point names pseudo-channel 0, so an update there is not shown
@@ -1443,7 +1443,7 @@ this release two or three at a time, with the results listed below.
      - ``phase_load`` subtracts one tCK more, so every interval is one tCK
        short
      - fv_timing_rtp, bmc3, 40
-     - Not run for this release
+     - Caught at step 12 (interval check of phase 0)
    * - F2
      - cou_addr_map.sv
      - ``a_in_range`` loses its upper bound
@@ -1463,12 +1463,12 @@ this release two or three at a time, with the results listed below.
      - cou_col_sched.sv
      - A granted column offer is not cleared
      - fv_col_sched, bmc3, 8
-     - Not run for this release
+     - Caught at step 7 (offered read is a pending read)
    * - F9
      - cou_drift_round.sv
      - The in-flight check of a main-tap update is removed
      - fv_drift, pdr
-     - Not run for this release
+     - Caught at step 41 (no main-tap update with a burst in flight)
    * - F10
      - cou_row_gen.sv
      - Auto-precharge only on the last column of bank B
@@ -1528,11 +1528,10 @@ depth of 12, below the proof's own depth of 14, and passed, so its row was
 set to 14. At that depth ``abc bmc3`` returned its counterexample in frame
 12, and SymbiYosys then failed to write the trace, so the check that fired
 is not named. F11 fails an invariant that is written through a macro, so
-its check is not named either. F1, F3, F5, F9, F15 and F19 were not run for this release,
-because the shared machine left no time for them (known issue). F1 was
-caught at cycle 324 and F3 at step 7 in the previous release, and F9 at
-step 52 on an earlier form of ``cou_drift_round``. F19 could only end the
-way ``fv_row_gen_live`` itself does while that proof is undecided. F6 to F8 of the previous release
+its check is not named either. F3, F15 and F19 were not run for this release, because the
+shared machine left no time for them (known issue). F3 was caught at step 7
+in the previous release. F19 could only end the way ``fv_row_gen_live``
+itself does while that proof is undecided. F6 to F8 of the previous release
 were applied by hand to a wrapper of the port and are replaced by F16,
 which ``faults.sh`` applies to the RTL. The drift cover run
 ``fv_drift_cover`` has no planted fault, because it checks that updates are
