@@ -1453,7 +1453,7 @@ this release two or three at a time, with the results listed below.
      - cou_addr_map.sv
      - As F2
      - fv_firewall, bmc3, 8
-     - Not run for this release
+     - Caught in frame 7 (engine verdict, trace still being written when recorded)
    * - F4
      - cou_qos_deficit.sv
      - A grant is charged only for row requests
@@ -1493,7 +1493,7 @@ this release two or three at a time, with the results listed below.
      - cou_qos_arb.sv
      - Client heads are stopped as in training at all times
      - fv_qos, bmc3, 30
-     - Not run for this release
+     - Caught at step 26 (service bound)
    * - F16
      - cou_axi_port_rd.sv
      - The back end's error flag of a slot is dropped from RRESP
@@ -1528,10 +1528,8 @@ depth of 12, below the proof's own depth of 14, and passed, so its row was
 set to 14. At that depth ``abc bmc3`` returned its counterexample in frame
 12, and SymbiYosys then failed to write the trace, so the check that fired
 is not named. F11 fails an invariant that is written through a macro, so
-its check is not named either. F3, F15 and F19 were not run for this release, because the
-shared machine left no time for them (known issue). F3 was caught at step 7
-in the previous release. F19 could only end the way ``fv_row_gen_live``
-itself does while that proof is undecided. F6 to F8 of the previous release
+its check is not named either. F19 was not run for this release, because it could only end
+the way ``fv_row_gen_live`` itself does while that proof is undecided. F6 to F8 of the previous release
 were applied by hand to a wrapper of the port and are replaced by F16,
 which ``faults.sh`` applies to the RTL. The drift cover run
 ``fv_drift_cover`` has no planted fault, because it checks that updates are
