@@ -506,7 +506,46 @@ In each column scheduler, a request older than the write age cap
 (WR_AGE_CAP) is urgent, whether read or write, and its direction is served
 after the current batch ahead of the write watermarks. The reset value of
 256 cycles keeps a read that waits behind a stream of writes well inside the
-600-cycle latency target.
+600-cycle latency target. Once a direction has issued its first column
+command it keeps the data bus for 8 cycles (the batch) before an urgent
+request of the other direction turns it.
+
+A column write becomes urgent WR_AGE_CAP + 4 cycles after its admission, the
+4 cycles being the admission, queue entry and selection registers. Once a
+write is urgent and no write admitted before it to its pseudo-channel is
+still queued, its first command (WR or WRA, or the RD of its
+read-modify-write) is on the PHY command interface within the sum of the
+terms below. Timings are in tCK and each term is rounded up to whole
+controller cycles.
+
+.. table:: Urgent-write bound
+
+   ================================ =============================================== ========
+   Term                             Cycles                                          Default
+   ================================ =============================================== ========
+   Read batch in progress           (WL + 2 + tWTR) / 2 + 8 + 1                     19
+   Turn to write                    tRTW / 2 + 2                                    6
+   Capped hit run on its bank       (63 + HIT_CAP) x tCCDL / 2                      158
+   Close and open of its row        (max(tRTP, WL + 2 + tWR) + tRP + tRCDWR) / 2    27
+   Second read batch and turn       (WL + 2 + tWTR) / 2 + 8 + 1 + tRTW / 2 + 2      25
+   Total                                                                            235
+   ================================ =============================================== ========
+
+The read batch term is the turn from writes to reads, the batch's first read
+and its 8 cycles. The turn to write includes the offer register and the PHY
+output register. The capped run ends after HIT_CAP column commands on the
+bank and the older reads of other banks picked ahead of them, which are at
+most 63 because the read queue holds 64 entries. A second
+read batch and turn are counted because the write's row can open after the
+write batch that closed it has ended.
+
+A forced refresh batch of the write's VBA in that time adds B + tRFCpb / 2
+cycles (section `Refresh`_), and every other REFPB issued on the
+pseudo-channel in that time adds one cycle. A row sequence on the write's
+VBA and training stop column commands to its banks and are not covered by
+the bound. At the reset values a write that is the oldest queued write of
+its pseudo-channel is therefore issued within 256 + 4 + 235 = 495 cycles of
+its admission when no refresh batch meets it.
 
 A column request is eligible to be served in the mode of its direction, and
 in either mode once it is urgent. A bank serves the direction that has an

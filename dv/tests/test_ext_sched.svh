@@ -23,6 +23,152 @@ task automatic ext_block_reader(cou_env env, int port, bit [29:0] blocks[$], int
   end
 endtask
 
+// =============================================================================
+// Urgent-write bound
+// =============================================================================
+// Column writes admitted to one pseudo-channel, in admission order, with the
+// cycle of the command that serves each (WR or WRA, or the RD of a
+// read-modify-write)
+class ext_adm_write;
+  longint cycle;
+  int     src;
+  int     bank;
+  int     row;
+  int     col;
+  bit     partial;
+  longint issue = -1;
+endclass
+
+class ext_adm_log;
+  ext_adm_write writes[$];
+  bit           record = 0;
+endclass
+
+// Admissions are taken from the pseudo-channel's admission net, which the
+// interface specification names as the ordering point. Sampled at the
+// falling edge with env.cycle, like the PHY command log.
+task automatic ext_adm_watch(cou_env env, int pc, ext_adm_log alog);
+  forever begin
+    @(negedge env.sys.clk);
+    if (alog.record && tb_top.dut.i_rst_n === 1'b1 && tb_top.dut.adm_valid[pc] === 1'b1
+        && tb_top.dut.adm[pc].req.write === 1'b1 && tb_top.dut.adm[pc].req.row === 1'b0) begin
+      ext_adm_write w = new();
+      w.cycle   = env.cycle;
+      w.src     = int'(tb_top.dut.adm[pc].src);
+      w.bank    = int'(tb_top.dut.adm[pc].req.bank);
+      w.row     = int'(tb_top.dut.adm[pc].req.row_addr);
+      w.col     = int'(tb_top.dut.adm[pc].req.col);
+      w.partial = (tb_top.dut.adm[pc].req.word_partial != '0);
+      alog.writes.push_back(w);
+    end
+  end
+endtask
+
+// Urgent-write bound of the interface specification (section Quality of
+// service): a column write becomes urgent WR_AGE_CAP + 4 cycles after its
+// admission, and once it is urgent and no older write is queued it is
+// issued within the returned number of cycles. Timings are read from the
+// device model in tCK and rounded up to controller cycles.
+function automatic longint ext_urgent_bound(cou_env env, int hit_cap);
+  localparam int BATCH_CYCLES = 8;
+  localparam int RD_ENTRIES   = 64;
+  int     t_wl    = env.dram[0].get_timing("WL");
+  int     t_wtr   = env.dram[0].get_timing("T_WTR");
+  int     t_rtw   = env.dram[0].get_timing("T_RTW");
+  int     t_ccdl  = env.dram[0].get_timing("T_CCDL");
+  int     t_rtp   = env.dram[0].get_timing("T_RTP");
+  int     t_wr    = env.dram[0].get_timing("T_WR");
+  int     t_rp    = env.dram[0].get_timing("T_RP");
+  int     t_rcdwr = env.dram[0].get_timing("T_RCDWR");
+  int     recover = (t_rtp > t_wl + 2 + t_wr) ? t_rtp : t_wl + 2 + t_wr;
+  longint read_batch;
+  longint turn;
+  longint hits;
+  longint reopen;
+  read_batch = (t_wl + 2 + t_wtr + 1) / 2 + BATCH_CYCLES + 1;
+  turn       = (t_rtw + 1) / 2 + 2;
+  hits       = (RD_ENTRIES - 1 + hit_cap) * ((t_ccdl + 1) / 2);
+  reopen     = (recover + t_rp + t_rcdwr + 1) / 2;
+  return read_batch + turn + hits + reopen + read_batch + turn;
+endfunction
+
+// Matches each admitted write with its command and checks the bound.
+// Returns the longest wait from urgent and oldest to the command, and the
+// number of writes over the bound.
+task automatic ext_urgent_check(cou_env env, string label, ext_adm_log alog, ext_cmd_log log,
+                                int pc, int wr_age_cap, int hit_cap, output longint worst,
+                                output int over, output int checked);
+  longint bound = ext_urgent_bound(env, hit_cap);
+  longint older_issue = -1;
+  longint limit;
+  longint ref_term;
+  bit     own_refresh = 0;
+  bit     used[int];
+  int     first_k = 0;
+  int     t_rrds  = env.dram[0].get_timing("T_RRDS");
+  int     t_rcdrd = env.dram[0].get_timing("T_RCDRD");
+  int     t_rcdwr = env.dram[0].get_timing("T_RCDWR");
+  int     t_wl    = env.dram[0].get_timing("WL");
+  int     t_wr    = env.dram[0].get_timing("T_WR");
+  int     t_rp    = env.dram[0].get_timing("T_RP");
+  int     t_rrefd = env.dram[0].get_timing("T_RREFD");
+  int     t_rfcpb = env.dram[0].get_timing("T_RFCPB");
+
+  // Forced batch bound B of the refresh section, then tRFCpb
+  ref_term = 128 + (t_rrds + ((t_rcdrd > t_rcdwr) ? t_rcdrd : t_rcdwr) + t_wl + 2 + t_wr + t_rp
+                    + t_rrefd + 1) / 2 + 16 + (t_rfcpb + 1) / 2;
+  worst   = 0;
+  over    = 0;
+  checked = 0;
+  foreach (alog.writes[i]) begin
+    ext_adm_write w = alog.writes[i];
+    longint       start;
+
+    // Commands are logged in cycle order and admissions too, so the search
+    // starts at the first command after this admission
+    while (first_k < log.cmds.size() && log.cmds[first_k].cycle <= w.cycle) first_k++;
+    for (int k = first_k; k < log.cmds.size(); k++) begin
+      ext_cmd c = log.cmds[k];
+      if (used.exists(k) || c.pc != pc) continue;
+      if (c.bank != w.bank || c.row != w.row || c.col != w.col) continue;
+      if (w.partial ? !(c.kind inside {CMD_RD, CMD_RDA}) : !(c.kind inside {CMD_WR, CMD_WRA})) continue;
+      used[k] = 1;
+      w.issue = c.cycle;
+      break;
+    end
+    // A maintenance write admitted just before the log stopped may still be
+    // queued. It is left out, and later writes do not wait for it.
+    if (w.issue < 0 && w.src == MAINT_REQ) continue;
+    if (w.issue < 0) begin
+      env.error($sformatf("%s: write admitted at cycle %0d to bank %0d row %0d col %0d has no command in the log",
+                          label, w.cycle, w.bank, w.row, w.col));
+      over++;
+      continue;
+    end
+    start = w.cycle + wr_age_cap + 4;
+    if (older_issue > start) start = older_issue;
+    checked++;
+
+    // Refresh terms: a batch of the write's own VBA, one cycle per other REFPB
+    limit = bound;
+    for (int k = first_k; k < log.cmds.size() && log.cmds[k].cycle <= w.issue; k++) begin
+      ext_cmd c = log.cmds[k];
+      if (c.pc != pc || c.kind != CMD_REFPB) continue;
+      if (((c.bank >> 1) & 4) + (c.bank & 3) == ((w.bank >> 1) & 4) + (w.bank & 3)) own_refresh = 1;
+      else limit++;
+    end
+    if (own_refresh) limit += ref_term;
+    own_refresh = 0;
+    if (w.issue - start > worst) worst = w.issue - start;
+    if (w.issue - start > limit) begin
+      over++;
+      env.error($sformatf("%s: write to bank %0d row %0d col %0d admitted at cycle %0d, urgent and oldest from cycle %0d, issued at %0d: %0d cycles against the urgent-write bound of %0d",
+                          label, w.bank, w.row, w.col, w.cycle, start, w.issue, w.issue - start, limit));
+    end
+    if (w.issue > older_issue) older_issue = w.issue;
+  end
+endtask
+
 // Cycles from each write's B until the device holds the model's value
 task automatic ext_device_drain(cou_env env, cou_axi_txn writes[$], longint limit, string label,
                                 output longint worst);
@@ -164,10 +310,9 @@ endtask
 // =============================================================================
 // full_queues
 // =============================================================================
-// The specification makes a write older than WR_AGE_CAP urgent, served after
-// the current batch, but gives no figure for the time from B to the device
-// under read load. The drain is therefore checked against a hang limit only,
-// and the worst time is reported.
+// The write drain under a read flood is checked against the urgent-write
+// bound of the specification, from admission to the command. The time from
+// B until the device holds the data is reported against a hang limit.
 task automatic test_ext_full_queues(cou_env env);
   localparam longint DRAIN_LIMIT = 5000;
   localparam longint LIMIT       = 80000;
@@ -180,8 +325,20 @@ task automatic test_ext_full_queues(cou_env env);
   longint     worst;
   longint     worst_under;
   int         wr_age_cap;
+  int         hit_cap;
   bit         ok;
+  ext_cmd_log log;
+  ext_adm_log alog = new();
+  longint     urgent_worst;
+  int         urgent_over;
+  int         urgent_checked;
   test_begin(env, 600000);
+  log = new(env);
+  log.record = 0;
+  fork
+    log.run();
+    ext_adm_watch(env, 0, alog);
+  join_none
 
   // WR_AGE_CAP is left at its reset value, taken from the model's register map
   wr_age_cap = int'(test_model.reg_by_addr[cou_ref_model::REG_WR_AGE_CAP].reset);
@@ -252,9 +409,14 @@ task automatic test_ext_full_queues(cou_env env);
 
   // Write drain under a read flood, below and above the programmed high watermark
   reg_expect(env, cou_ref_model::REG_WR_AGE_CAP, wr_age_cap, "WR_AGE_CAP at reset");
+  hit_cap = int'(test_model.reg_by_addr[cou_ref_model::REG_HIT_CAP].reset);
+  reg_expect(env, cou_ref_model::REG_HIT_CAP, hit_cap, "HIT_CAP at reset");
   reg_write(env, cou_ref_model::REG_WR_WATERMARK, (32'd2 << 8) | 32'd8);
-  env.info($sformatf("WR_WATERMARK high 8 low 2, WR_AGE_CAP %0d (reset value): each write must reach the device while the reads go on; the specification states no time for it, so %0d cycles after its B is a hang limit",
-                     wr_age_cap, DRAIN_LIMIT));
+  env.info($sformatf("WR_WATERMARK high 8 low 2, WR_AGE_CAP %0d (reset value): each write must be issued within %0d cycles of being urgent and the oldest queued write, and must reach the device within %0d cycles of its B (hang limit)",
+                     wr_age_cap, ext_urgent_bound(env, hit_cap), DRAIN_LIMIT));
+  log.cmds.delete();
+  log.record  = 1;
+  alog.record = 1;
   fork
     ext_block_reader(env, 0, pool, 40, stop);
     ext_block_reader(env, 1, pool, 40, stop);
@@ -273,8 +435,15 @@ task automatic test_ext_full_queues(cou_env env);
   end
   foreach (batch[i]) env.port[3].submit(batch[i]);
   ext_device_drain(env, batch, DRAIN_LIMIT, "20 writes over the watermark", worst);
-  $display("FULL_QUEUES write drain under a read flood: worst %0d cycles from B to the device for 4 writes below the high watermark, %0d for 20 writes over it (WR_AGE_CAP %0d, no figure stated, hang limit %0d)",
-           worst_under, worst, wr_age_cap, DRAIN_LIMIT);
+  alog.record = 0;
+  env.wait_cycles(100);
+  log.record = 0;
+  ext_urgent_check(env, "full_queues", alog, log, 0, wr_age_cap, hit_cap, urgent_worst, urgent_over,
+                   urgent_checked);
+  expect_at_least(env, "PC0 column writes checked against the urgent-write bound", 24, urgent_checked);
+  $display("FULL_QUEUES write drain under a read flood: worst %0d cycles from urgent and oldest to the command over %0d writes, bound %0d, %0d over it; worst %0d cycles from B to the device for 4 writes below the high watermark, %0d for 20 writes over it (hang limit %0d)",
+           urgent_worst, urgent_checked, ext_urgent_bound(env, hit_cap), urgent_over, worst_under, worst,
+           DRAIN_LIMIT);
 
   stop.value = 1;
   test_finish(env);

@@ -183,24 +183,39 @@ task automatic test_ext_read_behind_write_stream(cou_env env);
   int              wr_cmds;
   int              rd_cmds;
   bit [31:0]       age_cap;
+  int              hit_cap;
+  ext_cmd_log      wlog;
+  ext_adm_log      alog = new();
+  longint          urgent_worst;
+  int              urgent_over;
+  int              urgent_checked;
   test_begin(env, 300000);
   log = new(env);
   log.record = 0;
+  wlog = new(env);
+  wlog.record = 0;
   fork
     log.run();
+    wlog.run();
+    ext_adm_watch(env, 0, alog);
   join_none
   wait_ready(env);
 
   // Register defaults only, so the age cap is the reset value
   age_cap = test_model.reg_by_addr[cou_ref_model::REG_WR_AGE_CAP].reset;
   reg_expect(env, cou_ref_model::REG_WR_AGE_CAP, age_cap, "WR_AGE_CAP at reset");
+  hit_cap = int'(test_model.reg_by_addr[cou_ref_model::REG_HIT_CAP].reset);
+  reg_expect(env, cou_ref_model::REG_HIT_CAP, hit_cap, "HIT_CAP at reset");
 
   // Read targets in PC0: other rows of the written VBAs, and the unwritten VBAs
   for (int vba = 0; vba < 8; vba++) begin
     ext_preload_row(env, 0, vba, (vba < 4) ? MISS_ROW : QUIET_ROW);
   end
 
-  // Ports 1 to 3 stream writes into VBAs 0 to 3 of PC0
+  // Ports 1 to 3 stream writes into VBAs 0 to 3 of PC0. Every write from
+  // here on is checked against the urgent-write bound.
+  wlog.record = 1;
+  alog.record = 1;
   for (int i = 0; i < 3; i++) begin
     automatic int q = i;
     writers[q] = new(q + 1, 1'b0, WRITE_ROW + 2 * q);
@@ -235,6 +250,13 @@ task automatic test_ext_read_behind_write_stream(cou_env env);
   last = env.cycle;
   log.record = 0;
   foreach (writers[i]) writers[i].stop = 1;
+  alog.record = 0;
+  env.wait_cycles(3000);
+  wlog.record = 0;
+  ext_urgent_check(env, "read_behind_write_stream", alog, wlog, 0, int'(age_cap), hit_cap,
+                   urgent_worst, urgent_over, urgent_checked);
+  expect_at_least(env, "PC0 column writes checked against the urgent-write bound", SAMPLES,
+                  urgent_checked);
 
   // Latency of every read, with the writes issued while it waited
   foreach (reads[k]) begin
@@ -271,8 +293,9 @@ task automatic test_ext_read_behind_write_stream(cou_env env);
 
   test_finish(env);
   if (reads.size() > 0) begin
-    $display("READ_BEHIND_WRITE_STREAM read latency: worst %0d, mean %0d cycles over %0d reads, bound %0d, %0d over the bound",
-             worst, sum / reads.size(), reads.size(), READ_BOUND, over);
+    $display("READ_BEHIND_WRITE_STREAM read latency: worst %0d, mean %0d cycles over %0d reads, bound %0d, %0d over the bound; writes: worst %0d cycles from urgent and oldest to the command over %0d writes, bound %0d, %0d over it",
+             worst, sum / reads.size(), reads.size(), READ_BOUND, over, urgent_worst, urgent_checked,
+             ext_urgent_bound(env, hit_cap), urgent_over);
   end
   expect_at_least(env, "R beats checked by the scoreboard", SAMPLES, test_sb.beats_checked);
 endtask
