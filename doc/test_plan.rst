@@ -1,0 +1,213 @@
+.. ============================================================================
+.. test_plan.rst : Courante-HBMC test plan and coverage
+.. ============================================================================
+
+#########################
+Courante-HBMC test plan
+#########################
+
+.. sectnum::
+
+Verification environment
+========================
+
+Courante-HBMC is verified at two levels in Verilator. Each of the nine
+hardest units has a testbench of its own under dv/unit, which drives the
+unit's ports and checks them against a model written from the interface
+specification. The top-level testbench drives the four AXI ports and the APB
+port through bus-functional tasks against a PHY and device model that holds
+memory contents and checks every programmed interval. A scoreboard compares
+every R beat and B response with the transaction-level reference model. The
+top-level tests are listed in dv/tests/top_tests.txt and the unit tests in
+each unit's tests.txt, every line naming a test and its seed.
+
+Cover points are written as SystemVerilog cover properties and one
+covergroup in modules under dv/cov, bound into the RTL with bind so that the
+RTL itself is not edited. They are compiled into the top-level testbench
+only, from the file list dv/cov/cou_cov.f. A cover point counts as reached
+when its count in the merged coverage data of the top-level suite is not
+zero. A cover point that is not reached is listed as a gap with its reason
+in dv/cov/gaps.txt.
+
+Features and tests
+==================
+
+The table below maps each feature and each corner case of the requirements
+to the tests that exercise it and the cover points that show it was reached.
+Unit tests are named unit/test, and top-level tests by their name alone.
+
+.. table:: Features, tests and cover points
+
+   ================================ ========================================= ===================================
+   Feature or case                  Tests                                     Cover points
+   ================================ ========================================= ===================================
+   AXI bursts, narrow, WRAP, FIXED  smoke, narrow_wrap_fixed,                 c_fifo_full, c_fifo_drained
+                                    column_random, axi_port/narrow,
+                                    axi_port/wrap_fixed, axi_port/rand_mix
+   R in ID order, return buffer     backpressure, axi_port/same_id,           c_fifo_full_push_blocked
+                                    axi_port/many_ids, axi_port/r_stream,
+                                    axi_port/slots_full
+   Firewall and illegal bursts      firewall, row_random,                     c_slverr_read_illegal_burst,
+                                    axi_port/firewall,                        c_slverr_read_maint_region,
+                                    axi_port/firewall_pc,                     c_slverr_read_pc_mask,
+                                    axi_port/firewall_maint                   c_slverr_read_bank_range and the
+                                                                              four c_slverr_write_* points,
+                                                                              c_slverr_r_beat, c_slverr_b
+   Row requests and demotion        row_hint, row_ar_example,                 c_row_queue_all_entries,
+                                    row_aw_example, row_col_mix,              c_row_queue_vba_two_rows,
+                                    row_random, axi_port/row_forms,           c_row_queue_drained
+                                    row_gen/pipeline_rd,
+                                    row_gen/pipeline_wr, row_gen/same_vba
+   Weighted admission and shares    shares_8422, shares_8422_rows,            c_credit_queue_full_head_held,
+                                    shares_8422_mix, qos_arb/shares,          c_credit_reserved_entry_used
+                                    qos_arb/channel_shares,
+                                    qos_arb/reserve, qos_arb/age_charge
+   Weight rewrite, requests queued  weight_rewrite, weight_rewrite_rows,      c_weight_rewrite_queued,
+                                    qos_arb/reweight                          c_weight_rewrite_to_zero_queued
+   Bank exclusion and claims        row_starve_mirror,                        c_excl_col_head_by_row_pending,
+                                    row_overdue_claims, train_claim_vba7,     c_excl_row_head_by_col_pending,
+                                    qos_arb/excl_col_head,                    c_excl_maint_head,
+                                    qos_arb/excl_row_head,                    c_excl_two_heads_same_cycle,
+                                    qos_arb/train_claim,                      c_claim_by_col_head,
+                                    row_gen/claim_first,                      c_claim_by_row_head,
+                                    row_gen/claim_overdue                     c_claim_holds_col_head,
+                                                                              c_claim_holds_row_head,
+                                                                              c_claim_during_training,
+                                                                              c_excl_head_then_granted
+   VBA closed by refresh at cap     refresh_cap_hits,                         c_excl_refresh_cap_col_head,
+                                    row_read_latency_forced,                  c_excl_refresh_cap_row_head,
+                                    qos_arb/vba_block
+                                                                              c_refresh_cap_vba_closed
+   Aged-row token                   none in this release                      c_token_held, c_token_blocks_col
+                                                                              (gaps)
+   Queues, drain, urgent writes     full_queues, write_read_load,             c_col_read_queue_full,
+                                    read_behind_write_stream,                 c_col_read_queue_drained,
+                                    col_sched/full_queues,                    c_col_write_queue_full,
+                                    col_sched/write_age,                      c_col_write_queue_drained,
+                                    col_sched/wr_stream_read                  c_col_rmw_pool_full,
+                                                                              c_col_write_drain_watermark,
+                                                                              c_col_write_urgent,
+                                                                              c_col_write_urgent_in_read_mode,
+                                                                              c_col_read_urgent_in_write_mode
+   Hit-run cap                      hot_page, col_sched/hot_page,             (line and branch coverage)
+                                    col_sched/hot_page_write
+   Row read then column write       row_col_mix, row_random                   c_row_read_then_col_write
+                                   
+   Refresh paths                    row_stream_refresh, refresh_cap_hits,     c_refresh_on_time,
+                                    row_read_latency_forced,                  c_refresh_postponed,
+                                    train_drift, refresh/cap_hits,            c_refresh_forced,
+                                    refresh/busy, refresh/rate                c_refresh_shadow_maint_admit
+   WR_row, partner refresh due      row_wr_refresh_due,                       c_wr_row_refresh_due,
+                                    row_gen/rand_refresh                      c_wr_row_partner_refresh_due,
+                                                                              c_wr_row_then_refresh_same_vba
+   ECC outcomes                     ecc_inject, poison,                       c_ecc_clean, c_ecc_corrected,
+                                    partial_write_ecc_off,                    c_ecc_uncorrected,
+                                    datapath/ecc_errors,                      c_ecc_uncorrected_r_slverr,
+                                    datapath/poison, datapath/rmw             c_slverr_read_ecc_uncorrected,
+                                                                              c_ecc_poison_written,
+                                                                              c_ecc_poison_read
+   PHY commands in both phases      every top-level test,                     c_phy_<kind>_phase0 and
+                                    timing/arb_random                         c_phy_<kind>_phase1 for ACT,
+                                                                              PRE, PREA, RD, RDA, WR, WRA,
+                                                                              REFPB and MRS, and the cross
+                                                                              x_kind_phase of cg_phy_cmd
+   Drift update beside read data    train_drift_collide, train_drift,         c_drift_update_behind_read_data,
+                                    maint/drift_busy                          c_drift_update_read_main,
+                                                                              c_drift_update_write_main
+   Reset under traffic, retraining  core_reset_traffic, reset_recovery,       c_reset_under_traffic,
+                                    train_reset_traffic,                      c_reset_traffic_retrained,
+                                    train_reset_drift,                        c_access_first_cycle_after_reset,
+                                    refresh_core_reset                        c_refresh_sweep_after_reset
+   APB and register file            regs_reset_values, apb_reset_traffic,     c_apb_slverr_core_reset
+                                    regs/bridge, regs/apb_reset,
+                                    regs/core_reset
+   Training                         train_center, train_error,                (line and branch coverage)
+                                    maint/train, maint/train_fail
+   ================================ ========================================= ===================================
+
+Cover points
+============
+
+The cover modules below are bound into the RTL. Each cover point is named in
+the coverage data by its instance path and label, so a point bound into a
+module with several instances is counted per instance and is reached when
+any instance reaches it.
+
+.. table:: Cover modules
+
+   ==================== =================== ==================================================
+   Module               Bound into          Cover points
+   ==================== =================== ==================================================
+   cou_cov_hbmc         cou_hbmc            reset and retraining, first access after reset,
+                                            APB error in core reset, weight rewrite, heads at a
+                                            VBA closed by refresh, drift updates
+   cou_cov_pc           cou_hbmc_pc         PHY command kinds and phases, WR_row with refresh
+                                            due, row read then column write, refresh paths,
+                                            ECC outcomes
+   cou_cov_port         cou_axi_port        SLVERR causes of reads and writes
+   cou_cov_fifo         cou_axi_port_fifo   full and drained of every port FIFO
+   cou_cov_credit       cou_qos_credit      column queue credits and reservations
+   cou_cov_excl         cou_qos_excl        bank exclusion and claims
+   cou_cov_col_queues   cou_col_sched       read and write queues, merge pool, drain, urgency
+   cou_cov_row_queue    cou_row_gen_queue   row queue full, two rows on a VBA, drained
+   cou_cov_token        cou_qos_excl        aged-row token held and blocking columns, not
+                                            built in this release and listed as gaps
+   ==================== =================== ==================================================
+
+The SLVERR causes are decoded in cou_cov_port from the address map and the
+partition, independently of the firewall logic. A cause is counted when a
+burst with that cause and no earlier one in the order illegal, maintenance
+region, pseudo-channel mask and bank range completes its address handshake.
+
+Coverage results
+================
+
+Line and branch coverage counts every source line and every if, else and
+case arm of the files under rtl/ that the tests reach, less the ranges
+listed with their reasons in dv/cov/exclusions.txt. The target is 90% of
+lines and 90% of branches over the unit and top-level suites together, and
+every cover point of section `Cover points`_ reached or listed as a gap.
+
+The figures below were measured on the unit testbenches alone. Each was
+built with --coverage-line and --coverage-user, the tests of its tests.txt
+were run with one data file per run, and the data was merged with
+verilator_coverage and counted by the rules above, outside any make target.
+The top-level suite has
+not yet been run instrumented, so the top-level files (cou_hbmc and
+cou_hbmc_pc), the merged figure over both suites and the cover points are
+not yet measured. The target is judged on the figures that make coverage
+reports over both suites.
+
+.. table:: Unit coverage (unit tests only)
+
+   ========== ============= ========= ========= =========================================
+   Unit       Tests run     Lines     Branches  Files
+   ========== ============= ========= ========= =========================================
+   axi_port   21 of 21      98.3%     97.7%     cou_axi_port*, cou_addr_map
+   qos_arb    17 of 17      100.0%    99.0%     cou_qos*
+   col_sched  28 of 28      100.0%    100.0%    cou_col_sched*
+   row_gen    36 of 36      100.0%    95.6%     cou_row_gen*
+   timing     19 of 19      98.5%     93.0%     cou_timing*, cou_cmd_arb, cou_phy_if
+   refresh    14 of 14      96.8%     92.6%     cou_refresh
+   datapath   27 of 27      100.0%    100.0%    cou_wbuf, cou_rdpath, cou_secded_*
+   maint      15 of 15      97.5%     94.8%     cou_maint*, cou_train*, cou_drift*
+   regs       25 of 25      98.8%     98.1%     cou_regs*, cou_apb_cdc
+   All units  182           98.9%     96.8%     2503 of 2531 lines, 1430 of 1478 arms
+   ========== ============= ========= ========= =========================================
+
+Every unit test passed in these runs. Two ranges are excluded, both the
+default arm of a state case whose states use every reachable encoding. The
+exclusion list gives the reason for each.
+
+Urgent-write bound
+==================
+
+The urgent-write bound of the Courante-HBMC interface specification (section
+Quality of service) is checked in full_queues and read_behind_write_stream.
+Each test records every column write admitted to PC0 and the PHY command
+that serves it, and checks the time from the later of the write becoming
+urgent and the issue of every write admitted before it against the bound,
+with the refresh terms added when a batch meets the write. Both tests still
+report the time from B until the device holds the data against their hang
+limit. The check has been compiled but not yet run.
+

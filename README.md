@@ -78,6 +78,7 @@ The list below is what this release contains and what its tests exercise.
 | doc/architecture.rst | Microarchitecture by unit, the latency and refresh bounds and the synthesis results |
 | doc/design_review.rst | Review findings and the tests that cover them |
 | doc/formal.rst | The SymbiYosys proofs and their results |
+| doc/test_plan.rst | Features mapped to tests and cover points, and the coverage results |
 | doc/ordering_model.rst | The Murphi ordering models and their results |
 | sw/cou_hbmc_regs.h | C register header |
 
