@@ -7,10 +7,10 @@ set -u
 res=$1
 [[ -s $res ]] || { echo "no tests ran"; exit 1; }
 cat "$res"
-pass=$(grep -c ' PASS$' "$res")
+pass=$(grep -Ec ' PASS( |$)' "$res")
 fail=$(grep -c ' FAIL' "$res")
-xfail=$(grep -c ' XFAIL$' "$res")
-xpass=$(grep -c ' XPASS$' "$res")
+xfail=$(grep -Ec ' XFAIL( |$)' "$res")
+xpass=$(grep -Ec ' XPASS( |$)' "$res")
 echo "known failures: $xfail, known failures now passing: $xpass"
 echo "$pass passed, $fail failed"
 [[ $fail -eq 0 ]]

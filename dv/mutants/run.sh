@@ -5,14 +5,21 @@
 # Usage: dv/mutants/run.sh BUILD [ID ...]
 # Runs the rows of dv/mutants/mutants.tsv whose unit is listed in
 # dv/mutants/ci_units.txt (or the IDs given). A mutant is killed when its test
-# fails or its cycle watchdog fires. A mutant that no longer applies or does
-# not build is reported as an error, never as a kill.
+# fails or its cycle watchdog fires, so no test starts after the first
+# failure. A mutant that no longer applies or does not build is reported as an
+# error, never as a kill. Each line ends with the mutant's wall time.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 build=$(realpath -m "$1"); shift
 ids=("$@")
 table=dv/mutants/mutants.tsv
 mkdir -p "$build/mutants"
+
+# The copies share one compiler cache, so each rebuilds only the C++ that its
+# fault changed, and take no settings from a calling make.
+unset MAKEFLAGS MFLAGS MAKELEVEL
+export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
+export FIRST_FAIL=1 TEST_JOBS=${MUTANT_TEST_JOBS:-2} JOBS=${MUTANT_BUILD_JOBS:-4}
 
 one() {
   local id=$1 file line unit old new test
@@ -78,7 +85,9 @@ else
         <(grep -v '^#' dv/mutants/ci_units.txt) -)
 fi
 [[ -n $sel ]] || { echo "no mutants selected"; exit 1; }
-printf '%s\n' "$sel" | xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'one {}' \
+printf '%s\n' "$sel" \
+  | xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 's=$EPOCHREALTIME; r=$(one {}); awk -v r="$r" -v a="$s" -v b="$EPOCHREALTIME" '"'"'BEGIN { printf "%s %.0f\n", r, b - a }'"'" \
   | sort | tee "$build/mutants/results.txt"
-echo "$(grep -c ' KILLED$' "$build/mutants/results.txt") killed, $(grep -c ' EQUIVALENT$' "$build/mutants/results.txt") proved equivalent, $(grep -Evc ' (KILLED|EQUIVALENT)$' "$build/mutants/results.txt") failed"
-! grep -Eqv " (KILLED|EQUIVALENT)$" "$build/mutants/results.txt"
+res=$build/mutants/results.txt
+echo "$(grep -c ' KILLED ' "$res") killed, $(grep -c ' EQUIVALENT ' "$res") proved equivalent, $(grep -Evc ' (KILLED|EQUIVALENT) ' "$res") failed"
+! grep -Eqv " (KILLED|EQUIVALENT) " "$res"

@@ -89,13 +89,29 @@ The test command is:
 make ci
 ```
 
-It runs `make lint` (Verilator -Wall and slang), `make test` (unit
+It runs six checks at once and writes the wall time of each to
+build/ci_times.txt: `make lint` (Verilator -Wall and slang), `make test` (unit
 testbenches and the top-level suite in Verilator with random initial state and
-assertions on; the suite is built as four binaries, one per group of tests, in
-parallel), `make elab` (Yosys structural check) and `make mutants-ci`
-(the planted faults of the units whose tests pass). `.ci/run` installs what it
-needs and calls it. `make model`, `make formal` and `make synth` run outside
-CI; `make synth` needs FLOW_HOME set to the OpenROAD flow.
+assertions on, the suite built as one binary), `make elab` (Yosys structural
+check), `make coverage`, `make formal` (the SymbiYosys proofs) and
+`make mutants-ci` (the planted faults of the units whose tests pass).
+`.ci/run` installs what it needs and calls it. `make model` and `make synth`
+run outside CI; `make synth` needs FLOW_HOME set to the OpenROAD flow.
+
+In CI the tests run with line and user coverage instrumentation
+(`COVERAGE=1`), and `make coverage` merges the data of every unit and
+top-level run. Run alone, it first runs the tests instrumented. It reports line
+and branch coverage of rtl/ per file and in total, fails below 90% of either,
+and lists every cover point with its hit count. Exclusions are read from
+dv/cov/exclusions.txt (`rtl/file.sv[:first-last]  # reason`) and cover points
+known not to be reached from dv/cov/gaps.txt (`name  # reason`). A cover point
+that is never hit and not listed fails, and so does a listed one that is hit.
+The report is written to build/coverage/report.txt.
+
+The top-level runs start longest first, in the order of dv/top_times.txt,
+which `make test-times` rewrites from the last run. The planted faults are
+built in copies that share a compiler cache (ccache), and each stops at its
+first failing test.
 
 ## Measured results
 
