@@ -39,7 +39,6 @@ TB_COV_F   := $(if $(wildcard dv/cov),-f dv/cov/cou_cov.f)
 ifneq ($(shell command -v ccache),)
 export OBJCACHE          ?= ccache
 export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
-export CCACHE_BASEDIR    ?= /
 export CCACHE_NOHASHDIR  ?= 1
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 export CCACHE_MAXSIZE    ?= 20G
@@ -56,13 +55,14 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 # Every check starts at once and each one's wall time goes to ci_times.txt.
 # The tests run instrumented, so coverage only merges their data. The proofs
-# have wall-clock limits and the tests hold the longest chain, so both keep
-# normal priority, and the mutants take the cores that are left.
-CI_TARGETS  := lint test elab coverage formal mutants-ci
-FORMAL_JOBS ?= 3
-MUTANT_JOBS ?= 4
+# have wall-clock limits, so they keep normal priority, the tests run just
+# below them, and the mutants take the cores that are left.
+CI_TARGETS   := lint test elab coverage formal mutants-ci
+FORMAL_JOBS  ?= 3
 FORMAL_LIMIT ?= 3600
-CI_NICE_mutants-ci := 10
+MUTANT_JOBS  ?= 4
+CI_NICE_test       := 5
+CI_NICE_mutants-ci := 15
 
 ci:
 	@mkdir -p $(BUILD)/ci

@@ -7,7 +7,8 @@
 # dv/mutants/ci_units.txt (or the IDs given). A mutant is killed when its test
 # fails or its cycle watchdog fires, so no test starts after the first
 # failure. A mutant that no longer applies or does not build is reported as an
-# error, never as a kill. Each line ends with the mutant's wall time.
+# error, never as a kill. Each line ends with the mutant's wall time. KEEP=1
+# keeps each copy and its build.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 build=$(realpath -m "$1"); shift
@@ -72,7 +73,7 @@ PY
   # Keep the logs and drop the copy and its binaries, which hold about 170 MB
   # per top-level mutant
   [[ -s $tests ]] && cp "$tests" "$dir/results.txt"
-  rm -rf "$dir/src" "$dir/build"
+  [[ -n ${KEEP:-} ]] || rm -rf "$dir/src" "$dir/build"
   echo "$id $unit $verdict"
 }
 export -f one
@@ -85,6 +86,14 @@ else
         <(grep -v '^#' dv/mutants/ci_units.txt) -)
 fi
 [[ -n $sel ]] || { echo "no mutants selected"; exit 1; }
+
+# Fill the cache from the design as it is, one build per unit
+units=$(for id in $sel; do grep -P "^$id\t" "$table" | cut -f7; done | sed -n 's/^unit://p' | sort -u)
+if [[ -n $units ]]; then
+  make -s test-unit UNITS="$(echo $units)" UNIT_JOBS="${MUTANT_JOBS:-4}" BUILD="$build/mutants/base" \
+    > "$build/mutants/base.log" 2>&1
+  rm -rf "$build/mutants/base"
+fi
 printf '%s\n' "$sel" \
   | xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 's=$EPOCHREALTIME; r=$(one {}); awk -v r="$r" -v a="$s" -v b="$EPOCHREALTIME" '"'"'BEGIN { printf "%s %.0f\n", r, b - a }'"'" \
   | sort | tee "$build/mutants/results.txt"

@@ -108,10 +108,10 @@ known not to be reached from dv/cov/gaps.txt (`name  # reason`). A cover point
 that is never hit and not listed fails, and so does a listed one that is hit.
 The report is written to build/coverage/report.txt.
 
-The top-level runs start longest first, in the order of dv/top_times.txt,
-which `make test-times` rewrites from the last run. The planted faults are
-built in copies that share a compiler cache (ccache), and each stops at its
-first failing test.
+Where dv/top_times.txt exists, the top-level runs start longest first by its
+CPU times, and `make test-times` writes it from the last run. The planted
+faults are built in copies that share a compiler cache (ccache) filled by one
+build of each unit as it is, and each stops at its first failing test.
 
 ## Measured results
 
