@@ -16,7 +16,7 @@ export YOSYS_MAX_THREADS := 1
 VERILATOR  ?= verilator
 COVERAGE   ?= 0
 SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-              --x-initial unique --x-assign unique -O2 -j $(JOBS)
+              --x-initial unique --x-assign unique -O2
 COV_FLAGS  := --coverage-line --coverage-user
 
 # Unit testbenches compile from small files, one translation unit each, so
@@ -102,6 +102,7 @@ test:
 	@$(if $(filter 1,$(COVERAGE)),touch $(COV_DATA)/complete)
 
 UNIT_JOBS  ?= 3
+UNIT_BUILD_JOBS ?= 2
 UNIT_RESULTS := $(patsubst %,$(BUILD)/unit/%.results,$(UNITS))
 
 test-unit:
@@ -113,7 +114,7 @@ test-unit:
 $(BUILD)/unit/%.results: FORCE
 	@mkdir -p $(BUILD)/unit
 	@rm -rf $(BUILD)/unit/$*/sim $(COV_DATA)/unit/$*
-	@if $(VERILATOR) $(SIM_FLAGS) $(UNIT_SPLIT) -f dv/unit/$*/files.f --top-module tb_$* \
+	@if $(VERILATOR) $(SIM_FLAGS) -j $(UNIT_BUILD_JOBS) $(UNIT_SPLIT) -f dv/unit/$*/files.f --top-module tb_$* \
 	     --Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*.build.log 2>&1; then \
 	   $(if $(filter 1,$(COVERAGE)),COV_DIR=$(COV_DATA)/unit/$*) \
 	   dv/run_tests.sh $(BUILD)/unit/$*/sim dv/unit/$*/tests.txt $(BUILD)/unit/$* > $@; \
@@ -135,7 +136,7 @@ top_sim     = $(BUILD)/top-$(if $(filter all,$(TOP_GROUPS)),all,%g)/obj/sim
 
 sim-top:
 	@mkdir -p $(BUILD)/top-$(TESTS)
-	$(VERILATOR) $(SIM_FLAGS) $(call group_defs,$(TESTS)) -f dv/tb/tb.f $(TB_COV_F) --top-module tb_top \
+	$(VERILATOR) $(SIM_FLAGS) -j $(JOBS) $(call group_defs,$(TESTS)) -f dv/tb/tb.f $(TB_COV_F) --top-module tb_top \
 	  --Mdir $(BUILD)/top-$(TESTS)/obj -o sim > $(BUILD)/top-$(TESTS)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/top-$(TESTS)/build.log; exit 1; }
 
@@ -182,7 +183,7 @@ elab:
 # FORMAL_LIMIT bounds the whole run, so a proof that does not decide fails CI
 # instead of holding it past its time.
 formal:
-	FORMAL_JOBS=$(FORMAL_JOBS) timeout $(FORMAL_LIMIT) dv/formal/run.sh $(BUILD)/formal
+	FORMAL_JOBS=$(FORMAL_JOBS) timeout -k 60 $(FORMAL_LIMIT) dv/formal/run.sh $(BUILD)/formal
 
 # Mutants: every row of the table, or only the units that have joined CI
 mutants:

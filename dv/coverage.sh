@@ -36,11 +36,11 @@ fi
 # Figures
 # -----------------------------------------------------------------------------
 # Every point of the merged file is one record of \001key\002value fields.
-# Line and branch points cover their own line and the source lines in S
-# (as verilator_coverage --write-info counts them), branch arms are the
-# points of type branch and the line points named if, elsif, else or case,
-# and cover points are the user and covergroup points. A cover property is named
-# module.label, or file:line without a label, and a covergroup bin by its path.
+# Line and branch points cover their own line and the source lines in S, as
+# verilator_coverage --write-info counts them. Branch arms are the points of
+# type branch and the line points named if, elsif, else or case. Cover points
+# are the user and covergroup points: a cover property is named module.label,
+# or file:line without a label, and a covergroup bin by its path.
 awk -v excl="$exclusions" -v gapf="$gaps" -v min_line="$min_line" \
     -v min_branch="$min_branch" -v cover_out="$out/cover_points.txt" '
 function fail(msg) { print "error: " msg; bad = 1 }

@@ -20,7 +20,7 @@ mkdir -p "$build/mutants"
 # fault changed, and take no settings from a calling make.
 unset MAKEFLAGS MFLAGS MAKELEVEL
 export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
-export FIRST_FAIL=1 TEST_JOBS=${MUTANT_TEST_JOBS:-2} JOBS=${MUTANT_BUILD_JOBS:-4}
+export FIRST_FAIL=1 TEST_JOBS=${MUTANT_TEST_JOBS:-2} UNIT_BUILD_JOBS=${MUTANT_BUILD_JOBS:-2}
 
 one() {
   local id=$1 file line unit old new test
