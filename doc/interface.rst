@@ -291,8 +291,21 @@ Row requests to one VBA are executed in admission order, and ACT A of a
 sequence is issued at least tR2RS after ACT A of the previous sequence on the
 same VBA when that one was a row read, or tW2WS when it was a row write. Row
 requests to different VBAs may be executed in any order. A row request can
-start when it is the oldest of its VBA, its VBA is not held by refresh and its
-spacing has elapsed. The choice among the row requests that can start on a
+start when all of the following hold:
+
+* it is the oldest row request of its VBA,
+* its VBA is not held by refresh and its spacing has elapsed,
+* no column request to either bank of its VBA is pending, counted from
+  admission to the last column command of that request,
+* for a client row read, its port can reserve return space for it (section
+  `Outstanding bursts and flow control`_),
+* training is not running.
+
+A row request starts when the row command generator chooses its sequence,
+and the row path owns its VBA from that cycle to the last column command of
+the sequence. The row request that holds the aged-row token of its
+pseudo-channel (section `Quality of service`_) is chosen first whenever it
+can start. The choice among the other row requests that can start on a
 pseudo-channel runs in rounds, in which each requester may start as many
 sequences as its weight (QOS_WEIGHT). Between requesters of different
 weights, the one with sequences left in the round goes first, and otherwise
@@ -306,12 +319,13 @@ a time, counted from admission to the last column command.
 The data read or written and the responses are the same as for 64 column
 requests to the blocks of the row request.
 
-A row request and a column request that meet on a VBA are ordered by
-admission (section `Ordering`_): a column request admitted after a row
-request to the same VBA issues its commands after the last column command of
-the sequence, and a row request admitted after column requests to either bank
-of its VBA issues ACT A after their last column command. Between sequences
-the command arbiter chooses between the row path and the column path.
+A row request and a column request that meet on a VBA are ordered as
+section `Ordering`_ gives. A row request issues ACT A after the last column
+command of every column request to either bank of its VBA that is pending
+when it starts, and a column request admitted while the row path owns the
+VBA issues its commands after the last column command of the sequence.
+Between sequences the command arbiter chooses between the row path and the
+column path.
 A refresh that closes a VBA never interrupts a sequence whose ACT A has been
 issued. Such a sequence runs to its end first.
 
@@ -325,8 +339,27 @@ outstanding from the AR handshake to its last R beat, and a write burst from
 the AW handshake to its B handshake.
 
 Each port owns a return buffer of two banks of 128 slots of 64 bytes, one bank
-per pseudo-channel. A read burst takes one slot per piece when it leaves the
-AR buffer, and waits there until the burst's slots are free. Each port also
+per pseudo-channel. A read burst leaves the AR buffer when a burst-table entry
+is free, whatever the return space. Return space is reserved when a read
+starts on the device:
+
+* a column read reserves its slot when it is admitted,
+* a row read reserves its 64 slots when the row command generator chooses
+  its sequence,
+* a maintenance read uses no return space.
+
+The reads of a port reserve in the port's request order on each
+pseudo-channel. A column read is therefore not admitted while an older row
+read of its port to the same pseudo-channel has been admitted and has not
+started, and a row read is not chosen while an older row read of its port to
+the same pseudo-channel has not started. A column read whose port has no free
+slot on its pseudo-channel is not admitted, and a row read whose port has
+fewer than 64 free slots there is not chosen. A slot is free again once its
+beat has been sent on R. A port whose return space is full holds at most one
+admitted row read that cannot start on each pseudo-channel. A row read head
+is admitted only while 64 x W is at most F, where W is the number of row
+reads of the port admitted to that pseudo-channel and not started, and F is
+the port's free slots there. Each port also
 owns 64 slots of 64 bytes in each pseudo-channel's write buffer. A write
 burst takes one slot per piece when it leaves the AW buffer, and waits there
 until its slots are free. AR or AW is held off while both entries of its
@@ -336,15 +369,17 @@ withholds its W data holds up only its own writes.
 The W beats of a burst are accepted only after its AW has been accepted. W
 bursts follow AW order.
 
-A row request holds the 64 return-buffer or write-buffer slots that its burst
-took at acceptance, and returns them as its columns complete.
+A row write holds the 64 write-buffer slots that its burst took at
+acceptance, and a row read the 64 return-buffer slots that it reserved when
+it started. Slots are returned as their beats complete.
 
 Responses
 ---------
 
 R beats of one ID are returned in AR order. Beats of different IDs may be
 returned in any order, but once the first beat of a burst has been sent the
-burst runs to RLAST without beats of other bursts in between. A port sends
+burst runs to RLAST without beats of other bursts in between. The first beat
+of a burst is sent only once every piece of the burst has been admitted. A port sends
 one R beat per cycle while RREADY is high and the data of the next beat is
 back in its return buffer, so a burst whose data has all returned goes out
 back to back.
@@ -413,6 +448,8 @@ request. The outcomes are listed below.
    Same port, same ID, reads               R in AR order
    Same port, same ID, writes              B in AW order, pieces admitted in AW
                                            order, so the later write wins
+   Same port, same ID, reads on both       Pieces admitted in AR order across
+   pseudo-channels                         both pseudo-channels
    Same port, different IDs                Order of responses is free
    Same port, read and write channels      Order is free. A read issued after
                                            the B of a write sees that write
@@ -422,9 +459,15 @@ request. The outcomes are listed below.
                                            before it
    Read after B of a write, any port       The read sees the write, or a write
                                            admitted after it
-   Row and column request, same VBA        Admission order. Pending work of
-                                           one path completes before the other
-                                           path is admitted to the bank
+   Row and column request, same VBA        A column request admitted before
+                                           the row starts is served first,
+                                           except the overlapping cases below
+   Queued row and column write, same       Admission order. The column write
+   4 KB block                              waits until the row's last column
+                                           command
+   Queued WR_row and column read, same     Admission order. The column read
+   4 KB block                              waits until the row's last column
+                                           command
    Maintenance and client, same bank       Admission order under the same
                                            exclusion rules. Addresses never
                                            overlap
@@ -435,8 +478,17 @@ request. The outcomes are listed below.
 Inside a pseudo-channel the column path orders read after write, write after
 read and write after write on one 64-byte block in admission order. Pieces of
 one port to one pseudo-channel are admitted in the port's own order, which is
-AR order for reads and AW order for writes. The relative order of a port's
-reads and writes to one pseudo-channel is free.
+AR order for reads and AW order for writes. Read pieces of one port and one
+ID are admitted in AR order across both pseudo-channels, so a piece waits
+until every piece of the older bursts of its ID has been admitted. The
+relative order of a port's reads and writes to one pseudo-channel is free.
+
+A row request that has been admitted and has not started holds no bank. A
+column request to its VBA is admitted and served ahead of it, except a column
+write that overlaps its 4 KB block, or a column read that overlaps the block
+of a queued WR_row. Such a request waits at admission until the row's last
+column command, so that admission order holds on the block. The row starts
+only once no column request to its VBA is pending.
 
 Quality of service
 ==================
@@ -449,9 +501,8 @@ unevenly on the two pseudo-channels keeps its share of the channel.
 
 * A column request costs 1 and a row request costs 64 (data beats). The cost
   of each admission is subtracted from the requester's deficit.
-* A head is eligible when it is valid and not held by bank exclusion, a
-  claim, a refresh block or training. It is covered when the deficit is at
-  least its cost.
+* A head is eligible when it is valid and none of the holds of the table
+  below applies to it. It is covered when the deficit is at least its cost.
 * One weighted requester holds the turn. A visit of the turn holder lasts
   while its head is eligible, covered and has queue space, for at most as
   many admissions as its weight, and ends after a row request. The turn then
@@ -473,8 +524,7 @@ unevenly on the two pseudo-channels keeps its share of the channel.
   space frees by itself. So does a row head whose VBA already holds two row
   requests or received a row request in the previous cycle. Meanwhile other
   requesters may take row entries of that direction while one stays free. A
-  head held by bank exclusion, a claim or a refresh block does not keep its
-  turn.
+  head that is not eligible does not keep its turn.
 * A weight of 0 marks a background requester, served only when no weighted
   requester is eligible.
 * A head that has waited at the head of its queue longer than the age cap is
@@ -486,19 +536,51 @@ unevenly on the two pseudo-channels keeps its share of the channel.
   requester may take a free entry while it is under its reservation, or while
   the free entries exceed the other requesters' unused reservations.
 
-Within a pseudo-channel all pending requests of a bank belong to one path at
-a time. A column request waits while its VBA has row requests pending, and a
-row request waits while either bank of its VBA has column requests pending.
-A head request held this way places a claim on its bank (column) or VBA
-(row), which stops further admissions of the other path there, from the
-cycle after the head was first held, until the claimer is admitted. A request held by a claim places none. While training
-holds client admission, client claims are dropped and client heads place
-none, so maintenance requests to a claimed bank are not blocked. A client
-stopped by training does not hold the round-robin turn. While refresh holds
-a VBA at its postponement cap, neither path admits a request to either of its
-banks, from clients or the maintenance requester.
+Each head falls in exactly one class, checked in the order of the table
+below. The first class that applies decides, and only a head of the last
+class is eligible.
 
-The row command generator chooses the next queued row sequence by requester
+.. table:: Classes of a head request
+
+   ===== ================== ===================================================
+   Order Class              Condition
+   ===== ================== ===================================================
+   1     Stopped            Training runs and the head is a client request
+   2     Refresh hold       Its VBA is held by refresh at the postponement cap
+   3     Owned VBA          Column request, and the row path owns its VBA
+   4     Block order        Column write overlapping the 4 KB block of a
+                            queued row, or column read overlapping the block
+                            of a queued WR_row, of the same pseudo-channel
+   5     Token              Column request to the VBA of the aged-row token
+   6     ID order           Read piece whose port has an older read burst of
+                            the same ID with a piece not yet admitted
+   7     Return order       Column read whose port has an admitted row read
+                            on the pseudo-channel that has not started
+   8     Return space       Column read whose port has no free slot on the
+                            pseudo-channel, or row read head with 64 x W above
+                            F (section `Outstanding bursts and flow control`_)
+   9     Waiting for space  Lacks a queue entry, or row request whose VBA
+                            holds two row requests or received one in the
+                            previous cycle. Keeps the turn
+   10    Eligible           None of the above
+   ===== ================== ===================================================
+
+A queued row request that has not started holds no bank and blocks no
+column request except by class 4. The maintenance requester follows the same
+rules, and its reads need no return space.
+
+Each pseudo-channel has one aged-row token. In every cycle in which no row
+request holds it, it goes to the oldest row request of the pseudo-channel
+that has waited at least ROW_AGE cycles since its admission and that could
+start apart from its VBA's column requests and readiness. A client row read
+whose port cannot reserve return space for it neither takes the token nor
+keeps it. The holder keeps the token until its sequence is chosen. While a
+row request holds the token, no column request to its VBA is admitted, so
+the column requests already there drain and the row can start. A ROW_AGE of
+0 gives the token to the oldest row request that can take it, whatever its
+wait.
+
+The row command generator chooses among the other row requests by requester
 weight as well as by age, keeping admission order within a VBA, so a heavily
 weighted port's rows pass a backlog of lighter ports' rows.
 
@@ -527,6 +609,87 @@ reads of whole 4 KB blocks with no row hint through rows of a VBA that no
 other port uses, two ports on each pseudo-channel, together receive at least 90% of the data-bus peak of two beats per
 cycle (one per pseudo-channel), measured over 20,000 cycles after the first
 10,000.
+
+Latency bounds
+==============
+
+The bounds below are given in controller cycles at the reset timings and
+register values, with ROW_AGE written A. Test benches check every read and
+every row request against them.
+
+Row start
+---------
+
+A row request starts within S cycles of the later of its admission and the
+first cycle in which its port can reserve return space for it (admission for
+row writes and maintenance rows). The case covered has refresh at any cap and
+any column traffic, and no training round.
+
+.. table:: Row start bound S
+
+   ================================================================ ========
+   Term                                                             Cycles
+   ================================================================ ========
+   Wait until the row has reached ROW_AGE                           A
+   Token periods of older rows, at most seven, 7 x T                7 T
+   Token period of the row itself                                   T
+   Total at A = 512                                                 21,128
+   ================================================================ ========
+
+A token period T is the longest time from a row taking the token to its
+sequence being chosen, given below.
+
+.. table:: Token period T
+
+   ================================================================ ========
+   Term                                                             Cycles
+   ================================================================ ========
+   Column requests to the VBA pending at the token, 64 reads and     1,152
+   32 writes, all row misses over two banks (48 x tRC per bank)
+   Row sequences on other VBAs between column windows, one per       1,152
+   window of column work
+   Row sequence on another VBA holding the column slots              64
+   Precharge after the last column, WL + 2 + tWR + tRP (43 tCK)      22
+   Refresh batch of the VBA (tRREFD + tRFCpb = 308 tCK)              154
+   Registered offers of refresh, row generator and arbiter           16
+   Choice at LEAD columns before the end of a running sequence       17
+   Total                                                             2,577
+   ================================================================ ========
+
+64-byte read
+------------
+
+A 64-byte read on a port of nonzero weight waits at most R = 507 cycles from
+ARVALID to its first R beat while other ports stream row requests. The case
+covered has RREADY high on the read's port, no older row read of its port
+outstanding on its pseudo-channel, no 64-byte traffic of other requesters,
+no training round and at most one refresh batch of the read's VBA during the
+wait. Reads queued several deep on one port, to VBAs with rows queued, are
+inside the case, because a queued row does not hold its VBA.
+
+.. table:: 64-byte read bound R
+
+   ================================================================ ========
+   Term                                                             Cycles
+   ================================================================ ========
+   AR acceptance, skid buffer, map and split to the queue head       5
+   Admission behind one head of every other requester                4
+   Sequence running on the read's VBA and one chosen behind it       136
+   (2 x 64, with the choice registers)
+   Precharge after the last RDA (tRTP + tRP = 23 tCK)                12
+   Row holding the aged-row token of the read's VBA                  64
+   Precharge after its last RDA (tRTP + tRP = 23 tCK)                12
+   Refresh batch of the VBA (tRREFD + tRFCpb = 308 tCK)              154
+   Registered offers of refresh, row generator and arbiter           16
+   Sequence on another VBA holding the column slots                  64
+   Activate to read (tRCDRD = 15 tCK)                                8
+   Idle cycles at sequence boundaries and window registers           8
+   Read latency to release (RD_LAT + 1)                              17
+   SECDED, return buffer and R output                                7
+   Total                                                             507
+   ================================================================ ========
+
+The target of 600 cycles is met with 93 cycles of margin.
 
 DRAM command interface
 ======================
@@ -795,8 +958,8 @@ The training engine sets the PHY's read gate offsets, read and write taps and
 read Vref from measurements made through the normal data path, and the drift
 tracker keeps the taps centred afterwards. Both send their accesses to the
 maintenance region as maintenance requests (requester 4 of each
-pseudo-channel's arbiter), with the same admission, ordering, exclusion and
-claim rules as client requests. Maintenance reads bypass SECDED and return
+pseudo-channel's arbiter), with the same admission, ordering and exclusion
+rules as client requests. Maintenance reads bypass SECDED and return
 raw to the engines, so they never reach an AXI port, the error log or the
 ECC counters.
 
@@ -880,8 +1043,12 @@ running and STATUS.ready is set. It is ignored while training runs, and
 waits while STATUS.ready is clear. While training runs, STATUS.train_busy is
 set and client requests are not admitted on either pseudo-channel. Client
 requests already admitted complete normally, and AXI ports keep accepting
-bursts up to their queue limits. Training then drains each pseudo-channel
-until no request is pending and no burst is in flight, and trains PC0 and
+bursts up to their queue limits. Training then drains the work that has
+started on each pseudo-channel, which is every admitted column request and
+every chosen row sequence, until none is pending and no burst is in flight.
+Row requests that were admitted and have not started stay queued, are not
+chosen while training runs, and hold no bank, so a port that stalls its R
+channel never holds training. Training then trains PC0 and
 then PC1 in the steps below. All taps and offsets are swept over their whole
 range in increasing order.
 
@@ -1227,6 +1394,9 @@ Registers are 32 bits wide. Reserved bits read 0, addresses not listed read
    0x160          WR_WATERMARK        RW     [5:0] high (24), [13:8] low (8)
    0x164          WR_AGE_CAP          RW     [11:0] cycles (256)
    0x168          HIT_CAP             RW     [5:0] (16)
+   0x16C          ROW_AGE             RW     [11:0] cycles (512), age at which a
+                                             row request may take the aged-row
+                                             token
    0x170          REF_CTRL            RW     [3:0] cap, postponed batches (4),
                                              values above 7 act as 7
    0x174          REF_POSTPONED       RW     postponements, both pseudo-channels,

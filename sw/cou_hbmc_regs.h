@@ -206,6 +206,11 @@
 #define COU_HIT_CAP_VALUE_SHIFT         0
 #define COU_HIT_CAP_VALUE_MASK          0x0000003Fu
 
+#define COU_ROW_AGE                     0x16Cu
+#define COU_ROW_AGE_RESET               512u
+#define COU_ROW_AGE_VALUE_SHIFT         0
+#define COU_ROW_AGE_VALUE_MASK          0x00000FFFu
+
 /* =============================================================================
  * Refresh and drift tracking
  * ============================================================================= */
