@@ -515,7 +515,9 @@ the VBA, row, first buffer slot, requester and probe flag of its admission,
 and an age matrix orders the entries. An entry is the head of its VBA when no
 older valid entry has the same VBA. Only heads are candidates, so the requests
 to one VBA run in admission order while requests to different VBAs pass each
-other. The entry count per direction and the limit of two requests per VBA
+other. An older client row read whose port cannot reserve its return
+space does not count, unless it reads the same 4 KB block, so a port that
+stalls its R channel never holds back other ports' rows on its VBA. The entry count per direction and the limit of two requests per VBA
 are kept by admission. The row generator checks both with assertions and
 never refuses an admission.
 

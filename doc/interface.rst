@@ -287,13 +287,17 @@ and the sequence's column commands go out one per cycle while the intervals
 allow. Row-class commands of other requests, including the ACTs of the next
 row sequence, can be issued between them.
 
-Row requests to one VBA are executed in admission order, and ACT A of a
-sequence is issued at least tR2RS after ACT A of the previous sequence on the
-same VBA when that one was a row read, or tW2WS when it was a row write. Row
+Row requests to one VBA are executed in admission order, except that a client
+row read whose port cannot reserve return space for it can be passed by
+younger row requests to other 4 KB blocks. ACT A of a sequence is issued at
+least tR2RS after ACT A of the previous sequence on the same VBA when that one
+was a row read, or tW2WS when it was a row write. Row
 requests to different VBAs may be executed in any order. A row request can
 start when all of the following hold:
 
-* it is the oldest row request of its VBA,
+* it is the oldest row request of its VBA, not counting an older client row
+  read whose port cannot reserve return space for it in that cycle and whose
+  4 KB block differs from its own,
 * its VBA is not held by refresh and its spacing has elapsed,
 * no column request to either bank of its VBA is pending, counted from
   admission to the last column command of that request,
