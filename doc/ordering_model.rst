@@ -9,10 +9,12 @@ Ordering models
 .. sectnum::
 
 
-The admission exclusion, the claims and the column scheduler pipeline are
-checked with two Murphi models before their RTL is written. The models are
-run with Rumur. ``admission.m`` works at message level and covers admission,
-exclusion, claims, training and the response order of the AXI ports.
+Admission, return-space reservation and VBA ownership, and the column
+scheduler pipeline, are checked with two Murphi models. The models are run
+with Rumur. ``admission.m`` works at message level and covers the admission
+of reads from two AXI ports on both pseudo-channels, the reservation of
+return space, the ownership of a VBA by the row path, the aged-row token, a
+stalled R channel, the training drain and the R order of each port.
 ``col_sched.m`` works cycle by cycle and covers the column scheduler of one
 pseudo-channel with its two selection stages, the command arbiter re-check
 and the bank-state tracker. Both sit in ``dv/murphi`` and are run by
@@ -25,9 +27,11 @@ Admission model
 Contents
 --------
 
-Every address in the model lies in bank 11 (bank A of VBA 7) of pseudo-channel
-0, so the row path of the VBA and the column path of the bank exclude each
-other at admission. The model contains the elements listed below.
+Two client ports send reads only, each port on one AXI ID, to two
+pseudo-channels of two VBAs each. Every request of a run is queued at its
+port from the start, in one of four fixed scenarios, and the model explores
+every order of admission, choice, data return and R transfer. The elements
+of the model are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -35,70 +39,88 @@ other at admission. The model contains the elements listed below.
 
    * - Element
      - Modeled as
-   * - Client port 0
-     - Up to two requests, IDs 0 and 1, each one of RD, WR (64 bytes, on X0
-       or X1), RD_row or WR_row (the 4 KB block that holds X0 and X1)
-   * - Client port 1
-     - One request of the same kinds, ID 0
-   * - Maintenance port
-     - At most one drift probe (RD or WR of the maintenance address M)
-       outside training, then the write-deskew pair (WR M, RD M)
-   * - Port request queue
-     - One per requester for pseudo-channel 0, admitted in order from its
-       head
-   * - QoS admission
-     - Any admissible head may be admitted in any step. A head is admissible
-       when client admission is not stopped, it is not held by exclusion or
-       by a claim, and its queue has space.
-   * - Exclusion and claims
-     - As in Courante-HBMC Architecture, section 6, including the
-       maintenance port
+   * - Client ports 0 and 1
+     - Four reads each, on one ID. A read is a RD_row or a 64-byte column
+       read of one or two pieces of one burst.
+   * - Admission order
+     - The reads of one ID are admitted in AR order across both
+       pseudo-channels. Any admissible head may be admitted in any step,
+       which includes every order that DWRR and the age cap can give.
+   * - Return space
+     - Four slots per port and pseudo-channel (two RD_row). A column piece
+       reserves one slot at admission. A RD_row reserves two when its
+       sequence is chosen. Reservations follow each port's request order on
+       each pseudo-channel, so a column piece is not admitted while its
+       port has an admitted row on that pseudo-channel that has not
+       reserved. Slots are freed as R beats are sent.
    * - Column path
-     - Two client read entries, one client write entry, one reserved read and
-       one reserved write entry for the maintenance port. Any pending entry
-       issues once no older pending entry to its address conflicts (RAW, WAR,
-       WAW in admission order).
+     - Two entries per pseudo-channel. A piece is admitted only while no
+       sequence is chosen or running on its VBA and the aged-row token is
+       not on its VBA, and issues at any later step.
    * - Row path
-     - At most two pending row requests on the VBA, executed in admission
-       order, each sequence as one step
-   * - Responses
-     - B at admission. R in ID order, with requests of one ID in request
-       order, as soon as the read data is in the return buffer.
+     - Three entries per pseudo-channel, at most two pending rows per VBA
+       and at most two chosen sequences per pseudo-channel. A row is chosen
+       when it is the oldest row of its VBA that can start, its port can
+       reserve for it in request order and no column request to its VBA is
+       pending or waiting at the head of its port. A port whose return
+       space is full holds at most one admitted row that cannot reserve on
+       each pseudo-channel, because a row head is admitted only while the
+       port's free slots cover every admitted row of the port that has not
+       reserved. A chosen sequence runs to its last column as one step.
+   * - Aged-row token
+     - One per pseudo-channel. Time is not modeled, so the token may be
+       taken at any step, by the oldest row of the pseudo-channel whose port
+       can reserve for it, and only while no column head of its VBA waits
+       at admission. It is released when its row is chosen.
+   * - R channel
+     - The oldest unfinished read of the port sends its next beat when the
+       beat's data is back. A column burst starts only once every piece is
+       admitted. A RD_row's beats are sent in one step.
+   * - Stalled R channel
+     - Port 1 may hold RREADY low from any step to the end of the run.
    * - Training
-     - At most one train_start, at any time. It stops client admission,
-       waits until no request is pending, runs write deskew and then lets
-       clients resume.
-   * - Refresh block
-     - With REFRESH set to true (the shipped model), a refresh at the
-       postponement cap may start and end any number of times, at any time.
-       While it lasts it closes the VBA to admission and to column commands
-       and row sequences that have not started.
+     - In scenario 2, one train_start at any step after port 1 has stalled.
+       Client
+       admission stops, the drain waits for started work only (column
+       pieces admitted and not issued, and chosen sequences), and one
+       maintenance column request then goes to VBA 1 of PC0 under the
+       client column rules.
 
-The addresses used in the model, and in the directed tests of section 5, are
-given below.
+The scenarios are listed below. Each names the reads of a port in AR order
+as kind, pseudo-channel and VBA, with the pieces of a column read.
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 25 60
+   :widths: 8 46 46
 
-   * - Name
-     - Address
-     - Location
-   * - X0
-     - 0x0001_E000
-     - PC0, VBA 7, bank 11, row 1, column 0
-   * - X1
-     - 0x0001_E080
-     - PC0, VBA 7, bank 11, row 1, column 1
-   * - M
-     - 0x3FFF_E000
-     - PC0, VBA 7, bank 11, maintenance row
+   * - No.
+     - Port 0
+     - Port 1
+   * - 0
+     - RD PC1 VBA 1 (X), RD_row PC0 VBA 1 (D1, D2), RD_row PC0 VBA 0 (Z)
+     - RD PC0 VBA 0 (Y), RD_row PC1 VBA 0 (E1, E2), RD_row PC1 VBA 1 (Qr)
+   * - 1
+     - RD_row PC0 VBA 0, RD PC0 VBA 0, RD_row PC0 VBA 0, RD of two pieces
+       PC0 VBA 0
+     - RD_row PC0 VBA 0, RD_row PC0 VBA 1, RD PC0 VBA 0, RD_row PC1 VBA 0
+   * - 2
+     - RD PC0 VBA 1, RD_row PC1 VBA 0, RD PC0 VBA 0, RD_row PC0 VBA 0
+     - RD_row PC0 VBA 1 (two), RD_row PC0 VBA 0, RD PC1 VBA 1
+   * - 3
+     - RD_row PC0 VBA 0 (two), RD_row PC0 VBA 1, RD PC0 VBA 0
+     - RD PC0 VBA 0, RD_row PC0 VBA 0 (two), RD of two pieces PC0 VBA 0
+
+Scenario 0 is the crossed case of the admission review: X, D1, D2 and Z
+against Y, E1, E2 and Qr, with Z on the VBA of Y and Qr on the VBA of X.
+Scenario 1 has port 0 alternate RD_row and 64-byte reads of one ID on one
+VBA. Scenario 2 lets port 1 fill its PC0 return space with two rows and
+queue a third on the VBA that port 0 reads later. Scenario 3 queues rows of
+both ports on the VBA of waiting 64-byte reads.
 
 Checks
 ------
 
-A request is pending from its admission until its last column command is
-issued. The checks below are made in every reachable state.
+The checks below are made in every reachable state.
 
 .. list-table::
    :header-rows: 1
@@ -106,33 +128,41 @@ issued. The checks below are made in every reachable state.
 
    * - Check
      - Form
-   * - Read data
-     - Every read, client or maintenance, returns the value of the last
-       write to its address admitted before it. Write data is a token that
-       names the write, and the expected value is taken from a reference copy
-       of memory updated at admission.
-   * - One path per bank
-     - No state has pending row and pending column requests on the bank. The
-       column and row issue steps also assert it on receipt of the command.
-   * - Claims
-     - Claims of the two paths never stand at once, and only a queued head
-       holds a claim.
-   * - Training
-     - No client request is pending while write deskew runs.
-   * - Response order
-     - R leaves by the return-buffer rule of the model itself, so its order is
-       not checked independently. The model shows that the rule never stops
-       progress.
    * - Deadlock
-     - A state with unfinished work and no enabled step is an error (Rumur
-       stuck detection). Every step except the quiescent one moves the state
-       forward, so the state graph has no cycles and every run ends. Every
-       state must also be able to reach quiescence (liveness).
+     - A state with no enabled step in which some port with RREADY high has
+       unfinished reads, or training has not ended, is an error (Rumur stuck
+       detection).
+   * - Progress
+     - From every state, a state in which every port with RREADY high has
+       finished and training has ended must be reachable (liveness).
+   * - One path per VBA
+     - No VBA has a pending column piece and a chosen sequence at once. The
+       row choice and column issue steps also assert it.
+   * - Return space
+     - Reservations never exceed the four slots of a port, and every
+       returned beat has a reserved slot, so returning data never waits.
+   * - Stuck rows
+     - A port holds at most one admitted row that cannot reserve per
+       pseudo-channel.
+   * - Token
+     - The token holder is an admitted, unchosen row of its
+       pseudo-channel.
+   * - Read wait
+     - While a column head waits only on the row path (its port has space
+       and no older row of its port is waiting to reserve), at most
+       READ_ROW_WAITS (2) sequences are chosen on its VBA.
+   * - R order
+     - Every R beat belongs to the oldest unfinished read of its ID.
+   * - Bookkeeping
+     - The counts kept beside the requests (reserved slots, waiting,
+       chosen and column requests per VBA) agree with the requests.
 
-The model has eight cover points (a client claim of each path, a claim by
-the maintenance port, a maintenance request held by a claim, a row claim
-standing over a pending column read at train_start, same-ID reads waiting on
-order, two pending row requests and a column head waiting for space). Each must be reached for the run to pass.
+The model has eight cover points (both ports full with a row that cannot
+reserve, a row admitted that cannot reserve, the token stopping a column
+head, a column head waiting for a chosen row, a column admitted over an
+unchosen row of its VBA, a burst with one piece admitted, training ended
+while port 1 stalls, and two chosen sequences on a pseudo-channel). Each
+must be reached for the run to pass.
 
 
 Column scheduler model
@@ -254,43 +284,41 @@ Decisions
 Admission model
 ---------------
 
-The architecture leaves the points below open. Each was decided as stated.
+The points below were decided in writing the model.
 
-#. Port 0 uses IDs 0 and 1 with two requests, and port 1 uses ID 0 with one.
-   AXI order is per port, so port 0 covers the same-ID and different-ID
-   cases and port 1 adds the collision between ports. A run with a second
-   request on port 1 had explored 1.67 million states after four minutes
-   without finishing, so it is left out.
-#. Arbitration is a free choice among admissible heads. This includes every
-   order that DWRR, the age cap and reservations can produce. Weights,
-   deficits and the rule that a head waiting for queue space keeps its turn
-   are not modeled.
-#. The refresh block is on in the shipped model and may repeat, which
-   adds one state bit. The run explores 573,996 states in 211 s with two
-   threads. The blocked VBA is the only VBA of the model, so the block stops
-   every admission while it lasts. Because blocks can repeat, a stuck state
-   can always be left by a block's end, so deadlocks are caught by the
-   liveness check rather than the stuck-state check, and the planted
-   variants run with REFRESH false so that they stop on their deadlocks.
-#. Exclusion is evaluated on pending requests, which are admitted requests
-   whose last column command has not issued. A row sequence is one step.
-   While it is pending no column command can reach the bank, so its columns
-   need not interleave with anything.
-#. Claims are evaluated after every step. A queued head that is held by
-   exclusion and not by a claim places its claim at once. A claim stays until
-   its claimer is admitted, whether or not the exclusion still holds, and
-   with the fix of section 5.1 it is also removed at train_start.
-#. The training drain waits for no pending request of any requester. Reads
-   whose data is already in the return buffer do not hold it.
-#. Write data is present at admission, as the architecture requires before a
-   piece is offered, so B is sent at admission. R and B channel backpressure
-   only delays responses and is not modeled.
-#. Exclusion and claims do not depend on the row, so every row request
-   goes to the 4 KB block that holds X0 and X1. Row and column traffic then
-   also meet in data.
-#. Requests may reach a port queue during training and wait there.
-#. The expected value of a read is taken at its admission, because admission
-   is the ordering point.
+#. Reads only. Writes, WR_row and the write buffer are left out, because
+   the reservation, ownership and token rules act on reads and the run must
+   stay under five minutes. Data values are therefore not checked, and the
+   R order check stands in for data order.
+#. One ID per port. With one ID, AR order and ID order are the same, so
+   the rule that a column burst starts only once every piece is admitted
+   cannot change an outcome here. The rule is kept in the model, and a
+   variant without it is not run.
+#. Time is not modeled. A row may take the token at any step, which covers
+   every age setting. The model therefore shows that the rules are free of
+   deadlock and that a read waits for a bounded number of sequences, not
+   that the cycle bounds of the specification hold.
+#. The read wait is counted from the step at which the read is at the head
+   of its port with return space and no older row of its port waiting to
+   reserve. Before that, the read waits on its own port (its R channel or
+   its older reads), which no rule of the arbiter can shorten. The
+   sequences chosen or running on its VBA at that step are not counted,
+   because they were chosen before the read could be admitted.
+#. A row is not chosen while a column head of its VBA waits only on the
+   row path, unless the row holds the token, and the token is not taken
+   while such a head waits. Without these two rules a column head could
+   be passed by every row of its VBA in turn. The model at its size does
+   not need them (section 5.3), and both are kept because the bound of the
+   specification relies on them.
+#. The token goes to the oldest row whose port can reserve for it. A row
+   that cannot reserve does not hold back a younger row of another port on
+   its VBA. Both are counterexamples of section 5.1.
+#. A chosen sequence is one step, and a RD_row's R beats are one step.
+   Column slots held by a running sequence, tR2RS and the pipelining of
+   activates only delay steps and are not modeled.
+#. train_start comes only in scenario 2 while port 1 stalls, where port 1
+   holds a row that cannot reserve, to keep the run under five minutes. Training drains started work only, so admitted rows that
+   cannot start stay queued through training.
 
 Column scheduler model
 ----------------------
@@ -338,11 +366,14 @@ and prints one line per run. Each verifier is built with
 
    dv/murphi/run.sh build/murphi
 
-The results of the full models, measured by ``dv/murphi/run.sh`` (the
-``make model`` target), are given below. The run times were taken on an
-eight-core machine shared with other jobs, so they are an upper figure, and
-they varied by up to 16 s between runs. The limit for each model is five
-minutes.
+The results of the full models are given below. The column scheduler
+figures were measured by ``dv/murphi/run.sh`` (the ``make model`` target).
+The admission figures come from the same verifier build (two threads,
+``--set-capacity 67108864``) run alone on an eight-core machine with a load
+average of about 30, where it used 62 s of processor time. A ``make model``
+run on the same machine while a testbench was compiling gave no admission
+result within the 300 s limit, so ``run.sh`` reports that model as failed
+under such a load. The limit for each model is five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -356,9 +387,9 @@ minutes.
      - Rumur deadlock mode
    * - admission.m
      - no error
-     - 286,998
-     - 942,333
-     - 37 s
+     - 104,943
+     - 505,464
+     - 194 s
      - stuck
    * - col_sched.m
      - no error
@@ -368,12 +399,17 @@ minutes.
      - off (age bound)
 
 Every cover point of both models is reached. The variants of section 5 are
-also run, each with one rule set back to the plan as it stood, and each must
-stop on its counterexample. They stop within a few seconds. The number of
-states explored before the stop differs from run to run (from about 1,000 to
-about 190,000 in the runs made), because the verifier runs several threads.
-``run.sh`` reports them as expected counterexamples and fails if any of them
-passes.
+also run, each with its rules set back to the plan as it stood, and each
+must stop on its counterexample. In the ``make model`` run,
+``admission_plan`` stopped on its deadlock after 17,832 states in 41 s and
+``admission_no_stuck_row_passed`` after 109 states. The run of
+``admission_no_token_needs_space`` (21,402 states to its deadlock in 42 s
+when run alone with one thread while the model was written) and of the
+column scheduler was stopped to free the machine, so they were not
+repeated on the final model. The number of states explored before a stop
+differs from run to run, because the verifier runs several threads.
+``run.sh`` reports the variants as expected counterexamples and fails if
+any of them passes.
 
 
 Counterexamples and rules
@@ -387,48 +423,75 @@ top-level test with the stimulus given.
 Admission
 ---------
 
-The counterexamples of the admission model are listed below.
+The counterexamples of the admission model are listed below. The run named
+in the last column sets the constants false and, where given, explores one
+scenario only, with the stall or training left out when the counterexample
+does not need them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 30 32 30
+   :widths: 8 38 30 24
 
    * - No.
      - Failing case
      - Rule
-     - Constant set false
+     - Constants set false (run)
    * - A1
-     - A row claim placed before train_start is never removed, because its
-       claimer cannot be admitted until training ends. Write deskew then
-       waits on the claim, and training never ends.
-     - At train_start every client claim is removed.
-     - TRAIN_DROPS_CLAIMS
+     - Scenario 0. Each port admits its rows ahead of its 64-byte read, and
+       an admitted row holds its VBA. D1 and D2 fill port 0's PC0 space and
+       E1 and E2 fill port 1's PC1 space, and their data waits in ID order
+       for X and Y. Z and Qr cannot reserve, and X and Y wait at admission
+       on Qr and Z. Nothing moves.
+     - Reads of one ID are admitted in AR order across both
+       pseudo-channels, and a row that has not been chosen holds no VBA.
+     - ORDER_ACROSS_PCS, UNCHOSEN_FREE, HEAD_BLOCKS_CHOICE
+       (admission_plan)
    * - A2
-     - A client head that waits during training meets the column request of
-       write deskew, is held by exclusion and places a row claim. The
-       read-back of write deskew then waits on that claim.
-     - While client admission is stopped, client heads place no claims.
-       Claims are placed again once admission resumes.
-     - TRAIN_IGNORES_HEADS
+     - Scenario 3. Port 1 has a 64-byte read and one RD_row of VBA 0 back
+       in its PC0 space, which leaves less than a row, and a second RD_row
+       of VBA 0 admitted. Port 0 then admits a RD_row of VBA 0, and port 1
+       holds RREADY low. Port 1's row can never reserve, and port 0's row
+       waits behind it in the admission order of the VBA for good.
+     - A row whose port cannot reserve for it does not hold back the rows
+       of other ports on its VBA. RD_row requests carry no data hazard
+       between them.
+     - STUCK_ROW_PASSED (admission_no_stuck_row_passed)
+   * - A3
+     - Scenario 2. Port 1 fills its PC0 space with two RD_row of VBA 1 and
+       then admits a RD_row of VBA 0, which cannot reserve. It takes the
+       aged-row token, and port 1 holds RREADY low. Port 0's 64-byte read
+       of VBA 0 is then stopped by the token for good.
+     - The token goes to the oldest row whose port can reserve for it, so
+       a row's wait is counted from the cycle its port has space.
+     - TOKEN_NEEDS_SPACE (admission_no_token_needs_space)
 
-With both constants false (the rule as written) the model deadlocks as in A2.
-With either one false it deadlocks as in that row, so both halves of the rule
-are needed. The directed tests are as follows.
+A1 is the deadlock that the admission review found. A2 and A3 need a
+stalled R channel. They are two ways in which a master that holds RREADY
+low stops another port, which the limit on admitted rows that cannot
+reserve does not prevent by itself. The interface specification adopts the
+rule of A3. Its start condition for a row request (the oldest row request
+of its VBA) still gives A2.
+The top-level tests are as follows.
 
-A1 test.
-  Port 0, ARID 0, issues a 64-byte read of X1 (0x0001_E080). Port 1, ARID 0,
-  issues RD_row of 0x0002_E000 (ARLEN 63, ARSIZE 64 bytes, ARUSER.row 1),
-  which reaches the head of its PC0 queue while the read is pending. APB then
-  writes train_start=1 before the read issues. Training must complete with
-  init_done set, and the RD_row must complete afterwards with the data of row
-  2 of VBA 7.
+A1 test (``row_adm_crossed``).
+  Ports 0 and 1 each use one ARID. Port 0 issues a 64-byte read X on PC1
+  VBA 1, then RD_row D1 and D2 on PC0 VBA 1 and Z on PC0 VBA 0. Port 1
+  issues Y on PC0 VBA 0, then E1 and E2 on PC1 VBA 0 and Qr on PC1 VBA 1.
+  Every burst must complete with its data, R in ID order, within the cycle
+  watchdog.
 
-A2 test.
-  Port 0, ARID 0, issues RD_row of 0x0001_E000 and 0x0002_E000, which fill
-  the two row entries of VBA 7. Port 1, ARID 0, issues RD_row of 0x0003_E000,
-  which waits at its head for row space. APB writes train_start=1 while it
-  waits. Training must complete with init_done set, and all three RD_row
-  must complete with their data.
+A2 test (``row_adm_stall_vba``).
+  Port 1 issues a 64-byte read and two RD_row to one VBA of PC0 and holds
+  RREADY low, so the second row cannot reserve. Port 0 then issues a RD_row
+  to the same VBA. Port 0's row must start within the start bound and
+  complete with its data while port 1 stalls. Port 1's reads complete once
+  RREADY returns.
+
+A3 test (``row_adm_stall_token``).
+  Port 1 issues two RD_row to VBA 1 of PC0 and a third to VBA 0, and holds
+  RREADY low. Once the third has waited past the token age, port 0 issues a
+  64-byte read of VBA 0 of PC0. The read must have its R beat within 600
+  cycles of its ARVALID.
 
 Column scheduler
 ----------------
@@ -507,10 +570,24 @@ specification and the tests need them.
    rules removed failed the read-data check after 729 states, so the check
    itself can fail. The hazard logic of the RTL therefore needs its own
    directed tests.
-#. The rule that a head waiting for queue space keeps its DWRR turn was not
+#. The rule that a head waiting for queue space keeps its DWRR turn is not
    modeled. The specification must state that a client stopped by training
    never holds the turn, or the maintenance port could wait for a turn that
    does not pass.
+#. A 64-byte read can wait for two sequences of its VBA that were neither
+   chosen nor running when it reached the head of its port: an older row
+   of its own port on the same VBA, which it may not pass in reservation
+   order, and an older row of another port that goes first in the order of
+   the VBA (scenario 1). The two-per-VBA limit keeps this at two. The
+   specification's statement that a read waits only for a sequence chosen
+   or running on its VBA and for the aged row needs this qualified.
+#. Runs made while the model was written, with HEAD_BLOCKS_CHOICE or
+   TOKEN_YIELDS set false and training off, found no read-wait violation.
+   With four reads per port, no VBA has enough rows to pass a waiting read
+   a third time. These runs are not part of ``run.sh``. The rules stay in
+   the model because a port streaming rows has no such limit, and the
+   interface specification has neither, so the top-level tests of reads
+   queued beside row streams check the bound instead.
 
 
 Limits
@@ -518,14 +595,17 @@ Limits
 
 The admission model leaves out the items listed below.
 
+* Writes, WR_row, the write buffer and write data, and so the data check.
 * DWRR weights, deficits, turns, the age cap and per-port reservations
-  (replaced by a free choice among admissible heads).
-* The address mapper, partitions and the firewall, burst splitting, the W
-  channel, write-buffer allocation and return-buffer slot counts.
-* Pseudo-channel 1, other VBAs and bank 15 of VBA 7. With one VBA, a second
-  bank does not change any exclusion or claim.
-* Reset, AXI and APB backpressure, and more than three client requests, one
-  drift probe and one training run.
+  (replaced by a free choice among admissible heads), and every timing, so
+  the cycle bounds of the specification (600 cycles for a read, the start
+  bound of a row) are checked only by the top-level tests.
+* More than one ID per port, more than four reads per port, more than two
+  ports, and the maintenance port outside training.
+* Refresh, the firewall, burst splitting beyond two pieces, the four RD_row
+  entries of a pseudo-channel (three are modeled), and return space larger
+  than two rows per pseudo-channel.
+* Resets, and stalls of port 0.
 
 The column scheduler model leaves out the items listed below.
 

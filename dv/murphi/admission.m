@@ -1,5 +1,5 @@
 -- =============================================================================
--- admission.m : admission exclusion, claims and response order
+-- admission.m : read admission, return reservation and VBA ownership
 -- =============================================================================
 
 -- ---------------------------------------------------------------------------
@@ -7,45 +7,68 @@
 -- ---------------------------------------------------------------------------
 
 const
-  TRAIN_DROPS_CLAIMS  : true;   -- both false give the claim rule without
-  TRAIN_IGNORES_HEADS : true;   -- the training fix
-  TRAINING            : true;
-  PORT0_REQUESTS      : 2;
-  PORT1_REQUESTS      : 1;
-  DRIFT_PROBES        : 1;
-  COL_READ_ENTRIES    : 2;
-  COL_WRITE_ENTRIES   : 1;
-  ROW_ENTRIES         : 2;
-  REFRESH             : true;  -- refresh blocks the VBA at its cap
-  SLOTS               : 3;
-  MAINT               : 2;
+  ORDER_ACROSS_PCS  : true;   -- false admits in order per pseudo-channel only
+  UNCHOSEN_FREE     : true;   -- false gives admitted rows the VBA (old rule)
+  TOKEN_NEEDS_SPACE : true;   -- false gives the token to rows without space
+  HEAD_BLOCKS_CHOICE: true;   -- false chooses rows over a waiting column head
+  STUCK_ROW_PASSED  : true;   -- false keeps admission order behind such rows
+  TOKEN_YIELDS      : true;   -- false lets the token pass over a column head
+  STALL             : true;   -- port 1 may hold RREADY low for good
+  TRAINING          : true;
+  PORTS             : 2;
+  REQUESTS          : 4;
+  SCENARIOS         : 4;
+  PCS               : 2;
+  VBAS              : 2;
+  ROW_SLOTS         : 2;      -- return slots of a RD_row
+  CAPACITY          : 4;      -- return slots of a port in one pseudo-channel
+  ROW_ENTRIES       : 3;
+  COL_ENTRIES       : 2;
+  ROWS_PER_VBA      : 2;
+  CHOSEN_MAX        : 2;
+  READ_ROW_WAITS    : 2;      -- sequences chosen over a column head
+  MAINT_PC          : 0;
+  MAINT_VBA         : 1;
 
 -- ---------------------------------------------------------------------------
 -- Types
 -- ---------------------------------------------------------------------------
 
 type
-  requester_t : 0..MAINT;
-  port_t      : 0..1;
-  slot_t      : 0..SLOTS-1;
-  count_t     : 0..SLOTS;
-  id_t        : 0..1;
-  beat_t      : 0..1;
-  order_t     : 0..8;
-  value_t     : 0..9;
-  address_t   : enum { X0, X1, MADDR };
-  kind_t      : enum { RD, WR, RD_ROW, WR_ROW };
-  stage_t     : enum { QUEUED, PENDING, ISSUED, DONE };
-  train_t     : enum { TRAIN_IDLE, TRAIN_DRAIN, TRAIN_RUN, TRAIN_OVER };
+  port_t     : 0..PORTS-1;
+  index_t    : 0..REQUESTS-1;
+  count_t    : 0..REQUESTS;
+  pc_t       : 0..PCS-1;
+  vba_t      : 0..VBAS-1;
+  scenario_t : 0..SCENARIOS-1;
+  piece_t    : 0..2;
+  slots_t    : 0..CAPACITY;
+  rank_t     : 0..PORTS*REQUESTS;
+  passes_t   : 0..PORTS*REQUESTS;
+  kind_t     : enum { COL, ROW };
+  stage_t    : enum { QUEUED, ADMITTED, CHOSEN, RETURNED, DONE };
+  train_t    : enum { TRAIN_IDLE, TRAIN_DRAIN, TRAIN_MAINT, TRAIN_OVER };
+  maint_t    : enum { MAINT_NONE, MAINT_QUEUED, MAINT_PENDING, MAINT_DONE };
 
+  -- A column read is one or two 64-byte pieces of one burst, a row read
+  -- returns ROW_SLOTS beats.
   request_t : record
-    kind      : kind_t;
-    address   : address_t;
-    id        : id_t;
-    stage     : stage_t;
-    order     : order_t;
-    expect    : array [beat_t] of value_t;
-    data      : array [beat_t] of value_t;
+    kind     : kind_t;
+    pc       : pc_t;
+    vba      : vba_t;
+    pieces   : piece_t;
+    stage    : stage_t;
+    admitted : piece_t;
+    issued   : piece_t;
+    sent     : piece_t;
+    rank     : rank_t;
+    passes   : passes_t;
+  end;
+
+  holder_t : record
+    held  : boolean;
+    port  : port_t;
+    index : index_t;
   end;
 
 -- ---------------------------------------------------------------------------
@@ -53,400 +76,487 @@ type
 -- ---------------------------------------------------------------------------
 
 var
-  request   : array [requester_t] of array [slot_t] of request_t;
-  generated : array [requester_t] of count_t;
-  claim     : array [requester_t] of boolean;
-  probes    : 0..DRIFT_PROBES;
-  shadow    : array [address_t] of value_t;
-  memory    : array [address_t] of value_t;
-  train     : train_t;
-  blocked   : boolean;
+  request : array [port_t] of array [index_t] of request_t;
+  used    : array [port_t] of count_t;
+  token   : array [pc_t] of holder_t;
+  stalled : array [port_t] of boolean;
+  train   : train_t;
+  maint   : maint_t;
+  loaded  : scenario_t;
+
+  -- Counts kept beside the requests to keep the guards cheap
+  held    : array [port_t] of array [pc_t] of slots_t;
+  waiting : array [pc_t] of array [vba_t] of 0..ROWS_PER_VBA;
+  owned   : array [pc_t] of array [vba_t] of 0..CHOSEN_MAX;
+  columns : array [pc_t] of array [vba_t] of 0..COL_ENTRIES;
 
 -- ---------------------------------------------------------------------------
 -- Request helpers
 -- ---------------------------------------------------------------------------
 
-function is_row(k : kind_t) : boolean;
+function live(p : port_t; i : index_t) : boolean;
 begin
-  return k = RD_ROW | k = WR_ROW;
+  return i < used[p] & request[p][i].stage != DONE;
 end;
 
-function is_read(k : kind_t) : boolean;
+function at(p : port_t; i : index_t; s : stage_t) : boolean;
 begin
-  return k = RD | k = RD_ROW;
+  return i < used[p] & request[p][i].stage = s;
 end;
 
-function live(r : requester_t; s : slot_t) : boolean;
+function is_row(p : port_t; i : index_t) : boolean;
 begin
-  return s < generated[r] & request[r][s].stage != DONE;
+  return request[p][i].kind = ROW;
 end;
 
-function in_stage(r : requester_t; s : slot_t; st : stage_t) : boolean;
+-- First request of a port with pieces still to admit, in AR order or, with
+-- ORDER_ACROSS_PCS false, in AR order of its pseudo-channel only.
+function head_of(p : port_t; c : pc_t) : count_t;
 begin
-  return s < generated[r] & request[r][s].stage = st;
-end;
-
--- Write data is a token naming its request, so a stale read is visible.
-function token(r : requester_t; s : slot_t) : value_t;
-begin
-  return r * SLOTS + s + 1;
-end;
-
-function head(r : requester_t) : count_t;
-begin
-  for s : slot_t do
-    if in_stage(r, s, QUEUED) then
-      return s;
+  for i : index_t do
+    if at(p, i, QUEUED) then
+      if ORDER_ACROSS_PCS | request[p][i].pc = c then
+        return i;
+      endif;
     endif;
   endfor;
-  return SLOTS;
+  return REQUESTS;
 end;
 
-function head_kind(r : requester_t) : kind_t;
+function is_head(p : port_t; i : index_t) : boolean;
 begin
-  return request[r][head(r)].kind;
+  return head_of(p, request[p][i].pc) = i;
 end;
 
-procedure retire(r : requester_t; s : slot_t);
+-- Return slots reserved by a port in a pseudo-channel: a column piece from
+-- its admission, a row from its choice, each until its beat is sent.
+function recount_reserved(p : port_t; c : pc_t) : slots_t;
+var n : 0..PORTS*REQUESTS*2;
 begin
-  undefine request[r][s];
-  request[r][s].stage := DONE;
+  n := 0;
+  for i : index_t do
+    if live(p, i) & request[p][i].pc = c then
+      if request[p][i].kind = COL then
+        n := n + request[p][i].admitted - request[p][i].sent;
+      elsif request[p][i].stage = CHOSEN | request[p][i].stage = RETURNED then
+        n := n + ROW_SLOTS - request[p][i].sent;
+      endif;
+    endif;
+  endfor;
+  assert n <= CAPACITY "return slots reserved beyond the capacity";
+  return n;
+end;
+
+function free_slots(p : port_t; c : pc_t) : slots_t;
+begin
+  return CAPACITY - held[p][c];
+end;
+
+-- Oldest admitted row of a port in a pseudo-channel that has not reserved
+function unreserved_row(p : port_t; c : pc_t) : count_t;
+begin
+  for i : index_t do
+    if at(p, i, ADMITTED) & is_row(p, i) & request[p][i].pc = c then
+      return i;
+    endif;
+  endfor;
+  return REQUESTS;
+end;
+
+function unreserved_rows(p : port_t; c : pc_t) : count_t;
+var n : count_t;
+begin
+  n := 0;
+  for i : index_t do
+    if at(p, i, ADMITTED) & is_row(p, i) & request[p][i].pc = c then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
+function can_reserve_row(p : port_t; i : index_t) : boolean;
+begin
+  return unreserved_row(p, request[p][i].pc) = i &
+         free_slots(p, request[p][i].pc) >= ROW_SLOTS;
 end;
 
 -- ---------------------------------------------------------------------------
 -- Back-end occupancy
 -- ---------------------------------------------------------------------------
 
-function pending_path(row : boolean) : boolean;
+function pending_columns(c : pc_t; v : vba_t) : boolean;
 begin
-  return exists r : requester_t do exists s : slot_t do
-           in_stage(r, s, PENDING) & is_row(request[r][s].kind) = row
-         end end;
+  return columns[c][v] > 0 |
+         (maint = MAINT_PENDING & c = MAINT_PC & v = MAINT_VBA);
 end;
 
-function pending_count(r_first : requester_t; r_last : requester_t;
-                       k : kind_t) : count_t;
-var n : count_t;
+function column_entries(c : pc_t) : 0..COL_ENTRIES*VBAS;
+var n : 0..COL_ENTRIES*VBAS;
 begin
   n := 0;
-  for r : requester_t do
-    for s : slot_t do
-      if r >= r_first & r <= r_last & in_stage(r, s, PENDING) then
-        if request[r][s].kind = k then
-          n := n + 1;
-        endif;
+  for v : vba_t do
+    n := n + columns[c][v];
+  endfor;
+  return n;
+end;
+
+function recount_columns(c : pc_t; v : vba_t) : 0..PORTS*REQUESTS*2;
+var n : 0..PORTS*REQUESTS*2;
+begin
+  n := 0;
+  for p : port_t do
+    for i : index_t do
+      if live(p, i) & request[p][i].kind = COL & request[p][i].pc = c &
+         request[p][i].vba = v then
+        n := n + request[p][i].admitted - request[p][i].issued;
       endif;
     endfor;
   endfor;
   return n;
 end;
 
-function back_end_busy() : boolean;
+function recount_rows(c : pc_t; v : vba_t; s : stage_t) : count_t;
+var n : 0..PORTS*REQUESTS;
 begin
-  return exists r : requester_t do exists s : slot_t do
-           in_stage(r, s, PENDING)
+  n := 0;
+  for p : port_t do
+    for i : index_t do
+      if at(p, i, s) & is_row(p, i) & request[p][i].pc = c & request[p][i].vba = v then
+        n := n + 1;
+      endif;
+    endfor;
+  endfor;
+  return n;
+end;
+
+function rows_in(c : pc_t; v : vba_t; s : stage_t) : count_t;
+begin
+  if s = ADMITTED then
+    return waiting[c][v];
+  elsif s = CHOSEN then
+    return owned[c][v];
+  else
+    return recount_rows(c, v, s);
+  endif;
+end;
+
+function rows_pending(c : pc_t; v : vba_t) : count_t;
+begin
+  return waiting[c][v] + owned[c][v];
+end;
+
+function row_entries(c : pc_t) : 0..PORTS*REQUESTS;
+var n : 0..PORTS*REQUESTS;
+begin
+  n := 0;
+  for v : vba_t do
+    n := n + rows_pending(c, v);
+  endfor;
+  return n;
+end;
+
+function chosen_rows(c : pc_t) : 0..PORTS*REQUESTS;
+var n : 0..PORTS*REQUESTS;
+begin
+  n := 0;
+  for v : vba_t do
+    n := n + rows_in(c, v, CHOSEN);
+  endfor;
+  return n;
+end;
+
+-- The row path owns a VBA from the choice of a sequence to its last column.
+-- With UNCHOSEN_FREE false an admitted row holds it too.
+function row_owned(c : pc_t; v : vba_t) : boolean;
+begin
+  if UNCHOSEN_FREE then
+    return rows_in(c, v, CHOSEN) > 0;
+  else
+    return rows_pending(c, v) > 0;
+  endif;
+end;
+
+function token_on(c : pc_t; v : vba_t) : boolean;
+begin
+  return token[c].held &
+         request[token[c].port][token[c].index].vba = v;
+end;
+
+-- A column head that only the row path keeps from admission
+function rows_hold(p : port_t; i : index_t) : boolean;
+var c : pc_t;
+begin
+  if !at(p, i, QUEUED) then
+    return false;
+  endif;
+  c := request[p][i].pc;
+  return request[p][i].kind = COL & is_head(p, i) &
+         unreserved_row(p, c) = REQUESTS & free_slots(p, c) >= 1 &
+         column_entries(c) < COL_ENTRIES;
+end;
+
+function column_head_waits(c : pc_t; v : vba_t) : boolean;
+begin
+  return exists p : port_t do exists i : index_t do
+           rows_hold(p, i) & request[p][i].pc = c & request[p][i].vba = v
          end end;
 end;
 
-procedure compact_order();
-var rank : order_t;
+function holds_token(p : port_t; i : index_t) : boolean;
 begin
-  for r : requester_t do
-    for s : slot_t do
-      if in_stage(r, s, PENDING) then
-        rank := 0;
-        for q : requester_t do
-          for t : slot_t do
-            if in_stage(q, t, PENDING) then
-              if request[q][t].order < request[r][s].order then
-                rank := rank + 1;
+  return token[request[p][i].pc].held & token[request[p][i].pc].port = p &
+         token[request[p][i].pc].index = i;
+end;
+
+-- ---------------------------------------------------------------------------
+-- Admission order across the pseudo-channels
+-- ---------------------------------------------------------------------------
+
+procedure rerank();
+var n : rank_t;
+begin
+  for p : port_t do
+    for i : index_t do
+      if at(p, i, ADMITTED) & is_row(p, i) then
+        n := 0;
+        for q : port_t do
+          for j : index_t do
+            if at(q, j, ADMITTED) & is_row(q, j) then
+              if request[q][j].rank < request[p][i].rank then
+                n := n + 1;
               endif;
             endif;
           endfor;
         endfor;
-        request[r][s].order := rank;
+        request[p][i].rank := n;
       endif;
     endfor;
   endfor;
+end;
+
+-- Rows of one VBA start in admission order, except that a row whose port
+-- cannot reserve for it is passed by the rows of other ports.
+function older_row_of_vba(p : port_t; i : index_t) : boolean;
+begin
+  return exists q : port_t do exists j : index_t do
+           at(q, j, ADMITTED) & is_row(q, j) &
+           request[q][j].pc = request[p][i].pc &
+           request[q][j].vba = request[p][i].vba &
+           request[q][j].rank < request[p][i].rank &
+           (!STUCK_ROW_PASSED | q = p | can_reserve_row(q, j))
+         end end;
 end;
 
 -- ---------------------------------------------------------------------------
 -- Admission conditions
 -- ---------------------------------------------------------------------------
 
-function client_stopped(r : requester_t) : boolean;
+function clients_stopped() : boolean;
 begin
-  return r != MAINT & (train = TRAIN_DRAIN | train = TRAIN_RUN);
+  return train = TRAIN_DRAIN | train = TRAIN_MAINT;
 end;
 
--- All addresses sit in bank 11 of VBA 7, so the row path of the VBA and the
--- column path of the bank exclude each other.
-function held_by_exclusion(r : requester_t) : boolean;
+function column_admissible(p : port_t; i : index_t) : boolean;
+var c : pc_t;
+    v : vba_t;
 begin
-  return pending_path(!is_row(head_kind(r)));
+  c := request[p][i].pc;
+  v := request[p][i].vba;
+  return !token_on(c, v) & !row_owned(c, v) &
+         unreserved_row(p, c) = REQUESTS & free_slots(p, c) >= 1 &
+         column_entries(c) < COL_ENTRIES;
 end;
 
-function held_by_claim(r : requester_t) : boolean;
+-- A row head is admitted only while its port's free slots cover every
+-- admitted row of the port that has not reserved, so a port whose return
+-- space is full holds at most one such row on each pseudo-channel.
+function row_admissible(p : port_t; i : index_t) : boolean;
+var c : pc_t;
+    v : vba_t;
 begin
-  return exists q : requester_t do
-           q != r & claim[q] & is_row(head_kind(q)) != is_row(head_kind(r))
-         end;
+  c := request[p][i].pc;
+  v := request[p][i].vba;
+  return row_entries(c) < ROW_ENTRIES & rows_pending(c, v) < ROWS_PER_VBA &
+         ROW_SLOTS * unreserved_rows(p, c) <= free_slots(p, c) &
+         (UNCHOSEN_FREE | !pending_columns(c, v));
 end;
 
-function has_space(r : requester_t) : boolean;
-var k : kind_t;
+function admissible(p : port_t; i : index_t) : boolean;
 begin
-  k := head_kind(r);
-  if is_row(k) then
-    return pending_count(0, MAINT, RD_ROW) + pending_count(0, MAINT, WR_ROW)
-           < ROW_ENTRIES;
-  elsif r = MAINT then
-    return pending_count(MAINT, MAINT, k) < 1;
-  elsif k = RD then
-    return pending_count(0, 1, RD) < COL_READ_ENTRIES;
+  if !at(p, i, QUEUED) | !is_head(p, i) | clients_stopped() then
+    return false;
+  elsif is_row(p, i) then
+    return row_admissible(p, i);
   else
-    return pending_count(0, 1, WR) < COL_WRITE_ENTRIES;
+    return column_admissible(p, i);
   endif;
 end;
 
--- Refresh at its cap closes the VBA to admission of both paths
-function admissible(r : requester_t) : boolean;
+-- A row can start when it is the oldest of its VBA, no column request to
+-- its VBA is pending and its port can reserve for it in request order.
+function choosable(p : port_t; i : index_t) : boolean;
+var c : pc_t;
+    v : vba_t;
 begin
-  return head(r) < SLOTS & !client_stopped(r) & !held_by_exclusion(r) &
-         !held_by_claim(r) & has_space(r) & !blocked;
-end;
-
-function claims_counted(r : requester_t) : boolean;
-begin
-  if TRAIN_IGNORES_HEADS then
-    return !client_stopped(r);
-  else
-    return true;
+  if !at(p, i, ADMITTED) | !is_row(p, i) then
+    return false;
   endif;
+  c := request[p][i].pc;
+  v := request[p][i].vba;
+  return chosen_rows(c) < CHOSEN_MAX & can_reserve_row(p, i) &
+         !pending_columns(c, v) & !older_row_of_vba(p, i) &
+         (!HEAD_BLOCKS_CHOICE | holds_token(p, i) | !column_head_waits(c, v));
 end;
 
--- Claims are sticky. Only admission of the claimer, or train_start with the
--- fix, clears them.
-procedure place_claims();
+-- Oldest admitted row of a pseudo-channel that can hold the aged-row token
+function token_candidate(c : pc_t) : holder_t;
+var best : holder_t;
 begin
-  for r : requester_t do
-    if head(r) < SLOTS & !claim[r] & claims_counted(r) then
-      if held_by_exclusion(r) & !held_by_claim(r) then
-        claim[r] := true;
+  best.held := false;
+  for p : port_t do
+    for i : index_t do
+      if at(p, i, ADMITTED) & is_row(p, i) & request[p][i].pc = c then
+        if (!TOKEN_NEEDS_SPACE | can_reserve_row(p, i)) &
+           (!TOKEN_YIELDS | !column_head_waits(c, request[p][i].vba)) then
+          if !best.held then
+            best.held := true;
+            best.port := p;
+            best.index := i;
+          elsif request[p][i].rank < request[best.port][best.index].rank then
+            best.port := p;
+            best.index := i;
+          endif;
+        endif;
       endif;
-    endif;
-  endfor;
-end;
-
-function quiescent() : boolean;
-begin
-  return (train = TRAIN_IDLE | train = TRAIN_OVER) &
-         !exists r : requester_t do exists s : slot_t do live(r, s) end end;
-end;
-
--- ---------------------------------------------------------------------------
--- Client requests
--- ---------------------------------------------------------------------------
-
-ruleset p : port_t; k : kind_t; a : address_t; i : id_t do
-  rule "client request"
-    generated[p] < (p = 0 ? PORT0_REQUESTS : PORT1_REQUESTS) &
-    a != MADDR & (p = 0 | i = 0) & (!is_row(k) | a = X0)
-  ==>
-  var s : slot_t;
-  begin
-    s := generated[p];
-    request[p][s].kind := k;
-    if !is_row(k) then
-      request[p][s].address := a;
-    endif;
-    request[p][s].id := i;
-    request[p][s].stage := QUEUED;
-    generated[p] := generated[p] + 1;
-    place_claims();
-  end;
-end;
-
--- ---------------------------------------------------------------------------
--- Maintenance requests
--- ---------------------------------------------------------------------------
-
-ruleset k : kind_t do
-  rule "drift probe"
-    probes < DRIFT_PROBES & (train = TRAIN_IDLE | train = TRAIN_OVER) &
-    (k = RD | k = WR)
-  ==>
-  var s : slot_t;
-  begin
-    s := generated[MAINT];
-    request[MAINT][s].kind := k;
-    request[MAINT][s].address := MADDR;
-    request[MAINT][s].id := 0;
-    request[MAINT][s].stage := QUEUED;
-    generated[MAINT] := generated[MAINT] + 1;
-    probes := probes + 1;
-    place_claims();
-  end;
-end;
-
-rule "train start"
-  TRAINING & train = TRAIN_IDLE
-==>
-begin
-  train := TRAIN_DRAIN;
-  if TRAIN_DROPS_CLAIMS then
-    for p : port_t do
-      claim[p] := false;
     endfor;
-  endif;
-  place_claims();
+  endfor;
+  return best;
 end;
 
--- Write deskew writes the pattern and reads it back once the back end is empty.
-rule "train drained"
-  train = TRAIN_DRAIN & !back_end_busy()
-==>
-var s : slot_t;
+function candidate_exists(c : pc_t) : boolean;
+var h : holder_t;
 begin
-  s := generated[MAINT];
-  request[MAINT][s].kind := WR;
-  request[MAINT][s].address := MADDR;
-  request[MAINT][s].id := 0;
-  request[MAINT][s].stage := QUEUED;
-  request[MAINT][s + 1].kind := RD;
-  request[MAINT][s + 1].address := MADDR;
-  request[MAINT][s + 1].id := 0;
-  request[MAINT][s + 1].stage := QUEUED;
-  generated[MAINT] := generated[MAINT] + 2;
-  train := TRAIN_RUN;
-  place_claims();
+  h := token_candidate(c);
+  return h.held;
 end;
 
-rule "train done"
-  train = TRAIN_RUN &
-  !exists s : slot_t do live(MAINT, s) end
-==>
+-- ---------------------------------------------------------------------------
+-- Completion
+-- ---------------------------------------------------------------------------
+
+function port_done(p : port_t) : boolean;
 begin
-  train := TRAIN_OVER;
-  place_claims();
+  return forall i : index_t do !live(p, i) end;
+end;
+
+function finished() : boolean;
+begin
+  return (forall p : port_t do stalled[p] | port_done(p) end) &
+         (train = TRAIN_IDLE | train = TRAIN_OVER);
+end;
+
+-- ---------------------------------------------------------------------------
+-- Scenarios
+-- ---------------------------------------------------------------------------
+
+procedure enter(p : port_t; i : index_t; k : kind_t; c : pc_t; v : vba_t;
+              n : piece_t);
+begin
+  request[p][i].kind := k;
+  request[p][i].pc := c;
+  request[p][i].vba := v;
+  request[p][i].pieces := n;
+  request[p][i].stage := QUEUED;
+  request[p][i].admitted := 0;
+  request[p][i].issued := 0;
+  request[p][i].sent := 0;
+  request[p][i].passes := 0;
+  used[p] := i + 1;
+end;
+
+-- Scenario 0 is the crossed pattern: port 0 reads X on PC1 VBA 1, then rows
+-- D1 and D2 on PC0 VBA 1 and Z on PC0 VBA 0, and port 1 mirrors it with Y
+-- on PC0 VBA 0, rows E1 and E2 on PC1 VBA 0 and Qr on PC1 VBA 1.
+procedure load(s : scenario_t);
+begin
+  switch s
+  case 0:
+    enter(0, 0, COL, 1, 1, 1); enter(0, 1, ROW, 0, 1, 1);
+    enter(0, 2, ROW, 0, 1, 1); enter(0, 3, ROW, 0, 0, 1);
+    enter(1, 0, COL, 0, 0, 1); enter(1, 1, ROW, 1, 0, 1);
+    enter(1, 2, ROW, 1, 0, 1); enter(1, 3, ROW, 1, 1, 1);
+  case 1:
+    -- Port 0 alternates rows and 64-byte reads on one VBA of PC0
+    enter(0, 0, ROW, 0, 0, 1); enter(0, 1, COL, 0, 0, 1);
+    enter(0, 2, ROW, 0, 0, 1); enter(0, 3, COL, 0, 0, 2);
+    enter(1, 0, ROW, 0, 0, 1); enter(1, 1, ROW, 0, 1, 1);
+    enter(1, 2, COL, 0, 0, 1); enter(1, 3, ROW, 1, 0, 1);
+  case 2:
+    -- Port 1 fills its PC0 return space with two rows on VBA 1 and then
+    -- queues a row on VBA 0, where port 0 later reads and streams a row
+    enter(0, 0, COL, 0, 1, 1); enter(0, 1, ROW, 1, 0, 1);
+    enter(0, 2, COL, 0, 0, 1); enter(0, 3, ROW, 0, 0, 1);
+    enter(1, 0, ROW, 0, 1, 1); enter(1, 1, ROW, 0, 1, 1);
+    enter(1, 2, ROW, 0, 0, 1); enter(1, 3, COL, 1, 1, 1);
+  case 3:
+    -- Rows of both ports queued on the VBA of a waiting 64-byte read
+    enter(0, 0, ROW, 0, 0, 1); enter(0, 1, ROW, 0, 0, 1);
+    enter(0, 2, ROW, 0, 1, 1); enter(0, 3, COL, 0, 0, 1);
+    enter(1, 0, COL, 0, 0, 1); enter(1, 1, ROW, 0, 0, 1);
+    enter(1, 2, ROW, 0, 0, 1); enter(1, 3, COL, 0, 0, 2);
+  endswitch;
 end;
 
 -- ---------------------------------------------------------------------------
 -- Admission
 -- ---------------------------------------------------------------------------
 
-ruleset r : requester_t do
+ruleset p : port_t; i : index_t do
   rule "admit"
-    admissible(r)
+    admissible(p, i)
   ==>
-  var s : slot_t;
+  var c : pc_t;
+      v : vba_t;
   begin
-    s := head(r);
-    request[r][s].stage := PENDING;
-    request[r][s].order := 8;
-    compact_order();
-    claim[r] := false;
-
-    switch request[r][s].kind
-    case RD:
-      request[r][s].expect[0] := shadow[request[r][s].address];
-    case WR:
-      shadow[request[r][s].address] := token(r, s);
-    case RD_ROW:
-      request[r][s].expect[0] := shadow[X0];
-      request[r][s].expect[1] := shadow[X1];
-    case WR_ROW:
-      shadow[X0] := token(r, s);
-      shadow[X1] := token(r, s);
-    endswitch;
-
-    place_claims();
+    c := request[p][i].pc;
+    v := request[p][i].vba;
+    if is_row(p, i) then
+      request[p][i].stage := ADMITTED;
+      request[p][i].rank := PORTS * REQUESTS;
+      waiting[c][v] := waiting[c][v] + 1;
+      rerank();
+    else
+      request[p][i].admitted := request[p][i].admitted + 1;
+      columns[c][v] := columns[c][v] + 1;
+      held[p][c] := held[p][c] + 1;
+      if request[p][i].admitted = request[p][i].pieces then
+        request[p][i].stage := ADMITTED;
+        request[p][i].passes := 0;
+      endif;
+    endif;
   end;
-end;
-
--- ---------------------------------------------------------------------------
--- Responses
--- ---------------------------------------------------------------------------
-
-function older_read_same_id(p : port_t; s : slot_t) : boolean;
-begin
-  return exists t : slot_t do
-           t < s & live(p, t) & is_read(request[p][t].kind) &
-           request[p][t].id = request[p][s].id
-         end;
-end;
-
-procedure check_read(r : requester_t; s : slot_t);
-begin
-  assert request[r][s].data[0] = request[r][s].expect[0]
-    "read data differs from the last write admitted before it";
-  if request[r][s].kind = RD_ROW then
-    assert request[r][s].data[1] = request[r][s].expect[1]
-      "row read data differs from the last write admitted before it";
-  endif;
-end;
-
--- B leaves at admission and R as soon as ID order allows. Channel
--- backpressure only delays them, so it is not modeled.
-procedure respond();
-var again : boolean;
-begin
-  again := true;
-  while again do
-    again := false;
-    for r : requester_t do
-      for s : slot_t do
-        if in_stage(r, s, ISSUED) then
-          if is_read(request[r][s].kind) then
-            if r = MAINT then
-              check_read(r, s);
-              retire(r, s);
-            elsif !older_read_same_id(r, s) then
-              check_read(r, s);
-              retire(r, s);
-              again := true;
-            endif;
-          else
-            retire(r, s);
-          endif;
-        endif;
-      endfor;
-    endfor;
-  endwhile;
 end;
 
 -- ---------------------------------------------------------------------------
 -- Column path
 -- ---------------------------------------------------------------------------
 
-function column_hazard(r : requester_t; s : slot_t) : boolean;
-begin
-  return exists q : requester_t do exists t : slot_t do
-           in_stage(q, t, PENDING) &
-           !is_row(request[q][t].kind) &
-           request[q][t].address = request[r][s].address &
-           request[q][t].order < request[r][s].order &
-           (request[q][t].kind = WR | request[r][s].kind = WR)
-         end end;
-end;
-
-ruleset r : requester_t; s : slot_t do
+-- A piece issues once admitted, and its data lands in the slot it reserved
+ruleset p : port_t; i : index_t do
   rule "column issue"
-    in_stage(r, s, PENDING) & !is_row(request[r][s].kind) &
-    !column_hazard(r, s) & !blocked
+    live(p, i) & request[p][i].kind = COL &
+    request[p][i].issued < request[p][i].admitted
   ==>
   begin
-    assert !pending_path(true) "column command inside a row sequence";
-    if request[r][s].kind = WR then
-      memory[request[r][s].address] := token(r, s);
-    else
-      request[r][s].data[0] := memory[request[r][s].address];
+    assert rows_in(request[p][i].pc, request[p][i].vba, CHOSEN) = 0
+      "column command to a VBA owned by the row path";
+    request[p][i].issued := request[p][i].issued + 1;
+    columns[request[p][i].pc][request[p][i].vba] :=
+      columns[request[p][i].pc][request[p][i].vba] - 1;
+    if request[p][i].issued = request[p][i].pieces then
+      request[p][i].stage := RETURNED;
     endif;
-    request[r][s].stage := ISSUED;
-    undefine request[r][s].order;
-    compact_order();
-    respond();
-    place_claims();
   end;
 end;
 
@@ -454,141 +564,302 @@ end;
 -- Row path
 -- ---------------------------------------------------------------------------
 
-function older_row(r : requester_t; s : slot_t) : boolean;
-begin
-  return exists q : requester_t do exists t : slot_t do
-           in_stage(q, t, PENDING) & is_row(request[q][t].kind) &
-           request[q][t].order < request[r][s].order
-         end end;
-end;
-
-ruleset r : requester_t; s : slot_t do
-  rule "row sequence"
-    in_stage(r, s, PENDING) & is_row(request[r][s].kind) & !older_row(r, s) &
-    !blocked
+ruleset p : port_t; i : index_t do
+  rule "row choice"
+    choosable(p, i)
   ==>
+  var c : pc_t;
+      v : vba_t;
   begin
-    assert !pending_path(false) "row sequence over a pending column";
-    if request[r][s].kind = WR_ROW then
-      memory[X0] := token(r, s);
-      memory[X1] := token(r, s);
-    else
-      request[r][s].data[0] := memory[X0];
-      request[r][s].data[1] := memory[X1];
+    c := request[p][i].pc;
+    v := request[p][i].vba;
+    assert !pending_columns(c, v) "row chosen over a pending column request";
+
+    -- Column heads of the VBA count the sequences chosen while they wait
+    for q : port_t do
+      for j : index_t do
+        if rows_hold(q, j) & request[q][j].pc = c & request[q][j].vba = v then
+          request[q][j].passes := request[q][j].passes + 1;
+        endif;
+      endfor;
+    endfor;
+
+    request[p][i].stage := CHOSEN;
+    undefine request[p][i].rank;
+    waiting[c][v] := waiting[c][v] - 1;
+    owned[c][v] := owned[c][v] + 1;
+    held[p][c] := held[p][c] + ROW_SLOTS;
+    assert held[p][c] <= CAPACITY "return slots reserved beyond the capacity";
+    if holds_token(p, i) then
+      undefine token[c];
+      token[c].held := false;
     endif;
-    request[r][s].stage := ISSUED;
-    undefine request[r][s].order;
-    compact_order();
-    respond();
-    place_claims();
+    rerank();
   end;
 end;
 
--- Keeps a finished state from reading as stuck.
-rule "quiescent"
-  quiescent()
-==>
-begin
+-- The sequence runs to its last column, and its beats land in reserved slots
+ruleset p : port_t; i : index_t do
+  rule "row sequence"
+    at(p, i, CHOSEN)
+  ==>
+  begin
+    assert !pending_columns(request[p][i].pc, request[p][i].vba)
+      "column request pending inside a row sequence";
+    request[p][i].stage := RETURNED;
+    owned[request[p][i].pc][request[p][i].vba] :=
+      owned[request[p][i].pc][request[p][i].vba] - 1;
+  end;
+end;
+
+-- Time passes, and the oldest row that can start takes the token
+ruleset c : pc_t do
+  rule "row ages"
+    !token[c].held & candidate_exists(c)
+  ==>
+  begin
+    token[c] := token_candidate(c);
+  end;
 end;
 
 -- ---------------------------------------------------------------------------
--- Start state
+-- Read data channel
 -- ---------------------------------------------------------------------------
 
--- ---------------------------------------------------------------------------
--- Refresh at the postponement cap
--- ---------------------------------------------------------------------------
-
--- The VBA is closed to admission and to new commands of either path while a
--- refresh batch at its cap is owed. A row sequence is atomic here, so one
--- that has started has already completed. Batches may come at any time and
--- any number of times. Blocks then form cycles in the state graph, which the
--- liveness check allows for, because it asks only that quiescence stays
--- reachable.
-rule "refresh at cap"
-  REFRESH & !blocked
-==>
+-- The oldest unfinished read of the ID sends its next beat once the beat's
+-- data is back. A column burst starts only when every piece is admitted.
+function oldest_live(p : port_t) : count_t;
 begin
-  blocked := true;
-end;
-
-rule "refresh issued"
-  blocked
-==>
-begin
-  blocked := false;
-end;
-
-startstate "reset"
-begin
-  undefine request;
-  for r : requester_t do
-    generated[r] := 0;
-    claim[r] := false;
+  for i : index_t do
+    if live(p, i) then
+      return i;
+    endif;
   endfor;
-  probes := 0;
-  for a : address_t do
-    shadow[a] := 0;
-    memory[a] := 0;
-  endfor;
-  train := TRAIN_IDLE;
-  blocked := false;
+  return REQUESTS;
+end;
+
+function beat_ready(p : port_t; i : index_t) : boolean;
+begin
+  if request[p][i].kind = ROW then
+    return request[p][i].stage = RETURNED;
+  elsif request[p][i].sent = 0 then
+    return request[p][i].stage = RETURNED |
+           request[p][i].admitted = request[p][i].pieces &
+           request[p][i].issued > 0;
+  else
+    return request[p][i].issued > request[p][i].sent;
+  endif;
+end;
+
+ruleset p : port_t do
+  rule "R beat"
+    !stalled[p] & oldest_live(p) < REQUESTS &
+    beat_ready(p, oldest_live(p))
+  ==>
+  var i : index_t;
+      n : piece_t;
+  begin
+    i := oldest_live(p);
+    assert forall j : index_t do j < i -> !live(p, j) end
+      "R beat ahead of an older read of its ID";
+    -- A row's beats go out as one step
+    if request[p][i].kind = ROW then
+      n := ROW_SLOTS;
+      request[p][i].sent := ROW_SLOTS;
+    else
+      n := request[p][i].pieces;
+      request[p][i].sent := request[p][i].sent + 1;
+    endif;
+    held[p][request[p][i].pc] := held[p][request[p][i].pc] -
+                                 (request[p][i].kind = ROW ? ROW_SLOTS : 1);
+    if request[p][i].sent = n then
+      undefine request[p][i];
+      request[p][i].stage := DONE;
+    endif;
+  end;
+
+end;
+
+rule "RREADY held low"
+  STALL & !stalled[1]
+==>
+begin
+  stalled[1] := true;
+end;
+
+-- ---------------------------------------------------------------------------
+-- Training
+-- ---------------------------------------------------------------------------
+
+-- The drain waits for started work only. A maintenance column request then
+-- goes to its VBA under the same rules as client columns.
+function started_work() : boolean;
+begin
+  return exists p : port_t do exists i : index_t do
+           at(p, i, CHOSEN) |
+           live(p, i) & request[p][i].kind = COL &
+           request[p][i].issued < request[p][i].admitted
+         end end;
+end;
+
+-- train_start is issued only in scenario 2 while port 1 holds RREADY low,
+-- the case in which a drain of every admitted read could not finish.
+rule "train start"
+  TRAINING & train = TRAIN_IDLE & stalled[1] & loaded = 2
+==>
+begin
+  train := TRAIN_DRAIN;
+end;
+
+rule "train drained"
+  train = TRAIN_DRAIN & !started_work()
+==>
+begin
+  train := TRAIN_MAINT;
+  maint := MAINT_QUEUED;
+end;
+
+rule "maintenance admit"
+  maint = MAINT_QUEUED & !row_owned(MAINT_PC, MAINT_VBA) &
+  !token_on(MAINT_PC, MAINT_VBA)
+==>
+begin
+  maint := MAINT_PENDING;
+end;
+
+rule "maintenance issue"
+  maint = MAINT_PENDING
+==>
+begin
+  assert !row_owned(MAINT_PC, MAINT_VBA)
+    "maintenance column to a VBA owned by the row path";
+  maint := MAINT_DONE;
+  train := TRAIN_OVER;
+end;
+
+-- Keeps a finished state from reading as stuck
+rule "finished"
+  finished()
+==>
+begin
+end;
+
+-- ---------------------------------------------------------------------------
+-- Start states
+-- ---------------------------------------------------------------------------
+
+ruleset s : scenario_t do
+  startstate "scenario"
+  begin
+    undefine request;
+    for p : port_t do
+      used[p] := 0;
+      stalled[p] := false;
+    endfor;
+    for c : pc_t do
+      undefine token[c];
+      token[c].held := false;
+    endfor;
+    train := TRAIN_IDLE;
+    maint := MAINT_NONE;
+    for c : pc_t do
+      for v : vba_t do
+        waiting[c][v] := 0;
+        owned[c][v] := 0;
+        columns[c][v] := 0;
+      endfor;
+      for p : port_t do
+        held[p][c] := 0;
+      endfor;
+    endfor;
+    loaded := s;
+    load(s);
+  end;
 end;
 
 -- ---------------------------------------------------------------------------
 -- Properties
 -- ---------------------------------------------------------------------------
 
-invariant "one path per bank"
-  !(pending_path(true) & pending_path(false));
-
-invariant "claims never on both paths"
-  !(exists q : requester_t do exists r : requester_t do
-      claim[q] & claim[r] & is_row(head_kind(q)) != is_row(head_kind(r))
-    end end);
-
-invariant "claimer is a queued head"
-  forall r : requester_t do claim[r] -> head(r) < SLOTS end;
-
-invariant "no client request pending in training"
-  forall p : port_t do forall s : slot_t do
-    !(train = TRAIN_RUN & in_stage(p, s, PENDING))
+invariant "one path per VBA"
+  forall c : pc_t do forall v : vba_t do
+    !(pending_columns(c, v) & rows_in(c, v, CHOSEN) > 0)
   end end;
 
-liveness "all work completes"
-  quiescent();
+invariant "counts agree with the requests"
+  forall c : pc_t do
+    (forall p : port_t do held[p][c] = recount_reserved(p, c) end) &
+    forall v : vba_t do
+      waiting[c][v] = recount_rows(c, v, ADMITTED) &
+      owned[c][v] = recount_rows(c, v, CHOSEN) &
+      columns[c][v] = recount_columns(c, v)
+    end
+  end;
+
+invariant "row entries and rows per VBA"
+  forall c : pc_t do
+    row_entries(c) <= ROW_ENTRIES &
+    forall v : vba_t do rows_pending(c, v) <= ROWS_PER_VBA end
+  end;
+
+invariant "token holder is an admitted row of its pseudo-channel"
+  forall c : pc_t do
+    token[c].held ->
+      (at(token[c].port, token[c].index, ADMITTED) &
+       is_row(token[c].port, token[c].index) &
+       request[token[c].port][token[c].index].pc = c)
+  end;
+
+invariant "at most one admitted row per port that cannot reserve"
+  forall p : port_t do forall c : pc_t do
+    unreserved_rows(p, c) <= 1 | free_slots(p, c) >= ROW_SLOTS
+  end end;
+
+invariant "column head waits for at most READ_ROW_WAITS sequences"
+  forall p : port_t do forall i : index_t do
+    (live(p, i) & request[p][i].kind = COL) ->
+      request[p][i].passes <= READ_ROW_WAITS
+  end end;
+
+liveness "work of every port with RREADY high completes"
+  finished();
 
 -- ---------------------------------------------------------------------------
 -- Coverage
 -- ---------------------------------------------------------------------------
 
-cover "row claim held over a pending column read at train start"
-  train = TRAIN_DRAIN & pending_path(false) &
-  exists p : port_t do head(p) < SLOTS & is_row(head_kind(p)) end;
+cover "both ports full with a row that cannot reserve"
+  forall p : port_t do exists c : pc_t do
+    free_slots(p, c) = 0 & unreserved_row(p, c) < REQUESTS
+  end end;
 
-cover "maintenance request held by a claim"
-  head(MAINT) < SLOTS & held_by_claim(MAINT);
+cover "row admitted that cannot reserve"
+  exists p : port_t do exists c : pc_t do
+    unreserved_row(p, c) < REQUESTS & free_slots(p, c) < ROW_SLOTS
+  end end;
 
-cover "maintenance claim on a client row"
-  claim[MAINT];
+cover "token stops a column head"
+  exists c : pc_t do exists v : vba_t do
+    token_on(c, v) & column_head_waits(c, v) & rows_in(c, v, CHOSEN) = 0
+  end end;
 
-cover "column claim on a pending row"
-  exists p : port_t do claim[p] & !is_row(head_kind(p)) end;
+cover "column head waits for a chosen row"
+  exists c : pc_t do exists v : vba_t do
+    rows_in(c, v, CHOSEN) > 0 & column_head_waits(c, v)
+  end end;
 
-cover "row claim on a pending column"
-  exists p : port_t do claim[p] & is_row(head_kind(p)) end;
+cover "column admitted over an unchosen row of its VBA"
+  exists c : pc_t do exists v : vba_t do
+    pending_columns(c, v) & rows_in(c, v, ADMITTED) > 0
+  end end;
 
-cover "same-ID reads returned out of issue order wait"
-  exists s : slot_t do
-    in_stage(0, s, ISSUED) & is_read(request[0][s].kind) &
-    older_read_same_id(0, s)
-  end;
+cover "burst with one piece admitted"
+  exists p : port_t do exists i : index_t do
+    at(p, i, QUEUED) & request[p][i].admitted = 1
+  end end;
 
-cover "two row requests pending"
-  pending_count(0, MAINT, RD_ROW) + pending_count(0, MAINT, WR_ROW) = 2;
+cover "training with a stalled port"
+  train = TRAIN_OVER & exists p : port_t do stalled[p] & !port_done(p) end;
 
-cover "column head waits for space"
-  exists p : port_t do
-    head(p) < SLOTS & !client_stopped(p) & !is_row(head_kind(p)) &
-    !has_space(p)
-  end;
+cover "two sequences chosen on a pseudo-channel"
+  exists c : pc_t do chosen_rows(c) = CHOSEN_MAX end;

@@ -19,16 +19,29 @@ mkdir -p "$build" || exit 1
 command -v rumur > /dev/null || { echo "FAIL  rumur not found"; exit 1; }
 
 # -----------------------------------------------------------------------------
-# Variant source with one constant changed
+# Variant source with constants set false and, optionally, one scenario
 # -----------------------------------------------------------------------------
 
+# variant SOURCE NAME SCENARIO CONSTANT..., where SCENARIO is a number or "all"
 variant() {
-  local source=$1 name=$2 constant=$3 value=$4
-  sed -E "s/^( *${constant} *: *)true;/\1${value};/" "$source" > "$build/$name.m"
-  if ! grep -Eq "^ *${constant} *: *${value};" "$build/$name.m"; then
-    echo "FAIL  $name: constant $constant not found"
-    return 1
+  local source=$1 name=$2 scenario=$3
+  shift 3
+  cp "$source" "$build/$name.m" || return 1
+  if [ "$scenario" != all ]; then
+    sed -Ei "s/^ruleset s : scenario_t do/ruleset s : ${scenario}..${scenario} do/" "$build/$name.m"
+    if ! grep -Eq "^ruleset s : ${scenario}\.\.${scenario} do" "$build/$name.m"; then
+      echo "FAIL  $name: scenario start states not found"
+      return 1
+    fi
   fi
+  local constant
+  for constant in "$@"; do
+    sed -Ei "s/^( *${constant} *: *)true;/\1false;/" "$build/$name.m"
+    if ! grep -Eq "^ *${constant} *: *false;" "$build/$name.m"; then
+      echo "FAIL  $name: constant $constant not found"
+      return 1
+    fi
+  done
 }
 
 # -----------------------------------------------------------------------------
@@ -41,7 +54,7 @@ check() {
   local name=$1 source=$2 deadlock=$3 expect=$4
   local log="$build/$name.log"
 
-  if ! rumur -q --threads 2 --deadlock-detection "$deadlock" "$source" -o "$build/$name.c" \
+  if ! rumur -q --threads 2 --set-capacity 67108864 --deadlock-detection "$deadlock" "$source" -o "$build/$name.c" \
        > "$build/$name.rumur.log" 2>&1; then
     echo "FAIL  $name: rumur did not build the model"
     return 1
@@ -96,32 +109,23 @@ check() {
 admission=$here/admission.m
 check admission "$admission" stuck pass || status=1
 
-# The variants run without refresh blocks. With blocks every state has a step
-# to another state, so stuck detection cannot fire and a deadlock shows only
-# as a liveness failure, which takes several times longer to find.
-sed -E 's/^( *REFRESH *: *)true;/\1false;/' "$admission" > "$build/admission_quiet.m"
-if ! grep -Eq '^ *REFRESH *: *false;' "$build/admission_quiet.m"; then
-  echo "FAIL  admission_quiet: constant REFRESH not found"
-  status=1
-fi
-admission=$build/admission_quiet.m
-
-if variant "$admission" admission_plan TRAIN_DROPS_CLAIMS false &&
-   sed -Ei 's/^( *TRAIN_IGNORES_HEADS *: *)true;/\1false;/' \
-     "$build/admission_plan.m" &&
-   grep -Eq '^ *TRAIN_IGNORES_HEADS *: *false;' "$build/admission_plan.m"; then
-  check admission_plan "$build/admission_plan.m" stuck deadlock || status=1
-else
-  status=1
-fi
-for constant in TRAIN_DROPS_CLAIMS TRAIN_IGNORES_HEADS; do
-  name=admission_no_$(echo "$constant" | tr 'A-Z' 'a-z')
-  if variant "$admission" "$name" "$constant" false; then
-    check "$name" "$build/$name.m" stuck deadlock || status=1
+# Each variant sets rules back as the architecture first stated them. Stalls
+# and training are turned off where the counterexample does not need them,
+# because stuck detection fires only once both one-shot events have been used.
+run_variant() {
+  local name=$1 expect=$2 scenario=$3
+  shift 3
+  if variant "$admission" "$name" "$scenario" "$@"; then
+    check "$name" "$build/$name.m" stuck "$expect" || status=1
   else
     status=1
   fi
-done
+}
+
+run_variant admission_plan deadlock 0 ORDER_ACROSS_PCS UNCHOSEN_FREE HEAD_BLOCKS_CHOICE \
+  STALL TRAINING
+run_variant admission_no_stuck_row_passed deadlock 3 STUCK_ROW_PASSED TRAINING
+run_variant admission_no_token_needs_space deadlock 2 TOKEN_NEEDS_SPACE TRAINING
 
 # -----------------------------------------------------------------------------
 # Column scheduler model
@@ -132,7 +136,7 @@ check col_sched "$col_sched" off pass || status=1
 
 for constant in CLOSE_BY_MODE URGENT_READS WITHDRAW_STALE; do
   name=col_sched_no_$(echo "$constant" | tr 'A-Z' 'a-z')
-  if variant "$col_sched" "$name" "$constant" false; then
+  if variant "$col_sched" "$name" all "$constant"; then
     check "$name" "$build/$name.m" off 'request older than the age bound' ||
       status=1
   else
