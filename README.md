@@ -140,7 +140,7 @@ named. They were measured on this release's RTL.
 | Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | fourth run: register to register -255.2 ps on 906 endpoints, all starting at one flop of cou_axi_port and running through the exclusion and grant of cou_qos_arb to the ports' write burst counters (893) and the deficits (13, -73.7 ps); every other unit's worst endpoint positive (smallest cou_refresh +64.1 ps, cou_timing +83.3 ps); input to register +214.3 ps; register to output -712.4 ps (9 endpoints, the drift round index through the PHY control mux to o_phyctl_value); no input-to-output path; the synchronous reset net, not judged, -801.3 ps on 26,719 endpoints before buffering. Third run -1,160.5 ps on 7,577 endpoints, second -125.0 ps on 2,962, first -46.5 ps on 394 (earlier RTL). Missed after four attempts (known issue) | `make synth` (top cou_hbmc) |
 | Setup timing of the command path at 533 MHz, ASAP7 WC, before placement, with the large units as black boxes | no negative slack | register to register +301.6 ps, 0 failing (worst in the drift rounds; cou_refresh +472.0 ps, cou_timing +338.8 ps, cou_cmd_arb +837.0 ps); input to register +4,688.4 ps; register to output -595.8 ps on 9 endpoints (the drift chain to the PHY control port, not registered in this release); 170,323 cells. Run on the RTL with the refresh and timing counters loaded a cycle after the grant | `make synth` (top cou_hbmc_cmd) |
 | Column scheduler size | reduce | 181,472 to 140,504 cells, 21,292 to 13,596 flops, 23,503.8 to 18,233.6 um2 per instance, register to register +140.3 ps | `make synth` (top cou_col_sched) |
-| Murphi ordering models | no error, every cover point reached | admission with a refresh block that may repeat at any time: 573,996 states in 211 s, no error, liveness proved, every cover point reached; column scheduler: unchanged, 2,020,001 states | `make model` |
+| Murphi ordering models | no error, every cover point reached | admission with return reservation, VBA ownership, the aged-row token, a stalled R channel and training: 104,943 states in 194 s with the verifier run alone on a loaded machine (no result within 300 s under `make model` while a testbench compiled), no error, liveness proved, every cover point reached; column scheduler: unchanged, 2,020,001 states | `make model` |
 
 ## Known issues
 
