@@ -10,6 +10,7 @@
 `include "test_row_random.svh"
 `include "test_row_refresh.svh"
 `include "test_row_overdue.svh"
+`include "test_row_adm.svh"
 
 task automatic run_test_row(cou_env env, string name, output bit found);
   found = 1;
@@ -33,6 +34,9 @@ task automatic run_test_row(cou_env env, string name, output bit found);
     "row_wr_refresh_due":      test_row_wr_refresh_due(env);
     "refresh_cap_hits":        test_refresh_cap_hits(env);
     "refresh_core_reset":      test_refresh_core_reset(env);
+    "row_adm_crossed":         test_row_adm_crossed(env);
+    "row_adm_stall_vba":       test_row_adm_stall_vba(env);
+    "row_adm_stall_token":     test_row_adm_stall_token(env);
 `endif
     default: found = 0;
   endcase
