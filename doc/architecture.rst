@@ -63,16 +63,10 @@ AXI port
 
 Each cou_axi_port accepts AR and AW bursts, checks them with cou_addr_map,
 and keeps a table of up to 32 outstanding read bursts and 32 outstanding
-write bursts in acceptance order. A write burst is accepted only when its
-pieces fit in the port's own region of the write buffer, allocated as a ring
-in acceptance order. A read burst is accepted whenever a table entry is free.
-Its pieces are numbered in the return-buffer ring of its pseudo-channel in
-acceptance order, with a lap count kept beside the slot, but the slots are
-reserved only when the read starts: at admission for a column read, and at
-the row generator's choice for a row read. Reads of a port start in its
-request order on each pseudo-channel, so the reserved slots stay one
-contiguous run of the ring, and the port gives the arbiter and the row
-generator its free count per pseudo-channel.
+write bursts in acceptance order. A read burst is accepted only when its
+pieces fit in the return-buffer bank of its pseudo-channel, and a write burst
+only when its pieces fit in the port's own region of the write buffer. Both
+are allocated as rings in acceptance order.
 
 AR and AW are first taken into a two-entry skid buffer each, together with
 their decode, so ARREADY and AWREADY come from flops and never depend on the
@@ -94,12 +88,9 @@ strobed. The queue head of each pseudo-channel is offered to that
 pseudo-channel's arbiter, which pops it on admission. A row request counts
 for all 64 pieces of its burst when B waits for admission.
 
-Read pieces of one ID enter the request queues in AR order across both
-pseudo-channels: the splitter holds a burst until every piece of the older
-burst of its ID has been admitted. R beats are sent from the return buffer in
-ID order: a burst is eligible when no older burst of the same ID is
-outstanding, every piece of it has been admitted and the slot of its first
-beat is filled, and a started burst keeps the R channel until RLAST. B is sent for
+R beats are sent from the return buffer in ID order: a burst is eligible when
+no older burst of the same ID is outstanding and the slot of its next beat is
+filled, and a started burst keeps the R channel until RLAST. B is sent for
 the oldest complete burst of an ID once WLAST has arrived and every piece has
 been admitted.
 
@@ -119,9 +110,9 @@ deficit unit (cou_qos_deficit) and one arbiter (cou_qos_arb) per
 pseudo-channel. Each arbiter admits at most one request per cycle from the
 four port queues and the maintenance requester. It keeps the column and row
 queue credits per requester from its own admissions and the back end's
-retire reports, and applies the ownership, block-order and aged-row token
-rules (cou_qos_excl) against the pending-work vectors of the two paths, the
-row path's VBA states and the VBAs closed by refresh. The admission output is registered, so the scheduler receives a
+retire reports, and applies bank exclusion with claims (cou_qos_excl)
+against the pending-work vectors of the two paths and the VBAs closed by
+refresh. The admission output is registered, so the scheduler receives a
 request in the cycle after its grant. The exclusion registers the pending
 vectors at its input and folds in the arbiter's admissions of the last two
 cycles, which the registered vectors do not show yet. Work that ends is
@@ -163,7 +154,8 @@ two cases in which the resource it waits for frees by itself:
 
 A row head that waits for its VBA also counts as wanting admission for the
 refill, so a covered heavy port that waits for its VBA is not refilled past
-while lighter ports are served. A head that is not eligible does neither.
+while lighter ports are served. A head held by bank exclusion, a claim or a
+refresh block does neither.
 
 This rule weakens the service bound of a weighted column head. Below a
 deficit cap of 64 no row head is ever covered, so the rule never applies,
@@ -515,9 +507,7 @@ the VBA, row, first buffer slot, requester and probe flag of its admission,
 and an age matrix orders the entries. An entry is the head of its VBA when no
 older valid entry has the same VBA. Only heads are candidates, so the requests
 to one VBA run in admission order while requests to different VBAs pass each
-other. An older client row read whose port cannot reserve its return
-space does not count, unless it reads the same 4 KB block, so a port that
-stalls its R channel never holds back other ports' rows on its VBA. The entry count per direction and the limit of two requests per VBA
+other. The entry count per direction and the limit of two requests per VBA
 are kept by admission. The row generator checks both with assertions and
 never refuses an admission.
 
@@ -573,27 +563,17 @@ by a younger entry seven times while it was a candidate (PASS_LIMIT) goes
 ahead of the weights and credits, oldest first, so a light requester's row
 is delayed but never held back for good.
 
-A candidate must also have no column request pending to either bank of its
-VBA, and a client row read must be the oldest row read of its port on the
-pseudo-channel that has not started, with at least 64 free slots in the
-port's return buffer (i_rb_free). The 64 slots are reserved in the cycle of
-the choice, so the port's free count falls before any younger read of that
-port can be admitted or chosen. A chosen entry that is dropped before its
-first activate keeps its reservation and does not reserve again.
-
-The aged-row token of the pseudo-channel goes to the oldest entry that has
-waited ROW_AGE cycles since admission and could start apart from its VBA's
-column requests and readiness. The token holder goes ahead of every other
-candidate, and while it waits the arbiter admits no column request to its
-VBA, so the column work there drains and the holder becomes a candidate. The
-full order between two candidates is given below.
+The rows of a VBA claimed by a held column head (i_col_claim, from the QoS
+arbiter) go ahead of every other row, overdue entries included, oldest
+first, because the 64-byte read that holds the claim cannot be admitted
+before they have run. The full order between two candidates is given below.
 
 .. table:: Order between two candidate rows
 
    ===== =================================================================
    Rank  Entry that goes first
    ===== =================================================================
-   1     The holder of the aged-row token
+   1     The row of a claimed VBA, or the older of two such rows
    2     The entry passed PASS_LIMIT (7) times, or the older of two
    3     Between different weights, the one whose requester has credit
    4     Between different weights, with credit on both or neither, the
@@ -601,11 +581,20 @@ full order between two candidates is given below.
    5     Otherwise the older entry
    ===== =================================================================
 
-One token per pseudo-channel limits the wait of a 64-byte read to one aged
-row, however many rows have aged, and the token passes in age order, so every
-row starts within the bound of the interface specification (section "Latency
-bounds"). The order between every pair of entries is registered a cycle
-ahead, and the pick itself is one AND-OR level over the candidates.
+A claimed row can therefore pass an overdue entry. A claim stops row
+admission to its VBA, so each claim adds at most ROW_PER_VBA (2) sequences
+to the wait of an overdue entry. The number of claims is not limited, so
+64-byte reads that keep claiming other VBAs with rows queued could delay an
+overdue entry without bound. No test or proof covers that case (known
+issue). A claimed row is charged to its requester's
+round credit like any other pick while that credit is above zero. With no
+credit left it is taken free and the round does not end, since the credit
+cannot go below zero, so a claim gives the requester at most two sequences
+beyond its weight. The order between every pair of entries is registered a
+cycle ahead, and the pick itself is one AND-OR level over the candidates. A
+claim therefore counts from the second cycle after the arbiter raises it.
+The assertion a_claim_first checks that a candidate of a VBA claimed in the
+previous cycle is passed only by an older row of a claimed VBA.
 
 Activates and the first column
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -954,25 +943,91 @@ Bounds
 Read latency while another port streams rows
 --------------------------------------------
 
-A queued row request holds no bank. A 64-byte read is held at admission
-only while the row path owns its VBA, from the choice of a sequence to its
-last column command, while the aged-row token is on its VBA, while refresh
-holds the VBA at its cap, and, for a read, while a queued WR_row overlaps its
-4 KB block. A read therefore waits for at most the two row requests that a
-VBA can hold and for one aged row, and reads queued several deep on one port
-do not add their waits, because each is held only by the state of its own
-VBA. The interface specification (section "Latency bounds") gives the bound
-as a sum of its terms, 507 cycles at the reset timings, and the bound on the
-start of a row request, counted from the cycle its port has return space for
-it.
+A 64-byte read to a VBA that holds row requests is excluded at admission
+until they have run. Its head places a claim on the VBA, which stops further
+row admissions there, so the read waits for two row sequences on the claimed
+VBA at most (the limit per VBA). The row queue puts the rows of a claimed VBA
+ahead of every other row, so once the claim counts in the queue no other row
+is chosen ahead of a claimed row that is a candidate. The bound below covers
+a read on a port of nonzero weight while other ports stream RD_row on its VBA
+and on the others, with no WR_row, no 64-byte traffic of other requesters and
+no training round (the arbiter drops client claims while training is active),
+and with at most one refresh batch of the read's VBA during the wait. At a
+postponement cap of 0 or 1, as in both tests, at most two batches are owed,
+and a second batch of the same VBA needs eight more ticks of T_REFIPB. It is
+given in controller cycles at the default timings.
 
-A row request is chosen only when no column request to its VBA is pending.
-Column requests to the VBA can keep arriving, so a row can wait until it
-reaches ROW_AGE and takes the token. The token then closes the VBA to new
-column admissions, the column requests already there drain, and the row is
-chosen next. Rows that reach the age together take the token one at a time
-in age order, so the start bound adds one token period for every older row
-of the pseudo-channel, at most seven.
+.. table:: Read latency bound
+
+   ============================================================== =======
+   Term                                                           Cycles
+   ============================================================== =======
+   AR acceptance, skid buffer, map and split to queue head        5
+   Sequence on another VBA holding the column slot at arrival     64
+   Sequence on another VBA chosen before the claim counts         19
+   Two row sequences on the claimed VBA (2 x 64)                  128
+   Precharge after the first one's last RDA (tRTP + tRP = 23 tCK) 12
+   Refresh batch of the VBA (tRREFD + tRFCpb = 308 tCK)           154
+   Registered offers of refresh, row generator and arbiter        16
+   Sequence on another VBA chosen before the VBA is ready, LEAD   81
+   Sequence on another VBA chosen during the last claimed row     64
+   Idle cycles at sequence boundaries and window registers        8
+   Read latency to release (RD_LAT + 1)                           17
+   SECDED, return buffer and R output                             7
+   Total                                                          575
+   ============================================================== =======
+
+The claim is registered once in the arbiter and once more in the row
+queue's pair order, so it counts for the choice from the second cycle after
+the read's head is first held. A sequence on another VBA chosen up to that
+cycle still runs ahead of the claimed rows. Such a choice is made with at
+most LEAD (17) columns of the running sequence left, so it adds LEAD + 2
+cycles to the sequence that holds the column slot at arrival. The arbiter
+places one claim per cycle, lowest port first, so the term assumes that no
+other head places a claim in the cycle the read's head is first held. A
+claim placed later adds the same number of cycles to this term.
+
+The next row sequence is chosen with LEAD columns of the running one left.
+When the running sequence is a claimed row, the banks of its VBA are still
+open at that point, so the next claimed row is not a candidate and a
+sequence on another VBA is chosen whenever one is queued. The same happens
+while the VBA is blocked or refreshing. A forced batch placed between the two
+claimed rows therefore waits for the precharge of the first, its own two
+REFPB and tRFCpb, and the registered offers, and the second row then follows
+a sequence of another VBA chosen just before its VBA became ready, which can
+start as late as one sequence and LEAD after that point (64 + 17). Placing
+the batch before the first claimed row, or after the read's admission while
+its bank is blocked, gives the same total or a smaller one.
+
+The choice does not wait for a claimed VBA whose banks are still closing. In
+the case that sets the bound the VBA is refreshing between the two claimed
+rows, and waiting through the batch would leave the column path idle for
+more than 154 cycles. Waiting only while the VBA precharges would shorten
+the waits without a batch, which are not the largest, so the bound would
+stay at 575 cycles while every claim left the column path idle for the
+precharge, the choice and tRCD.
+
+After the last claimed row retires, the read is admitted and its bank is
+activated while the sequence chosen during that row runs, and its RD goes in
+the column window that follows. This holds when the admission, the precharge
+of the RDA (tRTP + tRP) and tRCDRD fit in that sequence. In the case covered
+the only heads that can be admitted ahead of the read are row requests, one
+per free row entry, so the admission takes a few cycles. The idle cycles
+allow one empty cycle at each of the five sequence boundaries of the wait
+and two for the window to open, with margin. The last two terms add up to
+the 24 cycles from the RD to the first R beat.
+
+The arbiter never holds a refill back from a column head, because an
+uncovered head is admitted rather than left waiting. A row head that waits
+for its VBA does hold the refill, but a column head of another requester is
+then admitted uncovered all the same, so no refill term enters the sum.
+
+Within the case covered only the read's VBA is claimed, so no row is chosen
+ahead of a claimed candidate and no pass term remains. Outside it, 64-byte
+reads of other requesters can claim further VBAs. Claimed rows are taken
+oldest first among themselves, so every older row of another claimed VBA
+can add one sequence and one idle cycle (65 cycles) to the wait. Rows that
+reached PASS_LIMIT no longer go ahead of a claimed row.
 
 The two top-level tests below measure the wait from ARVALID to the first R
 beat with the row-group binary of ``make test-top`` (``make sim-top
@@ -1538,15 +1593,14 @@ Admission grant
 The fourth whole-design run failed on one path family: from a flop of
 cou_axi_port through the exclusion and grant of cou_qos_arb back into the
 write burst counters of cou_axi_port_wr (893 endpoints) and the deficits of
-cou_qos_deficit (13). The burst counters now count a registered copy of the
-grant, and the deficits register every charge and refill outcome for the
-registered grant and refill to pick in the next cycle (QoS arbiter above).
-The whole design has not been synthesized again since, so the family is
-judged below from unit runs (``syn/synth.sh BUILD TOP``, the step that
-``make synth`` runs for each top), which keep half the period on every
-port.
+cou_qos_deficit (13). A version in which the burst counters counted a
+registered copy of the grant, and the deficits registered every charge and
+refill outcome for the registered grant and refill to pick in the next
+cycle, was built and timed in unit runs (``syn/synth.sh BUILD TOP``, the
+step that ``make synth`` runs for each top, with half the period on every
+port).
 
-.. table:: Admission path segments, unit runs
+.. table:: Admission path segments with the registered grant, unit runs
 
    ================================== ============= =====================================
    Segment                            Delay ps      Run
@@ -1557,14 +1611,10 @@ port.
    Sum                                1,769.5       against 1,876
    ================================== ============= =====================================
 
-The sum leaves about 106 ps, but it adds three flat unit netlists and is no
-substitute for a run of the whole design. The worst endpoint from
-i_req_grant is now the request queue count, and no path from the grant
-reaches the burst counters. In cou_qos the grant and the refill end at
-flops of the deficit unit, and the cover flags picked from them reach
-o_req_grant 1,353.6 ps after the clock, which leaves the grant registers of
-the ports about 330 ps. The unit has 23,008 cells and 1,828 flops, against
-22,642 cells and 1,423 flops before the refill was registered.
+That version stopped pseudo-channel 0 for 260 cycles with requests queued in
+row_random seed 222 (the progress assertion of cou_hbmc_pc), which passes
+without it, so it was taken out and the grant updates the counters and the
+deficits in its own cycle as before. The cause of the stall was not traced.
 
 Layout
 ======

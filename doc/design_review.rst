@@ -276,3 +276,67 @@ found the faults below.
        sequence on another VBA runs                                                and claim_overdue (unit);
        between rows on one VBA.                                                    fv_row_gen claim order
    === ================================ ======== ================================= ===================================
+
+Review of the admission and drift changes
+=========================================
+
+The change to reserve return space when a read starts, to bound the wait of
+a queued row and to group drift rounds was reviewed against the
+requirements and the whole plan by a reviewer who had no part in it. Its
+findings are fixed in the plan. Findings 15 to 18 are written into the
+specification and checked in the Murphi admission model, but not yet built
+in the RTL, which still runs the earlier admission rules (README, Known
+issues). The
+top-level tests of findings 15 and 16 pass on that RTL, and those of
+findings 17 and 18 are not yet all written.
+
+.. table:: Findings of the review of the admission and drift changes
+
+   === ================================ ======== ================================= ===================================
+   #   Failing case                     Severity Fix or reason                     Test or run
+   === ================================ ======== ================================= ===================================
+   15  Two ports of one AXI ID each     critical Reads of one ID are admitted in   Admission model, scenario 0, no
+       queue a 64-byte read on one               request order across both         deadlock; the model with the
+       pseudo-channel and RD_rows on             pseudo-channels, an R burst       earlier rules (admission_plan)
+       the other, crossed. Started rows          starts only once every beat is    stops on this deadlock (make
+       fill both return banks, their             admitted, and a queued row that   model); row_adm_crossed (top
+       data waits in ID order for the            has not been chosen holds no VBA. level)
+       64-byte reads, and those wait on          Specified, not yet built
+       exclusion by rows that cannot
+       reserve. Nothing moves.
+   16  A master holds RREADY low. Its   high     A port whose return space is full Admission model with a stalled R
+       port's RD_rows are still                  holds at most one admitted RD_row channel and training, no
+       admitted until they hold every            that cannot start per pseudo-     deadlock; variant
+       RD_row entry of a pseudo-                 channel, and training drains only admission_no_stuck_row_passed
+       channel, and a training drain             started work. Specified, not yet  stops on the deadlock (make
+       never ends.                               built                             model); row_adm_stall_vba,
+                                                                                   row_adm_stall_token (top level)
+   17  A weight-2 port queues four      high     Column requests to a VBA are      row_overdue_claims (top level,
+       64-byte reads to four VBAs that           admitted and served ahead of its  known failure on the current
+       each hold two queued rows. Each           queued rows, except where a write RTL); the four-deep test is not
+       read claims its VBA only at the           overlaps, so depth does not add.  yet written
+       head of its port's queue, so the          Specified, not yet built
+       fourth waits about 770 cycles.
+   18  Reads every 70 cycles to the     high     One aged-row token per pseudo-    Admission model, token cover
+       VBA of the youngest queued row            channel stops new column          points and variant
+       bring six or seven rows to their          admissions to its VBA until its   admission_no_token_needs_space
+       pass limit together, and the              row is chosen. Specified, not yet (make model); the top-level test
+       next read waits for all of them           built                             of this pattern is not yet
+       (about 655 cycles).                                                         written
+   19  Under a continuous row stream    medium   Main taps go into shadow          Not yet built in this release (see
+       the only idle data cycles are in          registers and are committed in    the text below); train_drift_collide
+       a round's own turnarounds, so             one data cycle that the round     (top level) covers the update
+       main-tap updates wait up to               keeps idle by holding column      against read data, and fv_drift
+       12 us, a lag of 1.2 taps.                 issue. Specified in the           the current update rule
+                                                 architecture, not yet built
+   === ================================ ======== ================================= ===================================
+
+A build of finding 19 (shadowed main taps with a commit in a held data
+cycle, four probe-tap sets per direction, rounds grouped by direction and a
+registered PHY control port) brought the tracking share with turnarounds of
+train_drift_write and train_drift_collide under 1% (0.677% and 0.931%), but
+in train_drift_turn_stream, train_drift_reverse and a core reset in the
+middle of a round its commits moved main taps against the round's own
+measurement (up to 2.59 taps from the eye centre), and the probe interval of
+train_drift and train_drift_reverse passed 6 us by up to 226 cycles. It is
+not in this release, and the update rule of the release before it stands.
