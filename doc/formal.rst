@@ -60,10 +60,12 @@ others fill the free jobs behind them. The settings are listed below.
 Only a PASS in the summary of SymbiYosys counts. A failed property, an
 undecided or stopped proof, an unreached cover point, a missing tool and a
 log without a result each fail the target, and ``run.sh`` then exits with a
-nonzero status. CI runs ``make formal``. The sizes below were chosen from
-the process times of section `Results`_, so that every proof is expected to
-take well under the limit on an unloaded machine, with a whole-target wall
-time of about 15 minutes on 8 cores.
+nonzero status. ``make formal`` is not yet part of CI, because
+``fv_row_gen_live`` is undecided and three proofs have no decided result on
+this release's RTL. The sizes below were chosen from the process times of
+section `Results`_, so that every proof is expected to take well under the
+limit on an unloaded machine, with a whole-target wall time of about 15
+minutes on 8 cores, which has not been measured.
 
 
 Results

@@ -172,11 +172,11 @@ The figures below were measured on the unit testbenches alone. Each was
 built with --coverage-line and --coverage-user, the tests of its tests.txt
 were run with one data file per run, and the data was merged with
 verilator_coverage and counted by the rules above, outside any make target.
-The top-level suite has
-not yet been run instrumented, so the top-level files (cou_hbmc and
-cou_hbmc_pc), the merged figure over both suites and the cover points are
-not yet measured. The target is judged on the figures that make coverage
-reports over both suites.
+The target is judged on the figures that make coverage reports over both
+suites. Its one run over both suites was made on a tree that also held a
+drift tracker build which is not in this release: 99.3% of lines and 97.8%
+of branches, and 14 cover points never hit, which are not yet listed in
+dv/cov/gaps.txt (README, Known issues).
 
 .. table:: Unit coverage (unit tests only)
 

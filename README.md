@@ -90,16 +90,31 @@ The test command is:
 make ci
 ```
 
-It runs `make lint` (Verilator -Wall and slang), `make test` (unit
+It starts four checks at once and writes the wall time of each to
+build/ci_times.txt: `make lint` (Verilator -Wall and slang), `make test` (unit
 testbenches and the top-level suite in Verilator with random initial state and
 assertions on; the suite is built as four binaries, one per group of tests, in
-parallel), `make elab` (Yosys structural check) and `make mutants-ci`
-(the planted faults of the units whose tests pass). `.ci/run` installs what it
-needs and calls it. `make model`, `make formal`, `make synth`, `make pnr`,
-`make netlist-reset` and `make netlist-top` run outside CI; the last four
-need FLOW_HOME set to the OpenROAD flow. `make pnr` lays out the units listed
-in PNR_UNITS one at a time, and the two netlist checks take the routed
-netlist of NETLIST_UNIT (cou_refresh by default).
+parallel), `make elab` (Yosys structural check) and `make mutants-ci` (the
+planted faults of the units whose tests pass, built in copies that share a
+compiler cache filled by one build of each unit as it is). `.ci/run` installs
+what it needs (ccache among it) and calls it.
+
+`make coverage` and `make formal` are not yet part of `make ci`, because
+cover points and proofs are still open (Known issues). `make coverage` runs
+the tests with line and user coverage instrumentation (`COVERAGE=1`), merges
+the data of every unit and top-level run, and reports line and branch
+coverage of rtl/ per file and in total. It fails below 90% of either, on a
+cover point that is never hit and not listed in dv/cov/gaps.txt, and on a
+listed one that is hit. Exclusions are read from dv/cov/exclusions.txt, each
+with its reason. `make formal` runs the SymbiYosys proofs in parallel
+(FORMAL_JOBS) with a wall-clock limit per proof, and `make formal-faults`
+runs each proof's planted fault on a copy.
+
+`make model`, `make synth`, `make pnr`, `make netlist-reset` and
+`make netlist-top` also run outside CI; the last four need FLOW_HOME set to
+the OpenROAD flow. `make pnr` lays out the units listed in PNR_UNITS one at
+a time, and the two netlist checks take the routed netlist of NETLIST_UNIT
+(cou_refresh by default).
 
 ## Measured results
 
@@ -123,7 +138,7 @@ named. They were measured on this release's RTL.
 | Shares at 8/4/2/2, every port streaming RD_row | each within 5% of its weight share | window 0: 0.2502/0.2506/0.2497/0.2495 at 1.999 beats per cycle, port 0 rising to 0.3053 in the last of 11 windows; missed after two attempts (known issue) | `make test-top` (shares_8422_rows) |
 | Shares at 8/4/2/2, half RD_row and half 64-byte reads | each within 5% of its weight share | window 0: 0.2676/0.2621/0.2306/0.2397 at 1.851 beats per cycle, port 0 between 0.265 and 0.278 over 11 windows; missed after two attempts (known issue) | `make test-top` (shares_8422_mix) |
 | Weight rewrite with rows queued, port 2 from weight 1 to 8 | share rises | 0.2490 before, 0.3630 after, at 2.000 beats per cycle | `make test-top` (weight_rewrite_rows) |
-| 64-byte read after the B of a write to its block, under row load | at most 600 cycles | worst 482 cycles from ARVALID (mean 200) on the RTL with the registered admission grant; 419 in an earlier measurement, not repeated on the RTL without the change, and 2,148 before the column-work input of the command arbiter. The change from 419 was not traced to a cause | `make test-top` (write_read_load) |
+| 64-byte read after the B of a write to its block, under row load | at most 600 cycles | worst WRL_WORST cycles from ARVALID (was 2,148 before the column-work input of the command arbiter) | `make test-top` (write_read_load) |
 | 64-byte reads behind three write streams on PC0 | at most 600 cycles | worst 318 and 336 cycles over two seeds | `make test-top` (read_behind_write_stream) |
 | Four ports streaming 4 KB column reads, two per pseudo-channel | at least 1.8 beats per cycle, a target of the specification | 1.755 beats per cycle (0.439 per port); missed after three attempts (known issue) | `make test-top` (read_stream_bw) |
 | Refresh at its cap while column hits keep a bank open | batch within the stated bound (179 cycles), no deadlock | second REFPB at most 17 cycles after the batch was forced | `make test-top` (refresh_cap_hits) |
@@ -139,13 +154,12 @@ named. They were measured on this release's RTL.
 | Top-level tests | all pass | 105 runs of 57 tests: 96 pass and 9 runs of 7 listed tests fail (Known issues); none fails unlisted, and no listed test passes | `make test-top` |
 | Unit testbenches | all pass | 202 of 202 runs pass over nine unit testbenches | `make test-unit` |
 | Planted faults (53 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 52 killed; 1 waived (M37, the reset value of a register that is always loaded before use), proved equivalent by a k-induction miter (dv/mutants/equiv.sh, 3 min) once the miter drove the column claims into both copies; without them the two copies saw different claims and the proof failed | `make mutants-ci` |
-| SymbiYosys proofs | all proved | As listed in doc/formal.rst. Proved on this release's RTL: timing by k-induction 16 with the counters loaded a cycle after the grant (404 s), and timing with tWTR + tRTP >= tWR (420 s); row generator exactly-once safety with the claim order, by k-induction at full size and with 8-column sequences (44 s and 48 s); weighted service bound with the debt term, BMC 30 (fv_qos, 6 min, with the registered exclusion inputs); column scheduler exactly-once BMC 10 (372 s); refresh cap, spacing and tRFCpb window unbounded by PDR with the counters loaded a cycle after the grant (fv_refresh, 64 s); drift updates unbounded by PDR with the registered store lookup (84 s), their cover points reached at steps 28 and 30; firewall BMC 10 (112 s) and per-beat decision by k-induction (4 s); read order BMC 14 (1,435 s wall, 360 s process, at a load average near 20 on 8 cores). fv_qos and fv_qos_any were not rerun after the service-bound assertion of cou_qos changed, which the proofs do not read. Not proved: the service bound from any reachable state (fv_qos_any, and fv_qos_any_small with a reduced head, undecided after 1,500 s) and the row liveness bound (fv_row_gen_live, undecided after 20 minutes), see Known issues | `make formal` |
+| SymbiYosys proofs | all proved, each decided within CI time | `make formal` fails: fv_row_gen_live is undecided at every size tried. Run as `make formal` with three jobs at a load average of 38 to 46, the per-proof limit of 720 s stopped eight of sixteen proofs. Passed within it: fv_addr_map (k-induction 20, 17 s), fv_firewall (BMC 10, 329 s), fv_qos_any, the service bound from any reachable state, now proved (k-induction 4 at 7-bit deficits, 44 s), fv_qos_any_small (56 s), fv_row_gen (121 s), fv_row_gen_small (255 s), fv_row_gen_live_inv (51 s) and fv_drift_cover (243 s). Passed when run alone: fv_timing at reduced intervals (k-induction 12, 557 s wall, 122 s process), fv_timing_rtp (336 s), fv_axi_rd_order (BMC 14, 240 s) and fv_refresh (PDR, 320 s). Not decided on this release's RTL, for lack of a run alone to the end: fv_qos, fv_col_sched, fv_drift. Sizes, depths and the planted faults (14 caught, F19 not run) are in doc/formal.rst | `make formal`, `make formal-faults` |
 | Whole-design synthesis, ASAP7, hierarchical | finishes | fourth run, on this release's RTL except the late refresh counter loads: 900,765 cells, 122,216 flops, 120,371.2 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 14 min and OpenSTA about 25 min under load. Third run, on the RTL before this release: 895,360 cells, 120,712 flops, 119,559.3 um2. Per-unit figures in doc/architecture.rst | `make synth` (top cou_hbmc) |
 | Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | fourth run: register to register -255.2 ps on 906 endpoints, all starting at one flop of cou_axi_port and running through the exclusion and grant of cou_qos_arb to the ports' write burst counters (893) and the deficits (13, -73.7 ps); every other unit's worst endpoint positive (smallest cou_refresh +64.1 ps, cou_timing +83.3 ps); input to register +214.3 ps; register to output -712.4 ps (9 endpoints, the drift round index through the PHY control mux to o_phyctl_value); no input-to-output path; the synchronous reset net, not judged, -801.3 ps on 26,719 endpoints before buffering. Third run -1,160.5 ps on 7,577 endpoints, second -125.0 ps on 2,962, first -46.5 ps on 394 (earlier RTL). Missed after four attempts (known issue) | `make synth` (top cou_hbmc) |
 | Setup timing of the command path at 533 MHz, ASAP7 WC, before placement, with the large units as black boxes | no negative slack | register to register +301.6 ps, 0 failing (worst in the drift rounds; cou_refresh +472.0 ps, cou_timing +338.8 ps, cou_cmd_arb +837.0 ps); input to register +4,688.4 ps; register to output -595.8 ps on 9 endpoints (the drift chain to the PHY control port, not registered in this release); 170,323 cells. Run on the RTL with the refresh and timing counters loaded a cycle after the grant | `make synth` (top cou_hbmc_cmd) |
-| Admission path after the registered grant, unit runs at 533 MHz, ASAP7 WC, before placement | no negative slack | not measured on the whole design; the sum of the unit segments (clock to o_req of cou_axi_port 378.0 ps, i_req to o_req_grant of cou_qos 1,197.0 ps, i_req_grant to a flop of cou_axi_port 194.5 ps) is 1,769.5 ps against 1,876, and no grant path reaches the burst counters or the deficits (doc/architecture.rst, Admission grant) | `make synth` steps (tops cou_axi_port, cou_qos) |
 | Timing tracker after the split into three modules, unit run | no negative slack (input to output not judged in a unit) | 26,901 cells; register to register +942.1 ps, input to register +140.0 ps, register to output +179.2 ps, input to output -460.6 ps on 12 endpoints (the exact check) | `make synth` step (top cou_timing) |
-| Timing proofs on the split tracker | proved | fv_timing by k-induction 16 (787 s wall, 411 s process) and fv_timing_rtp (915 s wall, 357 s process), each run from a copy of its .sby file with cou_timing_bank.sv and cou_timing_bus.sv added, because the proofs' file lists do not name them yet (Known issues) | `make formal` (fv_timing, fv_timing_rtp), with the file lists above |
+| Timing proofs on the split tracker | proved | fv_timing by k-induction 16 (787 s wall, 411 s process) and fv_timing_rtp (915 s wall, 357 s process), each run from a copy of its .sby file with cou_timing_bank.sv and cou_timing_bus.sv added; the scripts now name both files | `make formal` (fv_timing, fv_timing_rtp) |
 | Layout of cou_refresh, ASAP7, 533 MHz, 40% utilization | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 1,433 cells, 193.9 um2, 44.5% utilization, 0 DRC violations, 0 unrouted nets; setup -233.3 ps WC and -109.4 ps BC, both on the input-to-output path i_refresh_en to o_bank_need; register to register +1,218.6 ps WC; hold +4.4 ps WC and +2.3 ps BC; fails (known issue) | `make pnr` (PNR_UNITS=cou_refresh) |
 | Layout of cou_cmd_arb, ASAP7, 533 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 1,197 cells, 124.3 um2, 64.8% utilization, 0 DRC violations, 0 unrouted nets; setup -670.5 ps WC and -308.6 ps BC on the input-to-output grant path i_col_cmd to o_issued; register to register +1,149.6 ps WC; hold +6.0 ps WC and -1.2 ps BC (i_rst_n to recovery_count_r); fails (known issue) | `make pnr` (PNR_UNITS=cou_cmd_arb) |
 | Routed netlist from X through reset, Icarus | every control output known | cou_refresh: 9 outputs known on each of 64 cycles after a 16-cycle reset; without the reset the same testbench reports 448 unknown samples | `make netlist-reset` |
@@ -162,10 +176,10 @@ found by review, with its reason.
 |---|---|---|
 | Row-stream shares at 8/4/2/2 (shares_8422_rows, shares_8422_mix) | failing tests, missed after two attempts | With every port streaming RD_row, port 0 (weight 8) gets 0.250 to 0.305 of the data cycles against 0.5, and 0.264 to 0.269 with half RD_row and half 64-byte reads. Its two row reads of return space per pseudo-channel are full in 43% of cycles, and when it has a head, that head waits behind lighter ports' rows on the same VBA in 58% of them. The remaining step would hold lighter ports' row admissions while a covered heavier port is short of return space, which gives up data-bus cycles for the shares |
 | Four-port column streaming (read_stream_bw) | failing test, missed after three attempts | 1.755 beats per cycle against 1.8 (1.587 and 1.730 before). Each port's bursts wait about 460 cycles from AR to the first beat |
-| Drift tracking bandwidth with turnarounds (train_drift_write, train_drift_collide, train_reset_drift) | failing tests, missed after three attempts | Tracking bursts take 0.44% to 0.47% of the data-bus cycles, but the bus turnarounds that its probe writes and read-backs force among client bursts bring it to 1.18% to 2.32% on the busier pseudo-channel, against 1%. train_drift_reverse, listed here before the lookup was registered, now passes with 0.929% (seed 1) and 0.972% (seed 2) on PC1. The tests count the turnarounds as cycles used by tracking. At the reset timings a write-to-read turn costs 22 tCK, and the 1% of a 2,665-cycle period leaves about 29 tCK for turns beside the 12 bursts of a round, so at most one write-to-read turn fits, while a round under a pure read stream forces four (about 2.25%). Holding each drift access for up to 32 cycles until the bus ran in its direction was tried and raised the share (train_drift PC0 0.888% to 0.974%), so it was not kept. Tracking accuracy, the absence of data errors and the probe interval are met in these tests |
+| Drift tracking bandwidth with turnarounds (train_drift_write, train_drift_collide, train_reset_drift) | failing tests, missed after three attempts | Tracking bursts take 0.44% to 0.47% of the data-bus cycles, but the bus turnarounds that its probe writes and read-backs force among client bursts bring it to 1.18% to 2.32% on the busier pseudo-channel, against 1%. train_drift_reverse, listed here before the lookup was registered, now passes with 0.929% (seed 1) and 0.972% (seed 2) on PC1. The tests count the turnarounds as cycles used by tracking. At the reset timings a write-to-read turn costs 22 tCK, and the 1% of a 2,665-cycle period leaves about 29 tCK for turns beside the 12 bursts of a round, so at most one write-to-read turn fits, while a round under a pure read stream forces four (about 2.25%). Holding each drift access for up to 32 cycles until the bus ran in its direction was tried and raised the share (train_drift PC0 0.888% to 0.974%), so it was not kept. Tracking accuracy, the absence of data errors and the probe interval are met in these tests. A fourth attempt, rounds grouped by direction with shadowed main taps, met the share in two of the three tests but is not in this release (Drift tracking with shadowed main taps) |
 | Drift at three times the rate (train_drift_fast) | limit | No data errors, but the taps trail the eye by up to 3.61 taps; the requirement's two taps are stated for one tap per 10 us |
-| QoS service bound with a requester in debt | missed proof, limit | The bound N + (4D + 1) x ceil(B / A) for a waiter that starts with debt B is derived for deficit caps below 64 and checked by a_served_in_bound in cou_qos and by fv_qos (BMC 30). From a cap of 64 (the reset cap is 1024) a covered row head waiting for its VBA holds the refill and the turn, and the bound carries a counted term S for those cycles with no closed limit (one hold lasts at most H = 2,149 cycles at default timings, derived but not proved or measured). fv_qos_any and fv_qos_any_small (a wait from any reachable state) are undecided after 1,500 s. The assertion counts waits only with the age cap at 0, so the top-level share and latency tests (cap 1024) do not reach it; the qos_arb unit test service_debt does (402 and 136 waits starting in debt at caps 48 and 1024). The planted fault F4 (columns not charged) is missed by fv_qos at depth 34 but caught by the qos_arb unit tests and by the assertion in service_debt |
-| Row exactly-once liveness | undecided proof | fv_row_gen proves that no admitted row request is dropped or duplicated and that each runs as one well-formed sequence (k-induction), but fv_row_gen_live (every pending request finishes within 511 cycles under a fair environment) was undecided after 25 minutes of abc pdr |
+| QoS service bound with a requester in debt | limit | The bound N + (4D + 1) x ceil(B / A) for a waiter that starts with debt B is derived for deficit caps below 64 and checked by a_served_in_bound in cou_qos. fv_qos_any now proves it from any reachable state by k-induction at a reduced size (7-bit deficits, 2-bit weights and quantum, deficit cap 1), with each step of its derivation asserted; fv_qos (BMC 30) was not decided in this release's runs. From a cap of 64 (the reset cap is 1024) a covered row head waiting for its VBA holds the refill and the turn, and the bound carries a counted term S for those cycles with no closed limit (one hold lasts at most H = 2,149 cycles at default timings, derived but not proved or measured). The assertion counts waits only with the age cap at 0, so the top-level share and latency tests (cap 1024) do not reach it; the qos_arb unit test service_debt does |
+| Row exactly-once liveness | undecided proof | fv_row_gen proves that no admitted row request is dropped or duplicated and that each runs as one well-formed sequence (k-induction). The progress bound was restated as two steps at a reduced size (two RD_row and two WR_row entries, 4 columns, two VBAs, bound 255 cycles), and the invariants it assumes are proved (fv_row_gen_live_inv), but fv_row_gen_live itself stayed undecided in every form tried (2 to 20 minutes of abc pdr each), so `make formal` fails and is not in CI. There is no concurrent SVA for the bound in cou_row_gen |
 | Claimed rows ahead of overdue rows | weakness | The rows of a VBA claimed by a waiting 64-byte read go ahead of every other row, including a row passed PASS_LIMIT (7) times. Each claim adds at most two sequences to such a row's wait, but the number of claims is not limited, so 64-byte reads that keep claiming other VBAs with rows queued hold an overdue row back for as long as they keep coming. row_overdue_claims shows it at the ports: a weight-1 RD_row waited up to 9,334 cycles from ARVALID to its first R beat (7,058 to 9,334 over three seeds) while 106 to 141 sequences of claimed VBAs ran ahead of it without a break (`make test-top`, row_overdue_claims). The specification gives no bound for that wait, so the test asserts only completion within 20,000 cycles and the data. fv_row_gen_live, which would bound it with claims only on the watched VBA, stayed undecided after 20 minutes |
 | 64-byte reads that claim VBAs one after another (row_overdue_claims) | failing test | In row_overdue_claims the claiming 64-byte reads of ports 2 (weight 2) and 3 (weight 1), queued three deep behind their own port's held reads while ports 0 and 1 stream rows, waited up to 650, 781 and 649 cycles from ARVALID to the R beat over three seeds, against the 600-cycle target (6 of 1,390, 12 of 1,738 and 6 of 1,503 reads over 600). The test asserts that target and fails on it (listed in dv/tests/known_fail.txt). The wait was not split into the time behind the port's own reads and the time held by exclusion |
 | Per-VBA row limit in the service-bound proof | limit | fv_qos ties the row generator's full flags low, so only the one-cycle hold after a row admission is proved there; the limit itself is checked by the arbiter's unit testbench and by the row queue's assertion in every top-level test |
@@ -181,7 +195,10 @@ found by review, with its reason.
 | Core reset between a WR and its data | specification | The write-data launch queue is reset with the core, so such a block holds whatever the PHY drove (specified as undefined) |
 | cou_timing write data-bus map | weakness | Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case |
 | Claim timing | weakness | A claim takes effect the cycle after its head is first held, so one admission of the other path can slip in |
-| Setup timing at 533 MHz | missed after four attempts | Best register-to-register figure -46.5 ps (first run, 394 endpoints, on an earlier RTL without the row path, refresh or drift). The fourth run, on this release's RTL, has -255.2 ps on 906 endpoints and a register-to-output miss of 712.4 ps. The register-to-register misses are one path family: a flop of cou_axi_port feeds the exclusion and grant of cou_qos_arb, and the grant updated the port's write burst counters (and the deficits) in the same cycle. The counters and the deficits now take registered grants, which unit runs put at about 106 ps of slack for the family (doc/architecture.rst, Admission grant), but the whole design has not been synthesized again to confirm it. The output miss is the drift update through the PHY control mux, because the PHY control outputs are not registered: registering them was tried and taken out again, because it moved the drift probes among client bursts and raised train_drift's tracking share with turnarounds from 0.888% to 1.078%. The third run's drift lookup chain (5,184 endpoints, -1,160.5 ps) is gone with the registered store lookup, and its timing tracker, column scheduler and register groups are met |
+| Setup timing at 533 MHz | missed after four whole-design runs | Best register-to-register figure -46.5 ps (first run, on an earlier RTL). The fourth run has -255.2 ps on 906 endpoints, one path family from a flop of cou_axi_port through the exclusion and grant of cou_qos_arb to the ports' write burst counters and the deficits, and a register-to-output miss of 712.4 ps from the drift update to o_phyctl_value. A version that updated the counters and the deficits from a registered grant was built (the unit segments sum to 1,769.5 ps against 1,876, doc/architecture.rst, Admission grant), but it stopped pseudo-channel 0 for 260 cycles in row_random seed 222, so it is not in this release; the cause was not traced. Two whole-design runs this release did not finish: one was killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one was stopped by the 3,600 s limit of syn/synth.sh under load; a third, of the RTL with the registered grant, was stopped when that change was taken out. The PHY control outputs are still combinational (a registered version was built with the shadowed drift taps and is not in this release) |
 | Layout (make pnr) | failing check, partial | cou_cmd_arb is routed with no DRC violation and no unrouted net but fails setup on its combinational grant (-670.5 ps WC) and hold at the fast corner by 1.2 ps from i_rst_n. cou_refresh is routed with no DRC violation and no unrouted net, and every register path meets setup and hold at both corners, but the check fails on the path from i_refresh_en to o_bank_need (-233.3 ps WC, -109.4 ps BC), which is combinational and has no budget under half-period port delays. The layout of cou_timing was stopped at clock-tree synthesis, placed at 40% utilization, because the machine was loaded about five times over and the routing would not have ended in time, and that of cou_apb_cdc was stopped in detailed routing (8 violations left after the third pass) when the machine ran out of memory. The other units of PNR_UNITS, the units over 40,000 cells and reduced sizes were not laid out |
-| Formal file lists | open | dv/formal/fv_timing.sby and fv_timing_rtp.sby do not name cou_timing_bank.sv and cou_timing_bus.sv, and fv_qos.sv and fv_qos_any.sv read u_deficit.deficit_r, which is now the combinational u_deficit.deficit, so `make formal` cannot build those proofs until they are updated. fv_timing was proved from a copy of its file list with the two files added |
+| Admission rules of the specification not yet built | feature not built | The specification now states return space reserved when a read starts, reads of one ID admitted in request order across both pseudo-channels, an R burst started only once every beat is admitted, at most one admitted RD_row that cannot start per pseudo-channel for a port whose return space is full, VBA ownership from the choice of a sequence, and the aged-row token with its ROW_AGE register (0x16C), with a row start bound of 21,128 cycles and a 64-byte read bound sum of 507 cycles. The Murphi admission model checks these rules. The RTL still runs the earlier rules (column-head claims, return space reserved at admission) and ROW_AGE reads 0. A first build of the return-space rule did not raise port 0's share in shares_8422_mix (0.284 to 0.294 against 0.5), stopped a pseudo-channel in shares_8422_rows, and raised the claiming reads of row_overdue_claims to 1,161 cycles, so it is not in this release. The verifier found that the specification's row start condition lets a stalled port's row hold back other ports' rows on its VBA, and that four row-streaming ports can each park one RD_row that cannot start and fill the row queue; both are open |
+| Drift tracking with shadowed main taps | feature not built | The grouped rounds with four probe-tap sets per direction, the commit of shadowed main taps in a held data cycle and the registered PHY control port were built and brought train_drift_write and train_drift_collide under 1% (0.677% and 0.931% with turnarounds and commits), but their commits moved main taps against the round's own measurement in train_drift_turn_stream, train_drift_reverse and a core reset in the middle of a round (up to 2.59 taps from the eye centre), and the probe interval of train_drift and train_drift_reverse passed 6 us by up to 226 cycles, so the build is not in this release (doc/design_review.rst, finding 19) |
+| Coverage not in CI | open check | One run of `make coverage`, on a tree that still held the drift build above, gave 99.3% of lines and 97.8% of branches of rtl/ (2 lines and 2 branch arms excluded, each with its reason), and 14 cover points never hit: every column command and PREA in command phase 1 (the column path issues in phase 0 in every test), a WR_row to a VBA whose partner bank alone has a refresh due, all four row entries of a direction full, a weight rewrite to zero with requests queued, and a claim made during training. They are not yet listed in dv/cov/gaps.txt, so the target fails and is not in CI. The two aged-row token points are listed as gaps, because the token is not built. The unit testbenches alone give 98.9% of lines and 96.8% of branches (doc/test_plan.rst) |
+| Urgent-write bound check | weakness | full_queues and read_behind_write_stream take each write's admission from the admission output inside the design (tb_top.dut.adm_valid and adm), which is the specification's ordering point but not a port. The bound's hit-run term assumes that reads arriving later in the write's bank are not older than the capped run, which a long run of other banks' reads could break |
 | Unit input-to-output paths | weakness | Some units pass an input to an output without a register: the exact check of cou_timing (i_chk_row_bank to o_chk_row_ok, 12 endpoints, -460.6 ps in the unit run), the grant of cou_qos (i_req to o_req_grant, -1,197.0 ps, and i_train_active to o_col_claim), i_rready to o_stat_rd_first in cou_axi_port (-139.3 ps) and i_refresh_en to o_bank_need in cou_refresh. Their slack in the block depends on the neighbouring units and is measured only by a whole-design run |
