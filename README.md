@@ -138,8 +138,11 @@ named. They were measured on this release's RTL.
 | Shares at 8/4/2/2, every port streaming RD_row | each within 5% of its weight share | window 0: 0.2502/0.2506/0.2497/0.2495 at 1.999 beats per cycle, port 0 rising to 0.3053 in the last of 11 windows; missed after two attempts (known issue) | `make test-top` (shares_8422_rows) |
 | Shares at 8/4/2/2, half RD_row and half 64-byte reads | each within 5% of its weight share | window 0: 0.2676/0.2621/0.2306/0.2397 at 1.851 beats per cycle, port 0 between 0.265 and 0.278 over 11 windows; missed after two attempts (known issue) | `make test-top` (shares_8422_mix) |
 | Weight rewrite with rows queued, port 2 from weight 1 to 8 | share rises | 0.2490 before, 0.3630 after, at 2.000 beats per cycle | `make test-top` (weight_rewrite_rows) |
-| 64-byte read after the B of a write to its block, under row load | at most 600 cycles | worst WRL_WORST cycles from ARVALID (was 2,148 before the column-work input of the command arbiter) | `make test-top` (write_read_load) |
-| 64-byte reads behind three write streams on PC0 | at most 600 cycles | worst 318 and 336 cycles over two seeds | `make test-top` (read_behind_write_stream) |
+| 64-byte read after the B of a write to its block, under row load | at most 600 cycles | worst 418 cycles from ARVALID, mean 147 (was 2,148 before the column-work input of the command arbiter) | `make test-top` (write_read_load) |
+| 64-byte reads behind three write streams on PC0 | at most 600 cycles | worst 320 and 318 cycles over two seeds | `make test-top` (read_behind_write_stream) |
+| Write issue once urgent and the oldest queued write (a bound of the specification derived from the urgent-write rule, 235 cycles at reset values) | within the bound | worst 61 cycles over 24 writes under a read flood (full_queues), worst 0 and 38 cycles over 11,276 and 11,595 writes behind write streams (read_behind_write_stream); B to the device at most 331 cycles | `make test-top` (full_queues, read_behind_write_stream) |
+| Crossed admission pattern of two ports of one ID, and a port alternating RD_row and 64-byte reads while its R channel stalls (counterexamples of the admission model) | no deadlock, R in ID order, data checked | 12 rounds, worst round 1,949 cycles against the test's limit of 12,000, 7,032 R beats checked, 0 errors | `make test-top` (row_adm_crossed) |
+| A RD_row and a 64-byte read beside a stalled port's row that cannot reserve | row start within 21,128 cycles, read within 600 | ACT A 10 cycles after the AR handshake; R beat 43 cycles after ARVALID | `make test-top` (row_adm_stall_vba, row_adm_stall_token) |
 | Four ports streaming 4 KB column reads, two per pseudo-channel | at least 1.8 beats per cycle, a target of the specification | 1.755 beats per cycle (0.439 per port); missed after three attempts (known issue) | `make test-top` (read_stream_bw) |
 | Refresh at its cap while column hits keep a bank open | batch within the stated bound (179 cycles), no deadlock | second REFPB at most 17 cycles after the batch was forced | `make test-top` (refresh_cap_hits) |
 | Refresh after a core reset alone, REFPB just before the reset | every bank keeps tRFCpb, every VBA refreshed before admission | 2 resets, intervals checked by the device model, sweep before the first client command | `make test-top` (refresh_core_reset) |
