@@ -8,8 +8,8 @@
 `include "test_ext_sched.svh"
 `include "test_ext_reset.svh"
 `include "test_ext_stream.svh"
-`include "cou_tests_row.svh"
 `include "cou_tests_train.svh"
+`include "cou_tests_row.svh"
 
 task automatic run_test_ext(cou_env env, string name, output bit found);
   found = 1;

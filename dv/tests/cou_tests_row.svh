@@ -11,32 +11,35 @@
 `include "test_row_refresh.svh"
 `include "test_row_overdue.svh"
 `include "test_row_adm.svh"
+`include "test_adm_lib.svh"
+`include "test_adm_stall.svh"
 
 task automatic run_test_row(cou_env env, string name, output bit found);
   found = 1;
   case (name)
 `ifndef COU_SKIP_ROW
-    "row_ar_example":          test_row_ar_example(env);
-    "row_aw_example":          test_row_aw_example(env);
-    "row_col_mix":             test_row_col_mix(env);
-    "row_stream_util":         test_row_stream_util(env);
-    "row_stream_odd":          test_row_stream_odd(env);
-    "row_stream_refresh":      test_row_stream_refresh(env);
-    "row_read_latency":        test_row_read_latency(env);
-    "row_read_latency_forced": test_row_read_latency_forced(env);
-    "row_read_latency_passes": test_row_read_latency_passes(env);
-    "row_overdue_claims":      test_row_overdue_claims(env);
-    "row_starve_mirror":       test_row_starve_mirror(env);
-    "shares_8422_rows":        test_row_shares_rows(env);
-    "shares_8422_mix":         test_row_shares_mix(env);
-    "weight_rewrite_rows":     test_row_weight_rewrite(env);
-    "row_random":              test_row_random(env);
-    "row_wr_refresh_due":      test_row_wr_refresh_due(env);
-    "refresh_cap_hits":        test_refresh_cap_hits(env);
-    "refresh_core_reset":      test_refresh_core_reset(env);
-    "row_adm_crossed":         test_row_adm_crossed(env);
-    "row_adm_stall_vba":       test_row_adm_stall_vba(env);
-    "row_adm_stall_token":     test_row_adm_stall_token(env);
+    "row_ar_example":               test_row_ar_example(env);
+    "row_aw_example":               test_row_aw_example(env);
+    "row_col_mix":                  test_row_col_mix(env);
+    "row_stream_util":              test_row_stream_util(env);
+    "row_stream_odd":               test_row_stream_odd(env);
+    "row_stream_refresh":           test_row_stream_refresh(env);
+    "row_read_latency":             test_row_read_latency(env);
+    "row_read_latency_forced":      test_row_read_latency_forced(env);
+    "row_read_latency_passes":      test_row_read_latency_passes(env);
+    "row_overdue_claims":           test_row_overdue_claims(env);
+    "row_starve_mirror":            test_row_starve_mirror(env);
+    "shares_8422_rows":             test_row_shares_rows(env);
+    "shares_8422_mix":              test_row_shares_mix(env);
+    "weight_rewrite_rows":          test_row_weight_rewrite(env);
+    "row_random":                   test_row_random(env);
+    "row_wr_refresh_due":           test_row_wr_refresh_due(env);
+    "refresh_cap_hits":             test_refresh_cap_hits(env);
+    "refresh_core_reset":           test_refresh_core_reset(env);
+    "row_adm_crossed":              test_row_adm_crossed(env);
+    "row_adm_stall_vba":            test_row_adm_stall_vba(env);
+    "row_adm_stall_token":          test_row_adm_stall_token(env);
+    "rready_stall_rows":            test_adm_rready_stall_rows(env);
 `endif
     default: found = 0;
   endcase
