@@ -13,6 +13,7 @@
 `include "test_row_adm.svh"
 `include "test_adm_lib.svh"
 `include "test_adm_stall.svh"
+`include "test_adm_rewrite.svh"
 
 task automatic run_test_row(cou_env env, string name, output bit found);
   found = 1;
@@ -40,6 +41,7 @@ task automatic run_test_row(cou_env env, string name, output bit found);
     "row_adm_stall_vba":            test_row_adm_stall_vba(env);
     "row_adm_stall_token":          test_row_adm_stall_token(env);
     "rready_stall_rows":            test_adm_rready_stall_rows(env);
+    "weight_rewrite_rows_mixed_id": test_adm_weight_rewrite_mixed_id(env);
 `endif
     default: found = 0;
   endcase
