@@ -14,6 +14,7 @@
 `include "test_adm_lib.svh"
 `include "test_adm_stall.svh"
 `include "test_adm_rewrite.svh"
+`include "test_adm_reset.svh"
 
 task automatic run_test_row(cou_env env, string name, output bit found);
   found = 1;
@@ -42,6 +43,7 @@ task automatic run_test_row(cou_env env, string name, output bit found);
     "row_adm_stall_token":          test_row_adm_stall_token(env);
     "rready_stall_rows":            test_adm_rready_stall_rows(env);
     "weight_rewrite_rows_mixed_id": test_adm_weight_rewrite_mixed_id(env);
+    "reset_mid_row_stream":         test_adm_reset_mid_row_stream(env);
 `endif
     default: found = 0;
   endcase
