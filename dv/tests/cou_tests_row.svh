@@ -15,6 +15,7 @@
 `include "test_adm_stall.svh"
 `include "test_adm_rewrite.svh"
 `include "test_adm_reset.svh"
+`include "test_adm_claims.svh"
 
 task automatic run_test_row(cou_env env, string name, output bit found);
   found = 1;
@@ -44,6 +45,8 @@ task automatic run_test_row(cou_env env, string name, output bit found);
     "rready_stall_rows":            test_adm_rready_stall_rows(env);
     "weight_rewrite_rows_mixed_id": test_adm_weight_rewrite_mixed_id(env);
     "reset_mid_row_stream":         test_adm_reset_mid_row_stream(env);
+    "row_claims_four_deep":         test_adm_row_claims_four_deep(env);
+    "row_aged_pattern":             test_adm_row_aged_pattern(env);
 `endif
     default: found = 0;
   endcase
