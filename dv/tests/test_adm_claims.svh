@@ -154,6 +154,9 @@ task automatic test_adm_row_aged_pattern(cou_env env);
   int           row_count;
   int           row_over;
   int           to_youngest = 0;
+  int           most_passes;
+  int           at_limit;
+  int           together;
   longint       row_beats = 0;
   bit           ok;
   void'($value$plusargs("READS=%d", reads_wanted));
@@ -199,6 +202,9 @@ task automatic test_adm_row_aged_pattern(cou_env env);
   adm_check_reads(env, "ROW_AGED_PATTERN", reads, read_worst, read_over);
   adm_check_row_starts(env, "ROW_AGED_PATTERN", streams, row_worst, row_count, row_over);
   foreach (streams[i]) row_beats += 64 * streams[i].bursts;
+  adm_pass_figures(env, streams, most_passes, at_limit, together);
+  $display("ROW_AGED_PATTERN rows passed by younger rows, counted at the PHY: at most %0d passes of one row, %0d rows passed seven times or more, at most %0d of them waiting at once",
+           most_passes, at_limit, together);
   $display("ROW_AGED_PATTERN 64-byte reads of a weight-2 port every %0d cycles to the VBA of the youngest queued row (%0d of %0d reads found one) beside RD_row of weights 8, 4 and 1 on PC0: worst %0d cycles from ARVALID to the R beat, %0d over %0d; %0d RD_row streamed, worst %0d cycles from the AR handshake to ACT A, %0d over the row start bound %0d",
            GAP, to_youngest, reads.size(), read_worst, read_over, ROW_READ_BOUND, row_count, row_worst,
            row_over, ADM_ROW_START_BOUND);

@@ -112,8 +112,9 @@ function automatic void adm_check_reads(cou_env env, string label, cou_axi_txn r
     if (wait_cycles > worst) worst = wait_cycles;
     if (wait_cycles > ROW_READ_BOUND) begin
       if (over < 10) begin
-        env.error($sformatf("%s: 64-byte read of 0x%08h on port %0d expected its R beat within %0d cycles of ARVALID, seen %0d",
-                            label, reads[i].addr, reads[i].port, ROW_READ_BOUND, wait_cycles));
+        env.error($sformatf("%s: 64-byte read of 0x%08h on port %0d expected its R beat within %0d cycles of ARVALID, seen %0d (AR handshake at +%0d)",
+                            label, reads[i].addr, reads[i].port, ROW_READ_BOUND, wait_cycles,
+                            reads[i].accept_cycle - reads[i].present_cycle));
       end
       over++;
     end
@@ -166,4 +167,51 @@ function automatic int adm_check_shares(cou_env env, string label, ext_share_log
     end
   end
   return failed;
+endfunction
+
+// =============================================================================
+// Passes of queued rows
+// =============================================================================
+// A row is passed when a row accepted after it has its ACT A first. The count
+// is taken at the PHY whether or not the passed row could have started, so it
+// is an upper estimate of the passes that the specification counts. together
+// is the largest number of rows waiting at one time after their seventh pass.
+function automatic void adm_pass_figures(cou_env env, adm_stream streams[$], output int most,
+                                         output int at_limit, output int together);
+  localparam int PASS_LIMIT = 7;
+  cou_axi_txn rows[$];
+  longint     act[$];
+  longint     reached[$];
+  longint     ended[$];
+  most     = 0;
+  at_limit = 0;
+  together = 0;
+  foreach (streams[s]) begin
+    foreach (streams[s].sent[i]) begin
+      longint a;
+      if (!streams[s].sent[i].done || streams[s].sent[i].abandoned) continue;
+      a = adm_act_a(env, streams[s].sent[i]);
+      if (a < 0) continue;
+      rows.push_back(streams[s].sent[i]);
+      act.push_back(a);
+    end
+  end
+  foreach (rows[r]) begin
+    longint passes[$];
+    foreach (rows[o]) begin
+      if (rows[o].accept_cycle > rows[r].accept_cycle && act[o] < act[r]) passes.push_back(act[o]);
+    end
+    if (passes.size() > most) most = passes.size();
+    if (passes.size() >= PASS_LIMIT) begin
+      passes.sort();
+      at_limit++;
+      reached.push_back(passes[PASS_LIMIT - 1]);
+      ended.push_back(act[r]);
+    end
+  end
+  foreach (reached[i]) begin
+    int n = 0;
+    foreach (reached[j]) if (reached[j] <= reached[i] && ended[j] > reached[i]) n++;
+    if (n > together) together = n;
+  end
 endfunction

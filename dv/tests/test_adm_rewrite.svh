@@ -1,5 +1,5 @@
 // =============================================================================
-// test_adm_rewrite.svh : weight rewrite with rows and reads of one ID queued
+// test_adm_rewrite.svh : weight rewrite with one ID's rows and reads queued
 // =============================================================================
 
 // One port, one AXI ID, alternating RD_row and 64-byte reads over both
