@@ -288,7 +288,7 @@ specification and checked in the Murphi admission model, but not yet built
 in the RTL, which still runs the earlier admission rules (README, Known
 issues). The
 top-level tests of findings 15 and 16 pass on that RTL, and those of
-findings 17 and 18 are not yet all written.
+findings 17 and 18 fail on it and are listed as known failures.
 
 .. table:: Findings of the review of the admission and drift changes
 
@@ -311,18 +311,19 @@ findings 17 and 18 are not yet all written.
        channel, and a training drain             started work. Specified, not yet  stops on the deadlock (make
        never ends.                               built                             model); row_adm_stall_vba,
                                                                                    row_adm_stall_token (top level)
-   17  A weight-2 port queues four      high     Column requests to a VBA are      row_overdue_claims (top level,
-       64-byte reads to four VBAs that           admitted and served ahead of its  known failure on the current
-       each hold two queued rows. Each           queued rows, except where a write RTL); the four-deep test is not
-       read claims its VBA only at the           overlaps, so depth does not add.  yet written
-       head of its port's queue, so the          Specified, not yet built
+   17  A weight-2 port queues four      high     Column requests to a VBA are      row_overdue_claims,
+       64-byte reads to four VBAs that           admitted and served ahead of its  row_claims_four_deep (top level),
+       each hold two queued rows. Each           queued rows, except where a write both known failures on the
+       read claims its VBA only at the           overlaps, so depth does not add.  current RTL; four-deep reads wait
+       head of its port's queue, so the          Specified, not yet built          up to 829 cycles
        fourth waits about 770 cycles.
    18  Reads every 70 cycles to the     high     One aged-row token per pseudo-    Admission model, token cover
        VBA of the youngest queued row            channel stops new column          points and variant
        bring six or seven rows to their          admissions to its VBA until its   admission_no_token_needs_space
-       pass limit together, and the              row is chosen. Specified, not yet (make model); the top-level test
-       next read waits for all of them           built                             of this pattern is not yet
-       (about 655 cycles).                                                         written
+       pass limit together, and the              row is chosen. Specified, not yet (make model); row_aged_pattern
+       next read waits for all of them           built                             (top level), a known failure on
+       (about 655 cycles).                                                         the current RTL (807 cycles in
+                                                                                   one of two seeds)
    19  Under a continuous row stream    medium   Main taps go into shadow          Not yet built in this release (see
        the only idle data cycles are in          registers and are committed in    the text below); train_drift_collide
        a round's own turnarounds, so             one data cycle that the round     (top level) covers the update

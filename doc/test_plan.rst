@@ -62,10 +62,14 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     shares_8422_mix, qos_arb/shares,          c_credit_reserved_entry_used
                                     qos_arb/channel_shares,
                                     qos_arb/reserve, qos_arb/age_charge
+   Stalled R channel, training      rready_stall_rows, row_adm_stall_vba,     (none)
+   drain beside row streams         row_adm_stall_token, row_adm_crossed
    Weight rewrite, requests queued  weight_rewrite, weight_rewrite_rows,      c_weight_rewrite_queued,
-                                    qos_arb/reweight                          c_weight_rewrite_to_zero_queued
+                                    weight_rewrite_rows_mixed_id,             c_weight_rewrite_to_zero_queued
+                                    qos_arb/reweight
    Bank exclusion and claims        row_starve_mirror,                        c_excl_col_head_by_row_pending,
-                                    row_overdue_claims, train_claim_vba7,     c_excl_row_head_by_col_pending,
+                                    row_overdue_claims, row_claims_four_deep, c_excl_row_head_by_col_pending,
+                                    train_claim_vba7,
                                     qos_arb/excl_col_head,                    c_excl_maint_head,
                                     qos_arb/excl_row_head,                    c_excl_two_heads_same_cycle,
                                     qos_arb/train_claim,                      c_claim_by_col_head,
@@ -78,7 +82,8 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     row_read_latency_forced,                  c_excl_refresh_cap_row_head,
                                     qos_arb/vba_block
                                                                               c_refresh_cap_vba_closed
-   Aged-row token                   none in this release                      c_token_held, c_token_blocks_col
+   Aged-row token                   row_aged_pattern (the pattern at the      c_token_held, c_token_blocks_col
+                                    ports; the token is not built)
                                                                               (gaps)
    Queues, drain, urgent writes     full_queues, write_read_load,             c_col_read_queue_full,
                                     read_behind_write_stream,                 c_col_read_queue_drained,
@@ -115,6 +120,7 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     maint/drift_busy                          c_drift_update_read_main,
                                                                               c_drift_update_write_main
    Reset under traffic, retraining  core_reset_traffic, reset_recovery,       c_reset_under_traffic,
+                                    reset_mid_row_stream,
                                     train_reset_traffic,                      c_reset_traffic_retrained,
                                     train_reset_drift,                        c_access_first_cycle_after_reset,
                                     refresh_core_reset                        c_refresh_sweep_after_reset

@@ -143,6 +143,11 @@ named. They were measured on this release's RTL.
 | Write issue once urgent and the oldest queued write (a bound of the specification derived from the urgent-write rule, 235 cycles at reset values) | within the bound | worst 61 cycles over 24 writes under a read flood (full_queues), worst 0 and 38 cycles over 11,276 and 11,595 writes behind write streams (read_behind_write_stream); B to the device at most 331 cycles | `make test-top` (full_queues, read_behind_write_stream) |
 | Crossed admission pattern of two ports of one ID, and a port alternating RD_row and 64-byte reads while its R channel stalls (counterexamples of the admission model) | no deadlock, R in ID order, data checked | 12 rounds, worst round 1,949 cycles against the test's limit of 12,000, 7,032 R beats checked, 0 errors | `make test-top` (row_adm_crossed) |
 | A RD_row and a 64-byte read beside a stalled port's row that cannot reserve | row start within 21,128 cycles, read within 600 | ACT A 10 cycles after the AR handshake; R beat 43 cycles after ARVALID | `make test-top` (row_adm_stall_vba, row_adm_stall_token) |
+| RD_row streams of ports 0 to 2 at weights 8/4/2 over both pseudo-channels while port 3 holds RREADY low with RD_row outstanding, every 100,000-cycle window of 150,000 cycles on a 10,000-cycle step, then training started and port 3 released | shares among ports 0 to 2 within 5% of their weight shares; data bus busy (90%); training within 160,000 cycles; every beat of port 3 after its release | 0.3333/0.3340/0.3327 against 0.5714/0.2857/0.1429 in window 0, worst relative error 133% over 6 windows, missed (known issue); data bus 100.00% busy; training 139,472 cycles from the train_start write to init_done, 285 of them before the first MRS on PC0; 1,984 of 1,984 R beats of port 3 after the release, data checked | `make test-top` (rready_stall_rows) |
+| Weight rewrite of port 1 from 1 to 8 while it alternates RD_row and 64-byte reads on one AXI ID and ports 0, 2 and 3 stream RD_row, rows and reads of the ID queued at the APB write | no deadlock, R in ID order, data checked, shares move toward the new weights | every burst done with data checked (670 and 672 bursts of the ID over two seeds); port 1 share 0.2466 to 0.2614 and 0.2440 to 0.2658 against a weight share of 0.7273, summed distance of the four shares to the new weight shares 0.961 to 0.932 and 0.967 to 0.923 | `make test-top` (weight_rewrite_rows_mixed_id) |
+| Core reset in the middle of 8/4/2/2 RD_row streams with 64-byte reads, and a 64-byte read, a RD_row and a 64-byte write presented in the first cycle after the reset | each accepted in that cycle and completed with its data checked; no response from before the reset | all three accepted in the first cycle in both seeds; read 533, RD_row 624 and write B 399 cycles after the reset; exactly the 66 R beats and one B of the new bursts after the reset, with 32 and 38 stream rows abandoned | `make test-top` (reset_mid_row_stream) |
+| Four 64-byte reads of a weight-2 port queued at once to four VBAs of PC0 that each hold two queued RD_row of ports 0, 1 and 3 (weights 8, 4 and 2), 40 rounds per seed | every read within 600 cycles from ARVALID to the R beat; every RD_row within the row start bound (21,128 cycles) | reads worst 829 and 760 cycles over two seeds, 10 and 14 of 160 over 600, missed (known issue); RD_row worst 1,723 and 1,570 cycles from the AR handshake to ACT A, none over the bound | `make test-top` (row_claims_four_deep) |
+| 64-byte reads of a weight-2 port every 70 cycles to the VBA of the youngest queued RD_row while ports 0, 1 and 3 (weights 8, 4 and 1) stream RD_row on PC0, 400 reads per seed | every read within 600 cycles; every RD_row within the row start bound | reads worst 807 and 468 cycles over two seeds, 7 and 0 of 400 over 600, missed in seed 258 (known issue); RD_row worst 1,824 and 1,963 cycles from the AR handshake to ACT A, none over the bound; counted at the PHY as younger rows started ahead, up to 18 and 20 passes of one row, 51 and 52 rows passed seven times or more, at most 3 of them waiting at once | `make test-top` (row_aged_pattern) |
 | Four ports streaming 4 KB column reads, two per pseudo-channel | at least 1.8 beats per cycle, a target of the specification | 1.755 beats per cycle (0.439 per port); missed after three attempts (known issue) | `make test-top` (read_stream_bw) |
 | Refresh at its cap while column hits keep a bank open | batch within the stated bound (179 cycles), no deadlock | second REFPB at most 17 cycles after the batch was forced | `make test-top` (refresh_cap_hits) |
 | Refresh after a core reset alone, REFPB just before the reset | every bank keeps tRFCpb, every VBA refreshed before admission | 2 resets, intervals checked by the device model, sweep before the first client command | `make test-top` (refresh_core_reset) |
@@ -154,7 +159,7 @@ named. They were measured on this release's RTL.
 | Drift update colliding with read data on the byte | the update waits for the burst | 12 rounds ended with client read data in flight, updates waited up to 229 cycles, 0 updates during a burst; 2.320% of the bus with turnarounds on PC0, missed (known issue) | `make test-top` (train_drift_collide) |
 | Drift at three times the required rate | no data errors | 0 client data errors, worst 3.61 taps | `make test-top` (train_drift_fast) |
 | Main-tap updates only between bursts, one tap at most | proved | unbounded proof (abc pdr) at small sizes, 84 s and 26 s in two runs on the registered lookup, a copy without the in-flight check caught at step 52; both cover points of fv_drift_cover reached (steps 28 and 30) | `make formal` (fv_drift) |
-| Top-level tests | all pass | 105 runs of 57 tests: 96 pass and 9 runs of 7 listed tests fail (Known issues); none fails unlisted, and no listed test passes | `make test-top` |
+| Top-level tests | all pass | 105 runs of 57 tests: 96 pass and 9 runs of 7 listed tests fail (Known issues); none fails unlisted, and no listed test passes. The nine runs of the five admission tests added after that run (rready_stall_rows to row_aged_pattern) were run alone from a build of the row group (`make sim-top TESTS=row`): 5 pass and 4 fail, all four runs of listed tests, and seed 259 of the listed row_aged_pattern passes | `make test-top` |
 | Unit testbenches | all pass | 202 of 202 runs pass over nine unit testbenches | `make test-unit` |
 | Planted faults (53 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 52 killed; 1 waived (M37, the reset value of a register that is always loaded before use), proved equivalent by a k-induction miter (dv/mutants/equiv.sh, 3 min) once the miter drove the column claims into both copies; without them the two copies saw different claims and the proof failed | `make mutants-ci` |
 | SymbiYosys proofs | all proved, each decided within CI time | `make formal` fails: fv_row_gen_live is undecided at every size tried. Run as `make formal` with three jobs at a load average of 38 to 46, the per-proof limit of 720 s stopped eight of sixteen proofs. Passed within it: fv_addr_map (k-induction 20, 17 s), fv_firewall (BMC 10, 329 s), fv_qos_any, the service bound from any reachable state, now proved (k-induction 4 at 7-bit deficits, 44 s), fv_qos_any_small (56 s), fv_row_gen (121 s), fv_row_gen_small (255 s), fv_row_gen_live_inv (51 s) and fv_drift_cover (243 s). Passed when run alone: fv_timing at reduced intervals (k-induction 12, 557 s wall, 122 s process), fv_timing_rtp (336 s), fv_axi_rd_order (BMC 14, 240 s) and fv_refresh (PDR, 320 s). Not decided on this release's RTL, for lack of a run alone to the end: fv_qos, fv_col_sched, fv_drift. Sizes, depths and the planted faults (14 caught, F19 not run) are in doc/formal.rst | `make formal`, `make formal-faults` |
@@ -185,6 +190,10 @@ found by review, with its reason.
 | Row exactly-once liveness | undecided proof | fv_row_gen proves that no admitted row request is dropped or duplicated and that each runs as one well-formed sequence (k-induction). The progress bound was restated as two steps at a reduced size (two RD_row and two WR_row entries, 4 columns, two VBAs, bound 255 cycles), and the invariants it assumes are proved (fv_row_gen_live_inv), but fv_row_gen_live itself stayed undecided in every form tried (2 to 20 minutes of abc pdr each), so `make formal` fails and is not in CI. There is no concurrent SVA for the bound in cou_row_gen |
 | Claimed rows ahead of overdue rows | weakness | The rows of a VBA claimed by a waiting 64-byte read go ahead of every other row, including a row passed PASS_LIMIT (7) times. Each claim adds at most two sequences to such a row's wait, but the number of claims is not limited, so 64-byte reads that keep claiming other VBAs with rows queued hold an overdue row back for as long as they keep coming. row_overdue_claims shows it at the ports: a weight-1 RD_row waited up to 9,334 cycles from ARVALID to its first R beat (7,058 to 9,334 over three seeds) while 106 to 141 sequences of claimed VBAs ran ahead of it without a break (`make test-top`, row_overdue_claims). The specification gives no bound for that wait, so the test asserts only completion within 20,000 cycles and the data. fv_row_gen_live, which would bound it with claims only on the watched VBA, stayed undecided after 20 minutes |
 | 64-byte reads that claim VBAs one after another (row_overdue_claims) | failing test | In row_overdue_claims the claiming 64-byte reads of ports 2 (weight 2) and 3 (weight 1), queued three deep behind their own port's held reads while ports 0 and 1 stream rows, waited up to 650, 781 and 649 cycles from ARVALID to the R beat over three seeds, against the 600-cycle target (6 of 1,390, 12 of 1,738 and 6 of 1,503 reads over 600). The test asserts that target and fails on it (listed in dv/tests/known_fail.txt). The wait was not split into the time behind the port's own reads and the time held by exclusion |
+| Row shares beside a stalled R channel (rready_stall_rows) | failing test | With port 3 holding RREADY low and ports 0 to 2 streaming RD_row at weights 8, 4 and 2, the three ports get equal shares (0.333 each against 0.571, 0.286 and 0.143) in every window, as in shares_8422_rows, whose cause the same row admission has. Training started during the stall, the data bus and port 3's data after its release meet their targets |
+| 64-byte reads queued four deep against queued rows (row_claims_four_deep) | failing test | Review finding 17 at the ports: four 64-byte reads of a weight-2 port, queued at once to four VBAs of PC0 that each hold two queued rows, waited up to 829 and 760 cycles from ARVALID to the R beat over two seeds (10 and 14 of 160 over 600). The rule that a queued row holds no VBA is specified and not built (Admission rules of the specification not yet built). Every RD_row started within the row start bound |
+| 64-byte reads that follow the youngest queued row (row_aged_pattern) | failing test | Review finding 18 at the ports: reads every 70 cycles to the VBA of the youngest queued row waited up to 807 cycles in seed 258 (7 of 400 over 600); seed 259 stays at 468 cycles and is reported XPASS. The aged-row token is specified and not built. The passes of each row are counted at the PHY as younger rows started ahead of it, an upper estimate of the passes the specification counts. At most three rows were waiting after their seventh pass at one time in either seed, fewer than the six or seven of the review's case, so the test does not show that the pattern brings that many together |
+| One-ID stream in weight_rewrite_rows_mixed_id | weakness | The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.247 to 0.261 (0.244 to 0.266) against a weight share of 0.727. The test asserts that the shares move toward the new weights, not that they reach them |
 | Per-VBA row limit in the service-bound proof | limit | fv_qos ties the row generator's full flags low, so only the one-cycle hold after a row admission is proved there; the limit itself is checked by the arbiter's unit testbench and by the row queue's assertion in every top-level test |
 | Column window held by work that cannot issue yet | weakness | The column scheduler's work flag keeps the command arbiter's column window open for up to 64 cycles while its only issuable work still waits on an interval, which can cost row throughput in mixed traffic; not measured beyond the listed tests |
 | Refresh behind a stream of hits | specification | A batch waits until no column request is queued for its VBA, so under a continuous stream of hits to that VBA it waits for its postponement cap, as specified |
@@ -192,7 +201,7 @@ found by review, with its reason.
 | Refresh counter loads and timing writes | weakness | cou_refresh loads its tRFCpb and tRREFD counters a cycle after the REFPB grant, from the timing values of that cycle, while the hold flags that cover the grant cycle use the values at the grant. A write to the timing registers that lands between the two mixes old and new values for that one batch. The tests and fv_refresh keep the timing table constant while refresh runs |
 | Scoreboard | weakness | Reads in flight together on one block are checked against one admission order shared with the writes in flight, so a port's later read never sees an older value than its earlier one and two ports cannot see two writes in opposite orders, and each B is matched to the oldest write of its ID, with a B that fits only a younger write reported. Not checked: the order of a port's reads across blocks (AR order holds per pseudo-channel, the scoreboard keeps it per block); reads on a block whose outcomes with its reads pass 2,048 are checked one by one until its last open read retires, and a block whose write orders pass 16,384 keeps the bytes of its writes in flight unchecked; two OKAY B of one ID whose WLASTs are both accepted look the same at the port, and R beats are taken for the oldest read of their ID, so those orders show only through the data of later reads |
 | Drift checks in the testbench | weakness | The round checks rebuild the tracker's windows from the training windows on the model's eyes, so a test whose eyes drift during training cannot run them and fails. A write probe's pass is taken from the write eye at the probe write, not from its read-back, and the read-back's main read tap is assumed to be inside the read eye, which the two-tap check enforces |
-| Specification gaps found by the tests | specification | The specification does not say whether the 5% share tolerance is relative (the tests take it so), between which events the 600-cycle wait runs (the tests take ARVALID to the first R beat), or give a figure for a write's time from B to the device, a 64-byte read under column-only load, a RD_row behind 64-byte reads, or shares at weights other than 8/4/2/2 |
+| Specification gaps found by the tests | specification | The specification does not say whether the 5% share tolerance is relative (the tests take it so), between which events the 600-cycle wait runs (the tests take ARVALID to the first R beat), or give a figure for a write's time from B to the device, a 64-byte read under column-only load, a RD_row behind 64-byte reads, or shares at weights other than 8/4/2/2. It bounds training at 160,000 cycles with no client traffic waiting and gives no figure for the drain of started client work ahead of it, so rready_stall_rows holds the time after the first MRS on PC0 to that bound and reports the drain (285 cycles). The share target is stated for four saturated ports, and rready_stall_rows applies it to the three ports that are not stalled, among themselves |
 | Hit flags of the column scheduler | weakness | Queued hit flags change only when a bank opens or closes, which relies on at most one bank opening per cycle; an assertion checks it in simulation only |
 | Hot page with a large hit cap | weakness | The write-miss wait behind read hits grows with HIT_CAP: 352 cycles at HIT_CAP 63 against the 300-cycle bound that col_sched/hot_page_write states for the default of 16 |
 | Core reset between a WR and its data | specification | The write-data launch queue is reset with the core, so such a block holds whatever the PHY drove (specified as undefined) |
