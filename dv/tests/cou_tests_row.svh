@@ -11,6 +11,7 @@
 `include "test_row_refresh.svh"
 `include "test_row_overdue.svh"
 `include "test_row_adm.svh"
+`include "test_row_corner.svh"
 
 task automatic run_test_row(cou_env env, string name, output bit found);
   found = 1;
@@ -37,6 +38,8 @@ task automatic run_test_row(cou_env env, string name, output bit found);
     "row_adm_crossed":         test_row_adm_crossed(env);
     "row_adm_stall_vba":       test_row_adm_stall_vba(env);
     "row_adm_stall_token":     test_row_adm_stall_token(env);
+    "row_odd_ccds":            test_row_odd_ccds(env);
+    "row_queue_full":          test_row_queue_full(env);
 `endif
     default: found = 0;
   endcase
