@@ -17,6 +17,7 @@ task automatic run_test_ext(cou_env env, string name, output bit found);
 `ifndef COU_SKIP_EXT
     "shares_8422":              test_ext_shares_8422(env);
     "weight_rewrite":           test_ext_weight_rewrite(env);
+    "weight_rewrite_zero":      test_ext_weight_rewrite_zero(env);
     "crossed_wr_row":           test_ext_crossed_wr_row(env);
     "hot_page":                 test_ext_hot_page(env);
     "full_queues":              test_ext_full_queues(env);

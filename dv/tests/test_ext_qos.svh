@@ -145,3 +145,85 @@ task automatic test_ext_weight_rewrite(cou_env env);
   expect_eq(env, "PORT_RD_BEATS2 against the R beats port 2 received", env.port[2].r_beats - start_beats[2],
             counter);
 endtask
+
+// =============================================================================
+// weight_rewrite_zero
+// =============================================================================
+// Four ports stream reads at weights 1/1/1/1, and QOS_WEIGHT2 is then
+// written to 0 while port 2 has requests queued. Port 2 becomes a background
+// requester, admitted only when no weighted requester is eligible or by the
+// age cap, so its share over the next window must fall below the share it
+// had at weight 1. Once ports 0, 1 and 3 stop, port 2 must be served again:
+// it must receive R beats in the following window and its bursts must all
+// complete, with every beat checked by the scoreboard.
+task automatic test_ext_weight_rewrite_zero(cou_env env);
+  localparam longint WARMUP = 3000;
+  localparam longint WINDOW = 20000;
+  localparam longint ALONE  = 5000;
+  ext_stream streams[4];
+  longint    beats[4];
+  real       earlier[4];
+  real       later[4];
+  longint    total;
+  longint    start_beats[4];
+  longint    alone_beats;
+  int        queued_before;
+  int        queued_after;
+  bit        ok;
+  test_begin(env, WARMUP + 2 * WINDOW + ALONE + 80000);
+  wait_ready(env);
+
+  for (int p = 0; p < 4; p++) begin
+    reg_write(env, cou_ref_model::REG_QOS_WEIGHT + 12'(4 * p), 32'd1);
+    streams[p] = new(p);
+    streams[p].row_base = 100 + 2 * p;
+    streams[p].preload(env);
+  end
+  for (int p = 0; p < 4; p++) start_beats[p] = env.port[p].r_beats;
+
+  ext_start_streams(env, streams);
+  env.wait_cycles(WARMUP);
+  ext_window(env, WINDOW, beats);
+  ext_shares(beats, earlier, total);
+  $display("SHARES weights 1/1/1/1 (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, %0d R beats",
+           WINDOW, earlier[0], earlier[1], earlier[2], earlier[3], total);
+
+  // Rewrite to zero with port 2 holding queued requests
+  queued_before = env.port[2].outstanding();
+  reg_write(env, cou_ref_model::REG_QOS_WEIGHT + 12'h8, 32'd0);
+  queued_after = env.port[2].outstanding();
+  env.info($sformatf("QOS_WEIGHT2 rewritten to 0 with %0d port 2 bursts outstanding before the APB write and %0d after",
+                     queued_before, queued_after));
+  if (queued_before == 0 || queued_after == 0) begin
+    env.error($sformatf("port 2 bursts outstanding across the weight rewrite: expected nonzero, seen %0d before and %0d after",
+                        queued_before, queued_after));
+  end
+
+  ext_window(env, WINDOW, beats);
+  ext_shares(beats, later, total);
+  $display("SHARES weights 1/1/0/1 (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, %0d R beats",
+           WINDOW, later[0], later[1], later[2], later[3], total);
+  if (!(later[2] < earlier[2])) begin
+    env.error($sformatf("port 2 share after its weight fell from 1 to 0: expected below %.4f, seen %.4f",
+                        earlier[2], later[2]));
+  end
+
+  // Port 2 alone: the background requester is served
+  for (int p = 0; p < 4; p++) if (p != 2) streams[p].stop = 1;
+  for (int p = 0; p < 4; p++) begin
+    if (p == 2) continue;
+    while (env.port[p].busy() != 0) env.wait_cycles(1);
+  end
+  alone_beats = env.port[2].r_beats;
+  env.wait_cycles(ALONE);
+  alone_beats = env.port[2].r_beats - alone_beats;
+  $display("WEIGHT_REWRITE_ZERO port 2 alone at weight 0: %0d R beats in %0d cycles", alone_beats, ALONE);
+  expect_at_least(env, "port 2 R beats at weight 0 with the weighted ports idle", 1, alone_beats);
+
+  ext_stop_streams(env, streams);
+  test_finish(env);
+  for (int p = 0; p < 4; p++) begin
+    expect_eq(env, $sformatf("port %0d R beats received against read beats requested", p),
+              streams[p].beats, env.port[p].r_beats - start_beats[p]);
+  end
+endtask
