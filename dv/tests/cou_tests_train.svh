@@ -15,6 +15,7 @@ task automatic run_test_train(cou_env env, string name, output bit found);
     "train_center":        test_train_center(env);
     "train_reset_traffic": test_train_reset_traffic(env);
     "train_claim_vba7":    test_train_claim_vba7(env);
+    "train_claim_drift":   test_train_claim_drift(env);
     "train_error":         test_train_error(env);
     "train_drift":         test_train_drift(env);
     "train_drift_write":   test_train_drift_write(env);

@@ -173,6 +173,90 @@ task automatic test_train_claim_vba7(cou_env env);
 endtask
 
 // =============================================================================
+// train_claim_drift
+// =============================================================================
+// After a first training the drift tracker probes the maintenance row, which
+// lies in VBA 7. Port 0 keeps RD_row requests to other rows of PC0 VBA 7
+// queued, so a probe of PC0 waits as the maintenance head, held by bank
+// exclusion, and claims the VBA. train_start is written as soon as such a
+// hold is seen, so the second training starts while the maintenance head is
+// held. Training must drain the rows and the probe and finish within the
+// limit of train_claim_vba7 with every bit at its true center, and every R
+// beat of the rows is checked by the scoreboard.
+class train_hold_watch;
+  longint held_seen    = -1;
+  longint held_trained = -1;
+  bit     stop;
+
+  task run(cou_env env);
+    while (!stop) begin
+      @(negedge env.sys.clk);
+      if (env.sys.rst_n !== 1'b1) continue;
+      if (tb_top.dut.arb_req_valid[0][cou_pkg::MAINT_REQ] === 1'b1
+          && tb_top.dut.u_qos.g_arb[0].u_arb.excluded[cou_pkg::MAINT_REQ] === 1'b1) begin
+        if (held_seen < 0) held_seen = env.cycle;
+        if (tb_top.dut.train_busy === 1'b1 && held_trained < 0) held_trained = env.cycle;
+      end
+    end
+  endtask
+endclass
+
+task automatic test_train_claim_drift(cou_env env);
+  localparam int     ROW_BASE   = 300;
+  localparam longint HOLD_LIMIT = 20 * TRAIN_DRIFT_PERIOD;
+  train_hold_watch watch = new();
+  row_stream       rows;
+  row_stream       streams[$];
+  bit              ok;
+  longint          cycles;
+  longint          start;
+  test_begin(env, 1200000);
+  env.set_progress_timeout(2 * TRAIN_MAX_CYCLES);
+  train_random_board(env);
+  train_run(env, 2 * TRAIN_MAX_CYCLES, ok, cycles);
+  if (!ok) return;
+  train_check_centers(env, "train_claim_drift, first training");
+
+  rows = new(0, ROW_BASE);
+  rows.rows     = 4;
+  rows.depth    = 4;
+  rows.ids      = 4;
+  rows.only_pc  = 0;
+  rows.only_vba = 7;
+  rows.preload(env);
+  streams.push_back(rows);
+  fork
+    watch.run(env);
+  join_none
+  row_start_streams(env, streams);
+
+  // Second training once a probe is held by the rows
+  start = env.cycle;
+  while (watch.held_seen < 0 && env.cycle - start < HOLD_LIMIT) env.wait_cycles(1);
+  if (watch.held_seen < 0) begin
+    env.error($sformatf("no PC0 maintenance head held by bank exclusion within %0d cycles of RD_row traffic on VBA 7",
+                        HOLD_LIMIT));
+    row_stop_streams(env, streams);
+    watch.stop = 1;
+    return;
+  end
+  train_run(env, 2 * TRAIN_MAX_CYCLES, ok, cycles);
+  env.info($sformatf("train_claim_drift: maintenance head held from cycle %0d, train_start written at %0d, training finished %0d cycles later",
+                     watch.held_seen, env.cycle - cycles, cycles));
+  row_stop_streams(env, streams);
+  watch.stop = 1;
+  if (!ok) return;
+  $display("TRAIN_CLAIM_DRIFT maintenance head held at cycle %0d while training was active, training took %0d cycles (limit %0d), %0d row reads",
+           watch.held_trained, cycles, 2 * TRAIN_MAX_CYCLES, rows.row_bursts);
+  if (watch.held_trained < 0) env.error("the maintenance head was not held while training was active");
+  train_check_centers(env, "train_claim_drift, second training");
+  train_finish(env);
+  for (int pc = 0; pc < 2; pc++) begin
+    expect_eq(env, $sformatf("pc %0d client data errors", pc), 0, env.phy[pc].client_errors());
+  end
+endtask
+
+// =============================================================================
 // train_error
 // =============================================================================
 // One write bit of PC1 with its eye outside the tap range has no window in
