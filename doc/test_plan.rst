@@ -55,7 +55,8 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                                                               c_slverr_r_beat, c_slverr_b
    Row requests and demotion        row_hint, row_ar_example,                 c_row_queue_all_entries,
                                     row_aw_example, row_col_mix,              c_row_queue_vba_two_rows,
-                                    row_random, axi_port/row_forms,           c_row_queue_drained
+                                    row_random, row_queue_full,               c_row_queue_drained
+                                    axi_port/row_forms,
                                     row_gen/pipeline_rd,
                                     row_gen/pipeline_wr, row_gen/same_vba
    Weighted admission and shares    shares_8422, shares_8422_rows,            c_credit_queue_full_head_held,
@@ -63,9 +64,10 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     qos_arb/channel_shares,
                                     qos_arb/reserve, qos_arb/age_charge
    Weight rewrite, requests queued  weight_rewrite, weight_rewrite_rows,      c_weight_rewrite_queued,
-                                    qos_arb/reweight                          c_weight_rewrite_to_zero_queued
+                                    weight_rewrite_zero, qos_arb/reweight     c_weight_rewrite_to_zero_queued
    Bank exclusion and claims        row_starve_mirror,                        c_excl_col_head_by_row_pending,
                                     row_overdue_claims, train_claim_vba7,     c_excl_row_head_by_col_pending,
+                                    train_claim_drift,
                                     qos_arb/excl_col_head,                    c_excl_maint_head,
                                     qos_arb/excl_row_head,                    c_excl_two_heads_same_cycle,
                                     qos_arb/train_claim,                      c_claim_by_col_head,
@@ -98,19 +100,21 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     train_drift, refresh/cap_hits,            c_refresh_forced,
                                     refresh/busy, refresh/rate                c_refresh_shadow_maint_admit
    WR_row, partner refresh due      row_wr_refresh_due,                       c_wr_row_refresh_due,
-                                    row_gen/rand_refresh                      c_wr_row_partner_refresh_due,
-                                                                              c_wr_row_then_refresh_same_vba
+                                    row_gen/rand_refresh                      c_wr_row_then_refresh_same_vba,
+                                                                              c_wr_row_partner_refresh_due
+                                                                              (gap)
    ECC outcomes                     ecc_inject, poison,                       c_ecc_clean, c_ecc_corrected,
                                     partial_write_ecc_off,                    c_ecc_uncorrected,
                                     datapath/ecc_errors,                      c_ecc_uncorrected_r_slverr,
                                     datapath/poison, datapath/rmw             c_slverr_read_ecc_uncorrected,
                                                                               c_ecc_poison_written,
                                                                               c_ecc_poison_read
-   PHY commands in both phases      every top-level test,                     c_phy_<kind>_phase0 and
+   PHY commands in both phases      every top-level test, row_odd_ccds,       c_phy_<kind>_phase0 and
                                     timing/arb_random                         c_phy_<kind>_phase1 for ACT,
                                                                               PRE, PREA, RD, RDA, WR, WRA,
                                                                               REFPB and MRS, and the cross
                                                                               x_kind_phase of cg_phy_cmd
+                                                                              (PREA in phase 1 a gap)
    Drift update beside read data    train_drift_collide, train_drift,         c_drift_update_behind_read_data,
                                     maint/drift_busy                          c_drift_update_read_main,
                                                                               c_drift_update_write_main
@@ -159,6 +163,84 @@ partition, independently of the firewall logic. A cause is counted when a
 burst with that cause and no earlier one in the order illegal, maintenance
 region, pseudo-channel mask and bank range completes its address handshake.
 
+Cover points that cannot be reached
+-----------------------------------
+
+The cover points below are listed as gaps in dv/cov/gaps.txt. Each is
+unreachable in the built design, so the requirement that they stand for is
+not met by a test. Two of them, the aged-row token points, belong to a
+feature that is not built.
+
+.. table:: Gaps
+
+   =============================== ==========================================================
+   Cover point                     Reason
+   =============================== ==========================================================
+   c_phy_prea_phase1 and the       PREA is issued only by the command arbiter, as the first
+   PREA bins of phase 1 in         command after the recovery time of a core reset. The
+   x_kind_phase                    timing tracker is reset with every interval done, so the
+                                   PREA passes its check in phase 0 of the first cycle in
+                                   which it is offered. The requirement of every command kind
+                                   in both phases is therefore not met for PREA.
+   c_wr_row_partner_refresh_due    Refresh owes, blocks and issues whole VBAs, so both banks
+                                   of a VBA always show the same need and block. The VBA is
+                                   closed to admission while its batch runs, so a WR_row is
+                                   never admitted while only one bank of its VBA owes a
+                                   refresh. A WR_row to a VBA with a refresh due is covered
+                                   by c_wr_row_refresh_due and c_wr_row_then_refresh_same_vba.
+   c_token_held,                   The aged-row token is not built in this release.
+   c_token_blocks_col
+   =============================== ==========================================================
+
+No other test puts a column command into phase 1, because all of them run
+at the reset timings. Every interval between two column commands is then an
+even number of tCK, and the schedulers' offers are registered, so an offer
+that becomes legal in phase 1 of one cycle is granted in phase 0 of the
+next. row_odd_ccds programs T_CCDS to 3 tCK before any traffic, which puts
+RD, RDA, WR and WRA of both paths into phase 1.
+
+Directed cover-point tests
+--------------------------
+
+The four tests below were written for cover points that the rest of the
+suite does not reach. Each checks a rule of the interface specification as
+well as reaching its point.
+
+.. table:: Directed cover-point tests
+
+   ==================== ============================== ==========================================
+   Test                 Cover points                   Checks
+   ==================== ============================== ==========================================
+   row_odd_ccds         c_phy_rd_phase1,               At T_CCDS of 3 tCK, the 64 columns of a
+                        c_phy_rda_phase1,              RD_row and a WR_row alone on each
+                        c_phy_wr_phase1,               pseudo-channel are exactly tCCDS apart
+                        c_phy_wra_phase1 and their     (63 x tCCDS from A0 to B31, B31 in the
+                        x_kind_phase bins              other phase), the written row is in the
+                                                       device, and 8-beat column reads and writes
+                                                       put column-path RD and WR into phase 1.
+                                                       The device model checks every interval
+                                                       and the write-data phase
+   row_queue_full       c_row_queue_all_entries        Four WR_row and four RD_row of the same
+                                                       4 KB blocks, two per VBA on VBAs 0 to 3 of
+                                                       PC0. The two sequences of each VBA run in
+                                                       admission order, and each read returns
+                                                       the preloaded or the written data by that
+                                                       order. The test counts the requests held
+                                                       from admission to the last column and
+                                                       fails unless all eight are held at once
+   weight_rewrite_zero  c_weight_rewrite_to_zero_      QOS_WEIGHT2 written to 0 while port 2 has
+                        queued                         requests queued under a four-port read
+                                                       load. Port 2's share falls below its share
+                                                       at weight 1, it is served once the other
+                                                       ports stop, and every burst completes
+   train_claim_drift    c_claim_during_training        A second training is started while a
+                                                       drift probe of PC0 is held by bank
+                                                       exclusion behind RD_row traffic on VBA 7.
+                                                       The hold must still be seen with training
+                                                       active, and training must finish with
+                                                       every bit at its true centre
+   ==================== ============================== ==========================================
+
 Coverage results
 ================
 
@@ -175,8 +257,12 @@ verilator_coverage and counted by the rules above, outside any make target.
 The target is judged on the figures that make coverage reports over both
 suites. Its one run over both suites was made on a tree that also held a
 drift tracker build which is not in this release: 99.3% of lines and 97.8%
-of branches, and 14 cover points never hit, which are not yet listed in
-dv/cov/gaps.txt (README, Known issues).
+of branches, and 14 cover points never hit. Three of them are now listed
+as gaps (section `Cover points that cannot be reached`_), and the directed
+tests of section `Directed cover-point tests`_ were written for the others.
+Of these, only row_odd_ccds has been run, from a COVERAGE=1 build of the row
+group (make sim-top TESTS=row COVERAGE=1), and its data count RD, RDA, WR
+and WRA in phase 1. make coverage has not been run on this tree.
 
 .. table:: Unit coverage (unit tests only)
 
