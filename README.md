@@ -202,6 +202,6 @@ found by review, with its reason.
 | Layout (make pnr) | failing check, partial | cou_cmd_arb is routed with no DRC violation and no unrouted net but fails setup on its combinational grant (-670.5 ps WC) and hold at the fast corner by 1.2 ps from i_rst_n. cou_refresh is routed with no DRC violation and no unrouted net, and every register path meets setup and hold at both corners, but the check fails on the path from i_refresh_en to o_bank_need (-233.3 ps WC, -109.4 ps BC), which is combinational and has no budget under half-period port delays. The layout of cou_timing was stopped at clock-tree synthesis, placed at 40% utilization, because the machine was loaded about five times over and the routing would not have ended in time, and that of cou_apb_cdc was stopped in detailed routing (8 violations left after the third pass) when the machine ran out of memory. The other units of PNR_UNITS, the units over 40,000 cells and reduced sizes were not laid out |
 | Admission rules of the specification not yet built | feature not built | The specification now states return space reserved when a read starts, reads of one ID admitted in request order across both pseudo-channels, an R burst started only once every beat is admitted, at most one admitted RD_row that cannot start per pseudo-channel for a port whose return space is full, VBA ownership from the choice of a sequence, and the aged-row token with its ROW_AGE register (0x16C), with a row start bound of 21,128 cycles and a 64-byte read bound sum of 507 cycles. The Murphi admission model checks these rules. The RTL still runs the earlier rules (column-head claims, return space reserved at admission) and ROW_AGE reads 0. A first build of the return-space rule did not raise port 0's share in shares_8422_mix (0.284 to 0.294 against 0.5), stopped a pseudo-channel in shares_8422_rows, and raised the claiming reads of row_overdue_claims to 1,161 cycles, so it is not in this release. The verifier found that the specification's row start condition lets a stalled port's row hold back other ports' rows on its VBA, and that four row-streaming ports can each park one RD_row that cannot start and fill the row queue; both are open |
 | Drift tracking with shadowed main taps | feature not built | The grouped rounds with four probe-tap sets per direction, the commit of shadowed main taps in a held data cycle and the registered PHY control port were built and brought train_drift_write and train_drift_collide under 1% (0.677% and 0.931% with turnarounds and commits), but their commits moved main taps against the round's own measurement in train_drift_turn_stream, train_drift_reverse and a core reset in the middle of a round (up to 2.59 taps from the eye centre), and the probe interval of train_drift and train_drift_reverse passed 6 us by up to 226 cycles, so the build is not in this release (doc/design_review.rst, finding 19) |
-| Coverage not in CI | open check | One run of `make coverage`, on a tree that still held the drift build above, gave 99.3% of lines and 97.8% of branches of rtl/ (2 lines and 2 branch arms excluded, each with its reason), and 14 cover points never hit. Four tests were added for them: row_odd_ccds (T_CCDS of 3 tCK) hit RD, RDA, WR and WRA in phase 1 on both pseudo-channels with the named points and their cross bins counted in its coverage data (one run, seed 234, from a `make sim-top TESTS=row COVERAGE=1` build); row_queue_full, weight_rewrite_zero and train_claim_drift were compiled but not run with their final code, because no further build finished on the loaded machine. The requirement of every command kind in both phases is not met for PREA: it is issued only as the first command after a core reset, when the timing tracker has just been reset, so it always passes in phase 0. A WR_row to a VBA whose partner bank alone has a refresh due cannot occur, because refresh owes and blocks whole VBAs. Both are listed in dv/cov/gaps.txt with the two aged-row token points. No `make coverage` run was made on this tree, so the target is not shown to pass and coverage stays out of CI. The unit testbenches alone give 98.9% of lines and 96.8% of branches (doc/test_plan.rst) |
+| Coverage not in CI | open check | One run of `make coverage`, on a tree that still held the drift build above, gave 99.3% of lines and 97.8% of branches of rtl/ (2 lines and 2 branch arms excluded, each with its reason), and 14 cover points never hit. Four tests were added for them: row_odd_ccds (T_CCDS of 3 tCK) hit RD, RDA, WR and WRA in phase 1 on both pseudo-channels with the named points and their cross bins counted in its coverage data (one run, seed 234, from a `make sim-top TESTS=row COVERAGE=1` build); weight_rewrite_zero and train_claim_drift were built into that binary but not run (their groups skip them there), and row_queue_full, rewritten after a first run that failed its own check (the reads had finished before the writes were admitted), was only elaborated by Verilator, because no further build finished on the loaded machine. The requirement of every command kind in both phases is not met for PREA: it is issued only as the first command after a core reset, when the timing tracker has just been reset, so it always passes in phase 0. A WR_row to a VBA whose partner bank alone has a refresh due cannot occur, because refresh owes and blocks whole VBAs. Both are listed in dv/cov/gaps.txt with the two aged-row token points. No `make coverage` run was made on this tree, so the target is not shown to pass and coverage stays out of CI. The unit testbenches alone give 98.9% of lines and 96.8% of branches (doc/test_plan.rst) |
 | Urgent-write bound check | weakness | full_queues and read_behind_write_stream take each write's admission from the admission output inside the design (tb_top.dut.adm_valid and adm), which is the specification's ordering point but not a port. The bound's hit-run term assumes that reads arriving later in the write's bank are not older than the capped run, which a long run of other banks' reads could break |
 | Unit input-to-output paths | weakness | Some units pass an input to an output without a register: the exact check of cou_timing (i_chk_row_bank to o_chk_row_ok, 12 endpoints, -460.6 ps in the unit run), the grant of cou_qos (i_req to o_req_grant, -1,197.0 ps, and i_train_active to o_col_claim), i_rready to o_stat_rd_first in cou_axi_port (-139.3 ps) and i_refresh_en to o_bank_need in cou_refresh. Their slack in the block depends on the neighbouring units and is measured only by a whole-design run |
