@@ -16,6 +16,7 @@
 `include "test_adm_rewrite.svh"
 `include "test_adm_reset.svh"
 `include "test_adm_claims.svh"
+`include "test_row_corner.svh"
 
 task automatic run_test_row(cou_env env, string name, output bit found);
   found = 1;
@@ -47,6 +48,8 @@ task automatic run_test_row(cou_env env, string name, output bit found);
     "reset_mid_row_stream":         test_adm_reset_mid_row_stream(env);
     "row_claims_four_deep":         test_adm_row_claims_four_deep(env);
     "row_aged_pattern":             test_adm_row_aged_pattern(env);
+    "row_odd_ccds":                 test_row_odd_ccds(env);
+    "row_queue_full":               test_row_queue_full(env);
 `endif
     default: found = 0;
   endcase
