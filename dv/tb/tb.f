@@ -4,3 +4,4 @@
 dv/tb/cou_tb_if.sv
 dv/tb/cou_tb_pkg.sv
 dv/tb/tb_top.sv
+-f dv/sva/cou_sva.f
