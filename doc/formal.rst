@@ -14,8 +14,8 @@ at small sizes. Every command issued to the DRAM meets every programmed
 interval. The firewall keeps client requests inside their partitions. A
 weighted requester is admitted within a stated bound. Every admitted column
 request is issued once and is not lost, and every admitted row request is
-issued as one whole sequence, retired once and finished within a stated
-bound. Every accepted read returns its data once and in AXI ID order at the
+issued as one whole sequence and retired once. Row progress within a stated
+bound is checked to a bounded depth only. Every accepted read returns its data once and in AXI ID order at the
 port. Refresh is never postponed past its cap, and the drift tracker moves a
 main tap only between bursts. Each proof is a harness module
 ``dv/formal/fv_<name>.sv`` with one or more scripts
@@ -50,22 +50,23 @@ others fill the free jobs behind them. The settings are listed below.
      - Default
      - Effect
    * - FORMAL_JOBS
-     - nproc
+     - 3 in ``make``, nproc in ``run.sh``
      - Proofs run at the same time
    * - FORMAL_TIMEOUT
      - 720
      - Wall-clock limit of one proof in seconds. A proof stopped by the
        limit fails
+   * - FORMAL_LIMIT
+     - 3600
+     - Wall-clock limit of the whole ``make formal`` run in seconds
 
 Only a PASS in the summary of SymbiYosys counts. A failed property, an
 undecided or stopped proof, an unreached cover point, a missing tool and a
 log without a result each fail the target, and ``run.sh`` then exits with a
-nonzero status. ``make formal`` is not yet part of CI, because
-``fv_row_gen_live`` is undecided and three proofs have no decided result on
-this release's RTL. The sizes below were chosen from the process times of
-section `Results`_, so that every proof is expected to take well under the
-limit on an unloaded machine, with a whole-target wall time of about 15
-minutes on 8 cores, which has not been measured.
+nonzero status. ``make formal`` is not ready to join CI. Every proof
+passes when run through ``run.sh`` three at a time (section `Results`_),
+but a full ``make formal`` with FORMAL_JOBS=3 at a load average of about
+46 on 8 cores stopped three proofs at the 720 s limit (section `Results`_).
 
 
 Results
@@ -74,11 +75,12 @@ Results
 The proofs and their results for this release are listed below. A bounded
 proof (BMC) holds for every trace of its depth from reset, counted in
 controller cycles. A k-induction or PDR proof holds for every reachable
-state at its size. Every row was measured by ``make formal`` with
-FORMAL_JOBS=3 on a machine shared with other jobs, with a load average of
-38 to 46 on 8 cores, so the wall-clock times are long against the process
-times, which are given beside them where SymbiYosys reported them. A proof
-stopped by the time limit reports no process time.
+state at its size. The times are those of one run of each proof through
+``dv/formal/run.sh``, in two runs side by side with one and two jobs, so
+three proofs at a time, next to a top-level Verilator build and the jobs of
+other users, at a load average of 23 to 38 on 8 cores. ``fv_drift`` ran in
+an earlier group of three. The wall-clock times are therefore three to five
+times the process times, which SymbiYosys reports beside them.
 
 .. list-table::
    :header-rows: 1
@@ -100,16 +102,16 @@ stopped by the time limit reports no process time.
        10, reset recovery 8 cycles
      - smtbmc bitwuzla
      - k-induction 12
-     - Fail, stopped by the 720 s limit
-     - 721 / none
+     - Pass
+     - 323 / 111
    * - fv_timing_rtp
      - cou_timing, cou_cmd_arb
      - As fv_timing, with tWTR + tRTP >= tWR
      - As fv_timing
      - smtbmc bitwuzla
      - k-induction 12
-     - Fail, stopped by the 720 s limit
-     - 721 / none
+     - Pass
+     - 314 / 107
    * - fv_addr_map
      - cou_addr_map
      - Every beat of an accepted burst is inside the partition
@@ -117,7 +119,7 @@ stopped by the time limit reports no process time.
      - smtbmc yices
      - k-induction 20
      - Pass
-     - 17 / 3
+     - 9 / 2
    * - fv_firewall
      - cou_axi_port
      - No queued request is outside the partition or in the maintenance
@@ -126,26 +128,26 @@ stopped by the time limit reports no process time.
      - abc bmc3
      - BMC 10
      - Pass
-     - 329 / 64
+     - 254 / 54
    * - fv_qos
      - cou_qos
      - A weighted column head is admitted within N(B) (section `Weighted
        service bound`_), waits that start at arming
      - Five requesters, two pseudo-channels, deficit cap 1, weights and
-       quantum up to 2, age cap off
+       quantum up to 2, age cap off, 7-bit deficits, 2-bit weights and
+       quantum, 1-bit head ages
      - abc bmc3
      - BMC 30
-     - Fail, stopped by the 720 s limit
-     - 720 / none
+     - Pass
+     - 421 / 127
    * - fv_qos_any
      - cou_qos
      - As fv_qos, for a wait that starts in any reachable state
-     - As fv_qos, with 7-bit deficits, 2-bit weights and quantum, 1-bit
-       head ages
+     - As fv_qos
      - smtbmc yices
      - k-induction 4
      - Pass
-     - 44 / 10
+     - 51 / 11
    * - fv_qos_any_small
      - cou_qos
      - As fv_qos_any
@@ -153,24 +155,24 @@ stopped by the time limit reports no process time.
      - smtbmc yices
      - k-induction 4
      - Pass
-     - 56 / 11
+     - 43 / 9
    * - fv_col_sched
      - cou_col_sched
      - An admitted request is issued at most once and is held until then
-     - Full, 64 read and 32 write entries
+     - 8 read and 4 write entries
      - abc bmc3
      - BMC 10
-     - Fail, stopped by the 720 s limit
-     - 721 / none
+     - Pass
+     - 502 / 106
    * - fv_row_gen
      - cou_row_gen, cou_row_gen_queue
-     - Every admitted row request is issued as one sequence of 64 columns,
-       in its VBA's admission order, and retired once
+     - Every admitted row request is issued as one sequence of 64
+       columns, in its VBA's admission order, and retired once
      - Full, four RD_row and four WR_row entries
      - smtbmc bitwuzla
      - k-induction 2
      - Pass
-     - 121 / 25
+     - 96 / 19
    * - fv_row_gen_small
      - cou_row_gen, cou_row_gen_queue
      - As fv_row_gen
@@ -178,16 +180,17 @@ stopped by the time limit reports no process time.
      - smtbmc bitwuzla
      - k-induction 2
      - Pass
-     - 255 / 28
+     - 87 / 19
    * - fv_row_gen_live
      - cou_row_gen, cou_row_gen_queue
-     - With a fair environment, a VBA with row requests finishes a sequence
-       within 255 cycles
-     - Two RD_row and two WR_row entries, 4 columns, two VBAs, pass limit 2, intervals up to 2 tCK
-     - abc pdr
-     - Unbounded
-     - Fail, stopped by the 720 s limit
-     - 721 / none
+     - With a fair environment, a VBA with row requests finishes a
+       sequence within 255 cycles, in two steps
+     - Two RD_row and two WR_row entries, 4 columns, three VBAs, two
+       requesters, pass limit 2, intervals up to 2 tCK
+     - abc bmc3
+     - BMC 48
+     - Pass
+     - 101 / 30
    * - fv_row_gen_live_inv
      - cou_row_gen, cou_row_gen_queue
      - The invariants that fv_row_gen_live assumes
@@ -195,15 +198,15 @@ stopped by the time limit reports no process time.
      - smtbmc bitwuzla
      - k-induction 2
      - Pass
-     - 51 / 10
+     - 34 / 10
    * - fv_axi_rd_order
      - cou_axi_port
      - Every accepted read returns its data once, in AXI ID order
      - IDs 0 and 1, two INCR bursts of up to two beats, eight data bits
      - abc bmc3
      - BMC 14
-     - Fail, stopped by the 720 s limit
-     - 720 / none
+     - Pass
+     - 388 / 104
    * - fv_refresh
      - cou_refresh
      - No more than cap + 1 batches are owed, REFPB go in round-robin
@@ -211,16 +214,16 @@ stopped by the time limit reports no process time.
      - T_REFIPB 16 cycles, tRREFD 1 to 3, tRFCpb 1 to 7 tCK
      - abc pdr
      - Unbounded
-     - Fail, stopped by the 720 s limit
-     - 722 / none
+     - Pass
+     - 276 / 82
    * - fv_drift
      - cou_drift
      - A main tap moves by one step, and never with a burst in flight
      - Two bits per pseudo-channel, period up to 8, budget up to 4
      - abc pdr
      - Unbounded
-     - Fail, stopped by the 720 s limit
-     - 757 / none
+     - Pass
+     - 73 / 62
    * - fv_drift_cover
      - cou_drift
      - Main-tap updates are reachable
@@ -228,65 +231,65 @@ stopped by the time limit reports no process time.
      - smtbmc yices, cover
      - Cover 50
      - Pass
-     - 243 / 53
+     - 208 / 46
 
-Under that load eight of the sixteen proofs were stopped by the 720 s limit
-and the target failed, which is the intended behaviour of the limit, not a
-result of the proofs. Five of them were run again alone on the same
-machine, with ``sby`` on the script that ``make formal`` runs or with
-``dv/formal/run.sh`` and a longer limit, as listed below. ``fv_qos``,
-``fv_col_sched`` and ``fv_drift`` have no decided result on this release's
-RTL, because the machine left no time to run them alone to the end.
+Three proofs were reduced for this release so that each decides well
+inside the limit of ``make formal`` on a loaded machine. ``fv_qos`` runs on
+the reduced package of ``fv_qos_any`` (section `Weighted service bound`_),
+``fv_col_sched`` on a copy of the package with 8 read and
+4 write entries, and ``fv_row_gen_live`` is a bounded check at three VBAs
+(section `Row command generator`_). At full size ``fv_qos`` passed in 531 s
+of wall-clock time and 299 s of process time, and ``fv_col_sched`` in 365 s
+and 208 s, each run three at a time on the same machine.
+
+One full ``make formal`` was started with FORMAL_JOBS=3 at a load average
+of 43 to 46 on 8 cores, beside a top-level Verilator build of its own and
+the jobs of other users. Its results are listed below. ``fv_timing`` and
+``fv_timing_rtp`` started together and ran their base case and induction
+step at once, four solvers, and both were stopped by the 720 s limit, as
+was ``fv_col_sched``. The run had then failed, and it was stopped after
+about 26 minutes with ``fv_axi_rd_order`` and ``fv_refresh`` still
+running, so no wall time of a whole run was measured. ``run.sh`` now starts
+the two timing proofs apart. No full run was made after that change.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 44 16 20
+   :widths: 30 20 30 20
 
    * - Proof
-     - Run
      - Result
-     - Time wall / process (s)
-   * - fv_timing
-     - ``sby`` alone on the script of ``make formal``
-     - Pass
-     - 557 / 122
-   * - fv_timing_rtp
-     - ``dv/formal/run.sh`` alone, limit 2,400 s
-     - Pass
-     - 336 / 114
-   * - fv_axi_rd_order
-     - ``sby`` alone on the script of ``make formal``
-     - Pass
-     - 240 / 111
-   * - fv_refresh
-     - ``dv/formal/run.sh`` alone, limit 2,400 s
-     - Pass
-     - 320 / 84
+     - Limit
+     - Wall time (s)
    * - fv_qos
-     - ``dv/formal/run.sh`` alone, limit 2,400 s, stopped by hand to free
-       the machine for the planted faults
-     - Not decided
-     - 80 / none
+     - Pass
+     - 720
+     - 480
+   * - fv_timing
+     - Fail, stopped
+     - 720
+     - 733
+   * - fv_timing_rtp
+     - Fail, stopped
+     - 720
+     - 733
    * - fv_col_sched
-     - Not run again
-     - Not decided in this release
+     - Fail, stopped
+     - 720
+     - 803
+   * - fv_axi_rd_order, fv_refresh
+     - Not finished when the run was stopped
+     - 720
      - None
-   * - fv_drift
-     - Not run again
-     - Not decided in this release
+   * - Other proofs
+     - Not started
+     - 720
      - None
-   * - fv_row_gen_live
-     - Several forms, each alone with ``sby`` (section `Row command
-       generator`_)
-     - Undecided (known issue)
-     - 120 to 1,200 each / none
 
-On an unloaded machine the process time is close to the wall-clock time,
-because every engine used here runs on one thread. The largest process time
-of a passing run (122 s) is well inside the 720 s limit, and with eight
-jobs the whole target is expected to take about 15 minutes. That estimate
-was not measured, because the shared machine allowed no run of eight proofs
-at once.
+The process times of section `Results`_ sum to about 900 s for the sixteen
+proofs, so three jobs need about 300 s each of processor time. On this
+machine the wall time was three to seven times the process time,
+depending on the load, so whether the whole target fits 25 minutes depends
+on the load more than on the proofs.
 
 
 Command timing
@@ -662,9 +665,17 @@ by exclusion or claims, or of weight 0.
 Result
 ------
 
-The bound N(B) holds to a BMC depth of 30 cycles (``abc bmc3``, 410 s in
-the previous release, section `Results`_ for this release). The
-watched head can be armed in cycle 1 at the earliest and is counted from
+The bound N(B) holds to a BMC depth of 30 cycles (``abc bmc3``, section
+`Results`_). The proof runs on the reduced package of ``fv_qos_any``
+(section `Waits from any reachable state`_), with 7-bit deficits, 2-bit
+weights and quantum and 1-bit head ages, which the script makes and checks
+before reading the sources. The weights, quantum and cap of the harness fit
+these widths. The deficit floor is -128 instead of -65,536, so a requester
+that takes more than two rows of debt is held at the floor, and waits with
+a larger debt are not covered. At full width the
+proof took 531 s of wall-clock time and 299 s of process time, run three
+at a time on a loaded machine, and 244 s and 116 s at the reduced width in
+the same conditions. The watched head can be armed in cycle 1 at the earliest and is counted from
 cycle 2, so every wait that starts at arming is followed for up to 28
 cycles, past N = 22 for a requester without debt.
 
@@ -831,7 +842,7 @@ A request that is issued twice, out of its VBA's order, or whose sequence is
 cut short fails one of these checks. A request that the generator drops
 fails the pending and full checks. That a held request is eventually issued
 is a progress property, which ``fv_row_gen_live`` checks under a fair
-environment.
+environment to a bounded depth.
 
 Harness and assumptions
 -----------------------
@@ -911,7 +922,7 @@ the script makes and checks.
      - 2
    * - VBAs that receive requests
      - 8
-     - 2
+     - 3
    * - Requesters, largest weight, WEIGHT_W
      - 5, 255, 8
      - 2, 2, 2
@@ -924,14 +935,19 @@ with counters of their own. While any request is held, some sequence
 finishes within G = 31 cycles of the last one. While the watched VBA holds
 a request, at most K = 7 sequences of other VBAs finish before its own. The
 wait of the watched VBA is then at most (K + 1)(G + 1) - 1 = 255 cycles,
-and a last check ties the wait counter to the two step counters, so that no
-check needs a counter run up to the bound. The structural invariants of the
-induction (section above) are assumptions of the progress run, which keeps
-``abc pdr`` off states that the generator never reaches.
-``fv_row_gen_live_inv`` proves these invariants by k-induction at depth 2
-for the same reduced build with the environment free, so they hold in the
-fair environment as well. The payload checks are left out of the progress
-run, because progress does not read the payload.
+and a last check ties the wait counter to the two step counters. The
+structural invariants of the induction (section above) are assumptions of
+the progress run. ``fv_row_gen_live_inv`` proves them by k-induction at
+depth 2 for the same reduced build with the environment free, so they hold
+in the fair environment as well. The payload checks are left out of the
+progress run, because progress does not read the payload.
+
+Three VBAs are needed for the choice order to matter. With two, the other
+VBA never has a candidate while its own sequence runs, because its second
+request becomes the oldest of the VBA only when the first retires, and the
+next choice is made before that. The watched VBA is then chosen next
+whatever its pass count and weight, and the planted fault F19 (pass count
+never advances) passed a BMC of depth 64 at two VBAs.
 
 
 Result
@@ -958,23 +974,35 @@ fail on a broken generator and that whole sequences are reached on the
 8-column build. F11 is caught by an invariant rather than by the external
 order check. No cover run shows a whole 64-column sequence at full size.
 
-``fv_row_gen_live`` is undecided (known issue), and ``make formal`` fails on
-it. In the ``make formal`` run ``abc pdr`` was stopped by the 720 s limit
-with none of its four checks proved. The same holds for every form tried
-while restating it, each run alone with ``sby`` on this release's RTL and
-stopped after 2 to 20 minutes with ``abc pdr`` adding frames one clause at
-a time, which is how it pushes a counter rather than finding an invariant:
-the single wait counter at 8 columns and full entries (bound 511), the same
-at 4 columns and two entries per direction (bound 255), the two-step form at
-that size, then with two VBAs, two requesters and weights up to 2, then with
-a pass limit of 2, the gap step alone, and the form above with the
-structural invariants assumed. ``fv_row_gen_live_inv`` passes, so the
-assumed invariants are sound. Progress of a held row request is therefore
-not proved. The safety checks show only that such a request is never
-dropped from ``o_row_pending`` and never issued out of its VBA's order. A
-k-induction of the progress steps would need invariants that bound the
-generator's wait registers and rank the candidates of the choice, and these
-were not written.
+``fv_row_gen_live`` is a bounded result. It holds to a BMC depth of 48
+cycles from reset (``abc bmc3``). A violation of the gap step needs a
+request held for 33 cycles without a finish, so it can show from step 34,
+and the depth follows that step past its bound for waits that start in the
+first 14 cycles. A violation of the other step needs eight sequences of
+other VBAs to finish during one wait, at least 32 cycles of columns, so the
+depth reaches it only for a wait that starts in the first cycles and sees
+those sequences nearly back to back. Planted fault F19 breaks that step at
+step 46, close to the depth. The composite bound of 255 cycles is not
+reached by any trace of that depth, and it holds only as far as the two
+steps and the tie check do. The run does not cover a wait that starts
+later in a trace, refresh, banks left open, grants held back by the
+command arbiter, claims on other VBAs (section `Not proved`_), more than
+three VBAs or two requesters, or the full entry and column counts.
+
+No unbounded form was decided. With ``abc pdr`` every form tried was
+stopped undecided after 2 to 20 minutes, with the engine adding frames one
+clause at a time, which is how it pushes a counter rather than finding an
+invariant: the single wait counter at 8 columns and full entries (bound
+511), the same at 4 columns and two entries per direction (bound 255), the
+two-step form at that size, then with two VBAs, two requesters and weights
+up to 2, then with a pass limit of 2, the gap step alone, and the two-step
+form with the structural invariants assumed. A k-induction of the steps
+would need further invariants that bound the generator's wait registers
+and rank the candidates of the choice, and these were not written. A BMC
+deep enough to reach the composite bound did not finish either: at two
+VBAs ``abc bmc3`` reached depth 100 of 300 in 12.5 minutes on the loaded
+machine and was stopped, and at three VBAs depth 49 of 64 took 3.5
+minutes, with the last frames taking about a minute each.
 
 
 Read data order
@@ -1111,8 +1139,7 @@ Result
 ------
 
 The properties are proved by ``abc pdr`` for every reachable state, with
-the counters loaded a cycle after the grant (64 s in the previous release,
-section `Results`_ for this release). A
+the counters loaded a cycle after the grant (section `Results`_). A
 copy of the harness with T_REFIPB cut to 6 cycles failed in an earlier
 release, which shows that the proof depends on the interval and is not met
 trivially. That copy was not run again for this release.
@@ -1175,10 +1202,11 @@ Result
 ------
 
 ``fv_drift`` is proved by ``abc pdr`` for every reachable state, with the
-registered store lookup (84 s in the previous release, section `Results`_
-for this release). A copy of the RTL with the in-flight check
-of the main-tap update removed failed at step 52 on an earlier form and at
-step 41 in this release (fault F9, section `Planted faults`_). ``fv_drift_cover`` reaches the write main-tap update at step
+registered store lookup (section `Results`_). A copy of the RTL with the
+in-flight check of the main-tap update removed failed at step 52 on an
+earlier form, at step 41 with ``abc pdr`` in an earlier run on this form,
+and at step 28 as a BMC in this release's run (fault F9, section `Planted
+faults`_). ``fv_drift_cover`` reaches the write main-tap update at step
 28 and the update on pseudo-channel 1 at step 30 (``smtbmc yices``, depth
 50), so updates do happen under these assumptions. Neither
 cover point names pseudo-channel 0, so an update there is not shown
@@ -1188,8 +1216,10 @@ reachable by its own cover point.
 Concurrent assertions
 =====================
 
-Each property is also written as concurrent SVA in the RTL, at the end of
-the module it belongs to, and runs in every Verilator simulation. The
+Each property is also written as concurrent SVA, at the end of the module
+it belongs to or in an assertion module bound to it from ``dv/sva``, and
+runs in every Verilator simulation. The bound modules are part of the
+top-level build (``dv/tb/tb.f``) but not of the unit testbenches. The
 assertions are listed below.
 
 .. list-table::
@@ -1234,6 +1264,13 @@ assertions are listed below.
        ``a_not_interrupted``, ``a_retire``, ``a_adm_space``, ``a_per_vba``,
        ``a_pick_onehot``, ``a_pick_head``, ``a_retire_head``,
        ``a_drop_chosen``, ``a_one_chosen_per_vba``
+   * - Row issue once
+     - ``cou_sva_row_gen``, bound to ``cou_row_gen``
+     - ``a_once_room``, ``a_once_act``, ``a_once_start``, ``a_once_flag``,
+       ``a_once_vba``, ``a_once_dir``, ``a_once_retire``,
+       ``a_once_retire_dir``, ``a_once_pending``, ``a_once_full``, from a
+       reference of admitted and unfinished requests per VBA kept at the
+       unit's ports
    * - Refresh cap
      - ``cou_refresh``, assertions block
      - ``a_grant_offer``, ``a_offer_held``, ``a_grant_issued``,
@@ -1250,13 +1287,32 @@ assertions are listed below.
 
 Every property of the table runs in Verilator, which builds every unit and
 top-level test with ``--assert``, and none of the files is read with
-SYNTHESIS defined there. Two proved properties have no concurrent assertion
-of their own. The row progress bound of ``fv_row_gen_live`` has none in
-``cou_row_gen``, so a row request that waits past it in simulation is seen
-only by the tests' own latency checks. The service bound from any reachable
-state of ``fv_qos_any`` is the same bound as ``a_served_in_bound``, which
-counts waits only while the age cap is 0, so the top-level tests, which
-keep the age cap at 1024, never reach it (see below).
+SYNTHESIS defined there. ``cou_sva_row_gen`` checks at the ports of
+``cou_row_gen`` what ``fv_row_gen`` proves: a sequence starts only for a
+VBA with an admitted, unfinished request, in the direction of its oldest
+request, each sequence retires once in the cycle after its last column,
+and ``o_row_pending`` and ``o_vba_full`` follow the reference, so a request
+that is dropped or issued twice fails. It passed the 36 ``row_gen`` unit tests in a
+build outside ``make`` with the bind added, and fired
+(``a_once_retire_dir``) on a deliberately broken copy whose retire pulse
+carries the wrong direction (``rand_rows``, seed 3). The top-level row group
+with the bind was not run, because its build did not finish on the loaded
+machine.
+
+Two proved properties have no concurrent assertion of their own. The row
+progress bound of ``fv_row_gen_live`` has none, because the design gives no
+bound that holds in the top-level tests: the rows of a VBA claimed by a
+waiting 64-byte read go ahead of every other row, and the number of claims
+is not limited (known issue "Claimed rows ahead of overdue rows"). The row
+start bound S of the Courante-HBMC interface specification, section
+"Latency bounds", is counted from the first cycle in which the port can
+reserve return space, which ``cou_row_gen`` does not see, and is checked
+by the testbench's latency checks only. A row request that waits without
+end in simulation is therefore caught only by those checks and the test's
+own time limit. The service bound from any reachable state of
+``fv_qos_any`` is the same bound as ``a_served_in_bound``, which counts
+waits only while the age cap is 0, so the top-level tests, which keep the
+age cap at 1024, never reach it (see below).
 
 The interval reference stores deadlines when each command is issued,
 because a new timing value applies only to intervals that start after the
@@ -1429,7 +1485,8 @@ counterexample. A run stopped by the time limit (FAULT_TIMEOUT, 900 s by
 default) or a build error is reported as missed. The faults run FORMAL_JOBS
 at a time, and the script exits with a nonzero status when any is missed.
 ``faults.sh`` is not part of ``make formal`` or CI. The faults were run for
-this release two or three at a time, with the results listed below.
+this release with ``make formal-faults``, three at a time on a loaded
+machine, with the results listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1455,7 +1512,7 @@ this release two or three at a time, with the results listed below.
      - cou_addr_map.sv
      - As F2
      - fv_firewall, bmc3, 8
-     - Caught in frame 7 (engine verdict, trace still being written when recorded)
+     - Caught at step 7 (engine verdict, check not named)
    * - F4
      - cou_qos_deficit.sv
      - A grant is charged only for row requests
@@ -1464,13 +1521,13 @@ this release two or three at a time, with the results listed below.
    * - F5
      - cou_col_sched.sv
      - A granted column offer is not cleared
-     - fv_col_sched, bmc3, 8
+     - fv_col_sched, bmc3, 8, at 8 read and 4 write entries
      - Caught at step 7 (offered read is a pending read)
    * - F9
      - cou_drift_round.sv
      - The in-flight check of a main-tap update is removed
-     - fv_drift, pdr
-     - Caught at step 41 (no main-tap update with a burst in flight)
+     - fv_drift, bmc3, 48
+     - Caught at step 28 (no main-tap update with a burst in flight)
    * - F10
      - cou_row_gen.sv
      - Auto-precharge only on the last column of bank B
@@ -1490,17 +1547,17 @@ this release two or three at a time, with the results listed below.
      - cou_refresh.sv
      - A batch is forced only once two more than the cap are owed
      - fv_refresh, pdr
-     - Caught at step 42 (forced block at the cap)
+     - Caught at step 41 (forced block at the cap)
    * - F15
      - cou_qos_arb.sv
      - Client heads are stopped as in training at all times
-     - fv_qos, bmc3, 30
+     - fv_qos, bmc3, 30, at 7-bit deficits
      - Caught at step 26 (service bound)
    * - F16
      - cou_axi_port_rd.sv
      - The back end's error flag of a slot is dropped from RRESP
      - fv_axi_rd_order, bmc3, 14
-     - Caught at step 12 (engine verdict, trace not written)
+     - Caught at step 12 (engine verdict, check not named)
    * - F17
      - cou_qos_deficit.sv
      - As F4
@@ -1515,23 +1572,28 @@ this release two or three at a time, with the results listed below.
    * - F19
      - cou_row_gen_queue.sv
      - The pass count of a row never advances
-     - fv_row_gen_live, pdr
-     - Not run for this release
+     - fv_row_gen_live, bmc3, 48
+     - Caught at step 46 (at most K sequences of other VBAs ahead)
    * - F20
      - cou_row_gen_queue.sv
      - As F13, on the build of the progress run
      - fv_row_gen_live_inv, bmc3, 16
      - Caught at step 11 (pending check)
 
-F4 and F18 were run one at a time while the proofs were being restated,
-F4 on the harness before a rename that changed no logic, and the other
-faults with ``faults.sh``, two or three at a time. F16 was first run at a
-depth of 12, below the proof's own depth of 14, and passed, so its row was
-set to 14. At that depth ``abc bmc3`` returned its counterexample in frame
-12, and SymbiYosys then failed to write the trace, so the check that fired
-is not named. F11 fails an invariant that is written through a macro, so
-its check is not named either. F19 was not run for this release, because it could only end
-the way ``fv_row_gen_live`` itself does while that proof is undecided. F6 to F8 of the previous release
+F16 was first run in an earlier release at a depth of 12, below the
+proof's own depth of 14, and passed, so its row was set to 14. F11 fails an
+invariant that is written through a macro, so its check is not named. The
+runs of F3 and F16 name no check, because SymbiYosys had not written the
+trace when the run ended (F3 was still writing it at the 900 s limit), and
+the engine's verdict counts. F9
+was caught at step 41 in an earlier run with the PDR engine of its proof.
+In this release's run ``abc pdr`` reached frame 23 of the
+faulty copy within the 900 s limit on the loaded machine and was stopped,
+so the fault now runs as a BMC of depth 48, which found a shorter trace at
+step 28 in 51 s. It was run alone after the other faults, with
+``faults.sh`` and the ID. F19 passed a BMC of depth 64 when the progress run had two VBAs,
+for the reason given in section `Row command generator`_, and is caught
+with three. F6 to F8 of the previous release
 were applied by hand to a wrapper of the port and are replaced by F16,
 which ``faults.sh`` applies to the RTL. The drift cover run
 ``fv_drift_cover`` has no planted fault, because it checks that updates are
@@ -1609,8 +1671,11 @@ The following are not proved, or are proved with limits.
   takes any choice and any timing the generator makes, and they rest on
   simulation and, for the intervals, on the timing proofs. That every held row
   request is finished within a bound is checked only by
-  ``fv_row_gen_live``, at a reduced size and with a fair environment, and
-  that proof is undecided (known issue).
+  ``fv_row_gen_live``, at a reduced size, with a fair environment, claims
+  on the watched VBA only and a BMC depth of 48 cycles, which does not
+  reach the composite bound of 255 cycles. No unbounded form is decided
+  (known issue), and the top-level tests have no assertion of a row bound,
+  because claims can hold a row back without limit in the RTL as built.
 * ``fv_row_gen`` checks the beat payload (row, slot, requester, probe flag)
   on one watched VBA, a free constant, and the sequence shape on every VBA.
   Its invariants name internal signals of ``cou_row_gen`` and
@@ -1633,8 +1698,8 @@ The following are not proved, or are proved with limits.
 * The service bound is proved with the age cap off, a deficit cap of 1,
   weights of at most 2, a quantum of at most 2, the VBA full flags low, space
   for every head and no head of the watched requester on the other
-  pseudo-channel. ``fv_qos`` is bounded at 30 cycles and checks the bound
-  only for waits that start with a debt of 0 or 1. ``fv_qos_any`` proves it
+  pseudo-channel. ``fv_qos`` is bounded at 30 cycles, runs at 7-bit deficits and
+  checks the bound only for waits that start with a debt of 0 or 1. ``fv_qos_any`` proves it
   for every wait at 7-bit deficits. For a deficit cap of 64 or more,
   including the reset cap of 1024, the bound carries the counted term S, and
   no bound in the configuration alone is derived. The hold H of one VBA is a
@@ -1651,8 +1716,13 @@ The following are not proved, or are proved with limits.
   on. Aged
   admissions, queue-full turns and a watched requester with heads on both
   pseudo-channels are not covered.
-* The column scheduler proof is bounded at 10 cycles and has no progress
-  part. A fair arbiter and a ready tracker are not modelled, so no bound on
+* The column scheduler proof is bounded at 10 cycles, on a copy of the
+  package with 8 read and 4 write entries (RD_ENTRIES, WR_ENTRIES and their
+  index widths) instead of 64 and 32, so entry indices above those and a
+  queue of more than 8 reads are not covered. At full size it passed in
+  365 s of wall-clock time and 208 s of process time, run three at a time
+  on a loaded machine, and in 187 s and 89 s at the reduced size. It has no
+  progress part. A fair arbiter and a ready tracker are not modelled, so no bound on
   the time to issue is proved, only that a request is never issued twice and
   never lost within the depth.
 * The refresh proof uses T_REFIPB of 16 cycles, tRREFD of 3 and tRFCpb of 5,

@@ -27,7 +27,9 @@ export YOSYS_MAX_THREADS=1
 # Proof list
 # -----------------------------------------------------------------------------
 # The longest proofs start first so that the short ones fill in behind them.
-first=(fv_qos fv_timing fv_timing_rtp fv_col_sched fv_axi_rd_order fv_refresh fv_drift
+# The two timing proofs each run a base case and an induction step at once,
+# so they are kept apart.
+first=(fv_timing fv_qos fv_col_sched fv_timing_rtp fv_axi_rd_order fv_refresh fv_drift
   fv_firewall fv_drift_cover fv_row_gen_live)
 
 if [ $# -gt 0 ]; then

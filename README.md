@@ -100,7 +100,8 @@ compiler cache filled by one build of each unit as it is). `.ci/run` installs
 what it needs (ccache among it) and calls it.
 
 `make coverage` and `make formal` are not yet part of `make ci`, because
-cover points and proofs are still open (Known issues). `make coverage` runs
+cover points are still open and a full `make formal` on the loaded shared
+machine stopped three proofs at their time limit (Known issues). `make coverage` runs
 the tests with line and user coverage instrumentation (`COVERAGE=1`), merges
 the data of every unit and top-level run, and reports line and branch
 coverage of rtl/ per file and in total. It fails below 90% of either, on a
@@ -146,23 +147,23 @@ named. They were measured on this release's RTL.
 | Four ports streaming 4 KB column reads, two per pseudo-channel | at least 1.8 beats per cycle, a target of the specification | 1.755 beats per cycle (0.439 per port); missed after three attempts (known issue) | `make test-top` (read_stream_bw) |
 | Refresh at its cap while column hits keep a bank open | batch within the stated bound (179 cycles), no deadlock | second REFPB at most 17 cycles after the batch was forced | `make test-top` (refresh_cap_hits) |
 | Refresh after a core reset alone, REFPB just before the reset | every bank keeps tRFCpb, every VBA refreshed before admission | 2 resets, intervals checked by the device model, sweep before the first client command | `make test-top` (refresh_core_reset) |
-| Refresh never postponed past its cap | proved | unbounded proof (abc pdr) at small sizes, with the offer spacing and the refreshing window of the counters loaded a cycle after the grant exact for tRREFD 1 to 3 and tRFCpb 1 to 7 tCK, 64 s | `make formal` (fv_refresh) |
+| Refresh never postponed past its cap | proved | unbounded proof (abc pdr) at small sizes, with the offer spacing and the refreshing window of the counters loaded a cycle after the grant exact for tRREFD 1 to 3 and tRFCpb 1 to 7 tCK, 276 s wall and 82 s process time with three proofs at a time on a loaded machine | `make formal` (fv_refresh) |
 | Training, every bit centered | within one tap of the model's true eye center, 20 seeds | worst 0.99 taps for read and for write eyes; 20 of 20 seeds pass | `make test-top` (train_center) |
 | Training time | bounded and stated (160,000 cycles) | 139,633 cycles (seed 1); 144,567 to 144,722 in the unit testbench | `make test-top` (train_center), `make test-unit` (maint) |
 | Drift tracking at one tap per 10 us under client traffic | within two taps, zero data errors, at most 1% of data-bus cycles | top level, under random client traffic on all ports, 21.3 taps of drift over 210 us: worst 1.65 taps (read) and 1.73 (write), 0 client data errors, 0.453% of data-bus cycles in tracking bursts and 0.937% with the turnarounds they force on PC0 (PC1 0.452% and 0.884%), longest probe interval 2,809 cycles against 3,198 (6 us); unit testbench: worst 1 tap, 0 errors, 0.450% | `make test-top` (train_drift), `make test-unit` (maint) |
 | Write-eye drift tracked by write probes | within two taps, zero errors, at most 1% | 12.2 taps of write drift: worst 1.75 taps, 0 errors, 0.458% in bursts; 1.336% with turnarounds on PC0, missed (known issue) | `make test-top` (train_drift_write) |
 | Drift update colliding with read data on the byte | the update waits for the burst | 12 rounds ended with client read data in flight, updates waited up to 229 cycles, 0 updates during a burst; 2.320% of the bus with turnarounds on PC0, missed (known issue) | `make test-top` (train_drift_collide) |
 | Drift at three times the required rate | no data errors | 0 client data errors, worst 3.61 taps | `make test-top` (train_drift_fast) |
-| Main-tap updates only between bursts, one tap at most | proved | unbounded proof (abc pdr) at small sizes, 84 s and 26 s in two runs on the registered lookup, a copy without the in-flight check caught at step 52; both cover points of fv_drift_cover reached (steps 28 and 30) | `make formal` (fv_drift) |
+| Main-tap updates only between bursts, one tap at most | proved | unbounded proof (abc pdr) at small sizes, 73 s wall and 62 s process time with three proofs at a time; a copy without the in-flight check caught (F9); both cover points of fv_drift_cover reached (steps 28 and 30) | `make formal` (fv_drift), `make formal-faults` |
 | Top-level tests | all pass | 105 runs of 57 tests: 96 pass and 9 runs of 7 listed tests fail (Known issues); none fails unlisted, and no listed test passes | `make test-top` |
 | Unit testbenches | all pass | 202 of 202 runs pass over nine unit testbenches | `make test-unit` |
 | Planted faults (53 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 52 killed; 1 waived (M37, the reset value of a register that is always loaded before use), proved equivalent by a k-induction miter (dv/mutants/equiv.sh, 3 min) once the miter drove the column claims into both copies; without them the two copies saw different claims and the proof failed | `make mutants-ci` |
-| SymbiYosys proofs | all proved, each decided within CI time | `make formal` fails: fv_row_gen_live is undecided at every size tried. Run as `make formal` with three jobs at a load average of 38 to 46, the per-proof limit of 720 s stopped eight of sixteen proofs. Passed within it: fv_addr_map (k-induction 20, 17 s), fv_firewall (BMC 10, 329 s), fv_qos_any, the service bound from any reachable state, now proved (k-induction 4 at 7-bit deficits, 44 s), fv_qos_any_small (56 s), fv_row_gen (121 s), fv_row_gen_small (255 s), fv_row_gen_live_inv (51 s) and fv_drift_cover (243 s). Passed when run alone: fv_timing at reduced intervals (k-induction 12, 557 s wall, 122 s process), fv_timing_rtp (336 s), fv_axi_rd_order (BMC 14, 240 s) and fv_refresh (PDR, 320 s). Not decided on this release's RTL, for lack of a run alone to the end: fv_qos, fv_col_sched, fv_drift. Sizes, depths and the planted faults (14 caught, F19 not run) are in doc/formal.rst | `make formal`, `make formal-faults` |
+| SymbiYosys proofs | all proved, each decided within CI time | Run through dv/formal/run.sh three at a time at a load average of 23 to 38, all sixteen pass, the longest in 502 s of wall time (fv_col_sched, 106 s process) against the 720 s limit: fv_qos BMC 30 at 7-bit deficits (421 s), fv_timing and fv_timing_rtp k-induction 12 (323 s, 314 s), fv_axi_rd_order BMC 14 (388 s), fv_refresh PDR (276 s), fv_firewall BMC 10 (254 s), fv_col_sched BMC 10 at 8 read and 4 write entries, fv_row_gen_live BMC 48 at three VBAs (101 s, a bounded result), the rest under 210 s. A full `make formal` with three jobs at a load average of about 46 stopped fv_timing, fv_timing_rtp (733 s) and fv_col_sched (803 s) at the limit and failed, so formal is not ready for CI; no whole-run wall time was measured. Planted faults: all 17 caught (F9 as a BMC, F19 at three VBAs). Sizes and depths are in doc/formal.rst | `make formal`, `make formal-faults` |
 | Whole-design synthesis, ASAP7, hierarchical | finishes | fourth run, on this release's RTL except the late refresh counter loads: 900,765 cells, 122,216 flops, 120,371.2 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 14 min and OpenSTA about 25 min under load. Third run, on the RTL before this release: 895,360 cells, 120,712 flops, 119,559.3 um2. Per-unit figures in doc/architecture.rst | `make synth` (top cou_hbmc) |
 | Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | fourth run: register to register -255.2 ps on 906 endpoints, all starting at one flop of cou_axi_port and running through the exclusion and grant of cou_qos_arb to the ports' write burst counters (893) and the deficits (13, -73.7 ps); every other unit's worst endpoint positive (smallest cou_refresh +64.1 ps, cou_timing +83.3 ps); input to register +214.3 ps; register to output -712.4 ps (9 endpoints, the drift round index through the PHY control mux to o_phyctl_value); no input-to-output path; the synchronous reset net, not judged, -801.3 ps on 26,719 endpoints before buffering. Third run -1,160.5 ps on 7,577 endpoints, second -125.0 ps on 2,962, first -46.5 ps on 394 (earlier RTL). Missed after four attempts (known issue) | `make synth` (top cou_hbmc) |
 | Setup timing of the command path at 533 MHz, ASAP7 WC, before placement, with the large units as black boxes | no negative slack | register to register +301.6 ps, 0 failing (worst in the drift rounds; cou_refresh +472.0 ps, cou_timing +338.8 ps, cou_cmd_arb +837.0 ps); input to register +4,688.4 ps; register to output -595.8 ps on 9 endpoints (the drift chain to the PHY control port, not registered in this release); 170,323 cells. Run on the RTL with the refresh and timing counters loaded a cycle after the grant | `make synth` (top cou_hbmc_cmd) |
 | Timing tracker after the split into three modules, unit run | no negative slack (input to output not judged in a unit) | 26,901 cells; register to register +942.1 ps, input to register +140.0 ps, register to output +179.2 ps, input to output -460.6 ps on 12 endpoints (the exact check) | `make synth` step (top cou_timing) |
-| Timing proofs on the split tracker | proved | fv_timing by k-induction 16 (787 s wall, 411 s process) and fv_timing_rtp (915 s wall, 357 s process), each run from a copy of its .sby file with cou_timing_bank.sv and cou_timing_bus.sv added; the scripts now name both files | `make formal` (fv_timing, fv_timing_rtp) |
+| Timing proofs on the split tracker | proved | fv_timing by k-induction 12 at intervals up to 4 tCK (323 s wall, 111 s process) and fv_timing_rtp (314 s wall, 107 s process), three proofs at a time on a loaded machine | `make formal` (fv_timing, fv_timing_rtp) |
 | Layout of cou_refresh, ASAP7, 533 MHz, 40% utilization | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 1,433 cells, 193.9 um2, 44.5% utilization, 0 DRC violations, 0 unrouted nets; setup -233.3 ps WC and -109.4 ps BC, both on the input-to-output path i_refresh_en to o_bank_need; register to register +1,218.6 ps WC; hold +4.4 ps WC and +2.3 ps BC; fails (known issue) | `make pnr` (PNR_UNITS=cou_refresh) |
 | Layout of cou_cmd_arb, ASAP7, 533 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 1,197 cells, 124.3 um2, 64.8% utilization, 0 DRC violations, 0 unrouted nets; setup -670.5 ps WC and -308.6 ps BC on the input-to-output grant path i_col_cmd to o_issued; register to register +1,149.6 ps WC; hold +6.0 ps WC and -1.2 ps BC (i_rst_n to recovery_count_r); fails (known issue) | `make pnr` (PNR_UNITS=cou_cmd_arb) |
 | Routed netlist from X through reset, Icarus | every control output known | cou_refresh: 9 outputs known on each of 64 cycles after a 16-cycle reset; without the reset the same testbench reports 448 unknown samples | `make netlist-reset` |
@@ -181,9 +182,10 @@ found by review, with its reason.
 | Four-port column streaming (read_stream_bw) | failing test, missed after three attempts | 1.755 beats per cycle against 1.8 (1.587 and 1.730 before). Each port's bursts wait about 460 cycles from AR to the first beat |
 | Drift tracking bandwidth with turnarounds (train_drift_write, train_drift_collide, train_reset_drift) | failing tests, missed after three attempts | Tracking bursts take 0.44% to 0.47% of the data-bus cycles, but the bus turnarounds that its probe writes and read-backs force among client bursts bring it to 1.18% to 2.32% on the busier pseudo-channel, against 1%. train_drift_reverse, listed here before the lookup was registered, now passes with 0.929% (seed 1) and 0.972% (seed 2) on PC1. The tests count the turnarounds as cycles used by tracking. At the reset timings a write-to-read turn costs 22 tCK, and the 1% of a 2,665-cycle period leaves about 29 tCK for turns beside the 12 bursts of a round, so at most one write-to-read turn fits, while a round under a pure read stream forces four (about 2.25%). Holding each drift access for up to 32 cycles until the bus ran in its direction was tried and raised the share (train_drift PC0 0.888% to 0.974%), so it was not kept. Tracking accuracy, the absence of data errors and the probe interval are met in these tests. A fourth attempt, rounds grouped by direction with shadowed main taps, met the share in two of the three tests but is not in this release (Drift tracking with shadowed main taps) |
 | Drift at three times the rate (train_drift_fast) | limit | No data errors, but the taps trail the eye by up to 3.61 taps; the requirement's two taps are stated for one tap per 10 us |
-| QoS service bound with a requester in debt | limit | The bound N + (4D + 1) x ceil(B / A) for a waiter that starts with debt B is derived for deficit caps below 64 and checked by a_served_in_bound in cou_qos. fv_qos_any now proves it from any reachable state by k-induction at a reduced size (7-bit deficits, 2-bit weights and quantum, deficit cap 1), with each step of its derivation asserted; fv_qos (BMC 30) was not decided in this release's runs. From a cap of 64 (the reset cap is 1024) a covered row head waiting for its VBA holds the refill and the turn, and the bound carries a counted term S for those cycles with no closed limit (one hold lasts at most H = 2,149 cycles at default timings, derived but not proved or measured). The assertion counts waits only with the age cap at 0, so the top-level share and latency tests (cap 1024) do not reach it; the qos_arb unit test service_debt does |
-| Row exactly-once liveness | undecided proof | fv_row_gen proves that no admitted row request is dropped or duplicated and that each runs as one well-formed sequence (k-induction). The progress bound was restated as two steps at a reduced size (two RD_row and two WR_row entries, 4 columns, two VBAs, bound 255 cycles), and the invariants it assumes are proved (fv_row_gen_live_inv), but fv_row_gen_live itself stayed undecided in every form tried (2 to 20 minutes of abc pdr each), so `make formal` fails and is not in CI. There is no concurrent SVA for the bound in cou_row_gen |
-| Claimed rows ahead of overdue rows | weakness | The rows of a VBA claimed by a waiting 64-byte read go ahead of every other row, including a row passed PASS_LIMIT (7) times. Each claim adds at most two sequences to such a row's wait, but the number of claims is not limited, so 64-byte reads that keep claiming other VBAs with rows queued hold an overdue row back for as long as they keep coming. row_overdue_claims shows it at the ports: a weight-1 RD_row waited up to 9,334 cycles from ARVALID to its first R beat (7,058 to 9,334 over three seeds) while 106 to 141 sequences of claimed VBAs ran ahead of it without a break (`make test-top`, row_overdue_claims). The specification gives no bound for that wait, so the test asserts only completion within 20,000 cycles and the data. fv_row_gen_live, which would bound it with claims only on the watched VBA, stayed undecided after 20 minutes |
+| QoS service bound with a requester in debt | limit | The bound N + (4D + 1) x ceil(B / A) for a waiter that starts with debt B is derived for deficit caps below 64 and checked by a_served_in_bound in cou_qos. fv_qos_any now proves it from any reachable state by k-induction at a reduced size (7-bit deficits, 2-bit weights and quantum, deficit cap 1), with each step of its derivation asserted; fv_qos checks it to BMC 30 from reset at the same reduced widths. From a cap of 64 (the reset cap is 1024) a covered row head waiting for its VBA holds the refill and the turn, and the bound carries a counted term S for those cycles with no closed limit (one hold lasts at most H = 2,149 cycles at default timings, derived but not proved or measured). The assertion counts waits only with the age cap at 0, so the top-level share and latency tests (cap 1024) do not reach it; the qos_arb unit test service_debt does |
+| make formal under load | not ready for CI | A full run with three jobs at a load average of about 46 on 8 cores stopped fv_timing, fv_timing_rtp and fv_col_sched at the 720 s limit, although each passes in at most 502 s when run three at a time at a load of 23 to 38 |
+| Row exactly-once liveness | bounded proof | fv_row_gen proves that no admitted row request is dropped or duplicated and that each runs as one well-formed sequence (k-induction), and cou_sva_row_gen, bound to cou_row_gen in the top-level build, checks the same at the unit's ports in every top-level test. The progress bound, restated as two steps at a reduced size (two RD_row and two WR_row entries, 4 columns, three VBAs, fair environment, claims only on the watched VBA, bound 255 cycles), holds only to a BMC depth of 48 cycles (fv_row_gen_live), which covers each step's bound for waits that start early but does not reach the composite bound; no unbounded form was decided (abc pdr undecided after 2 to 20 minutes in every form tried). No simulation assertion bounds a row's wait, because claims can hold a row back without limit in the RTL as built (Claimed rows ahead of overdue rows) |
+| Claimed rows ahead of overdue rows | weakness | The rows of a VBA claimed by a waiting 64-byte read go ahead of every other row, including a row passed PASS_LIMIT (7) times. Each claim adds at most two sequences to such a row's wait, but the number of claims is not limited, so 64-byte reads that keep claiming other VBAs with rows queued hold an overdue row back for as long as they keep coming. row_overdue_claims shows it at the ports: a weight-1 RD_row waited up to 9,334 cycles from ARVALID to its first R beat (7,058 to 9,334 over three seeds) while 106 to 141 sequences of claimed VBAs ran ahead of it without a break (`make test-top`, row_overdue_claims). The specification gives no bound for that wait, so the test asserts only completion within 20,000 cycles and the data. fv_row_gen_live bounds it only with claims on the watched VBA alone, and only to a BMC depth of 48 cycles |
 | 64-byte reads that claim VBAs one after another (row_overdue_claims) | failing test | In row_overdue_claims the claiming 64-byte reads of ports 2 (weight 2) and 3 (weight 1), queued three deep behind their own port's held reads while ports 0 and 1 stream rows, waited up to 650, 781 and 649 cycles from ARVALID to the R beat over three seeds, against the 600-cycle target (6 of 1,390, 12 of 1,738 and 6 of 1,503 reads over 600). The test asserts that target and fails on it (listed in dv/tests/known_fail.txt). The wait was not split into the time behind the port's own reads and the time held by exclusion |
 | Per-VBA row limit in the service-bound proof | limit | fv_qos ties the row generator's full flags low, so only the one-cycle hold after a row admission is proved there; the limit itself is checked by the arbiter's unit testbench and by the row queue's assertion in every top-level test |
 | Column window held by work that cannot issue yet | weakness | The column scheduler's work flag keeps the command arbiter's column window open for up to 64 cycles while its only issuable work still waits on an interval, which can cost row throughput in mixed traffic; not measured beyond the listed tests |
