@@ -465,6 +465,17 @@ are the same as with loads in the grant cycle. The assertions a_spacing_exact
 and a_rfc_window check both against the tCK of the grants in simulation, and
 fv_refresh proves them for tRREFD of 1 to 3 and tRFCpb of 1 to 7 tCK.
 
+Every output of the engine leaves a register or logic on registers only.
+CTRL.refresh_en is registered on entry, so the interval timer, the owed count
+and the forced state follow the enable one cycle after the configuration
+register, and the two counter events are registered before they leave, one
+cycle after the tick or grant that raises them. Without these registers
+i_refresh_en reached o_bank_need, o_bank_block, o_vba_block and the forced
+flag of the offer, and the REFPB grant reached o_forced_inc and
+o_postpone_inc, in the cycle they changed. The enable is a static
+configuration bit and the counters are read through the APB bridge, so the
+cycle is not visible at the block ports.
+
 The engine's outputs reach the other units of its pseudo-channel as listed
 below.
 

@@ -259,9 +259,10 @@ RTL, because the machine left no time to run them alone to the end.
      - Pass
      - 240 / 111
    * - fv_refresh
-     - ``dv/formal/run.sh`` alone, limit 2,400 s
+     - ``dv/formal/run.sh`` alone, limit 3,600 s, with the registered
+       enable and counter events
      - Pass
-     - 320 / 84
+     - 181 / 59
    * - fv_qos
      - ``dv/formal/run.sh`` alone, limit 2,400 s, stopped by hand to free
        the machine for the planted faults
@@ -1052,7 +1053,8 @@ Refresh is never postponed past the cap of the Courante-HBMC interface
 specification, section "Refresh". A reference schedule in the harness ticks
 every T_REFIPB cycles while refresh runs (after the sweep, with refresh
 enabled), the first tick T_REFIPB - 1 cycles after it starts, and counts the
-batches owed. A batch leaves the count when its first REFPB is granted. The
+batches owed. It takes the enable of the previous cycle, as the engine
+registers it. A batch leaves the count when its first REFPB is granted. The
 harness checks the following:
 
 * the owed count never exceeds cap + 1, where the cap is the programmed value
@@ -1062,7 +1064,8 @@ harness checks the following:
 * every granted REFPB goes to the next bank of the round-robin order, bank A
   and then bank B of each VBA, VBA after VBA,
 * nothing is offered before recovery, and the sweep ends after 16 REFPB,
-* a postponement is counted only at a tick,
+* a postponement is counted only in the cycle after a tick, since the
+  engine registers its counter events,
 * an offer waits until phase 1 of its cycle is tRREFD after the last REFPB,
   and the second REFPB of a batch is offered from that cycle on,
 * a VBA is flagged refreshing from its second REFPB to the end of its tRFCpb,

@@ -858,7 +858,8 @@ cycles). The interval timer runs while refresh is enabled after the sweep
 that follows reset. Its first tick is T_REFIPB cycles after the cycle of the
 last REFPB of the sweep, or T_REFIPB - 1 cycles after the first cycle in
 which the engine sees refresh_en set again, and the batch is owed from the
-cycle after the tick. The engine keeps a count of owed batches, and the
+cycle after the tick. The engine registers refresh_en, so it sees a new value
+one cycle after CTRL.refresh_en takes it. The engine keeps a count of owed batches, and the
 oldest owed batch is always the next VBA in order.
 
 An owed batch starts (its REFPB to bank A is offered) once its VBA is idle:

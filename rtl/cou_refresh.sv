@@ -90,6 +90,11 @@ module cou_refresh
   logic                        rfc_load_r;
   logic                        rfc_hold_r;
   logic                        rfc_hold_nxt;
+  logic                        refresh_en_r;
+  logic                        postpone_inc_r;
+  logic                        postpone_inc_nxt;
+  logic                        forced_inc_r;
+  logic                        forced_inc_nxt;
 
   logic                        run;
   logic                        tick;
@@ -127,9 +132,11 @@ module cou_refresh
   // ===========================================================================
   // One batch is owed every 2 x tREFIpb tCK, which is tREFIpb controller
   // cycles. The timer runs only after the sweep and while refresh is enabled.
+  // The enable is registered on entry, so that no output of the engine
+  // depends on an input in the same cycle.
   assign unused_timing = i_timing;
 
-  assign run = swept_r && i_refresh_en;
+  assign run = swept_r && refresh_en_r;
   assign tick = run && (interval_r == '0);
 
   always_comb begin
@@ -301,6 +308,9 @@ module cou_refresh
       spacing_hold_r <= 1'b0;
       rfc_load_r     <= 1'b0;
       rfc_hold_r     <= 1'b0;
+      refresh_en_r   <= 1'b0;
+      postpone_inc_r <= 1'b0;
+      forced_inc_r   <= 1'b0;
     end else begin
       state_r        <= state_nxt;
       interval_r     <= interval_nxt;
@@ -319,6 +329,9 @@ module cou_refresh
       spacing_hold_r <= spacing_hold_nxt;
       rfc_load_r     <= finish;
       rfc_hold_r     <= rfc_hold_nxt;
+      refresh_en_r   <= i_refresh_en;
+      postpone_inc_r <= postpone_inc_nxt;
+      forced_inc_r   <= forced_inc_nxt;
     end
   end
 
@@ -364,10 +377,13 @@ module cou_refresh
     end
   end
 
-  assign o_shadow       = |o_vba_refreshing;
+  assign o_shadow = |o_vba_refreshing;
 
-  assign o_postpone_inc = tick && ((owed_r - owed_t'(owed_dec)) != '0);
-  assign o_forced_inc   = start && !batch_sweep_r && (batch_forced_r || forced_due);
+  // Counter events leave a cycle late, off the grant
+  assign postpone_inc_nxt = tick && ((owed_r - owed_t'(owed_dec)) != '0);
+  assign forced_inc_nxt   = start && !batch_sweep_r && (batch_forced_r || forced_due);
+  assign o_postpone_inc   = postpone_inc_r;
+  assign o_forced_inc     = forced_inc_r;
 
   // ===========================================================================
   // Assertions

@@ -142,7 +142,9 @@ module fv_refresh
   // ===========================================================================
   // Ticks every REFI cycles while refresh runs after the sweep, the first one
   // REFI - 1 cycles after it starts to run. A batch leaves the owed count when
-  // its first REFPB is granted.
+  // its first REFPB is granted. The engine registers refresh_en and its
+  // counter events, so the schedule runs on the enable of the last cycle and
+  // a postponement leaves the cycle after its tick.
   localparam int COUNT_W = 6;
 
   logic [COUNT_W-1:0] timer_r;
@@ -152,10 +154,12 @@ module fv_refresh
   logic [        4:0] sweep_refs_r;
   logic               run;
   logic               run_r;
+  logic               refresh_en_r;
   logic               tick;
+  logic               tick_r;
   logic               first;
 
-  assign run     = swept && i_refresh_en;
+  assign run     = swept && refresh_en_r;
   assign tick    = run && (run_r ? (timer_r == '0) : (REFI == 1));
   assign first   = i_ref_grant && !refs_r[0];
   assign cap_eff = (32'(i_ref_cap) > CAP_LIMIT) ? COUNT_W'(CAP_LIMIT) : COUNT_W'(i_ref_cap);
@@ -166,9 +170,13 @@ module fv_refresh
       owed_r <= '0;
       refs_r <= '0;
       run_r <= 1'b0;
+      refresh_en_r <= 1'b0;
+      tick_r <= 1'b0;
       sweep_refs_r <= '0;
     end else begin
       run_r <= run;
+      refresh_en_r <= i_refresh_en;
+      tick_r <= tick;
       if (!run) begin
         timer_r <= '0;
       end else if (!run_r) begin
@@ -259,7 +267,7 @@ module fv_refresh
       end
 
       // Postponements are counted at ticks only
-      assert (!postpone_inc || tick);
+      assert (!postpone_inc || tick_r);
 
       // An offer waits until phase 1 of its cycle is tRREFD after the last
       // REFPB, and the second REFPB of a batch is offered from that cycle on

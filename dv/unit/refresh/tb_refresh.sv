@@ -36,6 +36,7 @@ module tb_refresh;
   logic                                 refresh_en;
   logic        [     REF_CAP_W-1:0] ref_cap;
   logic                                 refresh_en_q;
+  logic                                 refresh_en_seen;
   logic        [     REF_CAP_W-1:0] ref_cap_q;
   logic                                 recovered_q;
   issued_cmd_t [    NUM_PHASES-1:0] issued;
@@ -92,6 +93,8 @@ module tb_refresh;
   bit                  start_ok_last;
   bit                  forced_last;
   int                  head_last;
+  bit                  exp_postpone_last;
+  bit                  exp_forced_inc_last;
 
   function automatic void check_cycle(int phase);
     int head;
@@ -223,13 +226,15 @@ module tb_refresh;
     issued        = '0;
     row_slot_used = 0;
     col_slot_used = 0;
+    refresh_en_seen = refresh_en_q;
     refresh_en_q  = refresh_en;
     ref_cap_q     = ref_cap;
     recovered_q   = recovered;
     drive_status();
     #1;
 
-    model.evaluate(cycle, refresh_en_q, int'(timing.t_refipb));
+    // The engine registers its enable, so it sees the value of the last cycle
+    model.evaluate(cycle, refresh_en_seen, int'(timing.t_refipb));
 
     // Row-class slot in priority order
     phase = -1;
@@ -251,16 +256,18 @@ module tb_refresh;
       $display("cycle %0d: REFPB bank %0d phase %0d forced %0d owed %0d", cycle, ref_cmd.bank, phase,
                ref_cmd.forced, model.owed);
     end
-    model.step(cycle, refresh_en_q, int'(ref_cap_q), int'(timing.t_refipb), int'(timing.t_rfcpb), ref_grant,
+    model.step(cycle, refresh_en_seen, int'(ref_cap_q), int'(timing.t_refipb), int'(timing.t_rfcpb), ref_grant,
                (phase < 0) ? 0 : phase, vba_block[model.head_vba()]);
 
-    // Counter events and the bound, from the model's view of this cycle
-    if (postpone_inc != model.exp_postpone) begin
-      fail($sformatf("o_postpone_inc %0d, expected %0d", postpone_inc, model.exp_postpone));
+    // Counter events leave the engine a cycle after the model's cycle
+    if (postpone_inc != exp_postpone_last) begin
+      fail($sformatf("o_postpone_inc %0d, expected %0d", postpone_inc, exp_postpone_last));
     end
-    if (forced_inc != model.exp_forced_inc) begin
-      fail($sformatf("o_forced_inc %0d, expected %0d", forced_inc, model.exp_forced_inc));
+    if (forced_inc != exp_forced_inc_last) begin
+      fail($sformatf("o_forced_inc %0d, expected %0d", forced_inc, exp_forced_inc_last));
     end
+    exp_postpone_last   = model.exp_postpone;
+    exp_forced_inc_last = model.exp_forced_inc;
     if (model.forced_wait > cap_bound(timing)) begin
       fail($sformatf("forced batch took %0d cycles, bound %0d", model.forced_wait, cap_bound(timing)));
     end
@@ -287,6 +294,8 @@ module tb_refresh;
     rst_n = 1'b1;
     recovered_last = 1'b0;
     model.reset();
+    exp_postpone_last   = 0;
+    exp_forced_inc_last = 0;
     block_last    = '0;
     start_ok_last = 0;
     run_cycles(quiet);
@@ -420,6 +429,9 @@ module tb_refresh;
     ref_cap        = 4'd4;
     recovered      = 1'b0;
     refresh_en_q   = 1'b1;
+    refresh_en_seen = 1'b1;
+    exp_postpone_last = 0;
+    exp_forced_inc_last = 0;
     ref_cap_q      = 4'd4;
     recovered_q    = 1'b0;
     issued         = '0;

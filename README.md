@@ -146,7 +146,7 @@ named. They were measured on this release's RTL.
 | Four ports streaming 4 KB column reads, two per pseudo-channel | at least 1.8 beats per cycle, a target of the specification | 1.755 beats per cycle (0.439 per port); missed after three attempts (known issue) | `make test-top` (read_stream_bw) |
 | Refresh at its cap while column hits keep a bank open | batch within the stated bound (179 cycles), no deadlock | second REFPB at most 17 cycles after the batch was forced | `make test-top` (refresh_cap_hits) |
 | Refresh after a core reset alone, REFPB just before the reset | every bank keeps tRFCpb, every VBA refreshed before admission | 2 resets, intervals checked by the device model, sweep before the first client command | `make test-top` (refresh_core_reset) |
-| Refresh never postponed past its cap | proved | unbounded proof (abc pdr) at small sizes, with the offer spacing and the refreshing window of the counters loaded a cycle after the grant exact for tRREFD 1 to 3 and tRFCpb 1 to 7 tCK, 64 s | `make formal` (fv_refresh) |
+| Refresh never postponed past its cap | proved | unbounded proof (abc pdr) at small sizes, with the offer spacing and the refreshing window of the counters loaded a cycle after the grant exact for tRREFD 1 to 3 and tRFCpb 1 to 7 tCK; with the registered enable and counter events, 181 s wall and 59 s process run alone | `make formal` (fv_refresh) |
 | Training, every bit centered | within one tap of the model's true eye center, 20 seeds | worst 0.99 taps for read and for write eyes; 20 of 20 seeds pass | `make test-top` (train_center) |
 | Training time | bounded and stated (160,000 cycles) | 139,633 cycles (seed 1); 144,567 to 144,722 in the unit testbench | `make test-top` (train_center), `make test-unit` (maint) |
 | Drift tracking at one tap per 10 us under client traffic | within two taps, zero data errors, at most 1% of data-bus cycles | top level, under random client traffic on all ports, 21.3 taps of drift over 210 us: worst 1.65 taps (read) and 1.73 (write), 0 client data errors, 0.453% of data-bus cycles in tracking bursts and 0.937% with the turnarounds they force on PC0 (PC1 0.452% and 0.884%), longest probe interval 2,809 cycles against 3,198 (6 us); unit testbench: worst 1 tap, 0 errors, 0.450% | `make test-top` (train_drift), `make test-unit` (maint) |
@@ -157,7 +157,7 @@ named. They were measured on this release's RTL.
 | Top-level tests | all pass | 105 runs of 57 tests: 96 pass and 9 runs of 7 listed tests fail (Known issues); none fails unlisted, and no listed test passes | `make test-top` |
 | Unit testbenches | all pass | 202 of 202 runs pass over nine unit testbenches | `make test-unit` |
 | Planted faults (53 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 52 killed; 1 waived (M37, the reset value of a register that is always loaded before use), proved equivalent by a k-induction miter (dv/mutants/equiv.sh, 3 min) once the miter drove the column claims into both copies; without them the two copies saw different claims and the proof failed | `make mutants-ci` |
-| SymbiYosys proofs | all proved, each decided within CI time | `make formal` fails: fv_row_gen_live is undecided at every size tried. Run as `make formal` with three jobs at a load average of 38 to 46, the per-proof limit of 720 s stopped eight of sixteen proofs. Passed within it: fv_addr_map (k-induction 20, 17 s), fv_firewall (BMC 10, 329 s), fv_qos_any, the service bound from any reachable state, now proved (k-induction 4 at 7-bit deficits, 44 s), fv_qos_any_small (56 s), fv_row_gen (121 s), fv_row_gen_small (255 s), fv_row_gen_live_inv (51 s) and fv_drift_cover (243 s). Passed when run alone: fv_timing at reduced intervals (k-induction 12, 557 s wall, 122 s process), fv_timing_rtp (336 s), fv_axi_rd_order (BMC 14, 240 s) and fv_refresh (PDR, 320 s). Not decided on this release's RTL, for lack of a run alone to the end: fv_qos, fv_col_sched, fv_drift. Sizes, depths and the planted faults (14 caught, F19 not run) are in doc/formal.rst | `make formal`, `make formal-faults` |
+| SymbiYosys proofs | all proved, each decided within CI time | `make formal` fails: fv_row_gen_live is undecided at every size tried. Run as `make formal` with three jobs at a load average of 38 to 46, the per-proof limit of 720 s stopped eight of sixteen proofs. Passed within it: fv_addr_map (k-induction 20, 17 s), fv_firewall (BMC 10, 329 s), fv_qos_any, the service bound from any reachable state, now proved (k-induction 4 at 7-bit deficits, 44 s), fv_qos_any_small (56 s), fv_row_gen (121 s), fv_row_gen_small (255 s), fv_row_gen_live_inv (51 s) and fv_drift_cover (243 s). Passed when run alone: fv_timing at reduced intervals (k-induction 12, 557 s wall, 122 s process), fv_timing_rtp (336 s), fv_axi_rd_order (BMC 14, 240 s) and fv_refresh (PDR, 181 s on the RTL with the registered refresh enable). Not decided on this release's RTL, for lack of a run alone to the end: fv_qos, fv_col_sched, fv_drift. Sizes, depths and the planted faults (14 caught, F19 not run) are in doc/formal.rst | `make formal`, `make formal-faults` |
 | Whole-design synthesis, ASAP7, hierarchical | finishes | fourth run, on this release's RTL except the late refresh counter loads: 900,765 cells, 122,216 flops, 120,371.2 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 14 min and OpenSTA about 25 min under load. Third run, on the RTL before this release: 895,360 cells, 120,712 flops, 119,559.3 um2. Per-unit figures in doc/architecture.rst | `make synth` (top cou_hbmc) |
 | Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | fourth run: register to register -255.2 ps on 906 endpoints, all starting at one flop of cou_axi_port and running through the exclusion and grant of cou_qos_arb to the ports' write burst counters (893) and the deficits (13, -73.7 ps); every other unit's worst endpoint positive (smallest cou_refresh +64.1 ps, cou_timing +83.3 ps); input to register +214.3 ps; register to output -712.4 ps (9 endpoints, the drift round index through the PHY control mux to o_phyctl_value); no input-to-output path; the synchronous reset net, not judged, -801.3 ps on 26,719 endpoints before buffering. Third run -1,160.5 ps on 7,577 endpoints, second -125.0 ps on 2,962, first -46.5 ps on 394 (earlier RTL). Missed after four attempts (known issue) | `make synth` (top cou_hbmc) |
 | Setup timing of the command path at 533 MHz, ASAP7 WC, before placement, with the large units as black boxes | no negative slack | register to register +301.6 ps, 0 failing (worst in the drift rounds; cou_refresh +472.0 ps, cou_timing +338.8 ps, cou_cmd_arb +837.0 ps); input to register +4,688.4 ps; register to output -595.8 ps on 9 endpoints (the drift chain to the PHY control port, not registered in this release); 170,323 cells. Run on the RTL with the refresh and timing counters loaded a cycle after the grant | `make synth` (top cou_hbmc_cmd) |
