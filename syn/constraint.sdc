@@ -79,8 +79,109 @@ if {[llength $apb_outputs] > 0} {
   set_output_delay -min 0            -clock apb_clk $apb_outputs
 }
 
+# Each reset leaves a synchronizer flop on its own clock, so it cannot change
+# earlier than that flop's clock-to-output delay at the fast corner (a
+# DFFHQNx1 with an INVx1 on a 3.9 fF load, 45.3 ps). A minimum of zero would
+# time hold against a reset that changes at the clock edge.
+set reset_clock_to_output 45.3
+
+set core_reset [get_ports -quiet i_rst_n]
+set apb_reset  [get_ports -quiet i_prst_n]
+if {[llength $core_reset] > 0} {
+  set_input_delay -min $reset_clock_to_output -clock core_clk $core_reset
+}
+if {[llength $apb_reset] > 0} {
+  set_input_delay -min $reset_clock_to_output -clock apb_clk $apb_reset
+}
+
 # -----------------------------------------------------------------------------
 # Port drive and load
 # -----------------------------------------------------------------------------
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $core_inputs $apb_inputs]
 set_load 3.898 [all_outputs]
+
+# -----------------------------------------------------------------------------
+# Unit budgets
+# -----------------------------------------------------------------------------
+# Half the period on each port leaves nothing for a path that passes through
+# a unit. A unit that is combinational from input to output by design takes
+# the budget that its neighbours leave it in the block instead. An input
+# arrives when the driving unit's register reaches the port, and an output
+# must leave in time for the receiving unit's path to its register. Delays
+# are those of the neighbours' unit runs of make synth (syn/synth.sh, the
+# .ports report of each top), at the slow corner before placement. A port
+# whose neighbour has no such figure keeps half the period.
+set unit_name ""
+foreach variable {COU_TOP DESIGN_NAME} {
+  if {[info exists ::env($variable)]} {
+    set unit_name $::env($variable)
+    break
+  }
+}
+set unit_budgets 0
+
+proc unit_input_delay {delay ports} {
+  set_input_delay -max $delay -clock core_clk [get_ports $ports]
+}
+proc unit_output_delay {delay ports} {
+  set_output_delay -max $delay -clock core_clk [get_ports $ports]
+}
+
+if {$unit_name eq "cou_cmd_arb"} {
+  set unit_budgets 1
+
+  # Offers of cou_row_gen, straight from its offer registers
+  unit_input_delay 152.4 {i_rg_act_cmd*}
+  unit_input_delay 160.9 {i_rg_col_cmd*}
+  unit_input_delay 108.3 {i_rg_col_first}
+  unit_input_delay 110.4 {i_rg_seq_active}
+
+  # Offers of cou_col_sched, which leave col_offer_r and row_offer_r with no
+  # logic, as the offers of cou_row_gen do, so they take the latest of those.
+  # The unit runs of cou_col_sched report only its worst output.
+  set flop_offer 160.9
+  unit_input_delay $flop_offer {i_col_cmd* i_row_cmd*}
+
+  # The work flag is an OR of two registers of cou_col_sched, not reported
+  # alone, so it takes the unit's worst register-to-output delay (reg_to_out
+  # +387.7 ps in the cou_col_sched unit run)
+  unit_input_delay 550.3 {i_col_work}
+
+  # cou_refresh offer and sweep flag
+  set ref_offer 406.9
+  unit_input_delay $ref_offer {i_ref_cmd*}
+  unit_input_delay 112.9 {i_swept}
+
+  # The MRS offer of cou_maint is a state compare ANDed with the
+  # pseudo-channel, the construct of the refresh offer, and takes its delay
+  # because cou_maint has no per-port figure
+  unit_input_delay $ref_offer {i_mrs_cmd*}
+
+  # Exact check of cou_timing. The check outputs must leave the arbiter
+  # within check_gate of the latest offer they carry (the kind gated by the
+  # offer's valid and the run state), and the results return after the
+  # check's own input-to-output delay (in_to_out -460.6 ps in the cou_timing
+  # unit run), or from the check's registers (reg_to_out +179.2 ps),
+  # whichever is later
+  set check_gate   150.0
+  set check_delay  460.6
+  set check_reg    758.8
+  set col_chk_out  [expr {$flop_offer + $check_gate}]
+  set row_chk_out  [expr {$ref_offer + $check_gate}]
+  unit_output_delay [expr {$core_period - $col_chk_out}] {o_chk_col_*}
+  unit_output_delay [expr {$core_period - $row_chk_out}] {o_chk_row_*}
+  unit_input_delay [expr {max($col_chk_out + $check_delay, $check_reg)}] {i_chk_col_ok*}
+  unit_input_delay [expr {max($row_chk_out + $check_delay, $check_reg)}] {i_chk_row_ok*}
+
+  # Issued commands reach cou_timing, cou_refresh (179.9 ps), cou_row_gen
+  # (504.9 ps) and cou_phy_if (144.8 ps). cou_timing has no per-port figure,
+  # so its worst input-to-register delay (in_to_reg +140.0 ps, from
+  # i_timing) stands for i_issued and is the latest of the four.
+  unit_output_delay 798.0 {o_issued* o_issued_row_path*}
+
+  # Grants to cou_row_gen and cou_refresh, and the recovery flag
+  unit_output_delay 461.9 {o_rg_act_grant}
+  unit_output_delay 770.0 {o_rg_col_grant}
+  unit_output_delay 325.1 {o_ref_grant}
+  unit_output_delay 211.2 {o_recovered}
+}

@@ -105,6 +105,51 @@ sta::redirect_file_end
 close $summary
 
 # -----------------------------------------------------------------------------
+# Port delays of a unit
+# -----------------------------------------------------------------------------
+# For each core port of a unit: the latest arrival at an output from a
+# register, and the delay from an input to a register including setup. Both
+# are the port budget less the slack, and set the port delays that a
+# neighbouring unit is laid out with. A unit with budgets of its own in the
+# constraint file has no half-period budget to subtract from, so it is left
+# out.
+if {$::env(COU_TOP) ne "cou_hbmc" && [info exists core_io_max] && !$unit_budgets} {
+  array set port_delay {}
+  foreach port [concat $data_inputs [all_outputs]] {
+    set name [get_full_name $port]
+    if {[string match *apb* $name] || [string match {[io]_p*} $name]} {
+      continue
+    }
+    regsub {\[[0-9]+\]$} $name {} bus
+    if {[get_property $port direction] eq "input"} {
+      set key "in  $bus"
+      set ends [find_timing_paths -path_delay max -from $port -to $reg_ends]
+    } else {
+      set key "out $bus"
+      set ends [find_timing_paths -path_delay max -from $reg_starts -to $port]
+    }
+    if {![info exists port_delay($key)]} {
+      set port_delay($key) none
+    }
+    if {[llength $ends] > 0} {
+      set delay [expr {$core_io_max - [get_property [lindex $ends 0] slack]}]
+      if {$port_delay($key) eq "none" || $delay > $port_delay($key)} {
+        set port_delay($key) $delay
+      }
+    }
+  }
+  set ports [open $::env(COU_REPORT).ports w]
+  foreach key [lsort [array names port_delay]] {
+    if {$port_delay($key) eq "none"} {
+      puts $ports [format "%-36s %8s" $key none]
+    } else {
+      puts $ports [format "%-36s %8.1f" $key $port_delay($key)]
+    }
+  }
+  close $ports
+}
+
+# -----------------------------------------------------------------------------
 # Worst endpoint per unit of the full design
 # -----------------------------------------------------------------------------
 # Units are told apart by the first u_ instance in the endpoint name, and
