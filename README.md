@@ -163,9 +163,9 @@ named. They were measured on this release's RTL.
 | Setup timing of the command path at 533 MHz, ASAP7 WC, before placement, with the large units as black boxes | no negative slack | register to register +301.6 ps, 0 failing (worst in the drift rounds; cou_refresh +472.0 ps, cou_timing +338.8 ps, cou_cmd_arb +837.0 ps); input to register +4,688.4 ps; register to output -595.8 ps on 9 endpoints (the drift chain to the PHY control port, not registered in this release); 170,323 cells. Run on the RTL with the refresh and timing counters loaded a cycle after the grant | `make synth` (top cou_hbmc_cmd) |
 | Timing tracker after the split into three modules, unit run | no negative slack (input to output not judged in a unit) | 26,901 cells; register to register +942.1 ps, input to register +140.0 ps, register to output +179.2 ps, input to output -460.6 ps on 12 endpoints (the exact check) | `make synth` step (top cou_timing) |
 | Timing proofs on the split tracker | proved | fv_timing by k-induction 16 (787 s wall, 411 s process) and fv_timing_rtp (915 s wall, 357 s process), each run from a copy of its .sby file with cou_timing_bank.sv and cou_timing_bus.sv added; the scripts now name both files | `make formal` (fv_timing, fv_timing_rtp) |
-| Layout of cou_refresh, ASAP7, 533 MHz, 40% utilization | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 1,433 cells, 193.9 um2, 44.5% utilization, 0 DRC violations, 0 unrouted nets; setup -233.3 ps WC and -109.4 ps BC, both on the input-to-output path i_refresh_en to o_bank_need; register to register +1,218.6 ps WC; hold +4.4 ps WC and +2.3 ps BC; fails (known issue) | `make pnr` (PNR_UNITS=cou_refresh) |
+| Layout of cou_refresh, ASAP7, 533 MHz, 40% utilization | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | passes with the registered refresh enable and counter events: 1,372 cells, 184.9 um2, 42.4% utilization, 0 DRC violations, 0 unrouted nets; setup +155.6 ps WC and +581.0 ps BC (rfc_left_r to o_shadow); hold +4.2 ps WC and +1.8 ps BC (i_timing to rfc_left_r); no path from an input to an output. The RTL before had -233.3 ps WC on i_refresh_en to o_bank_need | `make pnr` (PNR_UNITS=cou_refresh) |
 | Layout of cou_cmd_arb, ASAP7, 533 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 1,197 cells, 124.3 um2, 64.8% utilization, 0 DRC violations, 0 unrouted nets; setup -670.5 ps WC and -308.6 ps BC on the input-to-output grant path i_col_cmd to o_issued; register to register +1,149.6 ps WC; hold +6.0 ps WC and -1.2 ps BC (i_rst_n to recovery_count_r); fails (known issue) | `make pnr` (PNR_UNITS=cou_cmd_arb) |
-| Routed netlist from X through reset, Icarus | every control output known | cou_refresh: 9 outputs known on each of 64 cycles after a 16-cycle reset; without the reset the same testbench reports 448 unknown samples | `make netlist-reset` |
+| Routed netlist from X through reset, Icarus | every control output known | cou_refresh with the registered enable: 9 outputs known on each of 64 cycles after a 16-cycle reset | `make netlist-reset` |
 | Top-level test with a routed netlist | passes with data checked | cou_refresh netlist in both pseudo-channels: smoke seed 1 passes, 4 R beats checked, 0 errors, 16 REFPB from the netlist | `make netlist-top` |
 | Column scheduler size | reduce | 181,472 to 140,504 cells, 21,292 to 13,596 flops, 23,503.8 to 18,233.6 um2 per instance, register to register +140.3 ps | `make synth` (top cou_col_sched) |
 | Murphi ordering models | no error, every cover point reached | admission with return reservation, VBA ownership, the aged-row token, a stalled R channel and training: 104,943 states in 194 s with the verifier run alone on a loaded machine (no result within 300 s under `make model` while a testbench compiled), no error, liveness proved, every cover point reached; column scheduler: unchanged, 2,020,001 states | `make model` |
