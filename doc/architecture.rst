@@ -1636,8 +1636,12 @@ syn/config.mk and syn/constraint.sdc as synthesis, at 40% core utilization
 and a placement density of 0.60, with the slow corner (WC) for optimization
 and both corners (WC and BC) loaded. The constraint file gives every port
 half the period as maximum input or output delay and zero as minimum delay,
-so a unit is held to the budget it has in the whole design. The whole design
-(about 900,000 cells) and its large units are not laid out here.
+so a unit is held to the budget it has in the whole design. The resets are
+the exception on the minimum side. Each leaves a synchronizer flop on its own
+clock, so its minimum input delay is that flop's clock-to-output delay at the
+fast corner, 45.3 ps (a DFFHQNx1 with an INVx1 on the 3.9 fF port load, timed
+with OpenSTA on the FF libraries). The whole design (about 900,000 cells) and
+its large units are not laid out here.
 
 After the flow's final report, syn/pnr_check.tcl reads the routed database,
 the extracted parasitics and the constraint file with clocks propagated,
@@ -1646,45 +1650,116 @@ router's DRC report lists no violation, and no path has a negative setup or
 hold slack at either corner. The worst path of each class is written beside
 the verdict.
 
+Routed units
+------------
+
 The results of the units laid out so far are given below. Area counts every
-placed cell except fillers, taps and end caps.
+placed cell except fillers, taps and end caps. The cou_cmd_arb row is from
+the RTL and constraints before this release, with half the period on every
+port and no minimum delay on the reset.
 
 .. table:: Routed units (make pnr)
 
    ============ ====== ======== ===== ======== ======= ======== ======= ==== ======== =======
    Unit         Cells  Area um2 Util  Setup WC Hold WC Setup BC Hold BC DRC  Unrouted Verdict
    ============ ====== ======== ===== ======== ======= ======== ======= ==== ======== =======
-   cou_refresh  1,433  193.9    44.5% -233.3   +4.4    -109.4   +2.3    0    0        fail
+   cou_refresh  1,372  184.9    42.4% +155.6   +4.2    +581.0   +1.8    0    0        pass
    cou_cmd_arb  1,197  124.3    64.8% -670.5   +6.0    -308.6   -1.2    0    0        fail
    ============ ====== ======== ===== ======== ======= ======== ======= ==== ======== =======
 
-Every negative slack of cou_refresh is on a path from an input to an output.
-The table below gives the worst path of each class at the slow corner.
+cou_refresh passes since it registers CTRL.refresh_en and its two counter
+events (Refresh engine above). The table below gives the worst path of each
+class at the slow corner. No path runs from an input to an output.
 
 .. table:: cou_refresh routed timing by class, slow corner
 
    ============ ======== ======== ===========================================
    Class        Setup ps Hold ps  Worst setup path
    ============ ======== ======== ===========================================
-   reg_to_reg   +1,218.6 +97.0    interval_r to interval_r
-   in_to_reg    +449.4   +4.4     i_timing to interval_r
-   reg_to_out   +154.5   +263.3   rfc_left_r to o_shadow
-   in_to_out    -233.3   +156.9   i_refresh_en to o_bank_need
+   reg_to_reg   +1,254.2 +97.4    interval_r to interval_r
+   in_to_reg    +394.6   +4.2     i_timing to rfc_left_r
+   reg_to_out   +155.6   +247.7   rfc_left_r to o_shadow
+   in_to_out    no path  no path
    ============ ======== ======== ===========================================
 
-The bank-need outputs are decoded from i_refresh_en without a register. With
-half the period on each side a unit has no budget for such a path, so the
-layout check fails on it, as the synthesis runs would if they judged the
-class in a unit. In the whole design i_refresh_en leaves a register of the
-configuration and o_bank_need enters the column scheduler, so the path
-there is the sum of three segments and is timed only by a whole-design run.
+Before the change the same flow gave 1,433 cells and -233.3 ps WC on
+i_refresh_en to o_bank_need, a path with no budget under half-period port
+delays. At the fast corner the routed unit has +581.0 ps of setup slack and
++1.8 ps of hold slack (i_timing to rfc_left_r).
 
-cou_cmd_arb fails in the same way on its grant (i_col_cmd to o_issued,
--670.5 ps WC), which is combinational by design, and its register paths meet
-setup with +1,149.6 ps WC. It also misses hold at the fast corner by 1.2 ps
-from i_rst_n to recovery_count_r, an input path with a minimum delay of zero
-that the flow's hold repair left in place. Its utilization rose from 40% to
-64.8% through the buffers that the flow added.
+Command arbiter budgets
+-----------------------
+
+cou_cmd_arb grants in the cycle of its offers, so its offers, the exact check
+of cou_timing and the issued commands form one register-to-register path
+across four units. Laid out alone with half the period on each port, it has
+no budget for that path. Its ports therefore take the delays that the
+neighbouring units leave it, in a section of syn/constraint.sdc that applies
+to this unit only. An input arrives at the latest register-to-port delay of
+its driver, and an output must leave in time for the latest port-to-register
+delay of its loads. The delays come from unit runs of ``make synth``
+(``syn/synth.sh BUILD TOP`` for cou_row_gen, cou_refresh, cou_phy_if and
+cou_timing), whose timing step now writes the delay of every core port to a
+.ports report. They are slow-corner figures before placement, so they carry
+no wire delay. The budgets are listed below.
+
+.. table:: cou_cmd_arb port budgets
+
+   ================================ ===== ========= ==========================================
+   Ports                            Dir   Delay ps  Source
+   ================================ ===== ========= ==========================================
+   i_rg_act_cmd, i_rg_col_cmd       in    152.4,    cou_row_gen offer registers
+                                          160.9
+   i_rg_col_first, i_rg_seq_active  in    108.3,    cou_row_gen registers
+                                          110.4
+   i_col_cmd, i_row_cmd             in    160.9     cou_col_sched offer registers, taken as
+                                                    those of cou_row_gen (same construct)
+   i_col_work                       in    550.3     worst register-to-output delay of the
+                                                    cou_col_sched unit run
+   i_ref_cmd                        in    406.9     cou_refresh unit run
+   i_swept                          in    112.9     cou_refresh unit run
+   i_mrs_cmd                        in    406.9     taken as the refresh offer (a state
+                                                    compare gated by the pseudo-channel)
+   i_chk_col_ok                     in    771.5     column offer + 150 + check 460.6
+   i_chk_row_ok                     in    1,017.5   row-class offer + 150 + check 460.6
+   i_rst_n (minimum)                in    45.3      synchronizer flop, fast corner
+   o_chk_col_*                      out   1,565.1   leave within 150 ps of the offer
+   o_chk_row_*                      out   1,319.1   leave within 150 ps of the offer
+   o_issued, o_issued_row_path      out   798.0     worst input-to-register delay of
+                                                    cou_timing (i_timing), above
+                                                    cou_row_gen 504.9, cou_refresh 179.9
+                                                    and cou_phy_if 144.8
+   o_rg_act_grant, o_rg_col_grant   out   461.9,    cou_row_gen unit run
+                                          770.0
+   o_ref_grant, o_recovered         out   325.1,    cou_refresh unit run
+                                          211.2
+   Other grants, tags and o_ready   out   938.0     half the period, no unit run of
+                                                    cou_col_sched, cou_rdpath, cou_wbuf or
+                                                    cou_maint gives a per-port figure
+   ================================ ===== ========= ==========================================
+
+The exact check is split by allocation. The arbiter must put its check
+outputs out within 150 ps of the latest offer they carry, and the results
+return after the check's input-to-output delay of 460.6 ps (in_to_out of the
+cou_timing unit run), or at 758.8 ps from the check's own registers
+(reg_to_out of the same run), whichever is later. cou_timing's per-port
+report did not finish in the time of this release's runs, so its worst
+figures stand for i_issued and the check.
+
+Synthesized with these budgets (``syn/synth.sh BUILD cou_cmd_arb``, the
+step of ``make synth``), cou_cmd_arb has 748 cells and 78.4 um2. Register to
+register has +1,124.3 ps and input to register +486.8 ps, but input to output
+misses by 370.8 ps on 132 endpoints and register to output by 0.3 ps on 2.
+The worst path runs from i_chk_row_ok of the refresh check through the
+row-class pick to o_issued. The check results of the column entries miss on
+the data path tags (o_rd_issue_tag, o_wr_issue_tag), which keep half the
+period for want of a cou_rdpath or cou_wbuf figure. The budgets stack the
+worst figure of each neighbour on one path (the refresh offer's worst bit,
+the check's worst entry and the tracker's worst input), so the miss is an
+upper bound on the block path. The run of cou_hbmc_cmd, which times the
+same chain through cou_row_gen, cou_cmd_arb and cou_timing without budgets,
+has +338.8 ps at cou_timing. The layout of cou_cmd_arb was not run again
+with the budgets.
 
 Netlist checks
 --------------
