@@ -199,7 +199,7 @@ found by review, with its reason.
 | cou_timing write data-bus map | weakness | Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case |
 | Claim timing | weakness | A claim takes effect the cycle after its head is first held, so one admission of the other path can slip in |
 | Setup timing at 533 MHz | missed after four whole-design runs | Best register-to-register figure -46.5 ps (first run, on an earlier RTL). The fourth run has -255.2 ps on 906 endpoints, one path family from a flop of cou_axi_port through the exclusion and grant of cou_qos_arb to the ports' write burst counters and the deficits, and a register-to-output miss of 712.4 ps from the drift update to o_phyctl_value. A version that updated the counters and the deficits from a registered grant was built (the unit segments sum to 1,769.5 ps against 1,876, doc/architecture.rst, Admission grant), but it stopped pseudo-channel 0 for 260 cycles in row_random seed 222, so it is not in this release; the cause was not traced. Two whole-design runs this release did not finish: one was killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one was stopped by the 3,600 s limit of syn/synth.sh under load; a third, of the RTL with the registered grant, was stopped when that change was taken out. The PHY control outputs are still combinational (a registered version was built with the shadowed drift taps and is not in this release) |
-| Layout (make pnr) | failing check, partial | cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map has no clock and needs a budget of its own; cou_rdpath (20,453 cells) is over the 20,000-cell limit of this round; cou_addr_map, cou_apb_cdc, cou_regs and cou_timing were not laid out, because the shared machine ran out of memory for most of the session |
+| Layout (make pnr) | failing check, partial | cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map has no clock and needs a budget of its own; cou_rdpath (20,453 cells) is over the 20,000-cell limit of this round; cou_addr_map, cou_apb_cdc, cou_regs and cou_timing were not laid out, because the shared machine had too little free memory for most of the time available |
 | Admission rules of the specification not yet built | feature not built | The specification now states return space reserved when a read starts, reads of one ID admitted in request order across both pseudo-channels, an R burst started only once every beat is admitted, at most one admitted RD_row that cannot start per pseudo-channel for a port whose return space is full, VBA ownership from the choice of a sequence, and the aged-row token with its ROW_AGE register (0x16C), with a row start bound of 21,128 cycles and a 64-byte read bound sum of 507 cycles. The Murphi admission model checks these rules. The RTL still runs the earlier rules (column-head claims, return space reserved at admission) and ROW_AGE reads 0. A first build of the return-space rule did not raise port 0's share in shares_8422_mix (0.284 to 0.294 against 0.5), stopped a pseudo-channel in shares_8422_rows, and raised the claiming reads of row_overdue_claims to 1,161 cycles, so it is not in this release. The verifier found that the specification's row start condition lets a stalled port's row hold back other ports' rows on its VBA, and that four row-streaming ports can each park one RD_row that cannot start and fill the row queue; both are open |
 | Drift tracking with shadowed main taps | feature not built | The grouped rounds with four probe-tap sets per direction, the commit of shadowed main taps in a held data cycle and the registered PHY control port were built and brought train_drift_write and train_drift_collide under 1% (0.677% and 0.931% with turnarounds and commits), but their commits moved main taps against the round's own measurement in train_drift_turn_stream, train_drift_reverse and a core reset in the middle of a round (up to 2.59 taps from the eye centre), and the probe interval of train_drift and train_drift_reverse passed 6 us by up to 226 cycles, so the build is not in this release (doc/design_review.rst, finding 19) |
 | Coverage not in CI | open check | One run of `make coverage`, on a tree that still held the drift build above, gave 99.3% of lines and 97.8% of branches of rtl/ (2 lines and 2 branch arms excluded, each with its reason), and 14 cover points never hit: every column command and PREA in command phase 1 (the column path issues in phase 0 in every test), a WR_row to a VBA whose partner bank alone has a refresh due, all four row entries of a direction full, a weight rewrite to zero with requests queued, and a claim made during training. They are not yet listed in dv/cov/gaps.txt, so the target fails and is not in CI. The two aged-row token points are listed as gaps, because the token is not built. The unit testbenches alone give 98.9% of lines and 96.8% of branches (doc/test_plan.rst) |
