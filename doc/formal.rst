@@ -1080,7 +1080,8 @@ Refresh is never postponed past the cap of the Courante-HBMC interface
 specification, section "Refresh". A reference schedule in the harness ticks
 every T_REFIPB cycles while refresh runs (after the sweep, with refresh
 enabled), the first tick T_REFIPB - 1 cycles after it starts, and counts the
-batches owed. A batch leaves the count when its first REFPB is granted. The
+batches owed. It takes the enable of the previous cycle, as the engine
+registers it. A batch leaves the count when its first REFPB is granted. The
 harness checks the following:
 
 * the owed count never exceeds cap + 1, where the cap is the programmed value
@@ -1090,7 +1091,8 @@ harness checks the following:
 * every granted REFPB goes to the next bank of the round-robin order, bank A
   and then bank B of each VBA, VBA after VBA,
 * nothing is offered before recovery, and the sweep ends after 16 REFPB,
-* a postponement is counted only at a tick,
+* a postponement is counted only in the cycle after a tick, since the
+  engine registers its counter events,
 * an offer waits until phase 1 of its cycle is tRREFD after the last REFPB,
   and the second REFPB of a batch is offered from that cycle on,
 * a VBA is flagged refreshing from its second REFPB to the end of its tRFCpb,

@@ -152,7 +152,7 @@ named. They were measured on this release's RTL.
 | Four ports streaming 4 KB column reads, two per pseudo-channel | at least 1.8 beats per cycle, a target of the specification | 1.755 beats per cycle (0.439 per port); missed after three attempts (known issue) | `make test-top` (read_stream_bw) |
 | Refresh at its cap while column hits keep a bank open | batch within the stated bound (179 cycles), no deadlock | second REFPB at most 17 cycles after the batch was forced | `make test-top` (refresh_cap_hits) |
 | Refresh after a core reset alone, REFPB just before the reset | every bank keeps tRFCpb, every VBA refreshed before admission | 2 resets, intervals checked by the device model, sweep before the first client command | `make test-top` (refresh_core_reset) |
-| Refresh never postponed past its cap | proved | unbounded proof (abc pdr) at small sizes, with the offer spacing and the refreshing window of the counters loaded a cycle after the grant exact for tRREFD 1 to 3 and tRFCpb 1 to 7 tCK, 276 s wall and 82 s process time with three proofs at a time on a loaded machine | `make formal` (fv_refresh) |
+| Refresh never postponed past its cap | proved | unbounded proof (abc pdr) at small sizes, with the offer spacing and the refreshing window of the counters loaded a cycle after the grant exact for tRREFD 1 to 3 and tRFCpb 1 to 7 tCK; with the registered enable and counter events, 181 s wall and 59 s process run alone | `make formal` (fv_refresh) |
 | Training, every bit centered | within one tap of the model's true eye center, 20 seeds | worst 0.99 taps for read and for write eyes; 20 of 20 seeds pass | `make test-top` (train_center) |
 | Training time | bounded and stated (160,000 cycles) | 139,633 cycles (seed 1); 144,567 to 144,722 in the unit testbench | `make test-top` (train_center), `make test-unit` (maint) |
 | Drift tracking at one tap per 10 us under client traffic | within two taps, zero data errors, at most 1% of data-bus cycles | top level, under random client traffic on all ports, 21.3 taps of drift over 210 us: worst 1.65 taps (read) and 1.73 (write), 0 client data errors, 0.453% of data-bus cycles in tracking bursts and 0.937% with the turnarounds they force on PC0 (PC1 0.452% and 0.884%), longest probe interval 2,809 cycles against 3,198 (6 us); unit testbench: worst 1 tap, 0 errors, 0.450% | `make test-top` (train_drift), `make test-unit` (maint) |
@@ -169,9 +169,9 @@ named. They were measured on this release's RTL.
 | Setup timing of the command path at 533 MHz, ASAP7 WC, before placement, with the large units as black boxes | no negative slack | register to register +301.6 ps, 0 failing (worst in the drift rounds; cou_refresh +472.0 ps, cou_timing +338.8 ps, cou_cmd_arb +837.0 ps); input to register +4,688.4 ps; register to output -595.8 ps on 9 endpoints (the drift chain to the PHY control port, not registered in this release); 170,323 cells. Run on the RTL with the refresh and timing counters loaded a cycle after the grant | `make synth` (top cou_hbmc_cmd) |
 | Timing tracker after the split into three modules, unit run | no negative slack (input to output not judged in a unit) | 26,901 cells; register to register +942.1 ps, input to register +140.0 ps, register to output +179.2 ps, input to output -460.6 ps on 12 endpoints (the exact check) | `make synth` step (top cou_timing) |
 | Timing proofs on the split tracker | proved | fv_timing by k-induction 12 at intervals up to 4 tCK (323 s wall, 111 s process) and fv_timing_rtp (314 s wall, 107 s process), three proofs at a time on a loaded machine | `make formal` (fv_timing, fv_timing_rtp) |
-| Layout of cou_refresh, ASAP7, 533 MHz, 40% utilization | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 1,433 cells, 193.9 um2, 44.5% utilization, 0 DRC violations, 0 unrouted nets; setup -233.3 ps WC and -109.4 ps BC, both on the input-to-output path i_refresh_en to o_bank_need; register to register +1,218.6 ps WC; hold +4.4 ps WC and +2.3 ps BC; fails (known issue) | `make pnr` (PNR_UNITS=cou_refresh) |
+| Layout of cou_refresh, ASAP7, 533 MHz, 40% utilization | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | passes with the registered refresh enable and counter events: 1,372 cells, 184.9 um2, 42.4% utilization, 0 DRC violations, 0 unrouted nets; setup +155.6 ps WC and +581.0 ps BC (rfc_left_r to o_shadow); hold +4.2 ps WC and +1.8 ps BC (i_timing to rfc_left_r); no path from an input to an output. The RTL before had -233.3 ps WC on i_refresh_en to o_bank_need | `make pnr` (PNR_UNITS=cou_refresh) |
 | Layout of cou_cmd_arb, ASAP7, 533 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 1,197 cells, 124.3 um2, 64.8% utilization, 0 DRC violations, 0 unrouted nets; setup -670.5 ps WC and -308.6 ps BC on the input-to-output grant path i_col_cmd to o_issued; register to register +1,149.6 ps WC; hold +6.0 ps WC and -1.2 ps BC (i_rst_n to recovery_count_r); fails (known issue) | `make pnr` (PNR_UNITS=cou_cmd_arb) |
-| Routed netlist from X through reset, Icarus | every control output known | cou_refresh: 9 outputs known on each of 64 cycles after a 16-cycle reset; without the reset the same testbench reports 448 unknown samples | `make netlist-reset` |
+| Routed netlist from X through reset, Icarus | every control output known | cou_refresh with the registered enable: 9 outputs known on each of 64 cycles after a 16-cycle reset | `make netlist-reset` |
 | Top-level test with a routed netlist | passes with data checked | cou_refresh netlist in both pseudo-channels: smoke seed 1 passes, 4 R beats checked, 0 errors, 16 REFPB from the netlist | `make netlist-top` |
 | Column scheduler size | reduce | 181,472 to 140,504 cells, 21,292 to 13,596 flops, 23,503.8 to 18,233.6 um2 per instance, register to register +140.3 ps | `make synth` (top cou_col_sched) |
 | Murphi ordering models | no error, every cover point reached | admission with return reservation, VBA ownership, the aged-row token, a stalled R channel and training: 104,943 states in 194 s with the verifier run alone on a loaded machine (no result within 300 s under `make model` while a testbench compiled), no error, liveness proved, every cover point reached; column scheduler: unchanged, 2,020,001 states | `make model` |
@@ -210,9 +210,9 @@ found by review, with its reason.
 | cou_timing write data-bus map | weakness | Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case |
 | Claim timing | weakness | A claim takes effect the cycle after its head is first held, so one admission of the other path can slip in |
 | Setup timing at 533 MHz | missed after four whole-design runs | Best register-to-register figure -46.5 ps (first run, on an earlier RTL). The fourth run has -255.2 ps on 906 endpoints, one path family from a flop of cou_axi_port through the exclusion and grant of cou_qos_arb to the ports' write burst counters and the deficits, and a register-to-output miss of 712.4 ps from the drift update to o_phyctl_value. A version that updated the counters and the deficits from a registered grant was built (the unit segments sum to 1,769.5 ps against 1,876, doc/architecture.rst, Admission grant), but it stopped pseudo-channel 0 for 260 cycles in row_random seed 222, so it is not in this release; the cause was not traced. Two whole-design runs this release did not finish: one was killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one was stopped by the 3,600 s limit of syn/synth.sh under load; a third, of the RTL with the registered grant, was stopped when that change was taken out. The PHY control outputs are still combinational (a registered version was built with the shadowed drift taps and is not in this release) |
-| Layout (make pnr) | failing check, partial | cou_cmd_arb is routed with no DRC violation and no unrouted net but fails setup on its combinational grant (-670.5 ps WC) and hold at the fast corner by 1.2 ps from i_rst_n. cou_refresh is routed with no DRC violation and no unrouted net, and every register path meets setup and hold at both corners, but the check fails on the path from i_refresh_en to o_bank_need (-233.3 ps WC, -109.4 ps BC), which is combinational and has no budget under half-period port delays. The layout of cou_timing was stopped at clock-tree synthesis, placed at 40% utilization, because the machine was loaded about five times over and the routing would not have ended in time, and that of cou_apb_cdc was stopped in detailed routing (8 violations left after the third pass) when the machine ran out of memory. The other units of PNR_UNITS, the units over 40,000 cells and reduced sizes were not laid out |
+| Layout (make pnr) | failing check, partial | cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map has no clock and needs a budget of its own; cou_rdpath (20,453 cells) is over the 20,000-cell limit of this round; cou_addr_map, cou_apb_cdc, cou_regs and cou_timing were not laid out, because the shared machine had too little free memory for most of the time available |
 | Admission rules of the specification not yet built | feature not built | The specification now states return space reserved when a read starts, reads of one ID admitted in request order across both pseudo-channels, an R burst started only once every beat is admitted, at most one admitted RD_row that cannot start per pseudo-channel for a port whose return space is full, VBA ownership from the choice of a sequence, and the aged-row token with its ROW_AGE register (0x16C), with a row start bound of 21,128 cycles and a 64-byte read bound sum of 507 cycles. The Murphi admission model checks these rules. The RTL still runs the earlier rules (column-head claims, return space reserved at admission) and ROW_AGE reads 0. A first build of the return-space rule did not raise port 0's share in shares_8422_mix (0.284 to 0.294 against 0.5), stopped a pseudo-channel in shares_8422_rows, and raised the claiming reads of row_overdue_claims to 1,161 cycles, so it is not in this release. The verifier found that the specification's row start condition lets a stalled port's row hold back other ports' rows on its VBA, and that four row-streaming ports can each park one RD_row that cannot start and fill the row queue; both are open |
 | Drift tracking with shadowed main taps | feature not built | The grouped rounds with four probe-tap sets per direction, the commit of shadowed main taps in a held data cycle and the registered PHY control port were built and brought train_drift_write and train_drift_collide under 1% (0.677% and 0.931% with turnarounds and commits), but their commits moved main taps against the round's own measurement in train_drift_turn_stream, train_drift_reverse and a core reset in the middle of a round (up to 2.59 taps from the eye centre), and the probe interval of train_drift and train_drift_reverse passed 6 us by up to 226 cycles, so the build is not in this release (doc/design_review.rst, finding 19) |
 | Coverage not in CI | open check | One run of `make coverage`, on a tree that still held the drift build above, gave 99.3% of lines and 97.8% of branches of rtl/ (2 lines and 2 branch arms excluded, each with its reason), and 14 cover points never hit. Four tests were added for them: row_odd_ccds (T_CCDS of 3 tCK) hit RD, RDA, WR and WRA in phase 1 on both pseudo-channels with the named points and their cross bins counted in its coverage data (one run, seed 234, from a `make sim-top TESTS=row COVERAGE=1` build); weight_rewrite_zero and train_claim_drift were built into that binary but not run (their groups skip them there), and row_queue_full, rewritten after a first run that failed its own check (the reads had finished before the writes were admitted), was only elaborated by Verilator, because no further build finished on the loaded machine. The requirement of every command kind in both phases is not met for PREA: it is issued only as the first command after a core reset, when the timing tracker has just been reset, so it always passes in phase 0. A WR_row to a VBA whose partner bank alone has a refresh due cannot occur, because refresh owes and blocks whole VBAs. Both are listed in dv/cov/gaps.txt with the two aged-row token points. No `make coverage` run was made on this tree, so the target is not shown to pass and coverage stays out of CI. The unit testbenches alone give 98.9% of lines and 96.8% of branches (doc/test_plan.rst) |
 | Urgent-write bound check | weakness | full_queues and read_behind_write_stream take each write's admission from the admission output inside the design (tb_top.dut.adm_valid and adm), which is the specification's ordering point but not a port. The bound's hit-run term assumes that reads arriving later in the write's bank are not older than the capped run, which a long run of other banks' reads could break |
-| Unit input-to-output paths | weakness | Some units pass an input to an output without a register: the exact check of cou_timing (i_chk_row_bank to o_chk_row_ok, 12 endpoints, -460.6 ps in the unit run), the grant of cou_qos (i_req to o_req_grant, -1,197.0 ps, and i_train_active to o_col_claim), i_rready to o_stat_rd_first in cou_axi_port (-139.3 ps) and i_refresh_en to o_bank_need in cou_refresh. Their slack in the block depends on the neighbouring units and is measured only by a whole-design run |
+| Unit input-to-output paths | weakness | Some units pass an input to an output without a register: the exact check of cou_timing (i_chk_row_bank to o_chk_row_ok, 12 endpoints, -460.6 ps in the unit run), the grant of cou_qos (i_req to o_req_grant, -1,197.0 ps, and i_train_active to o_col_claim), i_rready to o_stat_rd_first in cou_axi_port (-139.3 ps), i_bank_open to o_bank_need in cou_row_gen (-64.3 ps on 16 endpoints in its unit run) and the grant of cou_cmd_arb (above). cou_refresh has none since it registers its enable and counter events. Their slack in the block depends on the neighbouring units and is measured only by a whole-design run |
