@@ -289,15 +289,16 @@ row sequence, can be issued between them.
 
 Row requests to one VBA are executed in admission order, except that a client
 row read whose port cannot reserve return space for it can be passed by
-younger row requests to other 4 KB blocks. ACT A of a sequence is issued at
+younger row requests of other ports, and by younger row writes of its own
+port to other 4 KB blocks. ACT A of a sequence is issued at
 least tR2RS after ACT A of the previous sequence on the same VBA when that one
 was a row read, or tW2WS when it was a row write. Row
 requests to different VBAs may be executed in any order. A row request can
 start when all of the following hold:
 
 * it is the oldest row request of its VBA, not counting an older client row
-  read whose port cannot reserve return space for it in that cycle and whose
-  4 KB block differs from its own,
+  read whose port cannot reserve return space for it in that cycle, unless
+  that read comes from its own port and its own 4 KB block,
 * its VBA is not held by refresh and its spacing has elapsed,
 * no column request to either bank of its VBA is pending, counted from
   admission to the last column command of that request,
@@ -363,7 +364,11 @@ beat has been sent on R. A port whose return space is full holds at most one
 admitted row read that cannot start on each pseudo-channel. A row read head
 is admitted only while 64 x W is at most F, where W is the number of row
 reads of the port admitted to that pseudo-channel and not started, and F is
-the port's free slots there. Each port also
+the port's free slots there. A row read head for which 64 x (W + 1)
+exceeds F is admitted only while at least two row read entries of its
+pseudo-channel are free and no row request to its VBA is pending, so rows
+that cannot start for lack of return space never fill the row queue or a
+VBA. Each port also
 owns 64 slots of 64 bytes in each pseudo-channel's write buffer. A write
 burst takes one slot per piece when it leaves the AW buffer, and waits there
 until its slots are free. AR or AW is held off while both entries of its
@@ -460,7 +465,10 @@ request. The outcomes are listed below.
    Different ports, same block             Admission order, which is free. The
                                            later-admitted write's bytes win
                                            and a read sees the writes admitted
-                                           before it
+                                           before it. A row read passed while
+                                           its port cannot reserve return
+                                           space takes its place in the order
+                                           when it starts
    Read after B of a write, any port       The read sees the write, or a write
                                            admitted after it
    Row and column request, same VBA        A column request admitted before

@@ -29,7 +29,7 @@ Contents
 
 Two client ports send reads only, each port on one AXI ID, to two
 pseudo-channels of two VBAs each. Every request of a run is queued at its
-port from the start, in one of four fixed scenarios, and the model explores
+port from the start, in one of five fixed scenarios, and the model explores
 every order of admission, choice, data return and R transfer. The elements
 of the model are listed below.
 
@@ -58,15 +58,19 @@ of the model are listed below.
        sequence is chosen or running on its VBA and the aged-row token is
        not on its VBA, and issues at any later step.
    * - Row path
-     - Three entries per pseudo-channel, at most two pending rows per VBA
-       and at most two chosen sequences per pseudo-channel. A row is chosen
-       when it is the oldest row of its VBA that can start, its port can
+     - Two entries per pseudo-channel, one per port as in the design's four
+       entries for four ports, at most two pending rows per VBA and at most
+       two chosen sequences per pseudo-channel. A row is chosen when it is
+       the oldest row of its VBA, not counting an older row of the other
+       port that cannot reserve, its port can
        reserve for it in request order and no column request to its VBA is
        pending or waiting at the head of its port. A port whose return
        space is full holds at most one admitted row that cannot reserve on
        each pseudo-channel, because a row head is admitted only while the
        port's free slots cover every admitted row of the port that has not
-       reserved. A chosen sequence runs to its last column as one step.
+       reserved. A head that could not reserve is admitted only to a VBA
+       without rows and only while both entries are free. A chosen sequence
+       runs to its last column as one step.
    * - Aged-row token
      - One per pseudo-channel. Time is not modeled, so the token may be
        taken at any step, by the oldest row of the pseudo-channel whose port
@@ -109,13 +113,18 @@ as kind, pseudo-channel and VBA, with the pieces of a column read.
    * - 3
      - RD_row PC0 VBA 0 (two), RD_row PC0 VBA 1, RD PC0 VBA 0
      - RD PC0 VBA 0, RD_row PC0 VBA 0 (two), RD of two pieces PC0 VBA 0
+   * - 4
+     - RD_row PC0 VBA 0, RD_row PC0 VBA 1, RD_row PC0 VBA 0, RD PC1 VBA 1
+     - RD_row PC0 VBA 1, RD_row PC0 VBA 0, RD_row PC0 VBA 1, RD PC1 VBA 0
 
 Scenario 0 is the crossed case of the admission review: X, D1, D2 and Z
 against Y, E1, E2 and Qr, with Z on the VBA of Y and Qr on the VBA of X.
 Scenario 1 has port 0 alternate RD_row and 64-byte reads of one ID on one
 VBA. Scenario 2 lets port 1 fill its PC0 return space with two rows and
 queue a third on the VBA that port 0 reads later. Scenario 3 queues rows of
-both ports on the VBA of waiting 64-byte reads.
+both ports on the VBA of waiting 64-byte reads. Scenario 4 lets both ports
+fill their PC0 return space with two rows and queue a third there that
+cannot reserve.
 
 Checks
 ------
@@ -144,6 +153,9 @@ The checks below are made in every reachable state.
    * - Stuck rows
      - A port holds at most one admitted row that cannot reserve per
        pseudo-channel.
+   * - Row entry left
+     - A pseudo-channel whose row entries are all taken and that has no
+       chosen sequence holds a row whose port can reserve for it.
    * - Token
      - The token holder is an admitted, unchosen row of its
        pseudo-channel.
@@ -157,9 +169,10 @@ The checks below are made in every reachable state.
      - The counts kept beside the requests (reserved slots, waiting,
        chosen and column requests per VBA) agree with the requests.
 
-The model has eight cover points (both ports full with a row that cannot
+The model has nine cover points (both ports full with a row that cannot
 reserve, a row admitted that cannot reserve, the token stopping a column
-head, a column head waiting for a chosen row, a column admitted over an
+head, the row queue full beside a row that cannot reserve, a column head
+waiting for a chosen row, a column admitted over an
 unchosen row of its VBA, a burst with one piece admitted, training ended
 while port 1 stalls, and two chosen sequences on a pseudo-channel). Each
 must be reached for the run to pass.
@@ -366,14 +379,9 @@ and prints one line per run. Each verifier is built with
 
    dv/murphi/run.sh build/murphi
 
-The results of the full models are given below. The column scheduler
-figures were measured by ``dv/murphi/run.sh`` (the ``make model`` target).
-The admission figures come from the same verifier build (two threads,
-``--set-capacity 67108864``) run alone on an eight-core machine with a load
-average of about 30, where it used 62 s of processor time. A ``make model``
-run on the same machine while a testbench was compiling gave no admission
-result within the 300 s limit, so ``run.sh`` reports that model as failed
-under such a load. The limit for each model is five minutes.
+The results of the full models are given below, both measured by
+``dv/murphi/run.sh`` (the ``make model`` target) on an eight-core machine
+with a load average of about 30. The limit for each model is five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -387,27 +395,29 @@ under such a load. The limit for each model is five minutes.
      - Rumur deadlock mode
    * - admission.m
      - no error
-     - 104,943
-     - 505,464
-     - 194 s
+     - 60,706
+     - 253,347
+     - 51 s
      - stuck
    * - col_sched.m
      - no error
      - 2,020,001
      - 2,447,192
-     - 15 s
+     - 76 s
      - off (age bound)
 
 Every cover point of both models is reached. The variants of section 5 are
 also run, each with its rules set back to the plan as it stood, and each
-must stop on its counterexample. In the ``make model`` run,
-``admission_plan`` stopped on its deadlock after 17,832 states in 41 s and
-``admission_no_stuck_row_passed`` after 109 states. The run of
-``admission_no_token_needs_space`` (21,402 states to its deadlock in 42 s
-when run alone with one thread while the model was written) and of the
-column scheduler was stopped to free the machine, so they were not
-repeated on the final model. The number of states explored before a stop
-differs from run to run, because the verifier runs several threads.
+must stop on its counterexample. In the same run, ``admission_plan``
+stopped on its deadlock after 6,925 states in 4 s,
+``admission_no_stuck_row_passed`` after 649 states,
+``admission_no_token_needs_space`` after 12,341 states in 5 s and
+``admission_no_park_leaves_entry`` on the row entry check after 1,589
+states. ``col_sched_no_close_by_mode`` and ``col_sched_no_urgent_reads``
+stopped on the age bound in 4 s and 8 s, but ``col_sched_no_withdraw_stale``
+gave no result within the 300 s limit, so that run of ``make model`` failed
+(602 s in all). The number of states explored before a stop differs from
+run to run, because the verifier runs several threads.
 ``run.sh`` reports the variants as expected counterexamples and fails if
 any of them passes.
 
@@ -464,13 +474,26 @@ does not need them.
      - The token goes to the oldest row whose port can reserve for it, so
        a row's wait is counted from the cycle its port has space.
      - TOKEN_NEEDS_SPACE (admission_no_token_needs_space)
+   * - A4
+     - Scenario 4. Both ports have two RD_row of PC0 chosen whose data is
+       back and not yet sent, and each admits a third RD_row on PC0, which
+       cannot reserve. The two rows take both row entries, so no row that
+       could start is admitted until a port sends its data. With four
+       row-streaming ports the four entries of the design fill the same
+       way, and one of them can belong to a port that holds RREADY low.
+     - A row head that could not reserve is admitted only while two row
+       entries of its pseudo-channel are free and its VBA holds no row.
+     - PARK_LEAVES_ENTRY (admission_no_park_leaves_entry), stops on the
+       row entry check
 
 A1 is the deadlock that the admission review found. A2 and A3 need a
 stalled R channel. They are two ways in which a master that holds RREADY
 low stops another port, which the limit on admitted rows that cannot
-reserve does not prevent by itself. The interface specification adopts the
-rule of A3. Its start condition for a row request (the oldest row request
-of its VBA) still gives A2.
+reserve does not prevent by itself. A4 keeps rows that could start out of
+the row queue. The interface specification adopts the rules of A2, A3 and
+A4. Its start condition passes a row that cannot reserve by the rows of
+other ports to any 4 KB block, and such a row takes its place in the order
+between ports when it starts.
 The top-level tests are as follows.
 
 A1 test (``row_adm_crossed``).
@@ -603,9 +626,12 @@ The admission model leaves out the items listed below.
 * More than one ID per port, more than four reads per port, more than two
   ports, and the maintenance port outside training.
 * Refresh, the firewall, burst splitting beyond two pieces, the four RD_row
-  entries of a pseudo-channel (three are modeled), and return space larger
-  than two rows per pseudo-channel.
-* Resets, and stalls of port 0.
+  entries of a pseudo-channel (two are modeled, one per port), and return
+  space larger than two rows per pseudo-channel.
+* Resets, and stalls of port 0. With one port that can stall, the rule that
+  a row that cannot reserve goes only to a VBA without rows is kept in the
+  model but is not needed there. It is needed when two ports stall with
+  rows of one VBA, which would otherwise fill the VBA for good.
 
 The column scheduler model leaves out the items listed below.
 

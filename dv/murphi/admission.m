@@ -13,16 +13,17 @@ const
   HEAD_BLOCKS_CHOICE: true;   -- false chooses rows over a waiting column head
   STUCK_ROW_PASSED  : true;   -- false keeps admission order behind such rows
   TOKEN_YIELDS      : true;   -- false lets the token pass over a column head
+  PARK_LEAVES_ENTRY : true;   -- false lets a row that cannot reserve fill the queue
   STALL             : true;   -- port 1 may hold RREADY low for good
   TRAINING          : true;
   PORTS             : 2;
   REQUESTS          : 4;
-  SCENARIOS         : 4;
+  SCENARIOS         : 5;
   PCS               : 2;
   VBAS              : 2;
   ROW_SLOTS         : 2;      -- return slots of a RD_row
   CAPACITY          : 4;      -- return slots of a port in one pseudo-channel
-  ROW_ENTRIES       : 3;
+  ROW_ENTRIES       : 2;
   COL_ENTRIES       : 2;
   ROWS_PER_VBA      : 2;
   CHOSEN_MAX        : 2;
@@ -179,6 +180,13 @@ function can_reserve_row(p : port_t; i : index_t) : boolean;
 begin
   return unreserved_row(p, request[p][i].pc) = i &
          free_slots(p, request[p][i].pc) >= ROW_SLOTS;
+end;
+
+-- A row head whose port could not reserve for it and for every older row of
+-- the port that has not started
+function head_parks(p : port_t; c : pc_t) : boolean;
+begin
+  return ROW_SLOTS * (unreserved_rows(p, c) + 1) > free_slots(p, c);
 end;
 
 -- ---------------------------------------------------------------------------
@@ -370,7 +378,9 @@ end;
 
 -- A row head is admitted only while its port's free slots cover every
 -- admitted row of the port that has not reserved, so a port whose return
--- space is full holds at most one such row on each pseudo-channel.
+-- space is full holds at most one such row on each pseudo-channel. A head
+-- that could not reserve goes only to a VBA without rows and only while two
+-- row entries are free, so such rows never fill the row queue.
 function row_admissible(p : port_t; i : index_t) : boolean;
 var c : pc_t;
     v : vba_t;
@@ -379,7 +389,9 @@ begin
   v := request[p][i].vba;
   return row_entries(c) < ROW_ENTRIES & rows_pending(c, v) < ROWS_PER_VBA &
          ROW_SLOTS * unreserved_rows(p, c) <= free_slots(p, c) &
-         (UNCHOSEN_FREE | !pending_columns(c, v));
+         (UNCHOSEN_FREE | !pending_columns(c, v)) &
+         (!PARK_LEAVES_ENTRY | !head_parks(p, c) |
+          row_entries(c) + 2 <= ROW_ENTRIES & rows_pending(c, v) = 0);
 end;
 
 function admissible(p : port_t; i : index_t) : boolean;
@@ -505,6 +517,13 @@ begin
     enter(0, 2, ROW, 0, 1, 1); enter(0, 3, COL, 0, 0, 1);
     enter(1, 0, COL, 0, 0, 1); enter(1, 1, ROW, 0, 0, 1);
     enter(1, 2, ROW, 0, 0, 1); enter(1, 3, COL, 0, 0, 2);
+  case 4:
+    -- Both ports fill their PC0 return space with two rows and queue a
+    -- third there that cannot reserve
+    enter(0, 0, ROW, 0, 0, 1); enter(0, 1, ROW, 0, 1, 1);
+    enter(0, 2, ROW, 0, 0, 1); enter(0, 3, COL, 1, 1, 1);
+    enter(1, 0, ROW, 0, 1, 1); enter(1, 1, ROW, 0, 0, 1);
+    enter(1, 2, ROW, 0, 1, 1); enter(1, 3, COL, 1, 0, 1);
   endswitch;
 end;
 
@@ -815,6 +834,15 @@ invariant "at most one admitted row per port that cannot reserve"
     unreserved_rows(p, c) <= 1 | free_slots(p, c) >= ROW_SLOTS
   end end;
 
+invariant "rows that cannot reserve leave a row entry"
+  forall c : pc_t do
+    (row_entries(c) = ROW_ENTRIES & chosen_rows(c) = 0) ->
+      exists p : port_t do exists i : index_t do
+        at(p, i, ADMITTED) & is_row(p, i) & request[p][i].pc = c &
+        can_reserve_row(p, i)
+      end end
+  end;
+
 invariant "column head waits for at most READ_ROW_WAITS sequences"
   forall p : port_t do forall i : index_t do
     (live(p, i) & request[p][i].kind = COL) ->
@@ -842,6 +870,14 @@ cover "token stops a column head"
   exists c : pc_t do exists v : vba_t do
     token_on(c, v) & column_head_waits(c, v) & rows_in(c, v, CHOSEN) = 0
   end end;
+
+cover "row queue full beside a row that cannot reserve"
+  exists c : pc_t do
+    row_entries(c) = ROW_ENTRIES &
+    exists p : port_t do
+      unreserved_row(p, c) < REQUESTS & free_slots(p, c) < ROW_SLOTS
+    end
+  end;
 
 cover "column head waits for a chosen row"
   exists c : pc_t do exists v : vba_t do

@@ -22,7 +22,8 @@ command -v rumur > /dev/null || { echo "FAIL  rumur not found"; exit 1; }
 # Variant source with constants set false and, optionally, one scenario
 # -----------------------------------------------------------------------------
 
-# variant SOURCE NAME SCENARIO CONSTANT..., where SCENARIO is a number or "all"
+# variant SOURCE NAME SCENARIO CONSTANT..., where SCENARIO is a number or
+# "all". A CONSTANT of the form NAME=VALUE sets a numeric constant instead.
 variant() {
   local source=$1 name=$2 scenario=$3
   shift 3
@@ -36,6 +37,14 @@ variant() {
   fi
   local constant
   for constant in "$@"; do
+    if [[ $constant == *=* ]]; then
+      sed -Ei "s/^( *${constant%%=*} *: *)[0-9]+;/\1${constant#*=};/" "$build/$name.m"
+      if ! grep -Eq "^ *${constant%%=*} *: *${constant#*=};" "$build/$name.m"; then
+        echo "FAIL  $name: constant ${constant%%=*} not found"
+        return 1
+      fi
+      continue
+    fi
     sed -Ei "s/^( *${constant} *: *)true;/\1false;/" "$build/$name.m"
     if ! grep -Eq "^ *${constant} *: *false;" "$build/$name.m"; then
       echo "FAIL  $name: constant $constant not found"
@@ -126,6 +135,8 @@ run_variant admission_plan deadlock 0 ORDER_ACROSS_PCS UNCHOSEN_FREE HEAD_BLOCKS
   STALL TRAINING
 run_variant admission_no_stuck_row_passed deadlock 3 STUCK_ROW_PASSED TRAINING
 run_variant admission_no_token_needs_space deadlock 2 TOKEN_NEEDS_SPACE TRAINING
+run_variant admission_no_park_leaves_entry 'rows that cannot reserve leave a row entry' 4 \
+  PARK_LEAVES_ENTRY TRAINING
 
 # -----------------------------------------------------------------------------
 # Column scheduler model

@@ -168,7 +168,7 @@ named. They were measured on this release's RTL.
 | Routed netlist from X through reset, Icarus | every control output known | cou_refresh: 9 outputs known on each of 64 cycles after a 16-cycle reset; without the reset the same testbench reports 448 unknown samples | `make netlist-reset` |
 | Top-level test with a routed netlist | passes with data checked | cou_refresh netlist in both pseudo-channels: smoke seed 1 passes, 4 R beats checked, 0 errors, 16 REFPB from the netlist | `make netlist-top` |
 | Column scheduler size | reduce | 181,472 to 140,504 cells, 21,292 to 13,596 flops, 23,503.8 to 18,233.6 um2 per instance, register to register +140.3 ps | `make synth` (top cou_col_sched) |
-| Murphi ordering models | no error, every cover point reached | admission with return reservation, VBA ownership, the aged-row token, a stalled R channel and training: 104,943 states in 194 s with the verifier run alone on a loaded machine (no result within 300 s under `make model` while a testbench compiled), no error, liveness proved, every cover point reached; column scheduler: unchanged, 2,020,001 states | `make model` |
+| Murphi ordering models | no error, every cover point reached | admission with return reservation, VBA ownership, the aged-row token, a stalled R channel, training and rows that cannot reserve kept off the last row entry: 60,706 states in 51 s, no error, liveness proved, every cover point reached, all four admission variants stop on their counterexamples; column scheduler: unchanged, 2,020,001 states in 76 s. The run failed because the variant col_sched_no_withdraw_stale gave no result within its 300 s limit at a load average of about 30 (602 s in all) | `make model` |
 
 ## Known issues
 
@@ -200,7 +200,7 @@ found by review, with its reason.
 | Claim timing | weakness | A claim takes effect the cycle after its head is first held, so one admission of the other path can slip in |
 | Setup timing at 533 MHz | missed after four whole-design runs | Best register-to-register figure -46.5 ps (first run, on an earlier RTL). The fourth run has -255.2 ps on 906 endpoints, one path family from a flop of cou_axi_port through the exclusion and grant of cou_qos_arb to the ports' write burst counters and the deficits, and a register-to-output miss of 712.4 ps from the drift update to o_phyctl_value. A version that updated the counters and the deficits from a registered grant was built (the unit segments sum to 1,769.5 ps against 1,876, doc/architecture.rst, Admission grant), but it stopped pseudo-channel 0 for 260 cycles in row_random seed 222, so it is not in this release; the cause was not traced. Two whole-design runs this release did not finish: one was killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one was stopped by the 3,600 s limit of syn/synth.sh under load; a third, of the RTL with the registered grant, was stopped when that change was taken out. The PHY control outputs are still combinational (a registered version was built with the shadowed drift taps and is not in this release) |
 | Layout (make pnr) | failing check, partial | cou_cmd_arb is routed with no DRC violation and no unrouted net but fails setup on its combinational grant (-670.5 ps WC) and hold at the fast corner by 1.2 ps from i_rst_n. cou_refresh is routed with no DRC violation and no unrouted net, and every register path meets setup and hold at both corners, but the check fails on the path from i_refresh_en to o_bank_need (-233.3 ps WC, -109.4 ps BC), which is combinational and has no budget under half-period port delays. The layout of cou_timing was stopped at clock-tree synthesis, placed at 40% utilization, because the machine was loaded about five times over and the routing would not have ended in time, and that of cou_apb_cdc was stopped in detailed routing (8 violations left after the third pass) when the machine ran out of memory. The other units of PNR_UNITS, the units over 40,000 cells and reduced sizes were not laid out |
-| Admission rules of the specification not yet built | feature not built | The specification now states return space reserved when a read starts, reads of one ID admitted in request order across both pseudo-channels, an R burst started only once every beat is admitted, at most one admitted RD_row that cannot start per pseudo-channel for a port whose return space is full, VBA ownership from the choice of a sequence, and the aged-row token with its ROW_AGE register (0x16C), with a row start bound of 21,128 cycles and a 64-byte read bound sum of 507 cycles. The Murphi admission model checks these rules. The RTL still runs the earlier rules (column-head claims, return space reserved at admission) and ROW_AGE reads 0. A first build of the return-space rule did not raise port 0's share in shares_8422_mix (0.284 to 0.294 against 0.5), stopped a pseudo-channel in shares_8422_rows, and raised the claiming reads of row_overdue_claims to 1,161 cycles, so it is not in this release. The verifier found that the specification's row start condition lets a stalled port's row hold back other ports' rows on its VBA, and that four row-streaming ports can each park one RD_row that cannot start and fill the row queue; both are open |
+| Admission rules of the specification not yet built | feature not built | The specification now states return space reserved when a read starts, reads of one ID admitted in request order across both pseudo-channels, an R burst started only once every beat is admitted, at most one admitted RD_row that cannot start per pseudo-channel for a port whose return space is full, VBA ownership from the choice of a sequence, and the aged-row token with its ROW_AGE register (0x16C), with a row start bound of 21,128 cycles and a 64-byte read bound sum of 507 cycles. The Murphi admission model checks these rules. The RTL still runs the earlier rules (column-head claims, return space reserved at admission) and ROW_AGE reads 0. A first build of the return-space rule did not raise port 0's share in shares_8422_mix (0.284 to 0.294 against 0.5), stopped a pseudo-channel in shares_8422_rows, and raised the claiming reads of row_overdue_claims to 1,161 cycles, so it is not in this release. The two faults that the verifier found in these rules are closed in the specification and the model: a RD_row whose port cannot reserve is now passed by the rows of other ports to any 4 KB block, so a stalled port's row no longer holds back other ports' rows on its VBA, and a RD_row head that could not reserve is admitted only while two RD_row entries of its pseudo-channel are free and its VBA holds no row, so such rows no longer fill the row queue (model variant admission_no_park_leaves_entry stops on the row entry check without the rule). The RTL builds neither |
 | Drift tracking with shadowed main taps | feature not built | The grouped rounds with four probe-tap sets per direction, the commit of shadowed main taps in a held data cycle and the registered PHY control port were built and brought train_drift_write and train_drift_collide under 1% (0.677% and 0.931% with turnarounds and commits), but their commits moved main taps against the round's own measurement in train_drift_turn_stream, train_drift_reverse and a core reset in the middle of a round (up to 2.59 taps from the eye centre), and the probe interval of train_drift and train_drift_reverse passed 6 us by up to 226 cycles, so the build is not in this release (doc/design_review.rst, finding 19) |
 | Coverage not in CI | open check | One run of `make coverage`, on a tree that still held the drift build above, gave 99.3% of lines and 97.8% of branches of rtl/ (2 lines and 2 branch arms excluded, each with its reason), and 14 cover points never hit: every column command and PREA in command phase 1 (the column path issues in phase 0 in every test), a WR_row to a VBA whose partner bank alone has a refresh due, all four row entries of a direction full, a weight rewrite to zero with requests queued, and a claim made during training. They are not yet listed in dv/cov/gaps.txt, so the target fails and is not in CI. The two aged-row token points are listed as gaps, because the token is not built. The unit testbenches alone give 98.9% of lines and 96.8% of branches (doc/test_plan.rst) |
 | Urgent-write bound check | weakness | full_queues and read_behind_write_stream take each write's admission from the admission output inside the design (tb_top.dut.adm_valid and adm), which is the specification's ordering point but not a port. The bound's hit-run term assumes that reads arriving later in the write's bank are not older than the capped run, which a long run of other banks' reads could break |
