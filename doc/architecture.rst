@@ -257,6 +257,15 @@ test misses for the same reason and because the weight-8 port's heads are
 held by bank exclusion in about three quarters of the cycles in which it has
 one.
 
+The testbench monitor cou_row_wait_mon (dv/tb) splits the row-stream misses
+by cause. With +ROW_WAIT_MON=<cycle> it puts every cycle from then on, for
+each pseudo-channel, in the first class that applies to port 0's reads:
+its data on the bus, its sequence chosen, its entry in the row queue (fresh,
+behind another port's row or its own on its VBA, VBA not ready, waiting for
+a choice, or passed by another port's row), its head at the arbiter (with
+the arbiter's reason), its return space unable to take a 4 KB read, and
+nothing to admit. It prints the table after +ROW_WAIT_SPAN cycles.
+
 read_stream_bw rose from 1.587 to 1.755 beats per cycle with the same fix.
 Before it, on PC1 the weight-1 port 2 held 31 of the read entries on average
 and was granted 5,741 requests in 30,000 cycles, while port 3 held 13 and

@@ -3,4 +3,5 @@
 +incdir+dv/tests
 dv/tb/cou_tb_if.sv
 dv/tb/cou_tb_pkg.sv
+dv/tb/cou_row_wait_mon.sv
 dv/tb/tb_top.sv

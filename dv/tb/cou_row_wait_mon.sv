@@ -1,0 +1,251 @@
+// =============================================================================
+// cou_row_wait_mon.sv : where one port's reads wait, per pseudo-channel
+// =============================================================================
+
+// Passive. With +ROW_WAIT_MON=<cycle> every cycle from that one on is put in
+// exactly one class per pseudo-channel, the first that applies in the order
+// of the table. The table is printed after +ROW_WAIT_SPAN cycles (200,000
+// unless given) and at the end of a simulation that ends before then, since
+// a failing test stops without running final blocks. The
+// classes follow the watched port's reads backwards from the data bus: its
+// own data, its sequence started, its entry in the row queue, its head at
+// the arbiter, and its return space.
+
+module cou_row_wait_mon
+  import cou_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n
+);
+
+  localparam int NUM_ENTRIES = 2 * ROW_ENTRIES;
+
+  typedef enum int {
+    W_DATA,
+    W_STARTED,
+    W_Q_FRESH,
+    W_Q_BEHIND_OTHER,
+    W_Q_BEHIND_OWN,
+    W_Q_VBA_BUSY,
+    W_Q_GEN_BUSY,
+    W_Q_BEATEN,
+    W_A_GRANT,
+    W_A_STOPPED,
+    W_A_EXCLUDED,
+    W_A_CLAIM,
+    W_A_REFRESH,
+    W_A_VBA_FULL,
+    W_A_QUEUE_FULL,
+    W_A_NOT_COVERED,
+    W_A_COL_SPACE,
+    W_A_OTHER_PICK,
+    W_RS_FULL,
+    W_AR_WAIT,
+    W_NONE,
+    W_COUNT
+  } wait_e;
+
+  string names[W_COUNT] = '{
+      "data of the port on the bus",
+      "own sequence chosen, no data yet",
+      "row entry admitted last cycle",
+      "row entry behind another port's row on its VBA",
+      "row entry behind its own older row on its VBA",
+      "row entry at VBA head, VBA not ready",
+      "row entry a candidate, no choice this cycle",
+      "row entry a candidate, another port's row chosen",
+      "head granted",
+      "head stopped (admission off)",
+      "head excluded (other path pending)",
+      "head held by a claim",
+      "head on a VBA closed by refresh",
+      "row head, VBA holds two rows",
+      "head, queue full",
+      "head not covered by its deficit",
+      "column head eligible, another port picked",
+      "head eligible, another port picked",
+      "no head, return space cannot take a 4 KB read",
+      "no head, AR waiting at the port",
+      "no head, nothing for this pseudo-channel"
+  };
+
+  longint start;
+  longint span;
+  longint cycle;
+  bit     enabled;
+  bit     printed;
+  longint count [NUM_PC][W_COUNT];
+
+  initial begin
+    enabled = $value$plusargs("ROW_WAIT_MON=%d", start);
+    if (!$value$plusargs("ROW_WAIT_SPAN=%d", span)) span = 200000;
+    cycle   = 0;
+    printed = 1'b0;
+    foreach (count[pc, w]) count[pc][w] = 0;
+  end
+
+  // Classification per pseudo-channel
+  function automatic wait_e classify(int pc);
+    logic     [NUM_ENTRIES-1:0] mine;
+    logic     [NUM_ENTRIES-1:0] valid;
+    logic     [NUM_ENTRIES-1:0] chosen;
+    logic     [NUM_ENTRIES-1:0] fresh;
+    logic     [NUM_ENTRIES-1:0] head;
+    logic     [NUM_ENTRIES-1:0] cand;
+    logic     [NUM_ENTRIES-1:0] pick;
+    logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older;
+    vba_t     [NUM_ENTRIES-1:0] vba;
+    req_id_t  [NUM_ENTRIES-1:0] src;
+    logic     [NUM_VBAS-1:0]    vba_ready;
+    logic                       choose;
+    logic                       rb_valid;
+    logic                       behind_other;
+    int                         used;
+    wait_e                      cls;
+
+    if (pc == 0) begin
+      valid     = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.valid_r;
+      chosen    = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.chosen_r;
+      fresh     = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.fresh_r;
+      head      = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.head;
+      cand      = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.cand;
+      pick      = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.o_pick;
+      older     = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.older_r;
+      vba       = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.vba_r;
+      src       = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.src_r;
+      vba_ready = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.i_vba_ready;
+      choose    = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.i_choose;
+    end else begin
+      valid     = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.valid_r;
+      chosen    = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.chosen_r;
+      fresh     = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.fresh_r;
+      head      = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.head;
+      cand      = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.cand;
+      pick      = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.o_pick;
+      older     = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.older_r;
+      vba       = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.vba_r;
+      src       = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.src_r;
+      vba_ready = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.i_vba_ready;
+      choose    = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.i_choose;
+    end
+    rb_valid = tb_top.dut.g_port[PORT].u_axi_port.u_rd.i_rb_valid[pc];
+    used     = int'(tb_top.dut.g_port[PORT].u_axi_port.u_rd.ring_used[pc]);
+
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      mine[e] = valid[e] && (int'(src[e]) == PORT) && (e < ROW_ENTRIES);
+    end
+
+    // Data and sequences
+    if (rb_valid) return W_DATA;
+    if (|(mine & chosen)) return W_STARTED;
+
+    // Row queue
+    if (|mine) begin
+      cls = W_COUNT;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (mine[e] && (cls == W_COUNT)) begin
+          behind_other = 1'b0;
+          for (int j = 0; j < NUM_ENTRIES; j++) begin
+            if (valid[j] && older[e][j] && (vba[j] == vba[e]) && (int'(src[j]) != PORT)) begin
+              behind_other = 1'b1;
+            end
+          end
+          if (fresh[e]) cls = W_Q_FRESH;
+          else if (!head[e]) cls = behind_other ? W_Q_BEHIND_OTHER : W_Q_BEHIND_OWN;
+          else if (!vba_ready[vba[e]]) cls = W_Q_VBA_BUSY;
+          else if (cand[e] && !choose) cls = W_Q_GEN_BUSY;
+          else if (cand[e] && !pick[e]) cls = W_Q_BEATEN;
+          else if (pick[e]) cls = W_STARTED;
+        end
+      end
+      if (cls != W_COUNT) return cls;
+    end
+
+    // Arbiter head
+    if (arb_valid(pc)) return arb_class(pc);
+
+    // Return space and the AR channel
+    if (used > RB_SLOTS - ROW_BEATS) return W_RS_FULL;
+    if (tb_top.dut.g_port[PORT].u_axi_port.u_rd.i_arvalid
+        && (tb_top.dut.g_port[PORT].u_axi_port.u_rd.i_ar_pc == 1'(pc))) begin
+      return W_AR_WAIT;
+    end
+    return W_NONE;
+  endfunction
+
+  function automatic logic arb_valid(int pc);
+    if (pc == 0) return tb_top.dut.u_qos.g_arb[0].u_arb.i_req_valid[PORT];
+    return tb_top.dut.u_qos.g_arb[1].u_arb.i_req_valid[PORT];
+  endfunction
+
+  function automatic wait_e arb_class(int pc);
+    logic grant, stopped, excluded, claim, vba_held, vba_wait, space_ok, covered, row;
+    if (pc == 0) begin
+      grant    = tb_top.dut.u_qos.g_arb[0].u_arb.grant[PORT];
+      stopped  = tb_top.dut.u_qos.g_arb[0].u_arb.stopped[PORT];
+      excluded = tb_top.dut.u_qos.g_arb[0].u_arb.excluded[PORT];
+      claim    = tb_top.dut.u_qos.g_arb[0].u_arb.claim_held[PORT];
+      vba_held = tb_top.dut.u_qos.g_arb[0].u_arb.vba_held[PORT];
+      vba_wait = tb_top.dut.u_qos.g_arb[0].u_arb.vba_wait[PORT];
+      space_ok = tb_top.dut.u_qos.g_arb[0].u_arb.space_ok[PORT];
+      covered  = tb_top.dut.u_qos.g_arb[0].u_arb.covered[PORT];
+      row      = tb_top.dut.u_qos.g_arb[0].u_arb.head_row[PORT];
+    end else begin
+      grant    = tb_top.dut.u_qos.g_arb[1].u_arb.grant[PORT];
+      stopped  = tb_top.dut.u_qos.g_arb[1].u_arb.stopped[PORT];
+      excluded = tb_top.dut.u_qos.g_arb[1].u_arb.excluded[PORT];
+      claim    = tb_top.dut.u_qos.g_arb[1].u_arb.claim_held[PORT];
+      vba_held = tb_top.dut.u_qos.g_arb[1].u_arb.vba_held[PORT];
+      vba_wait = tb_top.dut.u_qos.g_arb[1].u_arb.vba_wait[PORT];
+      space_ok = tb_top.dut.u_qos.g_arb[1].u_arb.space_ok[PORT];
+      covered  = tb_top.dut.u_qos.g_arb[1].u_arb.covered[PORT];
+      row      = tb_top.dut.u_qos.g_arb[1].u_arb.head_row[PORT];
+    end
+    if (grant) return W_A_GRANT;
+    if (stopped) return W_A_STOPPED;
+    if (excluded) return W_A_EXCLUDED;
+    if (claim) return W_A_CLAIM;
+    if (vba_held) return W_A_REFRESH;
+    if (vba_wait) return W_A_VBA_FULL;
+    if (!space_ok) return W_A_QUEUE_FULL;
+    if (!covered) return W_A_NOT_COVERED;
+    return row ? W_A_OTHER_PICK : W_A_COL_SPACE;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      cycle <= cycle + 1;
+      if (enabled && (cycle >= start) && (cycle < start + span)) begin
+        for (int pc = 0; pc < NUM_PC; pc++) begin
+          count[pc][classify(pc)]++;
+        end
+      end
+      if (enabled && !printed && (cycle == start + span)) begin
+        print_table();
+        printed = 1'b1;
+      end
+    end
+  end
+
+  final begin
+    if (!printed) print_table();
+  end
+
+  function automatic void print_table();
+    longint total;
+    if (enabled) begin
+      total = 0;
+      for (int w = 0; w < W_COUNT; w++) total += count[0][w];
+      $display("ROW_WAIT_MON port %0d, %0d cycles from cycle %0d", PORT, total, start);
+      $display("ROW_WAIT_MON %-52s %10s %7s %10s %7s", "class", "PC0", "%", "PC1", "%");
+      for (int w = 0; w < W_COUNT; w++) begin
+        $display("ROW_WAIT_MON %-52s %10d %6.2f%% %10d %6.2f%%", names[w], count[0][w],
+                 100.0 * real'(count[0][w]) / real'(total > 0 ? total : 1), count[1][w],
+                 100.0 * real'(count[1][w]) / real'(total > 0 ? total : 1));
+      end
+    end
+  endfunction
+
+endmodule

@@ -177,7 +177,7 @@ found by review, with its reason.
 
 | Item | Kind | Reason or figure |
 |---|---|---|
-| Row-stream shares at 8/4/2/2 (shares_8422_rows, shares_8422_mix) | failing tests, missed after two attempts | With every port streaming RD_row, port 0 (weight 8) gets 0.250 to 0.305 of the data cycles against 0.5, and 0.264 to 0.269 with half RD_row and half 64-byte reads. Its two row reads of return space per pseudo-channel are full in 43% of cycles, and when it has a head, that head waits behind lighter ports' rows on the same VBA in 58% of them. The remaining step would hold lighter ports' row admissions while a covered heavier port is short of return space, which gives up data-bus cycles for the shares |
+| Row-stream shares at 8/4/2/2 (shares_8422_rows, shares_8422_mix) | failing tests, missed after two attempts | With every port streaming RD_row, port 0 (weight 8) gets 0.250 to 0.305 of the data cycles against 0.5, and 0.264 to 0.269 with half RD_row and half 64-byte reads. Its two row reads of return space per pseudo-channel are full in 43% of cycles, and when it has a head, that head waits behind lighter ports' rows on the same VBA in 58% of them. The remaining step would hold lighter ports' row admissions while a covered heavier port is short of return space, which gives up data-bus cycles for the shares. Measured again in this release on seeds 212 and 213: port 0 from 0.2502 (window 0) to 0.3053, mean RD_row wait from AR to RLAST 619, 653, 815 and 826 cycles (ports 0 to 3) at 1.999 beats per cycle; mix 0.2651 and 0.2568 in windows 0 and 10 at 1.860 beats per cycle. The testbench monitor cou_row_wait_mon (doc/architecture.rst, QoS arbiter) that splits port 0's wait by cause is in the testbench, but its table was not measured, because its rebuild did not finish on the loaded machine |
 | Four-port column streaming (read_stream_bw) | failing test, missed after three attempts | 1.755 beats per cycle against 1.8 (1.587 and 1.730 before). Each port's bursts wait about 460 cycles from AR to the first beat |
 | Drift tracking bandwidth with turnarounds (train_drift_write, train_drift_collide, train_reset_drift) | failing tests, missed after three attempts | Tracking bursts take 0.44% to 0.47% of the data-bus cycles, but the bus turnarounds that its probe writes and read-backs force among client bursts bring it to 1.18% to 2.32% on the busier pseudo-channel, against 1%. train_drift_reverse, listed here before the lookup was registered, now passes with 0.929% (seed 1) and 0.972% (seed 2) on PC1. The tests count the turnarounds as cycles used by tracking. At the reset timings a write-to-read turn costs 22 tCK, and the 1% of a 2,665-cycle period leaves about 29 tCK for turns beside the 12 bursts of a round, so at most one write-to-read turn fits, while a round under a pure read stream forces four (about 2.25%). Holding each drift access for up to 32 cycles until the bus ran in its direction was tried and raised the share (train_drift PC0 0.888% to 0.974%), so it was not kept. Tracking accuracy, the absence of data errors and the probe interval are met in these tests. A fourth attempt, rounds grouped by direction with shadowed main taps, met the share in two of the three tests but is not in this release (Drift tracking with shadowed main taps) |
 | Drift at three times the rate (train_drift_fast) | limit | No data errors, but the taps trail the eye by up to 3.61 taps; the requirement's two taps are stated for one tap per 10 us |
