@@ -3,5 +3,6 @@
 +incdir+dv/tests
 dv/tb/cou_tb_if.sv
 dv/tb/cou_tb_pkg.sv
+dv/tb/cou_row_wait_mon.sv
 dv/tb/tb_top.sv
 -f dv/sva/cou_sva.f
