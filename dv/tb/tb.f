@@ -3,4 +3,8 @@
 +incdir+dv/tests
 dv/tb/cou_tb_if.sv
 dv/tb/cou_tb_pkg.sv
+dv/tb/cou_idle_pkg.sv
+dv/tb/cou_idle_port.sv
+dv/tb/cou_idle_mon.sv
+dv/tb/cou_idle_bind.sv
 dv/tb/tb_top.sv

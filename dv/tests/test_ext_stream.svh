@@ -343,13 +343,16 @@ task automatic test_ext_read_stream_bw(cou_env env);
   env.wait_cycles(WARMUP);
 
   log.cmds.delete();
-  log.record     = 1;
-  timing.enabled = 1;
+  cou_idle_pkg::clear();
+  log.record             = 1;
+  timing.enabled         = 1;
+  cou_idle_pkg::enabled = 1;
   first = env.cycle;
   ext_window(env, WINDOW, beats);
   last = env.cycle - 1;
-  log.record     = 0;
-  timing.enabled = 0;
+  log.record             = 0;
+  timing.enabled         = 0;
+  cou_idle_pkg::enabled = 0;
 
   for (int p = 0; p < 4; p++) begin
     total += beats[p];
@@ -367,6 +370,7 @@ task automatic test_ext_read_stream_bw(cou_env env);
            WINDOW, WARMUP, real'(beats[0]) / real'(WINDOW), real'(beats[1]) / real'(WINDOW),
            real'(beats[2]) / real'(WINDOW), real'(beats[3]) / real'(WINDOW), rate,
            100.0 * rate / PEAK, PEAK, TARGET * PEAK);
+  cou_idle_pkg::report("READ_STREAM_BW");
   if (rate < TARGET * PEAK) begin
     env.error($sformatf("total read bandwidth: expected at least %.3f beats per cycle, seen %.3f",
                         TARGET * PEAK, rate));
