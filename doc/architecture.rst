@@ -264,6 +264,45 @@ was granted 18,120, so the scheduler served VBA 3 about three times as fast
 as VBA 2 and port 2's entries filled the queue. These figures are from the
 same monitor (seed 13) and were not measured again after the fix.
 
+The idle data-bus cycles of read_stream_bw are counted by cause with the
+idle-cycle monitor of the testbench (cou_idle_mon, bound into each
+cou_hbmc_pc). In a cycle without a column command it takes every bank with
+queued work, finds the earliest time a column command could reach it from
+its own command history in tCK, and charges the cycle to the rule that sets
+the earliest of these times. A bank that could have taken a column command
+in that cycle is charged to the scheduler instead. The table below gives the
+counts over the test's 20,000-cycle window (seed 13, ``make sim-top
+TESTS=ext``), as printed at the end of the test.
+
+.. table:: Idle data-bus cycles of read_stream_bw by cause
+
+   ======================================== ================ ================
+   Cause                                    PC0              PC1
+   ======================================== ================ ================
+   Hit waits for tRCDRD after its ACT       816 (4.08%)      813 (4.07%)
+   Miss, ACT waits for tRP                  803 (4.01%)      807 (4.04%)
+   Hit legal, no column offer               274 (1.37%)      275 (1.38%)
+   ACT legal but not issued                 270 (1.35%)      270 (1.35%)
+   Miss, PRE legal but not issued           264 (1.32%)      268 (1.34%)
+   Miss, PRE waits for tRAS or tRTP         8 (0.04%)        4 (0.02%)
+   Hit waits for tCCDL                      3 (0.01%)        2 (0.01%)
+   All idle cycles                          2,438 (12.19%)   2,439 (12.20%)
+   ======================================== ================ ================
+
+No idle cycle was charged to an empty queue, to return space, to refresh, to
+the row path's column window, or to tRRD, tRC or tFAW. Each port kept about
+21 requests queued and always had an AR waiting for return space, so the
+queue was never short of work. There was one ACT per 31.8 bursts, so only
+one access in 32 opens a row and the address pattern is not the cause. The
+loss is the precharge and activate of the row ends: in 1,345 of the 2,438
+idle cycles of PC0 no queued request hit an open row. The two streams of a
+pseudo-channel are admitted in turn and served oldest first, so both VBAs
+reach their row ends in the same cycles, and all four banks close and open
+together (about 17.7 idle cycles per row end of the pair) while no other
+bank has a hit to fill the bus. The scheduler terms (offers and activates
+one or two cycles after they became legal) add about 4% of the cycles on
+top, and they fall in the same row ends.
+
 Note that the reserved column-queue entries limit one port to 64 minus the
 other requesters' unused reservations on one pseudo-channel (38 entries at
 the reset reservations), so a port whose requests all fall on one

@@ -178,7 +178,7 @@ found by review, with its reason.
 | Item | Kind | Reason or figure |
 |---|---|---|
 | Row-stream shares at 8/4/2/2 (shares_8422_rows, shares_8422_mix) | failing tests, missed after two attempts | With every port streaming RD_row, port 0 (weight 8) gets 0.250 to 0.305 of the data cycles against 0.5, and 0.264 to 0.269 with half RD_row and half 64-byte reads. Its two row reads of return space per pseudo-channel are full in 43% of cycles, and when it has a head, that head waits behind lighter ports' rows on the same VBA in 58% of them. The remaining step would hold lighter ports' row admissions while a covered heavier port is short of return space, which gives up data-bus cycles for the shares |
-| Four-port column streaming (read_stream_bw) | failing test, missed after three attempts | 1.755 beats per cycle against 1.8 (1.587 and 1.730 before). Each port's bursts wait about 460 cycles from AR to the first beat |
+| Four-port column streaming (read_stream_bw) | failing test, missed after three attempts | 1.755 beats per cycle against 1.8 (1.587 and 1.730 before). Each port's bursts wait about 460 cycles from AR to the first beat. The idle-cycle monitor of the testbench (`make sim-top TESTS=ext`, read_stream_bw seed 13) charges the 12.2% idle data-bus cycles of each pseudo-channel to hits waiting for tRCDRD (4.1%), ACTs waiting for tRP (4.0%), and hits, ACTs and PREs legal one or two cycles before the scheduler offered them (1.4%, 1.4% and 1.3%); none to an empty queue, return space, refresh, tRRD, tRC or tFAW. There is one ACT per 31.8 bursts, so the address pattern is not the cause: both streams of a pseudo-channel reach their row ends together and all four banks close and open at once (Courante-HBMC microarchitecture, table Idle data-bus cycles of read_stream_bw by cause). A scheduler change that serves banks with a queued miss first was written but not tested at the top level in this release |
 | Drift tracking bandwidth with turnarounds (train_drift_write, train_drift_collide, train_reset_drift) | failing tests, missed after three attempts | Tracking bursts take 0.44% to 0.47% of the data-bus cycles, but the bus turnarounds that its probe writes and read-backs force among client bursts bring it to 1.18% to 2.32% on the busier pseudo-channel, against 1%. train_drift_reverse, listed here before the lookup was registered, now passes with 0.929% (seed 1) and 0.972% (seed 2) on PC1. The tests count the turnarounds as cycles used by tracking. At the reset timings a write-to-read turn costs 22 tCK, and the 1% of a 2,665-cycle period leaves about 29 tCK for turns beside the 12 bursts of a round, so at most one write-to-read turn fits, while a round under a pure read stream forces four (about 2.25%). Holding each drift access for up to 32 cycles until the bus ran in its direction was tried and raised the share (train_drift PC0 0.888% to 0.974%), so it was not kept. Tracking accuracy, the absence of data errors and the probe interval are met in these tests. A fourth attempt, rounds grouped by direction with shadowed main taps, met the share in two of the three tests but is not in this release (Drift tracking with shadowed main taps) |
 | Drift at three times the rate (train_drift_fast) | limit | No data errors, but the taps trail the eye by up to 3.61 taps; the requirement's two taps are stated for one tap per 10 us |
 | QoS service bound with a requester in debt | limit | The bound N + (4D + 1) x ceil(B / A) for a waiter that starts with debt B is derived for deficit caps below 64 and checked by a_served_in_bound in cou_qos. fv_qos_any now proves it from any reachable state by k-induction at a reduced size (7-bit deficits, 2-bit weights and quantum, deficit cap 1), with each step of its derivation asserted; fv_qos (BMC 30) was not decided in this release's runs. From a cap of 64 (the reset cap is 1024) a covered row head waiting for its VBA holds the refill and the turn, and the bound carries a counted term S for those cycles with no closed limit (one hold lasts at most H = 2,149 cycles at default timings, derived but not proved or measured). The assertion counts waits only with the age cap at 0, so the top-level share and latency tests (cap 1024) do not reach it; the qos_arb unit test service_debt does |
