@@ -56,9 +56,8 @@ all: lint test elab
 # Every check starts at once and each one's wall time goes to ci_times.txt.
 # With coverage among them the tests run instrumented, so coverage only
 # merges their data. The tests hold the longest chain, and the mutants take
-# the cores that are left. Coverage and the proofs are not in CI while cover
-# points and one proof are open (README, Known issues).
-CI_TARGETS   := lint test elab mutants-ci
+# the cores that are left.
+CI_TARGETS   := lint test elab coverage formal mutants-ci
 FORMAL_JOBS  ?= 3
 FORMAL_LIMIT ?= 3600
 MUTANT_JOBS  ?= 4
