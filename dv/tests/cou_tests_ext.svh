@@ -8,6 +8,8 @@
 `include "test_ext_sched.svh"
 `include "test_ext_reset.svh"
 `include "test_ext_stream.svh"
+`include "test_row_lib.svh"
+`include "test_row_stream.svh"
 `include "cou_tests_train.svh"
 `include "cou_tests_row.svh"
 

@@ -2,9 +2,7 @@
 // cou_tests_row.svh : row path and refresh test dispatch
 // =============================================================================
 
-`include "test_row_lib.svh"
 `include "test_row_basic.svh"
-`include "test_row_stream.svh"
 `include "test_row_qos.svh"
 `include "test_row_latency.svh"
 `include "test_row_random.svh"
