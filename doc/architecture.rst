@@ -640,6 +640,21 @@ before they have run. The full order between two candidates is given below.
    5     Otherwise the older entry
    ===== =================================================================
 
+This order is not transitive. An older row of a requester without credit
+goes ahead of a row of equal weight with credit, that row goes ahead of a
+lighter row with credit, and the lighter row goes ahead of the first. With
+such three candidates every one is passed and none is chosen, and because
+the round credit changes only on a pick, the row path of the
+pseudo-channel stops for good. This was seen in row_random seed 222 on a
+build with a registered admission grant, whose different timing made the
+three candidates meet. The queue therefore keeps a second, total order
+beside the first: claimed rows, then overdue rows, each oldest first, then
+credit, then weight, then age. When no candidate is ahead of all the others
+in the first order, the pick is the candidate that no other outranks in the
+total order, so every choice that the first order makes is kept and a pick
+is made whenever a candidate exists. The assertion a_pick_live checks the
+last point in every test.
+
 A claimed row can therefore pass an overdue entry. A claim stops row
 admission to its VBA, so each claim adds at most ROW_PER_VBA (2) sequences
 to the wait of an overdue entry. The number of claims is not limited, so

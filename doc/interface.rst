@@ -315,7 +315,9 @@ pseudo-channel runs in rounds, in which each requester may start as many
 sequences as its weight (QOS_WEIGHT). Between requesters of different
 weights, the one with sequences left in the round goes first, and otherwise
 the one of the higher weight. Requests of equal weight are taken oldest
-first. A round ends when a sequence starts while no candidate has sequences
+first. Where these rules leave no request ahead of every other, the request
+first by sequences left, then weight, then age is taken, so a request is
+always chosen while one can start. A round ends when a sequence starts while no candidate has sequences
 left in it, and every requester may carry at most one round unused into the
 next. A request that seven younger row requests have passed while it could
 have started is taken first. At most two row requests per VBA are pending at

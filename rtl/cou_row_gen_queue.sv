@@ -77,6 +77,11 @@ module cou_row_gen_queue
   logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] first_r;
   logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] first_nxt;
 
+  // rank_r[e][j]: entry e ranks ahead of entry j in the total order that
+  // settles a choice first_r leaves open
+  logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] rank_r;
+  logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] rank_nxt;
+
   logic     [   NUM_REQS-1:0][   WEIGHT_W-1:0] weight_r;
   logic     [NUM_ENTRIES-1:0][   WEIGHT_W-1:0] entry_weight;
   logic     [NUM_ENTRIES-1:0]                  claimed;
@@ -92,6 +97,8 @@ module cou_row_gen_queue
   logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] same_vba;
   logic     [NUM_ENTRIES-1:0]                  head;
   logic     [NUM_ENTRIES-1:0]                  cand;
+  logic     [NUM_ENTRIES-1:0]                  first_pick;
+  logic     [NUM_ENTRIES-1:0]                  rank_pick;
   logic     [NUM_ENTRIES-1:0]                  passed;
 
   logic                                        adm_row;
@@ -152,6 +159,16 @@ module cou_row_gen_queue
   // left in the round goes first, and then the heavier one, because a port
   // with few return-buffer slots only reaches its share if its rows do not
   // wait behind lighter ones. Equal weights keep age order.
+  //
+  // That order is not transitive. An older row of a requester without
+  // credit goes ahead of a row of equal weight with credit, that row ahead
+  // of a lighter row with credit, and the lighter row ahead of the first one,
+  // so every candidate can be passed and none chosen, which stops the row
+  // path for good because the credit only changes with a pick. When no
+  // candidate is ahead of all the others, the choice falls back to the total
+  // order rank_r: claimed rows, then overdue rows, in age order as above,
+  // then credit, weight and age in that order. Every choice that the first
+  // order makes is kept.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       entry_weight[e] = weight_r[src_r[e]];
@@ -173,6 +190,19 @@ module cou_row_gen_queue
         end else begin
           first_nxt[e][j] = older_r[j][e];
         end
+        if (claimed[e] != claimed[j]) begin
+          rank_nxt[e][j] = claimed[e];
+        end else if (claimed[e]) begin
+          rank_nxt[e][j] = older_r[j][e];
+        end else if (overdue[e] != overdue[j]) begin
+          rank_nxt[e][j] = overdue[e];
+        end else if (!overdue[e] && (in_credit[e] != in_credit[j])) begin
+          rank_nxt[e][j] = in_credit[e];
+        end else if (!overdue[e] && (entry_weight[e] != entry_weight[j])) begin
+          rank_nxt[e][j] = (entry_weight[e] > entry_weight[j]);
+        end else begin
+          rank_nxt[e][j] = older_r[j][e];
+        end
       end
     end
   end
@@ -183,12 +213,17 @@ module cou_row_gen_queue
     end
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       logic beaten;
-      beaten = 1'b0;
+      logic outranked;
+      beaten    = 1'b0;
+      outranked = 1'b0;
       for (int j = 0; j < NUM_ENTRIES; j++) begin
-        beaten = beaten || (cand[j] && first_r[j][e]);
+        beaten    = beaten || (cand[j] && first_r[j][e]);
+        outranked = outranked || (cand[j] && rank_r[j][e]);
       end
-      o_pick[e] = i_choose && cand[e] && !beaten;
+      first_pick[e] = cand[e] && !beaten;
+      rank_pick[e]  = cand[e] && !outranked;
     end
+    o_pick       = {NUM_ENTRIES{i_choose}} & ((|first_pick) ? first_pick : rank_pick);
     o_pick_valid = |o_pick;
   end
 
@@ -252,11 +287,13 @@ module cou_row_gen_queue
       pass_r   <= '0;
       older_r  <= '0;
       first_r  <= '0;
+      rank_r   <= '0;
       weight_r <= '0;
       credit_r <= '0;
     end else begin
       weight_r <= i_weight;
       first_r  <= first_nxt;
+      rank_r   <= rank_nxt;
       credit_r <= credit_nxt;
       fresh_r  <= alloc;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
@@ -359,6 +396,10 @@ module cou_row_gen_queue
   // Order within a VBA: only the oldest entry of a VBA is chosen or retired
   a_pick_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_pick));
+  // A candidate is always chosen when the generator asks for one
+  a_pick_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_choose && (|cand)) |-> o_pick_valid);
   a_pick_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pick_valid |-> ((o_pick & valid_r & head & ~chosen_r) == o_pick));
