@@ -62,7 +62,8 @@ Unit tests are named unit/test, and top-level tests by their name alone.
    Weighted admission and shares    shares_8422, shares_8422_rows,            c_credit_queue_full_head_held,
                                     shares_8422_mix, qos_arb/shares,          c_credit_reserved_entry_used
                                     qos_arb/channel_shares,
-                                    qos_arb/reserve, qos_arb/age_charge
+                                    qos_arb/reserve, qos_arb/age_charge,
+                                    row_gen/choice_cycle
    Stalled R channel, training      rready_stall_rows, row_adm_stall_vba,     (none)
    drain beside row streams         row_adm_stall_token, row_adm_crossed
    Weight rewrite, requests queued  weight_rewrite, weight_rewrite_rows,      c_weight_rewrite_queued,

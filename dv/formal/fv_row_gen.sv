@@ -660,6 +660,7 @@ module fv_row_gen
             `FV_INVARIANT(u_row_gen.u_queue.older_r[e][j] != u_row_gen.u_queue.older_r[j][e]);
             if (!q_fresh[e] && !q_fresh[j]) begin
               `FV_INVARIANT(u_row_gen.u_queue.first_r[e][j] != u_row_gen.u_queue.first_r[j][e]);
+              `FV_INVARIANT(u_row_gen.u_queue.rank_r[e][j] != u_row_gen.u_queue.rank_r[j][e]);
             end
           end
         end

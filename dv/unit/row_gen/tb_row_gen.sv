@@ -420,6 +420,51 @@ module tb_row_gen;
     end
   endtask
 
+  // Three candidates whose pairwise order is a cycle under the first order:
+  // an older read of requester 0 (weight 2, no credit left) goes ahead of a
+  // read of requester 1 (weight 2, credit) by age, that one ahead of a read
+  // of requester 2 (weight 1, credit) by weight, and that one ahead of the
+  // first by credit. One of them must still be chosen, by the fallback
+  // order of credit, weight and age: requester 1, then 2, then 0.
+  task automatic t_choice_cycle();
+    int filler;
+    int id_a;
+    int id_b;
+    int id_c;
+    int id;
+    int expect_order[$];
+    weight[0] = 8'd2;
+    weight[1] = 8'd2;
+    weight[2] = 8'd1;
+    // The first pick ends the empty round, and the second uses requester 0's
+    // last credit, so requester 0 has none while 1 and 2 have theirs
+    admit(1'b0, 0, 0, id);
+    drain(1000);
+    admit(1'b0, 1, 0, id);
+    drain(1000);
+    // A sequence of requester 3 runs while the three arrive
+    start_order.delete();
+    admit(1'b0, 5, 3, filler);
+    while (recs[filler].stage == STAGE_QUEUED) @(posedge clk);
+    admit(1'b0, 2, 0, id_a);
+    admit(1'b0, 3, 1, id_b);
+    admit(1'b0, 4, 2, id_c);
+    drain(3000);
+    expect_order = '{filler, id_b, id_c, id_a};
+    if (start_order.size() != expect_order.size()) begin
+      fail($sformatf(
+           "%0d sequences started, expected %0d", start_order.size(), expect_order.size()));
+    end else begin
+      foreach (expect_order[n]) begin
+        if (start_order[n] != expect_order[n]) begin
+          fail($sformatf(
+               "start %0d is request %0d, expected %0d", n, start_order[n], expect_order[n]));
+        end
+      end
+    end
+    $display("choice_cycle: started %p, expected %p", start_order, expect_order);
+  endtask
+
   // ===========================================================================
   // Claimed VBAs
   // ===========================================================================
@@ -729,6 +774,7 @@ module tb_row_gen;
       "weighted":        t_weighted();
       "pass_limit":      t_pass_limit();
       "weighted_rounds": t_weighted_rounds();
+      "choice_cycle":    t_choice_cycle();
       "claim_first":     t_claim_first();
       "claim_overdue":   t_claim_overdue();
       "same_vba":        t_same_vba();
