@@ -317,6 +317,27 @@ other requesters' unused reservations on one pseudo-channel (38 entries at
 the reset reservations), so a port whose requests all fall on one
 pseudo-channel for a while cannot take more than that share of it.
 
+Admission under the row choice change
+-------------------------------------
+
+The interface specification now places the admission rules as follows, and
+the description above is of the build that still runs the earlier ones
+(claims, the two-row VBA hold and return space reserved at admission).
+
+* cou_axi_port keeps, per pseudo-channel, the count W of its admitted row
+  reads that have not started and its free slots F. It offers a column read
+  past an unstarted row read only when the read's ID has no older unstarted
+  read and 64 x W is at most F - 1, and it raises a promotion flag for the
+  oldest unstarted row read of a column head's own ID. It flags a row read
+  head that would be parked.
+* cou_qos_arb gives each head exactly one class of the specification's
+  class table. Claims, claimed-row promotion and the VBA hold of a row head
+  are gone. The parked-row limit reads one registered count per
+  pseudo-channel of row read entries that hold parked rows.
+* The block order of a 4 KB block compares the head's block with the
+  queued WR_row blocks and with the queued row read blocks of the head's own
+  port, and with the block of a row read that holds the aged-row token.
+
 Column back end
 ===============
 
@@ -669,6 +690,23 @@ cycle ahead, and the pick itself is one AND-OR level over the candidates. A
 claim therefore counts from the second cycle after the arbiter raises it.
 The assertion a_claim_first checks that a candidate of a VBA claimed in the
 previous cycle is passed only by an older row of a claimed VBA.
+
+Choice under the row choice change
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The interface specification replaces the order above and its total-order
+fallback by one total order (token holder, promoted row read, weighted
+round, age), drops the head-of-VBA rule, PASS_LIMIT and the limit of two
+rows per VBA, and keeps admission order only between rows of one 4 KB block
+with a WR_row among them. In cou_row_gen_queue this becomes a rank per
+entry rather than a pair order: two bits for the token and promotion
+classes, the requester's distance from the round's turn and the age matrix,
+so the pick is a priority select over the candidates and cannot come out
+empty. A candidate also needs a clear bit in a vector of VBAs with a column
+head waiting on ownership, which the arbiter registers, and no queued
+WR_row of its block ahead of it in block order (a block match of the
+entries' rows, kept beside the age matrix). The VBA is owned from the choice to the last column grant, as
+the four-state VBA model shows.
 
 Activates and the first column
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -341,3 +341,79 @@ middle of a round its commits moved main taps against the round's own
 measurement (up to 2.59 taps from the eye centre), and the probe interval of
 train_drift and train_drift_reverse passed 6 us by up to 226 cycles. It is
 not in this release, and the update rule of the release before it stands.
+
+Review of the row choice change
+===============================
+
+Rows of one VBA ran in admission order and a VBA took at most two queued
+rows, so the weight-8 port, whose stream walks the VBAs in the same order as
+the lighter ports' streams, caught up with their rows and waited behind them
+(0.25 to 0.31 of the data cycles against 0.5 in shares_8422_rows). The plan
+now chooses rows of one VBA by the weighted order, keeps admission order
+only between rows of one 4 KB block with a WR_row among them, drops the
+per-VBA limit, and lets at most two RD_row entries of a pseudo-channel hold
+rows that cannot start. A reviewer who had no part in the change worked
+cases through it against the requirements and the whole plan. The findings
+are fixed in the plan and written into the interface specification, and are
+not yet built in the RTL. A test named as planned is not yet written.
+
+.. table:: Findings of the review of the row choice change
+
+   === ================================ ======== ================================= ===================================
+   #   Failing case                     Severity Fix or reason                     Test or run
+   === ================================ ======== ================================= ===================================
+   20  Port 1 streams RD_row at a 64 KB high     A column head held only by the    Planned: top-level test of a
+       stride, so every row lands on             row path's ownership of its VBA   one-VBA row stream against
+       VBA 3 of PC0. Port 3's 64-byte            counts as pending, so no further  64-byte reads and a drift probe
+       read to VBA 3 is held by the              row on that VBA is chosen until   to that VBA, each against its
+       owned VBA and so is not pending,          it is admitted, except the token  bound; row_claims_four_deep (top
+       and each next row is chosen as            holder and rows it must follow in level) against 600, a known
+       the last one ends. The read and           block order. The token is not     failure on the current RTL;
+       the rest of port 3's PC0 queue            taken while such a head waits on  admission model (make model)
+       never move. Drift probes to               the VBA of the row next in turn
+       VBA 7 starve the same way.
+   21  Port 3 issues RD_row X and then  high     A column read whose ID has no     Planned: top-level test of a
+       a 64-byte read Z on PC0. Z                older unstarted read may reserve  RD_row followed by a 64-byte read
+       reserves only after X in port             ahead of its port's unchosen      of another ID and of the same ID
+       order, and X waits its weighted           RD_rows while the space left      on a light port while heavier
+       turn behind ports 0 to 2, up to           covers 64 slots for each. A       ports stream rows, each read
+       about 14 sequences or 900                 column read behind an unchosen    against 600 cycles; admission
+       cycles. With the same ID, Z's             RD_row of its own ID promotes     model with the bypass, checked
+       data also follows X's.                    that row to just after the token  for deadlock (make model)
+                                                 holder. Both waits are terms of
+                                                 the read bound
+   22  Port 1 holds RREADY low with its high     A row's age counts only while its rready_stall_rows (top level), a
+       space full, and its one                   port can reserve for it, and a    known failure on the current RTL
+       unstartable RD_row is the oldest          row that cannot reserve neither   for its shares; planned: the
+       row of PC0, so it takes the               takes nor keeps the token         stalled-R test with a 64-byte read
+       aged-row token. Column                                                      of another port to the stalled
+       admissions to its VBA stop for                                              row's VBA, against 600 cycles;
+       as long as the master stalls.                                               row_adm_stall_token (top level);
+                                                                                   admission model variant
+                                                                                   admission_no_token_needs_space
+                                                                                   (make model)
+   23  Port 1's unstartable RD_row X    high     An unchosen RD_row takes its      Planned: the stalled-R test with
+       reads block K. Port 2's 64-byte           place against other ports'        another port's 64-byte write and
+       write to K waits at admission             requests when it is chosen.       WR_row to the stalled row's
+       until X's last column, which              Another port's write to its block block, each completing, and the
+       never comes, and holds up port            is admitted and done first. The   row's data checked against the
+       2's PC0 queue and its B. A                port's own writes to the block    new contents after release;
+       WR_row of port 2 to K waits               wait at admission, WR_row         admission model (make model)
+       behind X too.                             included, and the token holder's
+                                                 block takes no new writes
+   24  A port stalls R while holding an medium   Training drains only chosen and   rready_stall_rows (top level),
+       unstartable RD_row, and                   running sequences and the column  whose training during the stall
+       train_start stops admission and           queues. Unchosen rows stay queued passes on the current RTL;
+       waits for the back end to drain.          and are not chosen until training admission model with training
+       The row never starts, so                  ends, and no row holds the token  (make model)
+       training never runs.                      while training runs
+   === ================================ ======== ================================= ===================================
+
+The read bound of the interface specification, restated on these rules,
+meets the 600-cycle target for a read at the head of its port's queue (507
+cycles) and behind a row read of its own ID (556 cycles). For 64-byte reads
+queued three and four deep on one port the sum is 637 and 702 cycles when a
+refresh batch falls in the wait, and 483 and 548 without one, so the plan's
+statement that the target holds for reads queued several deep is not
+supported by the sum in that case. The specification states the sum as it
+is, and the case is open.

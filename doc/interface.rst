@@ -287,41 +287,57 @@ and the sequence's column commands go out one per cycle while the intervals
 allow. Row-class commands of other requests, including the ACTs of the next
 row sequence, can be issued between them.
 
-Row requests to one VBA are executed in admission order, except that a client
-row read whose port cannot reserve return space for it can be passed by
-younger row requests of other ports, and by younger row writes of its own
-port to other 4 KB blocks. ACT A of a sequence is issued at
-least tR2RS after ACT A of the previous sequence on the same VBA when that one
-was a row read, or tW2WS when it was a row write. Row
-requests to different VBAs may be executed in any order. A row request can
-start when all of the following hold:
+Row requests are not executed in admission order. Two row requests to the
+same 4 KB block of which at least one is a row write keep the order given in
+section `Ordering`_, and any other two row requests, of one VBA or of
+different VBAs, may be executed in either order. ACT A of a sequence is
+issued at least tR2RS after ACT A of the previous sequence on the same VBA
+when that one was a row read, or tW2WS when it was a row write. A row
+request can start when all of the following hold:
 
-* it is the oldest row request of its VBA, not counting an older client row
-  read whose port cannot reserve return space for it in that cycle, unless
-  that read comes from its own port and its own 4 KB block,
 * its VBA is not held by refresh and its spacing has elapsed,
 * no column request to either bank of its VBA is pending, counted from
   admission to the last column command of that request,
+* no column head waits for its VBA (below), unless the request holds the
+  aged-row token or the token holder must follow it in block order,
+* every row request that it must follow in block order (section
+  `Ordering`_) has started,
 * for a client row read, its port can reserve return space for it (section
   `Outstanding bursts and flow control`_),
 * training is not running.
 
+A column head waits for its VBA when it is a column request at the head of
+its port's queue on the pseudo-channel, its class is Owned VBA (section
+`Quality of service`_), and it would be eligible if the row path did not own
+its VBA. Such a head counts as a pending column request of the VBA for the
+choice of further rows there, so a chain of rows on one VBA never keeps it
+waiting. This holds for the maintenance requester too.
+
 A row request starts when the row command generator chooses its sequence,
 and the row path owns its VBA from that cycle to the last column command of
-the sequence. The row request that holds the aged-row token of its
-pseudo-channel (section `Quality of service`_) is chosen first whenever it
-can start. The choice among the other row requests that can start on a
-pseudo-channel runs in rounds, in which each requester may start as many
-sequences as its weight (QOS_WEIGHT). Between requesters of different
-weights, the one with sequences left in the round goes first, and otherwise
-the one of the higher weight. Requests of equal weight are taken oldest
-first. Where these rules leave no request ahead of every other, the request
-first by sequences left, then weight, then age is taken, so a request is
-always chosen while one can start. A round ends when a sequence starts while no candidate has sequences
-left in it, and every requester may carry at most one round unused into the
-next. A request that seven younger row requests have passed while it could
-have started is taken first. At most two row requests per VBA are pending at
-a time, counted from admission to the last column command.
+the sequence. The choice among the row requests of a pseudo-channel that
+can start follows one total order, and the first request in it is taken:
+
+#. the row request that holds the aged-row token of the pseudo-channel
+   (section `Quality of service`_), or while it must follow another row in
+   block order, the oldest such row,
+#. a row read promoted by a 64-byte read of its port and ID (section
+   `Outstanding bursts and flow control`_), the older first,
+#. the requester's place in the weighted round below,
+#. age, the older first.
+
+The weighted round has a turn over the requesters 0 to 4, like the
+arbiter's in section `Quality of service`_. Requesters rank from the turn
+holder onwards in index order, and requesters of weight 0 rank after every
+weighted requester. The turn holder keeps the turn for as many chosen
+sequences as its weight (QOS_WEIGHT), counting every sequence of its own
+that is chosen while it holds the turn, and then the turn passes to the
+next requester in index order. When the chosen sequence belongs to another
+requester because the turn holder had no row request that could start, the
+turn passes to that requester. Rows of one VBA are therefore chosen by
+weight like rows of different VBAs, so a heavy port's rows never queue
+behind a lighter port's rows on a shared VBA, and there is no limit on the
+number of row requests queued for one VBA.
 
 The data read or written and the responses are the same as for 64 column
 requests to the blocks of the row request.
@@ -356,21 +372,39 @@ starts on the device:
 * a maintenance read uses no return space.
 
 The reads of a port reserve in the port's request order on each
-pseudo-channel. A column read is therefore not admitted while an older row
-read of its port to the same pseudo-channel has been admitted and has not
-started, and a row read is not chosen while an older row read of its port to
-the same pseudo-channel has not started. A column read whose port has no free
-slot on its pseudo-channel is not admitted, and a row read whose port has
-fewer than 64 free slots there is not chosen. A slot is free again once its
-beat has been sent on R. A port whose return space is full holds at most one
-admitted row read that cannot start on each pseudo-channel. A row read head
-is admitted only while 64 x W is at most F, where W is the number of row
-reads of the port admitted to that pseudo-channel and not started, and F is
-the port's free slots there. A row read head for which 64 x (W + 1)
-exceeds F is admitted only while at least two row read entries of its
-pseudo-channel are free and no row request to its VBA is pending, so rows
-that cannot start for lack of return space never fill the row queue or a
-VBA. Each port also
+pseudo-channel, with one exception given below. Let W be the number of row
+reads of a port admitted to a pseudo-channel that have not started, and F
+the port's free slots there. A row read is not chosen while an older row
+read of its port to the same pseudo-channel has not started, nor while its
+port has fewer than 64 free slots there. A column read whose port has no
+free slot on its pseudo-channel is not admitted. A slot is free again once
+its beat has been sent on R.
+
+A column read is not admitted while W is above 0, unless its ID has no older
+read that has not started, counting the row reads of its port and ID on
+both pseudo-channels. Such a column read may reserve ahead of its port's
+row reads that have not started while the space left still covers 64 slots
+for each of them, that is while 64 x W is at most F - 1. A column read that
+may not reserve ahead because of an older row read of its own ID that has
+not started promotes that row read, or the oldest of them, from the cycle
+in which the column read is the head of its port's queue until the row read
+is chosen. A promoted row read is chosen ahead of the weighted round
+(section `Row requests`_). A column read never promotes a row read of
+another ID.
+
+A row read head is admitted only while 64 x W is at most F, so a port whose
+return space is full holds at most one admitted row read that cannot start
+on each pseudo-channel. While 64 x W exceeds F, the youngest of those W row
+reads is parked. A row read head that would be parked once admitted,
+because 64 x (W + 1) exceeds F, is admitted only while fewer than two of the
+four row read entries of its pseudo-channel hold parked row reads, so at
+least two entries are always left to row reads that can start. A parked row
+read holds no VBA, and no request of another port waits for it (section
+`Ordering`_). A row read that is not parked stays so until it starts,
+because a column read reserves ahead of it only while its 64 slots stay
+covered.
+
+Each port also
 owns 64 slots of 64 bytes in each pseudo-channel's write buffer. A write
 burst takes one slot per piece when it leaves the AW buffer, and waits there
 until its slots are free. AR or AW is held off while both entries of its
@@ -394,6 +428,12 @@ of a burst is sent only once every piece of the burst has been admitted. A port 
 one R beat per cycle while RREADY is high and the data of the next beat is
 back in its return buffer, so a burst whose data has all returned goes out
 back to back.
+
+A 64-byte read that reserved ahead of an older row read of another ID
+(section `Outstanding bursts and flow control`_) may therefore be returned
+before it. A 64-byte read behind a row read of its own ID that has not
+started is returned after that row read's last beat, and its wait includes
+that row read's, which it shortens by promoting it.
 
 B responses of one ID are returned in AW order, and different IDs may pass
 each other. B is sent only after WLAST has been accepted and every piece of
@@ -447,9 +487,10 @@ Ordering
 ========
 
 Admission by the arbiter of a pseudo-channel is the point at which requests
-are ordered. Two requests meet when they touch the same 64-byte block or the
-same bank. Each 64-byte column request is atomic with respect to every other
-request. The outcomes are listed below.
+are ordered, except that a row read takes its place against the requests of
+other ports when its sequence is chosen. Two requests meet when they touch
+the same 64-byte block or the same bank. Each 64-byte column request is
+atomic with respect to every other request. The outcomes are listed below.
 
 .. table:: Outcomes where requests meet
 
@@ -464,24 +505,33 @@ request. The outcomes are listed below.
    Same port, different IDs                Order of responses is free
    Same port, read and write channels      Order is free. A read issued after
                                            the B of a write sees that write
-   Different ports, same block             Admission order, which is free. The
-                                           later-admitted write's bytes win
-                                           and a read sees the writes admitted
-                                           before it. A row read passed while
-                                           its port cannot reserve return
-                                           space takes its place in the order
-                                           when it starts
+   Different ports, same block             Admission order, which is free,
+                                           with a row read placed at its
+                                           choice. The later write's bytes
+                                           win and a read sees the writes
+                                           placed before it
    Read after B of a write, any port       The read sees the write, or a write
                                            admitted after it
    Row and column request, same VBA        A column request admitted before
                                            the row starts is served first,
-                                           except the overlapping cases below
-   Queued row and column write, same       Admission order. The column write
-   4 KB block                              waits until the row's last column
-                                           command
-   Queued WR_row and column read, same     Admission order. The column read
-   4 KB block                              waits until the row's last column
-                                           command
+                                           except the block cases below
+   Queued row read and a write of another  The write is admitted and done
+   port (column write or WR_row), same     first. The row read starts after
+   4 KB block                              the write's last column command and
+                                           returns the new data
+   Queued row read and a write of the      Admission order. The write waits at
+   same port, same 4 KB block              admission until the row read's last
+                                           column command
+   Queued WR_row and a column request,     Admission order. The column request
+   same 4 KB block                         waits at admission until the row's
+                                           last column command
+   Two row requests, same 4 KB block, one  The WR_row admitted first is done
+   or both a WR_row                        first. A row read starts after
+                                           every queued WR_row of its block
+   Two row reads, or row requests to       Order is free. The row choice of
+   different blocks of one VBA             section `Row requests`_ decides
+   Row read holding the aged-row token     The write waits at admission until
+   and a write, same 4 KB block            the row read's last column command
    Maintenance and client, same bank       Admission order under the same
                                            exclusion rules. Addresses never
                                            overlap
@@ -497,12 +547,29 @@ ID are admitted in AR order across both pseudo-channels, so a piece waits
 until every piece of the older bursts of its ID has been admitted. The
 relative order of a port's reads and writes to one pseudo-channel is free.
 
-A row request that has been admitted and has not started holds no bank. A
-column request to its VBA is admitted and served ahead of it, except a column
-write that overlaps its 4 KB block, or a column read that overlaps the block
-of a queued WR_row. Such a request waits at admission until the row's last
-column command, so that admission order holds on the block. The row starts
-only once no column request to its VBA is pending.
+A row request that has been admitted and has not started holds no bank, so
+column requests to its VBA are admitted and served ahead of it. The block
+order of a 4 KB block is kept by the rules below, in which a row request is
+queued from its admission to its last column command.
+
+* A write of a port, column write or WR_row, that overlaps the block of a
+  queued row read of the same port waits at admission until that row
+  read's last column command.
+* A column request that overlaps the block of a queued WR_row waits at
+  admission until that row's last column command.
+* While a row read holds the aged-row token, a write of any port that
+  overlaps its block waits at admission until the row read's last column
+  command.
+* A WR_row must follow every older queued WR_row of its block, and a row
+  read must follow every queued WR_row of its block, in the row choice of
+  section `Row requests`_.
+
+A row starts only once no column request to its VBA is pending, so a row
+read placed at its choice returns every write admitted to its block before
+that cycle. A request waits for a row read of another port that has not
+started only while that row read holds the aged-row token, which a row read
+that cannot reserve return space never takes, so a port that stalls its R
+channel never holds another port's requests.
 
 Quality of service
 ==================
@@ -535,10 +602,8 @@ unevenly on the two pseudo-channels keeps its share of the channel.
 * The turn holder is the first covered weighted requester with an eligible
   head, counting from the turn.
 * A requester whose head request lacks queue space keeps its turn, because
-  space frees by itself. So does a row head whose VBA already holds two row
-  requests or received a row request in the previous cycle. Meanwhile other
-  requesters may take row entries of that direction while one stays free. A
-  head that is not eligible does not keep its turn.
+  space frees by itself. A head that is not eligible does not keep its
+  turn.
 * A weight of 0 marks a background requester, served only when no weighted
   requester is eligible.
 * A head that has waited at the head of its queue longer than the age cap is
@@ -562,41 +627,56 @@ class is eligible.
    1     Stopped            Training runs and the head is a client request
    2     Refresh hold       Its VBA is held by refresh at the postponement cap
    3     Owned VBA          Column request, and the row path owns its VBA
-   4     Block order        Column write overlapping the 4 KB block of a
-                            queued row, or column read overlapping the block
-                            of a queued WR_row, of the same pseudo-channel
+   4     Block order        Write (column write or WR_row) overlapping the
+                            4 KB block of a queued row read of its own port,
+                            or column request overlapping the block of a
+                            queued WR_row, of the same pseudo-channel
    5     Token              Column request to the VBA of the aged-row token
+                            holder, or write overlapping the block of a row
+                            read that holds it
    6     ID order           Read piece whose port has an older read burst of
                             the same ID with a piece not yet admitted
    7     Return order       Column read whose port has an admitted row read
-                            on the pseudo-channel that has not started
+                            on the pseudo-channel that has not started,
+                            unless its ID has no older read that has not
+                            started and 64 x W is at most F - 1
    8     Return space       Column read whose port has no free slot on the
-                            pseudo-channel, or row read head with 64 x W above
-                            F (section `Outstanding bursts and flow control`_)
-   9     Waiting for space  Lacks a queue entry, or row request whose VBA
-                            holds two row requests or received one in the
-                            previous cycle. Keeps the turn
+                            pseudo-channel, row read head with 64 x W above
+                            F, or row read head with 64 x (W + 1) above F
+                            while two row read entries of the
+                            pseudo-channel hold parked row reads (section
+                            `Outstanding bursts and flow control`_)
+   9     Waiting for space  Lacks a queue entry. Keeps the turn
    10    Eligible           None of the above
    ===== ================== ===================================================
 
-A queued row request that has not started holds no bank and blocks no
-column request except by class 4. The maintenance requester follows the same
-rules, and its reads need no return space.
+A queued row request that has not started holds no bank and holds no
+request at admission except by classes 4 and 5. The maintenance requester
+follows the same rules, and its reads need no return space.
 
-Each pseudo-channel has one aged-row token. In every cycle in which no row
-request holds it, it goes to the oldest row request of the pseudo-channel
-that has waited at least ROW_AGE cycles since its admission and that could
-start apart from its VBA's column requests and readiness. A client row read
-whose port cannot reserve return space for it neither takes the token nor
-keeps it. The holder keeps the token until its sequence is chosen. While a
-row request holds the token, no column request to its VBA is admitted, so
-the column requests already there drain and the row can start. A ROW_AGE of
-0 gives the token to the oldest row request that can take it, whatever its
-wait.
+Each pseudo-channel has one aged-row token. The age of a row request counts
+the cycles since its admission in which its port can reserve return space
+for it, which for a client row read are the cycles in which it is not
+parked, and every cycle for a row write or a maintenance row. In every cycle
+in which no row request holds the token, it goes to the earliest admitted
+row request of the pseudo-channel whose age has reached ROW_AGE, unless a
+column head waits for that request's VBA (section `Row requests`_). The
+token then stays free until that head has been admitted, so a column head
+that waits for its VBA never waits for a token that was taken after it
+began to wait. A parked row read
+neither takes the token nor keeps it. The holder keeps the token until its
+sequence is chosen. While a row request holds the token, no column request
+to its VBA is admitted, and while a row read holds it, no write to its block
+is admitted, so the requests already there drain and the row can start. A
+ROW_AGE of 0 gives the token to the earliest admitted row request that can
+take it, whatever its wait. While training runs no row request holds the
+token, because no row is chosen then and a held token would stop the
+maintenance requests to its VBA. The holder drops it when training starts,
+and ages keep counting.
 
-The row command generator chooses among the other row requests by requester
-weight as well as by age, keeping admission order within a VBA, so a heavily
-weighted port's rows pass a backlog of lighter ports' rows.
+The row command generator chooses among the other row requests by the total
+order of section `Row requests`_, so a heavily weighted port's rows pass a
+backlog of lighter ports' rows on any VBA.
 
 In each column scheduler, a request older than the write age cap
 (WR_AGE_CAP) is urgent, whether read or write, and its direction is served
@@ -666,83 +746,212 @@ cycle (one per pseudo-channel), measured over 20,000 cycles after the first
 Latency bounds
 ==============
 
-The bounds below are given in controller cycles at the reset timings and
-register values, with ROW_AGE written A. Test benches check every read and
-every row request against them.
+The bounds below are given in controller cycles, with ROW_AGE written A.
+Each term is given as a formula of the timing registers of section `Command
+timing`_, in tCK and rounded up to whole cycles, and as its value at the
+reset timings and register values. Terms marked as assumed rest on the
+design's pipeline registers or on the command arbiter's choice between the
+row and column paths, which this specification does not fix. Test benches
+check every read and every row request against the values at reset.
 
 Row start
 ---------
 
 A row request starts within S cycles of the later of its admission and the
-first cycle in which its port can reserve return space for it (admission for
-row writes and maintenance rows). The case covered has refresh at any cap and
-any column traffic, and no training round.
+first cycle in which it is not parked (its admission for row writes and
+maintenance rows). The case covered has refresh at any cap and any column
+traffic, and no training round. The row reaches ROW_AGE A cycles after that
+cycle. Each row request admitted before it on its pseudo-channel, at most
+seven, can then hold the aged-row token once ahead of it, and the row then
+takes the token itself. Before each of these token periods the token can
+stay free while a column head waits for the VBA of the row next in turn.
 
 .. table:: Row start bound S
 
-   ================================================================ ========
-   Term                                                             Cycles
-   ================================================================ ========
-   Wait until the row has reached ROW_AGE                           A
-   Token periods of older rows, at most seven, 7 x T                7 T
-   Token period of the row itself                                   T
-   Total at A = 512                                                 21,128
-   ================================================================ ========
+   ========================================================== ============== ========
+   Term                                                       Cycles         Default
+   ========================================================== ============== ========
+   Wait until the row has reached ROW_AGE                     A              512
+   Token periods of rows admitted before it                   7 x (H + T)    21,749
+   Token period of the row itself                             H + T          3,107
+   Total                                                      A + 8 (H + T)  25,368
+   ========================================================== ============== ========
 
-A token period T is the longest time from a row taking the token to its
-sequence being chosen, given below.
+H is the longest time for which the token stays free while a column head
+waits for the VBA of the row next in turn, and T the longest time from a row
+taking the token to its sequence being chosen.
+
+.. table:: Token held free H
+
+   ========================================================== ============== ========
+   Term                                                       Cycles         Default
+   ========================================================== ============== ========
+   Sequence running on the VBA and one chosen behind it,      2 x 64 + 8     136
+   with the choice registers (8, assumed)
+   Write recovery and precharge after its last column         (WL + 2 +      22
+                                                              tWR + tRP) / 2
+   Total                                                                     158
+   ========================================================== ============== ========
 
 .. table:: Token period T
 
-   ================================================================ ========
-   Term                                                             Cycles
-   ================================================================ ========
-   Column requests to the VBA pending at the token, 64 reads and     1,152
-   32 writes, all row misses over two banks (48 x tRC per bank)
-   Row sequences on other VBAs between column windows, one per       1,152
-   window of column work
-   Row sequence on another VBA holding the column slots              64
-   Precharge after the last column, WL + 2 + tWR + tRP (43 tCK)      22
-   Refresh batch of the VBA (tRREFD + tRFCpb = 308 tCK)              154
-   Registered offers of refresh, row generator and arbiter           16
-   Choice at LEAD columns before the end of a running sequence       17
-   Total                                                             2,577
-   ================================================================ ========
+   ========================================================== ============== ========
+   Term                                                       Cycles         Default
+   ========================================================== ============== ========
+   Column requests to the VBA pending at the token, 64 reads  48 x tRC / 2   1,152
+   and 32 writes, all row misses over two banks
+   Row sequences on other VBAs between the column windows of  48 x tRC / 2   1,152
+   that work, no more cycles than the column work (assumed)
+   Rows that the holder must follow in block order, at most   4 x 93         372
+   four WR_row, each with 64 columns, its write recovery and
+   precharge as below (22) and its activates, (tRRDS +
+   tRCDWR) / 2 (7)
+   Row sequence on another VBA holding the column slots       64             64
+   Write recovery and precharge after the last column         (WL + 2 +      22
+                                                              tWR + tRP) / 2
+   Refresh batch of the VBA                                   (tRREFD +      154
+                                                              tRFCpb) / 2
+   Registered offers of refresh, row generator and arbiter    16             16
+   (assumed)
+   Choice at LEAD columns before the end of a running         LEAD           17
+   sequence
+   Total                                                                     2,949
+   ========================================================== ============== ========
+
+LEAD is (tRRDS + max(tRCDRD, tRCDWR)) / 2 + 8 cycles, rounded down, the
+point at which the row command generator chooses the next sequence.
+
+A row request is chosen by the weighted round or by a promotion long before
+this bound in normal operation. The bound counts only the token, because a
+lighter port's row can be passed by heavier ports' rows for as long as they
+keep coming.
 
 64-byte read
 ------------
 
-A 64-byte read on a port of nonzero weight waits at most R = 507 cycles from
-ARVALID to its first R beat while other ports stream row requests. The case
-covered has RREADY high on the read's port, no older row read of its port
-outstanding on its pseudo-channel, no 64-byte traffic of other requesters,
-no training round and at most one refresh batch of the read's VBA during the
-wait. Reads queued several deep on one port, to VBAs with rows queued, are
-inside the case, because a queued row does not hold its VBA.
+A 64-byte read on a port of nonzero weight waits at most R cycles from
+ARVALID to its first R beat while other ports stream row reads. The case
+covered has RREADY high on the read's port, no 64-byte traffic and no
+WR_row of other requesters, no training round, and at most one refresh
+batch and one aged-row token on the VBAs that the read waits for. The read
+may have older 64-byte reads of its port queued ahead of it on its
+pseudo-channel, and its port may have row reads that have not started. A
+queued row that has not been chosen never holds the read, so the read waits
+for the sequences chosen or running on its VBA when it reaches the head of
+its port's queue, for the aged row, and for the older reads of its port.
 
-.. table:: 64-byte read bound R
+The sum for a read that reaches the head of its port's queue with no row
+read of its port waiting before it is given below.
 
-   ================================================================ ========
-   Term                                                             Cycles
-   ================================================================ ========
-   AR acceptance, skid buffer, map and split to the queue head       5
-   Admission behind one head of every other requester                4
-   Sequence running on the read's VBA and one chosen behind it       136
-   (2 x 64, with the choice registers)
-   Precharge after the last RDA (tRTP + tRP = 23 tCK)                12
-   Row holding the aged-row token of the read's VBA                  64
-   Precharge after its last RDA (tRTP + tRP = 23 tCK)                12
-   Refresh batch of the VBA (tRREFD + tRFCpb = 308 tCK)              154
-   Registered offers of refresh, row generator and arbiter           16
-   Sequence on another VBA holding the column slots                  64
-   Activate to read (tRCDRD = 15 tCK)                                8
-   Idle cycles at sequence boundaries and window registers           8
-   Read latency to release (RD_LAT + 1)                              17
-   SECDED, return buffer and R output                                7
-   Total                                                             507
-   ================================================================ ========
+.. table:: 64-byte read bound R at the head of the queue
 
-The target of 600 cycles is met with 93 cycles of margin.
+   ========================================================== ============== ========
+   Term                                                       Cycles         Default
+   ========================================================== ============== ========
+   AR acceptance, skid buffer, map and split to the queue     5              5
+   head (assumed)
+   Admission behind one head of every other requester         4              4
+   Sequence running on the read's VBA and one chosen behind   2 x 64 + 8     136
+   it, with the choice registers (assumed)
+   Precharge after the last RDA                               (tRTP + tRP)   12
+                                                              / 2
+   Row holding the aged-row token of the read's VBA           64             64
+   Precharge after its last RDA                               (tRTP + tRP)   12
+                                                              / 2
+   Refresh batch of the VBA                                   (tRREFD +      154
+                                                              tRFCpb) / 2
+   Registered offers of refresh, row generator and arbiter    16             16
+   (assumed)
+   Sequence on another VBA holding the column slots           64             64
+   Activate to read                                           tRCDRD / 2     8
+   Idle cycles at sequence boundaries and window registers    8              8
+   (assumed)
+   Read latency to release                                    RD_LAT + 1     17
+   SECDED, return buffer and R output (assumed)               7              7
+   Total                                                                     507
+   ========================================================== ============== ========
+
+A read with k older 64-byte reads of its port queued ahead of it on its
+pseudo-channel reaches the head of the queue when the read before it is
+admitted, which is when the row path releases that read's VBA. The sequence
+that was chosen at that point may be on its own VBA, and it also holds the
+column slots in which the read before it would issue, so every older read
+adds the terms below and no more. The head of the queue stops further rows
+on its VBA, so the older reads' waits do not add up.
+
+.. table:: Terms added by each older 64-byte read queued ahead
+
+   ========================================================== ============== ========
+   Term                                                       Cycles         Default
+   ========================================================== ============== ========
+   Sequence on the read's VBA chosen before it reached the    64             64
+   head, holding the column slots after the older read
+   Idle cycle at that sequence boundary (assumed)             1              1
+   Total per older read                                                      65
+   ========================================================== ============== ========
+
+The bound for reads queued several deep is therefore R + 65 k, as listed
+below with and without the refresh batch in the wait.
+
+.. table:: 64-byte read bound for reads queued several deep
+
+   ================================= ================== ======================
+   Read                              With a batch       Without a batch
+   ================================= ================== ======================
+   First (k = 0)                     507                353
+   Second (k = 1)                    572                418
+   Third (k = 2)                     637                483
+   Fourth (k = 3)                    702                548
+   ================================= ================== ======================
+
+The 600-cycle target is met by this sum for the first two reads of a port's
+queue in every case of the bound, and for reads queued three and four deep
+only when no refresh batch falls in the wait. A forced batch of one of the
+VBAs in the wait, at the postponement cap, therefore leaves the third and
+fourth reads without a stated bound under 600 cycles.
+
+A 64-byte read behind a row read of its own port that has not started waits
+as follows. When the row read has another ID and the port's free slots on
+the pseudo-channel cover 64 for each of its row reads that have not started
+and one more, the read reserves ahead of the row read and the bound R
+applies unchanged. With fewer free slots it waits for its port's own R
+channel to free them, which the bound does not cover. When the row read has
+the read's own ID, the read promotes it, is admitted once it is chosen, and
+its R beat follows the row read's last beat. The sum for that case is given
+below.
+
+.. table:: 64-byte read bound behind a row read of its own ID
+
+   ========================================================== ============== ========
+   Term                                                       Cycles         Default
+   ========================================================== ============== ========
+   AR acceptance, skid buffer, map and split to the queue     5              5
+   head (assumed)
+   Sequence running and one chosen behind it when the read    2 x 64 + 8     136
+   reaches the head, with the choice registers (assumed)
+   Row holding the aged-row token, chosen ahead of the        64             64
+   promoted row
+   Precharge after a last RDA on the promoted row's VBA       (tRTP + tRP)   12
+                                                              / 2
+   Refresh batch of the promoted row's VBA                    (tRREFD +      154
+                                                              tRFCpb) / 2
+   Registered offers of refresh, row generator and arbiter    16             16
+   (assumed)
+   Activates of the promoted row to its first column          (tRRDS +       9
+                                                              tRCDRD) / 2
+   Column commands of the promoted row                        64             64
+   Sequence on another VBA holding the column slots           64             64
+   Idle cycles at sequence boundaries and window registers    8              8
+   (assumed)
+   Read latency to release                                    RD_LAT + 1     17
+   SECDED, return buffer and R output (assumed)               7              7
+   Total                                                                     556
+   ========================================================== ============== ========
+
+The row read's own R beats leave while its later columns are issued, one
+beat per cycle, so they are back out by the time the read's data returns.
+The target of 600 cycles is met with 44 cycles of margin in this case, and
+with 93 cycles for a read at the head of its port's queue.
 
 DRAM command interface
 ======================
@@ -1101,8 +1310,8 @@ bursts up to their queue limits. Training then drains the work that has
 started on each pseudo-channel, which is every admitted column request and
 every chosen row sequence, until none is pending and no burst is in flight.
 Row requests that were admitted and have not started stay queued, are not
-chosen while training runs, and hold no bank, so a port that stalls its R
-channel never holds training. Training then trains PC0 and
+chosen while training runs, hold no bank and hold no aged-row token, so a
+port that stalls its R channel never holds training. Training then trains PC0 and
 then PC1 in the steps below. All taps and offsets are swept over their whole
 range in increasing order.
 
