@@ -163,7 +163,8 @@ registered.
    o_phy_cmd_bank     out   4      Bank, or mode register number for MRS
    o_phy_cmd_row      out   14     Row, or opcode for MRS
    o_phy_cmd_col      out   5      Column (64-byte burst within the page)
-   o_phy_cmd_probe    out   1      Sample or launch with the probe taps
+   o_phy_cmd_probe    out   3      Probe-tap set of a RD or WR, 1 to 4, or 0
+                                   for the main taps
    ================== ===== ====== =========================================
 
 .. table:: PHY data signals, per pseudo-channel
@@ -184,13 +185,18 @@ registered.
    ================= ===== ====== ===============================================
    Port              Dir   Width  Description
    ================= ===== ====== ===============================================
-   o_phyctl_valid    out   1      One update, applied by the PHY the next cycle
+   o_phyctl_valid    out   1      One update in this cycle
    o_phyctl_pc       out   1      Pseudo-channel
    o_phyctl_sel      out   3      GATE (0), RD_MAIN (1), RD_PROBE (2),
-                                  WR_MAIN (3), WR_PROBE (4), VREF (5)
+                                  WR_MAIN (3), WR_PROBE (4), VREF (5),
+                                  COMMIT (6)
    o_phyctl_index    out   7      Lane 0 to 8 for GATE, DQ bit 0 to 71 for taps
-   o_phyctl_value    out   8      Gate offset (0 to 7), tap (0 to 63) or Vref
+   o_phyctl_value    out   8      Gate offset (0 to 7), tap (0 to 63) or Vref.
+                                  For RD_PROBE and WR_PROBE, [5:0] is the tap
+                                  and [7:6] the probe-tap set minus one
    ================= ===== ====== ===============================================
+
+The PHY control outputs are registered like the command and data outputs.
 
 Interrupt
 ---------
@@ -761,10 +767,10 @@ The command kinds are encoded as follows.
    ACT     1      bank, row
    PRE     2      bank
    PREA    3      none (all banks)
-   RD      4      bank, col, probe
-   RDA     5      bank, col, probe, with auto-precharge
-   WR      6      bank, col, probe
-   WRA     7      bank, col, probe, with auto-precharge
+   RD      4      bank, col, probe set
+   RDA     5      bank, col, probe set, with auto-precharge
+   WR      6      bank, col, probe set
+   WRA     7      bank, col, probe set, with auto-precharge
    REFPB   8      bank
    MRS     9      bank (mode register), row (opcode)
    ======= ====== =================================================
@@ -987,12 +993,27 @@ error status shows it.
 PHY control
 -----------
 
-The PHY holds per-lane read gate offsets, per-bit main and probe taps for
-reads and for writes (0 to 63), and a read Vref code, written through the PHY
-control port. A read or write command with probe = 1 is sampled or launched
-with the probe taps instead of the main ones. At reset the PHY's gate offsets
-are 0, its taps 32 and its Vref code 32. Who drives the port is given in
-section `PHY control ownership`_.
+The PHY holds per-lane read gate offsets, a read Vref code and, for each
+DQ bit and direction, a main tap and four probe taps (0 to 63), one in each
+of the probe-tap sets 1 to 4. A read or write command whose probe field is
+s (1 to 4) is sampled or launched with probe-tap set s of its direction, and
+one whose probe field is 0 with the main taps. Probe field values 5 to 7 are
+never sent.
+
+RD_MAIN and WR_MAIN write a shadow register of the main tap, not the main tap
+itself. COMMIT (index and value 0) copies every read and write shadow of its
+pseudo-channel into the main taps at once. A COMMIT presented in cycle k
+takes effect between data cycle k - 1 and data cycle k, where data cycle k is
+the tCK interval [2k, 2k + 2) of that pseudo-channel's data bus. The
+controller presents a COMMIT only when no burst's data window (section
+`Command timing`_, row Data bus) on that pseudo-channel overlaps data cycle
+k, so every burst sees either the old or the new main taps in all its beats.
+The other selects take effect for bursts whose command is issued after the
+cycle in which the update is presented.
+
+At reset the PHY's gate offsets are 0, its main, shadow and probe taps 32 and
+its Vref code 32. Who drives the port is given in section `PHY control
+ownership`_.
 
 Read-pattern mode
 -----------------
@@ -1034,7 +1055,7 @@ pattern and the other columns are used as listed below.
              drift read probes
    1 to 4    Reads in read-pattern mode (contents not used)
    8 to 15   Write deskew, sweep step t uses column 8 + (t mod 8)
-   16, 17    Drift write probes, left and right edge
+   16 to 19  Drift write probes with probe-tap sets 1 to 4
    ========= ====================================================
 
 The reads and writes of the engines follow every interval of section
@@ -1076,18 +1097,19 @@ the testbench PHY model implements.
   bytes with beats 1, 3, 5 and 7 complemented, on top of the eye behaviour.
   Gate offsets, arrival skews and the read data timing are those of section
   `Read data`_.
-* A PHY control update takes effect for bursts whose command is issued after
-  the cycle in which the update is presented. Bursts are sampled and
-  launched with the taps and Vref in effect at their command.
+* A burst is sampled or launched with the probe taps, gate offsets and
+  Vref in effect at its command, and with the main taps in effect during
+  its data window. Main taps change only at a COMMIT, as described in
+  section `PHY control`_.
 
-The engines change neither a tap nor the Vref nor a gate offset that a burst
-in flight on that pseudo-channel uses, so the last rule never decides an
-outcome. A main tap is updated only in a cycle in which no read burst (from
-its RD to its capture) and no write burst (from its WR to its data launch)
-is in flight on that pseudo-channel. A burst whose command is granted in the
-cycle of an update reaches the PHY a cycle later and is sampled with the new
-tap. Probe taps, gate offsets and the Vref
-code are changed by training only while none of its own bursts is in flight.
+The engines change neither a probe tap nor the Vref nor a gate offset that
+a burst in flight on that pseudo-channel uses, so the first part of the last
+rule never decides an outcome. Training changes them only while none of its
+own bursts is in flight, and the drift tracker writes a probe-tap set only
+while no access of its pseudo-channel that uses the set is outstanding. A
+main-tap change reaches the PHY only through a COMMIT, whose data cycle holds
+no burst of its pseudo-channel, so no burst is sampled or launched with main
+taps that change under it.
 
 Training
 --------
@@ -1104,7 +1126,7 @@ Row requests that were admitted and have not started stay queued, are not
 chosen while training runs, and hold no bank, so a port that stalls its R
 channel never holds training. Training then trains PC0 and
 then PC1 in the steps below. All taps and offsets are swept over their whole
-range in increasing order.
+range in increasing order. Training uses probe-tap set 1 only.
 
 .. table:: Training steps, per pseudo-channel
 
@@ -1119,7 +1141,8 @@ range in increasing order.
    2      Read deskew                For each tap t = 0 to 63: write t to the
                                      72 read probe taps, then two probe reads
                                      (columns 1, 2). Then the 72 read main
-                                     taps are written with the centres.
+                                     taps are written with the centres and
+                                     committed.
    3      Write deskew               MRS disable. For each tap t = 0 to 63:
                                      write t to the 72 write probe taps, one
                                      probe write of P to column 8 + (t mod 8),
@@ -1129,9 +1152,9 @@ range in increasing order.
                                      20, ... 44: write v to VREF, then the
                                      sweep of step 2 on the probe taps.
    5      Finish                     Write the chosen Vref, the 72 read main
-                                     taps and the 72 write main taps. MRS
-                                     disable. Write P to column 0 with main
-                                     taps.
+                                     taps and the 72 write main taps, and
+                                     commit them. MRS disable. Write P to
+                                     column 0 with main taps.
    ====== ========================== ===========================================
 
 All PHY control updates of a sweep point are made before its first access,
@@ -1222,7 +1245,9 @@ drift tracker while it is enabled (init_done set and DRIFT_PERIOD not 0),
 and by the PHY_CTL register otherwise. A PHY_CTL write made while an engine
 owns the port completes on APB with OKAY and no effect, and sets
 TRAIN_INFO[17]. A PHY_CTL write made while no engine owns the port is
-presented the cycle after the register write, as before.
+presented on the port two cycles after the register write, because the port
+is registered after the choice of its owner. The drift tracker keeps the
+port after it is disabled until its commit, if any, has been presented.
 
 Drift tracking
 --------------
@@ -1235,84 +1260,148 @@ pseudo-channels run independently, so an access that waits on one
 pseudo-channel does not delay the other. A round starts when its
 pseudo-channel is due and no round of it is running. A due that falls while
 a round runs starts the next round as soon as that round ends, and is never
-lost. At the reset value of 2665 cycles (5 us) every read and write eye is
-probed at both edges every 5 us while each round ends within the period. A
-round covers all nine lanes of its pseudo-channel.
+lost. A round covers all nine lanes of its pseudo-channel and probes every
+read and write eye at both edges.
 
 Each bit keeps its main tap m and a window lo to hi around it, separately
 for reads and writes. Training sets m to the centre of the bit's window and
-lo and hi to its last passing taps, and the tracker moves all three. A round
-makes eight accesses in the order below, each after the previous one has
-returned. The inner probes of an edge sit on its last passing tap and the
-outer probes one tap beyond it, clamped to 0 and 63.
+lo and hi to its last passing taps, and the tracker moves all three. The
+inner probe of an edge sits on its last passing tap and the outer probe one
+tap beyond it, clamped to 0 and 63, each in its own probe-tap set.
 
-.. table:: Accesses of a drift round
+.. table:: Probe-tap sets of a drift round, for reads and for writes alike
 
-   ====== =============================================================
-   Access Probe taps and burst
-   ====== =============================================================
-   1      read probe taps at lo, one probe read of column 0
-   2      write probe taps at lo, one probe write of P to column 16,
-          then one read of column 16 with main taps
-   3      read probe taps at hi, one probe read of column 0
-   4      write probe taps at hi, one probe write of P to column 17,
-          then one read of column 17 with main taps
-   5      read probe taps at lo - 1, as access 1
-   6      write probe taps at lo - 1, as access 2
-   7      read probe taps at hi + 1, as access 3
-   8      write probe taps at hi + 1, as access 4
-   ====== =============================================================
+   ===== ============ ==========================================
+   Set   Probe tap    Burst
+   ===== ============ ==========================================
+   1     lo           read of column 0, or write of P to column 16
+   2     hi           read of column 0, or write of P to column 17
+   3     lo - 1       read of column 0, or write of P to column 18
+   4     hi + 1       read of column 0, or write of P to column 19
+   ===== ============ ==========================================
 
-The 72 probe taps of an access are written before it is requested. Because
-neighbouring accesses use different probe-tap sets, the taps of the next
-access are written while the current one is in flight, and the taps of a
-set are written only after the access two places back, which used that set,
-has returned. The two pseudo-channels share the PHY control port and take
-turns, one update per cycle, when both have one to make.
+Round sequence
+~~~~~~~~~~~~~~
 
-After the last access each window edge moves by one tap at most. lo moves up
-when the bit fails at lo, and down when it passes at lo and at lo - 1 (not
-below 0). hi moves down when the bit fails at hi, and up when it passes at
-hi and at hi + 1 (not above 63). A window that would close keeps its old
-edges. The main tap then moves one tap towards floor((lo + hi) / 2), the
-centre of the new window, and stays when it is there. Read and write taps
-move separately. Tracking the two edges, rather than the centre alone, keeps
-the main tap within one tap of the true centre plus the drift since the
-last round, whatever the eye width.
+A round runs in four steps.
 
-The window and main-tap updates of a round are made after its last access, at
-most one bit per cycle, in increasing order of read bits and then write bits.
-The two pseudo-channels share one lookup of the stored taps, so when both have
-updates to make they take it in turn. A bit whose main tap moves is updated
-only in a cycle in which no burst is in flight on that pseudo-channel, and the
-bits after it wait. When updates have waited 64 cycles, the tracker stops
-client admission on both pseudo-channels until its updates are done, so
-updates are not starved by a stream. Each main-tap update counts once in
-DRIFT_UPDATES, and every probe read, probe write and read-back counts once in
-DRIFT_PROBES.
+1. Probe taps. The 576 probe taps of the round (four sets, two directions,
+   72 bits) are written, at most one per cycle, before the first access.
+2. Accesses. The round makes twelve accesses in two groups: four probe
+   reads of column 0 with sets 1 to 4, and four probe writes of P to
+   columns 16 to 19 with sets 1 to 4 followed by four reads of those
+   columns with the main taps (the read-backs). The first group is the
+   direction of the last column command issued on the pseudo-channel (reads
+   when there was none): the probe reads first when that command was a
+   read, and the probe writes first when it was a write. The accesses are
+   requested back to back, each as soon as the one before it has been
+   admitted, without waiting for read data. The read-back of a column
+   follows its probe write by the read-after-write rule of section
+   `Ordering`_.
+3. Results. Every maintenance read returns with its access number, so each
+   result is matched to the access that produced it whatever order the
+   column scheduler issued the reads in. A read probe passes on bit d when
+   the returned bit equals the pattern in all eight beats, and a write
+   probe passes when its read-back does.
+4. Updates and commit. Once all eight read results are in, each window
+   edge moves by one tap at most and the main tap moves by one tap at most,
+   by the rules below. The tracker writes each moved main tap to its shadow
+   register (RD_MAIN or WR_MAIN), then commits them (COMMIT) in a data
+   cycle that it keeps idle on the pseudo-channel.
 
-A round uses twelve data cycles of its pseudo-channel. DRIFT_BUDGET limits the
-maintenance bursts of one pseudo-channel per DRIFT_PERIOD. The bursts of an
-access (one for a probe read, two for a probe write and its read-back) are
-charged when the access is requested, and not at all when that
-pseudo-channel's refresh engine signals a refresh shadow at that time. A
-round that has used its budget waits for the next period of its
-pseudo-channel to go on. At the reset values (16 bursts per 2665 cycles)
-a round is never split. The maintenance bandwidth is then at most 0.45% of
-the data cycles of each pseudo-channel, plus the read-to-write turnarounds
-around its accesses.
+A bit's edges move as follows. lo moves up when the bit fails at lo, and
+down when it passes at lo and at lo - 1 (not below 0). hi moves down when
+the bit fails at hi, and up when it passes at hi and at hi + 1 (not above
+63). A window that would close keeps its old edges. The main tap then moves
+one tap towards floor((lo + hi) / 2), the centre of the new window, and
+stays when it is there. Read and write taps move separately. Tracking the
+two edges, rather than the centre alone, keeps the main tap within one tap
+of the true centre plus the drift since the round's probes, whatever the
+eye width.
 
-Writing DRIFT_PERIOD = 0 (or starting training) stops the tracker. From the
-cycle after the register write no probe tap is written, no main tap is
-updated and no new access is requested, and the round is abandoned. An access
-that was already requested is completed, because a maintenance request is
-held until it is admitted, and the tracker stays busy until its read data
-has returned. With no other request pending on its pseudo-channel and the
-reset timings, that access has returned its last burst from the PHY within
-512 cycles of the register write, which covers a refresh batch and the
-tRFCpb of the maintenance VBA ahead of it. A test that checks for an idle
+The two pseudo-channels share the PHY control port and one lookup of the
+stored taps, and take turns, one update per cycle, when both have one to
+make. The probe taps are written in the order of the sets, read bits before
+write bits, and the updates of step 4 in increasing order of read bits and
+then write bits. A round whose probes move no main tap writes no shadow and
+makes no commit.
+
+Commit cycle
+~~~~~~~~~~~~
+
+After its last shadow write, the tracker chooses data cycle k, 64 cycles
+after the cycle of that write, and the command arbiter of the pseudo-channel
+issues no RD, RDA, WR or WRA whose data window overlaps data cycle k. The
+column command that would have used it waits one cycle, so one data cycle of
+column issue is held in each direction. The tracker presents COMMIT for its
+pseudo-channel in cycle k. Every command that could put data in data cycle k
+is issued after the choice, because the 64 cycles exceed the largest read and
+write latency, so no burst is on the byte lanes when the main taps change.
+An update therefore lands in the round that measured it, at most about 350
+cycles after the round's last read result, and the client traffic of the
+other pseudo-channel is not held.
+
+Each moved main tap counts once in DRIFT_UPDATES when its shadow is written,
+and every probe read, probe write and read-back counts once in DRIFT_PROBES.
+
+Bandwidth budget
+~~~~~~~~~~~~~~~~
+
+A round takes the data cycles of its twelve bursts, the bus turnarounds that
+its grouping forces and its commit cycle. Because its accesses are grouped
+and the first group runs in the bus direction, a round forces at most one
+read-to-write and one write-to-read turn among client bursts of either
+direction. The turnaround charge of a round is
+
+   T = ceil((max(0, tRTW + WL - RL - 2) + tWTR + RL) / 2)
+
+data cycles, the data-bus gaps of the two turns at the programmed timings
+(1 and 11 cycles at the reset values, so T = 12). A round is charged
+12 + T + 1 data cycles when its first access is requested, 25 at the reset
+timings. DRIFT_BUDGET is the charge that one pseudo-channel may take per
+DRIFT_PERIOD. A round starts its accesses only when the credit of the
+current period covers its whole charge, or when its pseudo-channel's refresh
+engine signals a refresh shadow, in which case it is charged nothing. The
+credit is set to DRIFT_BUDGET each time the pseudo-channel becomes due. A
+DRIFT_BUDGET below the charge of a round lets rounds run only in refresh
+shadows.
+
+The reset DRIFT_PERIOD of 2800 cycles (5.25 us) meets the two figures of the
+requirement with margin.
+
+* Bandwidth. 25 data cycles per 2800 is 0.89% of each pseudo-channel's data
+  cycles, against 1%. The 1% would allow a period down to 2500 cycles.
+* Tracking. At one tap per 10 us, every bit stays within two taps when each
+  edge is probed at least every 6 us (3198 cycles), which keeps the lag of
+  an edge under 0.6 taps. The probes of an edge in consecutive rounds are
+  one period apart plus the change in their delay from the round's due
+  cycle, which the tap writes, the admission of the accesses and refresh
+  make vary. 2800 cycles leave 398 cycles for that change.
+
+The reset DRIFT_BUDGET of 32 covers one round at the reset timings, so a
+round never waits for credit.
+
+Stopping and resets
+~~~~~~~~~~~~~~~~~~~
+
+Writing DRIFT_PERIOD = 0 or starting training stops the tracker. A round that
+has not written a shadow is abandoned: from the cycle after the register
+write (or the train_start write) no probe tap is written and no new access
+is requested. An access that was already requested is completed, because a
+maintenance request is held until it is admitted, and the tracker stays busy
+until its read data has returned. A round that has written a shadow finishes
+its shadow writes and its commit first, so no commit ever takes a half
+written set of shadows, and then stops. Training waits for the tracker to be
+idle. With no other request pending on its pseudo-channel and the reset
+timings, the last PHY control update and the last burst of the tracker
+are within 512 cycles of the register write. A test that checks for an idle
 PHY therefore writes DRIFT_PERIOD = 0, drains its own traffic and then waits
 512 cycles.
+
+A core reset abandons the round at once and drops its results, including
+read data still to return. The PHY's shadows may then hold taps that were
+never committed. Training after the reset writes every shadow before it
+commits, so they are never committed.
 
 Before the first training, after a core reset and after a failed training,
 the drift tracker is idle and the PHY_CTL register owns the port.
@@ -1457,8 +1546,8 @@ Registers are 32 bits wide. Reserved bits read 0, addresses not listed read
                                              any write clears
    0x178          REF_FORCED          RW     forced batches, both pseudo-channels,
                                              any write clears
-   0x180          DRIFT_PERIOD        RW     [23:0] cycles (2665)
-   0x184          DRIFT_BUDGET        RW     [15:0] data cycles per period (16)
+   0x180          DRIFT_PERIOD        RW     [23:0] cycles (2800)
+   0x184          DRIFT_BUDGET        RW     [15:0] data cycles per period (32)
    0x188          DRIFT_UPDATES       RW     main-tap updates, any write clears
    0x18C          DRIFT_PROBES        RW     probe accesses, any write clears
    0x1C0          ECC_LOG_ADDR        RO     [29:0] byte address of the word
