@@ -328,7 +328,8 @@ the description above is of the build that still runs the earlier ones
   reads that have not started and its free slots F. It offers a column read
   past an unstarted row read only when the read's ID has no older unstarted
   read and 64 x W is at most F - 1, and it raises a promotion flag for the
-  oldest unstarted row read of a column head's own ID. It flags a row read
+  oldest unstarted row read of a column head's own ID and for the unstarted
+  row reads ahead of that one on its pseudo-channel. It flags a row read
   head that would be parked.
 * cou_qos_arb gives each head exactly one class of the specification's
   class table. Claims, claimed-row promotion and the VBA hold of a row head

@@ -309,7 +309,7 @@ request can start when all of the following hold:
 A column head waits for its VBA when it is a column request at the head of
 its port's queue on the pseudo-channel, its class is Owned VBA (section
 `Quality of service`_), and it would be eligible if the row path did not own
-its VBA. Such a head counts as a pending column request of the VBA for the
+its VBA and no row request held the aged-row token there. Such a head counts as a pending column request of the VBA for the
 choice of further rows there, so a chain of rows on one VBA never keeps it
 waiting. This holds for the maintenance requester too.
 
@@ -321,8 +321,9 @@ can start follows one total order, and the first request in it is taken:
 #. the row request that holds the aged-row token of the pseudo-channel
    (section `Quality of service`_), or while it must follow another row in
    block order, the oldest such row,
-#. a row read promoted by a 64-byte read of its port and ID (section
-   `Outstanding bursts and flow control`_), the older first,
+#. a row read promoted by a 64-byte read of its port (section
+   `Outstanding bursts and flow control`_), or a row that a promoted row
+   read must follow in block order, the older first,
 #. the requester's place in the weighted round below,
 #. age, the older first.
 
@@ -384,13 +385,15 @@ A column read is not admitted while W is above 0, unless its ID has no older
 read that has not started, counting the row reads of its port and ID on
 both pseudo-channels. Such a column read may reserve ahead of its port's
 row reads that have not started while the space left still covers 64 slots
-for each of them, that is while 64 x W is at most F - 1. A column read that
-may not reserve ahead because of an older row read of its own ID that has
-not started promotes that row read, or the oldest of them, from the cycle
-in which the column read is the head of its port's queue until the row read
-is chosen. A promoted row read is chosen ahead of the weighted round
-(section `Row requests`_). A column read never promotes a row read of
-another ID.
+for each of them, that is while 64 x W is at most F - 1.
+
+A column read that has reached the head of its port's queue while its ID
+has an older row read that has not started promotes the oldest such row
+read until it is chosen, together with every row read of its port that is
+ahead of that row read in the port's request order on its pseudo-channel
+and has not started. A promoted row read is chosen ahead of the weighted
+round (section `Row requests`_). A column read never promotes a row read of
+another ID for itself, because it may reserve ahead of it.
 
 A row read head is admitted only while 64 x W is at most F, so a port whose
 return space is full holds at most one admitted row read that cannot start
@@ -952,6 +955,12 @@ The row read's own R beats leave while its later columns are issued, one
 beat per cycle, so they are back out by the time the read's data returns.
 The target of 600 cycles is met with 44 cycles of margin in this case, and
 with 93 cycles for a read at the head of its port's queue.
+
+A row read of the port ahead of the promoted one in the port's request
+order on the pseudo-channel is promoted with it and adds its sequence and
+one idle cycle (65 cycles) to the sum. A read behind two row reads of its
+port that have not started, the younger of its own ID, therefore waits at
+most 621 cycles, above the target.
 
 DRAM command interface
 ======================
