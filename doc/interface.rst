@@ -392,8 +392,9 @@ has an older row read that has not started promotes the oldest such row
 read until it is chosen, together with every row read of its port that is
 ahead of that row read in the port's request order on its pseudo-channel
 and has not started. A promoted row read is chosen ahead of the weighted
-round (section `Row requests`_). A column read never promotes a row read of
-another ID for itself, because it may reserve ahead of it.
+round (section `Row requests`_). A column read whose ID has no older row
+read that has not started promotes nothing, because it may reserve ahead
+instead.
 
 A row read head is admitted only while 64 x W is at most F, so a port whose
 return space is full holds at most one admitted row read that cannot start
@@ -407,12 +408,11 @@ read holds no VBA, and no request of another port waits for it (section
 because a column read reserves ahead of it only while its 64 slots stay
 covered.
 
-Each port also
-owns 64 slots of 64 bytes in each pseudo-channel's write buffer. A write
-burst takes one slot per piece when it leaves the AW buffer, and waits there
-until its slots are free. AR or AW is held off while both entries of its
-buffer are taken. A port never waits for another port's data, so a port that
-withholds its W data holds up only its own writes.
+Each port also owns 64 slots of 64 bytes in each pseudo-channel's write
+buffer. A write burst takes one slot per piece when it leaves the AW buffer,
+and waits there until its slots are free. AR or AW is held off while both
+entries of its buffer are taken. A port never waits for another port's
+data, so a port that withholds its W data holds up only its own writes.
 
 The W beats of a burst are accepted only after its AW has been accepted. W
 bursts follow AW order.
