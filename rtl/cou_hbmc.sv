@@ -181,14 +181,28 @@ module cou_hbmc
   logic        [        NUM_PC-1:0]                row_retire_valid;
   logic        [        NUM_PC-1:0]                row_retire_write;
   logic        [        NUM_PC-1:0][ NUM_VBAS-1:0] row_pending;
-  logic        [        NUM_PC-1:0][ NUM_VBAS-1:0] row_vba_full;
-  logic        [        NUM_PC-1:0][ NUM_VBAS-1:0] col_claim;
+  vba_state_e  [        NUM_PC-1:0][ NUM_VBAS-1:0] vba_state;
+  logic        [        NUM_PC-1:0]                token_valid;
+  vba_t        [        NUM_PC-1:0]                token_vba;
+  logic        [        NUM_PC-1:0][ NUM_VBAS-1:0] col_held;
   logic        [        NUM_PC-1:0][ NUM_VBAS-1:0] vba_block;
   logic        [        NUM_PC-1:0]                ref_shadow;
   logic        [        NUM_PC-1:0]                ref_postpone_inc;
   logic        [        NUM_PC-1:0]                ref_forced_inc;
 
   logic                                            ready;
+
+  // Queued rows per pseudo-channel, for the block order at admission
+  row_entry_t [NUM_PC-1:0][ROW_QUEUE_N-1:0] row_entry;
+
+  // Port side of the row reads, tied off until the ports reserve return
+  // space at the start of a read. Today's ports reserve at acceptance, so
+  // they can always reserve for an admitted row read.
+  logic [NUM_PC-1:0][NUM_PORTS-1:0] rsv_ok;
+  logic [NUM_PC-1:0][NUM_PORTS-1:0] promote;
+  logic [NUM_PC-1:0]                rd_start_valid;
+  port_t [NUM_PC-1:0]               rd_start_port;
+  burst_t [NUM_PC-1:0]              rd_start_burst;
 
   // Maintenance requester
   logic                                            sw_phyctl_valid;
@@ -397,11 +411,12 @@ module cou_hbmc
       .i_wr_retire_src   (wr_retire_src),
       .i_row_retire_valid(row_retire_valid),
       .i_row_retire_write(row_retire_write),
-      .i_col_pending     (col_pending),
-      .i_row_pending     (row_pending),
+      .i_vba_state       (vba_state),
+      .i_token_valid     (token_valid),
+      .i_token_vba       (token_vba),
+      .i_entry           (row_entry),
       .i_vba_block       (vba_block),
-      .i_vba_full        (row_vba_full),
-      .o_col_claim       (col_claim)
+      .o_col_held        (col_held)
   );
 
   // ===========================================================================
@@ -500,6 +515,13 @@ module cou_hbmc
   // ===========================================================================
   // Pseudo-channel back ends
   // ===========================================================================
+  assign rsv_ok  = '1;
+  assign promote = '0;
+
+  // Row read start events, for the ports once they reserve at the start
+  logic unused_rd_start;
+  assign unused_rd_start = ^{rd_start_valid, rd_start_port, rd_start_burst};
+
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_pc
     cou_hbmc_pc #(
         .PC(pc)
@@ -509,12 +531,13 @@ module cou_hbmc
         .i_timing          (timing),
         .i_sched_cfg       (sched_cfg),
         .i_weight          (qos_cfg.weight),
+        .i_row_age         (qos_cfg.row_age),
         .i_ecc_en          (ecc_en),
         .i_refresh_en      (refresh_en),
         .i_ref_cap         (ref_cap),
         .i_adm_valid       (adm_valid[pc]),
         .i_adm             (adm[pc]),
-        .i_col_claim       (col_claim[pc]),
+        .i_col_held        (col_held[pc]),
         .o_rd_retire_valid (rd_retire_valid[pc]),
         .o_rd_retire_src   (rd_retire_src[pc]),
         .o_wr_retire_valid (wr_retire_valid[pc]),
@@ -523,9 +546,17 @@ module cou_hbmc
         .o_row_retire_write(row_retire_write[pc]),
         .o_col_pending     (col_pending[pc]),
         .o_row_pending     (row_pending[pc]),
-        .o_vba_full        (row_vba_full[pc]),
         .o_vba_block       (vba_block[pc]),
         .o_ready           (pc_ready[pc]),
+        .o_vba_state       (vba_state[pc]),
+        .o_token_valid     (token_valid[pc]),
+        .o_token_vba       (token_vba[pc]),
+        .o_entry           (row_entry[pc]),
+        .i_rsv_ok          (rsv_ok[pc]),
+        .i_promote         (promote[pc]),
+        .o_rd_start_valid  (rd_start_valid[pc]),
+        .o_rd_start_port   (rd_start_port[pc]),
+        .o_rd_start_burst  (rd_start_burst[pc]),
         .i_wb_valid        (wb_wr_valid[pc]),
         .i_wb_slot         (wb_wr_slot[pc]),
         .i_wb_data         (wb_wr_data[pc]),

@@ -15,6 +15,7 @@ module cou_hbmc_pc
     input timing_t                                  i_timing,
     input sched_cfg_t                               i_sched_cfg,
     input logic       [ NUM_REQS-1:0][WEIGHT_W-1:0] i_weight,
+    input logic       [    AGE_W-1:0]               i_row_age,
     input logic                                     i_ecc_en,
     input logic                                     i_refresh_en,
     input logic       [REF_CAP_W-1:0]               i_ref_cap,
@@ -22,7 +23,7 @@ module cou_hbmc_pc
     // Admission and retirement
     input  logic                    i_adm_valid,
     input  adm_t                    i_adm,
-    input  logic    [ NUM_VBAS-1:0] i_col_claim,
+    input  logic    [ NUM_VBAS-1:0] i_col_held,
     output logic                    o_rd_retire_valid,
     output req_id_t                 o_rd_retire_src,
     output logic                    o_wr_retire_valid,
@@ -31,9 +32,19 @@ module cou_hbmc_pc
     output logic                    o_row_retire_write,
     output logic    [NUM_BANKS-1:0] o_col_pending,
     output logic    [ NUM_VBAS-1:0] o_row_pending,
-    output logic    [ NUM_VBAS-1:0] o_vba_full,
     output logic    [ NUM_VBAS-1:0] o_vba_block,
     output logic                    o_ready,
+
+    // Row path to admission and to the ports
+    output vba_state_e [   NUM_VBAS-1:0] o_vba_state,
+    output logic                         o_token_valid,
+    output vba_t                         o_token_vba,
+    output row_entry_t [ROW_QUEUE_N-1:0] o_entry,
+    input  logic       [  NUM_PORTS-1:0] i_rsv_ok,
+    input  logic       [  NUM_PORTS-1:0] i_promote,
+    output logic                         o_rd_start_valid,
+    output port_t                        o_rd_start_port,
+    output burst_t                       o_rd_start_burst,
 
     // Write data from the ports and the maintenance requester
     input  logic      [NUM_REQS-1:0] i_wb_valid,
@@ -154,7 +165,6 @@ module cou_hbmc_pc
   logic                                          swept;
 
   // Bank and VBA blocks
-  vba_state_e  [   NUM_VBAS-1:0]                 vba_state;
   logic        [  NUM_BANKS-1:0]                 rg_bank_need;
   logic        [  NUM_BANKS-1:0]                 ref_bank_need;
   logic        [  NUM_BANKS-1:0]                 ref_bank_block;
@@ -204,15 +214,24 @@ module cou_hbmc_pc
       .i_rst_n           (i_rst_n),
       .i_timing          (i_timing),
       .i_weight          (i_weight),
+      .i_row_age         (i_row_age),
       .i_adm_valid       (i_adm_valid),
       .i_adm             (i_adm),
-      .i_col_claim       (i_col_claim),
+      .i_rsv_ok          (i_rsv_ok),
+      .i_promote         (i_promote),
+      .o_rd_start_valid  (o_rd_start_valid),
+      .o_rd_start_port   (o_rd_start_port),
+      .o_rd_start_burst  (o_rd_start_burst),
+      .i_col_pending     (o_col_pending),
+      .i_col_held        (i_col_held),
       .o_row_retire_valid(o_row_retire_valid),
       .o_row_retire_write(o_row_retire_write),
       .o_row_pending     (o_row_pending),
-      .o_vba_full        (o_vba_full),
-      .o_vba_state       (vba_state),
+      .o_vba_state       (o_vba_state),
       .o_bank_need       (rg_bank_need),
+      .o_token_valid     (o_token_valid),
+      .o_token_vba       (o_token_vba),
+      .o_entry           (o_entry),
       .i_bank_open       (bank_open),
       .i_ready_act       (ready_act),
       .i_ready_rd        (ready_rd),

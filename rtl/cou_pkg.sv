@@ -225,8 +225,20 @@ package cou_pkg;
   // ===========================================================================
   // Row path and refresh
   // ===========================================================================
-  // Row entries per direction per pseudo-channel
+  // Row entries per direction per pseudo-channel, reads first in the queue
   localparam int ROW_ENTRIES = 4;
+  localparam int ROW_QUEUE_N = 2 * ROW_ENTRIES;
+  localparam int PORT_W = 2;
+
+  typedef logic [PORT_W-1:0] port_t;
+
+  // Queued row request as admission sees it for the block order
+  typedef struct packed {
+    logic    valid;
+    vba_t    vba;
+    row_t    row;
+    req_id_t src;
+  } row_entry_t;
 
   // Four-state VBA model of the row path
   typedef enum logic [1:0] {
@@ -327,7 +339,24 @@ package cou_pkg;
     logic [AGE_W-1:0]                   age_cap;
     logic [NUM_REQS-1:0][RESV_RD_W-1:0] resv_rd;
     logic [NUM_REQS-1:0][RESV_WR_W-1:0] resv_wr;
+    logic [AGE_W-1:0]                   row_age;
   } qos_cfg_t;
+
+  // Class of a head request at admission, in the order in which the classes
+  // are checked. ID order, return order and return space are decided in the
+  // ports, which do not offer such a head.
+  typedef enum logic [3:0] {
+    HEAD_STOPPED  = 4'd1,
+    HEAD_REFRESH  = 4'd2,
+    HEAD_OWNED    = 4'd3,
+    HEAD_BLOCK    = 4'd4,
+    HEAD_TOKEN    = 4'd5,
+    HEAD_ID_ORDER = 4'd6,
+    HEAD_RETURN   = 4'd7,
+    HEAD_RSV      = 4'd8,
+    HEAD_SPACE    = 4'd9,
+    HEAD_ELIGIBLE = 4'd10
+  } head_class_e;
 
   typedef struct packed {
     logic [WMARK_W-1:0]  wr_high;

@@ -4,9 +4,7 @@
 
 module cou_qos
   import cou_pkg::*;
-#(
-    parameter int PENDING_LAG = 1
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
@@ -32,14 +30,15 @@ module cou_qos
     input logic    [NUM_PC-1:0] i_row_retire_valid,
     input logic    [NUM_PC-1:0] i_row_retire_write,
 
-    // Pending work per path, and VBAs closed by refresh
-    input logic [NUM_PC-1:0][NUM_BANKS-1:0] i_col_pending,
-    input logic [NUM_PC-1:0][ NUM_VBAS-1:0] i_row_pending,
-    input logic [NUM_PC-1:0][ NUM_VBAS-1:0] i_vba_block,
-    input logic [NUM_PC-1:0][ NUM_VBAS-1:0] i_vba_full,
+    // Row path per pseudo-channel, and VBAs closed by refresh
+    input vba_state_e [NUM_PC-1:0][   NUM_VBAS-1:0] i_vba_state,
+    input logic       [NUM_PC-1:0]                  i_token_valid,
+    input vba_t       [NUM_PC-1:0]                  i_token_vba,
+    input row_entry_t [NUM_PC-1:0][ROW_QUEUE_N-1:0] i_entry,
+    input logic       [NUM_PC-1:0][   NUM_VBAS-1:0] i_vba_block,
 
-    // VBAs claimed by a held column head, per pseudo-channel
-    output logic [NUM_PC-1:0][NUM_VBAS-1:0] o_col_claim
+    // VBAs with a column head held only by row ownership, per pseudo-channel
+    output logic [NUM_PC-1:0][NUM_VBAS-1:0] o_col_held
 );
 
   // ===========================================================================
@@ -69,9 +68,7 @@ module cou_qos
   // Arbiters, one per pseudo-channel
   // ===========================================================================
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_arb
-    cou_qos_arb #(
-        .PENDING_LAG(PENDING_LAG)
-    ) u_arb (
+    cou_qos_arb u_arb (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
         .i_cfg             (i_cfg),
@@ -88,16 +85,17 @@ module cou_qos
         .i_wr_retire_src   (i_wr_retire_src[pc]),
         .i_row_retire_valid(i_row_retire_valid[pc]),
         .i_row_retire_write(i_row_retire_write[pc]),
-        .i_col_pending     (i_col_pending[pc]),
-        .i_row_pending     (i_row_pending[pc]),
+        .i_vba_state       (i_vba_state[pc]),
+        .i_token_valid     (i_token_valid[pc]),
+        .i_token_vba       (i_token_vba[pc]),
+        .i_entry           (i_entry[pc]),
         .i_vba_block       (i_vba_block[pc]),
-        .i_vba_full        (i_vba_full[pc]),
         .i_cover_col       (cover_col),
         .i_cover_row       (cover_row),
         .o_head_row        (head_row[pc]),
         .o_want            (want[pc]),
         .o_able            (able[pc]),
-        .o_col_claim       (o_col_claim[pc])
+        .o_col_held        (o_col_held[pc])
     );
   end
 
@@ -113,9 +111,7 @@ module cou_qos
   // N + (4D + 1) x ceil(B / A) cycles, with D the deficit cap, W the largest
   // weight, B the debt at the start of the wait and A the refill amount of
   // the requester. N is 4 x (D + 2W) + 2 for a cap below the row cost and
-  // 4 x (2D + 2W) + 2 from it on, where every cycle in which the turn holder
-  // of either pseudo-channel waits for its VBA is added as well. The
-  // conditions are those of fv_qos: the age cap is 0, every valid head has
+  // 4 x (2D + 2W) + 2 from it on. The conditions are those of fv_qos: the age cap is 0, every valid head has
   // queue space, the configuration is unchanged and no weighted deficit is
   // above the cap. A wait restarts whenever one of them lapses.
   //
@@ -135,7 +131,6 @@ module cou_qos
   logic     [WEIGHT_W-1:0]                            weight_max;
   logic     [  NUM_PC-1:0][NUM_REQS-1:0]              space_all;
   logic     [  NUM_PC-1:0][NUM_REQS-1:0]              waiting;
-  logic                                               vba_hold;
   logic     [NUM_REQS-1:0][  DEBT_W-1:0]              debt_now;
   logic     [NUM_REQS-1:0][  DEBT_W-1:0]              refill_amount;
   logic     [ ALLOW_W-1:0]                            allow_base;
@@ -168,10 +163,8 @@ module cou_qos
     end
   end
 
-  // Turn holder waiting for its VBA, which keeps the refill back
+  // Deficit cap at or above the row cost
   assign row_cap = (32'(cfg_r.deficit_cap) >= ROW_BEATS);
-  assign vba_hold = |(g_arb[0].u_arb.holder & g_arb[0].u_arb.vba_wait)
-                 || |(g_arb[1].u_arb.holder & g_arb[1].u_arb.vba_wait);
 
   // Bound terms
   always_comb begin
@@ -211,15 +204,13 @@ module cou_qos
             // period for each refill amount still owed, and each VBA hold
             if (wait_r[pc][r] == '0) begin
               debt_left_r[pc][r] <= debt_now[r];
-              allow_r[pc][r]     <= allow_base + ALLOW_W'(row_cap && vba_hold);
+              allow_r[pc][r]     <= allow_base;
             end else begin
               if (debt_left_r[pc][r] != '0) begin
                 debt_left_r[pc][r] <= (debt_left_r[pc][r] > refill_amount[r])
                                     ? debt_left_r[pc][r] - refill_amount[r] : '0;
               end
-              allow_r[pc][r] <= allow_r[pc][r]
-                              + ((debt_left_r[pc][r] != '0) ? refill_period : '0)
-                              + ALLOW_W'(row_cap && vba_hold);
+              allow_r[pc][r] <= allow_r[pc][r] + ((debt_left_r[pc][r] != '0) ? refill_period : '0);
             end
           end
         end

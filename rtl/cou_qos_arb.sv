@@ -4,13 +4,7 @@
 
 module cou_qos_arb
   import cou_pkg::*;
-#(
-    // Cycles after a grant in which i_col_pending and i_row_pending may not
-    // show the admission yet. Own admissions are covered for that long. The
-    // admission output is registered and the scheduler shows a request from
-    // the cycle after it arrives, so one cycle is covered.
-    parameter int PENDING_LAG = 1
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
@@ -36,11 +30,13 @@ module cou_qos_arb
     input logic    i_row_retire_valid,
     input logic    i_row_retire_write,
 
-    // Pending work per path, for bank exclusion, and VBAs closed by refresh
-    input logic [NUM_BANKS-1:0] i_col_pending,
-    input logic [ NUM_VBAS-1:0] i_row_pending,
-    input logic [ NUM_VBAS-1:0] i_vba_block,
-    input logic [ NUM_VBAS-1:0] i_vba_full,
+    // Row path: VBA state, aged-row token and queued rows, and VBAs closed
+    // by refresh
+    input vba_state_e [   NUM_VBAS-1:0] i_vba_state,
+    input logic                         i_token_valid,
+    input vba_t                         i_token_vba,
+    input row_entry_t [ROW_QUEUE_N-1:0] i_entry,
+    input logic       [   NUM_VBAS-1:0] i_vba_block,
 
     // Channel-wide deficit: cover of each requester's head, and this
     // arbiter's weighted heads that are eligible and covered
@@ -50,8 +46,8 @@ module cou_qos_arb
     output logic [NUM_REQS-1:0] o_want,
     output logic [NUM_REQS-1:0] o_able,
 
-    // VBAs claimed by a held column head, for the row queue
-    output logic [NUM_VBAS-1:0] o_col_claim
+    // VBAs with a column head held only by row ownership
+    output logic [NUM_VBAS-1:0] o_col_held
 );
 
   // Round rule
@@ -63,11 +59,9 @@ module cou_qos_arb
   // then passes to the next requester in index order. If the holder only
   // lacks queue space while entries of that queue are in use, it keeps the
   // turn, and others are admitted meanwhile only into another queue or into
-  // their own reserved entries. A row head whose VBA already holds two row
-  // requests keeps the turn in the same way, because that VBA frees as its
-  // rows run, and others may then still take row entries while one stays
-  // free. When the holder is not ready, the next ready requester in index
-  // order is admitted and takes the turn.
+  // their own reserved entries. A head held by the row path, block order or
+  // the aged-row token does not keep the turn. When the holder is not ready,
+  // the next ready requester in index order is admitted and takes the turn.
   //
   // Short visits interleave the ports in proportion to their weights, so the
   // column queue holds work of every port and a heavy port receives a steady
@@ -103,122 +97,109 @@ module cou_qos_arb
   // Signals
   // ===========================================================================
   // Configuration, registered at the input
-  qos_cfg_t                                cfg_r;
+  qos_cfg_t                                   cfg_r;
 
   // Head decode
-  logic     [ NUM_REQS-1:0]                head_row;
-  logic     [ NUM_REQS-1:0]                head_write;
-  bank_t    [ NUM_REQS-1:0]                head_bank;
-  vba_t     [ NUM_REQS-1:0]                head_vba;
-  logic     [ NUM_REQS-1:0][          1:0] head_kind;
+  logic        [ NUM_REQS-1:0]                head_row;
+  logic        [ NUM_REQS-1:0]                head_write;
+  bank_t       [ NUM_REQS-1:0]                head_bank;
+  row_t        [ NUM_REQS-1:0]                head_row_addr;
+  vba_t        [ NUM_REQS-1:0]                head_vba;
+  logic        [ NUM_REQS-1:0][          1:0] head_kind;
 
-  // Eligibility
-  logic     [ NUM_REQS-1:0]                client;
-  logic     [ NUM_REQS-1:0]                stopped;
-  logic     [ NUM_REQS-1:0]                excluded;
-  logic     [ NUM_REQS-1:0]                claim_held;
-  logic     [ NUM_REQS-1:0]                blocked;
-  logic     [ NUM_REQS-1:0]                vba_held;
-  logic     [ NUM_REQS-1:0]                vba_wait;
-  logic     [ NUM_REQS-1:0]                standing;
-  logic     [ NUM_REQS-1:0]                spare_ok;
-  logic     [ NUM_VBAS-1:0]                row_adm_vba_r;
-  logic     [ NUM_VBAS-1:0]                row_adm_vba_nxt;
-  logic     [ NUM_REQS-1:0]                live;
-  logic     [ NUM_REQS-1:0]                head_free;
-  logic     [ NUM_REQS-1:0]                eligible;
-  logic     [ NUM_REQS-1:0]                space_ok;
-  logic     [ NUM_REQS-1:0]                resv_ok;
-  logic     [ NUM_REQS-1:0]                in_use;
-  logic     [ NUM_REQS-1:0]                weighted;
-  logic     [ NUM_REQS-1:0]                covered;
-  logic     [ NUM_REQS-1:0]                able;
-  logic     [ NUM_REQS-1:0]                ready;
-  logic     [ NUM_REQS-1:0]                owing;
-  logic     [ NUM_REQS-1:0]                alt_ok;
-  logic     [ NUM_REQS-1:0]                aged_go;
-  logic     [ NUM_REQS-1:0]                background;
-  logic     [ NUM_REQS-1:0]                holder;
-  logic                                    turn_wait;
-  logic                                    turn_vba_only;
+  // Classes and eligibility
+  head_class_e [ NUM_REQS-1:0]                head_class;
+  logic        [ NUM_REQS-1:0]                client;
+  logic        [ NUM_REQS-1:0]                stopped;
+  logic        [ NUM_REQS-1:0]                owned;
+  logic        [ NUM_REQS-1:0]                block;
+  logic        [ NUM_REQS-1:0]                token;
+  logic        [ NUM_REQS-1:0]                standing;
+  logic        [ NUM_REQS-1:0]                eligible;
+  logic        [ NUM_REQS-1:0]                short_space;
+  logic        [ NUM_REQS-1:0]                space_ok;
+  logic        [ NUM_REQS-1:0]                resv_ok;
+  logic        [ NUM_REQS-1:0]                in_use;
+  logic        [ NUM_REQS-1:0]                weighted;
+  logic        [ NUM_REQS-1:0]                covered;
+  logic        [ NUM_REQS-1:0]                able;
+  logic        [ NUM_REQS-1:0]                ready;
+  logic        [ NUM_REQS-1:0]                owing;
+  logic        [ NUM_REQS-1:0]                alt_ok;
+  logic        [ NUM_REQS-1:0]                aged_go;
+  logic        [ NUM_REQS-1:0]                background;
+  logic        [ NUM_REQS-1:0]                holder;
+  logic                                       turn_wait;
+  logic        [ NUM_VBAS-1:0]                col_held_r;
+  logic        [ NUM_VBAS-1:0]                col_held_nxt;
 
   // Selection
-  logic     [ NUM_REQS-1:0]                turn_oh_r;
-  logic     [ NUM_REQS-1:0]                turn_oh_nxt;
-  logic     [ NUM_REQS-1:0]                turn_from_r;
-  logic     [ NUM_REQS-1:0]                turn_from_nxt;
-  logic     [ WEIGHT_W-1:0]                run_r;
-  logic     [ WEIGHT_W-1:0]                run_nxt;
-  logic     [ WEIGHT_W-1:0]                run_pick;
-  logic     [ NUM_REQS-1:0][ WEIGHT_W-1:0] run_if;
-  logic     [ NUM_REQS-1:0]                end_if;
-  logic                                    visit_end;
-  logic     [          1:0]                turn_kind;
-  logic     [ NUM_REQS-1:0][ NUM_REQS-1:0] turn_ahead;
-  logic     [ NUM_REQS-1:0]                pick_aged;
-  logic     [ NUM_REQS-1:0]                pick_wait;
-  logic     [ NUM_REQS-1:0]                pick_wait_owing;
-  logic     [ NUM_REQS-1:0]                pick_ready;
-  logic     [ NUM_REQS-1:0]                pick_owing;
-  logic     [ NUM_REQS-1:0]                pick_round;
-  logic     [ NUM_REQS-1:0]                pick_background;
-  logic                                    any_aged;
-  logic                                    any_ready;
-  logic                                    any_owing;
-  logic                                    any_weighted;
-  logic                                    round_pick;
-  logic     [ NUM_REQS-1:0]                grant;
+  logic        [ NUM_REQS-1:0]                turn_oh_r;
+  logic        [ NUM_REQS-1:0]                turn_oh_nxt;
+  logic        [ NUM_REQS-1:0]                turn_from_r;
+  logic        [ NUM_REQS-1:0]                turn_from_nxt;
+  logic        [ WEIGHT_W-1:0]                run_r;
+  logic        [ WEIGHT_W-1:0]                run_nxt;
+  logic        [ WEIGHT_W-1:0]                run_pick;
+  logic        [ NUM_REQS-1:0][ WEIGHT_W-1:0] run_if;
+  logic        [ NUM_REQS-1:0]                end_if;
+  logic                                       visit_end;
+  logic        [          1:0]                turn_kind;
+  logic        [ NUM_REQS-1:0][ NUM_REQS-1:0] turn_ahead;
+  logic        [ NUM_REQS-1:0]                pick_aged;
+  logic        [ NUM_REQS-1:0]                pick_wait;
+  logic        [ NUM_REQS-1:0]                pick_wait_owing;
+  logic        [ NUM_REQS-1:0]                pick_ready;
+  logic        [ NUM_REQS-1:0]                pick_owing;
+  logic        [ NUM_REQS-1:0]                pick_round;
+  logic        [ NUM_REQS-1:0]                pick_background;
+  logic                                       any_aged;
+  logic                                       any_ready;
+  logic                                       any_owing;
+  logic                                       any_weighted;
+  logic                                       round_pick;
+  logic        [ NUM_REQS-1:0]                grant;
 
   // Admission output
-  logic                                    adm_valid_r;
-  logic                                    adm_valid_nxt;
-  adm_t                                    adm_r;
-  adm_t                                    adm_nxt;
+  logic                                       adm_valid_r;
+  logic                                       adm_valid_nxt;
+  adm_t                                       adm_r;
+  adm_t                                       adm_nxt;
 
   // Head age
-  logic     [ NUM_REQS-1:0][AGE_CNT_W-1:0] age_r;
-  logic     [ NUM_REQS-1:0][AGE_CNT_W-1:0] age_nxt;
-  logic     [ NUM_REQS-1:0][AGE_CNT_W-1:0] age_kept;
-  logic     [ NUM_REQS-1:0]                aged_r;
-  logic     [ NUM_REQS-1:0]                aged_nxt;
+  logic        [ NUM_REQS-1:0][AGE_CNT_W-1:0] age_r;
+  logic        [ NUM_REQS-1:0][AGE_CNT_W-1:0] age_nxt;
+  logic        [ NUM_REQS-1:0][AGE_CNT_W-1:0] age_kept;
+  logic        [ NUM_REQS-1:0]                aged_r;
+  logic        [ NUM_REQS-1:0]                aged_nxt;
 
   // Credits
-  logic     [ NUM_REQS-1:0]                rd_ok;
-  logic     [ NUM_REQS-1:0]                wr_ok;
-  logic     [ NUM_REQS-1:0]                rd_resv;
-  logic     [ NUM_REQS-1:0]                wr_resv;
-  logic                                    rd_in_use;
-  logic                                    wr_in_use;
-  logic     [ NUM_REQS-1:0]                head_is_rd;
-  logic     [ NUM_REQS-1:0]                head_is_wr;
-  logic                                    adm_row_rd;
-  logic                                    adm_row_wr;
-  logic     [ROW_CNT_W-1:0]                row_rd_used_r;
-  logic     [ROW_CNT_W-1:0]                row_rd_now;
-  logic                                    row_rd_adm_r;
-  logic     [ROW_CNT_W-1:0]                row_wr_now;
-  logic                                    row_wr_adm_r;
-  logic     [ROW_CNT_W-1:0]                row_rd_base;
-  logic     [ROW_CNT_W-1:0]                row_wr_base;
-  logic     [ROW_CNT_W-1:0]                row_wr_used_r;
-  logic                                    row_rd_ok_r;
-  logic                                    row_rd_ok_nxt;
-  logic                                    row_wr_ok_r;
-  logic                                    row_wr_ok_nxt;
-  logic                                    row_rd_in_use_r;
-  logic                                    row_rd_in_use_nxt;
-  logic                                    row_wr_in_use_r;
-  logic                                    row_wr_in_use_nxt;
-  logic                                    row_rd_spare_r;
-  logic                                    row_rd_spare_nxt;
-  logic                                    row_wr_spare_r;
-  logic                                    row_wr_spare_nxt;
-
-  // Exclusion and claims
-  logic     [ NUM_VBAS-1:0]                col_busy;
-  logic     [ NUM_VBAS-1:0]                row_busy;
-  logic     [ NUM_VBAS-1:0]                col_claim;
-  logic     [ NUM_VBAS-1:0]                row_claim;
+  logic        [ NUM_REQS-1:0]                rd_ok;
+  logic        [ NUM_REQS-1:0]                wr_ok;
+  logic        [ NUM_REQS-1:0]                rd_resv;
+  logic        [ NUM_REQS-1:0]                wr_resv;
+  logic                                       rd_in_use;
+  logic                                       wr_in_use;
+  logic        [ NUM_REQS-1:0]                head_is_rd;
+  logic        [ NUM_REQS-1:0]                head_is_wr;
+  logic                                       adm_row_rd;
+  logic                                       adm_row_wr;
+  logic        [ROW_CNT_W-1:0]                row_rd_used_r;
+  logic        [ROW_CNT_W-1:0]                row_rd_now;
+  logic                                       row_rd_adm_r;
+  logic        [ROW_CNT_W-1:0]                row_wr_now;
+  logic                                       row_wr_adm_r;
+  logic        [ROW_CNT_W-1:0]                row_rd_base;
+  logic        [ROW_CNT_W-1:0]                row_wr_base;
+  logic        [ROW_CNT_W-1:0]                row_wr_used_r;
+  logic                                       row_rd_ok_r;
+  logic                                       row_rd_ok_nxt;
+  logic                                       row_wr_ok_r;
+  logic                                       row_wr_ok_nxt;
+  logic                                       row_rd_in_use_r;
+  logic                                       row_rd_in_use_nxt;
+  logic                                       row_wr_in_use_r;
+  logic                                       row_wr_in_use_nxt;
 
   // ===========================================================================
   // Helpers
@@ -313,57 +294,46 @@ module cou_qos_arb
                       || (!adm_row_rd && (row_rd_base < ROW_CNT_W'(ROW_ENTRIES)));
   assign row_wr_ok_nxt = (adm_row_wr && (row_wr_base < ROW_CNT_W'(ROW_ENTRIES - 1)))
                       || (!adm_row_wr && (row_wr_base < ROW_CNT_W'(ROW_ENTRIES)));
-  assign row_rd_spare_nxt = (adm_row_rd && (row_rd_base < ROW_CNT_W'(ROW_ENTRIES - 2)))
-                         || (!adm_row_rd && (row_rd_base < ROW_CNT_W'(ROW_ENTRIES - 1)));
-  assign row_wr_spare_nxt = (adm_row_wr && (row_wr_base < ROW_CNT_W'(ROW_ENTRIES - 2)))
-                         || (!adm_row_wr && (row_wr_base < ROW_CNT_W'(ROW_ENTRIES - 1)));
   assign row_rd_in_use_nxt = adm_row_rd || (row_rd_base != '0);
   assign row_wr_in_use_nxt = adm_row_wr || (row_wr_base != '0);
 
   // ===========================================================================
-  // Exclusion and claims
+  // Holds by the row path
   // ===========================================================================
-  cou_qos_excl #(
-      .PENDING_LAG(PENDING_LAG)
-  ) u_excl (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_train_active(i_train_active),
-      .i_req_valid   (i_req_valid),
-      .i_stopped     (stopped),
-      .i_head_row    (head_row),
-      .i_head_bank   (head_bank),
-      .i_grant       (grant),
-      .i_col_pending (i_col_pending),
-      .i_row_pending (i_row_pending),
-      .o_excluded    (excluded),
-      .o_claim_held  (claim_held),
-      .o_col_busy    (col_busy),
-      .o_row_busy    (row_busy),
-      .o_col_claim   (col_claim),
-      .o_row_claim   (row_claim)
+  cou_qos_excl u_excl (
+      .i_head_row     (head_row),
+      .i_head_write   (head_write),
+      .i_head_bank    (head_bank),
+      .i_head_row_addr(head_row_addr),
+      .i_vba_state    (i_vba_state),
+      .i_train_active (i_train_active),
+      .i_token_valid  (i_token_valid),
+      .i_token_vba    (i_token_vba),
+      .i_entry        (i_entry),
+      .i_adm_valid    (adm_valid_r),
+      .i_adm          (adm_r),
+      .o_owned        (owned),
+      .o_block        (block),
+      .o_token        (token)
   );
 
   // ===========================================================================
-  // Head eligibility
+  // Head classes
   // ===========================================================================
+  // Every head takes the first class that applies, in the order of the class
+  // table, and all eligibility below follows from the class. Only a head
+  // short of queue space stays in the round and may keep the turn.
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
-      head_row[r]   = i_req[r].row;
-      head_write[r] = i_req[r].write;
-      head_bank[r]  = i_req[r].bank;
-      head_vba[r]   = bank_vba(i_req[r].bank);
-      head_kind[r]  = {i_req[r].row, i_req[r].write};
-      client[r]     = (r != MAINT_REQ);
-      stopped[r]    = !i_admit_en || (i_train_active && client[r]);
-      weighted[r]   = (cfg_r.weight[r] != '0);
-      // A VBA holds two row requests at most. The row generator counts an
-      // admission from the second cycle after its grant, so the VBA of the
-      // last cycle's row admission is held for one cycle as well. A full
-      // VBA frees as its own rows run, so its head waits as for queue space.
-      vba_held[r]   = i_vba_block[head_vba[r]];
-      vba_wait[r]   = head_row[r] && (i_vba_full[head_vba[r]] || row_adm_vba_r[head_vba[r]]);
-      blocked[r]    = vba_held[r] || vba_wait[r];
+      head_row[r]      = i_req[r].row;
+      head_write[r]    = i_req[r].write;
+      head_bank[r]     = i_req[r].bank;
+      head_row_addr[r] = i_req[r].row_addr;
+      head_vba[r]      = bank_vba(i_req[r].bank);
+      head_kind[r]     = {i_req[r].row, i_req[r].write};
+      client[r]        = (r != MAINT_REQ);
+      stopped[r]       = !i_admit_en || (i_train_active && client[r]);
+      weighted[r]      = (cfg_r.weight[r] != '0);
 
       // Queue space
       unique case (head_kind[r])
@@ -378,27 +348,56 @@ module cou_qos_arb
         2'b10:   in_use[r] = row_rd_in_use_r;
         default: in_use[r] = row_wr_in_use_r;
       endcase
-      resv_ok[r]    = !head_row[r] && (head_write[r] ? wr_resv[r] : rd_resv[r]);
-      spare_ok[r]   = head_row[r] && (head_write[r] ? row_wr_spare_r : row_rd_spare_r);
+      resv_ok[r] = !head_row[r] && (head_write[r] ? wr_resv[r] : rd_resv[r]);
 
-      // The bank lookups arrive last, so they are applied last
-      covered[r]    = head_row[r] ? i_cover_row[r] : i_cover_col[r];
-      live[r]       = i_req_valid[r] && !stopped[r];
-      head_free[r]  = !excluded[r] && !claim_held[r] && !blocked[r];
-      standing[r]   = live[r] && !excluded[r] && !claim_held[r] && !vba_held[r];
-      eligible[r]   = live[r] && head_free[r];
-      able[r]       = standing[r] && weighted[r] && covered[r];
-      ready[r]      = (live[r] && weighted[r] && covered[r] && space_ok[r]) && head_free[r];
-      owing[r]      = (live[r] && weighted[r] && space_ok[r]) && head_free[r];
-      aged_go[r]    = (live[r] && space_ok[r] && aged_r[r]) && head_free[r];
-      background[r] = (live[r] && space_ok[r] && !weighted[r]) && head_free[r];
+      if (stopped[r]) begin
+        head_class[r] = HEAD_STOPPED;
+      end else if (i_vba_block[head_vba[r]]) begin
+        head_class[r] = HEAD_REFRESH;
+      end else if (owned[r]) begin
+        head_class[r] = HEAD_OWNED;
+      end else if (block[r]) begin
+        head_class[r] = HEAD_BLOCK;
+      end else if (token[r]) begin
+        head_class[r] = HEAD_TOKEN;
+      end else if (!space_ok[r]) begin
+        head_class[r] = HEAD_SPACE;
+      end else begin
+        head_class[r] = HEAD_ELIGIBLE;
+      end
+    end
+  end
+
+  // The bank lookups arrive last, so they are applied last
+  always_comb begin
+    for (int r = 0; r < NUM_REQS; r++) begin
+      eligible[r]    = i_req_valid[r] && (head_class[r] == HEAD_ELIGIBLE);
+      short_space[r] = i_req_valid[r] && (head_class[r] == HEAD_SPACE);
+      standing[r]    = eligible[r] || short_space[r];
+      covered[r]     = head_row[r] ? i_cover_row[r] : i_cover_col[r];
+      able[r]        = standing[r] && weighted[r] && covered[r];
+      ready[r]       = eligible[r] && weighted[r] && covered[r];
+      owing[r]       = eligible[r] && weighted[r];
+      aged_go[r]     = eligible[r] && aged_r[r];
+      background[r]  = eligible[r] && !weighted[r];
+    end
+  end
+
+  // Column heads held only by the row path's ownership count as pending
+  // column work of their VBA for the row choice.
+  always_comb begin
+    col_held_nxt = '0;
+    for (int r = 0; r < NUM_REQS; r++) begin
+      if (i_req_valid[r] && (head_class[r] == HEAD_OWNED)) begin
+        col_held_nxt[head_vba[r]] = 1'b1;
+      end
     end
   end
 
   assign o_head_row = head_row;
   assign o_want     = standing & weighted;
   assign o_able     = able;
-  assign o_col_claim = col_claim;
+  assign o_col_held = col_held_r;
 
   // ===========================================================================
   // Selection
@@ -407,8 +406,6 @@ module cou_qos_arb
   // turn that lands on a requester without a head passes on at once rather
   // than to whichever head happens to be ready. A holder short of space
   // blocks others from its own queue, except for entries they have reserved.
-  // A holder that only waits for its VBA leaves others the row entries
-  // beyond one.
   assign holder     = pick_turn(able, turn_ahead);
 
   always_comb begin
@@ -420,16 +417,15 @@ module cou_qos_arb
       turn_kind[k] = |(holder & column);
     end
     for (int r = 0; r < NUM_REQS; r++) begin
-      alt_ok[r] = (head_kind[r] != turn_kind) || resv_ok[r] || (turn_vba_only && spare_ok[r]);
+      alt_ok[r] = (head_kind[r] != turn_kind) || resv_ok[r];
     end
   end
 
-  assign turn_wait     = |(holder & ((~space_ok & in_use) | vba_wait));
-  assign turn_vba_only = |(holder & space_ok & vba_wait);
-  assign any_aged      = |aged_go;
-  assign any_ready     = |ready;
-  assign any_owing     = |owing;
-  assign any_weighted  = |(eligible & weighted);
+  assign turn_wait    = |(holder & short_space & in_use);
+  assign any_aged     = |aged_go;
+  assign any_ready    = |ready;
+  assign any_owing    = |owing;
+  assign any_weighted = |(standing & weighted);
 
   // Requester q is ahead of r when it comes first counting from the turn
   always_comb begin
@@ -485,24 +481,6 @@ module cou_qos_arb
   end
 
   assign o_req_grant = grant;
-
-  // Row admission still to reach the row generator's count
-  always_comb begin
-    row_adm_vba_nxt = '0;
-    for (int r = 0; r < NUM_REQS; r++) begin
-      if (grant[r] && head_row[r]) begin
-        row_adm_vba_nxt[head_vba[r]] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      row_adm_vba_r <= '0;
-    end else begin
-      row_adm_vba_r <= row_adm_vba_nxt;
-    end
-  end
 
   // ===========================================================================
   // Admission output
@@ -562,8 +540,7 @@ module cou_qos_arb
       row_wr_ok_r     <= 1'b1;
       row_rd_in_use_r <= 1'b0;
       row_wr_in_use_r <= 1'b0;
-      row_rd_spare_r  <= 1'b1;
-      row_wr_spare_r  <= 1'b1;
+      col_held_r      <= '0;
       age_r           <= '0;
       aged_r          <= '0;
     end else begin
@@ -580,8 +557,7 @@ module cou_qos_arb
       row_wr_ok_r     <= row_wr_ok_nxt;
       row_rd_in_use_r <= row_rd_in_use_nxt;
       row_wr_in_use_r <= row_wr_in_use_nxt;
-      row_rd_spare_r  <= row_rd_spare_nxt;
-      row_wr_spare_r  <= row_wr_spare_nxt;
+      col_held_r      <= col_held_nxt;
       age_r           <= age_nxt;
       aged_r          <= aged_nxt;
     end
@@ -594,7 +570,7 @@ module cou_qos_arb
   end
 
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_r.quantum, cfg_r.deficit_cap};
+  assign unused_cfg = ^{cfg_r.quantum, cfg_r.deficit_cap, cfg_r.row_age};
 
   // ===========================================================================
   // Assertions
@@ -636,9 +612,7 @@ module cou_qos_arb
     (row_rd_now <= ROW_CNT_W'(ROW_ENTRIES)) && (row_wr_now <= ROW_CNT_W'(ROW_ENTRIES))
     && (row_rd_ok_r == (row_rd_now < ROW_CNT_W'(ROW_ENTRIES)))
     && (row_wr_ok_r == (row_wr_now < ROW_CNT_W'(ROW_ENTRIES)))
-    && (row_rd_in_use_r == (row_rd_now != '0)) && (row_wr_in_use_r == (row_wr_now != '0))
-    && (row_rd_spare_r == (row_rd_now < ROW_CNT_W'(ROW_ENTRIES - 1)))
-    && (row_wr_spare_r == (row_wr_now < ROW_CNT_W'(ROW_ENTRIES - 1))));
+    && (row_rd_in_use_r == (row_rd_now != '0)) && (row_wr_in_use_r == (row_wr_now != '0)));
 
   a_row_retire_held :
   assert property (
@@ -651,45 +625,22 @@ module cou_qos_arb
   a_row_wr_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) adm_row_wr |-> row_wr_ok_r);
 
-  // Bank exclusion holds at every admission, against the pending vectors and
-  // the shadow of own admissions
+  // Every admission is of an eligible head
+  a_grant_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~eligible) == '0);
+
+  // No column request is admitted to a VBA that the row path owns or whose
+  // row holds the aged-row token, nor past a queued row of its block
   a_col_excl :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
     adm_valid_nxt && !adm_nxt.req.row
-    |-> !i_row_pending[bank_vba(
+    |-> !(i_vba_state[bank_vba(
       adm_nxt.req.bank
-  )] && !row_busy[bank_vba(
+  )] inside {VBA_READING, VBA_WRITING}) &&
+      !(i_token_valid && !i_train_active && (i_token_vba == bank_vba(
       adm_nxt.req.bank
-  )]);
-
-  a_row_excl :
-  assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    adm_valid_nxt && adm_nxt.req.row
-    |-> !i_col_pending[vba_bank_a(
-      bank_vba(adm_nxt.req.bank)
-  )] && !i_col_pending[vba_bank_a(
-      bank_vba(adm_nxt.req.bank)
-  )|bank_t'(4)] && !col_busy[bank_vba(
-      adm_nxt.req.bank
-  )]);
-
-  // A claimed bank or VBA admits nothing of the other path. Client claims
-  // are void while training holds client admission.
-  a_col_claim :
-  assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    adm_valid_nxt && !adm_nxt.req.row |-> !row_claim[bank_vba(
-      adm_nxt.req.bank
-  )]);
-
-  a_row_claim :
-  assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
-    adm_valid_nxt && adm_nxt.req.row |-> !col_claim[bank_vba(
-      adm_nxt.req.bank
-  )]);
+  ))) && !(|(grant & block)));
 
   // Turn state, and a visit never longer than the holder's weight
   logic turn_state_ok;
@@ -738,21 +689,6 @@ module cou_qos_arb
       adm_nxt
   ))));
 
-  // An admission still on its way to the scheduler excludes the other path
-  // in the next cycle, because the pending vectors do not show it yet. A row
-  // request covers both banks of its VBA, so opposite paths clash on any
-  // shared VBA.
-  logic in_flight_clash;
-
-  assign in_flight_clash = o_adm_valid && adm_valid_nxt && (o_adm.req.row != adm_nxt.req.row)
-                        && (bank_vba(
-      o_adm.req.bank
-  ) == bank_vba(
-      adm_nxt.req.bank
-  ));
-
-  a_in_flight_excl :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !in_flight_clash);
 `endif
 
 endmodule

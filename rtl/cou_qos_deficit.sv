@@ -179,7 +179,7 @@ module cou_qos_deficit
   // The configuration is loaded in reset as well, so it is current when reset
   // ends.
   logic unused_cfg;
-  assign unused_cfg = ^{i_cfg.age_cap, i_cfg.resv_rd, i_cfg.resv_wr};
+  assign unused_cfg = ^{i_cfg.age_cap, i_cfg.resv_rd, i_cfg.resv_wr, i_cfg.row_age};
 
   always_ff @(posedge i_clk) begin
     weight_r  <= i_cfg.weight;

@@ -43,6 +43,7 @@ module cou_regs_cfg
   localparam logic [QUANTUM_W-1:0] RESET_QUANTUM = 8'd64;
   localparam logic [DEFICIT_W-1:0] RESET_DEFICIT_CAP = 16'd1024;
   localparam logic [AGE_W-1:0] RESET_AGE_CAP = 12'd1024;
+  localparam logic [AGE_W-1:0] RESET_ROW_AGE = 12'd512;
   localparam logic [RESV_RD_W-1:0] RESET_RESV_RD_PORT = 6'd8;
   localparam logic [RESV_WR_W-1:0] RESET_RESV_WR_PORT = 5'd4;
   localparam logic [RESV_RD_W-1:0] RESET_RESV_RD_MNT = 6'd2;
@@ -211,6 +212,9 @@ module cou_regs_cfg
       if (int'(i_word) == A_QOS_AGE_CAP) begin
         qos_cfg_nxt.age_cap = i_wdata[AGE_W-1:0];
       end
+      if (int'(i_word) == A_ROW_AGE) begin
+        qos_cfg_nxt.row_age = i_wdata[AGE_W-1:0];
+      end
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (int'(i_word) == A_PARTITION + p) begin
           partition_nxt[p].pc_mask = i_wdata[NUM_PC-1:0];
@@ -271,6 +275,9 @@ module cou_regs_cfg
       if (int'(i_word) == A_QOS_AGE_CAP) begin
         o_rdata[AGE_W-1:0] = qos_cfg_r.age_cap;
       end
+      if (int'(i_word) == A_ROW_AGE) begin
+        o_rdata[AGE_W-1:0] = qos_cfg_r.row_age;
+      end
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (int'(i_word) == A_PARTITION + p) begin
           o_rdata[NUM_PC-1:0] = partition_r[p].pc_mask;
@@ -322,6 +329,7 @@ module cou_regs_cfg
       qos_cfg_r.quantum     <= RESET_QUANTUM;
       qos_cfg_r.deficit_cap <= RESET_DEFICIT_CAP;
       qos_cfg_r.age_cap     <= RESET_AGE_CAP;
+      qos_cfg_r.row_age     <= RESET_ROW_AGE;
       for (int p = 0; p < NUM_PORTS; p++) begin
         partition_r[p] <= RESET_PARTITION;
       end

@@ -29,6 +29,7 @@ package cou_regs_pkg;
   localparam int A_WR_WATERMARK = 'h160 >> 2;
   localparam int A_WR_AGE_CAP = 'h164 >> 2;
   localparam int A_HIT_CAP = 'h168 >> 2;
+  localparam int A_ROW_AGE = 'h16C >> 2;
   localparam int A_REF_CTRL = 'h170 >> 2;
   localparam int A_REF_POSTPONED = 'h174 >> 2;
   localparam int A_REF_FORCED = 'h178 >> 2;

@@ -13,21 +13,32 @@ module cou_row_gen
     // Configuration
     input timing_t                              i_timing,
     input logic    [NUM_REQS-1:0][WEIGHT_W-1:0] i_weight,
+    input logic    [   AGE_W-1:0]               i_row_age,
 
     // Admission
     input logic i_adm_valid,
     input adm_t i_adm,
 
-    // VBAs claimed by a held column head
-    input logic [NUM_VBAS-1:0] i_col_claim,
+    // Port side: return space, promotion and the start of a row read
+    input  logic   [NUM_PORTS-1:0] i_rsv_ok,
+    input  logic   [NUM_PORTS-1:0] i_promote,
+    output logic                   o_rd_start_valid,
+    output port_t                  o_rd_start_port,
+    output burst_t                 o_rd_start_burst,
+
+    // Column work: pending per bank, and heads held by row ownership per VBA
+    input logic [NUM_BANKS-1:0] i_col_pending,
+    input logic [ NUM_VBAS-1:0] i_col_held,
 
     // Entry release and row-path state
-    output logic                       o_row_retire_valid,
-    output logic                       o_row_retire_write,
-    output logic       [ NUM_VBAS-1:0] o_row_pending,
-    output logic       [ NUM_VBAS-1:0] o_vba_full,
-    output vba_state_e [ NUM_VBAS-1:0] o_vba_state,
-    output logic       [NUM_BANKS-1:0] o_bank_need,
+    output logic                         o_row_retire_valid,
+    output logic                         o_row_retire_write,
+    output logic       [   NUM_VBAS-1:0] o_row_pending,
+    output vba_state_e [   NUM_VBAS-1:0] o_vba_state,
+    output logic       [  NUM_BANKS-1:0] o_bank_need,
+    output logic                         o_token_valid,
+    output vba_t                         o_token_vba,
+    output row_entry_t [ROW_QUEUE_N-1:0] o_entry,
 
     // Bank state and readiness from the tracker
     input logic        [ NUM_BANKS-1:0]                i_bank_open,
@@ -52,13 +63,11 @@ module cou_row_gen
   // ===========================================================================
   // Local parameters and types
   // ===========================================================================
-  localparam int ROW_PER_VBA = 2;
-  localparam int NUM_ENTRIES = 2 * ROW_ENTRIES;
+  localparam int NUM_ENTRIES = ROW_QUEUE_N;
   localparam int SEQ_COLS = ROW_BEATS;
   localparam int IDX_W = $clog2(SEQ_COLS);
   localparam int CYCLE_TCK = NUM_PHASES;
   localparam int WAIT_W = SHORT_T_W + 2;
-  localparam int PASS_LIMIT = 7;
 
   // Bank B of a VBA is bank A in the next bank group
   localparam int GROUP_STRIDE = NUM_BANKS / NUM_GROUPS;
@@ -155,13 +164,23 @@ module cou_row_gen
   row_t       [NUM_ENTRIES-1:0]                 q_row;
   wb_slot_t   [NUM_ENTRIES-1:0]                 q_base;
   req_id_t    [NUM_ENTRIES-1:0]                 q_src;
+  burst_t     [NUM_ENTRIES-1:0]                 q_burst;
   logic       [NUM_ENTRIES-1:0]                 q_probe;
   logic       [   NUM_VBAS-1:0]                 q_pending;
   logic                                         choose;
   logic       [   NUM_VBAS-1:0]                 vba_ready;
   logic                                         pick_valid;
   logic       [NUM_ENTRIES-1:0]                 pick;
+  logic                                         pick_first;
   seq_t                                         pick_seq;
+  burst_t                                       pick_burst;
+  logic       [   NUM_VBAS-1:0]                 col_busy;
+  logic       [   NUM_VBAS-1:0]                 col_adm_vba;
+  logic       [   NUM_VBAS-1:0]                 col_adm_r;
+  logic                                         adm_clash;
+  logic                                         rd_start_valid_r;
+  port_t                                        rd_start_port_r;
+  burst_t                                       rd_start_burst_r;
 
   // Next sequence: chosen, activating or activated
   logic                                         next_valid_r;
@@ -292,21 +311,38 @@ module cou_row_gen
                && (!run_valid_r
                    || (run_started_r && ((idx_t'(SEQ_COLS - 1) - run_idx_r) <= lead_r)));
 
+  // Column work of a VBA as the choice sees it: the scheduler's pending
+  // banks, the admission arriving now and the one before it, which the
+  // scheduler may not show yet.
+  always_comb begin
+    col_adm_vba = '0;
+    if (i_adm_valid && !i_adm.req.row) begin
+      col_adm_vba[bank_vba(i_adm.req.bank)] = 1'b1;
+    end
+    for (int v = 0; v < NUM_VBAS; v++) begin
+      col_busy[v] = i_col_pending[seq_bank_a(vba_t'(v))] || i_col_pending[seq_bank_b(vba_t'(v))] ||
+          col_adm_vba[v] || col_adm_r[v];
+    end
+  end
+
   cou_row_gen_queue #(
-      .NUM_ENTRIES(NUM_ENTRIES),
-      .ROW_PER_VBA(ROW_PER_VBA),
-      .PASS_LIMIT (PASS_LIMIT)
+      .NUM_ENTRIES(NUM_ENTRIES)
   ) u_queue (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_weight      (i_weight),
+      .i_row_age     (i_row_age),
+      .i_rsv_ok      (i_rsv_ok),
+      .i_promote     (i_promote),
       .i_adm_valid   (i_adm_valid),
       .i_adm         (i_adm),
-      .i_col_claim   (i_col_claim),
+      .i_col_busy    (col_busy),
+      .i_col_held    (i_col_held),
       .i_choose      (choose),
       .i_vba_ready   (vba_ready),
       .o_pick_valid  (pick_valid),
       .o_pick        (pick),
+      .o_pick_first  (pick_first),
       .i_drop_valid  (next_drop),
       .i_drop        (next_entry_r),
       .i_retire_valid(run_end),
@@ -316,13 +352,16 @@ module cou_row_gen
       .o_row         (q_row),
       .o_base        (q_base),
       .o_src         (q_src),
+      .o_burst       (q_burst),
       .o_probe       (q_probe),
       .o_pending     (q_pending),
-      .o_full        (o_vba_full)
+      .o_token_valid (o_token_valid),
+      .o_token_vba   (o_token_vba)
   );
 
   always_comb begin
-    pick_seq = '0;
+    pick_seq   = '0;
+    pick_burst = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       if (pick[e]) begin
         pick_seq.write = (e >= ROW_ENTRIES);
@@ -331,7 +370,18 @@ module cou_row_gen
         pick_seq.base  = q_base[e];
         pick_seq.src   = q_src[e];
         pick_seq.probe = q_probe[e];
+        pick_burst     = q_burst[e];
       end
+    end
+  end
+
+  // Entries for the block order at admission
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      o_entry[e].valid = q_valid[e];
+      o_entry[e].vba   = q_vba[e];
+      o_entry[e].row   = q_row[e];
+      o_entry[e].src   = q_src[e];
     end
   end
 
@@ -340,7 +390,7 @@ module cou_row_gen
   // ===========================================================================
   // One row-class command is granted per cycle, so the ACT seen in the issued
   // commands is the offered one.
-  assign act_granted = i_act_grant && act_offer_r.valid;
+  assign act_granted = i_act_grant && o_act_cmd.valid;
   assign act_phase = i_issued[1].valid && (i_issued[1].kind == CMD_ACT);
   assign act_a_granted = act_granted && !act_offer_b_r;
   assign act_b_granted = act_granted && act_offer_b_r;
@@ -365,9 +415,14 @@ module cou_row_gen
   end
 
   // A chosen sequence returns to the queue if refresh blocks its VBA before
-  // ACT A is granted. After ACT A it runs to its end.
+  // ACT A is granted. After ACT A it runs to its end. The arbiter sees the
+  // ownership a cycle after the choice, so a column request to the VBA can
+  // be admitted in the cycle of the choice. It arrives here a cycle later,
+  // when its ACT A is withheld and the choice is returned, so the column
+  // request is served first.
+  assign adm_clash = next_valid_r && !next_act_a_r && col_adm_vba[next_seq_r.vba];
   assign next_drop = next_valid_r && !next_act_a_r && !act_a_granted
-                  && (i_ref_block[next_seq_r.vba] || i_vba_refreshing[next_seq_r.vba]);
+                  && (i_ref_block[next_seq_r.vba] || i_vba_refreshing[next_seq_r.vba] || adm_clash);
   assign transfer = next_valid_r && next_act_b_r && (!run_valid_r || run_end);
 
   always_comb begin
@@ -484,6 +539,8 @@ module cou_row_gen
   // ===========================================================================
   // VBA state
   // ===========================================================================
+  // The row path owns a VBA from the choice of its sequence to its last
+  // column command. Admission holds column requests to an owned VBA.
   always_comb begin
     for (int v = 0; v < NUM_VBAS; v++) begin
       started[v] = (run_valid_r && (run_seq_r.vba == vba_t'(v)))
@@ -496,19 +553,19 @@ module cou_row_gen
         vba_state_nxt[v] = VBA_REFRESHING;
       end else if (run_valid_nxt && (run_seq_nxt.vba == vba_t'(v))) begin
         vba_state_nxt[v] = run_seq_nxt.write ? VBA_WRITING : VBA_READING;
-      end else if (next_valid_nxt && next_act_a_nxt && (next_seq_nxt.vba == vba_t'(v))) begin
+      end else if (next_valid_nxt && (next_seq_nxt.vba == vba_t'(v))) begin
         vba_state_nxt[v] = next_seq_nxt.write ? VBA_WRITING : VBA_READING;
       end
     end
   end
 
-  // Banks of a VBA with a queued request and no started sequence are asked
-  // closed. Admission keeps column requests off them, so only an idle open
-  // row of the column path is ever closed this way.
+  // Banks of a VBA with a queued request, no started sequence and no column
+  // work are asked closed, so that an idle open row of the column path does
+  // not keep the row from being chosen.
   always_comb begin
     o_bank_need = '0;
     for (int v = 0; v < NUM_VBAS; v++) begin
-      if (q_pending[v] && !started[v]) begin
+      if (q_pending[v] && !started[v] && !col_busy[v]) begin
         o_bank_need[seq_bank_a(vba_t'(v))] = i_bank_open[seq_bank_a(vba_t'(v))];
         o_bank_need[seq_bank_b(vba_t'(v))] = i_bank_open[seq_bank_b(vba_t'(v))];
       end
@@ -520,49 +577,55 @@ module cou_row_gen
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      next_valid_r   <= 1'b0;
-      next_entry_r   <= '0;
-      next_act_a_r   <= 1'b0;
-      next_act_b_r   <= 1'b0;
-      next_wait_r    <= '0;
-      run_valid_r    <= 1'b0;
-      run_entry_r    <= '0;
-      run_idx_r      <= '0;
-      run_started_r  <= 1'b0;
-      run_wait_r     <= '0;
-      act_offer_r    <= '0;
-      act_offer_b_r  <= 1'b0;
-      col_offer_r    <= '0;
-      col_first_r    <= 1'b0;
-      space_wait_r   <= '0;
-      vba_state_r    <= {NUM_VBAS{VBA_IDLE}};
-      retire_valid_r <= 1'b0;
-      retire_write_r <= 1'b0;
+      next_valid_r     <= 1'b0;
+      next_entry_r     <= '0;
+      next_act_a_r     <= 1'b0;
+      next_act_b_r     <= 1'b0;
+      next_wait_r      <= '0;
+      run_valid_r      <= 1'b0;
+      run_entry_r      <= '0;
+      run_idx_r        <= '0;
+      run_started_r    <= 1'b0;
+      run_wait_r       <= '0;
+      act_offer_r      <= '0;
+      act_offer_b_r    <= 1'b0;
+      col_offer_r      <= '0;
+      col_first_r      <= 1'b0;
+      space_wait_r     <= '0;
+      vba_state_r      <= {NUM_VBAS{VBA_IDLE}};
+      retire_valid_r   <= 1'b0;
+      retire_write_r   <= 1'b0;
+      col_adm_r        <= '0;
+      rd_start_valid_r <= 1'b0;
     end else begin
-      next_valid_r   <= next_valid_nxt;
-      next_entry_r   <= next_entry_nxt;
-      next_act_a_r   <= next_act_a_nxt;
-      next_act_b_r   <= next_act_b_nxt;
-      next_wait_r    <= next_wait_nxt;
-      run_valid_r    <= run_valid_nxt;
-      run_entry_r    <= run_entry_nxt;
-      run_idx_r      <= run_idx_nxt;
-      run_started_r  <= run_started_nxt;
-      run_wait_r     <= run_wait_nxt;
-      act_offer_r    <= act_offer_nxt;
-      act_offer_b_r  <= act_offer_b_nxt;
-      col_offer_r    <= col_offer_nxt;
-      col_first_r    <= col_first_nxt;
-      space_wait_r   <= space_wait_nxt;
-      vba_state_r    <= vba_state_nxt;
-      retire_valid_r <= run_end;
-      retire_write_r <= run_seq_r.write;
+      next_valid_r     <= next_valid_nxt;
+      next_entry_r     <= next_entry_nxt;
+      next_act_a_r     <= next_act_a_nxt;
+      next_act_b_r     <= next_act_b_nxt;
+      next_wait_r      <= next_wait_nxt;
+      run_valid_r      <= run_valid_nxt;
+      run_entry_r      <= run_entry_nxt;
+      run_idx_r        <= run_idx_nxt;
+      run_started_r    <= run_started_nxt;
+      run_wait_r       <= run_wait_nxt;
+      act_offer_r      <= act_offer_nxt;
+      act_offer_b_r    <= act_offer_b_nxt;
+      col_offer_r      <= col_offer_nxt;
+      col_first_r      <= col_first_nxt;
+      space_wait_r     <= space_wait_nxt;
+      vba_state_r      <= vba_state_nxt;
+      retire_valid_r   <= run_end;
+      retire_write_r   <= run_seq_r.write;
+      col_adm_r        <= col_adm_vba;
+      rd_start_valid_r <= pick_first;
     end
   end
 
   always_ff @(posedge i_clk) begin
     next_seq_r <= next_seq_nxt;
-    run_seq_r  <= run_seq_nxt;
+    run_seq_r <= run_seq_nxt;
+    rd_start_port_r <= port_t'(pick_seq.src);
+    rd_start_burst_r <= pick_burst;
   end
 
   // ===========================================================================
@@ -572,7 +635,10 @@ module cou_row_gen
   assign o_row_retire_write = retire_write_r;
   assign o_row_pending      = q_pending;
   assign o_vba_state        = vba_state_r;
-  assign o_act_cmd          = act_offer_r;
+  assign o_act_cmd          = adm_clash ? '0 : act_offer_r;
+  assign o_rd_start_valid   = rd_start_valid_r;
+  assign o_rd_start_port    = rd_start_port_r;
+  assign o_rd_start_burst   = rd_start_burst_r;
   assign o_col_cmd          = col_offer_r;
   assign o_col_first        = col_first_r;
   assign o_seq_active       = run_started_r;
@@ -585,7 +651,6 @@ module cou_row_gen
     i_ready_rd,
     i_ready_wr,
     i_issued[0],
-    q_valid,
     i_timing.t_rrdl,
     i_timing.t_ccdl,
     i_timing.t_rc,
@@ -622,9 +687,9 @@ module cou_row_gen
   ));
   a_act_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_act_cmd.valid && !i_act_grant && !next_drop) |=> (o_act_cmd == $past(
+    (o_act_cmd.valid && !i_act_grant && !next_drop) |=> ((o_act_cmd == $past(
       o_act_cmd
-  )));
+  )) || adm_clash));
   a_col_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_col_cmd.valid && !i_col_grant) |=> (o_col_cmd == $past(

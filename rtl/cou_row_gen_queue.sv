@@ -5,28 +5,33 @@
 module cou_row_gen_queue
   import cou_pkg::*;
 #(
-    parameter int NUM_ENTRIES = 2 * ROW_ENTRIES,
-    parameter int ROW_PER_VBA = 2,
-    parameter int PASS_LIMIT  = 7
+    parameter int NUM_ENTRIES = 2 * ROW_ENTRIES
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Requester weights
+    // Configuration
     input logic [NUM_REQS-1:0][WEIGHT_W-1:0] i_weight,
+    input logic [   AGE_W-1:0]               i_row_age,
+
+    // Return space of each port
+    input logic [NUM_PORTS-1:0] i_rsv_ok,
+    input logic [NUM_PORTS-1:0] i_promote,
 
     // Admission
     input logic i_adm_valid,
     input adm_t i_adm,
 
-    // VBAs claimed by a held column head
-    input logic [NUM_VBAS-1:0] i_col_claim,
+    // Column work per VBA: pending, and heads held by row ownership
+    input logic [NUM_VBAS-1:0] i_col_busy,
+    input logic [NUM_VBAS-1:0] i_col_held,
 
     // Choice of the next sequence
     input  logic                   i_choose,
     input  logic [   NUM_VBAS-1:0] i_vba_ready,
     output logic                   o_pick_valid,
     output logic [NUM_ENTRIES-1:0] o_pick,
+    output logic                   o_pick_first,
 
     // A chosen entry returned before its first activate
     input logic                   i_drop_valid,
@@ -42,20 +47,30 @@ module cou_row_gen_queue
     output row_t     [NUM_ENTRIES-1:0] o_row,
     output wb_slot_t [NUM_ENTRIES-1:0] o_base,
     output req_id_t  [NUM_ENTRIES-1:0] o_src,
+    output burst_t   [NUM_ENTRIES-1:0] o_burst,
     output logic     [NUM_ENTRIES-1:0] o_probe,
     output logic     [   NUM_VBAS-1:0] o_pending,
-    output logic     [   NUM_VBAS-1:0] o_full
+
+    // Aged-row token
+    output logic o_token_valid,
+    output vba_t o_token_vba
 );
 
   // ===========================================================================
   // Widths
   // ===========================================================================
   // Entries 0 to ROW_ENTRIES-1 hold reads and the rest hold writes.
-  localparam int PASS_W = $clog2(PASS_LIMIT + 1);
   localparam int CREDIT_W = WEIGHT_W + 1;
 
-  typedef logic [PASS_W-1:0] pass_t;
   typedef logic [CREDIT_W-1:0] credit_t;
+  typedef logic [AGE_W-1:0] wait_t;
+
+  // Rank key, compared as one number: promoted, round credit, weight
+  typedef struct packed {
+    logic                promoted;
+    logic                in_credit;
+    logic [WEIGHT_W-1:0] weight;
+  } key_t;
 
   // ===========================================================================
   // Signals
@@ -63,30 +78,25 @@ module cou_row_gen_queue
   logic     [NUM_ENTRIES-1:0]                  valid_r;
   logic     [NUM_ENTRIES-1:0]                  fresh_r;
   logic     [NUM_ENTRIES-1:0]                  chosen_r;
+  logic     [NUM_ENTRIES-1:0]                  started_r;
   vba_t     [NUM_ENTRIES-1:0]                  vba_r;
   row_t     [NUM_ENTRIES-1:0]                  row_r;
   wb_slot_t [NUM_ENTRIES-1:0]                  base_r;
   req_id_t  [NUM_ENTRIES-1:0]                  src_r;
+  burst_t   [NUM_ENTRIES-1:0]                  burst_r;
   logic     [NUM_ENTRIES-1:0]                  probe_r;
-  pass_t    [NUM_ENTRIES-1:0]                  pass_r;
+  wait_t    [NUM_ENTRIES-1:0]                  wait_r;
 
   // older_r[e][j]: entry j was admitted before entry e
   logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older_r;
 
-  // first_r[e][j]: entry e is chosen ahead of entry j
-  logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] first_r;
-  logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] first_nxt;
-
-  // rank_r[e][j]: entry e ranks ahead of entry j in the total order that
-  // settles a choice first_r leaves open
+  // rank_r[e][j]: entry e is chosen ahead of entry j
   logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] rank_r;
   logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] rank_nxt;
+  key_t     [NUM_ENTRIES-1:0]                  key;
 
   logic     [   NUM_REQS-1:0][   WEIGHT_W-1:0] weight_r;
-  logic     [NUM_ENTRIES-1:0][   WEIGHT_W-1:0] entry_weight;
-  logic     [NUM_ENTRIES-1:0]                  claimed;
-  logic     [NUM_ENTRIES-1:0]                  overdue;
-  logic     [NUM_ENTRIES-1:0]                  in_credit;
+  wait_t                                       row_age_r;
 
   // Sequences left to each requester in the current round
   credit_t  [   NUM_REQS-1:0]                  credit_r;
@@ -94,12 +104,27 @@ module cou_row_gen_queue
   logic     [   NUM_REQS-1:0]                  pick_src;
   logic                                        round_end;
 
-  logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] same_vba;
-  logic     [NUM_ENTRIES-1:0]                  head;
+  // Entry classes
+  logic     [NUM_ENTRIES-1:0]                  client_rd;
+  logic     [NUM_ENTRIES-1:0]                  port_first;
+  logic     [NUM_ENTRIES-1:0]                  can_reserve;
+  logic     [NUM_ENTRIES-1:0]                  promoted;
+  logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] bound;
+  logic     [NUM_ENTRIES-1:0]                  block_wait;
+  logic     [   NUM_VBAS-1:0]                  vba_chosen;
+
+  // Token
+  logic     [NUM_ENTRIES-1:0]                  token_r;
+  logic     [NUM_ENTRIES-1:0]                  token_nxt;
+  logic     [NUM_ENTRIES-1:0]                  aged;
+  logic     [NUM_ENTRIES-1:0]                  token_take;
+  logic     [NUM_ENTRIES-1:0]                  token_path;
+  logic                                        token_keep;
+
+  // Choice
   logic     [NUM_ENTRIES-1:0]                  cand;
-  logic     [NUM_ENTRIES-1:0]                  first_pick;
-  logic     [NUM_ENTRIES-1:0]                  rank_pick;
-  logic     [NUM_ENTRIES-1:0]                  passed;
+  logic     [NUM_ENTRIES-1:0]                  first_cand;
+  logic     [NUM_ENTRIES-1:0]                  in_credit;
 
   logic                                        adm_row;
   logic     [NUM_ENTRIES-1:0]                  free_rd;
@@ -136,111 +161,119 @@ module cou_row_gen_queue
   end
 
   // ===========================================================================
-  // Order within a VBA
+  // Entry classes
   // ===========================================================================
+  // A client row read reserves its return space when it is first chosen, in
+  // its port's order, so only its port's oldest unstarted read may be chosen
+  // and only while the port can reserve. Once started it keeps its space.
+  // bound[e][j]: entry j is older and shares e's 4 KB block with a row write
+  // among the two, so e must follow it.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
+      client_rd[e] = (e < ROW_ENTRIES) && (src_r[e] != req_id_t'(MAINT_REQ));
+    end
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      logic older_rd;
+      older_rd = 1'b0;
       for (int j = 0; j < NUM_ENTRIES; j++) begin
-        same_vba[e][j] = (vba_r[e] == vba_r[j]);
+        older_rd = older_rd || (valid_r[j] && client_rd[j] && !started_r[j] && older_r[e][j]
+                                && (src_r[j] == src_r[e]));
+        bound[e][j] = valid_r[j] && older_r[e][j] && (vba_r[j] == vba_r[e])
+                   && (row_r[j] == row_r[e]) && ((e >= ROW_ENTRIES) || (j >= ROW_ENTRIES));
       end
-      head[e] = !(|(valid_r & older_r[e] & same_vba[e]));
+      port_first[e] = client_rd[e] && !started_r[e] && !older_rd;
+      can_reserve[e] = !client_rd[e] || started_r[e]
+                    || (port_first[e] && i_rsv_ok[src_r[e][REQ_W-2:0]]);
+      promoted[e] = port_first[e] && i_promote[src_r[e][REQ_W-2:0]];
+      block_wait[e] = |bound[e];
+    end
+  end
+
+  always_comb begin
+    vba_chosen = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      if (valid_r[e] && chosen_r[e]) begin
+        vba_chosen[vba_r[e]] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Aged-row token
+  // ===========================================================================
+  // An entry's wait counts only while its port can reserve for it. A free
+  // token goes to the oldest entry that has waited ROW_AGE cycles, and the
+  // holder keeps it until it is chosen or, for a row read, until its port
+  // can no longer reserve for it.
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      aged[e] = valid_r[e] && !fresh_r[e] && !chosen_r[e] && can_reserve[e]
+             && (wait_r[e] >= row_age_r);
+    end
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      token_take[e] = aged[e] && !(|(aged & older_r[e]));
+    end
+    token_keep = |(token_r & valid_r & ~chosen_r & can_reserve & ~o_pick);
+    token_nxt  = token_keep ? token_r : token_take & ~o_pick;
+  end
+
+  // The holder and the older rows of its block go first. Only they may be
+  // chosen while column heads wait on the row path's ownership of the VBA.
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      logic follow;
+      follow = 1'b0;
+      for (int j = 0; j < NUM_ENTRIES; j++) begin
+        follow = follow || (token_r[j] && bound[j][e]);
+      end
+      token_path[e] = token_r[e] || follow;
+    end
+  end
+
+  // ===========================================================================
+  // Order
+  // ===========================================================================
+  // The rank compares promoted, round credit and weight as one key and then
+  // age. Each part is a function of one entry alone and age is a strict
+  // order, so the rank is a strict total order. It is registered one cycle
+  // ahead of its use, so an entry becomes a candidate from the second cycle
+  // after its admission. The token path is applied unregistered in front.
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      in_credit[e]     = (credit_r[src_r[e]] != '0);
+      key[e].promoted  = promoted[e];
+      key[e].in_credit = in_credit[e];
+      key[e].weight    = weight_r[src_r[e]];
+    end
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      for (int j = 0; j < NUM_ENTRIES; j++) begin
+        rank_nxt[e][j] = (key[e] > key[j]) || ((key[e] == key[j]) && older_r[j][e]);
+      end
     end
   end
 
   // ===========================================================================
   // Choice
   // ===========================================================================
-  // The order is registered one cycle ahead of its use, so an entry becomes
-  // a candidate from the second cycle after its admission, and a claim
-  // counts from the second cycle after the arbiter shows it. Rows of a
-  // claimed VBA go first, in age order, because a read held at admission
-  // waits for them. Entries passed PASS_LIMIT times come next, in age order.
-  // Between other requesters of different weights, the one with sequences
-  // left in the round goes first, and then the heavier one, because a port
-  // with few return-buffer slots only reaches its share if its rows do not
-  // wait behind lighter ones. Equal weights keep age order.
-  //
-  // That order is not transitive. An older row of a requester without
-  // credit goes ahead of a row of equal weight with credit, that row ahead
-  // of a lighter row with credit, and the lighter row ahead of the first one,
-  // so every candidate can be passed and none chosen, which stops the row
-  // path for good because the credit only changes with a pick. When no
-  // candidate is ahead of all the others, the choice falls back to the total
-  // order rank_r: claimed rows, then overdue rows, in age order as above,
-  // then credit, weight and age in that order. Every choice that the first
-  // order makes is kept.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      entry_weight[e] = weight_r[src_r[e]];
-      claimed[e]      = i_col_claim[vba_r[e]];
-      overdue[e]      = (pass_r[e] == pass_t'(PASS_LIMIT));
-      in_credit[e]    = (credit_r[src_r[e]] != '0);
+      cand[e] = valid_r[e] && !fresh_r[e] && !chosen_r[e] && can_reserve[e] && !block_wait[e]
+             && i_vba_ready[vba_r[e]] && !vba_chosen[vba_r[e]] && !i_col_busy[vba_r[e]]
+             && (!i_col_held[vba_r[e]] || token_path[e]);
     end
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      for (int j = 0; j < NUM_ENTRIES; j++) begin
-        if (claimed[e] != claimed[j]) begin
-          first_nxt[e][j] = claimed[e];
-        end else if (claimed[e]) begin
-          first_nxt[e][j] = older_r[j][e];
-        end else if (overdue[e] != overdue[j]) begin
-          first_nxt[e][j] = overdue[e];
-        end else if (!overdue[e] && (entry_weight[e] != entry_weight[j])) begin
-          first_nxt[e][j] = (in_credit[e] != in_credit[j]) ? in_credit[e]
-                                                            : (entry_weight[e] > entry_weight[j]);
-        end else begin
-          first_nxt[e][j] = older_r[j][e];
-        end
-        if (claimed[e] != claimed[j]) begin
-          rank_nxt[e][j] = claimed[e];
-        end else if (claimed[e]) begin
-          rank_nxt[e][j] = older_r[j][e];
-        end else if (overdue[e] != overdue[j]) begin
-          rank_nxt[e][j] = overdue[e];
-        end else if (!overdue[e] && (in_credit[e] != in_credit[j])) begin
-          rank_nxt[e][j] = in_credit[e];
-        end else if (!overdue[e] && (entry_weight[e] != entry_weight[j])) begin
-          rank_nxt[e][j] = (entry_weight[e] > entry_weight[j]);
-        end else begin
-          rank_nxt[e][j] = older_r[j][e];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      cand[e] = valid_r[e] && !fresh_r[e] && !chosen_r[e] && head[e] && i_vba_ready[vba_r[e]];
-    end
+    first_cand = (|(cand & token_path)) ? (cand & token_path) : cand;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       logic beaten;
-      logic outranked;
-      beaten    = 1'b0;
-      outranked = 1'b0;
+      beaten = 1'b0;
       for (int j = 0; j < NUM_ENTRIES; j++) begin
-        beaten    = beaten || (cand[j] && first_r[j][e]);
-        outranked = outranked || (cand[j] && rank_r[j][e]);
+        beaten = beaten || (first_cand[j] && rank_r[j][e]);
       end
-      first_pick[e] = cand[e] && !beaten;
-      rank_pick[e]  = cand[e] && !outranked;
+      o_pick[e] = i_choose && first_cand[e] && !beaten;
     end
-    o_pick       = {NUM_ENTRIES{i_choose}} & ((|first_pick) ? first_pick : rank_pick);
-    o_pick_valid = |o_pick;
   end
 
-  // Candidates older than the chosen entry have been passed once more. An
-  // entry passed PASS_LIMIT times goes ahead of every weight, so a light
-  // requester's row is never held back for good by a heavy one. Only rows
-  // of claimed VBAs still pass it, at most ROW_PER_VBA for each claim.
-  always_comb begin
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      logic younger_pick;
-      younger_pick = 1'b0;
-      for (int j = 0; j < NUM_ENTRIES; j++) begin
-        younger_pick = younger_pick || (o_pick[j] && older_r[j][e]);
-      end
-      passed[e] = cand[e] && younger_pick && (pass_r[e] != pass_t'(PASS_LIMIT));
-    end
-  end
+  assign o_pick_valid = |o_pick;
+  assign o_pick_first = |(o_pick & client_rd & ~started_r);
 
   // ===========================================================================
   // Round credit
@@ -249,10 +282,8 @@ module cou_row_gen_queue
   // with a pick while no candidate has credit left, and each requester then
   // gains its weight again, keeping at most one round unused so that a port
   // that briefly had no row queued can catch up. A lowered weight clamps the
-  // credit at once. A claimed row is charged like any other while its
-  // requester has credit. Without credit it is taken free and the round goes
-  // on, because the credit cannot go below zero. This gives the requester at
-  // most ROW_PER_VBA sequences beyond its weight for each claim.
+  // credit at once. A requester without credit is picked free and the round
+  // goes on, because the credit cannot go below zero.
   always_comb begin
     pick_src = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
@@ -281,27 +312,31 @@ module cou_row_gen_queue
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r  <= '0;
-      fresh_r  <= '0;
-      chosen_r <= '0;
-      pass_r   <= '0;
-      older_r  <= '0;
-      first_r  <= '0;
-      rank_r   <= '0;
-      weight_r <= '0;
-      credit_r <= '0;
+      valid_r   <= '0;
+      fresh_r   <= '0;
+      chosen_r  <= '0;
+      started_r <= '0;
+      wait_r    <= '0;
+      token_r   <= '0;
+      older_r   <= '0;
+      rank_r    <= '0;
+      weight_r  <= '0;
+      row_age_r <= '0;
+      credit_r  <= '0;
     end else begin
-      weight_r <= i_weight;
-      first_r  <= first_nxt;
-      rank_r   <= rank_nxt;
-      credit_r <= credit_nxt;
-      fresh_r  <= alloc;
+      weight_r  <= i_weight;
+      row_age_r <= i_row_age;
+      rank_r    <= rank_nxt;
+      credit_r  <= credit_nxt;
+      token_r   <= token_nxt;
+      fresh_r   <= alloc;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         if (alloc[e]) begin
-          valid_r[e]  <= 1'b1;
-          chosen_r[e] <= 1'b0;
-          pass_r[e]   <= '0;
-          older_r[e]  <= valid_r & ~(i_retire_valid ? i_retire : '0);
+          valid_r[e]   <= 1'b1;
+          chosen_r[e]  <= 1'b0;
+          started_r[e] <= 1'b0;
+          wait_r[e]    <= '0;
+          older_r[e]   <= valid_r & ~(i_retire_valid ? i_retire : '0);
           for (int j = 0; j < NUM_ENTRIES; j++) begin
             if (j != e) begin
               older_r[j][e] <= 1'b0;
@@ -312,12 +347,13 @@ module cou_row_gen_queue
             valid_r[e]  <= 1'b0;
             chosen_r[e] <= 1'b0;
           end else if (o_pick[e]) begin
-            chosen_r[e] <= 1'b1;
+            chosen_r[e]  <= 1'b1;
+            started_r[e] <= 1'b1;
           end else if (i_drop_valid && i_drop[e]) begin
             chosen_r[e] <= 1'b0;
           end
-          if (passed[e]) begin
-            pass_r[e] <= pass_r[e] + 1'b1;
+          if (valid_r[e] && !chosen_r[e] && can_reserve[e] && (wait_r[e] != '1)) begin
+            wait_r[e] <= wait_r[e] + 1'b1;
           end
         end
       end
@@ -331,6 +367,7 @@ module cou_row_gen_queue
         row_r[e]   <= i_adm.req.row_addr;
         base_r[e]  <= i_adm.req.slot;
         src_r[e]   <= i_adm.src;
+        burst_r[e] <= i_adm.req.burst;
         probe_r[e] <= i_adm.req.probe;
       end
     end
@@ -340,101 +377,125 @@ module cou_row_gen_queue
   // Outputs
   // ===========================================================================
   always_comb begin
-    o_pending = '0;
+    o_pending   = '0;
+    o_token_vba = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       if (valid_r[e]) begin
         o_pending[vba_r[e]] = 1'b1;
       end
-    end
-  end
-
-  // VBAs holding ROW_PER_VBA requests
-  always_comb begin
-    for (int v = 0; v < NUM_VBAS; v++) begin
-      logic [NUM_ENTRIES-1:0] in_vba;
-      for (int e = 0; e < NUM_ENTRIES; e++) begin
-        in_vba[e] = valid_r[e] && (vba_r[e] == vba_t'(v));
+      if (token_r[e]) begin
+        o_token_vba = o_token_vba | vba_r[e];
       end
-      o_full[v] = ($countones(in_vba) >= ROW_PER_VBA);
     end
   end
 
-  assign o_valid = valid_r;
-  assign o_vba   = vba_r;
-  assign o_row   = row_r;
-  assign o_base  = base_r;
-  assign o_src   = src_r;
-  assign o_probe = probe_r;
+  assign o_token_valid = |token_r;
+  assign o_valid       = valid_r;
+  assign o_vba         = vba_r;
+  assign o_row         = row_r;
+  assign o_base        = base_r;
+  assign o_src         = src_r;
+  assign o_burst       = burst_r;
+  assign o_probe       = probe_r;
 
   // Fields of a row request that the sequence does not use
   logic unused_adm;
-  assign unused_adm = ^{i_adm.req.col, i_adm.req.burst, i_adm.req.word_en, i_adm.req.word_partial};
+  assign unused_adm = ^{i_adm.req.col, i_adm.req.word_en, i_adm.req.word_partial};
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  function automatic int vba_count(vba_t vba);
-    int count;
-    count = 0;
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      if (valid_r[e] && (vba_r[e] == vba)) count++;
-    end
-    return count;
-  endfunction
-
   // No overflow
   a_adm_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) adm_row |-> $onehot(alloc));
 
-  // At most ROW_PER_VBA requests per VBA
-  for (genvar v = 0; v < NUM_VBAS; v++) begin : g_vba_limit
-    a_per_vba :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) vba_count(vba_t'(v)) <= ROW_PER_VBA);
-  end
-
-  // Order within a VBA: only the oldest entry of a VBA is chosen or retired
   a_pick_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_pick));
+
   // A candidate is always chosen when the generator asks for one
   a_pick_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_choose && (|cand)) |-> o_pick_valid);
+
+  // The pick is a candidate that no other candidate ranks ahead of
+  function automatic logic pick_first();
+    logic ok;
+    ok = ((o_pick & cand) == o_pick);
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      for (int j = 0; j < NUM_ENTRIES; j++) begin
+        if (o_pick[e] && first_cand[j] && (j != e)) begin
+          ok = ok && rank_r[e][j];
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  a_pick_cand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_first());
+
+  // The token holder goes first whenever it can start
+  a_token_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_choose && (|cand)) |-> o_pick_valid);
-  a_pick_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pick_valid |-> ((o_pick & valid_r & head & ~chosen_r) == o_pick));
-  a_retire_head :
+    (i_choose && (|(cand & token_r))) |-> (o_pick == (cand & token_r)));
+
+  a_retire_chosen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid |-> ($onehot(
       i_retire
-  ) && ((i_retire & valid_r & head & chosen_r) == i_retire)));
+  ) && ((i_retire & valid_r & chosen_r) == i_retire)));
   a_drop_chosen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop_valid |-> ($onehot(
       i_drop
   ) && ((i_drop & valid_r & chosen_r) == i_drop)));
-  a_one_chosen_per_vba :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((chosen_r & valid_r & ~head) == '0));
 
-  // Claimed rows first: a candidate of a VBA claimed in the previous cycle
-  // is passed only by an older row of a claimed VBA
-  logic [NUM_VBAS-1:0] claim_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      claim_r <= '0;
-    end else begin
-      claim_r <= i_col_claim;
-    end
-  end
-
-  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_claim_first
+  // Chosen entries hold different VBAs, and none passes an older one of its
+  // block that involves a row write
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_chosen
     for (genvar j = 0; j < NUM_ENTRIES; j++) begin : g_pair
       if (e != j) begin : g_other
-        a_claim_first :
+        a_one_chosen_per_vba :
         assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (o_pick[j] && cand[e] && claim_r[vba_r[e]]) |-> (claim_r[vba_r[j]] && older_r[e][j]));
+          (valid_r[e] && valid_r[j] && chosen_r[e] && chosen_r[j]) |-> (vba_r[e] != vba_r[j]));
+        a_block_order :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pick[e] |-> !bound[e][j]);
       end
     end
   end
+
+  // A client row read is first chosen only as its port's oldest unstarted
+  // read, while its port can reserve
+  a_pick_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pick_first |-> |(o_pick & port_first & can_reserve));
+
+  // One token, held by a waiting entry that can reserve
+  a_token_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(token_r));
+  a_token_holder :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((token_r & ~(valid_r & ~chosen_r)) == '0));
+
+  // The rank is a strict total order over the entries that can be chosen
+  function automatic logic rank_total();
+    logic ok;
+    ok = 1'b1;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      for (int j = 0; j < NUM_ENTRIES; j++) begin
+        if ((e != j) && valid_r[e] && valid_r[j] && !fresh_r[e] && !fresh_r[j]) begin
+          ok = ok && (rank_r[e][j] != rank_r[j][e]);
+          for (int k = 0; k < NUM_ENTRIES; k++) begin
+            if (valid_r[k] && !fresh_r[k] && rank_r[e][j] && rank_r[j][k]) begin
+              ok = ok && rank_r[e][k];
+            end
+          end
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  a_rank_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rank_total());
 
   // Credit never above two rounds of the weight
   for (genvar r = 0; r < NUM_REQS; r++) begin : g_credit

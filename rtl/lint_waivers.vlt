@@ -4,6 +4,3 @@
 // Address-field helpers take the whole address and return one field.
 lint_off -rule UNUSEDSIGNAL -file "*cou_pkg.sv" -match "Bits of function variable are not used*"
 
-// The four-state VBA model is an observation output of the row generator.
-// Refresh and admission take the pending and refreshing vectors instead.
-lint_off -rule UNUSEDSIGNAL -file "*cou_hbmc_pc.sv" -match "*'vba_state'*"

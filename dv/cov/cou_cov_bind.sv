@@ -100,17 +100,16 @@ bind cou_axi_port_fifo cou_cov_fifo u_cov_fifo (
     .i_full (o_full)
 );
 
-bind cou_qos_excl cou_cov_excl u_cov_excl (
+bind cou_qos_arb cou_cov_excl u_cov_excl (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_train_active(i_train_active),
     .i_req_valid   (i_req_valid),
-    .i_head_row    (i_head_row),
-    .i_grant       (i_grant),
-    .i_excluded    (o_excluded),
-    .i_claim_held  (o_claim_held),
-    .i_col_claim   (o_col_claim),
-    .i_row_claim   (o_row_claim)
+    .i_head_row    (head_row),
+    .i_head_write  (head_write),
+    .i_grant       (grant),
+    .i_class       (head_class),
+    .i_col_held    (col_held_nxt)
 );
 
 bind cou_qos_credit cou_cov_credit u_cov_credit (
@@ -141,14 +140,25 @@ bind cou_col_sched cou_cov_col_queues u_cov_col_queues (
 bind cou_row_gen_queue cou_cov_row_queue #(
     .NUM_ENTRIES(NUM_ENTRIES)
 ) u_cov_row_queue (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_valid  (o_valid),
-    .i_full   (o_full),
-    .i_pending(o_pending)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_valid     (valid_r),
+    .i_vba       (vba_r),
+    .i_older     (older_r),
+    .i_pick      (o_pick),
+    .i_promoted  (promoted),
+    .i_block_wait(block_wait),
+    .i_pending   (o_pending)
 );
 
-bind cou_qos_excl cou_cov_token u_cov_token (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n)
+bind cou_row_gen_queue cou_cov_token #(
+    .NUM_ENTRIES(NUM_ENTRIES)
+) u_cov_token (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_token      (token_r),
+    .i_pick       (o_pick),
+    .i_can_reserve(can_reserve),
+    .i_token_path (token_path),
+    .i_col_held   (i_col_held)
 );

@@ -29,8 +29,10 @@ module fv_qos
     input req_id_t [NUM_PC-1:0]                i_wr_retire_src,
     input logic    [NUM_PC-1:0]                i_row_retire_valid,
     input logic    [NUM_PC-1:0]                i_row_retire_write,
-    input logic    [NUM_PC-1:0][NUM_BANKS-1:0] i_col_pending,
-    input logic    [NUM_PC-1:0][ NUM_VBAS-1:0] i_row_pending,
+    input vba_state_e [NUM_PC-1:0][   NUM_VBAS-1:0] i_vba_state,
+    input logic       [NUM_PC-1:0]                  i_token_valid,
+    input vba_t       [NUM_PC-1:0]                  i_token_vba,
+    input row_entry_t [NUM_PC-1:0][ROW_QUEUE_N-1:0] i_entry,
     input logic    [NUM_PC-1:0][ NUM_VBAS-1:0] i_vba_block
 );
 
@@ -102,11 +104,12 @@ module fv_qos
       .i_wr_retire_src   (i_wr_retire_src),
       .i_row_retire_valid(i_row_retire_valid),
       .i_row_retire_write(i_row_retire_write),
-      .i_col_pending     (i_col_pending),
-      .i_row_pending     (i_row_pending),
+      .i_vba_state       (i_vba_state),
+      .i_token_valid     (i_token_valid),
+      .i_token_vba       (i_token_vba),
+      .i_entry           (i_entry),
       .i_vba_block       (i_vba_block),
-      .i_vba_full        ('0),
-      .o_col_claim       ()
+      .o_col_held        ()
   );
 
   // ===========================================================================
@@ -141,16 +144,14 @@ module fv_qos
 
   // Once armed: a column head on pseudo-channel 0 and none of the watched
   // requester on pseudo-channel 1, queue space for every head, and no
-  // exclusion, claim or refresh block on the watched head
+  // hold of the row path or refresh on the watched head
   always_comb begin
     if (armed_r) begin
       assume (!i_req[0][i_watch].row);
       assume (!i_req_valid[1][i_watch]);
       assume (u_qos.g_arb[0].u_arb.space_ok == '1);
       assume (u_qos.g_arb[1].u_arb.space_ok == '1);
-      assume (!u_qos.g_arb[0].u_arb.excluded[i_watch]);
-      assume (!u_qos.g_arb[0].u_arb.claim_held[i_watch]);
-      assume (!u_qos.g_arb[0].u_arb.blocked[i_watch]);
+      assume (u_qos.g_arb[0].u_arb.head_class[i_watch] == HEAD_ELIGIBLE);
     end
   end
 

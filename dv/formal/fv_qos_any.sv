@@ -31,8 +31,10 @@ module fv_qos_any
     input req_id_t [NUM_PC-1:0]                i_wr_retire_src,
     input logic    [NUM_PC-1:0]                i_row_retire_valid,
     input logic    [NUM_PC-1:0]                i_row_retire_write,
-    input logic    [NUM_PC-1:0][NUM_BANKS-1:0] i_col_pending,
-    input logic    [NUM_PC-1:0][ NUM_VBAS-1:0] i_row_pending,
+    input vba_state_e [NUM_PC-1:0][   NUM_VBAS-1:0] i_vba_state,
+    input logic       [NUM_PC-1:0]                  i_token_valid,
+    input vba_t       [NUM_PC-1:0]                  i_token_vba,
+    input row_entry_t [NUM_PC-1:0][ROW_QUEUE_N-1:0] i_entry,
     input logic    [NUM_PC-1:0][ NUM_VBAS-1:0] i_vba_block
 );
 
@@ -82,14 +84,10 @@ module fv_qos_any
   localparam bank_t SMALL_BANK_MASK = bank_t'(4'b0101);
 
   req_t [NUM_PC-1:0][ NUM_REQS-1:0] req_in;
-  logic [NUM_PC-1:0][NUM_BANKS-1:0] col_pending_in;
-  logic [NUM_PC-1:0][ NUM_VBAS-1:0] row_pending_in;
   logic [NUM_PC-1:0][ NUM_VBAS-1:0] vba_block_in;
 
   always_comb begin
     req_in         = i_req;
-    col_pending_in = i_col_pending;
-    row_pending_in = i_row_pending;
     vba_block_in   = i_vba_block;
     if (SMALL_HEADS) begin
       for (int pc = 0; pc < NUM_PC; pc++) begin
@@ -99,14 +97,8 @@ module fv_qos_any
           req_in[pc][r].row   = i_req[pc][r].row;
           req_in[pc][r].bank  = i_req[pc][r].bank & SMALL_BANK_MASK;
         end
-        for (int b = 0; b < NUM_BANKS; b++) begin
-          if ((bank_t'(b) & ~SMALL_BANK_MASK) != '0) begin
-            col_pending_in[pc][b] = 1'b0;
-          end
-        end
         for (int v = 2; v < NUM_VBAS; v++) begin
-          row_pending_in[pc][v] = 1'b0;
-          vba_block_in[pc][v]   = 1'b0;
+          vba_block_in[pc][v] = 1'b0;
         end
       end
     end
@@ -143,11 +135,12 @@ module fv_qos_any
       .i_wr_retire_src   (i_wr_retire_src),
       .i_row_retire_valid(i_row_retire_valid),
       .i_row_retire_write(i_row_retire_write),
-      .i_col_pending     (col_pending_in),
-      .i_row_pending     (row_pending_in),
+      .i_vba_state       (i_vba_state),
+      .i_token_valid     (i_token_valid),
+      .i_token_vba       (i_token_vba),
+      .i_entry           (i_entry),
       .i_vba_block       (vba_block_in),
-      .i_vba_full        ('0),
-      .o_col_claim       ()
+      .o_col_held        ()
   );
 
   // ===========================================================================
@@ -189,7 +182,7 @@ module fv_qos_any
 
   // During a watch: a column head on pseudo-channel 0 and none of the
   // watched requester on pseudo-channel 1, queue space for every head, and
-  // no exclusion, claim or refresh block on the watched head
+  // no hold of the row path or refresh on the watched head
   always_comb begin
     if (watching) begin
       assume (i_req_valid[0][i_watch]);
@@ -197,9 +190,7 @@ module fv_qos_any
       assume (!i_req_valid[1][i_watch]);
       assume (u_qos.g_arb[0].u_arb.space_ok == '1);
       assume (u_qos.g_arb[1].u_arb.space_ok == '1);
-      assume (!u_qos.g_arb[0].u_arb.excluded[i_watch]);
-      assume (!u_qos.g_arb[0].u_arb.claim_held[i_watch]);
-      assume (!u_qos.g_arb[0].u_arb.blocked[i_watch]);
+      assume (u_qos.g_arb[0].u_arb.head_class[i_watch] == HEAD_ELIGIBLE);
     end
   end
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// fv_row_gen.sv : row requests issued once, in order, as whole sequences
+// fv_row_gen.sv : row requests issued once, by the choice rules, whole
 // =============================================================================
 
 `define FV_INVARIANT(expr) if (LIVE) assume (expr); else assert (expr)
@@ -18,7 +18,10 @@ module fv_row_gen
     // the largest weight
     parameter int LIVE_VBAS   = NUM_VBAS,
     parameter int LIVE_REQS   = NUM_REQS,
-    parameter int LIVE_WEIGHT = (1 << WEIGHT_W) - 1
+    parameter int LIVE_WEIGHT = (1 << WEIGHT_W) - 1,
+    // Largest ROW_AGE of the progress run. A weight-0 row, or a row of a
+    // requester out of credit, reaches the front through the token.
+    parameter int LIVE_AGE    = 3
 ) (
     input logic i_clk,
 
@@ -28,9 +31,13 @@ module fv_row_gen
     // Configuration, admission, tracker, refresh and grants, free each cycle
     input timing_t                                        i_timing,
     input logic        [  NUM_REQS-1:0][WEIGHT_W-1:0]     i_weight,
+    input logic        [     AGE_W-1:0]                   i_row_age,
     input logic                                           i_adm_valid,
     input adm_t                                           i_adm,
-    input logic        [  NUM_VBAS-1:0]                   i_col_claim,
+    input logic        [ NUM_PORTS-1:0]                   i_rsv_ok,
+    input logic        [ NUM_PORTS-1:0]                   i_promote,
+    input logic        [ NUM_BANKS-1:0]                   i_col_pending,
+    input logic        [  NUM_VBAS-1:0]                   i_col_held,
     input logic        [ NUM_BANKS-1:0]                   i_bank_open,
     input logic        [NUM_PHASES-1:0][NUM_BANKS-1:0]    i_ready_act,
     input logic        [NUM_PHASES-1:0][NUM_BANKS-1:0]    i_ready_rd,
@@ -48,7 +55,9 @@ module fv_row_gen
   localparam int SEQ_COLS = ROW_BEATS;
   localparam int IDX_W = $clog2(SEQ_COLS);
   localparam int USED_W = $clog2(ROW_ENTRIES + 1);
-  localparam int ROW_PER_VBA = 2;
+  // The reference keeps one request per VBA in flight, so the order of rows
+  // within a VBA is left to the choice checks below and to simulation
+  localparam int ROW_PER_VBA = 1;
   localparam int LIVE_BOUND = (LIVE_AHEAD + 1) * (LIVE_GAP + 1) - 1;
   localparam int LIVE_W = $clog2(LIVE_BOUND + 2);
   localparam int AHEAD_W = $clog2(LIVE_AHEAD + 2);
@@ -100,8 +109,13 @@ module fv_row_gen
   logic                       retire_valid;
   logic                       retire_write;
   logic       [NUM_VBAS-1:0]  row_pending;
-  logic       [NUM_VBAS-1:0]  vba_full;
   vba_state_e [NUM_VBAS-1:0]  vba_state;
+  logic                       rd_start_valid;
+  port_t                      rd_start_port;
+  burst_t                     rd_start_burst;
+  logic                       token_valid;
+  vba_t                       token_vba;
+  row_entry_t [ROW_QUEUE_N-1:0] entry;
   logic       [NUM_BANKS-1:0] bank_need;
   row_cmd_t                   act_cmd;
   col_cmd_t                   col_cmd;
@@ -115,15 +129,24 @@ module fv_row_gen
       .i_rst_n           (rst_n),
       .i_timing          (i_timing),
       .i_weight          (i_weight),
+      .i_row_age         (i_row_age),
       .i_adm_valid       (i_adm_valid),
       .i_adm             (i_adm),
-      .i_col_claim       (i_col_claim),
+      .i_rsv_ok          (i_rsv_ok),
+      .i_promote         (i_promote),
+      .o_rd_start_valid  (rd_start_valid),
+      .o_rd_start_port   (rd_start_port),
+      .o_rd_start_burst  (rd_start_burst),
+      .i_col_pending     (i_col_pending),
+      .i_col_held        (i_col_held),
       .o_row_retire_valid(retire_valid),
       .o_row_retire_write(retire_write),
       .o_row_pending     (row_pending),
-      .o_vba_full        (vba_full),
       .o_vba_state       (vba_state),
       .o_bank_need       (bank_need),
+      .o_token_valid     (token_valid),
+      .o_token_vba       (token_vba),
+      .o_entry           (entry),
       .i_bank_open       (i_bank_open),
       .i_ready_act       (i_ready_act),
       .i_ready_rd        (i_ready_rd),
@@ -206,7 +229,8 @@ module fv_row_gen
   used_t                 rd_used_r;
   used_t                 wr_used_r;
 
-  // Previous cycle, for the offer rules
+  // Previous cycle, for the offer rules and the column work of a VBA
+  logic   [NUM_VBAS-1:0] col_adm_r;
   logic   [NUM_VBAS-1:0] blocked_r;
   logic   [NUM_VBAS-1:0] refreshing_r;
   row_cmd_t              act_prev_r;
@@ -235,6 +259,22 @@ module fv_row_gen
   assign adm_row = i_adm_valid && i_adm.req.row;
   assign adm_vba = vba_of(i_adm.req.bank);
 
+  // Column work of a VBA: pending in the scheduler, or admitted in this or
+  // the previous cycle and not shown yet
+  logic [NUM_VBAS-1:0] col_adm_now;
+  logic [NUM_VBAS-1:0] col_busy;
+
+  always_comb begin
+    col_adm_now = '0;
+    if (i_adm_valid && !i_adm.req.row) begin
+      col_adm_now[adm_vba] = 1'b1;
+    end
+    for (int v = 0; v < NUM_VBAS; v++) begin
+      col_busy[v] = i_col_pending[bank_of(vba_t'(v), 1'b0)] || i_col_pending[bank_of(vba_t'(v), 1'b1)]
+                 || col_adm_now[v] || col_adm_r[v];
+    end
+  end
+
   always_comb begin
     adm_entry.write = i_adm.req.write;
     adm_entry.row   = i_adm.req.row_addr;
@@ -259,9 +299,8 @@ module fv_row_gen
   // Environment
   // ===========================================================================
   // A row request names bank A of its VBA and is admitted only while its VBA
-  // holds fewer than two requests and its direction has a free entry. The
-  // arbiter returns a credit on the retire pulse. Grants go to valid offers
-  // only.
+  // holds no request and its direction has a free entry. The arbiter returns
+  // a credit on the retire pulse. Grants go to valid offers only.
   always_comb begin
     if (adm_row) begin
       assume (!i_adm.req.bank[2]);
@@ -278,10 +317,12 @@ module fv_row_gen
   // intervals are short and constant.
   timing_t                              timing_r;
   logic    [NUM_REQS-1:0][WEIGHT_W-1:0]  weight_r;
+  logic    [   AGE_W-1:0]                row_age_r;
 
   always_ff @(posedge i_clk) begin
-    timing_r <= i_timing;
-    weight_r <= i_weight;
+    timing_r  <= i_timing;
+    weight_r  <= i_weight;
+    row_age_r <= i_row_age;
   end
 
   always_comb begin
@@ -289,6 +330,7 @@ module fv_row_gen
       if (started_r) begin
         assume (i_timing == timing_r);
         assume (i_weight == weight_r);
+        assume (i_row_age == row_age_r);
       end
       assume (32'(i_timing.t_rrds) <= LIVE_TCK);
       assume (32'(i_timing.t_ccds) <= LIVE_TCK);
@@ -303,10 +345,14 @@ module fv_row_gen
       assume (i_ref_block == '0);
       assume (i_vba_refreshing == '0);
 
-      // A claimed VBA goes ahead of every other and the harness does not stop
-      // admissions to it, so claims elsewhere could hold the watched VBA back
-      // for good. Only the watched VBA may be claimed here.
-      assume ((i_col_claim & ~(NUM_VBAS'(1) << watch_r)) == '0);
+      // No column work, every port can reserve and none promotes, so the
+      // choice runs on the round and the token alone
+      assume (32'(i_row_age) <= LIVE_AGE);
+      assume (i_col_pending == '0);
+      assume (i_col_held == '0);
+      assume (i_rsv_ok == '1);
+      assume (i_promote == '0);
+      assume (!i_adm_valid || i_adm.req.row);
 
       // Reduced size
       assume (32'(i_watch) < LIVE_VBAS);
@@ -410,12 +456,14 @@ module fv_row_gen
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
+      col_adm_r      <= '0;
       blocked_r      <= '0;
       refreshing_r   <= '0;
       act_wait_r     <= 1'b0;
       act_may_drop_r <= 1'b0;
       col_wait_r     <= 1'b0;
     end else begin
+      col_adm_r      <= col_adm_now;
       blocked_r      <= i_ref_block | i_vba_refreshing;
       refreshing_r   <= i_vba_refreshing;
       act_wait_r     <= act_cmd.valid && !i_act_grant;
@@ -467,26 +515,33 @@ module fv_row_gen
   logic       [NUM_BANKS-1:0] need_expect;
   vba_state_e [ NUM_VBAS-1:0] state_expect;
   logic       [ NUM_VBAS-1:0] pending_expect;
-  logic       [ NUM_VBAS-1:0] full_expect;
+  logic       [ NUM_VBAS-1:0] chosen_vba;
 
+  // The row path owns a VBA from the choice of its sequence, held in the
+  // generator's next slot until ACT A, to its last column
   always_comb begin
     need_expect = '0;
     for (int v = 0; v < NUM_VBAS; v++) begin
       pending_expect[v] = (count_r[v] != '0);
-      full_expect[v]    = (count_r[v] == count_t'(ROW_PER_VBA));
+      chosen_vba[v]     = u_row_gen.next_valid_r && (u_row_gen.next_seq_r.vba == vba_t'(v));
       if (refreshing_r[v]) begin
         state_expect[v] = VBA_REFRESHING;
-      end else if (act_a_r[v]) begin
+      end else if (act_a_r[v] || chosen_vba[v]) begin
         state_expect[v] = dir_first_r[v] ? VBA_WRITING : VBA_READING;
       end else begin
         state_expect[v] = VBA_IDLE;
       end
-      if (pending_expect[v] && !act_a_r[v]) begin
+      if (pending_expect[v] && !act_a_r[v] && !col_busy[v]) begin
         need_expect[bank_of(vba_t'(v), 1'b0)] = i_bank_open[bank_of(vba_t'(v), 1'b0)];
         need_expect[bank_of(vba_t'(v), 1'b1)] = i_bank_open[bank_of(vba_t'(v), 1'b1)];
       end
     end
   end
+
+  // A withdrawn ACT A: a column request to its VBA arrives before ACT A
+  logic act_clash;
+
+  assign act_clash = !act_prev_r.bank[2] && col_adm_now[vba_of(act_prev_r.bank)];
 
   // Column i of the oldest request of the watched VBA
   col_cmd_t column_expect;
@@ -521,11 +576,11 @@ module fv_row_gen
       assert ($countones(act_a_r) <= 2);
 
       // An offer stays until granted. ACT A may be withdrawn when refresh
-      // blocks its VBA.
-      if (act_wait_r && !act_may_drop_r) begin
+      // blocks its VBA or a column request to its VBA arrives.
+      if (act_wait_r && !act_may_drop_r && !act_clash) begin
         assert (act_cmd == act_prev_r);
       end
-      if (act_wait_r && act_may_drop_r) begin
+      if (act_wait_r && (act_may_drop_r || act_clash)) begin
         assert (!act_cmd.valid || (act_cmd == act_prev_r));
       end
       if (col_wait_r) begin
@@ -569,7 +624,6 @@ module fv_row_gen
 
       // State outputs
       assert (row_pending == pending_expect);
-      assert (vba_full == full_expect);
       assert (vba_state == state_expect);
       assert (bank_need == need_expect);
 
@@ -601,7 +655,6 @@ module fv_row_gen
   logic   [NUM_ENTRIES-1:0] q_valid;
   logic   [NUM_ENTRIES-1:0] q_fresh;
   logic   [NUM_ENTRIES-1:0] q_chosen;
-  logic   [NUM_ENTRIES-1:0] q_head;
   entry_t [NUM_ENTRIES-1:0] q_entry;
   vba_t   [NUM_ENTRIES-1:0] q_vba;
   entry_t                   next_entry;
@@ -612,7 +665,6 @@ module fv_row_gen
     q_valid  = u_row_gen.u_queue.valid_r;
     q_fresh  = u_row_gen.u_queue.fresh_r;
     q_chosen = u_row_gen.u_queue.chosen_r;
-    q_head   = u_row_gen.u_queue.head;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       q_vba[e]         = u_row_gen.u_queue.vba_r[e];
       q_entry[e].write = (e >= ROW_ENTRIES);
@@ -644,6 +696,7 @@ module fv_row_gen
           in_vba[e] = q_valid[e] && (q_vba[e] == vba_t'(v));
         end
         `FV_INVARIANT($countones(in_vba) == 32'(count_r[v]));
+        `FV_INVARIANT(count_r[v] <= count_t'(ROW_PER_VBA));
       end
       `FV_INVARIANT($countones(q_valid[ROW_ENTRIES-1:0]) + 32'(retire_r && !retire_write_r)
               == 32'(rd_used_r));
@@ -659,24 +712,29 @@ module fv_row_gen
           if ((e != j) && q_valid[e] && q_valid[j]) begin
             `FV_INVARIANT(u_row_gen.u_queue.older_r[e][j] != u_row_gen.u_queue.older_r[j][e]);
             if (!q_fresh[e] && !q_fresh[j]) begin
-              `FV_INVARIANT(u_row_gen.u_queue.first_r[e][j] != u_row_gen.u_queue.first_r[j][e]);
               `FV_INVARIANT(u_row_gen.u_queue.rank_r[e][j] != u_row_gen.u_queue.rank_r[j][e]);
             end
           end
         end
       end
 
-      // The oldest entry of a VBA is the front of the reference, the other
-      // one its second request
+      // An entry is the request of its VBA in the reference
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         if (q_valid[e]) begin
-          `FV_INVARIANT((e >= ROW_ENTRIES) == (q_head[e] ? dir_first_r[q_vba[e]]
-                                                   : dir_second_r[q_vba[e]]));
+          `FV_INVARIANT((e >= ROW_ENTRIES) == dir_first_r[q_vba[e]]);
           if (q_vba[e] == watch_r) begin
-            `FV_PAYLOAD(q_entry[e] == (q_head[e] ? watch_first_r : watch_second_r));
+            `FV_PAYLOAD(q_entry[e] == watch_first_r);
           end
         end
       end
+
+      // Column admissions seen by the generator and by the reference
+      `FV_INVARIANT(u_row_gen.col_adm_r == col_adm_r);
+
+      // One token, held by a waiting entry, and a chosen entry has started
+      `FV_INVARIANT($countones(u_row_gen.u_queue.token_r) <= 1);
+      `FV_INVARIANT((u_row_gen.u_queue.token_r & ~(q_valid & ~q_chosen)) == '0);
+      `FV_INVARIANT((q_chosen & ~u_row_gen.u_queue.started_r) == '0);
       for (int v = 0; v < NUM_VBAS; v++) begin
         if (count_r[v] == '0) begin
           `FV_INVARIANT(!act_a_r[v] && !act_b_r[v]);
@@ -685,7 +743,7 @@ module fv_row_gen
 
       // Chosen entries are the ones in the slots, each the oldest of its VBA
       `FV_INVARIANT(q_chosen == slot_entries);
-      `FV_INVARIANT((q_chosen & ~(q_valid & q_head)) == '0);
+      `FV_INVARIANT((q_chosen & ~q_valid) == '0);
       if (u_row_gen.next_valid_r) begin
         `FV_INVARIANT($countones(u_row_gen.next_entry_r) == 1);
         for (int e = 0; e < NUM_ENTRIES; e++) begin
@@ -752,24 +810,28 @@ module fv_row_gen
   end
 
   // ===========================================================================
-  // Claim order
+  // Choice rules
   // ===========================================================================
-  // A candidate of a VBA claimed in the previous cycle is passed only by an
-  // older row of a claimed VBA.
-  logic [NUM_VBAS-1:0] claim_r;
-
-  always_ff @(posedge i_clk) begin
-    claim_r <= i_col_claim;
-  end
-
+  // A pick is a candidate of the queue: its VBA has no column work, and no
+  // column head waits on the row path for it unless it holds the token or
+  // must go before the holder by block order. A client row read is first
+  // chosen only as its port's oldest unstarted read while the port can
+  // reserve, and no candidate ranks ahead of the pick.
   always_comb begin
     if (started_r && !LIVE) begin
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        for (int j = 0; j < NUM_ENTRIES; j++) begin
-          if ((e != j) && u_row_gen.u_queue.o_pick[j] && u_row_gen.u_queue.cand[e]
-              && claim_r[q_vba[e]]) begin
-            assert (claim_r[q_vba[j]]);
-            assert (u_row_gen.u_queue.older_r[e][j]);
+        if (u_row_gen.u_queue.o_pick[e]) begin
+          assert (q_valid[e] && !q_chosen[e] && !q_fresh[e]);
+          assert (!col_busy[q_vba[e]]);
+          assert (!i_col_held[q_vba[e]] || u_row_gen.u_queue.token_path[e]);
+          if (u_row_gen.u_queue.client_rd[e] && !u_row_gen.u_queue.started_r[e]) begin
+            assert (u_row_gen.u_queue.port_first[e]);
+            assert (i_rsv_ok[u_row_gen.u_queue.src_r[e][PORT_W-1:0]]);
+          end
+          for (int j = 0; j < NUM_ENTRIES; j++) begin
+            if ((j != e) && u_row_gen.u_queue.first_cand[j]) begin
+              assert (u_row_gen.u_queue.rank_r[e][j]);
+            end
           end
         end
       end

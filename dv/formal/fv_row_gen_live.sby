@@ -10,9 +10,7 @@ abc bmc3
 !grep -Eq '^ *localparam int ROW_BEATS = 4;' cou_pkg_small.sv
 !grep -Eq '^ *localparam int ROW_ENTRIES = 2;' cou_pkg_small.sv
 !grep -Eq '^ *localparam int WEIGHT_W = 2;' cou_pkg_small.sv
-!sed -E 's/^( *localparam int PASS_LIMIT = )7;/\12;/' cou_row_gen.sv > cou_row_gen_small.sv
-!grep -Eq '^ *localparam int PASS_LIMIT = 2;' cou_row_gen_small.sv
-read_slang -DSYNTHESIS cou_pkg_small.sv cou_row_gen_queue.sv cou_row_gen_small.sv fv_row_gen.sv --top fv_row_gen -G LIVE=1 -G LIVE_TCK=2 -G LIVE_VBAS=3 -G LIVE_REQS=2 -G LIVE_WEIGHT=2 -G LIVE_AHEAD=7 -G LIVE_GAP=31
+read_slang -DSYNTHESIS cou_pkg_small.sv cou_row_gen_queue.sv cou_row_gen.sv fv_row_gen.sv --top fv_row_gen -G LIVE=1 -G LIVE_TCK=2 -G LIVE_VBAS=3 -G LIVE_REQS=2 -G LIVE_WEIGHT=2 -G LIVE_AHEAD=7 -G LIVE_GAP=31
 prep -top fv_row_gen
 flatten
 opt_clean

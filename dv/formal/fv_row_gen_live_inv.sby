@@ -10,9 +10,7 @@ smtbmc bitwuzla
 !grep -Eq '^ *localparam int ROW_BEATS = 4;' cou_pkg_small.sv
 !grep -Eq '^ *localparam int ROW_ENTRIES = 2;' cou_pkg_small.sv
 !grep -Eq '^ *localparam int WEIGHT_W = 2;' cou_pkg_small.sv
-!sed -E 's/^( *localparam int PASS_LIMIT = )7;/\12;/' cou_row_gen.sv > cou_row_gen_small.sv
-!grep -Eq '^ *localparam int PASS_LIMIT = 2;' cou_row_gen_small.sv
-read_slang -DSYNTHESIS cou_pkg_small.sv cou_row_gen_queue.sv cou_row_gen_small.sv fv_row_gen.sv --top fv_row_gen
+read_slang -DSYNTHESIS cou_pkg_small.sv cou_row_gen_queue.sv cou_row_gen.sv fv_row_gen.sv --top fv_row_gen
 prep -top fv_row_gen
 flatten
 opt_clean

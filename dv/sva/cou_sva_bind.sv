@@ -12,7 +12,6 @@ bind cou_row_gen cou_sva_row_gen #(
     .i_row_retire_valid(o_row_retire_valid),
     .i_row_retire_write(o_row_retire_write),
     .i_row_pending     (o_row_pending),
-    .i_vba_full        (o_vba_full),
     .i_act_cmd         (o_act_cmd),
     .i_act_grant       (i_act_grant),
     .i_col_cmd         (o_col_cmd),

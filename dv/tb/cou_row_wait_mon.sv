@@ -33,10 +33,10 @@ module cou_row_wait_mon
     W_Q_BEATEN,
     W_A_GRANT,
     W_A_STOPPED,
-    W_A_EXCLUDED,
-    W_A_CLAIM,
+    W_A_OWNED,
+    W_A_BLOCK,
+    W_A_TOKEN,
     W_A_REFRESH,
-    W_A_VBA_FULL,
     W_A_QUEUE_FULL,
     W_A_NOT_COVERED,
     W_A_COL_SPACE,
@@ -51,17 +51,17 @@ module cou_row_wait_mon
       "data of the port on the bus",
       "own sequence chosen, no data yet",
       "row entry admitted last cycle",
-      "row entry behind another port's row on its VBA",
-      "row entry behind its own older row on its VBA",
-      "row entry at VBA head, VBA not ready",
+      "row entry behind another port's row of its block",
+      "row entry behind its own older row of its block",
+      "row entry free to go, VBA not ready or column work on it",
       "row entry a candidate, no choice this cycle",
       "row entry a candidate, another port's row chosen",
       "head granted",
       "head stopped (admission off)",
-      "head excluded (other path pending)",
-      "head held by a claim",
+      "column head, row path owns its VBA",
+      "column head, block order",
+      "column head, aged-row token on its VBA",
       "head on a VBA closed by refresh",
-      "row head, VBA holds two rows",
       "head, queue full",
       "head not covered by its deficit",
       "column head eligible, another port picked",
@@ -92,7 +92,8 @@ module cou_row_wait_mon
     logic     [NUM_ENTRIES-1:0] valid;
     logic     [NUM_ENTRIES-1:0] chosen;
     logic     [NUM_ENTRIES-1:0] fresh;
-    logic     [NUM_ENTRIES-1:0] head;
+    logic     [NUM_ENTRIES-1:0] block_wait;
+    logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] bound;
     logic     [NUM_ENTRIES-1:0] cand;
     logic     [NUM_ENTRIES-1:0] pick;
     logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older;
@@ -109,7 +110,8 @@ module cou_row_wait_mon
       valid     = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.valid_r;
       chosen    = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.chosen_r;
       fresh     = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.fresh_r;
-      head      = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.head;
+      block_wait = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.block_wait;
+      bound     = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.bound;
       cand      = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.cand;
       pick      = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.o_pick;
       older     = tb_top.dut.g_pc[0].u_pc.u_row_gen.u_queue.older_r;
@@ -121,7 +123,8 @@ module cou_row_wait_mon
       valid     = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.valid_r;
       chosen    = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.chosen_r;
       fresh     = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.fresh_r;
-      head      = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.head;
+      block_wait = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.block_wait;
+      bound     = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.bound;
       cand      = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.cand;
       pick      = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.o_pick;
       older     = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.older_r;
@@ -148,12 +151,13 @@ module cou_row_wait_mon
         if (mine[e] && (cls == W_COUNT)) begin
           behind_other = 1'b0;
           for (int j = 0; j < NUM_ENTRIES; j++) begin
-            if (valid[j] && older[e][j] && (vba[j] == vba[e]) && (int'(src[j]) != PORT)) begin
+            if (valid[j] && older[e][j] && (vba[j] == vba[e]) && (int'(src[j]) != PORT)
+                && bound[e][j]) begin
               behind_other = 1'b1;
             end
           end
           if (fresh[e]) cls = W_Q_FRESH;
-          else if (!head[e]) cls = behind_other ? W_Q_BEHIND_OTHER : W_Q_BEHIND_OWN;
+          else if (block_wait[e]) cls = behind_other ? W_Q_BEHIND_OTHER : W_Q_BEHIND_OWN;
           else if (!vba_ready[vba[e]]) cls = W_Q_VBA_BUSY;
           else if (cand[e] && !choose) cls = W_Q_GEN_BUSY;
           else if (cand[e] && !pick[e]) cls = W_Q_BEATEN;
@@ -181,35 +185,29 @@ module cou_row_wait_mon
   endfunction
 
   function automatic wait_e arb_class(int pc);
-    logic grant, stopped, excluded, claim, vba_held, vba_wait, space_ok, covered, row;
+    logic        grant, covered, row;
+    head_class_e cls;
     if (pc == 0) begin
-      grant    = tb_top.dut.u_qos.g_arb[0].u_arb.grant[PORT];
-      stopped  = tb_top.dut.u_qos.g_arb[0].u_arb.stopped[PORT];
-      excluded = tb_top.dut.u_qos.g_arb[0].u_arb.excluded[PORT];
-      claim    = tb_top.dut.u_qos.g_arb[0].u_arb.claim_held[PORT];
-      vba_held = tb_top.dut.u_qos.g_arb[0].u_arb.vba_held[PORT];
-      vba_wait = tb_top.dut.u_qos.g_arb[0].u_arb.vba_wait[PORT];
-      space_ok = tb_top.dut.u_qos.g_arb[0].u_arb.space_ok[PORT];
-      covered  = tb_top.dut.u_qos.g_arb[0].u_arb.covered[PORT];
-      row      = tb_top.dut.u_qos.g_arb[0].u_arb.head_row[PORT];
+      grant   = tb_top.dut.u_qos.g_arb[0].u_arb.grant[PORT];
+      cls     = tb_top.dut.u_qos.g_arb[0].u_arb.head_class[PORT];
+      covered = tb_top.dut.u_qos.g_arb[0].u_arb.covered[PORT];
+      row     = tb_top.dut.u_qos.g_arb[0].u_arb.head_row[PORT];
     end else begin
-      grant    = tb_top.dut.u_qos.g_arb[1].u_arb.grant[PORT];
-      stopped  = tb_top.dut.u_qos.g_arb[1].u_arb.stopped[PORT];
-      excluded = tb_top.dut.u_qos.g_arb[1].u_arb.excluded[PORT];
-      claim    = tb_top.dut.u_qos.g_arb[1].u_arb.claim_held[PORT];
-      vba_held = tb_top.dut.u_qos.g_arb[1].u_arb.vba_held[PORT];
-      vba_wait = tb_top.dut.u_qos.g_arb[1].u_arb.vba_wait[PORT];
-      space_ok = tb_top.dut.u_qos.g_arb[1].u_arb.space_ok[PORT];
-      covered  = tb_top.dut.u_qos.g_arb[1].u_arb.covered[PORT];
-      row      = tb_top.dut.u_qos.g_arb[1].u_arb.head_row[PORT];
+      grant   = tb_top.dut.u_qos.g_arb[1].u_arb.grant[PORT];
+      cls     = tb_top.dut.u_qos.g_arb[1].u_arb.head_class[PORT];
+      covered = tb_top.dut.u_qos.g_arb[1].u_arb.covered[PORT];
+      row     = tb_top.dut.u_qos.g_arb[1].u_arb.head_row[PORT];
     end
     if (grant) return W_A_GRANT;
-    if (stopped) return W_A_STOPPED;
-    if (excluded) return W_A_EXCLUDED;
-    if (claim) return W_A_CLAIM;
-    if (vba_held) return W_A_REFRESH;
-    if (vba_wait) return W_A_VBA_FULL;
-    if (!space_ok) return W_A_QUEUE_FULL;
+    case (cls)
+      HEAD_STOPPED: return W_A_STOPPED;
+      HEAD_REFRESH: return W_A_REFRESH;
+      HEAD_OWNED:   return W_A_OWNED;
+      HEAD_BLOCK:   return W_A_BLOCK;
+      HEAD_TOKEN:   return W_A_TOKEN;
+      HEAD_SPACE:   return W_A_QUEUE_FULL;
+      default:      ;
+    endcase
     if (!covered) return W_A_NOT_COVERED;
     return row ? W_A_OTHER_PICK : W_A_COL_SPACE;
   endfunction

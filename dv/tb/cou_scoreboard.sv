@@ -170,6 +170,7 @@ class cou_scoreboard extends cou_sb_outcomes;
         r.block  = b.block;
         r.port   = port;
         r.serial = read_serial++;
+        r.row    = sb.decoded.row;
         r.seen   = 1'b0;
         if (b.loose) begin
           cou_sb_state all[$];
@@ -306,7 +307,8 @@ class cou_scoreboard extends cou_sb_outcomes;
         s     = s.copy();
         foreach (b.reads[j]) begin
           cou_sb_read o = b.reads[j];
-          if (o.port == r.port && o.serial <= r.serial && !s.got.exists(o.serial)) begin
+          if (o.port == r.port && o.serial <= r.serial && !s.got.exists(o.serial)
+              && !passes(o, r)) begin
             s.got[o.serial] = index;
           end
         end

@@ -22,6 +22,7 @@ class cou_sb_read;
   int unsigned block;
   int          port;
   int          serial;
+  bit          row;
   bit          seen;
   bit [511:0]  seen_data;
   bit [1:0]    seen_resp;

@@ -116,12 +116,20 @@ virtual class cou_sb_outcomes extends cou_axi_observer;
 
   // A read is admitted after every open read of its port to the block with
   // an earlier AR, because a port's pieces to a pseudo-channel are admitted
-  // in AR order.
+  // in AR order. A row read takes its place in the order when its sequence
+  // is chosen, not at admission, so a later column read of its port may
+  // take its place first.
+  static function bit passes(cou_sb_read o, cou_sb_read r);
+    return o.row && !r.row;
+  endfunction
+
   function bit admissible(cou_sb_block b, cou_sb_state s, cou_sb_read r);
     if (s.got.exists(r.serial)) return 1'b0;
     foreach (b.reads[i]) begin
       cou_sb_read o = b.reads[i];
-      if (o.port == r.port && o.serial < r.serial && !s.got.exists(o.serial)) return 1'b0;
+      if (o.port == r.port && o.serial < r.serial && !s.got.exists(o.serial) && !passes(o, r)) begin
+        return 1'b0;
+      end
     end
     return 1'b1;
   endfunction

@@ -18,7 +18,7 @@ endtask
 
 task automatic test_regs_reset_values(cou_env env);
   bit [11:0]  unlisted[$] = '{12'h01C, 12'h03C, 12'h098, 12'h0FC, 12'h134, 12'h13C, 12'h150,
-                              12'h16C, 12'h17C, 12'h190, 12'h1BC, 12'h1D0, 12'h214, 12'h27C,
+                              12'h17C, 12'h190, 12'h1BC, 12'h1D0, 12'h214, 12'h27C,
                               12'h280, 12'h300, 12'h7F0, 12'hFFC};
   bit [29:0]  addr = block_address(1, 3, 0, 90, 5);
   cou_axi_txn w;

@@ -177,8 +177,8 @@ endtask
 // =============================================================================
 // After a first training the drift tracker probes the maintenance row, which
 // lies in VBA 7. Port 0 keeps RD_row requests to other rows of PC0 VBA 7
-// queued, so a probe of PC0 waits as the maintenance head, held by bank
-// exclusion, and claims the VBA. train_start is written as soon as such a
+// queued, so a probe of PC0 waits as the maintenance head, held while the
+// row path owns the VBA. train_start is written as soon as such a
 // hold is seen, so the second training starts while the maintenance head is
 // held. Training must drain the rows and the probe and finish within the
 // limit of train_claim_vba7 with every bit at its true center, and every R
@@ -193,7 +193,8 @@ class train_hold_watch;
       @(negedge env.sys.clk);
       if (env.sys.rst_n !== 1'b1) continue;
       if (tb_top.dut.arb_req_valid[0][cou_pkg::MAINT_REQ] === 1'b1
-          && tb_top.dut.u_qos.g_arb[0].u_arb.excluded[cou_pkg::MAINT_REQ] === 1'b1) begin
+          && tb_top.dut.u_qos.g_arb[0].u_arb.head_class[cou_pkg::MAINT_REQ]
+             === cou_pkg::HEAD_OWNED) begin
         if (held_seen < 0) held_seen = env.cycle;
         if (tb_top.dut.train_busy === 1'b1 && held_trained < 0) held_trained = env.cycle;
       end

@@ -14,8 +14,16 @@ package qos_arb_model_pkg;
     qos_cfg_t           cfg;
     bit                 admit_en;
     bit                 train;
-    bit [NUM_BANKS-1:0] col_pending;
-    bit [NUM_VBAS-1:0]  row_pending;
+
+    // Row path: VBAs owned by a chosen or running sequence, the aged-row
+    // token and the queued rows (reads in entries 0 to 3, writes in 4 to 7)
+    bit [NUM_VBAS-1:0]  owned;
+    bit                 token_valid;
+    int                 token_vba;
+    bit                 ent_valid[ROW_QUEUE_N];
+    int                 ent_vba  [ROW_QUEUE_N];
+    int                 ent_row  [ROW_QUEUE_N];
+    int                 ent_src  [ROW_QUEUE_N];
     bit                 rd_retire;
     int                 rd_retire_src;
     bit                 wr_retire;
@@ -23,7 +31,6 @@ package qos_arb_model_pkg;
     bit                 row_retire;
     bit                 row_retire_write;
     bit [NUM_VBAS-1:0]  vba_block;
-    bit [NUM_VBAS-1:0]  vba_full;
 
     // The other pseudo-channel's arbiter, which shares the deficits: its
     // eligible and covered weighted heads, its grant and the kind of its
@@ -59,24 +66,19 @@ package qos_arb_model_pkg;
     qos_cfg_t cfg_late;
     qos_cfg_t cfg_now;
     int       age                [NUM_REQS];
-    bit       claim_valid        [NUM_REQS];
-    bit       claim_row          [NUM_REQS];
-    int       claim_bank         [NUM_REQS];
     int       rd_used            [NUM_REQS];
     int       wr_used            [NUM_REQS];
     int       row_rd_used;
     int       row_wr_used;
+
+    // The admission register holds last cycle's grant, which the row queue
+    // shows only a cycle later, so a row there counts for the block order
     bit       last_adm;
     bit       last_adm_row;
+    bit       last_adm_write;
     int       last_adm_bank;
-
-    // The design sees the pending vectors one cycle late and covers its
-    // admissions of the last two cycles
-    bit       older_adm;
-    bit       older_adm_row;
-    int       older_adm_bank;
-    bit [NUM_BANKS-1:0] prev_col_pending;
-    bit [NUM_VBAS-1:0]  prev_row_pending;
+    int       last_adm_row_addr;
+    int       last_adm_src;
 
     // Reservation flags and the age flag are registered in the design, so
     // they follow the configuration of the previous cycle. The first cycle
@@ -92,15 +94,14 @@ package qos_arb_model_pkg;
     bit       owing_pick;
     bit       aged               [NUM_REQS];
     bit       eligible           [NUM_REQS];
-    bit       excluded           [NUM_REQS];
-    bit       claim_held         [NUM_REQS];
+    head_class_e head_class      [NUM_REQS];
     bit       blocked            [NUM_REQS];
+    bit [NUM_VBAS-1:0] held_vba;
     bit       owing              [NUM_REQS];
     bit       space_ok           [NUM_REQS];
     bit       weighted           [NUM_REQS];
     int       expected;
     int       charged            [NUM_REQS];
-    int       last_row_vba;
 
     function new();
       reset();
@@ -111,9 +112,6 @@ package qos_arb_model_pkg;
         deficit[r]     = 0;
         last_refill[r] = 0;
         age[r]         = 0;
-        claim_valid[r] = 0;
-        claim_row[r]   = 0;
-        claim_bank[r]  = 0;
         rd_used[r]     = 0;
         wr_used[r]     = 0;
         charged[r]     = 0;
@@ -134,10 +132,7 @@ package qos_arb_model_pkg;
       row_rd_used        = 0;
       row_wr_used        = 0;
       last_adm           = 0;
-      older_adm          = 0;
-      prev_col_pending   = '0;
-      prev_row_pending   = '0;
-      last_row_vba       = -1;
+      held_vba           = '0;
     endfunction
 
     static function int vba_of(int bank);
@@ -148,37 +143,20 @@ package qos_arb_model_pkg;
       return ((vba >> 2) << 3) | (vba & 3);
     endfunction
 
-    // Column or row work of the other path, including the last two admissions
-    function bit col_busy(arb_in_t in, int bank);
-      return prev_col_pending[bank] || (last_adm && !last_adm_row && (last_adm_bank == bank))
-          || (older_adm && !older_adm_row && (older_adm_bank == bank));
-    endfunction
-
-    function bit row_busy(arb_in_t in, int vba);
-      return prev_row_pending[vba]
-          || (last_adm && last_adm_row && (vba_of(last_adm_bank) == vba))
-          || (older_adm && older_adm_row && (vba_of(older_adm_bank) == vba));
-    endfunction
-
-    function bit col_claimed(arb_in_t in, int bank);
-      for (int r = 0; r < NUM_REQS; r++) begin
-        if (claim_valid[r] && !claim_row[r] && (claim_bank[r] == bank)
-            && !(in.train && (r != MAINT_REQ))) begin
+    // A column head waits for a queued row of its 4 KB block where
+    // admission order must hold: a row write of any port, or for a column
+    // write a row read of its own port
+    function bit block_held(arb_in_t in, int r, req_t q);
+      int vba;
+      vba = vba_of(q.bank);
+      for (int e = 0; e < ROW_QUEUE_N; e++) begin
+        if (in.ent_valid[e] && in.ent_vba[e] == vba && in.ent_row[e] == int'(q.row_addr)
+            && ((e >= ROW_QUEUE_N / 2) || (q.write && in.ent_src[e] == r))) begin
           return 1;
         end
       end
-      return 0;
-    endfunction
-
-    function bit row_claimed(arb_in_t in, int vba);
-      for (int r = 0; r < NUM_REQS; r++) begin
-        if (claim_valid[r] && claim_row[r] && (vba_of(
-                claim_bank[r]
-            ) == vba) && !(in.train && (r != MAINT_REQ))) begin
-          return 1;
-        end
-      end
-      return 0;
+      return last_adm && last_adm_row && vba_of(last_adm_bank) == vba
+          && last_adm_row_addr == int'(q.row_addr) && (last_adm_write || (q.write && last_adm_src == r));
     endfunction
 
     // Reservation rule for one column queue
@@ -210,8 +188,7 @@ package qos_arb_model_pkg;
       int resv_wr[NUM_REQS];
       bit able[NUM_REQS];
       bit want[NUM_REQS];
-      bit vba_wait[NUM_REQS];
-      bit spare[NUM_REQS];
+      bit standing[NUM_REQS];
       bit ready[NUM_REQS];
       bit in_use[NUM_REQS];
       bit own_resv[NUM_REQS];
@@ -223,7 +200,6 @@ package qos_arb_model_pkg;
       bit any_able;
       bit any_want;
       bit turn_wait;
-      bit turn_vba_only;
       int holder;
       int sum_rd;
       int sum_wr;
@@ -254,13 +230,6 @@ package qos_arb_model_pkg;
         q       = in.req[r];
         vba     = vba_of(q.bank);
         stopped = !in.admit_en || (in.train && (r != MAINT_REQ));
-        if (q.row) begin
-          excluded[r]   = col_busy(in, bank_a(vba)) || col_busy(in, bank_a(vba) + 4);
-          claim_held[r] = col_claimed(in, bank_a(vba)) || col_claimed(in, bank_a(vba) + 4);
-        end else begin
-          excluded[r]   = row_busy(in, vba);
-          claim_held[r] = row_claimed(in, vba);
-        end
         case (kind_of(
             q
         ))
@@ -275,37 +244,48 @@ package qos_arb_model_pkg;
             own_resv[r] = !fresh && wr_used[r] < resv_wr[r] && sum_wr < WR_ENTRIES;
           end
           2: begin
-            spare[r]    = row_rd_used < ROW_QUEUE - 1;
             space_ok[r] = row_rd_used < ROW_QUEUE;
             in_use[r]   = row_rd_used != 0;
             own_resv[r] = 0;
           end
           default: begin
-            spare[r]    = row_wr_used < ROW_QUEUE - 1;
             space_ok[r] = row_wr_used < ROW_QUEUE;
             in_use[r]   = row_wr_used != 0;
             own_resv[r] = 0;
           end
         endcase
         weighted[r] = in.cfg.weight[r] != 0;
-        // A row head waits a cycle after a row admission to its VBA, until
-        // the row generator counts it against the two-per-VBA limit. That
-        // wait, like a full VBA, keeps the turn and holds the refill back.
-        vba_wait[r] = q.row && (in.vba_full[vba] || (vba == last_row_vba));
-        blocked[r] = in.vba_block[vba] || vba_wait[r];
-        want[r]     = in.valid[r] && !stopped && !excluded[r] && !claim_held[r]
-                   && !in.vba_block[vba] && weighted[r];
-        eligible[r] = in.valid[r] && !stopped && !excluded[r] && !claim_held[r] && !blocked[r];
-        able[r] = want[r] && (deficit[r] >= cost_of(q));
+
+        // Class table, first match
+        if (stopped) head_class[r] = HEAD_STOPPED;
+        else if (in.vba_block[vba]) head_class[r] = HEAD_REFRESH;
+        else if (!q.row && in.owned[vba]) head_class[r] = HEAD_OWNED;
+        else if (!q.row && block_held(in, r, q)) head_class[r] = HEAD_BLOCK;
+        else if (!q.row && in.token_valid && in.token_vba == vba && !in.train) head_class[r] = HEAD_TOKEN;
+        else if (!space_ok[r]) head_class[r] = HEAD_SPACE;
+        else head_class[r] = HEAD_ELIGIBLE;
+
+        eligible[r] = in.valid[r] && head_class[r] == HEAD_ELIGIBLE;
+        standing[r] = in.valid[r] && head_class[r] inside {HEAD_ELIGIBLE, HEAD_SPACE};
+        blocked[r]  = in.valid[r] && !standing[r];
+        want[r]     = standing[r] && weighted[r];
+        able[r]     = want[r] && (deficit[r] >= cost_of(q));
         if (want[r]) any_want = 1;
-        ready[r] = able[r] && !vba_wait[r] && space_ok[r];
-        owing[r] = eligible[r] && weighted[r] && space_ok[r];
+        ready[r] = able[r] && eligible[r];
+        owing[r] = eligible[r] && weighted[r];
         if (owing[r]) any_owing = 1;
         if (able[r]) any_able = 1;
         aged[r] = (prev_age_cap != 0) && (age[r] > prev_age_cap);
-        if (eligible[r] && space_ok[r] && aged[r]) any_aged = 1;
+        if (eligible[r] && aged[r]) any_aged = 1;
         if (ready[r]) any_ready = 1;
-        if (eligible[r] && weighted[r]) any_weighted_eligible = 1;
+        if (want[r]) any_weighted_eligible = 1;
+      end
+
+      // Column heads held only by the row path's ownership, shown a cycle
+      // later to the row choice
+      held_vba = '0;
+      for (int r = 0; r < NUM_REQS; r++) begin
+        if (in.valid[r] && head_class[r] == HEAD_OWNED) held_vba[vba_of(in.req[r].bank)] = 1;
       end
 
       // The holder is the first covered weighted requester from the turn
@@ -316,8 +296,7 @@ package qos_arb_model_pkg;
           break;
         end
       end
-      turn_wait     = (holder >= 0) && ((!space_ok[holder] && in_use[holder]) || vba_wait[holder]);
-      turn_vba_only = (holder >= 0) && space_ok[holder] && vba_wait[holder];
+      turn_wait = (holder >= 0) && (head_class[holder] == HEAD_SPACE) && in_use[holder];
 
       // Uncovered weighted heads with space are admitted when no covered
       // one is, charged below zero
@@ -325,19 +304,17 @@ package qos_arb_model_pkg;
       owing_pick    = 0;
       foreach (cand[r]) cand[r] = 0;
       if (any_aged) begin
-        foreach (cand[r]) cand[r] = eligible[r] && space_ok[r] && aged[r];
+        foreach (cand[r]) cand[r] = eligible[r] && aged[r];
       end else if (turn_wait) begin
         bit any_alt;
         any_alt = 0;
         foreach (cand[r]) begin
-          cand[r] = ready[r] && ((kind_of(in.req[r]) != kind_of(in.req[holder])) || own_resv[r] ||
-                                 (turn_vba_only && in.req[r].row && spare[r]));
+          cand[r] = ready[r] && ((kind_of(in.req[r]) != kind_of(in.req[holder])) || own_resv[r]);
           if (cand[r]) any_alt = 1;
         end
         if (!any_alt) begin
           foreach (cand[r]) begin
-            cand[r] = owing[r] && ((kind_of(in.req[r]) != kind_of(in.req[holder])) || own_resv[r] ||
-                                   (turn_vba_only && in.req[r].row && spare[r]));
+            cand[r] = owing[r] && ((kind_of(in.req[r]) != kind_of(in.req[holder])) || own_resv[r]);
           end
         end
       end else if (any_ready) begin
@@ -348,7 +325,7 @@ package qos_arb_model_pkg;
         round_pick = 1;
         owing_pick = 1;
       end else if (!any_weighted_eligible) begin
-        foreach (cand[r]) cand[r] = eligible[r] && space_ok[r] && !weighted[r];
+        foreach (cand[r]) cand[r] = eligible[r] && !weighted[r];
       end
 
       expected = -1;
@@ -371,7 +348,6 @@ package qos_arb_model_pkg;
     // State update with the grant that was made
     // =========================================================================
     function void update(arb_in_t in, int grant);
-      int placer;
 
       in.cfg = cfg_late;
 
@@ -417,32 +393,10 @@ package qos_arb_model_pkg;
         else if (age[r] < AGE_MAX) age[r]++;
       end
 
-      // Claims
-      placer = -1;
-      for (int r = 0; r < NUM_REQS; r++) begin
-        bit stopped;
-        stopped = !in.admit_en || (in.train && (r != MAINT_REQ));
-        if (placer < 0 && in.valid[r] && !stopped && excluded[r] && !claim_held[r]
-            && !claim_valid[r]) begin
-          placer = r;
-        end
-      end
-      for (int r = 0; r < NUM_REQS; r++) begin
-        if (grant == r || !in.valid[r] || (in.train && (r != MAINT_REQ))) begin
-          claim_valid[r] = 0;
-        end else if (placer == r) begin
-          claim_valid[r] = 1;
-          claim_row[r]   = in.req[r].row;
-          claim_bank[r]  = in.req[r].bank;
-        end
-      end
-
       // Credits
-      last_row_vba = -1;
       if (grant >= 0) begin
         req_t q;
         q = in.req[grant];
-        if (q.row) last_row_vba = vba_of(q.bank);
         if (q.row && q.write) row_wr_used++;
         else if (q.row) row_rd_used++;
         else if (q.write) wr_used[grant]++;
@@ -465,16 +419,13 @@ package qos_arb_model_pkg;
       fresh        = 0;
       cfg_late     = cfg_now;
 
-      older_adm        = last_adm;
-      older_adm_row    = last_adm_row;
-      older_adm_bank   = last_adm_bank;
-      prev_col_pending = in.col_pending;
-      prev_row_pending = in.row_pending;
-
-      last_adm     = grant >= 0;
+      last_adm = grant >= 0;
       if (grant >= 0) begin
-        last_adm_row  = in.req[grant].row;
-        last_adm_bank = in.req[grant].bank;
+        last_adm_row      = in.req[grant].row;
+        last_adm_write    = in.req[grant].write;
+        last_adm_bank     = in.req[grant].bank;
+        last_adm_row_addr = int'(in.req[grant].row_addr);
+        last_adm_src      = grant;
       end
     endfunction
 

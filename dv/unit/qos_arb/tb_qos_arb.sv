@@ -24,7 +24,9 @@ module tb_qos_arb;
     bit row;
     bit write;
     int bank;
+    int row_addr;
     int admit;
+    int start;
     int ready;
   } entry_t;
 
@@ -47,10 +49,12 @@ module tb_qos_arb;
   req_id_t                                wr_retire_src;
   logic                                   row_retire_valid;
   logic                                   row_retire_write;
-  logic     [NUM_BANKS-1:0]               col_pending;
-  logic     [ NUM_VBAS-1:0]               row_pending;
+  vba_state_e [NUM_VBAS-1:0]              vba_state;
+  logic                                   token_valid;
+  vba_t                                   token_vba;
+  row_entry_t [ROW_QUEUE_N-1:0]           row_entry;
   logic     [ NUM_VBAS-1:0]               vba_block;
-  logic     [ NUM_VBAS-1:0]               vba_full;
+  logic     [   NUM_PC-1:0][NUM_VBAS-1:0] col_held;
 
   // The other pseudo-channel, which shares the deficits. Its heads are
   // column reads, retired by a simple back end below.
@@ -61,7 +65,6 @@ module tb_qos_arb;
   adm_t                                   other_adm;
   logic                                   other_retire_valid;
   req_id_t                                other_retire_src;
-  logic     [NUM_BANKS-1:0]               other_col_pending;
 
   logic     [   NUM_PC-1:0][NUM_REQS-1:0] all_valid;
   req_t     [   NUM_PC-1:0][NUM_REQS-1:0] all_req;
@@ -95,11 +98,12 @@ module tb_qos_arb;
       .i_wr_retire_src   ({req_id_t'(0), wr_retire_src}),
       .i_row_retire_valid({1'b0, row_retire_valid}),
       .i_row_retire_write({1'b0, row_retire_write}),
-      .i_col_pending     ({other_col_pending, col_pending}),
-      .i_row_pending     ({NUM_VBAS'(0), row_pending}),
+      .i_vba_state       ({{NUM_VBAS{VBA_IDLE}}, vba_state}),
+      .i_token_valid     ({1'b0, token_valid}),
+      .i_token_vba       ({vba_t'(0), token_vba}),
+      .i_entry           ({{ROW_QUEUE_N{row_entry_t'(0)}}, row_entry}),
       .i_vba_block       ({NUM_VBAS'(0), vba_block}),
-      .i_vba_full        ({NUM_VBAS'(0), vba_full}),
-      .o_col_claim       ()
+      .o_col_held        (col_held)
   );
 
   initial clk = 1'b0;
@@ -130,7 +134,15 @@ module tb_qos_arb;
   entry_t                       rd_list               [       $];
   entry_t                       wr_list               [       $];
   entry_t                       row_list              [       $];
-  int                           row_busy_until;
+  int                           token_age;
+  bit                           rows_free;
+  int                           row_len;
+  int                           token_idx;
+  int                           row_addr_span;
+  int                           row_start_max;
+  int                           token_holds;
+  int                           block_holds;
+  int                           owned_holds;
   int                           col_hold_min;
   int                           col_hold_max;
   int                           retire_pct;
@@ -144,7 +156,6 @@ module tb_qos_arb;
   int                           other_grants          [NUM_REQS];
   bit                           other_retire_next;
   int                           other_retire_src_next;
-  bit           [NUM_BANKS-1:0] other_pending_next;
   bit           [ NUM_VBAS-1:0] block_next;
 
   // Measurements
@@ -160,7 +171,7 @@ module tb_qos_arb;
   int                           debt_waits            [       2];
   int                           debt_wait_max         [       2];
   longint                       debt_wait_allow       [       2];
-  int                           hold_cycles;
+  bit           [ NUM_VBAS-1:0] held_expect;
 
   // ===========================================================================
   // Helpers
@@ -179,7 +190,7 @@ module tb_qos_arb;
     q.row      = row;
     q.write    = write;
     q.bank     = bank_t'(row ? bank_a(vba_of(bank)) : bank);
-    q.row_addr = row_t'($urandom);
+    q.row_addr = row_t'((row_addr_span > 0) ? $urandom_range(row_addr_span - 1) : $urandom);
     q.col      = col_t'($urandom);
     q.slot     = wb_slot_t'($urandom);
     q.burst    = burst_t'($urandom);
@@ -256,23 +267,108 @@ module tb_qos_arb;
     e.src   = src;
     e.row   = q.row;
     e.write = q.write;
-    e.bank  = q.bank;
-    e.admit = cycle;
+    e.bank     = q.bank;
+    e.row_addr = int'(q.row_addr);
+    e.admit    = cycle;
+    e.start    = -1;
     if (q.row) begin
-      // Row sequences run one after another, ROW_SEQ cycles each
-      row_busy_until = ((row_busy_until > cycle) ? row_busy_until : cycle) + ROW_SEQ;
-      e.ready        = row_busy_until;
+      // Started by the row path stand-in below
+      e.ready = -1;
       row_list.push_back(e);
-      begin
-        int in_vba;
-        in_vba = 0;
-        foreach (row_list[i]) if (vba_of(row_list[i].bank) == vba_of(e.bank)) in_vba++;
-        if (in_vba > 2) fail($sformatf("VBA %0d holds %0d row requests", vba_of(e.bank), in_vba));
-      end
     end else begin
       e.ready = cycle + col_hold_min + int'($urandom_range(col_hold_max - col_hold_min));
       if (q.write) wr_list.push_back(e);
       else rd_list.push_back(e);
+    end
+  endfunction
+
+  // Row path stand-in: one sequence of ROW_SEQ cycles at a time, chosen as
+  // the row generator chooses. A row starts only when no column request to
+  // its VBA is queued and no column head waits on the row path for it,
+  // except the token holder, and never before an older row of its block
+  // with a row write among the two. The token goes to the oldest unstarted
+  // row that has waited token_age cycles. Client rows are not chosen while
+  // training runs.
+  function automatic bit col_work(int vba);
+    foreach (rd_list[i]) if (vba_of(rd_list[i].bank) == vba) return 1;
+    foreach (wr_list[i]) if (vba_of(wr_list[i].bank) == vba) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit row_bound(int k);
+    for (int j = 0; j < k; j++) begin
+      if (vba_of(row_list[j].bank) == vba_of(row_list[k].bank)
+          && row_list[j].row_addr == row_list[k].row_addr
+          && (row_list[j].write || row_list[k].write)) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void row_step(int n, ref arb_in_t nxt);
+    int run;
+    int pick;
+    run = -1;
+    foreach (row_list[i]) if (row_list[i].start >= 0) run = i;
+    if (run >= 0 && row_list[run].ready <= n) begin
+      nxt.row_retire       = 1;
+      nxt.row_retire_write = row_list[run].write;
+      if (token_idx > run) token_idx--;
+      row_list.delete(run);
+      run = -1;
+    end
+    if (token_idx < 0) begin
+      foreach (row_list[i]) begin
+        if (token_idx < 0 && row_list[i].start < 0 && n - row_list[i].admit >= token_age) begin
+          token_idx = i;
+        end
+      end
+    end
+    if (run < 0) begin
+      pick = -1;
+      foreach (row_list[i]) begin
+        int  vba;
+        bit  cand;
+        vba  = vba_of(row_list[i].bank);
+        cand = row_list[i].start < 0 && row_list[i].admit <= n - 2 && (rows_free || !col_work(vba))
+            && !row_bound(i) && !block_next[vba]
+            && (!col_held[0][vba] || token_idx == i)
+            && !(train_next && row_list[i].src != MAINT_REQ);
+        if (cand && (pick < 0 || token_idx == i)) pick = i;
+      end
+      if (pick >= 0) begin
+        row_list[pick].start = n;
+        row_list[pick].ready = n + row_len;
+        if (n - row_list[pick].admit > row_start_max) row_start_max = n - row_list[pick].admit;
+        if (token_idx == pick) token_idx = -1;
+      end
+    end
+
+    nxt.owned       = '0;
+    nxt.token_valid = token_idx >= 0;
+    nxt.token_vba   = (token_idx >= 0) ? vba_of(row_list[token_idx].bank) : 0;
+    foreach (nxt.ent_valid[e]) nxt.ent_valid[e] = 0;
+    begin
+      int rd_next;
+      int wr_next;
+      rd_next = 0;
+      wr_next = ROW_QUEUE_N / 2;
+      foreach (row_list[i]) begin
+        int e;
+        if (row_list[i].start >= 0) nxt.owned[vba_of(row_list[i].bank)] = 1;
+        if (row_list[i].write) begin
+          e = wr_next;
+          wr_next++;
+        end else begin
+          e = rd_next;
+          rd_next++;
+        end
+        nxt.ent_valid[e] = 1;
+        nxt.ent_vba[e]   = vba_of(row_list[i].bank);
+        nxt.ent_row[e]   = row_list[i].row_addr;
+        nxt.ent_src[e]   = row_list[i].src;
+      end
     end
   endfunction
 
@@ -299,14 +395,20 @@ module tb_qos_arb;
     int row_wr_in;
     vba = vba_of(q.bank);
 
-    // Exclusion against every entry outstanding, including last cycle's
-    if (q.row) begin
-      foreach (rd_list[i])
-      if (vba_of(rd_list[i].bank) == vba) fail("row admitted over column reads");
-      foreach (wr_list[i])
-      if (vba_of(wr_list[i].bank) == vba) fail("row admitted over column writes");
-    end else begin
-      foreach (row_list[i]) if (vba_of(row_list[i].bank) == vba) fail("column admitted over rows");
+    // A column request goes to no VBA owned by the row path or holding the
+    // token, and past no queued row of its block that admission order binds
+    if (!q.row) begin
+      if (cur_in.owned[vba]) fail($sformatf("column admitted to VBA %0d owned by a row", vba));
+      if (cur_in.token_valid && cur_in.token_vba == vba && !cur_in.train) begin
+        fail($sformatf("column admitted to VBA %0d of the token", vba));
+      end
+      foreach (row_list[i]) begin
+        if (vba_of(row_list[i].bank) == vba && row_list[i].row_addr == int'(q.row_addr)
+            && (row_list[i].write || (q.write && row_list[i].src == g))) begin
+          fail($sformatf("column %s of port %0d admitted past a queued row of its block",
+                         q.write ? "write" : "read", g));
+        end
+      end
     end
 
     // Queue totals after this admission
@@ -420,7 +522,6 @@ module tb_qos_arb;
     if (running && rst_n) begin
       int range;
       range = (int'(u_dut.cfg_r.deficit_cap) >= ROW_SEQ) ? 1 : 0;
-      if (u_dut.row_cap && u_dut.vba_hold) hold_cycles++;
       for (int r = 0; r < NUM_REQS; r++) begin
         if (u_dut.waiting[0][r] && (u_dut.wait_r[0][r] == '0) && (u_dut.debt_now[r] != '0)) begin
           debt_waits[range]++;
@@ -483,7 +584,14 @@ module tb_qos_arb;
       end
       for (int r = 0; r < NUM_REQS; r++) begin
         if (cur_in.valid[r] && model.blocked[r]) blocked_seen++;
+        if (cur_in.valid[r] && model.head_class[r] == HEAD_TOKEN) token_holds++;
+        if (cur_in.valid[r] && model.head_class[r] == HEAD_BLOCK) block_holds++;
+        if (cur_in.valid[r] && model.head_class[r] == HEAD_OWNED) owned_holds++;
       end
+      if (col_held[0] != held_expect) begin
+        fail($sformatf("o_col_held %b, model expects %b", col_held[0], held_expect));
+      end
+      held_expect = model.held_vba;
       if (g >= 0 && model.weighted[g] && !model.aged[g] && model.deficit[g] < model.cost_of(
               cur_in.req[g]
           )) begin
@@ -553,15 +661,7 @@ module tb_qos_arb;
           wr_list.delete(i);
         end
       end
-      begin
-        int i;
-        i = pick_retire(row_list, n);
-        if (i >= 0) begin
-          nxt.row_retire       = 1;
-          nxt.row_retire_write = row_list[i].write;
-          row_list.delete(i);
-        end
-      end
+      row_step(n, nxt);
 
       // Other pseudo-channel's retire and pending work
       other_retire_next     = 0;
@@ -574,29 +674,6 @@ module tb_qos_arb;
           other_retire_src_next = other_list[i].src;
           other_list.delete(i);
         end
-      end
-      other_pending_next = '0;
-      foreach (other_list[i]) begin
-        if (other_list[i].admit <= n - 2) other_pending_next[other_list[i].bank] = 1;
-      end
-
-      // Pending work shows two cycles after admission
-      nxt.col_pending = '0;
-      nxt.row_pending = '0;
-      foreach (rd_list[i]) if (rd_list[i].admit <= n - 2) nxt.col_pending[rd_list[i].bank] = 1;
-      foreach (wr_list[i]) if (wr_list[i].admit <= n - 2) nxt.col_pending[wr_list[i].bank] = 1;
-      foreach (row_list[i]) begin
-        if (row_list[i].admit <= n - 2) nxt.row_pending[vba_of(row_list[i].bank)] = 1;
-      end
-
-      // The row generator's two-per-VBA count, from the same cycle
-      begin
-        int in_vba[NUM_VBAS];
-        foreach (in_vba[v]) in_vba[v] = 0;
-        foreach (row_list[i]) begin
-          if (row_list[i].admit <= n - 2) in_vba[vba_of(row_list[i].bank)]++;
-        end
-        foreach (in_vba[v]) nxt.vba_full[v] = (in_vba[v] >= 2);
       end
 
       // Heads
@@ -630,10 +707,18 @@ module tb_qos_arb;
     wr_retire_src    <= req_id_t'(x.wr_retire_src);
     row_retire_valid <= x.row_retire;
     row_retire_write <= x.row_retire_write;
-    col_pending      <= x.col_pending;
-    row_pending      <= x.row_pending;
     vba_block        <= x.vba_block;
-    vba_full         <= x.vba_full;
+    token_valid      <= x.token_valid;
+    token_vba        <= vba_t'(x.token_vba);
+    for (int v = 0; v < NUM_VBAS; v++) begin
+      vba_state[v] <= x.owned[v] ? VBA_READING : VBA_IDLE;
+    end
+    for (int e = 0; e < ROW_QUEUE_N; e++) begin
+      row_entry[e].valid <= x.ent_valid[e];
+      row_entry[e].vba   <= vba_t'(x.ent_vba[e]);
+      row_entry[e].row   <= row_t'(x.ent_row[e]);
+      row_entry[e].src   <= req_id_t'(x.ent_src[e]);
+    end
     for (int r = 0; r < NUM_REQS; r++) begin
       req_valid[r]   <= x.valid[r];
       req[r]         <= x.req[r];
@@ -642,7 +727,6 @@ module tb_qos_arb;
     end
     other_retire_valid <= other_retire_next;
     other_retire_src   <= req_id_t'(other_retire_src_next);
-    other_col_pending  <= other_pending_next;
   endtask
 
   // ===========================================================================
@@ -803,51 +887,57 @@ module tb_qos_arb;
         end
       end
 
-      // Column reads of port 1 and maintenance against a row stream on VBA 3
+      // Column reads of port 1 and maintenance against a row stream on VBA 3.
+      // A read waits for the sequence running on its VBA and at most one
+      // chosen behind it, because a held head stops further choices there.
       "excl_col_head": begin
-        probe_check(ROW_QUEUE * ROW_SEQ + 8, "column head behind rows");
+        probe_check(2 * ROW_SEQ + 8, "column head behind rows");
         if (!probe_live && cycle > 1000 && cycle % 700 == 0) begin
           probe_start((probe_count % 2 == 0) ? 1 : MAINT_REQ, 0, bank_a(3) + 4 * (probe_count % 2));
         end
         if (cycle == 80_000) begin
-          $display("  column probes: %0d, longest wait %0d (bound %0d), rows admitted %0d",
-                   probe_count, probe_wait_max, ROW_QUEUE * ROW_SEQ + 8, grants[0]);
+          $display("  column probes: %0d, longest wait %0d (bound %0d), rows admitted %0d, owned holds %0d",
+                   probe_count, probe_wait_max, 2 * ROW_SEQ + 8, grants[0], owned_holds);
           if (probe_count < 50) fail("too few column probes measured");
           if (grants[0] < 500) fail("row stream did not continue");
           finish_test();
         end
       end
 
-      // A row read of port 0 against column streams on both banks of VBA 5
+      // A row read of port 0 against column streams on both banks of VBA 5.
+      // The row holds no bank, so it is admitted at once, and it starts once
+      // it holds the token and the column requests already queued drain.
       "excl_row_head": begin
-        probe_check(col_hold_max + RD_ENTRIES + 8, "row head behind columns");
-        if (!probe_live && cycle > 1000 && cycle % 500 == 0) begin
+        probe_check(16, "row head beside columns");
+        if (!probe_live && cycle > 1000 && cycle % 1000 == 0) begin
           probe_start(0, 1, bank_a(5));
         end
         if (cycle == 80_000) begin
-          $display("  row probes: %0d, longest wait %0d (bound %0d)", probe_count, probe_wait_max,
-                   col_hold_max + RD_ENTRIES + 8);
-          if (probe_count < 100) fail("too few row probes measured");
+          $display("  row probes: %0d, longest admission wait %0d (bound 16), longest start %0d (bound %0d), token holds %0d",
+                   probe_count, probe_wait_max, row_start_max, token_age + 2 * col_hold_max,
+                   token_holds);
+          if (probe_count < 60) fail("too few row probes measured");
+          if (row_start_max > token_age + 2 * col_hold_max) fail("row start past its bound");
+          if (token_holds == 0) fail("no column head held by the token");
           finish_test();
         end
       end
 
-      // A client row head has claimed VBA 7 when training starts
-      "train_claim": begin
+      // A client row read to VBA 7 is queued when training starts. Queued
+      // rows hold nothing, so maintenance reads to VBA 7 are admitted in
+      // their first cycle while client heads are stopped.
+      "train_stop": begin
         if (cycle == 2000) begin
           probe_start(0, 1, bank_a(7));
         end
         if (cycle == 2100) begin
-          if (!(model.claim_valid[0] && model.claim_row[0])) fail("row head placed no claim");
-          if (srcq[0].size() == 0) fail("row head was admitted before training");
           train_next  = 1;
           src_kind[1] = SRC_IDLE;
           mark        = grants[MAINT_REQ];
           push(MAINT_REQ, 0, 0, bank_a(7));
         end
         if (cycle >= 2102 && cycle < 2400 && cycle % 20 == 2) begin
-          // Each maintenance read to VBA 7 must go within a few cycles
-          if (srcq[MAINT_REQ].size() != 0) fail("maintenance read held by a dropped claim");
+          if (srcq[MAINT_REQ].size() != 0) fail("maintenance read held in training");
           push(MAINT_REQ, 0, 0, bank_a(7) + 4 * (cycle % 40 == 2 ? 1 : 0));
         end
         if (cycle == 2400) begin
@@ -857,11 +947,24 @@ module tb_qos_arb;
           if (wait_max[MAINT_REQ] != 0) fail("maintenance read not admitted in its first cycle");
           train_next = 0;
         end
-        if (cycle == 2410) begin
-          if (!(model.claim_valid[0] && model.claim_row[0])) fail("claim not placed again");
-        end
         if (cycle == 6000) begin
-          if (srcq[0].size() != 0) fail("row head never admitted after training");
+          if (srcq[0].size() != 0) fail("row head never admitted");
+          finish_test();
+        end
+      end
+
+      // Rows and columns of every kind over two rows per VBA, so column heads
+      // meet queued rows of their block; every admission is checked against
+      // the block order
+      "block_order": begin
+        if (cycle == 60_000) begin
+          $display("  grants: %0d %0d %0d %0d %0d, block holds %0d, owned holds %0d, token holds %0d",
+                   grants[0], grants[1], grants[2], grants[3], grants[4], block_holds,
+                   owned_holds, token_holds);
+          if (block_holds < 100) fail("too few heads held by block order");
+          for (int r = 0; r < NUM_PORTS; r++) begin
+            if (grants[r] < 500) fail($sformatf("port %0d starved", r));
+          end
           finish_test();
         end
       end
@@ -932,9 +1035,18 @@ module tb_qos_arb;
 
       // Ports 1 and 3 go into debt on row admissions with the age cap off,
       // first at a deficit cap below the row cost and then at the reset cap,
-      // so the service-bound assertion checks waits that start in debt
+      // so the service-bound assertion checks waits that start in debt. A
+      // row head is never covered below the row cost, so it is admitted only
+      // when no covered head is ready on its pseudo-channel. Ports 0 and 2
+      // therefore keep to pseudo-channel 1 in the first part, and the row
+      // path stand-in starts rows at once and runs them short, so that row
+      // heads keep queue space.
       "service_debt": begin
         if (cycle == 40_000) begin
+          src_kind[0] = SRC_COL_RD;
+          src_kind[2] = SRC_COL_MIX;
+          rows_free   = 0;
+          row_len     = ROW_SEQ;
           c.quantum     = 8'd64;
           c.deficit_cap = 16'd1024;
         end
@@ -946,7 +1058,6 @@ module tb_qos_arb;
                      (i == 0) ? "below" : "from", debt_waits[i], debt_wait_max[i],
                      debt_wait_allow[i]);
           end
-          $display("  cycles with a turn holder waiting for its VBA: %0d", hold_cycles);
           if (debt_waits[0] < DEBT_WAITS_MIN || debt_waits[1] < DEBT_WAITS_MIN) begin
             fail("too few waits from debt reached the service-bound assertion");
           end
@@ -1018,7 +1129,16 @@ module tb_qos_arb;
     probe_live     = 0;
     probe_count    = 0;
     probe_wait_max = 0;
-    row_busy_until = 0;
+    token_age      = 300;
+    rows_free      = 0;
+    row_len        = ROW_SEQ;
+    token_idx      = -1;
+    row_addr_span  = 0;
+    row_start_max  = 0;
+    token_holds    = 0;
+    block_holds    = 0;
+    owned_holds    = 0;
+    held_expect    = '0;
     aged_grants    = 0;
     col_hold_min   = 20;
     col_hold_max   = 80;
@@ -1029,7 +1149,6 @@ module tb_qos_arb;
     blocked_seen   = 0;
     other_count    = 0;
     block_next     = '0;
-    hold_cycles    = 0;
     foreach (debt_waits[i]) begin
       debt_waits[i]      = 0;
       debt_wait_max[i]   = 0;
@@ -1055,8 +1174,15 @@ module tb_qos_arb;
     rst_n                   = 1'b0;
     cur_in.admit_en         = 1;
     cur_in.train            = 0;
-    cur_in.col_pending      = '0;
-    cur_in.row_pending      = '0;
+    cur_in.owned            = '0;
+    cur_in.token_valid      = 0;
+    cur_in.token_vba        = 0;
+    foreach (cur_in.ent_valid[e]) begin
+      cur_in.ent_valid[e] = 0;
+      cur_in.ent_vba[e]   = 0;
+      cur_in.ent_row[e]   = 0;
+      cur_in.ent_src[e]   = 0;
+    end
     cur_in.rd_retire        = 0;
     cur_in.rd_retire_src    = 0;
     cur_in.wr_retire        = 0;
@@ -1118,7 +1244,18 @@ module tb_qos_arb;
         src_kind[2] = SRC_COL_RD;
         src_vba[2]  = 5;
       end
-      "train_claim": begin
+      "block_order": begin
+        set_weights(8, 4, 2, 2, 1);
+        for (int r = 0; r < NUM_PORTS; r++) src_kind[r] = SRC_ANY;
+        src_kind[MAINT_REQ] = SRC_ANY;
+        src_vba[MAINT_REQ]  = 7;
+        row_addr_span       = 2;
+        token_age           = 200;
+        retire_pct          = 100;
+        col_hold_min        = 4;
+        col_hold_max        = 30;
+      end
+      "train_stop": begin
         src_kind[1]  = SRC_COL_RD;
         src_vba[1]   = 7;
         col_hold_min = 300;
@@ -1157,11 +1294,11 @@ module tb_qos_arb;
       end
       "service_debt": begin
         set_weights(8, 4, 2, 2, 1);
-        src_kind[0] = SRC_COL_RD;
         src_kind[1] = SRC_ANY;
-        src_kind[2] = SRC_COL_MIX;
         src_kind[3] = SRC_ANY;
         src_kind[4] = SRC_COL_RD;
+        rows_free   = 1;
+        row_len     = 8;
         other_on[0] = 1;
         other_on[2] = 1;
         col_hold_min = 3;

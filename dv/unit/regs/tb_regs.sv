@@ -243,6 +243,7 @@ module tb_regs;
     add('h160, "WR_WATERMARK", 32'h0818, 32'h3F3F);
     add('h164, "WR_AGE_CAP", 256, 32'hFFF);
     add('h168, "HIT_CAP", 16, 32'h3F);
+    add('h16C, "ROW_AGE", 512, 32'hFFF);
     add('h170, "REF_CTRL", 4, 32'hF);
     add('h180, "DRIFT_PERIOD", 2665, 32'hFFFFFF);
     add('h184, "DRIFT_BUDGET", 16, 32'hFFFF);
@@ -356,14 +357,13 @@ module tb_regs;
   // Tests
   // ===========================================================================
   task automatic test_reset_values();
-    int unlisted[14] = '{
+    int unlisted[13] = '{
         'h01C,
         'h03C,
         'h098,
         'h0FC,
         'h134,
         'h150,
-        'h16C,
         'h17C,
         'h190,
         'h1D0,

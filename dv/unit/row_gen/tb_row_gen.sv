@@ -12,8 +12,6 @@ module tb_row_gen;
   localparam int HALF_PERIOD = 500;
   localparam int MAX_ERRORS = 10;
   localparam int SEQ_COLS = 64;
-  localparam int ROW_PER_VBA = 2;
-  localparam int PASS_LIMIT = 7;
   localparam int MAINT_SRC = 4;
   localparam longint NO_CYCLE = -1000;
 
@@ -43,6 +41,8 @@ module tb_row_gen;
     longint first_cyc;
     longint last_cyc;
     longint first_ts;
+    int     burst;
+    bit     reported;
   } rq_t;
 
   localparam int STAGE_QUEUED = 0;
@@ -65,7 +65,17 @@ module tb_row_gen;
   logic                                        retire_valid;
   logic                                        retire_write;
   logic        [  NUM_VBAS-1:0]                row_pending;
-  logic        [  NUM_VBAS-1:0]                vba_full;
+  logic        [     AGE_W-1:0]                row_age;
+  logic        [ NUM_PORTS-1:0]                rsv_ok;
+  logic        [ NUM_PORTS-1:0]                promote;
+  logic                                        rd_start_valid;
+  port_t                                       rd_start_port;
+  burst_t                                      rd_start_burst;
+  logic        [ NUM_BANKS-1:0]                col_pending;
+  logic        [  NUM_VBAS-1:0]                col_held;
+  logic                                        token_valid;
+  vba_t                                        token_vba;
+  row_entry_t  [ROW_QUEUE_N-1:0]               entry;
   vba_state_e  [  NUM_VBAS-1:0]                vba_state;
   logic        [ NUM_BANKS-1:0]                bank_need;
   logic        [ NUM_BANKS-1:0]                bank_open;
@@ -81,7 +91,6 @@ module tb_row_gen;
   logic                                        col_grant;
   logic                                        col_first;
   logic                                        seq_active;
-  logic        [  NUM_VBAS-1:0]                col_claim;
 
   initial begin
     clk = 1'b0;
@@ -97,15 +106,24 @@ module tb_row_gen;
       .i_rst_n           (rst_n),
       .i_timing          (timing),
       .i_weight          (weight),
+      .i_row_age         (row_age),
       .i_adm_valid       (adm_valid),
       .i_adm             (adm),
-      .i_col_claim       (col_claim),
+      .i_rsv_ok          (rsv_ok),
+      .i_promote         (promote),
+      .o_rd_start_valid  (rd_start_valid),
+      .o_rd_start_port   (rd_start_port),
+      .o_rd_start_burst  (rd_start_burst),
+      .i_col_pending     (col_pending),
+      .i_col_held        (col_held),
       .o_row_retire_valid(retire_valid),
       .o_row_retire_write(retire_write),
       .o_row_pending     (row_pending),
-      .o_vba_full        (vba_full),
       .o_vba_state       (vba_state),
       .o_bank_need       (bank_need),
+      .o_token_valid     (token_valid),
+      .o_token_vba       (token_vba),
+      .o_entry           (entry),
       .i_bank_open       (bank_open),
       .i_ready_act       (ready_act),
       .i_ready_rd        (ready_rd),
@@ -133,15 +151,16 @@ module tb_row_gen;
     return $urandom_range(NUM_REQS - 1);
   endfunction
 
-  // Admission as the arbiter makes it: four entries per direction and at
-  // most two requests per VBA
-  task automatic admit(bit write, int vba, int src, output int id);
+  // Admission as the arbiter makes it: four entries per direction, any
+  // number on one VBA. A row of -1 is drawn at random.
+  task automatic admit(bit write, int vba, int src, output int id, input int row = -1);
     rq_t r;
-    while (live_count(write) >= ROW_ENTRIES || vba_count(vba) >= ROW_PER_VBA) @(posedge clk);
+    while (live_count(write) >= ROW_ENTRIES) @(posedge clk);
     r       = '{default: 0};
     r.write = write;
     r.vba   = vba;
-    r.row   = $urandom_range((1 << ROW_W) - 1);
+    r.row   = (row < 0) ? $urandom_range((1 << ROW_W) - 1) : row;
+    r.burst = $urandom_range(31);
     r.src   = src;
     r.probe = ($urandom_range(9) == 0);
     if (write) begin
@@ -166,7 +185,7 @@ module tb_row_gen;
     adm.req.bank     = bank_t'(bank_a_of(vba));
     adm.req.row_addr = row_t'(r.row);
     adm.req.slot     = wb_slot_t'(r.base);
-    adm.req.burst    = burst_t'($urandom_range(31));
+    adm.req.burst    = burst_t'(r.burst);
     adm.req.word_en  = '1;
     adm.req.probe    = r.probe;
     recs.push_back(r);
@@ -174,8 +193,8 @@ module tb_row_gen;
     @(posedge clk);
     #1;
     adm_valid = 1'b0;
-    // A column request on the admission port belongs to the column scheduler
-    // and must be ignored here
+    // A column request on the admission port is column work of its VBA for
+    // two cycles, until the scheduler would show it as pending
     if ($urandom_range(3) == 0) begin
       adm_valid   = 1'b1;
       adm.req.row = 1'b0;
@@ -227,8 +246,12 @@ module tb_row_gen;
   endtask
 
   // Random admissions over every VBA and requester, with held ACTs and
-  // first columns, and refresh blocking VBAs when asked
+  // first columns, and refresh blocking VBAs when asked. With +PORT_RAND the
+  // ports' return space and promotions also come and go at random.
+  bit rand_stop;
+
   task automatic t_rand_rows(int count, bit with_refresh);
+    rand_stop = 1'b0;
     fork
       begin
         for (int k = 0; k < count; k++) begin
@@ -236,9 +259,21 @@ module tb_row_gen;
           admit(($urandom_range(99) < 40), $urandom_range(NUM_VBAS - 1), pick_src(), id);
           if ($urandom_range(3) == 0) wait_cycles($urandom_range(40));
         end
+        rand_stop = 1'b1;
       end
       begin
         if (with_refresh) refresh_driver(count * 40);
+      end
+      begin
+        if ($test$plusargs("PORT_RAND")) begin
+          while (!rand_stop) begin
+            wait_cycles(1 + $urandom_range(60));
+            rsv_ok  <= NUM_PORTS'($urandom);
+            promote <= NUM_PORTS'($urandom) & NUM_PORTS'($urandom);
+          end
+          rsv_ok  <= '1;
+          promote <= '0;
+        end
       end
     join
     drain(20000);
@@ -340,32 +375,6 @@ module tb_row_gen;
     end
   endtask
 
-  // A light request is passed by at most PASS_LIMIT younger heavy ones
-  task automatic t_pass_limit();
-    int light;
-    int younger;
-    int id;
-    weight[0] = 8'd8;
-    weight[3] = 8'd1;
-    fork
-      begin
-        for (int k = 0; k < 40; k++) begin
-          admit(1'b0, k % 6, 0, id);
-          if (k == 3) admit(1'b0, 7, 3, light);
-        end
-      end
-    join
-    drain(8000);
-    younger = 0;
-    foreach (start_order[n]) begin
-      if (start_order[n] == light) break;
-      if (start_order[n] > light) younger++;
-    end
-    $display("pass_limit: light request passed by %0d younger requests", younger);
-    if (younger == 0) fail("weight had no effect on the choice");
-    if (younger > PASS_LIMIT) fail($sformatf("light request passed %0d times", younger));
-  endtask
-
   // Stops the producer of t_weighted_rounds. It is kept at module level
   // because a process forked from a task may hold a copy of a local.
   bit rounds_stop;
@@ -420,12 +429,10 @@ module tb_row_gen;
     end
   endtask
 
-  // Three candidates whose pairwise order is a cycle under the first order:
-  // an older read of requester 0 (weight 2, no credit left) goes ahead of a
-  // read of requester 1 (weight 2, credit) by age, that one ahead of a read
-  // of requester 2 (weight 1, credit) by weight, and that one ahead of the
-  // first by credit. One of them must still be chosen, by the fallback
-  // order of credit, weight and age: requester 1, then 2, then 0.
+  // Three candidates where age, weight and credit disagree: an older read of
+  // requester 0 (weight 2, no credit left), a read of requester 1 (weight 2,
+  // credit) and one of requester 2 (weight 1, credit). The order is credit,
+  // then weight, then age: requester 1, then 2, then 0.
   task automatic t_choice_cycle();
     int filler;
     int id_a;
@@ -466,139 +473,257 @@ module tb_row_gen;
   endtask
 
   // ===========================================================================
-  // Claimed VBAs
+  // Choice order and aged-row token
   // ===========================================================================
   function automatic int starts_before(int id);
     foreach (start_order[n]) if (start_order[n] == id) return n;
     return -1;
   endfunction
 
-  // Two light reads on VBA 7 are claimed while heavier reads and writes of
-  // requester 0, with credit left, wait beside them. The claimed reads must
-  // be the next two sequences, apart from one sequence that may run while
-  // VBA 7 precharges after the first. Without the claim they would go last.
-  task automatic t_claim_first();
-    weight[0] = 8'd8;
-    weight[1] = 8'd1;
-    for (int round = 0; round < 3; round++) begin
-      int running;
-      int claimed_a;
-      int claimed_b;
-      int heavy[$];
-      int id;
-      int pos_a;
-      int pos_b;
-      int pos_run;
-      heavy.delete();
-      start_order.delete();
-      admit(1'b0, 0, 0, running);
-      while (recs[running].stage == STAGE_QUEUED) @(posedge clk);
-      admit(1'b0, 7, 1, claimed_a);
-      admit(1'b0, 7, 1, claimed_b);
-      admit(1'b0, 1, 0, id);
-      heavy.push_back(id);
-      for (int v = 2; v < 6; v++) begin
-        admit(1'b1, v, 0, id);
-        heavy.push_back(id);
-      end
-      if (start_order.size() != 1 || recs[running].ncols > SEQ_COLS / 2) begin
-        fail("claim stimulus too late: the next sequence may already be chosen");
-      end
-      col_claim[7] <= 1'b1;
-      while (recs[claimed_b].stage == STAGE_QUEUED) @(posedge clk);
-      col_claim[7] <= 1'b0;
-      drain(5000);
-
-      pos_run = starts_before(running);
-      pos_a   = starts_before(claimed_a);
-      pos_b   = starts_before(claimed_b);
-      $display("claim_first: round %0d, claimed reads started at positions %0d and %0d", round,
-               pos_a, pos_b);
-      if (pos_run != 0) fail("running sequence not first");
-      if (pos_a != 1)
-        fail($sformatf("first claimed read started at position %0d, expected 1", pos_a));
-      if (pos_b < pos_a || pos_b > pos_a + 2) begin
-        fail($sformatf(
-             "second claimed read started at position %0d, expected %0d or %0d",
-             pos_b,
-             pos_a + 1,
-             pos_a + 2
-             ));
-      end
-      foreach (heavy[k]) begin
-        if (starts_before(heavy[k]) < 0) fail($sformatf("request %0d never started", heavy[k]));
+  task automatic check_order(string name, int expect_order[$]);
+    if (start_order.size() != expect_order.size()) begin
+      fail($sformatf("%s: %0d sequences started, expected %0d", name, start_order.size(),
+                     expect_order.size()));
+      return;
+    end
+    foreach (expect_order[n]) begin
+      if (start_order[n] != expect_order[n]) begin
+        fail($sformatf("%s: start %0d is request %0d, expected %0d", name, n, start_order[n],
+                       expect_order[n]));
       end
     end
   endtask
 
-  // A light read on VBA 7 is passed PASS_LIMIT times by reads of weight 15
-  // and becomes overdue. A younger light write on VBA 6 is then admitted and
-  // claimed, and must start before the overdue read. Age order would put the
-  // read first.
-  bit overdue_stop;
+  // Heavy reads of requester 0 keep VBAs 0 to 5 busy. A light read on VBA 7
+  // takes the token once it has waited ROW_AGE cycles and then starts within
+  // two more sequences, where the weighted round alone would leave it behind
+  // up to a round of 15 heavy sequences.
+  bit stream_stop;
+  bit token_seen;
 
-  task automatic t_claim_overdue();
+  task automatic t_token_age();
     weight[0] = 8'd15;
     weight[3] = 8'd1;
-    weight[4] = 8'd1;
-    for (int round = 0; round < 2; round++) begin
-      int light;
-      int claimed;
-      int pos_light;
-      int pos_claimed;
+    row_age   = AGE_W'(100);
+    for (int round = 0; round < 3; round++) begin
+      int     light;
+      longint waited;
       start_order.delete();
-      light        = -1;
-      overdue_stop = 1'b0;
-      claimed      = -1;
+      light       = -1;
+      stream_stop = 1'b0;
+      token_seen  = 1'b0;
       fork
         begin
           int id;
           int k;
           k = 0;
-          while (!overdue_stop) begin
+          while (!stream_stop) begin
             admit(1'b0, k % 6, 0, id);
             if (k == 3) admit(1'b0, 7, 3, light);
             k++;
           end
         end
         begin
-          // The queue's pass count only times the stimulus here
-          while (!light_overdue()) begin
-            if (light >= 0 && recs[light].stage != STAGE_QUEUED) break;
+          while (light < 0 || recs[light].stage == STAGE_QUEUED) begin
+            if (token_valid && token_vba == vba_t'(7)) token_seen = 1'b1;
             @(posedge clk);
           end
-          if (light < 0 || recs[light].stage != STAGE_QUEUED) begin
-            fail("light read started before it was overdue");
-          end
-          admit(1'b1, 6, 4, claimed);
-          col_claim[6] <= 1'b1;
-          while (recs[claimed].stage == STAGE_QUEUED) @(posedge clk);
-          col_claim[6] <= 1'b0;
-          overdue_stop = 1'b1;
+          stream_stop = 1'b1;
         end
       join
       drain(8000);
-      pos_light   = starts_before(light);
-      pos_claimed = starts_before(claimed);
-      $display("claim_overdue: round %0d, overdue read at position %0d, claimed write at %0d",
-               round, pos_light, pos_claimed);
-      if (pos_light < 0 || pos_claimed < 0) fail("a light request never started");
-      else if (pos_claimed > pos_light) fail("overdue read went ahead of a claimed row");
+      waited = recs[light].act_a_cyc - recs[light].adm_cyc;
+      $display("token_age: round %0d, light read started %0d cycles after admission (ROW_AGE %0d), position %0d",
+               round, waited, row_age, starts_before(light));
+      if (!token_seen && waited > int'(row_age) + 4) fail("light read never held the token");
+      if (waited > int'(row_age) + 3 * SEQ_COLS + 40) begin
+        fail($sformatf("light read started %0d cycles after admission", waited));
+      end
     end
   endtask
 
-  // A queued row on VBA 7 has reached PASS_LIMIT
-  function automatic bit light_overdue();
-    for (int e = 0; e < 2 * ROW_ENTRIES; e++) begin
-      if (u_dut.u_queue.valid_r[e] && (u_dut.u_queue.vba_r[e] == vba_t'(7))
-          && (u_dut.u_queue.pass_r[e] == PASS_LIMIT)) begin
-        return 1'b1;
-      end
+  // A read of requester 1 whose port cannot reserve neither ages nor takes
+  // the token and is not chosen. Once the port can reserve it ages from
+  // then, and a holder whose port stops reserving loses the token.
+  task automatic t_token_rsv();
+    int     held;
+    int     aged;
+    int     id;
+    longint opened;
+    row_age = AGE_W'(50);
+    rsv_ok[1] <= 1'b0;
+    admit(1'b0, 2, 1, held);
+    for (int k = 0; k < 6; k++) admit(1'b1, k % 2, 0, id);
+    for (int n = 0; n < 400; n++) begin
+      if (token_valid && token_vba == vba_t'(2)) fail("token held by a read that cannot reserve");
+      @(posedge clk);
     end
-    return 1'b0;
-  endfunction
+    if (recs[held].stage != STAGE_QUEUED) fail("read chosen while its port could not reserve");
+    opened = cyc;
+    rsv_ok[1] <= 1'b1;
+    while (recs[held].stage == STAGE_QUEUED) begin
+      if (token_valid && token_vba == vba_t'(2) && cyc - opened < 50) begin
+        fail("token taken before the read waited ROW_AGE cycles with space");
+      end
+      @(posedge clk);
+    end
+    $display("token_rsv: read started %0d cycles after its port could reserve",
+             recs[held].act_a_cyc - opened);
+    drain(4000);
 
-  // Two requests on one VBA run in admission order, spaced by tR2RS or tW2WS
+    // The holder's VBA keeps column work, so it cannot start while it holds
+    col_pending[bank_a_of(3)] <= 1'b1;
+    admit(1'b0, 3, 1, aged);
+    while (!(token_valid && token_vba == vba_t'(3))) begin
+      if (cyc - recs[aged].adm_cyc > 200) begin
+        fail("read never took the token");
+        break;
+      end
+      @(posedge clk);
+    end
+    rsv_ok[1] <= 1'b0;
+    wait_cycles(2);
+    if (token_valid && token_vba == vba_t'(3)) fail("token kept by a read that cannot reserve");
+    wait_cycles(20);
+    if (recs[aged].stage != STAGE_QUEUED) fail("read chosen beside pending column work");
+    col_pending[bank_a_of(3)] <= 1'b0;
+    rsv_ok[1] <= 1'b1;
+    drain(4000);
+  endtask
+
+  // A promoted read goes ahead of heavier rows: it is the next sequence
+  // chosen, so at most the running one and the one already chosen start
+  // between the promotion and it
+  task automatic t_promote();
+    weight[0] = 8'd15;
+    weight[2] = 8'd1;
+    row_age   = '1;
+    for (int round = 0; round < 3; round++) begin
+      int     light;
+      int     at_promote;
+      start_order.delete();
+      light       = -1;
+      stream_stop = 1'b0;
+      fork
+        begin
+          int id;
+          int k;
+          k = 0;
+          while (!stream_stop) begin
+            admit(1'b0, k % 6, 0, id);
+            if (k == 2) admit(1'b0, 6, 2, light);
+            k++;
+          end
+        end
+        begin
+          while (start_order.size() < 4) @(posedge clk);
+          if (recs[light].stage != STAGE_QUEUED) fail("light read started before the test");
+          at_promote = start_order.size();
+          promote[2] <= 1'b1;
+          while (recs[light].stage == STAGE_QUEUED) @(posedge clk);
+          promote[2]  <= 1'b0;
+          stream_stop = 1'b1;
+        end
+      join
+      drain(8000);
+      $display("promote: round %0d, promoted at %0d starts, started at position %0d", round,
+               at_promote, starts_before(light));
+      if (starts_before(light) > at_promote + 2) fail("promoted read not chosen next");
+    end
+  endtask
+
+  // Rows of one VBA follow the weighted order: the heavy requester's row
+  // passes two older light rows on VBA 5
+  task automatic t_vba_weighted();
+    int filler;
+    int light_a;
+    int light_b;
+    int heavy;
+    weight[0] = 8'd8;
+    weight[1] = 8'd1;
+    weight[2] = 8'd1;
+    weight[3] = 8'd1;
+    row_age   = '1;
+    for (int round = 0; round < 3; round++) begin
+      start_order.delete();
+      admit(1'b0, 0, 3, filler);
+      while (recs[filler].stage == STAGE_QUEUED) @(posedge clk);
+      admit(1'b0, 5, 1, light_a);
+      admit(1'b0, 5, 2, light_b);
+      admit(1'b0, 5, 0, heavy);
+      drain(3000);
+      check_order("vba_weighted", '{filler, heavy, light_a, light_b});
+    end
+  endtask
+
+  // Admission order binds rows of one 4 KB block with a row write among
+  // them, and no other rows: a heavy read behind a light write of its block
+  // waits, while a heavy read of another block of the VBA and a heavy read
+  // behind a light read of its block pass. The heavy reads come from two
+  // ports, because a port's own reads start in its order.
+  task automatic t_block_order();
+    int filler;
+    int wr_light;
+    int rd_bound;
+    int rd_free;
+    int rd_light;
+    int rd_pass;
+    weight[0] = 8'd8;
+    weight[1] = 8'd1;
+    weight[2] = 8'd8;
+    weight[3] = 8'd1;
+    row_age   = '1;
+    for (int round = 0; round < 3; round++) begin
+      start_order.delete();
+      admit(1'b0, 0, 3, filler);
+      while (recs[filler].stage == STAGE_QUEUED) @(posedge clk);
+      admit(1'b1, 5, 1, wr_light, 100 + round);
+      admit(1'b0, 5, 0, rd_bound, 100 + round);
+      admit(1'b0, 5, 2, rd_free, 200 + round);
+      drain(4000);
+      check_order("block_order write", '{filler, rd_free, wr_light, rd_bound});
+
+      start_order.delete();
+      admit(1'b0, 0, 3, filler);
+      while (recs[filler].stage == STAGE_QUEUED) @(posedge clk);
+      admit(1'b0, 6, 1, rd_light, 300 + round);
+      admit(1'b0, 6, 0, rd_pass, 300 + round);
+      drain(3000);
+      check_order("block_order read", '{filler, rd_pass, rd_light});
+    end
+  endtask
+
+  // Column work on a VBA keeps its rows from being chosen, and a column head
+  // held by the row path does too, except for the token holder
+  task automatic t_col_work();
+    int     busy;
+    int     other;
+    int     held;
+    row_age = AGE_W'(60);
+    col_pending[bank_b_of(4)] <= 1'b1;
+    admit(1'b0, 4, 1, busy);
+    admit(1'b0, 3, 2, other);
+    wait_cycles(300);
+    if (recs[busy].stage != STAGE_QUEUED) fail("row chosen beside pending column work");
+    if (recs[other].stage != STAGE_DONE) fail("column work on one VBA held back another");
+    col_pending[bank_b_of(4)] <= 1'b0;
+    drain(2000);
+
+    col_held[4] <= 1'b1;
+    admit(1'b1, 4, 2, held);
+    drain(2000);
+    col_held[4] <= 1'b0;
+    $display("col_work: row beside a held column head started %0d cycles after admission",
+             recs[held].act_a_cyc - recs[held].adm_cyc);
+    if (recs[held].act_a_cyc - recs[held].adm_cyc < int'(row_age)) begin
+      fail("row chosen beside a held column head before it held the token");
+    end
+    if (recs[held].act_a_cyc - recs[held].adm_cyc > int'(row_age) + 40) begin
+      fail("token holder not chosen beside a held column head");
+    end
+  endtask
+
+  // Requests on one VBA are spaced by tR2RS or tW2WS
   task automatic t_same_vba();
     int id;
     space_over_max = 0;
@@ -757,7 +882,12 @@ module tb_row_gen;
     ref_block            = '0;
     refreshing           = '0;
     cp_cmd               = '0;
-    col_claim            = '0;
+    row_age              = AGE_W'(512);
+    rsv_ok               = '1;
+    promote              = '0;
+    col_pending          = '0;
+    col_held             = '0;
+    if ($value$plusargs("ROW_AGE=%d", value)) row_age = AGE_W'(value);
     model_reset();
     monitor_on = 1'b1;
     wait_cycles(5);
@@ -772,11 +902,14 @@ module tb_row_gen;
       "pipeline_wr":     t_pipeline(1'b1, 1'b0, 48);
       "pipeline_mix":    t_pipeline(1'b0, 1'b1, 48);
       "weighted":        t_weighted();
-      "pass_limit":      t_pass_limit();
       "weighted_rounds": t_weighted_rounds();
       "choice_cycle":    t_choice_cycle();
-      "claim_first":     t_claim_first();
-      "claim_overdue":   t_claim_overdue();
+      "token_age":       t_token_age();
+      "token_rsv":       t_token_rsv();
+      "promote":         t_promote();
+      "vba_weighted":    t_vba_weighted();
+      "block_order":     t_block_order();
+      "col_work":        t_col_work();
       "same_vba":        t_same_vba();
       "bank_need":       t_bank_need();
       "ref_block":       t_ref_block();

@@ -217,32 +217,46 @@
     return 1'b0;
   endfunction
 
-  // Oldest unfinished request of a VBA
-  function automatic int oldest_of(int vba);
-    foreach (recs[k]) if (recs[k].vba == vba && recs[k].stage != STAGE_DONE) return k;
-    return -1;
+  // Activated request of a VBA, or with ACT A the oldest queued request of
+  // the VBA with that row. Row reads of one block may pass each other, so a
+  // client row read whose start has been reported is taken first.
+  function automatic int request_of(int vba, int row, bit act_a);
+    int found;
+    found = -1;
+    foreach (recs[k]) begin
+      if (recs[k].vba == vba && recs[k].row == row && recs[k].adm_cyc < cyc
+          && (act_a ? (recs[k].stage == STAGE_QUEUED) : (recs[k].stage == STAGE_ACT_A))) begin
+        if (!act_a || recs[k].write || recs[k].src == MAINT_SRC || recs[k].reported) return k;
+        if (found < 0) found = k;
+      end
+    end
+    return found;
   endfunction
 
-  // ACT: ACT A belongs to the oldest unfinished request of its VBA, ACT B
-  // to the request whose ACT A went last on that VBA
+  // ACT: ACT A belongs to a queued request of its VBA with its row, and
+  // ACT B to the request whose ACT A went on that VBA. Rows of one VBA may
+  // pass each other, except within a 4 KB block with a row write among them.
   task automatic on_act(int bank, int row, longint ts);
     int vba;
     int id;
     vba = bank_vba(bank_t'(bank));
-    id  = oldest_of(vba);
+    id  = request_of(vba, row, bank == bank_a_of(vba));
     if (id < 0) begin
-      fail($sformatf("ACT to bank %0d with no row request on VBA %0d", bank, vba));
+      fail($sformatf("ACT to bank %0d row %0h with no such row request on VBA %0d", bank, row, vba));
       return;
     end
     if (bank == bank_a_of(vba)) begin
-      if (recs[id].stage != STAGE_QUEUED) begin
-        fail($sformatf("second ACT A for request %0d", id));
-        return;
+      for (int k = 0; k < id; k++) begin
+        if (recs[k].vba == vba && recs[k].row == row && recs[k].stage != STAGE_DONE
+            && (recs[k].write || recs[id].write)) begin
+          fail($sformatf("request %0d passed older request %0d of its block", id, k));
+        end
       end
-      if (recs[id].row != row) begin
-        fail($sformatf(
-             "ACT A row %0h, oldest request %0d on VBA %0d has row %0h", row, id, vba, recs[id].row
-             ));
+      if (vba_started(vba)) begin
+        fail($sformatf("ACT A of request %0d while another sequence holds VBA %0d", id, vba));
+      end
+      if (!recs[id].write && recs[id].src != MAINT_SRC && !recs[id].reported) begin
+        fail($sformatf("ACT A of row read %0d before its start was reported", id));
       end
       if (block_prev[vba]) begin
         fail($sformatf("ACT A to VBA %0d blocked by refresh in the previous cycle", vba));
@@ -405,35 +419,42 @@
   endtask
 
   // Per-cycle checks of the outputs against the model
+  // A VBA is owned from the choice of its sequence, seen as the offer of its
+  // activates, to its last column. A column request admitted in the cycle
+  // of the choice withholds the offer and returns the choice, so the state
+  // of its VBA is not checked in that cycle.
   task automatic check_outputs();
     logic       [NUM_VBAS-1:0] pend;
-    logic       [NUM_VBAS-1:0] full;
-    int                        count [NUM_VBAS];
+    logic       [NUM_VBAS-1:0] skip;
+    logic       [NUM_VBAS-1:0] offered;
     vba_state_e [NUM_VBAS-1:0] state;
-    pend  = '0;
-    foreach (count[v]) count[v] = 0;
-    state = {NUM_VBAS{VBA_IDLE}};
+    pend    = '0;
+    skip    = '0;
+    offered = '0;
+    state   = {NUM_VBAS{VBA_IDLE}};
     foreach (recs[k]) begin
       bit live;
       live = (recs[k].adm_cyc < cyc) && !(recs[k].stage == STAGE_DONE && recs[k].last_cyc < cyc);
       if (live) begin
         pend[recs[k].vba] = 1'b1;
-        count[recs[k].vba]++;
       end
       if (recs[k].stage != STAGE_QUEUED && recs[k].act_a_cyc < cyc
           && !(recs[k].stage == STAGE_DONE && recs[k].last_cyc < cyc)) begin
         state[recs[k].vba] = recs[k].write ? VBA_WRITING : VBA_READING;
       end
+      if (recs[k].stage == STAGE_QUEUED && act_cmd.valid && act_cmd.bank == bank_a_of(recs[k].vba)
+          && act_cmd.row == recs[k].row && recs[k].adm_cyc < cyc && !offered[recs[k].vba]) begin
+        state[recs[k].vba]   = recs[k].write ? VBA_WRITING : VBA_READING;
+        offered[recs[k].vba] = 1'b1;
+      end
     end
+    if (adm_valid && !adm.req.row) skip[bank_vba(adm.req.bank)] = 1'b1;
     for (int v = 0; v < NUM_VBAS; v++) begin
       if (block_refreshing[v]) state[v] = VBA_REFRESHING;
+      if (skip[v]) state[v] = vba_state[v];
     end
     if (pend != row_pending) begin
       fail($sformatf("row pending %b, expected %b", row_pending, pend));
-    end
-    foreach (count[v]) full[v] = (count[v] >= 2);
-    if (full != vba_full) begin
-      fail($sformatf("VBA full %b, expected %b", vba_full, full));
     end
     if (state != vba_state) begin
       fail($sformatf("VBA state %h, expected %h", vba_state, state));
@@ -479,6 +500,7 @@
                col_cmd.bank, col_first);
     end
     check_outputs();
+    if (rd_start_valid) on_rd_start();
     exp_retire_now       = 1'b0;
     exp_retire_write_now = 1'b0;
     stream_gap           = (cur >= 0) && !col_grant;
@@ -517,5 +539,34 @@
       block_prev[v]       = ref_block[v] || refreshing[v];
       block_refreshing[v] = refreshing[v];
     end
+    rsv_ok_prev = rsv_ok;
+  endtask
+
+  // A client row read's start is reported once, in the cycle after its
+  // first choice, for its port's oldest unreported row read, and only when
+  // its port could reserve in the cycle of the choice
+  logic [NUM_PORTS-1:0] rsv_ok_prev;
+
+  task automatic on_rd_start();
+    int id;
+    id = -1;
+    foreach (recs[k]) begin
+      if (id < 0 && !recs[k].write && recs[k].src == int'(rd_start_port) && !recs[k].reported
+          && recs[k].adm_cyc < cyc) begin
+        id = k;
+      end
+    end
+    if (id < 0) begin
+      fail($sformatf("start reported for port %0d with no unreported row read", rd_start_port));
+      return;
+    end
+    if (int'(rd_start_burst) != recs[id].burst) begin
+      fail($sformatf("start of request %0d reported with burst %0d, admitted with %0d", id,
+                     rd_start_burst, recs[id].burst));
+    end
+    if (!rsv_ok_prev[rd_start_port]) begin
+      fail($sformatf("request %0d chosen while port %0d could not reserve", id, rd_start_port));
+    end
+    recs[id].reported = 1'b1;
   endtask
 

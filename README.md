@@ -38,13 +38,17 @@ The list below is what this release contains and what its tests exercise.
 * QoS: one deficit per requester for the whole channel, charged by
   admissions on either pseudo-channel, weighted visits, no refill hold and no
   idle admission while an eligible head waits, reservations, age cap with
-  charging, weight 0 as background, live reweighting, bank exclusion with
-  claims, at most two row requests per VBA, and VBAs closed by refresh.
+  charging, weight 0 as background, live reweighting, one class per head from
+  the class table of the specification (row ownership of the VBA, block
+  order, the aged-row token, refresh) and VBAs closed by refresh.
 * Row command generator per pseudo-channel: four RD_row and four WR_row
   entries, the virtual-bank sequence (ACT A, ACT B, 64 alternating columns,
   auto-precharge last on each bank) timed from the actual activate times,
-  sequences pipelined across VBAs, weighted choice of the next sequence, the
-  four-state VBA model.
+  sequences pipelined across VBAs, one total order for the next sequence (the
+  aged-row token with ROW_AGE, promotion, the weighted round, age), rows of one
+  VBA passing each other except within a 4 KB block with a row write, VBA
+  ownership from the choice in the four-state VBA model, and the start event
+  of a row read for the ports.
 * Column scheduler per pseudo-channel: 64 read and 32 write entries,
   two-stage FR-FCFS selection, hazard ordering, watermark drains, urgent
   writes, a hit-run cap, read-modify-write for every partially strobed word,
@@ -119,7 +123,11 @@ a time, and the two netlist checks take the routed netlist of NETLIST_UNIT
 
 Every figure below names the make target that produced it. Simulation figures
 are from the top-level suite (`make test-top`) unless a unit testbench is
-named. They were measured on this release's RTL.
+named. The rows of shares_8422_rows, shares_8422_mix, rready_stall_rows,
+row_overdue_claims, row_claims_four_deep and row_aged_pattern were measured
+after the row choice and the admission holds were rebuilt (one total order,
+ownership from the choice, the aged-row token, no claims). The other rows were
+measured on the release before that change.
 
 | Target or check | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -131,22 +139,21 @@ named. They were measured on this release's RTL.
 | 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch, measured from ARVALID to the first R beat | at most 600 cycles | worst 358, 376 and 363 cycles over three seeds, 0 of 384 reads over 600 | `make test-top` (row_read_latency) |
 | The same with a weight-1 reader and refresh at a cap of 0, so that batches of the reader's own VBA are forced during its waits | at most 600 cycles | worst 447 and 478 cycles over two seeds, 0 of 47 reads over 600, REF_FORCED 28 in each | `make test-top` (row_read_latency_forced) |
 | The same with a weight-1 reader whose VBA a weight-1 or weight-2 port keeps full of RD_row while weight-8 and weight-4 ports stream rows to the other VBAs, 96 reads per seed at random arrival times | at most 600 cycles | worst 365, 466, 476 and 470 cycles over four seeds, 0 of 384 reads over 600; 955 to 1,205 cycles on the RTL before claimed rows went first | `make test-top` (row_read_latency_passes) |
-| RD_row of a weight-1 port to a VBA of its own on PC0 while weight-8 and weight-4 ports stream RD_row to the other VBAs of PC0 and two ports keep up to three 64-byte reads each on the VBAs with queued rows, so that those VBAs are claimed in turn, 64 victims per seed | no bound given for the RD_row; every burst completes with data checked; the claiming 64-byte reads at most 600 cycles | worst 7,058, 9,334 and 8,930 cycles from ARVALID to the first R beat (7,121, 9,397 and 8,993 to RLAST) over three seeds, with 106, 141 and 134 sequences of claimed VBAs started in an unbroken run ahead of the worst victim's ACT A; claiming reads worst 650, 781 and 649 cycles, missed (known issue) | `make test-top` (row_overdue_claims) |
-| Bound sum for that wait | at most 600 cycles | 575 cycles (doc/architecture.rst, Bounds), now that the rows of a VBA claimed by a waiting 64-byte read go ahead of every other row; it was 556 cycles plus 65 for each of up to 20 passes of a claimed row | |
+| RD_row of a weight-1 port to a VBA of its own on PC0 while weight-8 and weight-4 ports stream RD_row to the other VBAs of PC0 and two ports keep up to three 64-byte reads each on the VBAs with queued rows, 64 victims per seed | no bound given for the RD_row; every burst completes with data checked; the 64-byte reads at most 600 cycles | worst 401, 356 and 308 cycles from ARVALID to the first R beat (464, 419 and 371 to RLAST) over seeds 245 to 247, at most 4 sequences on VBAs with a waiting 64-byte read started ahead of one victim; 64-byte reads worst 375, 304 and 353 cycles, 0 over 600 | `make test-top` (row_overdue_claims) |
 | Shares at 8/4/2/2, all ports saturated with 64-byte reads, every 100,000-cycle window on a 10,000-cycle step | each within 5% of its weight share | window 0: 0.4816/0.2592/0.1296/0.1296 at 1.977 beats per cycle; worst relative error 4.32% over 11 windows | `make test-top` (shares_8422) |
-| Shares at 8/4/2/2, every port streaming RD_row | each within 5% of its weight share | window 0: 0.2502/0.2506/0.2497/0.2495 at 1.999 beats per cycle, port 0 rising to 0.3053 in the last of 11 windows; missed after two attempts (known issue) | `make test-top` (shares_8422_rows) |
-| Shares at 8/4/2/2, half RD_row and half 64-byte reads | each within 5% of its weight share | window 0: 0.2676/0.2621/0.2306/0.2397 at 1.851 beats per cycle, port 0 between 0.265 and 0.278 over 11 windows; missed after two attempts (known issue) | `make test-top` (shares_8422_mix) |
+| Shares at 8/4/2/2, every port streaming RD_row | each within 5% of its weight share | window 0: 0.3390/0.3306/0.1651/0.1653 at 1.993 beats per cycle, port 0 between 0.3367 and 0.3401 over 11 windows (seed 212); missed (known issue) | `make test-top` (shares_8422_rows) |
+| Shares at 8/4/2/2, half RD_row and half 64-byte reads | each within 5% of its weight share | window 0: 0.3666/0.3109/0.1642/0.1583, port 0 between 0.3657 and 0.3708 over 11 windows (seed 213); missed (known issue) | `make test-top` (shares_8422_mix) |
 | Weight rewrite with rows queued, port 2 from weight 1 to 8 | share rises | 0.2490 before, 0.3630 after, at 2.000 beats per cycle | `make test-top` (weight_rewrite_rows) |
 | 64-byte read after the B of a write to its block, under row load | at most 600 cycles | worst 418 cycles from ARVALID, mean 147 (was 2,148 before the column-work input of the command arbiter) | `make test-top` (write_read_load) |
 | 64-byte reads behind three write streams on PC0 | at most 600 cycles | worst 320 and 318 cycles over two seeds | `make test-top` (read_behind_write_stream) |
 | Write issue once urgent and the oldest queued write (a bound of the specification derived from the urgent-write rule, 235 cycles at reset values) | within the bound | worst 61 cycles over 24 writes under a read flood (full_queues), worst 0 and 38 cycles over 11,276 and 11,595 writes behind write streams (read_behind_write_stream); B to the device at most 331 cycles | `make test-top` (full_queues, read_behind_write_stream) |
 | Crossed admission pattern of two ports of one ID, and a port alternating RD_row and 64-byte reads while its R channel stalls (counterexamples of the admission model) | no deadlock, R in ID order, data checked | 12 rounds, worst round 1,949 cycles against the test's limit of 12,000, 7,032 R beats checked, 0 errors | `make test-top` (row_adm_crossed) |
 | A RD_row and a 64-byte read beside a stalled port's row that cannot reserve | row start within 21,128 cycles, read within 600 | ACT A 10 cycles after the AR handshake; R beat 43 cycles after ARVALID | `make test-top` (row_adm_stall_vba, row_adm_stall_token) |
-| RD_row streams of ports 0 to 2 at weights 8/4/2 over both pseudo-channels while port 3 holds RREADY low with RD_row outstanding, every 100,000-cycle window of 150,000 cycles on a 10,000-cycle step, then training started and port 3 released | shares among ports 0 to 2 within 5% of their weight shares; data bus busy (90%); training within 160,000 cycles; every beat of port 3 after its release | 0.3333/0.3340/0.3327 against 0.5714/0.2857/0.1429 in window 0, worst relative error 133% over 6 windows, missed (known issue); data bus 100.00% busy; training 139,472 cycles from the train_start write to init_done, 285 of them before the first MRS on PC0; 1,984 of 1,984 R beats of port 3 after the release, data checked | `make test-top` (rready_stall_rows) |
+| RD_row streams of ports 0 to 2 at weights 8/4/2 over both pseudo-channels while port 3 holds RREADY low with RD_row outstanding, every 100,000-cycle window of 150,000 cycles on a 10,000-cycle step, then training started and port 3 released | shares among ports 0 to 2 within 5% of their weight shares; data bus busy (90%); training within 160,000 cycles; every beat of port 3 after its release | 0.4899/0.3404/0.1697 in window 0 at 1.999 beats per cycle, port 0 at most 0.4903, missed (known issue); training 139,472 cycles from the train_start write to init_done; 2,048 of 2,048 R beats of port 3 after its release (seed 251) | `make test-top` (rready_stall_rows) |
 | Weight rewrite of port 1 from 1 to 8 while it alternates RD_row and 64-byte reads on one AXI ID and ports 0, 2 and 3 stream RD_row, rows and reads of the ID queued at the APB write | no deadlock, R in ID order, data checked, shares move toward the new weights | every burst done with data checked (670 and 672 bursts of the ID over two seeds); port 1 share 0.2466 to 0.2614 and 0.2440 to 0.2658 against a weight share of 0.7273, summed distance of the four shares to the new weight shares 0.961 to 0.932 and 0.967 to 0.923 | `make test-top` (weight_rewrite_rows_mixed_id) |
 | Core reset in the middle of 8/4/2/2 RD_row streams with 64-byte reads, and a 64-byte read, a RD_row and a 64-byte write presented in the first cycle after the reset | each accepted in that cycle and completed with its data checked; no response from before the reset | all three accepted in the first cycle in both seeds; read 533, RD_row 624 and write B 399 cycles after the reset; exactly the 66 R beats and one B of the new bursts after the reset, with 32 and 38 stream rows abandoned | `make test-top` (reset_mid_row_stream) |
-| Four 64-byte reads of a weight-2 port queued at once to four VBAs of PC0 that each hold two queued RD_row of ports 0, 1 and 3 (weights 8, 4 and 2), 40 rounds per seed | every read within 600 cycles from ARVALID to the R beat; every RD_row within the row start bound (21,128 cycles) | reads worst 829 and 760 cycles over two seeds, 10 and 14 of 160 over 600, missed (known issue); RD_row worst 1,723 and 1,570 cycles from the AR handshake to ACT A, none over the bound | `make test-top` (row_claims_four_deep) |
-| 64-byte reads of a weight-2 port every 70 cycles to the VBA of the youngest queued RD_row while ports 0, 1 and 3 (weights 8, 4 and 1) stream RD_row on PC0, 400 reads per seed | every read within 600 cycles; every RD_row within the row start bound | reads worst 807 and 468 cycles over two seeds, 7 and 0 of 400 over 600, missed in seed 258 (known issue); RD_row worst 1,824 and 1,963 cycles from the AR handshake to ACT A, none over the bound; counted at the PHY as younger rows started ahead, up to 18 and 20 passes of one row, 51 and 52 rows passed seven times or more, at most 3 of them waiting at once | `make test-top` (row_aged_pattern) |
+| Four 64-byte reads of a weight-2 port queued at once to four VBAs of PC0 that each hold two queued RD_row of ports 0, 1 and 3 (weights 8, 4 and 2), 40 rounds per seed | every read within 600 cycles from ARVALID to the R beat; every RD_row within the row start bound (21,128 cycles) | reads worst 272 and 251 cycles over seeds 256 and 257, 0 of 160 over 600; RD_row worst 1,832 and 2,117 cycles from the AR handshake to ACT A, 0 over the bound | `make test-top` (row_claims_four_deep) |
+| 64-byte reads of a weight-2 port every 70 cycles to the VBA of the youngest queued RD_row while ports 0, 1 and 3 (weights 8, 4 and 1) stream RD_row on PC0, 400 reads per seed | every read within 600 cycles; every RD_row within the row start bound | reads worst 240 and 239 cycles over seeds 258 and 259, 0 of 400 over 600; RD_row worst 2,200 and 2,243 cycles from the AR handshake to ACT A, 0 over the bound | `make test-top` (row_aged_pattern) |
 | Four ports streaming 4 KB column reads, two per pseudo-channel | at least 1.8 beats per cycle, a target of the specification | 1.755 beats per cycle (0.439 per port); missed after three attempts (known issue) | `make test-top` (read_stream_bw) |
 | Refresh at its cap while column hits keep a bank open | batch within the stated bound (179 cycles), no deadlock | second REFPB at most 17 cycles after the batch was forced | `make test-top` (refresh_cap_hits) |
 | Refresh after a core reset alone, REFPB just before the reset | every bank keeps tRFCpb, every VBA refreshed before admission | 2 resets, intervals checked by the device model, sweep before the first client command | `make test-top` (refresh_core_reset) |
@@ -183,20 +190,15 @@ found by review, with its reason.
 
 | Item | Kind | Reason or figure |
 |---|---|---|
-| Row-stream shares at 8/4/2/2 (shares_8422_rows, shares_8422_mix) | failing tests, missed after two attempts | With every port streaming RD_row, port 0 (weight 8) gets 0.250 to 0.305 of the data cycles against 0.5, and 0.264 to 0.269 with half RD_row and half 64-byte reads. Its two row reads of return space per pseudo-channel are full in 43% of cycles, and when it has a head, that head waits behind lighter ports' rows on the same VBA in 58% of them. The remaining step would hold lighter ports' row admissions while a covered heavier port is short of return space, which gives up data-bus cycles for the shares. Measured again in this release on seeds 212 and 213: port 0 from 0.2502 (window 0) to 0.3053, mean RD_row wait from AR to RLAST 619, 653, 815 and 826 cycles (ports 0 to 3) at 1.999 beats per cycle; mix 0.2651 and 0.2568 in windows 0 and 10 at 1.860 beats per cycle. The testbench monitor cou_row_wait_mon (doc/architecture.rst, QoS arbiter) that splits port 0's wait by cause is in the testbench, but its table was not measured, because its rebuild did not finish on the loaded machine |
+| Row-stream shares at 8/4/2/2 (shares_8422_rows, shares_8422_mix) | failing tests | With the rows of one VBA chosen by the weighted order, port 0 (weight 8) gets 0.337 to 0.340 of the data cycles with every port streaming RD_row (0.250 to 0.305 before) and 0.366 to 0.371 with half RD_row and half 64-byte reads (0.264 to 0.289 before), against 0.5. The wait monitor (cou_row_wait_mon, seed 212, 100,000 cycles from cycle 20,000) splits port 0's cycles on each pseudo-channel into its data on the bus (33.7% and 33.6%), its head waiting for a row entry held by lighter ports' rows (23.3% and 24.0%), its own sequence chosen with no data yet (18.8% and 19.3%), its row a candidate while no sequence is being chosen (17.7% and 19.4%) and its row waiting for its VBA (4.7% and 2.2%); a lighter port's row was chosen over a candidate of port 0 in 0.02% and 0.04% of cycles. The ports still reserve return space at acceptance, so port 0 holds at most two row reads per pseudo-channel; the reservation at the start of a read is built at the ports separately |
 | Four-port column streaming (read_stream_bw) | failing test, missed after three attempts | 1.755 beats per cycle against 1.8 (1.587 and 1.730 before). Each port's bursts wait about 460 cycles from AR to the first beat. The idle-cycle monitor of the testbench (`make sim-top TESTS=ext`, read_stream_bw seed 13) charges the 12.2% idle data-bus cycles of each pseudo-channel to hits waiting for tRCDRD (4.1%), ACTs waiting for tRP (4.0%), and hits, ACTs and PREs legal one or two cycles before the scheduler offered them (1.4%, 1.4% and 1.3%); none to an empty queue, return space, refresh, tRRD, tRC or tFAW. There is one ACT per 31.8 bursts, so the address pattern is not the cause: both streams of a pseudo-channel reach their row ends together and all four banks close and open at once (Courante-HBMC microarchitecture, table Idle data-bus cycles of read_stream_bw by cause). A scheduler change that serves banks with a queued miss first was written but not tested at the top level in this release |
 | Drift tracking bandwidth with turnarounds (train_drift_write, train_drift_collide, train_reset_drift) | failing tests, missed after three attempts | Tracking bursts take 0.44% to 0.47% of the data-bus cycles, but the bus turnarounds that its probe writes and read-backs force among client bursts bring it to 1.18% to 2.32% on the busier pseudo-channel, against 1%. train_drift_reverse, listed here before the lookup was registered, now passes with 0.929% (seed 1) and 0.972% (seed 2) on PC1. The tests count the turnarounds as cycles used by tracking. At the reset timings a write-to-read turn costs 22 tCK, and the 1% of a 2,665-cycle period leaves about 29 tCK for turns beside the 12 bursts of a round, so at most one write-to-read turn fits, while a round under a pure read stream forces four (about 2.25%). Holding each drift access for up to 32 cycles until the bus ran in its direction was tried and raised the share (train_drift PC0 0.888% to 0.974%), so it was not kept. Tracking accuracy, the absence of data errors and the probe interval are met in these tests. A fourth attempt, rounds grouped by direction with shadowed main taps, met the share in two of the three tests but is not in this release (Drift tracking with shadowed main taps) |
 | Drift at three times the rate (train_drift_fast) | limit | No data errors, but the taps trail the eye by up to 3.61 taps; the requirement's two taps are stated for one tap per 10 us |
-| QoS service bound with a requester in debt | limit | The bound N + (4D + 1) x ceil(B / A) for a waiter that starts with debt B is derived for deficit caps below 64 and checked by a_served_in_bound in cou_qos. fv_qos_any now proves it from any reachable state by k-induction at a reduced size (7-bit deficits, 2-bit weights and quantum, deficit cap 1), with each step of its derivation asserted; fv_qos checks it to BMC 30 from reset at the same reduced widths. From a cap of 64 (the reset cap is 1024) a covered row head waiting for its VBA holds the refill and the turn, and the bound carries a counted term S for those cycles with no closed limit (one hold lasts at most H = 2,149 cycles at default timings, derived but not proved or measured). The assertion counts waits only with the age cap at 0, so the top-level share and latency tests (cap 1024) do not reach it; the qos_arb unit test service_debt does |
+| QoS service bound with a requester in debt | limit | The bound N + (4D + 1) x ceil(B / A) for a waiter that starts with debt B is derived for deficit caps below 64 and checked by a_served_in_bound in cou_qos. fv_qos_any now proves it from any reachable state by k-induction at a reduced size (7-bit deficits, 2-bit weights and quantum, deficit cap 1), with each step of its derivation asserted; fv_qos checks it to BMC 30 from reset at the same reduced widths. The assertion counts waits only with the age cap at 0, so the top-level share and latency tests (cap 1024) do not reach it; the qos_arb unit test service_debt does |
 | make formal under load | limit | `make formal` passes in `make ci` (567 s), but a full run with three jobs at a load average of about 46 on 8 cores stopped fv_timing, fv_timing_rtp and fv_col_sched at the 720 s limit per proof, although each passes in at most 502 s when run three at a time at a load of 23 to 38 |
-| Row exactly-once liveness | bounded proof | fv_row_gen proves that no admitted row request is dropped or duplicated and that each runs as one well-formed sequence (k-induction), and cou_sva_row_gen, bound to cou_row_gen in the top-level build, checks the same at the unit's ports in every top-level test. The progress bound, restated as two steps at a reduced size (two RD_row and two WR_row entries, 4 columns, three VBAs, fair environment, claims only on the watched VBA, bound 255 cycles), holds only to a BMC depth of 48 cycles (fv_row_gen_live), which covers each step's bound for waits that start early but does not reach the composite bound; no unbounded form was decided (abc pdr undecided after 2 to 20 minutes in every form tried). No simulation assertion bounds a row's wait, because claims can hold a row back without limit in the RTL as built (Claimed rows ahead of overdue rows) |
-| Claimed rows ahead of overdue rows | weakness | The rows of a VBA claimed by a waiting 64-byte read go ahead of every other row, including a row passed PASS_LIMIT (7) times. Each claim adds at most two sequences to such a row's wait, but the number of claims is not limited, so 64-byte reads that keep claiming other VBAs with rows queued hold an overdue row back for as long as they keep coming. row_overdue_claims shows it at the ports: a weight-1 RD_row waited up to 9,334 cycles from ARVALID to its first R beat (7,058 to 9,334 over three seeds) while 106 to 141 sequences of claimed VBAs ran ahead of it without a break (`make test-top`, row_overdue_claims). The specification gives no bound for that wait, so the test asserts only completion within 20,000 cycles and the data. fv_row_gen_live bounds it only with claims on the watched VBA alone, and only to a BMC depth of 48 cycles |
-| 64-byte reads that claim VBAs one after another (row_overdue_claims) | failing test | In row_overdue_claims the claiming 64-byte reads of ports 2 (weight 2) and 3 (weight 1), queued three deep behind their own port's held reads while ports 0 and 1 stream rows, waited up to 650, 781 and 649 cycles from ARVALID to the R beat over three seeds, against the 600-cycle target (6 of 1,390, 12 of 1,738 and 6 of 1,503 reads over 600). The test asserts that target and fails on it (listed in dv/tests/known_fail.txt). The wait was not split into the time behind the port's own reads and the time held by exclusion |
-| Row shares beside a stalled R channel (rready_stall_rows) | failing test | With port 3 holding RREADY low and ports 0 to 2 streaming RD_row at weights 8, 4 and 2, the three ports get equal shares (0.333 each against 0.571, 0.286 and 0.143) in every window, as in shares_8422_rows, whose cause the same row admission has. Training started during the stall, the data bus and port 3's data after its release meet their targets |
-| 64-byte reads queued four deep against queued rows (row_claims_four_deep) | failing test | Review finding 17 at the ports: four 64-byte reads of a weight-2 port, queued at once to four VBAs of PC0 that each hold two queued rows, waited up to 829 and 760 cycles from ARVALID to the R beat over two seeds (10 and 14 of 160 over 600). The rule that a queued row holds no VBA is specified and not built (Admission rules of the specification not yet built). Every RD_row started within the row start bound |
-| 64-byte reads that follow the youngest queued row (row_aged_pattern) | failing test | Review finding 18 at the ports: reads every 70 cycles to the VBA of the youngest queued row waited up to 807 cycles in seed 258 (7 of 400 over 600); seed 259 stays at 468 cycles and is reported XPASS. The aged-row token is specified and not built. The passes of each row are counted at the PHY as younger rows started ahead of it, an upper estimate of the passes the specification counts. At most three rows were waiting after their seventh pass at one time in either seed, fewer than the six or seven of the review's case, so the test does not show that the pattern brings that many together |
+| Row exactly-once liveness | bounded proof | fv_row_gen proves by k-induction (depth 2) that no admitted row request is dropped or duplicated, that each runs as one well-formed sequence, and that every choice is a candidate by the choice rules: no column work on its VBA, no column head held by the row path on its VBA unless the row holds the aged-row token or goes before the holder by block order, a client row read first chosen only as its port's oldest unstarted row read while its port can reserve, and no candidate ranked ahead of it. Its environment admits at most one row per VBA at a time, so the order of rows within one VBA is checked by the row_gen unit tests and the row queue's simulation assertions (a_rank_total, a_pick_cand, a_block_order), not by the proof. cou_sva_row_gen, bound to cou_row_gen in the top-level build, checks that each row runs once with its direction at the unit's ports in every top-level test. The progress bound, restated as two steps at a reduced size (two RD_row and two WR_row entries, 4 columns, three VBAs, fair environment, ROW_AGE at most 3, bound 255 cycles), holds to a BMC depth of 48 cycles (fv_row_gen_live), which covers each step's bound for waits that start early but does not reach the composite bound; no unbounded form was tried on this change |
+| Row shares beside a stalled R channel (rready_stall_rows) | failing test | With port 3 holding RREADY low and ports 0 to 2 streaming RD_row at weights 8, 4 and 2, the ports get 0.489 to 0.490, 0.340 to 0.341 and 0.169 to 0.171 of their data cycles against 0.571, 0.286 and 0.143 (0.333 each before), with the cause of shares_8422_rows. Training started during the stall, the data bus and port 3's data after its release meet their targets |
 | One-ID stream in weight_rewrite_rows_mixed_id | weakness | The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.247 to 0.261 (0.244 to 0.266) against a weight share of 0.727. The test asserts that the shares move toward the new weights, not that they reach them |
-| Per-VBA row limit in the service-bound proof | limit | fv_qos ties the row generator's full flags low, so only the one-cycle hold after a row admission is proved there; the limit itself is checked by the arbiter's unit testbench and by the row queue's assertion in every top-level test |
 | Column window held by work that cannot issue yet | weakness | The column scheduler's work flag keeps the command arbiter's column window open for up to 64 cycles while its only issuable work still waits on an interval, which can cost row throughput in mixed traffic; not measured beyond the listed tests |
 | Refresh behind a stream of hits | specification | A batch waits until no column request is queued for its VBA, so under a continuous stream of hits to that VBA it waits for its postponement cap, as specified |
 | Drift hold scope | limit | A main-tap update holds client admission on both pseudo-channels, not only the one whose byte is updated. cou_maint produces the hold per pseudo-channel, but cou_qos takes a single training flag. Giving each arbiter its own hold was tried: the qos_arb unit tests passed with a new per-channel hold test and fv_qos passed BMC 30, but train_drift's tracking share with turnarounds on PC0 rose to 1.012% against 1% (0.937% with the shared hold, one seed each), so it was not kept |
@@ -208,11 +210,10 @@ found by review, with its reason.
 | Hot page with a large hit cap | weakness | The write-miss wait behind read hits grows with HIT_CAP: 352 cycles at HIT_CAP 63 against the 300-cycle bound that col_sched/hot_page_write states for the default of 16 |
 | Core reset between a WR and its data | specification | The write-data launch queue is reset with the core, so such a block holds whatever the PHY drove (specified as undefined) |
 | cou_timing write data-bus map | weakness | Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case |
-| Claim timing | weakness | A claim takes effect the cycle after its head is first held, so one admission of the other path can slip in |
 | Setup timing at 533 MHz | missed after four whole-design runs | Best register-to-register figure -46.5 ps (first run, on an earlier RTL). The fourth run has -255.2 ps on 906 endpoints, one path family from a flop of cou_axi_port through the exclusion and grant of cou_qos_arb to the ports' write burst counters and the deficits, and a register-to-output miss of 712.4 ps from the drift update to o_phyctl_value. A version that updated the counters and the deficits from a registered grant was built (the unit segments sum to 1,769.5 ps against 1,876, doc/architecture.rst, Admission grant), but it stopped pseudo-channel 0 for 260 cycles in row_random seed 222, so it is not in this release. The stop was traced to a cycle in the row generator's order between candidate rows, which left no candidate chosen; the order now falls back to a total order in that case (doc/architecture.rst, Choice of the next sequence), and with that fallback the registered grant was rebuilt so that B leaves in the same cycle as before. In unit runs (`make synth` steps, tops cou_qos_arb, cou_axi_port and cou_qos) it gave register to register +427.7 ps, +735.0 ps and +342.4 ps, and the segments of the admission path sum to 1,792.6 ps against 1,876. That build passed the qos_arb, axi_port and row_gen unit testbenches and the core-group, shares, latency and row_random runs with figures equal to this release's, but it was not run through the whole suite, the planted faults or a whole-design synthesis, so it is not in this release. A fifth run, on the RTL with the timing tracker split and before the registered refresh enable, was stopped by its 12,600 s limit while ABC mapped the 160th module of the hierarchy, with the machine loaded three to six times over by other builds. Two earlier whole-design runs of this release did not finish either: one was killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one was stopped by the 3,600 s limit of syn/synth.sh under load; a third, of the RTL with the registered grant, was stopped when that change was taken out. The PHY control outputs are still combinational (a registered version was built with the shadowed drift taps and is not in this release) |
 | Layout (make pnr) | failing check, partial | cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map has no clock and needs a budget of its own; cou_rdpath (20,453 cells) is over the 20,000-cell limit of this round; cou_addr_map, cou_apb_cdc, cou_regs and cou_timing were not laid out, because the shared machine had too little free memory for most of the time available |
-| Admission rules of the specification not yet built | feature not built | The specification now states return space reserved when a read starts, reads of one ID admitted in request order across both pseudo-channels, an R burst started only once every beat is admitted, at most one admitted RD_row that cannot start per pseudo-channel for a port whose return space is full, VBA ownership from the choice of a sequence, and the aged-row token with its ROW_AGE register (0x16C), with a row start bound of 21,128 cycles and a 64-byte read bound sum of 507 cycles. The Murphi admission model checks these rules. The RTL still runs the earlier rules (column-head claims, return space reserved at admission) and ROW_AGE reads 0. A first build of the return-space rule did not raise port 0's share in shares_8422_mix (0.284 to 0.294 against 0.5), stopped a pseudo-channel in shares_8422_rows, and raised the claiming reads of row_overdue_claims to 1,161 cycles, so it is not in this release. The two faults that the verifier found in these rules are closed in the specification and the model: a RD_row whose port cannot reserve is now passed by the rows of other ports to any 4 KB block, so a stalled port's row no longer holds back other ports' rows on its VBA, and a RD_row head that could not reserve is admitted only while two RD_row entries of its pseudo-channel are free and its VBA holds no row, so such rows no longer fill the row queue (model variant admission_no_park_leaves_entry stops on the row entry check without the rule). The RTL builds neither |
+| Admission rules of the specification not yet built | feature not built | The row choice, VBA ownership from the choice, the block order at admission and the aged-row token with its ROW_AGE register (0x16C, reset 512) are built. Return space reserved when a read starts, reads of one ID admitted in request order across both pseudo-channels, an R burst started only once every beat is admitted and at most one admitted RD_row that cannot start per pseudo-channel are rules of the ports and are not in this release: the row generator takes i_rsv_ok and i_promote per port, tied to 1 and 0 in cou_hbmc, and its row read start event is not connected. Unchosen client rows are not held back while training runs (review finding 24), because training still drains every queued row before it starts |
 | Drift tracking with shadowed main taps | feature not built | The grouped rounds with four probe-tap sets per direction, the commit of shadowed main taps in a held data cycle and the registered PHY control port were built and brought train_drift_write and train_drift_collide under 1% (0.677% and 0.931% with turnarounds and commits), but their commits moved main taps against the round's own measurement in train_drift_turn_stream, train_drift_reverse and a core reset in the middle of a round (up to 2.59 taps from the eye centre), and the probe interval of train_drift and train_drift_reverse passed 6 us by up to 226 cycles (doc/design_review.rst, finding 19). Merged onto this release's RTL and rerun one seed at a time: train_drift_collide (0.931%), train_reset_drift (0.610%), train_drift_reverse seeds 1 and 2 and train_reset_mid_round seed 2 pass, while train_drift still fails on its probe interval (3,218 cycles against 3,198), train_drift_turn_stream on one PC1 commit that moved five read taps the wrong way (2.64 taps from the centre) and train_drift_write_stream on its share (1.102%). A revision that returns each maintenance read with its probe-tap set (the round took probe results in return order, which the scheduler does not keep), charges a round the idle time of its two turnarounds and lowers the reset DRIFT_PERIOD to 2,800 cycles was written but has not been built or run, so the build is not in this release |
-| Coverage gaps | open cover points | `make coverage` passes with nine cover points listed in dv/cov/gaps.txt. Two are of the aged-row token, which is not built. Three are unreachable by construction: PREA in command phase 1 (named point and cross bin), because PREA is only the first command after a core reset, and a WR_row to a VBA whose partner bank alone has a refresh due, because refresh owes and blocks whole VBAs, so the requirement of every command kind in both phases is not met for PREA. Four were reached by an earlier run and are not reached on this release: a WR_row admitted while its VBA is owed refresh (c_wr_row_refresh_due) and the refresh that follows it, and the column read and write queues full; the cause was not traced. row_odd_ccds, row_queue_full, weight_rewrite_zero and train_claim_drift were added for the other points that the earlier run missed and reach them |
+| Coverage gaps | open cover points | dv/cov/gaps.txt lists seven cover points. The points of the aged-row token, the head classes and the row queue were rebound to the new token, class and choice signals, and `make coverage` was not run on this change, so which of them the suite reaches is not measured. Three are unreachable by construction: PREA in command phase 1 (named point and cross bin), because PREA is only the first command after a core reset, and a WR_row to a VBA whose partner bank alone has a refresh due, because refresh owes and blocks whole VBAs, so the requirement of every command kind in both phases is not met for PREA. Four were reached by an earlier run and are not reached on the previous release: a WR_row admitted while its VBA is owed refresh (c_wr_row_refresh_due) and the refresh that follows it, and the column read and write queues full; the cause was not traced |
 | Urgent-write bound check | weakness | full_queues and read_behind_write_stream take each write's admission from the admission output inside the design (tb_top.dut.adm_valid and adm), which is the specification's ordering point but not a port. The bound's hit-run term assumes that reads arriving later in the write's bank are not older than the capped run, which a long run of other banks' reads could break |
-| Unit input-to-output paths | weakness | Some units pass an input to an output without a register: the exact check of cou_timing (i_chk_row_bank to o_chk_row_ok, 12 endpoints, -460.6 ps in the unit run), the grant of cou_qos (i_req to o_req_grant, -1,197.0 ps, and i_train_active to o_col_claim), i_rready to o_stat_rd_first in cou_axi_port (-139.3 ps), i_bank_open to o_bank_need in cou_row_gen (-64.3 ps on 16 endpoints in its unit run) and the grant of cou_cmd_arb (above). cou_refresh has none since it registers its enable and counter events. Their slack in the block depends on the neighbouring units and is measured only by a whole-design run |
+| Unit input-to-output paths | weakness | Some units pass an input to an output without a register: the exact check of cou_timing (i_chk_row_bank to o_chk_row_ok, 12 endpoints, -460.6 ps in the unit run), the grant of cou_qos (i_req to o_req_grant, -1,197.0 ps, measured before o_col_claim was removed), i_rready to o_stat_rd_first in cou_axi_port (-139.3 ps), i_bank_open to o_bank_need in cou_row_gen (-64.3 ps on 16 endpoints in its unit run) and the grant of cou_cmd_arb (above). cou_refresh has none since it registers its enable and counter events. Their slack in the block depends on the neighbouring units and is measured only by a whole-design run |
