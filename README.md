@@ -166,7 +166,7 @@ measured on the release before that change.
 | Drift at three times the required rate | no data errors | 0 client data errors, worst 3.61 taps | `make test-top` (train_drift_fast) |
 | Main-tap updates only between bursts, one tap at most | proved | unbounded proof (abc pdr) at small sizes, 73 s wall and 62 s process time with three proofs at a time; a copy without the in-flight check caught (F9); both cover points of fv_drift_cover reached (steps 28 and 30) | `make formal` (fv_drift), `make formal-faults` |
 | Top-level tests | all pass | 121 runs of 69 tests: 107 pass, 13 runs of 10 listed tests fail as listed (Known issues) and one run of a listed test passes (row_aged_pattern seed 259, reported XPASS); none fails unlisted. Run within `make ci` with coverage instrumentation | `make test` |
-| Unit testbenches | all pass | 202 of 202 runs pass over nine unit testbenches within `make ci`; the row_gen testbench has since gained choice_cycle, which builds a cycle in the row choice order (37 of 37 row_gen runs pass with it) | `make test-unit` |
+| Unit testbenches | all pass | 202 of 202 runs pass over nine unit testbenches within `make ci` on the previous release. After the row choice change: row_gen 41 of 41 (new token_age, token_rsv, promote, vba_weighted, block_order and col_work tests and random port return space), qos_arb 19 of 19 (new block_order and train_stop tests) and regs 25 of 25; the other six testbenches were not rerun; of the changed files they compile only cou_pkg, to which types and a configuration field were added | `make test-unit` |
 | Planted faults (53 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 52 killed and 1 waived (M37, the reset value of a register that is always loaded before use, proved equivalent by a k-induction miter, dv/mutants/equiv.sh). Within `make ci` 46 were killed, M37 proved equivalent and six of cou_refresh (M39 to M44) could not be applied, because the registered refresh enable had moved their lines; with their lines moved (M41 now on the registered postponement event) all six were run again alone and killed. M38 and M55 moved with the row choice fallback and were run again and killed | `make mutants-ci` |
 | SymbiYosys proofs | all proved, each decided within CI time | Within `make ci` (three jobs, 720 s limit per proof) all sixteen pass in 567 s: fv_qos BMC 30 at 7-bit deficits (270 s, the longest), fv_col_sched BMC 10 at 8 read and 4 write entries (241 s), fv_timing and fv_timing_rtp k-induction 12 (225 s, 166 s), fv_axi_rd_order BMC 14 (184 s), fv_refresh unbounded (abc pdr, 150 s), fv_firewall BMC 10 (109 s), fv_drift unbounded (38 s), fv_row_gen_live BMC 48 at three VBAs (65 s, a bounded result), the rest under 80 s. Three at a time at a load average of about 46, an earlier full run stopped fv_timing, fv_timing_rtp and fv_col_sched at the limit, so the target depends on the machine's load. Planted faults: all 17 caught (F9 as a BMC, F19 at three VBAs). Sizes and depths are in doc/formal.rst | `make formal`, `make formal-faults` |
 | Line and branch coverage of rtl/ over the unit and top-level tests | at least 90% of each, every cover point hit or listed | 4,592 of 4,621 lines (99.4%) and 1,466 of 1,495 branches (98.1%); every cover point of the test plan hit except the nine listed in dv/cov/gaps.txt with their reasons (Known issues, Coverage gaps) | `make coverage` |
