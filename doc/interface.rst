@@ -764,10 +764,12 @@ A row request starts within S cycles of the later of its admission and the
 first cycle in which it is not parked (its admission for row writes and
 maintenance rows). The case covered has refresh at any cap and any column
 traffic, and no training round. The row reaches ROW_AGE A cycles after that
-cycle. Each row request admitted before it on its pseudo-channel, at most
-seven, can then hold the aged-row token once ahead of it, and the row then
-takes the token itself. Before each of these token periods the token can
-stay free while a column head waits for the VBA of the row next in turn.
+cycle. The other row requests of its pseudo-channel, at most seven, can
+then hold the aged-row token once each ahead of it: those admitted before
+it, and one admitted after it that took the token while it was younger than
+ROW_AGE. The row then takes the token itself. Before each of these token
+periods the token can stay free while a column head waits for the VBA of
+the row next in turn.
 
 .. table:: Row start bound S
 
@@ -775,7 +777,7 @@ stay free while a column head waits for the VBA of the row next in turn.
    Term                                                       Cycles         Default
    ========================================================== ============== ========
    Wait until the row has reached ROW_AGE                     A              512
-   Token periods of rows admitted before it                   7 x (H + T)    21,749
+   Token periods of the other rows, at most seven             7 x (H + T)    21,749
    Token period of the row itself                             H + T          3,107
    Total                                                      A + 8 (H + T)  25,368
    ========================================================== ============== ========
