@@ -356,6 +356,12 @@ rows that cannot start. A reviewer who had no part in the change worked
 cases through it against the requirements and the whole plan. The findings
 are fixed in the plan and written into the interface specification, and are
 not yet built in the RTL. A test named as planned is not yet written.
+Checking the rules in the admission model added four rules that the plan
+leaves open: the token holder and a promoted row bring the rows they must
+follow in block order, a promotion covers the port's unstarted rows ahead
+of the promoted one, a port's own WR_row to the block of its queued RD_row
+waits at admission, and the token is dropped while training runs. They are
+given in Ordering models, section Counterexamples and rules.
 
 .. table:: Findings of the review of the row choice change
 
@@ -363,23 +369,27 @@ not yet built in the RTL. A test named as planned is not yet written.
    #   Failing case                     Severity Fix or reason                     Test or run
    === ================================ ======== ================================= ===================================
    20  Port 1 streams RD_row at a 64 KB high     A column head held only by the    Planned: top-level test of a
-       stride, so every row lands on             row path's ownership of its VBA   one-VBA row stream against
-       VBA 3 of PC0. Port 3's 64-byte            counts as pending, so no further  64-byte reads and a drift probe
-       read to VBA 3 is held by the              row on that VBA is chosen until   to that VBA, each against its
-       owned VBA and so is not pending,          it is admitted, except the token  bound; row_claims_four_deep (top
-       and each next row is chosen as            holder and rows it must follow in level) against 600, a known
-       the last one ends. The read and           block order. The token is not     failure on the current RTL;
-       the rest of port 3's PC0 queue            taken while such a head waits on  admission model (make model)
-       never move. Drift probes to               the VBA of the row next in turn
-       VBA 7 starve the same way.
-   21  Port 3 issues RD_row X and then  high     A column read whose ID has no     Planned: top-level test of a
-       a 64-byte read Z on PC0. Z                older unstarted read may reserve  RD_row followed by a 64-byte read
-       reserves only after X in port             ahead of its port's unchosen      of another ID and of the same ID
-       order, and X waits its weighted           RD_rows while the space left      on a light port while heavier
-       turn behind ports 0 to 2, up to           covers 64 slots for each. A       ports stream rows, each read
-       about 14 sequences or 900                 column read behind an unchosen    against 600 cycles; admission
-       cycles. With the same ID, Z's             RD_row of its own ID promotes     model with the bypass, checked
-       data also follows X's.                    that row to just after the token  for deadlock (make model)
+       stride, so every row lands on             row path (its ownership of the    one-VBA row stream against 64-byte
+       VBA 3 of PC0. Port 3's 64-byte            VBA, and possibly the token)      reads and a drift probe to that
+       read to VBA 3 is held by the              counts as pending, so no further  VBA, each against its bound;
+       owned VBA and so is not pending,          row on that VBA is chosen until   row_claims_four_deep (top level)
+       and each next row is chosen as            it is admitted, except the token  against 600, a known failure on the
+       the last one ends. The read and           holder and rows it must follow in current RTL; admission model
+       the rest of port 3's PC0 queue            block order. The token is not     scenario 5 and variants
+       never move. Drift probes to VBA           taken while such a head waits on  admission_no_head_pending and
+       7 starve the same way.                    the VBA of the row next in turn   admission_no_token_yields (make
+                                                                                   model)
+   21  Port 3 issues RD_row X and then  high     A column read whose ID has no     Planned: top-level test of a RD_row
+       a 64-byte read Z on PC0. Z                older unstarted read may reserve  followed by a 64-byte read of
+       reserves only after X in port             ahead of its port's unchosen      another ID and of the same ID on a
+       order, and X waits its weighted           RD_rows while the space left      light port while heavier ports
+       turn behind ports 0 to 2, up to           covers 64 slots for each. A       stream rows, each read against 600
+       about 14 sequences or 900                 column read behind an unchosen    cycles; admission model scenario 6,
+       cycles. With the same ID, Z's             RD_row of its own ID promotes     checked for deadlock, and variants
+       data also follows X's.                    that row, with the port's         admission_no_bypass,
+                                                 unstarted rows ahead of it and    admission_no_promotion and
+                                                 the rows it must follow in block  admission_same_id_promotion_only
+                                                 order, to just after the token    (make model)
                                                  holder. Both waits are terms of
                                                  the read bound
    22  Port 1 holds RREADY low with its high     A row's age counts only while its rready_stall_rows (top level), a
@@ -394,19 +404,22 @@ not yet built in the RTL. A test named as planned is not yet written.
                                                                                    (make model)
    23  Port 1's unstartable RD_row X    high     An unchosen RD_row takes its      Planned: the stalled-R test with
        reads block K. Port 2's 64-byte           place against other ports'        another port's 64-byte write and
-       write to K waits at admission             requests when it is chosen.       WR_row to the stalled row's
-       until X's last column, which              Another port's write to its block block, each completing, and the
-       never comes, and holds up port            is admitted and done first. The   row's data checked against the
-       2's PC0 queue and its B. A                port's own writes to the block    new contents after release;
-       WR_row of port 2 to K waits               wait at admission, WR_row         admission model (make model)
-       behind X too.                             included, and the token holder's
-                                                 block takes no new writes
+       write to K waits at admission             requests when it is chosen.       WR_row to the stalled row's block,
+       until X's last column, which              Another port's write to its block each completing, and the row's data
+       never comes, and holds up port            is admitted and done first. The   checked against the new contents
+       2's PC0 queue and its B. A                port's own writes to the block    after release; admission model
+       WR_row of port 2 to K waits               wait at admission, WR_row         scenarios 7 and 8 with the data
+       behind X too.                             included, and the token holder's  order check, and variants
+                                                 block takes no new writes         admission_writes_wait_for_rows and
+                                                                                   admission_own_row_write_at_choice
+                                                                                   (make model)
    24  A port stalls R while holding an medium   Training drains only chosen and   rready_stall_rows (top level),
        unstartable RD_row, and                   running sequences and the column  whose training during the stall
        train_start stops admission and           queues. Unchosen rows stay queued passes on the current RTL;
-       waits for the back end to drain.          and are not chosen until training admission model with training
-       The row never starts, so                  ends, and no row holds the token  (make model)
-       training never runs.                      while training runs
+       waits for the back end to drain.          and are not chosen until training admission model scenario 2 with
+       The row never starts, so                  ends, and no row holds the token  training, and variant
+       training never runs.                      while training runs               admission_token_in_training (make
+                                                                                   model)
    === ================================ ======== ================================= ===================================
 
 The read bound of the interface specification, restated on these rules,

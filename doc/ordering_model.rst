@@ -9,12 +9,15 @@ Ordering models
 .. sectnum::
 
 
-Admission, return-space reservation and VBA ownership, and the column
-scheduler pipeline, are checked with two Murphi models. The models are run
-with Rumur. ``admission.m`` works at message level and covers the admission
-of reads from two AXI ports on both pseudo-channels, the reservation of
-return space, the ownership of a VBA by the row path, the aged-row token, a
-stalled R channel, the training drain and the R order of each port.
+Admission, return-space reservation, the row choice and the block order,
+and the column scheduler pipeline, are checked with two Murphi models. The
+models are run with Rumur. ``admission.m`` works at message level and covers
+the admission of reads and writes from two AXI ports on both
+pseudo-channels, the reservation of return space with the column-read
+bypass and promotion, parked rows, the ownership of a VBA by the row path,
+the order of the row choice, the block order of a 4 KB block, the aged-row
+token, a stalled R channel, the training drain and the R order of each
+port.
 ``col_sched.m`` works cycle by cycle and covers the column scheduler of one
 pseudo-channel with its two selection stages, the command arbiter re-check
 and the bank-state tracker. Both sit in ``dv/murphi`` and are run by
@@ -27,11 +30,11 @@ Admission model
 Contents
 --------
 
-Two client ports send reads only, each port on one AXI ID, to two
-pseudo-channels of two VBAs each. Every request of a run is queued at its
-port from the start, in one of five fixed scenarios, and the model explores
-every order of admission, choice, data return and R transfer. The elements
-of the model are listed below.
+Two client ports send reads and writes to two pseudo-channels of two VBAs
+each, two 4 KB blocks per VBA. Every request of a run is queued at its port
+from the start, in one of nine fixed scenarios, and the model explores
+every order of admission, choice, column issue, data return and R transfer.
+The elements of the model are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -40,58 +43,80 @@ of the model are listed below.
    * - Element
      - Modeled as
    * - Client ports 0 and 1
-     - Four reads each, on one ID. A read is a RD_row or a 64-byte column
-       read of one or two pieces of one burst.
+     - Four requests each. A request is a RD_row, a 64-byte column read of
+       one or two pieces of one burst, a 64-byte column write or a WR_row,
+       with an AXI ID (0 or 1) and a block.
    * - Admission order
-     - The reads of one ID are admitted in AR order across both
-       pseudo-channels. Any admissible head may be admitted in any step,
-       which includes every order that DWRR and the age cap can give.
+     - The reads of a port are queued per pseudo-channel in AR order and
+       its writes in AW order, and the reads of one ID are admitted in AR
+       order across both pseudo-channels. Any admissible head may be
+       admitted in any step, which includes every order that DWRR and the
+       age cap can give.
    * - Return space
      - Four slots per port and pseudo-channel (two RD_row). A column piece
-       reserves one slot at admission. A RD_row reserves two when its
-       sequence is chosen. Reservations follow each port's request order on
-       each pseudo-channel, so a column piece is not admitted while its
-       port has an admitted row on that pseudo-channel that has not
-       reserved. Slots are freed as R beats are sent.
+       reserves one slot at admission and a RD_row two at its choice, in
+       each port's request order on each pseudo-channel. A column read
+       whose ID has no older unstarted read may reserve ahead of its
+       port's unstarted RD_rows while two slots stay for each of them.
+       Slots are freed as R beats are sent.
    * - Column path
-     - Two entries per pseudo-channel. A piece is admitted only while no
-       sequence is chosen or running on its VBA and the aged-row token is
-       not on its VBA, and issues at any later step.
+     - Two entries per pseudo-channel, shared by reads and writes. A column
+       request is admitted only while no sequence is chosen or running on
+       its VBA, the token is not on its VBA and the block order allows it.
+       It issues at any later step, after the writes placed before it on
+       its block and, for a write, after the reads placed before it (the
+       column scheduler's hazard rules).
    * - Row path
-     - Two entries per pseudo-channel, one per port as in the design's four
-       entries for four ports, at most two pending rows per VBA and at most
-       two chosen sequences per pseudo-channel. A row is chosen when it is
-       the oldest row of its VBA, not counting an older row of the other
-       port that cannot reserve, its port can
-       reserve for it in request order and no column request to its VBA is
-       pending or waiting at the head of its port. A port whose return
-       space is full holds at most one admitted row that cannot reserve on
-       each pseudo-channel, because a row head is admitted only while the
-       port's free slots cover every admitted row of the port that has not
-       reserved. A head that could not reserve is admitted only to a VBA
-       without rows and only while both entries are free. A chosen sequence
-       runs to its last column as one step.
+     - Two RD_row and two WR_row entries per pseudo-channel and at most two
+       chosen sequences per pseudo-channel, with no limit per VBA. A RD_row
+       head is admitted while the port's free slots cover its unstarted
+       rows, and one that would be parked only while no RD_row entry holds
+       a parked row (the design's two of four entries, halved). A row can
+       start when its port can reserve for it, no column request to its VBA
+       is pending or waits at the head of its port on the row path, and the
+       rows that it must follow in block order have started. The choice
+       takes the token holder and the rows it must follow first, then the
+       promoted rows and the rows they must follow, and otherwise any row
+       that can start, which includes every order of the weighted round. A
+       chosen sequence runs to its last column as one step.
+   * - Promotion
+     - A column read that has reached the head of its port's queue while
+       its ID has an older unstarted RD_row promotes the oldest such row and
+       the unstarted rows of its port ahead of it on that pseudo-channel.
    * - Aged-row token
      - One per pseudo-channel. Time is not modeled, so the token may be
-       taken at any step, by the oldest row of the pseudo-channel whose port
-       can reserve for it, and only while no column head of its VBA waits
-       at admission. It is released when its row is chosen.
+       taken at any step by the earliest admitted row that is not parked,
+       and it stays free while a column head waits on that row's VBA. It is
+       released when its row is chosen and dropped at train_start. It stops
+       column admissions to its VBA, and writes to its block while a RD_row
+       holds it.
+   * - Block order
+     - A write of a port to the block of its own queued RD_row, and a column
+       request to the block of a queued WR_row, wait at admission. WR_rows
+       of one block start in admission order, and a RD_row starts after
+       every queued WR_row of its block.
+   * - Data order
+     - Each write takes its place among the writes of its block at
+       admission. A 64-byte read is placed at admission and a RD_row at its
+       choice. A row sequence is done at its choice, because the row path
+       owns its VBA from then on.
    * - R channel
-     - The oldest unfinished read of the port sends its next beat when the
+     - The oldest unfinished read of an ID sends its next beat when the
        beat's data is back. A column burst starts only once every piece is
-       admitted. A RD_row's beats are sent in one step.
+       admitted, and a started burst keeps the channel to its end. A
+       RD_row's beats are sent in one step.
    * - Stalled R channel
      - Port 1 may hold RREADY low from any step to the end of the run.
    * - Training
      - In scenario 2, one train_start at any step after port 1 has stalled.
-       Client
-       admission stops, the drain waits for started work only (column
-       pieces admitted and not issued, and chosen sequences), and one
-       maintenance column request then goes to VBA 1 of PC0 under the
-       client column rules.
+       Client admission stops, no row is chosen, the token is dropped, the
+       drain waits for started work only (column requests admitted and not
+       issued, and chosen sequences), and one maintenance column request
+       then goes to VBA 1 of PC0 under the client column rules.
 
-The scenarios are listed below. Each names the reads of a port in AR order
-as kind, pseudo-channel and VBA, with the pieces of a column read.
+The scenarios are listed below. Each names the requests of a port in
+request order as kind, pseudo-channel and VBA, with the block, the ID and
+the pieces of a column read where they are not 0, 0 and 1.
 
 .. list-table::
    :header-rows: 1
@@ -116,15 +141,37 @@ as kind, pseudo-channel and VBA, with the pieces of a column read.
    * - 4
      - RD_row PC0 VBA 0, RD_row PC0 VBA 1, RD_row PC0 VBA 0, RD PC1 VBA 1
      - RD_row PC0 VBA 1, RD_row PC0 VBA 0, RD_row PC0 VBA 1, RD PC1 VBA 0
+   * - 5
+     - RD_row PC0 VBA 0, blocks 0, 1, 0 and 1
+     - RD PC0 VBA 0 block 1, RD_row PC1 VBA 0, RD PC0 VBA 0, RD PC0 VBA 1
+   * - 6
+     - RD_row PC0 VBA 0, RD_row PC0 VBA 1 block 1, RD_row PC0 VBA 0 block
+       1, RD_row PC0 VBA 1
+     - RD_row PC0 VBA 1 (X), RD PC0 VBA 0 ID 1 (Z), RD_row PC0 VBA 1 block
+       1 ID 1 (X2), RD PC0 VBA 0 block 1 ID 1 (Z2)
+   * - 7
+     - WR PC0 VBA 0, WR_row PC0 VBA 0, RD PC0 VBA 0, RD_row PC0 VBA 0
+     - RD_row PC0 VBA 1, RD_row PC0 VBA 1 block 1, RD_row PC0 VBA 0 (X),
+       RD PC1 VBA 1
+   * - 8
+     - RD_row PC0 VBA 0 (X), WR_row PC0 VBA 0 (W2), RD PC0 VBA 0, WR PC0
+       VBA 0
+     - WR_row PC0 VBA 0 (W), RD PC0 VBA 0, RD_row PC0 VBA 0, WR PC0 VBA 0
+       block 1
 
 Scenario 0 is the crossed case of the admission review: X, D1, D2 and Z
 against Y, E1, E2 and Qr, with Z on the VBA of Y and Qr on the VBA of X.
 Scenario 1 has port 0 alternate RD_row and 64-byte reads of one ID on one
 VBA. Scenario 2 lets port 1 fill its PC0 return space with two rows and
-queue a third on the VBA that port 0 reads later. Scenario 3 queues rows of
-both ports on the VBA of waiting 64-byte reads. Scenario 4 lets both ports
-fill their PC0 return space with two rows and queue a third there that
-cannot reserve.
+queue a third on the VBA that port 0 reads later, and is the one with
+training. Scenario 3 queues rows of both ports on the VBA of waiting 64-byte
+reads. Scenario 4 lets both ports fill their PC0 return space with two rows
+and queue a third there that cannot reserve. Scenario 5 is a one-VBA row
+stream at a 64 KB stride against 64-byte reads of that VBA. Scenario 6 has
+a light port send a RD_row and then 64-byte reads of another ID and of the
+row's ID while the other port streams rows. Scenario 7 parks a RD_row of
+port 1 on a block that port 0 then writes and reads. Scenario 8 puts both
+ports' RD_rows, WR_rows and column requests on one block.
 
 Checks
 ------
@@ -139,43 +186,58 @@ The checks below are made in every reachable state.
      - Form
    * - Deadlock
      - A state with no enabled step in which some port with RREADY high has
-       unfinished reads, or training has not ended, is an error (Rumur stuck
-       detection).
+       unfinished requests, or training has not ended, is an error (Rumur
+       stuck detection).
    * - Progress
      - From every state, a state in which every port with RREADY high has
-       finished and training has ended must be reachable (liveness).
+       finished and training has ended must be reachable (liveness), so
+       every row starts and every column request is admitted.
    * - One path per VBA
-     - No VBA has a pending column piece and a chosen sequence at once. The
-       row choice and column issue steps also assert it.
+     - No VBA has a pending column request and a chosen sequence at once.
+       The row choice and column issue steps also assert it.
    * - Return space
      - Reservations never exceed the four slots of a port, and every
        returned beat has a reserved slot, so returning data never waits.
-   * - Stuck rows
-     - A port holds at most one admitted row that cannot reserve per
-       pseudo-channel.
+   * - Parked rows
+     - A port holds at most one parked row per pseudo-channel.
    * - Row entry left
-     - A pseudo-channel whose row entries are all taken and that has no
-       chosen sequence holds a row whose port can reserve for it.
+     - A pseudo-channel whose RD_row entries are all taken and that has no
+       chosen RD_row holds a row that is not parked.
    * - Token
      - The token holder is an admitted, unchosen row of its
-       pseudo-channel.
+       pseudo-channel, and no row holds the token while training runs.
    * - Read wait
-     - While a column head waits only on the row path (its port has space
-       and no older row of its port is waiting to reserve), at most
-       READ_ROW_WAITS (2) sequences are chosen on its VBA.
+     - While a column head waits on the row path's ownership of its VBA, at
+       most READ_ROW_WAITS (1) sequences are chosen on its VBA, counted from
+       the last choice or token step at which it could have been admitted
+       but for a full column queue.
+   * - Read behind its rows
+     - While a 64-byte read at the head of its port waits behind its port's
+       unstarted RD_rows in the case of the read bound (behind a row of its
+       ID whose port can reserve, or behind rows of other IDs with space
+       for a bypass), no sequence of another port is chosen on its
+       pseudo-channel other than the token holder, the promoted rows and
+       the rows these must follow (BEHIND_ROW_WAITS, 0).
+   * - Data order
+     - Every read returns exactly the writes placed before it on its block,
+       and every write is done in its place among the writes of its block.
    * - R order
-     - Every R beat belongs to the oldest unfinished read of its ID.
+     - Every R beat belongs to the oldest unfinished read of its ID, and a
+       started burst is not interleaved.
    * - Bookkeeping
-     - The counts kept beside the requests (reserved slots, waiting,
-       chosen and column requests per VBA) agree with the requests.
+     - The counts kept beside the requests (reserved slots and column
+       requests per VBA) agree with the requests.
 
-The model has nine cover points (both ports full with a row that cannot
-reserve, a row admitted that cannot reserve, the token stopping a column
-head, the row queue full beside a row that cannot reserve, a column head
-waiting for a chosen row, a column admitted over an
-unchosen row of its VBA, a burst with one piece admitted, training ended
-while port 1 stalls, and two chosen sequences on a pseudo-channel). Each
-must be reached for the run to pass.
+The model has fourteen cover points (both ports full with a parked row,
+the token stopping a column head, a column head waiting on ownership, the
+token held free for such a head, a column request admitted over an
+unchosen row of its VBA, the row queue full beside a parked row, a column
+read reserved ahead of an unstarted row, a promoted row that can be chosen,
+a row chosen beside an unchosen row of its VBA, a write done ahead of a
+parked row of its block, a RD_row waiting for a WR_row of its block, a
+burst with one piece admitted, training ended while port 1 stalls, and two
+chosen sequences on a pseudo-channel). Each must be reached for the run to
+pass.
 
 
 Column scheduler model
@@ -299,39 +361,44 @@ Admission model
 
 The points below were decided in writing the model.
 
-#. Reads only. Writes, WR_row and the write buffer are left out, because
-   the reservation, ownership and token rules act on reads and the run must
-   stay under five minutes. Data values are therefore not checked, and the
-   R order check stands in for data order.
-#. One ID per port. With one ID, AR order and ID order are the same, so
-   the rule that a column burst starts only once every piece is admitted
-   cannot change an outcome here. The rule is kept in the model, and a
-   variant without it is not run.
+#. Writes carry no data and no write buffer. A write is offered for
+   admission as if its data were buffered, and the data check counts the
+   writes placed and done per block instead of comparing values. B, partial
+   writes and read-modify-write are left out.
+#. Two IDs only where they matter. Scenario 6 uses both IDs of port 1, and
+   every other scenario uses ID 0, so AR order and ID order are the same
+   there.
 #. Time is not modeled. A row may take the token at any step, which covers
    every age setting. The model therefore shows that the rules are free of
-   deadlock and that a read waits for a bounded number of sequences, not
+   deadlock, keep the block order and bound a read's wait in sequences, not
    that the cycle bounds of the specification hold.
-#. The read wait is counted from the step at which the read is at the head
-   of its port with return space and no older row of its port waiting to
-   reserve. Before that, the read waits on its own port (its R channel or
-   its older reads), which no rule of the arbiter can shorten. The
-   sequences chosen or running on its VBA at that step are not counted,
-   because they were chosen before the read could be admitted.
-#. A row is not chosen while a column head of its VBA waits only on the
-   row path, unless the row holds the token, and the token is not taken
-   while such a head waits. Without these two rules a column head could
-   be passed by every row of its VBA in turn. The model at its size does
-   not need them (section 5.3), and both are kept because the bound of the
-   specification relies on them.
-#. The token goes to the oldest row whose port can reserve for it. A row
-   that cannot reserve does not hold back a younger row of another port on
-   its VBA. Both are counterexamples of section 5.1.
-#. A chosen sequence is one step, and a RD_row's R beats are one step.
-   Column slots held by a running sequence, tR2RS and the pipelining of
-   activates only delay steps and are not modeled.
+#. The weighted round and age are left free. After the token class and the
+   promotion class any row that can start may be chosen, which includes
+   every order of the round, so no result depends on the weights.
+#. The read wait is counted from the last choice or token step at which the
+   head could have been admitted but for a full column queue. The arbiter
+   admits such a head within a few cycles, which the model's free order
+   does not force, and the model's two column entries fill far sooner than
+   the design's 64. Before that point the read waits on its own port (its R
+   channel, its older reads or the queue), which no rule of the row path
+   can shorten.
+#. A column head that waits on the row path counts as pending for the
+   choice of rows on its VBA and keeps the token free, and a head held by
+   the ownership and the token at once counts too. Variant
+   admission_no_token_yields passed until the last point was added, because
+   the token holder's own choice then hid the head.
+#. A chosen sequence is one step, and a RD_row's R beats are one step. Two
+   chosen sequences may be on one VBA, which the design does not allow
+   before the first one's banks close. Column slots held by a running
+   sequence, tR2RS and the pipelining of activates only delay steps and are
+   not modeled.
 #. train_start comes only in scenario 2 while port 1 stalls, where port 1
-   holds a row that cannot reserve, to keep the run under five minutes. Training drains started work only, so admitted rows that
-   cannot start stay queued through training.
+   holds a row that cannot reserve, to keep the run under five minutes.
+#. Two RD_row entries per pseudo-channel, one per port as in the design's
+   four entries for four ports, and one entry for parked rows, half of the
+   design's two. Counterexample A9 needs a port to hold two unstarted rows
+   beside the other port's row, so the model is also run with three
+   entries (admission_three_entries).
 
 Column scheduler model
 ----------------------
@@ -373,19 +440,21 @@ Results
 Both models and every counterexample variant are run by the command below,
 which writes the generated C, the binaries and the logs into the build folder
 and prints one line per run. Each verifier is built with
-``cc -O2 -mcx16 -lpthread``.
+``cc -O2 -mcx16 -lpthread``. MURPHI_THREADS sets the verifier threads (2
+unless set), and a second argument (admission or col_sched) runs one model
+and its variants only.
 
 .. code-block:: sh
 
    dv/murphi/run.sh build/murphi
 
-The results of the full models are given below, both measured by
-``dv/murphi/run.sh`` (the ``make model`` target) on an eight-core machine
-with a load average of about 30. The limit for each model is five minutes.
+The results below were measured by ``MURPHI_THREADS=1 make model
+BUILD=build`` on an eight-core machine with a load average of about 8, one
+verifier thread. The limit for each run is five minutes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 14 16 16 12 20
+   :widths: 24 12 16 16 12 20
 
    * - Model
      - Result
@@ -395,40 +464,121 @@ with a load average of about 30. The limit for each model is five minutes.
      - Rumur deadlock mode
    * - admission.m
      - no error
-     - 60,706
-     - 253,347
-     - 51 s
+     - 147,153
+     - 600,356
+     - 165 s
+     - stuck
+   * - admission.m, three RD_row entries (admission_three_entries)
+     - no error
+     - 205,572
+     - 905,645
+     - 258 s
      - stuck
    * - col_sched.m
      - no error
      - 2,020,001
      - 2,447,192
-     - 76 s
+     - 72 s
      - off (age bound)
 
-Every cover point of both models is reached. The variants of section 5 are
-also run, each with its rules set back to the plan as it stood, and each
-must stop on its counterexample. In the same run, ``admission_plan``
-stopped on its deadlock after 6,925 states in 4 s,
-``admission_no_stuck_row_passed`` after 649 states,
-``admission_no_token_needs_space`` after 12,341 states in 5 s and
-``admission_no_park_leaves_entry`` on the row entry check after 1,589
-states. ``col_sched_no_close_by_mode`` and ``col_sched_no_urgent_reads``
-stopped on the age bound in 4 s and 8 s, but ``col_sched_no_withdraw_stale``
-gave no result within the 300 s limit, so that run of ``make model`` failed
-(602 s in all). The number of states explored before a stop differs from
-run to run, because the verifier runs several threads.
-``run.sh`` reports the variants as expected counterexamples and fails if
-any of them passes.
+Both admission runs reach every cover point and prove the liveness
+property. The column scheduler model is unchanged and reaches every cover
+point. Each variant of section 5 removes one rule or sets it back as the
+plan first stated it, and must stop on its counterexample. The admission
+variants all stopped as expected in the same run, as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 36 12 12
+
+   * - Variant
+     - Stopped on
+     - States
+     - Time
+   * - admission_plan
+     - deadlock
+     - 10,483
+     - 10 s
+   * - admission_no_stuck_row_passed
+     - deadlock
+     - 598
+     - 1 s
+   * - admission_no_token_needs_space
+     - deadlock
+     - 16,318
+     - 14 s
+   * - admission_no_park_leaves_entry
+     - row entry check
+     - 1,667
+     - 1 s
+   * - admission_no_head_pending
+     - read wait check
+     - 452
+     - 0 s
+   * - admission_no_token_yields
+     - read wait check
+     - 1,160
+     - 0 s
+   * - admission_no_bypass
+     - read-behind check
+     - 12
+     - 1 s
+   * - admission_no_promotion
+     - read-behind check
+     - 350
+     - 0 s
+   * - admission_same_id_promotion_only
+     - read-behind check
+     - 152
+     - 0 s
+   * - admission_writes_wait_for_rows
+     - deadlock
+     - 14,505
+     - 9 s
+   * - admission_own_row_write_at_choice
+     - deadlock
+     - 190
+     - 1 s
+   * - admission_token_in_training
+     - deadlock
+     - 419
+     - 0 s
+   * - admission_no_row_block_order
+     - data order check
+     - 23
+     - 0 s
+   * - admission_no_column_block_order
+     - deadlock
+     - 546
+     - 0 s
+
+The last two variants drop the block order of the row choice and the hold
+of column requests behind a queued WR_row of their block. They are not
+counterexamples of a rule that the plan left open, and are run to show that
+the data order check and the deadlock check catch a lost block order. In
+the first, a RD_row chosen ahead of the other port's WR_row of its block
+stops the run on the data order check.
+
+``col_sched_no_close_by_mode`` and ``col_sched_no_urgent_reads`` stopped
+on the age bound after 2,465,380 states in 89 s and 2,999,687 states in
+98 s. ``col_sched_no_withdraw_stale`` gave no result within the 300 s limit
+(10.3 million states explored, 394,000 queued), as in the run before, so
+``make model`` failed (1,483 s in all). With one thread the verifier
+explores breadth first, so a variant's states before its stop are the same
+from run to run. ``run.sh`` reports the variants as expected
+counterexamples and fails if any of them passes or gives no result.
 
 
 Counterexamples and rules
 =========================
 
-Each counterexample below comes from a model run on the rule as the
-architecture stated it. The rule it led to is the default in the model, and a
-constant of the model restores the earlier rule. Each becomes a directed
-top-level test with the stimulus given.
+Each counterexample below comes from a model run on a rule as the
+architecture stated it, or with a rule left out that the architecture leaves
+open. The rule it led to is the default in the model, and a constant of the
+model restores the earlier rule or drops the new one. These variants are
+planted rule removals, kept to show that the checks can fail, and each must
+keep failing. Each counterexample becomes a directed top-level test with the
+stimulus given.
 
 Admission
 ---------
@@ -436,7 +586,9 @@ Admission
 The counterexamples of the admission model are listed below. The run named
 in the last column sets the constants false and, where given, explores one
 scenario only, with the stall or training left out when the counterexample
-does not need them.
+does not need them. A2 also widens the read-behind check (BEHIND_ROW_WAITS
+8), because strict admission order on a VBA otherwise stops the run on that
+check first, and A9 runs with three RD_row entries.
 
 .. list-table::
    :header-rows: 1
@@ -457,44 +609,105 @@ does not need them.
      - ORDER_ACROSS_PCS, UNCHOSEN_FREE, HEAD_BLOCKS_CHOICE
        (admission_plan)
    * - A2
-     - Scenario 3. Port 1 has a 64-byte read and one RD_row of VBA 0 back
-       in its PC0 space, which leaves less than a row, and a second RD_row
-       of VBA 0 admitted. Port 0 then admits a RD_row of VBA 0, and port 1
+     - Scenario 3, rows of one VBA in admission order. Port 1 has a 64-byte
+       read and one RD_row of VBA 0 back in its PC0 space and a second
+       RD_row of VBA 0 admitted. Port 0 admits a RD_row of VBA 0, and port 1
        holds RREADY low. Port 1's row can never reserve, and port 0's row
-       waits behind it in the admission order of the VBA for good.
-     - A row whose port cannot reserve for it does not hold back the rows
-       of other ports on its VBA. RD_row requests carry no data hazard
-       between them.
+       waits behind it for good.
+     - Rows of one VBA are chosen by the weighted order. Admission order
+       binds only rows of one block with a WR_row among them.
      - STUCK_ROW_PASSED (admission_no_stuck_row_passed)
    * - A3
      - Scenario 2. Port 1 fills its PC0 space with two RD_row of VBA 1 and
-       then admits a RD_row of VBA 0, which cannot reserve. It takes the
-       aged-row token, and port 1 holds RREADY low. Port 0's 64-byte read
-       of VBA 0 is then stopped by the token for good.
-     - The token goes to the oldest row whose port can reserve for it, so
-       a row's wait is counted from the cycle its port has space.
+       then admits a RD_row of VBA 0, which is parked. It takes the aged-row
+       token, and port 1 holds RREADY low. Port 0's 64-byte read of VBA 0 is
+       then stopped by the token for good.
+     - A parked row neither takes nor keeps the token, and its age counts
+       only while its port can reserve for it (finding 22).
      - TOKEN_NEEDS_SPACE (admission_no_token_needs_space)
    * - A4
      - Scenario 4. Both ports have two RD_row of PC0 chosen whose data is
        back and not yet sent, and each admits a third RD_row on PC0, which
-       cannot reserve. The two rows take both row entries, so no row that
-       could start is admitted until a port sends its data. With four
-       row-streaming ports the four entries of the design fill the same
-       way, and one of them can belong to a port that holds RREADY low.
-     - A row head that could not reserve is admitted only while two row
-       entries of its pseudo-channel are free and its VBA holds no row.
+       is parked. The two parked rows take both entries, so no row that
+       could start is admitted until a port sends its data.
+     - A row head that would be parked is admitted only while fewer than
+       two of the four RD_row entries (one of two in the model) hold parked
+       rows.
      - PARK_LEAVES_ENTRY (admission_no_park_leaves_entry), stops on the
        row entry check
+   * - A5
+     - Scenario 5. Port 0 streams RD_row down VBA 0 of PC0. Port 1's
+       64-byte read of VBA 0 waits while the row path owns the VBA, is not
+       pending, and port 0's next rows are chosen one after another as
+       their data leaves, so several sequences pass it.
+     - A column head that waits only on the row path's ownership of its VBA
+       counts as pending (finding 20).
+     - HEAD_BLOCKS_CHOICE (admission_no_head_pending), stops on the read
+       wait check
+   * - A6
+     - Scenario 5. Port 0's next row takes the aged-row token while port
+       1's read waits on the VBA, is chosen over it as the holder, and the
+       row after it does the same.
+     - The token is not given while a column head waits on the VBA of the
+       row next in turn, and stays free until the head is admitted.
+     - TOKEN_YIELDS (admission_no_token_yields), stops on the read wait
+       check
+   * - A7
+     - Scenario 6. Z (ID 1) waits behind X (ID 0) in port 1's reservation
+       order, and port 0's rows are chosen ahead of X.
+     - A column read whose ID has no older unstarted read reserves ahead of
+       its port's unstarted rows while 64 slots stay for each (finding 21).
+     - BYPASS (admission_no_bypass), stops on the read-behind check
+   * - A8
+     - Scenario 6. Z2 waits behind X2 of its own ID, and port 0's rows are
+       chosen ahead of X2.
+     - A column read behind an unstarted row of its own ID promotes that
+       row to just after the token holder (finding 21).
+     - PROMOTE (admission_no_promotion), stops on the read-behind check
+   * - A9
+     - Scenario 6 with three RD_row entries. Z bypasses X, X2 is admitted,
+       and Z2 promotes X2. X2 cannot reserve before X in port 1's request
+       order, X is not promoted because it has another ID, and port 0's row
+       is chosen ahead of X while Z2 waits.
+     - A promotion covers the unstarted rows of the port ahead of the
+       promoted row on its pseudo-channel.
+     - PROMOTE_OLDER (admission_same_id_promotion_only), stops on the
+       read-behind check
+   * - A10
+     - Scenario 7, with every write held at admission behind a queued
+       RD_row of its block. Port 1 parks X on block 0 of VBA 0 and holds
+       RREADY low. Port 0's column write to that block waits at admission
+       for good, and its later requests with it.
+     - An unchosen RD_row takes its place against other ports' requests
+       when it is chosen, so their writes to its block are admitted and
+       done first (finding 23).
+     - OTHER_WRITES_FIRST (admission_writes_wait_for_rows)
+   * - A11
+     - Scenario 8, with a port's own WR_row to the block of its queued
+       RD_row admitted and ordered after that row at its choice. Port 0
+       admits X and then W2 on one block, and port 1 admits W. X follows W,
+       another port's write, W follows the older W2, and W2 follows X.
+       Nothing starts.
+     - A write of a port to the block of its own queued RD_row, WR_row
+       included, waits at admission until the row's last column.
+     - OWN_WRITES_WAIT (admission_own_row_write_at_choice)
+   * - A12
+     - Scenario 2. Port 1's second RD_row of VBA 1 holds the token when
+       train_start comes. No row is chosen while training runs, and the
+       token stops the maintenance request to VBA 1, so training never
+       ends.
+     - The token is dropped at train_start and not given while training
+       runs.
+     - TRAIN_DROPS_TOKEN (admission_token_in_training)
 
-A1 is the deadlock that the admission review found. A2 and A3 need a
-stalled R channel. They are two ways in which a master that holds RREADY
-low stops another port, which the limit on admitted rows that cannot
-reserve does not prevent by itself. A4 keeps rows that could start out of
-the row queue. The interface specification adopts the rules of A2, A3 and
-A4. Its start condition passes a row that cannot reserve by the rows of
-other ports to any 4 KB block, and such a row takes its place in the order
-between ports when it starts.
-The top-level tests are as follows.
+A1 is the deadlock that the admission review found. A2, A3 and A10 need a
+stalled R channel, and are ways in which a master that holds RREADY low
+stops another port. A4 keeps rows that could start out of the row queue.
+A5 to A9 bound the wait of a 64-byte read, and A11 and A12 are deadlocks of
+rules that the architecture leaves open (the order of a port's own WR_row
+against its queued RD_row, and the token during training). The interface
+specification adopts every rule of this table. The top-level tests are as
+follows. Those of A1 to A3 are in the suite, and the others are planned.
 
 A1 test (``row_adm_crossed``).
   Ports 0 and 1 each use one ARID. Port 0 issues a 64-byte read X on PC1
@@ -515,6 +728,56 @@ A3 test (``row_adm_stall_token``).
   RREADY low. Once the third has waited past the token age, port 0 issues a
   64-byte read of VBA 0 of PC0. The read must have its R beat within 600
   cycles of its ARVALID.
+
+A4 test (planned, ``row_adm_park_entries``).
+  Ports 0 and 1 each fill their PC0 return space with two RD_row and hold
+  RREADY low, then each issues a third RD_row to PC0. Port 2 then streams
+  RD_row to PC0. Port 2's rows must start within the start bound while
+  ports 0 and 1 stall.
+
+A5 test (planned, the one-VBA row stream test of finding 20).
+  Port 1 streams RD_row at a 64 KB stride, so every row lands on VBA 3 of
+  PC0. Port 3 issues a 64-byte read to VBA 3 every 300 cycles, and the
+  drift tracker probes VBA 7 while port 2 streams there the same way. Each
+  read must have its R beat within 600 cycles of ARVALID, and each probe
+  must be admitted within its bound.
+
+A6 test (planned, ``row_token_stream_read``).
+  As A5 with ROW_AGE written 0, so that each of port 1's rows can take the
+  token as soon as it is admitted. Each of port 3's reads must have its R
+  beat within 600 cycles of ARVALID.
+
+A7 and A8 test (planned, the test of finding 21).
+  Port 3 at weight 2 issues RD_row X and then a 64-byte read of another ID
+  to PC0, and later RD_row X2 and a 64-byte read of X2's ID, while ports 0
+  to 2 stream RD_row at 8/4/2. Each read must have its R beat within 600
+  cycles of ARVALID, and each row must start within the start bound.
+
+A9 test (planned, ``row_promote_order``).
+  Port 3 at weight 2 issues RD_row X (ARID 0), a 64-byte read Z (ARID 1),
+  RD_row X2 (ARID 1) and a 64-byte read Z2 (ARID 1), all to PC0, while
+  ports 0 to 2 stream RD_row at 8/4/2. Z and Z2 must each have their R
+  beat within 600 cycles of ARVALID, and the data must match the reference
+  model. The specification's sum for Z2 is 621 cycles, so the test reports
+  Z2's wait and is expected to fail where it exceeds 600.
+
+A10 test (planned, the stalled-R test of finding 23).
+  Port 1 fills its PC0 return space, issues RD_row X to block K and holds
+  RREADY low. Port 2 then issues a 64-byte write and a WR_row to K and a
+  64-byte read of K. Each must complete while port 1 stalls, and X's data,
+  sent once RREADY returns, must be K's contents after both writes.
+
+A11 test (planned, ``row_own_write_block``).
+  Port 0 issues RD_row X to block K of PC0 and then WR_row W2 to K, and
+  port 1 issues WR_row W to K right after W2's AW. All must complete within
+  the cycle watchdog. X must return K with every write admitted before its
+  choice, and K must read back as W2's data at the end.
+
+A12 test (planned, ``train_token_vba7``).
+  With ROW_AGE written 0, port 1 keeps 64-byte reads to VBA 7 of PC0 pending
+  while port 0 issues a RD_row there, which takes the token, and
+  train_start is written. Training must finish within its stated time, and
+  the row must complete after it with its data.
 
 Column scheduler
 ----------------
@@ -597,41 +860,41 @@ specification and the tests need them.
    modeled. The specification must state that a client stopped by training
    never holds the turn, or the maintenance port could wait for a turn that
    does not pass.
-#. A 64-byte read can wait for two sequences of its VBA that were neither
-   chosen nor running when it reached the head of its port: an older row
-   of its own port on the same VBA, which it may not pass in reservation
-   order, and an older row of another port that goes first in the order of
-   the VBA (scenario 1). The two-per-VBA limit keeps this at two. The
-   specification's statement that a read waits only for a sequence chosen
-   or running on its VBA and for the aged row needs this qualified.
-#. Runs made while the model was written, with HEAD_BLOCKS_CHOICE or
-   TOKEN_YIELDS set false and training off, found no read-wait violation.
-   With four reads per port, no VBA has enough rows to pass a waiting read
-   a third time. These runs are not part of ``run.sh``. The rules stay in
-   the model because a port streaming rows has no such limit, and the
-   interface specification has neither, so the top-level tests of reads
-   queued beside row streams check the bound instead.
-
+#. The first run with promotion stopped on the read-behind check in
+   scenario 8. The promoted RD_row had to follow the other port's WR_row
+   of its block, and that WR_row was chosen only in the weighted round.
+   The rows that a promoted row must follow now go with it, as those of the
+   token holder do, and the interface specification states it. A planned
+   top-level test (``row_promote_block``) issues a 64-byte read behind a
+   RD_row of its ID on a weight-2 port while another port's WR_row to the
+   row's block is queued and ports 0 to 2 stream rows, with the read
+   against 600 cycles.
+#. The rule of A9 makes a read behind two row reads of its port wait for
+   both. The interface specification's sum for that case is 621 cycles,
+   above the 600-cycle target, and it says so.
+#. The model does not count cycles, so the four-deep sums of the
+   interface specification (702 cycles for the fourth read with a refresh
+   batch in the wait) are not checked here.
 
 Limits
 ======
 
 The admission model leaves out the items listed below.
 
-* Writes, WR_row, the write buffer and write data, and so the data check.
-* DWRR weights, deficits, turns, the age cap and per-port reservations
-  (replaced by a free choice among admissible heads), and every timing, so
-  the cycle bounds of the specification (600 cycles for a read, the start
-  bound of a row) are checked only by the top-level tests.
-* More than one ID per port, more than four reads per port, more than two
-  ports, and the maintenance port outside training.
-* Refresh, the firewall, burst splitting beyond two pieces, the four RD_row
-  entries of a pseudo-channel (two are modeled, one per port), and return
-  space larger than two rows per pseudo-channel.
-* Resets, and stalls of port 0. With one port that can stall, the rule that
-  a row that cannot reserve goes only to a VBA without rows is kept in the
-  model but is not needed there. It is needed when two ports stall with
-  rows of one VBA, which would otherwise fill the VBA for good.
+* Write data, the write buffer, B, partial writes and read-modify-write, so
+  the data check counts writes per block rather than comparing values.
+* DWRR weights, deficits, turns, the weighted round of the row choice, the
+  age cap and per-port reservations (replaced by a free choice), and every
+  timing, so the cycle bounds of the specification (the 64-byte read bound
+  and its four-deep and same-ID sums, the row start bound S) are checked
+  only by the top-level tests.
+* More than two IDs, more than four requests per port, more than two
+  ports, the maintenance port outside training, and drift probes, so the
+  drift-probe case of finding 20 is left to its top-level test.
+* Refresh, the firewall, burst splitting beyond two pieces, more than two
+  RD_row entries per pseudo-channel (three in admission_three_entries) and
+  return space larger than two rows per pseudo-channel.
+* Resets, and stalls of port 0.
 
 The column scheduler model leaves out the items listed below.
 

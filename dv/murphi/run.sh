@@ -5,14 +5,16 @@
 
 set -u
 
-if [ $# -ne 1 ]; then
-  echo "usage: $0 BUILD_DIR" >&2
+if [ $# -lt 1 ] || [ $# -gt 2 ]; then
+  echo "usage: $0 BUILD_DIR [admission|col_sched]" >&2
   exit 2
 fi
 
 here=$(cd "$(dirname "$0")" && pwd)
 build=$1
+models=${2:-all}
 limit=300
+threads=${MURPHI_THREADS:-2}
 status=0
 
 mkdir -p "$build" || exit 1
@@ -63,7 +65,7 @@ check() {
   local name=$1 source=$2 deadlock=$3 expect=$4
   local log="$build/$name.log"
 
-  if ! rumur -q --threads 2 --set-capacity 67108864 --deadlock-detection "$deadlock" "$source" -o "$build/$name.c" \
+  if ! rumur -q --threads "$threads" --set-capacity 67108864 --deadlock-detection "$deadlock" "$source" -o "$build/$name.c" \
        > "$build/$name.rumur.log" 2>&1; then
     echo "FAIL  $name: rumur did not build the model"
     return 1
@@ -115,12 +117,25 @@ check() {
 # Admission model
 # -----------------------------------------------------------------------------
 
+if [ "$models" = all ] || [ "$models" = admission ]; then
+
 admission=$here/admission.m
 check admission "$admission" stuck pass || status=1
 
-# Each variant sets rules back as the architecture first stated them. Stalls
+# The same rules with three RD_row entries per pseudo-channel, which lets a
+# port hold two unstarted rows beside another port's row
+if variant "$admission" admission_three_entries all RD_ENTRIES=3; then
+  check admission_three_entries "$build/admission_three_entries.m" stuck pass || status=1
+else
+  status=1
+fi
+
+# Each variant removes one rule of the specification, or sets it back as the
+# architecture first stated it, and must stop on its counterexample. Stalls
 # and training are turned off where the counterexample does not need them,
 # because stuck detection fires only once both one-shot events have been used.
+# A numeric setting widens a check that would otherwise stop the run first,
+# or adds the row entry that the counterexample needs.
 run_variant() {
   local name=$1 expect=$2 scenario=$3
   shift 3
@@ -133,14 +148,33 @@ run_variant() {
 
 run_variant admission_plan deadlock 0 ORDER_ACROSS_PCS UNCHOSEN_FREE HEAD_BLOCKS_CHOICE \
   STALL TRAINING
-run_variant admission_no_stuck_row_passed deadlock 3 STUCK_ROW_PASSED TRAINING
+run_variant admission_no_stuck_row_passed deadlock 3 STUCK_ROW_PASSED TRAINING \
+  BEHIND_ROW_WAITS=8
 run_variant admission_no_token_needs_space deadlock 2 TOKEN_NEEDS_SPACE TRAINING
 run_variant admission_no_park_leaves_entry 'rows that cannot reserve leave a row entry' 4 \
   PARK_LEAVES_ENTRY TRAINING
+run_variant admission_no_head_pending 'column head waits on ownership' 5 \
+  HEAD_BLOCKS_CHOICE STALL TRAINING
+run_variant admission_no_token_yields 'column head waits on ownership' 5 \
+  TOKEN_YIELDS STALL TRAINING
+run_variant admission_no_bypass 'read behind its rows' 6 BYPASS STALL TRAINING
+run_variant admission_no_promotion 'read behind its rows' 6 PROMOTE STALL TRAINING
+run_variant admission_same_id_promotion_only 'read behind its rows' 6 PROMOTE_OLDER \
+  STALL TRAINING RD_ENTRIES=3
+run_variant admission_writes_wait_for_rows deadlock 7 OTHER_WRITES_FIRST TRAINING
+run_variant admission_own_row_write_at_choice deadlock 8 OWN_WRITES_WAIT STALL TRAINING
+run_variant admission_token_in_training deadlock 2 TRAIN_DROPS_TOKEN
+run_variant admission_no_row_block_order 'row read misses a write' 8 ROW_BLOCK_ORDER \
+  STALL TRAINING
+run_variant admission_no_column_block_order deadlock 8 COLUMN_BLOCK_ORDER STALL TRAINING
+
+fi
 
 # -----------------------------------------------------------------------------
 # Column scheduler model
 # -----------------------------------------------------------------------------
+
+if [ "$models" = all ] || [ "$models" = col_sched ]; then
 
 col_sched=$here/col_sched.m
 check col_sched "$col_sched" off pass || status=1
@@ -154,5 +188,7 @@ for constant in CLOSE_BY_MODE URGENT_READS WITHDRAW_STALE; do
     status=1
   fi
 done
+
+fi
 
 exit $status

@@ -174,7 +174,7 @@ named. They were measured on this release's RTL.
 | Routed netlist from X through reset, Icarus | every control output known | cou_refresh with the registered enable: 9 outputs known on each of 64 cycles after a 16-cycle reset | `make netlist-reset` |
 | Top-level test with a routed netlist | passes with data checked | cou_refresh netlist in both pseudo-channels: smoke seed 1 passes, 4 R beats checked, 0 errors, 16 REFPB from the netlist | `make netlist-top` |
 | Column scheduler size | reduce | 181,472 to 140,504 cells, 21,292 to 13,596 flops, 23,503.8 to 18,233.6 um2 per instance, register to register +140.3 ps | `make synth` (top cou_col_sched) |
-| Murphi ordering models | no error, every cover point reached | admission with return reservation, VBA ownership, the aged-row token, a stalled R channel, training and rows that cannot reserve kept off the last row entry: 60,706 states in 51 s, no error, liveness proved, every cover point reached, all four admission variants stop on their counterexamples; column scheduler: unchanged, 2,020,001 states in 76 s. The run failed because the variant col_sched_no_withdraw_stale gave no result within its 300 s limit at a load average of about 30 (602 s in all) | `make model` |
+| Murphi ordering models | no error, every cover point reached | admission with reads and writes of two IDs, return reservation with the column-read bypass and promotion, parked rows, the row choice order, the block order of a 4 KB block, VBA ownership, the aged-row token, a stalled R channel and training: 147,153 states in 165 s, and 205,572 states in 258 s with three RD_row entries, one verifier thread, no error, liveness proved, every cover point reached, all fourteen admission variants stop on their counterexamples; column scheduler: unchanged, 2,020,001 states in 72 s. The run failed because the variant col_sched_no_withdraw_stale gave no result within its 300 s limit (1,483 s in all) | `MURPHI_THREADS=1 make model` |
 
 ## Known issues
 
@@ -211,7 +211,7 @@ found by review, with its reason.
 | Claim timing | weakness | A claim takes effect the cycle after its head is first held, so one admission of the other path can slip in |
 | Setup timing at 533 MHz | missed after four whole-design runs | Best register-to-register figure -46.5 ps (first run, on an earlier RTL). The fourth run has -255.2 ps on 906 endpoints, one path family from a flop of cou_axi_port through the exclusion and grant of cou_qos_arb to the ports' write burst counters and the deficits, and a register-to-output miss of 712.4 ps from the drift update to o_phyctl_value. A version that updated the counters and the deficits from a registered grant was built (the unit segments sum to 1,769.5 ps against 1,876, doc/architecture.rst, Admission grant), but it stopped pseudo-channel 0 for 260 cycles in row_random seed 222, so it is not in this release. The stop was traced to a cycle in the row generator's order between candidate rows, which left no candidate chosen; the order now falls back to a total order in that case (doc/architecture.rst, Choice of the next sequence), and with that fallback the registered grant was rebuilt so that B leaves in the same cycle as before. In unit runs (`make synth` steps, tops cou_qos_arb, cou_axi_port and cou_qos) it gave register to register +427.7 ps, +735.0 ps and +342.4 ps, and the segments of the admission path sum to 1,792.6 ps against 1,876. That build passed the qos_arb, axi_port and row_gen unit testbenches and the core-group, shares, latency and row_random runs with figures equal to this release's, but it was not run through the whole suite, the planted faults or a whole-design synthesis, so it is not in this release. A fifth run, on the RTL with the timing tracker split and before the registered refresh enable, was stopped by its 12,600 s limit while ABC mapped the 160th module of the hierarchy, with the machine loaded three to six times over by other builds. Two earlier whole-design runs of this release did not finish either: one was killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one was stopped by the 3,600 s limit of syn/synth.sh under load; a third, of the RTL with the registered grant, was stopped when that change was taken out. The PHY control outputs are still combinational (a registered version was built with the shadowed drift taps and is not in this release) |
 | Layout (make pnr) | failing check, partial | cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map has no clock and needs a budget of its own; cou_rdpath (20,453 cells) is over the 20,000-cell limit of this round; cou_addr_map, cou_apb_cdc, cou_regs and cou_timing were not laid out, because the shared machine had too little free memory for most of the time available |
-| Admission rules of the specification not yet built | feature not built | The specification now states return space reserved when a read starts, reads of one ID admitted in request order across both pseudo-channels, an R burst started only once every beat is admitted, at most one admitted RD_row that cannot start per pseudo-channel for a port whose return space is full, VBA ownership from the choice of a sequence, and the aged-row token with its ROW_AGE register (0x16C), with a row start bound of 21,128 cycles and a 64-byte read bound sum of 507 cycles. The Murphi admission model checks these rules. The RTL still runs the earlier rules (column-head claims, return space reserved at admission) and ROW_AGE reads 0. A first build of the return-space rule did not raise port 0's share in shares_8422_mix (0.284 to 0.294 against 0.5), stopped a pseudo-channel in shares_8422_rows, and raised the claiming reads of row_overdue_claims to 1,161 cycles, so it is not in this release. The two faults that the verifier found in these rules are closed in the specification and the model: a RD_row whose port cannot reserve is now passed by the rows of other ports to any 4 KB block, so a stalled port's row no longer holds back other ports' rows on its VBA, and a RD_row head that could not reserve is admitted only while two RD_row entries of its pseudo-channel are free and its VBA holds no row, so such rows no longer fill the row queue (model variant admission_no_park_leaves_entry stops on the row entry check without the rule). The RTL builds neither |
+| Admission rules of the specification not yet built | feature not built | The specification states return space reserved when a read starts, reads of one ID admitted in request order across both pseudo-channels, an R burst started only once every beat is admitted, VBA ownership from the choice of a sequence, and the aged-row token with its ROW_AGE register (0x16C). It now also states the row choice as one total order (token holder, promoted row read, weighted round, age) with no limit per VBA and admission order only between rows of one 4 KB block with a WR_row among them, at most two of the four RD_row entries holding parked rows, the column-read bypass and promotion, a column head held by the row path counted as pending, another port's writes placed ahead of an unchosen RD_row, and training that drains only chosen and running work. Its row start bound is 25,368 cycles, and its 64-byte read sum is 507 cycles at the head of a port's queue and 556 behind a row read of its own ID. The sums for reads queued three and four deep on one port (637 and 702 cycles with a refresh batch in the wait, 483 and 548 without) and for a read behind two unstarted row reads of its port (621) are above the 600-cycle target, a gap of the specification. The Murphi admission model checks these rules and found four more that the specification now states (the rows a promoted row or the token holder must follow go with it, a promotion covers the port's rows ahead of the promoted one, a port's own WR_row to the block of its queued RD_row waits at admission, and the token is dropped during training). The RTL still runs the earlier rules (column-head claims, return space reserved at admission, rows of one VBA in admission order, at most two per VBA) and ROW_AGE reads 0. A first build of the return-space rule did not raise port 0's share in shares_8422_mix (0.284 to 0.294 against 0.5), stopped a pseudo-channel in shares_8422_rows, and raised the claiming reads of row_overdue_claims to 1,161 cycles, so it is not in this release |
 | Drift tracking with shadowed main taps | feature not built | The grouped rounds with four probe-tap sets per direction, the commit of shadowed main taps in a held data cycle and the registered PHY control port were built and brought train_drift_write and train_drift_collide under 1% (0.677% and 0.931% with turnarounds and commits), but their commits moved main taps against the round's own measurement in train_drift_turn_stream, train_drift_reverse and a core reset in the middle of a round (up to 2.59 taps from the eye centre), and the probe interval of train_drift and train_drift_reverse passed 6 us by up to 226 cycles (doc/design_review.rst, finding 19). Merged onto this release's RTL and rerun one seed at a time: train_drift_collide (0.931%), train_reset_drift (0.610%), train_drift_reverse seeds 1 and 2 and train_reset_mid_round seed 2 pass, while train_drift still fails on its probe interval (3,218 cycles against 3,198), train_drift_turn_stream on one PC1 commit that moved five read taps the wrong way (2.64 taps from the centre) and train_drift_write_stream on its share (1.102%). A revision that returns each maintenance read with its probe-tap set (the round took probe results in return order, which the scheduler does not keep), charges a round the idle time of its two turnarounds and lowers the reset DRIFT_PERIOD to 2,800 cycles was written but has not been built or run, so the build is not in this release |
 | Coverage gaps | open cover points | `make coverage` passes with nine cover points listed in dv/cov/gaps.txt. Two are of the aged-row token, which is not built. Three are unreachable by construction: PREA in command phase 1 (named point and cross bin), because PREA is only the first command after a core reset, and a WR_row to a VBA whose partner bank alone has a refresh due, because refresh owes and blocks whole VBAs, so the requirement of every command kind in both phases is not met for PREA. Four were reached by an earlier run and are not reached on this release: a WR_row admitted while its VBA is owed refresh (c_wr_row_refresh_due) and the refresh that follows it, and the column read and write queues full; the cause was not traced. row_odd_ccds, row_queue_full, weight_rewrite_zero and train_claim_drift were added for the other points that the earlier run missed and reach them |
 | Urgent-write bound check | weakness | full_queues and read_behind_write_stream take each write's admission from the admission output inside the design (tb_top.dut.adm_valid and adm), which is the specification's ordering point but not a port. The bound's hit-run term assumes that reads arriving later in the write's bank are not older than the capped run, which a long run of other banks' reads could break |
