@@ -5,6 +5,7 @@
 `include "test_ext_lib.svh"
 `include "test_ext_qos.svh"
 `include "test_ext_rows.svh"
+`include "test_ext_queues.svh"
 `include "test_ext_sched.svh"
 `include "test_ext_reset.svh"
 `include "test_ext_stream.svh"

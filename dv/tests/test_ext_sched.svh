@@ -310,7 +310,8 @@ endtask
 // =============================================================================
 // full_queues
 // =============================================================================
-// The write drain under a read flood is checked against the urgent-write
+// The column read and write queues of both pseudo-channels are first filled
+// on purpose (ext_full_queues_fill). The write drain under a read flood is checked against the urgent-write
 // bound of the specification, from admission to the command. The time from
 // B until the device holds the data is reported against a hang limit.
 task automatic test_ext_full_queues(cou_env env);
@@ -339,6 +340,9 @@ task automatic test_ext_full_queues(cou_env env);
     log.run();
     ext_adm_watch(env, 0, alog);
   join_none
+
+  // Column read and write queues of both pseudo-channels filled on purpose
+  ext_full_queues_fill(env);
 
   // WR_AGE_CAP is left at its reset value, taken from the model's register map
   wr_age_cap = int'(test_model.reg_by_addr[cou_ref_model::REG_WR_AGE_CAP].reset);
@@ -447,7 +451,7 @@ task automatic test_ext_full_queues(cou_env env);
 
   stop.value = 1;
   test_finish(env);
-  expect_eq(env, "write bursts checked by the scoreboard", 64 + 24, test_sb.bursts_written);
+  expect_eq(env, "write bursts checked by the scoreboard", 64 + 24 + EXT_FILL_WRITES, test_sb.bursts_written);
 endtask
 
 // =============================================================================
