@@ -134,6 +134,21 @@ module cou_cov_hbmc
   c_excl_refresh_cap_row_head :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) |held_row);
 
+  // A WR_row head held at admission while its VBA is closed by its refresh
+  // batch. Refresh owes and issues whole VBAs and closes the VBA from the
+  // batch's offer to its second REFPB, so this is the case of a WR_row that
+  // meets one bank refreshing and its partner still due.
+  logic [NUM_PC-1:0][NUM_REQS-1:0] held_wr_row;
+
+  always_comb begin
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      for (int r = 0; r < NUM_REQS; r++) held_wr_row[pc][r] = held_row[pc][r] && i_arb_req[pc][r].write;
+    end
+  end
+
+  c_wr_row_held_in_batch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |held_wr_row);
+
   // ===========================================================================
   // Drift update beside returning read data
   // ===========================================================================

@@ -103,8 +103,6 @@ module cou_cov_pc
   logic  adm_wr_row;
   logic  need_a;
   logic  need_b;
-  logic  block_a;
-  logic  block_b;
 
   assign adm_vba    = bank_vba(i_adm.req.bank);
   assign adm_bank_a = vba_bank_a(adm_vba);
@@ -112,16 +110,9 @@ module cou_cov_pc
   assign adm_wr_row = i_adm_valid && i_adm.req.row && i_adm.req.write;
   assign need_a     = i_ref_bank_need[adm_bank_a];
   assign need_b     = i_ref_bank_need[adm_bank_b];
-  assign block_a    = i_ref_bank_block[adm_bank_a];
-  assign block_b    = i_ref_bank_block[adm_bank_b];
 
   c_wr_row_refresh_due :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) adm_wr_row && (need_a || need_b));
-
-  // One bank of the pair refreshing or blocked while its partner is still owed
-  c_wr_row_partner_refresh_due :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    adm_wr_row && ((block_a && !block_b && need_b) || (block_b && !block_a && need_a)));
 
   // The batch of that VBA issues while the WR_row waits for it
   c_wr_row_then_refresh_same_vba :

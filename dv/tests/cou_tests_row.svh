@@ -7,10 +7,12 @@
 `include "test_row_latency.svh"
 `include "test_row_random.svh"
 `include "test_row_refresh.svh"
+`include "test_row_refresh_batch.svh"
 `include "test_row_overdue.svh"
 `include "test_row_adm.svh"
 `include "test_adm_lib.svh"
 `include "test_adm_stall.svh"
+`include "test_adm_bypass.svh"
 `include "test_adm_rewrite.svh"
 `include "test_adm_reset.svh"
 `include "test_adm_claims.svh"
@@ -36,12 +38,15 @@ task automatic run_test_row(cou_env env, string name, output bit found);
     "weight_rewrite_rows":          test_row_weight_rewrite(env);
     "row_random":                   test_row_random(env);
     "row_wr_refresh_due":           test_row_wr_refresh_due(env);
+    "row_wr_refresh_batch":         test_row_wr_refresh_batch(env);
     "refresh_cap_hits":             test_refresh_cap_hits(env);
     "refresh_core_reset":           test_refresh_core_reset(env);
     "row_adm_crossed":              test_row_adm_crossed(env);
     "row_adm_stall_vba":            test_row_adm_stall_vba(env);
     "row_adm_stall_token":          test_row_adm_stall_token(env);
     "rready_stall_rows":            test_adm_rready_stall_rows(env);
+    "rready_stall_others":          test_adm_rready_stall_others(env);
+    "row_then_col_read":            test_adm_row_then_col_read(env);
     "weight_rewrite_rows_mixed_id": test_adm_weight_rewrite_mixed_id(env);
     "reset_mid_row_stream":         test_adm_reset_mid_row_stream(env);
     "row_claims_four_deep":         test_adm_row_claims_four_deep(env);
