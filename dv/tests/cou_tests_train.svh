@@ -6,6 +6,7 @@
 `include "test_train_selftest.svh"
 `include "test_train.svh"
 `include "test_train_drift.svh"
+`include "test_train_one_vba.svh"
 
 task automatic run_test_train(cou_env env, string name, output bit found);
   found = 1;
@@ -23,6 +24,7 @@ task automatic run_test_train(cou_env env, string name, output bit found);
     "train_drift_fast":    test_train_drift_fast(env);
     "train_reset_drift":   test_train_reset_drift(env);
     "train_drift_reverse": test_train_drift_reverse(env);
+    "row_one_vba_stream":  test_row_one_vba_stream(env);
 `endif
     default:               found = 0;
   endcase
