@@ -151,6 +151,58 @@ module tb_top;
   );
 
   // ===========================================================================
+  // Row start and 64-byte read bounds, in every test
+  // ===========================================================================
+  cou_bound_mon u_bound_mon (
+    .i_clk      (sys.clk),
+    .i_rst_n    (sys.rst_n),
+    .i_pclk     (sys.pclk),
+    .i_arvalid  (axi_arvalid),
+    .i_arready  (axi_arready),
+    .i_arid     (axi_arid),
+    .i_araddr   (axi_araddr),
+    .i_arlen    (axi_arlen),
+    .i_arsize   (axi_arsize),
+    .i_arburst  (axi_arburst),
+    .i_aruser   (axi_aruser),
+    .i_rvalid   (axi_rvalid),
+    .i_rready   (axi_rready),
+    .i_rid      (axi_rid),
+    .i_rresp    (axi_rresp),
+    .i_rlast    (axi_rlast),
+    .i_awvalid  (axi_awvalid),
+    .i_awready  (axi_awready),
+    .i_awid     (axi_awid),
+    .i_awaddr   (axi_awaddr),
+    .i_awlen    (axi_awlen),
+    .i_awsize   (axi_awsize),
+    .i_awburst  (axi_awburst),
+    .i_awuser   (axi_awuser),
+    .i_wvalid   (axi_wvalid),
+    .i_wready   (axi_wready),
+    .i_wstrb    (axi_wstrb),
+    .i_wlast    (axi_wlast),
+    .i_bvalid   (axi_bvalid),
+    .i_bready   (axi_bready),
+    .i_bid      (axi_bid),
+    .i_bresp    (axi_bresp),
+    .i_cmd_valid(phy_cmd_valid),
+    .i_cmd_kind (phy_cmd_kind),
+    .i_cmd_bank (phy_cmd_bank),
+    .i_cmd_row  (phy_cmd_row),
+    .i_cmd_col  (phy_cmd_col),
+    .i_cmd_probe(phy_cmd_probe),
+    .i_psel     (apb.psel),
+    .i_penable  (apb.penable),
+    .i_pwrite   (apb.pwrite),
+    .i_paddr    (apb.paddr),
+    .i_pwdata   (apb.pwdata),
+    .i_prdata   (apb.prdata),
+    .i_pready   (apb.pready),
+    .i_pslverr  (apb.pslverr)
+  );
+
+  // ===========================================================================
   // Design under test
   // ===========================================================================
   cou_hbmc dut (
