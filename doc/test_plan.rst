@@ -104,10 +104,12 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     row_read_latency_forced,                  c_refresh_postponed,
                                     train_drift, refresh/cap_hits,            c_refresh_forced,
                                     refresh/busy, refresh/rate                c_refresh_shadow_maint_admit
-   WR_row, partner refresh due      row_wr_refresh_due,                       c_wr_row_refresh_due,
-                                    row_gen/rand_refresh                      c_wr_row_then_refresh_same_vba,
-                                                                              c_wr_row_partner_refresh_due
-                                                                              (gap)
+   WR_row, partner refresh due      row_wr_refresh_batch,                     c_wr_row_refresh_due,
+                                    row_wr_refresh_due,                       c_wr_row_then_refresh_same_vba,
+                                    row_gen/rand_refresh                      c_wr_row_held_in_batch
+   Row start and 64-byte read       every top-level test (cou_bound_mon),     (checks of cou_bound_mon)
+   bounds                           row_one_vba_stream, row_then_col_read,
+                                    rready_stall_others
    ECC outcomes                     ecc_inject, poison,                       c_ecc_clean, c_ecc_corrected,
                                     partial_write_ecc_off,                    c_ecc_uncorrected,
                                     datapath/ecc_errors,                      c_ecc_uncorrected_r_slverr,
@@ -150,7 +152,8 @@ any instance reaches it.
    ==================== =================== ==================================================
    cou_cov_hbmc         cou_hbmc            reset and retraining, first access after reset,
                                             APB error in core reset, weight rewrite, heads at a
-                                            VBA closed by refresh, drift updates
+                                            VBA closed by refresh, WR_row held at a VBA closed
+                                            by its batch, drift updates
    cou_cov_pc           cou_hbmc_pc         PHY command kinds and phases, WR_row with refresh
                                             due, row read then column write, refresh paths,
                                             ECC outcomes
@@ -188,12 +191,6 @@ feature that is not built.
                                    PREA passes its check in phase 0 of the first cycle in
                                    which it is offered. The requirement of every command kind
                                    in both phases is therefore not met for PREA.
-   c_wr_row_partner_refresh_due    Refresh owes, blocks and issues whole VBAs, so both banks
-                                   of a VBA always show the same need and block. The VBA is
-                                   closed to admission while its batch runs, so a WR_row is
-                                   never admitted while only one bank of its VBA owes a
-                                   refresh. A WR_row to a VBA with a refresh due is covered
-                                   by c_wr_row_refresh_due and c_wr_row_then_refresh_same_vba.
    c_token_held,                   The aged-row token is not built in this release.
    c_token_blocks_col
    =============================== ==========================================================
@@ -246,6 +243,138 @@ well as reaching its point.
                                                        active, and training must finish with
                                                        every bit at its true centre
    ==================== ============================== ==========================================
+
+Corner cases of the requirements
+--------------------------------
+
+Each corner case that the requirements name is reached on purpose by the
+test below, which also checks its outcome. The figure is the count that the
+test itself takes of the cover point's condition, or the test's own count of
+the case at the ports, in the run named.
+
+.. table:: Corner cases
+
+   =============================== ===================== ================================ ========================================
+   Corner case                     Test                  Cover points                     Figure reached
+   =============================== ===================== ================================ ========================================
+   WR_row to a bank pair whose     row_wr_refresh_batch  c_wr_row_refresh_due,            Seed 261: 46 WR_row admitted with a
+   partner bank has a per-bank                           c_wr_row_then_refresh_same_vba,  bank of the VBA owed refresh, the last
+   refresh due                                           c_wr_row_held_in_batch           109 cycles before REFPB A; 78 cycles
+                                                                                          with a WR_row head held at the closed
+                                                                                          VBA; 8 WR_row held across the batch
+   Drift update colliding with     train_drift_collide   c_drift_update_behind_read_      not counted in this round
+   read data returning on that                           data
+   byte
+   Weight rewrite while the port   weight_rewrite,       c_weight_rewrite_queued,         not counted in this round
+   has requests queued             weight_rewrite_zero   c_weight_rewrite_to_zero_
+                                                         queued
+   Row read followed by a column   row_col_mix           c_row_read_then_col_write        not counted in this round
+   write on the same pseudo-
+   channel
+   Reset under traffic followed    train_reset_traffic   c_reset_under_traffic,           not counted in this round
+   by retraining                                         c_reset_traffic_retrained
+   =============================== ===================== ================================ ========================================
+
+Refresh owes, blocks and issues whole VBAs, and the interface specification
+(section Refresh) closes a VBA to admission from the offer of its batch to
+the second REFPB. A WR_row is therefore never admitted while bank A of its
+VBA refreshes and bank B is still due. The case is reached as a WR_row that
+is presented in that window and held at admission, which
+c_wr_row_held_in_batch in cou_cov_hbmc counts: a valid WR_row head at the
+arbiter whose VBA is closed by refresh. row_wr_refresh_batch keeps WR_row of
+all four ports queued to one VBA of PC0 with REF_CTRL at a cap of 1, so the
+VBA's batch is owed while WR_row are admitted and run first, and is then
+forced, which closes the VBA with WR_row heads waiting. It checks that no
+sequence of the VBA overlaps its batch, that WR_row admitted while the batch
+was owed ran before it, that WR_row presented before the first REFPB were
+answered after the second, and that every row reads back.
+
+c_wr_row_refresh_due was reached only by chance in row_wr_refresh_due,
+whose WR_row go to random VBAs at a moderate load. The point needs a WR_row
+admitted to a VBA that is busy at the interval tick of its batch, and the
+stimulus and the cover point did not change between the run that reached it
+and the run that did not. In between, the registered refresh enable moved every
+interval tick by one cycle and the admission changes of the same round moved
+the row traffic. Either can lose such a coincidence, and the history of the
+tests and of dv/cov does not show which did. row_wr_refresh_batch reaches
+the point by construction.
+
+Column queues full
+------------------
+
+The reservations of the maintenance requester (QOS_RESERVE4, 2 read and 2
+write entries at reset) are entries that no client may take. A client takes
+a free entry only under its own reservation or while the free entries exceed
+the other requesters' unused reservations, so with the maintenance requester
+idle at least 2 entries of each queue stay free. full_queues therefore fills
+the queues twice on both pseudo-channels, with every port sending one-beat
+reads, then writes, each to its own row of one bank. At the reset
+reservations it checks that the peak is exactly 62 reads and 30 writes. With
+QOS_RESERVE4 at 0 it checks, from the queue-full inputs of
+cou_cov_col_queues, that the read and write queues of both pseudo-channels
+were full. In seed 5 the peaks at reset are 62 and 30 on both
+pseudo-channels, and with QOS_RESERVE4 at 0 the read queues are full for
+604 cycles and the write queues for 374 cycles on each pseudo-channel.
+
+The earlier flood of full_queues sent every read and write to PC0 at the
+reset reservations, so by the reservation rule it could not fill either
+queue. That flood and the cover points did not change between the run that
+reached the full queues and the run that did not, and the history of the
+tests and of dv/cov does not show which test reached them in the earlier
+run or which change of the design stopped it.
+
+Latency bound monitor
+---------------------
+
+cou_bound_mon is instantiated in tb_top and runs in every top-level test.
+It checks every row request against the row start bound S and every 64-byte
+read against the 600-cycle target (interface specification, Latency bounds),
+and a test in which it reports an error fails. It sees only the AXI ports,
+the PHY command stream and the APB bus.
+
+A row request is a burst that qualifies as a row at its AR or AW handshake.
+Its start is the ACT A of the row sequence recognised on the PHY command
+stream for its pseudo-channel, VBA, row and direction (ACT A, ACT B, then 64
+columns A0 to B31 with nothing between them). The clock starts at the later
+of the AR handshake of a row read or the WLAST handshake of a row write, and
+for a row read the first cycle in which the R beats owed by its port's older
+reads to its pseudo-channel number at most 64, and the ACT A of each older
+row read of its port to that pseudo-channel. The handshakes are not after
+admission, so the measured wait is at least the wait the bound covers, except
+that the ACT A of an older row comes a few cycles after its choice. S is
+ROW_AGE plus 8 token periods of 2,577 cycles (21,128 at the reset ROW_AGE).
+Row writes demoted for a partial word, bursts refused by the firewall and
+rows whose wait overlaps the recovery after a core reset, training or a
+timing, QoS or column scheduler register off its reset value are left out
+and counted. The recovery runs from the reset to the last of the 16 REFPB
+of the sweep on the row's pseudo-channel.
+
+A 64-byte read is a read burst of one 64-byte piece. It is timed from the
+first cycle of its ARVALID to its first R beat and checked against 600
+cycles, and the count above the specification's 507 is reported. A read is
+left out, under the first rule that applies, when in some cycle of its wait
+its pseudo-channel was in the recovery after a core reset, RREADY of its
+port was low, another port had a burst outstanding to its
+pseudo-channel that is not a row request, the maintenance requester had a
+column command on its pseudo-channel (probe flag, or the maintenance row of
+VBA 7), training ran or an MRS was issued there, two refresh batches of its
+VBA started, its port's weight was 0, or a timing, QoS or column scheduler
+register was off its reset value, and when an older row read of its port
+to its pseudo-channel was outstanding at its AR handshake. Training runs
+from the APB write of CTRL.train_start to the first later STATUS read with
+train_busy clear and init_done or train_error set. Each test prints the
+counts checked and left out under each rule (lines BOUND_MON).
+
+Every test of the top-level list was run once in this round, with the
+monitor before the recovery rule was added. Over the 114 runs that passed
+(a failing run stops before the monitor prints its counts), 1,656 reads
+were checked (worst 573 cycles) and 29,096 row requests (worst 1,714
+cycles, row_random seed 223). The five reads above 507 cycles waited through the recovery
+after a core reset, in core_reset_after_b, refresh_core_reset and
+reset_mid_row_stream. The recovery rule was then added, and refresh_core_reset
+and reset_mid_row_stream were run again, leaving those reads out. The monitor
+reported errors only in row_claims_four_deep and row_aged_pattern (seed 258),
+on the same reads as the tests' own checks. Both are listed known failures.
 
 Coverage results
 ================

@@ -213,6 +213,7 @@ found by review, with its reason.
 | Layout (make pnr) | failing check, partial | cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map has no clock and needs a budget of its own; cou_rdpath (20,453 cells) is over the 20,000-cell limit of this round; cou_addr_map, cou_apb_cdc, cou_regs and cou_timing were not laid out, because the shared machine had too little free memory for most of the time available |
 | Admission rules of the specification not yet built | feature not built | The specification now states return space reserved when a read starts, reads of one ID admitted in request order across both pseudo-channels, an R burst started only once every beat is admitted, at most one admitted RD_row that cannot start per pseudo-channel for a port whose return space is full, VBA ownership from the choice of a sequence, and the aged-row token with its ROW_AGE register (0x16C), with a row start bound of 21,128 cycles and a 64-byte read bound sum of 507 cycles. The Murphi admission model checks these rules. The RTL still runs the earlier rules (column-head claims, return space reserved at admission) and ROW_AGE reads 0. A first build of the return-space rule did not raise port 0's share in shares_8422_mix (0.284 to 0.294 against 0.5), stopped a pseudo-channel in shares_8422_rows, and raised the claiming reads of row_overdue_claims to 1,161 cycles, so it is not in this release. The two faults that the verifier found in these rules are closed in the specification and the model: a RD_row whose port cannot reserve is now passed by the rows of other ports to any 4 KB block, so a stalled port's row no longer holds back other ports' rows on its VBA, and a RD_row head that could not reserve is admitted only while two RD_row entries of its pseudo-channel are free and its VBA holds no row, so such rows no longer fill the row queue (model variant admission_no_park_leaves_entry stops on the row entry check without the rule). The RTL builds neither |
 | Drift tracking with shadowed main taps | feature not built | The grouped rounds with four probe-tap sets per direction, the commit of shadowed main taps in a held data cycle and the registered PHY control port were built and brought train_drift_write and train_drift_collide under 1% (0.677% and 0.931% with turnarounds and commits), but their commits moved main taps against the round's own measurement in train_drift_turn_stream, train_drift_reverse and a core reset in the middle of a round (up to 2.59 taps from the eye centre), and the probe interval of train_drift and train_drift_reverse passed 6 us by up to 226 cycles (doc/design_review.rst, finding 19). Merged onto this release's RTL and rerun one seed at a time: train_drift_collide (0.931%), train_reset_drift (0.610%), train_drift_reverse seeds 1 and 2 and train_reset_mid_round seed 2 pass, while train_drift still fails on its probe interval (3,218 cycles against 3,198), train_drift_turn_stream on one PC1 commit that moved five read taps the wrong way (2.64 taps from the centre) and train_drift_write_stream on its share (1.102%). A revision that returns each maintenance read with its probe-tap set (the round took probe results in return order, which the scheduler does not keep), charges a round the idle time of its two turnarounds and lowers the reset DRIFT_PERIOD to 2,800 cycles was written but has not been built or run, so the build is not in this release |
-| Coverage gaps | open cover points | `make coverage` passes with nine cover points listed in dv/cov/gaps.txt. Two are of the aged-row token, which is not built. Three are unreachable by construction: PREA in command phase 1 (named point and cross bin), because PREA is only the first command after a core reset, and a WR_row to a VBA whose partner bank alone has a refresh due, because refresh owes and blocks whole VBAs, so the requirement of every command kind in both phases is not met for PREA. Four were reached by an earlier run and are not reached on this release: a WR_row admitted while its VBA is owed refresh (c_wr_row_refresh_due) and the refresh that follows it, and the column read and write queues full; the cause was not traced. row_odd_ccds, row_queue_full, weight_rewrite_zero and train_claim_drift were added for the other points that the earlier run missed and reach them |
+| Coverage gaps | open cover points | dv/cov/gaps.txt lists four cover points. Two are of the aged-row token, which is not built. Two are unreachable by construction: PREA in command phase 1 (named point and cross bin), because PREA is only the first command after a core reset, so the requirement of every command kind in both phases is not met for PREA. The partner-refresh case is now the cover point c_wr_row_held_in_batch (a WR_row head held at a VBA closed by its batch), because refresh owes and closes whole VBAs. row_wr_refresh_batch reaches it and c_wr_row_refresh_due and c_wr_row_then_refresh_same_vba on purpose, and full_queues fills both column queues of both pseudo-channels and checks it (Courante-HBMC test plan, sections Corner cases of the requirements and Column queues full). These were counted by the tests themselves; `make coverage` was not run on this tree |
+| Row start and 64-byte read bound monitor (cou_bound_mon) | weakness | The monitor in every top-level test sees only the ports, the PHY commands and APB. It takes a row's start as the ACT A of its recognised sequence, and starts a row read's clock no earlier than the ACT A of its port's older row reads, so that clock can start a few cycles late by the time from an older row's choice to its ACT A. It checks 64-byte reads at the requirement's 600 cycles and only counts those above the specification's 507. Reads and rows outside the specification's cases (the recovery after a core reset, another port's 64-byte traffic, maintenance traffic, training, RREADY low, an older row read of the port, two refresh batches, weight 0, registers off reset) are left out and counted per rule in each test's log, so in tests with 64-byte traffic on several ports most reads are not checked |
 | Urgent-write bound check | weakness | full_queues and read_behind_write_stream take each write's admission from the admission output inside the design (tb_top.dut.adm_valid and adm), which is the specification's ordering point but not a port. The bound's hit-run term assumes that reads arriving later in the write's bank are not older than the capped run, which a long run of other banks' reads could break |
 | Unit input-to-output paths | weakness | Some units pass an input to an output without a register: the exact check of cou_timing (i_chk_row_bank to o_chk_row_ok, 12 endpoints, -460.6 ps in the unit run), the grant of cou_qos (i_req to o_req_grant, -1,197.0 ps, and i_train_active to o_col_claim), i_rready to o_stat_rd_first in cou_axi_port (-139.3 ps), i_bank_open to o_bank_need in cou_row_gen (-64.3 ps on 16 endpoints in its unit run) and the grant of cou_cmd_arb (above). cou_refresh has none since it registers its enable and counter events. Their slack in the block depends on the neighbouring units and is measured only by a whole-design run |
