@@ -215,6 +215,7 @@ found by review, with its reason.
 | Admission rules of the specification not yet built | feature not built | The row choice as one total order, VBA ownership from the choice, the block order at admission and the aged-row token with its ROW_AGE register (0x16C, reset 512) are built. Return space reserved when a read starts, reads of one ID admitted in request order across both pseudo-channels, an R burst started only once every beat is admitted and at most one admitted RD_row that cannot start per pseudo-channel are rules of the ports and are not in this release: the row generator takes i_rsv_ok and i_promote per port, tied to 1 and 0 in cou_hbmc, and its row read start event is not connected. Unchosen client rows are not held back while training runs (review finding 24), because training still drains every queued row before it starts. The Murphi admission model found four rules that the specification now states and the RTL does not yet build: the rows a promoted row or the token holder must follow go with it, a promotion covers the port's rows ahead of the promoted one, a port's own WR_row to the block of its queued RD_row waits at admission, and the token is dropped during training |
 | 64-byte read bound for reads queued deep | specification gap | The specification's sum is 507 cycles at the head of a port's queue and 556 behind a row read of its own ID, but 637 and 702 cycles for reads queued three and four deep on one port with a refresh batch in the wait (483 and 548 without), and 621 for a read behind two unstarted row reads of its port, above the 600-cycle target (doc/interface.rst, Latency bounds) |
 | Drift tracking with shadowed main taps | feature not built | The grouped rounds with four probe-tap sets per direction, the commit of shadowed main taps in a held data cycle and the registered PHY control port were built and brought train_drift_write and train_drift_collide under 1% (0.677% and 0.931% with turnarounds and commits), but their commits moved main taps against the round's own measurement in train_drift_turn_stream, train_drift_reverse and a core reset in the middle of a round (up to 2.59 taps from the eye centre), and the probe interval of train_drift and train_drift_reverse passed 6 us by up to 226 cycles (doc/design_review.rst, finding 19). Merged onto this release's RTL and rerun one seed at a time: train_drift_collide (0.931%), train_reset_drift (0.610%), train_drift_reverse seeds 1 and 2 and train_reset_mid_round seed 2 pass, while train_drift still fails on its probe interval (3,218 cycles against 3,198), train_drift_turn_stream on one PC1 commit that moved five read taps the wrong way (2.64 taps from the centre) and train_drift_write_stream on its share (1.102%). A revision that returns each maintenance read with its probe-tap set (the round took probe results in return order, which the scheduler does not keep), charges a round the idle time of its two turnarounds and lowers the reset DRIFT_PERIOD to 2,800 cycles was written but has not been built or run, so the build is not in this release |
-| Coverage gaps | open cover points | dv/cov/gaps.txt lists seven cover points. The points of the aged-row token, the head classes and the row queue were rebound to the new token, class and choice signals, and `make coverage` was not run on this change, so which of them the suite reaches is not measured. Three are unreachable by construction: PREA in command phase 1 (named point and cross bin), because PREA is only the first command after a core reset, and a WR_row to a VBA whose partner bank alone has a refresh due, because refresh owes and blocks whole VBAs, so the requirement of every command kind in both phases is not met for PREA. Four were reached by an earlier run and are not reached on the previous release: a WR_row admitted while its VBA is owed refresh (c_wr_row_refresh_due) and the refresh that follows it, and the column read and write queues full; the cause was not traced |
+| Coverage gaps | open cover points | dv/cov/gaps.txt lists two cover points, both unreachable by construction: PREA in command phase 1 (the named point and its cross bin), because PREA is only the first command after a core reset, so the requirement of every command kind in both phases is not met for PREA. The partner-refresh case is now the cover point of a WR_row held at admission while its VBA's batch closes it (c_wr_row_held_in_batch), because the specification closes the whole VBA for its batch. The points of the aged-row token were taken off the list when the token was built, and whether the suite reaches them is measured by `make coverage` |
+| Row start and 64-byte read bound monitor (cou_bound_mon) | weakness | The monitor in every top-level test sees only the ports, the PHY commands and APB. It takes a row's start as the ACT A of its recognised sequence, and starts a row read's clock no earlier than the ACT A of its port's older row reads, so that clock can start a few cycles late by the time from an older row's choice to its ACT A. It checks 64-byte reads at the requirement's 600 cycles and only counts those above the specification's 507. Reads and rows outside the specification's cases (the recovery after a core reset, another port's 64-byte traffic, maintenance traffic, training, RREADY low, an older row read of the port, two refresh batches, weight 0, registers off reset) are left out and counted per rule in each test's log, so in tests with 64-byte traffic on several ports most reads are not checked |
 | Urgent-write bound check | weakness | full_queues and read_behind_write_stream take each write's admission from the admission output inside the design (tb_top.dut.adm_valid and adm), which is the specification's ordering point but not a port. The bound's hit-run term assumes that reads arriving later in the write's bank are not older than the capped run, which a long run of other banks' reads could break |
 | Unit input-to-output paths | weakness | Some units pass an input to an output without a register: the exact check of cou_timing (i_chk_row_bank to o_chk_row_ok, 12 endpoints, -460.6 ps in the unit run), the grant of cou_qos (i_req to o_req_grant, -1,197.0 ps, measured before o_col_claim was removed), i_rready to o_stat_rd_first in cou_axi_port (-139.3 ps), i_bank_open to o_bank_need in cou_row_gen (-64.3 ps on 16 endpoints in its unit run) and the grant of cou_cmd_arb (above). cou_refresh has none since it registers its enable and counter events. Their slack in the block depends on the neighbouring units and is measured only by a whole-design run |
