@@ -8,12 +8,19 @@
     string                 name;
     cou_dram_model         dram;
 
-    // Control state from the PHY control port
+    // Control state from the PHY control port. Main taps are written to
+    // their shadows and take effect at a commit. rd_probe and wr_probe are
+    // probe-tap set 1, the one training uses, and the sets are indexed by
+    // set number less one.
     bit [2:0]              gate[NUM_LANES];
     bit [5:0]              rd_main[DQ_BITS];
+    bit [5:0]              rd_shadow[DQ_BITS];
     bit [5:0]              rd_probe[DQ_BITS];
+    bit [5:0]              rd_set[NUM_PROBE_SETS][DQ_BITS];
     bit [5:0]              wr_main[DQ_BITS];
+    bit [5:0]              wr_shadow[DQ_BITS];
     bit [5:0]              wr_probe[DQ_BITS];
+    bit [5:0]              wr_set[NUM_PROBE_SETS][DQ_BITS];
     bit [5:0]              vref;
 
     // True device and board behavior
@@ -51,17 +58,41 @@
 
     // Bits sampled outside the eye, recomputed on any change
     bit [DQ_BITS-1:0]      bad_rd_main;
-    bit [DQ_BITS-1:0]      bad_rd_probe;
+    bit [DQ_BITS-1:0]      bad_rd_set[NUM_PROBE_SETS];
     bit [DQ_BITS-1:0]      bad_wr_main;
-    bit [DQ_BITS-1:0]      bad_wr_probe;
+    bit [DQ_BITS-1:0]      bad_wr_set[NUM_PROBE_SETS];
     bit                    eye_dirty = 1;
 
     // Read lanes waiting to be presented, by cycle
     bit [575:0]            sched_data[longint];
     bit [8:0]              sched_valid[longint];
 
-    // Writes waiting for their data, by tck: bits outside the eye at the WR
-    bit [DQ_BITS-1:0]      wr_bad_by_tck[longint];
+    // Reads with the main taps, sampled when their data is on the bus
+    typedef struct {
+      longint     data_cycle;
+      longint     present[NUM_LANES];
+      bit         client;
+      cmd_e       kind;
+      bit [3:0]   bank;
+      bit [4:0]   col;
+      bit         readback;
+    } main_read_t;
+    main_read_t            main_reads[$];
+
+    // Writes waiting for their data, by tck. A probe write carries the bits
+    // outside the eye at its WR, a main-tap write is judged at its data.
+    typedef struct {
+      bit               main;
+      bit [DQ_BITS-1:0] bad;
+      bit               client;
+      string            what;
+      int               probe_set;
+      int               col;
+    } write_rec_t;
+    write_rec_t            wr_by_tck[longint];
+
+    // Data windows on the bus, by first tCK, for the commit check
+    bit                    data_start[longint];
 
     // One-shot read error injection
     bit [22:0]             inject_key[$];
@@ -102,9 +133,15 @@
       end
       for (int d = 0; d < DQ_BITS; d++) begin
         rd_main[d] = 32;
+        rd_shadow[d] = 32;
         rd_probe[d] = 32;
         wr_main[d] = 32;
+        wr_shadow[d] = 32;
         wr_probe[d] = 32;
+        for (int s = 0; s < NUM_PROBE_SETS; s++) begin
+          rd_set[s][d] = 32;
+          wr_set[s][d] = 32;
+        end
         rd_center[d] = 32;
         wr_center[d] = 32;
         vref_opt[d] = 32;
@@ -236,9 +273,11 @@
     function void update_eye();
       for (int d = 0; d < DQ_BITS; d++) begin
         bad_rd_main[d] = !read_ok(d, rd_main[d]);
-        bad_rd_probe[d] = !read_ok(d, rd_probe[d]);
         bad_wr_main[d] = !write_ok(d, wr_main[d]);
-        bad_wr_probe[d] = !write_ok(d, wr_probe[d]);
+        for (int s = 0; s < NUM_PROBE_SETS; s++) begin
+          bad_rd_set[s][d] = !read_ok(d, rd_set[s][d]);
+          bad_wr_set[s][d] = !write_ok(d, wr_set[s][d]);
+        end
       end
       eye_dirty = 0;
     endfunction
@@ -287,33 +326,42 @@
             gate[index] = 3'(value);
           end
         end
-        PHYCTL_RD_MAIN, PHYCTL_RD_PROBE, PHYCTL_WR_MAIN, PHYCTL_WR_PROBE: begin
+        PHYCTL_RD_PROBE, PHYCTL_WR_PROBE: begin
+          int set = (value >> 6) & 3;
+          int tap = value & 63;
+          range_bad = (index >= DQ_BITS);
+          if (index < DQ_BITS) begin
+            if (sel == PHYCTL_RD_PROBE) begin
+              track_update(sel, index, rd_set[set][index], tap, cycle, set + 1);
+              rd_set[set][index] = 6'(tap);
+              if (set == 0) rd_probe[index] = 6'(tap);
+            end else begin
+              track_update(sel, index, wr_set[set][index], tap, cycle, set + 1);
+              wr_set[set][index] = 6'(tap);
+              if (set == 0) wr_probe[index] = 6'(tap);
+            end
+          end
+        end
+        PHYCTL_RD_MAIN, PHYCTL_WR_MAIN: begin
           range_bad = (index >= DQ_BITS) || (value > 63);
           if (index < DQ_BITS) begin
-            case (sel)
-              PHYCTL_RD_MAIN: begin
-                track_update(sel, index, rd_main[index], value, cycle);
-                rd_main[index] = 6'(value);
-              end
-              PHYCTL_RD_PROBE: begin
-                track_update(sel, index, rd_probe[index], value, cycle);
-                rd_probe[index] = 6'(value);
-              end
-              PHYCTL_WR_MAIN: begin
-                track_update(sel, index, wr_main[index], value, cycle);
-                wr_main[index] = 6'(value);
-              end
-              default: begin
-                track_update(sel, index, wr_probe[index], value, cycle);
-                wr_probe[index] = 6'(value);
-              end
-            endcase
+            if (sel == PHYCTL_RD_MAIN) begin
+              track_shadow(sel, index, rd_main[index], value, cycle);
+              rd_shadow[index] = 6'(value);
+            end else begin
+              track_shadow(sel, index, wr_main[index], value, cycle);
+              wr_shadow[index] = 6'(value);
+            end
           end
         end
         PHYCTL_VREF: begin
           range_bad = (value > 63);
           track_update(sel, index, vref, value, cycle);
           vref = 6'(value);
+        end
+        PHYCTL_COMMIT: begin
+          range_bad = (index != 0) || (value != 0);
+          commit(cycle);
         end
         default: begin
           err($sformatf("cycle %0d: PHY control with undefined select %0d", cycle, sel));
@@ -324,6 +372,19 @@
                       value));
       end
       eye_dirty = 1;
+    endfunction
+
+    // Every shadow becomes the main tap, between data cycle k - 1 and data
+    // cycle k, which must hold no burst's data
+    function void commit(longint cycle);
+      track_commit(cycle);
+      for (int d = 0; d < DQ_BITS; d++) begin
+        if (rd_shadow[d] != rd_main[d]) track_update(PHYCTL_RD_MAIN, d, rd_main[d], rd_shadow[d], cycle);
+        if (wr_shadow[d] != wr_main[d]) track_update(PHYCTL_WR_MAIN, d, wr_main[d], wr_shadow[d], cycle);
+        rd_main[d] = rd_shadow[d];
+        wr_main[d] = wr_shadow[d];
+      end
+      round_commit(cycle);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -362,6 +423,7 @@
       if (eye_dirty) update_eye();
       if (armed) begin
         sample_commands(cycle);
+        sample_main_reads(cycle);
         sample_wdata(cycle);
         dram.tick(cycle, rst_now);
         if (need_prea && !rst_now && cycle == quiet_until + PREA_SLACK) begin
@@ -410,6 +472,7 @@
         bit [575:0] rdata;
         bit         has_rdata;
         bit         client;
+        int         probe;
         longint     t = 2 * cycle + p;
         if (!vif.cmd_valid[p]) continue;
         kind = vif.cmd_kind[p];
@@ -430,42 +493,50 @@
           need_prea = 0;
         end
 
-        dram.command(t, kind, vif.cmd_bank[p], vif.cmd_row[p], vif.cmd_col[p], vif.cmd_probe[p], rdata,
-                     has_rdata);
-        client = !vif.cmd_probe[p] && !maint_region(vif.cmd_bank[p], dram.open_row[vif.cmd_bank[p]]);
+        probe = vif.cmd_probe[p];
+        if (probe > NUM_PROBE_SETS && kind inside {CMD_RD, CMD_RDA, CMD_WR, CMD_WRA}) begin
+          err($sformatf("cycle %0d: %s with probe-tap set %0d, expected 0 to %0d", cycle, kind.name(), probe,
+                        NUM_PROBE_SETS));
+          probe = 0;
+        end
+        dram.command(t, kind, vif.cmd_bank[p], vif.cmd_row[p], vif.cmd_col[p], probe != 0, rdata, has_rdata);
+        client = (probe == 0) && !maint_region(vif.cmd_bank[p], dram.open_row[vif.cmd_bank[p]]);
         if (kind inside {CMD_RD, CMD_RDA, CMD_WR, CMD_WRA}) begin
-          if (vif.cmd_probe[p]) begin
-            track_probe_edges(cycle, kind inside {CMD_WR, CMD_WRA});
-            round_probe(cycle, kind inside {CMD_WR, CMD_WRA});
+          bit write = kind inside {CMD_WR, CMD_WRA};
+          longint start = t + (write ? dram.tm.t(TM_WL) : dram.tm.t(TM_RL));
+          data_start[start] = 1;
+          if (probe != 0) begin
+            track_probe_edges(cycle, write, probe);
           end
+          if (!client) round_access(cycle, write, probe, vif.cmd_col[p]);
           if (!client && quiet_from >= 0 && cycle >= quiet_from) begin
-            quiet_error(cycle, $sformatf("maintenance %s bank %0d col %0d%s", kind.name(), vif.cmd_bank[p],
-                                         vif.cmd_col[p], vif.cmd_probe[p] ? " with probe taps" : ""), quiet_from);
+            quiet_error(cycle, $sformatf("maintenance %s bank %0d col %0d probe-tap set %0d", kind.name(),
+                                         vif.cmd_bank[p], vif.cmd_col[p], probe), quiet_from);
           end
+          bus_last_write = write;
+          bus_last_valid = 1;
         end
         if (has_rdata) begin
-          schedule_read(cycle, p, kind, vif.cmd_bank[p], vif.cmd_col[p], vif.cmd_probe[p], client, rdata);
+          schedule_read(cycle, p, kind, vif.cmd_bank[p], vif.cmd_col[p], probe, client, rdata);
         end
         if (kind inside {CMD_WR, CMD_WRA}) begin
-          bit [DQ_BITS-1:0] bad = vif.cmd_probe[p] ? bad_wr_probe : bad_wr_main;
-          wr_bad_by_tck[t + dram.tm.t(TM_WL)] = bad;
-          if (client) begin
-            client_writes++;
-            if (bad != '0) begin
-              client_wr_errors++;
-              client_error_bits += $countones(bad) * NUM_WORDS;
-              client_error(cycle, $sformatf("%s bank %0d col %0d launched with DQ %s outside the write eye",
-                                            kind.name(), vif.cmd_bank[p], vif.cmd_col[p], bit_list(bad)));
-            end
-          end
-          track_write(cycle, t, vif.cmd_probe[p], client);
+          write_rec_t rec;
+          rec.main = (probe == 0);
+          rec.bad = (probe == 0) ? '0 : bad_wr_set[probe-1];
+          rec.client = client;
+          rec.what = $sformatf("%s bank %0d col %0d", kind.name(), vif.cmd_bank[p], vif.cmd_col[p]);
+          rec.probe_set = probe;
+          rec.col = vif.cmd_col[p];
+          wr_by_tck[t + dram.tm.t(TM_WL)] = rec;
+          if (client) client_writes++;
+          track_write(cycle, t, probe, client);
         end
       end
     endfunction
 
     function void schedule_read(longint cycle, int p, cmd_e kind, bit [3:0] bank, bit [4:0] col,
-                                bit probe, bit client, bit [575:0] burst);
-      bit [DQ_BITS-1:0]   bad = probe ? bad_rd_probe : bad_rd_main;
+                                int probe, bit client, bit [575:0] burst);
+      bit [DQ_BITS-1:0]   bad = (probe == 0) ? '0 : bad_rd_set[probe-1];
       bit [NUM_LANES-1:0] gate_bad = '0;
       bit [NUM_LANES-1:0] collide = '0;
       longint             base = cycle + (p + dram.tm.t(TM_RL)) / 2 + 2;
@@ -473,9 +544,10 @@
       reads++;
       burst = apply_injection({bank, dram.open_row[bank], col}, burst);
 
-      // Eye and gate, with the taps in effect at the command. A bit outside
-      // its eye is inverted in every beat, and a lane at the wrong gate has
-      // beats 1, 3, 5 and 7 complemented on top.
+      // Probe taps and gate are those at the command. A bit outside its eye
+      // is inverted in every beat, and a lane at the wrong gate has beats 1,
+      // 3, 5 and 7 complemented on top. Main taps are applied when the data
+      // is on the bus (sample_main_reads).
       if (bad != '0) begin
         for (int w = 0; w < NUM_WORDS; w++) burst[72*w+:72] ^= bad;
       end
@@ -492,11 +564,11 @@
           client_error(cycle, $sformatf("%s bank %0d col %0d served in read-pattern mode", kind.name(),
                                         bank, col));
         end
-        if (bad != '0 || gate_bad != '0) begin
+        if (gate_bad != '0) begin
           client_rd_errors++;
-          client_error_bits += $countones(bad) * NUM_WORDS + $countones(gate_bad) * 32;
-          client_error(cycle, $sformatf("%s bank %0d col %0d sampled with DQ %s outside the read eye, lanes %09b at the wrong gate",
-                                        kind.name(), bank, col, bit_list(bad), gate_bad));
+          client_error_bits += $countones(gate_bad) * 32;
+          client_error(cycle, $sformatf("%s bank %0d col %0d with lanes %09b at the wrong gate", kind.name(), bank,
+                                        col, gate_bad));
         end
       end
 
@@ -515,7 +587,43 @@
         err($sformatf("cycle %0d: read of bank %0d col %0d lands on lanes %09b in the same cycle as an earlier read",
                       cycle, bank, col, collide));
       end
+      if (probe == 0) begin
+        main_read_t r;
+        r.data_cycle = (2 * cycle + p + dram.tm.t(TM_RL)) / 2;
+        r.present = present;
+        r.client = client;
+        r.kind = kind;
+        r.bank = bank;
+        r.col = col;
+        r.readback = !client && maint_region(bank, dram.open_row[bank]);
+        main_reads.push_back(r);
+      end
       track_read(cycle, 2 * cycle + p, present, probe, client);
+    endfunction
+
+    // Main-tap reads whose data is on the bus in this cycle
+    function void sample_main_reads(longint cycle);
+      while (main_reads.size() != 0 && main_reads[0].data_cycle <= cycle) begin
+        main_read_t       r = main_reads.pop_front();
+        bit [DQ_BITS-1:0] bad = bad_rd_main;
+        bit [575:0]       burst = '0;
+        for (int l = 0; l < NUM_LANES; l++) begin
+          if (!sched_data.exists(r.present[l])) continue;
+          for (int w = 0; w < NUM_WORDS; w++) begin
+            for (int i = 0; i < 8; i++) begin
+              if (bad[8*l+i]) sched_data[r.present[l]][72*w+8*l+i] ^= 1'b1;
+            end
+            burst[72*w+8*l+:8] = sched_data[r.present[l]][72*w+8*l+:8];
+          end
+        end
+        if (r.client && bad != '0) begin
+          client_rd_errors++;
+          client_error_bits += $countones(bad) * NUM_WORDS;
+          client_error(cycle, $sformatf("%s bank %0d col %0d sampled with DQ %s outside the read eye", r.kind.name(),
+                                        r.bank, r.col, bit_list(bad)));
+        end
+        if (r.readback) round_readback(cycle, r.col, burst);
+      end
     endfunction
 
     function void client_error(longint cycle, string what);
@@ -529,10 +637,17 @@
       t = 2 * cycle + vif.wdata_phase;
       data = vif.wdata;
       writes++;
-      if (wr_bad_by_tck.exists(t)) begin
-        bit [DQ_BITS-1:0] bad = wr_bad_by_tck[t];
+      if (wr_by_tck.exists(t)) begin
+        write_rec_t       rec = wr_by_tck[t];
+        bit [DQ_BITS-1:0] bad = rec.main ? bad_wr_main : rec.bad;
+        if (!rec.client && rec.probe_set != 0) round_probe_write_data(cycle, rec.col, rec.probe_set, data);
         for (int w = 0; w < NUM_WORDS; w++) data[72*w+:72] ^= bad;
-        wr_bad_by_tck.delete(t);
+        if (rec.client && bad != '0) begin
+          client_wr_errors++;
+          client_error_bits += $countones(bad) * NUM_WORDS;
+          client_error(cycle, $sformatf("%s launched with DQ %s outside the write eye", rec.what, bit_list(bad)));
+        end
+        wr_by_tck.delete(t);
       end
       dram.write_data(t, data, vif.wmask);
     endfunction
@@ -561,11 +676,18 @@
       end else begin
         vif.rdata_valid <= '0;
       end
-      // Drop write records whose data never came (cut by a core reset)
-      if (wr_bad_by_tck.num() != 0) begin
+      // Drop write records whose data never came (cut by a core reset), and
+      // data windows long past
+      if (wr_by_tck.num() != 0) begin
         longint first;
-        void'(wr_bad_by_tck.first(first));
-        if (first < 2 * next_cycle - 64) wr_bad_by_tck.delete(first);
+        void'(wr_by_tck.first(first));
+        if (first < 2 * next_cycle - 64) wr_by_tck.delete(first);
+      end
+      while (data_start.num() != 0) begin
+        longint first;
+        void'(data_start.first(first));
+        if (first >= 2 * next_cycle - 16) break;
+        data_start.delete(first);
       end
     endfunction
 

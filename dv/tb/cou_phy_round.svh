@@ -17,19 +17,30 @@
     real              train_rd_drift;
     real              train_wr_drift;
 
+    bit               trained_commit_due;
+
     // -------------------------------------------------------------------------
     // The tracker's windows, rebuilt from the specification's rules
     // -------------------------------------------------------------------------
     // Indexed [write][bit]. The windows start as the training windows on the
     // model's eyes and move by the edge rules on the pass or fail of each
-    // probe, which the model decides from its own eyes at the probe command.
+    // probe. A read probe passes where the model's eye holds the probe tap
+    // of its set at the command, and a write probe where its read-back
+    // returns the data the probe write launched, as the controller decides.
     bit               round_started;
     bit               round_live;
     int               ref_lo[2][DQ_BITS];
     int               ref_hi[2][DQ_BITS];
-    int               round_access;
+    int               round_accesses;
+    bit               round_result_seen[2][NUM_PROBE_SETS];
+    int               round_results;
     bit               pass_inner[2][2][DQ_BITS];
     bit               pass_outer[2][2][DQ_BITS];
+    bit [575:0]       probe_sent[NUM_PROBE_SETS];
+    bit               probe_sent_valid[NUM_PROBE_SETS];
+    bit               round_first_write;
+    bit               round_last_write;
+    int               round_turns;
 
     // Main tap expected from the last finished round, -1 when none is due
     int               move_to[2][DQ_BITS];
@@ -53,18 +64,30 @@
     real              moves_away_worst;
     longint           direction_violations;
     longint           round_errors;
+    longint           rounds_ungrouped;
+    longint           rounds_against_bus;
+    longint           readback_fails;
 
     // -------------------------------------------------------------------------
     // Arming
     // -------------------------------------------------------------------------
+    function void round_clear_progress();
+      round_accesses = 0;
+      round_results = 0;
+      round_turns = 0;
+      foreach (round_result_seen[w, i]) round_result_seen[w][i] = 0;
+      foreach (probe_sent_valid[i]) probe_sent_valid[i] = 0;
+    endfunction
+
     function void round_reset();
       round_live = 0;
-      round_access = 0;
+      round_clear_progress();
       foreach (move_to[w, d]) move_to[w][d] = -1;
     endfunction
 
     function void round_restart_training();
       trained_at = -1;
+      trained_commit_due = 0;
       finish_count = -1;
       train_rd_drift = rd_drift_total;
       train_wr_drift = wr_drift_total;
@@ -77,7 +100,8 @@
       if (round_errors <= 8) err(msg);
     endfunction
 
-    // Step 5 of PC1 seen in full: its Vref, then all 144 main taps
+    // Step 5 of PC1 seen in full: its Vref, then all 144 main taps written
+    // to their shadows, then the commit that ends training
     function void round_watch_training(phyctl_sel_e sel, int index, longint cycle);
       if (pc != 1 || trained_at >= 0) return;
       if (sel == PHYCTL_VREF) begin
@@ -97,10 +121,7 @@
         finish_wr[index] = 1;
         finish_count++;
       end
-      if (finish_count == 2 * DQ_BITS) begin
-        trained_at = cycle;
-        tb_info(name, $sformatf("last training write of the main taps at cycle %0d", cycle));
-      end
+      if (finish_count == 2 * DQ_BITS) trained_commit_due = 1;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -152,76 +173,118 @@
     endfunction
 
     // -------------------------------------------------------------------------
-    // Probe bursts
+    // Accesses of a round
     // -------------------------------------------------------------------------
-    // A round is eight accesses alternating read and write probes, at lo,
-    // hi, lo - 1 and hi + 1 in turn, the outer two clamped to the tap range.
-    // Every one of the 72 probe taps of the burst's direction must sit there
-    // at the command. Before the first access of a round, every main tap
-    // due from the round before must have been moved.
+    // A round is four probe reads and four probe writes, one per probe-tap
+    // set, and a read-back of each probe write. Every one of the 72 probe
+    // taps of a probe burst's set and direction must sit on its place at
+    // the command: set 1 on lo, 2 on hi, 3 on lo - 1 and 4 on hi + 1, the
+    // outer two clamped to the tap range. Before the first access of a
+    // round, every main tap due from the round before must have moved.
     function string eye_name(bit write);
       if (write) return "write";
       return "read";
     endfunction
 
-    function string place_name(int access);
-      case (access[2:1])
-        2'b00:   return "lo";
-        2'b01:   return "hi";
-        2'b10:   return "lo - 1";
-        default: return "hi + 1";
-      endcase
-    endfunction
-
-    function int probe_place(int access, int d);
-      bit write = access[0];
-      bit high = access[1];
-      bit outer = access[2];
+    function int probe_place(bit write, int set, int d);
+      bit high = (set == 2 || set == 4);
+      bit outer = (set >= 3);
       int last_pass = high ? ref_hi[write][d] : ref_lo[write][d];
       if (!outer) return last_pass;
       if (high) return (last_pass < 63) ? last_pass + 1 : 63;
       return (last_pass > 0) ? last_pass - 1 : 0;
     endfunction
 
-    function void round_probe(longint cycle, bit write);
-      int misplaced = 0;
-      int first_bit = -1;
+    function void round_access(longint cycle, bit write, int set, int col);
       if (!round_live) return;
-      if (round_access == 0) begin
+      if (round_accesses == 0) begin
         round_check_moves_done(cycle);
         round_drift[0] = rd_drift_total;
         round_drift[1] = wr_drift_total;
+        round_first_write = write;
+        round_last_write = write;
+        if (bus_last_valid && bus_last_write != write) rounds_against_bus++;
+      end else if (write != round_last_write) begin
+        round_turns++;
+        round_last_write = write;
       end
-      if (write != round_access[0]) begin
-        round_error($sformatf("cycle %0d: probe %s as access %0d of a round, expected a probe %s", cycle,
-                              eye_name(write), round_access + 1, eye_name(round_access[0])));
-      end
+      round_accesses++;
+      if (round_accesses == 3 * NUM_PROBE_SETS && round_turns > 2) rounds_ungrouped++;
+      if (set != 0) round_probe(cycle, write, set, col);
+    endfunction
 
+    function void round_probe(longint cycle, bit write, int set, int col);
+      int misplaced = 0;
+      int first_bit = -1;
+      if (write && col != 16 + set - 1) begin
+        round_error($sformatf("cycle %0d: probe write with set %0d to column %0d, expected %0d", cycle, set, col,
+                              16 + set - 1));
+      end
+      if (!write && col != 0) begin
+        round_error($sformatf("cycle %0d: probe read with set %0d of column %0d, expected 0", cycle, set, col));
+      end
       for (int d = 0; d < DQ_BITS; d++) begin
-        int tap = write ? wr_probe[d] : rd_probe[d];
-        bit pass = write ? !bad_wr_probe[d] : !bad_rd_probe[d];
+        int tap = write ? wr_set[set-1][d] : rd_set[set-1][d];
         probes_checked++;
-        if (tap != probe_place(round_access, d)) begin
+        if (tap != probe_place(write, set, d)) begin
           misplaced++;
           if (first_bit < 0) first_bit = d;
         end
-        if (round_access[2]) pass_outer[write][round_access[1]][d] = pass;
-        else pass_inner[write][round_access[1]][d] = pass;
+        if (!write) round_result(0, set, d, !bad_rd_set[set-1][d]);
       end
+      if (!write) round_result_done(cycle, 0, set);
       if (misplaced != 0) begin
-        int tap = write ? wr_probe[first_bit] : rd_probe[first_bit];
+        int tap = write ? wr_set[set-1][first_bit] : rd_set[set-1][first_bit];
         probe_misplaced += misplaced;
-        round_error($sformatf("cycle %0d: access %0d of a round (probe %s at %s) has %0d probe taps off their place, first DQ %0d at %0d, expected %0d (window %0d to %0d)",
-                              cycle, round_access + 1, eye_name(write),
-                              place_name(round_access), misplaced, first_bit, tap,
-                              probe_place(round_access, first_bit), ref_lo[write][first_bit],
+        round_error($sformatf("cycle %0d: probe %s with set %0d has %0d probe taps off their place, first DQ %0d at %0d, expected %0d (window %0d to %0d)",
+                              cycle, eye_name(write), set, misplaced, first_bit, tap,
+                              probe_place(write, set, first_bit), ref_lo[write][first_bit],
                               ref_hi[write][first_bit]));
       end
+    endfunction
 
-      round_access++;
-      if (round_access == 8) begin
-        round_access = 0;
+    // The burst a probe write launched, before the write eye acts on it
+    function void round_probe_write_data(longint cycle, int col, int set, bit [575:0] data);
+      if (!round_live || col != 16 + set - 1) return;
+      probe_sent[set-1] = data;
+      probe_sent_valid[set-1] = 1;
+    endfunction
+
+    // A read-back with the main taps, as it is returned
+    function void round_readback(longint cycle, int col, bit [575:0] burst);
+      int set = col - 16 + 1;
+      if (!round_live || set < 1 || set > NUM_PROBE_SETS) return;
+      if (!probe_sent_valid[set-1]) begin
+        round_error($sformatf("cycle %0d: read-back of column %0d with no probe write of set %0d before it", cycle,
+                              col, set));
+        return;
+      end
+      for (int d = 0; d < DQ_BITS; d++) begin
+        bit pass = 1;
+        for (int w = 0; w < NUM_WORDS; w++) if (burst[72*w+d] != probe_sent[set-1][72*w+d]) pass = 0;
+        if (!pass && write_ok(d, wr_set[set-1][d])) readback_fails++;
+        round_result(1, set, d, pass);
+      end
+      probe_sent_valid[set-1] = 0;
+      round_result_done(cycle, 1, set);
+    endfunction
+
+    function void round_result(bit write, int set, int d, bit pass);
+      bit high = (set == 2 || set == 4);
+      if (set >= 3) pass_outer[write][high][d] = pass;
+      else pass_inner[write][high][d] = pass;
+    endfunction
+
+    function void round_result_done(longint cycle, bit write, int set);
+      if (round_result_seen[write][set-1]) begin
+        round_error($sformatf("cycle %0d: a second %s result of set %0d in one round", cycle, eye_name(write), set));
+      end
+      round_result_seen[write][set-1] = 1;
+      round_results++;
+      if (round_results == 2 * NUM_PROBE_SETS) begin
         round_finish();
+        round_results_at = cycle;
+        round_clear_progress();
       end
     endfunction
 
@@ -270,6 +333,15 @@
       end
     endfunction
 
+    // The commit that ends training arms the round checks
+    function void round_commit(longint cycle);
+      if (pc == 1 && trained_at < 0 && trained_commit_due) begin
+        trained_at = cycle;
+        trained_commit_due = 0;
+        tb_info(name, $sformatf("training commit of the main taps at cycle %0d", cycle));
+      end
+    endfunction
+
     // A main-tap update must be the one the last round calls for. Against
     // the model's own eye it must also bring the tap closer to the true
     // centre, or leave it inside the dead band that the specification
@@ -311,7 +383,7 @@
 
     function string round_summary();
       return $sformatf(
-          "%0d rounds, %0d probe taps checked (%0d off their place), %0d main-tap updates checked (%0d not as the round calls for, %0d missing), %0d moves away from the true centre (worst %.2f taps off, %0d beyond the dead band), %0d round check errors",
+          "%0d rounds, %0d probe taps checked (%0d off their place), %0d main-tap updates checked (%0d not as the round calls for, %0d missing), %0d moves away from the true centre (worst %.2f taps off, %0d beyond the dead band), %0d rounds with more than two turns, %0d starting against the bus direction, %0d read-back fails inside the write eye, %0d round check errors",
           rounds_done, probes_checked, probe_misplaced, moves_checked, moves_wrong, moves_missing, moves_away,
-          moves_away_worst, direction_violations, round_errors);
+          moves_away_worst, direction_violations, rounds_ungrouped, rounds_against_bus, readback_fails, round_errors);
     endfunction

@@ -11,6 +11,9 @@
     // themselves at the last training write of the main taps. A core reset
     // disarms all of them, because the controller then waits to be trained
     // again.
+    // Time a stopped round may take to finish its shadow writes and commit
+    localparam int    TRACK_FINISH_CYCLES = 512;
+
     bit               rules;
     bit               tracking;
     bit               center_check;
@@ -28,15 +31,19 @@
     longint           end_any_cmd = -1;
     bit [2:0]         end_any_kind;
     longint           end_read = -1;
-    longint           end_probe_read = -1;
-    longint           end_probe_write = -1;
+    longint           end_probe_read[NUM_PROBE_SETS];
+    longint           end_probe_write[NUM_PROBE_SETS];
     longint           end_client = -1;
 
-    // Captures of maintenance reads, for the wait of the updates after them
-    longint           maint_capture[$];
-    longint           round_end = -1;
-    bit               round_end_busy;
-    bit               round_waited;
+    // Commits: the data-window check, how many fell between client bursts,
+    // and the lag from a round's last probe result to its commit
+    longint           commits;
+    longint           commit_violations;
+    longint           commits_in_stream;
+    longint           max_lag;
+    longint           round_results_at = -1;
+    bit               bus_last_write;
+    bit               bus_last_valid;
 
     // -------------------------------------------------------------------------
     // Figures
@@ -46,8 +53,6 @@
     int               max_step;
     longint           step_violations;
     longint           burst_violations;
-    longint           waited_rounds;
-    longint           max_wait;
     longint           other_updates;
     real              max_rd_distance;
     real              max_wr_distance;
@@ -118,8 +123,9 @@
       main_updates[0] = 0;
       main_updates[1] = 0;
       max_step = 0;
-      waited_rounds = 0;
-      max_wait = 0;
+      commits = 0;
+      commits_in_stream = 0;
+      max_lag = 0;
       other_updates = 0;
       max_rd_distance = 0;
       max_wr_distance = 0;
@@ -157,15 +163,15 @@
     // -------------------------------------------------------------------------
     // Bursts
     // -------------------------------------------------------------------------
-    function void add_busy(longint start, longint stop, bit [2:0] kind);
+    function void add_busy(longint start, longint stop, bit [2:0] kind, int probe);
       if (stop > end_any) begin
         end_any = stop;
         end_any_cmd = start;
         end_any_kind = kind;
       end
       if (!kind[2] && stop > end_read) end_read = stop;
-      if (!kind[2] && kind[1] && stop > end_probe_read) end_probe_read = stop;
-      if (kind[2] && kind[1] && stop > end_probe_write) end_probe_write = stop;
+      if (probe != 0 && !kind[2] && stop > end_probe_read[probe-1]) end_probe_read[probe-1] = stop;
+      if (probe != 0 && kind[2] && stop > end_probe_write[probe-1]) end_probe_write[probe-1] = stop;
       if (kind[0] && stop > end_client) end_client = stop;
     endfunction
 
@@ -227,6 +233,11 @@
       return tracking_turn_tck + (turn_run_tracking ? turn_run_tck : 0);
     endfunction
 
+    // Each commit holds one data cycle, two tCK
+    function longint commit_tck();
+      return 2 * commits;
+    endfunction
+
     // -------------------------------------------------------------------------
     // Probe edges
     // -------------------------------------------------------------------------
@@ -241,10 +252,10 @@
       end
     endfunction
 
-    function void track_probe_edges(longint cycle, bit write);
+    function void track_probe_edges(longint cycle, bit write, int set);
       if (!tracking || figures_end >= 0) return;
       for (int d = 0; d < DQ_BITS; d++) begin
-        int probe = write ? wr_probe[d] : rd_probe[d];
+        int probe = write ? wr_set[set-1][d] : rd_set[set-1][d];
         int main = write ? wr_main[d] : rd_main[d];
         bit high = (probe > main);
         if (probe == main) begin
@@ -279,18 +290,56 @@
       end
     endfunction
 
-    function void track_read(longint cycle, longint t, longint present[NUM_LANES], bit probe, bit client);
+    function void track_read(longint cycle, longint t, longint present[NUM_LANES], int probe, bit client);
       longint capture = present[0];
       for (int l = 1; l < NUM_LANES; l++) if (present[l] > capture) capture = present[l];
-      add_busy(cycle, capture, {1'b0, probe, client});
-      if (!client) maint_capture.push_back(capture);
-      count_bus(t + dram.tm.t(TM_RL), 0, probe, client);
+      add_busy(cycle, capture, {1'b0, probe != 0, client}, probe);
+      count_bus(t + dram.tm.t(TM_RL), 0, probe != 0, client);
     endfunction
 
-    function void track_write(longint cycle, longint t, bit probe, bit client);
+    function void track_write(longint cycle, longint t, int probe, bit client);
       longint launch = (t + dram.tm.t(TM_WL)) / 2;
-      add_busy(cycle, launch, {1'b1, probe, client});
-      count_bus(t + dram.tm.t(TM_WL), 1, probe, client);
+      add_busy(cycle, launch, {1'b1, probe != 0, client}, probe);
+      count_bus(t + dram.tm.t(TM_WL), 1, probe != 0, client);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Commits
+    // -------------------------------------------------------------------------
+    // A commit presented in cycle k changes the main taps between data
+    // cycles k - 1 and k, so no data window [s, s + 2) may overlap
+    // [2k, 2k + 2). Every burst that could reach that cycle was issued at
+    // least three cycles before, so the windows are all known by now.
+    function void track_commit(longint cycle);
+      longint k2 = 2 * cycle;
+      bit     near_client = 0;
+      if (quiet_ctl_from >= 0 && cycle >= quiet_ctl_from + TRACK_FINISH_CYCLES) begin
+        quiet_error(cycle, "PHY control COMMIT", quiet_ctl_from + TRACK_FINISH_CYCLES);
+      end
+      if (!rules) return;
+      for (longint s = k2 - 1; s <= k2 + 1; s++) begin
+        if (data_start.exists(s)) begin
+          commit_violations++;
+          err($sformatf("cycle %0d: COMMIT while a burst's data is on the byte lanes, its window starting at tCK %0d against the data cycle [%0d, %0d)",
+                        cycle, s, k2, k2 + 2));
+        end
+      end
+      if (!tracking) return;
+      commits++;
+      for (longint s = k2 - 5; s <= k2 + 5; s++) if (data_start.exists(s)) near_client = 1;
+      if (near_client) commits_in_stream++;
+      if (round_results_at >= 0 && cycle - round_results_at > max_lag) max_lag = cycle - round_results_at;
+    endfunction
+
+    // Shadow writes: quiet after a stop, and counted as main-tap updates
+    function void track_shadow(phyctl_sel_e sel, int index, int old, int value, longint cycle);
+      if (quiet_ctl_from >= 0 && cycle >= quiet_ctl_from + TRACK_FINISH_CYCLES) begin
+        quiet_error(cycle, $sformatf("PHY control %s index %0d value %0d", sel.name(), index, value),
+                    quiet_ctl_from + TRACK_FINISH_CYCLES);
+      end
+      if (!rules) return;
+      round_watch_training(sel, index, cycle);
+      if (tracking && index < DQ_BITS) main_updates[sel == PHYCTL_WR_MAIN]++;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -300,29 +349,26 @@
     // probe taps only with no probe burst of their direction, and gate
     // offsets and Vref only with no read. After training, a main tap moves
     // by one tap at most.
-    function void track_update(phyctl_sel_e sel, int index, int old, int value, longint cycle);
+    function void track_update(phyctl_sel_e sel, int index, int old, int value, longint cycle, int set = 0);
       bit     busy;
       bit     main = (sel == PHYCTL_RD_MAIN || sel == PHYCTL_WR_MAIN);
-      longint busy_until;
+      longint busy_until = -1;
       string  what;
-      if (quiet_ctl_from >= 0 && cycle >= quiet_ctl_from) begin
+      if (!main && quiet_ctl_from >= 0 && cycle >= quiet_ctl_from) begin
         quiet_error(cycle, $sformatf("PHY control %s index %0d value %0d", sel.name(), index, value), quiet_ctl_from);
       end
       if (!rules) return;
       updates_checked++;
-      round_watch_training(sel, index, cycle);
+      if (!main) round_watch_training(sel, index, cycle);
       case (sel)
-        PHYCTL_RD_MAIN, PHYCTL_WR_MAIN: begin
-          busy_until = end_any;
-          what = $sformatf("a %s burst issued in cycle %0d", kind_text(end_any_kind), end_any_cmd);
-        end
+        PHYCTL_RD_MAIN, PHYCTL_WR_MAIN: ;
         PHYCTL_RD_PROBE: begin
-          busy_until = end_probe_read;
-          what = "a probe read";
+          busy_until = end_probe_read[set-1];
+          what = $sformatf("a probe read with set %0d", set);
         end
         PHYCTL_WR_PROBE: begin
-          busy_until = end_probe_write;
-          what = "a probe write";
+          busy_until = end_probe_write[set-1];
+          what = $sformatf("a probe write with set %0d", set);
         end
         default: begin
           busy_until = end_read;
@@ -347,15 +393,7 @@
         round_main_update(sel == PHYCTL_WR_MAIN, index, old, value, cycle);
       end
       if (!tracking) return;
-
       if (sel == PHYCTL_GATE || sel == PHYCTL_VREF) other_updates++;
-      if (!main) return;
-      main_updates[sel == PHYCTL_WR_MAIN]++;
-      if (round_end_busy && !round_waited) begin
-        waited_rounds++;
-        if (cycle - round_end > max_wait) max_wait = cycle - round_end;
-        round_waited = 1;
-      end
     endfunction
 
     // -------------------------------------------------------------------------
@@ -364,11 +402,6 @@
     function void track_cycle(longint cycle);
       if (rules && trained_at >= 0 && trained_at < cycle && !round_started) begin
         round_start_windows(cycle);
-      end
-      while (maint_capture.size() != 0 && maint_capture[0] <= cycle) begin
-        round_end = maint_capture.pop_front();
-        round_end_busy = (end_client > round_end);
-        round_waited = 0;
       end
       if (!center_check) return;
       for (int d = 0; d < DQ_BITS; d++) begin
@@ -428,16 +461,16 @@
 
     function real tracking_share_turns(longint cycle);
       longint n = tracking_cycles(cycle);
-      return (n <= 0) ? 0.0 : real'(2 * tracking_bursts + turn_tck()) / real'(2 * n);
+      return (n <= 0) ? 0.0 : real'(2 * tracking_bursts + turn_tck() + commit_tck()) / real'(2 * n);
     endfunction
 
     function string tracking_summary(longint cycle);
       return $sformatf(
-          "%0d cycles: %0d main updates (read %0d, write %0d, largest step %0d), %0d rounds ended with client data in flight (longest wait %0d cycles), %0d step and %0d burst violations, %0d gate or Vref updates, worst distance read %.2f write %.2f, tracking bursts %0d (probe reads %0d, probe writes %0d) = %.3f%% of data-bus cycles, %.3f%% with %0d tCK of turnarounds, longest probe interval read %0d (DQ %0d, ending at cycle %0d) write %0d (DQ %0d, ending at cycle %0d) cycles, %0d probe taps level with the main tap, client errors %0d",
+          "%0d cycles: %0d main updates (read %0d, write %0d, largest step %0d), %0d commits (%0d between client bursts, %0d on a data window, longest lag from a round's last probe result %0d cycles), %0d step and %0d burst violations, %0d gate or Vref updates, worst distance read %.2f write %.2f, tracking bursts %0d (probe reads %0d, probe writes %0d) = %.3f%% of data-bus cycles, %.3f%% with %0d tCK of turnarounds and %0d of commits, longest probe interval read %0d (DQ %0d, ending at cycle %0d) write %0d (DQ %0d, ending at cycle %0d) cycles, %0d probe taps level with the main tap, client errors %0d",
           tracking_cycles(cycle), main_updates[0] + main_updates[1], main_updates[0], main_updates[1], max_step,
-          waited_rounds, max_wait, step_violations, burst_violations, other_updates, max_rd_distance, max_wr_distance,
-          tracking_bursts, probe_reads, probe_writes, 100.0 * tracking_share(cycle),
-          100.0 * tracking_share_turns(cycle), turn_tck(), probe_interval_max[0], probe_interval_bit[0],
+          commits, commits_in_stream, commit_violations, max_lag, step_violations, burst_violations, other_updates,
+          max_rd_distance, max_wr_distance, tracking_bursts, probe_reads, probe_writes, 100.0 * tracking_share(cycle),
+          100.0 * tracking_share_turns(cycle), turn_tck(), commit_tck(), probe_interval_max[0], probe_interval_bit[0],
           probe_interval_at[0], probe_interval_max[1], probe_interval_bit[1], probe_interval_at[1],
           probe_level_skipped, client_errors());
     endfunction

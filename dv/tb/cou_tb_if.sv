@@ -90,7 +90,7 @@ interface cou_phy_bus_if
   bank_t [NUM_PHASES-1:0] cmd_bank;
   row_t [NUM_PHASES-1:0]  cmd_row;
   col_t [NUM_PHASES-1:0]  cmd_col;
-  logic [NUM_PHASES-1:0]  cmd_probe;
+  probe_t [NUM_PHASES-1:0] cmd_probe;
 
   logic                   wdata_valid;
   logic                   wdata_phase;

@@ -80,7 +80,7 @@ module tb_top;
   bank_t      [NUM_PC-1:0][NUM_PHASES-1:0]   phy_cmd_bank;
   row_t       [NUM_PC-1:0][NUM_PHASES-1:0]   phy_cmd_row;
   col_t       [NUM_PC-1:0][NUM_PHASES-1:0]   phy_cmd_col;
-  logic       [NUM_PC-1:0][NUM_PHASES-1:0]   phy_cmd_probe;
+  probe_t     [NUM_PC-1:0][NUM_PHASES-1:0]   phy_cmd_probe;
   logic       [NUM_PC-1:0]                   phy_wdata_valid;
   logic       [NUM_PC-1:0]                   phy_wdata_phase;
   phy_data_t  [NUM_PC-1:0]                   phy_wdata;
