@@ -138,7 +138,7 @@ module cou_axi_port_row
     o_emit_req.col      = addr_col(emit_addr);
     o_emit_req.slot     = wb_base(req_id_t'(PORT)) | wb_slot_t'(slot_r);
     o_emit_req.burst    = idx_r;
-    o_emit_req.probe    = 1'b0;
+    o_emit_req.probe    = '0;
     if (whole_r) begin
       o_emit_req.word_en      = '1;
       o_emit_req.word_partial = '0;

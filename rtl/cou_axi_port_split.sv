@@ -151,7 +151,7 @@ module cou_axi_port_split
     o_piece.burst        = idx_r;
     o_piece.word_en      = '1;
     o_piece.word_partial = '0;
-    o_piece.probe        = 1'b0;
+    o_piece.probe        = '0;
   end
 
   assign o_piece_valid = active_r;

@@ -123,7 +123,7 @@ module cou_axi_port_wr
     req.burst        = idx;
     req.word_en      = word_en;
     req.word_partial = word_partial;
-    req.probe        = 1'b0;
+    req.probe        = '0;
     return req;
   endfunction
 

@@ -40,6 +40,10 @@ module cou_cmd_arb
     output bank_t [NUM_ROW_CHK-1:0]                 o_chk_row_bank,
     output logic  [NUM_ROW_CHK-1:0]                 o_chk_row_row_path,
     input  logic  [NUM_COL_CHK-1:0][NUM_PHASES-1:0] i_chk_col_ok,
+
+    // Column commands held per phase for the data cycle of a PHY commit
+    input logic [NUM_PHASES-1:0] i_hold_rd,
+    input logic [NUM_PHASES-1:0] i_hold_wr,
     input  logic  [NUM_ROW_CHK-1:0][NUM_PHASES-1:0] i_chk_row_ok,
 
     // Commands granted this cycle, one per phase, with the issuing path
@@ -170,8 +174,19 @@ module cou_cmd_arb
   assign o_chk_col_bank[COL_CHK_RG] = i_rg_col_cmd.bank;
   assign o_chk_col_row_path[COL_CHK_RG] = 1'b1;
 
-  assign col_pass = col_offer && (|i_chk_col_ok[COL_CHK_COL]);
-  assign rg_pass = rg_offer && (|i_chk_col_ok[COL_CHK_RG]);
+  // Commit hold
+  logic [NUM_COL_CHK-1:0][NUM_PHASES-1:0] col_ok;
+
+  logic col_offer_read;
+  logic rg_offer_read;
+
+  assign col_offer_read = (i_col_cmd.kind == CMD_RD) || (i_col_cmd.kind == CMD_RDA);
+  assign rg_offer_read = (i_rg_col_cmd.kind == CMD_RD) || (i_rg_col_cmd.kind == CMD_RDA);
+  assign col_ok[COL_CHK_COL] = i_chk_col_ok[COL_CHK_COL] & ~(col_offer_read ? i_hold_rd : i_hold_wr);
+  assign col_ok[COL_CHK_RG] = i_chk_col_ok[COL_CHK_RG] & ~(rg_offer_read ? i_hold_rd : i_hold_wr);
+
+  assign col_pass = col_offer && (|col_ok[COL_CHK_COL]);
+  assign rg_pass = rg_offer && (|col_ok[COL_CHK_RG]);
 
   // ===========================================================================
   // Column slot
@@ -198,7 +213,7 @@ module cou_cmd_arb
 
   // Each check is monotone in phase, so the column command takes the
   // earliest phase it passes
-  assign col_phase = rg_col_go ? !i_chk_col_ok[COL_CHK_RG][0] : !i_chk_col_ok[COL_CHK_COL][0];
+  assign col_phase = rg_col_go ? !col_ok[COL_CHK_RG][0] : !col_ok[COL_CHK_COL][0];
   assign col_read = (col_sel.kind == CMD_RD) || (col_sel.kind == CMD_RDA);
 
   // The valid bit of the selected offer is implied by col_go
@@ -475,7 +490,7 @@ module cou_cmd_arb
     o_mrs_grant |-> (i_mrs_cmd.valid && i_chk_row_ok[ROW_CHK_MISC][row_phase]));
   a_col_earliest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_col_grant |-> (col_phase == !i_chk_col_ok[COL_CHK_COL][0]));
+    o_col_grant |-> (col_phase == !col_ok[COL_CHK_COL][0]));
   a_one_col_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_col_grant && o_rg_col_grant));
   a_one_row_grant :
@@ -572,6 +587,9 @@ module cou_cmd_arb
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issued_col[p] |-> (rg_col_go ? i_chk_col_ok[COL_CHK_RG][p] : i_chk_col_ok[COL_CHK_COL][p])
                         && (o_issued[p].kind == col_sel.kind) && (o_issued[p].bank == col_sel.bank));
+    a_col_not_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issued_col[p] |-> !(col_read ? i_hold_rd[p] : i_hold_wr[p]));
     a_path_marked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_issued_row_path[p] |-> o_issued[p].valid && (o_issued[p].kind inside {

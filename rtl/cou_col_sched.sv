@@ -86,7 +86,7 @@ module cou_col_sched
   col_t       [RD_ENTRIES-1:0]                 rd_col;
   req_id_t    [RD_ENTRIES-1:0]                 rd_src;
   rb_slot_t   [RD_ENTRIES-1:0]                 rd_slot;
-  logic       [RD_ENTRIES-1:0]                 rd_probe;
+  probe_t     [RD_ENTRIES-1:0]                 rd_probe;
   logic       [RD_ENTRIES-1:0]                 rd_hit;
   logic       [RD_ENTRIES-1:0]                 rd_elig;
   logic       [RD_ENTRIES-1:0]                 rd_live_hit;
@@ -108,7 +108,7 @@ module cou_col_sched
   req_id_t    [WR_ENTRIES-1:0]                 wr_src;
   wb_slot_t   [WR_ENTRIES-1:0]                 wr_slot;
   word_mask_t [WR_ENTRIES-1:0]                 wr_word_en;
-  logic       [WR_ENTRIES-1:0]                 wr_probe;
+  probe_t     [WR_ENTRIES-1:0]                 wr_probe;
   logic       [WR_ENTRIES-1:0]                 wr_rmw_read;
   logic       [WR_ENTRIES-1:0]                 wr_merge;
   rmw_idx_t   [WR_ENTRIES-1:0]                 wr_rmw_idx;

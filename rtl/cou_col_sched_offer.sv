@@ -21,7 +21,7 @@ module cou_col_sched_offer
     input col_t     [RD_ENTRIES-1:0]                 i_rd_col,
     input req_id_t  [RD_ENTRIES-1:0]                 i_rd_src,
     input rb_slot_t [RD_ENTRIES-1:0]                 i_rd_slot,
-    input logic     [RD_ENTRIES-1:0]                 i_rd_probe,
+    input probe_t   [RD_ENTRIES-1:0]                 i_rd_probe,
     input logic     [RD_ENTRIES-1:0][RD_ENTRIES-1:0] i_rd_older,
 
     // Write entries
@@ -35,7 +35,7 @@ module cou_col_sched_offer
     input req_id_t    [WR_ENTRIES-1:0]                 i_wr_src,
     input wb_slot_t   [WR_ENTRIES-1:0]                 i_wr_slot,
     input word_mask_t [WR_ENTRIES-1:0]                 i_wr_word_en,
-    input logic       [WR_ENTRIES-1:0]                 i_wr_probe,
+    input probe_t     [WR_ENTRIES-1:0]                 i_wr_probe,
     input logic       [WR_ENTRIES-1:0]                 i_wr_rmw_read,
     input logic       [WR_ENTRIES-1:0]                 i_wr_merge,
     input rmw_idx_t   [WR_ENTRIES-1:0]                 i_wr_rmw_idx,
@@ -81,7 +81,7 @@ module cou_col_sched_offer
   col_t                                       rd_col;
   req_id_t                                    rd_src;
   rb_slot_t                                   rd_slot;
-  logic                                       rd_probe;
+  probe_t                                     rd_probe;
   logic       [WR_ENTRIES-1:0]                wr_sel_rmw;
   logic       [WR_ENTRIES-1:0]                wr_sel_wr;
   bank_t                                      wr_bank;
@@ -90,7 +90,7 @@ module cou_col_sched_offer
   req_id_t                                    wr_src;
   wb_slot_t                                   wr_slot;
   word_mask_t                                 wr_word_en;
-  logic                                       wr_probe;
+  probe_t                                     wr_probe;
   logic                                       wr_rmw_read;
   logic                                       wr_merge;
   rmw_idx_t                                   wr_rmw_idx;
@@ -190,14 +190,14 @@ module cou_col_sched_offer
     rd_col   = '0;
     rd_src   = '0;
     rd_slot  = '0;
-    rd_probe = 1'b0;
+    rd_probe = '0;
     for (int e = 0; e < RD_ENTRIES; e++) begin
       rd_bank  = rd_bank | (i_rd_bank[e] & {BANK_W{o_rd_sel[e]}});
       rd_row   = rd_row | (i_rd_row[e] & {ROW_W{o_rd_sel[e]}});
       rd_col   = rd_col | (i_rd_col[e] & {COL_W{o_rd_sel[e]}});
       rd_src   = rd_src | (i_rd_src[e] & {REQ_W{o_rd_sel[e]}});
       rd_slot  = rd_slot | (i_rd_slot[e] & {RB_SLOT_W{o_rd_sel[e]}});
-      rd_probe = rd_probe | (i_rd_probe[e] & o_rd_sel[e]);
+      rd_probe = rd_probe | (i_rd_probe[e] & {PROBE_W{o_rd_sel[e]}});
     end
   end
 
@@ -215,7 +215,7 @@ module cou_col_sched_offer
     wr_bank      = '0;
     wr_row       = '0;
     wr_col       = '0;
-    wr_probe     = 1'b0;
+    wr_probe     = '0;
     rmw_bank     = '0;
     rmw_row      = '0;
     rmw_col      = '0;
@@ -230,7 +230,7 @@ module cou_col_sched_offer
       wr_bank      = wr_bank | (i_wr_bank[j] & {BANK_W{o_wr_sel[j]}});
       wr_row       = wr_row | (i_wr_row[j] & {ROW_W{o_wr_sel[j]}});
       wr_col       = wr_col | (i_wr_col[j] & {COL_W{o_wr_sel[j]}});
-      wr_probe     = wr_probe | (i_wr_probe[j] & o_wr_sel[j]);
+      wr_probe     = wr_probe | (i_wr_probe[j] & {PROBE_W{o_wr_sel[j]}});
       rmw_bank     = rmw_bank | (i_wr_bank[j] & {BANK_W{wr_sel_rmw[j]}});
       rmw_row      = rmw_row | (i_wr_row[j] & {ROW_W{wr_sel_rmw[j]}});
       rmw_col      = rmw_col | (i_wr_col[j] & {COL_W{wr_sel_rmw[j]}});

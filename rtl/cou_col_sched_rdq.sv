@@ -36,7 +36,7 @@ module cou_col_sched_rdq
     output col_t     [RD_ENTRIES-1:0] o_col,
     output req_id_t  [RD_ENTRIES-1:0] o_src,
     output rb_slot_t [RD_ENTRIES-1:0] o_slot,
-    output logic     [RD_ENTRIES-1:0] o_probe,
+    output probe_t   [RD_ENTRIES-1:0] o_probe,
 
     // Selection inputs and stage 1 picks
     output logic [RD_ENTRIES-1:0]                 o_hit,
@@ -58,7 +58,7 @@ module cou_col_sched_rdq
   col_t     [RD_ENTRIES-1:0]                 col_r;
   req_id_t  [RD_ENTRIES-1:0]                 src_r;
   rb_slot_t [RD_ENTRIES-1:0]                 slot_r;
-  logic     [RD_ENTRIES-1:0]                 probe_r;
+  probe_t   [RD_ENTRIES-1:0]                 probe_r;
   logic     [RD_ENTRIES-1:0][WR_ENTRIES-1:0] dep_r;
   logic     [RD_ENTRIES-1:0]                 hit_r;
   logic     [RD_ENTRIES-1:0][     AGE_W-1:0] age_r;

@@ -47,7 +47,7 @@ module cou_col_sched_wrq
     output req_id_t    [WR_ENTRIES-1:0] o_src,
     output wb_slot_t   [WR_ENTRIES-1:0] o_slot,
     output word_mask_t [WR_ENTRIES-1:0] o_word_en,
-    output logic       [WR_ENTRIES-1:0] o_probe,
+    output probe_t     [WR_ENTRIES-1:0] o_probe,
     output logic       [WR_ENTRIES-1:0] o_rmw_read,
     output logic       [WR_ENTRIES-1:0] o_merge,
     output rmw_idx_t   [WR_ENTRIES-1:0] o_rmw_idx,
@@ -70,7 +70,7 @@ module cou_col_sched_wrq
   req_id_t    [WR_ENTRIES-1:0]                 src_r;
   wb_slot_t   [WR_ENTRIES-1:0]                 slot_r;
   word_mask_t [WR_ENTRIES-1:0]                 word_en_r;
-  logic       [WR_ENTRIES-1:0]                 probe_r;
+  probe_t     [WR_ENTRIES-1:0]                 probe_r;
   logic       [WR_ENTRIES-1:0]                 partial_r;
   logic       [WR_ENTRIES-1:0]                 rd_done_r;
   logic       [WR_ENTRIES-1:0]                 merged_r;

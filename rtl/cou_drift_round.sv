@@ -15,17 +15,21 @@ module cou_drift_round
     input  logic i_enable,
     input  logic i_start,
     output logic o_idle,
+    output logic o_finishing,
 
-    // Back-end state of this pseudo-channel
-    input logic i_affordable,
-    input logic i_inflight,
+    // Budget and bus direction of this pseudo-channel
+    input  logic i_affordable,
+    output logic o_charge,
+    input  logic i_last_write,
 
-    // Maintenance operations
+    // Maintenance operations and their results
     output logic      o_op_valid,
     output maint_op_t o_op,
     input  logic      i_op_ready,
-    input  logic      i_op_done,
-    input  dq_mask_t  i_pass,
+    input  logic      i_port_quiet,
+    input  logic      i_ret_valid,
+    input  result_t   i_ret_result,
+    input  dq_mask_t  i_ret_pass,
 
     // Shared lookup slot, and the registered lookup of the cycle before
     output logic o_slot_req,
@@ -42,11 +46,12 @@ module cou_drift_round
     output logic o_step_dir,
     output dq_t  o_step_index,
 
-    // Probe-tap write or main-tap update in the step cycle
-    output logic        o_ctl_valid,
-    output phyctl_sel_e o_ctl_sel,
-    output tap_t        o_ctl_value,
-    output logic        o_update,
+    // Probe-tap write or main-tap shadow write in the step cycle
+    output logic              o_ctl_valid,
+    output phyctl_sel_e       o_ctl_sel,
+    output tap_t              o_ctl_value,
+    output logic        [1:0] o_ctl_set,
+    output logic              o_update,
 
     // Tracked window of the bit in hand, written in the step cycle
     output logic o_store_we,
@@ -54,49 +59,47 @@ module cou_drift_round
     output tap_t o_store_low,
     output tap_t o_store_high,
 
-    // Updates have waited long enough to hold client admission
-    output logic o_hold
+    // Commit of the written shadows
+    output logic o_commit_req,
+    input  logic i_commit_done
 );
 
-  localparam int NUM_EDGES = 8;
+  localparam int NUM_EDGES = 2 * DRIFT_SETS;
   localparam int EDGE_W = 3;
   localparam int EDGE_COUNT_W = EDGE_W + 1;
-  localparam int HOLD_AFTER = 64;
-  localparam int STEP_CYCLES = 2;
-  localparam int WAIT_W = 7;
+  localparam int ACCESS_W = 4;
   localparam dq_t LAST_BIT = dq_t'(NUM_BITS - 1);
   localparam tap_t TAP_TOP = tap_t'(NUM_TAPS - 1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ST_IDLE,
-    ST_PROBE,
-    ST_UPDATE
+    ST_SET,
+    ST_ACCESS,
+    ST_UPDATE,
+    ST_COMMIT
   } state_e;
 
   typedef logic [EDGE_COUNT_W-1:0] count_t;
   typedef logic [EDGE_W-1:0] edge_t;
+  typedef logic [ACCESS_W-1:0] access_t;
 
   // ===========================================================================
-  // Edge order
+  // State
   // ===========================================================================
-  // Edge bits are {outer, high, write}. The inner probes sit on the last
-  // passing tap of each edge and the outer probes one tap beyond, in the
-  // order read low, write low, read high, write high, inner first.
-  // Neighbouring edges use different probe-tap sets, so the taps of the next
-  // edge are written while the access of the current one is in flight.
+  // Edge bits are {outer, high, write}, so the probe-tap set of an edge is
+  // {outer, high} + 1 and the probe taps go out set by set, reads first.
   state_e                   state_r;
   count_t                   set_count_r;
   dq_t                      set_index_r;
-  count_t                   issue_count_r;
-  count_t                   done_count_r;
+  access_t                  access_r;
+  count_t                   result_count_r;
+  logic                     first_write_r;
+  logic                     moved_r;
   dq_t                      index_r;
   logic                     dir_r;
   dq_mask_t [NUM_EDGES-1:0] pass_r;
-  logic     [   WAIT_W-1:0] wait_r;
 
   edge_t                    set_edge;
-  logic                     issue_write;
-  logic                     issue_high;
   logic                     setting;
   logic                     set_step;
   logic                     pos_dir;
@@ -105,21 +108,15 @@ module cou_drift_round
   dq_t                      next_index;
   logic                     step_ok;
   logic                     op_take;
-  logic                     op_open;
-  logic                     probes_done;
+  logic                     results_done;
+  logic                     accesses_done;
 
   assign set_edge = set_count_r[EDGE_W-1:0];
-  assign issue_write = issue_count_r[0];
-  assign issue_high = issue_count_r[1];
-
-  // The taps of an edge are written once the access two edges back, which
-  // uses the same set, has returned
-  assign setting = (state_r == ST_PROBE) && (set_count_r != count_t'(NUM_EDGES))
-                && ((set_count_r < count_t'(2)) || (done_count_r >= set_count_r - count_t'(1)));
-  assign set_step = setting && step_ok;
-  assign op_open = (issue_count_r != done_count_r);
+  assign setting = (state_r == ST_SET) && (set_count_r != count_t'(NUM_EDGES));
+  assign set_step = setting && step_ok && i_enable;
   assign op_take = o_op_valid && i_op_ready;
-  assign probes_done = (done_count_r == count_t'(NUM_EDGES));
+  assign accesses_done = (access_r == access_t'(DRIFT_ACCESSES));
+  assign results_done = (result_count_r == count_t'(DRIFT_RESULTS));
 
   // ===========================================================================
   // Lookup position
@@ -165,21 +162,53 @@ module cou_drift_round
   // ===========================================================================
   // Accesses
   // ===========================================================================
-  assign o_op_valid = (state_r == ST_PROBE) && i_enable && !op_open
-                   && (issue_count_r < set_count_r) && i_affordable;
+  // Three groups of four, one per probe-tap set: the probe reads (R), the
+  // probe writes (W) and their read-backs (B). The round runs R W B when the
+  // bus last ran reads and W B R when it last ran writes, so it turns the bus
+  // twice at most. Reads carry their result number: the set for R, four
+  // more than the set for B.
+  logic [1:0] access_group;
+  logic [1:0] access_set;
+  logic       is_probe_read;
+  logic       is_probe_write;
+
+  assign access_group = access_r[3:2];
+  assign access_set   = access_r[1:0];
 
   always_comb begin
-    o_op = '0;
-    if (issue_write) begin
-      o_op.kind = OP_WRITE_READ;
-      o_op.col  = issue_high ? COL_DRIFT_WRITE_HI : COL_DRIFT_WRITE_LO;
+    if (first_write_r) begin
+      is_probe_write = (access_group == 2'd0);
+      is_probe_read  = (access_group == 2'd2);
     end else begin
-      o_op.kind = OP_READ;
-      o_op.col  = COL_DRIFT_READ;
+      is_probe_read  = (access_group == 2'd0);
+      is_probe_write = (access_group == 2'd1);
     end
+  end
+
+  assign o_op_valid = (state_r == ST_ACCESS) && i_enable && !accesses_done
+                   && ((access_r != '0) || i_affordable);
+  assign o_charge = op_take && (access_r == '0);
+
+  always_comb begin
+    o_op              = '0;
+    o_op.stream       = 1'b1;
     o_op.two_reads    = 1'b0;
-    o_op.probe        = 1'b1;
     o_op.pattern_mode = 1'b0;
+    if (is_probe_read) begin
+      o_op.kind   = OP_READ;
+      o_op.col    = COL_DRIFT_READ;
+      o_op.probe  = probe_t'(access_set) + probe_t'(1);
+      o_op.result = {1'b0, access_set};
+    end else if (is_probe_write) begin
+      o_op.kind  = OP_WRITE;
+      o_op.col   = COL_DRIFT_WRITE + col_t'(access_set);
+      o_op.probe = probe_t'(access_set) + probe_t'(1);
+    end else begin
+      o_op.kind   = OP_READ;
+      o_op.col    = COL_DRIFT_WRITE + col_t'(access_set);
+      o_op.probe  = PROBE_MAIN;
+      o_op.result = {1'b1, access_set};
+    end
   end
 
   // ===========================================================================
@@ -260,82 +289,94 @@ module cou_drift_round
   assign tap_next = i_look_tap + tap_t'(shift);
   assign window_change = move || (low_next != low_dist) || (high_next != high_dist);
 
-  // A main-tap update goes out only in a cycle with no burst in flight
-  assign update_now = (state_r == ST_UPDATE) && step_ok && move && !i_inflight && i_enable;
-  assign store_now = (state_r == ST_UPDATE) && step_ok && window_change && (!move || update_now)
-                  && i_enable;
-  assign advance = (state_r == ST_UPDATE) && step_ok && (!move || update_now);
+  // Main taps go to their shadows at any time, and the commit after the
+  // round's last bit takes them to the PHY
+  assign update_now = (state_r == ST_UPDATE) && step_ok && move;
+  assign store_now = (state_r == ST_UPDATE) && step_ok && window_change;
+  assign advance = (state_r == ST_UPDATE) && step_ok;
 
   // ===========================================================================
   // Sequence
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= ST_IDLE;
-      set_count_r   <= '0;
-      set_index_r   <= '0;
-      issue_count_r <= '0;
-      done_count_r  <= '0;
-      index_r       <= '0;
-      dir_r         <= 1'b0;
-      pass_r        <= '0;
-      wait_r        <= '0;
+      state_r        <= ST_IDLE;
+      set_count_r    <= '0;
+      set_index_r    <= '0;
+      access_r       <= '0;
+      result_count_r <= '0;
+      first_write_r  <= 1'b0;
+      moved_r        <= 1'b0;
+      index_r        <= '0;
+      dir_r          <= 1'b0;
+      pass_r         <= '0;
     end else begin
       case (state_r)
         ST_IDLE: begin
-          set_count_r   <= '0;
-          set_index_r   <= '0;
-          issue_count_r <= '0;
-          done_count_r  <= '0;
-          index_r       <= '0;
-          dir_r         <= 1'b0;
-          wait_r        <= '0;
+          set_count_r    <= '0;
+          set_index_r    <= '0;
+          access_r       <= '0;
+          result_count_r <= '0;
+          moved_r        <= 1'b0;
+          index_r        <= '0;
+          dir_r          <= 1'b0;
           if (i_enable && i_start) begin
-            state_r <= ST_PROBE;
+            state_r <= ST_SET;
           end
         end
 
-        ST_PROBE: begin
+        ST_SET: begin
           if (set_step) begin
             set_index_r <= (set_index_r == LAST_BIT) ? '0 : set_index_r + dq_t'(1);
             if (set_index_r == LAST_BIT) begin
               set_count_r <= set_count_r + count_t'(1);
             end
           end
-          if (op_take) begin
-            issue_count_r <= issue_count_r + count_t'(1);
+          first_write_r <= i_last_write;
+          if (!i_enable) begin
+            state_r <= ST_IDLE;
+          end else if (set_count_r == count_t'(NUM_EDGES)) begin
+            state_r <= ST_ACCESS;
           end
-          if (i_op_done && op_open) begin
-            pass_r[done_count_r[EDGE_W-1:0]] <= i_pass;
-            done_count_r                     <= done_count_r + count_t'(1);
+        end
+
+        ST_ACCESS: begin
+          if (op_take) begin
+            access_r <= access_r + access_t'(1);
+          end
+          if (i_ret_valid) begin
+            pass_r[{i_ret_result[1:0], i_ret_result[2]}] <= i_ret_pass;
+            result_count_r                               <= result_count_r + count_t'(1);
           end
 
-          // An access in flight is seen through before the round stops
-          if (!i_enable && !op_open) begin
-            state_r <= ST_IDLE;
-          end else if (probes_done) begin
+          // Accesses already requested are seen through before a stop
+          if (!i_enable) begin
+            if (i_port_quiet) begin
+              state_r <= ST_IDLE;
+            end
+          end else if (results_done) begin
             state_r <= ST_UPDATE;
           end
         end
 
         ST_UPDATE: begin
-          if (!i_enable) begin
-            state_r <= ST_IDLE;
-          end else begin
-            // A blocked bit is looked up again before its next step, so each
-            // blocked step counts two cycles of waiting
-            if (step_ok && move && !update_now && (wait_r < WAIT_W'(HOLD_AFTER))) begin
-              wait_r <= wait_r + WAIT_W'(STEP_CYCLES);
-            end
-            if (advance) begin
-              index_r <= (index_r == LAST_BIT) ? '0 : index_r + dq_t'(1);
-              if (index_r == LAST_BIT) begin
-                dir_r <= 1'b1;
-                if (dir_r) begin
-                  state_r <= ST_IDLE;
-                end
+          if (update_now) begin
+            moved_r <= 1'b1;
+          end
+          if (advance) begin
+            index_r <= (index_r == LAST_BIT) ? '0 : index_r + dq_t'(1);
+            if (index_r == LAST_BIT) begin
+              dir_r <= 1'b1;
+              if (dir_r) begin
+                state_r <= (moved_r || update_now) ? ST_COMMIT : ST_IDLE;
               end
             end
+          end
+        end
+
+        ST_COMMIT: begin
+          if (i_commit_done) begin
+            state_r <= ST_IDLE;
           end
         end
 
@@ -348,23 +389,27 @@ module cou_drift_round
   // Outputs
   // ===========================================================================
   assign o_idle = (state_r == ST_IDLE);
-  assign o_slot_req = (setting || (state_r == ST_UPDATE)) && i_enable;
+  assign o_finishing = (state_r == ST_UPDATE) || (state_r == ST_COMMIT);
+  assign o_slot_req = (setting && i_enable) || (state_r == ST_UPDATE);
   assign o_step_dir = pos_dir;
   assign o_step_index = pos_index;
   assign o_look_dir = step_ok ? next_dir : pos_dir;
   assign o_look_index = step_ok ? next_index : pos_index;
+  assign o_commit_req = (state_r == ST_COMMIT);
 
   always_comb begin
     o_ctl_valid = 1'b0;
     o_ctl_sel   = PHYCTL_RD_PROBE;
     o_ctl_value = probe_tap;
-    if (set_step && i_enable) begin
+    o_ctl_set   = set_edge[2:1];
+    if (set_step) begin
       o_ctl_valid = 1'b1;
       o_ctl_sel   = set_edge[0] ? PHYCTL_WR_PROBE : PHYCTL_RD_PROBE;
     end else if (update_now) begin
       o_ctl_valid = 1'b1;
       o_ctl_sel   = dir_r ? PHYCTL_WR_MAIN : PHYCTL_RD_MAIN;
       o_ctl_value = tap_next;
+      o_ctl_set   = '0;
     end
   end
 
@@ -373,15 +418,11 @@ module cou_drift_round
   assign o_store_tap  = tap_next;
   assign o_store_low  = tap_t'(low_next + shift);
   assign o_store_high = tap_t'(high_next - shift);
-  assign o_hold       = (state_r == ST_UPDATE) && (wait_r >= WAIT_W'(HOLD_AFTER));
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_update_between_bursts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_update |-> !i_inflight && step_ok);
-
   // The main tap stays inside its window, so the stored distances are valid
   a_window_around_tap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -393,17 +434,23 @@ module cou_drift_round
     (state_r == ST_UPDATE) && step_ok |-> (i_look_low <= i_look_tap)
       && ({1'b0, i_look_tap} + {1'b0, i_look_high} <= {1'b0, TAP_TOP}));
 
-  a_one_access :
+  // Every probe tap is written before the first access
+  a_access_after_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue_count_r - done_count_r <= count_t'(1));
+    o_op_valid |-> set_count_r == count_t'(NUM_EDGES));
 
-  // Probe taps of a set never change under an access that uses them
-  a_probe_set_free :
+  // Results come only for accesses made, each once
+  a_result_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    set_step |-> !(op_open && (done_count_r[0] == set_edge[0])));
+    i_ret_valid && (state_r == ST_ACCESS) |-> result_count_r < count_t'(DRIFT_RESULTS));
 
-  a_op_after_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid |-> issue_count_r < set_count_r);
+  a_first_access_paid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_op_valid && (access_r == '0) |-> i_affordable);
+
+  a_no_probe_write_in_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ctl_valid && (state_r != ST_SET) |-> (o_ctl_sel inside {PHYCTL_RD_MAIN, PHYCTL_WR_MAIN}));
 `endif
 
 endmodule

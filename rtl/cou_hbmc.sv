@@ -70,7 +70,7 @@ module cou_hbmc
     output bank_t [NUM_PC-1:0][NUM_PHASES-1:0] o_phy_cmd_bank,
     output row_t  [NUM_PC-1:0][NUM_PHASES-1:0] o_phy_cmd_row,
     output col_t  [NUM_PC-1:0][NUM_PHASES-1:0] o_phy_cmd_col,
-    output logic  [NUM_PC-1:0][NUM_PHASES-1:0] o_phy_cmd_probe,
+    output probe_t [NUM_PC-1:0][NUM_PHASES-1:0] o_phy_cmd_probe,
 
     // PHY write data
     output logic       [NUM_PC-1:0] o_phy_wdata_valid,
@@ -211,6 +211,8 @@ module cou_hbmc
   logic        [        NUM_PC-1:0]                rd_inflight;
   logic        [        NUM_PC-1:0]                wr_inflight;
   logic        [        NUM_PC-1:0][NUM_BANKS-1:0] maint_bank_close;
+  logic        [        NUM_PC-1:0][NUM_PHASES-1:0] maint_hold_rd;
+  logic        [        NUM_PC-1:0][NUM_PHASES-1:0] maint_hold_wr;
 
   // ===========================================================================
   // APB bridge and registers
@@ -473,6 +475,15 @@ module cou_hbmc
       .i_wb_free_slot    (wb_free_slot),
       .i_maint_valid     (maint_valid),
       .i_maint_data      (maint_data),
+      .i_maint_slot      (rb_slot),
+      .i_rl              (timing.rl),
+      .i_wl              (timing.wl),
+      .i_rtw             (timing.t_rtw),
+      .i_wtr             (timing.t_wtr),
+      .i_cmd_valid       (o_phy_cmd_valid),
+      .i_cmd_kind        (o_phy_cmd_kind),
+      .o_hold_rd         (maint_hold_rd),
+      .o_hold_wr         (maint_hold_wr),
       .o_mrs_cmd         (mrs_cmd),
       .i_mrs_grant       (mrs_grant),
       .o_bank_close      (maint_bank_close),
@@ -541,6 +552,8 @@ module cou_hbmc
         .i_mrs_cmd         (mrs_cmd[pc]),
         .o_mrs_grant       (mrs_grant[pc]),
         .i_maint_bank_close(maint_bank_close[pc]),
+        .i_hold_rd         (maint_hold_rd[pc]),
+        .i_hold_wr         (maint_hold_wr[pc]),
         .o_maint_valid     (maint_valid[pc]),
         .o_maint_data      (maint_data[pc]),
         .o_rd_inflight     (rd_inflight[pc]),

@@ -55,6 +55,8 @@ module cou_hbmc_pc
     input  row_cmd_t                  i_mrs_cmd,
     output logic                      o_mrs_grant,
     input  logic      [NUM_BANKS-1:0] i_maint_bank_close,
+    input  logic     [NUM_PHASES-1:0] i_hold_rd,
+    input  logic     [NUM_PHASES-1:0] i_hold_wr,
     output logic                      o_maint_valid,
     output phy_data_t                 o_maint_data,
     output logic                      o_rd_inflight,
@@ -75,7 +77,7 @@ module cou_hbmc_pc
     output bank_t [NUM_PHASES-1:0] o_phy_cmd_bank,
     output row_t  [NUM_PHASES-1:0] o_phy_cmd_row,
     output col_t  [NUM_PHASES-1:0] o_phy_cmd_col,
-    output logic  [NUM_PHASES-1:0] o_phy_cmd_probe,
+    output probe_t [NUM_PHASES-1:0] o_phy_cmd_probe,
 
     // PHY write data
     output logic       o_phy_wdata_valid,
@@ -309,6 +311,8 @@ module cou_hbmc_pc
       .o_chk_row_row_path(chk_row_row_path),
       .i_chk_col_ok      (chk_col_ok),
       .i_chk_row_ok      (chk_row_ok),
+      .i_hold_rd         (i_hold_rd),
+      .i_hold_wr         (i_hold_wr),
       .o_issued          (issued),
       .o_issued_row_path (issued_row_path),
       .o_rd_issue_valid  (rd_issue_valid),

@@ -10,10 +10,14 @@ module cou_maint
     input logic i_rst_n,
 
     // Configuration
-    input logic                      i_train_start,
-    input logic                      i_ready,
-    input logic [DRIFT_PERIOD_W-1:0] i_drift_period,
-    input logic [DRIFT_BUDGET_W-1:0] i_drift_budget,
+    input logic                            i_train_start,
+    input logic                            i_ready,
+    input logic       [DRIFT_PERIOD_W-1:0] i_drift_period,
+    input logic       [DRIFT_BUDGET_W-1:0] i_drift_budget,
+    input short_tck_t                      i_rl,
+    input short_tck_t                      i_wl,
+    input short_tck_t                      i_rtw,
+    input short_tck_t                      i_wtr,
 
     // Back-end state per pseudo-channel
     input logic [NUM_PC-1:0][NUM_BANKS-1:0] i_col_pending,
@@ -37,9 +41,18 @@ module cou_maint
     input  logic      [NUM_PC-1:0] i_wb_free_valid,
     input  wb_slot_t  [NUM_PC-1:0] i_wb_free_slot,
 
-    // Raw maintenance read data
+    // Raw maintenance read data, with the slot each read was requested with
     input logic      [NUM_PC-1:0] i_maint_valid,
     input phy_data_t [NUM_PC-1:0] i_maint_data,
+    input rb_slot_t  [NUM_PC-1:0] i_maint_slot,
+
+    // Commands at the PHY port, for the direction of each data bus
+    input logic [NUM_PC-1:0][NUM_PHASES-1:0] i_cmd_valid,
+    input cmd_e [NUM_PC-1:0][NUM_PHASES-1:0] i_cmd_kind,
+
+    // Column commands held for the data cycle of a PHY commit
+    output logic [NUM_PC-1:0][NUM_PHASES-1:0] o_hold_rd,
+    output logic [NUM_PC-1:0][NUM_PHASES-1:0] o_hold_wr,
 
     // Mode register writes, with every bank closed ahead of them
     output row_cmd_t [NUM_PC-1:0]                o_mrs_cmd,
@@ -82,6 +95,10 @@ module cou_maint
   dq_mask_t  [NUM_PC-1:0] op_pass;
   dq_mask_t  [NUM_PC-1:0] op_inverted;
   logic      [NUM_PC-1:0] op_burst;
+  logic      [NUM_PC-1:0] port_quiet;
+  logic      [NUM_PC-1:0] ret_valid;
+  result_t   [NUM_PC-1:0] ret_result;
+  dq_mask_t  [NUM_PC-1:0] ret_pass;
 
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_port
     cou_maint_port u_port (
@@ -94,6 +111,10 @@ module cou_maint
         .o_pass         (op_pass[pc]),
         .o_inverted     (op_inverted[pc]),
         .o_burst        (op_burst[pc]),
+        .o_quiet        (port_quiet[pc]),
+        .o_ret_valid    (ret_valid[pc]),
+        .o_ret_result   (ret_result[pc]),
+        .o_ret_pass     (ret_pass[pc]),
         .o_req_valid    (o_req_valid[pc]),
         .o_req          (o_req[pc]),
         .i_req_grant    (i_req_grant[pc]),
@@ -105,7 +126,8 @@ module cou_maint
         .i_wb_free_valid(i_wb_free_valid[pc]),
         .i_wb_free_slot (i_wb_free_slot[pc]),
         .i_maint_valid  (i_maint_valid[pc]),
-        .i_maint_data   (i_maint_data[pc])
+        .i_maint_data   (i_maint_data[pc]),
+        .i_maint_slot   (i_maint_slot[pc])
     );
   end
 
@@ -228,6 +250,8 @@ module cou_maint
   logic                   drift_look_pc;
   logic                   drift_look_dir;
   dq_t                    drift_look_index;
+  logic                   drift_finishing;
+  logic      [NUM_PC-1:0] last_write_r;
   logic                   tap_we;
   logic                   tap_pc;
   logic                   tap_dir;
@@ -235,11 +259,23 @@ module cou_maint
   tap_t                   tap_value;
   tap_t                   tap_low;
   tap_t                   tap_high;
-  logic      [NUM_PC-1:0] drift_hold;
-  logic      [NUM_PC-1:0] inflight;
 
   assign drift_enable = o_init_done && !train_busy && (i_drift_period != '0);
-  assign inflight     = i_rd_inflight | i_wr_inflight;
+
+  // Direction of the last column command on each data bus
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_write_r <= '0;
+    end else begin
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          if (i_cmd_valid[pc][p] && is_col_kind(i_cmd_kind[pc][p])) begin
+            last_write_r[pc] <= (i_cmd_kind[pc][p] == CMD_WR) || (i_cmd_kind[pc][p] == CMD_WRA);
+          end
+        end
+      end
+    end
+  end
 
   cou_drift u_drift (
       .i_clk       (i_clk),
@@ -247,14 +283,22 @@ module cou_maint
       .i_enable    (drift_enable),
       .i_period    (i_drift_period),
       .i_budget    (i_drift_budget),
+      .i_rl        (i_rl),
+      .i_wl        (i_wl),
+      .i_rtw       (i_rtw),
+      .i_wtr       (i_wtr),
       .i_shadow    (i_shadow),
-      .i_inflight  (inflight),
+      .i_last_write(last_write_r),
       .o_op_valid  (drift_op_valid),
       .o_op        (drift_op),
       .i_op_ready  (op_ready),
-      .i_op_done   (op_done),
-      .i_pass      (op_pass),
+      .i_port_quiet(port_quiet),
+      .i_ret_valid (ret_valid),
+      .i_ret_result(ret_result),
+      .i_ret_pass  (ret_pass),
       .o_phyctl    (drift_phyctl),
+      .o_hold_rd   (o_hold_rd),
+      .o_hold_wr   (o_hold_wr),
       .o_look_pc   (drift_look_pc),
       .o_look_dir  (drift_look_dir),
       .o_look_index(drift_look_index),
@@ -268,8 +312,8 @@ module cou_maint
       .o_tap_value (tap_value),
       .o_tap_low   (tap_low),
       .o_tap_high  (tap_high),
-      .o_hold      (drift_hold),
       .o_busy      (drift_busy),
+      .o_finishing (drift_finishing),
       .o_update_inc(o_drift_update_inc)
   );
 
@@ -279,9 +323,9 @@ module cou_maint
   // Operation and lookup muxes
   // ===========================================================================
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_op
-    assign op[pc]       = train_busy ? train_op : drift_op[pc];
+    assign op[pc] = train_busy ? train_op : drift_op[pc];
     assign op_valid[pc] = train_busy ? (train_op_valid && train_op_pc == pc) : drift_op_valid[pc];
-    assign o_train_active[pc] = train_busy || drift_hold[pc];
+    assign o_train_active[pc] = train_busy;
   end
 
   assign look_pc    = train_busy ? train_op_pc : drift_look_pc;
@@ -333,32 +377,45 @@ module cou_maint
   // ===========================================================================
   // PHY control ownership
   // ===========================================================================
-  logic engine_owns;
-  logic dropped_r;
+  // A drift round that has written a shadow keeps the port until its commit,
+  // and training waits for it, so it goes ahead of training here.
+  logic    engine_owns;
+  logic    drift_owns;
+  logic    dropped_r;
+  phyctl_t phyctl_nxt;
+  phyctl_t phyctl_r;
 
-  assign engine_owns = train_busy || drift_enable;
+  assign drift_owns  = drift_finishing || (drift_enable && !train_busy);
+  assign engine_owns = train_busy || drift_enable || drift_finishing;
 
   always_comb begin
-    if (train_busy) begin
-      o_phyctl_valid = train_phyctl.valid;
-      o_phyctl_pc    = train_phyctl.pc;
-      o_phyctl_sel   = train_phyctl.sel;
-      o_phyctl_index = train_phyctl.index;
-      o_phyctl_value = train_phyctl.value;
-    end else if (drift_enable) begin
-      o_phyctl_valid = drift_phyctl.valid;
-      o_phyctl_pc    = drift_phyctl.pc;
-      o_phyctl_sel   = drift_phyctl.sel;
-      o_phyctl_index = drift_phyctl.index;
-      o_phyctl_value = drift_phyctl.value;
+    if (drift_owns) begin
+      phyctl_nxt = drift_phyctl;
+    end else if (train_busy) begin
+      phyctl_nxt = train_phyctl;
     end else begin
-      o_phyctl_valid = i_sw_phyctl_valid;
-      o_phyctl_pc    = i_sw_phyctl_pc;
-      o_phyctl_sel   = i_sw_phyctl_sel;
-      o_phyctl_index = i_sw_phyctl_index;
-      o_phyctl_value = i_sw_phyctl_value;
+      phyctl_nxt.valid = i_sw_phyctl_valid;
+      phyctl_nxt.pc    = i_sw_phyctl_pc;
+      phyctl_nxt.sel   = i_sw_phyctl_sel;
+      phyctl_nxt.index = i_sw_phyctl_index;
+      phyctl_nxt.value = i_sw_phyctl_value;
     end
   end
+
+  // Registered port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phyctl_r <= '0;
+    end else begin
+      phyctl_r <= phyctl_nxt;
+    end
+  end
+
+  assign o_phyctl_valid = phyctl_r.valid;
+  assign o_phyctl_pc    = phyctl_r.pc;
+  assign o_phyctl_sel   = phyctl_r.sel;
+  assign o_phyctl_index = phyctl_r.index;
+  assign o_phyctl_value = phyctl_r.value;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || store_clear) begin
@@ -382,18 +439,21 @@ module cou_maint
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  // No main-tap update while a burst is in flight on its pseudo-channel
-  a_main_tap_between_bursts :
+  // The drift tracker commits only on its own choice of data cycle
+  a_drift_commit_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_phyctl_valid && engine_owns && (o_phyctl_sel inside {PHYCTL_RD_MAIN, PHYCTL_WR_MAIN})
-      |-> !inflight[o_phyctl_pc]);
+    drift_owns && phyctl_nxt.valid && (phyctl_nxt.sel == PHYCTL_COMMIT)
+      |-> drift_phyctl.valid);
 
   a_one_engine_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) train_busy |-> $onehot0(op_valid));
 
   a_drift_quiet_in_training :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    train_busy |-> !drift_phyctl.valid && !tap_we);
+    train_busy && !drift_finishing |-> !drift_phyctl.valid && !tap_we);
+
+  a_train_waits_for_drift :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drift_finishing |-> !train_phyctl.valid);
 
   a_mrs_in_training :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

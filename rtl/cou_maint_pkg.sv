@@ -35,8 +35,17 @@ package cou_maint_pkg;
   localparam col_t COL_DRIFT_READ = 5'd0;
   localparam col_t COL_PATTERN_READ = 5'd1;
   localparam col_t COL_WRITE_BASE = 5'd8;
-  localparam col_t COL_DRIFT_WRITE_LO = 5'd16;
-  localparam col_t COL_DRIFT_WRITE_HI = 5'd17;
+  localparam col_t COL_DRIFT_WRITE = 5'd16;
+
+  // Probe-tap sets
+  localparam probe_t PROBE_MAIN = 3'd0;
+  localparam probe_t PROBE_TRAIN = 3'd1;
+
+  // Drift accesses: four probe reads, four probe writes and their read-backs
+  localparam int DRIFT_SETS = NUM_PROBE_SETS;
+  localparam int DRIFT_ACCESSES = 3 * DRIFT_SETS;
+  localparam int DRIFT_RESULTS = 2 * DRIFT_SETS;
+  localparam int RESULT_W = 3;
 
   localparam bank_t MR_PATTERN = 4'd15;
   localparam logic [12:0] TRAIN_SEED = 13'h0B5A;
@@ -60,12 +69,18 @@ package cou_maint_pkg;
     OP_WRITE      = 2'd2
   } maint_op_e;
 
+  typedef logic [RESULT_W-1:0] result_t;
+
+  // A streamed operation frees the port at its grant, and its read returns
+  // on its own with its result number
   typedef struct packed {
     maint_op_e kind;
     col_t      col;
     logic      two_reads;
-    logic      probe;
+    probe_t    probe;
     logic      pattern_mode;
+    logic      stream;
+    result_t   result;
   } maint_op_t;
 
   // PHY control update

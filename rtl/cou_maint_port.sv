@@ -17,6 +17,12 @@ module cou_maint_port
     output dq_mask_t  o_pass,
     output dq_mask_t  o_inverted,
     output logic      o_burst,
+    output logic      o_quiet,
+
+    // Result of each streamed read, with the number it was requested with
+    output logic      o_ret_valid,
+    output result_t   o_ret_result,
+    output dq_mask_t  o_ret_pass,
 
     // Maintenance requester of the arbiter
     output logic o_req_valid,
@@ -32,13 +38,14 @@ module cou_maint_port
     input  logic      i_wb_free_valid,
     input  wb_slot_t  i_wb_free_slot,
 
-    // Raw maintenance read data, in issue order
+    // Raw maintenance read data and the slot it was requested with
     input logic      i_maint_valid,
-    input phy_data_t i_maint_data
+    input phy_data_t i_maint_data,
+    input rb_slot_t  i_maint_slot
 );
 
   localparam int SETTLE_CYCLES = 2;
-  localparam int PENDING_W = 2;
+  localparam int PENDING_W = 4;
   localparam logic [WB_SLOT_W-WB_OFFSET_W-1:0] MAINT_REGION = (WB_SLOT_W - WB_OFFSET_W)'(MAINT_REQ);
 
   typedef enum logic [2:0] {
@@ -70,9 +77,14 @@ module cou_maint_port
   logic                           accumulate;
   logic                           slot_free_now;
 
-  assign o_op_ready    = (state_r == ST_IDLE);
+  // A streamed operation hands over to the next one in the cycle of its
+  // grant, so the requester shows a head in every cycle of a round's group
+  logic stream_next;
+
   assign read_grant    = (state_r == ST_REQ_READ) && i_req_grant;
   assign write_grant   = (state_r == ST_REQ_WRITE) && i_req_grant;
+  assign stream_next   = op_r.stream && (read_grant || write_grant);
+  assign o_op_ready    = (state_r == ST_IDLE) || stream_next;
   assign o_burst       = read_grant || write_grant;
   assign slot_free_now = !busy_r[alloc_r];
 
@@ -96,12 +108,20 @@ module cou_maint_port
       end
       ST_REQ_WRITE: begin
         if (i_req_grant) begin
-          state_nxt = (op_r.kind == OP_WRITE) ? ST_WAIT : ST_REQ_READ;
+          if (op_r.stream && i_op_valid) begin
+            state_nxt = (i_op.kind == OP_READ) ? ST_REQ_READ : ST_WB_WRITE;
+          end else if (op_r.stream) begin
+            state_nxt = ST_IDLE;
+          end else begin
+            state_nxt = (op_r.kind == OP_WRITE) ? ST_WAIT : ST_REQ_READ;
+          end
         end
       end
       ST_REQ_READ: begin
-        if (i_req_grant && (second_r || !op_r.two_reads || op_r.kind != OP_READ)) begin
-          state_nxt = ST_WAIT;
+        if (stream_next && i_op_valid) begin
+          state_nxt = (i_op.kind == OP_READ) ? ST_REQ_READ : ST_WB_WRITE;
+        end else if (i_req_grant && (second_r || !op_r.two_reads || op_r.kind != OP_READ)) begin
+          state_nxt = op_r.stream ? ST_IDLE : ST_WAIT;
         end
       end
       ST_WAIT: begin
@@ -121,12 +141,12 @@ module cou_maint_port
       settle_r <= '0;
     end else begin
       state_r <= state_nxt;
+      if (read_grant) begin
+        second_r <= 1'b1;
+      end
       if (o_op_ready && i_op_valid) begin
         op_r     <= i_op;
         second_r <= 1'b0;
-      end
-      if (read_grant) begin
-        second_r <= 1'b1;
       end
       settle_r <= (state_r == ST_WB_SETTLE) ? settle_r + 2'd1 : '0;
     end
@@ -167,10 +187,10 @@ module cou_maint_port
     o_req.bank         = MAINT_BANK;
     o_req.row_addr     = MAINT_ROW;
     o_req.col          = op_r.col + col_t'(second_r && op_r.kind == OP_READ);
-    o_req.slot         = (state_r == ST_REQ_WRITE) ? slot_r : '0;
+    o_req.slot         = (state_r == ST_REQ_WRITE) ? slot_r : wb_slot_t'(op_r.result);
     o_req.word_en      = '1;
     o_req.word_partial = '0;
-    o_req.probe        = op_r.probe && !(state_r == ST_REQ_READ && op_r.kind == OP_WRITE_READ);
+    o_req.probe        = (state_r == ST_REQ_READ && op_r.kind == OP_WRITE_READ) ? PROBE_MAIN : op_r.probe;
   end
 
   assign o_req_valid = (state_r == ST_REQ_WRITE) || (state_r == ST_REQ_READ);
@@ -180,6 +200,7 @@ module cou_maint_port
   // ===========================================================================
   logic      ret_valid_r;
   phy_data_t ret_data_r;
+  result_t   ret_result_r;
   dq_mask_t  ret_pass;
   dq_mask_t  ret_inverted;
   phy_data_t expected;
@@ -196,7 +217,8 @@ module cou_maint_port
 
   always_ff @(posedge i_clk) begin
     if (i_maint_valid) begin
-      ret_data_r <= i_maint_data;
+      ret_data_r   <= i_maint_data;
+      ret_result_r <= result_t'(i_maint_slot);
     end
   end
 
@@ -217,6 +239,15 @@ module cou_maint_port
   end
 
   assign accumulate = ret_valid_r && (pending_r != '0);
+
+  // Streamed reads
+  assign o_ret_valid  = accumulate && op_r.stream;
+  assign o_ret_result = ret_result_r;
+  assign o_ret_pass   = ret_pass;
+  assign o_quiet      = (state_r == ST_IDLE) && (pending_r == '0) && !ret_valid_r;
+
+  logic unused_slot;
+  assign unused_slot = ^i_maint_slot[RB_SLOT_W-1:RESULT_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -251,7 +282,12 @@ module cou_maint_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ret_valid_r |-> pending_r != '0);
 
   a_pending_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= pending_t'(2));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= pending_t'(DRIFT_RESULTS));
+
+  // A streamed round and a waited operation never share the port
+  a_no_mixed_ops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_op_ready && i_op_valid && !i_op.stream |-> pending_r == '0);
 
   a_wb_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

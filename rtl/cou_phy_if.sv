@@ -21,7 +21,7 @@ module cou_phy_if
     output bank_t [NUM_PHASES-1:0] o_phy_cmd_bank,
     output row_t  [NUM_PHASES-1:0] o_phy_cmd_row,
     output col_t  [NUM_PHASES-1:0] o_phy_cmd_col,
-    output logic  [NUM_PHASES-1:0] o_phy_cmd_probe,
+    output probe_t [NUM_PHASES-1:0] o_phy_cmd_probe,
 
     // PHY write data
     output logic       o_phy_wdata_valid,

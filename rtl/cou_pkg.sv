@@ -65,9 +65,11 @@ package cou_pkg;
   // programmed timings have just returned to their defaults.
   localparam int RECOVERY_CYCLES = 320;
 
-  // PHY control
+  // PHY control and probe-tap sets
   localparam int PHYCTL_INDEX_W = 7;
   localparam int PHYCTL_VALUE_W = 8;
+  localparam int PROBE_W = 3;
+  localparam int NUM_PROBE_SETS = 4;
 
   // APB
   localparam int APB_ADDR_W = 12;
@@ -97,6 +99,9 @@ package cou_pkg;
   typedef logic [WR_ENTRY_W-1:0] wr_entry_t;
   typedef logic [TIMING_W-1:0] tck_t;
   typedef logic [SHORT_T_W-1:0] short_tck_t;
+
+  // Probe-tap set of a column command, 0 for the main taps
+  typedef logic [PROBE_W-1:0] probe_t;
 
   // AXI burst and response codes
   typedef enum logic [1:0] {
@@ -134,7 +139,7 @@ package cou_pkg;
     bank_t bank;
     row_t  row;
     col_t  col;
-    logic  probe;
+    probe_t probe;
   } phy_cmd_t;
 
   // ===========================================================================
@@ -154,7 +159,7 @@ package cou_pkg;
     burst_t     burst;
     word_mask_t word_en;
     word_mask_t word_partial;
-    logic       probe;
+    probe_t     probe;
   } req_t;
 
   // Request as admitted by the QoS arbiter
@@ -199,7 +204,7 @@ package cou_pkg;
     bank_t bank;
     row_t  row;
     col_t  col;
-    logic  probe;
+    probe_t probe;
     rtag_t rtag;
     wtag_t wtag;
   } col_cmd_t;
@@ -219,7 +224,7 @@ package cou_pkg;
     bank_t bank;
     row_t  row;
     col_t  col;
-    logic  probe;
+    probe_t probe;
   } issued_cmd_t;
 
   // ===========================================================================
@@ -359,7 +364,8 @@ package cou_pkg;
     PHYCTL_RD_PROBE = 3'd2,
     PHYCTL_WR_MAIN  = 3'd3,
     PHYCTL_WR_PROBE = 3'd4,
-    PHYCTL_VREF     = 3'd5
+    PHYCTL_VREF     = 3'd5,
+    PHYCTL_COMMIT   = 3'd6
   } phyctl_sel_e;
 
   // ===========================================================================

@@ -418,7 +418,6 @@ module cou_rdpath
   always_ff @(posedge i_clk) begin
     if (is_client) begin
       o_rb_port <= decode_tag_r.src;
-      o_rb_slot <= decode_tag_r.slot;
       o_rb_data <= dec_data;
       o_rb_err  <= (word_bad != '0);
     end
@@ -429,6 +428,11 @@ module cou_rdpath
     end
     if (is_maint) begin
       o_maint_data <= raw_burst;
+    end
+
+    // A maintenance read returns its access number in the slot
+    if (is_client || is_maint) begin
+      o_rb_slot <= decode_tag_r.slot;
     end
     if (decode_valid_r) begin
       o_ecc_event.pc            <= 1'(PC);

@@ -52,8 +52,8 @@ module cou_regs_cfg
   localparam logic [AGE_W-1:0] RESET_WR_AGE_CAP = 12'd256;
   localparam logic [HITCAP_W-1:0] RESET_HIT_CAP = 6'd16;
   localparam logic [REF_CAP_W-1:0] RESET_REF_CAP = 4'd4;
-  localparam logic [DRIFT_PERIOD_W-1:0] RESET_DRIFT_PERIOD = 24'd2665;
-  localparam logic [DRIFT_BUDGET_W-1:0] RESET_DRIFT_BUDGET = 16'd16;
+  localparam logic [DRIFT_PERIOD_W-1:0] RESET_DRIFT_PERIOD = 24'd2800;
+  localparam logic [DRIFT_BUDGET_W-1:0] RESET_DRIFT_BUDGET = 16'd32;
 
   localparam partition_t RESET_PARTITION = '{pc_mask: 2'b11, bank_lo: 4'd0, bank_hi: 4'd15};
 

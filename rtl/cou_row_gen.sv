@@ -78,7 +78,7 @@ module cou_row_gen
     row_t     row;
     wb_slot_t base;
     req_id_t  src;
-    logic     probe;
+    probe_t   probe;
   } seq_t;
 
   // Wait loads for a grant in phase p, already reduced by one cycle
@@ -155,7 +155,7 @@ module cou_row_gen
   row_t       [NUM_ENTRIES-1:0]                 q_row;
   wb_slot_t   [NUM_ENTRIES-1:0]                 q_base;
   req_id_t    [NUM_ENTRIES-1:0]                 q_src;
-  logic       [NUM_ENTRIES-1:0]                 q_probe;
+  probe_t     [NUM_ENTRIES-1:0]                 q_probe;
   logic       [   NUM_VBAS-1:0]                 q_pending;
   logic                                         choose;
   logic       [   NUM_VBAS-1:0]                 vba_ready;

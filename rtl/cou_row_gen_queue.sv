@@ -42,7 +42,7 @@ module cou_row_gen_queue
     output row_t     [NUM_ENTRIES-1:0] o_row,
     output wb_slot_t [NUM_ENTRIES-1:0] o_base,
     output req_id_t  [NUM_ENTRIES-1:0] o_src,
-    output logic     [NUM_ENTRIES-1:0] o_probe,
+    output probe_t   [NUM_ENTRIES-1:0] o_probe,
     output logic     [   NUM_VBAS-1:0] o_pending,
     output logic     [   NUM_VBAS-1:0] o_full
 );
@@ -67,7 +67,7 @@ module cou_row_gen_queue
   row_t     [NUM_ENTRIES-1:0]                  row_r;
   wb_slot_t [NUM_ENTRIES-1:0]                  base_r;
   req_id_t  [NUM_ENTRIES-1:0]                  src_r;
-  logic     [NUM_ENTRIES-1:0]                  probe_r;
+  probe_t   [NUM_ENTRIES-1:0]                  probe_r;
   pass_t    [NUM_ENTRIES-1:0]                  pass_r;
 
   // older_r[e][j]: entry j was admitted before entry e

@@ -488,8 +488,10 @@ module cou_train
             kind: OP_READ,
             col: COL_PATTERN_READ,
             two_reads: 1'b1,
-            probe: 1'b0,
-            pattern_mode: 1'b1
+            probe: PROBE_MAIN,
+            pattern_mode: 1'b1,
+            stream: 1'b0,
+            result: '0
         };
       end
       ST_SWEEP_OP: begin
@@ -499,16 +501,20 @@ module cou_train
               kind: OP_WRITE_READ,
               col: COL_WRITE_BASE | col_t'(tap_r[2:0]),
               two_reads: 1'b0,
-              probe: 1'b1,
-              pattern_mode: 1'b0
+              probe: PROBE_TRAIN,
+              pattern_mode: 1'b0,
+              stream: 1'b0,
+              result: '0
           };
         end else begin
           o_op = '{
               kind: OP_READ,
               col: COL_PATTERN_READ,
               two_reads: 1'b1,
-              probe: 1'b1,
-              pattern_mode: 1'b1
+              probe: PROBE_TRAIN,
+              pattern_mode: 1'b1,
+              stream: 1'b0,
+              result: '0
           };
         end
       end
@@ -518,8 +524,10 @@ module cou_train
             kind: OP_WRITE,
             col: COL_DRIFT_READ,
             two_reads: 1'b0,
-            probe: 1'b0,
-            pattern_mode: 1'b0
+            probe: PROBE_MAIN,
+            pattern_mode: 1'b0,
+            stream: 1'b0,
+            result: '0
         };
       end
       default: ;
@@ -533,7 +541,20 @@ module cou_train
   assign o_mrs_pc     = pc_r;
   assign o_mrs_opcode = mrs_on_r ? MR_PATTERN_ON : MR_PATTERN_OFF;
 
-  // PHY control
+  // PHY control. The main taps written in the cycles before reach the PHY
+  // with a commit in the first cycle of the mode register write that follows
+  // them, which has no other update.
+  logic commit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_r <= 1'b0;
+    end else begin
+      commit_r <= (index_r == LAST_BIT)
+               && (((state_r == ST_COMMIT) && (step_r == STEP_READ)) || (state_r == ST_FINISH_WR));
+    end
+  end
+
   always_comb begin
     o_phyctl       = '0;
     o_phyctl.pc    = pc_r;
@@ -583,6 +604,12 @@ module cou_train
       end
       default: ;
     endcase
+    if (commit_r) begin
+      o_phyctl.valid = 1'b1;
+      o_phyctl.sel   = PHYCTL_COMMIT;
+      o_phyctl.index = '0;
+      o_phyctl.value = '0;
+    end
   end
 
   // Result store
@@ -625,6 +652,9 @@ module cou_train
   // Taps of a sweep point change only while none of its accesses is in flight
   a_set_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phyctl.valid |-> i_op_ready);
+
+  a_commit_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_r |-> (state_r == ST_MRS));
 
   a_commit_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -73,6 +73,7 @@
 #define COU_PHY_SEL_WR_MAIN             3u
 #define COU_PHY_SEL_WR_PROBE            4u
 #define COU_PHY_SEL_VREF                5u
+#define COU_PHY_SEL_COMMIT              6u
 
 /* =============================================================================
  * Training status and results (read only)
@@ -227,12 +228,12 @@
 #define COU_REF_FORCED_RESET            0x00000000u
 
 #define COU_DRIFT_PERIOD                0x180u
-#define COU_DRIFT_PERIOD_RESET          2665u
+#define COU_DRIFT_PERIOD_RESET          2800u
 #define COU_DRIFT_PERIOD_VALUE_SHIFT    0
 #define COU_DRIFT_PERIOD_VALUE_MASK     0x00FFFFFFu
 
 #define COU_DRIFT_BUDGET                0x184u
-#define COU_DRIFT_BUDGET_RESET          16u
+#define COU_DRIFT_BUDGET_RESET          32u
 #define COU_DRIFT_BUDGET_VALUE_SHIFT    0
 #define COU_DRIFT_BUDGET_VALUE_MASK     0x0000FFFFu
 

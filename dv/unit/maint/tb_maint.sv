@@ -20,6 +20,7 @@ module tb_maint;
   localparam int REFRESH_EVERY = 4157;
   localparam int SHADOW_CYCLES = 150;
   localparam int DRIFT_CYCLES = 5330;
+  localparam int SETS = NUM_PROBE_SETS;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -54,6 +55,11 @@ module tb_maint;
   wb_slot_t    [        NUM_PC-1:0]                wb_free_slot;
   logic        [        NUM_PC-1:0]                maint_valid;
   phy_data_t   [        NUM_PC-1:0]                maint_data;
+  rb_slot_t    [        NUM_PC-1:0]                maint_slot;
+  logic        [        NUM_PC-1:0][NUM_PHASES-1:0] cmd_valid;
+  cmd_e        [        NUM_PC-1:0][NUM_PHASES-1:0] cmd_kind;
+  logic        [        NUM_PC-1:0][NUM_PHASES-1:0] hold_rd;
+  logic        [        NUM_PC-1:0][NUM_PHASES-1:0] hold_wr;
   row_cmd_t    [        NUM_PC-1:0]                mrs_cmd;
   logic        [        NUM_PC-1:0]                mrs_grant;
   logic        [        NUM_PC-1:0]                mrs_en;
@@ -90,6 +96,10 @@ module tb_maint;
       .i_ready           (1'b1),
       .i_drift_period    (drift_period),
       .i_drift_budget    (drift_budget),
+      .i_rl              (8'd14),
+      .i_wl              (8'd10),
+      .i_rtw             (8'd8),
+      .i_wtr             (8'd8),
       .i_col_pending     (col_pending),
       .i_row_pending     ('0),
       .i_rd_inflight     (rd_inflight),
@@ -108,6 +118,11 @@ module tb_maint;
       .i_wb_free_slot    (wb_free_slot),
       .i_maint_valid     (maint_valid),
       .i_maint_data      (maint_data),
+      .i_maint_slot      (maint_slot),
+      .i_cmd_valid       (cmd_valid),
+      .i_cmd_kind        (cmd_kind),
+      .o_hold_rd         (hold_rd),
+      .o_hold_wr         (hold_wr),
       .o_mrs_cmd         (mrs_cmd),
       .i_mrs_grant       (mrs_grant),
       .o_bank_close      (bank_close),
@@ -145,9 +160,11 @@ module tb_maint;
 
   int             gate               [NUM_PC] [LANES];
   int             rd_main            [NUM_PC] [ BITS];
-  int             rd_prb             [NUM_PC] [ BITS];
+  int             rd_shadow          [NUM_PC] [ BITS];
+  int             rd_prb             [NUM_PC] [SETS] [BITS];
   int             wr_main            [NUM_PC] [ BITS];
-  int             wr_prb             [NUM_PC] [ BITS];
+  int             wr_shadow          [NUM_PC] [ BITS];
+  int             wr_prb             [NUM_PC] [SETS] [BITS];
   int             vref               [NUM_PC];
   bit             pmode              [NUM_PC];
   bit     [ 12:0] seed               [NUM_PC];
@@ -170,8 +187,9 @@ module tb_maint;
   longint         updates_dut = 0;
   int             worst_lag = 0;
   longint         client_bursts = 0;
-  longint         blocked_cycles = 0;
   longint         held_cycles = 0;
+  longint         commits = 0;
+  longint         reordered = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -197,7 +215,7 @@ module tb_maint;
   typedef struct {
     bit     write;
     int     col;
-    bit     probe;
+    int     probe;
     int     slot;
     longint at;
   } cmd_t;
@@ -205,6 +223,7 @@ module tb_maint;
   typedef struct {
     longint     at;
     bit [575:0] data;
+    int         slot;
   } ret_t;
 
   typedef struct {
@@ -219,11 +238,11 @@ module tb_maint;
   bit      client_write[NUM_PC];
   longint  last_issue  [NUM_PC];
 
-  function automatic bit [575:0] sample_read(int pc, int col, bit probe);
+  function automatic bit [575:0] sample_read(int pc, int col, int probe);
     bit [575:0] b;
     b = pmode[pc] ? pattern_burst(seed[pc]) : mem[pc][col];
     for (int d = 0; d < BITS; d++) begin
-      if (!read_ok(pc, d, probe ? rd_prb[pc][d] : rd_main[pc][d])) begin
+      if (!read_ok(pc, d, (probe != 0) ? rd_prb[pc][probe-1][d] : rd_main[pc][d])) begin
         for (int w = 0; w < WORDS; w++) b[72*w+d] = ~b[72*w+d];
       end
     end
@@ -241,17 +260,27 @@ module tb_maint;
     if (c.write) begin
       b = encode(wbuf[pc][c.slot]);
       for (int d = 0; d < BITS; d++) begin
-        if (!write_ok(pc, d, c.probe ? wr_prb[pc][d] : wr_main[pc][d])) begin
+        if (!write_ok(pc, d, (c.probe != 0) ? wr_prb[pc][c.probe-1][d] : wr_main[pc][d])) begin
           for (int w = 0; w < WORDS; w++) b[72*w+d] = ~b[72*w+d];
         end
       end
       mem[pc][c.col] = b;
       launches[pc].push_back('{at: cycle + WRITE_LAUNCH, slot: c.slot});
     end else begin
-      at = cycle + READ_LATENCY + $urandom_range(3);
-      if (returns[pc].size() != 0 && returns[pc][$].at >= at) at = returns[pc][$].at + 1;
-      returns[pc].push_back('{at: at, data: sample_read(pc, c.col, c.probe)});
+      // Reads return out of order, as the column scheduler may issue them,
+      // so the tracker must match each result by its slot
+      at = cycle + READ_LATENCY + $urandom_range(12);
+      returns[pc].push_back('{at: at, data: sample_read(pc, c.col, c.probe), slot: c.slot});
     end
+  endfunction
+
+  // Earliest return due by now, -1 when none
+  function automatic int due_return(int pc);
+    int pick = -1;
+    for (int i = 0; i < returns[pc].size(); i++) begin
+      if (returns[pc][i].at <= cycle && (pick < 0 || returns[pc][i].at < returns[pc][pick].at)) pick = i;
+    end
+    return pick;
   endfunction
 
   function automatic bit busy(int pc);
@@ -272,6 +301,7 @@ module tb_maint;
         client_until[pc] = 0;
       end
       maint_valid   <= '0;
+      cmd_valid     <= '0;
       wb_free_valid <= '0;
       wb_ready      <= '0;
       grant_en      <= '0;
@@ -281,17 +311,14 @@ module tb_maint;
       col_pending   <= '0;
     end else begin
       for (int pc = 0; pc < NUM_PC; pc++) begin
-        // Checks on what the DUT presents this cycle
-        if (phy_valid && phy_pc == pc && phy_sel inside {PHYCTL_RD_MAIN, PHYCTL_WR_MAIN}) begin
-          if (busy(pc)) fail($sformatf("main tap update on pc%0d with a burst in flight", pc));
-        end
+        cmd_valid[pc] <= '0;
 
         // Maintenance requests
         if (req_grant[pc]) begin
           c.write = req[pc].write;
           c.col   = int'(req[pc].col);
           c.probe = req[pc].probe;
-          c.slot  = int'(req[pc].slot[5:0]);
+          c.slot  = req[pc].write ? int'(req[pc].slot[5:0]) : int'(req[pc].slot[RB_SLOT_W-1:0]);
           c.at    = cycle + 3 + $urandom_range(6);
           if (pipe[pc].size() != 0 && pipe[pc][$].at >= c.at) c.at = pipe[pc][$].at + 1;
           if (req[pc].bank != 4'd11 || req[pc].row_addr != '1 || req[pc].row) begin
@@ -309,15 +336,24 @@ module tb_maint;
 
         // Commands issue in order
         while (pipe[pc].size() != 0 && pipe[pc][0].at <= cycle) begin
-          issue(pc, pipe[pc].pop_front());
+          c = pipe[pc].pop_front();
+          issue(pc, c);
+          cmd_valid[pc][0] <= 1'b1;
+          cmd_kind[pc][0]  <= c.write ? CMD_WR : CMD_RD;
         end
 
         // Read data and write launches
         maint_valid[pc] <= 1'b0;
-        if (returns[pc].size() != 0 && returns[pc][0].at <= cycle) begin
-          maint_valid[pc] <= 1'b1;
-          maint_data[pc]  <= returns[pc][0].data;
-          void'(returns[pc].pop_front());
+        begin
+          int pick;
+          pick = due_return(pc);
+          if (pick >= 0) begin
+            if (pick != 0) reordered++;
+            maint_valid[pc] <= 1'b1;
+            maint_data[pc]  <= returns[pc][pick].data;
+            maint_slot[pc]  <= rb_slot_t'(returns[pc][pick].slot);
+            returns[pc].delete(pick);
+          end
         end
         wb_free_valid[pc] <= 1'b0;
         if (launches[pc].size() != 0 && launches[pc][0].at <= cycle) begin
@@ -375,31 +411,10 @@ module tb_maint;
       if (train_busy && (train_error || train_info[16] || init_done)) begin
         fail("training status not cleared while training runs");
       end
-      if (check_track && (update_blocked(0) || update_blocked(1))) blocked_cycles++;
       if (check_track && train_active != '0) held_cycles++;
       if (probe_inc) probes_dut++;
     end
   end
-
-  // A round with a move to make that the in-flight input held back. The
-  // state is compared by value, because Verilator cannot reach an enum item
-  // through the hierarchy.
-  localparam int ROUND_UPDATE = 2;
-
-  function automatic bit update_blocked(int pc);
-    if (pc == 0) begin
-      return int'(dut.u_drift.g_round[0].u_round.state_r) == ROUND_UPDATE
-          && dut.u_drift.g_round[0].u_round.step_ok && dut.u_drift.g_round[0].u_round.move
-          && !dut.u_drift.g_round[0].u_round.update_now;
-    end
-    return int'(dut.u_drift.g_round[1].u_round.state_r) == ROUND_UPDATE
-        && dut.u_drift.g_round[1].u_round.step_ok && dut.u_drift.g_round[1].u_round.move
-        && !dut.u_drift.g_round[1].u_round.update_now;
-  endfunction
-
-  // The in-flight inputs are registered here, so a burst that starts in this
-  // cycle shows on them one cycle late. The check above and busy() use the
-  // model's own state, which also covers that cycle.
 
   function automatic void apply_phyctl();
     int pc = int'(phy_pc);
@@ -408,26 +423,33 @@ module tb_maint;
     case (phy_sel)
       PHYCTL_GATE: if (i < LANES) gate[pc][i] = v;
  else fail("gate index out of range");
-      PHYCTL_RD_MAIN, PHYCTL_WR_MAIN, PHYCTL_RD_PROBE, PHYCTL_WR_PROBE: begin
+      PHYCTL_RD_MAIN, PHYCTL_WR_MAIN: begin
         if (i >= BITS || v >= TAPS) begin
           fail("tap update out of range");
+        end else if (phy_sel == PHYCTL_RD_MAIN) begin
+          if (init_done && iabs(v - rd_main[pc][i]) > 1) fail("read shadow tap more than one from the main tap");
+          if (init_done) updates_seen++;
+          rd_shadow[pc][i] = v;
         end else begin
-          case (phy_sel)
-            PHYCTL_RD_MAIN: begin
-              if (init_done && iabs(v - rd_main[pc][i]) > 1)
-                fail("read main tap moved by more than one");
-              if (init_done) updates_seen++;
-              rd_main[pc][i] = v;
-            end
-            PHYCTL_WR_MAIN: begin
-              if (init_done && iabs(v - wr_main[pc][i]) > 1)
-                fail("write main tap moved by more than one");
-              if (init_done) updates_seen++;
-              wr_main[pc][i] = v;
-            end
-            PHYCTL_RD_PROBE: rd_prb[pc][i] = v;
-            default:         wr_prb[pc][i] = v;
-          endcase
+          if (init_done && iabs(v - wr_main[pc][i]) > 1) fail("write shadow tap more than one from the main tap");
+          if (init_done) updates_seen++;
+          wr_shadow[pc][i] = v;
+        end
+      end
+      PHYCTL_RD_PROBE, PHYCTL_WR_PROBE: begin
+        if (i >= BITS) begin
+          fail("tap update out of range");
+        end else if (phy_sel == PHYCTL_RD_PROBE) begin
+          rd_prb[pc][v>>6][i] = v & 63;
+        end else begin
+          wr_prb[pc][v>>6][i] = v & 63;
+        end
+      end
+      PHYCTL_COMMIT: begin
+        if (init_done) commits++;
+        for (int d = 0; d < BITS; d++) begin
+          rd_main[pc][d] = rd_shadow[pc][d];
+          wr_main[pc][d] = wr_shadow[pc][d];
         end
       end
       PHYCTL_VREF: vref[pc] = v;
@@ -488,10 +510,14 @@ module tb_maint;
     for (int pc = 0; pc < NUM_PC; pc++) begin
       for (int l = 0; l < LANES; l++) gate[pc][l] = 0;
       for (int d = 0; d < BITS; d++) begin
-        rd_main[pc][d] = 32;
-        rd_prb[pc][d]  = 32;
-        wr_main[pc][d] = 32;
-        wr_prb[pc][d]  = 32;
+        rd_main[pc][d]   = 32;
+        rd_shadow[pc][d] = 32;
+        wr_main[pc][d]   = 32;
+        wr_shadow[pc][d] = 32;
+        for (int s = 0; s < SETS; s++) begin
+          rd_prb[pc][s][d] = 32;
+          wr_prb[pc][s][d] = 32;
+        end
       end
       vref[pc]  = 32;
       pmode[pc] = 0;
@@ -663,9 +689,11 @@ module tb_maint;
       fail($sformatf("DRIFT_UPDATES counted %0d, seen %0d", updates_dut, updates_seen));
     if (probes_dut != maint_bursts[0] + maint_bursts[1]) fail("DRIFT_PROBES count differs");
     if (updates_seen < 40) fail("too few drift updates for the drift applied");
-    $display("client bursts %0d, updates blocked by a burst %0d cycles, admission held %0d cycles",
-             client_bursts, blocked_cycles, held_cycles);
-    if (load > 50 && blocked_cycles == 0) fail("no update met a burst in flight");
+    $display("client bursts %0d, commits %0d, maintenance reads returned out of order %0d, admission held %0d cycles",
+             client_bursts, commits, reordered, held_cycles);
+    if (held_cycles != 0) fail("client admission held by the drift tracker");
+    if (commits == 0) fail("no commit of moved main taps");
+    if (reordered == 0) fail("no maintenance read returned out of order");
     if (client_bursts == 0) fail("no client traffic");
   endtask
 
@@ -702,6 +730,7 @@ module tb_maint;
     @(posedge clk);
     sw_valid <= 1'b0;
     @(posedge clk);
+    @(posedge clk);
     if (gate[1][3] != 5) fail("PHY_CTL write not applied while no engine owns the port");
     gate[1][3] = 0;
     start_training();
@@ -725,12 +754,14 @@ module tb_maint;
     start_training();
     wait_training(took);
     for (int pc = 0; pc < NUM_PC; pc++) maint_bursts[pc] = 0;
-    cycles = 10 * 2665;
+    cycles = 10 * 2800;
     repeat (cycles) @(posedge clk);
-    // Shadows are exempt, so count against the budget plus one round per shadow
+    // A budget of 3 is below the charge of a round, so rounds start only in
+    // refresh shadows, which are exempt: at most one round per shadow, plus
+    // one that was running at the start of the count
     for (int pc = 0; pc < NUM_PC; pc++) begin
       $display("pc%0d: %0d bursts in %0d periods at budget 3", pc, maint_bursts[pc], 10);
-      if (maint_bursts[pc] > 3 * 11 + 6 * (cycles / REFRESH_EVERY + 1)) fail("budget exceeded");
+      if (maint_bursts[pc] > 12 * (cycles / REFRESH_EVERY + 2)) fail("budget exceeded");
       if (maint_bursts[pc] == 0) fail("no probes at all");
     end
   endtask
@@ -743,8 +774,8 @@ module tb_maint;
     cycle        = 0;
     rst_n        = 1'b0;
     train_start  = 1'b0;
-    drift_period = 24'd2665;
-    drift_budget = 16'd16;
+    drift_period = 24'd2800;
+    drift_budget = 16'd32;
     sw_valid     = 1'b0;
     sw_pc        = 1'b0;
     sw_sel       = PHYCTL_GATE;
@@ -754,6 +785,7 @@ module tb_maint;
     res_addr     = '0;
     shadow       = '0;
     maint_data   = '0;
+    maint_slot   = '0;
     wb_free_slot = '0;
     phy_reset();
     randomize_eyes();

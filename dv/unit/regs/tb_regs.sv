@@ -244,8 +244,8 @@ module tb_regs;
     add('h164, "WR_AGE_CAP", 256, 32'hFFF);
     add('h168, "HIT_CAP", 16, 32'h3F);
     add('h170, "REF_CTRL", 4, 32'hF);
-    add('h180, "DRIFT_PERIOD", 2665, 32'hFFFFFF);
-    add('h184, "DRIFT_BUDGET", 16, 32'hFFFF);
+    add('h180, "DRIFT_PERIOD", 2800, 32'hFFFFFF);
+    add('h184, "DRIFT_BUDGET", 32, 32'hFFFF);
   endfunction
 
   function automatic void fail(string msg);

@@ -110,7 +110,7 @@ endtask
 // wrong value or a write that did not land.
 localparam int BRIDGE_REGS = 5;
 localparam int BRIDGE_ADDR[BRIDGE_REGS] = '{'h118, 'h180, 'h184, 'h088, 'h06C};
-localparam logic [31:0] BRIDGE_RESET[BRIDGE_REGS] = '{1024, 2665, 16, 4157, 299};
+localparam logic [31:0] BRIDGE_RESET[BRIDGE_REGS] = '{1024, 2800, 32, 4157, 299};
 localparam logic [31:0] BRIDGE_MASK[BRIDGE_REGS] = '{'hFFFF, 'hFFFFFF, 'hFFFF, 'hFFFF, 'hFFFF};
 
 task automatic test_bridge(int rounds);
@@ -326,7 +326,7 @@ task automatic test_apb_reset();
       end
     join
     rd('h184, data);
-    if (data != 32'(500 + i) && data != 32'(500 + i - 1) && !(i == 0 && data == 16)) begin
+    if (data != 32'(500 + i) && data != 32'(500 + i - 1) && !(i == 0 && data == 32)) begin
       fail($sformatf("abandoned write left 0x%08x", data));
     end
     wr('h184, 32'(500 + i));
