@@ -23,6 +23,10 @@ task automatic run_test_train(cou_env env, string name, output bit found);
     "train_drift_fast":    test_train_drift_fast(env);
     "train_reset_drift":   test_train_reset_drift(env);
     "train_drift_reverse": test_train_drift_reverse(env);
+    "train_reset_mid_round": test_train_reset_mid_round(env);
+    "train_drift_read_stream": test_train_drift_read_stream(env);
+    "train_drift_write_stream": test_train_drift_write_stream(env);
+    "train_drift_turn_stream": test_train_drift_turn_stream(env);
 `endif
     default:               found = 0;
   endcase

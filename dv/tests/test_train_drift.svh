@@ -96,8 +96,9 @@ endtask
 // train_drift_collide
 // =============================================================================
 // The read eyes drift while four ports stream reads on PC0, so that read
-// data is returning on every byte when the tracker's updates fall due. The
-// updates must wait for a cycle with no burst in flight.
+// data is returning on every byte when the tracker's updates fall due. Each
+// commit must land in the data cycle that its round keeps idle among the
+// client bursts.
 task automatic test_train_drift_collide(cou_env env);
   ext_stream streams[4];
   test_flag  stop = new();
@@ -134,9 +135,10 @@ task automatic test_train_drift_collide(cou_env env);
   train_check_tracking(env, "train_drift_collide", 1);
   begin
     cou_phy_model phy = env.phy[0];
-    env.info($sformatf("train_drift_collide: %0d of the PC0 rounds ended with client read data in flight, their updates waited up to %0d cycles, %0d burst violations, worst read distance %.2f taps (limit 2)",
-                       phy.waited_rounds, phy.max_wait, phy.burst_violations, phy.max_rd_distance));
-    if (phy.waited_rounds == 0) env.error("no PC0 round ended with client data in flight, so no update had to wait");
+    env.info($sformatf("train_drift_collide: %0d of the %0d PC0 commits fell between client bursts, %0d on a data window, longest lag from a round's last probe result %0d cycles, worst read distance %.2f taps (limit 2)",
+                       phy.commits_in_stream, phy.commits, phy.commit_violations, phy.max_lag,
+                       phy.max_rd_distance));
+    if (phy.commits_in_stream == 0) env.error("no PC0 commit fell between client bursts, so no commit was tested against the stream");
     if (phy.main_updates[0] == 0) env.error("no read main-tap updates on PC0 under drift");
   end
 endtask
@@ -179,7 +181,7 @@ endtask
 // and every bit within two taps of its true center. Between the reset and
 // the next train_start the tracker must stay idle. Drift is stopped from the
 // reset until retraining ends, because nothing tracks it then.
-task automatic test_train_reset_drift(cou_env env);
+task automatic train_reset_drift_run(cou_env env, string what, int max_delay);
   test_traffic   gen;
   test_flag      stop = new();
   train_counters counters = new();
@@ -188,8 +190,7 @@ task automatic test_train_reset_drift(cou_env env);
   longint        cycles;
   longint        probes;
   longint        waited = 0;
-  int            delay = $urandom_range(40);
-  test_begin(env, 1500000);
+  int            delay = $urandom_range(max_delay);
   env.set_progress_timeout(2 * TRAIN_MAX_CYCLES);
   train_random_board(env);
 
@@ -198,7 +199,7 @@ task automatic test_train_reset_drift(cou_env env);
   // wrongly.
   train_and_track(env, 2 * TRAIN_MAX_CYCLES, 2.0, ok, cycles);
   if (!ok) return;
-  train_check_centers(env, "train_reset_drift, first training");
+  train_check_centers(env, $sformatf("%s, first training", what));
   gen = new(16);
   stop.value = 0;
   fork
@@ -207,16 +208,18 @@ task automatic test_train_reset_drift(cou_env env);
   for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.1, 0.1);
   env.wait_cycles(longint'(40.0 * TRAIN_CYCLES_PER_US));
   probes = env.phy[0].probe_reads + env.phy[0].probe_writes;
-  while (env.phy[0].probe_reads + env.phy[0].probe_writes == probes && waited < 4 * 2665) begin
+  while (env.phy[0].probe_reads + env.phy[0].probe_writes == probes && waited < 4 * TRAIN_DRIFT_PERIOD) begin
     env.wait_cycles(1);
     waited++;
   end
-  if (waited >= 4 * 2665) env.error("no PC0 probe burst within four drift periods before the reset");
+  if (waited >= 4 * TRAIN_DRIFT_PERIOD) env.error("no PC0 probe burst within four drift periods before the reset");
   env.wait_cycles(delay);
   for (int pc = 0; pc < 2; pc++) env.phy[pc].close_figures(env.cycle);
-  train_check_tracking(env, "train_reset_drift before the reset", 1);
+  train_check_tracking(env, $sformatf("%s before the reset", what), 1);
   for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.0, 0.0);
-  env.info($sformatf("core reset %0d cycles after a PC0 probe burst", delay));
+  env.info($sformatf("%s: core reset %0d cycles after a PC0 probe burst, PC0 round %0d accesses and %0d results in, %0d main updates so far",
+                     what, delay, env.phy[0].round_accesses, env.phy[0].round_results,
+                     env.phy[0].main_updates[0] + env.phy[0].main_updates[1]));
   env.core_reset(2 + $urandom_range(10));
   wait_ready(env);
   for (int pc = 0; pc < 2; pc++) env.phy[pc].expect_quiet(env.cycle, env.cycle);
@@ -227,16 +230,16 @@ task automatic test_train_reset_drift(cou_env env);
   end
 
   // The tracker stays idle until trained again
-  env.wait_cycles(3 * 2665);
+  env.wait_cycles(3 * TRAIN_DRIFT_PERIOD);
 
   // Retraining with traffic waiting, and tracking again
   train_and_track(env, 3 * TRAIN_MAX_CYCLES, 2.0, ok, cycles);
-  env.info($sformatf("train_reset_drift: retraining under traffic took %0d cycles", cycles));
+  env.info($sformatf("%s: retraining under traffic took %0d cycles", what, cycles));
   if (!ok) begin
     stop.value = 1;
     return;
   end
-  train_check_centers(env, "train_reset_drift, retraining");
+  train_check_centers(env, $sformatf("%s, retraining", what));
   for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.1, 0.1);
   counters.clear(env);
   env.wait_cycles(longint'(60.0 * TRAIN_CYCLES_PER_US));
@@ -244,8 +247,97 @@ task automatic test_train_reset_drift(cou_env env);
   test_finish(env);
   for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.0, 0.0);
   train_quiesce(env);
-  counters.check(env, "train_reset_drift");
-  train_check_tracking(env, "train_reset_drift", 1);
+  counters.check(env, what);
+  train_check_tracking(env, what, 1);
+endtask
+
+task automatic test_train_reset_drift(cou_env env);
+  test_begin(env, 1500000);
+  train_reset_drift_run(env, "train_reset_drift", 40);
+endtask
+
+// =============================================================================
+// train_reset_mid_round
+// =============================================================================
+// As train_reset_drift, with the core reset up to 450 cycles after a PC0
+// probe burst, so that it falls among the round's accesses, its results,
+// its shadow writes or the wait for its commit. The round is abandoned with
+// its results, and retraining writes every shadow before its commits, so no
+// shadow that the abandoned round wrote is committed by the tracker: the
+// model checks every main-tap change after retraining against the rounds it
+// saw probe.
+task automatic test_train_reset_mid_round(cou_env env);
+  test_begin(env, 1500000);
+  train_reset_drift_run(env, "train_reset_mid_round", 450);
+endtask
+
+// =============================================================================
+// train_drift_read_stream, train_drift_write_stream, train_drift_turn_stream
+// =============================================================================
+// Drift at one tap per 10 us on every read and write eye while four ports
+// stream 512-byte bursts on both pseudo-channels: reads only, writes only,
+// or each burst a read or a write at random, so the bus turns every few
+// bursts. The pure streams are the worst cases for the turnarounds a round
+// forces. Every commit's cycle is checked against the data windows, every
+// bit within two taps, zero data errors, at most 1% of each
+// pseudo-channel's data cycles and the probe interval at most 3198 cycles.
+task automatic train_drift_stream_run(cou_env env, string what, int write_pct);
+  ext_stream     streams[4];
+  train_counters counters = new();
+  bit            ok;
+  longint        cycles;
+  real           micros = train_drift_micros(120.0);
+  train_random_board(env);
+  train_and_track(env, 2 * TRAIN_MAX_CYCLES, 2.0, ok, cycles);
+  if (!ok) return;
+  train_check_centers(env, $sformatf("%s, after training", what));
+  for (int p = 0; p < 4; p++) begin
+    streams[p]           = new(p);
+    streams[p].depth     = 16;
+    streams[p].row_base  = 200 + 4 * p;
+    streams[p].rows      = 4;
+    streams[p].write_pct = write_pct;
+    streams[p].preload(env);
+  end
+  counters.clear(env);
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.1, 0.1);
+  env.info($sformatf("%s: drift of 0.1 taps per us on every eye for %.0f us, streams %0d%% writes", what, micros,
+                     write_pct));
+  fork
+    streams[0].run(env);
+    streams[1].run(env);
+    streams[2].run(env);
+    streams[3].run(env);
+  join_none
+  env.wait_cycles(longint'(micros * TRAIN_CYCLES_PER_US));
+  for (int p = 0; p < 4; p++) streams[p].stop = 1;
+  test_finish(env);
+  for (int pc = 0; pc < 2; pc++) env.phy[pc].set_drift(0.0, 0.0);
+  train_quiesce(env);
+  counters.check(env, what);
+  train_check_tracking(env, what, 1);
+  for (int pc = 0; pc < 2; pc++) begin
+    cou_phy_model phy = env.phy[pc];
+    if (phy.commits == 0) env.error($sformatf("%s pc %0d: no commit while the eyes drifted", what, pc));
+    if (phy.commits_in_stream == 0) begin
+      env.error($sformatf("%s pc %0d: no commit fell between client bursts", what, pc));
+    end
+  end
+endtask
+
+task automatic test_train_drift_read_stream(cou_env env);
+  test_begin(env, 900000);
+  train_drift_stream_run(env, "train_drift_read_stream", 0);
+endtask
+
+task automatic test_train_drift_write_stream(cou_env env);
+  test_begin(env, 900000);
+  train_drift_stream_run(env, "train_drift_write_stream", 100);
+endtask
+
+task automatic test_train_drift_turn_stream(cou_env env);
+  test_begin(env, 900000);
+  train_drift_stream_run(env, "train_drift_turn_stream", 50);
 endtask
 
 // =============================================================================

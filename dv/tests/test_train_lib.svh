@@ -37,11 +37,12 @@ localparam longint    TRAIN_PROBE_GAP_MAX = 3198;
 
 // Reset DRIFT_PERIOD, and the bursts of one round (four probe reads, four
 // probe writes and their read-backs)
-localparam longint    TRAIN_DRIFT_PERIOD  = 2665;
+localparam longint    TRAIN_DRIFT_PERIOD  = 2800;
 localparam longint    TRAIN_ROUND_BURSTS  = 12;
 
-// Time from DRIFT_PERIOD = 0 until the access in progress has returned, with
-// no other request pending and the reset timings
+// Time from DRIFT_PERIOD = 0 until the accesses in progress have returned and
+// a round that had written a shadow has committed, with no other request
+// pending and the reset timings
 localparam int        TRAIN_QUIET_CYCLES  = 512;
 
 // =============================================================================
@@ -337,11 +338,12 @@ endfunction
 // Stopping the tracker
 // =============================================================================
 // Software stops tracking by writing DRIFT_PERIOD = 0 with its own traffic
-// drained. The tracker writes no PHY control update from the cycle after the
-// register write, which lies before the end of the APB transfer, and the
-// access in progress has returned within TRAIN_QUIET_CYCLES of the write.
-// The PHY model flags any update or maintenance burst past those points,
-// and DRIFT_PROBES must then stay still. The measurement of bus use and
+// drained. The tracker writes no probe tap from the cycle after the register
+// write, which lies before the end of the APB transfer, and its accesses in
+// progress have returned, and a round that had written a shadow has made its
+// commit, within TRAIN_QUIET_CYCLES of the write. The PHY model flags any
+// update or maintenance burst past those points, and DRIFT_PROBES must then
+// stay still. The measurement of bus use and
 // probe intervals ends at the write.
 task automatic train_quiesce(cou_env env);
   bit [31:0] first;
@@ -458,10 +460,11 @@ endfunction
 // clear and the read land at some cycle in between, so each counter must
 // lie in the bracket that gives. A probe access may be counted when it is
 // requested, before its bursts reach the PHY, and each pseudo-channel has
-// one access of at most two bursts outstanding, so the probe bracket is
-// widened by PROBE_SLACK at either end.
+// at most the twelve accesses of one round outstanding, so the probe bracket
+// is widened by PROBE_SLACK at either end. A main-tap update is counted at
+// its shadow write, as the model counts it.
 class train_counters;
-  localparam int PROBE_SLACK = 4;
+  localparam int PROBE_SLACK = 24;
 
   longint updates_before_clear;
   longint updates_after_clear;

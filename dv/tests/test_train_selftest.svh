@@ -15,9 +15,13 @@ function automatic bit [575:0] train_own_pattern(bit [12:0] seed);
   return burst;
 endfunction
 
-// A PHY_CTL register write of one PHY control update
+// A PHY_CTL register write of one PHY control update. A main tap goes to
+// its shadow, so a COMMIT write follows it.
 task automatic train_phy_ctl(cou_env env, bit pc, phyctl_sel_e sel, int index, int value);
   reg_write(env, cou_ref_model::REG_PHY_CTL, {8'h00, 8'(value), 5'd0, 7'(index), pc, 3'(sel)});
+  if (sel inside {PHYCTL_RD_MAIN, PHYCTL_WR_MAIN}) begin
+    reg_write(env, cou_ref_model::REG_PHY_CTL, {8'h00, 8'd0, 5'd0, 7'd0, pc, 3'(PHYCTL_COMMIT)});
+  end
   env.wait_cycles(20);
 endtask
 
@@ -88,7 +92,7 @@ task automatic test_train_phy_selftest(cou_env env);
   phy.disarm_tracking();
   train_phy_ctl(env, 0, PHYCTL_RD_MAIN, 9, 32);
 
-  // A main-tap update presented while a read stream runs on the pseudo-channel
+  // A main-tap commit presented while a read stream runs on the pseudo-channel
   phy.arm_rules();
   stop.value = 0;
   fork
@@ -106,8 +110,8 @@ task automatic test_train_phy_selftest(cou_env env);
   train_phy_ctl(env, 0, PHYCTL_WR_MAIN, 3, 33);
   stop.value = 1;
   wait_all(env);
-  train_expect_model_errors(env, errors_before, 1, "main-tap update with reads in flight");
-  expect_at_least(env, "burst violations", 1, phy.burst_violations);
+  train_expect_model_errors(env, errors_before, 1, "main-tap commit with reads in flight");
+  expect_at_least(env, "commits on a data window", 1, phy.commit_violations);
   phy.disarm_tracking();
   train_phy_ctl(env, 0, PHYCTL_WR_MAIN, 3, 32);
 
