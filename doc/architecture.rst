@@ -799,8 +799,8 @@ buffer's merge slots (read-modify-write) or to maintenance. The columns of a
 RD_row carry return-buffer slots base + i modulo 128 from the row generator,
 so the burst fills the slots allocated when the port split it.
 
-Both units report whether a burst is in flight, which the drift tracker uses
-to place tap updates between bursts. The signals are listed below.
+Both units report whether a burst is in flight, which the training engine
+uses to find the back end idle. The signals are listed below.
 
 .. table:: In-flight outputs
 
@@ -818,24 +818,31 @@ Maintenance requester
 ---------------------
 
 cou_maint holds the training engine, the drift tracker, their result store
-and one cou_maint_port per pseudo-channel. An engine hands a port one
-operation at a time: one or two reads of a maintenance column, a write of
-the pattern P, or a write followed by a read of the same column. The port
-writes P into the next free slot of the maintenance region of the write
-buffer, waits two cycles for the RAM write, and then offers the write and
-its read to the arbiter as requester 4, holding each request until it is
-granted. Returned bursts arrive raw from cou_rdpath in issue order. Each is
-registered and compared with the expected burst (the read-pattern burst or P
-with its check bytes, both package constants), and the per-bit pass and
-inverted vectors are ANDed over the reads of the operation. Because an
-engine never has reads of two operations in flight, the port only counts
-returns and needs no tags.
+and one cou_maint_port per pseudo-channel. The training engine hands a port
+one operation at a time and waits for it: one or two reads of a maintenance
+column, a write of the pattern P, or a write followed by a read of the same
+column. The drift tracker streams its operations instead. A streamed
+operation is one burst, and the port is ready for the next one as soon as
+the arbiter grants it, so a round's accesses reach the arbiter back to back.
+For a write the port puts P into the next free slot of the maintenance
+region of the write buffer, waits two cycles for the RAM write, and then
+offers the write to the arbiter as requester 4, holding each request until
+it is granted. Returned bursts arrive raw from cou_rdpath, registered and
+compared with the expected burst (the read-pattern burst or P with its check
+bytes, both package constants). For a waited operation the per-bit pass and
+inverted vectors are ANDed over its reads. A streamed read carries its result
+number in the request's slot field, which the column scheduler keeps in the
+read tag and cou_rdpath returns beside the data, so each result goes back to
+the round with its number whatever order the reads were issued in.
 
-The PHY control port is muxed in cou_maint: training while it runs, the
-drift tracker while it is enabled, and the PHY_CTL register otherwise. A
-register write that arrives while an engine owns the port is dropped and
-flagged in TRAIN_INFO. The output is combinational from the engines, so a
-main-tap update can be gated by the in-flight signals of the same cycle.
+The PHY control port is muxed in cou_maint and registered after the mux:
+the drift tracker while a round finishes its shadow writes and commit,
+training while it runs, the drift tracker while it is enabled, and the
+PHY_CTL register otherwise. A register write that arrives while an engine
+owns the port is dropped and flagged in TRAIN_INFO. Training waits for the
+tracker to be idle before its first update, so the two never collide. The
+training engine follows each write of all the main taps with a COMMIT in
+the first cycle of the mode register write that comes after it.
 Training also asks the column scheduler to close every bank of its
 pseudo-channel while its MRS waits, through the bank-need input, because an
 open page of the maintenance row would keep the MRS from issuing.
@@ -879,18 +886,24 @@ at once. The due flags are registered. Each is compared on the phase that the
 counter takes in the next cycle, so the DRIFT_PERIOD compare ends at a flop
 and the flags keep the cycle of the phase they name.
 
-A round has a set pointer and an access pointer over its eight edges. An
-edge is named by three bits (outer, high, write), so the order is read low,
-write low, read high, write high, first on the last passing taps and then
-one tap outside them. The set pointer writes the 72 probe taps of its edge,
-one per step cycle, as soon as the access two edges back has returned.
-The access pointer hands the edge to the cou_maint_port once its taps are
-written and the previous access has returned. The taps of the next edge are
-therefore written while the current access is in flight, and a round costs
-about one tap sweep plus eight access latencies. The 72 pass bits of each
-edge are kept.
+A round runs in four phases. In the first, a set pointer walks eight edges,
+named by three bits (outer, high, write), and writes the 72 probe taps of
+each into the probe-tap set {outer, high} + 1 of its direction, one per step
+cycle, so the sets go out in order with reads first. The probe tap is the
+last passing tap of the edge, or one tap outside it for an outer edge.
 
-The round then walks the 144 entries one per step cycle. For each entry
+In the second phase an access pointer hands the port twelve streamed
+operations in three groups of four, one per set: probe reads of column 0 (R),
+probe writes of P to columns 16 to 19 (W) and reads of those columns with
+the main taps (B). The direction of the last column command on the PHY port
+of the pseudo-channel is registered in cou_maint, and the round runs R W B
+when it was a read and W B R when it was a write, so the round turns the bus
+twice at most. The charge of the round is taken when its first operation is
+handed over. Each returned result is stored under its number, four for the
+read probes and four for the read-backs, and the round goes on when all
+eight are in, without counting returns in order.
+
+The third phase walks the 144 entries one per step cycle. For each entry
 it reads the main tap and the two edge distances from cou_train_store,
 moves each window edge by at most one tap from the four pass bits, and
 steps the main tap one tap towards the centre of the new window. The
@@ -900,14 +913,32 @@ positions. With d the high distance minus the low distance of the new
 window, the centre lies above the main tap when d is 2 or more and below it
 when d is negative, so the step needs one eight-bit subtraction after the
 edge moves. This form equals the position form for every window inside the
-tap range, which a_window_in_range checks on every step of the walk. An entry whose main tap moves is presented only in a cycle in
-which neither o_rd_inflight nor o_wr_inflight of its pseudo-channel is set,
-and the walk waits for it. A waiting entry is looked up and stepped again
-every second cycle, and each blocked step counts two cycles. An entry whose
-window changes without a move is written back at once. After 64 cycles of
-waiting the round raises its hold,
-and cou_maint drives i_train_active, which stops client admission, so a
-client stream cannot hold the updates off for long.
+tap range, which a_window_in_range checks on every step of the walk. A
+moved main tap is written to its PHY shadow in its step cycle whatever the
+bus is doing, and the entry is written back to the store at the same time.
+
+In the fourth phase, entered only when some main tap moved, the round asks
+cou_drift for a commit. cou_drift makes one commit at a time. It loads a
+counter with 64 in the cycle of the choice and counts it down to the cycle
+in which the COMMIT is handed to the port register, so the COMMIT is on the
+port 65 cycles after the choice. While the counter runs, cou_drift registers per phase a hold for
+reads and a hold for writes of that pseudo-channel's command arbiter. A
+column command granted with D cycles left reaches the port a cycle later, so
+its data starts 2D - 2 + phase + latency tCK before the end of the commit's
+data cycle, and it is held when phase plus RL (reads) or WL (writes) lies
+in 2D - 3 to 2D - 1. cou_cmd_arb masks the interval checks of its column
+candidates with these holds, so the command waits a cycle and the data cycle
+stays empty. Because 64 cycles exceed the largest read latency that RD_LAT
+allows, every command that could reach the data cycle is granted under the
+hold. No lookup is granted in the cycle before the COMMIT, so the COMMIT
+never meets a step's update at the port. Once the COMMIT is on its way the
+round ends, and the next round of that pseudo-channel can start.
+
+A round that is stopped (DRIFT_PERIOD = 0 or training) before its third
+phase writes no more probe taps and hands over no more operations, and it
+waits for the port to be quiet, with nothing held and no read outstanding,
+before it goes idle. A round in its third or fourth phase ignores the stop
+and finishes, and cou_maint keeps the port for the tracker until then.
 
 Tracking the edges removes the error of a fixed pair of probes. With probes
 fixed at the trained edge distances, the main tap moves only once an edge
@@ -930,14 +961,12 @@ store write or to the PHY control port in one cycle.
 A round that is stepping an entry looks up the entry after it in the same
 cycle, so a round alone still handles one entry per cycle. The step goes
 ahead only when the registered direction and index name the round's entry
-in hand. When a step does not advance, because a move waits for a burst or
-a probe set ends, the lookup made beside it names the next entry, so the
+in hand. When a step does not advance, because the other round had the slot
+or a probe set ends, the lookup made beside it names the next entry, so the
 following step cycle does nothing and the entry in hand is looked up again.
 A lookup never names the entry being written in the same cycle, because the
 round looks up the entry after the one it writes and the other round's
-entries belong to the other pseudo-channel (a_no_stale_look). The signals
-that the PHY and the store receive are those of the step cycle, so an update
-still goes out only in a cycle with no burst in flight.
+entries belong to the other pseudo-channel (a_no_stale_look).
 
 The table below lists the flops of the slot.
 
@@ -956,19 +985,9 @@ The table below lists the flops of the slot.
    look_high_r    6       high edge distance of the registered lookup
    ============== ======= =================================================
 
-A round issues twelve bursts. At the reset values each pseudo-channel is
-probed every 2665 cycles while its rounds end within the period, and the
-maintenance share of the data bus is 0.45% per pseudo-channel in the unit
-testbench (make test-unit UNITS=maint). Under random client traffic in the
-top-level test train_drift (make test-top), tracking takes 0.453% of the PC0
-data-bus cycles in bursts and 0.937% with the turnarounds it forces.
-
-The accesses are requested as soon as the round is ready, whatever the
-direction of the data bus. Holding each access for up to 32 cycles until the
-bus ran in its direction, or was idle, raised the share with turnarounds in
-the top-level drift tests (make test-top): train_drift went from 0.888% to
-0.974% on PC0, train_drift_write from 1.281% to 1.353%, and
-train_drift_collide stayed at 2.320%.
+A round issues twelve bursts and holds one data cycle for its commit. Its
+figures under traffic are given in the review table of the design review
+with the tests that measured them.
 
 Registers
 =========

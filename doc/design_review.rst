@@ -71,9 +71,9 @@ The first review produced the findings below.
        open inside tRAS and forgets              wait out tRAS, tRC and tWR, PREA, refresh_core_reset,
        owed refresh.                             refresh every VBA, then train     train_reset_traffic (top level)
    8   Write eye drifts 2.48 taps while high     Write eyes are probed directly    train_drift_write (top level):
-       only read edges are probed.               with probe-flagged writes at both worst 1.75 taps, 0 errors; listed
-                                                 edges every 6 us at most          for its 1.34% bus share with
-                                                                                   turnarounds; maint unit testbench
+       only read edges are probed.               with probe writes and read-backs  worst 1.60 taps, 0 errors, 0.641%
+                                                 at both edges every 6 us at most  with turnarounds and commits;
+                                                                                   maint unit testbench
    9   The 600-cycle latency budget     high     At most two pending row requests  row_read_latency (worst 376),
        missed four row sequences and a           per VBA. The bound is an explicit row_read_latency_forced (worst
        forced batch.                             sum (575 cycles)                  478), row_read_latency_passes
@@ -86,10 +86,10 @@ The first review produced the findings below.
        starves a miss to that bank.              an older miss waits is capped     hot_page (top level)
    12  Uncharged aged admissions        medium   Aged admissions are charged and   qos_arb/age_charge (unit)
        distort shares.                           the deficit may go negative
-   13  Moving main taps to the eye      medium   A separate probe tap set selected train_drift_collide (top level),
-       edges disturbs nearby client              per burst; main taps move one     0 updates during a burst, listed
-       bursts.                                   tap at most, between bursts       for its bus share with
-                                                                                   turnarounds; fv_drift
+   13  Moving main taps to the eye      medium   Probe-tap sets selected per burst train_drift_collide (top level):
+       edges disturbs nearby client              by its probe-set number; main     0 commits on a data window,
+       bursts.                                   taps move one tap at most, at a   0.895%; fv_drift
+                                                 commit in an idle data cycle
    14  The share argument used the      medium   The specification bounds each     shares_8422 (top level),
        whole back-end backlog against            port's backlog through its        qos_arb/shares (unit)
        a weight-2 port's margin.                 reservations and DWRR order
@@ -218,11 +218,12 @@ found the faults below.
        shut while the need lasts, and            closed bank, so the batch waits   the ACT back, see finding 14
        the batch waits for those reads,          for the reads, up to its cap
        so a read waits until the cap.
-   13  A drift update is presented in   medium   The drift tracker's in-flight     train_drift, train_drift_write
-       the data-launch cycle of a                inputs are held one cycle past    (top level): 0 step and 0 burst
-       client write, and applies the             each capture and launch           violations
-       cycle after, while a phase-1
-       burst still runs.
+   13  A drift update is presented in   medium   Main taps change only at a        train_drift, train_drift_write
+       the data-launch cycle of a                commit whose data cycle the       (top level): 0 step violations,
+       client write, and applies the             command arbiter keeps free of     0 commits on a data window
+       cycle after, while a phase-1              bursts (finding 19 of the review
+       burst still runs.                         of the admission and drift
+                                                 changes)
    14  Three ports stream writes to the high     Only a refresh block keeps an ACT col_sched/bank_need (unit),
        VBAs of PC0. An owed batch waits          off a bank. A need no longer caps read_behind_write_stream,
        for the column queue of its VBA,          the hit run, and a needed bank    shares_8422 (top level), and the
@@ -324,20 +325,23 @@ findings 17 and 18 fail on it and are listed as known failures.
        next read waits for all of them           built                             (top level), a known failure on
        (about 655 cycles).                                                         the current RTL (807 cycles in
                                                                                    one of two seeds)
-   19  Under a continuous row stream    medium   Main taps go into shadow          Not yet built in this release (see
-       the only idle data cycles are in          registers and are committed in    the text below); train_drift_collide
-       a round's own turnarounds, so             one data cycle that the round     (top level) covers the update
-       main-tap updates wait up to               keeps idle by holding column      against read data, and fv_drift
-       12 us, a lag of 1.2 taps.                 issue. Specified in the           the current update rule
-                                                 architecture, not yet built
+   19  Under a continuous row stream    medium   Main taps go into shadow          train_drift_read_stream,
+       the only idle data cycles are in          registers and are committed in    train_drift_turn_stream,
+       a round's own turnarounds, so             one data cycle that the round     train_drift_collide (top level):
+       main-tap updates wait up to               keeps idle by holding column      every commit outside the data
+       12 us, a lag of 1.2 taps.                 issue                             windows, lag from the last probe
+                                                                                   result at most 233 cycles, 0.919%
+                                                                                   and 0.512%;
+                                                                                   train_drift_write_stream is a
+                                                                                   known failure at 1.062%; fv_drift
    === ================================ ======== ================================= ===================================
 
-A build of finding 19 (shadowed main taps with a commit in a held data
-cycle, four probe-tap sets per direction, rounds grouped by direction and a
-registered PHY control port) brought the tracking share with turnarounds of
-train_drift_write and train_drift_collide under 1% (0.677% and 0.931%), but
-in train_drift_turn_stream, train_drift_reverse and a core reset in the
-middle of a round its commits moved main taps against the round's own
-measurement (up to 2.59 taps from the eye centre), and the probe interval of
-train_drift and train_drift_reverse passed 6 us by up to 226 cycles. It is
-not in this release, and the update rule of the release before it stands.
+Finding 19 is built with four probe-tap sets per direction, rounds grouped
+by direction that start in the bus direction, results matched to their
+accesses by number, and a registered PHY control port. The PHY model of the
+testbench checks every commit's cycle against the data windows of its
+pseudo-channel and takes a write probe's pass from its read-back. Under a
+pure write stream the tracking share is 1.062% against 1%, because the
+round's reads are admitted among the client writes at the maintenance
+requester's weight and then issue in more than one run (README, Known
+issues).

@@ -78,8 +78,9 @@ controller cycles. A k-induction or PDR proof holds for every reachable
 state at its size. The times are those of one run of each proof through
 ``dv/formal/run.sh``, in two runs side by side with one and two jobs, so
 three proofs at a time, next to a top-level Verilator build and the jobs of
-other users, at a load average of 23 to 38 on 8 cores. ``fv_drift`` ran in
-an earlier group of three. The wall-clock times are therefore three to five
+other users, at a load average of 23 to 38 on 8 cores. ``fv_drift`` and
+``fv_drift_cover`` were run alone, one job each, on the RTL with the drift
+commit. The wall-clock times are therefore three to five
 times the process times, which SymbiYosys reports beside them.
 
 .. list-table::
@@ -218,20 +219,22 @@ times the process times, which SymbiYosys reports beside them.
      - 276 / 82
    * - fv_drift
      - cou_drift
-     - A main tap moves by one step, and never with a burst in flight
-     - Two bits per pseudo-channel, period up to 8, budget up to 4
+     - A commit finds no burst in its data cycle, and a main tap moves by
+       one tap at most per commit
+     - One bit per pseudo-channel, commit lead 5, latencies up to 7 tCK,
+       period up to 4, budget up to 32
      - abc pdr
      - Unbounded
      - Pass
-     - 73 / 62
+     - 417 / 412
    * - fv_drift_cover
      - cou_drift
-     - Main-tap updates are reachable
+     - Commits on both pseudo-channels are reachable
      - As fv_drift
      - smtbmc yices, cover
      - Cover 50
      - Pass
-     - 208 / 46
+     - 23 / 22
 
 Three proofs were reduced for this release so that each decides well
 inside the limit of ``make formal`` on a loaded machine. ``fv_qos`` runs on
@@ -1147,34 +1150,39 @@ release, which shows that the proof depends on the interval and is not met
 trivially. That copy was not run again for this release.
 
 
-Drift updates
+Drift commits
 =============
 
 Property
 --------
 
-The drift tracker moves a read or write main tap only while no burst is in
-flight on that tap's pseudo-channel. The harness keeps its own copy of every
-main tap from its reset value and checks the following:
+The drift tracker writes moved main taps to the PHY's shadow registers and
+takes them into the main taps with a COMMIT in a data cycle that it keeps
+free of bursts by holding column commands in the command arbiter. The
+harness keeps the stored taps, the PHY's shadows and main taps, and the data
+bus of each pseudo-channel in tCK, and checks the following:
 
-* no main-tap write to the PHY while a burst is in flight on its
+* a COMMIT at the PHY port finds no burst's data in its data cycle on its
   pseudo-channel,
+* every shadow write lies within one tap of the main tap it will replace, so
+  no main tap moves by more than one tap at a commit,
 * every store write keeps the main tap or moves it by one step, up or down,
-  without wrapping,
-* the PHY write of a moved tap carries the same pseudo-channel and value as
-  the store write, and every main-tap write to the PHY moves a stored tap.
+  without wrapping, and a moved tap goes to its shadow in the same cycle
+  with the same pseudo-channel and value, and every shadow write moves a
+  stored tap,
+* once the tracker is idle, the PHY's main taps equal the stored taps.
 
 Harness and assumptions
 -----------------------
 
-``fv_drift`` instantiates ``cou_drift`` with two bits per pseudo-channel. A
-counter per pseudo-channel in the harness tracks bursts in flight from free
-start and end pulses and drives ``i_inflight``, so any pattern of reads and
-writes is covered, including a burst that starts in the cycle of an update.
-The tracker looks a bit up in one cycle and steps and writes it in the next,
-so the harness answers each lookup from its own copy of the main taps and
-checks a store write against its copy of the written bit. A step made from
-a stale lookup therefore fails the check. The assumptions are listed below.
+``fv_drift`` instantiates ``cou_drift`` with one bit per pseudo-channel and a
+commit lead of 8 cycles instead of 64. The PHY control output is registered
+in the harness, as ``cou_maint`` registers it at the port. A column command
+granted in a cycle is placed on the data bus a cycle later, with free phase,
+direction and pseudo-channel, at the programmed read or write latency. The
+tracker looks a bit up in one cycle and steps and writes it in the next, so
+the harness answers each lookup from its own copy of the stored taps. The
+assumptions are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1186,34 +1194,40 @@ a stale lookup therefore fails the check. The assumptions are listed below.
      - Asserted in the first cycle only
    * - Drift period
      - 1 to 8, constant
-   * - Update budget
-     - 0 to 4, constant
-   * - Enable
-     - Free every cycle
-   * - Burst start and end
-     - Free, at most seven bursts in flight per pseudo-channel
-   * - Shadow, operation ready and done, pass vector
+   * - Budget
+     - 0 to 64, constant
+   * - RL, WL, tRTW, tWTR
+     - Constant, RL and WL at most 12 and WL at least 2, so that twice the
+       commit lead less two exceeds every latency, as RD_LAT makes it at the
+       top level
+   * - Column commands
+     - Free every cycle, except that none is granted in a phase and
+       direction that the tracker holds (the command arbiter masks its
+       interval checks with the holds, and a_col_not_held checks it in every
+       top-level test)
+   * - Enable, shadow, bus direction, operation ready, port quiet, results
      - Free every cycle
    * - Looked-up edge distances
      - Free every cycle, with both window edges inside the tap range
 
 ``fv_drift_cover`` runs the same harness in cover mode with two cover
-points: an update of a write main tap, and an update on pseudo-channel 1.
+points: a commit on pseudo-channel 0 and a commit on pseudo-channel 1.
 
 Result
 ------
 
-``fv_drift`` is proved by ``abc pdr`` for every reachable state, with the
-registered store lookup (section `Results`_). A copy of the RTL with the
-in-flight check of the main-tap update removed failed at step 52 on an
-earlier form, at step 41 with ``abc pdr`` in an earlier run on this form,
-and at step 28 as a BMC in this release's run (fault F9, section `Planted
-faults`_). ``fv_drift_cover`` reaches the write main-tap update at step
-28 and the update on pseudo-channel 1 at step 30 (``smtbmc yices``, depth
-50), so updates do happen under these assumptions. Neither
-cover point names pseudo-channel 0, so an update there is not shown
-reachable by its own cover point.
-
+``fv_drift`` is proved by ``abc pdr`` for every reachable state in 417 s
+(412 s process time), run alone. A first run, at a commit lead of 8 and
+latencies up to 12, found a counterexample: a write granted in the cycle in
+which the commit was chosen reached the commit's data cycle, because the
+holds were registered only from the cycle after the choice. The holds are
+now computed in the cycle of the choice as well. The rerun at that size was
+stopped undecided at its 720 s limit, and the size was reduced to the one
+listed. A copy of the RTL without the read hold of the commit cycle fails at
+step 36 (fault F9, section `Planted faults`_). ``fv_drift_cover`` reaches a
+commit on pseudo-channel 0 at step 36 and on pseudo-channel 1 at step 39
+(``smtbmc yices``, depth 50, 23 s), so commits do happen under these
+assumptions.
 
 Concurrent assertions
 =====================
@@ -1526,10 +1540,10 @@ machine, with the results listed below.
      - fv_col_sched, bmc3, 8, at 8 read and 4 write entries
      - Caught at step 7 (offered read is a pending read)
    * - F9
-     - cou_drift_round.sv
-     - The in-flight check of a main-tap update is removed
+     - cou_drift.sv
+     - The read hold of the commit cycle is removed
      - fv_drift, bmc3, 48
-     - Caught at step 28 (no main-tap update with a burst in flight)
+     - Caught at step 36 (a commit finds no burst in its data cycle)
    * - F10
      - cou_row_gen.sv
      - Auto-precharge only on the last column of bank B
@@ -1587,18 +1601,14 @@ proof's own depth of 14, and passed, so its row was set to 14. F11 fails an
 invariant that is written through a macro, so its check is not named. The
 runs of F3 and F16 name no check, because SymbiYosys had not written the
 trace when the run ended (F3 was still writing it at the 900 s limit), and
-the engine's verdict counts. F9
-was caught at step 41 in an earlier run with the PDR engine of its proof.
-In this release's run ``abc pdr`` reached frame 23 of the
-faulty copy within the 900 s limit on the loaded machine and was stopped,
-so the fault now runs as a BMC of depth 48, which found a shorter trace at
-step 28 in 51 s. It was run alone after the other faults, with
-``faults.sh`` and the ID. F19 passed a BMC of depth 64 when the progress run had two VBAs,
+the engine's verdict counts. F9 removes the read hold of the drift commit
+and runs as a BMC of depth 48, which found a trace at step 36 in 12 s, run
+alone with ``faults.sh`` and the ID. F19 passed a BMC of depth 64 when the progress run had two VBAs,
 for the reason given in section `Row command generator`_, and is caught
 with three. F6 to F8 of the previous release
 were applied by hand to a wrapper of the port and are replaced by F16,
 which ``faults.sh`` applies to the RTL. The drift cover run
-``fv_drift_cover`` has no planted fault, because it checks that updates are
+``fv_drift_cover`` has no planted fault, because it checks that commits are
 reachable rather than a property.
 
 

@@ -1329,17 +1329,18 @@ makes no commit.
 Commit cycle
 ~~~~~~~~~~~~
 
-After its last shadow write, the tracker chooses data cycle k, 64 cycles
-after the cycle of that write, and the command arbiter of the pseudo-channel
-issues no RD, RDA, WR or WRA whose data window overlaps data cycle k. The
+After its last shadow write, the tracker chooses data cycle k, the cycle 65
+cycles after the one in which that write is presented, or later while the
+commit of the other pseudo-channel is pending. From the choice on, the
+command arbiter of the pseudo-channel issues no RD, RDA, WR or WRA whose data
+window overlaps data cycle k. The
 column command that would have used it waits one cycle, so one data cycle of
 column issue is held in each direction. The tracker presents COMMIT for its
 pseudo-channel in cycle k. Every command that could put data in data cycle k
-is issued after the choice, because the 64 cycles exceed the largest read and
-write latency, so no burst is on the byte lanes when the main taps change.
-An update therefore lands in the round that measured it, at most about 350
-cycles after the round's last read result, and the client traffic of the
-other pseudo-channel is not held.
+is issued after the choice, because the lead exceeds the largest read and
+write latency that RD_LAT allows, so no burst is on the byte lanes when the
+main taps change. An update therefore lands in the round that measured it,
+and the client traffic of the other pseudo-channel is not held.
 
 Each moved main tap counts once in DRIFT_UPDATES when its shadow is written,
 and every probe read, probe write and read-back counts once in DRIFT_PROBES.

@@ -61,8 +61,9 @@ The list below is what this release contains and what its tests exercise.
 * Training engine and drift tracker through the normal data path: read
   gate, per-bit read and write deskew, a read Vref by read delay sweep, and
   periodic rounds per pseudo-channel that track both edges of every read and
-  write eye with probe taps and step the main taps one tap at a time between
-  bursts.
+  write eye with four probe-tap sets per direction, group their accesses by
+  direction, and step the main taps one tap at a time through shadow
+  registers committed in a data cycle that the round keeps idle.
 * Data path: write launch at WL with phase and word mask, SECDED (72,64),
   poisoned check bits after an uncorrectable read-modify-write, per-lane read
   capture, error log, counters and interrupt.
@@ -151,13 +152,15 @@ named. They were measured on this release's RTL.
 | Refresh at its cap while column hits keep a bank open | batch within the stated bound (179 cycles), no deadlock | second REFPB at most 17 cycles after the batch was forced | `make test-top` (refresh_cap_hits) |
 | Refresh after a core reset alone, REFPB just before the reset | every bank keeps tRFCpb, every VBA refreshed before admission | 2 resets, intervals checked by the device model, sweep before the first client command | `make test-top` (refresh_core_reset) |
 | Refresh never postponed past its cap | proved | unbounded proof (abc pdr) at small sizes, with the offer spacing and the refreshing window of the counters loaded a cycle after the grant exact for tRREFD 1 to 3 and tRFCpb 1 to 7 tCK; with the registered enable and counter events, 181 s wall and 59 s process run alone | `make formal` (fv_refresh) |
-| Training, every bit centered | within one tap of the model's true eye center, 20 seeds | worst 0.99 taps for read and for write eyes; 20 of 20 seeds pass | `make test-top` (train_center) |
-| Training time | bounded and stated (160,000 cycles) | 139,633 cycles (seed 1); 144,567 to 144,722 in the unit testbench | `make test-top` (train_center), `make test-unit` (maint) |
-| Drift tracking at one tap per 10 us under client traffic | within two taps, zero data errors, at most 1% of data-bus cycles | top level, under random client traffic on all ports, 21.3 taps of drift over 210 us: worst 1.65 taps (read) and 1.73 (write), 0 client data errors, 0.453% of data-bus cycles in tracking bursts and 0.937% with the turnarounds they force on PC0 (PC1 0.452% and 0.884%), longest probe interval 2,809 cycles against 3,198 (6 us); unit testbench: worst 1 tap, 0 errors, 0.450% | `make test-top` (train_drift), `make test-unit` (maint) |
-| Write-eye drift tracked by write probes | within two taps, zero errors, at most 1% | 12.2 taps of write drift: worst 1.75 taps, 0 errors, 0.458% in bursts; 1.336% with turnarounds on PC0, missed (known issue) | `make test-top` (train_drift_write) |
-| Drift update colliding with read data on the byte | the update waits for the burst | 12 rounds ended with client read data in flight, updates waited up to 229 cycles, 0 updates during a burst; 2.320% of the bus with turnarounds on PC0, missed (known issue) | `make test-top` (train_drift_collide) |
-| Drift at three times the required rate | no data errors | 0 client data errors, worst 3.61 taps | `make test-top` (train_drift_fast) |
-| Main-tap updates only between bursts, one tap at most | proved | unbounded proof (abc pdr) at small sizes, 73 s wall and 62 s process time with three proofs at a time; a copy without the in-flight check caught (F9); both cover points of fv_drift_cover reached (steps 28 and 30) | `make formal` (fv_drift), `make formal-faults` |
+| Training, every bit centered | within one tap of the model's true eye center, 20 seeds | on the PHY model with probe-tap sets and shadowed main taps, seeds 1 to 5: worst 0.99 taps for read and for write eyes, 5 of 5 pass; seeds 6 to 20 were not rerun on this model (20 of 20 passed on the release before) | `make test-top` (train_center) |
+| Training time | bounded and stated (160,000 cycles) | 139,633 cycles (seed 1); 151,449 to 151,658 in the unit testbench, whose maintenance reads now return out of order with up to 12 cycles of extra latency | `make test-top` (train_center), `make test-unit` (maint) |
+| Drift tracking at one tap per 10 us under client traffic | within two taps, zero data errors, at most 1% of each pseudo-channel's data cycles (bursts, forced turnarounds and commit cycles), every edge probed at least every 6 us (3,198 cycles) | top level, random client traffic on all ports, 21.2 taps of drift over 210 us: worst 1.61 taps (read) and 1.63 (write), 0 client data errors, 0.434% in bursts and 0.597% with turnarounds and commits on PC0 (PC1 0.424% and 0.523%), longest probe interval 3,080 cycles; every commit outside the data windows; unit testbench: worst 1 tap, 0 errors, 0.432% in bursts, maintenance reads returned out of order | `make test-top` (train_drift), `make test-unit` (maint) |
+| Write-eye drift tracked by write probes, a write probe's pass taken from its read-back | within two taps, zero errors, at most 1% | 12.3 taps of write drift: worst 1.60 taps, 0 errors, 0.641% with turnarounds and commits on PC0 (0.549% PC1) | `make test-top` (train_drift_write) |
+| Drift commit among client read data on the byte | every commit in a data cycle with no burst of its pseudo-channel | PC0 read stream: 12 commits, all between client bursts, 0 on a data window, 0.895% with turnarounds and commits (PC1 0.892%), lag from a round's last probe result to its commit at most 226 cycles | `make test-top` (train_drift_collide) |
+| Drift under pure read, pure write and turning client streams on both pseudo-channels, 0.1 taps per us on every eye for 120 us | within two taps, zero errors, at most 1% of each pseudo-channel, probe interval at most 3,198 cycles, every commit outside the data windows | read stream 0.919% and 0.881% (PC0, PC1), worst 1.58 taps, interval 2,886; turning stream 0.512% and 0.457%, worst 1.63 taps, interval 3,062; write stream 1.062% on both, missed (known issue), worst 1.62 taps, interval 3,067; 0 errors and 0 commits on a data window in all three | `make test-top` (train_drift_read_stream, train_drift_turn_stream, train_drift_write_stream) |
+| Core reset in the middle of a drift round, then retraining and tracking | round abandoned with its results, no shadow committed by the tracker that the new rounds did not call for, checks as train_drift | seeds 1 and 2 (resets 96 and 39 cycles after a PC0 probe burst, one in the update phase): 0 errors, every main-tap change after retraining as the rounds call for, worst 1.60 taps, 0.574% and 0.609% | `make test-top` (train_reset_mid_round, train_reset_drift) |
+| Drift at three times the required rate | no data errors | 0 client data errors, worst 2.30 taps | `make test-top` (train_drift_fast) |
+| Drift commits only in idle data cycles, one tap per round | proved | unbounded proof (abc pdr) at one bit per pseudo-channel, a commit lead of 5 cycles and latencies up to 7 tCK: 417 s wall, 412 s process time, run alone; a copy without the read hold of the commit cycle caught at step 36 (F9, BMC depth 48); both cover points of fv_drift_cover reached (commits on PC0 and PC1 at steps 36 and 39). A run at a lead of 8 and latencies up to 12 found a counterexample first (a write granted in the cycle of the choice reached the data cycle, because the hold started a cycle late), fixed by computing the hold in the cycle of the choice; the rerun at that size was stopped undecided at its 720 s limit | `make formal` (fv_drift), `make formal-faults` |
 | Top-level tests | all pass | 121 runs of 69 tests: 107 pass, 13 runs of 10 listed tests fail as listed (Known issues) and one run of a listed test passes (row_aged_pattern seed 259, reported XPASS); none fails unlisted. Run within `make ci` with coverage instrumentation | `make test` |
 | Unit testbenches | all pass | 202 of 202 runs pass over nine unit testbenches within `make ci`; the row_gen testbench has since gained choice_cycle, which builds a cycle in the row choice order (37 of 37 row_gen runs pass with it) | `make test-unit` |
 | Planted faults (53 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 52 killed and 1 waived (M37, the reset value of a register that is always loaded before use, proved equivalent by a k-induction miter, dv/mutants/equiv.sh). Within `make ci` 46 were killed, M37 proved equivalent and six of cou_refresh (M39 to M44) could not be applied, because the registered refresh enable had moved their lines; with their lines moved (M41 now on the registered postponement event) all six were run again alone and killed. M38 and M55 moved with the row choice fallback and were run again and killed | `make mutants-ci` |
@@ -185,7 +188,7 @@ found by review, with its reason.
 |---|---|---|
 | Row-stream shares at 8/4/2/2 (shares_8422_rows, shares_8422_mix) | failing tests, missed after two attempts | With every port streaming RD_row, port 0 (weight 8) gets 0.250 to 0.305 of the data cycles against 0.5, and 0.264 to 0.269 with half RD_row and half 64-byte reads. Its two row reads of return space per pseudo-channel are full in 43% of cycles, and when it has a head, that head waits behind lighter ports' rows on the same VBA in 58% of them. The remaining step would hold lighter ports' row admissions while a covered heavier port is short of return space, which gives up data-bus cycles for the shares. Measured again in this release on seeds 212 and 213: port 0 from 0.2502 (window 0) to 0.3053, mean RD_row wait from AR to RLAST 619, 653, 815 and 826 cycles (ports 0 to 3) at 1.999 beats per cycle; mix 0.2651 and 0.2568 in windows 0 and 10 at 1.860 beats per cycle. The testbench monitor cou_row_wait_mon (doc/architecture.rst, QoS arbiter) that splits port 0's wait by cause is in the testbench, but its table was not measured, because its rebuild did not finish on the loaded machine |
 | Four-port column streaming (read_stream_bw) | failing test, missed after three attempts | 1.755 beats per cycle against 1.8 (1.587 and 1.730 before). Each port's bursts wait about 460 cycles from AR to the first beat. The idle-cycle monitor of the testbench (`make sim-top TESTS=ext`, read_stream_bw seed 13) charges the 12.2% idle data-bus cycles of each pseudo-channel to hits waiting for tRCDRD (4.1%), ACTs waiting for tRP (4.0%), and hits, ACTs and PREs legal one or two cycles before the scheduler offered them (1.4%, 1.4% and 1.3%); none to an empty queue, return space, refresh, tRRD, tRC or tFAW. There is one ACT per 31.8 bursts, so the address pattern is not the cause: both streams of a pseudo-channel reach their row ends together and all four banks close and open at once (Courante-HBMC microarchitecture, table Idle data-bus cycles of read_stream_bw by cause). A scheduler change that serves banks with a queued miss first was written but not tested at the top level in this release |
-| Drift tracking bandwidth with turnarounds (train_drift_write, train_drift_collide, train_reset_drift) | failing tests, missed after three attempts | Tracking bursts take 0.44% to 0.47% of the data-bus cycles, but the bus turnarounds that its probe writes and read-backs force among client bursts bring it to 1.18% to 2.32% on the busier pseudo-channel, against 1%. train_drift_reverse, listed here before the lookup was registered, now passes with 0.929% (seed 1) and 0.972% (seed 2) on PC1. The tests count the turnarounds as cycles used by tracking. At the reset timings a write-to-read turn costs 22 tCK, and the 1% of a 2,665-cycle period leaves about 29 tCK for turns beside the 12 bursts of a round, so at most one write-to-read turn fits, while a round under a pure read stream forces four (about 2.25%). Holding each drift access for up to 32 cycles until the bus ran in its direction was tried and raised the share (train_drift PC0 0.888% to 0.974%), so it was not kept. Tracking accuracy, the absence of data errors and the probe interval are met in these tests. A fourth attempt, rounds grouped by direction with shadowed main taps, met the share in two of the three tests but is not in this release (Drift tracking with shadowed main taps) |
+| Drift tracking under a pure write stream (train_drift_write_stream) | failing test | Tracking takes 1.062% of each pseudo-channel's data cycles with its turnarounds and commits (0.440% in bursts), against 1%. A round forces one write-to-read and one read-to-write turn (24 tCK) when its eight reads issue as one run, but the maintenance requester has weight 1, so its reads are admitted one per turn of the five requesters among the client writes, and the column scheduler issues them in more than one run in some rounds (32 tCK of turns per round on average). Handing over each streamed access in the grant cycle of the one before lowered the share from 1.100%. The other figures of the test pass (worst 1.62 taps, 0 errors, probe interval 3,067 cycles) |
 | Drift at three times the rate (train_drift_fast) | limit | No data errors, but the taps trail the eye by up to 3.61 taps; the requirement's two taps are stated for one tap per 10 us |
 | QoS service bound with a requester in debt | limit | The bound N + (4D + 1) x ceil(B / A) for a waiter that starts with debt B is derived for deficit caps below 64 and checked by a_served_in_bound in cou_qos. fv_qos_any now proves it from any reachable state by k-induction at a reduced size (7-bit deficits, 2-bit weights and quantum, deficit cap 1), with each step of its derivation asserted; fv_qos checks it to BMC 30 from reset at the same reduced widths. From a cap of 64 (the reset cap is 1024) a covered row head waiting for its VBA holds the refill and the turn, and the bound carries a counted term S for those cycles with no closed limit (one hold lasts at most H = 2,149 cycles at default timings, derived but not proved or measured). The assertion counts waits only with the age cap at 0, so the top-level share and latency tests (cap 1024) do not reach it; the qos_arb unit test service_debt does |
 | make formal under load | limit | `make formal` passes in `make ci` (567 s), but a full run with three jobs at a load average of about 46 on 8 cores stopped fv_timing, fv_timing_rtp and fv_col_sched at the 720 s limit per proof, although each passes in at most 502 s when run three at a time at a load of 23 to 38 |
@@ -199,20 +202,18 @@ found by review, with its reason.
 | Per-VBA row limit in the service-bound proof | limit | fv_qos ties the row generator's full flags low, so only the one-cycle hold after a row admission is proved there; the limit itself is checked by the arbiter's unit testbench and by the row queue's assertion in every top-level test |
 | Column window held by work that cannot issue yet | weakness | The column scheduler's work flag keeps the command arbiter's column window open for up to 64 cycles while its only issuable work still waits on an interval, which can cost row throughput in mixed traffic; not measured beyond the listed tests |
 | Refresh behind a stream of hits | specification | A batch waits until no column request is queued for its VBA, so under a continuous stream of hits to that VBA it waits for its postponement cap, as specified |
-| Drift hold scope | limit | A main-tap update holds client admission on both pseudo-channels, not only the one whose byte is updated. cou_maint produces the hold per pseudo-channel, but cou_qos takes a single training flag. Giving each arbiter its own hold was tried: the qos_arb unit tests passed with a new per-channel hold test and fv_qos passed BMC 30, but train_drift's tracking share with turnarounds on PC0 rose to 1.012% against 1% (0.937% with the shared hold, one seed each), so it was not kept |
 | Refresh counter loads and timing writes | weakness | cou_refresh loads its tRFCpb and tRREFD counters a cycle after the REFPB grant, from the timing values of that cycle, while the hold flags that cover the grant cycle use the values at the grant. A write to the timing registers that lands between the two mixes old and new values for that one batch. The tests and fv_refresh keep the timing table constant while refresh runs |
 | Scoreboard | weakness | Reads in flight together on one block are checked against one admission order shared with the writes in flight, so a port's later read never sees an older value than its earlier one and two ports cannot see two writes in opposite orders, and each B is matched to the oldest write of its ID, with a B that fits only a younger write reported. Not checked: the order of a port's reads across blocks (AR order holds per pseudo-channel, the scoreboard keeps it per block); reads on a block whose outcomes with its reads pass 2,048 are checked one by one until its last open read retires, and a block whose write orders pass 16,384 keeps the bytes of its writes in flight unchecked; two OKAY B of one ID whose WLASTs are both accepted look the same at the port, and R beats are taken for the oldest read of their ID, so those orders show only through the data of later reads |
-| Drift checks in the testbench | weakness | The round checks rebuild the tracker's windows from the training windows on the model's eyes, so a test whose eyes drift during training cannot run them and fails. A write probe's pass is taken from the write eye at the probe write, not from its read-back, and the read-back's main read tap is assumed to be inside the read eye, which the two-tap check enforces |
+| Drift checks in the testbench | weakness | The round checks rebuild the tracker's windows from the training windows on the model's eyes, so a test whose eyes drift during training cannot run them and fails. A write probe's pass is taken from its read-back data, as the controller does, so a read-back bit sampled outside its read eye fails the write probe in the model as in the design (25 such read-backs in train_drift_write on PC0, reported as read-back fails inside the write eye). The grouping of a round's accesses and its first direction are counted but not checked, because the column scheduler may reorder them (at most 5 of 24 rounds with more than two turns of their own accesses) |
 | Specification gaps found by the tests | specification | The specification does not say whether the 5% share tolerance is relative (the tests take it so), between which events the 600-cycle wait runs (the tests take ARVALID to the first R beat), or give a figure for a write's time from B to the device, a 64-byte read under column-only load, a RD_row behind 64-byte reads, or shares at weights other than 8/4/2/2. It bounds training at 160,000 cycles with no client traffic waiting and gives no figure for the drain of started client work ahead of it, so rready_stall_rows holds the time after the first MRS on PC0 to that bound and reports the drain (285 cycles). The share target is stated for four saturated ports, and rready_stall_rows applies it to the three ports that are not stalled, among themselves |
 | Hit flags of the column scheduler | weakness | Queued hit flags change only when a bank opens or closes, which relies on at most one bank opening per cycle; an assertion checks it in simulation only |
 | Hot page with a large hit cap | weakness | The write-miss wait behind read hits grows with HIT_CAP: 352 cycles at HIT_CAP 63 against the 300-cycle bound that col_sched/hot_page_write states for the default of 16 |
 | Core reset between a WR and its data | specification | The write-data launch queue is reset with the core, so such a block holds whatever the PHY drove (specified as undefined) |
 | cou_timing write data-bus map | weakness | Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case |
 | Claim timing | weakness | A claim takes effect the cycle after its head is first held, so one admission of the other path can slip in |
-| Setup timing at 533 MHz | missed after four whole-design runs | Best register-to-register figure -46.5 ps (first run, on an earlier RTL). The fourth run has -255.2 ps on 906 endpoints, one path family from a flop of cou_axi_port through the exclusion and grant of cou_qos_arb to the ports' write burst counters and the deficits, and a register-to-output miss of 712.4 ps from the drift update to o_phyctl_value. A version that updated the counters and the deficits from a registered grant was built (the unit segments sum to 1,769.5 ps against 1,876, doc/architecture.rst, Admission grant), but it stopped pseudo-channel 0 for 260 cycles in row_random seed 222, so it is not in this release. The stop was traced to a cycle in the row generator's order between candidate rows, which left no candidate chosen; the order now falls back to a total order in that case (doc/architecture.rst, Choice of the next sequence), and with that fallback the registered grant was rebuilt so that B leaves in the same cycle as before. In unit runs (`make synth` steps, tops cou_qos_arb, cou_axi_port and cou_qos) it gave register to register +427.7 ps, +735.0 ps and +342.4 ps, and the segments of the admission path sum to 1,792.6 ps against 1,876. That build passed the qos_arb, axi_port and row_gen unit testbenches and the core-group, shares, latency and row_random runs with figures equal to this release's, but it was not run through the whole suite, the planted faults or a whole-design synthesis, so it is not in this release. A fifth run, on the RTL with the timing tracker split and before the registered refresh enable, was stopped by its 12,600 s limit while ABC mapped the 160th module of the hierarchy, with the machine loaded three to six times over by other builds. Two earlier whole-design runs of this release did not finish either: one was killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one was stopped by the 3,600 s limit of syn/synth.sh under load; a third, of the RTL with the registered grant, was stopped when that change was taken out. The PHY control outputs are still combinational (a registered version was built with the shadowed drift taps and is not in this release) |
+| Setup timing at 533 MHz | missed after four whole-design runs | Best register-to-register figure -46.5 ps (first run, on an earlier RTL). The fourth run has -255.2 ps on 906 endpoints, one path family from a flop of cou_axi_port through the exclusion and grant of cou_qos_arb to the ports' write burst counters and the deficits, and a register-to-output miss of 712.4 ps from the drift update to o_phyctl_value. A version that updated the counters and the deficits from a registered grant was built (the unit segments sum to 1,769.5 ps against 1,876, doc/architecture.rst, Admission grant), but it stopped pseudo-channel 0 for 260 cycles in row_random seed 222, so it is not in this release. The stop was traced to a cycle in the row generator's order between candidate rows, which left no candidate chosen; the order now falls back to a total order in that case (doc/architecture.rst, Choice of the next sequence), and with that fallback the registered grant was rebuilt so that B leaves in the same cycle as before. In unit runs (`make synth` steps, tops cou_qos_arb, cou_axi_port and cou_qos) it gave register to register +427.7 ps, +735.0 ps and +342.4 ps, and the segments of the admission path sum to 1,792.6 ps against 1,876. That build passed the qos_arb, axi_port and row_gen unit testbenches and the core-group, shares, latency and row_random runs with figures equal to this release's, but it was not run through the whole suite, the planted faults or a whole-design synthesis, so it is not in this release. A fifth run, on the RTL with the timing tracker split and before the registered refresh enable, was stopped by its 12,600 s limit while ABC mapped the 160th module of the hierarchy, with the machine loaded three to six times over by other builds. Two earlier whole-design runs of this release did not finish either: one was killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one was stopped by the 3,600 s limit of syn/synth.sh under load; a third, of the RTL with the registered grant, was stopped when that change was taken out. The PHY control outputs are now registered in cou_maint after the choice of their owner, so the register-to-output path of the fourth run ends at a flop; no synthesis has been run on this RTL |
 | Layout (make pnr) | failing check, partial | cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map has no clock and needs a budget of its own; cou_rdpath (20,453 cells) is over the 20,000-cell limit of this round; cou_addr_map, cou_apb_cdc, cou_regs and cou_timing were not laid out, because the shared machine had too little free memory for most of the time available |
 | Admission rules of the specification not yet built | feature not built | The specification now states return space reserved when a read starts, reads of one ID admitted in request order across both pseudo-channels, an R burst started only once every beat is admitted, at most one admitted RD_row that cannot start per pseudo-channel for a port whose return space is full, VBA ownership from the choice of a sequence, and the aged-row token with its ROW_AGE register (0x16C), with a row start bound of 21,128 cycles and a 64-byte read bound sum of 507 cycles. The Murphi admission model checks these rules. The RTL still runs the earlier rules (column-head claims, return space reserved at admission) and ROW_AGE reads 0. A first build of the return-space rule did not raise port 0's share in shares_8422_mix (0.284 to 0.294 against 0.5), stopped a pseudo-channel in shares_8422_rows, and raised the claiming reads of row_overdue_claims to 1,161 cycles, so it is not in this release. The two faults that the verifier found in these rules are closed in the specification and the model: a RD_row whose port cannot reserve is now passed by the rows of other ports to any 4 KB block, so a stalled port's row no longer holds back other ports' rows on its VBA, and a RD_row head that could not reserve is admitted only while two RD_row entries of its pseudo-channel are free and its VBA holds no row, so such rows no longer fill the row queue (model variant admission_no_park_leaves_entry stops on the row entry check without the rule). The RTL builds neither |
-| Drift tracking with shadowed main taps | feature not built | The grouped rounds with four probe-tap sets per direction, the commit of shadowed main taps in a held data cycle and the registered PHY control port were built and brought train_drift_write and train_drift_collide under 1% (0.677% and 0.931% with turnarounds and commits), but their commits moved main taps against the round's own measurement in train_drift_turn_stream, train_drift_reverse and a core reset in the middle of a round (up to 2.59 taps from the eye centre), and the probe interval of train_drift and train_drift_reverse passed 6 us by up to 226 cycles (doc/design_review.rst, finding 19). Merged onto this release's RTL and rerun one seed at a time: train_drift_collide (0.931%), train_reset_drift (0.610%), train_drift_reverse seeds 1 and 2 and train_reset_mid_round seed 2 pass, while train_drift still fails on its probe interval (3,218 cycles against 3,198), train_drift_turn_stream on one PC1 commit that moved five read taps the wrong way (2.64 taps from the centre) and train_drift_write_stream on its share (1.102%). A revision that returns each maintenance read with its probe-tap set (the round took probe results in return order, which the scheduler does not keep), charges a round the idle time of its two turnarounds and lowers the reset DRIFT_PERIOD to 2,800 cycles was written but has not been built or run, so the build is not in this release |
 | Coverage gaps | open cover points | `make coverage` passes with nine cover points listed in dv/cov/gaps.txt. Two are of the aged-row token, which is not built. Three are unreachable by construction: PREA in command phase 1 (named point and cross bin), because PREA is only the first command after a core reset, and a WR_row to a VBA whose partner bank alone has a refresh due, because refresh owes and blocks whole VBAs, so the requirement of every command kind in both phases is not met for PREA. Four were reached by an earlier run and are not reached on this release: a WR_row admitted while its VBA is owed refresh (c_wr_row_refresh_due) and the refresh that follows it, and the column read and write queues full; the cause was not traced. row_odd_ccds, row_queue_full, weight_rewrite_zero and train_claim_drift were added for the other points that the earlier run missed and reach them |
 | Urgent-write bound check | weakness | full_queues and read_behind_write_stream take each write's admission from the admission output inside the design (tb_top.dut.adm_valid and adm), which is the specification's ordering point but not a port. The bound's hit-run term assumes that reads arriving later in the write's bank are not older than the capped run, which a long run of other banks' reads could break |
 | Unit input-to-output paths | weakness | Some units pass an input to an output without a register: the exact check of cou_timing (i_chk_row_bank to o_chk_row_ok, 12 endpoints, -460.6 ps in the unit run), the grant of cou_qos (i_req to o_req_grant, -1,197.0 ps, and i_train_active to o_col_claim), i_rready to o_stat_rd_first in cou_axi_port (-139.3 ps), i_bank_open to o_bank_need in cou_row_gen (-64.3 ps on 16 endpoints in its unit run) and the grant of cou_cmd_arb (above). cou_refresh has none since it registers its enable and counter events. Their slack in the block depends on the neighbouring units and is measured only by a whole-design run |
