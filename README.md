@@ -152,7 +152,7 @@ named. They were measured on this release's RTL.
 | Refresh at its cap while column hits keep a bank open | batch within the stated bound (179 cycles), no deadlock | second REFPB at most 17 cycles after the batch was forced | `make test-top` (refresh_cap_hits) |
 | Refresh after a core reset alone, REFPB just before the reset | every bank keeps tRFCpb, every VBA refreshed before admission | 2 resets, intervals checked by the device model, sweep before the first client command | `make test-top` (refresh_core_reset) |
 | Refresh never postponed past its cap | proved | unbounded proof (abc pdr) at small sizes, with the offer spacing and the refreshing window of the counters loaded a cycle after the grant exact for tRREFD 1 to 3 and tRFCpb 1 to 7 tCK; with the registered enable and counter events, 181 s wall and 59 s process run alone | `make formal` (fv_refresh) |
-| Training, every bit centered | within one tap of the model's true eye center, 20 seeds | on the PHY model with probe-tap sets and shadowed main taps, seeds 1 to 5: worst 0.99 taps for read and for write eyes, 5 of 5 pass; seeds 6 to 20 were not rerun on this model (20 of 20 passed on the release before) | `make test-top` (train_center) |
+| Training, every bit centered | within one tap of the model's true eye center, 20 seeds | on the PHY model with probe-tap sets and shadowed main taps: worst 0.99 taps for read and for write eyes; 20 of 20 seeds pass | `make test-top` (train_center) |
 | Training time | bounded and stated (160,000 cycles) | 139,633 cycles (seed 1); 151,449 to 151,658 in the unit testbench, whose maintenance reads now return out of order with up to 12 cycles of extra latency | `make test-top` (train_center), `make test-unit` (maint) |
 | Drift tracking at one tap per 10 us under client traffic | within two taps, zero data errors, at most 1% of each pseudo-channel's data cycles (bursts, forced turnarounds and commit cycles), every edge probed at least every 6 us (3,198 cycles) | top level, random client traffic on all ports, 21.2 taps of drift over 210 us: worst 1.61 taps (read) and 1.63 (write), 0 client data errors, 0.434% in bursts and 0.597% with turnarounds and commits on PC0 (PC1 0.424% and 0.523%), longest probe interval 3,080 cycles; every commit outside the data windows; unit testbench: worst 1 tap, 0 errors, 0.432% in bursts, maintenance reads returned out of order | `make test-top` (train_drift), `make test-unit` (maint) |
 | Write-eye drift tracked by write probes, a write probe's pass taken from its read-back | within two taps, zero errors, at most 1% | 12.3 taps of write drift: worst 1.60 taps, 0 errors, 0.641% with turnarounds and commits on PC0 (0.549% PC1) | `make test-top` (train_drift_write) |
@@ -189,7 +189,7 @@ found by review, with its reason.
 | Row-stream shares at 8/4/2/2 (shares_8422_rows, shares_8422_mix) | failing tests, missed after two attempts | With every port streaming RD_row, port 0 (weight 8) gets 0.250 to 0.305 of the data cycles against 0.5, and 0.264 to 0.269 with half RD_row and half 64-byte reads. Its two row reads of return space per pseudo-channel are full in 43% of cycles, and when it has a head, that head waits behind lighter ports' rows on the same VBA in 58% of them. The remaining step would hold lighter ports' row admissions while a covered heavier port is short of return space, which gives up data-bus cycles for the shares. Measured again in this release on seeds 212 and 213: port 0 from 0.2502 (window 0) to 0.3053, mean RD_row wait from AR to RLAST 619, 653, 815 and 826 cycles (ports 0 to 3) at 1.999 beats per cycle; mix 0.2651 and 0.2568 in windows 0 and 10 at 1.860 beats per cycle. The testbench monitor cou_row_wait_mon (doc/architecture.rst, QoS arbiter) that splits port 0's wait by cause is in the testbench, but its table was not measured, because its rebuild did not finish on the loaded machine |
 | Four-port column streaming (read_stream_bw) | failing test, missed after three attempts | 1.755 beats per cycle against 1.8 (1.587 and 1.730 before). Each port's bursts wait about 460 cycles from AR to the first beat. The idle-cycle monitor of the testbench (`make sim-top TESTS=ext`, read_stream_bw seed 13) charges the 12.2% idle data-bus cycles of each pseudo-channel to hits waiting for tRCDRD (4.1%), ACTs waiting for tRP (4.0%), and hits, ACTs and PREs legal one or two cycles before the scheduler offered them (1.4%, 1.4% and 1.3%); none to an empty queue, return space, refresh, tRRD, tRC or tFAW. There is one ACT per 31.8 bursts, so the address pattern is not the cause: both streams of a pseudo-channel reach their row ends together and all four banks close and open at once (Courante-HBMC microarchitecture, table Idle data-bus cycles of read_stream_bw by cause). A scheduler change that serves banks with a queued miss first was written but not tested at the top level in this release |
 | Drift tracking under a pure write stream (train_drift_write_stream) | failing test | Tracking takes 1.062% of each pseudo-channel's data cycles with its turnarounds and commits (0.440% in bursts), against 1%. A round forces one write-to-read and one read-to-write turn (24 tCK) when its eight reads issue as one run, but the maintenance requester has weight 1, so its reads are admitted one per turn of the five requesters among the client writes, and the column scheduler issues them in more than one run in some rounds (32 tCK of turns per round on average). Handing over each streamed access in the grant cycle of the one before lowered the share from 1.100%. The other figures of the test pass (worst 1.62 taps, 0 errors, probe interval 3,067 cycles) |
-| Drift at three times the rate (train_drift_fast) | limit | No data errors, but the taps trail the eye by up to 3.61 taps; the requirement's two taps are stated for one tap per 10 us |
+| Drift at three times the rate (train_drift_fast) | limit | No data errors, but the taps trail the eye by up to 2.30 taps; the requirement's two taps are stated for one tap per 10 us |
 | QoS service bound with a requester in debt | limit | The bound N + (4D + 1) x ceil(B / A) for a waiter that starts with debt B is derived for deficit caps below 64 and checked by a_served_in_bound in cou_qos. fv_qos_any now proves it from any reachable state by k-induction at a reduced size (7-bit deficits, 2-bit weights and quantum, deficit cap 1), with each step of its derivation asserted; fv_qos checks it to BMC 30 from reset at the same reduced widths. From a cap of 64 (the reset cap is 1024) a covered row head waiting for its VBA holds the refill and the turn, and the bound carries a counted term S for those cycles with no closed limit (one hold lasts at most H = 2,149 cycles at default timings, derived but not proved or measured). The assertion counts waits only with the age cap at 0, so the top-level share and latency tests (cap 1024) do not reach it; the qos_arb unit test service_debt does |
 | make formal under load | limit | `make formal` passes in `make ci` (567 s), but a full run with three jobs at a load average of about 46 on 8 cores stopped fv_timing, fv_timing_rtp and fv_col_sched at the 720 s limit per proof, although each passes in at most 502 s when run three at a time at a load of 23 to 38 |
 | Row exactly-once liveness | bounded proof | fv_row_gen proves that no admitted row request is dropped or duplicated and that each runs as one well-formed sequence (k-induction), and cou_sva_row_gen, bound to cou_row_gen in the top-level build, checks the same at the unit's ports in every top-level test. The progress bound, restated as two steps at a reduced size (two RD_row and two WR_row entries, 4 columns, three VBAs, fair environment, claims only on the watched VBA, bound 255 cycles), holds only to a BMC depth of 48 cycles (fv_row_gen_live), which covers each step's bound for waits that start early but does not reach the composite bound; no unbounded form was decided (abc pdr undecided after 2 to 20 minutes in every form tried). No simulation assertion bounds a row's wait, because claims can hold a row back without limit in the RTL as built (Claimed rows ahead of overdue rows) |
@@ -205,6 +205,7 @@ found by review, with its reason.
 | Refresh counter loads and timing writes | weakness | cou_refresh loads its tRFCpb and tRREFD counters a cycle after the REFPB grant, from the timing values of that cycle, while the hold flags that cover the grant cycle use the values at the grant. A write to the timing registers that lands between the two mixes old and new values for that one batch. The tests and fv_refresh keep the timing table constant while refresh runs |
 | Scoreboard | weakness | Reads in flight together on one block are checked against one admission order shared with the writes in flight, so a port's later read never sees an older value than its earlier one and two ports cannot see two writes in opposite orders, and each B is matched to the oldest write of its ID, with a B that fits only a younger write reported. Not checked: the order of a port's reads across blocks (AR order holds per pseudo-channel, the scoreboard keeps it per block); reads on a block whose outcomes with its reads pass 2,048 are checked one by one until its last open read retires, and a block whose write orders pass 16,384 keeps the bytes of its writes in flight unchecked; two OKAY B of one ID whose WLASTs are both accepted look the same at the port, and R beats are taken for the oldest read of their ID, so those orders show only through the data of later reads |
 | Drift checks in the testbench | weakness | The round checks rebuild the tracker's windows from the training windows on the model's eyes, so a test whose eyes drift during training cannot run them and fails. A write probe's pass is taken from its read-back data, as the controller does, so a read-back bit sampled outside its read eye fails the write probe in the model as in the design (25 such read-backs in train_drift_write on PC0, reported as read-back fails inside the write eye). The grouping of a round's accesses and its first direction are counted but not checked, because the column scheduler may reorder them (at most 5 of 24 rounds with more than two turns of their own accesses) |
+| Planted fault M56 with the grouped drift rounds | weakness | M56 (the drift round steps a bit without checking that the registered lookup names it) survives the maint unit testbench on this RTL (`MUTANT_JOBS=1 dv/mutants/run.sh build M49 M54 M56`: M49 and M54 killed, M56 survived), so `make mutants-ci` reports it. With the main-tap updates no longer held back by bursts, a step always advances, so the lookup made beside it names the next bit and the check no longer decides a step in the unit tests. No test was written for the remaining cases (a stop or a slot turn at the end of a probe-tap pass), and the mutant was not proved equivalent |
 | Specification gaps found by the tests | specification | The specification does not say whether the 5% share tolerance is relative (the tests take it so), between which events the 600-cycle wait runs (the tests take ARVALID to the first R beat), or give a figure for a write's time from B to the device, a 64-byte read under column-only load, a RD_row behind 64-byte reads, or shares at weights other than 8/4/2/2. It bounds training at 160,000 cycles with no client traffic waiting and gives no figure for the drain of started client work ahead of it, so rready_stall_rows holds the time after the first MRS on PC0 to that bound and reports the drain (285 cycles). The share target is stated for four saturated ports, and rready_stall_rows applies it to the three ports that are not stalled, among themselves |
 | Hit flags of the column scheduler | weakness | Queued hit flags change only when a bank opens or closes, which relies on at most one bank opening per cycle; an assertion checks it in simulation only |
 | Hot page with a large hit cap | weakness | The write-miss wait behind read hits grows with HIT_CAP: 352 cycles at HIT_CAP 63 against the 300-cycle bound that col_sched/hot_page_write states for the default of 16 |
