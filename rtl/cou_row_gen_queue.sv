@@ -48,7 +48,7 @@ module cou_row_gen_queue
     output wb_slot_t [NUM_ENTRIES-1:0] o_base,
     output req_id_t  [NUM_ENTRIES-1:0] o_src,
     output burst_t   [NUM_ENTRIES-1:0] o_burst,
-    output logic     [NUM_ENTRIES-1:0] o_probe,
+    output probe_t   [NUM_ENTRIES-1:0] o_probe,
     output logic     [   NUM_VBAS-1:0] o_pending,
 
     // Aged-row token
@@ -84,7 +84,7 @@ module cou_row_gen_queue
   wb_slot_t [NUM_ENTRIES-1:0]                  base_r;
   req_id_t  [NUM_ENTRIES-1:0]                  src_r;
   burst_t   [NUM_ENTRIES-1:0]                  burst_r;
-  logic     [NUM_ENTRIES-1:0]                  probe_r;
+  probe_t   [NUM_ENTRIES-1:0]                  probe_r;
   wait_t    [NUM_ENTRIES-1:0]                  wait_r;
 
   // older_r[e][j]: entry j was admitted before entry e

@@ -65,8 +65,9 @@ The list below is what this release contains and what its tests exercise.
 * Training engine and drift tracker through the normal data path: read
   gate, per-bit read and write deskew, a read Vref by read delay sweep, and
   periodic rounds per pseudo-channel that track both edges of every read and
-  write eye with probe taps and step the main taps one tap at a time between
-  bursts.
+  write eye with four probe-tap sets per direction, group their accesses by
+  direction, and step the main taps one tap at a time through shadow
+  registers committed in a data cycle that the round keeps idle.
 * Data path: write launch at WL with phase and word mask, SECDED (72,64),
   poisoned check bits after an uncorrectable read-modify-write, per-lane read
   capture, error log, counters and interrupt.
@@ -158,13 +159,15 @@ measured on the release before that change.
 | Refresh at its cap while column hits keep a bank open | batch within the stated bound (179 cycles), no deadlock | second REFPB at most 17 cycles after the batch was forced | `make test-top` (refresh_cap_hits) |
 | Refresh after a core reset alone, REFPB just before the reset | every bank keeps tRFCpb, every VBA refreshed before admission | 2 resets, intervals checked by the device model, sweep before the first client command | `make test-top` (refresh_core_reset) |
 | Refresh never postponed past its cap | proved | unbounded proof (abc pdr) at small sizes, with the offer spacing and the refreshing window of the counters loaded a cycle after the grant exact for tRREFD 1 to 3 and tRFCpb 1 to 7 tCK; with the registered enable and counter events, 181 s wall and 59 s process run alone | `make formal` (fv_refresh) |
-| Training, every bit centered | within one tap of the model's true eye center, 20 seeds | worst 0.99 taps for read and for write eyes; 20 of 20 seeds pass | `make test-top` (train_center) |
-| Training time | bounded and stated (160,000 cycles) | 139,633 cycles (seed 1); 144,567 to 144,722 in the unit testbench | `make test-top` (train_center), `make test-unit` (maint) |
-| Drift tracking at one tap per 10 us under client traffic | within two taps, zero data errors, at most 1% of data-bus cycles | top level, under random client traffic on all ports, 21.3 taps of drift over 210 us: worst 1.65 taps (read) and 1.73 (write), 0 client data errors, 0.453% of data-bus cycles in tracking bursts and 0.937% with the turnarounds they force on PC0 (PC1 0.452% and 0.884%), longest probe interval 2,809 cycles against 3,198 (6 us); unit testbench: worst 1 tap, 0 errors, 0.450% | `make test-top` (train_drift), `make test-unit` (maint) |
-| Write-eye drift tracked by write probes | within two taps, zero errors, at most 1% | 12.2 taps of write drift: worst 1.75 taps, 0 errors, 0.458% in bursts; 1.336% with turnarounds on PC0, missed (known issue) | `make test-top` (train_drift_write) |
-| Drift update colliding with read data on the byte | the update waits for the burst | 12 rounds ended with client read data in flight, updates waited up to 229 cycles, 0 updates during a burst; 2.320% of the bus with turnarounds on PC0, missed (known issue) | `make test-top` (train_drift_collide) |
-| Drift at three times the required rate | no data errors | 0 client data errors, worst 3.61 taps | `make test-top` (train_drift_fast) |
-| Main-tap updates only between bursts, one tap at most | proved | unbounded proof (abc pdr) at small sizes, 73 s wall and 62 s process time with three proofs at a time; a copy without the in-flight check caught (F9); both cover points of fv_drift_cover reached (steps 28 and 30) | `make formal` (fv_drift), `make formal-faults` |
+| Training, every bit centered | within one tap of the model's true eye center, 20 seeds | on the PHY model with probe-tap sets and shadowed main taps: worst 0.99 taps for read and for write eyes; 20 of 20 seeds pass | `make test-top` (train_center) |
+| Training time | bounded and stated (160,000 cycles) | 139,633 cycles (seed 1); 151,449 to 151,658 in the unit testbench, whose maintenance reads now return out of order with up to 12 cycles of extra latency | `make test-top` (train_center), `make test-unit` (maint) |
+| Drift tracking at one tap per 10 us under client traffic | within two taps, zero data errors, at most 1% of each pseudo-channel's data cycles (bursts, forced turnarounds and commit cycles), every edge probed at least every 6 us (3,198 cycles) | top level, random client traffic on all ports, 21.2 taps of drift over 210 us: worst 1.61 taps (read) and 1.63 (write), 0 client data errors, 0.434% in bursts and 0.597% with turnarounds and commits on PC0 (PC1 0.424% and 0.523%), longest probe interval 3,080 cycles; every commit outside the data windows; unit testbench: worst 1 tap, 0 errors, 0.432% in bursts, maintenance reads returned out of order | `make test-top` (train_drift), `make test-unit` (maint) |
+| Write-eye drift tracked by write probes, a write probe's pass taken from its read-back | within two taps, zero errors, at most 1% | 12.3 taps of write drift: worst 1.60 taps, 0 errors, 0.641% with turnarounds and commits on PC0 (0.549% PC1) | `make test-top` (train_drift_write) |
+| Drift commit among client read data on the byte | every commit in a data cycle with no burst of its pseudo-channel | PC0 read stream: 12 commits, all between client bursts, 0 on a data window, 0.895% with turnarounds and commits (PC1 0.892%), lag from a round's last probe result to its commit at most 226 cycles | `make test-top` (train_drift_collide) |
+| Drift under pure read, pure write and turning client streams on both pseudo-channels, 0.1 taps per us on every eye for 120 us | within two taps, zero errors, at most 1% of each pseudo-channel, probe interval at most 3,198 cycles, every commit outside the data windows | read stream 0.919% and 0.881% (PC0, PC1), worst 1.58 taps, interval 2,886; turning stream 0.512% and 0.457%, worst 1.63 taps, interval 3,062; write stream 1.062% on both, missed (known issue), worst 1.62 taps, interval 3,067; 0 errors and 0 commits on a data window in all three | `make test-top` (train_drift_read_stream, train_drift_turn_stream, train_drift_write_stream) |
+| Core reset in the middle of a drift round, then retraining and tracking | round abandoned with its results, no shadow committed by the tracker that the new rounds did not call for, checks as train_drift | seeds 1 and 2 (resets 96 and 39 cycles after a PC0 probe burst, one in the update phase): 0 errors, every main-tap change after retraining as the rounds call for, worst 1.60 taps, 0.574% and 0.609% | `make test-top` (train_reset_mid_round, train_reset_drift) |
+| Drift at three times the required rate | no data errors | 0 client data errors, worst 2.30 taps | `make test-top` (train_drift_fast) |
+| Drift commits only in idle data cycles, one tap per round | proved | unbounded proof (abc pdr) at one bit per pseudo-channel, a commit lead of 5 cycles and latencies up to 7 tCK: 417 s wall, 412 s process time, run alone; a copy without the read hold of the commit cycle caught at step 36 (F9, BMC depth 48); both cover points of fv_drift_cover reached (commits on PC0 and PC1 at steps 36 and 39). A run at a lead of 8 and latencies up to 12 found a counterexample first (a write granted in the cycle of the choice reached the data cycle, because the hold started a cycle late), fixed by computing the hold in the cycle of the choice; the rerun at that size was stopped undecided at its 720 s limit | `make formal` (fv_drift), `make formal-faults` |
 | Top-level tests | all pass | 121 runs of 69 tests: 107 pass, 13 runs of 10 listed tests fail as listed (Known issues) and one run of a listed test passes (row_aged_pattern seed 259, reported XPASS); none fails unlisted. Run within `make ci` with coverage instrumentation | `make test` |
 | Unit testbenches | all pass | 202 of 202 runs pass over nine unit testbenches within `make ci` on the previous release. After the row choice change: row_gen 41 of 41 (new token_age, token_rsv, promote, vba_weighted, block_order and col_work tests and random port return space), qos_arb 19 of 19 (new block_order and train_stop tests) and regs 25 of 25; the other six testbenches were not rerun; of the changed files they compile only cou_pkg, to which types and a configuration field were added | `make test-unit` |
 | Planted faults (53 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 52 killed and 1 waived (M37, the reset value of a register that is always loaded before use, proved equivalent by a k-induction miter, dv/mutants/equiv.sh). Within `make ci` 46 were killed, M37 proved equivalent and six of cou_refresh (M39 to M44) could not be applied, because the registered refresh enable had moved their lines; with their lines moved (M41 now on the registered postponement event) all six were run again alone and killed. M38 and M55 moved with the row choice fallback and were run again and killed | `make mutants-ci` |
@@ -192,8 +195,8 @@ found by review, with its reason.
 |---|---|---|
 | Row-stream shares at 8/4/2/2 (shares_8422_rows, shares_8422_mix) | failing tests | With the rows of one VBA chosen by the weighted order, port 0 (weight 8) gets 0.337 to 0.340 of the data cycles with every port streaming RD_row (0.250 to 0.305 before) and 0.366 to 0.371 with half RD_row and half 64-byte reads (0.264 to 0.289 before), against 0.5. The wait monitor (cou_row_wait_mon, seed 212, 100,000 cycles from cycle 20,000) splits port 0's cycles on each pseudo-channel into its data on the bus (33.7% and 33.6%), its head waiting for a row entry held by lighter ports' rows (23.3% and 24.0%), its own sequence chosen with no data yet (18.8% and 19.3%), its row a candidate while no sequence is being chosen (17.7% and 19.4%) and its row waiting for its VBA (4.7% and 2.2%); a lighter port's row was chosen over a candidate of port 0 in 0.02% and 0.04% of cycles. The ports still reserve return space at acceptance, so port 0 holds at most two row reads per pseudo-channel; the reservation at the start of a read is built at the ports separately |
 | Four-port column streaming (read_stream_bw) | failing test, missed after three attempts | 1.755 beats per cycle against 1.8 (1.587 and 1.730 before). Each port's bursts wait about 460 cycles from AR to the first beat. The idle-cycle monitor of the testbench (`make sim-top TESTS=ext`, read_stream_bw seed 13) charges the 12.2% idle data-bus cycles of each pseudo-channel to hits waiting for tRCDRD (4.1%), ACTs waiting for tRP (4.0%), and hits, ACTs and PREs legal one or two cycles before the scheduler offered them (1.4%, 1.4% and 1.3%); none to an empty queue, return space, refresh, tRRD, tRC or tFAW. There is one ACT per 31.8 bursts, so the address pattern is not the cause: both streams of a pseudo-channel reach their row ends together and all four banks close and open at once (Courante-HBMC microarchitecture, table Idle data-bus cycles of read_stream_bw by cause). A scheduler change that serves banks with a queued miss first was written but not tested at the top level in this release |
-| Drift tracking bandwidth with turnarounds (train_drift_write, train_drift_collide, train_reset_drift) | failing tests, missed after three attempts | Tracking bursts take 0.44% to 0.47% of the data-bus cycles, but the bus turnarounds that its probe writes and read-backs force among client bursts bring it to 1.18% to 2.32% on the busier pseudo-channel, against 1%. train_drift_reverse, listed here before the lookup was registered, now passes with 0.929% (seed 1) and 0.972% (seed 2) on PC1. The tests count the turnarounds as cycles used by tracking. At the reset timings a write-to-read turn costs 22 tCK, and the 1% of a 2,665-cycle period leaves about 29 tCK for turns beside the 12 bursts of a round, so at most one write-to-read turn fits, while a round under a pure read stream forces four (about 2.25%). Holding each drift access for up to 32 cycles until the bus ran in its direction was tried and raised the share (train_drift PC0 0.888% to 0.974%), so it was not kept. Tracking accuracy, the absence of data errors and the probe interval are met in these tests. A fourth attempt, rounds grouped by direction with shadowed main taps, met the share in two of the three tests but is not in this release (Drift tracking with shadowed main taps) |
-| Drift at three times the rate (train_drift_fast) | limit | No data errors, but the taps trail the eye by up to 3.61 taps; the requirement's two taps are stated for one tap per 10 us |
+| Drift tracking under a pure write stream (train_drift_write_stream) | failing test | Tracking takes 1.062% of each pseudo-channel's data cycles with its turnarounds and commits (0.440% in bursts), against 1%. A round forces one write-to-read and one read-to-write turn (24 tCK) when its eight reads issue as one run, but the maintenance requester has weight 1, so its reads are admitted one per turn of the five requesters among the client writes, and the column scheduler issues them in more than one run in some rounds (32 tCK of turns per round on average). Handing over each streamed access in the grant cycle of the one before lowered the share from 1.100%. The other figures of the test pass (worst 1.62 taps, 0 errors, probe interval 3,067 cycles) |
+| Drift at three times the rate (train_drift_fast) | limit | No data errors, but the taps trail the eye by up to 2.30 taps; the requirement's two taps are stated for one tap per 10 us |
 | QoS service bound with a requester in debt | limit | The bound N + (4D + 1) x ceil(B / A) for a waiter that starts with debt B is derived for deficit caps below 64 and checked by a_served_in_bound in cou_qos. fv_qos_any now proves it from any reachable state by k-induction at a reduced size (7-bit deficits, 2-bit weights and quantum, deficit cap 1), with each step of its derivation asserted; fv_qos checks it to BMC 30 from reset at the same reduced widths. The assertion counts waits only with the age cap at 0, so the top-level share and latency tests (cap 1024) do not reach it; the qos_arb unit test service_debt does |
 | make formal under load | limit | `make formal` passes in `make ci` (567 s), but a full run with three jobs at a load average of about 46 on 8 cores stopped fv_timing, fv_timing_rtp and fv_col_sched at the 720 s limit per proof, although each passes in at most 502 s when run three at a time at a load of 23 to 38 |
 | Row exactly-once liveness | bounded proof | fv_row_gen proves by k-induction (depth 2) that no admitted row request is dropped or duplicated, that each runs as one well-formed sequence, and that every choice is a candidate by the choice rules: no column work on its VBA, no column head held by the row path on its VBA unless the row holds the aged-row token or goes before the holder by block order, a client row read first chosen only as its port's oldest unstarted row read while its port can reserve, and no candidate ranked ahead of it. Its environment admits at most one row per VBA at a time, so the order of rows within one VBA is checked by the row_gen unit tests and the row queue's simulation assertions (a_rank_total, a_pick_cand, a_block_order), not by the proof. cou_sva_row_gen, bound to cou_row_gen in the top-level build, checks that each row runs once with its direction at the unit's ports in every top-level test. The progress bound, restated as two steps at a reduced size (two RD_row and two WR_row entries, 4 columns, three VBAs, fair environment, ROW_AGE at most 3, bound 255 cycles), holds to a BMC depth of 48 cycles (fv_row_gen_live), which covers each step's bound for waits that start early but does not reach the composite bound; no unbounded form was tried on this change |
@@ -201,20 +204,19 @@ found by review, with its reason.
 | One-ID stream in weight_rewrite_rows_mixed_id | weakness | The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.247 to 0.261 (0.244 to 0.266) against a weight share of 0.727. The test asserts that the shares move toward the new weights, not that they reach them |
 | Column window held by work that cannot issue yet | weakness | The column scheduler's work flag keeps the command arbiter's column window open for up to 64 cycles while its only issuable work still waits on an interval, which can cost row throughput in mixed traffic; not measured beyond the listed tests |
 | Refresh behind a stream of hits | specification | A batch waits until no column request is queued for its VBA, so under a continuous stream of hits to that VBA it waits for its postponement cap, as specified |
-| Drift hold scope | limit | A main-tap update holds client admission on both pseudo-channels, not only the one whose byte is updated. cou_maint produces the hold per pseudo-channel, but cou_qos takes a single training flag. Giving each arbiter its own hold was tried: the qos_arb unit tests passed with a new per-channel hold test and fv_qos passed BMC 30, but train_drift's tracking share with turnarounds on PC0 rose to 1.012% against 1% (0.937% with the shared hold, one seed each), so it was not kept |
 | Refresh counter loads and timing writes | weakness | cou_refresh loads its tRFCpb and tRREFD counters a cycle after the REFPB grant, from the timing values of that cycle, while the hold flags that cover the grant cycle use the values at the grant. A write to the timing registers that lands between the two mixes old and new values for that one batch. The tests and fv_refresh keep the timing table constant while refresh runs |
 | Scoreboard | weakness | Reads in flight together on one block are checked against one admission order shared with the writes in flight, so a port's later read never sees an older value than its earlier one and two ports cannot see two writes in opposite orders, and each B is matched to the oldest write of its ID, with a B that fits only a younger write reported. Not checked: the order of a port's reads across blocks (AR order holds per pseudo-channel, the scoreboard keeps it per block); reads on a block whose outcomes with its reads pass 2,048 are checked one by one until its last open read retires, and a block whose write orders pass 16,384 keeps the bytes of its writes in flight unchecked; two OKAY B of one ID whose WLASTs are both accepted look the same at the port, and R beats are taken for the oldest read of their ID, so those orders show only through the data of later reads |
-| Drift checks in the testbench | weakness | The round checks rebuild the tracker's windows from the training windows on the model's eyes, so a test whose eyes drift during training cannot run them and fails. A write probe's pass is taken from the write eye at the probe write, not from its read-back, and the read-back's main read tap is assumed to be inside the read eye, which the two-tap check enforces |
+| Drift checks in the testbench | weakness | The round checks rebuild the tracker's windows from the training windows on the model's eyes, so a test whose eyes drift during training cannot run them and fails. A write probe's pass is taken from its read-back data, as the controller does, so a read-back bit sampled outside its read eye fails the write probe in the model as in the design (25 such read-backs in train_drift_write on PC0, reported as read-back fails inside the write eye). The grouping of a round's accesses and its first direction are counted but not checked, because the column scheduler may reorder them (at most 5 of 24 rounds with more than two turns of their own accesses) |
+| Planted fault M56 with the grouped drift rounds | weakness | M56 (the drift round steps a bit without checking that the registered lookup names it) survives the maint unit testbench on this RTL (`MUTANT_JOBS=1 dv/mutants/run.sh build M49 M54 M56`: M49 and M54 killed, M56 survived), so `make mutants-ci` reports it. With the main-tap updates no longer held back by bursts, a step always advances, so the lookup made beside it names the next bit and the check no longer decides a step in the unit tests. No test was written for the remaining cases (a stop or a slot turn at the end of a probe-tap pass), and the mutant was not proved equivalent |
 | Specification gaps found by the tests | specification | The specification does not say whether the 5% share tolerance is relative (the tests take it so), between which events the 600-cycle wait runs (the tests take ARVALID to the first R beat), or give a figure for a write's time from B to the device, a 64-byte read under column-only load, a RD_row behind 64-byte reads, or shares at weights other than 8/4/2/2. It bounds training at 160,000 cycles with no client traffic waiting and gives no figure for the drain of started client work ahead of it, so rready_stall_rows holds the time after the first MRS on PC0 to that bound and reports the drain (285 cycles). The share target is stated for four saturated ports, and rready_stall_rows applies it to the three ports that are not stalled, among themselves |
 | Hit flags of the column scheduler | weakness | Queued hit flags change only when a bank opens or closes, which relies on at most one bank opening per cycle; an assertion checks it in simulation only |
 | Hot page with a large hit cap | weakness | The write-miss wait behind read hits grows with HIT_CAP: 352 cycles at HIT_CAP 63 against the 300-cycle bound that col_sched/hot_page_write states for the default of 16 |
 | Core reset between a WR and its data | specification | The write-data launch queue is reset with the core, so such a block holds whatever the PHY drove (specified as undefined) |
 | cou_timing write data-bus map | weakness | Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case |
-| Setup timing at 533 MHz | missed after four whole-design runs | Best register-to-register figure -46.5 ps (first run, on an earlier RTL). The fourth run has -255.2 ps on 906 endpoints, one path family from a flop of cou_axi_port through the exclusion and grant of cou_qos_arb to the ports' write burst counters and the deficits, and a register-to-output miss of 712.4 ps from the drift update to o_phyctl_value. A version that updated the counters and the deficits from a registered grant was built (the unit segments sum to 1,769.5 ps against 1,876, doc/architecture.rst, Admission grant), but it stopped pseudo-channel 0 for 260 cycles in row_random seed 222, so it is not in this release. The stop was traced to a cycle in the row generator's order between candidate rows, which left no candidate chosen; the order now falls back to a total order in that case (doc/architecture.rst, Choice of the next sequence), and with that fallback the registered grant was rebuilt so that B leaves in the same cycle as before. In unit runs (`make synth` steps, tops cou_qos_arb, cou_axi_port and cou_qos) it gave register to register +427.7 ps, +735.0 ps and +342.4 ps, and the segments of the admission path sum to 1,792.6 ps against 1,876. That build passed the qos_arb, axi_port and row_gen unit testbenches and the core-group, shares, latency and row_random runs with figures equal to this release's, but it was not run through the whole suite, the planted faults or a whole-design synthesis, so it is not in this release. A fifth run, on the RTL with the timing tracker split and before the registered refresh enable, was stopped by its 12,600 s limit while ABC mapped the 160th module of the hierarchy, with the machine loaded three to six times over by other builds. Two earlier whole-design runs of this release did not finish either: one was killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one was stopped by the 3,600 s limit of syn/synth.sh under load; a third, of the RTL with the registered grant, was stopped when that change was taken out. The PHY control outputs are still combinational (a registered version was built with the shadowed drift taps and is not in this release) |
+| Setup timing at 533 MHz | missed after four whole-design runs | Best register-to-register figure -46.5 ps (first run, on an earlier RTL). The fourth run has -255.2 ps on 906 endpoints, one path family from a flop of cou_axi_port through the exclusion and grant of cou_qos_arb to the ports' write burst counters and the deficits, and a register-to-output miss of 712.4 ps from the drift update to o_phyctl_value. A version that updated the counters and the deficits from a registered grant was built (the unit segments sum to 1,769.5 ps against 1,876, doc/architecture.rst, Admission grant), but it stopped pseudo-channel 0 for 260 cycles in row_random seed 222, so it is not in this release. The stop was traced to a cycle in the row generator's order between candidate rows, which left no candidate chosen; the order now falls back to a total order in that case (doc/architecture.rst, Choice of the next sequence), and with that fallback the registered grant was rebuilt so that B leaves in the same cycle as before. In unit runs (`make synth` steps, tops cou_qos_arb, cou_axi_port and cou_qos) it gave register to register +427.7 ps, +735.0 ps and +342.4 ps, and the segments of the admission path sum to 1,792.6 ps against 1,876. That build passed the qos_arb, axi_port and row_gen unit testbenches and the core-group, shares, latency and row_random runs with figures equal to this release's, but it was not run through the whole suite, the planted faults or a whole-design synthesis, so it is not in this release. A fifth run, on the RTL with the timing tracker split and before the registered refresh enable, was stopped by its 12,600 s limit while ABC mapped the 160th module of the hierarchy, with the machine loaded three to six times over by other builds. Two earlier whole-design runs of this release did not finish either: one was killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one was stopped by the 3,600 s limit of syn/synth.sh under load; a third, of the RTL with the registered grant, was stopped when that change was taken out. The PHY control outputs are now registered in cou_maint after the choice of their owner, so the register-to-output path of the fourth run ends at a flop; no synthesis has been run on this RTL |
 | Layout (make pnr) | failing check, partial | cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map has no clock and needs a budget of its own; cou_rdpath (20,453 cells) is over the 20,000-cell limit of this round; cou_addr_map, cou_apb_cdc, cou_regs and cou_timing were not laid out, because the shared machine had too little free memory for most of the time available |
 | Admission rules of the specification not yet built | feature not built | The row choice as one total order, VBA ownership from the choice, the block order at admission and the aged-row token with its ROW_AGE register (0x16C, reset 512) are built. Return space reserved when a read starts, reads of one ID admitted in request order across both pseudo-channels, an R burst started only once every beat is admitted and at most one admitted RD_row that cannot start per pseudo-channel are rules of the ports and are not in this release: the row generator takes i_rsv_ok and i_promote per port, tied to 1 and 0 in cou_hbmc, and its row read start event is not connected. Unchosen client rows are not held back while training runs (review finding 24), because training still drains every queued row before it starts. The Murphi admission model found four rules that the specification now states and the RTL does not yet build: the rows a promoted row or the token holder must follow go with it, a promotion covers the port's rows ahead of the promoted one, a port's own WR_row to the block of its queued RD_row waits at admission, and the token is dropped during training |
 | 64-byte read bound for reads queued deep | specification gap | The specification's sum is 507 cycles at the head of a port's queue and 556 behind a row read of its own ID, but 637 and 702 cycles for reads queued three and four deep on one port with a refresh batch in the wait (483 and 548 without), and 621 for a read behind two unstarted row reads of its port, above the 600-cycle target (doc/interface.rst, Latency bounds) |
-| Drift tracking with shadowed main taps | feature not built | The grouped rounds with four probe-tap sets per direction, the commit of shadowed main taps in a held data cycle and the registered PHY control port were built and brought train_drift_write and train_drift_collide under 1% (0.677% and 0.931% with turnarounds and commits), but their commits moved main taps against the round's own measurement in train_drift_turn_stream, train_drift_reverse and a core reset in the middle of a round (up to 2.59 taps from the eye centre), and the probe interval of train_drift and train_drift_reverse passed 6 us by up to 226 cycles (doc/design_review.rst, finding 19). Merged onto this release's RTL and rerun one seed at a time: train_drift_collide (0.931%), train_reset_drift (0.610%), train_drift_reverse seeds 1 and 2 and train_reset_mid_round seed 2 pass, while train_drift still fails on its probe interval (3,218 cycles against 3,198), train_drift_turn_stream on one PC1 commit that moved five read taps the wrong way (2.64 taps from the centre) and train_drift_write_stream on its share (1.102%). A revision that returns each maintenance read with its probe-tap set (the round took probe results in return order, which the scheduler does not keep), charges a round the idle time of its two turnarounds and lowers the reset DRIFT_PERIOD to 2,800 cycles was written but has not been built or run, so the build is not in this release |
 | Coverage gaps | open cover points | dv/cov/gaps.txt lists two cover points, both unreachable by construction: PREA in command phase 1 (the named point and its cross bin), because PREA is only the first command after a core reset, so the requirement of every command kind in both phases is not met for PREA. The partner-refresh case is now the cover point of a WR_row held at admission while its VBA's batch closes it (c_wr_row_held_in_batch), because the specification closes the whole VBA for its batch. The points of the aged-row token were taken off the list when the token was built, and whether the suite reaches them is measured by `make coverage` |
 | Row start and 64-byte read bound monitor (cou_bound_mon) | weakness | The monitor in every top-level test sees only the ports, the PHY commands and APB. It takes a row's start as the ACT A of its recognised sequence, and starts a row read's clock no earlier than the ACT A of its port's older row reads, so that clock can start a few cycles late by the time from an older row's choice to its ACT A. It checks 64-byte reads at the requirement's 600 cycles and only counts those above the specification's 507. Reads and rows outside the specification's cases (the recovery after a core reset, another port's 64-byte traffic, maintenance traffic, training, RREADY low, an older row read of the port, two refresh batches, weight 0, registers off reset) are left out and counted per rule in each test's log, so in tests with 64-byte traffic on several ports most reads are not checked |
 | Urgent-write bound check | weakness | full_queues and read_behind_write_stream take each write's admission from the admission output inside the design (tb_top.dut.adm_valid and adm), which is the specification's ordering point but not a port. The bound's hit-run term assumes that reads arriving later in the write's bank are not older than the capped run, which a long run of other banks' reads could break |
