@@ -63,36 +63,75 @@ AXI port
 
 Each cou_axi_port accepts AR and AW bursts, checks them with cou_addr_map,
 and keeps a table of up to 32 outstanding read bursts and 32 outstanding
-write bursts in acceptance order. A read burst is accepted only when its
-pieces fit in the return-buffer bank of its pseudo-channel, and a write burst
-only when its pieces fit in the port's own region of the write buffer. Both
-are allocated as rings in acceptance order.
+write bursts in acceptance order. A read burst is accepted whenever a table
+entry is free, because its return space is reserved only when each of its
+reads starts. A write burst is accepted only when its pieces fit in the
+port's own region of the write buffer, allocated as a ring in acceptance
+order.
 
 AR and AW are first taken into a two-entry skid buffer each, together with
 their decode, so ARREADY and AWREADY come from flops and never depend on the
 request. The firewall judges a burst with the partition in force at its
-handshake. The slot check, the table entry and the ring allocation work on
-the buffer head one cycle later, which adds one cycle between the handshake
-and the request queue. A port still accepts one address per cycle while the
-slots allow, and a read's latency is counted from its handshake.
+handshake. The table entry, and for writes the slot check and the ring
+allocation, work on the buffer head one cycle later, which adds one cycle
+between the handshake and the request queue. A port still accepts one
+address per cycle, and a read's latency is counted from its handshake.
 
 A splitter (cou_axi_port_split) walks each accepted read burst one piece per
 cycle and pushes the pieces into the request queue of the burst's
-pseudo-channel. A row read leaves the splitter as one RD_row request that
-names the first of its 64 return-buffer slots. Write beats are merged per
-piece in the port and written to the write buffer once per piece, and the
-piece then enters the queue. A row write is held in the row store
-(cou_axi_port_row) until its 64 beats are in the write buffer and then leaves
-as one WR_row request, or as 64 column requests if any word was partially
-strobed. The queue head of each pseudo-channel is offered to that
-pseudo-channel's arbiter, which pops it on admission. A row request counts
-for all 64 pieces of its burst when B waits for admission.
+pseudo-channel. A row read leaves the splitter as one RD_row request. Write
+beats are merged per piece in the port and written to the write buffer once
+per piece, and the piece then enters the queue. A row write is held in the row
+store (cou_axi_port_row) until its 64 beats are in the write buffer and then
+leaves as one WR_row request, or as 64 column requests if any word was
+partially strobed. The queue head of each pseudo-channel is offered to that
+pseudo-channel's arbiter, which pops it on admission. A row request counts for
+all 64 pieces of its burst when B waits for admission.
+
+Return space is kept by cou_axi_port_rsv, one per pseudo-channel, as a ring of
+positions in the port's request order. The read at a queue head takes the next
+position (64 for a RD_row) when it is admitted, which names its slots, and it
+starts on the device once its last position lies within 128 of the oldest slot
+not yet sent on R. A column read starts at admission, so a column head is held
+until its slot fits, and also while an admitted RD_row of the port on that
+pseudo-channel has not started, unless no older read of its ID is unstarted. A
+passing column read lies behind the 64 positions of every row it passes, so
+the space left always covers them. A RD_row starts when the row generator
+chooses it, which it does only for the port's oldest unchosen RD_row there and
+only while the port's registered rsv_ok flag says that row fits. A RD_row head
+is held while the youngest admitted row of the port there does not fit, so at
+most one admitted row per port and pseudo-channel cannot start. Each port
+shows such a parked row on its parked flag, and a RD_row head that would not
+fit once admitted is also held while two other ports are parked there, so at
+most two of the four RD_row entries hold parked rows. A column head held
+behind an unstarted RD_row of its own ID raises the port's promote flag for
+that pseudo-channel. A read head of either kind is held while an older burst
+of its ID still has a piece to admit on either pseudo-channel. A held head is
+offered to the arbiter with its valid low, so it does not keep its turn.
+
+The table below lists the signals that a port exchanges, per pseudo-channel,
+with the row generator and with the other ports.
+
+=================  =========  ==================================================
+Signal             Direction  Meaning
+=================  =========  ==================================================
+rd_start_valid     in         A client RD_row is chosen for the first time
+rd_start_port      in         Port of that RD_row
+rd_start_burst     in         Burst-table index the RD_row was admitted with
+rsv_ok             out        The port's oldest unchosen RD_row fits (registered)
+promote            out        A column read waits behind a RD_row of its own ID
+parked             out        The port holds an admitted RD_row that cannot start
+parked (others)    in         The parked flags of the other ports
+=================  =========  ==================================================
 
 R beats are sent from the return buffer in ID order: a burst is eligible when
-no older burst of the same ID is outstanding and the slot of its next beat is
-filled, and a started burst keeps the R channel until RLAST. B is sent for
-the oldest complete burst of an ID once WLAST has arrived and every piece has
-been admitted.
+no older burst of the same ID is outstanding, every piece of it has been
+admitted and the slot of its next beat is filled, and a started burst keeps
+the R channel until RLAST. The slots of a RD_row may still hold older data
+before the row starts, so its data is looked for only after the start. A slot
+is free again once its beat has been sent on R, and freed slots return to the
+ring in ring order. B is sent for the oldest complete burst of an ID once
+WLAST has arrived and every piece has been admitted.
 
 Address mapper and firewall
 ---------------------------

@@ -59,6 +59,18 @@ module cou_axi_port
     output req_t [NUM_PC-1:0] o_req,
     input  logic [NUM_PC-1:0] i_req_grant,
 
+    // RD_row sequences chosen by the row generators, and this port's
+    // reservation and promotion flags toward them
+    input  logic    [NUM_PC-1:0] i_rd_start_valid,
+    input  req_id_t [NUM_PC-1:0] i_rd_start_port,
+    input  burst_t  [NUM_PC-1:0] i_rd_start_burst,
+    output logic    [NUM_PC-1:0] o_rsv_ok,
+    output logic    [NUM_PC-1:0] o_promote,
+
+    // Parked RD_rows of every port, and whether this port holds one
+    input  logic [NUM_PC-1:0][NUM_PORTS-1:0] i_parked,
+    output logic [NUM_PC-1:0]                o_parked,
+
     // Write-buffer writes
     output logic      [NUM_PC-1:0] o_wb_valid,
     output wb_slot_t  [NUM_PC-1:0] o_wb_slot,
@@ -82,6 +94,13 @@ module cou_axi_port
 );
 
   localparam int REQ_DEPTH = 4;
+
+  // Request queue entry, with the first and last read piece of a burst marked
+  typedef struct packed {
+    req_t req;
+    logic first;
+    logic last;
+  } queue_entry_t;
 
   // Address held in a skid buffer with its decode
   typedef struct packed {
@@ -252,15 +271,27 @@ module cou_axi_port
   // ===========================================================================
   // Read and write sides
   // ===========================================================================
-  logic   [NUM_PC-1:0] rd_piece_valid;
-  req_t   [NUM_PC-1:0] rd_piece;
-  logic   [NUM_PC-1:0] rd_piece_take;
-  logic   [NUM_PC-1:0] wr_piece_valid;
-  req_t   [NUM_PC-1:0] wr_piece;
-  logic   [NUM_PC-1:0] wr_piece_take;
-  logic   [NUM_PC-1:0] wr_grant_valid;
-  logic   [NUM_PC-1:0] wr_grant_row;
-  burst_t [NUM_PC-1:0] wr_grant_burst;
+  logic     [NUM_PC-1:0] rd_piece_valid;
+  req_t     [NUM_PC-1:0] rd_piece;
+  logic     [NUM_PC-1:0] rd_piece_first;
+  logic     [NUM_PC-1:0] rd_piece_last;
+  logic     [NUM_PC-1:0] rd_piece_take;
+  logic     [NUM_PC-1:0] head_read;
+  logic     [NUM_PC-1:0] head_row;
+  burst_t   [NUM_PC-1:0] head_burst;
+  logic     [NUM_PC-1:0] head_first;
+  logic     [NUM_PC-1:0] head_last;
+  logic     [NUM_PC-1:0] head_grant;
+  rb_slot_t [NUM_PC-1:0] head_slot;
+  logic     [NUM_PC-1:0] head_hold;
+  logic     [NUM_PC-1:0] rd_start;
+  logic     [NUM_PC-1:0] park_full;
+  logic     [NUM_PC-1:0] wr_piece_valid;
+  req_t     [NUM_PC-1:0] wr_piece;
+  logic     [NUM_PC-1:0] wr_piece_take;
+  logic     [NUM_PC-1:0] wr_grant_valid;
+  logic     [NUM_PC-1:0] wr_grant_row;
+  burst_t   [NUM_PC-1:0] wr_grant_burst;
 
   cou_axi_port_rd u_rd (
       .i_clk          (i_clk),
@@ -287,7 +318,23 @@ module cou_axi_port
       .o_rlast        (o_rlast),
       .o_piece_valid  (rd_piece_valid),
       .o_piece        (rd_piece),
+      .o_piece_first  (rd_piece_first),
+      .o_piece_last   (rd_piece_last),
       .i_piece_take   (rd_piece_take),
+      .i_head_read    (head_read),
+      .i_head_row     (head_row),
+      .i_head_burst   (head_burst),
+      .i_head_first   (head_first),
+      .i_head_last    (head_last),
+      .i_head_grant   (head_grant),
+      .o_head_slot    (head_slot),
+      .o_head_hold    (head_hold),
+      .i_start        (rd_start),
+      .i_start_burst  (i_rd_start_burst),
+      .o_rsv_ok       (o_rsv_ok),
+      .o_promote      (o_promote),
+      .o_parked       (o_parked),
+      .i_park_full    (park_full),
       .i_rb_valid     (i_rb_valid),
       .i_rb_slot      (i_rb_slot),
       .i_rb_data      (i_rb_data),
@@ -339,12 +386,17 @@ module cou_axi_port
   // ===========================================================================
   // Request queues, one per pseudo-channel
   // ===========================================================================
-  logic [NUM_PC-1:0] queue_push;
-  req_t [NUM_PC-1:0] queue_push_req;
+  // A read head that may not be admitted yet is shown to the arbiter with its
+  // valid low, so it does not keep its turn. Its slot is given at the head,
+  // in admission order.
+  logic         [NUM_PC-1:0] queue_push;
+  req_t         [NUM_PC-1:0] queue_push_req;
+  logic         [NUM_PC-1:0] queue_empty;
+  queue_entry_t [NUM_PC-1:0] queue_push_entry;
+  queue_entry_t [NUM_PC-1:0] queue_head;
 
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_queue
     logic queue_full;
-    logic queue_empty;
     logic push_write;
     logic prefer_read_r;
 
@@ -354,6 +406,13 @@ module cou_axi_port
     assign rd_piece_take[pc]  = !queue_full && rd_piece_valid[pc] && !push_write;
     assign queue_push[pc]     = wr_piece_take[pc] || rd_piece_take[pc];
     assign queue_push_req[pc] = push_write ? wr_piece[pc] : rd_piece[pc];
+
+    always_comb begin
+      queue_push_entry[pc]       = '0;
+      queue_push_entry[pc].req   = queue_push_req[pc];
+      queue_push_entry[pc].first = !push_write && rd_piece_first[pc];
+      queue_push_entry[pc].last  = !push_write && rd_piece_last[pc];
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -367,19 +426,47 @@ module cou_axi_port
 
     cou_axi_port_fifo #(
         .DEPTH(REQ_DEPTH),
-        .T    (req_t)
+        .T    (queue_entry_t)
     ) u_fifo (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_push (queue_push[pc]),
-        .i_data (queue_push_req[pc]),
+        .i_data (queue_push_entry[pc]),
         .i_pop  (i_req_grant[pc]),
-        .o_head (o_req[pc]),
-        .o_empty(queue_empty),
+        .o_head (queue_head[pc]),
+        .o_empty(queue_empty[pc]),
         .o_full (queue_full)
     );
 
-    assign o_req_valid[pc]    = !queue_empty;
+    // Read head toward the reservation
+    assign head_read[pc]  = !queue_empty[pc] && !queue_head[pc].req.write;
+    assign head_row[pc]   = queue_head[pc].req.row;
+    assign head_burst[pc] = queue_head[pc].req.burst;
+    assign head_first[pc] = queue_head[pc].first;
+    assign head_last[pc]  = queue_head[pc].last;
+    assign head_grant[pc] = i_req_grant[pc] && !queue_head[pc].req.write;
+    assign rd_start[pc]   = i_rd_start_valid[pc] && (i_rd_start_port[pc] == req_id_t'(PORT));
+
+    // Two or more other ports hold a parked RD_row here
+    always_comb begin
+      logic [NUM_PORTS-1:0] others;
+      logic [          2:0] count;
+      others = i_parked[pc] & ~(NUM_PORTS'(1) << PORT);
+      count  = '0;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        count = count + 3'(others[q]);
+      end
+      park_full[pc] = (count >= 3'd2);
+    end
+
+    always_comb begin
+      o_req[pc] = queue_head[pc].req;
+      if (!queue_head[pc].req.write) begin
+        o_req[pc].slot = wb_slot_t'(head_slot[pc]);
+      end
+    end
+
+    assign o_req_valid[pc]    = !queue_empty[pc] && !(head_read[pc] && head_hold[pc]);
     assign wr_grant_valid[pc] = i_req_grant[pc] && o_req[pc].write;
     assign wr_grant_row[pc]   = o_req[pc].row;
     assign wr_grant_burst[pc] = o_req[pc].burst;
@@ -394,7 +481,9 @@ module cou_axi_port
     a_grant_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_req_grant[pc] |-> o_req_valid[pc]);
     a_req_held    : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_req_valid[pc] && !i_req_grant[pc]) |=> (o_req_valid[pc] && $stable(o_req[pc])));
+      (!queue_empty[pc] && !i_req_grant[pc]) |=> (!queue_empty[pc] && $stable(o_req[pc])));
+    a_write_free  : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!queue_empty[pc] && o_req[pc].write) |-> o_req_valid[pc]);
   end
 
   // Ready and valid are low from the first cycle of reset

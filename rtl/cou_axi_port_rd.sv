@@ -37,7 +37,29 @@ module cou_axi_port_rd
     // Read pieces toward the request queues
     output logic [NUM_PC-1:0] o_piece_valid,
     output req_t [NUM_PC-1:0] o_piece,
+    output logic [NUM_PC-1:0] o_piece_first,
+    output logic [NUM_PC-1:0] o_piece_last,
     input  logic [NUM_PC-1:0] i_piece_take,
+
+    // Read pieces at the queue heads, and their admission
+    input  logic     [NUM_PC-1:0] i_head_read,
+    input  logic     [NUM_PC-1:0] i_head_row,
+    input  burst_t   [NUM_PC-1:0] i_head_burst,
+    input  logic     [NUM_PC-1:0] i_head_first,
+    input  logic     [NUM_PC-1:0] i_head_last,
+    input  logic     [NUM_PC-1:0] i_head_grant,
+    output rb_slot_t [NUM_PC-1:0] o_head_slot,
+    output logic     [NUM_PC-1:0] o_head_hold,
+
+    // Row sequences of this port chosen, and the row generator's flags
+    input  logic   [NUM_PC-1:0] i_start,
+    input  burst_t [NUM_PC-1:0] i_start_burst,
+    output logic   [NUM_PC-1:0] o_rsv_ok,
+    output logic   [NUM_PC-1:0] o_promote,
+
+    // Parked RD_rows: this port's, and two or more of other ports'
+    output logic [NUM_PC-1:0] o_parked,
+    input  logic [NUM_PC-1:0] i_park_full,
 
     // Return-buffer writes
     input logic      [NUM_PC-1:0] i_rb_valid,
@@ -53,13 +75,11 @@ module cou_axi_port_rd
   localparam int PAGE_W = 12;
   localparam int PIECE_W = 7;
   localparam int NUM_IDS = 1 << AXI_ID_W;
-  localparam int RB_PTR_W = RB_SLOT_W + 1;
   localparam int OUT_DEPTH = 3;
   localparam int OUT_W = 2;
 
   typedef logic [PAGE_W-1:0] page_addr_t;
   typedef logic [PIECE_W-1:0] piece_cnt_t;
-  typedef logic [RB_PTR_W-1:0] rb_ptr_t;
   typedef logic [LAT_W-1:0] stamp_t;
   typedef logic [MAX_BURSTS-1:0] burst_vec_t;
 
@@ -84,90 +104,90 @@ module cou_axi_port_rd
   // Burst table
   // ===========================================================================
   // Control bits
-  burst_vec_t                               valid_r;
-  burst_vec_t                               ready_r;
-  burst_vec_t                               selected_r;
-  burst_vec_t                               blocked_r;
-  burst_vec_t                               ovf_r;
+  burst_vec_t                valid_r;
+  burst_vec_t                ready_r;
+  burst_vec_t                selected_r;
+  burst_vec_t                blocked_r;
+  burst_vec_t                ovf_r;
+
+  // Admission and start of each burst, and the older bursts of its ID
+  burst_vec_t                slot_set_r;
+  burst_vec_t                adm_all_r;
+  burst_vec_t                started_r;
+  burst_vec_t                id_wait_r;
+  burst_vec_t                id_unstarted_r;
+  burst_vec_t                older_r        [MAX_BURSTS];
 
   // Payload, written at AR acceptance
-  axi_id_t                                  tbl_id_r    [MAX_BURSTS];
-  axi_addr_t                                tbl_addr_r  [MAX_BURSTS];
-  logic       [         7:0]                tbl_len_r   [MAX_BURSTS];
-  logic       [         2:0]                tbl_size_r  [MAX_BURSTS];
-  logic       [         1:0]                tbl_burst_r [MAX_BURSTS];
-  logic                                     tbl_pc_r    [MAX_BURSTS];
-  logic                                     tbl_error_r [MAX_BURSTS];
-  logic                                     tbl_row_r   [MAX_BURSTS];
-  rb_slot_t                                 tbl_slot_r  [MAX_BURSTS];
-  piece_cnt_t                               tbl_pieces_r[MAX_BURSTS];
-  stamp_t                                   tbl_stamp_r [MAX_BURSTS];
-  burst_t                                   tbl_pred_r  [MAX_BURSTS];
+  axi_id_t                   tbl_id_r       [MAX_BURSTS];
+  axi_addr_t                 tbl_addr_r     [MAX_BURSTS];
+  logic       [         7:0] tbl_len_r      [MAX_BURSTS];
+  logic       [         2:0] tbl_size_r     [MAX_BURSTS];
+  logic       [         1:0] tbl_burst_r    [MAX_BURSTS];
+  logic                      tbl_pc_r       [MAX_BURSTS];
+  logic                      tbl_error_r    [MAX_BURSTS];
+  logic                      tbl_row_r      [MAX_BURSTS];
+  rb_slot_t                  tbl_slot_r     [MAX_BURSTS];
+  piece_cnt_t                tbl_pieces_r   [MAX_BURSTS];
+  stamp_t                    tbl_stamp_r    [MAX_BURSTS];
+  burst_t                    tbl_pred_r     [MAX_BURSTS];
 
   // Youngest outstanding burst of each ID
-  logic                                     tail_valid_r[   NUM_IDS];
-  burst_t                                   tail_idx_r  [   NUM_IDS];
+  logic                      tail_valid_r   [   NUM_IDS];
+  burst_t                    tail_idx_r     [   NUM_IDS];
 
   // Return-buffer slot state, one ring per bank
-  logic       [RB_SLOTS-1:0]                filled_r    [    NUM_PC];
-  logic       [RB_SLOTS-1:0]                slot_err_r  [    NUM_PC];
+  logic       [RB_SLOTS-1:0] filled_r       [    NUM_PC];
+  logic       [RB_SLOTS-1:0] slot_err_r     [    NUM_PC];
 
   // ===========================================================================
-  // AR acceptance and return-buffer rings
+  // AR acceptance
   // ===========================================================================
-  // An accepted AR is decoded from flops in the next cycle, which takes its
-  // return-buffer slots, fills in its decoded table fields and queues it for
-  // its splitter, so the burst decode is never in front of a queue or ring
-  // update.
-  logic                                     table_free;
-  burst_t                                   alloc_idx;
-  logic                                     ar_fire;
-  logic                                     acc_valid;
-  burst_t                                   acc_idx;
-  logic                                     acc_pc;
-  logic                                     acc_error;
-  piece_cnt_t                               acc_pieces;
-  rb_slot_t                                 acc_slot;
-  logic                                     acc_alloc;
-  logic                                     acc_row_r;
-  logic       [  NUM_PC-1:0]                rel_valid;
-  logic       [  NUM_PC-1:0][RB_SLOT_W-1:0] rel_slot;
-  logic       [  NUM_PC-1:0]                advance;
-  logic       [  NUM_PC-1:0][RB_SLOT_W-1:0] free_slot;
-  logic       [  NUM_PC-1:0][ RB_PTR_W-1:0] ring_used;
+  // An AR is accepted whenever a burst-table entry is free, because its
+  // return space is reserved only when each read starts. The burst decode is
+  // registered, and the burst is queued for its splitter in the next cycle.
+  logic                      table_free;
+  burst_t                    alloc_idx;
+  logic                      ar_fire;
+  logic                      acc_valid;
+  burst_t                    acc_idx;
+  logic                      acc_pc;
+  logic                      acc_error;
+  piece_cnt_t                acc_pieces;
+  logic                      acc_alloc;
+  logic                      acc_row_r;
+  logic       [  NUM_PC-1:0] advance;
+  rb_slot_t   [  NUM_PC-1:0] free_slot;
 
-  cou_axi_port_accept #(
-      .SLOTS(RB_SLOTS)
-  ) u_accept (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_valid       (i_arvalid),
-      .o_ready       (o_arready),
-      .i_len         (i_arlen),
-      .i_pc          (i_ar_pc),
-      .i_error       (i_ar_error),
-      .i_pieces      (i_ar_pieces),
-      .i_busy        (valid_r),
-      .o_table_free  (table_free),
-      .o_idx         (alloc_idx),
-      .o_acc_valid   (acc_valid),
-      .o_acc_idx     (acc_idx),
-      .o_acc_pc      (acc_pc),
-      .o_acc_error   (acc_error),
-      .o_acc_pieces  (acc_pieces),
-      .o_acc_slot    (acc_slot),
-      .i_release     (rel_valid),
-      .i_release_slot(rel_slot),
-      .o_advance     (advance),
-      .o_free_slot   (free_slot),
-      .o_used        (ring_used)
-  );
+  always_comb begin
+    table_free = 1'b0;
+    alloc_idx  = '0;
+    for (int e = MAX_BURSTS - 1; e >= 0; e--) begin
+      if (!valid_r[e]) begin
+        table_free = 1'b1;
+        alloc_idx  = burst_t'(e);
+      end
+    end
+  end
 
+  assign o_arready = i_rst_n && table_free;
   assign ar_fire   = i_arvalid && o_arready;
   assign acc_alloc = acc_valid && !acc_error;
 
   always_ff @(posedge i_clk) begin
-    acc_row_r <= i_ar_row;
+    if (!i_rst_n) begin
+      acc_valid <= 1'b0;
+    end else begin
+      acc_valid <= ar_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    acc_idx    <= alloc_idx;
+    acc_pc     <= i_ar_pc;
+    acc_error  <= i_ar_error;
+    acc_pieces <= i_ar_pieces;
+    acc_row_r  <= i_ar_row;
   end
 
   // ===========================================================================
@@ -197,6 +217,9 @@ module cou_axi_port_rd
   page_addr_t       beat_next;
   logic             beat_new_block;
   logic             release_slot;
+  logic             ring_release;
+  logic             ring_release_pc;
+  rb_slot_t         ring_release_slot;
 
   cou_axi_port_beat u_beat (
       .i_addr     (ctx_addr_r),
@@ -226,7 +249,7 @@ module cou_axi_port_rd
 
   always_comb begin
     for (int e = 0; e < MAX_BURSTS; e++) begin
-      candidate[e] = valid_r[e] && ready_r[e] && !selected_r[e]
+      candidate[e] = valid_r[e] && ready_r[e] && adm_all_r[e] && !selected_r[e]
                   && (!blocked_r[e] || (ctx_valid_r && (tbl_pred_r[e] == ctx_idx_r)));
     end
   end
@@ -312,8 +335,9 @@ module cou_axi_port_rd
       ovf_r      <= '0;
     end else begin
       for (int e = 0; e < MAX_BURSTS; e++) begin
-        // First piece of the burst has data
-        if (valid_r[e] && !tbl_error_r[e]
+        // First piece of the burst has data. The slots of a RD_row may hold
+        // older data until the row starts.
+        if (valid_r[e] && !tbl_error_r[e] && slot_set_r[e] && (!tbl_row_r[e] || started_r[e])
             && i_rb_valid[tbl_pc_r[e]] && (i_rb_slot[tbl_pc_r[e]] == tbl_slot_r[e])) begin
           ready_r[e] <= 1'b1;
         end
@@ -371,8 +395,81 @@ module cou_axi_port_rd
       tbl_pc_r[acc_idx]     <= acc_pc;
       tbl_error_r[acc_idx]  <= acc_error;
       tbl_row_r[acc_idx]    <= acc_row_r && !acc_error;
-      tbl_slot_r[acc_idx]   <= acc_slot;
       tbl_pieces_r[acc_idx] <= acc_pieces;
+    end
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (i_head_grant[pc] && i_head_first[pc]) begin
+        tbl_slot_r[i_head_burst[pc]] <= o_head_slot[pc];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Admission order
+  // ===========================================================================
+  // A burst is admitted when its last piece is, and starts then, except a
+  // RD_row, which starts when its sequence is chosen. older_r holds the
+  // bursts of the same ID accepted before each burst. The two wait flags
+  // are taken from the previous cycle, which only delays a piece, and are
+  // set on acceptance until they are first computed.
+  burst_vec_t ar_same_id;
+
+  always_comb begin
+    for (int e = 0; e < MAX_BURSTS; e++) begin
+      ar_same_id[e] = valid_r[e] && (tbl_id_r[e] == i_arid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_set_r     <= '0;
+      adm_all_r      <= '0;
+      started_r      <= '0;
+      id_wait_r      <= '1;
+      id_unstarted_r <= '1;
+    end else begin
+      for (int e = 0; e < MAX_BURSTS; e++) begin
+        id_wait_r[e]      <= |(older_r[e] & valid_r & ~adm_all_r);
+        id_unstarted_r[e] <= |(older_r[e] & valid_r & ~started_r);
+      end
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        if (i_head_grant[pc] && i_head_first[pc]) begin
+          slot_set_r[i_head_burst[pc]] <= 1'b1;
+        end
+        if (i_head_grant[pc] && i_head_last[pc]) begin
+          adm_all_r[i_head_burst[pc]] <= 1'b1;
+          if (!i_head_row[pc]) begin
+            started_r[i_head_burst[pc]] <= 1'b1;
+          end
+        end
+        if (i_start[pc]) begin
+          started_r[i_start_burst[pc]] <= 1'b1;
+        end
+      end
+      if (acc_valid && acc_error) begin
+        adm_all_r[acc_idx] <= 1'b1;
+        started_r[acc_idx] <= 1'b1;
+      end
+      if (ar_fire) begin
+        slot_set_r[alloc_idx]     <= 1'b0;
+        adm_all_r[alloc_idx]      <= 1'b0;
+        started_r[alloc_idx]      <= 1'b0;
+        id_wait_r[alloc_idx]      <= 1'b1;
+        id_unstarted_r[alloc_idx] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < MAX_BURSTS; e++) begin
+        older_r[e] <= '0;
+      end
+    end else if (ar_fire) begin
+      for (int e = 0; e < MAX_BURSTS; e++) begin
+        older_r[e][alloc_idx] <= 1'b0;
+      end
+      older_r[alloc_idx] <= ar_same_id;
     end
   end
 
@@ -399,11 +496,36 @@ module cou_axi_port_rd
   end
 
   // ===========================================================================
-  // Return-buffer slot state
+  // Return-buffer slot state and reservation
   // ===========================================================================
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_slot
-    assign rel_valid[pc] = release_slot && (ctx_pc_r == 1'(pc));
-    assign rel_slot[pc]  = ctx_slot_r;
+    logic rel_valid;
+
+    assign rel_valid = ring_release && (ring_release_pc == 1'(pc));
+
+    cou_axi_port_rsv u_rsv (
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_head_read        (i_head_read[pc]),
+        .i_head_row         (i_head_row[pc]),
+        .i_head_id          (tbl_id_r[i_head_burst[pc]]),
+        .i_head_burst       (i_head_burst[pc]),
+        .i_head_id_wait     (id_wait_r[i_head_burst[pc]]),
+        .i_head_id_unstarted(id_unstarted_r[i_head_burst[pc]]),
+        .i_head_grant       (i_head_grant[pc]),
+        .o_head_slot        (o_head_slot[pc]),
+        .o_hold             (o_head_hold[pc]),
+        .i_start            (i_start[pc]),
+        .i_start_burst      (i_start_burst[pc]),
+        .i_release          (rel_valid),
+        .i_release_slot     (ring_release_slot),
+        .o_advance          (advance[pc]),
+        .o_free_slot        (free_slot[pc]),
+        .o_rsv_ok           (o_rsv_ok[pc]),
+        .o_promote          (o_promote[pc]),
+        .o_parked           (o_parked[pc]),
+        .i_park_full        (i_park_full[pc])
+    );
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -445,10 +567,11 @@ module cou_axi_port_rd
         .i_head_size  (tbl_size_r[head_idx]),
         .i_head_burst (tbl_burst_r[head_idx]),
         .i_head_pieces(tbl_pieces_r[head_idx]),
-        .i_head_slot  (tbl_slot_r[head_idx]),
         .i_head_row   (tbl_row_r[head_idx]),
         .o_piece_valid(o_piece_valid[pc]),
         .o_piece      (o_piece[pc]),
+        .o_piece_first(o_piece_first[pc]),
+        .o_piece_last (o_piece_last[pc]),
         .i_piece_take (i_piece_take[pc])
     );
   end
@@ -476,15 +599,17 @@ module cou_axi_port_rd
   // ===========================================================================
   // R pipeline: RAM read stage, then a three-entry output queue
   // ===========================================================================
-  logic          pipe_valid_r;
-  logic          pipe_pc_r;
-  logic          pipe_zero_r;
-  axi_id_t       pipe_id_r;
-  logic    [1:0] pipe_resp_r;
-  logic          pipe_last_r;
-  logic          pipe_first_r;
-  stamp_t        pipe_stamp_r;
-  logic          pipe_ovf_r;
+  logic           pipe_valid_r;
+  logic           pipe_pc_r;
+  logic           pipe_zero_r;
+  axi_id_t        pipe_id_r;
+  logic     [1:0] pipe_resp_r;
+  logic           pipe_last_r;
+  logic           pipe_first_r;
+  stamp_t         pipe_stamp_r;
+  logic           pipe_ovf_r;
+  logic           pipe_rel_r;
+  rb_slot_t       pipe_rel_slot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -496,14 +621,16 @@ module cou_axi_port_rd
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      pipe_pc_r    <= ctx_pc_r;
-      pipe_zero_r  <= ctx_error_r;
-      pipe_id_r    <= ctx_id_r;
-      pipe_resp_r  <= (ctx_error_r || slot_err_r[ctx_pc_r][ctx_slot_r]) ? RESP_SLVERR : RESP_OKAY;
-      pipe_last_r  <= issue_last;
+      pipe_pc_r <= ctx_pc_r;
+      pipe_zero_r <= ctx_error_r;
+      pipe_id_r <= ctx_id_r;
+      pipe_resp_r <= (ctx_error_r || slot_err_r[ctx_pc_r][ctx_slot_r]) ? RESP_SLVERR : RESP_OKAY;
+      pipe_last_r <= issue_last;
       pipe_first_r <= ctx_first_r;
       pipe_stamp_r <= ctx_stamp_r;
-      pipe_ovf_r   <= ctx_ovf_r || (now_plus_one == ctx_stamp_r);
+      pipe_ovf_r <= ctx_ovf_r || (now_plus_one == ctx_stamp_r);
+      pipe_rel_r <= release_slot;
+      pipe_rel_slot_r <= ctx_slot_r;
     end else if (now_plus_one == pipe_stamp_r) begin
       pipe_ovf_r <= 1'b1;
     end
@@ -512,12 +639,16 @@ module cou_axi_port_rd
   // Output queue. Kept inline rather than in the FIFO block because each
   // entry's latency is counted in place, saturating at all ones, so the
   // latency output is read straight from a register.
-  axi_data_t             out_data_r  [OUT_DEPTH];
-  axi_id_t               out_id_r    [OUT_DEPTH];
-  logic      [      1:0] out_resp_r  [OUT_DEPTH];
-  logic                  out_last_r  [OUT_DEPTH];
-  logic                  out_first_r [OUT_DEPTH];
-  stamp_t                out_lat_r   [OUT_DEPTH];
+  axi_data_t             out_data_r    [OUT_DEPTH];
+  axi_id_t               out_id_r      [OUT_DEPTH];
+  logic      [      1:0] out_resp_r    [OUT_DEPTH];
+  logic                  out_last_r    [OUT_DEPTH];
+  logic                  out_first_r   [OUT_DEPTH];
+  stamp_t                out_lat_r     [OUT_DEPTH];
+  logic                  out_rel_r     [OUT_DEPTH];
+  logic                  out_rel_pc_r  [OUT_DEPTH];
+  rb_slot_t              out_rel_slot_r[OUT_DEPTH];
+  logic                  out_release;
   logic      [OUT_W-1:0] out_rd_r;
   logic      [OUT_W-1:0] out_wr_r;
   logic      [OUT_W-1:0] out_count_r;
@@ -528,9 +659,15 @@ module cou_axi_port_rd
     return (ptr == OUT_W'(OUT_DEPTH - 1)) ? '0 : ptr + OUT_W'(1);
   endfunction
 
-  assign out_push   = pipe_valid_r;
-  assign out_pop    = o_rvalid && i_rready;
-  assign out_credit = ({1'b0, out_count_r} + 3'(pipe_valid_r)) < 3'(OUT_DEPTH);
+  assign out_push          = pipe_valid_r;
+  assign out_pop           = o_rvalid && i_rready;
+  assign out_release       = out_pop && out_rel_r[out_rd_r];
+
+  // Slot of the beat sent, back to its ring
+  assign ring_release      = out_release;
+  assign ring_release_pc   = out_rel_pc_r[out_rd_r];
+  assign ring_release_slot = out_rel_slot_r[out_rd_r];
+  assign out_credit        = ({1'b0, out_count_r} + 3'(pipe_valid_r)) < 3'(OUT_DEPTH);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -556,6 +693,9 @@ module cou_axi_port_rd
         out_resp_r[i] <= pipe_resp_r;
         out_last_r[i] <= pipe_last_r;
         out_first_r[i] <= pipe_first_r;
+        out_rel_r[i] <= pipe_rel_r;
+        out_rel_pc_r[i] <= pipe_pc_r;
+        out_rel_slot_r[i] <= pipe_rel_slot_r;
         out_lat_r[i]   <= (pipe_ovf_r || (now_plus_one == pipe_stamp_r))
                         ? '1 : (now_plus_one - pipe_stamp_r);
       end else if (out_lat_r[i] != '1) begin
@@ -604,19 +744,25 @@ module cou_axi_port_rd
   a_out_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_push |-> ((out_count_r < OUT_W'(OUT_DEPTH)) || out_pop));
 
-  // Return-buffer writes and splitter queues
+  // Return-buffer writes, splitter queues and admission order
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_ring_check
-    rb_ptr_t offset;
-
-    assign offset = {1'b0, i_rb_slot[pc]} - {1'b0, free_slot[pc]};
-
-    a_rb_allocated : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rb_valid[pc] |-> ((offset & rb_ptr_t'(RB_SLOTS - 1)) < ring_used[pc]));
     a_rb_once      : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rb_valid[pc] |-> !filled_r[pc][i_rb_slot[pc]]);
     a_split_room   : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (acc_alloc && (acc_pc == 1'(pc))) |-> !split_full[pc]);
+    a_head_live    : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_head_read[pc] |-> (valid_r[i_head_burst[pc]] && !adm_all_r[i_head_burst[pc]]
+                           && (tbl_pc_r[i_head_burst[pc]] == 1'(pc))));
+    a_id_order     : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_head_grant[pc] |-> !(|(older_r[i_head_burst[pc]] & valid_r & ~adm_all_r)));
+    a_row_start    : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start[pc] |-> (valid_r[i_start_burst[pc]] && tbl_row_r[i_start_burst[pc]]
+                       && adm_all_r[i_start_burst[pc]] && !started_r[i_start_burst[pc]]));
   end
+
+  // An R burst starts only once every piece of it is admitted
+  a_r_admitted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_ctx |-> adm_all_r[pick_idx]);
 
   // Bursts of one ID finish in AR order
   a_finish_in_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)

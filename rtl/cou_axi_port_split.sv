@@ -20,12 +20,14 @@ module cou_axi_port_split
     input  logic      [2:0] i_head_size,
     input  logic      [1:0] i_head_burst,
     input  logic      [6:0] i_head_pieces,
-    input  rb_slot_t        i_head_slot,
     input  logic            i_head_row,
 
-    // Read pieces toward the request queue
+    // Read pieces toward the request queue, with the first and last of the
+    // burst marked
     output logic o_piece_valid,
     output req_t o_piece,
+    output logic o_piece_first,
+    output logic o_piece_last,
     input  logic i_piece_take
 );
 
@@ -76,7 +78,7 @@ module cou_axi_port_split
   block_t                           block_r;
   block_t                           block_mask_r;
   piece_cnt_t                       left_r;
-  rb_slot_t                         slot_r;
+  logic                             first_r;
 
   logic                             emit;
   logic                             done;
@@ -125,11 +127,11 @@ module cou_axi_port_split
       block_r      <= i_head_addr[PAGE_W-1:BLOCK_W];
       block_mask_r <= head_mask;
       left_r       <= i_head_row ? piece_cnt_t'(1) : i_head_pieces;
-      slot_r       <= i_head_slot;
+      first_r      <= 1'b1;
     end else if (emit) begin
       block_r <= (block_r & ~block_mask_r) | ((block_r + block_t'(1)) & block_mask_r);
       left_r  <= left_r - piece_cnt_t'(1);
-      slot_r  <= slot_r + rb_slot_t'(1);
+      first_r <= 1'b0;
     end
   end
 
@@ -137,7 +139,7 @@ module cou_axi_port_split
   // Piece request
   // ===========================================================================
   // A row burst starts at block 0, which decodes to bank A of its VBA and
-  // column 0.
+  // column 0. The return slot is given at the queue head.
   assign piece_addr = {page_r, block_r, BLOCK_W'(0)};
 
   always_comb begin
@@ -147,7 +149,7 @@ module cou_axi_port_split
     o_piece.bank         = addr_bank(piece_addr);
     o_piece.row_addr     = addr_row(piece_addr);
     o_piece.col          = addr_col(piece_addr);
-    o_piece.slot         = wb_slot_t'(slot_r);
+    o_piece.slot         = '0;
     o_piece.burst        = idx_r;
     o_piece.word_en      = '1;
     o_piece.word_partial = '0;
@@ -155,6 +157,8 @@ module cou_axi_port_split
   end
 
   assign o_piece_valid = active_r;
+  assign o_piece_first = first_r;
+  assign o_piece_last  = (left_r == piece_cnt_t'(1));
 
   // ---------------------------------------------------------------------------
   // Assertions

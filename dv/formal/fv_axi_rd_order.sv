@@ -93,6 +93,9 @@ module fv_axi_rd_order
   logic      [       1:0] rresp;
   logic                   rlast;
   logic      [NUM_PC-1:0] req_valid;
+  logic      [NUM_PC-1:0] rsv_ok;
+  logic      [NUM_PC-1:0] promote;
+  logic      [NUM_PC-1:0] parked;
   req_t      [NUM_PC-1:0] req;
   logic      [NUM_PC-1:0] wb_valid;
   wb_slot_t  [NUM_PC-1:0] wb_slot;
@@ -145,6 +148,13 @@ module fv_axi_rd_order
       .o_req_valid    (req_valid),
       .o_req          (req),
       .i_req_grant    (i_req_grant),
+      .i_rd_start_valid('0),
+      .i_rd_start_port('0),
+      .i_rd_start_burst('0),
+      .o_rsv_ok       (rsv_ok),
+      .o_promote      (promote),
+      .i_parked       ('0),
+      .o_parked       (parked),
       .o_wb_valid     (wb_valid),
       .o_wb_slot      (wb_slot),
       .o_wb_data      (wb_data),
@@ -516,14 +526,17 @@ module fv_axi_rd_order
     end
   end
 
-  // Piece that the next grant on each pseudo-channel must carry
+  // Piece that the next grant on each pseudo-channel must carry, and the
+  // burst it belongs to
   logic [NUM_PC-1:0]              want_found;
   logic [NUM_PC-1:0][BLOCK_W-1:0] want_block;
+  logic [NUM_PC-1:0][ENTRY_W-1:0] want_idx;
 
   always_comb begin
     for (int pc = 0; pc < NUM_PC; pc++) begin
       want_found[pc] = 1'b0;
       want_block[pc] = '0;
+      want_idx[pc]   = '0;
       for (int e = 0; e < MAX_OUT; e++) begin
         logic [SEQ_W-1:0] offset;
         offset = grant_seq_r[pc] - entry_seq_r[e];
@@ -531,6 +544,45 @@ module fv_axi_rd_order
             (offset < SEQ_W'(entry_pieces_r[e]))) begin
           want_found[pc] = 1'b1;
           want_block[pc] = entry_block_r[e][offset[PIECE_W-1:0]];
+          want_idx[pc]   = ENTRY_W'(e);
+        end
+      end
+    end
+  end
+
+  // Every piece of a burst granted before this cycle
+  function automatic logic all_granted(logic [SEQ_W-1:0] seq_now, logic [SEQ_W-1:0] first,
+                                       logic [BEAT_W-1:0] pieces);
+    logic [SEQ_W-1:0] offset;
+    offset = seq_now - first;
+    return offset >= SEQ_W'(pieces);
+  endfunction
+
+  // Older bursts of the ID of each grant that still have pieces to grant
+  logic [NUM_PC-1:0] grant_passes;
+
+  always_comb begin
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      grant_passes[pc] = 1'b0;
+      for (int f = 0; f < MAX_OUT; f++) begin
+        if (busy_r[f] && entry_inside_r[f] && older_r[f][want_idx[pc]]
+            && (entry_id_r[f] == entry_id_r[want_idx[pc]])
+            && !all_granted(grant_seq_r[entry_pc_r[f]], entry_seq_r[f], entry_pieces_r[f])) begin
+          grant_passes[pc] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A granted read that has not returned still owns its slot
+  logic [NUM_PC-1:0] slot_taken;
+
+  always_comb begin
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      slot_taken[pc] = 1'b0;
+      for (int e = 0; e < POOL; e++) begin
+        if (pool_valid_r[pc][e] && (pool_slot_r[pc][e] == rb_slot_t'(req[pc].slot))) begin
+          slot_taken[pc] = 1'b1;
         end
       end
     end
@@ -568,6 +620,11 @@ module fv_axi_rd_order
         if (i_req_grant[pc]) begin
           assert (want_found[pc]);
           assert (req_block(req[pc], pc[0]) == want_block[pc]);
+
+          // Reads of one ID admitted in AR order across both pseudo-channels,
+          // each into a slot that no outstanding read holds
+          assert (!grant_passes[pc]);
+          assert (!slot_taken[pc]);
         end
 
         // Pool deep enough for the liveness mode

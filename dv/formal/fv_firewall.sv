@@ -84,6 +84,9 @@ module fv_firewall
   logic      [       1:0] rresp;
   logic                   rlast;
   logic      [NUM_PC-1:0] req_valid;
+  logic      [NUM_PC-1:0] rsv_ok;
+  logic      [NUM_PC-1:0] promote;
+  logic      [NUM_PC-1:0] parked;
   req_t      [NUM_PC-1:0] req;
   logic      [NUM_PC-1:0] wb_valid;
   wb_slot_t  [NUM_PC-1:0] wb_slot;
@@ -132,6 +135,13 @@ module fv_firewall
       .o_req_valid    (req_valid),
       .o_req          (req),
       .i_req_grant    (i_req_grant),
+      .i_rd_start_valid('0),
+      .i_rd_start_port('0),
+      .i_rd_start_burst('0),
+      .o_rsv_ok       (rsv_ok),
+      .o_promote      (promote),
+      .i_parked       ('0),
+      .o_parked       (parked),
       .o_wb_valid     (wb_valid),
       .o_wb_slot      (wb_slot),
       .o_wb_data      (wb_data),

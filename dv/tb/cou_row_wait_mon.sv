@@ -131,7 +131,13 @@ module cou_row_wait_mon
       choose    = tb_top.dut.g_pc[1].u_pc.u_row_gen.u_queue.i_choose;
     end
     rb_valid = tb_top.dut.g_port[PORT].u_axi_port.u_rd.i_rb_valid[pc];
-    used     = int'(tb_top.dut.g_port[PORT].u_axi_port.u_rd.ring_used[pc]);
+    if (pc == 0) begin
+      used = int'(tb_top.dut.g_port[PORT].u_axi_port.u_rd.g_slot[0].u_rsv.adm_pos_r
+                  - tb_top.dut.g_port[PORT].u_axi_port.u_rd.g_slot[0].u_rsv.free_r);
+    end else begin
+      used = int'(tb_top.dut.g_port[PORT].u_axi_port.u_rd.g_slot[1].u_rsv.adm_pos_r
+                  - tb_top.dut.g_port[PORT].u_axi_port.u_rd.g_slot[1].u_rsv.free_r);
+    end
 
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       mine[e] = valid[e] && (int'(src[e]) == PORT) && (e < ROW_ENTRIES);

@@ -67,8 +67,36 @@ module tb_axi_port;
   logic       [    NUM_PC-1:0] rb_err;
   logic                        stat_rd_first;
   logic       [     LAT_W-1:0] stat_rd_lat;
+  logic       [    NUM_PC-1:0] rd_start_valid;
+  req_id_t    [    NUM_PC-1:0] rd_start_port;
+  burst_t     [    NUM_PC-1:0] rd_start_burst;
+  logic       [    NUM_PC-1:0] rsv_ok;
+  logic       [    NUM_PC-1:0] promote;
+  logic       [    NUM_PC-1:0] start_cand;
+  logic       [    NUM_PC-1:0] start_other;
+  burst_t     [    NUM_PC-1:0] start_cand_burst;
+  burst_t     [    NUM_PC-1:0] start_other_burst;
+  logic       [    NUM_PC-1:0] parked;
+  logic       [    NUM_PC-1:0] [NUM_PORTS-1:0] parked_all;
+  logic       [    NUM_PC-1:0] [NUM_PORTS-1:0] parked_others;
 
   assign req_grant = req_valid & grant_en;
+
+  // Row-start stub in place of the row generators: the oldest admitted RD_row
+  // of the port on a pseudo-channel is chosen only while the port shows
+  // rsv_ok there. Starts of other ports' rows are driven now and then.
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_start
+    assign rd_start_valid[pc] = (start_cand[pc] && rsv_ok[pc]) || start_other[pc];
+    assign rd_start_port[pc]  = start_other[pc] ? req_id_t'((PORT + 1) % NUM_PORTS)
+                                                : req_id_t'(PORT);
+    assign rd_start_burst[pc] = start_other[pc] ? start_other_burst[pc] : start_cand_burst[pc];
+
+    // Parked rows of the other ports come from the stub
+    always_comb begin
+      parked_all[pc]       = parked_others[pc];
+      parked_all[pc][PORT] = parked[pc];
+    end
+  end
 
   cou_axi_port #(
       .PORT(PORT)
@@ -110,6 +138,13 @@ module tb_axi_port;
       .o_req_valid    (req_valid),
       .o_req          (req),
       .i_req_grant    (req_grant),
+      .i_rd_start_valid(rd_start_valid),
+      .i_rd_start_port(rd_start_port),
+      .i_rd_start_burst(rd_start_burst),
+      .o_rsv_ok       (rsv_ok),
+      .o_promote      (promote),
+      .i_parked       (parked_all),
+      .o_parked       (parked),
       .o_wb_valid     (wb_valid),
       .o_wb_slot      (wb_slot),
       .o_wb_data      (wb_data),
@@ -161,6 +196,16 @@ module tb_axi_port;
   int            p_page = 0;
   bit            debug = 0;
   bit     [15:0] part_reg = 16'hF003;
+  int            p_start = 50;
+  int            p_other = 5;
+  int            hold_r_cycles = 0;
+  int            min_bypass = 0;
+  int            min_promote = 0;
+  int            min_parked = 0;
+  int            min_id_wait = 0;
+  int            min_early = 0;
+  int            p_opark = 0;
+  int            min_park_full = 0;
 
   function automatic int chance(int percent);
     return int'(($urandom % 100) < percent);
@@ -311,6 +356,7 @@ module tb_axi_port;
   tb_piece exp_wb             [ 2] [ $];
   tb_piece exp_wr             [ 2] [ $];
   tb_piece pending_rb         [ 2] [ $];
+  tb_burst rows_waiting       [ 2] [ $];
   int      pending_free       [ 2] [ $];
   bit      wb_busy            [ 2] [64];
   int      rb_next            [ 2];
@@ -339,6 +385,20 @@ module tb_axi_port;
   int      row_demoted = 0;
   int      min_row_requests = 0;
   int      min_row_demoted = 0;
+
+  // Reservation rules
+  int      bypasses = 0;
+  int      promote_cycles = 0;
+  int      parked_cycles = 0;
+  int      rows_started = 0;
+  int      id_wait_cycles = 0;
+  int      early_data = 0;
+  int      park_full_rows = 0;
+  bit      parked_prev       [2];
+  bit      park_full_prev    [2];
+  bit      row_grant_prev    [2];
+  int      rsv_low_run       [2];
+  bit      promote_due       [2];
 
   // Full-rate check
   bit      hold_r = 0;
@@ -378,6 +438,12 @@ module tb_axi_port;
       exp_wb[pc].delete();
       exp_wr[pc].delete();
       pending_rb[pc].delete();
+      rows_waiting[pc].delete();
+      rsv_low_run[pc] = 0;
+      promote_due[pc] = 0;
+      parked_prev[pc] = 0;
+      park_full_prev[pc] = 0;
+      row_grant_prev[pc] = 0;
       pending_free[pc].delete();
       for (int s = 0; s < 64; s++) wb_busy[pc][s] = 0;
       rb_next[pc] = 0;
@@ -557,8 +623,18 @@ module tb_axi_port;
         fail($sformatf("uid %0d piece %0d: row %0d, expected %0d", p.burst.uid, p.index, r.row,
                        row));
       end
-      pending_rb[pc].push_back(p);
-      if (r.row) take_row_rest(pc, p, 0);
+      check_read_order(pc, p.burst, r.row);
+      p.burst.granted++;
+      if (!r.row && (p.index > 0) && p.burst.all_granted() && p.burst.pieces[0].returned) begin
+        early_data++;
+      end
+      if (r.row) begin
+        p.burst.dut_burst = int'(r.burst);
+        rows_waiting[pc].push_back(p.burst);
+        take_row_rest(pc, p, 0);
+      end else begin
+        pending_rb[pc].push_back(p);
+      end
     end
     if (r.row) row_requests++;
     if (r.bank != p.bank() || r.row_addr != p.row() || r.col != p.col()) begin
@@ -597,8 +673,106 @@ module tb_axi_port;
         if (p.slot != (first.slot + k) % RB_SLOTS) begin
           fail($sformatf("row read uid %0d slot %0d of piece %0d", first.burst.uid, p.slot, k));
         end
-        pending_rb[pc].push_back(p);
+        p.burst.granted++;
       end
+    end
+  endfunction
+
+  // Reads of one ID are admitted in AR order across both pseudo-channels. A
+  // column read passes an admitted RD_row of the port on its pseudo-channel
+  // that has not started only if no older read of its ID is unstarted. A
+  // RD_row is admitted only while every admitted RD_row of the port on that
+  // pseudo-channel that has not started could start.
+  function automatic void check_read_order(int pc, tb_burst b, bit is_row);
+    foreach (r_by_id[b.id][k]) begin
+      tb_burst older;
+      older = r_by_id[b.id][k];
+      if (older == b) break;
+      if (!older.all_granted()) begin
+        fail($sformatf("uid %0d admitted ahead of the older uid %0d of ID %0d", b.uid, older.uid,
+                       b.id));
+      end
+      if (!is_row && (rows_waiting[pc].size() > 0) && !older.started()) begin
+        fail($sformatf("uid %0d passed a RD_row on pc %0d with the older uid %0d of its ID unstarted",
+                       b.uid, pc, older.uid));
+      end
+    end
+    if (!is_row && (rows_waiting[pc].size() > 0) && (b.granted == 0)) bypasses++;
+    if (is_row && (rows_waiting[pc].size() > 0) && (rsv_low_run[pc] >= 3)) begin
+      fail($sformatf("RD_row uid %0d admitted on pc %0d behind a row that cannot start", b.uid, pc));
+    end
+  endfunction
+
+  // RD_row chosen by the stub
+  function automatic void on_row_start(int pc);
+    tb_burst b;
+    if (rows_waiting[pc].size() == 0) begin
+      fail($sformatf("row start on pc %0d with no row waiting", pc));
+      return;
+    end
+    b = rows_waiting[pc].pop_front();
+    if (int'(rd_start_burst[pc]) != b.dut_burst) begin
+      fail($sformatf("row start of burst %0d, expected %0d (uid %0d)", rd_start_burst[pc],
+                     b.dut_burst, b.uid));
+    end
+    b.row_started = 1;
+    rows_started++;
+    foreach (b.pieces[k]) pending_rb[pc].push_back(b.pieces[k]);
+  endfunction
+
+  // Promotion for a column read at the head behind an unstarted RD_row of its
+  // own ID, one cycle after the head shows it, and the parked-row limit: a
+  // pseudo-channel whose oldest row has shown no room for three cycles holds
+  // no second row.
+  function automatic void check_rows(int pc);
+    bit due;
+    due = 0;
+
+    // Head waiting for an older read of its ID on the other pseudo-channel
+    if (u_dut.head_read[pc] && (exp_rd[pc].size() > 0)) begin
+      foreach (r_by_id[exp_rd[pc][0].burst.id][k]) begin
+        tb_burst older;
+        older = r_by_id[exp_rd[pc][0].burst.id][k];
+        if (older == exp_rd[pc][0].burst) break;
+        if (!older.all_granted() && (older.pc != pc)) begin
+          id_wait_cycles++;
+          break;
+        end
+      end
+    end
+    if (u_dut.head_read[pc] && !u_dut.head_row[pc] && (exp_rd[pc].size() > 0)
+        && !(rd_start_valid[pc] && (rd_start_port[pc] == req_id_t'(PORT)))) begin
+      foreach (rows_waiting[pc][k]) begin
+        if (rows_waiting[pc][k].id == exp_rd[pc][0].burst.id) due = 1;
+      end
+    end
+    if (promote[pc] != promote_due[pc]) begin
+      fail($sformatf("promote %0d on pc %0d, expected %0d", promote[pc], pc, promote_due[pc]));
+    end
+    if (promote[pc]) promote_cycles++;
+    promote_due[pc] = due;
+
+    // A port becomes parked only by admitting a row, and only while fewer
+    // than two other ports are parked
+    if (parked[pc] && !parked_prev[pc]) begin
+      if (!row_grant_prev[pc]) fail($sformatf("parked on pc %0d without a row admission", pc));
+      if (park_full_prev[pc]) begin
+        fail($sformatf("row parked on pc %0d while two other ports were parked", pc));
+      end
+    end
+    if (parked[pc] && (rows_waiting[pc].size() == 0)) begin
+      fail($sformatf("parked on pc %0d with no row waiting", pc));
+    end
+    if (req_grant[pc] && req[pc].row && !req[pc].write && park_full_prev[pc]) park_full_rows++;
+    parked_prev[pc] = parked[pc];
+    park_full_prev[pc] = ($countones(parked_others[pc]) >= 2);
+    row_grant_prev[pc] = req_grant[pc] && req[pc].row && !req[pc].write;
+
+    rsv_low_run[pc] = rsv_ok[pc] ? 0 : rsv_low_run[pc] + 1;
+    if ((rsv_low_run[pc] >= 3) && (rows_waiting[pc].size() > 0)) parked_cycles++;
+    if ((rsv_low_run[pc] >= 3) && (rows_waiting[pc].size() > 1)) begin
+      fail($sformatf("%0d RD_rows waiting on pc %0d that cannot start", rows_waiting[pc].size(),
+                     pc));
     end
   endfunction
 
@@ -615,6 +789,10 @@ module tb_axi_port;
       end
       r_open = r_by_id[rid][0];
       r_beat = 0;
+      if (!r_open.all_granted()) begin
+        fail($sformatf("R burst uid %0d started with %0d of %0d pieces admitted", r_open.uid,
+                       r_open.granted, r_open.pieces.size()));
+      end
       lat = cycle - r_open.accept_cycle;
       if (lat > 65535) lat = 65535;
       if (lat > lat_max) lat_max = lat;
@@ -714,6 +892,8 @@ module tb_axi_port;
         if (wb_valid[pc] && wb_ready[pc]) on_wb(pc);
       end
       for (int pc = 0; pc < 2; pc++) begin
+        check_rows(pc);
+        if (rd_start_valid[pc] && (rd_start_port[pc] == req_id_t'(PORT))) on_row_start(pc);
         if (req_grant[pc]) on_grant(pc);
         if (rb_valid[pc] && (rb_sent[pc] == null)) begin
           fail($sformatf("return on pc %0d without a piece", pc));
@@ -746,6 +926,9 @@ module tb_axi_port;
       wb_ready <= '0;
       rb_valid <= '0;
       wb_free_valid <= '0;
+      start_cand <= '0;
+      start_other <= '0;
+      parked_others <= '0;
     end else begin
       rst_n <= 1'b1;
       force_first = in_reset;
@@ -808,12 +991,24 @@ module tb_axi_port;
     end
 
     // R and B acceptance
-    rready <= !hold_r && 1'(chance(p_rready));
+    rready <= !hold_r && (cycle > hold_r_cycles) && 1'(chance(p_rready));
     bready <= 1'(chance(p_bready));
 
     // Back end
     for (int pc = 0; pc < 2; pc++) begin
       grant_en[pc] <= 1'(chance(p_grant));
+      start_cand[pc] <= 1'b0;
+      start_other[pc] <= 1'b0;
+      if (chance(p_opark)) begin
+        for (int q = 0; q < NUM_PORTS; q++) parked_others[pc][q] <= (q != PORT) && chance(50);
+      end
+      if ((rows_waiting[pc].size() > 0) && chance(p_start)) begin
+        start_cand[pc] <= 1'b1;
+        start_cand_burst[pc] <= burst_t'(rows_waiting[pc][0].dut_burst);
+      end else if (chance(p_other)) begin
+        start_other[pc] <= 1'b1;
+        start_other_burst[pc] <= burst_t'($urandom);
+      end
       wb_ready[pc] <= 1'(chance(p_wbr));
 
       rb_valid[pc] <= 1'b0;
@@ -860,7 +1055,8 @@ module tb_axi_port;
     idle = (rd_done == total_rd) && (wr_done == total_wr);
     for (int pc = 0; pc < 2; pc++) begin
       idle = idle && (exp_rd[pc].size() == 0) && (exp_wr[pc].size() == 0)
-          && (exp_wb[pc].size() == 0) && (pending_rb[pc].size() == 0);
+          && (exp_wb[pc].size() == 0) && (pending_rb[pc].size() == 0)
+          && (rows_waiting[pc].size() == 0);
     end
     return idle;
   endfunction
@@ -898,6 +1094,16 @@ module tb_axi_port;
     if ($value$plusargs("HOLD_RET=%d", value)) hold_ret = value;
     if ($value$plusargs("PARTITION=%h", value)) part_reg = 16'(value);
     if ($value$plusargs("P_PAGE=%d", value)) p_page = value;
+    if ($value$plusargs("P_START=%d", value)) p_start = value;
+    if ($value$plusargs("P_OTHER=%d", value)) p_other = value;
+    if ($value$plusargs("HOLD_R=%d", value)) hold_r_cycles = value;
+    if ($value$plusargs("MIN_BYPASS=%d", value)) min_bypass = value;
+    if ($value$plusargs("MIN_PROMOTE=%d", value)) min_promote = value;
+    if ($value$plusargs("MIN_PARKED=%d", value)) min_parked = value;
+    if ($value$plusargs("MIN_ID_WAIT=%d", value)) min_id_wait = value;
+    if ($value$plusargs("MIN_EARLY=%d", value)) min_early = value;
+    if ($value$plusargs("P_OPARK=%d", value)) p_opark = value;
+    if ($value$plusargs("MIN_PARK_FULL=%d", value)) min_park_full = value;
     full_rate = $test$plusargs("FULL_RATE");
     r_stream = $test$plusargs("R_STREAM");
     debug = $test$plusargs("DEBUG");
@@ -977,6 +1183,21 @@ module tb_axi_port;
     $display("row requests %0d (at least %0d expected), row writes demoted %0d (at least %0d)",
              row_requests, min_row_requests, row_demoted, min_row_demoted);
     if (row_requests < min_row_requests) fail("too few row requests");
+    $display("rows started %0d, column reads past a waiting row %0d (at least %0d), promote cycles %0d (at least %0d), cycles with a row that cannot start %0d (at least %0d)",
+             rows_started, bypasses, min_bypass, promote_cycles, min_promote, parked_cycles,
+             min_parked);
+    if (bypasses < min_bypass) fail("too few column reads past a waiting row");
+    if (promote_cycles < min_promote) fail("too few promote cycles");
+    if (parked_cycles < min_parked) fail("too few cycles with a row that cannot start");
+    $display("head cycles waiting for an older read of the ID on the other pseudo-channel %0d (at least %0d)",
+             id_wait_cycles, min_id_wait);
+    if (id_wait_cycles < min_id_wait) fail("too few waits for the other pseudo-channel");
+    $display("column bursts whose first data was back before their last piece was admitted %0d (at least %0d)",
+             early_data, min_early);
+    if (early_data < min_early) fail("too few bursts with data back before the last admission");
+    $display("RD_rows admitted while two other ports were parked %0d (at least %0d)",
+             park_full_rows, min_park_full);
+    if (park_full_rows < min_park_full) fail("too few rows admitted beside two parked ports");
     if (row_demoted < min_row_demoted) fail("too few demoted row writes");
 
     $display(

@@ -85,21 +85,25 @@ package tb_axi_port_model_pkg;
     bit              wlast_done;
     int              granted;
     int              written;
+    bit              row_started;
+    int              dut_burst;
 
     function new(int uid, bit is_write, int id, bit [29:0] addr, int len, int size, int kind,
                  bit user);
-      this.uid        = uid;
-      this.is_write   = is_write;
-      this.id         = id;
-      this.addr       = addr;
-      this.len        = len;
-      this.size       = size;
-      this.kind       = kind;
-      this.user       = user;
-      this.accepted   = 0;
-      this.wlast_done = 0;
-      this.granted    = 0;
-      this.written    = 0;
+      this.uid         = uid;
+      this.is_write    = is_write;
+      this.id          = id;
+      this.addr        = addr;
+      this.len         = len;
+      this.size        = size;
+      this.kind        = kind;
+      this.user        = user;
+      this.accepted    = 0;
+      this.wlast_done  = 0;
+      this.granted     = 0;
+      this.written     = 0;
+      this.row_started = 0;
+      this.dut_burst   = -1;
       decode();
     endfunction
 
@@ -229,6 +233,16 @@ package tb_axi_port_model_pkg;
           end
         end
       end
+    endfunction
+
+    // Every piece admitted
+    function bit all_granted();
+      return error || (granted == pieces.size());
+    endfunction
+
+    // Started on the device: admitted, and chosen for a RD_row
+    function bit started();
+      return error || ((granted == pieces.size()) && (!row || row_started));
     endfunction
   endclass
 
