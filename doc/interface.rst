@@ -163,7 +163,8 @@ registered.
    o_phy_cmd_bank     out   4      Bank, or mode register number for MRS
    o_phy_cmd_row      out   14     Row, or opcode for MRS
    o_phy_cmd_col      out   5      Column (64-byte burst within the page)
-   o_phy_cmd_probe    out   1      Sample or launch with the probe taps
+   o_phy_cmd_probe    out   3      Probe-tap set of a RD or WR, 1 to 4, or 0
+                                   for the main taps
    ================== ===== ====== =========================================
 
 .. table:: PHY data signals, per pseudo-channel
@@ -184,13 +185,18 @@ registered.
    ================= ===== ====== ===============================================
    Port              Dir   Width  Description
    ================= ===== ====== ===============================================
-   o_phyctl_valid    out   1      One update, applied by the PHY the next cycle
+   o_phyctl_valid    out   1      One update in this cycle
    o_phyctl_pc       out   1      Pseudo-channel
    o_phyctl_sel      out   3      GATE (0), RD_MAIN (1), RD_PROBE (2),
-                                  WR_MAIN (3), WR_PROBE (4), VREF (5)
+                                  WR_MAIN (3), WR_PROBE (4), VREF (5),
+                                  COMMIT (6)
    o_phyctl_index    out   7      Lane 0 to 8 for GATE, DQ bit 0 to 71 for taps
-   o_phyctl_value    out   8      Gate offset (0 to 7), tap (0 to 63) or Vref
+   o_phyctl_value    out   8      Gate offset (0 to 7), tap (0 to 63) or Vref.
+                                  For RD_PROBE and WR_PROBE, [5:0] is the tap
+                                  and [7:6] the probe-tap set minus one
    ================= ===== ====== ===============================================
+
+The PHY control outputs are registered like the command and data outputs.
 
 Interrupt
 ---------
@@ -287,41 +293,57 @@ and the sequence's column commands go out one per cycle while the intervals
 allow. Row-class commands of other requests, including the ACTs of the next
 row sequence, can be issued between them.
 
-Row requests to one VBA are executed in admission order, except that a client
-row read whose port cannot reserve return space for it can be passed by
-younger row requests of other ports, and by younger row writes of its own
-port to other 4 KB blocks. ACT A of a sequence is issued at
-least tR2RS after ACT A of the previous sequence on the same VBA when that one
-was a row read, or tW2WS when it was a row write. Row
-requests to different VBAs may be executed in any order. A row request can
-start when all of the following hold:
+Row requests are not executed in admission order. Two row requests to the
+same 4 KB block of which at least one is a row write keep the order given in
+section `Ordering`_, and any other two row requests, of one VBA or of
+different VBAs, may be executed in either order. ACT A of a sequence is
+issued at least tR2RS after ACT A of the previous sequence on the same VBA
+when that one was a row read, or tW2WS when it was a row write. A row
+request can start when all of the following hold:
 
-* it is the oldest row request of its VBA, not counting an older client row
-  read whose port cannot reserve return space for it in that cycle, unless
-  that read comes from its own port and its own 4 KB block,
 * its VBA is not held by refresh and its spacing has elapsed,
 * no column request to either bank of its VBA is pending, counted from
   admission to the last column command of that request,
+* no column head waits for its VBA (below), unless the request holds the
+  aged-row token or the token holder must follow it in block order,
+* every row request that it must follow in block order (section
+  `Ordering`_) has started,
 * for a client row read, its port can reserve return space for it (section
   `Outstanding bursts and flow control`_),
 * training is not running.
 
+A column head waits for its VBA when it is a column request at the head of
+its port's queue on the pseudo-channel, its class is Owned VBA (section
+`Quality of service`_), and it would be eligible if the row path did not own
+its VBA. Such a head counts as a pending column request of the VBA for the
+choice of further rows there, so a chain of rows on one VBA never keeps it
+waiting. This holds for the maintenance requester too.
+
 A row request starts when the row command generator chooses its sequence,
 and the row path owns its VBA from that cycle to the last column command of
-the sequence. The row request that holds the aged-row token of its
-pseudo-channel (section `Quality of service`_) is chosen first whenever it
-can start. The choice among the other row requests that can start on a
-pseudo-channel runs in rounds, in which each requester may start as many
-sequences as its weight (QOS_WEIGHT). Between requesters of different
-weights, the one with sequences left in the round goes first, and otherwise
-the one of the higher weight. Requests of equal weight are taken oldest
-first. Where these rules leave no request ahead of every other, the request
-first by sequences left, then weight, then age is taken, so a request is
-always chosen while one can start. A round ends when a sequence starts while no candidate has sequences
-left in it, and every requester may carry at most one round unused into the
-next. A request that seven younger row requests have passed while it could
-have started is taken first. At most two row requests per VBA are pending at
-a time, counted from admission to the last column command.
+the sequence. The choice among the row requests of a pseudo-channel that
+can start follows one total order, and the first request in it is taken:
+
+#. the row request that holds the aged-row token of the pseudo-channel
+   (section `Quality of service`_), or while it must follow another row in
+   block order, the oldest such row,
+#. a row read promoted by a 64-byte read of its port and ID (section
+   `Outstanding bursts and flow control`_), the older first,
+#. the requester's place in the weighted round below,
+#. age, the older first.
+
+The weighted round has a turn over the requesters 0 to 4, like the
+arbiter's in section `Quality of service`_. Requesters rank from the turn
+holder onwards in index order, and requesters of weight 0 rank after every
+weighted requester. The turn holder keeps the turn for as many chosen
+sequences as its weight (QOS_WEIGHT), counting every sequence of its own
+that is chosen while it holds the turn, and then the turn passes to the
+next requester in index order. When the chosen sequence belongs to another
+requester because the turn holder had no row request that could start, the
+turn passes to that requester. Rows of one VBA are therefore chosen by
+weight like rows of different VBAs, so a heavy port's rows never queue
+behind a lighter port's rows on a shared VBA, and there is no limit on the
+number of row requests queued for one VBA.
 
 The data read or written and the responses are the same as for 64 column
 requests to the blocks of the row request.
@@ -356,21 +378,39 @@ starts on the device:
 * a maintenance read uses no return space.
 
 The reads of a port reserve in the port's request order on each
-pseudo-channel. A column read is therefore not admitted while an older row
-read of its port to the same pseudo-channel has been admitted and has not
-started, and a row read is not chosen while an older row read of its port to
-the same pseudo-channel has not started. A column read whose port has no free
-slot on its pseudo-channel is not admitted, and a row read whose port has
-fewer than 64 free slots there is not chosen. A slot is free again once its
-beat has been sent on R. A port whose return space is full holds at most one
-admitted row read that cannot start on each pseudo-channel. A row read head
-is admitted only while 64 x W is at most F, where W is the number of row
-reads of the port admitted to that pseudo-channel and not started, and F is
-the port's free slots there. A row read head for which 64 x (W + 1)
-exceeds F is admitted only while at least two row read entries of its
-pseudo-channel are free and no row request to its VBA is pending, so rows
-that cannot start for lack of return space never fill the row queue or a
-VBA. Each port also
+pseudo-channel, with one exception given below. Let W be the number of row
+reads of a port admitted to a pseudo-channel that have not started, and F
+the port's free slots there. A row read is not chosen while an older row
+read of its port to the same pseudo-channel has not started, nor while its
+port has fewer than 64 free slots there. A column read whose port has no
+free slot on its pseudo-channel is not admitted. A slot is free again once
+its beat has been sent on R.
+
+A column read is not admitted while W is above 0, unless its ID has no older
+read that has not started, counting the row reads of its port and ID on
+both pseudo-channels. Such a column read may reserve ahead of its port's
+row reads that have not started while the space left still covers 64 slots
+for each of them, that is while 64 x W is at most F - 1. A column read that
+may not reserve ahead because of an older row read of its own ID that has
+not started promotes that row read, or the oldest of them, from the cycle
+in which the column read is the head of its port's queue until the row read
+is chosen. A promoted row read is chosen ahead of the weighted round
+(section `Row requests`_). A column read never promotes a row read of
+another ID.
+
+A row read head is admitted only while 64 x W is at most F, so a port whose
+return space is full holds at most one admitted row read that cannot start
+on each pseudo-channel. While 64 x W exceeds F, the youngest of those W row
+reads is parked. A row read head that would be parked once admitted,
+because 64 x (W + 1) exceeds F, is admitted only while fewer than two of the
+four row read entries of its pseudo-channel hold parked row reads, so at
+least two entries are always left to row reads that can start. A parked row
+read holds no VBA, and no request of another port waits for it (section
+`Ordering`_). A row read that is not parked stays so until it starts,
+because a column read reserves ahead of it only while its 64 slots stay
+covered.
+
+Each port also
 owns 64 slots of 64 bytes in each pseudo-channel's write buffer. A write
 burst takes one slot per piece when it leaves the AW buffer, and waits there
 until its slots are free. AR or AW is held off while both entries of its
@@ -394,6 +434,12 @@ of a burst is sent only once every piece of the burst has been admitted. A port 
 one R beat per cycle while RREADY is high and the data of the next beat is
 back in its return buffer, so a burst whose data has all returned goes out
 back to back.
+
+A 64-byte read that reserved ahead of an older row read of another ID
+(section `Outstanding bursts and flow control`_) may therefore be returned
+before it. A 64-byte read behind a row read of its own ID that has not
+started is returned after that row read's last beat, and its wait includes
+that row read's, which it shortens by promoting it.
 
 B responses of one ID are returned in AW order, and different IDs may pass
 each other. B is sent only after WLAST has been accepted and every piece of
@@ -447,9 +493,10 @@ Ordering
 ========
 
 Admission by the arbiter of a pseudo-channel is the point at which requests
-are ordered. Two requests meet when they touch the same 64-byte block or the
-same bank. Each 64-byte column request is atomic with respect to every other
-request. The outcomes are listed below.
+are ordered, except that a row read takes its place against the requests of
+other ports when its sequence is chosen. Two requests meet when they touch
+the same 64-byte block or the same bank. Each 64-byte column request is
+atomic with respect to every other request. The outcomes are listed below.
 
 .. table:: Outcomes where requests meet
 
@@ -464,24 +511,33 @@ request. The outcomes are listed below.
    Same port, different IDs                Order of responses is free
    Same port, read and write channels      Order is free. A read issued after
                                            the B of a write sees that write
-   Different ports, same block             Admission order, which is free. The
-                                           later-admitted write's bytes win
-                                           and a read sees the writes admitted
-                                           before it. A row read passed while
-                                           its port cannot reserve return
-                                           space takes its place in the order
-                                           when it starts
+   Different ports, same block             Admission order, which is free,
+                                           with a row read placed at its
+                                           choice. The later write's bytes
+                                           win and a read sees the writes
+                                           placed before it
    Read after B of a write, any port       The read sees the write, or a write
                                            admitted after it
    Row and column request, same VBA        A column request admitted before
                                            the row starts is served first,
-                                           except the overlapping cases below
-   Queued row and column write, same       Admission order. The column write
-   4 KB block                              waits until the row's last column
-                                           command
-   Queued WR_row and column read, same     Admission order. The column read
-   4 KB block                              waits until the row's last column
-                                           command
+                                           except the block cases below
+   Queued row read and a write of another  The write is admitted and done
+   port (column write or WR_row), same     first. The row read starts after
+   4 KB block                              the write's last column command and
+                                           returns the new data
+   Queued row read and a write of the      Admission order. The write waits at
+   same port, same 4 KB block              admission until the row read's last
+                                           column command
+   Queued WR_row and a column request,     Admission order. The column request
+   same 4 KB block                         waits at admission until the row's
+                                           last column command
+   Two row requests, same 4 KB block, one  The WR_row admitted first is done
+   or both a WR_row                        first. A row read starts after
+                                           every queued WR_row of its block
+   Two row reads, or row requests to       Order is free. The row choice of
+   different blocks of one VBA             section `Row requests`_ decides
+   Row read holding the aged-row token     The write waits at admission until
+   and a write, same 4 KB block            the row read's last column command
    Maintenance and client, same bank       Admission order under the same
                                            exclusion rules. Addresses never
                                            overlap
@@ -497,12 +553,29 @@ ID are admitted in AR order across both pseudo-channels, so a piece waits
 until every piece of the older bursts of its ID has been admitted. The
 relative order of a port's reads and writes to one pseudo-channel is free.
 
-A row request that has been admitted and has not started holds no bank. A
-column request to its VBA is admitted and served ahead of it, except a column
-write that overlaps its 4 KB block, or a column read that overlaps the block
-of a queued WR_row. Such a request waits at admission until the row's last
-column command, so that admission order holds on the block. The row starts
-only once no column request to its VBA is pending.
+A row request that has been admitted and has not started holds no bank, so
+column requests to its VBA are admitted and served ahead of it. The block
+order of a 4 KB block is kept by the rules below, in which a row request is
+queued from its admission to its last column command.
+
+* A write of a port, column write or WR_row, that overlaps the block of a
+  queued row read of the same port waits at admission until that row
+  read's last column command.
+* A column request that overlaps the block of a queued WR_row waits at
+  admission until that row's last column command.
+* While a row read holds the aged-row token, a write of any port that
+  overlaps its block waits at admission until the row read's last column
+  command.
+* A WR_row must follow every older queued WR_row of its block, and a row
+  read must follow every queued WR_row of its block, in the row choice of
+  section `Row requests`_.
+
+A row starts only once no column request to its VBA is pending, so a row
+read placed at its choice returns every write admitted to its block before
+that cycle. A request waits for a row read of another port that has not
+started only while that row read holds the aged-row token, which a row read
+that cannot reserve return space never takes, so a port that stalls its R
+channel never holds another port's requests.
 
 Quality of service
 ==================
@@ -535,10 +608,8 @@ unevenly on the two pseudo-channels keeps its share of the channel.
 * The turn holder is the first covered weighted requester with an eligible
   head, counting from the turn.
 * A requester whose head request lacks queue space keeps its turn, because
-  space frees by itself. So does a row head whose VBA already holds two row
-  requests or received a row request in the previous cycle. Meanwhile other
-  requesters may take row entries of that direction while one stays free. A
-  head that is not eligible does not keep its turn.
+  space frees by itself. A head that is not eligible does not keep its
+  turn.
 * A weight of 0 marks a background requester, served only when no weighted
   requester is eligible.
 * A head that has waited at the head of its queue longer than the age cap is
@@ -562,41 +633,56 @@ class is eligible.
    1     Stopped            Training runs and the head is a client request
    2     Refresh hold       Its VBA is held by refresh at the postponement cap
    3     Owned VBA          Column request, and the row path owns its VBA
-   4     Block order        Column write overlapping the 4 KB block of a
-                            queued row, or column read overlapping the block
-                            of a queued WR_row, of the same pseudo-channel
+   4     Block order        Write (column write or WR_row) overlapping the
+                            4 KB block of a queued row read of its own port,
+                            or column request overlapping the block of a
+                            queued WR_row, of the same pseudo-channel
    5     Token              Column request to the VBA of the aged-row token
+                            holder, or write overlapping the block of a row
+                            read that holds it
    6     ID order           Read piece whose port has an older read burst of
                             the same ID with a piece not yet admitted
    7     Return order       Column read whose port has an admitted row read
-                            on the pseudo-channel that has not started
+                            on the pseudo-channel that has not started,
+                            unless its ID has no older read that has not
+                            started and 64 x W is at most F - 1
    8     Return space       Column read whose port has no free slot on the
-                            pseudo-channel, or row read head with 64 x W above
-                            F (section `Outstanding bursts and flow control`_)
-   9     Waiting for space  Lacks a queue entry, or row request whose VBA
-                            holds two row requests or received one in the
-                            previous cycle. Keeps the turn
+                            pseudo-channel, row read head with 64 x W above
+                            F, or row read head with 64 x (W + 1) above F
+                            while two row read entries of the
+                            pseudo-channel hold parked row reads (section
+                            `Outstanding bursts and flow control`_)
+   9     Waiting for space  Lacks a queue entry. Keeps the turn
    10    Eligible           None of the above
    ===== ================== ===================================================
 
-A queued row request that has not started holds no bank and blocks no
-column request except by class 4. The maintenance requester follows the same
-rules, and its reads need no return space.
+A queued row request that has not started holds no bank and holds no
+request at admission except by classes 4 and 5. The maintenance requester
+follows the same rules, and its reads need no return space.
 
-Each pseudo-channel has one aged-row token. In every cycle in which no row
-request holds it, it goes to the oldest row request of the pseudo-channel
-that has waited at least ROW_AGE cycles since its admission and that could
-start apart from its VBA's column requests and readiness. A client row read
-whose port cannot reserve return space for it neither takes the token nor
-keeps it. The holder keeps the token until its sequence is chosen. While a
-row request holds the token, no column request to its VBA is admitted, so
-the column requests already there drain and the row can start. A ROW_AGE of
-0 gives the token to the oldest row request that can take it, whatever its
-wait.
+Each pseudo-channel has one aged-row token. The age of a row request counts
+the cycles since its admission in which its port can reserve return space
+for it, which for a client row read are the cycles in which it is not
+parked, and every cycle for a row write or a maintenance row. In every cycle
+in which no row request holds the token, it goes to the earliest admitted
+row request of the pseudo-channel whose age has reached ROW_AGE, unless a
+column head waits for that request's VBA (section `Row requests`_). The
+token then stays free until that head has been admitted, so a column head
+that waits for its VBA never waits for a token that was taken after it
+began to wait. A parked row read
+neither takes the token nor keeps it. The holder keeps the token until its
+sequence is chosen. While a row request holds the token, no column request
+to its VBA is admitted, and while a row read holds it, no write to its block
+is admitted, so the requests already there drain and the row can start. A
+ROW_AGE of 0 gives the token to the earliest admitted row request that can
+take it, whatever its wait. While training runs no row request holds the
+token, because no row is chosen then and a held token would stop the
+maintenance requests to its VBA. The holder drops it when training starts,
+and ages keep counting.
 
-The row command generator chooses among the other row requests by requester
-weight as well as by age, keeping admission order within a VBA, so a heavily
-weighted port's rows pass a backlog of lighter ports' rows.
+The row command generator chooses among the other row requests by the total
+order of section `Row requests`_, so a heavily weighted port's rows pass a
+backlog of lighter ports' rows on any VBA.
 
 In each column scheduler, a request older than the write age cap
 (WR_AGE_CAP) is urgent, whether read or write, and its direction is served
@@ -666,83 +752,212 @@ cycle (one per pseudo-channel), measured over 20,000 cycles after the first
 Latency bounds
 ==============
 
-The bounds below are given in controller cycles at the reset timings and
-register values, with ROW_AGE written A. Test benches check every read and
-every row request against them.
+The bounds below are given in controller cycles, with ROW_AGE written A.
+Each term is given as a formula of the timing registers of section `Command
+timing`_, in tCK and rounded up to whole cycles, and as its value at the
+reset timings and register values. Terms marked as assumed rest on the
+design's pipeline registers or on the command arbiter's choice between the
+row and column paths, which this specification does not fix. Test benches
+check every read and every row request against the values at reset.
 
 Row start
 ---------
 
 A row request starts within S cycles of the later of its admission and the
-first cycle in which its port can reserve return space for it (admission for
-row writes and maintenance rows). The case covered has refresh at any cap and
-any column traffic, and no training round.
+first cycle in which it is not parked (its admission for row writes and
+maintenance rows). The case covered has refresh at any cap and any column
+traffic, and no training round. The row reaches ROW_AGE A cycles after that
+cycle. Each row request admitted before it on its pseudo-channel, at most
+seven, can then hold the aged-row token once ahead of it, and the row then
+takes the token itself. Before each of these token periods the token can
+stay free while a column head waits for the VBA of the row next in turn.
 
 .. table:: Row start bound S
 
-   ================================================================ ========
-   Term                                                             Cycles
-   ================================================================ ========
-   Wait until the row has reached ROW_AGE                           A
-   Token periods of older rows, at most seven, 7 x T                7 T
-   Token period of the row itself                                   T
-   Total at A = 512                                                 21,128
-   ================================================================ ========
+   ========================================================== ============== ========
+   Term                                                       Cycles         Default
+   ========================================================== ============== ========
+   Wait until the row has reached ROW_AGE                     A              512
+   Token periods of rows admitted before it                   7 x (H + T)    21,749
+   Token period of the row itself                             H + T          3,107
+   Total                                                      A + 8 (H + T)  25,368
+   ========================================================== ============== ========
 
-A token period T is the longest time from a row taking the token to its
-sequence being chosen, given below.
+H is the longest time for which the token stays free while a column head
+waits for the VBA of the row next in turn, and T the longest time from a row
+taking the token to its sequence being chosen.
+
+.. table:: Token held free H
+
+   ========================================================== ============== ========
+   Term                                                       Cycles         Default
+   ========================================================== ============== ========
+   Sequence running on the VBA and one chosen behind it,      2 x 64 + 8     136
+   with the choice registers (8, assumed)
+   Write recovery and precharge after its last column         (WL + 2 +      22
+                                                              tWR + tRP) / 2
+   Total                                                                     158
+   ========================================================== ============== ========
 
 .. table:: Token period T
 
-   ================================================================ ========
-   Term                                                             Cycles
-   ================================================================ ========
-   Column requests to the VBA pending at the token, 64 reads and     1,152
-   32 writes, all row misses over two banks (48 x tRC per bank)
-   Row sequences on other VBAs between column windows, one per       1,152
-   window of column work
-   Row sequence on another VBA holding the column slots              64
-   Precharge after the last column, WL + 2 + tWR + tRP (43 tCK)      22
-   Refresh batch of the VBA (tRREFD + tRFCpb = 308 tCK)              154
-   Registered offers of refresh, row generator and arbiter           16
-   Choice at LEAD columns before the end of a running sequence       17
-   Total                                                             2,577
-   ================================================================ ========
+   ========================================================== ============== ========
+   Term                                                       Cycles         Default
+   ========================================================== ============== ========
+   Column requests to the VBA pending at the token, 64 reads  48 x tRC / 2   1,152
+   and 32 writes, all row misses over two banks
+   Row sequences on other VBAs between the column windows of  48 x tRC / 2   1,152
+   that work, no more cycles than the column work (assumed)
+   Rows that the holder must follow in block order, at most   4 x 93         372
+   four WR_row, each with 64 columns, its write recovery and
+   precharge as below (22) and its activates, (tRRDS +
+   tRCDWR) / 2 (7)
+   Row sequence on another VBA holding the column slots       64             64
+   Write recovery and precharge after the last column         (WL + 2 +      22
+                                                              tWR + tRP) / 2
+   Refresh batch of the VBA                                   (tRREFD +      154
+                                                              tRFCpb) / 2
+   Registered offers of refresh, row generator and arbiter    16             16
+   (assumed)
+   Choice at LEAD columns before the end of a running         LEAD           17
+   sequence
+   Total                                                                     2,949
+   ========================================================== ============== ========
+
+LEAD is (tRRDS + max(tRCDRD, tRCDWR)) / 2 + 8 cycles, rounded down, the
+point at which the row command generator chooses the next sequence.
+
+A row request is chosen by the weighted round or by a promotion long before
+this bound in normal operation. The bound counts only the token, because a
+lighter port's row can be passed by heavier ports' rows for as long as they
+keep coming.
 
 64-byte read
 ------------
 
-A 64-byte read on a port of nonzero weight waits at most R = 507 cycles from
-ARVALID to its first R beat while other ports stream row requests. The case
-covered has RREADY high on the read's port, no older row read of its port
-outstanding on its pseudo-channel, no 64-byte traffic of other requesters,
-no training round and at most one refresh batch of the read's VBA during the
-wait. Reads queued several deep on one port, to VBAs with rows queued, are
-inside the case, because a queued row does not hold its VBA.
+A 64-byte read on a port of nonzero weight waits at most R cycles from
+ARVALID to its first R beat while other ports stream row reads. The case
+covered has RREADY high on the read's port, no 64-byte traffic and no
+WR_row of other requesters, no training round, and at most one refresh
+batch and one aged-row token on the VBAs that the read waits for. The read
+may have older 64-byte reads of its port queued ahead of it on its
+pseudo-channel, and its port may have row reads that have not started. A
+queued row that has not been chosen never holds the read, so the read waits
+for the sequences chosen or running on its VBA when it reaches the head of
+its port's queue, for the aged row, and for the older reads of its port.
 
-.. table:: 64-byte read bound R
+The sum for a read that reaches the head of its port's queue with no row
+read of its port waiting before it is given below.
 
-   ================================================================ ========
-   Term                                                             Cycles
-   ================================================================ ========
-   AR acceptance, skid buffer, map and split to the queue head       5
-   Admission behind one head of every other requester                4
-   Sequence running on the read's VBA and one chosen behind it       136
-   (2 x 64, with the choice registers)
-   Precharge after the last RDA (tRTP + tRP = 23 tCK)                12
-   Row holding the aged-row token of the read's VBA                  64
-   Precharge after its last RDA (tRTP + tRP = 23 tCK)                12
-   Refresh batch of the VBA (tRREFD + tRFCpb = 308 tCK)              154
-   Registered offers of refresh, row generator and arbiter           16
-   Sequence on another VBA holding the column slots                  64
-   Activate to read (tRCDRD = 15 tCK)                                8
-   Idle cycles at sequence boundaries and window registers           8
-   Read latency to release (RD_LAT + 1)                              17
-   SECDED, return buffer and R output                                7
-   Total                                                             507
-   ================================================================ ========
+.. table:: 64-byte read bound R at the head of the queue
 
-The target of 600 cycles is met with 93 cycles of margin.
+   ========================================================== ============== ========
+   Term                                                       Cycles         Default
+   ========================================================== ============== ========
+   AR acceptance, skid buffer, map and split to the queue     5              5
+   head (assumed)
+   Admission behind one head of every other requester         4              4
+   Sequence running on the read's VBA and one chosen behind   2 x 64 + 8     136
+   it, with the choice registers (assumed)
+   Precharge after the last RDA                               (tRTP + tRP)   12
+                                                              / 2
+   Row holding the aged-row token of the read's VBA           64             64
+   Precharge after its last RDA                               (tRTP + tRP)   12
+                                                              / 2
+   Refresh batch of the VBA                                   (tRREFD +      154
+                                                              tRFCpb) / 2
+   Registered offers of refresh, row generator and arbiter    16             16
+   (assumed)
+   Sequence on another VBA holding the column slots           64             64
+   Activate to read                                           tRCDRD / 2     8
+   Idle cycles at sequence boundaries and window registers    8              8
+   (assumed)
+   Read latency to release                                    RD_LAT + 1     17
+   SECDED, return buffer and R output (assumed)               7              7
+   Total                                                                     507
+   ========================================================== ============== ========
+
+A read with k older 64-byte reads of its port queued ahead of it on its
+pseudo-channel reaches the head of the queue when the read before it is
+admitted, which is when the row path releases that read's VBA. The sequence
+that was chosen at that point may be on its own VBA, and it also holds the
+column slots in which the read before it would issue, so every older read
+adds the terms below and no more. The head of the queue stops further rows
+on its VBA, so the older reads' waits do not add up.
+
+.. table:: Terms added by each older 64-byte read queued ahead
+
+   ========================================================== ============== ========
+   Term                                                       Cycles         Default
+   ========================================================== ============== ========
+   Sequence on the read's VBA chosen before it reached the    64             64
+   head, holding the column slots after the older read
+   Idle cycle at that sequence boundary (assumed)             1              1
+   Total per older read                                                      65
+   ========================================================== ============== ========
+
+The bound for reads queued several deep is therefore R + 65 k, as listed
+below with and without the refresh batch in the wait.
+
+.. table:: 64-byte read bound for reads queued several deep
+
+   ================================= ================== ======================
+   Read                              With a batch       Without a batch
+   ================================= ================== ======================
+   First (k = 0)                     507                353
+   Second (k = 1)                    572                418
+   Third (k = 2)                     637                483
+   Fourth (k = 3)                    702                548
+   ================================= ================== ======================
+
+The 600-cycle target is met by this sum for the first two reads of a port's
+queue in every case of the bound, and for reads queued three and four deep
+only when no refresh batch falls in the wait. A forced batch of one of the
+VBAs in the wait, at the postponement cap, therefore leaves the third and
+fourth reads without a stated bound under 600 cycles.
+
+A 64-byte read behind a row read of its own port that has not started waits
+as follows. When the row read has another ID and the port's free slots on
+the pseudo-channel cover 64 for each of its row reads that have not started
+and one more, the read reserves ahead of the row read and the bound R
+applies unchanged. With fewer free slots it waits for its port's own R
+channel to free them, which the bound does not cover. When the row read has
+the read's own ID, the read promotes it, is admitted once it is chosen, and
+its R beat follows the row read's last beat. The sum for that case is given
+below.
+
+.. table:: 64-byte read bound behind a row read of its own ID
+
+   ========================================================== ============== ========
+   Term                                                       Cycles         Default
+   ========================================================== ============== ========
+   AR acceptance, skid buffer, map and split to the queue     5              5
+   head (assumed)
+   Sequence running and one chosen behind it when the read    2 x 64 + 8     136
+   reaches the head, with the choice registers (assumed)
+   Row holding the aged-row token, chosen ahead of the        64             64
+   promoted row
+   Precharge after a last RDA on the promoted row's VBA       (tRTP + tRP)   12
+                                                              / 2
+   Refresh batch of the promoted row's VBA                    (tRREFD +      154
+                                                              tRFCpb) / 2
+   Registered offers of refresh, row generator and arbiter    16             16
+   (assumed)
+   Activates of the promoted row to its first column          (tRRDS +       9
+                                                              tRCDRD) / 2
+   Column commands of the promoted row                        64             64
+   Sequence on another VBA holding the column slots           64             64
+   Idle cycles at sequence boundaries and window registers    8              8
+   (assumed)
+   Read latency to release                                    RD_LAT + 1     17
+   SECDED, return buffer and R output (assumed)               7              7
+   Total                                                                     556
+   ========================================================== ============== ========
+
+The row read's own R beats leave while its later columns are issued, one
+beat per cycle, so they are back out by the time the read's data returns.
+The target of 600 cycles is met with 44 cycles of margin in this case, and
+with 93 cycles for a read at the head of its port's queue.
 
 DRAM command interface
 ======================
@@ -761,10 +976,10 @@ The command kinds are encoded as follows.
    ACT     1      bank, row
    PRE     2      bank
    PREA    3      none (all banks)
-   RD      4      bank, col, probe
-   RDA     5      bank, col, probe, with auto-precharge
-   WR      6      bank, col, probe
-   WRA     7      bank, col, probe, with auto-precharge
+   RD      4      bank, col, probe set
+   RDA     5      bank, col, probe set, with auto-precharge
+   WR      6      bank, col, probe set
+   WRA     7      bank, col, probe set, with auto-precharge
    REFPB   8      bank
    MRS     9      bank (mode register), row (opcode)
    ======= ====== =================================================
@@ -987,12 +1202,27 @@ error status shows it.
 PHY control
 -----------
 
-The PHY holds per-lane read gate offsets, per-bit main and probe taps for
-reads and for writes (0 to 63), and a read Vref code, written through the PHY
-control port. A read or write command with probe = 1 is sampled or launched
-with the probe taps instead of the main ones. At reset the PHY's gate offsets
-are 0, its taps 32 and its Vref code 32. Who drives the port is given in
-section `PHY control ownership`_.
+The PHY holds per-lane read gate offsets, a read Vref code and, for each
+DQ bit and direction, a main tap and four probe taps (0 to 63), one in each
+of the probe-tap sets 1 to 4. A read or write command whose probe field is
+s (1 to 4) is sampled or launched with probe-tap set s of its direction, and
+one whose probe field is 0 with the main taps. Probe field values 5 to 7 are
+never sent.
+
+RD_MAIN and WR_MAIN write a shadow register of the main tap, not the main tap
+itself. COMMIT (index and value 0) copies every read and write shadow of its
+pseudo-channel into the main taps at once. A COMMIT presented in cycle k
+takes effect between data cycle k - 1 and data cycle k, where data cycle k is
+the tCK interval [2k, 2k + 2) of that pseudo-channel's data bus. The
+controller presents a COMMIT only when no burst's data window (section
+`Command timing`_, row Data bus) on that pseudo-channel overlaps data cycle
+k, so every burst sees either the old or the new main taps in all its beats.
+The other selects take effect for bursts whose command is issued after the
+cycle in which the update is presented.
+
+At reset the PHY's gate offsets are 0, its main, shadow and probe taps 32 and
+its Vref code 32. Who drives the port is given in section `PHY control
+ownership`_.
 
 Read-pattern mode
 -----------------
@@ -1034,7 +1264,7 @@ pattern and the other columns are used as listed below.
              drift read probes
    1 to 4    Reads in read-pattern mode (contents not used)
    8 to 15   Write deskew, sweep step t uses column 8 + (t mod 8)
-   16, 17    Drift write probes, left and right edge
+   16 to 19  Drift write probes with probe-tap sets 1 to 4
    ========= ====================================================
 
 The reads and writes of the engines follow every interval of section
@@ -1076,18 +1306,19 @@ the testbench PHY model implements.
   bytes with beats 1, 3, 5 and 7 complemented, on top of the eye behaviour.
   Gate offsets, arrival skews and the read data timing are those of section
   `Read data`_.
-* A PHY control update takes effect for bursts whose command is issued after
-  the cycle in which the update is presented. Bursts are sampled and
-  launched with the taps and Vref in effect at their command.
+* A burst is sampled or launched with the probe taps, gate offsets and
+  Vref in effect at its command, and with the main taps in effect during
+  its data window. Main taps change only at a COMMIT, as described in
+  section `PHY control`_.
 
-The engines change neither a tap nor the Vref nor a gate offset that a burst
-in flight on that pseudo-channel uses, so the last rule never decides an
-outcome. A main tap is updated only in a cycle in which no read burst (from
-its RD to its capture) and no write burst (from its WR to its data launch)
-is in flight on that pseudo-channel. A burst whose command is granted in the
-cycle of an update reaches the PHY a cycle later and is sampled with the new
-tap. Probe taps, gate offsets and the Vref
-code are changed by training only while none of its own bursts is in flight.
+The engines change neither a probe tap nor the Vref nor a gate offset that
+a burst in flight on that pseudo-channel uses, so the first part of the last
+rule never decides an outcome. Training changes them only while none of its
+own bursts is in flight, and the drift tracker writes a probe-tap set only
+while no access of its pseudo-channel that uses the set is outstanding. A
+main-tap change reaches the PHY only through a COMMIT, whose data cycle holds
+no burst of its pseudo-channel, so no burst is sampled or launched with main
+taps that change under it.
 
 Training
 --------
@@ -1101,10 +1332,10 @@ bursts up to their queue limits. Training then drains the work that has
 started on each pseudo-channel, which is every admitted column request and
 every chosen row sequence, until none is pending and no burst is in flight.
 Row requests that were admitted and have not started stay queued, are not
-chosen while training runs, and hold no bank, so a port that stalls its R
-channel never holds training. Training then trains PC0 and
+chosen while training runs, hold no bank and hold no aged-row token, so a
+port that stalls its R channel never holds training. Training then trains PC0 and
 then PC1 in the steps below. All taps and offsets are swept over their whole
-range in increasing order.
+range in increasing order. Training uses probe-tap set 1 only.
 
 .. table:: Training steps, per pseudo-channel
 
@@ -1119,7 +1350,8 @@ range in increasing order.
    2      Read deskew                For each tap t = 0 to 63: write t to the
                                      72 read probe taps, then two probe reads
                                      (columns 1, 2). Then the 72 read main
-                                     taps are written with the centres.
+                                     taps are written with the centres and
+                                     committed.
    3      Write deskew               MRS disable. For each tap t = 0 to 63:
                                      write t to the 72 write probe taps, one
                                      probe write of P to column 8 + (t mod 8),
@@ -1129,9 +1361,9 @@ range in increasing order.
                                      20, ... 44: write v to VREF, then the
                                      sweep of step 2 on the probe taps.
    5      Finish                     Write the chosen Vref, the 72 read main
-                                     taps and the 72 write main taps. MRS
-                                     disable. Write P to column 0 with main
-                                     taps.
+                                     taps and the 72 write main taps, and
+                                     commit them. MRS disable. Write P to
+                                     column 0 with main taps.
    ====== ========================== ===========================================
 
 All PHY control updates of a sweep point are made before its first access,
@@ -1222,7 +1454,9 @@ drift tracker while it is enabled (init_done set and DRIFT_PERIOD not 0),
 and by the PHY_CTL register otherwise. A PHY_CTL write made while an engine
 owns the port completes on APB with OKAY and no effect, and sets
 TRAIN_INFO[17]. A PHY_CTL write made while no engine owns the port is
-presented the cycle after the register write, as before.
+presented on the port two cycles after the register write, because the port
+is registered after the choice of its owner. The drift tracker keeps the
+port after it is disabled until its commit, if any, has been presented.
 
 Drift tracking
 --------------
@@ -1235,84 +1469,148 @@ pseudo-channels run independently, so an access that waits on one
 pseudo-channel does not delay the other. A round starts when its
 pseudo-channel is due and no round of it is running. A due that falls while
 a round runs starts the next round as soon as that round ends, and is never
-lost. At the reset value of 2665 cycles (5 us) every read and write eye is
-probed at both edges every 5 us while each round ends within the period. A
-round covers all nine lanes of its pseudo-channel.
+lost. A round covers all nine lanes of its pseudo-channel and probes every
+read and write eye at both edges.
 
 Each bit keeps its main tap m and a window lo to hi around it, separately
 for reads and writes. Training sets m to the centre of the bit's window and
-lo and hi to its last passing taps, and the tracker moves all three. A round
-makes eight accesses in the order below, each after the previous one has
-returned. The inner probes of an edge sit on its last passing tap and the
-outer probes one tap beyond it, clamped to 0 and 63.
+lo and hi to its last passing taps, and the tracker moves all three. The
+inner probe of an edge sits on its last passing tap and the outer probe one
+tap beyond it, clamped to 0 and 63, each in its own probe-tap set.
 
-.. table:: Accesses of a drift round
+.. table:: Probe-tap sets of a drift round, for reads and for writes alike
 
-   ====== =============================================================
-   Access Probe taps and burst
-   ====== =============================================================
-   1      read probe taps at lo, one probe read of column 0
-   2      write probe taps at lo, one probe write of P to column 16,
-          then one read of column 16 with main taps
-   3      read probe taps at hi, one probe read of column 0
-   4      write probe taps at hi, one probe write of P to column 17,
-          then one read of column 17 with main taps
-   5      read probe taps at lo - 1, as access 1
-   6      write probe taps at lo - 1, as access 2
-   7      read probe taps at hi + 1, as access 3
-   8      write probe taps at hi + 1, as access 4
-   ====== =============================================================
+   ===== ============ ==========================================
+   Set   Probe tap    Burst
+   ===== ============ ==========================================
+   1     lo           read of column 0, or write of P to column 16
+   2     hi           read of column 0, or write of P to column 17
+   3     lo - 1       read of column 0, or write of P to column 18
+   4     hi + 1       read of column 0, or write of P to column 19
+   ===== ============ ==========================================
 
-The 72 probe taps of an access are written before it is requested. Because
-neighbouring accesses use different probe-tap sets, the taps of the next
-access are written while the current one is in flight, and the taps of a
-set are written only after the access two places back, which used that set,
-has returned. The two pseudo-channels share the PHY control port and take
-turns, one update per cycle, when both have one to make.
+Round sequence
+~~~~~~~~~~~~~~
 
-After the last access each window edge moves by one tap at most. lo moves up
-when the bit fails at lo, and down when it passes at lo and at lo - 1 (not
-below 0). hi moves down when the bit fails at hi, and up when it passes at
-hi and at hi + 1 (not above 63). A window that would close keeps its old
-edges. The main tap then moves one tap towards floor((lo + hi) / 2), the
-centre of the new window, and stays when it is there. Read and write taps
-move separately. Tracking the two edges, rather than the centre alone, keeps
-the main tap within one tap of the true centre plus the drift since the
-last round, whatever the eye width.
+A round runs in four steps.
 
-The window and main-tap updates of a round are made after its last access, at
-most one bit per cycle, in increasing order of read bits and then write bits.
-The two pseudo-channels share one lookup of the stored taps, so when both have
-updates to make they take it in turn. A bit whose main tap moves is updated
-only in a cycle in which no burst is in flight on that pseudo-channel, and the
-bits after it wait. When updates have waited 64 cycles, the tracker stops
-client admission on both pseudo-channels until its updates are done, so
-updates are not starved by a stream. Each main-tap update counts once in
-DRIFT_UPDATES, and every probe read, probe write and read-back counts once in
-DRIFT_PROBES.
+1. Probe taps. The 576 probe taps of the round (four sets, two directions,
+   72 bits) are written, at most one per cycle, before the first access.
+2. Accesses. The round makes twelve accesses in two groups: four probe
+   reads of column 0 with sets 1 to 4, and four probe writes of P to
+   columns 16 to 19 with sets 1 to 4 followed by four reads of those
+   columns with the main taps (the read-backs). The first group is the
+   direction of the last column command issued on the pseudo-channel (reads
+   when there was none): the probe reads first when that command was a
+   read, and the probe writes first when it was a write. The accesses are
+   requested back to back, each as soon as the one before it has been
+   admitted, without waiting for read data. The read-back of a column
+   follows its probe write by the read-after-write rule of section
+   `Ordering`_.
+3. Results. Every maintenance read returns with its access number, so each
+   result is matched to the access that produced it whatever order the
+   column scheduler issued the reads in. A read probe passes on bit d when
+   the returned bit equals the pattern in all eight beats, and a write
+   probe passes when its read-back does.
+4. Updates and commit. Once all eight read results are in, each window
+   edge moves by one tap at most and the main tap moves by one tap at most,
+   by the rules below. The tracker writes each moved main tap to its shadow
+   register (RD_MAIN or WR_MAIN), then commits them (COMMIT) in a data
+   cycle that it keeps idle on the pseudo-channel.
 
-A round uses twelve data cycles of its pseudo-channel. DRIFT_BUDGET limits the
-maintenance bursts of one pseudo-channel per DRIFT_PERIOD. The bursts of an
-access (one for a probe read, two for a probe write and its read-back) are
-charged when the access is requested, and not at all when that
-pseudo-channel's refresh engine signals a refresh shadow at that time. A
-round that has used its budget waits for the next period of its
-pseudo-channel to go on. At the reset values (16 bursts per 2665 cycles)
-a round is never split. The maintenance bandwidth is then at most 0.45% of
-the data cycles of each pseudo-channel, plus the read-to-write turnarounds
-around its accesses.
+A bit's edges move as follows. lo moves up when the bit fails at lo, and
+down when it passes at lo and at lo - 1 (not below 0). hi moves down when
+the bit fails at hi, and up when it passes at hi and at hi + 1 (not above
+63). A window that would close keeps its old edges. The main tap then moves
+one tap towards floor((lo + hi) / 2), the centre of the new window, and
+stays when it is there. Read and write taps move separately. Tracking the
+two edges, rather than the centre alone, keeps the main tap within one tap
+of the true centre plus the drift since the round's probes, whatever the
+eye width.
 
-Writing DRIFT_PERIOD = 0 (or starting training) stops the tracker. From the
-cycle after the register write no probe tap is written, no main tap is
-updated and no new access is requested, and the round is abandoned. An access
-that was already requested is completed, because a maintenance request is
-held until it is admitted, and the tracker stays busy until its read data
-has returned. With no other request pending on its pseudo-channel and the
-reset timings, that access has returned its last burst from the PHY within
-512 cycles of the register write, which covers a refresh batch and the
-tRFCpb of the maintenance VBA ahead of it. A test that checks for an idle
+The two pseudo-channels share the PHY control port and one lookup of the
+stored taps, and take turns, one update per cycle, when both have one to
+make. The probe taps are written in the order of the sets, read bits before
+write bits, and the updates of step 4 in increasing order of read bits and
+then write bits. A round whose probes move no main tap writes no shadow and
+makes no commit.
+
+Commit cycle
+~~~~~~~~~~~~
+
+After its last shadow write, the tracker chooses data cycle k, 64 cycles
+after the cycle of that write, and the command arbiter of the pseudo-channel
+issues no RD, RDA, WR or WRA whose data window overlaps data cycle k. The
+column command that would have used it waits one cycle, so one data cycle of
+column issue is held in each direction. The tracker presents COMMIT for its
+pseudo-channel in cycle k. Every command that could put data in data cycle k
+is issued after the choice, because the 64 cycles exceed the largest read and
+write latency, so no burst is on the byte lanes when the main taps change.
+An update therefore lands in the round that measured it, at most about 350
+cycles after the round's last read result, and the client traffic of the
+other pseudo-channel is not held.
+
+Each moved main tap counts once in DRIFT_UPDATES when its shadow is written,
+and every probe read, probe write and read-back counts once in DRIFT_PROBES.
+
+Bandwidth budget
+~~~~~~~~~~~~~~~~
+
+A round takes the data cycles of its twelve bursts, the bus turnarounds that
+its grouping forces and its commit cycle. Because its accesses are grouped
+and the first group runs in the bus direction, a round forces at most one
+read-to-write and one write-to-read turn among client bursts of either
+direction. The turnaround charge of a round is
+
+   T = ceil((max(0, tRTW + WL - RL - 2) + tWTR + RL) / 2)
+
+data cycles, the data-bus gaps of the two turns at the programmed timings
+(1 and 11 cycles at the reset values, so T = 12). A round is charged
+12 + T + 1 data cycles when its first access is requested, 25 at the reset
+timings. DRIFT_BUDGET is the charge that one pseudo-channel may take per
+DRIFT_PERIOD. A round starts its accesses only when the credit of the
+current period covers its whole charge, or when its pseudo-channel's refresh
+engine signals a refresh shadow, in which case it is charged nothing. The
+credit is set to DRIFT_BUDGET each time the pseudo-channel becomes due. A
+DRIFT_BUDGET below the charge of a round lets rounds run only in refresh
+shadows.
+
+The reset DRIFT_PERIOD of 2800 cycles (5.25 us) meets the two figures of the
+requirement with margin.
+
+* Bandwidth. 25 data cycles per 2800 is 0.89% of each pseudo-channel's data
+  cycles, against 1%. The 1% would allow a period down to 2500 cycles.
+* Tracking. At one tap per 10 us, every bit stays within two taps when each
+  edge is probed at least every 6 us (3198 cycles), which keeps the lag of
+  an edge under 0.6 taps. The probes of an edge in consecutive rounds are
+  one period apart plus the change in their delay from the round's due
+  cycle, which the tap writes, the admission of the accesses and refresh
+  make vary. 2800 cycles leave 398 cycles for that change.
+
+The reset DRIFT_BUDGET of 32 covers one round at the reset timings, so a
+round never waits for credit.
+
+Stopping and resets
+~~~~~~~~~~~~~~~~~~~
+
+Writing DRIFT_PERIOD = 0 or starting training stops the tracker. A round that
+has not written a shadow is abandoned: from the cycle after the register
+write (or the train_start write) no probe tap is written and no new access
+is requested. An access that was already requested is completed, because a
+maintenance request is held until it is admitted, and the tracker stays busy
+until its read data has returned. A round that has written a shadow finishes
+its shadow writes and its commit first, so no commit ever takes a half
+written set of shadows, and then stops. Training waits for the tracker to be
+idle. With no other request pending on its pseudo-channel and the reset
+timings, the last PHY control update and the last burst of the tracker
+are within 512 cycles of the register write. A test that checks for an idle
 PHY therefore writes DRIFT_PERIOD = 0, drains its own traffic and then waits
 512 cycles.
+
+A core reset abandons the round at once and drops its results, including
+read data still to return. The PHY's shadows may then hold taps that were
+never committed. Training after the reset writes every shadow before it
+commits, so they are never committed.
 
 Before the first training, after a core reset and after a failed training,
 the drift tracker is idle and the PHY_CTL register owns the port.
@@ -1457,8 +1755,8 @@ Registers are 32 bits wide. Reserved bits read 0, addresses not listed read
                                              any write clears
    0x178          REF_FORCED          RW     forced batches, both pseudo-channels,
                                              any write clears
-   0x180          DRIFT_PERIOD        RW     [23:0] cycles (2665)
-   0x184          DRIFT_BUDGET        RW     [15:0] data cycles per period (16)
+   0x180          DRIFT_PERIOD        RW     [23:0] cycles (2800)
+   0x184          DRIFT_BUDGET        RW     [15:0] data cycles per period (32)
    0x188          DRIFT_UPDATES       RW     main-tap updates, any write clears
    0x18C          DRIFT_PROBES        RW     probe accesses, any write clears
    0x1C0          ECC_LOG_ADDR        RO     [29:0] byte address of the word
