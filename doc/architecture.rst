@@ -103,11 +103,14 @@ is held while the youngest admitted row of the port there does not fit, so at
 most one admitted row per port and pseudo-channel cannot start. Each port
 shows such a parked row on its parked flag, and a RD_row head that would not
 fit once admitted is also held while two other ports are parked there, so at
-most two of the four RD_row entries hold parked rows. A column head held
-behind an unstarted RD_row of its own ID raises the port's promote flag for
-that pseudo-channel. A read head of either kind is held while an older burst
-of its ID still has a piece to admit on either pseudo-channel. A held head is
-offered to the arbiter with its valid low, so it does not keep its turn.
+most two of the four RD_row entries hold parked rows. A column read at either
+queue head whose ID has an older RD_row that has not started raises the port's
+promote flag on the pseudo-channel of the oldest such row, and the row
+generator then promotes the port's oldest unchosen RD_row there, which takes
+the rows ahead of it along. A read head of either kind is held while an older
+burst of its ID still has a piece to admit on either pseudo-channel. A held
+head is offered to the arbiter with its valid low, so it does not keep its
+turn.
 
 The table below lists the signals that a port exchanges, per pseudo-channel,
 with the row generator and with the other ports.
@@ -119,7 +122,7 @@ rd_start_valid     in         A client RD_row is chosen for the first time
 rd_start_port      in         Port of that RD_row
 rd_start_burst     in         Burst-table index the RD_row was admitted with
 rsv_ok             out        The port's oldest unchosen RD_row fits (registered)
-promote            out        A column read waits behind a RD_row of its own ID
+promote            out        A column read waits for an unstarted RD_row of its ID
 parked             out        The port holds an admitted RD_row that cannot start
 parked (others)    in         The parked flags of the other ports
 =================  =========  ==================================================

@@ -498,6 +498,11 @@ module cou_axi_port_rd
   // ===========================================================================
   // Return-buffer slot state and reservation
   // ===========================================================================
+  logic    [NUM_PC-1:0][ROW_ENTRIES-1:0] row_waiting;
+  burst_t  [NUM_PC-1:0][ROW_ENTRIES-1:0] row_burst;
+  axi_id_t [NUM_PC-1:0][ROW_ENTRIES-1:0] row_id;
+  logic    [NUM_PC-1:0]                  row_pop;
+
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_slot
     logic rel_valid;
 
@@ -522,7 +527,10 @@ module cou_axi_port_rd
         .o_advance          (advance[pc]),
         .o_free_slot        (free_slot[pc]),
         .o_rsv_ok           (o_rsv_ok[pc]),
-        .o_promote          (o_promote[pc]),
+        .o_row_waiting      (row_waiting[pc]),
+        .o_row_burst        (row_burst[pc]),
+        .o_row_id           (row_id[pc]),
+        .o_row_pop          (row_pop[pc]),
         .o_parked           (o_parked[pc]),
         .i_park_full        (i_park_full[pc])
     );
@@ -546,6 +554,64 @@ module cou_axi_port_rd
       end
     end
   end
+
+  // ===========================================================================
+  // Promotion
+  // ===========================================================================
+  // A column read at either queue head whose ID has an older RD_row that has
+  // not started promotes the oldest such row, which is the first of its ID
+  // waiting on its pseudo-channel and has no older one of its ID waiting on
+  // the other. The row generator promotes the port's oldest unchosen RD_row
+  // there, so the rows ahead of it go too.
+  logic [NUM_PC-1:0] col_head;
+  logic [NUM_PC-1:0] promote_nxt;
+  logic [NUM_PC-1:0] promote_r;
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_col_head
+    assign col_head[pc] = i_head_read[pc] && !i_head_row[pc];
+  end
+
+  always_comb begin
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      promote_nxt[pc] = 1'b0;
+      for (int k = 0; k < ROW_ENTRIES; k++) begin
+        logic oldest;
+        logic wanted;
+        oldest = row_waiting[pc][k];
+        for (int j = 0; j < ROW_ENTRIES; j++) begin
+          if ((j < k) && row_waiting[pc][j] && (row_id[pc][j] == row_id[pc][k])) begin
+            oldest = 1'b0;
+          end
+          if (row_waiting[1-pc][j] && (row_id[1-pc][j] == row_id[pc][k])
+              && older_r[row_burst[pc][k]][row_burst[1-pc][j]]) begin
+            oldest = 1'b0;
+          end
+        end
+        wanted = 1'b0;
+        for (int h = 0; h < NUM_PC; h++) begin
+          if (col_head[h] && (tbl_id_r[i_head_burst[h]] == row_id[pc][k])) begin
+            wanted = 1'b1;
+          end
+        end
+        if (oldest && wanted) begin
+          promote_nxt[pc] = 1'b1;
+        end
+      end
+      if (row_pop[pc]) begin
+        promote_nxt[pc] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      promote_r <= '0;
+    end else begin
+      promote_r <= promote_nxt;
+    end
+  end
+
+  assign o_promote = promote_r;
 
   // ===========================================================================
   // Splitters, one per pseudo-channel

@@ -35,7 +35,12 @@ module cou_axi_port_rsv
 
     // Toward the row generator
     output logic o_rsv_ok,
-    output logic o_promote,
+
+    // Admitted rows not yet started, oldest first, and a start this cycle
+    output logic    [ROW_ENTRIES-1:0] o_row_waiting,
+    output burst_t  [ROW_ENTRIES-1:0] o_row_burst,
+    output axi_id_t [ROW_ENTRIES-1:0] o_row_id,
+    output logic                      o_row_pop,
 
     // This port holds a parked RD_row here, and two or more other ports do
     output logic o_parked,
@@ -197,31 +202,20 @@ module cou_axi_port_rsv
   // which leaves two row entries to rows that can start.
   logic col_hold;
   logic row_hold;
-  logic own_row;
-  logic promote_r;
 
   assign col_hold = i_head_id_wait || !col_fits_r || (rows_waiting && i_head_id_unstarted);
   assign row_hold = i_head_id_wait || !park_ok_r || row_full || (!row_fits_r && i_park_full);
   assign o_hold   = i_head_read && (i_head_row ? row_hold : col_hold);
 
   always_comb begin
-    own_row = 1'b0;
     for (int k = 0; k < ROW_DEPTH; k++) begin
-      if ((row_cnt_t'(k) < row_count_r) && (row_id_r[k] == i_head_id)) begin
-        own_row = 1'b1;
-      end
+      o_row_waiting[k] = (row_cnt_t'(k) < row_count_r);
+      o_row_burst[k]   = row_burst_r[k];
+      o_row_id[k]      = row_id_r[k];
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      promote_r <= 1'b0;
-    end else begin
-      promote_r <= i_head_read && !i_head_row && own_row && !row_pop;
-    end
-  end
-
-  assign o_promote = promote_r;
+  assign o_row_pop = row_pop;
 
   // ---------------------------------------------------------------------------
   // Assertions

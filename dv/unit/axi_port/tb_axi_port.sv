@@ -720,13 +720,32 @@ module tb_axi_port;
     foreach (b.pieces[k]) pending_rb[pc].push_back(b.pieces[k]);
   endfunction
 
-  // Promotion for a column read at the head behind an unstarted RD_row of its
-  // own ID, one cycle after the head shows it, and the parked-row limit: a
+  // Promotion for a column read at either head whose ID has an older RD_row
+  // that has not started, on the pseudo-channel of the oldest such row, one
+  // cycle after the head shows it, and the parked-row limit: a
   // pseudo-channel whose oldest row has shown no room for three cycles holds
   // no second row.
+  function automatic bit promote_wanted(int pc);
+    for (int h = 0; h < 2; h++) begin
+      tb_burst b;
+      if (!u_dut.head_read[h] || u_dut.head_row[h] || (exp_rd[h].size() == 0)) continue;
+      b = exp_rd[h][0].burst;
+      foreach (r_by_id[b.id][k]) begin
+        tb_burst older;
+        older = r_by_id[b.id][k];
+        if (older == b) break;
+        if (expect_row(older) && !older.row_started) begin
+          if ((older.granted > 0) && (older.pc == pc)) return 1;
+          break;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic void check_rows(int pc);
     bit due;
-    due = 0;
+    due = promote_wanted(pc) && !(rd_start_valid[pc] && (rd_start_port[pc] == req_id_t'(PORT)));
 
     // Head waiting for an older read of its ID on the other pseudo-channel
     if (u_dut.head_read[pc] && (exp_rd[pc].size() > 0)) begin
@@ -740,12 +759,7 @@ module tb_axi_port;
         end
       end
     end
-    if (u_dut.head_read[pc] && !u_dut.head_row[pc] && (exp_rd[pc].size() > 0)
-        && !(rd_start_valid[pc] && (rd_start_port[pc] == req_id_t'(PORT)))) begin
-      foreach (rows_waiting[pc][k]) begin
-        if (rows_waiting[pc][k].id == exp_rd[pc][0].burst.id) due = 1;
-      end
-    end
+
     if (promote[pc] != promote_due[pc]) begin
       fail($sformatf("promote %0d on pc %0d, expected %0d", promote[pc], pc, promote_due[pc]));
     end
@@ -891,8 +905,8 @@ module tb_axi_port;
       for (int pc = 0; pc < 2; pc++) begin
         if (wb_valid[pc] && wb_ready[pc]) on_wb(pc);
       end
+      for (int pc = 0; pc < 2; pc++) check_rows(pc);
       for (int pc = 0; pc < 2; pc++) begin
-        check_rows(pc);
         if (rd_start_valid[pc] && (rd_start_port[pc] == req_id_t'(PORT))) on_row_start(pc);
         if (req_grant[pc]) on_grant(pc);
         if (rb_valid[pc] && (rb_sent[pc] == null)) begin
