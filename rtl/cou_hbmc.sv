@@ -121,6 +121,14 @@ module cou_hbmc
   req_t        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_req;
   logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_req_grant;
 
+  // Row read starts and return-space flags, per port and pseudo-channel
+  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_rsv_ok;
+  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_promote;
+  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_parked;
+  logic        [        NUM_PC-1:0]                rd_start_valid;
+  req_id_t     [        NUM_PC-1:0]                rd_start_port;
+  burst_t      [        NUM_PC-1:0]                rd_start_burst;
+
   // Port to write buffer
   logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_valid;
   wb_slot_t    [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_slot;
@@ -292,60 +300,80 @@ module cou_hbmc
     cou_axi_port #(
         .PORT(p)
     ) u_axi_port (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_awvalid      (i_axi_awvalid[p]),
-        .o_awready      (o_axi_awready[p]),
-        .i_awid         (i_axi_awid[p]),
-        .i_awaddr       (i_axi_awaddr[p]),
-        .i_awlen        (i_axi_awlen[p]),
-        .i_awsize       (i_axi_awsize[p]),
-        .i_awburst      (i_axi_awburst[p]),
-        .i_awuser       (i_axi_awuser[p]),
-        .i_wvalid       (i_axi_wvalid[p]),
-        .o_wready       (o_axi_wready[p]),
-        .i_wdata        (i_axi_wdata[p]),
-        .i_wstrb        (i_axi_wstrb[p]),
-        .i_wlast        (i_axi_wlast[p]),
-        .o_bvalid       (o_axi_bvalid[p]),
-        .i_bready       (i_axi_bready[p]),
-        .o_bid          (o_axi_bid[p]),
-        .o_bresp        (o_axi_bresp[p]),
-        .i_arvalid      (i_axi_arvalid[p]),
-        .o_arready      (o_axi_arready[p]),
-        .i_arid         (i_axi_arid[p]),
-        .i_araddr       (i_axi_araddr[p]),
-        .i_arlen        (i_axi_arlen[p]),
-        .i_arsize       (i_axi_arsize[p]),
-        .i_arburst      (i_axi_arburst[p]),
-        .i_aruser       (i_axi_aruser[p]),
-        .o_rvalid       (o_axi_rvalid[p]),
-        .i_rready       (i_axi_rready[p]),
-        .o_rid          (o_axi_rid[p]),
-        .o_rdata        (o_axi_rdata[p]),
-        .o_rresp        (o_axi_rresp[p]),
-        .o_rlast        (o_axi_rlast[p]),
-        .i_partition    (partition[p]),
-        .o_req_valid    (port_req_valid[p]),
-        .o_req          (port_req[p]),
-        .i_req_grant    (port_req_grant[p]),
-        .o_wb_valid     (port_wb_valid[p]),
-        .o_wb_slot      (port_wb_slot[p]),
-        .o_wb_data      (port_wb_data[p]),
-        .o_wb_strb      (port_wb_strb[p]),
-        .i_wb_ready     (port_wb_ready[p]),
-        .i_wb_free_valid(port_wb_free_valid[p]),
-        .i_wb_free_slot (port_wb_free_slot[p]),
-        .i_rb_valid     (port_rb_valid[p]),
-        .i_rb_slot      (port_rb_slot[p]),
-        .i_rb_data      (port_rb_data[p]),
-        .i_rb_err       (port_rb_err[p]),
-        .o_stat_rd_first(stat_rd_first[p]),
-        .o_stat_rd_lat  (stat_rd_lat[p])
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_awvalid       (i_axi_awvalid[p]),
+        .o_awready       (o_axi_awready[p]),
+        .i_awid          (i_axi_awid[p]),
+        .i_awaddr        (i_axi_awaddr[p]),
+        .i_awlen         (i_axi_awlen[p]),
+        .i_awsize        (i_axi_awsize[p]),
+        .i_awburst       (i_axi_awburst[p]),
+        .i_awuser        (i_axi_awuser[p]),
+        .i_wvalid        (i_axi_wvalid[p]),
+        .o_wready        (o_axi_wready[p]),
+        .i_wdata         (i_axi_wdata[p]),
+        .i_wstrb         (i_axi_wstrb[p]),
+        .i_wlast         (i_axi_wlast[p]),
+        .o_bvalid        (o_axi_bvalid[p]),
+        .i_bready        (i_axi_bready[p]),
+        .o_bid           (o_axi_bid[p]),
+        .o_bresp         (o_axi_bresp[p]),
+        .i_arvalid       (i_axi_arvalid[p]),
+        .o_arready       (o_axi_arready[p]),
+        .i_arid          (i_axi_arid[p]),
+        .i_araddr        (i_axi_araddr[p]),
+        .i_arlen         (i_axi_arlen[p]),
+        .i_arsize        (i_axi_arsize[p]),
+        .i_arburst       (i_axi_arburst[p]),
+        .i_aruser        (i_axi_aruser[p]),
+        .o_rvalid        (o_axi_rvalid[p]),
+        .i_rready        (i_axi_rready[p]),
+        .o_rid           (o_axi_rid[p]),
+        .o_rdata         (o_axi_rdata[p]),
+        .o_rresp         (o_axi_rresp[p]),
+        .o_rlast         (o_axi_rlast[p]),
+        .i_partition     (partition[p]),
+        .o_req_valid     (port_req_valid[p]),
+        .o_req           (port_req[p]),
+        .i_req_grant     (port_req_grant[p]),
+        .i_rd_start_valid(rd_start_valid),
+        .i_rd_start_port (rd_start_port),
+        .i_rd_start_burst(rd_start_burst),
+        .o_rsv_ok        (port_rsv_ok[p]),
+        .o_promote       (port_promote[p]),
+        .i_parked        ({NUM_PC{{NUM_PORTS{1'b1}}}}),
+        .o_parked        (port_parked[p]),
+        .o_wb_valid      (port_wb_valid[p]),
+        .o_wb_slot       (port_wb_slot[p]),
+        .o_wb_data       (port_wb_data[p]),
+        .o_wb_strb       (port_wb_strb[p]),
+        .i_wb_ready      (port_wb_ready[p]),
+        .i_wb_free_valid (port_wb_free_valid[p]),
+        .i_wb_free_slot  (port_wb_free_slot[p]),
+        .i_rb_valid      (port_rb_valid[p]),
+        .i_rb_slot       (port_rb_slot[p]),
+        .i_rb_data       (port_rb_data[p]),
+        .i_rb_err        (port_rb_err[p]),
+        .o_stat_rd_first (stat_rd_first[p]),
+        .o_stat_rd_lat   (stat_rd_lat[p])
     );
 
     assign stat_rd_beat[p] = o_axi_rvalid[p] && i_axi_rready[p];
     assign stat_wr_beat[p] = i_axi_wvalid[p] && o_axi_wready[p];
+  end
+
+  // ===========================================================================
+  // Row read starts
+  // ===========================================================================
+  // The row generators do not yet choose a RD_row against its port's
+  // rsv_ok, so a RD_row starts at its admission instead, and every port sees
+  // the others as parked, which holds a RD_row head until its 64 slots fit.
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_rd_start
+    assign rd_start_valid[pc] = adm_valid[pc] && adm[pc].req.row && !adm[pc].req.write
+                             && (adm[pc].src != req_id_t'(MAINT_REQ));
+    assign rd_start_port[pc] = adm[pc].src;
+    assign rd_start_burst[pc] = adm[pc].req.burst;
   end
 
   // ===========================================================================

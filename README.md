@@ -28,7 +28,10 @@ The list below is what this release contains and what its tests exercise.
 * Four AXI4 slave ports of 512 bits: INCR, WRAP and FIXED bursts, narrow
   transfers, 32 outstanding read and 32 outstanding write bursts per port
   plus two of each in the AR and AW skid buffers, R in AXI ID order from a 16 KB return buffer per port, B after WLAST and
-  admission.
+  admission. Return space is reserved in each port's request order when a
+  read starts, reads of one ID are admitted in request order across both
+  pseudo-channels, an R burst starts only once every piece of it is admitted,
+  and a port holds at most one parked row read per pseudo-channel.
 * Address mapper and firewall: pseudo-channel, virtual bank, bank, row and
   column decode, row and column classification, per-port partitions, the
   maintenance region and illegal bursts answered with SLVERR.
@@ -128,22 +131,22 @@ named. They were measured on this release's RTL.
 | Row streaming, refresh off | reported | 100.00% over 40,000 cycles, 1,250 RD_row sequences | `make test-top` (row_stream_util) |
 | Row streaming at odd timings (tRRDS 5, tRCDRD 17, tRREFD 11 tCK), refresh on | no break in the spacing | 100.00%, 0 of 1,250 sequences with a column gap | `make test-top` (row_stream_odd) |
 | Requirements' row examples (AR 0x0004_2000, len 63, 64 B, ARUSER.row; AW/W likewise) | one RD_row or WR_row; 64 column requests with the hint clear or unaligned; demotion of a partially strobed WR_row | exactly one sequence at the PHY (two ACTs, 64 alternating columns, RDA/WRA last on each bank); the other forms as 64 column commands; data checked | `make test-top` (row_ar_example, row_aw_example) |
-| 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch, measured from ARVALID to the first R beat | at most 600 cycles | worst 358, 376 and 363 cycles over three seeds, 0 of 384 reads over 600 | `make test-top` (row_read_latency) |
+| 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch, measured from ARVALID to the first R beat | at most 600 cycles | worst 348, 399 and 356 cycles over three seeds (seeds 208 to 210), 0 of 384 reads over 600 | `make test-top` (row_read_latency) |
 | The same with a weight-1 reader and refresh at a cap of 0, so that batches of the reader's own VBA are forced during its waits | at most 600 cycles | worst 447 and 478 cycles over two seeds, 0 of 47 reads over 600, REF_FORCED 28 in each | `make test-top` (row_read_latency_forced) |
 | The same with a weight-1 reader whose VBA a weight-1 or weight-2 port keeps full of RD_row while weight-8 and weight-4 ports stream rows to the other VBAs, 96 reads per seed at random arrival times | at most 600 cycles | worst 365, 466, 476 and 470 cycles over four seeds, 0 of 384 reads over 600; 955 to 1,205 cycles on the RTL before claimed rows went first | `make test-top` (row_read_latency_passes) |
 | RD_row of a weight-1 port to a VBA of its own on PC0 while weight-8 and weight-4 ports stream RD_row to the other VBAs of PC0 and two ports keep up to three 64-byte reads each on the VBAs with queued rows, so that those VBAs are claimed in turn, 64 victims per seed | no bound given for the RD_row; every burst completes with data checked; the claiming 64-byte reads at most 600 cycles | worst 7,058, 9,334 and 8,930 cycles from ARVALID to the first R beat (7,121, 9,397 and 8,993 to RLAST) over three seeds, with 106, 141 and 134 sequences of claimed VBAs started in an unbroken run ahead of the worst victim's ACT A; claiming reads worst 650, 781 and 649 cycles, missed (known issue) | `make test-top` (row_overdue_claims) |
 | Bound sum for that wait | at most 600 cycles | 575 cycles (doc/architecture.rst, Bounds), now that the rows of a VBA claimed by a waiting 64-byte read go ahead of every other row; it was 556 cycles plus 65 for each of up to 20 passes of a claimed row | |
 | Shares at 8/4/2/2, all ports saturated with 64-byte reads, every 100,000-cycle window on a 10,000-cycle step | each within 5% of its weight share | window 0: 0.4816/0.2592/0.1296/0.1296 at 1.977 beats per cycle; worst relative error 4.32% over 11 windows | `make test-top` (shares_8422) |
-| Shares at 8/4/2/2, every port streaming RD_row | each within 5% of its weight share | window 0: 0.2502/0.2506/0.2497/0.2495 at 1.999 beats per cycle, port 0 rising to 0.3053 in the last of 11 windows; missed after two attempts (known issue) | `make test-top` (shares_8422_rows) |
-| Shares at 8/4/2/2, half RD_row and half 64-byte reads | each within 5% of its weight share | window 0: 0.2676/0.2621/0.2306/0.2397 at 1.851 beats per cycle, port 0 between 0.265 and 0.278 over 11 windows; missed after two attempts (known issue) | `make test-top` (shares_8422_mix) |
+| Shares at 8/4/2/2, every port streaming RD_row | each within 5% of its weight share | window 0: 0.3478/0.3236/0.1643/0.1643 at 2.000 beats per cycle, port 0 between 0.3269 and 0.3478 over 11 windows (seed 212); missed after two attempts (known issue) | `make test-top` (shares_8422_rows) |
+| Shares at 8/4/2/2, half RD_row and half 64-byte reads | each within 5% of its weight share | window 0: 0.2638/0.2571/0.2399/0.2392 at 1.877 beats per cycle, port 0 between 0.2610 and 0.2645 over 11 windows (seed 213); missed after two attempts (known issue) | `make test-top` (shares_8422_mix) |
 | Weight rewrite with rows queued, port 2 from weight 1 to 8 | share rises | 0.2490 before, 0.3630 after, at 2.000 beats per cycle | `make test-top` (weight_rewrite_rows) |
 | 64-byte read after the B of a write to its block, under row load | at most 600 cycles | worst 418 cycles from ARVALID, mean 147 (was 2,148 before the column-work input of the command arbiter) | `make test-top` (write_read_load) |
 | 64-byte reads behind three write streams on PC0 | at most 600 cycles | worst 320 and 318 cycles over two seeds | `make test-top` (read_behind_write_stream) |
 | Write issue once urgent and the oldest queued write (a bound of the specification derived from the urgent-write rule, 235 cycles at reset values) | within the bound | worst 61 cycles over 24 writes under a read flood (full_queues), worst 0 and 38 cycles over 11,276 and 11,595 writes behind write streams (read_behind_write_stream); B to the device at most 331 cycles | `make test-top` (full_queues, read_behind_write_stream) |
-| Crossed admission pattern of two ports of one ID, and a port alternating RD_row and 64-byte reads while its R channel stalls (counterexamples of the admission model) | no deadlock, R in ID order, data checked | 12 rounds, worst round 1,949 cycles against the test's limit of 12,000, 7,032 R beats checked, 0 errors | `make test-top` (row_adm_crossed) |
+| Crossed admission pattern of two ports of one ID, and a port alternating RD_row and 64-byte reads while its R channel stalls (counterexamples of the admission model) | no deadlock, R in ID order, data checked | 12 rounds, worst round 1,985 cycles against the test's limit of 12,000, 7,032 R beats checked, 0 errors | `make test-top` (row_adm_crossed) |
 | A RD_row and a 64-byte read beside a stalled port's row that cannot reserve | row start within 21,128 cycles, read within 600 | ACT A 10 cycles after the AR handshake; R beat 43 cycles after ARVALID | `make test-top` (row_adm_stall_vba, row_adm_stall_token) |
 | RD_row streams of ports 0 to 2 at weights 8/4/2 over both pseudo-channels while port 3 holds RREADY low with RD_row outstanding, every 100,000-cycle window of 150,000 cycles on a 10,000-cycle step, then training started and port 3 released | shares among ports 0 to 2 within 5% of their weight shares; data bus busy (90%); training within 160,000 cycles; every beat of port 3 after its release | 0.3333/0.3340/0.3327 against 0.5714/0.2857/0.1429 in window 0, worst relative error 133% over 6 windows, missed (known issue); data bus 100.00% busy; training 139,472 cycles from the train_start write to init_done, 285 of them before the first MRS on PC0; 1,984 of 1,984 R beats of port 3 after the release, data checked | `make test-top` (rready_stall_rows) |
-| Weight rewrite of port 1 from 1 to 8 while it alternates RD_row and 64-byte reads on one AXI ID and ports 0, 2 and 3 stream RD_row, rows and reads of the ID queued at the APB write | no deadlock, R in ID order, data checked, shares move toward the new weights | every burst done with data checked (670 and 672 bursts of the ID over two seeds); port 1 share 0.2466 to 0.2614 and 0.2440 to 0.2658 against a weight share of 0.7273, summed distance of the four shares to the new weight shares 0.961 to 0.932 and 0.967 to 0.923 | `make test-top` (weight_rewrite_rows_mixed_id) |
+| Weight rewrite of port 1 from 1 to 8 while it alternates RD_row and 64-byte reads on one AXI ID and ports 0, 2 and 3 stream RD_row, rows and reads of the ID queued at the APB write | no deadlock, R in ID order, data checked, shares move toward the new weights | every burst done with data checked (528 and 552 bursts of the ID over seeds 252 and 253, fewer than the 670 and 672 before reads of one ID were admitted in order across both pseudo-channels); port 1 share 0.1928 to 0.2039 and 0.1862 to 0.2313 against a weight share of 0.7273 | `make test-top` (weight_rewrite_rows_mixed_id) |
 | Core reset in the middle of 8/4/2/2 RD_row streams with 64-byte reads, and a 64-byte read, a RD_row and a 64-byte write presented in the first cycle after the reset | each accepted in that cycle and completed with its data checked; no response from before the reset | all three accepted in the first cycle in both seeds; read 533, RD_row 624 and write B 399 cycles after the reset; exactly the 66 R beats and one B of the new bursts after the reset, with 32 and 38 stream rows abandoned | `make test-top` (reset_mid_row_stream) |
 | Four 64-byte reads of a weight-2 port queued at once to four VBAs of PC0 that each hold two queued RD_row of ports 0, 1 and 3 (weights 8, 4 and 2), 40 rounds per seed | every read within 600 cycles from ARVALID to the R beat; every RD_row within the row start bound (21,128 cycles) | reads worst 829 and 760 cycles over two seeds, 10 and 14 of 160 over 600, missed (known issue); RD_row worst 1,723 and 1,570 cycles from the AR handshake to ACT A, none over the bound | `make test-top` (row_claims_four_deep) |
 | 64-byte reads of a weight-2 port every 70 cycles to the VBA of the youngest queued RD_row while ports 0, 1 and 3 (weights 8, 4 and 1) stream RD_row on PC0, 400 reads per seed | every read within 600 cycles; every RD_row within the row start bound | reads worst 807 and 468 cycles over two seeds, 7 and 0 of 400 over 600, missed in seed 258 (known issue); RD_row worst 1,824 and 1,963 cycles from the AR handshake to ACT A, none over the bound; counted at the PHY as younger rows started ahead, up to 18 and 20 passes of one row, 51 and 52 rows passed seven times or more, at most 3 of them waiting at once | `make test-top` (row_aged_pattern) |
@@ -159,7 +162,7 @@ named. They were measured on this release's RTL.
 | Drift at three times the required rate | no data errors | 0 client data errors, worst 3.61 taps | `make test-top` (train_drift_fast) |
 | Main-tap updates only between bursts, one tap at most | proved | unbounded proof (abc pdr) at small sizes, 73 s wall and 62 s process time with three proofs at a time; a copy without the in-flight check caught (F9); both cover points of fv_drift_cover reached (steps 28 and 30) | `make formal` (fv_drift), `make formal-faults` |
 | Top-level tests | all pass | 121 runs of 69 tests: 107 pass, 13 runs of 10 listed tests fail as listed (Known issues) and one run of a listed test passes (row_aged_pattern seed 259, reported XPASS); none fails unlisted. Run within `make ci` with coverage instrumentation | `make test` |
-| Unit testbenches | all pass | 202 of 202 runs pass over nine unit testbenches within `make ci`; the row_gen testbench has since gained choice_cycle, which builds a cycle in the row choice order (37 of 37 row_gen runs pass with it) | `make test-unit` |
+| Unit testbenches | all pass | 202 of 202 runs pass over nine unit testbenches within `make ci`; the row_gen testbench has since gained choice_cycle, which builds a cycle in the row choice order (37 of 37 row_gen runs pass with it), and the axi_port testbench seven tests of return space reserved at read start with a row-start stub in place of the row generators (reservation order, the column-read exception, promotion, ID order across pseudo-channels, R only after admission, parked rows with RREADY low, and two other ports parked), 28 of 28 axi_port runs pass | `make test-unit` |
 | Planted faults (53 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 52 killed and 1 waived (M37, the reset value of a register that is always loaded before use, proved equivalent by a k-induction miter, dv/mutants/equiv.sh). Within `make ci` 46 were killed, M37 proved equivalent and six of cou_refresh (M39 to M44) could not be applied, because the registered refresh enable had moved their lines; with their lines moved (M41 now on the registered postponement event) all six were run again alone and killed. M38 and M55 moved with the row choice fallback and were run again and killed | `make mutants-ci` |
 | SymbiYosys proofs | all proved, each decided within CI time | Within `make ci` (three jobs, 720 s limit per proof) all sixteen pass in 567 s: fv_qos BMC 30 at 7-bit deficits (270 s, the longest), fv_col_sched BMC 10 at 8 read and 4 write entries (241 s), fv_timing and fv_timing_rtp k-induction 12 (225 s, 166 s), fv_axi_rd_order BMC 14 (184 s), fv_refresh unbounded (abc pdr, 150 s), fv_firewall BMC 10 (109 s), fv_drift unbounded (38 s), fv_row_gen_live BMC 48 at three VBAs (65 s, a bounded result), the rest under 80 s. Three at a time at a load average of about 46, an earlier full run stopped fv_timing, fv_timing_rtp and fv_col_sched at the limit, so the target depends on the machine's load. Planted faults: all 17 caught (F9 as a BMC, F19 at three VBAs). Sizes and depths are in doc/formal.rst | `make formal`, `make formal-faults` |
 | Line and branch coverage of rtl/ over the unit and top-level tests | at least 90% of each, every cover point hit or listed | 4,592 of 4,621 lines (99.4%) and 1,466 of 1,495 branches (98.1%); every cover point of the test plan hit except the nine listed in dv/cov/gaps.txt with their reasons (Known issues, Coverage gaps) | `make coverage` |
@@ -211,7 +214,8 @@ found by review, with its reason.
 | Claim timing | weakness | A claim takes effect the cycle after its head is first held, so one admission of the other path can slip in |
 | Setup timing at 533 MHz | missed after four whole-design runs | Best register-to-register figure -46.5 ps (first run, on an earlier RTL). The fourth run has -255.2 ps on 906 endpoints, one path family from a flop of cou_axi_port through the exclusion and grant of cou_qos_arb to the ports' write burst counters and the deficits, and a register-to-output miss of 712.4 ps from the drift update to o_phyctl_value. A version that updated the counters and the deficits from a registered grant was built (the unit segments sum to 1,769.5 ps against 1,876, doc/architecture.rst, Admission grant), but it stopped pseudo-channel 0 for 260 cycles in row_random seed 222, so it is not in this release. The stop was traced to a cycle in the row generator's order between candidate rows, which left no candidate chosen; the order now falls back to a total order in that case (doc/architecture.rst, Choice of the next sequence), and with that fallback the registered grant was rebuilt so that B leaves in the same cycle as before. In unit runs (`make synth` steps, tops cou_qos_arb, cou_axi_port and cou_qos) it gave register to register +427.7 ps, +735.0 ps and +342.4 ps, and the segments of the admission path sum to 1,792.6 ps against 1,876. That build passed the qos_arb, axi_port and row_gen unit testbenches and the core-group, shares, latency and row_random runs with figures equal to this release's, but it was not run through the whole suite, the planted faults or a whole-design synthesis, so it is not in this release. A fifth run, on the RTL with the timing tracker split and before the registered refresh enable, was stopped by its 12,600 s limit while ABC mapped the 160th module of the hierarchy, with the machine loaded three to six times over by other builds. Two earlier whole-design runs of this release did not finish either: one was killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one was stopped by the 3,600 s limit of syn/synth.sh under load; a third, of the RTL with the registered grant, was stopped when that change was taken out. The PHY control outputs are still combinational (a registered version was built with the shadowed drift taps and is not in this release) |
 | Layout (make pnr) | failing check, partial | cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map has no clock and needs a budget of its own; cou_rdpath (20,453 cells) is over the 20,000-cell limit of this round; cou_addr_map, cou_apb_cdc, cou_regs and cou_timing were not laid out, because the shared machine had too little free memory for most of the time available |
-| Admission rules of the specification not yet built | feature not built | The specification now states return space reserved when a read starts, reads of one ID admitted in request order across both pseudo-channels, an R burst started only once every beat is admitted, at most one admitted RD_row that cannot start per pseudo-channel for a port whose return space is full, VBA ownership from the choice of a sequence, and the aged-row token with its ROW_AGE register (0x16C), with a row start bound of 21,128 cycles and a 64-byte read bound sum of 507 cycles. The Murphi admission model checks these rules. The RTL still runs the earlier rules (column-head claims, return space reserved at admission) and ROW_AGE reads 0. A first build of the return-space rule did not raise port 0's share in shares_8422_mix (0.284 to 0.294 against 0.5), stopped a pseudo-channel in shares_8422_rows, and raised the claiming reads of row_overdue_claims to 1,161 cycles, so it is not in this release. The two faults that the verifier found in these rules are closed in the specification and the model: a RD_row whose port cannot reserve is now passed by the rows of other ports to any 4 KB block, so a stalled port's row no longer holds back other ports' rows on its VBA, and a RD_row head that could not reserve is admitted only while two RD_row entries of its pseudo-channel are free and its VBA holds no row, so such rows no longer fill the row queue (model variant admission_no_park_leaves_entry stops on the row entry check without the rule). The RTL builds neither |
+| Admission rules of the specification not yet built | feature not built | The specification states return space reserved when a read starts, reads of one ID admitted in request order across both pseudo-channels, an R burst started only once every beat is admitted, at most one admitted RD_row that cannot start per pseudo-channel for a port whose return space is full and at most two such rows among the four RD_row entries, the column-read exception and promotion, VBA ownership from the choice of a sequence, and the aged-row token with its ROW_AGE register (0x16C). The AXI ports build their side: reservation at read start with the rsv_ok, promote and parked flags (Courante-HBMC microarchitecture, AXI port), ID order across both pseudo-channels and R only after admission, checked by the axi_port testbench with a row-start stub and by fv_axi_rd_order. The row generators do not yet choose a RD_row against its port's rsv_ok nor report its start, so the top level starts a RD_row at its admission and shows every port the others as parked, which keeps return space reserved at admission at the top level, and port 0 of shares_8422_rows gets 0.327 to 0.348 of the data cycles (seed 212). A trial on a copy of the RTL (not in this release) that gated the row generator's choice on rsv_ok and took its start event gave port 0 0.4557 to 0.4673 over the 11 windows of shares_8422_rows (seed 212), while shares_8422_mix stayed at 0.2806 to 0.2988 (seed 213) and the stalled-port tests stopped on the row generator's progress assertion, which counts rows that cannot reserve as work. VBA ownership, the aged-row token and the new row choice are not built, and ROW_AGE reads 0 |
+| Return space freed in ring order | weakness | A port frees the slots of sent beats back to its ring in ring order, so while R beats of one ID pass those of another its free space is below the specification's F, and a column read or a row can wait longer than the specification requires. The two-entry limit on parked rows uses each port's registered parked flag, and a port's promote flag is raised the cycle after the column read reaches its queue head |
 | Drift tracking with shadowed main taps | feature not built | The grouped rounds with four probe-tap sets per direction, the commit of shadowed main taps in a held data cycle and the registered PHY control port were built and brought train_drift_write and train_drift_collide under 1% (0.677% and 0.931% with turnarounds and commits), but their commits moved main taps against the round's own measurement in train_drift_turn_stream, train_drift_reverse and a core reset in the middle of a round (up to 2.59 taps from the eye centre), and the probe interval of train_drift and train_drift_reverse passed 6 us by up to 226 cycles (doc/design_review.rst, finding 19). Merged onto this release's RTL and rerun one seed at a time: train_drift_collide (0.931%), train_reset_drift (0.610%), train_drift_reverse seeds 1 and 2 and train_reset_mid_round seed 2 pass, while train_drift still fails on its probe interval (3,218 cycles against 3,198), train_drift_turn_stream on one PC1 commit that moved five read taps the wrong way (2.64 taps from the centre) and train_drift_write_stream on its share (1.102%). A revision that returns each maintenance read with its probe-tap set (the round took probe results in return order, which the scheduler does not keep), charges a round the idle time of its two turnarounds and lowers the reset DRIFT_PERIOD to 2,800 cycles was written but has not been built or run, so the build is not in this release |
 | Coverage gaps | open cover points | `make coverage` passes with nine cover points listed in dv/cov/gaps.txt. Two are of the aged-row token, which is not built. Three are unreachable by construction: PREA in command phase 1 (named point and cross bin), because PREA is only the first command after a core reset, and a WR_row to a VBA whose partner bank alone has a refresh due, because refresh owes and blocks whole VBAs, so the requirement of every command kind in both phases is not met for PREA. Four were reached by an earlier run and are not reached on this release: a WR_row admitted while its VBA is owed refresh (c_wr_row_refresh_due) and the refresh that follows it, and the column read and write queues full; the cause was not traced. row_odd_ccds, row_queue_full, weight_rewrite_zero and train_claim_drift were added for the other points that the earlier run missed and reach them |
 | Urgent-write bound check | weakness | full_queues and read_behind_write_stream take each write's admission from the admission output inside the design (tb_top.dut.adm_valid and adm), which is the specification's ordering point but not a port. The bound's hit-run term assumes that reads arriving later in the write's bank are not older than the capped run, which a long run of other banks' reads could break |
