@@ -118,10 +118,10 @@ with the row generator and with the other ports.
 =================  =========  ==================================================
 Signal             Direction  Meaning
 =================  =========  ==================================================
-rd_start_valid     in         A client RD_row is chosen for the first time
+rd_start_valid     in         A client RD_row was first chosen in the last cycle
 rd_start_port      in         Port of that RD_row
 rd_start_burst     in         Burst-table index the RD_row was admitted with
-rsv_ok             out        The port's oldest unchosen RD_row fits (registered)
+rsv_ok             out        The port's oldest unchosen RD_row fits, low on a start
 promote            out        A column read waits for an unstarted RD_row of its ID
 parked             out        The port holds an admitted RD_row that cannot start
 parked (others)    in         The parked flags of the other ports
@@ -370,7 +370,8 @@ the description above is of the build that still runs the earlier ones
   reads that have not started and its free slots F. It offers a column read
   past an unstarted row read only when the read's ID has no older unstarted
   read and 64 x W is at most F - 1, and it raises a promotion flag for the
-  oldest unstarted row read of a column head's own ID. It flags a row read
+  oldest unstarted row read of a column head's own ID and for the unstarted
+  row reads ahead of that one on its pseudo-channel. It flags a row read
   head that would be parked.
 * cou_qos_arb gives each head exactly one class of the specification's
   class table. Claims, claimed-row promotion and the VBA hold of a row head

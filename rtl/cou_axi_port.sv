@@ -61,11 +61,11 @@ module cou_axi_port
 
     // RD_row sequences chosen by the row generators, and this port's
     // reservation and promotion flags toward them
-    input  logic    [NUM_PC-1:0] i_rd_start_valid,
-    input  req_id_t [NUM_PC-1:0] i_rd_start_port,
-    input  burst_t  [NUM_PC-1:0] i_rd_start_burst,
-    output logic    [NUM_PC-1:0] o_rsv_ok,
-    output logic    [NUM_PC-1:0] o_promote,
+    input  logic   [NUM_PC-1:0] i_rd_start_valid,
+    input  port_t  [NUM_PC-1:0] i_rd_start_port,
+    input  burst_t [NUM_PC-1:0] i_rd_start_burst,
+    output logic   [NUM_PC-1:0] o_rsv_ok,
+    output logic   [NUM_PC-1:0] o_promote,
 
     // Parked RD_rows of every port, and whether this port holds one
     input  logic [NUM_PC-1:0][NUM_PORTS-1:0] i_parked,
@@ -445,7 +445,7 @@ module cou_axi_port
     assign head_first[pc] = queue_head[pc].first;
     assign head_last[pc]  = queue_head[pc].last;
     assign head_grant[pc] = i_req_grant[pc] && !queue_head[pc].req.write;
-    assign rd_start[pc]   = i_rd_start_valid[pc] && (i_rd_start_port[pc] == req_id_t'(PORT));
+    assign rd_start[pc]   = i_rd_start_valid[pc] && (i_rd_start_port[pc] == port_t'(PORT));
 
     // Two or more other ports hold a parked RD_row here
     always_comb begin

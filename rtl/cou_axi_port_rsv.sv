@@ -188,7 +188,9 @@ module cou_axi_port_rsv
     end
   end
 
-  assign o_rsv_ok = rsv_ok_r;
+  // The start of a row comes a cycle after its choice, when the registered
+  // flag still describes that row, so the flag is withheld in that cycle.
+  assign o_rsv_ok = rsv_ok_r && !i_start;
   assign o_parked = !park_ok_r;
 
   // ===========================================================================

@@ -97,128 +97,138 @@ module cou_hbmc
   // Signals
   // ===========================================================================
   // Configuration
-  timing_t                                         timing;
-  qos_cfg_t                                        qos_cfg;
-  partition_t  [     NUM_PORTS-1:0]                partition;
-  sched_cfg_t                                      sched_cfg;
-  logic                                            ecc_en;
-  logic                                            refresh_en;
-  logic        [     REF_CAP_W-1:0]                ref_cap;
-  logic                                            train_start;
-  logic        [DRIFT_PERIOD_W-1:0]                drift_period;
-  logic        [DRIFT_BUDGET_W-1:0]                drift_budget;
+  timing_t                                           timing;
+  qos_cfg_t                                          qos_cfg;
+  partition_t  [     NUM_PORTS-1:0]                  partition;
+  sched_cfg_t                                        sched_cfg;
+  logic                                              ecc_en;
+  logic                                              refresh_en;
+  logic        [     REF_CAP_W-1:0]                  ref_cap;
+  logic                                              train_start;
+  logic        [DRIFT_PERIOD_W-1:0]                  drift_period;
+  logic        [DRIFT_BUDGET_W-1:0]                  drift_budget;
 
   // Register bridge
-  logic                                            reg_req;
-  logic                                            reg_write;
-  logic        [    APB_ADDR_W-1:0]                reg_addr;
-  logic        [    APB_DATA_W-1:0]                reg_wdata;
-  logic                                            reg_ack;
-  logic        [    APB_DATA_W-1:0]                reg_rdata;
+  logic                                              reg_req;
+  logic                                              reg_write;
+  logic        [    APB_ADDR_W-1:0]                  reg_addr;
+  logic        [    APB_DATA_W-1:0]                  reg_wdata;
+  logic                                              reg_ack;
+  logic        [    APB_DATA_W-1:0]                  reg_rdata;
 
   // Port to arbiter, per port and pseudo-channel
-  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_req_valid;
-  req_t        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_req;
-  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_req_grant;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_req_valid;
+  req_t        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_req;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_req_grant;
 
-  // Row read starts and return-space flags, per port and pseudo-channel
-  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_rsv_ok;
-  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_promote;
-  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_parked;
-  logic        [        NUM_PC-1:0]                rd_start_valid;
-  req_id_t     [        NUM_PC-1:0]                rd_start_port;
-  burst_t      [        NUM_PC-1:0]                rd_start_burst;
+  // Return-space flags, per port and pseudo-channel
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_rsv_ok;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_promote;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_parked;
 
   // Port to write buffer
-  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_valid;
-  wb_slot_t    [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_slot;
-  axi_data_t   [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_data;
-  axi_strb_t   [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_strb;
-  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_ready;
-  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_free_valid;
-  wb_slot_t    [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_free_slot;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_wb_valid;
+  wb_slot_t    [     NUM_PORTS-1:0][     NUM_PC-1:0] port_wb_slot;
+  axi_data_t   [     NUM_PORTS-1:0][     NUM_PC-1:0] port_wb_data;
+  axi_strb_t   [     NUM_PORTS-1:0][     NUM_PC-1:0] port_wb_strb;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_wb_ready;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_wb_free_valid;
+  wb_slot_t    [     NUM_PORTS-1:0][     NUM_PC-1:0] port_wb_free_slot;
 
   // Read path to return buffers
-  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_rb_valid;
-  rb_slot_t    [     NUM_PORTS-1:0][   NUM_PC-1:0] port_rb_slot;
-  axi_data_t   [     NUM_PORTS-1:0][   NUM_PC-1:0] port_rb_data;
-  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_rb_err;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_rb_valid;
+  rb_slot_t    [     NUM_PORTS-1:0][     NUM_PC-1:0] port_rb_slot;
+  axi_data_t   [     NUM_PORTS-1:0][     NUM_PC-1:0] port_rb_data;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_rb_err;
 
   // Port statistics
-  logic        [     NUM_PORTS-1:0]                stat_rd_beat;
-  logic        [     NUM_PORTS-1:0]                stat_wr_beat;
-  logic        [     NUM_PORTS-1:0]                stat_rd_first;
-  logic        [     NUM_PORTS-1:0][    LAT_W-1:0] stat_rd_lat;
+  logic        [     NUM_PORTS-1:0]                  stat_rd_beat;
+  logic        [     NUM_PORTS-1:0]                  stat_wr_beat;
+  logic        [     NUM_PORTS-1:0]                  stat_rd_first;
+  logic        [     NUM_PORTS-1:0][      LAT_W-1:0] stat_rd_lat;
 
   // Admission and retirement per pseudo-channel
-  logic        [        NUM_PC-1:0][ NUM_REQS-1:0] arb_req_valid;
-  req_t        [        NUM_PC-1:0][ NUM_REQS-1:0] arb_req;
-  logic        [        NUM_PC-1:0][ NUM_REQS-1:0] arb_req_grant;
-  logic        [        NUM_PC-1:0]                adm_valid;
-  adm_t        [        NUM_PC-1:0]                adm;
-  logic        [        NUM_PC-1:0]                rd_retire_valid;
-  req_id_t     [        NUM_PC-1:0]                rd_retire_src;
-  logic        [        NUM_PC-1:0]                wr_retire_valid;
-  req_id_t     [        NUM_PC-1:0]                wr_retire_src;
-  logic        [        NUM_PC-1:0][NUM_BANKS-1:0] col_pending;
-  logic        [        NUM_PC-1:0]                pc_ready;
+  logic        [        NUM_PC-1:0][   NUM_REQS-1:0] arb_req_valid;
+  req_t        [        NUM_PC-1:0][   NUM_REQS-1:0] arb_req;
+  logic        [        NUM_PC-1:0][   NUM_REQS-1:0] arb_req_grant;
+  logic        [        NUM_PC-1:0]                  adm_valid;
+  adm_t        [        NUM_PC-1:0]                  adm;
+  logic        [        NUM_PC-1:0]                  rd_retire_valid;
+  req_id_t     [        NUM_PC-1:0]                  rd_retire_src;
+  logic        [        NUM_PC-1:0]                  wr_retire_valid;
+  req_id_t     [        NUM_PC-1:0]                  wr_retire_src;
+  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0] col_pending;
+  logic        [        NUM_PC-1:0]                  pc_ready;
 
   // Write data and slot release per pseudo-channel
-  logic        [        NUM_PC-1:0][ NUM_REQS-1:0] wb_wr_valid;
-  wb_slot_t    [        NUM_PC-1:0][ NUM_REQS-1:0] wb_wr_slot;
-  axi_data_t   [        NUM_PC-1:0][ NUM_REQS-1:0] wb_wr_data;
-  axi_strb_t   [        NUM_PC-1:0][ NUM_REQS-1:0] wb_wr_strb;
-  logic        [        NUM_PC-1:0][ NUM_REQS-1:0] wb_wr_ready;
-  logic        [        NUM_PC-1:0]                wb_free_valid;
-  wb_slot_t    [        NUM_PC-1:0]                wb_free_slot;
+  logic        [        NUM_PC-1:0][   NUM_REQS-1:0] wb_wr_valid;
+  wb_slot_t    [        NUM_PC-1:0][   NUM_REQS-1:0] wb_wr_slot;
+  axi_data_t   [        NUM_PC-1:0][   NUM_REQS-1:0] wb_wr_data;
+  axi_strb_t   [        NUM_PC-1:0][   NUM_REQS-1:0] wb_wr_strb;
+  logic        [        NUM_PC-1:0][   NUM_REQS-1:0] wb_wr_ready;
+  logic        [        NUM_PC-1:0]                  wb_free_valid;
+  wb_slot_t    [        NUM_PC-1:0]                  wb_free_slot;
 
   // Read data, training captures and status per pseudo-channel
-  logic        [        NUM_PC-1:0]                rb_valid;
-  req_id_t     [        NUM_PC-1:0]                rb_port;
-  rb_slot_t    [        NUM_PC-1:0]                rb_slot;
-  axi_data_t   [        NUM_PC-1:0]                rb_data;
-  logic        [        NUM_PC-1:0]                rb_err;
-  logic        [        NUM_PC-1:0]                maint_valid;
-  phy_data_t   [        NUM_PC-1:0]                maint_data;
-  ecc_event_t  [        NUM_PC-1:0]                ecc_event;
-  logic        [        NUM_PC-1:0][          3:0] ecc_corr_inc;
-  logic        [        NUM_PC-1:0][          3:0] ecc_uncorr_inc;
-  logic        [        NUM_PC-1:0]                gate_error;
+  logic        [        NUM_PC-1:0]                  rb_valid;
+  req_id_t     [        NUM_PC-1:0]                  rb_port;
+  rb_slot_t    [        NUM_PC-1:0]                  rb_slot;
+  axi_data_t   [        NUM_PC-1:0]                  rb_data;
+  logic        [        NUM_PC-1:0]                  rb_err;
+  logic        [        NUM_PC-1:0]                  maint_valid;
+  phy_data_t   [        NUM_PC-1:0]                  maint_data;
+  ecc_event_t  [        NUM_PC-1:0]                  ecc_event;
+  logic        [        NUM_PC-1:0][            3:0] ecc_corr_inc;
+  logic        [        NUM_PC-1:0][            3:0] ecc_uncorr_inc;
+  logic        [        NUM_PC-1:0]                  gate_error;
 
   // Row path and refresh per pseudo-channel
-  logic        [        NUM_PC-1:0]                row_retire_valid;
-  logic        [        NUM_PC-1:0]                row_retire_write;
-  logic        [        NUM_PC-1:0][ NUM_VBAS-1:0] row_pending;
-  logic        [        NUM_PC-1:0][ NUM_VBAS-1:0] row_vba_full;
-  logic        [        NUM_PC-1:0][ NUM_VBAS-1:0] col_claim;
-  logic        [        NUM_PC-1:0][ NUM_VBAS-1:0] vba_block;
-  logic        [        NUM_PC-1:0]                ref_shadow;
-  logic        [        NUM_PC-1:0]                ref_postpone_inc;
-  logic        [        NUM_PC-1:0]                ref_forced_inc;
+  logic        [        NUM_PC-1:0]                  row_retire_valid;
+  logic        [        NUM_PC-1:0]                  row_retire_write;
+  logic        [        NUM_PC-1:0][   NUM_VBAS-1:0] row_pending;
+  vba_state_e  [        NUM_PC-1:0][   NUM_VBAS-1:0] vba_state;
+  logic        [        NUM_PC-1:0]                  token_valid;
+  vba_t        [        NUM_PC-1:0]                  token_vba;
+  logic        [        NUM_PC-1:0][   NUM_VBAS-1:0] col_held;
+  logic        [        NUM_PC-1:0][   NUM_VBAS-1:0] vba_block;
+  logic        [        NUM_PC-1:0]                  ref_shadow;
+  logic        [        NUM_PC-1:0]                  ref_postpone_inc;
+  logic        [        NUM_PC-1:0]                  ref_forced_inc;
 
-  logic                                            ready;
+  logic                                              ready;
+
+  // Queued rows per pseudo-channel, for the block order at admission
+  row_entry_t  [        NUM_PC-1:0][ROW_QUEUE_N-1:0] row_entry;
+
+  // Row reads between the ports and the row generators
+  logic        [        NUM_PC-1:0][  NUM_PORTS-1:0] rsv_ok;
+  logic        [        NUM_PC-1:0][  NUM_PORTS-1:0] promote;
+  logic        [        NUM_PC-1:0][  NUM_PORTS-1:0] parked;
+  logic        [        NUM_PC-1:0]                  rd_start_valid;
+  port_t       [        NUM_PC-1:0]                  rd_start_port;
+  burst_t      [        NUM_PC-1:0]                  rd_start_burst;
 
   // Maintenance requester
-  logic                                            sw_phyctl_valid;
-  logic                                            sw_phyctl_pc;
-  phyctl_sel_e                                     sw_phyctl_sel;
-  logic        [PHYCTL_INDEX_W-1:0]                sw_phyctl_index;
-  logic        [PHYCTL_VALUE_W-1:0]                sw_phyctl_value;
-  logic                                            init_done;
-  logic                                            train_busy;
-  logic                                            train_error;
-  logic                                            res_req;
-  logic        [               7:0]                res_addr;
-  logic        [              31:0]                train_info;
-  logic        [              31:0]                res_data;
-  logic                                            drift_update_inc;
-  logic                                            drift_probe_inc;
-  logic        [        NUM_PC-1:0]                train_active;
-  row_cmd_t    [        NUM_PC-1:0]                mrs_cmd;
-  logic        [        NUM_PC-1:0]                mrs_grant;
-  logic        [        NUM_PC-1:0]                rd_inflight;
-  logic        [        NUM_PC-1:0]                wr_inflight;
-  logic        [        NUM_PC-1:0][NUM_BANKS-1:0] maint_bank_close;
+  logic                                              sw_phyctl_valid;
+  logic                                              sw_phyctl_pc;
+  phyctl_sel_e                                       sw_phyctl_sel;
+  logic        [PHYCTL_INDEX_W-1:0]                  sw_phyctl_index;
+  logic        [PHYCTL_VALUE_W-1:0]                  sw_phyctl_value;
+  logic                                              init_done;
+  logic                                              train_busy;
+  logic                                              train_error;
+  logic                                              res_req;
+  logic        [               7:0]                  res_addr;
+  logic        [              31:0]                  train_info;
+  logic        [              31:0]                  res_data;
+  logic                                              drift_update_inc;
+  logic                                              drift_probe_inc;
+  logic        [        NUM_PC-1:0]                  train_active;
+  row_cmd_t    [        NUM_PC-1:0]                  mrs_cmd;
+  logic        [        NUM_PC-1:0]                  mrs_grant;
+  logic        [        NUM_PC-1:0]                  rd_inflight;
+  logic        [        NUM_PC-1:0]                  wr_inflight;
+  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0] maint_bank_close;
 
   // ===========================================================================
   // APB bridge and registers
@@ -342,7 +352,7 @@ module cou_hbmc
         .i_rd_start_burst(rd_start_burst),
         .o_rsv_ok        (port_rsv_ok[p]),
         .o_promote       (port_promote[p]),
-        .i_parked        ({NUM_PC{{NUM_PORTS{1'b1}}}}),
+        .i_parked        (parked),
         .o_parked        (port_parked[p]),
         .o_wb_valid      (port_wb_valid[p]),
         .o_wb_slot       (port_wb_slot[p]),
@@ -364,19 +374,6 @@ module cou_hbmc
   end
 
   // ===========================================================================
-  // Row read starts
-  // ===========================================================================
-  // The row generators do not yet choose a RD_row against its port's
-  // rsv_ok, so a RD_row starts at its admission instead, and every port sees
-  // the others as parked, which holds a RD_row head until its 64 slots fit.
-  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_rd_start
-    assign rd_start_valid[pc] = adm_valid[pc] && adm[pc].req.row && !adm[pc].req.write
-                             && (adm[pc].src != req_id_t'(MAINT_REQ));
-    assign rd_start_port[pc] = adm[pc].src;
-    assign rd_start_burst[pc] = adm[pc].req.burst;
-  end
-
-  // ===========================================================================
   // Crossbar between ports and pseudo-channels
   // ===========================================================================
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_xbar
@@ -385,6 +382,11 @@ module cou_hbmc
       assign arb_req_valid[pc][p] = port_req_valid[p][pc];
       assign arb_req[pc][p] = port_req[p][pc];
       assign port_req_grant[p][pc] = arb_req_grant[pc][p];
+
+      // Return-space flags toward the row generator and the other ports
+      assign rsv_ok[pc][p] = port_rsv_ok[p][pc];
+      assign promote[pc][p] = port_promote[p][pc];
+      assign parked[pc][p] = port_parked[p][pc];
       assign wb_wr_valid[pc][p] = port_wb_valid[p][pc];
       assign wb_wr_slot[pc][p] = port_wb_slot[p][pc];
       assign wb_wr_data[pc][p] = port_wb_data[p][pc];
@@ -425,11 +427,12 @@ module cou_hbmc
       .i_wr_retire_src   (wr_retire_src),
       .i_row_retire_valid(row_retire_valid),
       .i_row_retire_write(row_retire_write),
-      .i_col_pending     (col_pending),
-      .i_row_pending     (row_pending),
+      .i_vba_state       (vba_state),
+      .i_token_valid     (token_valid),
+      .i_token_vba       (token_vba),
+      .i_entry           (row_entry),
       .i_vba_block       (vba_block),
-      .i_vba_full        (row_vba_full),
-      .o_col_claim       (col_claim)
+      .o_col_held        (col_held)
   );
 
   // ===========================================================================
@@ -537,12 +540,13 @@ module cou_hbmc
         .i_timing          (timing),
         .i_sched_cfg       (sched_cfg),
         .i_weight          (qos_cfg.weight),
+        .i_row_age         (qos_cfg.row_age),
         .i_ecc_en          (ecc_en),
         .i_refresh_en      (refresh_en),
         .i_ref_cap         (ref_cap),
         .i_adm_valid       (adm_valid[pc]),
         .i_adm             (adm[pc]),
-        .i_col_claim       (col_claim[pc]),
+        .i_col_held        (col_held[pc]),
         .o_rd_retire_valid (rd_retire_valid[pc]),
         .o_rd_retire_src   (rd_retire_src[pc]),
         .o_wr_retire_valid (wr_retire_valid[pc]),
@@ -551,9 +555,17 @@ module cou_hbmc
         .o_row_retire_write(row_retire_write[pc]),
         .o_col_pending     (col_pending[pc]),
         .o_row_pending     (row_pending[pc]),
-        .o_vba_full        (row_vba_full[pc]),
         .o_vba_block       (vba_block[pc]),
         .o_ready           (pc_ready[pc]),
+        .o_vba_state       (vba_state[pc]),
+        .o_token_valid     (token_valid[pc]),
+        .o_token_vba       (token_vba[pc]),
+        .o_entry           (row_entry[pc]),
+        .i_rsv_ok          (rsv_ok[pc]),
+        .i_promote         (promote[pc]),
+        .o_rd_start_valid  (rd_start_valid[pc]),
+        .o_rd_start_port   (rd_start_port[pc]),
+        .o_rd_start_burst  (rd_start_burst[pc]),
         .i_wb_valid        (wb_wr_valid[pc]),
         .i_wb_slot         (wb_wr_slot[pc]),
         .i_wb_data         (wb_wr_data[pc]),

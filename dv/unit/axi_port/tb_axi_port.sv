@@ -68,11 +68,13 @@ module tb_axi_port;
   logic                        stat_rd_first;
   logic       [     LAT_W-1:0] stat_rd_lat;
   logic       [    NUM_PC-1:0] rd_start_valid;
-  req_id_t    [    NUM_PC-1:0] rd_start_port;
+  port_t      [    NUM_PC-1:0] rd_start_port;
   burst_t     [    NUM_PC-1:0] rd_start_burst;
   logic       [    NUM_PC-1:0] rsv_ok;
   logic       [    NUM_PC-1:0] promote;
   logic       [    NUM_PC-1:0] start_cand;
+  logic       [    NUM_PC-1:0] start_go;
+  burst_t     [    NUM_PC-1:0] start_go_burst;
   logic       [    NUM_PC-1:0] start_other;
   burst_t     [    NUM_PC-1:0] start_cand_burst;
   burst_t     [    NUM_PC-1:0] start_other_burst;
@@ -84,12 +86,12 @@ module tb_axi_port;
 
   // Row-start stub in place of the row generators: the oldest admitted RD_row
   // of the port on a pseudo-channel is chosen only while the port shows
-  // rsv_ok there. Starts of other ports' rows are driven now and then.
+  // rsv_ok there, and its start is reported in the next cycle, as the row
+  // generator does. Starts of other ports' rows are driven now and then.
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_start
-    assign rd_start_valid[pc] = (start_cand[pc] && rsv_ok[pc]) || start_other[pc];
-    assign rd_start_port[pc]  = start_other[pc] ? req_id_t'((PORT + 1) % NUM_PORTS)
-                                                : req_id_t'(PORT);
-    assign rd_start_burst[pc] = start_other[pc] ? start_other_burst[pc] : start_cand_burst[pc];
+    assign rd_start_valid[pc] = start_go[pc] || start_other[pc];
+    assign rd_start_port[pc]  = start_other[pc] ? port_t'((PORT + 1) % NUM_PORTS) : port_t'(PORT);
+    assign rd_start_burst[pc] = start_other[pc] ? start_other_burst[pc] : start_go_burst[pc];
 
     // Parked rows of the other ports come from the stub
     always_comb begin
@@ -745,7 +747,7 @@ module tb_axi_port;
 
   function automatic void check_rows(int pc);
     bit due;
-    due = promote_wanted(pc) && !(rd_start_valid[pc] && (rd_start_port[pc] == req_id_t'(PORT)));
+    due = promote_wanted(pc) && !(rd_start_valid[pc] && (rd_start_port[pc] == port_t'(PORT)));
 
     // Head waiting for an older read of its ID on the other pseudo-channel
     if (u_dut.head_read[pc] && (exp_rd[pc].size() > 0)) begin
@@ -907,7 +909,7 @@ module tb_axi_port;
       end
       for (int pc = 0; pc < 2; pc++) check_rows(pc);
       for (int pc = 0; pc < 2; pc++) begin
-        if (rd_start_valid[pc] && (rd_start_port[pc] == req_id_t'(PORT))) on_row_start(pc);
+        if (rd_start_valid[pc] && (rd_start_port[pc] == port_t'(PORT))) on_row_start(pc);
         if (req_grant[pc]) on_grant(pc);
         if (rb_valid[pc] && (rb_sent[pc] == null)) begin
           fail($sformatf("return on pc %0d without a piece", pc));
@@ -941,6 +943,7 @@ module tb_axi_port;
       rb_valid <= '0;
       wb_free_valid <= '0;
       start_cand <= '0;
+      start_go <= '0;
       start_other <= '0;
       parked_others <= '0;
     end else begin
@@ -1011,6 +1014,8 @@ module tb_axi_port;
     // Back end
     for (int pc = 0; pc < 2; pc++) begin
       grant_en[pc] <= 1'(chance(p_grant));
+      start_go[pc] <= start_cand[pc] && rsv_ok[pc];
+      start_go_burst[pc] <= start_cand_burst[pc];
       start_cand[pc] <= 1'b0;
       start_other[pc] <= 1'b0;
       if (chance(p_opark)) begin
@@ -1019,7 +1024,7 @@ module tb_axi_port;
       if ((rows_waiting[pc].size() > 0) && chance(p_start)) begin
         start_cand[pc] <= 1'b1;
         start_cand_burst[pc] <= burst_t'(rows_waiting[pc][0].dut_burst);
-      end else if (chance(p_other)) begin
+      end else if (!(start_cand[pc] && rsv_ok[pc]) && chance(p_other)) begin
         start_other[pc] <= 1'b1;
         start_other_burst[pc] <= burst_t'($urandom);
       end
