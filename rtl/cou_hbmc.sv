@@ -97,136 +97,140 @@ module cou_hbmc
   // Signals
   // ===========================================================================
   // Configuration
-  timing_t                                         timing;
-  qos_cfg_t                                        qos_cfg;
-  partition_t  [     NUM_PORTS-1:0]                partition;
-  sched_cfg_t                                      sched_cfg;
-  logic                                            ecc_en;
-  logic                                            refresh_en;
-  logic        [     REF_CAP_W-1:0]                ref_cap;
-  logic                                            train_start;
-  logic        [DRIFT_PERIOD_W-1:0]                drift_period;
-  logic        [DRIFT_BUDGET_W-1:0]                drift_budget;
+  timing_t                                           timing;
+  qos_cfg_t                                          qos_cfg;
+  partition_t  [     NUM_PORTS-1:0]                  partition;
+  sched_cfg_t                                        sched_cfg;
+  logic                                              ecc_en;
+  logic                                              refresh_en;
+  logic        [     REF_CAP_W-1:0]                  ref_cap;
+  logic                                              train_start;
+  logic        [DRIFT_PERIOD_W-1:0]                  drift_period;
+  logic        [DRIFT_BUDGET_W-1:0]                  drift_budget;
 
   // Register bridge
-  logic                                            reg_req;
-  logic                                            reg_write;
-  logic        [    APB_ADDR_W-1:0]                reg_addr;
-  logic        [    APB_DATA_W-1:0]                reg_wdata;
-  logic                                            reg_ack;
-  logic        [    APB_DATA_W-1:0]                reg_rdata;
+  logic                                              reg_req;
+  logic                                              reg_write;
+  logic        [    APB_ADDR_W-1:0]                  reg_addr;
+  logic        [    APB_DATA_W-1:0]                  reg_wdata;
+  logic                                              reg_ack;
+  logic        [    APB_DATA_W-1:0]                  reg_rdata;
 
   // Port to arbiter, per port and pseudo-channel
-  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_req_valid;
-  req_t        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_req;
-  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_req_grant;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_req_valid;
+  req_t        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_req;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_req_grant;
+
+  // Return-space flags, per port and pseudo-channel
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_rsv_ok;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_promote;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_parked;
 
   // Port to write buffer
-  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_valid;
-  wb_slot_t    [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_slot;
-  axi_data_t   [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_data;
-  axi_strb_t   [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_strb;
-  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_ready;
-  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_free_valid;
-  wb_slot_t    [     NUM_PORTS-1:0][   NUM_PC-1:0] port_wb_free_slot;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_wb_valid;
+  wb_slot_t    [     NUM_PORTS-1:0][     NUM_PC-1:0] port_wb_slot;
+  axi_data_t   [     NUM_PORTS-1:0][     NUM_PC-1:0] port_wb_data;
+  axi_strb_t   [     NUM_PORTS-1:0][     NUM_PC-1:0] port_wb_strb;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_wb_ready;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_wb_free_valid;
+  wb_slot_t    [     NUM_PORTS-1:0][     NUM_PC-1:0] port_wb_free_slot;
 
   // Read path to return buffers
-  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_rb_valid;
-  rb_slot_t    [     NUM_PORTS-1:0][   NUM_PC-1:0] port_rb_slot;
-  axi_data_t   [     NUM_PORTS-1:0][   NUM_PC-1:0] port_rb_data;
-  logic        [     NUM_PORTS-1:0][   NUM_PC-1:0] port_rb_err;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_rb_valid;
+  rb_slot_t    [     NUM_PORTS-1:0][     NUM_PC-1:0] port_rb_slot;
+  axi_data_t   [     NUM_PORTS-1:0][     NUM_PC-1:0] port_rb_data;
+  logic        [     NUM_PORTS-1:0][     NUM_PC-1:0] port_rb_err;
 
   // Port statistics
-  logic        [     NUM_PORTS-1:0]                stat_rd_beat;
-  logic        [     NUM_PORTS-1:0]                stat_wr_beat;
-  logic        [     NUM_PORTS-1:0]                stat_rd_first;
-  logic        [     NUM_PORTS-1:0][    LAT_W-1:0] stat_rd_lat;
+  logic        [     NUM_PORTS-1:0]                  stat_rd_beat;
+  logic        [     NUM_PORTS-1:0]                  stat_wr_beat;
+  logic        [     NUM_PORTS-1:0]                  stat_rd_first;
+  logic        [     NUM_PORTS-1:0][      LAT_W-1:0] stat_rd_lat;
 
   // Admission and retirement per pseudo-channel
-  logic        [        NUM_PC-1:0][ NUM_REQS-1:0] arb_req_valid;
-  req_t        [        NUM_PC-1:0][ NUM_REQS-1:0] arb_req;
-  logic        [        NUM_PC-1:0][ NUM_REQS-1:0] arb_req_grant;
-  logic        [        NUM_PC-1:0]                adm_valid;
-  adm_t        [        NUM_PC-1:0]                adm;
-  logic        [        NUM_PC-1:0]                rd_retire_valid;
-  req_id_t     [        NUM_PC-1:0]                rd_retire_src;
-  logic        [        NUM_PC-1:0]                wr_retire_valid;
-  req_id_t     [        NUM_PC-1:0]                wr_retire_src;
-  logic        [        NUM_PC-1:0][NUM_BANKS-1:0] col_pending;
-  logic        [        NUM_PC-1:0]                pc_ready;
+  logic        [        NUM_PC-1:0][   NUM_REQS-1:0] arb_req_valid;
+  req_t        [        NUM_PC-1:0][   NUM_REQS-1:0] arb_req;
+  logic        [        NUM_PC-1:0][   NUM_REQS-1:0] arb_req_grant;
+  logic        [        NUM_PC-1:0]                  adm_valid;
+  adm_t        [        NUM_PC-1:0]                  adm;
+  logic        [        NUM_PC-1:0]                  rd_retire_valid;
+  req_id_t     [        NUM_PC-1:0]                  rd_retire_src;
+  logic        [        NUM_PC-1:0]                  wr_retire_valid;
+  req_id_t     [        NUM_PC-1:0]                  wr_retire_src;
+  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0] col_pending;
+  logic        [        NUM_PC-1:0]                  pc_ready;
 
   // Write data and slot release per pseudo-channel
-  logic        [        NUM_PC-1:0][ NUM_REQS-1:0] wb_wr_valid;
-  wb_slot_t    [        NUM_PC-1:0][ NUM_REQS-1:0] wb_wr_slot;
-  axi_data_t   [        NUM_PC-1:0][ NUM_REQS-1:0] wb_wr_data;
-  axi_strb_t   [        NUM_PC-1:0][ NUM_REQS-1:0] wb_wr_strb;
-  logic        [        NUM_PC-1:0][ NUM_REQS-1:0] wb_wr_ready;
-  logic        [        NUM_PC-1:0]                wb_free_valid;
-  wb_slot_t    [        NUM_PC-1:0]                wb_free_slot;
+  logic        [        NUM_PC-1:0][   NUM_REQS-1:0] wb_wr_valid;
+  wb_slot_t    [        NUM_PC-1:0][   NUM_REQS-1:0] wb_wr_slot;
+  axi_data_t   [        NUM_PC-1:0][   NUM_REQS-1:0] wb_wr_data;
+  axi_strb_t   [        NUM_PC-1:0][   NUM_REQS-1:0] wb_wr_strb;
+  logic        [        NUM_PC-1:0][   NUM_REQS-1:0] wb_wr_ready;
+  logic        [        NUM_PC-1:0]                  wb_free_valid;
+  wb_slot_t    [        NUM_PC-1:0]                  wb_free_slot;
 
   // Read data, training captures and status per pseudo-channel
-  logic        [        NUM_PC-1:0]                rb_valid;
-  req_id_t     [        NUM_PC-1:0]                rb_port;
-  rb_slot_t    [        NUM_PC-1:0]                rb_slot;
-  axi_data_t   [        NUM_PC-1:0]                rb_data;
-  logic        [        NUM_PC-1:0]                rb_err;
-  logic        [        NUM_PC-1:0]                maint_valid;
-  phy_data_t   [        NUM_PC-1:0]                maint_data;
-  ecc_event_t  [        NUM_PC-1:0]                ecc_event;
-  logic        [        NUM_PC-1:0][          3:0] ecc_corr_inc;
-  logic        [        NUM_PC-1:0][          3:0] ecc_uncorr_inc;
-  logic        [        NUM_PC-1:0]                gate_error;
+  logic        [        NUM_PC-1:0]                  rb_valid;
+  req_id_t     [        NUM_PC-1:0]                  rb_port;
+  rb_slot_t    [        NUM_PC-1:0]                  rb_slot;
+  axi_data_t   [        NUM_PC-1:0]                  rb_data;
+  logic        [        NUM_PC-1:0]                  rb_err;
+  logic        [        NUM_PC-1:0]                  maint_valid;
+  phy_data_t   [        NUM_PC-1:0]                  maint_data;
+  ecc_event_t  [        NUM_PC-1:0]                  ecc_event;
+  logic        [        NUM_PC-1:0][            3:0] ecc_corr_inc;
+  logic        [        NUM_PC-1:0][            3:0] ecc_uncorr_inc;
+  logic        [        NUM_PC-1:0]                  gate_error;
 
   // Row path and refresh per pseudo-channel
-  logic        [        NUM_PC-1:0]                row_retire_valid;
-  logic        [        NUM_PC-1:0]                row_retire_write;
-  logic        [        NUM_PC-1:0][ NUM_VBAS-1:0] row_pending;
-  vba_state_e  [        NUM_PC-1:0][ NUM_VBAS-1:0] vba_state;
-  logic        [        NUM_PC-1:0]                token_valid;
-  vba_t        [        NUM_PC-1:0]                token_vba;
-  logic        [        NUM_PC-1:0][ NUM_VBAS-1:0] col_held;
-  logic        [        NUM_PC-1:0][ NUM_VBAS-1:0] vba_block;
-  logic        [        NUM_PC-1:0]                ref_shadow;
-  logic        [        NUM_PC-1:0]                ref_postpone_inc;
-  logic        [        NUM_PC-1:0]                ref_forced_inc;
+  logic        [        NUM_PC-1:0]                  row_retire_valid;
+  logic        [        NUM_PC-1:0]                  row_retire_write;
+  logic        [        NUM_PC-1:0][   NUM_VBAS-1:0] row_pending;
+  vba_state_e  [        NUM_PC-1:0][   NUM_VBAS-1:0] vba_state;
+  logic        [        NUM_PC-1:0]                  token_valid;
+  vba_t        [        NUM_PC-1:0]                  token_vba;
+  logic        [        NUM_PC-1:0][   NUM_VBAS-1:0] col_held;
+  logic        [        NUM_PC-1:0][   NUM_VBAS-1:0] vba_block;
+  logic        [        NUM_PC-1:0]                  ref_shadow;
+  logic        [        NUM_PC-1:0]                  ref_postpone_inc;
+  logic        [        NUM_PC-1:0]                  ref_forced_inc;
 
-  logic                                            ready;
+  logic                                              ready;
 
   // Queued rows per pseudo-channel, for the block order at admission
-  row_entry_t [NUM_PC-1:0][ROW_QUEUE_N-1:0] row_entry;
+  row_entry_t  [        NUM_PC-1:0][ROW_QUEUE_N-1:0] row_entry;
 
-  // Port side of the row reads, tied off until the ports reserve return
-  // space at the start of a read. Today's ports reserve at acceptance, so
-  // they can always reserve for an admitted row read.
-  logic [NUM_PC-1:0][NUM_PORTS-1:0] rsv_ok;
-  logic [NUM_PC-1:0][NUM_PORTS-1:0] promote;
-  logic [NUM_PC-1:0]                rd_start_valid;
-  port_t [NUM_PC-1:0]               rd_start_port;
-  burst_t [NUM_PC-1:0]              rd_start_burst;
+  // Row reads between the ports and the row generators
+  logic        [        NUM_PC-1:0][  NUM_PORTS-1:0] rsv_ok;
+  logic        [        NUM_PC-1:0][  NUM_PORTS-1:0] promote;
+  logic        [        NUM_PC-1:0][  NUM_PORTS-1:0] parked;
+  logic        [        NUM_PC-1:0]                  rd_start_valid;
+  port_t       [        NUM_PC-1:0]                  rd_start_port;
+  burst_t      [        NUM_PC-1:0]                  rd_start_burst;
 
   // Maintenance requester
-  logic                                            sw_phyctl_valid;
-  logic                                            sw_phyctl_pc;
-  phyctl_sel_e                                     sw_phyctl_sel;
-  logic        [PHYCTL_INDEX_W-1:0]                sw_phyctl_index;
-  logic        [PHYCTL_VALUE_W-1:0]                sw_phyctl_value;
-  logic                                            init_done;
-  logic                                            train_busy;
-  logic                                            train_error;
-  logic                                            res_req;
-  logic        [               7:0]                res_addr;
-  logic        [              31:0]                train_info;
-  logic        [              31:0]                res_data;
-  logic                                            drift_update_inc;
-  logic                                            drift_probe_inc;
-  logic        [        NUM_PC-1:0]                train_active;
-  row_cmd_t    [        NUM_PC-1:0]                mrs_cmd;
-  logic        [        NUM_PC-1:0]                mrs_grant;
-  logic        [        NUM_PC-1:0]                rd_inflight;
-  logic        [        NUM_PC-1:0]                wr_inflight;
-  logic        [        NUM_PC-1:0][NUM_BANKS-1:0] maint_bank_close;
-  logic        [        NUM_PC-1:0][NUM_PHASES-1:0] maint_hold_rd;
-  logic        [        NUM_PC-1:0][NUM_PHASES-1:0] maint_hold_wr;
+  logic                                              sw_phyctl_valid;
+  logic                                              sw_phyctl_pc;
+  phyctl_sel_e                                       sw_phyctl_sel;
+  logic        [PHYCTL_INDEX_W-1:0]                  sw_phyctl_index;
+  logic        [PHYCTL_VALUE_W-1:0]                  sw_phyctl_value;
+  logic                                              init_done;
+  logic                                              train_busy;
+  logic                                              train_error;
+  logic                                              res_req;
+  logic        [               7:0]                  res_addr;
+  logic        [              31:0]                  train_info;
+  logic        [              31:0]                  res_data;
+  logic                                              drift_update_inc;
+  logic                                              drift_probe_inc;
+  logic        [        NUM_PC-1:0]                  train_active;
+  row_cmd_t    [        NUM_PC-1:0]                  mrs_cmd;
+  logic        [        NUM_PC-1:0]                  mrs_grant;
+  logic        [        NUM_PC-1:0]                  rd_inflight;
+  logic        [        NUM_PC-1:0]                  wr_inflight;
+  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0] maint_bank_close;
+  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0] maint_hold_rd;
+  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0] maint_hold_wr;
 
   // ===========================================================================
   // APB bridge and registers
@@ -308,56 +312,63 @@ module cou_hbmc
     cou_axi_port #(
         .PORT(p)
     ) u_axi_port (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_awvalid      (i_axi_awvalid[p]),
-        .o_awready      (o_axi_awready[p]),
-        .i_awid         (i_axi_awid[p]),
-        .i_awaddr       (i_axi_awaddr[p]),
-        .i_awlen        (i_axi_awlen[p]),
-        .i_awsize       (i_axi_awsize[p]),
-        .i_awburst      (i_axi_awburst[p]),
-        .i_awuser       (i_axi_awuser[p]),
-        .i_wvalid       (i_axi_wvalid[p]),
-        .o_wready       (o_axi_wready[p]),
-        .i_wdata        (i_axi_wdata[p]),
-        .i_wstrb        (i_axi_wstrb[p]),
-        .i_wlast        (i_axi_wlast[p]),
-        .o_bvalid       (o_axi_bvalid[p]),
-        .i_bready       (i_axi_bready[p]),
-        .o_bid          (o_axi_bid[p]),
-        .o_bresp        (o_axi_bresp[p]),
-        .i_arvalid      (i_axi_arvalid[p]),
-        .o_arready      (o_axi_arready[p]),
-        .i_arid         (i_axi_arid[p]),
-        .i_araddr       (i_axi_araddr[p]),
-        .i_arlen        (i_axi_arlen[p]),
-        .i_arsize       (i_axi_arsize[p]),
-        .i_arburst      (i_axi_arburst[p]),
-        .i_aruser       (i_axi_aruser[p]),
-        .o_rvalid       (o_axi_rvalid[p]),
-        .i_rready       (i_axi_rready[p]),
-        .o_rid          (o_axi_rid[p]),
-        .o_rdata        (o_axi_rdata[p]),
-        .o_rresp        (o_axi_rresp[p]),
-        .o_rlast        (o_axi_rlast[p]),
-        .i_partition    (partition[p]),
-        .o_req_valid    (port_req_valid[p]),
-        .o_req          (port_req[p]),
-        .i_req_grant    (port_req_grant[p]),
-        .o_wb_valid     (port_wb_valid[p]),
-        .o_wb_slot      (port_wb_slot[p]),
-        .o_wb_data      (port_wb_data[p]),
-        .o_wb_strb      (port_wb_strb[p]),
-        .i_wb_ready     (port_wb_ready[p]),
-        .i_wb_free_valid(port_wb_free_valid[p]),
-        .i_wb_free_slot (port_wb_free_slot[p]),
-        .i_rb_valid     (port_rb_valid[p]),
-        .i_rb_slot      (port_rb_slot[p]),
-        .i_rb_data      (port_rb_data[p]),
-        .i_rb_err       (port_rb_err[p]),
-        .o_stat_rd_first(stat_rd_first[p]),
-        .o_stat_rd_lat  (stat_rd_lat[p])
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_awvalid       (i_axi_awvalid[p]),
+        .o_awready       (o_axi_awready[p]),
+        .i_awid          (i_axi_awid[p]),
+        .i_awaddr        (i_axi_awaddr[p]),
+        .i_awlen         (i_axi_awlen[p]),
+        .i_awsize        (i_axi_awsize[p]),
+        .i_awburst       (i_axi_awburst[p]),
+        .i_awuser        (i_axi_awuser[p]),
+        .i_wvalid        (i_axi_wvalid[p]),
+        .o_wready        (o_axi_wready[p]),
+        .i_wdata         (i_axi_wdata[p]),
+        .i_wstrb         (i_axi_wstrb[p]),
+        .i_wlast         (i_axi_wlast[p]),
+        .o_bvalid        (o_axi_bvalid[p]),
+        .i_bready        (i_axi_bready[p]),
+        .o_bid           (o_axi_bid[p]),
+        .o_bresp         (o_axi_bresp[p]),
+        .i_arvalid       (i_axi_arvalid[p]),
+        .o_arready       (o_axi_arready[p]),
+        .i_arid          (i_axi_arid[p]),
+        .i_araddr        (i_axi_araddr[p]),
+        .i_arlen         (i_axi_arlen[p]),
+        .i_arsize        (i_axi_arsize[p]),
+        .i_arburst       (i_axi_arburst[p]),
+        .i_aruser        (i_axi_aruser[p]),
+        .o_rvalid        (o_axi_rvalid[p]),
+        .i_rready        (i_axi_rready[p]),
+        .o_rid           (o_axi_rid[p]),
+        .o_rdata         (o_axi_rdata[p]),
+        .o_rresp         (o_axi_rresp[p]),
+        .o_rlast         (o_axi_rlast[p]),
+        .i_partition     (partition[p]),
+        .o_req_valid     (port_req_valid[p]),
+        .o_req           (port_req[p]),
+        .i_req_grant     (port_req_grant[p]),
+        .i_rd_start_valid(rd_start_valid),
+        .i_rd_start_port (rd_start_port),
+        .i_rd_start_burst(rd_start_burst),
+        .o_rsv_ok        (port_rsv_ok[p]),
+        .o_promote       (port_promote[p]),
+        .i_parked        (parked),
+        .o_parked        (port_parked[p]),
+        .o_wb_valid      (port_wb_valid[p]),
+        .o_wb_slot       (port_wb_slot[p]),
+        .o_wb_data       (port_wb_data[p]),
+        .o_wb_strb       (port_wb_strb[p]),
+        .i_wb_ready      (port_wb_ready[p]),
+        .i_wb_free_valid (port_wb_free_valid[p]),
+        .i_wb_free_slot  (port_wb_free_slot[p]),
+        .i_rb_valid      (port_rb_valid[p]),
+        .i_rb_slot       (port_rb_slot[p]),
+        .i_rb_data       (port_rb_data[p]),
+        .i_rb_err        (port_rb_err[p]),
+        .o_stat_rd_first (stat_rd_first[p]),
+        .o_stat_rd_lat   (stat_rd_lat[p])
     );
 
     assign stat_rd_beat[p] = o_axi_rvalid[p] && i_axi_rready[p];
@@ -373,6 +384,11 @@ module cou_hbmc
       assign arb_req_valid[pc][p] = port_req_valid[p][pc];
       assign arb_req[pc][p] = port_req[p][pc];
       assign port_req_grant[p][pc] = arb_req_grant[pc][p];
+
+      // Return-space flags toward the row generator and the other ports
+      assign rsv_ok[pc][p] = port_rsv_ok[p][pc];
+      assign promote[pc][p] = port_promote[p][pc];
+      assign parked[pc][p] = port_parked[p][pc];
       assign wb_wr_valid[pc][p] = port_wb_valid[p][pc];
       assign wb_wr_slot[pc][p] = port_wb_slot[p][pc];
       assign wb_wr_data[pc][p] = port_wb_data[p][pc];
@@ -526,13 +542,6 @@ module cou_hbmc
   // ===========================================================================
   // Pseudo-channel back ends
   // ===========================================================================
-  assign rsv_ok  = '1;
-  assign promote = '0;
-
-  // Row read start events, for the ports once they reserve at the start
-  logic unused_rd_start;
-  assign unused_rd_start = ^{rd_start_valid, rd_start_port, rd_start_burst};
-
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_pc
     cou_hbmc_pc #(
         .PC(pc)

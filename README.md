@@ -28,7 +28,10 @@ The list below is what this release contains and what its tests exercise.
 * Four AXI4 slave ports of 512 bits: INCR, WRAP and FIXED bursts, narrow
   transfers, 32 outstanding read and 32 outstanding write bursts per port
   plus two of each in the AR and AW skid buffers, R in AXI ID order from a 16 KB return buffer per port, B after WLAST and
-  admission.
+  admission. Return space is reserved in each port's request order when a
+  read starts, reads of one ID are admitted in request order across both
+  pseudo-channels, an R burst starts only once every piece of it is admitted,
+  and a port holds at most one parked row read per pseudo-channel.
 * Address mapper and firewall: pseudo-channel, virtual bank, bank, row and
   column decode, row and column classification, per-port partitions, the
   maintenance region and illegal bursts answered with SLVERR.
@@ -142,8 +145,8 @@ measured on the release before that change.
 | The same with a weight-1 reader whose VBA a weight-1 or weight-2 port keeps full of RD_row while weight-8 and weight-4 ports stream rows to the other VBAs, 96 reads per seed at random arrival times | at most 600 cycles | worst 365, 466, 476 and 470 cycles over four seeds, 0 of 384 reads over 600; 955 to 1,205 cycles on the RTL before claimed rows went first | `make test-top` (row_read_latency_passes) |
 | RD_row of a weight-1 port to a VBA of its own on PC0 while weight-8 and weight-4 ports stream RD_row to the other VBAs of PC0 and two ports keep up to three 64-byte reads each on the VBAs with queued rows, 64 victims per seed | no bound given for the RD_row; every burst completes with data checked; the 64-byte reads at most 600 cycles | worst 401, 356 and 308 cycles from ARVALID to the first R beat (464, 419 and 371 to RLAST) over seeds 245 to 247, at most 4 sequences on VBAs with a waiting 64-byte read started ahead of one victim; 64-byte reads worst 375, 304 and 353 cycles, 0 over 600 | `make test-top` (row_overdue_claims) |
 | Shares at 8/4/2/2, all ports saturated with 64-byte reads, every 100,000-cycle window on a 10,000-cycle step | each within 5% of its weight share | window 0: 0.4816/0.2592/0.1296/0.1296 at 1.977 beats per cycle; worst relative error 4.32% over 11 windows | `make test-top` (shares_8422) |
-| Shares at 8/4/2/2, every port streaming RD_row | each within 5% of its weight share | window 0: 0.3390/0.3306/0.1651/0.1653 at 1.993 beats per cycle, port 0 between 0.3367 and 0.3401 over 11 windows (seed 212); missed (known issue) | `make test-top` (shares_8422_rows) |
-| Shares at 8/4/2/2, half RD_row and half 64-byte reads | each within 5% of its weight share | window 0: 0.3666/0.3109/0.1642/0.1583, port 0 between 0.3657 and 0.3708 over 11 windows (seed 213); missed (known issue) | `make test-top` (shares_8422_mix) |
+| Shares at 8/4/2/2, every port streaming RD_row | each within 5% of its weight share | window 0: 0.4864/0.2570/0.1283/0.1283 at 1.995 beats per cycle, port 0 between 0.4839 and 0.4873 over 11 windows (seed 212), within 5% in every window; the test fails its backlog check (known issue) | `make test-top` (shares_8422_rows) |
+| Shares at 8/4/2/2, half RD_row and half 64-byte reads | each within 5% of its weight share | window 0: 0.4441/0.2765/0.1399/0.1394 at 1.926 beats per cycle, port 0 between 0.4359 and 0.4450 over 11 windows (seed 213); missed (known issue) | `make test-top` (shares_8422_mix) |
 | Weight rewrite with rows queued, port 2 from weight 1 to 8 | share rises | 0.2490 before, 0.3630 after, at 2.000 beats per cycle | `make test-top` (weight_rewrite_rows) |
 | 64-byte read after the B of a write to its block, under row load | at most 600 cycles | worst 418 cycles from ARVALID, mean 147 (was 2,148 before the column-work input of the command arbiter) | `make test-top` (write_read_load) |
 | 64-byte reads behind three write streams on PC0 | at most 600 cycles | worst 320 and 318 cycles over two seeds | `make test-top` (read_behind_write_stream) |
@@ -169,7 +172,7 @@ measured on the release before that change.
 | Drift at three times the required rate | no data errors | 0 client data errors, worst 2.30 taps | `make test-top` (train_drift_fast) |
 | Drift commits only in idle data cycles, one tap per round | proved | unbounded proof (abc pdr) at one bit per pseudo-channel, a commit lead of 5 cycles and latencies up to 7 tCK: 417 s wall, 412 s process time, run alone; a copy without the read hold of the commit cycle caught at step 36 (F9, BMC depth 48); both cover points of fv_drift_cover reached (commits on PC0 and PC1 at steps 36 and 39). A run at a lead of 8 and latencies up to 12 found a counterexample first (a write granted in the cycle of the choice reached the data cycle, because the hold started a cycle late), fixed by computing the hold in the cycle of the choice; the rerun at that size was stopped undecided at its 720 s limit | `make formal` (fv_drift), `make formal-faults` |
 | Top-level tests | all pass | 121 runs of 69 tests: 107 pass, 13 runs of 10 listed tests fail as listed (Known issues) and one run of a listed test passes (row_aged_pattern seed 259, reported XPASS); none fails unlisted. Run within `make ci` with coverage instrumentation | `make test` |
-| Unit testbenches | all pass | 202 of 202 runs pass over nine unit testbenches within `make ci` on the previous release. After the row choice change: row_gen 41 of 41 (new token_age, token_rsv, promote, vba_weighted, block_order and col_work tests and random port return space), qos_arb 19 of 19 (new block_order and train_stop tests) and regs 25 of 25; the other six testbenches were not rerun; of the changed files they compile only cou_pkg, to which types and a configuration field were added | `make test-unit` |
+| Unit testbenches | all pass | 202 of 202 runs pass over nine unit testbenches within `make ci` on the previous release. After the row choice change: row_gen 41 of 41 (new token_age, token_rsv, promote, vba_weighted, block_order and col_work tests and random port return space), qos_arb 19 of 19 (new block_order and train_stop tests) and regs 25 of 25. After return space is reserved at read start: axi_port 28 of 28, with seven new tests against a row-start stub (reservation order, the column-read exception, promotion, ID order across pseudo-channels, R only after admission, parked rows with RREADY low, and two other ports parked). The other five testbenches were not rerun; of the changed files they compile only cou_pkg, to which types and a configuration field were added | `make test-unit` |
 | Planted faults (53 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 52 killed and 1 waived (M37, the reset value of a register that is always loaded before use, proved equivalent by a k-induction miter, dv/mutants/equiv.sh). Within `make ci` 46 were killed, M37 proved equivalent and six of cou_refresh (M39 to M44) could not be applied, because the registered refresh enable had moved their lines; with their lines moved (M41 now on the registered postponement event) all six were run again alone and killed. M38 and M55 moved with the row choice fallback and were run again and killed | `make mutants-ci` |
 | SymbiYosys proofs | all proved, each decided within CI time | Within `make ci` (three jobs, 720 s limit per proof) all sixteen pass in 567 s: fv_qos BMC 30 at 7-bit deficits (270 s, the longest), fv_col_sched BMC 10 at 8 read and 4 write entries (241 s), fv_timing and fv_timing_rtp k-induction 12 (225 s, 166 s), fv_axi_rd_order BMC 14 (184 s), fv_refresh unbounded (abc pdr, 150 s), fv_firewall BMC 10 (109 s), fv_drift unbounded (38 s), fv_row_gen_live BMC 48 at three VBAs (65 s, a bounded result), the rest under 80 s. Three at a time at a load average of about 46, an earlier full run stopped fv_timing, fv_timing_rtp and fv_col_sched at the limit, so the target depends on the machine's load. Planted faults: all 17 caught (F9 as a BMC, F19 at three VBAs). Sizes and depths are in doc/formal.rst | `make formal`, `make formal-faults` |
 | Line and branch coverage of rtl/ over the unit and top-level tests | at least 90% of each, every cover point hit or listed | 4,592 of 4,621 lines (99.4%) and 1,466 of 1,495 branches (98.1%); every cover point of the test plan hit except the nine listed in dv/cov/gaps.txt with their reasons (Known issues, Coverage gaps) | `make coverage` |
@@ -215,7 +218,10 @@ found by review, with its reason.
 | cou_timing write data-bus map | weakness | Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case |
 | Setup timing at 533 MHz | missed after four whole-design runs | Best register-to-register figure -46.5 ps (first run, on an earlier RTL). The fourth run has -255.2 ps on 906 endpoints, one path family from a flop of cou_axi_port through the exclusion and grant of cou_qos_arb to the ports' write burst counters and the deficits, and a register-to-output miss of 712.4 ps from the drift update to o_phyctl_value. A version that updated the counters and the deficits from a registered grant was built (the unit segments sum to 1,769.5 ps against 1,876, doc/architecture.rst, Admission grant), but it stopped pseudo-channel 0 for 260 cycles in row_random seed 222, so it is not in this release. The stop was traced to a cycle in the row generator's order between candidate rows, which left no candidate chosen; the order now falls back to a total order in that case (doc/architecture.rst, Choice of the next sequence), and with that fallback the registered grant was rebuilt so that B leaves in the same cycle as before. In unit runs (`make synth` steps, tops cou_qos_arb, cou_axi_port and cou_qos) it gave register to register +427.7 ps, +735.0 ps and +342.4 ps, and the segments of the admission path sum to 1,792.6 ps against 1,876. That build passed the qos_arb, axi_port and row_gen unit testbenches and the core-group, shares, latency and row_random runs with figures equal to this release's, but it was not run through the whole suite, the planted faults or a whole-design synthesis, so it is not in this release. A fifth run, on the RTL with the timing tracker split and before the registered refresh enable, was stopped by its 12,600 s limit while ABC mapped the 160th module of the hierarchy, with the machine loaded three to six times over by other builds. Two earlier whole-design runs of this release did not finish either: one was killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one was stopped by the 3,600 s limit of syn/synth.sh under load; a third, of the RTL with the registered grant, was stopped when that change was taken out. The PHY control outputs are now registered in cou_maint after the choice of their owner, so the register-to-output path of the fourth run ends at a flop; no synthesis has been run on this RTL |
 | Layout (make pnr) | failing check, partial | cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map has no clock and needs a budget of its own; cou_rdpath (20,453 cells) is over the 20,000-cell limit of this round; cou_addr_map, cou_apb_cdc, cou_regs and cou_timing were not laid out, because the shared machine had too little free memory for most of the time available |
-| Admission rules of the specification not yet built | feature not built | The row choice as one total order, VBA ownership from the choice, the block order at admission and the aged-row token with its ROW_AGE register (0x16C, reset 512) are built. Return space reserved when a read starts, reads of one ID admitted in request order across both pseudo-channels, an R burst started only once every beat is admitted and at most one admitted RD_row that cannot start per pseudo-channel are rules of the ports and are not in this release: the row generator takes i_rsv_ok and i_promote per port, tied to 1 and 0 in cou_hbmc, and its row read start event is not connected. Unchosen client rows are not held back while training runs (review finding 24), because training still drains every queued row before it starts. The Murphi admission model found four rules that the specification now states and the RTL does not yet build: the rows a promoted row or the token holder must follow go with it, a promotion covers the port's rows ahead of the promoted one, a port's own WR_row to the block of its queued RD_row waits at admission, and the token is dropped during training |
+| Admission rules of the specification not yet built | feature not built | The row choice as one total order, VBA ownership from the choice, the block order at admission and the aged-row token with its ROW_AGE register (0x16C, reset 512) are built. The ports reserve return space when a read starts, admit the reads of one ID in request order across both pseudo-channels, start an R burst only once every piece of it is admitted and hold at most one parked RD_row per pseudo-channel, and they are connected to the row generators' rsv_ok, promote and start signals (Courante-HBMC microarchitecture, AXI port). Unchosen client rows are not held back while training runs (review finding 24), because training still drains every queued row before it starts. The Murphi admission model found four rules that the specification now states and the RTL does not yet build: the rows a promoted row or the token holder must follow go with it, a promotion covers the port's rows ahead of the promoted one, a port's own WR_row to the block of its queued RD_row waits at admission, and the token is dropped during training |
+| Progress assertion with rows that cannot reserve (row_adm_crossed, row_adm_stall_vba, row_adm_stall_token) | failing tests | Since the ports drive the row generators' rsv_ok, a row whose port's R channel is stalled stays queued and cannot be chosen, and the pseudo-channel's progress assertion (a_pc_progress, no command for 260 cycles with requests queued) counts such rows as queued work, so it fires while they are the only work (seed 1 of each). The three tests passed before the connection. The assertion's work term should leave out rows that cannot reserve; that change is not made in this release |
+| Row-stream shares backlog check (shares_8422_rows) | failing test | With return space reserved at read start, shares_8422_rows gives port 0 0.4839 to 0.4873, port 1 0.2562 to 0.2583 and ports 2 and 3 0.1280 to 0.1294 of the data cycles over 11 windows (seed 212), within 5% of 8/4/2/2, but the test fails its backlog check, because each port now accepts every read its stream offers (port 0 had no read to present on AR in 196,965 of 200,000 cycles). shares_8422_mix gives port 0 0.4359 to 0.4450 (seed 213) and rready_stall_rows a worst relative share error of 16.87% (seed 251), both still missed |
+| Return space freed in ring order | weakness | A port frees the slots of sent beats back to its ring in ring order, so while R beats of one ID pass those of another its free space is below the specification's F, and a column read or a row can wait longer than the specification requires. The limit of two parked rows among the four RD_row entries is kept by the ports from each other's registered parked flags, and a port's promote flag is raised the cycle after the column read reaches its queue head. The hold of a read head is a gated valid on the admission path, whose timing was not synthesized |
 | 64-byte read bound for reads queued deep | specification gap | The specification's sum is 507 cycles at the head of a port's queue and 556 behind a row read of its own ID, but 637 and 702 cycles for reads queued three and four deep on one port with a refresh batch in the wait (483 and 548 without), and 621 for a read behind two unstarted row reads of its port, above the 600-cycle target (doc/interface.rst, Latency bounds) |
 | Coverage gaps | open cover points | dv/cov/gaps.txt lists two cover points, both unreachable by construction: PREA in command phase 1 (the named point and its cross bin), because PREA is only the first command after a core reset, so the requirement of every command kind in both phases is not met for PREA. The partner-refresh case is now the cover point of a WR_row held at admission while its VBA's batch closes it (c_wr_row_held_in_batch), because the specification closes the whole VBA for its batch. The points of the aged-row token were taken off the list when the token was built, and whether the suite reaches them is measured by `make coverage` |
 | Row start and 64-byte read bound monitor (cou_bound_mon) | weakness | The monitor in every top-level test sees only the ports, the PHY commands and APB. It takes a row's start as the ACT A of its recognised sequence, and starts a row read's clock no earlier than the ACT A of its port's older row reads, so that clock can start a few cycles late by the time from an older row's choice to its ACT A. It checks 64-byte reads at the requirement's 600 cycles and only counts those above the specification's 507. Reads and rows outside the specification's cases (the recovery after a core reset, another port's 64-byte traffic, maintenance traffic, training, RREADY low, an older row read of the port, two refresh batches, weight 0, registers off reset) are left out and counted per rule in each test's log, so in tests with 64-byte traffic on several ports most reads are not checked |
