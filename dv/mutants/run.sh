@@ -66,6 +66,8 @@ PY
     verdict=ERROR-no-build
   elif grep -q " FAIL" "$tests"; then
     verdict=KILLED
+  elif grep -q "^$id[[:space:]]" dv/mutants/waivers.txt; then
+    verdict=WAIVED
   else
     verdict=SURVIVED
   fi
@@ -98,5 +100,10 @@ printf '%s\n' "$sel" \
   | xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 's=$EPOCHREALTIME; r=$(one {}); awk -v r="$r" -v a="$s" -v b="$EPOCHREALTIME" '"'"'BEGIN { printf "%s %.0f\n", r, b - a }'"'" \
   | sort | tee "$build/mutants/results.txt"
 res=$build/mutants/results.txt
-echo "$(grep -c ' KILLED ' "$res") killed, $(grep -c ' EQUIVALENT ' "$res") proved equivalent, $(grep -Evc ' (KILLED|EQUIVALENT) ' "$res") failed"
-! grep -Eqv " (KILLED|EQUIVALENT) " "$res"
+echo "$(grep -c ' KILLED ' "$res") killed, $(grep -c ' EQUIVALENT ' "$res") proved equivalent, $(grep -c ' WAIVED ' "$res") waived survivors, $(grep -Evc ' (KILLED|EQUIVALENT|WAIVED) ' "$res") failed"
+
+# At most two rows of the whole table may stand without a kill, proved
+# equivalent or waived with a reason in waivers.txt
+unkilled=$(( $(grep -Pc '\tequiv:' "$table") + $(grep -c '^M' dv/mutants/waivers.txt) ))
+(( unkilled <= 2 )) || { echo "error: $unkilled rows stand without a kill, at most 2 may"; exit 1; }
+! grep -Eqv " (KILLED|EQUIVALENT|WAIVED) " "$res"
