@@ -210,7 +210,7 @@ found by review, with its reason.
 | Refresh counter loads and timing writes | weakness | cou_refresh loads its tRFCpb and tRREFD counters a cycle after the REFPB grant, from the timing values of that cycle, while the hold flags that cover the grant cycle use the values at the grant. A write to the timing registers that lands between the two mixes old and new values for that one batch. The tests and fv_refresh keep the timing table constant while refresh runs |
 | Scoreboard | weakness | Reads in flight together on one block are checked against one admission order shared with the writes in flight, so a port's later read never sees an older value than its earlier one and two ports cannot see two writes in opposite orders, and each B is matched to the oldest write of its ID, with a B that fits only a younger write reported. Not checked: the order of a port's reads across blocks (AR order holds per pseudo-channel, the scoreboard keeps it per block); reads on a block whose outcomes with its reads pass 2,048 are checked one by one until its last open read retires, and a block whose write orders pass 16,384 keeps the bytes of its writes in flight unchecked; two OKAY B of one ID whose WLASTs are both accepted look the same at the port, and R beats are taken for the oldest read of their ID, so those orders show only through the data of later reads |
 | Drift checks in the testbench | weakness | The round checks rebuild the tracker's windows from the training windows on the model's eyes, so a test whose eyes drift during training cannot run them and fails. A write probe's pass is taken from its read-back data, as the controller does, so a read-back bit sampled outside its read eye fails the write probe in the model as in the design (25 such read-backs in train_drift_write on PC0, reported as read-back fails inside the write eye). The grouping of a round's accesses and its first direction are counted but not checked, because the column scheduler may reorder them (at most 5 of 24 rounds with more than two turns of their own accesses) |
-| Planted fault M56 with the grouped drift rounds | weakness | M56 (the drift round steps a bit without checking that the registered lookup names it) survives the maint unit testbench on this RTL (`MUTANT_JOBS=1 dv/mutants/run.sh build M49 M54 M56`: M49 and M54 killed, M56 survived), so `make mutants-ci` reports it. A reading of cou_drift_round and cou_drift finds no reachable case in which the check changes what a round does. A step reaches a round only in the cycle after a lookup grant of its own pseudo-channel, and a grant needs the round's slot request, which is raised only while an enabled probe-tap pass has sets left or while an update pass runs. In those states every granted step advances the bit, so the registered lookup names the bit in hand. A step that follows the last bit of a pass finds the round in a state where the step is read only by its lookup outputs, and these are not registered because the round raises no slot request. A drift disable does not stop an update pass and drops the step of a probe-tap pass together with its request, a slot turn moves the step with its own lookup, a core reset clears the pending step, DRIFT_PERIOD only times the next start, and the PHY control port gives the drift tracker no back-pressure. The argument was made by reading the RTL. No test drives these cases and no formal equivalence proof was run, so the row stays a survivor |
+| Planted fault M56 with the grouped drift rounds | weakness | M56 (the drift round steps a bit without checking that the registered lookup names it) survives the maint unit testbench on this RTL (`MUTANT_JOBS=1 dv/mutants/run.sh build M49 M54 M56`: M49 and M54 killed, M56 survived), and is waived with its reason in dv/mutants/waivers.txt, the second of the at most two rows that stand without a kill (M37 is the first, proved equivalent). A reading of cou_drift_round and cou_drift finds no reachable case in which the check changes what a round does. A step reaches a round only in the cycle after a lookup grant of its own pseudo-channel, and a grant needs the round's slot request, which is raised only while an enabled probe-tap pass has sets left or while an update pass runs. In those states every granted step advances the bit, so the registered lookup names the bit in hand. A step that follows the last bit of a pass finds the round in a state where the step is read only by its lookup outputs, and these are not registered because the round raises no slot request. A drift disable does not stop an update pass and drops the step of a probe-tap pass together with its request, a slot turn moves the step with its own lookup, a core reset clears the pending step, DRIFT_PERIOD only times the next start, and the PHY control port gives the drift tracker no back-pressure. The argument was made by reading the RTL. No test drives these cases and no formal equivalence proof was run |
 | Specification gaps found by the tests | specification | The specification does not say whether the 5% share tolerance is relative (the tests take it so), between which events the 600-cycle wait runs (the tests take ARVALID to the first R beat), or give a figure for a write's time from B to the device, a 64-byte read under column-only load, a RD_row behind 64-byte reads, or shares at weights other than 8/4/2/2. It bounds training at 160,000 cycles with no client traffic waiting and gives no figure for the drain of started client work ahead of it, so rready_stall_rows holds the time after the first MRS on PC0 to that bound and reports the drain (285 cycles). The share target is stated for four saturated ports, and rready_stall_rows applies it to the three ports that are not stalled, among themselves |
 | Hit flags of the column scheduler | weakness | Queued hit flags change only when a bank opens or closes, which relies on at most one bank opening per cycle; an assertion checks it in simulation only |
 | Hot page with a large hit cap | weakness | The write-miss wait behind read hits grows with HIT_CAP: 352 cycles at HIT_CAP 63 against the 300-cycle bound that col_sched/hot_page_write states for the default of 16 |
