@@ -768,7 +768,8 @@ columns. The other outputs are listed below.
                       the cycle after ACT A of a sequence on v to the cycle
                       after its last column, otherwise IDLE
    o_bank_need[b]     Bank b is open and its VBA has a row request but no
-                      sequence whose ACT A has been granted
+                      sequence whose ACT A has been granted, while training
+                      is not running
    ================== ==========================================================
 
 Admission keeps column requests off a VBA with row requests, so o_bank_need
@@ -883,15 +884,19 @@ Training engine
 ---------------
 
 cou_train is one sequencer for the channel. It holds client admission on
-both pseudo-channels (i_train_active of each arbiter), waits until both
-back ends and both ports have been idle for 16 cycles, and then trains PC0
-and PC1 in turn. Every sweep point writes the probe taps of all 72 bits, one
-PHY control update per cycle, and then issues its operation. The window of
-each bit is tracked by cou_train_window as the sweep goes: the current run
-of passing taps and the longest run so far, with a second copy that keeps
-the windows of the best Vref. Centres, edge distances and eye widths are
-computed for one bit per cycle while the main taps are written, and the
-worst-bit width of a Vref code is found by the same one-bit-per-cycle scan.
+both pseudo-channels (i_train_active of each arbiter), waits 16 cycles with
+no VBA owned by a chosen or running row sequence, no column request pending,
+no burst in flight and both maintenance ports idle, and then trains PC0 and
+PC1 in turn. The row generators choose no row while training runs, and a
+queued row asks no bank closed then, so rows that were admitted but not
+chosen stay queued through training and never hold it. Every sweep point
+writes the probe taps of all 72 bits, one PHY control update per cycle, and
+then issues its operation. The window of each bit is tracked by
+cou_train_window as the sweep goes: the current run of passing taps and the
+longest run so far, with a second copy that keeps the windows of the best
+Vref. Centres, edge distances and eye widths are computed for one bit per
+cycle while the main taps are written, and the worst-bit width of a Vref
+code is found by the same one-bit-per-cycle scan.
 
 The sweeps dominate the training time. A point costs 72 control updates and
 one maintenance round trip, and each pseudo-channel has ten sweeps of 64

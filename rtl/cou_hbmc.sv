@@ -181,6 +181,7 @@ module cou_hbmc
   logic        [        NUM_PC-1:0]                row_retire_valid;
   logic        [        NUM_PC-1:0]                row_retire_write;
   logic        [        NUM_PC-1:0][ NUM_VBAS-1:0] row_pending;
+  logic        [        NUM_PC-1:0][ NUM_VBAS-1:0] row_owned;
   vba_state_e  [        NUM_PC-1:0][ NUM_VBAS-1:0] vba_state;
   logic        [        NUM_PC-1:0]                token_valid;
   vba_t        [        NUM_PC-1:0]                token_vba;
@@ -471,7 +472,7 @@ module cou_hbmc
       .i_drift_period    (drift_period),
       .i_drift_budget    (drift_budget),
       .i_col_pending     (col_pending),
-      .i_row_pending     (row_pending),
+      .i_row_owned       (row_owned),
       .i_rd_inflight     (rd_burst),
       .i_wr_inflight     (wr_burst),
       .i_shadow          (ref_shadow),
@@ -522,6 +523,11 @@ module cou_hbmc
   logic unused_rd_start;
   assign unused_rd_start = ^{rd_start_valid, rd_start_port, rd_start_burst};
 
+  // Queued rows per VBA, read only by the coverage monitors since training
+  // waits for owned VBAs alone
+  logic unused_row_pending;
+  assign unused_row_pending = ^row_pending;
+
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_pc
     cou_hbmc_pc #(
         .PC(pc)
@@ -538,6 +544,7 @@ module cou_hbmc
         .i_adm_valid       (adm_valid[pc]),
         .i_adm             (adm[pc]),
         .i_col_held        (col_held[pc]),
+        .i_train_busy      (train_busy),
         .o_rd_retire_valid (rd_retire_valid[pc]),
         .o_rd_retire_src   (rd_retire_src[pc]),
         .o_wr_retire_valid (wr_retire_valid[pc]),
@@ -546,6 +553,7 @@ module cou_hbmc
         .o_row_retire_write(row_retire_write[pc]),
         .o_col_pending     (col_pending[pc]),
         .o_row_pending     (row_pending[pc]),
+        .o_row_owned       (row_owned[pc]),
         .o_vba_block       (vba_block[pc]),
         .o_ready           (pc_ready[pc]),
         .o_vba_state       (vba_state[pc]),

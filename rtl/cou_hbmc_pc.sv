@@ -24,6 +24,7 @@ module cou_hbmc_pc
     input  logic                    i_adm_valid,
     input  adm_t                    i_adm,
     input  logic    [ NUM_VBAS-1:0] i_col_held,
+    input  logic                    i_train_busy,
     output logic                    o_rd_retire_valid,
     output req_id_t                 o_rd_retire_src,
     output logic                    o_wr_retire_valid,
@@ -32,6 +33,7 @@ module cou_hbmc_pc
     output logic                    o_row_retire_write,
     output logic    [NUM_BANKS-1:0] o_col_pending,
     output logic    [ NUM_VBAS-1:0] o_row_pending,
+    output logic    [ NUM_VBAS-1:0] o_row_owned,
     output logic    [ NUM_VBAS-1:0] o_vba_block,
     output logic                    o_ready,
 
@@ -217,6 +219,7 @@ module cou_hbmc_pc
       .i_row_age         (i_row_age),
       .i_adm_valid       (i_adm_valid),
       .i_adm             (i_adm),
+      .i_train_busy      (i_train_busy),
       .i_rsv_ok          (i_rsv_ok),
       .i_promote         (i_promote),
       .o_rd_start_valid  (o_rd_start_valid),
@@ -246,6 +249,13 @@ module cou_hbmc_pc
       .o_col_first       (rg_col_first),
       .o_seq_active      (rg_seq_active)
   );
+
+  // VBAs held by a chosen or running sequence
+  always_comb begin
+    for (int v = 0; v < NUM_VBAS; v++) begin
+      o_row_owned[v] = o_vba_state[v] inside {VBA_READING, VBA_WRITING};
+    end
+  end
 
   // Refresh engine
   cou_refresh u_refresh (
@@ -427,7 +437,8 @@ module cou_hbmc_pc
   // legal gap is a VBA that holds all the queued work being closed and
   // refreshed: write recovery and precharge of its last column, tRC, the
   // tRFCpb of its batch, and the registered offers of the refresh-at-cap
-  // bound, with margin.
+  // bound, with margin. Rows left unchosen while training runs do not
+  // count, because none is chosen until training ends.
   localparam int PROGRESS_MARGIN = 64;
 
   logic [31:0] quiet_limit;
@@ -439,7 +450,7 @@ module cou_hbmc_pc
                          + 32'(i_timing.t_wr) + 32'(i_timing.t_rp) + 32'd2) >> 1)
                      + 32'(PROGRESS_MARGIN);
 
-  assign work_queued = (|o_row_pending) || (|o_col_pending);
+  assign work_queued = (|o_row_owned) || (|o_col_pending) || ((|o_row_pending) && !i_train_busy);
   assign issued_any = issued[0].valid || issued[1].valid;
 
   always_ff @(posedge i_clk) begin

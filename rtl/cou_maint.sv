@@ -17,7 +17,7 @@ module cou_maint
 
     // Back-end state per pseudo-channel
     input logic [NUM_PC-1:0][NUM_BANKS-1:0] i_col_pending,
-    input logic [NUM_PC-1:0][ NUM_VBAS-1:0] i_row_pending,
+    input logic [NUM_PC-1:0][ NUM_VBAS-1:0] i_row_owned,
     input logic [NUM_PC-1:0]                i_rd_inflight,
     input logic [NUM_PC-1:0]                i_wr_inflight,
     input logic [NUM_PC-1:0]                i_shadow,
@@ -154,7 +154,7 @@ module cou_maint
   always_comb begin
     idle = 1'b1;
     for (int pc = 0; pc < NUM_PC; pc++) begin
-      idle = idle && (i_col_pending[pc] == '0) && (i_row_pending[pc] == '0)
+      idle = idle && (i_col_pending[pc] == '0) && (i_row_owned[pc] == '0)
           && !i_rd_inflight[pc] && !i_wr_inflight[pc] && op_ready[pc] && !drift_busy;
     end
   end

@@ -15,9 +15,10 @@ module cou_row_gen
     input logic    [NUM_REQS-1:0][WEIGHT_W-1:0] i_weight,
     input logic    [   AGE_W-1:0]               i_row_age,
 
-    // Admission
+    // Admission and the training hold
     input logic i_adm_valid,
     input adm_t i_adm,
+    input logic i_train_busy,
 
     // Port side: return space, promotion and the start of a row read
     input  logic   [NUM_PORTS-1:0] i_rsv_ok,
@@ -306,8 +307,10 @@ module cou_row_gen
   end
 
   // The next sequence is chosen late in the running one, so a request of a
-  // heavier requester admitted meanwhile can still be taken.
-  assign choose = !next_valid_r
+  // heavier requester admitted meanwhile can still be taken. No row is
+  // chosen while training runs, so training waits only for the chosen and
+  // running sequences and the queued rows keep their places.
+  assign choose = !i_train_busy && !next_valid_r
                && (!run_valid_r
                    || (run_started_r && ((idx_t'(SEQ_COLS - 1) - run_idx_r) <= lead_r)));
 
@@ -565,7 +568,7 @@ module cou_row_gen
   always_comb begin
     o_bank_need = '0;
     for (int v = 0; v < NUM_VBAS; v++) begin
-      if (q_pending[v] && !started[v] && !col_busy[v]) begin
+      if (q_pending[v] && !started[v] && !col_busy[v] && !i_train_busy) begin
         o_bank_need[seq_bank_a(vba_t'(v))] = i_bank_open[seq_bank_a(vba_t'(v))];
         o_bank_need[seq_bank_b(vba_t'(v))] = i_bank_open[seq_bank_b(vba_t'(v))];
       end
@@ -785,6 +788,10 @@ module cou_row_gen
   a_slots_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (run_valid_r && next_valid_r) |-> (run_seq_r.vba != next_seq_r.vba));
+
+  // Training: no choice while it runs
+  a_no_choice_in_training :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_train_busy |-> !pick_valid);
 `endif
 
 endmodule

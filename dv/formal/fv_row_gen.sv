@@ -34,6 +34,7 @@ module fv_row_gen
     input logic        [     AGE_W-1:0]                   i_row_age,
     input logic                                           i_adm_valid,
     input adm_t                                           i_adm,
+    input logic                                           i_train_busy,
     input logic        [ NUM_PORTS-1:0]                   i_rsv_ok,
     input logic        [ NUM_PORTS-1:0]                   i_promote,
     input logic        [ NUM_BANKS-1:0]                   i_col_pending,
@@ -132,6 +133,7 @@ module fv_row_gen
       .i_row_age         (i_row_age),
       .i_adm_valid       (i_adm_valid),
       .i_adm             (i_adm),
+      .i_train_busy      (i_train_busy),
       .i_rsv_ok          (i_rsv_ok),
       .i_promote         (i_promote),
       .o_rd_start_valid  (rd_start_valid),
@@ -531,7 +533,7 @@ module fv_row_gen
       end else begin
         state_expect[v] = VBA_IDLE;
       end
-      if (pending_expect[v] && !act_a_r[v] && !col_busy[v]) begin
+      if (pending_expect[v] && !act_a_r[v] && !col_busy[v] && !i_train_busy) begin
         need_expect[bank_of(vba_t'(v), 1'b0)] = i_bank_open[bank_of(vba_t'(v), 1'b0)];
         need_expect[bank_of(vba_t'(v), 1'b1)] = i_bank_open[bank_of(vba_t'(v), 1'b1)];
       end
@@ -835,6 +837,14 @@ module fv_row_gen
           end
         end
       end
+      assert (!(i_train_busy && (|u_row_gen.u_queue.o_pick)));
+    end
+  end
+
+  // Progress is stated with training stopped
+  always_comb begin
+    if (LIVE) begin
+      assume (!i_train_busy);
     end
   end
 

@@ -37,6 +37,7 @@ module tb_maint;
   logic        [DRIFT_PERIOD_W-1:0]                drift_period;
   logic        [DRIFT_BUDGET_W-1:0]                drift_budget;
   logic        [        NUM_PC-1:0][NUM_BANKS-1:0] col_pending;
+  logic        [        NUM_PC-1:0][ NUM_VBAS-1:0] row_owned;
   logic        [        NUM_PC-1:0]                rd_inflight;
   logic        [        NUM_PC-1:0]                wr_inflight;
   logic        [        NUM_PC-1:0]                shadow;
@@ -91,7 +92,7 @@ module tb_maint;
       .i_drift_period    (drift_period),
       .i_drift_budget    (drift_budget),
       .i_col_pending     (col_pending),
-      .i_row_pending     ('0),
+      .i_row_owned       (row_owned),
       .i_rd_inflight     (rd_inflight),
       .i_wr_inflight     (wr_inflight),
       .i_shadow          (shadow),
@@ -216,6 +217,8 @@ module tb_maint;
   ret_t    returns     [NUM_PC] [$];
   launch_t launches    [NUM_PC] [$];
   longint  client_until[NUM_PC];
+  longint  row_until   [NUM_PC];
+  longint  train_grant_at;
   bit      client_write[NUM_PC];
   longint  last_issue  [NUM_PC];
 
@@ -270,7 +273,9 @@ module tb_maint;
         returns[pc].delete();
         launches[pc].delete();
         client_until[pc] = 0;
+        row_until[pc]    = 0;
       end
+      train_grant_at = 0;
       maint_valid   <= '0;
       wb_free_valid <= '0;
       wb_ready      <= '0;
@@ -279,6 +284,7 @@ module tb_maint;
       rd_inflight   <= '0;
       wr_inflight   <= '0;
       col_pending   <= '0;
+      row_owned     <= '0;
     end else begin
       for (int pc = 0; pc < NUM_PC; pc++) begin
         // Checks on what the DUT presents this cycle
@@ -288,6 +294,10 @@ module tb_maint;
 
         // Maintenance requests
         if (req_grant[pc]) begin
+          if (train_busy && row_owned != '0) begin
+            fail($sformatf("training request on pc%0d while a row sequence owns a VBA", pc));
+          end
+          if (train_busy && train_grant_at == 0) train_grant_at = cycle;
           c.write = req[pc].write;
           c.col   = int'(req[pc].col);
           c.probe = req[pc].probe;
@@ -367,6 +377,7 @@ module tb_maint;
         rd_inflight[pc] <= (returns[pc].size() != 0) || (client_until[pc] > cycle + 1 && !client_write[pc]);
         wr_inflight[pc] <= (launches[pc].size() != 0) || (client_until[pc] > cycle + 1 && client_write[pc]);
         col_pending[pc] <= (client_until[pc] > cycle + 1) ? 16'h0001 : '0;
+        row_owned[pc]   <= (row_until[pc] > cycle + 1) ? 8'h04 : '0;
       end
 
       // PHY control takes effect for commands after this cycle
@@ -607,6 +618,29 @@ module tb_maint;
     check_trained();
   endtask
 
+  // A row sequence chosen before the start runs to its end, and training
+  // waits for it and no longer
+  task automatic test_train_rows();
+    longint took;
+    longint row_end;
+    randomize_eyes();
+    load_pct = 50;
+    repeat (300) @(posedge clk);
+    row_until[1] = cycle + 600;
+    row_end      = row_until[1];
+    start_training();
+    load_pct = 0;
+    wait_training(took);
+    $display("training took %0d cycles, first request %0d cycles after the row", took,
+             train_grant_at - row_end);
+    if (train_grant_at <= row_end) fail("no training request after the row sequence ended");
+    if (train_grant_at > row_end + 200) fail("training did not start soon after the row ended");
+    if (took > TRAIN_BOUND)
+      fail($sformatf("training took %0d cycles, bound %0d", took, TRAIN_BOUND));
+    if (!init_done || train_error) fail("training did not succeed");
+    check_trained();
+  endtask
+
   task automatic test_train_fail();
     longint took;
     randomize_eyes();
@@ -764,6 +798,7 @@ module tb_maint;
     case (name)
       "train":      test_train();
       "train_fail": test_train_fail();
+      "train_rows": test_train_rows();
       "drift":      test_drift(30);
       "drift_busy": test_drift(95);
       "reset":      test_reset();

@@ -73,6 +73,7 @@ module tb_row_gen;
   burst_t                                      rd_start_burst;
   logic        [ NUM_BANKS-1:0]                col_pending;
   logic        [  NUM_VBAS-1:0]                col_held;
+  logic                                        train_busy;
   logic                                        token_valid;
   vba_t                                        token_vba;
   row_entry_t  [ROW_QUEUE_N-1:0]               entry;
@@ -109,6 +110,7 @@ module tb_row_gen;
       .i_row_age         (row_age),
       .i_adm_valid       (adm_valid),
       .i_adm             (adm),
+      .i_train_busy      (train_busy),
       .i_rsv_ok          (rsv_ok),
       .i_promote         (promote),
       .o_rd_start_valid  (rd_start_valid),
@@ -813,6 +815,68 @@ module tb_row_gen;
     end
   endtask
 
+  // While training runs no row is chosen. The chosen and running sequences
+  // finish, the other rows stay queued and ask no bank closed, and they
+  // start once training ends.
+  function automatic logic [NUM_VBAS-1:0] owned_now();
+    logic [NUM_VBAS-1:0] owned;
+    for (int v = 0; v < NUM_VBAS; v++) owned[v] = vba_state[v] inside {VBA_READING, VBA_WRITING};
+    return owned;
+  endfunction
+
+  task automatic t_train_hold();
+    for (int round = 0; round < 6; round++) begin
+      int id;
+      int queued;
+      int bank;
+      logic [NUM_VBAS-1:0] owned;
+      for (int k = 0; k < 6; k++) begin
+        admit(($urandom_range(99) < 40), $urandom_range(NUM_VBAS - 1), pick_src(), id);
+      end
+      wait_cycles($urandom_range(150));
+      #1;
+      train_busy = 1'b1;
+      @(posedge clk);
+      owned = owned_now();
+
+      // An open bank of a VBA with a queued row, as a training access leaves it
+      bank = -1;
+      foreach (recs[k]) begin
+        if (bank < 0 && recs[k].stage == STAGE_QUEUED && !owned[recs[k].vba]) begin
+          bank = bank_a_of(recs[k].vba);
+        end
+      end
+      if (bank >= 0) begin
+        cp_cmd <= '{valid: 1'b1, kind: CMD_ACT, bank: bank_t'(bank), row: row_t'(round)};
+        while (!cp_open[bank]) @(posedge clk);
+        cp_cmd <= '0;
+      end
+
+      repeat (1500) begin
+        @(posedge clk);
+        if ((owned_now() & ~owned) != '0) begin
+          fail($sformatf("row chosen while training runs, owned %b", owned_now()));
+        end
+        owned = owned & owned_now();
+        if (bank_need != '0) fail("bank asked closed for a queued row while training runs");
+      end
+      if (owned != '0) fail("a chosen or running sequence did not finish while training ran");
+      queued = 0;
+      foreach (recs[k]) if (recs[k].stage == STAGE_QUEUED) queued++;
+      if ((queued != 0) != (row_pending != '0)) fail("queued rows not kept while training runs");
+      $display("round %0d: %0d rows held queued through training", round, queued);
+
+      if (bank >= 0) begin
+        cp_cmd <= '{valid: 1'b1, kind: CMD_PRE, bank: bank_t'(bank), row: '0};
+        while (cp_open[bank]) @(posedge clk);
+        cp_cmd <= '0;
+      end
+      #1;
+      train_busy = 1'b0;
+      drain(20000);
+    end
+  endtask
+
   // The DRAM model restarts too, since the unit test has no recovery PREA
   task automatic model_reset();
     recs.delete();
@@ -887,6 +951,7 @@ module tb_row_gen;
     promote              = '0;
     col_pending          = '0;
     col_held             = '0;
+    train_busy           = 1'b0;
     if ($value$plusargs("ROW_AGE=%d", value)) row_age = AGE_W'(value);
     model_reset();
     monitor_on = 1'b1;
@@ -914,6 +979,7 @@ module tb_row_gen;
       "bank_need":       t_bank_need();
       "ref_block":       t_ref_block();
       "reset_mid":       t_reset_mid();
+      "train_hold":      t_train_hold();
       default:           $fatal(1, "unknown test %s", test);
     endcase
 
