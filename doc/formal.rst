@@ -861,8 +861,8 @@ freely, with the assumptions below.
      - Asserted in the first cycle only
    * - Admission
      - Free, column requests included, which the generator must ignore. A
-       row request names bank A of its VBA, its VBA holds fewer than two
-       requests and its direction has a free entry, with credits returned on
+       row request names bank A of its VBA, its VBA holds no other
+       request and its direction has a free entry, with credits returned on
        the retire pulse as the QoS arbiter counts them
    * - ACT and column grants
      - Free, only for a valid offer
@@ -872,8 +872,11 @@ freely, with the assumptions below.
      - Free every cycle
    * - Refresh block and refreshing flags
      - Free every cycle
-   * - Column claims
+   * - Column work, held heads, return space, promotion, ROW_AGE
      - Free every cycle
+   * - Training busy
+     - Free every cycle. While it is set no row may be chosen, which the
+       harness checks beside the choice rules
    * - Watched VBA
      - Free constant
 
@@ -946,33 +949,35 @@ Three VBAs are needed for the choice order to matter. With two, the other
 VBA never has a candidate while its own sequence runs, because its second
 request becomes the oldest of the VBA only when the first retires, and the
 next choice is made before that. The watched VBA is then chosen next
-whatever its pass count and weight, and the planted fault F19 (pass count
-never advances) passed a BMC of depth 64 at two VBAs.
+whatever its weight and age, so a fault in the choice order cannot show.
 
 
 Result
 ------
 
-``fv_row_gen`` is proved by k-induction at depth 2 (``smtbmc bitwuzla``)
-for every reachable state at full size, and ``fv_row_gen_small`` likewise
-at 8 columns, both in the ``make formal`` run of section `Results`_, with
-the claim order check in place. The invariants are now written through a
-macro, so that the progress run can take them as assumptions, and a failing
-invariant is therefore reported without its source line. Timing values, weights, claims, grants,
-refresh flags and bank state are free every cycle, so the result holds for
-any timing writes and any arbiter that keeps the grant rule. The claim order
-check was not shown to fail on a broken choice. With claimed and overdue
-rows ranked together in age order, as in an earlier form of the queue, the
-depth-2 base case passed and only the induction step failed, which gives no
-trace from reset. The unit test claim_overdue does fail on that form. Before the
-invariants were written, ``abc pdr`` was stopped undecided after 24 minutes
-at full size and after 13 minutes at 8 columns. With the invariants, the
-induction step of ``smtbmc yices`` at depth 3 had not finished after 15
-minutes on the 8-column build, which is why the scripts use bitwuzla. The
-faults F10, F11 and F13 of section `Planted faults`_ show that the checks
-fail on a broken generator and that whole sequences are reached on the
-8-column build. F11 is caught by an invariant rather than by the external
-order check. No cover run shows a whole 64-column sequence at full size.
+``fv_row_gen`` is proved by k-induction at depth 2 (``smtbmc bitwuzla``) for
+every reachable state at full size, and ``fv_row_gen_small`` likewise at 8
+columns, both in the ``make formal`` run of section `Results`_, with the
+claim order check in place. The invariants are now written through a macro,
+so that the progress run can take them as assumptions, and a failing
+invariant is therefore reported without its source line. Timing values,
+weights, claims, grants, refresh flags and bank state are free every cycle,
+so the result holds for any timing writes and any arbiter that keeps the
+grant rule. The claim order check was not shown to fail on a broken choice.
+With claimed and overdue rows ranked together in age order, as in an earlier
+form of the queue, the depth-2 base case passed and only the induction step
+failed, which gives no trace from reset. The unit test claim_overdue does
+fail on that form. Before the invariants were written, ``abc pdr`` was
+stopped undecided after 24 minutes at full size and after 13 minutes at 8
+columns. With the invariants, the induction step of ``smtbmc yices`` at
+depth 3 had not finished after 15 minutes on the 8-column build, which is
+why the scripts use bitwuzla. The faults F10, F11 and F13 of section
+`Planted faults`_ show that the checks fail on a broken generator and that
+whole sequences are reached on the 8-column build. F11 is caught by an
+invariant rather than by the external order check. The harness also checks
+that no row is chosen while the training input is set, and the progress run
+holds that input low. No cover run shows a whole 64-column sequence at full
+size.
 
 ``fv_row_gen_live`` is a bounded result. It holds to a BMC depth of 48
 cycles from reset (``abc bmc3``). A violation of the gap step needs a
@@ -981,11 +986,11 @@ and the depth follows that step past its bound for waits that start in the
 first 14 cycles. A violation of the other step needs eight sequences of
 other VBAs to finish during one wait, at least 32 cycles of columns, so the
 depth reaches it only for a wait that starts in the first cycles and sees
-those sequences nearly back to back. Planted fault F19 breaks that step at
-step 46, close to the depth. The composite bound of 255 cycles is not
-reached by any trace of that depth, and it holds only as far as the two
-steps and the tie check do. The run does not cover a wait that starts
-later in a trace, refresh, banks left open, grants held back by the
+those sequences nearly back to back. Planted fault F19 (no aged-row token)
+breaks that step at step 46, close to the depth. The composite bound of 255
+cycles is not reached by any trace of that depth, and it holds only as far
+as the two steps and the tie check do. The run does not cover a wait that
+starts later in a trace, refresh, banks left open, grants held back by the
 command arbiter, claims on other VBAs (section `Not proved`_), more than
 three VBAs or two requesters, or the full entry and column counts.
 
@@ -1537,9 +1542,11 @@ machine, with the results listed below.
      - Caught at step 13 (column kind check)
    * - F11
      - cou_row_gen_queue.sv
-     - Every entry counts as the oldest of its VBA
-     - fv_row_gen, bmc3, 6
-     - Caught at step 3 (an invariant, not named)
+     - Candidates of equal key are not ordered by age, so the choice order
+       is no longer total
+     - fv_row_gen, bmc3, 8
+     - Caught at step 4 (an invariant, not named). No row is chosen in
+       the trace
    * - F13
      - cou_row_gen_queue.sv
      - A retired entry stays valid
@@ -1573,7 +1580,7 @@ machine, with the results listed below.
      - Caught at step 12 (interval check of phase 0)
    * - F19
      - cou_row_gen_queue.sv
-     - The pass count of a row never advances
+     - The aged-row token is never taken
      - fv_row_gen_live, bmc3, 48
      - Caught at step 46 (at most K sequences of other VBAs ahead)
    * - F20
@@ -1582,24 +1589,30 @@ machine, with the results listed below.
      - fv_row_gen_live_inv, bmc3, 16
      - Caught at step 11 (pending check)
 
-F16 was first run in an earlier release at a depth of 12, below the
-proof's own depth of 14, and passed, so its row was set to 14. F11 fails an
-invariant that is written through a macro, so its check is not named. The
-runs of F3 and F16 name no check, because SymbiYosys had not written the
-trace when the run ended (F3 was still writing it at the 900 s limit), and
-the engine's verdict counts. F9
-was caught at step 41 in an earlier run with the PDR engine of its proof.
-In this release's run ``abc pdr`` reached frame 23 of the
-faulty copy within the 900 s limit on the loaded machine and was stopped,
-so the fault now runs as a BMC of depth 48, which found a shorter trace at
-step 28 in 51 s. It was run alone after the other faults, with
-``faults.sh`` and the ID. F19 passed a BMC of depth 64 when the progress run had two VBAs,
-for the reason given in section `Row command generator`_, and is caught
-with three. F6 to F8 of the previous release
-were applied by hand to a wrapper of the port and are replaced by F16,
-which ``faults.sh`` applies to the RTL. The drift cover run
-``fv_drift_cover`` has no planted fault, because it checks that updates are
-reachable rather than a property.
+F16 was first run in an earlier release at a depth of 12, below the proof's
+own depth of 14, and passed, so its row was set to 14. F11 fails an
+invariant that is written through a macro, so its check is not named. Its
+trace holds two settled entries and no choice, which is where the strict
+choice order of settled entries breaks. The runs of F3 and F16 name no
+check, because SymbiYosys had not written the trace when the run ended (F3
+was still writing it at the 900 s limit), and the engine's verdict counts.
+F9 was caught at step 41 in an earlier run with the PDR engine of its proof.
+In this release's run ``abc pdr`` reached frame 23 of the faulty copy within
+the 900 s limit on the loaded machine and was stopped, so the fault now runs
+as a BMC of depth 48, which found a shorter trace at step 28 in 51 s. It was
+run alone after the other faults, with ``faults.sh`` and the ID. F11 and F19
+were restated on the row queue as it now stands, because their former lines
+(the per-VBA head and the pass count) are gone. F11 breaks the order rule
+and F19 the aged-row token. Without the token, a row of a requester with
+weight 0 or without credit can be passed by rows of other VBAs without
+limit, so F19 fails the step that bounds the sequences of other VBAs ahead.
+Both were run with ``faults.sh`` and their IDs. The block order is not the
+target of F11, because the harness admits one row per VBA at a time and so
+never holds two rows of one block. F6 to F8 of the previous release were
+applied by hand to a wrapper of the port and are replaced by F16, which
+``faults.sh`` applies to the RTL. The drift cover run ``fv_drift_cover`` has
+no planted fault, because it checks that updates are reachable rather than a
+property.
 
 
 Harness connections

@@ -192,6 +192,8 @@ module miter_row_gen
       assert (gold.u_queue.chosen_r == ((gold.next_valid_r ? gold.next_entry_r : '0)
                                         | (gold.run_valid_r ? gold.run_entry_r : '0)));
       if (gold.next_valid_r) assert ($countones(gold.next_entry_r) == 1);
+      if (gold.next_act_b_r) assert (gold.next_act_a_r);
+      if (gold.next_act_a_r) assert (gold.next_valid_r);
       if (gold.run_valid_r) assert ($countones(gold.run_entry_r) == 1);
       if (gold.next_valid_r && gold.run_valid_r) assert (gold.next_entry_r != gold.run_entry_r);
       assert (gold.u_queue.row_age_r == gate.u_queue.row_age_r);

@@ -167,8 +167,8 @@ measured on the release before that change.
 | Main-tap updates only between bursts, one tap at most | proved | unbounded proof (abc pdr) at small sizes, 73 s wall and 62 s process time with three proofs at a time; a copy without the in-flight check caught (F9); both cover points of fv_drift_cover reached (steps 28 and 30) | `make formal` (fv_drift), `make formal-faults` |
 | Top-level tests | all pass | 121 runs of 69 tests: 107 pass, 13 runs of 10 listed tests fail as listed (Known issues) and one run of a listed test passes (row_aged_pattern seed 259, reported XPASS); none fails unlisted. Run within `make ci` with coverage instrumentation | `make test` |
 | Unit testbenches | all pass | 202 of 202 runs pass over nine unit testbenches within `make ci`; the row_gen testbench has since gained choice_cycle, which builds a cycle in the row choice order (37 of 37 row_gen runs pass with it) | `make test-unit` |
-| Planted faults (53 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 52 killed and 1 waived (M37, the reset value of a register that is always loaded before use, proved equivalent by a k-induction miter, dv/mutants/equiv.sh). Within `make ci` 46 were killed, M37 proved equivalent and six of cou_refresh (M39 to M44) could not be applied, because the registered refresh enable had moved their lines; with their lines moved (M41 now on the registered postponement event) all six were run again alone and killed. M38 and M55 moved with the row choice fallback and were run again and killed | `make mutants-ci` |
-| SymbiYosys proofs | all proved, each decided within CI time | Within `make ci` (three jobs, 720 s limit per proof) all sixteen pass in 567 s: fv_qos BMC 30 at 7-bit deficits (270 s, the longest), fv_col_sched BMC 10 at 8 read and 4 write entries (241 s), fv_timing and fv_timing_rtp k-induction 12 (225 s, 166 s), fv_axi_rd_order BMC 14 (184 s), fv_refresh unbounded (abc pdr, 150 s), fv_firewall BMC 10 (109 s), fv_drift unbounded (38 s), fv_row_gen_live BMC 48 at three VBAs (65 s, a bounded result), the rest under 80 s. Three at a time at a load average of about 46, an earlier full run stopped fv_timing, fv_timing_rtp and fv_col_sched at the limit, so the target depends on the machine's load. Planted faults: all 17 caught (F9 as a BMC, F19 at three VBAs). Sizes and depths are in doc/formal.rst | `make formal`, `make formal-faults` |
+| Planted faults (52 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 51 killed and 1 waived (M37, the reset value of a register that is always loaded before use, proved equivalent by a k-induction miter, dv/mutants/equiv.sh). Within `make ci` 46 were killed, M37 proved equivalent and six of cou_refresh (M39 to M44) could not be applied, because the registered refresh enable had moved their lines; with their lines moved (M41 now on the registered postponement event) all six were run again alone and killed. M55 (a VBA claim ignored by the row queue) left the table with the column claims, because its line is gone. After the row choice change the miter of M37 no longer closed its induction; with an invariant that ACT B of the next sequence follows its ACT A it proves M37 equivalent again (92 s). The rows of cou_row_gen.sv moved with the training hold and were run again alone (`dv/mutants/run.sh`): M33 to M36 killed and M37 proved equivalent; the counts of the other rows are those of the earlier runs above | `make mutants-ci` |
+| SymbiYosys proofs | all proved, each decided within CI time | Within `make ci` (three jobs, 720 s limit per proof) all sixteen pass in 567 s: fv_qos BMC 30 at 7-bit deficits (270 s, the longest), fv_col_sched BMC 10 at 8 read and 4 write entries (241 s), fv_timing and fv_timing_rtp k-induction 12 (225 s, 166 s), fv_axi_rd_order BMC 14 (184 s), fv_refresh unbounded (abc pdr, 150 s), fv_firewall BMC 10 (109 s), fv_drift unbounded (38 s), fv_row_gen_live BMC 48 at three VBAs (65 s, a bounded result), the rest under 80 s. Three at a time at a load average of about 46, an earlier full run stopped fv_timing, fv_timing_rtp and fv_col_sched at the limit, so the target depends on the machine's load. Planted faults: all 17 caught (F9 as a BMC, F19 at three VBAs). F11 and F19 were restated on the new row queue (order rule and aged-row token) and run again alone: F11 caught at step 4, F19 at step 46. Sizes and depths are in doc/formal.rst | `make formal`, `make formal-faults` |
 | Line and branch coverage of rtl/ over the unit and top-level tests | at least 90% of each, every cover point hit or listed | 4,592 of 4,621 lines (99.4%) and 1,466 of 1,495 branches (98.1%); every cover point of the test plan hit except the nine listed in dv/cov/gaps.txt with their reasons (Known issues, Coverage gaps) | `make coverage` |
 | CI time | aim of half an hour, at most 120 minutes | 58.3 minutes for `make ci` with all six checks at once, on 8 cores shared with one other build: lint 115 s, elab 196 s, formal 567 s, test (instrumented) 3,487 s, coverage 9 s, mutants-ci 3,421 s; the half-hour aim is missed | `make ci` |
 | Whole-design synthesis, ASAP7, hierarchical | finishes | fourth run, on this release's RTL except the late refresh counter loads: 900,765 cells, 122,216 flops, 120,371.2 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 14 min and OpenSTA about 25 min under load. Third run, on the RTL before this release: 895,360 cells, 120,712 flops, 119,559.3 um2. Per-unit figures in doc/architecture.rst | `make synth` (top cou_hbmc) |
@@ -197,6 +197,7 @@ found by review, with its reason.
 | QoS service bound with a requester in debt | limit | The bound N + (4D + 1) x ceil(B / A) for a waiter that starts with debt B is derived for deficit caps below 64 and checked by a_served_in_bound in cou_qos. fv_qos_any now proves it from any reachable state by k-induction at a reduced size (7-bit deficits, 2-bit weights and quantum, deficit cap 1), with each step of its derivation asserted; fv_qos checks it to BMC 30 from reset at the same reduced widths. The assertion counts waits only with the age cap at 0, so the top-level share and latency tests (cap 1024) do not reach it; the qos_arb unit test service_debt does |
 | make formal under load | limit | `make formal` passes in `make ci` (567 s), but a full run with three jobs at a load average of about 46 on 8 cores stopped fv_timing, fv_timing_rtp and fv_col_sched at the 720 s limit per proof, although each passes in at most 502 s when run three at a time at a load of 23 to 38 |
 | Row exactly-once liveness | bounded proof | fv_row_gen proves by k-induction (depth 2) that no admitted row request is dropped or duplicated, that each runs as one well-formed sequence, and that every choice is a candidate by the choice rules: no column work on its VBA, no column head held by the row path on its VBA unless the row holds the aged-row token or goes before the holder by block order, a client row read first chosen only as its port's oldest unstarted row read while its port can reserve, and no candidate ranked ahead of it. Its environment admits at most one row per VBA at a time, so the order of rows within one VBA is checked by the row_gen unit tests and the row queue's simulation assertions (a_rank_total, a_pick_cand, a_block_order), not by the proof. cou_sva_row_gen, bound to cou_row_gen in the top-level build, checks that each row runs once with its direction at the unit's ports in every top-level test. The progress bound, restated as two steps at a reduced size (two RD_row and two WR_row entries, 4 columns, three VBAs, fair environment, ROW_AGE at most 3, bound 255 cycles), holds to a BMC depth of 48 cycles (fv_row_gen_live), which covers each step's bound for waits that start early but does not reach the composite bound; no unbounded form was tried on this change |
+| Planted faults of the row choice | weakness | M55, the planted fault on the claim order of the row queue, left dv/mutants/mutants.tsv with the column claims, because its line is gone (the table keeps a row only while its line exists and builds). No row of the table now targets the new choice rules (aged-row token, block order, return-space gate, training hold); the formal faults F11 and F19 cover the order rule and the token in the proofs only |
 | Row shares beside a stalled R channel (rready_stall_rows) | failing test | With port 3 holding RREADY low and ports 0 to 2 streaming RD_row at weights 8, 4 and 2, the ports get 0.489 to 0.490, 0.340 to 0.341 and 0.169 to 0.171 of their data cycles against 0.571, 0.286 and 0.143 (0.333 each before), with the cause of shares_8422_rows. Training started during the stall, the data bus and port 3's data after its release meet their targets |
 | One-ID stream in weight_rewrite_rows_mixed_id | weakness | The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.247 to 0.261 (0.244 to 0.266) against a weight share of 0.727. The test asserts that the shares move toward the new weights, not that they reach them |
 | Column window held by work that cannot issue yet | weakness | The column scheduler's work flag keeps the command arbiter's column window open for up to 64 cycles while its only issuable work still waits on an interval, which can cost row throughput in mixed traffic; not measured beyond the listed tests |
