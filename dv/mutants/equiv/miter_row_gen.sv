@@ -11,6 +11,7 @@ module miter_row_gen
     input logic [AGE_W-1:0] i_row_age,
     input logic i_adm_valid,
     input adm_t i_adm,
+    input logic i_train_busy,
     input logic [NUM_PORTS-1:0] i_rsv_ok,
     input logic [NUM_PORTS-1:0] i_promote,
     input logic [NUM_BANKS-1:0] i_col_pending,
@@ -76,6 +77,7 @@ module miter_row_gen
       .i_row_age(i_row_age),
       .i_adm_valid(i_adm_valid),
       .i_adm(i_adm),
+      .i_train_busy(i_train_busy),
       .i_rsv_ok(i_rsv_ok),
       .i_promote(i_promote),
       .o_rd_start_valid(gold_start),
@@ -113,6 +115,7 @@ module miter_row_gen
       .i_row_age(i_row_age),
       .i_adm_valid(i_adm_valid),
       .i_adm(i_adm),
+      .i_train_busy(i_train_busy),
       .i_rsv_ok(i_rsv_ok),
       .i_promote(i_promote),
       .o_rd_start_valid(gate_start),
@@ -189,6 +192,8 @@ module miter_row_gen
       assert (gold.u_queue.chosen_r == ((gold.next_valid_r ? gold.next_entry_r : '0)
                                         | (gold.run_valid_r ? gold.run_entry_r : '0)));
       if (gold.next_valid_r) assert ($countones(gold.next_entry_r) == 1);
+      if (gold.next_act_b_r) assert (gold.next_act_a_r);
+      if (gold.next_act_a_r) assert (gold.next_valid_r);
       if (gold.run_valid_r) assert ($countones(gold.run_entry_r) == 1);
       if (gold.next_valid_r && gold.run_valid_r) assert (gold.next_entry_r != gold.run_entry_r);
       assert (gold.u_queue.row_age_r == gate.u_queue.row_age_r);
