@@ -164,6 +164,7 @@ module cou_hbmc_pc
   logic                                          rg_col_grant;
   logic                                          rg_col_first;
   logic                                          rg_seq_active;
+  logic                                          row_work;
   ref_cmd_t                                      ref_cmd;
   logic                                          ref_grant;
   logic                                          swept;
@@ -232,6 +233,7 @@ module cou_hbmc_pc
       .o_row_retire_valid(o_row_retire_valid),
       .o_row_retire_write(o_row_retire_write),
       .o_row_pending     (o_row_pending),
+      .o_row_work        (row_work),
       .o_vba_state       (o_vba_state),
       .o_bank_need       (rg_bank_need),
       .o_token_valid     (o_token_valid),
@@ -442,7 +444,8 @@ module cou_hbmc_pc
   // refreshed: write recovery and precharge of its last column, tRC, the
   // tRFCpb of its batch, and the registered offers of the refresh-at-cap
   // bound, with margin. Rows left unchosen while training runs do not
-  // count, because none is chosen until training ends.
+  // count, because none is chosen until training ends, and nor do row reads
+  // whose port cannot reserve return space for them.
   localparam int PROGRESS_MARGIN = 64;
 
   logic [31:0] quiet_limit;
@@ -454,7 +457,7 @@ module cou_hbmc_pc
                          + 32'(i_timing.t_wr) + 32'(i_timing.t_rp) + 32'd2) >> 1)
                      + 32'(PROGRESS_MARGIN);
 
-  assign work_queued = (|o_row_owned) || (|o_col_pending) || ((|o_row_pending) && !i_train_busy);
+  assign work_queued = (|o_row_owned) || (|o_col_pending) || (row_work && !i_train_busy);
   assign issued_any = issued[0].valid || issued[1].valid;
 
   always_ff @(posedge i_clk) begin

@@ -35,6 +35,7 @@ module cou_row_gen
     output logic                         o_row_retire_valid,
     output logic                         o_row_retire_write,
     output logic       [   NUM_VBAS-1:0] o_row_pending,
+    output logic                         o_row_work,
     output vba_state_e [   NUM_VBAS-1:0] o_vba_state,
     output logic       [  NUM_BANKS-1:0] o_bank_need,
     output logic                         o_token_valid,
@@ -631,12 +632,25 @@ module cou_row_gen
     rd_start_burst_r <= pick_burst;
   end
 
+  // Queued rows that can start as far as return space goes. A client row read
+  // whose port cannot reserve for it may wait without bound while its master
+  // stalls R, so it is not work that must make progress.
+  logic [NUM_ENTRIES-1:0] work_entry;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      work_entry[e] = (e >= ROW_ENTRIES) || (q_src[e] == req_id_t'(MAINT_REQ))
+                   || i_rsv_ok[q_src[e][REQ_W-2:0]];
+    end
+  end
+
   // ===========================================================================
   // Outputs
   // ===========================================================================
   assign o_row_retire_valid = retire_valid_r;
   assign o_row_retire_write = retire_write_r;
   assign o_row_pending      = q_pending;
+  assign o_row_work         = |(q_valid & work_entry);
   assign o_vba_state        = vba_state_r;
   assign o_act_cmd          = adm_clash ? '0 : act_offer_r;
   assign o_rd_start_valid   = rd_start_valid_r;
