@@ -52,6 +52,7 @@ module cou_col_sched
   localparam int BATCH_CYCLES = 8;
   localparam int BATCH_W = 4;
   localparam int RMW_HOLD_CYCLES = 16;
+  localparam int PASS_AGE = 128;
 
   typedef enum logic {
     DIR_READ  = 1'b0,
@@ -94,6 +95,7 @@ module cou_col_sched
   logic       [RD_ENTRIES-1:0]                 rd_first;
   logic       [RD_ENTRIES-1:0][RD_ENTRIES-1:0] rd_older;
   logic       [RD_ENTRIES-1:0]                 rd_urgent;
+  logic       [RD_ENTRIES-1:0]                 rd_aged;
   logic       [WR_ENTRIES-1:0]                 rd_wait_on_wr;
   logic       [ NUM_BANKS-1:0]                 rd_bank_valid;
 
@@ -119,6 +121,7 @@ module cou_col_sched
   logic       [WR_ENTRIES-1:0]                 wr_first;
   logic       [WR_ENTRIES-1:0][WR_ENTRIES-1:0] wr_older;
   logic       [WR_ENTRIES-1:0]                 wr_urgent;
+  logic       [WR_ENTRIES-1:0]                 wr_aged;
   logic       [ NUM_BANKS-1:0]                 wr_bank_valid;
 
   // Merge index pool
@@ -141,6 +144,7 @@ module cou_col_sched
   logic       [ NUM_BANKS-1:0]                 row_req_r;
   logic       [ NUM_BANKS-1:0]                 row_act_r;
   logic       [ NUM_BANKS-1:0]                 row_need_r;
+  logic       [ NUM_BANKS-1:0]                 ahead_r;
   logic                                        rd_issuable_r;
   logic                                        wr_issuable_r;
   logic                                        rd_urgent_r;
@@ -161,6 +165,13 @@ module cou_col_sched
   logic       [ NUM_BANKS-1:0]                 ready_pre_any;
   logic       [ NUM_BANKS-1:0]                 ready_rd_any;
   logic       [ NUM_BANKS-1:0]                 ready_wr_any;
+  logic       [ NUM_BANKS-1:0]                 ready_rd_last_r;
+  logic       [ NUM_BANKS-1:0]                 ready_wr_last_r;
+  logic       [           1:0]                 rd_granted_r;
+  logic       [           1:0]                 wr_granted_r;
+  group_t     [           1:0]                 granted_group_r;
+  logic       [ NUM_BANKS-1:0]                 ready_rd_col;
+  logic       [ NUM_BANKS-1:0]                 ready_wr_col;
   logic       [ NUM_BANKS-1:0]                 col_bank_free;
   logic       [RD_ENTRIES-1:0][ NUM_BANKS-1:0] rd_bank_oh;
   logic       [WR_ENTRIES-1:0][ NUM_BANKS-1:0] wr_bank_oh;
@@ -254,7 +265,9 @@ module cou_col_sched
   // ===========================================================================
   // Entry queues
   // ===========================================================================
-  cou_col_sched_rdq u_rdq (
+  cou_col_sched_rdq #(
+      .PASS_AGE(PASS_AGE)
+  ) u_rdq (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_age_cap    (age_cap_r),
@@ -284,11 +297,14 @@ module cou_col_sched
       .o_first      (rd_first),
       .o_older      (rd_older),
       .o_urgent     (rd_urgent),
+      .o_aged       (rd_aged),
       .o_wait_on_wr (rd_wait_on_wr),
       .o_bank_valid (rd_bank_valid)
   );
 
-  cou_col_sched_wrq u_wrq (
+  cou_col_sched_wrq #(
+      .PASS_AGE(PASS_AGE)
+  ) u_wrq (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_age_cap      (age_cap_r),
@@ -330,6 +346,7 @@ module cou_col_sched
       .o_first        (wr_first),
       .o_older        (wr_older),
       .o_urgent       (wr_urgent),
+      .o_aged         (wr_aged),
       .o_bank_valid   (wr_bank_valid)
   );
 
@@ -376,6 +393,7 @@ module cou_col_sched
       .i_rd_first_hit(rd_first_hit),
       .i_rd_first    (rd_first),
       .i_rd_urgent   (rd_urgent),
+      .i_rd_aged     (rd_aged),
       .i_wr_bank     (wr_bank),
       .i_wr_hit      (wr_hit),
       .i_wr_elig     (wr_elig),
@@ -383,6 +401,7 @@ module cou_col_sched
       .i_wr_first_hit(wr_first_hit),
       .i_wr_first    (wr_first),
       .i_wr_urgent   (wr_urgent),
+      .i_wr_aged     (wr_aged),
       .o_rd_in_bank  (rd_in_bank),
       .o_wr_in_bank  (wr_in_bank),
       .o_need        (need_r),
@@ -395,6 +414,7 @@ module cou_col_sched
       .o_row_req     (row_req_r),
       .o_row_act     (row_act_r),
       .o_row_need    (row_need_r),
+      .o_ahead       (ahead_r),
       .o_rd_issuable (rd_issuable_r),
       .o_wr_issuable (wr_issuable_r),
       .o_rd_urgent   (rd_urgent_r),
@@ -483,6 +503,42 @@ module cou_col_sched
     end
   end
 
+  // Readiness one cycle on
+  //
+  // The ready vectors take a grant into account two cycles after it and
+  // are checked for the cycle they are seen in, while an offer picked now
+  // is granted in the next cycle at the earliest. A bank whose group took a
+  // column command therefore looks busy for one cycle more than tCCDL keeps
+  // it. Such a bank is taken as ready again when it was ready before that
+  // grant showed and the grant was of the same kind, so two banks of
+  // different groups can take a column command in turn every cycle. A wrong
+  // guess only holds the offer until the arbiter's exact check passes it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_rd_last_r <= '0;
+      ready_wr_last_r <= '0;
+      rd_granted_r    <= '0;
+      wr_granted_r    <= '0;
+      granted_group_r <= '0;
+    end else begin
+      ready_rd_last_r    <= ready_rd_any;
+      ready_wr_last_r    <= ready_wr_any;
+      rd_granted_r       <= {rd_granted_r[0], col_granted && (col_offer_r.kind == CMD_RD)};
+      wr_granted_r       <= {wr_granted_r[0], col_granted && (col_offer_r.kind == CMD_WR)};
+      granted_group_r[1] <= granted_group_r[0];
+      granted_group_r[0] <= bank_group(col_offer_r.bank);
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      ready_rd_col[b] = ready_rd_any[b] ||
+          (ready_rd_last_r[b] && rd_granted_r[1] && (bank_group(bank_t'(b)) == granted_group_r[1]));
+      ready_wr_col[b] = ready_wr_any[b] ||
+          (ready_wr_last_r[b] && wr_granted_r[1] && (bank_group(bank_t'(b)) == granted_group_r[1]));
+    end
+  end
+
   // Column offer
   cou_col_sched_offer u_offer (
       .i_clk         (i_clk),
@@ -516,9 +572,10 @@ module cou_col_sched
       .i_wr_older    (wr_older),
       .i_offer_valid (col_offer_r.valid),
       .i_offer_bank  (col_offer_r.bank),
-      .i_ready_rd    (ready_rd_any),
-      .i_ready_wr    (ready_wr_any),
+      .i_ready_rd    (ready_rd_col),
+      .i_ready_wr    (ready_wr_col),
       .i_bank_free   (col_bank_free),
+      .i_bank_ahead  (ahead_r),
       .i_rmw_free_any(rmw_free_any),
       .i_rmw_free_idx(rmw_free_idx),
       .o_valid       (col_new_valid),

@@ -32,6 +32,7 @@ module cou_col_sched_bank
     input logic  [RD_ENTRIES-1:0] i_rd_first_hit,
     input logic  [RD_ENTRIES-1:0] i_rd_first,
     input logic  [RD_ENTRIES-1:0] i_rd_urgent,
+    input logic  [RD_ENTRIES-1:0] i_rd_aged,
 
     // Write entries
     input bank_t [WR_ENTRIES-1:0] i_wr_bank,
@@ -41,6 +42,7 @@ module cou_col_sched_bank
     input logic  [WR_ENTRIES-1:0] i_wr_first_hit,
     input logic  [WR_ENTRIES-1:0] i_wr_first,
     input logic  [WR_ENTRIES-1:0] i_wr_urgent,
+    input logic  [WR_ENTRIES-1:0] i_wr_aged,
 
     // Bank membership and state
     output logic [NUM_BANKS-1:0][RD_ENTRIES-1:0] o_rd_in_bank,
@@ -57,6 +59,7 @@ module cou_col_sched_bank
     output logic [ NUM_BANKS-1:0] o_row_req,
     output logic [ NUM_BANKS-1:0] o_row_act,
     output logic [ NUM_BANKS-1:0] o_row_need,
+    output logic [ NUM_BANKS-1:0] o_ahead,
     output logic                  o_rd_issuable,
     output logic                  o_wr_issuable,
     output logic                  o_rd_urgent,
@@ -93,6 +96,12 @@ module cou_col_sched_bank
   logic [ NUM_BANKS-1:0]                 wr_urgent_bank;
   logic [ NUM_BANKS-1:0]                 rd_pick_bank;
   logic [ NUM_BANKS-1:0]                 wr_pick_bank;
+  logic [ NUM_BANKS-1:0]                 miss_bank;
+  logic [ NUM_BANKS-1:0]                 old_bank;
+  logic [  NUM_VBAS-1:0]                 miss_vba;
+  logic                                  lead_valid_nxt;
+  vba_t                                  lead_vba_nxt;
+  logic [ NUM_BANKS-1:0]                 ahead_nxt;
 
   // Stage 1
   logic [ NUM_BANKS-1:0]                 rd_claim;
@@ -118,6 +127,9 @@ module cou_col_sched_bank
   logic [ NUM_BANKS-1:0]                 row_req_r;
   logic [ NUM_BANKS-1:0]                 row_act_r;
   logic [ NUM_BANKS-1:0]                 row_need_r;
+  logic                                  lead_valid_r;
+  vba_t                                  lead_vba_r;
+  logic [ NUM_BANKS-1:0]                 ahead_r;
   logic                                  rd_issuable_r;
   logic                                  wr_issuable_r;
   logic                                  rd_urgent_r;
@@ -272,6 +284,45 @@ module cou_col_sched_bank
   assign rd_urgent_nxt = |(rd_urgent_bank & (rd_pick_bank | row_req_nxt));
   assign wr_urgent_nxt = |(wr_urgent_bank & (wr_pick_bank | row_req_nxt));
 
+  // Banks served first by stage 2
+  //
+  // Streams admitted in turn reach their row ends together, and every bank
+  // then precharges and opens at once while no bank has a hit to fill the
+  // data bus. One VBA with a queued miss therefore holds the lead, and its
+  // banks go first until its misses have opened their rows. The lead VBA
+  // finishes its rows early, so its precharge and activate overlap the
+  // hits of the other VBAs, and the lead then passes to the next VBA with a
+  // queued miss. A bank with an urgent entry, or one that has waited
+  // PASS_AGE cycles, goes first as well, so the lead never passes such an
+  // entry.
+  always_comb begin
+    miss_vba = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      miss_bank[b] = |(i_rd_elig & ~i_rd_hit & rd_in_bank[b])
+                  || |(i_wr_elig & ~i_wr_hit & wr_in_bank[b]);
+      old_bank[b]  = |(i_rd_elig & (i_rd_aged | i_rd_urgent) & rd_in_bank[b])
+                  || |(i_wr_elig & (i_wr_aged | i_wr_urgent) & wr_in_bank[b]);
+      miss_vba[bank_vba(bank_t'(b))] = miss_vba[bank_vba(bank_t'(b))] | miss_bank[b];
+    end
+  end
+
+  // Lowest VBA with a miss takes a free lead
+  always_comb begin
+    lead_valid_nxt = lead_valid_r && miss_vba[lead_vba_r];
+    lead_vba_nxt   = lead_vba_r;
+    if (!lead_valid_nxt) begin
+      for (int v = NUM_VBAS - 1; v >= 0; v--) begin
+        if (miss_vba[v]) begin
+          lead_valid_nxt = 1'b1;
+          lead_vba_nxt   = vba_t'(v);
+        end
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      ahead_nxt[b] = (lead_valid_nxt && (bank_vba(bank_t'(b)) == lead_vba_nxt)) || old_bank[b];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_pick_r     <= '0;
@@ -281,6 +332,9 @@ module cou_col_sched_bank
       row_req_r     <= '0;
       row_act_r     <= '0;
       row_need_r    <= '0;
+      lead_valid_r  <= 1'b0;
+      lead_vba_r    <= '0;
+      ahead_r       <= '0;
       miss_wait_r   <= '0;
       rd_issuable_r <= 1'b0;
       wr_issuable_r <= 1'b0;
@@ -294,6 +348,9 @@ module cou_col_sched_bank
       row_req_r     <= row_req_nxt;
       row_act_r     <= row_act_nxt;
       row_need_r    <= row_need_nxt;
+      lead_valid_r  <= lead_valid_nxt;
+      lead_vba_r    <= lead_vba_nxt;
+      ahead_r       <= ahead_nxt;
       miss_wait_r   <= miss_wait_nxt;
       rd_issuable_r <= rd_issuable_nxt;
       wr_issuable_r <= wr_issuable_nxt;
@@ -317,6 +374,7 @@ module cou_col_sched_bank
   assign o_row_req     = row_req_r;
   assign o_row_act     = row_act_r;
   assign o_row_need    = row_need_r;
+  assign o_ahead       = ahead_r;
   assign o_rd_issuable = rd_issuable_r;
   assign o_wr_issuable = wr_issuable_r;
   assign o_rd_urgent   = rd_urgent_r;
@@ -335,6 +393,16 @@ module cou_col_sched_bank
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (settle_r[b] <= SETTLE_W'(SETTLE_CYCLES)));
   end
+
+  // The lead stays with its VBA while that VBA has a queued miss, and is
+  // free when no VBA has one
+  a_lead_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (lead_valid_r && miss_vba[lead_vba_r]) |=> (lead_valid_r && (lead_vba_r == $past(
+      lead_vba_r
+  ))));
+  a_lead_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (miss_vba == '0) |=> !lead_valid_r);
 `endif
 
 endmodule

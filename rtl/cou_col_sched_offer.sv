@@ -49,6 +49,7 @@ module cou_col_sched_offer
     input logic     [NUM_BANKS-1:0] i_ready_rd,
     input logic     [NUM_BANKS-1:0] i_ready_wr,
     input logic     [NUM_BANKS-1:0] i_bank_free,
+    input logic     [NUM_BANKS-1:0] i_bank_ahead,
     input logic                     i_rmw_free_any,
     input rmw_idx_t                 i_rmw_free_idx,
 
@@ -74,6 +75,11 @@ module cou_col_sched_offer
   logic       [ NUM_BANKS-1:0]                rd_ready;
   logic       [ NUM_BANKS-1:0]                wr_rd_ready;
   logic       [ NUM_BANKS-1:0]                wr_wr_ready;
+  logic                                       rd_lead;
+  logic                                       wr_lead;
+  logic       [ NUM_BANKS-1:0]                rd_go;
+  logic       [ NUM_BANKS-1:0]                wr_rd_go;
+  logic       [ NUM_BANKS-1:0]                wr_wr_go;
   logic       [RD_ENTRIES-1:0]                rd_ok;
   logic       [WR_ENTRIES-1:0]                wr_ok;
   bank_t                                      rd_bank;
@@ -152,13 +158,27 @@ module cou_col_sched_offer
     end
   end
 
+  // Banks ahead
+  //
+  // Among the banks left by the group rule, those that stage 1 put ahead
+  // go first. Age order applies within each of the two sets.
+  always_comb begin
+    rd_lead = |(rd_bank_any & rd_ready & i_bank_ahead);
+    wr_lead = |(((wr_rd_bank_any & wr_rd_ready) | (wr_wr_bank_any & wr_wr_ready)) & i_bank_ahead);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rd_go[b]    = rd_ready[b] && !(rd_lead && !i_bank_ahead[b]);
+      wr_rd_go[b] = wr_rd_ready[b] && !(wr_lead && !i_bank_ahead[b]);
+      wr_wr_go[b] = wr_wr_ready[b] && !(wr_lead && !i_bank_ahead[b]);
+    end
+  end
+
   // Ready candidates
   always_comb begin
     for (int e = 0; e < RD_ENTRIES; e++) begin
-      rd_ok[e] = |(rd_mask[e] & rd_ready);
+      rd_ok[e] = |(rd_mask[e] & rd_go);
     end
     for (int j = 0; j < WR_ENTRIES; j++) begin
-      wr_ok[j] = |(wr_rd_mask[j] & wr_rd_ready) || |(wr_wr_mask[j] & wr_wr_ready);
+      wr_ok[j] = |(wr_rd_mask[j] & wr_rd_go) || |(wr_wr_mask[j] & wr_wr_go);
     end
   end
 

@@ -4,7 +4,9 @@
 
 module cou_col_sched_rdq
   import cou_pkg::*;
-(
+#(
+    parameter int PASS_AGE = 128
+) (
     input logic             i_clk,
     input logic             i_rst_n,
     input logic [AGE_W-1:0] i_age_cap,
@@ -46,6 +48,7 @@ module cou_col_sched_rdq
     output logic [RD_ENTRIES-1:0]                 o_first,
     output logic [RD_ENTRIES-1:0][RD_ENTRIES-1:0] o_older,
     output logic [RD_ENTRIES-1:0]                 o_urgent,
+    output logic [RD_ENTRIES-1:0]                 o_aged,
 
     // Writes that a queued read waits on
     output logic [WR_ENTRIES-1:0] o_wait_on_wr,
@@ -174,6 +177,7 @@ module cou_col_sched_rdq
   always_comb begin
     for (int e = 0; e < RD_ENTRIES; e++) begin
       o_urgent[e] = valid_r[e] && (age_r[e] > i_age_cap);
+      o_aged[e]   = valid_r[e] && (age_r[e] >= AGE_W'(PASS_AGE));
     end
   end
 

@@ -4,7 +4,9 @@
 
 module cou_col_sched_wrq
   import cou_pkg::*;
-(
+#(
+    parameter int PASS_AGE = 128
+) (
     input logic             i_clk,
     input logic             i_rst_n,
     input logic [AGE_W-1:0] i_age_cap,
@@ -60,6 +62,7 @@ module cou_col_sched_wrq
     output logic [WR_ENTRIES-1:0]                 o_first,
     output logic [WR_ENTRIES-1:0][WR_ENTRIES-1:0] o_older,
     output logic [WR_ENTRIES-1:0]                 o_urgent,
+    output logic [WR_ENTRIES-1:0]                 o_aged,
     output logic [ NUM_BANKS-1:0]                 o_bank_valid
 );
 
@@ -236,6 +239,7 @@ module cou_col_sched_wrq
       o_urgent[j] = valid_r[j]
                   && (i_rd_wait_on_wr[j] || wait_by_rmw[j] || need_seen_r[j]
                       || (age_r[j] > i_age_cap));
+      o_aged[j] = valid_r[j] && (age_r[j] >= AGE_W'(PASS_AGE));
     end
   end
 

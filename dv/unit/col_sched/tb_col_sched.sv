@@ -40,6 +40,9 @@ module tb_col_sched;
   localparam int WTR_CYCLES = (int'(TM.wl) + 2 + int'(TM.t_wtr) + 1) / 2;
   localparam int AGE_RD_SLACK = AGE_RD_PIPE + BATCH_CYCLES + WTR_CYCLES + PIPE_SLACK;
 
+  // Age after which the bank order of stage 2 no longer passes an entry
+  localparam int PASS_AGE = 128;
+
   localparam int PRE_WAIT_TCK = (int'(TM.t_ras) > int'(TM.wl) + 2 + int'(TM.t_wr))
                               ? int'(TM.t_ras) : int'(TM.wl) + 2 + int'(TM.t_wr);
   localparam int BLOCK_PRE_BOUND = BLOCK_PIPE + (PRE_WAIT_TCK + 1) / 2 + PIPE_SLACK;
@@ -299,6 +302,7 @@ module tb_col_sched;
   int     rmw_owner         [RMW_SLOTS];
   longint rmw_free_cyc      [RMW_SLOTS];
   int     bank_cnt          [NUM_BANKS];
+  int     src_cnt           [ NUM_REQS];
   int     out_rd;
   int     out_wr;
   int     unissued_rd;
@@ -345,6 +349,7 @@ module tb_col_sched;
     recs[id].issued    = 1'b1;
     recs[id].grant_cyc = cyc;
     bank_cnt[recs[id].bank]--;
+    src_cnt[recs[id].src]--;
     issued_total++;
   endtask
 
@@ -674,6 +679,7 @@ module tb_col_sched;
       unissued_rd++;
     end
     bank_cnt[r.bank]++;
+    src_cnt[r.src]++;
   endtask
 
   // Next admission, within the queue credits
@@ -1376,6 +1382,150 @@ module tb_col_sched;
     join
   endtask
 
+  // Bank order at row ends. Banks 0 and 4 (one VBA) hold row hits and a
+  // miss each, banks 1 and 5 hold older row hits and no miss. The banks with
+  // a miss are served first, so their precharge overlaps the hits of the
+  // other pair. Once every entry is older than PASS_AGE, age order applies
+  // again and the older pair goes first.
+  task automatic row_ends_round(bit aged, int row);
+    int     first_hit;
+    int     passed;
+    int     last_hit_at;
+    longint pre_at;
+    longint last_other_at;
+    bit     pair_done;
+
+    // Open the four banks on the round's row
+    for (int b = 0; b < 2; b++) begin
+      ask_q.push_back(mk(1'b0, b, row, 31, 0));
+      ask_q.push_back(mk(1'b0, b + 4, row, 31, 0));
+    end
+    drain(2000);
+
+    refuse_col_pct = 100;
+    wait_cycles(2);
+    first_hit = recs.size();
+    for (int k = 0; k < 8; k++) begin
+      ask_q.push_back(mk(1'b0, (k % 2 == 0) ? 1 : 5, row, k, 1));
+    end
+    for (int k = 0; k < 8; k++) begin
+      ask_q.push_back(mk(1'b0, (k % 2 == 0) ? 0 : 4, row, k, 0));
+    end
+    ask_q.push_back(mk(1'b0, 0, row + 1, 0, 0));
+    ask_q.push_back(mk(1'b0, 4, row + 1, 0, 0));
+    wait (ask_q.size() == 0);
+    wait_cycles(aged ? PASS_AGE + 8 : 6);
+    refuse_col_pct = refuse_default;
+
+    // Grants of the two pairs' hits, and the first PRE of bank 0
+    passed        = 0;
+    pair_done     = 1'b0;
+    pre_at        = -1;
+    last_other_at = -1;
+    last_hit_at   = -1;
+    while (unissued_rd != 0) begin
+      @(posedge clk);
+      #1;
+      if (row_granted_now && last_row_kind == CMD_PRE && last_row_bank == 0 && pre_at < 0) begin
+        pre_at = cyc;
+      end
+      if (col_granted_now && last_col_id >= first_hit && recs[last_col_id].row == row) begin
+        if (aged == (recs[last_col_id].src == 1)) begin
+          last_hit_at = cyc;
+        end else if (!pair_done) begin
+          passed++;
+        end
+        if (recs[last_col_id].src == 1) last_other_at = cyc;
+      end
+      pair_done = 1'b1;
+      for (int k = first_hit; k < first_hit + 16; k++) begin
+        if (!recs[k].issued && (aged == (recs[k].src == 1))) pair_done = 1'b0;
+      end
+    end
+    $display("row ends (%s): %0d hits of the other pair before the first pair's last hit, PRE of bank 0 at %0d, last hit of banks 1 and 5 at %0d",
+             aged ? "aged" : "fresh", passed, pre_at, last_other_at);
+    if (passed > PIPE_SLACK) begin
+      fail($sformatf("%0d hits of the other pair went first, slack %0d", passed, PIPE_SLACK));
+    end
+    if (!aged && (pre_at < 0 || pre_at > last_other_at)) begin
+      fail("precharge of the bank with a miss did not overlap the other pair's hits");
+    end
+  endtask
+
+  task automatic t_row_ends();
+    row_ends_round(1'b0, 10);
+    row_ends_round(1'b1, 20);
+    row_ends_round(1'b0, 30);
+  endtask
+
+  // Two sources stream whole 4 KB blocks, one VBA each, with the columns of
+  // a block alternating between its two banks and the rows in turn. Each
+  // source keeps at most DEPTH requests queued, as return space allows at
+  // the ports. The column grants per cycle over a window after the warm-up
+  // must reach 90% of one per cycle.
+  task automatic t_stream_rows();
+    localparam int WARMUP = 2000;
+    localparam int WINDOW = 8000;
+    int     depth;
+    int     next_col [2];
+    int     next_row [2];
+    int     grants;
+    int     turn;
+    bit     stop;
+    longint start;
+    real    rate;
+    depth = 20;
+    void'($value$plusargs("DEPTH=%d", depth));
+    stop = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      next_col[s] = 0;
+      next_row[s] = 40;
+    end
+    fork
+      begin
+        turn = 0;
+        while (!stop) begin
+          int s;
+          int queued;
+          s = -1;
+          for (int k = 0; k < 2 && s < 0; k++) begin
+            queued = src_cnt[(turn + k) % 2];
+            foreach (ask_q[q]) begin
+              if (ask_q[q].src == (turn + k) % 2) queued++;
+            end
+            if (queued < depth) s = (turn + k) % 2;
+          end
+          if (s < 0) begin
+            @(posedge clk);
+          end else begin
+            feed(mk(1'b0, s + 4 * (next_col[s] % 2), next_row[s], next_col[s] / 2, s));
+            next_col[s]++;
+            if (next_col[s] == 64) begin
+              next_col[s] = 0;
+              next_row[s]++;
+            end
+            turn = (s + 1) % 2;
+          end
+        end
+      end
+      begin
+        wait_cycles(WARMUP);
+        grants = 0;
+        start  = cyc;
+        repeat (WINDOW) begin
+          @(posedge clk);
+          #1;
+          if (col_granted_now) grants++;
+        end
+        rate = real'(grants) / real'(cyc - start);
+        $display("stream rows: %0d column grants in %0d cycles (%.3f per cycle), depth %0d", grants,
+                 cyc - start, rate, depth);
+        if (rate < 0.9) fail($sformatf("two row streams at %.3f column commands per cycle", rate));
+        stop = 1'b1;
+      end
+    join
+  endtask
+
   // Reset in mid-traffic. Requests in the queues are dropped, the DRAM keeps
   // its open rows, and a request is admitted in the first cycle after reset.
   task automatic core_reset(int cycles);
@@ -1394,6 +1544,7 @@ module tb_col_sched;
     done_q.delete();
     for (int k = 0; k < RMW_SLOTS; k++) rmw_owner[k] = -1;
     for (int b = 0; b < NUM_BANKS; b++) bank_cnt[b] = 0;
+    for (int s = 0; s < NUM_REQS; s++) src_cnt[s] = 0;
     out_rd        = 0;
     out_wr        = 0;
     unissued_rd   = 0;
@@ -1453,6 +1604,7 @@ module tb_col_sched;
     end
     for (int b = 0; b < NUM_BANKS; b++) bank_cnt[b] = 0;
     for (int s = 0; s < NUM_REQS; s++) begin
+      src_cnt[s]      = 0;
       rd_slot_next[s] = 0;
       wr_slot_next[s] = 0;
     end
@@ -1507,6 +1659,8 @@ module tb_col_sched;
       "write_age":      t_write_age();
       "wr_stream_read": t_wr_stream_read();
       "hot_page_write": t_hot_page_write();
+      "row_ends":       t_row_ends();
+      "stream_rows":    t_stream_rows();
       default:          $fatal(1, "unknown test %s", test);
     endcase
     finish_test(test);
