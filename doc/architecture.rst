@@ -234,7 +234,7 @@ specification.
    shares_8422_mix, window 0    0.2644 0.2628 0.2332 0.2396     each within 5% of its share
    shares_8422_mix, data bus    1.842 beats per cycle           none
    weight_rewrite_rows, port 2  0.2490 before, 0.3630 after     higher after the rewrite
-   read_stream_bw, data bus     1.755 beats per cycle           at least 1.8
+   read_stream_bw, data bus     1.964 beats per cycle           at least 1.8
    row_read_latency, worst wait 358, 376 and 363 cycles         at most 600 cycles
    ============================ =============================== ===========================
 
@@ -281,36 +281,51 @@ its own command history in tCK, and charges the cycle to the rule that sets
 the earliest of these times. A bank that could have taken a column command
 in that cycle is charged to the scheduler instead. The table below gives the
 counts over the test's 20,000-cycle window (seed 13, ``make sim-top
-TESTS=ext``), as printed at the end of the test.
+TESTS=ext``), as printed at the end of the test, for the scheduler in plain
+age order (before) and with the lead VBA and the readiness guess of stage 2
+(after, section Column scheduler).
 
 .. table:: Idle data-bus cycles of read_stream_bw by cause
 
-   ======================================== ================ ================
-   Cause                                    PC0              PC1
-   ======================================== ================ ================
-   Hit waits for tRCDRD after its ACT       816 (4.08%)      813 (4.07%)
-   Miss, ACT waits for tRP                  803 (4.01%)      807 (4.04%)
-   Hit legal, no column offer               274 (1.37%)      275 (1.38%)
-   ACT legal but not issued                 270 (1.35%)      270 (1.35%)
-   Miss, PRE legal but not issued           264 (1.32%)      268 (1.34%)
-   Miss, PRE waits for tRAS or tRTP         8 (0.04%)        4 (0.02%)
-   Hit waits for tCCDL                      3 (0.01%)        2 (0.01%)
-   All idle cycles                          2,438 (12.19%)   2,439 (12.20%)
-   ======================================== ================ ================
+   ==================================== ============== ============== ============ ============
+   Cause                                PC0 before     PC1 before     PC0 after    PC1 after
+   ==================================== ============== ============== ============ ============
+   Hit waits for tRCDRD after its ACT   816 (4.08%)    813 (4.07%)    28 (0.14%)   18 (0.09%)
+   Miss, ACT waits for tRP              803 (4.01%)    807 (4.04%)    24 (0.12%)   12 (0.06%)
+   Hit legal, no column offer           274 (1.37%)    275 (1.38%)    300 (1.50%)  304 (1.52%)
+   ACT legal but not issued             270 (1.35%)    270 (1.35%)    8 (0.04%)    5 (0.03%)
+   Miss, PRE legal but not issued       264 (1.32%)    268 (1.34%)    8 (0.04%)    4 (0.02%)
+   Miss, PRE waits for tRAS or tRTP     8 (0.04%)      4 (0.02%)      8 (0.04%)    3 (0.01%)
+   Hit waits for tCCDL                  3 (0.01%)      2 (0.01%)      2 (0.01%)    2 (0.01%)
+   All idle cycles                      2,438 (12.19%) 2,439 (12.20%) 378 (1.89%)  348 (1.74%)
+   ==================================== ============== ============== ============ ============
 
 No idle cycle was charged to an empty queue, to return space, to refresh, to
 the row path's column window, or to tRRD, tRC or tFAW. Each port kept about
 21 requests queued and always had an AR waiting for return space, so the
 queue was never short of work. There was one ACT per 31.8 bursts, so only
 one access in 32 opens a row and the address pattern is not the cause. The
-loss is the precharge and activate of the row ends: in 1,345 of the 2,438
-idle cycles of PC0 no queued request hit an open row. The two streams of a
-pseudo-channel are admitted in turn and served oldest first, so both VBAs
-reach their row ends in the same cycles, and all four banks close and open
-together (about 17.7 idle cycles per row end of the pair) while no other
-bank has a hit to fill the bus. The scheduler terms (offers and activates
-one or two cycles after they became legal) add about 4% of the cycles on
-top, and they fall in the same row ends.
+loss before was the precharge and activate of the row ends: in 1,345 of the
+2,438 idle cycles of PC0 no queued request hit an open row. The two streams
+of a pseudo-channel are admitted in turn and were served oldest first, so
+both VBAs reached their row ends in the same cycles, and all four banks
+closed and opened together (about 17.7 idle cycles per row end of the pair)
+while no other bank had a hit to fill the bus. The scheduler terms (offers
+and activates one or two cycles after they became legal) added about 4% of
+the cycles on top, and they fell in the same row ends.
+
+With the lead, the VBA whose next row is queued first runs to its row end
+while the other waits, and the other VBA then fills the bus during the
+precharge and activate (48 and 13 idle cycles on PC0 and PC1 with no queued
+row hit, against 1,345 on PC0 before). A VBA that runs alone keeps the bus
+busy only because stage 2 takes its two banks as ready in turn every cycle.
+Without that guess, two VBAs streaming with the lead took one column command
+every other cycle in the column scheduler's unit testbench (stream_rows). The
+test gives
+1.964 beats per cycle (0.490 to 0.492 per port) against 1.755 before, and
+the bursts wait about 413 cycles from AR to the first beat against 460.
+The remaining idle cycles are mostly hits that were legal one cycle before
+the scheduler offered them.
 
 Note that the reserved column-queue entries limit one port to 64 minus the
 other requesters' unused reservations on one pseudo-channel (38 entries at
@@ -332,6 +347,30 @@ next selection until its grant is known. Stage 2 prefers banks outside the bank
 group of the command on offer, because the ready vectors do not yet reflect
 its grant and a candidate in that group would be refused for tCCDL. That
 group is offered only when no other group has a ready candidate.
+
+Among the banks that the group rule leaves, stage 2 serves first the banks
+of the lead VBA and every bank that holds an urgent entry or an entry that
+has waited 128 cycles (PASS_AGE). Age order applies among these banks, and
+then among the others. The lead is held by one VBA with a queued miss of
+either direction until none of its queued requests misses, and a free lead
+goes to the lowest VBA with a queued miss. Column streams that are admitted
+in turn otherwise reach their row ends together, and all their banks
+precharge and open at once while no bank has a hit to fill the data bus.
+With the lead, one stream finishes its row first, its precharge and
+activate overlap the hits of the other streams, and the lead then passes to
+the next stream. The lead delays an entry by at most PASS_AGE cycles. An
+urgent entry is never passed, so the hit run and the close of an urgent
+write's bank keep the order that the urgent-write bound assumes.
+
+The ready vectors of the tracker show a grant two cycles after it and are
+checked for the cycle in which they are seen, while an offer picked in a
+cycle is granted in the next one at the earliest. A bank whose group took a
+column command therefore looks busy for one cycle more than tCCDL keeps it.
+Stage 2 takes such a bank as ready when it was ready in the previous cycle
+and the grant was of the same direction, so the two banks of one VBA, which
+lie in different groups, can take a column command in turn every cycle. A
+wrong guess only holds the offer until the command arbiter's exact check
+passes it.
 
 The admission order of each queue is kept as one bit per pair of entries,
 which gives the full order that stage 2 uses. The same-bank order of stage 1

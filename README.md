@@ -147,7 +147,7 @@ named. They were measured on this release's RTL.
 | Core reset in the middle of 8/4/2/2 RD_row streams with 64-byte reads, and a 64-byte read, a RD_row and a 64-byte write presented in the first cycle after the reset | each accepted in that cycle and completed with its data checked; no response from before the reset | all three accepted in the first cycle in both seeds; read 533, RD_row 624 and write B 399 cycles after the reset; exactly the 66 R beats and one B of the new bursts after the reset, with 32 and 38 stream rows abandoned | `make test-top` (reset_mid_row_stream) |
 | Four 64-byte reads of a weight-2 port queued at once to four VBAs of PC0 that each hold two queued RD_row of ports 0, 1 and 3 (weights 8, 4 and 2), 40 rounds per seed | every read within 600 cycles from ARVALID to the R beat; every RD_row within the row start bound (21,128 cycles) | reads worst 829 and 760 cycles over two seeds, 10 and 14 of 160 over 600, missed (known issue); RD_row worst 1,723 and 1,570 cycles from the AR handshake to ACT A, none over the bound | `make test-top` (row_claims_four_deep) |
 | 64-byte reads of a weight-2 port every 70 cycles to the VBA of the youngest queued RD_row while ports 0, 1 and 3 (weights 8, 4 and 1) stream RD_row on PC0, 400 reads per seed | every read within 600 cycles; every RD_row within the row start bound | reads worst 807 and 468 cycles over two seeds, 7 and 0 of 400 over 600, missed in seed 258 (known issue); RD_row worst 1,824 and 1,963 cycles from the AR handshake to ACT A, none over the bound; counted at the PHY as younger rows started ahead, up to 18 and 20 passes of one row, 51 and 52 rows passed seven times or more, at most 3 of them waiting at once | `make test-top` (row_aged_pattern) |
-| Four ports streaming 4 KB column reads, two per pseudo-channel | at least 1.8 beats per cycle, a target of the specification | 1.755 beats per cycle (0.439 per port); missed after three attempts (known issue) | `make test-top` (read_stream_bw) |
+| Four ports streaming 4 KB column reads, two per pseudo-channel | at least 1.8 beats per cycle, a target of the specification | 1.964 beats per cycle (0.490 to 0.492 per port), 1.89% and 1.74% of the cycles of PC0 and PC1 idle; 1.755 before the column scheduler's lead VBA and readiness guess | `make sim-top TESTS=ext` (read_stream_bw, seed 13) |
 | Refresh at its cap while column hits keep a bank open | batch within the stated bound (179 cycles), no deadlock | second REFPB at most 17 cycles after the batch was forced | `make test-top` (refresh_cap_hits) |
 | Refresh after a core reset alone, REFPB just before the reset | every bank keeps tRFCpb, every VBA refreshed before admission | 2 resets, intervals checked by the device model, sweep before the first client command | `make test-top` (refresh_core_reset) |
 | Refresh never postponed past its cap | proved | unbounded proof (abc pdr) at small sizes, with the offer spacing and the refreshing window of the counters loaded a cycle after the grant exact for tRREFD 1 to 3 and tRFCpb 1 to 7 tCK; with the registered enable and counter events, 181 s wall and 59 s process run alone | `make formal` (fv_refresh) |
@@ -184,7 +184,6 @@ found by review, with its reason.
 | Item | Kind | Reason or figure |
 |---|---|---|
 | Row-stream shares at 8/4/2/2 (shares_8422_rows, shares_8422_mix) | failing tests, missed after two attempts | With every port streaming RD_row, port 0 (weight 8) gets 0.250 to 0.305 of the data cycles against 0.5, and 0.264 to 0.269 with half RD_row and half 64-byte reads. Its two row reads of return space per pseudo-channel are full in 43% of cycles, and when it has a head, that head waits behind lighter ports' rows on the same VBA in 58% of them. The remaining step would hold lighter ports' row admissions while a covered heavier port is short of return space, which gives up data-bus cycles for the shares. Measured again in this release on seeds 212 and 213: port 0 from 0.2502 (window 0) to 0.3053, mean RD_row wait from AR to RLAST 619, 653, 815 and 826 cycles (ports 0 to 3) at 1.999 beats per cycle; mix 0.2651 and 0.2568 in windows 0 and 10 at 1.860 beats per cycle. The testbench monitor cou_row_wait_mon (doc/architecture.rst, QoS arbiter) that splits port 0's wait by cause is in the testbench, but its table was not measured, because its rebuild did not finish on the loaded machine |
-| Four-port column streaming (read_stream_bw) | failing test, missed after three attempts | 1.755 beats per cycle against 1.8 (1.587 and 1.730 before). Each port's bursts wait about 460 cycles from AR to the first beat. The idle-cycle monitor of the testbench (`make sim-top TESTS=ext`, read_stream_bw seed 13) charges the 12.2% idle data-bus cycles of each pseudo-channel to hits waiting for tRCDRD (4.1%), ACTs waiting for tRP (4.0%), and hits, ACTs and PREs legal one or two cycles before the scheduler offered them (1.4%, 1.4% and 1.3%); none to an empty queue, return space, refresh, tRRD, tRC or tFAW. There is one ACT per 31.8 bursts, so the address pattern is not the cause: both streams of a pseudo-channel reach their row ends together and all four banks close and open at once (Courante-HBMC microarchitecture, table Idle data-bus cycles of read_stream_bw by cause). A scheduler change that serves banks with a queued miss first was written but not tested at the top level in this release |
 | Drift tracking bandwidth with turnarounds (train_drift_write, train_drift_collide, train_reset_drift) | failing tests, missed after three attempts | Tracking bursts take 0.44% to 0.47% of the data-bus cycles, but the bus turnarounds that its probe writes and read-backs force among client bursts bring it to 1.18% to 2.32% on the busier pseudo-channel, against 1%. train_drift_reverse, listed here before the lookup was registered, now passes with 0.929% (seed 1) and 0.972% (seed 2) on PC1. The tests count the turnarounds as cycles used by tracking. At the reset timings a write-to-read turn costs 22 tCK, and the 1% of a 2,665-cycle period leaves about 29 tCK for turns beside the 12 bursts of a round, so at most one write-to-read turn fits, while a round under a pure read stream forces four (about 2.25%). Holding each drift access for up to 32 cycles until the bus ran in its direction was tried and raised the share (train_drift PC0 0.888% to 0.974%), so it was not kept. Tracking accuracy, the absence of data errors and the probe interval are met in these tests. A fourth attempt, rounds grouped by direction with shadowed main taps, met the share in two of the three tests but is not in this release (Drift tracking with shadowed main taps) |
 | Drift at three times the rate (train_drift_fast) | limit | No data errors, but the taps trail the eye by up to 3.61 taps; the requirement's two taps are stated for one tap per 10 us |
 | QoS service bound with a requester in debt | limit | The bound N + (4D + 1) x ceil(B / A) for a waiter that starts with debt B is derived for deficit caps below 64 and checked by a_served_in_bound in cou_qos. fv_qos_any now proves it from any reachable state by k-induction at a reduced size (7-bit deficits, 2-bit weights and quantum, deficit cap 1), with each step of its derivation asserted; fv_qos checks it to BMC 30 from reset at the same reduced widths. From a cap of 64 (the reset cap is 1024) a covered row head waiting for its VBA holds the refill and the turn, and the bound carries a counted term S for those cycles with no closed limit (one hold lasts at most H = 2,149 cycles at default timings, derived but not proved or measured). The assertion counts waits only with the age cap at 0, so the top-level share and latency tests (cap 1024) do not reach it; the qos_arb unit test service_debt does |
