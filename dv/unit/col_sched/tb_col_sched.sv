@@ -1386,7 +1386,8 @@ module tb_col_sched;
   // miss each, banks 1 and 5 hold older row hits and no miss. The banks with
   // a miss are served first, so their precharge overlaps the hits of the
   // other pair. Once every entry is older than PASS_AGE, age order applies
-  // again and the older pair goes first.
+  // again and the older pair goes first. Run without refusals, because a
+  // refused offer lets a ready bank of the other pair go in its place.
   task automatic row_ends_round(bit aged, int row);
     int     first_hit;
     int     passed;
