@@ -1698,7 +1698,10 @@ below. The bank block adds 16 flops to u_bank.
 The in_to_reg miss comes from the half-period input budget. In the whole
 design the ready vectors leave registers of cou_timing, and the worst
 cou_col_sched endpoint there has +164.7 ps, so the miss is not carried into
-the block. That figure is from the earlier RTL; stage 2 was not changed since.
+the block. That figure is from the earlier RTL. The lead VBA and the
+readiness guess of stage 2 add gates behind the ready vectors (the OR of
+the guessed banks and the choice of the banks ahead), and the two tables
+above do not include them, because they have not been synthesized.
 
 Admission grant
 ---------------

@@ -203,6 +203,7 @@ found by review, with its reason.
 | Scoreboard | weakness | Reads in flight together on one block are checked against one admission order shared with the writes in flight, so a port's later read never sees an older value than its earlier one and two ports cannot see two writes in opposite orders, and each B is matched to the oldest write of its ID, with a B that fits only a younger write reported. Not checked: the order of a port's reads across blocks (AR order holds per pseudo-channel, the scoreboard keeps it per block); reads on a block whose outcomes with its reads pass 2,048 are checked one by one until its last open read retires, and a block whose write orders pass 16,384 keeps the bytes of its writes in flight unchecked; two OKAY B of one ID whose WLASTs are both accepted look the same at the port, and R beats are taken for the oldest read of their ID, so those orders show only through the data of later reads |
 | Drift checks in the testbench | weakness | The round checks rebuild the tracker's windows from the training windows on the model's eyes, so a test whose eyes drift during training cannot run them and fails. A write probe's pass is taken from the write eye at the probe write, not from its read-back, and the read-back's main read tap is assumed to be inside the read eye, which the two-tap check enforces |
 | Specification gaps found by the tests | specification | The specification does not say whether the 5% share tolerance is relative (the tests take it so), between which events the 600-cycle wait runs (the tests take ARVALID to the first R beat), or give a figure for a write's time from B to the device, a 64-byte read under column-only load, a RD_row behind 64-byte reads, or shares at weights other than 8/4/2/2. It bounds training at 160,000 cycles with no client traffic waiting and gives no figure for the drain of started client work ahead of it, so rready_stall_rows holds the time after the first MRS on PC0 to that bound and reports the drain (285 cycles). The share target is stated for four saturated ports, and rready_stall_rows applies it to the three ports that are not stalled, among themselves |
+| Lead VBA and readiness guess of the column scheduler | weakness | The guess that a bank is ready again one cycle after a column command of the same kind in its group holds for tCCDL up to 4 tCK; with a longer programmed tCCDL each wrong guess holds its offer for a cycle, which no test measures. The lead VBA's order holds only while the command arbiter grants its offers: a refused offer lets a ready bank of another VBA go in its place, so col_sched/row_ends runs without refusals (with 20% refusals it failed on 9 of 31 seeds, where four to eight hits of the other pair went first against the three it allows and in two of them the precharge of the bank with a miss came after the other pair's last hit). The added stage 2 logic has not been synthesized, so its setup slack at 533 MHz is not known |
 | Hit flags of the column scheduler | weakness | Queued hit flags change only when a bank opens or closes, which relies on at most one bank opening per cycle; an assertion checks it in simulation only |
 | Hot page with a large hit cap | weakness | The write-miss wait behind read hits grows with HIT_CAP: 352 cycles at HIT_CAP 63 against the 300-cycle bound that col_sched/hot_page_write states for the default of 16 |
 | Core reset between a WR and its data | specification | The write-data launch queue is reset with the core, so such a block holds whatever the PHY drove (specified as undefined) |
