@@ -282,8 +282,8 @@ the earliest of these times. A bank that could have taken a column command
 in that cycle is charged to the scheduler instead. The table below gives the
 counts over the test's 20,000-cycle window (seed 13, ``make sim-top
 TESTS=ext``), as printed at the end of the test, for the scheduler in plain
-age order (before) and with the lead VBA and the readiness guess of stage 2
-(after, section Column scheduler).
+age order (before) and with the lead VBA of stage 2 (after, section Column
+scheduler).
 
 .. table:: Idle data-bus cycles of read_stream_bw by cause
 
@@ -317,14 +317,13 @@ the cycles on top, and they fell in the same row ends.
 With the lead, the VBA whose next row is queued first runs to its row end
 while the other waits, and the other VBA then fills the bus during the
 precharge and activate (48 and 13 idle cycles on PC0 and PC1 with no queued
-row hit, against 1,345 on PC0 before). A VBA that runs alone keeps the bus
-busy only because stage 2 takes its two banks as ready in turn every cycle.
-Without that guess, two VBAs streaming with the lead took one column command
-every other cycle in the column scheduler's unit testbench (stream_rows). The
-test gives
-1.964 beats per cycle (0.490 to 0.492 per port) against 1.755 before, and
-the bursts wait about 413 cycles from AR to the first beat against 460.
-The remaining idle cycles are mostly hits that were legal one cycle before
+row hit, against 1,345 on PC0 before). Serving first every bank with a
+queued miss was tried and left the figure at 1.755 beats per cycle, because
+the next rows of the two streams enter the queue within a cycle of each
+other, so both VBAs went ahead together and age order kept them in step. The
+test gives 1.964 beats per cycle (0.490 to 0.492 per port) against 1.755
+before, and the bursts wait about 413 cycles from AR to the first beat
+against 460. The remaining idle cycles are mostly hits that were legal one cycle before
 the scheduler offered them.
 
 Note that the reserved column-queue entries limit one port to 64 minus the
@@ -361,16 +360,6 @@ activate overlap the hits of the other streams, and the lead then passes to
 the next stream. The lead delays an entry by at most PASS_AGE cycles. An
 urgent entry is never passed, so the hit run and the close of an urgent
 write's bank keep the order that the urgent-write bound assumes.
-
-The ready vectors of the tracker show a grant two cycles after it and are
-checked for the cycle in which they are seen, while an offer picked in a
-cycle is granted in the next one at the earliest. A bank whose group took a
-column command therefore looks busy for one cycle more than tCCDL keeps it.
-Stage 2 takes such a bank as ready when it was ready in the previous cycle
-and the grant was of the same direction, so the two banks of one VBA, which
-lie in different groups, can take a column command in turn every cycle. A
-wrong guess only holds the offer until the command arbiter's exact check
-passes it.
 
 The admission order of each queue is kept as one bit per pair of entries,
 which gives the full order that stage 2 uses. The same-bank order of stage 1
@@ -1698,10 +1687,9 @@ below. The bank block adds 16 flops to u_bank.
 The in_to_reg miss comes from the half-period input budget. In the whole
 design the ready vectors leave registers of cou_timing, and the worst
 cou_col_sched endpoint there has +164.7 ps, so the miss is not carried into
-the block. That figure is from the earlier RTL. The lead VBA and the
-readiness guess of stage 2 add gates behind the ready vectors (the OR of
-the guessed banks and the choice of the banks ahead), and the two tables
-above do not include them, because they have not been synthesized.
+the block. That figure is from the earlier RTL. The lead VBA adds gates to
+stage 2 behind the ready vectors (the choice of the banks ahead), and the
+two tables above do not include it, because it has not been synthesized.
 
 Admission grant
 ---------------

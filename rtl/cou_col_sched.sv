@@ -165,13 +165,6 @@ module cou_col_sched
   logic       [ NUM_BANKS-1:0]                 ready_pre_any;
   logic       [ NUM_BANKS-1:0]                 ready_rd_any;
   logic       [ NUM_BANKS-1:0]                 ready_wr_any;
-  logic       [ NUM_BANKS-1:0]                 ready_rd_last_r;
-  logic       [ NUM_BANKS-1:0]                 ready_wr_last_r;
-  logic       [           1:0]                 rd_granted_r;
-  logic       [           1:0]                 wr_granted_r;
-  group_t     [           1:0]                 granted_group_r;
-  logic       [ NUM_BANKS-1:0]                 ready_rd_col;
-  logic       [ NUM_BANKS-1:0]                 ready_wr_col;
   logic       [ NUM_BANKS-1:0]                 col_bank_free;
   logic       [RD_ENTRIES-1:0][ NUM_BANKS-1:0] rd_bank_oh;
   logic       [WR_ENTRIES-1:0][ NUM_BANKS-1:0] wr_bank_oh;
@@ -503,42 +496,6 @@ module cou_col_sched
     end
   end
 
-  // Readiness one cycle on
-  //
-  // The ready vectors take a grant into account two cycles after it and
-  // are checked for the cycle they are seen in, while an offer picked now
-  // is granted in the next cycle at the earliest. A bank whose group took a
-  // column command therefore looks busy for one cycle more than tCCDL keeps
-  // it. Such a bank is taken as ready again when it was ready before that
-  // grant showed and the grant was of the same kind, so two banks of
-  // different groups can take a column command in turn every cycle. A wrong
-  // guess only holds the offer until the arbiter's exact check passes it.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ready_rd_last_r <= '0;
-      ready_wr_last_r <= '0;
-      rd_granted_r    <= '0;
-      wr_granted_r    <= '0;
-      granted_group_r <= '0;
-    end else begin
-      ready_rd_last_r    <= ready_rd_any;
-      ready_wr_last_r    <= ready_wr_any;
-      rd_granted_r       <= {rd_granted_r[0], col_granted && (col_offer_r.kind == CMD_RD)};
-      wr_granted_r       <= {wr_granted_r[0], col_granted && (col_offer_r.kind == CMD_WR)};
-      granted_group_r[1] <= granted_group_r[0];
-      granted_group_r[0] <= bank_group(col_offer_r.bank);
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      ready_rd_col[b] = ready_rd_any[b] ||
-          (ready_rd_last_r[b] && rd_granted_r[1] && (bank_group(bank_t'(b)) == granted_group_r[1]));
-      ready_wr_col[b] = ready_wr_any[b] ||
-          (ready_wr_last_r[b] && wr_granted_r[1] && (bank_group(bank_t'(b)) == granted_group_r[1]));
-    end
-  end
-
   // Column offer
   cou_col_sched_offer u_offer (
       .i_clk         (i_clk),
@@ -572,8 +529,8 @@ module cou_col_sched
       .i_wr_older    (wr_older),
       .i_offer_valid (col_offer_r.valid),
       .i_offer_bank  (col_offer_r.bank),
-      .i_ready_rd    (ready_rd_col),
-      .i_ready_wr    (ready_wr_col),
+      .i_ready_rd    (ready_rd_any),
+      .i_ready_wr    (ready_wr_any),
       .i_bank_free   (col_bank_free),
       .i_bank_ahead  (ahead_r),
       .i_rmw_free_any(rmw_free_any),

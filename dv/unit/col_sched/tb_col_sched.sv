@@ -589,13 +589,15 @@ module tb_col_sched;
       exp_rd_retire = 1'b0;
       exp_wr_retire = 1'b0;
 
-      // Ready vectors and bank state as of this cycle, seen one cycle late
+      // Ready vectors from this cycle's state, one cycle ahead as the
+      // tracker registers them, so they miss only this cycle's grants.
+      // Bank state as of this cycle, seen one cycle late.
       for (int p = 0; p < 2; p++) begin
         for (int b = 0; b < NUM_BANKS; b++) begin
-          ready_act[p][b] <= legal(CMD_ACT, b, 2 * int'(cyc + 1) + p);
-          ready_pre[p][b] <= legal(CMD_PRE, b, 2 * int'(cyc + 1) + p);
-          ready_rd[p][b]  <= legal(CMD_RD, b, 2 * int'(cyc + 1) + p);
-          ready_wr[p][b]  <= legal(CMD_WR, b, 2 * int'(cyc + 1) + p);
+          ready_act[p][b] <= legal(CMD_ACT, b, 2 * int'(cyc + 2) + p);
+          ready_pre[p][b] <= legal(CMD_PRE, b, 2 * int'(cyc + 2) + p);
+          ready_rd[p][b]  <= legal(CMD_RD, b, 2 * int'(cyc + 2) + p);
+          ready_wr[p][b]  <= legal(CMD_WR, b, 2 * int'(cyc + 2) + p);
         end
       end
       for (int b = 0; b < NUM_BANKS; b++) begin
