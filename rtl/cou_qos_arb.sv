@@ -132,6 +132,8 @@ module cou_qos_arb
   logic                                       turn_wait;
   logic        [ NUM_VBAS-1:0]                col_held_r;
   logic        [ NUM_VBAS-1:0]                col_held_nxt;
+  logic        [ NUM_REQS-1:0]                vba_wait;
+  logic        [ NUM_REQS-1:0]                vba_wait_r;
 
   // Selection
   logic        [ NUM_REQS-1:0]                turn_oh_r;
@@ -384,11 +386,16 @@ module cou_qos_arb
   end
 
   // Column heads held only by the row path's ownership count as pending
-  // column work of their VBA for the row choice.
+  // column work of their VBA for the row choice. Such a head keeps counting
+  // after the ownership ends until it is admitted, so that the aged-row token
+  // is not taken on its VBA in between.
   always_comb begin
     col_held_nxt = '0;
     for (int r = 0; r < NUM_REQS; r++) begin
-      if (i_req_valid[r] && (head_class[r] == HEAD_OWNED)) begin
+      vba_wait[r] = i_req_valid[r] && !head_row[r]
+                 && ((head_class[r] == HEAD_OWNED)
+                     || (vba_wait_r[r] && (head_class[r] inside {HEAD_ELIGIBLE, HEAD_SPACE})));
+      if (vba_wait[r]) begin
         col_held_nxt[head_vba[r]] = 1'b1;
       end
     end
@@ -541,6 +548,7 @@ module cou_qos_arb
       row_rd_in_use_r <= 1'b0;
       row_wr_in_use_r <= 1'b0;
       col_held_r      <= '0;
+      vba_wait_r      <= '0;
       age_r           <= '0;
       aged_r          <= '0;
     end else begin
@@ -558,6 +566,7 @@ module cou_qos_arb
       row_rd_in_use_r <= row_rd_in_use_nxt;
       row_wr_in_use_r <= row_wr_in_use_nxt;
       col_held_r      <= col_held_nxt;
+      vba_wait_r      <= vba_wait & ~grant;
       age_r           <= age_nxt;
       aged_r          <= aged_nxt;
     end

@@ -204,14 +204,15 @@ module cou_row_gen_queue
   // An entry's wait counts only while its port can reserve for it. A free
   // token goes to the oldest entry that has waited ROW_AGE cycles, and the
   // holder keeps it until it is chosen or, for a row read, until its port
-  // can no longer reserve for it.
+  // can no longer reserve for it. While a column head waits on the VBA of
+  // the oldest aged entry, the token stays free.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       aged[e] = valid_r[e] && !fresh_r[e] && !chosen_r[e] && can_reserve[e]
              && (wait_r[e] >= row_age_r);
     end
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      token_take[e] = aged[e] && !(|(aged & older_r[e]));
+      token_take[e] = aged[e] && !(|(aged & older_r[e])) && !i_col_held[vba_r[e]];
     end
     token_keep = |(token_r & valid_r & ~chosen_r & can_reserve & ~o_pick);
     token_nxt  = token_keep ? token_r : token_take & ~o_pick;

@@ -97,6 +97,7 @@ package qos_arb_model_pkg;
     head_class_e head_class      [NUM_REQS];
     bit       blocked            [NUM_REQS];
     bit [NUM_VBAS-1:0] held_vba;
+    bit       vba_wait           [NUM_REQS];
     bit       owing              [NUM_REQS];
     bit       space_ok           [NUM_REQS];
     bit       weighted           [NUM_REQS];
@@ -133,6 +134,7 @@ package qos_arb_model_pkg;
       row_wr_used        = 0;
       last_adm           = 0;
       held_vba           = '0;
+      foreach (vba_wait[r]) vba_wait[r] = 0;
     endfunction
 
     static function int vba_of(int bank);
@@ -281,11 +283,16 @@ package qos_arb_model_pkg;
         if (want[r]) any_weighted_eligible = 1;
       end
 
-      // Column heads held only by the row path's ownership, shown a cycle
-      // later to the row choice
+      // Column heads that wait for their VBA, shown a cycle later to the row
+      // choice. A head that waited on the row path's ownership still waits
+      // once the ownership ends, until it is admitted, so that the token
+      // stays free on its VBA.
       held_vba = '0;
       for (int r = 0; r < NUM_REQS; r++) begin
-        if (in.valid[r] && head_class[r] == HEAD_OWNED) held_vba[vba_of(in.req[r].bank)] = 1;
+        vba_wait[r] = in.valid[r] && !in.req[r].row
+                   && (head_class[r] == HEAD_OWNED
+                       || (vba_wait[r] && head_class[r] inside {HEAD_ELIGIBLE, HEAD_SPACE}));
+        if (vba_wait[r]) held_vba[vba_of(in.req[r].bank)] = 1;
       end
 
       // The holder is the first covered weighted requester from the turn
@@ -350,6 +357,7 @@ package qos_arb_model_pkg;
     function void update(arb_in_t in, int grant);
 
       in.cfg = cfg_late;
+      if (grant >= 0) vba_wait[grant] = 0;
 
       // Deficits, charged by both pseudo-channels
       for (int r = 0; r < NUM_REQS; r++) begin

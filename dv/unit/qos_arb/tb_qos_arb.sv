@@ -287,7 +287,8 @@ module tb_qos_arb;
   // its VBA is queued and no column head waits on the row path for it,
   // except the token holder, and never before an older row of its block
   // with a row write among the two. The token goes to the oldest unstarted
-  // row that has waited token_age cycles. Client rows are not chosen while
+  // row that has waited token_age cycles, unless a column head waits on
+  // that row's VBA, and then stays free. Client rows are not chosen while
   // training runs.
   function automatic bit col_work(int vba);
     foreach (rd_list[i]) if (vba_of(rd_list[i].bank) == vba) return 1;
@@ -319,11 +320,14 @@ module tb_qos_arb;
       run = -1;
     end
     if (token_idx < 0) begin
+      int oldest;
+      oldest = -1;
       foreach (row_list[i]) begin
-        if (token_idx < 0 && row_list[i].start < 0 && n - row_list[i].admit >= token_age) begin
-          token_idx = i;
+        if (oldest < 0 && row_list[i].start < 0 && n - row_list[i].admit >= token_age) begin
+          oldest = i;
         end
       end
+      if (oldest >= 0 && !col_held[0][vba_of(row_list[oldest].bank)]) token_idx = oldest;
     end
     if (run < 0) begin
       pick = -1;

@@ -694,7 +694,7 @@ module tb_row_gen;
   endtask
 
   // Column work on a VBA keeps its rows from being chosen, and a column head
-  // held by the row path does too, except for the token holder
+  // held by the row path does too
   task automatic t_col_work();
     int     busy;
     int     other;
@@ -711,15 +711,55 @@ module tb_row_gen;
 
     col_held[4] <= 1'b1;
     admit(1'b1, 4, 2, held);
-    drain(2000);
+    wait_cycles(300);
+    if (recs[held].stage != STAGE_QUEUED) fail("row chosen beside a held column head");
     col_held[4] <= 1'b0;
-    $display("col_work: row beside a held column head started %0d cycles after admission",
-             recs[held].act_a_cyc - recs[held].adm_cyc);
-    if (recs[held].act_a_cyc - recs[held].adm_cyc < int'(row_age)) begin
-      fail("row chosen beside a held column head before it held the token");
-    end
-    if (recs[held].act_a_cyc - recs[held].adm_cyc > int'(row_age) + 40) begin
-      fail("token holder not chosen beside a held column head");
+    drain(2000);
+  endtask
+
+  // The token is not taken over a column head that waits for the VBA of the
+  // oldest aged row, and stays free while the head waits, so a younger aged
+  // row does not take it either. A token taken before the head began to
+  // wait is kept, and its holder is chosen beside the head.
+  task automatic t_token_wait();
+    int  waited;
+    int  younger;
+    int  holder;
+    bit  seen;
+    row_age = AGE_W'(60);
+    for (int round = 0; round < 3; round++) begin
+      col_held[4] <= 1'b1;
+      col_pending[bank_a_of(3)] <= 1'b1;
+      admit(1'b0, 4, 1, waited);
+      admit(1'b1, 3, 2, younger);
+      seen = 1'b0;
+      repeat (4 * int'(row_age)) begin
+        @(posedge clk);
+        if (token_valid) seen = 1'b1;
+      end
+      if (seen) fail("token taken while a column head waits on the oldest aged row");
+      if (recs[waited].stage != STAGE_QUEUED) fail("row chosen beside a waiting column head");
+      if (recs[younger].stage != STAGE_QUEUED) fail("row chosen beside pending column work");
+      col_held[4] <= 1'b0;
+      while (recs[waited].stage == STAGE_QUEUED) @(posedge clk);
+      col_pending[bank_a_of(3)] <= 1'b0;
+      drain(3000);
+
+      col_pending[bank_b_of(4)] <= 1'b1;
+      admit(1'b0, 4, 3, holder);
+      while (!(token_valid && token_vba == vba_t'(4))) begin
+        if (cyc - recs[holder].adm_cyc > int'(row_age) + 40) begin
+          fail("aged row never took the token");
+          break;
+        end
+        @(posedge clk);
+      end
+      col_held[4] <= 1'b1;
+      col_pending[bank_b_of(4)] <= 1'b0;
+      wait_cycles(40);
+      if (recs[holder].stage == STAGE_QUEUED) fail("token holder not chosen beside a waiting head");
+      col_held[4] <= 1'b0;
+      drain(3000);
     end
   endtask
 
@@ -910,6 +950,7 @@ module tb_row_gen;
       "vba_weighted":    t_vba_weighted();
       "block_order":     t_block_order();
       "col_work":        t_col_work();
+      "token_wait":      t_token_wait();
       "same_vba":        t_same_vba();
       "bank_need":       t_bank_need();
       "ref_block":       t_ref_block();
