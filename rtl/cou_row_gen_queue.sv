@@ -109,6 +109,7 @@ module cou_row_gen_queue
   logic     [NUM_ENTRIES-1:0]                  port_first;
   logic     [NUM_ENTRIES-1:0]                  can_reserve;
   logic     [NUM_ENTRIES-1:0]                  promoted;
+  logic     [NUM_ENTRIES-1:0]                  promo_path;
   logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] bound;
   logic     [NUM_ENTRIES-1:0]                  block_wait;
   logic     [   NUM_VBAS-1:0]                  vba_chosen;
@@ -184,7 +185,7 @@ module cou_row_gen_queue
       port_first[e] = client_rd[e] && !started_r[e] && !older_rd;
       can_reserve[e] = !client_rd[e] || started_r[e]
                     || (port_first[e] && i_rsv_ok[src_r[e][REQ_W-2:0]]);
-      promoted[e] = port_first[e] && i_promote[src_r[e][REQ_W-2:0]];
+      promoted[e] = client_rd[e] && !started_r[e] && i_promote[src_r[e][REQ_W-2:0]];
       block_wait[e] = |bound[e];
     end
   end
@@ -218,16 +219,21 @@ module cou_row_gen_queue
     token_nxt  = token_keep ? token_r : token_take & ~o_pick;
   end
 
-  // The holder and the older rows of its block go first. Only they may be
-  // chosen while column heads wait on the row path's ownership of the VBA.
+  // The holder and the rows of its block that it must follow go first. Only
+  // they may be chosen while column heads wait on the row path's ownership
+  // of the VBA. The rows that a promoted read must follow go with it.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       logic follow;
-      follow = 1'b0;
+      logic promo_follow;
+      follow       = 1'b0;
+      promo_follow = 1'b0;
       for (int j = 0; j < NUM_ENTRIES; j++) begin
-        follow = follow || (token_r[j] && bound[j][e]);
+        follow       = follow || (token_r[j] && bound[j][e]);
+        promo_follow = promo_follow || (promoted[j] && bound[j][e]);
       end
       token_path[e] = token_r[e] || follow;
+      promo_path[e] = promoted[e] || promo_follow;
     end
   end
 
@@ -235,16 +241,17 @@ module cou_row_gen_queue
   // Order
   // ===========================================================================
   // The rank compares promoted, round credit and weight as one key and then
-  // age. Each part is a function of one entry alone and age is a strict
+  // age. Promoted rows and the rows they must follow rank among themselves
+  // by age alone, so their credit and weight are cleared. Each part is a function of one entry alone and age is a strict
   // order, so the rank is a strict total order. It is registered one cycle
   // ahead of its use, so an entry becomes a candidate from the second cycle
   // after its admission. The token path is applied unregistered in front.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       in_credit[e]     = (credit_r[src_r[e]] != '0);
-      key[e].promoted  = promoted[e];
-      key[e].in_credit = in_credit[e];
-      key[e].weight    = weight_r[src_r[e]];
+      key[e].promoted  = promo_path[e];
+      key[e].in_credit = in_credit[e] && !promo_path[e];
+      key[e].weight    = promo_path[e] ? '0 : weight_r[src_r[e]];
     end
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       for (int j = 0; j < NUM_ENTRIES; j++) begin

@@ -632,6 +632,56 @@ module tb_row_gen;
     end
   endtask
 
+  // A promotion takes the port's unstarted row reads ahead of the weighted
+  // round, and the rows that they must follow go with them in age order: a
+  // light read, then a light write of another port, then a second read of
+  // the first port that must follow that write, all against a heavy stream
+  task automatic t_promote_block();
+    weight[0] = 8'd15;
+    weight[2] = 8'd1;
+    weight[3] = 8'd1;
+    row_age   = '1;
+    for (int round = 0; round < 3; round++) begin
+      int first_rd;
+      int other_wr;
+      int second_rd;
+      int at_promote;
+      start_order.delete();
+      stream_stop = 1'b0;
+      fork
+        begin
+          int id;
+          int k;
+          k = 0;
+          while (!stream_stop) begin
+            admit(1'b0, k % 6, 0, id);
+            if (k == 2) begin
+              admit(1'b0, 6, 2, first_rd);
+              admit(1'b1, 7, 3, other_wr, 500 + round);
+              admit(1'b0, 7, 2, second_rd, 500 + round);
+            end
+            k++;
+          end
+        end
+        begin
+          while (start_order.size() < 6) @(posedge clk);
+          if (recs[second_rd].stage != STAGE_QUEUED) fail("promoted read started before the test");
+          at_promote = start_order.size();
+          promote[2] <= 1'b1;
+          while (recs[second_rd].stage == STAGE_QUEUED) @(posedge clk);
+          promote[2]  <= 1'b0;
+          stream_stop = 1'b1;
+        end
+      join
+      drain(8000);
+      $display("promote_block: round %0d, promoted at %0d, read %0d, write %0d, second read %0d",
+               round, at_promote, starts_before(first_rd), starts_before(other_wr),
+               starts_before(second_rd));
+      if (starts_before(second_rd) > at_promote + 4) fail("promoted rows not chosen next");
+      if (!(starts_before(other_wr) < starts_before(second_rd))) fail("read passed a row write");
+    end
+  endtask
+
   // Rows of one VBA follow the weighted order: the heavy requester's row
   // passes two older light rows on VBA 5
   task automatic t_vba_weighted();
@@ -951,6 +1001,7 @@ module tb_row_gen;
       "block_order":     t_block_order();
       "col_work":        t_col_work();
       "token_wait":      t_token_wait();
+      "promote_block":   t_promote_block();
       "same_vba":        t_same_vba();
       "bank_need":       t_bank_need();
       "ref_block":       t_ref_block();
