@@ -62,27 +62,28 @@ module cou_qos_excl
   // ===========================================================================
   // Holds
   // ===========================================================================
-  // Only column heads are held. A queued row holds no bank, so a column
-  // request waits for it only where admission order must hold on its 4 KB
-  // block: a write behind a queued row write, or behind a row read of its
-  // own port, and a read behind a queued row write. Another port's write
-  // goes ahead of an unchosen row read, which then waits for it. The token
-  // does not hold while training runs, so that a client row left queued
-  // never holds up the maintenance requester.
+  // A queued row holds no bank, so a head waits for it only where admission
+  // order must hold on its 4 KB block: a write, WR_row included, behind a
+  // row read of its own port, and a column request behind a queued row
+  // write. Another port's write goes ahead of an unchosen row read, which
+  // then waits for it. The token does not hold while training runs, so that
+  // a client row left queued never holds up the maintenance requester.
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
       vba_t vba;
-      logic overlap;
-      vba     = bank_vba(i_head_bank[r]);
-      overlap = 1'b0;
+      logic own_read;
+      logic row_write_seen;
+      vba            = bank_vba(i_head_bank[r]);
+      own_read       = 1'b0;
+      row_write_seen = 1'b0;
       for (int e = 0; e < NUM_ROWS; e++) begin
-        overlap = overlap || (row_valid[e] && (row_vba[e] == vba)
-                              && (row_addr[e] == i_head_row_addr[r])
-                              && (row_write[e] || (i_head_write[r]
-                                                   && (row_src[e] == req_id_t'(r)))));
+        if (row_valid[e] && (row_vba[e] == vba) && (row_addr[e] == i_head_row_addr[r])) begin
+          own_read       = own_read || (!row_write[e] && (row_src[e] == req_id_t'(r)));
+          row_write_seen = row_write_seen || row_write[e];
+        end
       end
       o_owned[r] = !i_head_row[r] && (i_vba_state[vba] inside {VBA_READING, VBA_WRITING});
-      o_block[r] = !i_head_row[r] && overlap;
+      o_block[r] = (i_head_write[r] && own_read) || (!i_head_row[r] && row_write_seen);
       o_token[r] = !i_head_row[r] && i_token_valid && (i_token_vba == vba) && !i_train_active;
     end
   end

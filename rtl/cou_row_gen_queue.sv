@@ -111,6 +111,7 @@ module cou_row_gen_queue
   logic     [NUM_ENTRIES-1:0]                  promoted;
   logic     [NUM_ENTRIES-1:0]                  promo_path;
   logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] bound;
+  logic     [NUM_ENTRIES-1:0]                  adm_bound;
   logic     [NUM_ENTRIES-1:0]                  block_wait;
   logic     [   NUM_VBAS-1:0]                  vba_chosen;
 
@@ -167,8 +168,12 @@ module cou_row_gen_queue
   // A client row read reserves its return space when it is first chosen, in
   // its port's order, so only its port's oldest unstarted read may be chosen
   // and only while the port can reserve. Once started it keeps its space.
-  // bound[e][j]: entry j is older and shares e's 4 KB block with a row write
-  // among the two, so e must follow it.
+  // bound[e][j]: entry j is a row write of e's 4 KB block that e must
+  // follow. A row write follows the older row writes of its block, and a row
+  // read every row write of its block, because another port's write goes
+  // ahead of an unchosen row read and a port's own write waits at admission.
+  // A row write on the admission port binds a row read too, so that a read
+  // chosen in the cycle of its admission does not pass it.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       client_rd[e] = (e < ROW_ENTRIES) && (src_r[e] != req_id_t'(MAINT_REQ));
@@ -179,14 +184,16 @@ module cou_row_gen_queue
       for (int j = 0; j < NUM_ENTRIES; j++) begin
         older_rd = older_rd || (valid_r[j] && client_rd[j] && !started_r[j] && older_r[e][j]
                                 && (src_r[j] == src_r[e]));
-        bound[e][j] = valid_r[j] && older_r[e][j] && (vba_r[j] == vba_r[e])
-                   && (row_r[j] == row_r[e]) && ((e >= ROW_ENTRIES) || (j >= ROW_ENTRIES));
+        bound[e][j] = valid_r[j] && (j != e) && (j >= ROW_ENTRIES) && (vba_r[j] == vba_r[e])
+                   && (row_r[j] == row_r[e]) && ((e < ROW_ENTRIES) || older_r[e][j]);
       end
+      adm_bound[e] = adm_row && i_adm.req.write && (e < ROW_ENTRIES)
+                  && (bank_vba(i_adm.req.bank) == vba_r[e]) && (i_adm.req.row_addr == row_r[e]);
       port_first[e] = client_rd[e] && !started_r[e] && !older_rd;
       can_reserve[e] = !client_rd[e] || started_r[e]
                     || (port_first[e] && i_rsv_ok[src_r[e][REQ_W-2:0]]);
       promoted[e] = client_rd[e] && !started_r[e] && i_promote[src_r[e][REQ_W-2:0]];
-      block_wait[e] = |bound[e];
+      block_wait[e] = (|bound[e]) || adm_bound[e];
     end
   end
 

@@ -145,20 +145,22 @@ package qos_arb_model_pkg;
       return ((vba >> 2) << 3) | (vba & 3);
     endfunction
 
-    // A column head waits for a queued row of its 4 KB block where
-    // admission order must hold: a row write of any port, or for a column
-    // write a row read of its own port
+    // A head waits for a queued row of its 4 KB block where admission order
+    // must hold: a column request behind a row write of any port, and a
+    // write, WR_row included, behind a row read of its own port
     function bit block_held(arb_in_t in, int r, req_t q);
       int vba;
       vba = vba_of(q.bank);
       for (int e = 0; e < ROW_QUEUE_N; e++) begin
         if (in.ent_valid[e] && in.ent_vba[e] == vba && in.ent_row[e] == int'(q.row_addr)
-            && ((e >= ROW_QUEUE_N / 2) || (q.write && in.ent_src[e] == r))) begin
+            && (((e >= ROW_QUEUE_N / 2) && !q.row)
+                || ((e < ROW_QUEUE_N / 2) && q.write && in.ent_src[e] == r))) begin
           return 1;
         end
       end
       return last_adm && last_adm_row && vba_of(last_adm_bank) == vba
-          && last_adm_row_addr == int'(q.row_addr) && (last_adm_write || (q.write && last_adm_src == r));
+          && last_adm_row_addr == int'(q.row_addr)
+          && ((last_adm_write && !q.row) || (!last_adm_write && q.write && last_adm_src == r));
     endfunction
 
     // Reservation rule for one column queue
@@ -262,7 +264,7 @@ package qos_arb_model_pkg;
         if (stopped) head_class[r] = HEAD_STOPPED;
         else if (in.vba_block[vba]) head_class[r] = HEAD_REFRESH;
         else if (!q.row && in.owned[vba]) head_class[r] = HEAD_OWNED;
-        else if (!q.row && block_held(in, r, q)) head_class[r] = HEAD_BLOCK;
+        else if (block_held(in, r, q)) head_class[r] = HEAD_BLOCK;
         else if (!q.row && in.token_valid && in.token_vba == vba && !in.train) head_class[r] = HEAD_TOKEN;
         else if (!space_ok[r]) head_class[r] = HEAD_SPACE;
         else head_class[r] = HEAD_ELIGIBLE;

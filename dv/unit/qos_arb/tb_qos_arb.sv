@@ -142,6 +142,7 @@ module tb_qos_arb;
   int                           row_start_max;
   int                           token_holds;
   int                           block_holds;
+  int                           row_block_holds;
   int                           owned_holds;
   int                           col_hold_min;
   int                           col_hold_max;
@@ -285,11 +286,11 @@ module tb_qos_arb;
   // Row path stand-in: one sequence of ROW_SEQ cycles at a time, chosen as
   // the row generator chooses. A row starts only when no column request to
   // its VBA is queued and no column head waits on the row path for it,
-  // except the token holder, and never before an older row of its block
-  // with a row write among the two. The token goes to the oldest unstarted
-  // row that has waited token_age cycles, unless a column head waits on
-  // that row's VBA, and then stays free. Client rows are not chosen while
-  // training runs.
+  // except the token holder. A row write starts after the older row writes
+  // of its block and a row read after every row write of its block. The
+  // token goes to the oldest unstarted row that has waited token_age
+  // cycles, unless a column head waits on that row's VBA, and then stays
+  // free. Client rows are not chosen while training runs.
   function automatic bit col_work(int vba);
     foreach (rd_list[i]) if (vba_of(rd_list[i].bank) == vba) return 1;
     foreach (wr_list[i]) if (vba_of(wr_list[i].bank) == vba) return 1;
@@ -297,10 +298,10 @@ module tb_qos_arb;
   endfunction
 
   function automatic bit row_bound(int k);
-    for (int j = 0; j < k; j++) begin
-      if (vba_of(row_list[j].bank) == vba_of(row_list[k].bank)
-          && row_list[j].row_addr == row_list[k].row_addr
-          && (row_list[j].write || row_list[k].write)) begin
+    foreach (row_list[j]) begin
+      if (j != k && vba_of(row_list[j].bank) == vba_of(row_list[k].bank)
+          && row_list[j].row_addr == row_list[k].row_addr && row_list[j].write
+          && (j < k || !row_list[k].write)) begin
         return 1;
       end
     end
@@ -398,6 +399,18 @@ module tb_qos_arb;
     int row_rd_in;
     int row_wr_in;
     vba = vba_of(q.bank);
+
+    // A write, WR_row included, goes past no queued row read of its own
+    // port's block
+    if (q.write) begin
+      foreach (row_list[i]) begin
+        if (!row_list[i].write && row_list[i].src == g && vba_of(row_list[i].bank) == vba
+            && row_list[i].row_addr == int'(q.row_addr)) begin
+          fail($sformatf("%s write of port %0d admitted past its own queued row read",
+                         q.row ? "row" : "column", g));
+        end
+      end
+    end
 
     // A column request goes to no VBA owned by the row path or holding the
     // token, and past no queued row of its block that admission order binds
@@ -589,7 +602,10 @@ module tb_qos_arb;
       for (int r = 0; r < NUM_REQS; r++) begin
         if (cur_in.valid[r] && model.blocked[r]) blocked_seen++;
         if (cur_in.valid[r] && model.head_class[r] == HEAD_TOKEN) token_holds++;
-        if (cur_in.valid[r] && model.head_class[r] == HEAD_BLOCK) block_holds++;
+        if (cur_in.valid[r] && model.head_class[r] == HEAD_BLOCK) begin
+          block_holds++;
+          if (cur_in.req[r].row) row_block_holds++;
+        end
         if (cur_in.valid[r] && model.head_class[r] == HEAD_OWNED) owned_holds++;
       end
       if (col_held[0] != held_expect) begin
@@ -965,7 +981,10 @@ module tb_qos_arb;
           $display("  grants: %0d %0d %0d %0d %0d, block holds %0d, owned holds %0d, token holds %0d",
                    grants[0], grants[1], grants[2], grants[3], grants[4], block_holds,
                    owned_holds, token_holds);
+          $display("  row writes held behind their own port's row read: %0d cycles",
+                   row_block_holds);
           if (block_holds < 100) fail("too few heads held by block order");
+          if (row_block_holds == 0) fail("no row write held behind its own port's row read");
           for (int r = 0; r < NUM_PORTS; r++) begin
             if (grants[r] < 500) fail($sformatf("port %0d starved", r));
           end
@@ -1141,6 +1160,7 @@ module tb_qos_arb;
     row_start_max  = 0;
     token_holds    = 0;
     block_holds    = 0;
+    row_block_holds = 0;
     owned_holds    = 0;
     held_expect    = '0;
     aged_grants    = 0;

@@ -43,6 +43,7 @@ module tb_row_gen;
     longint first_ts;
     int     burst;
     bit     reported;
+    longint report_cyc;
   } rq_t;
 
   localparam int STAGE_QUEUED = 0;
@@ -740,6 +741,16 @@ module tb_row_gen;
       admit(1'b0, 6, 0, rd_pass, 300 + round);
       drain(3000);
       check_order("block_order read", '{filler, rd_pass, rd_light});
+
+      // Another port's row write goes ahead of an older row read of its
+      // block, however heavy the read
+      start_order.delete();
+      admit(1'b0, 0, 3, filler);
+      while (recs[filler].stage == STAGE_QUEUED) @(posedge clk);
+      admit(1'b0, 5, 2, rd_bound, 400 + round);
+      admit(1'b1, 5, 1, wr_light, 400 + round);
+      drain(4000);
+      check_order("block_order younger write", '{filler, wr_light, rd_bound});
     end
   endtask
 

@@ -235,7 +235,8 @@
 
   // ACT: ACT A belongs to a queued request of its VBA with its row, and
   // ACT B to the request whose ACT A went on that VBA. Rows of one VBA may
-  // pass each other, except within a 4 KB block with a row write among them.
+  // pass each other, except that a row write follows the older row writes
+  // of its block and a row read every row write of its block.
   task automatic on_act(int bank, int row, longint ts);
     int vba;
     int id;
@@ -246,10 +247,16 @@
       return;
     end
     if (bank == bank_a_of(vba)) begin
-      for (int k = 0; k < id; k++) begin
-        if (recs[k].vba == vba && recs[k].row == row && recs[k].stage != STAGE_DONE
-            && (recs[k].write || recs[id].write)) begin
-          fail($sformatf("request %0d passed older request %0d of its block", id, k));
+      // A client row read is placed at its choice, the cycle before its
+      // start report, so it follows the row writes admitted up to then. For
+      // other row reads the choice is not seen, so only older writes count.
+      foreach (recs[k]) begin
+        bit before_choice;
+        before_choice = (k < id)
+            || (!recs[id].write && recs[id].reported && recs[k].adm_cyc < recs[id].report_cyc);
+        if (k != id && recs[k].vba == vba && recs[k].row == row && recs[k].stage != STAGE_DONE
+            && recs[k].write && before_choice) begin
+          fail($sformatf("request %0d passed row write %0d of its block", id, k));
         end
       end
       if (vba_started(vba)) begin
@@ -428,10 +435,15 @@
     logic       [NUM_VBAS-1:0] skip;
     logic       [NUM_VBAS-1:0] offered;
     vba_state_e [NUM_VBAS-1:0] state;
-    pend    = '0;
-    skip    = '0;
-    offered = '0;
-    state   = {NUM_VBAS{VBA_IDLE}};
+    int offer_id;
+    pend     = '0;
+    skip     = '0;
+    offered  = '0;
+    state    = {NUM_VBAS{VBA_IDLE}};
+    offer_id = -1;
+    if (act_cmd.valid && (act_cmd.bank == bank_a_of(bank_vba(act_cmd.bank)))) begin
+      offer_id = request_of(bank_vba(act_cmd.bank), int'(act_cmd.row), 1'b1);
+    end
     foreach (recs[k]) begin
       bit live;
       live = (recs[k].adm_cyc < cyc) && !(recs[k].stage == STAGE_DONE && recs[k].last_cyc < cyc);
@@ -442,8 +454,7 @@
           && !(recs[k].stage == STAGE_DONE && recs[k].last_cyc < cyc)) begin
         state[recs[k].vba] = recs[k].write ? VBA_WRITING : VBA_READING;
       end
-      if (recs[k].stage == STAGE_QUEUED && act_cmd.valid && act_cmd.bank == bank_a_of(recs[k].vba)
-          && act_cmd.row == recs[k].row && recs[k].adm_cyc < cyc && !offered[recs[k].vba]) begin
+      if (k == offer_id && !offered[recs[k].vba]) begin
         state[recs[k].vba]   = recs[k].write ? VBA_WRITING : VBA_READING;
         offered[recs[k].vba] = 1'b1;
       end
@@ -567,6 +578,7 @@
     if (!rsv_ok_prev[rd_start_port]) begin
       fail($sformatf("request %0d chosen while port %0d could not reserve", id, rd_start_port));
     end
-    recs[id].reported = 1'b1;
+    recs[id].reported   = 1'b1;
+    recs[id].report_cyc = cyc;
   endtask
 
