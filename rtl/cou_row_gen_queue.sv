@@ -109,7 +109,9 @@ module cou_row_gen_queue
   logic     [NUM_ENTRIES-1:0]                  port_first;
   logic     [NUM_ENTRIES-1:0]                  can_reserve;
   logic     [NUM_ENTRIES-1:0]                  promoted;
+  logic     [NUM_ENTRIES-1:0]                  promo_path;
   logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] bound;
+  logic     [NUM_ENTRIES-1:0]                  adm_bound;
   logic     [NUM_ENTRIES-1:0]                  block_wait;
   logic     [   NUM_VBAS-1:0]                  vba_chosen;
 
@@ -166,8 +168,12 @@ module cou_row_gen_queue
   // A client row read reserves its return space when it is first chosen, in
   // its port's order, so only its port's oldest unstarted read may be chosen
   // and only while the port can reserve. Once started it keeps its space.
-  // bound[e][j]: entry j is older and shares e's 4 KB block with a row write
-  // among the two, so e must follow it.
+  // bound[e][j]: entry j is a row write of e's 4 KB block that e must
+  // follow. A row write follows the older row writes of its block, and a row
+  // read every row write of its block, because another port's write goes
+  // ahead of an unchosen row read and a port's own write waits at admission.
+  // A row write on the admission port binds a row read too, so that a read
+  // chosen in the cycle of its admission does not pass it.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       client_rd[e] = (e < ROW_ENTRIES) && (src_r[e] != req_id_t'(MAINT_REQ));
@@ -178,14 +184,16 @@ module cou_row_gen_queue
       for (int j = 0; j < NUM_ENTRIES; j++) begin
         older_rd = older_rd || (valid_r[j] && client_rd[j] && !started_r[j] && older_r[e][j]
                                 && (src_r[j] == src_r[e]));
-        bound[e][j] = valid_r[j] && older_r[e][j] && (vba_r[j] == vba_r[e])
-                   && (row_r[j] == row_r[e]) && ((e >= ROW_ENTRIES) || (j >= ROW_ENTRIES));
+        bound[e][j] = valid_r[j] && (j != e) && (j >= ROW_ENTRIES) && (vba_r[j] == vba_r[e])
+                   && (row_r[j] == row_r[e]) && ((e < ROW_ENTRIES) || older_r[e][j]);
       end
+      adm_bound[e] = adm_row && i_adm.req.write && (e < ROW_ENTRIES)
+                  && (bank_vba(i_adm.req.bank) == vba_r[e]) && (i_adm.req.row_addr == row_r[e]);
       port_first[e] = client_rd[e] && !started_r[e] && !older_rd;
       can_reserve[e] = !client_rd[e] || started_r[e]
                     || (port_first[e] && i_rsv_ok[src_r[e][REQ_W-2:0]]);
-      promoted[e] = port_first[e] && i_promote[src_r[e][REQ_W-2:0]];
-      block_wait[e] = |bound[e];
+      promoted[e] = client_rd[e] && !started_r[e] && i_promote[src_r[e][REQ_W-2:0]];
+      block_wait[e] = (|bound[e]) || adm_bound[e];
     end
   end
 
@@ -204,29 +212,35 @@ module cou_row_gen_queue
   // An entry's wait counts only while its port can reserve for it. A free
   // token goes to the oldest entry that has waited ROW_AGE cycles, and the
   // holder keeps it until it is chosen or, for a row read, until its port
-  // can no longer reserve for it.
+  // can no longer reserve for it. While a column head waits on the VBA of
+  // the oldest aged entry, the token stays free.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       aged[e] = valid_r[e] && !fresh_r[e] && !chosen_r[e] && can_reserve[e]
              && (wait_r[e] >= row_age_r);
     end
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      token_take[e] = aged[e] && !(|(aged & older_r[e]));
+      token_take[e] = aged[e] && !(|(aged & older_r[e])) && !i_col_held[vba_r[e]];
     end
     token_keep = |(token_r & valid_r & ~chosen_r & can_reserve & ~o_pick);
     token_nxt  = token_keep ? token_r : token_take & ~o_pick;
   end
 
-  // The holder and the older rows of its block go first. Only they may be
-  // chosen while column heads wait on the row path's ownership of the VBA.
+  // The holder and the rows of its block that it must follow go first. Only
+  // they may be chosen while column heads wait on the row path's ownership
+  // of the VBA. The rows that a promoted read must follow go with it.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       logic follow;
-      follow = 1'b0;
+      logic promo_follow;
+      follow       = 1'b0;
+      promo_follow = 1'b0;
       for (int j = 0; j < NUM_ENTRIES; j++) begin
-        follow = follow || (token_r[j] && bound[j][e]);
+        follow       = follow || (token_r[j] && bound[j][e]);
+        promo_follow = promo_follow || (promoted[j] && bound[j][e]);
       end
       token_path[e] = token_r[e] || follow;
+      promo_path[e] = promoted[e] || promo_follow;
     end
   end
 
@@ -234,16 +248,17 @@ module cou_row_gen_queue
   // Order
   // ===========================================================================
   // The rank compares promoted, round credit and weight as one key and then
-  // age. Each part is a function of one entry alone and age is a strict
+  // age. Promoted rows and the rows they must follow rank among themselves
+  // by age alone, so their credit and weight are cleared. Each part is a function of one entry alone and age is a strict
   // order, so the rank is a strict total order. It is registered one cycle
   // ahead of its use, so an entry becomes a candidate from the second cycle
   // after its admission. The token path is applied unregistered in front.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       in_credit[e]     = (credit_r[src_r[e]] != '0);
-      key[e].promoted  = promoted[e];
-      key[e].in_credit = in_credit[e];
-      key[e].weight    = weight_r[src_r[e]];
+      key[e].promoted  = promo_path[e];
+      key[e].in_credit = in_credit[e] && !promo_path[e];
+      key[e].weight    = promo_path[e] ? '0 : weight_r[src_r[e]];
     end
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       for (int j = 0; j < NUM_ENTRIES; j++) begin

@@ -97,6 +97,7 @@ package qos_arb_model_pkg;
     head_class_e head_class      [NUM_REQS];
     bit       blocked            [NUM_REQS];
     bit [NUM_VBAS-1:0] held_vba;
+    bit       vba_wait           [NUM_REQS];
     bit       owing              [NUM_REQS];
     bit       space_ok           [NUM_REQS];
     bit       weighted           [NUM_REQS];
@@ -133,6 +134,7 @@ package qos_arb_model_pkg;
       row_wr_used        = 0;
       last_adm           = 0;
       held_vba           = '0;
+      foreach (vba_wait[r]) vba_wait[r] = 0;
     endfunction
 
     static function int vba_of(int bank);
@@ -143,20 +145,22 @@ package qos_arb_model_pkg;
       return ((vba >> 2) << 3) | (vba & 3);
     endfunction
 
-    // A column head waits for a queued row of its 4 KB block where
-    // admission order must hold: a row write of any port, or for a column
-    // write a row read of its own port
+    // A head waits for a queued row of its 4 KB block where admission order
+    // must hold: a column request behind a row write of any port, and a
+    // write, WR_row included, behind a row read of its own port
     function bit block_held(arb_in_t in, int r, req_t q);
       int vba;
       vba = vba_of(q.bank);
       for (int e = 0; e < ROW_QUEUE_N; e++) begin
         if (in.ent_valid[e] && in.ent_vba[e] == vba && in.ent_row[e] == int'(q.row_addr)
-            && ((e >= ROW_QUEUE_N / 2) || (q.write && in.ent_src[e] == r))) begin
+            && (((e >= ROW_QUEUE_N / 2) && !q.row)
+                || ((e < ROW_QUEUE_N / 2) && q.write && in.ent_src[e] == r))) begin
           return 1;
         end
       end
       return last_adm && last_adm_row && vba_of(last_adm_bank) == vba
-          && last_adm_row_addr == int'(q.row_addr) && (last_adm_write || (q.write && last_adm_src == r));
+          && last_adm_row_addr == int'(q.row_addr)
+          && ((last_adm_write && !q.row) || (!last_adm_write && q.write && last_adm_src == r));
     endfunction
 
     // Reservation rule for one column queue
@@ -260,7 +264,7 @@ package qos_arb_model_pkg;
         if (stopped) head_class[r] = HEAD_STOPPED;
         else if (in.vba_block[vba]) head_class[r] = HEAD_REFRESH;
         else if (!q.row && in.owned[vba]) head_class[r] = HEAD_OWNED;
-        else if (!q.row && block_held(in, r, q)) head_class[r] = HEAD_BLOCK;
+        else if (block_held(in, r, q)) head_class[r] = HEAD_BLOCK;
         else if (!q.row && in.token_valid && in.token_vba == vba && !in.train) head_class[r] = HEAD_TOKEN;
         else if (!space_ok[r]) head_class[r] = HEAD_SPACE;
         else head_class[r] = HEAD_ELIGIBLE;
@@ -281,11 +285,16 @@ package qos_arb_model_pkg;
         if (want[r]) any_weighted_eligible = 1;
       end
 
-      // Column heads held only by the row path's ownership, shown a cycle
-      // later to the row choice
+      // Column heads that wait for their VBA, shown a cycle later to the row
+      // choice. A head that waited on the row path's ownership still waits
+      // once the ownership ends, until it is admitted, so that the token
+      // stays free on its VBA.
       held_vba = '0;
       for (int r = 0; r < NUM_REQS; r++) begin
-        if (in.valid[r] && head_class[r] == HEAD_OWNED) held_vba[vba_of(in.req[r].bank)] = 1;
+        vba_wait[r] = in.valid[r] && !in.req[r].row
+                   && (head_class[r] == HEAD_OWNED
+                       || (vba_wait[r] && head_class[r] inside {HEAD_ELIGIBLE, HEAD_SPACE}));
+        if (vba_wait[r]) held_vba[vba_of(in.req[r].bank)] = 1;
       end
 
       // The holder is the first covered weighted requester from the turn
@@ -350,6 +359,7 @@ package qos_arb_model_pkg;
     function void update(arb_in_t in, int grant);
 
       in.cfg = cfg_late;
+      if (grant >= 0) vba_wait[grant] = 0;
 
       // Deficits, charged by both pseudo-channels
       for (int r = 0; r < NUM_REQS; r++) begin

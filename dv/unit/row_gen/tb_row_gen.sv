@@ -43,6 +43,7 @@ module tb_row_gen;
     longint first_ts;
     int     burst;
     bit     reported;
+    longint report_cyc;
   } rq_t;
 
   localparam int STAGE_QUEUED = 0;
@@ -634,6 +635,56 @@ module tb_row_gen;
     end
   endtask
 
+  // A promotion takes the port's unstarted row reads ahead of the weighted
+  // round, and the rows that they must follow go with them in age order: a
+  // light read, then a light write of another port, then a second read of
+  // the first port that must follow that write, all against a heavy stream
+  task automatic t_promote_block();
+    weight[0] = 8'd15;
+    weight[2] = 8'd1;
+    weight[3] = 8'd1;
+    row_age   = '1;
+    for (int round = 0; round < 3; round++) begin
+      int first_rd;
+      int other_wr;
+      int second_rd;
+      int at_promote;
+      start_order.delete();
+      stream_stop = 1'b0;
+      fork
+        begin
+          int id;
+          int k;
+          k = 0;
+          while (!stream_stop) begin
+            admit(1'b0, k % 6, 0, id);
+            if (k == 2) begin
+              admit(1'b0, 6, 2, first_rd);
+              admit(1'b1, 7, 3, other_wr, 500 + round);
+              admit(1'b0, 7, 2, second_rd, 500 + round);
+            end
+            k++;
+          end
+        end
+        begin
+          while (start_order.size() < 6) @(posedge clk);
+          if (recs[second_rd].stage != STAGE_QUEUED) fail("promoted read started before the test");
+          at_promote = start_order.size();
+          promote[2] <= 1'b1;
+          while (recs[second_rd].stage == STAGE_QUEUED) @(posedge clk);
+          promote[2]  <= 1'b0;
+          stream_stop = 1'b1;
+        end
+      join
+      drain(8000);
+      $display("promote_block: round %0d, promoted at %0d, read %0d, write %0d, second read %0d",
+               round, at_promote, starts_before(first_rd), starts_before(other_wr),
+               starts_before(second_rd));
+      if (starts_before(second_rd) > at_promote + 4) fail("promoted rows not chosen next");
+      if (!(starts_before(other_wr) < starts_before(second_rd))) fail("read passed a row write");
+    end
+  endtask
+
   // Rows of one VBA follow the weighted order: the heavy requester's row
   // passes two older light rows on VBA 5
   task automatic t_vba_weighted();
@@ -692,11 +743,21 @@ module tb_row_gen;
       admit(1'b0, 6, 0, rd_pass, 300 + round);
       drain(3000);
       check_order("block_order read", '{filler, rd_pass, rd_light});
+
+      // Another port's row write goes ahead of an older row read of its
+      // block, however heavy the read
+      start_order.delete();
+      admit(1'b0, 0, 3, filler);
+      while (recs[filler].stage == STAGE_QUEUED) @(posedge clk);
+      admit(1'b0, 5, 2, rd_bound, 400 + round);
+      admit(1'b1, 5, 1, wr_light, 400 + round);
+      drain(4000);
+      check_order("block_order younger write", '{filler, wr_light, rd_bound});
     end
   endtask
 
   // Column work on a VBA keeps its rows from being chosen, and a column head
-  // held by the row path does too, except for the token holder
+  // held by the row path does too
   task automatic t_col_work();
     int     busy;
     int     other;
@@ -713,15 +774,55 @@ module tb_row_gen;
 
     col_held[4] <= 1'b1;
     admit(1'b1, 4, 2, held);
-    drain(2000);
+    wait_cycles(300);
+    if (recs[held].stage != STAGE_QUEUED) fail("row chosen beside a held column head");
     col_held[4] <= 1'b0;
-    $display("col_work: row beside a held column head started %0d cycles after admission",
-             recs[held].act_a_cyc - recs[held].adm_cyc);
-    if (recs[held].act_a_cyc - recs[held].adm_cyc < int'(row_age)) begin
-      fail("row chosen beside a held column head before it held the token");
-    end
-    if (recs[held].act_a_cyc - recs[held].adm_cyc > int'(row_age) + 40) begin
-      fail("token holder not chosen beside a held column head");
+    drain(2000);
+  endtask
+
+  // The token is not taken over a column head that waits for the VBA of the
+  // oldest aged row, and stays free while the head waits, so a younger aged
+  // row does not take it either. A token taken before the head began to
+  // wait is kept, and its holder is chosen beside the head.
+  task automatic t_token_wait();
+    int  waited;
+    int  younger;
+    int  holder;
+    bit  seen;
+    row_age = AGE_W'(60);
+    for (int round = 0; round < 3; round++) begin
+      col_held[4] <= 1'b1;
+      col_pending[bank_a_of(3)] <= 1'b1;
+      admit(1'b0, 4, 1, waited);
+      admit(1'b1, 3, 2, younger);
+      seen = 1'b0;
+      repeat (4 * int'(row_age)) begin
+        @(posedge clk);
+        if (token_valid) seen = 1'b1;
+      end
+      if (seen) fail("token taken while a column head waits on the oldest aged row");
+      if (recs[waited].stage != STAGE_QUEUED) fail("row chosen beside a waiting column head");
+      if (recs[younger].stage != STAGE_QUEUED) fail("row chosen beside pending column work");
+      col_held[4] <= 1'b0;
+      while (recs[waited].stage == STAGE_QUEUED) @(posedge clk);
+      col_pending[bank_a_of(3)] <= 1'b0;
+      drain(3000);
+
+      col_pending[bank_b_of(4)] <= 1'b1;
+      admit(1'b0, 4, 3, holder);
+      while (!(token_valid && token_vba == vba_t'(4))) begin
+        if (cyc - recs[holder].adm_cyc > int'(row_age) + 40) begin
+          fail("aged row never took the token");
+          break;
+        end
+        @(posedge clk);
+      end
+      col_held[4] <= 1'b1;
+      col_pending[bank_b_of(4)] <= 1'b0;
+      wait_cycles(40);
+      if (recs[holder].stage == STAGE_QUEUED) fail("token holder not chosen beside a waiting head");
+      col_held[4] <= 1'b0;
+      drain(3000);
     end
   endtask
 
@@ -975,6 +1076,8 @@ module tb_row_gen;
       "vba_weighted":    t_vba_weighted();
       "block_order":     t_block_order();
       "col_work":        t_col_work();
+      "token_wait":      t_token_wait();
+      "promote_block":   t_promote_block();
       "same_vba":        t_same_vba();
       "bank_need":       t_bank_need();
       "ref_block":       t_ref_block();
