@@ -41,7 +41,7 @@ faults=(
   "F10~rtl/cou_row_gen.sv~last      = (idx[IDX_W-1:1] == '1);~last      = (idx == '1);~fv_row_gen_small~abc bmc3~24"
   "F11~rtl/cou_row_gen_queue.sv~rank_nxt[e][j] = (key[e] > key[j]) || ((key[e] == key[j]) && older_r[j][e]);~rank_nxt[e][j] = (key[e] > key[j]);~fv_row_gen~abc bmc3~8"
   "F13~rtl/cou_row_gen_queue.sv~valid_r[e]  <= 1'b0;~valid_r[e]  <= 1'b1;~fv_row_gen_small~abc bmc3~24"
-  "F19~rtl/cou_row_gen_queue.sv~token_take[e] = aged[e] && !(|(aged & older_r[e]));~token_take[e] = 1'b0;~fv_row_gen_live~proof~"
+  "F19~rtl/cou_row_gen_queue.sv~token_take[e] = aged[e] && !(|(aged & older_r[e])) && !i_col_held[vba_r[e]];~token_take[e] = 1'b0;~fv_row_gen_live~proof~"
   "F20~rtl/cou_row_gen_queue.sv~valid_r[e]  <= 1'b0;~valid_r[e]  <= 1'b1;~fv_row_gen_live_inv~abc bmc3~16"
   "F14~rtl/cou_refresh.sv~assign forced_due = run && (owed_r > cap_r);~assign forced_due = run && (owed_r > cap_r + 1'b1);~fv_refresh~proof~"
   "F15~rtl/cou_qos_arb.sv~stopped[r]       = !i_admit_en || (i_train_active && client[r]);~stopped[r]       = !i_admit_en || client[r];~fv_qos~abc bmc3~30"
