@@ -74,7 +74,7 @@ module fv_row_gen
     row_t     row;
     wb_slot_t base;
     req_id_t  src;
-    logic     probe;
+    probe_t   probe;
   } entry_t;
 
   // ===========================================================================
