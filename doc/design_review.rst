@@ -346,58 +346,61 @@ only between rows of one 4 KB block with a WR_row among them, drops the
 per-VBA limit, and lets at most two RD_row entries of a pseudo-channel hold
 rows that cannot start. A reviewer who had no part in the change worked
 cases through it against the requirements and the whole plan. The findings
-are fixed in the plan and written into the interface specification, and are
-not yet built in the RTL. A test named as planned is not yet written.
+are fixed in the plan, written into the interface specification and built
+in the RTL, and each has the tests named in the table.
 Checking the rules in the admission model added four rules that the plan
 leaves open: the token holder and a promoted row bring the rows they must
 follow in block order, a promotion covers the port's unstarted rows ahead
 of the promoted one, a port's own WR_row to the block of its queued RD_row
 waits at admission, and the token is dropped while training runs. They are
-given in Ordering models, section Counterexamples and rules.
+given in Ordering models, section Counterexamples and rules. The first three
+are built. The token is not dropped at train_start in the RTL: it holds no
+column admission while training runs, no row is chosen then, and the holder
+keeps it afterwards.
 
 .. table:: Findings of the review of the row choice change
 
    === ================================ ======== ================================= ===================================
    #   Failing case                     Severity Fix or reason                     Test or run
    === ================================ ======== ================================= ===================================
-   20  Port 1 streams RD_row at a 64 KB high     A column head held only by the    Planned: top-level test of a
-       stride, so every row lands on             row path (its ownership of the    one-VBA row stream against 64-byte
-       VBA 3 of PC0. Port 3's 64-byte            VBA, and possibly the token)      reads and a drift probe to that
-       read to VBA 3 is held by the              counts as pending, so no further  VBA, each against its bound;
-       owned VBA and so is not pending,          row on that VBA is chosen until   row_claims_four_deep (top level)
-       and each next row is chosen as            it is admitted, except the token  against 600, a known failure on the
-       the last one ends. The read and           holder and rows it must follow in current RTL; admission model
-       the rest of port 3's PC0 queue            block order. The token is not     scenario 5 and variants
-       never move. Drift probes to VBA           taken while such a head waits on  admission_no_head_pending and
-       7 starve the same way.                    the VBA of the row next in turn   admission_no_token_yields (make
-                                                                                   model)
-   21  Port 3 issues RD_row X and then  high     A column read whose ID has no     Planned: top-level test of a RD_row
-       a 64-byte read Z on PC0. Z                older unstarted read may reserve  followed by a 64-byte read of
+   20  Port 1 streams RD_row at a 64 KB high     A column head held only by the    row_one_vba_stream (top level):
+       stride, so every row lands on             row path (its ownership of the    64-byte reads against 600 cycles
+       VBA 3 of PC0. Port 3's 64-byte            VBA, and possibly the token)      and drift probes within the probe
+       read to VBA 3 is held by the              counts as pending, so no further  interval beside a one-VBA row
+       owned VBA and so is not pending,          row on that VBA is chosen until   stream; row_claims_four_deep (top
+       and each next row is chosen as            it is admitted, except the token  level) against 600; admission model
+       the last one ends. The read and           holder and rows it must follow in scenario 5 and variants
+       the rest of port 3's PC0 queue            block order. The token is not     admission_no_head_pending and
+       never move. Drift probes to VBA           taken while such a head waits on  admission_no_token_yields (make
+       7 starve the same way.                    the VBA of the row next in turn   model)
+
+   21  Port 3 issues RD_row X and then  high     A column read whose ID has no     row_then_col_read (top level): a
+       a 64-byte read Z on PC0. Z                older unstarted read may reserve  RD_row then a 64-byte read of
        reserves only after X in port             ahead of its port's unchosen      another ID and of the same ID on a
-       order, and X waits its weighted           RD_rows while the space left      light port while heavier ports
+       order, and X waits its weighted           RD_rows while the space left      weight-2 port while heavier ports
        turn behind ports 0 to 2, up to           covers 64 slots for each. A       stream rows, each read against 600
-       about 14 sequences or 900                 column read behind an unchosen    cycles; admission model scenario 6,
-       cycles. With the same ID, Z's             RD_row of its own ID promotes     checked for deadlock, and variants
-       data also follows X's.                    that row, with the port's         admission_no_bypass,
-                                                 unstarted rows ahead of it and    admission_no_promotion and
-                                                 the rows it must follow in block  admission_same_id_promotion_only
-                                                 order, to just after the token    (make model)
+       about 14 sequences or 900                 column read behind an unchosen    cycles; admission model scenario 6
+       cycles. With the same ID, Z's             RD_row of its own ID promotes     and variants admission_no_bypass,
+       data also follows X's.                    that row, with the port's         admission_no_promotion and
+                                                 unstarted rows ahead of it and    admission_same_id_promotion_only
+                                                 the rows it must follow in block  (make model)
+                                                 order, to just after the token
                                                  holder. Both waits are terms of
                                                  the read bound
-   22  Port 1 holds RREADY low with its high     A row's age counts only while its rready_stall_rows (top level), a
-       space full, and its one                   port can reserve for it, and a    known failure on the current RTL
-       unstartable RD_row is the oldest          row that cannot reserve neither   for its shares; planned: the
-       row of PC0, so it takes the               takes nor keeps the token         stalled-R test with a 64-byte read
-       aged-row token. Column                                                      of another port to the stalled
-       admissions to its VBA stop for                                              row's VBA, against 600 cycles;
-       as long as the master stalls.                                               row_adm_stall_token (top level);
-                                                                                   admission model variant
-                                                                                   admission_no_token_needs_space
+   22  Port 1 holds RREADY low with its high     A row's age counts only while its rready_stall_others (top level): a
+       space full, and its one                   port can reserve for it, and a    64-byte read of another port to the
+       unstartable RD_row is the oldest          row that cannot reserve neither   stalled row's VBA against 600
+       row of PC0, so it takes the               takes nor keeps the token         cycles; rready_stall_rows and
+       aged-row token. Column                                                      row_adm_stall_token (top level);
+       admissions to its VBA stop for                                              admission model variant
+       as long as the master stalls.                                               admission_no_token_needs_space
                                                                                    (make model)
-   23  Port 1's unstartable RD_row X    high     An unchosen RD_row takes its      Planned: the stalled-R test with
+
+
+   23  Port 1's unstartable RD_row X    high     An unchosen RD_row takes its      rready_stall_others (top level):
        reads block K. Port 2's 64-byte           place against other ports'        another port's 64-byte write and
-       write to K waits at admission             requests when it is chosen.       WR_row to the stalled row's block,
-       until X's last column, which              Another port's write to its block each completing, and the row's data
+       write to K waits at admission             requests when it is chosen.       WR_row to the stalled row's block
+       until X's last column, which              Another port's write to its block complete, and the row's data is
        never comes, and holds up port            is admitted and done first. The   checked against the new contents
        2's PC0 queue and its B. A                port's own writes to the block    after release; admission model
        WR_row of port 2 to K waits               wait at admission, WR_row         scenarios 7 and 8 with the data
@@ -405,12 +408,14 @@ given in Ordering models, section Counterexamples and rules.
                                                  block takes no new writes         admission_writes_wait_for_rows and
                                                                                    admission_own_row_write_at_choice
                                                                                    (make model)
-   24  A port stalls R while holding an medium   Training drains only chosen and   rready_stall_rows (top level),
-       unstartable RD_row, and                   running sequences and the column  whose training during the stall
-       train_start stops admission and           queues. Unchosen rows stay queued passes on the current RTL;
-       waits for the back end to drain.          and are not chosen until training admission model scenario 2 with
-       The row never starts, so                  ends, and no row holds the token  training, and variant
-       training never runs.                      while training runs               admission_token_in_training (make
+   24  A port stalls R while holding an medium   Training drains only chosen and   rready_stall_rows and
+       unstartable RD_row, and                   running sequences and the column  rready_stall_others (top level),
+       train_start stops admission and           queues. Unchosen rows stay queued with training started during the
+       waits for the back end to drain.          and are not chosen until training stall; train_rows (maint unit) and
+       The row never starts, so                  ends, and no row holds the token  train_hold (row_gen unit);
+       training never runs.                      while training runs               admission model scenario 2 with
+                                                                                   training, and variant
+                                                                                   admission_token_in_training (make
                                                                                    model)
    === ================================ ======== ================================= ===================================
 

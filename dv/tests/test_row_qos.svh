@@ -290,7 +290,9 @@ task automatic row_shares(cou_env env, string label, int row_pct);
     row_stream s = new(p, 820 + 4 * p);
     reg_write(env, cou_ref_model::REG_QOS_WEIGHT + 12'(4 * p), weights[p]);
     s.row_pct = row_pct;
-    s.depth   = 16;
+    // More bursts than the port's 32 table entries and two AR buffer entries,
+    // so AR always has a read waiting and the port stays backlogged.
+    s.depth   = 40;
     s.preload(env);
     streams.push_back(s);
   end
