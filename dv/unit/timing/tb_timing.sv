@@ -181,6 +181,8 @@ module tb_timing;
     .i_rst_n           (arb_rst_n),
     .i_col_cmd         (a_col_cmd),
     .i_col_work        (1'b0),
+    .i_hold_rd         ('0),
+    .i_hold_wr         ('0),
     .o_col_grant       (a_col_grant),
     .i_row_cmd         (a_row_cmd),
     .o_row_grant       (a_row_grant),
@@ -248,7 +250,7 @@ module tb_timing;
   bank_t      [NUM_PHASES-1:0] phy_cmd_bank;
   row_t       [NUM_PHASES-1:0] phy_cmd_row;
   col_t       [NUM_PHASES-1:0] phy_cmd_col;
-  logic       [NUM_PHASES-1:0] phy_cmd_probe;
+  probe_t     [NUM_PHASES-1:0] phy_cmd_probe;
   logic                        phy_wdata_valid;
   logic                        phy_wdata_phase;
   phy_data_t                   phy_wdata;
@@ -1254,7 +1256,7 @@ module tb_timing;
         bank_t'(col_banks[$urandom_range(col_banks.size()-1)]) : bank_t'($urandom);
     a_col_cmd.row = row_t'($urandom);
     a_col_cmd.col = col_t'($urandom);
-    a_col_cmd.probe = 1'($urandom);
+    a_col_cmd.probe = probe_t'($urandom);
     a_col_cmd.rtag = rtag_t'({$urandom, $urandom});
     a_col_cmd.wtag = wtag_t'($urandom);
 
