@@ -192,7 +192,7 @@ module cou_row_gen_queue
       port_first[e] = client_rd[e] && !started_r[e] && !older_rd;
       can_reserve[e] = !client_rd[e] || started_r[e]
                     || (port_first[e] && i_rsv_ok[src_r[e][REQ_W-2:0]]);
-      promoted[e] = client_rd[e] && !started_r[e] && i_promote[src_r[e][REQ_W-2:0]];
+      promoted[e] = valid_r[e] && client_rd[e] && !started_r[e] && i_promote[src_r[e][REQ_W-2:0]];
       block_wait[e] = (|bound[e]) || adm_bound[e];
     end
   end
