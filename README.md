@@ -127,11 +127,11 @@ a time, and the two netlist checks take the routed netlist of NETLIST_UNIT
 
 Every figure below names the make target that produced it. Simulation figures
 are from the top-level suite (`make test-top`) unless a unit testbench is
-named. The rows of shares_8422_rows, shares_8422_mix, rready_stall_rows,
-row_overdue_claims, row_claims_four_deep and row_aged_pattern were measured
-after the row choice and the admission holds were rebuilt (one total order,
-ownership from the choice, the aged-row token, no claims). The other rows were
-measured on the release before that change.
+named. The admission, row choice, latency, share, drift, column-streaming,
+corner-case and suite rows were measured on this release's RTL. Rows of
+synthesis, layout and the netlist checks were measured on earlier RTL, as
+their text says, and other rows that give no newer figure come from the
+previous release, whose tests pass in this release's suite.
 
 | Target or check | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -140,24 +140,29 @@ measured on the release before that change.
 | Row streaming, refresh off | reported | 100.00% over 40,000 cycles, 1,250 RD_row sequences | `make test-top` (row_stream_util) |
 | Row streaming at odd timings (tRRDS 5, tRCDRD 17, tRREFD 11 tCK), refresh on | no break in the spacing | 100.00%, 0 of 1,250 sequences with a column gap | `make test-top` (row_stream_odd) |
 | Requirements' row examples (AR 0x0004_2000, len 63, 64 B, ARUSER.row; AW/W likewise) | one RD_row or WR_row; 64 column requests with the hint clear or unaligned; demotion of a partially strobed WR_row | exactly one sequence at the PHY (two ACTs, 64 alternating columns, RDA/WRA last on each bank); the other forms as 64 column commands; data checked | `make test-top` (row_ar_example, row_aw_example) |
-| 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch, measured from ARVALID to the first R beat | at most 600 cycles | worst 358, 376 and 363 cycles over three seeds, 0 of 384 reads over 600 | `make test-top` (row_read_latency) |
-| The same with a weight-1 reader and refresh at a cap of 0, so that batches of the reader's own VBA are forced during its waits | at most 600 cycles | worst 447 and 478 cycles over two seeds, 0 of 47 reads over 600, REF_FORCED 28 in each | `make test-top` (row_read_latency_forced) |
-| The same with a weight-1 reader whose VBA a weight-1 or weight-2 port keeps full of RD_row while weight-8 and weight-4 ports stream rows to the other VBAs, 96 reads per seed at random arrival times | at most 600 cycles | worst 365, 466, 476 and 470 cycles over four seeds, 0 of 384 reads over 600; 955 to 1,205 cycles on the RTL before claimed rows went first | `make test-top` (row_read_latency_passes) |
+| 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch, measured from ARVALID to the first R beat | at most 600 cycles | worst 208, 175 and 247 cycles over three seeds, 0 over 600, one forced batch in each; the bound monitor found none above the specification's 507 | `make test-top` (row_read_latency) |
+| The same with a weight-1 reader and refresh at a cap of 0, so that batches of the reader's own VBA are forced during its waits | at most 600 cycles | worst 313 and 361 cycles over two seeds, 0 over 600, REF_FORCED 28 in each | `make test-top` (row_read_latency_forced) |
+| The same with a weight-1 reader whose VBA a weight-1 or weight-2 port keeps full of RD_row while weight-8 and weight-4 ports stream rows to the other VBAs, 96 reads per seed at random arrival times | at most 600 cycles | worst 235, 200, 217 and 199 cycles over four seeds, 0 of 384 reads over 600 | `make test-top` (row_read_latency_passes) |
 | RD_row of a weight-1 port to a VBA of its own on PC0 while weight-8 and weight-4 ports stream RD_row to the other VBAs of PC0 and two ports keep up to three 64-byte reads each on the VBAs with queued rows, 64 victims per seed | no bound given for the RD_row; every burst completes with data checked; the 64-byte reads at most 600 cycles | worst 401, 356 and 308 cycles from ARVALID to the first R beat (464, 419 and 371 to RLAST) over seeds 245 to 247, at most 4 sequences on VBAs with a waiting 64-byte read started ahead of one victim; 64-byte reads worst 375, 304 and 353 cycles, 0 over 600 | `make test-top` (row_overdue_claims) |
-| Shares at 8/4/2/2, all ports saturated with 64-byte reads, every 100,000-cycle window on a 10,000-cycle step | each within 5% of its weight share | window 0: 0.4816/0.2592/0.1296/0.1296 at 1.977 beats per cycle; worst relative error 4.32% over 11 windows | `make test-top` (shares_8422) |
-| Shares at 8/4/2/2, every port streaming RD_row | each within 5% of its weight share | window 0: 0.4864/0.2570/0.1283/0.1283 at 1.995 beats per cycle, port 0 between 0.4839 and 0.4873 over 11 windows (seed 212), within 5% in every window; the test fails its backlog check (known issue) | `make test-top` (shares_8422_rows) |
-| Shares at 8/4/2/2, half RD_row and half 64-byte reads | each within 5% of its weight share | window 0: 0.4441/0.2765/0.1399/0.1394 at 1.926 beats per cycle, port 0 between 0.4359 and 0.4450 over 11 windows (seed 213); missed (known issue) | `make test-top` (shares_8422_mix) |
-| Weight rewrite with rows queued, port 2 from weight 1 to 8 | share rises | 0.2490 before, 0.3630 after, at 2.000 beats per cycle | `make test-top` (weight_rewrite_rows) |
-| 64-byte read after the B of a write to its block, under row load | at most 600 cycles | worst 418 cycles from ARVALID, mean 147 (was 2,148 before the column-work input of the command arbiter) | `make test-top` (write_read_load) |
-| 64-byte reads behind three write streams on PC0 | at most 600 cycles | worst 320 and 318 cycles over two seeds | `make test-top` (read_behind_write_stream) |
+| Shares at 8/4/2/2, all ports saturated with 64-byte reads, every 100,000-cycle window on a 10,000-cycle step | each within 5% of its weight share | window 0: 0.4994/0.2501/0.1254/0.1250 at 1.985 beats per cycle; worst relative error 0.64% over 11 windows | `make test-top` (shares_8422) |
+| Shares at 8/4/2/2, every port streaming RD_row, each port kept backlogged on AR | each within 5% of its weight share | window 0: 0.4910/0.2549/0.1269/0.1272 at 1.992 beats per cycle; port 0 between 0.4862 and 0.4910 over 11 windows, worst relative error 3.12% (seed 212); 0.250 to 0.305 before return space was reserved at read start and rows of one VBA were chosen by weight | `make test-top` (shares_8422_rows) |
+| Shares at 8/4/2/2, half RD_row and half 64-byte reads | each within 5% of its weight share | window 0: 0.4393/0.2797/0.1404/0.1406 at 1.944 beats per cycle, port 0 between 0.4368 and 0.4412 over 11 windows (seed 213); missed after three attempts (known issue) | `make test-top` (shares_8422_mix) |
+| Weight rewrite with rows queued, port 2 from weight 1 to 8 | share rises | 0.2496 before, 0.4986 after, at 1.994 beats per cycle | `make test-top` (weight_rewrite_rows) |
+| 64-byte read after the B of a write to its block, under row load | at most 600 cycles | worst 164 cycles from ARVALID, mean 130 (column load worst 120) | `make test-top` (write_read_load) |
+| 64-byte reads behind three write streams on PC0 | at most 600 cycles | worst 325 and 318 cycles over two seeds | `make test-top` (read_behind_write_stream) |
 | Write issue once urgent and the oldest queued write (a bound of the specification derived from the urgent-write rule, 235 cycles at reset values) | within the bound | worst 61 cycles over 24 writes under a read flood (full_queues), worst 0 and 38 cycles over 11,276 and 11,595 writes behind write streams (read_behind_write_stream); B to the device at most 331 cycles | `make test-top` (full_queues, read_behind_write_stream) |
 | Crossed admission pattern of two ports of one ID, and a port alternating RD_row and 64-byte reads while its R channel stalls (counterexamples of the admission model) | no deadlock, R in ID order, data checked | 12 rounds, worst round 1,949 cycles against the test's limit of 12,000, 7,032 R beats checked, 0 errors | `make test-top` (row_adm_crossed) |
 | A RD_row and a 64-byte read beside a stalled port's row that cannot reserve | row start within 21,128 cycles, read within 600 | ACT A 10 cycles after the AR handshake; R beat 43 cycles after ARVALID | `make test-top` (row_adm_stall_vba, row_adm_stall_token) |
-| RD_row streams of ports 0 to 2 at weights 8/4/2 over both pseudo-channels while port 3 holds RREADY low with RD_row outstanding, every 100,000-cycle window of 150,000 cycles on a 10,000-cycle step, then training started and port 3 released | shares among ports 0 to 2 within 5% of their weight shares; data bus busy (90%); training within 160,000 cycles; every beat of port 3 after its release | 0.4899/0.3404/0.1697 in window 0 at 1.999 beats per cycle, port 0 at most 0.4903, missed (known issue); training 139,472 cycles from the train_start write to init_done; 2,048 of 2,048 R beats of port 3 after its release (seed 251) | `make test-top` (rready_stall_rows) |
+| RD_row streams of ports 0 to 2 at weights 8/4/2 over both pseudo-channels while port 3 holds RREADY low with RD_row outstanding, every 100,000-cycle window of 150,000 cycles on a 10,000-cycle step, then training started and port 3 released | shares among ports 0 to 2 within 5% of their weight shares; data bus busy (90%); training within 160,000 cycles; every beat of port 3 after its release | 0.5008/0.3328/0.1664 in window 0, port 0 between 0.5000 and 0.5008, worst relative error 16.87% over 6 windows, missed (known issue; port 0's weight share of 0.571 is above the half of the channel that its R channel carries); data bus 99.87% busy over 150,000 cycles; training 139,216 cycles from the train_start write to init_done, 121 of them draining before the first MRS on PC0; every R beat of port 3 after its release (seed 251) | `make test-top` (rready_stall_rows) |
 | Weight rewrite of port 1 from 1 to 8 while it alternates RD_row and 64-byte reads on one AXI ID and ports 0, 2 and 3 stream RD_row, rows and reads of the ID queued at the APB write | no deadlock, R in ID order, data checked, shares move toward the new weights | every burst done with data checked (670 and 672 bursts of the ID over two seeds); port 1 share 0.2466 to 0.2614 and 0.2440 to 0.2658 against a weight share of 0.7273, summed distance of the four shares to the new weight shares 0.961 to 0.932 and 0.967 to 0.923 | `make test-top` (weight_rewrite_rows_mixed_id) |
 | Core reset in the middle of 8/4/2/2 RD_row streams with 64-byte reads, and a 64-byte read, a RD_row and a 64-byte write presented in the first cycle after the reset | each accepted in that cycle and completed with its data checked; no response from before the reset | all three accepted in the first cycle in both seeds; read 533, RD_row 624 and write B 399 cycles after the reset; exactly the 66 R beats and one B of the new bursts after the reset, with 32 and 38 stream rows abandoned | `make test-top` (reset_mid_row_stream) |
 | Four 64-byte reads of a weight-2 port queued at once to four VBAs of PC0 that each hold two queued RD_row of ports 0, 1 and 3 (weights 8, 4 and 2), 40 rounds per seed | every read within 600 cycles from ARVALID to the R beat; every RD_row within the row start bound (21,128 cycles) | reads worst 272 and 251 cycles over seeds 256 and 257, 0 of 160 over 600; RD_row worst 1,832 and 2,117 cycles from the AR handshake to ACT A, 0 over the bound | `make test-top` (row_claims_four_deep) |
 | 64-byte reads of a weight-2 port every 70 cycles to the VBA of the youngest queued RD_row while ports 0, 1 and 3 (weights 8, 4 and 1) stream RD_row on PC0, 400 reads per seed | every read within 600 cycles; every RD_row within the row start bound | reads worst 240 and 239 cycles over seeds 258 and 259, 0 of 400 over 600; RD_row worst 2,200 and 2,243 cycles from the AR handshake to ACT A, 0 over the bound | `make test-top` (row_aged_pattern) |
+| RD_row stream of port 1 at a 64 KB stride on VBA 7 of PC0 while port 3 (weight 2) issues 64-byte reads to that VBA and the drift tracker probes it (review finding 20) | each read within 600 cycles; probes within their interval | 150 and 147 reads, worst 120 cycles from ARVALID to the R beat, 0 over 600; 180 PC0 tracking bursts over about 40,600 cycles (seeds 1 and 2) | `make test-top` (row_one_vba_stream) |
+| A RD_row X and then a 64-byte read Z on PC0 of a weight-2 port while weight-8 and weight-4 ports stream rows, Z of another ID and of the same ID (review finding 21), 16 rounds each | each read within 600 cycles, R in ID order | Z of another ID worst 197 and 195 cycles, of the same ID 324 and 304 cycles, 0 order errors (seeds 262 and 263) | `make test-top` (row_then_col_read) |
+| Port 3 holds RREADY low with an unstartable RD_row on VBA 4 while port 1 reads that VBA and writes the row's block with a 64-byte write and a WR_row, and training starts during the stall (review findings 22 to 24) | read within 600 cycles; writes complete; the stalled row reads the new contents; training within 160,000 cycles after the drain | read 63 cycles; WR_row B 72 and 64-byte write B 188 cycles after AWVALID; 0 of 64 beats of the stalled row differ from the new contents after release; training 139,089 cycles with a 137-cycle drain (seed 264) | `make test-top` (rready_stall_others) |
+| WR_row to a VBA while its refresh batch is owed and while the batch closes it (the requirements' corner case) | row waits or goes first as specified, every interval held, data read back | 156 WR_row on VBA 1, 135 ended before the batch (43 admitted while it was owed), 21 started after it, 0 overlapping; 46 WR_row admissions with a bank of the VBA owed refresh; every beat read back (seed 261) | `make test-top` (row_wr_refresh_batch) |
+| Column read and write queues of both pseudo-channels filled (full_queues) | both queues of both pseudo-channels full, asserted by the test | with the maintenance reservation at 0, read queues full for 604 cycles and write queues for 374 on each pseudo-channel; at the reset reservations the peak is 62 and 30, the maintenance requester's two entries of each; urgent writes worst 24 cycles against 235 | `make test-top` (full_queues) |
 | Four ports streaming 4 KB column reads, two per pseudo-channel | at least 1.8 beats per cycle, a target of the specification | 1.964 beats per cycle (0.490 to 0.492 per port), 1.89% and 1.74% of the cycles of PC0 and PC1 idle; 1.755 before the column scheduler's lead VBA | `make sim-top TESTS=ext` (read_stream_bw, seed 13) |
 | Refresh at its cap while column hits keep a bank open | batch within the stated bound (179 cycles), no deadlock | second REFPB at most 17 cycles after the batch was forced | `make test-top` (refresh_cap_hits) |
 | Refresh after a core reset alone, REFPB just before the reset | every bank keeps tRFCpb, every VBA refreshed before admission | 2 resets, intervals checked by the device model, sweep before the first client command | `make test-top` (refresh_core_reset) |
@@ -171,12 +176,12 @@ measured on the release before that change.
 | Core reset in the middle of a drift round, then retraining and tracking | round abandoned with its results, no shadow committed by the tracker that the new rounds did not call for, checks as train_drift | seeds 1 and 2 (resets 96 and 39 cycles after a PC0 probe burst, one in the update phase): 0 errors, every main-tap change after retraining as the rounds call for, worst 1.60 taps, 0.574% and 0.609% | `make test-top` (train_reset_mid_round, train_reset_drift) |
 | Drift at three times the required rate | no data errors | 0 client data errors, worst 2.30 taps | `make test-top` (train_drift_fast) |
 | Drift commits only in idle data cycles, one tap per round | proved | unbounded proof (abc pdr) at one bit per pseudo-channel, a commit lead of 5 cycles and latencies up to 7 tCK: 417 s wall, 412 s process time, run alone; a copy without the read hold of the commit cycle caught at step 36 (F9, BMC depth 48); both cover points of fv_drift_cover reached (commits on PC0 and PC1 at steps 36 and 39). A run at a lead of 8 and latencies up to 12 found a counterexample first (a write granted in the cycle of the choice reached the data cycle, because the hold started a cycle late), fixed by computing the hold in the cycle of the choice; the rerun at that size was stopped undecided at its 720 s limit | `make formal` (fv_drift), `make formal-faults` |
-| Top-level tests | all pass | 121 runs of 69 tests: 107 pass, 13 runs of 10 listed tests fail as listed (Known issues) and one run of a listed test passes (row_aged_pattern seed 259, reported XPASS); none fails unlisted. Run within `make ci` with coverage instrumentation | `make test` |
-| Unit testbenches | all pass | 202 of 202 runs pass over nine unit testbenches within `make ci` on the previous release. After the row choice change: row_gen 41 of 41 (new token_age, token_rsv, promote, vba_weighted, block_order and col_work tests and random port return space), qos_arb 19 of 19 (new block_order and train_stop tests) and regs 25 of 25. After return space is reserved at read start: axi_port 28 of 28, with seven new tests against a row-start stub (reservation order, the column-read exception, promotion, ID order across pseudo-channels, R only after admission, parked rows with RREADY low, and two other ports parked). The other five testbenches were not rerun; of the changed files they compile only cou_pkg, to which types and a configuration field were added | `make test-unit` |
-| Planted faults (52 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 51 killed and 1 waived (M37, the reset value of a register that is always loaded before use, proved equivalent by a k-induction miter, dv/mutants/equiv.sh). Within `make ci` 46 were killed, M37 proved equivalent and six of cou_refresh (M39 to M44) could not be applied, because the registered refresh enable had moved their lines; with their lines moved (M41 now on the registered postponement event) all six were run again alone and killed. M55 (a VBA claim ignored by the row queue) left the table with the column claims, because its line is gone. After the row choice change the miter of M37 no longer closed its induction; with an invariant that ACT B of the next sequence follows its ACT A it proves M37 equivalent again (92 s). The rows of cou_row_gen.sv moved with the training hold and were run again alone (`dv/mutants/run.sh`): M33 to M36 killed and M37 proved equivalent; the counts of the other rows are those of the earlier runs above | `make mutants-ci` |
-| SymbiYosys proofs | all proved, each decided within CI time | Within `make ci` (three jobs, 720 s limit per proof) all sixteen pass in 567 s: fv_qos BMC 30 at 7-bit deficits (270 s, the longest), fv_col_sched BMC 10 at 8 read and 4 write entries (241 s), fv_timing and fv_timing_rtp k-induction 12 (225 s, 166 s), fv_axi_rd_order BMC 14 (184 s), fv_refresh unbounded (abc pdr, 150 s), fv_firewall BMC 10 (109 s), fv_drift unbounded (38 s), fv_row_gen_live BMC 48 at three VBAs (65 s, a bounded result), the rest under 80 s. Three at a time at a load average of about 46, an earlier full run stopped fv_timing, fv_timing_rtp and fv_col_sched at the limit, so the target depends on the machine's load. Planted faults: all 17 caught (F9 as a BMC, F19 at three VBAs). Sizes and depths are in doc/formal.rst | `make formal`, `make formal-faults` |
-| Line and branch coverage of rtl/ over the unit and top-level tests | at least 90% of each, every cover point hit or listed | 4,592 of 4,621 lines (99.4%) and 1,466 of 1,495 branches (98.1%); every cover point of the test plan hit except the nine listed in dv/cov/gaps.txt with their reasons (Known issues, Coverage gaps) | `make coverage` |
-| CI time | aim of half an hour, at most 120 minutes | 58.3 minutes for `make ci` with all six checks at once, on 8 cores shared with one other build: lint 115 s, elab 196 s, formal 567 s, test (instrumented) 3,487 s, coverage 9 s, mutants-ci 3,421 s; the half-hour aim is missed | `make ci` |
+| Top-level tests | all pass | 132 runs of 77 tests in the last `.ci/run` on a clean clone (instrumented): 126 pass, 3 runs of 3 listed tests fail as listed (shares_8422_mix, rready_stall_rows, train_drift_write_stream), and the 3 runs of row_overdue_claims failed and are now listed (Known issues); no XPASS. That run was on the RTL before the fix that promotes only valid row entries; the row group was run again after it | `make test` |
+| Unit testbenches | all pass | 227 of 227 runs over nine unit testbenches in the last `.ci/run`; after the fix that promotes only valid row entries, row_gen 46 of 46 and qos_arb 19 of 19 again | `make test-unit` |
+| Planted faults (52 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 50 killed, M37 proved equivalent by its k-induction miter (dv/mutants/equiv.sh) and M56 waived with its reason (dv/mutants/waivers.txt). In the last `.ci/run` M37 was not proved, because a promoted flag of an invalid row entry let the two copies differ in an unreachable state; with that flag limited to valid entries the proof passes (run alone) | `make mutants-ci` |
+| SymbiYosys proofs | all proved, each decided within CI time | 16 of 16 in the last `.ci/run` (three jobs, 720 s limit per proof), 354 s in all: fv_drift unbounded (abc pdr, 250 s, at a commit lead of 5 cycles), fv_axi_rd_order BMC 14 (106 s), fv_qos BMC 30 (81 s), fv_firewall BMC 10 (66 s), fv_timing and fv_timing_rtp k-induction 12, fv_col_sched BMC 10, fv_refresh unbounded, fv_row_gen, fv_row_gen_small and fv_row_gen_live_inv k-induction 2, fv_row_gen_live BMC 48 (a bounded result), the rest under 20 s. fv_row_gen and its two variants were run again after the valid-entry fix and pass | `make formal` |
+| Line and branch coverage of rtl/ over the unit and top-level tests | at least 90% of each, every cover point hit or listed | 4,876 of 4,906 lines (99.4%) and 1,584 of 1,614 branches (98.1%) over the data of the last `.ci/run`, whose coverage step did not start because its test step failed; dv/coverage.sh was run on that data by hand. Every cover point is hit except five listed in dv/cov/gaps.txt with their reasons (Known issues, Coverage gaps) | `make coverage` |
+| CI time | aim of half an hour, at most 120 minutes | 24.0 minutes for the last `.ci/run` on a clean clone with an empty HOME, on 8 cores with no other build: lint 33 s, elab 49 s, formal 354 s, mutants-ci 736 s, test (instrumented) 1,439 s; coverage did not run there (test failed) and takes under a minute | `make ci` |
 | Whole-design synthesis, ASAP7, hierarchical | finishes | fourth run, on this release's RTL except the late refresh counter loads: 900,765 cells, 122,216 flops, 120,371.2 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 14 min and OpenSTA about 25 min under load. Third run, on the RTL before this release: 895,360 cells, 120,712 flops, 119,559.3 um2. Per-unit figures in doc/architecture.rst | `make synth` (top cou_hbmc) |
 | Setup timing at 533 MHz, ASAP7 WC, before placement | no negative slack | fourth run: register to register -255.2 ps on 906 endpoints, all starting at one flop of cou_axi_port and running through the exclusion and grant of cou_qos_arb to the ports' write burst counters (893) and the deficits (13, -73.7 ps); every other unit's worst endpoint positive (smallest cou_refresh +64.1 ps, cou_timing +83.3 ps); input to register +214.3 ps; register to output -712.4 ps (9 endpoints, the drift round index through the PHY control mux to o_phyctl_value); no input-to-output path; the synchronous reset net, not judged, -801.3 ps on 26,719 endpoints before buffering. Third run -1,160.5 ps on 7,577 endpoints, second -125.0 ps on 2,962, first -46.5 ps on 394 (earlier RTL). Missed after four attempts (known issue) | `make synth` (top cou_hbmc) |
 | Setup timing of the command path at 533 MHz, ASAP7 WC, before placement, with the large units as black boxes | no negative slack | register to register +301.6 ps, 0 failing (worst in the drift rounds; cou_refresh +472.0 ps, cou_timing +338.8 ps, cou_cmd_arb +837.0 ps); input to register +4,688.4 ps; register to output -595.8 ps on 9 endpoints (the drift chain to the PHY control port, not registered in this release); 170,323 cells. Run on the RTL with the refresh and timing counters loaded a cycle after the grant | `make synth` (top cou_hbmc_cmd) |
@@ -196,14 +201,14 @@ found by review, with its reason.
 
 | Item | Kind | Reason or figure |
 |---|---|---|
-| Row-stream shares at 8/4/2/2 (shares_8422_rows, shares_8422_mix) | failing tests | With the rows of one VBA chosen by the weighted order, port 0 (weight 8) gets 0.337 to 0.340 of the data cycles with every port streaming RD_row (0.250 to 0.305 before) and 0.366 to 0.371 with half RD_row and half 64-byte reads (0.264 to 0.289 before), against 0.5. The wait monitor (cou_row_wait_mon, seed 212, 100,000 cycles from cycle 20,000) splits port 0's cycles on each pseudo-channel into its data on the bus (33.7% and 33.6%), its head waiting for a row entry held by lighter ports' rows (23.3% and 24.0%), its own sequence chosen with no data yet (18.8% and 19.3%), its row a candidate while no sequence is being chosen (17.7% and 19.4%) and its row waiting for its VBA (4.7% and 2.2%); a lighter port's row was chosen over a candidate of port 0 in 0.02% and 0.04% of cycles. The ports still reserve return space at acceptance, so port 0 holds at most two row reads per pseudo-channel; the reservation at the start of a read is built at the ports separately |
+| Mixed row and column shares at 8/4/2/2 (shares_8422_mix) | failing test, missed after three attempts | With half RD_row and half 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.437 to 0.441 of the data cycles over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.280, 0.140 and 0.140, at 1.944 to 1.947 beats per cycle (`make test-top`). The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.491). The cause in the mixed case was not traced |
 | Drift tracking under a pure write stream (train_drift_write_stream) | failing test | Tracking takes 1.062% of each pseudo-channel's data cycles with its turnarounds and commits (0.440% in bursts), against 1%. A round forces one write-to-read and one read-to-write turn (24 tCK) when its eight reads issue as one run, but the maintenance requester has weight 1, so its reads are admitted one per turn of the five requesters among the client writes, and the column scheduler issues them in more than one run in some rounds (32 tCK of turns per round on average). Handing over each streamed access in the grant cycle of the one before lowered the share from 1.100%. The other figures of the test pass (worst 1.62 taps, 0 errors, probe interval 3,067 cycles) |
 | Drift at three times the rate (train_drift_fast) | limit | No data errors, but the taps trail the eye by up to 2.30 taps; the requirement's two taps are stated for one tap per 10 us |
 | QoS service bound with a requester in debt | limit | The bound N + (4D + 1) x ceil(B / A) for a waiter that starts with debt B is derived for deficit caps below 64 and checked by a_served_in_bound in cou_qos. fv_qos_any now proves it from any reachable state by k-induction at a reduced size (7-bit deficits, 2-bit weights and quantum, deficit cap 1), with each step of its derivation asserted; fv_qos checks it to BMC 30 from reset at the same reduced widths. The assertion counts waits only with the age cap at 0, so the top-level share and latency tests (cap 1024) do not reach it; the qos_arb unit test service_debt does |
 | make formal under load | limit | `make formal` passes in `make ci` (567 s), but a full run with three jobs at a load average of about 46 on 8 cores stopped fv_timing, fv_timing_rtp and fv_col_sched at the 720 s limit per proof, although each passes in at most 502 s when run three at a time at a load of 23 to 38 |
 | Row exactly-once liveness | bounded proof | fv_row_gen proves by k-induction (depth 2) that no admitted row request is dropped or duplicated, that each runs as one well-formed sequence, and that every choice is a candidate by the choice rules: no column work on its VBA, no column head held by the row path on its VBA unless the row holds the aged-row token or goes before the holder by block order, a client row read first chosen only as its port's oldest unstarted row read while its port can reserve, and no candidate ranked ahead of it. Its environment admits at most one row per VBA at a time, so the order of rows within one VBA is checked by the row_gen unit tests and the row queue's simulation assertions (a_rank_total, a_pick_cand, a_block_order), not by the proof. cou_sva_row_gen, bound to cou_row_gen in the top-level build, checks that each row runs once with its direction at the unit's ports in every top-level test. The progress bound, restated as two steps at a reduced size (two RD_row and two WR_row entries, 4 columns, three VBAs, fair environment, ROW_AGE at most 3, bound 255 cycles), holds to a BMC depth of 48 cycles (fv_row_gen_live), which covers each step's bound for waits that start early but does not reach the composite bound; no unbounded form was tried on this change |
 | Planted faults of the row choice | weakness | M55, the planted fault on the claim order of the row queue, left dv/mutants/mutants.tsv with the column claims, because its line is gone (the table keeps a row only while its line exists and builds). No row of the table now targets the new choice rules (aged-row token, block order, return-space gate, training hold); the formal faults F11 and F19 cover the order rule and the token in the proofs only |
-| Row shares beside a stalled R channel (rready_stall_rows) | failing test | With port 3 holding RREADY low and ports 0 to 2 streaming RD_row at weights 8, 4 and 2, the ports get 0.489 to 0.490, 0.340 to 0.341 and 0.169 to 0.171 of their data cycles against 0.571, 0.286 and 0.143 (0.333 each before), with the cause of shares_8422_rows. Training started during the stall, the data bus and port 3's data after its release meet their targets |
+| Row shares beside a stalled R channel (rready_stall_rows) | failing test | With port 3 holding RREADY low and ports 0 to 2 streaming RD_row at weights 8, 4 and 2, the ports get 0.500 to 0.501, 0.333 and 0.166 to 0.167 of the data cycles against weight shares of 0.571, 0.286 and 0.143 (seed 251). Port 0's R channel carries one beat per cycle, which is half of the two pseudo-channels' peak, so a weight share above 0.5 cannot be reached by one port and the test's target is not reachable as written; the specification does not say how a share above one R channel is to be met. Training during the stall, the data bus (busy in every window) and port 3's data after its release pass |
 | One-ID stream in weight_rewrite_rows_mixed_id | weakness | The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.247 to 0.261 (0.244 to 0.266) against a weight share of 0.727. The test asserts that the shares move toward the new weights, not that they reach them |
 | Column window held by work that cannot issue yet | weakness | The column scheduler's work flag keeps the command arbiter's column window open for up to 64 cycles while its only issuable work still waits on an interval, which can cost row throughput in mixed traffic; not measured beyond the listed tests |
 | Refresh behind a stream of hits | specification | A batch waits until no column request is queued for its VBA, so under a continuous stream of hits to that VBA it waits for its postponement cap, as specified |
@@ -219,12 +224,10 @@ found by review, with its reason.
 | cou_timing write data-bus map | weakness | Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case |
 | Setup timing at 533 MHz | missed after four whole-design runs | Best register-to-register figure -46.5 ps (first run, on an earlier RTL). The fourth run has -255.2 ps on 906 endpoints, one path family from a flop of cou_axi_port through the exclusion and grant of cou_qos_arb to the ports' write burst counters and the deficits, and a register-to-output miss of 712.4 ps from the drift update to o_phyctl_value. A version that updated the counters and the deficits from a registered grant was built (the unit segments sum to 1,769.5 ps against 1,876, doc/architecture.rst, Admission grant), but it stopped pseudo-channel 0 for 260 cycles in row_random seed 222, so it is not in this release. The stop was traced to a cycle in the row generator's order between candidate rows, which left no candidate chosen; the order now falls back to a total order in that case (doc/architecture.rst, Choice of the next sequence), and with that fallback the registered grant was rebuilt so that B leaves in the same cycle as before. In unit runs (`make synth` steps, tops cou_qos_arb, cou_axi_port and cou_qos) it gave register to register +427.7 ps, +735.0 ps and +342.4 ps, and the segments of the admission path sum to 1,792.6 ps against 1,876. That build passed the qos_arb, axi_port and row_gen unit testbenches and the core-group, shares, latency and row_random runs with figures equal to this release's, but it was not run through the whole suite, the planted faults or a whole-design synthesis, so it is not in this release. A fifth run, on the RTL with the timing tracker split and before the registered refresh enable, was stopped by its 12,600 s limit while ABC mapped the 160th module of the hierarchy, with the machine loaded three to six times over by other builds. Two earlier whole-design runs of this release did not finish either: one was killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one was stopped by the 3,600 s limit of syn/synth.sh under load; a third, of the RTL with the registered grant, was stopped when that change was taken out. The PHY control outputs are now registered in cou_maint after the choice of their owner, so the register-to-output path of the fourth run ends at a flop; no synthesis has been run on this RTL |
 | Layout (make pnr) | failing check, partial | cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map has no clock and needs a budget of its own; cou_rdpath (20,453 cells) is over the 20,000-cell limit of this round; cou_addr_map, cou_apb_cdc, cou_regs and cou_timing were not laid out, because the shared machine had too little free memory for most of the time available |
-| Admission rules of the specification not yet built | feature not built | The row choice as one total order, VBA ownership from the choice, the block order at admission and the aged-row token with its ROW_AGE register (0x16C, reset 512) are built. The ports reserve return space when a read starts, admit the reads of one ID in request order across both pseudo-channels, start an R burst only once every piece of it is admitted and hold at most one parked RD_row per pseudo-channel, and they are connected to the row generators' rsv_ok, promote and start signals (Courante-HBMC microarchitecture, AXI port). Unchosen client rows are not held back while training runs (review finding 24), because training still drains every queued row before it starts. The Murphi admission model found four rules that the specification now states and the RTL does not yet build: the rows a promoted row or the token holder must follow go with it, a promotion covers the port's rows ahead of the promoted one, a port's own WR_row to the block of its queued RD_row waits at admission, and the token is dropped during training |
-| Progress assertion with rows that cannot reserve (row_adm_crossed, row_adm_stall_vba, row_adm_stall_token) | failing tests | Since the ports drive the row generators' rsv_ok, a row whose port's R channel is stalled stays queued and cannot be chosen, and the pseudo-channel's progress assertion (a_pc_progress, no command for 260 cycles with requests queued) counts such rows as queued work, so it fires while they are the only work (seed 1 of each). The three tests passed before the connection. The assertion's work term should leave out rows that cannot reserve; that change is not made in this release |
-| Row-stream shares backlog check (shares_8422_rows) | failing test | With return space reserved at read start, shares_8422_rows gives port 0 0.4839 to 0.4873, port 1 0.2562 to 0.2583 and ports 2 and 3 0.1280 to 0.1294 of the data cycles over 11 windows (seed 212), within 5% of 8/4/2/2, but the test fails its backlog check, because each port now accepts every read its stream offers (port 0 had no read to present on AR in 196,965 of 200,000 cycles). shares_8422_mix gives port 0 0.4359 to 0.4450 (seed 213) and rready_stall_rows a worst relative share error of 16.87% (seed 251), both still missed |
+| Aged-row token at train_start | feature not built | The admission model found that the token must be dropped at train_start, and the specification says so. In the RTL the token holds no column admission while training runs and no row is chosen then, but its holder keeps it after training ends instead of giving it up |
 | Return space freed in ring order | weakness | A port frees the slots of sent beats back to its ring in ring order, so while R beats of one ID pass those of another its free space is below the specification's F, and a column read or a row can wait longer than the specification requires. The limit of two parked rows among the four RD_row entries is kept by the ports from each other's registered parked flags, and a port's promote flag is raised the cycle after the column read reaches its queue head. The hold of a read head is a gated valid on the admission path, whose timing was not synthesized |
 | 64-byte read bound for reads queued deep | specification gap | The specification's sum is 507 cycles at the head of a port's queue and 556 behind a row read of its own ID, but 637 and 702 cycles for reads queued three and four deep on one port with a refresh batch in the wait (483 and 548 without), and 621 for a read behind two unstarted row reads of its port, above the 600-cycle target (doc/interface.rst, Latency bounds) |
-| Coverage gaps | open cover points | dv/cov/gaps.txt lists two cover points, both unreachable by construction: PREA in command phase 1 (the named point and its cross bin), because PREA is only the first command after a core reset, so the requirement of every command kind in both phases is not met for PREA. The partner-refresh case is now the cover point of a WR_row held at admission while its VBA's batch closes it (c_wr_row_held_in_batch), because the specification closes the whole VBA for its batch. The points of the aged-row token were taken off the list when the token was built, and whether the suite reaches them is measured by `make coverage` |
+| Coverage gaps | open cover points | dv/cov/gaps.txt lists five cover points. Two are unreachable by construction: PREA in command phase 1 (the named point and its cross bin), because PREA is only the first command after a core reset, so the requirement of every command kind in both phases is not met for PREA. Three are not reached by this release's suite: c_wr_row_then_refresh_same_vba, whose property compares the refreshed VBA with the VBA admitted in the cycle before the REFPB grant rather than that of the WR_row, so it hits only by coincidence (row_wr_refresh_batch reaches c_wr_row_refresh_due and counts the refresh that follows by itself); c_token_lost_reserve (a token holder whose port loses its return space while it waits); and c_space_during_training (the maintenance requester short of a queue entry while training runs). The partner-refresh case is the cover point of a WR_row held at admission while its VBA's batch closes it (c_wr_row_held_in_batch), because the specification closes the whole VBA for its batch |
 | Row start and 64-byte read bound monitor (cou_bound_mon) | weakness | The monitor in every top-level test sees only the ports, the PHY commands and APB. It takes a row's start as the ACT A of its recognised sequence, and starts a row read's clock no earlier than the ACT A of its port's older row reads, so that clock can start a few cycles late by the time from an older row's choice to its ACT A. It checks 64-byte reads at the requirement's 600 cycles and only counts those above the specification's 507. Reads and rows outside the specification's cases (the recovery after a core reset, another port's 64-byte traffic, maintenance traffic, training, RREADY low, an older row read of the port, two refresh batches, weight 0, registers off reset) are left out and counted per rule in each test's log, so in tests with 64-byte traffic on several ports most reads are not checked |
 | Urgent-write bound check | weakness | full_queues and read_behind_write_stream take each write's admission from the admission output inside the design (tb_top.dut.adm_valid and adm), which is the specification's ordering point but not a port. The bound's hit-run term assumes that reads arriving later in the write's bank are not older than the capped run, which a long run of other banks' reads could break |
 | Unit input-to-output paths | weakness | Some units pass an input to an output without a register: the exact check of cou_timing (i_chk_row_bank to o_chk_row_ok, 12 endpoints, -460.6 ps in the unit run), the grant of cou_qos (i_req to o_req_grant, -1,197.0 ps, measured before o_col_claim was removed), i_rready to o_stat_rd_first in cou_axi_port (-139.3 ps), i_bank_open to o_bank_need in cou_row_gen (-64.3 ps on 16 endpoints in its unit run) and the grant of cou_cmd_arb (above). cou_refresh has none since it registers its enable and counter events. Their slack in the block depends on the neighbouring units and is measured only by a whole-design run |
