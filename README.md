@@ -208,6 +208,7 @@ found by review, with its reason.
 | make formal under load | limit | `make formal` passes in `make ci` (567 s), but a full run with three jobs at a load average of about 46 on 8 cores stopped fv_timing, fv_timing_rtp and fv_col_sched at the 720 s limit per proof, although each passes in at most 502 s when run three at a time at a load of 23 to 38 |
 | Row exactly-once liveness | bounded proof | fv_row_gen proves by k-induction (depth 2) that no admitted row request is dropped or duplicated, that each runs as one well-formed sequence, and that every choice is a candidate by the choice rules: no column work on its VBA, no column head held by the row path on its VBA unless the row holds the aged-row token or goes before the holder by block order, a client row read first chosen only as its port's oldest unstarted row read while its port can reserve, and no candidate ranked ahead of it. Its environment admits at most one row per VBA at a time, so the order of rows within one VBA is checked by the row_gen unit tests and the row queue's simulation assertions (a_rank_total, a_pick_cand, a_block_order), not by the proof. cou_sva_row_gen, bound to cou_row_gen in the top-level build, checks that each row runs once with its direction at the unit's ports in every top-level test. The progress bound, restated as two steps at a reduced size (two RD_row and two WR_row entries, 4 columns, three VBAs, fair environment, ROW_AGE at most 3, bound 255 cycles), holds to a BMC depth of 48 cycles (fv_row_gen_live), which covers each step's bound for waits that start early but does not reach the composite bound; no unbounded form was tried on this change |
 | Planted faults of the row choice | weakness | M55, the planted fault on the claim order of the row queue, left dv/mutants/mutants.tsv with the column claims, because its line is gone (the table keeps a row only while its line exists and builds). No row of the table now targets the new choice rules (aged-row token, block order, return-space gate, training hold); the formal faults F11 and F19 cover the order rule and the token in the proofs only |
+| 64-byte reads queued three deep beside row streams (row_overdue_claims) | failing test | The 64-byte reads of ports 2 and 3, queued three deep while ports 0 and 1 stream rows, wait up to 1,196, 1,201 and 1,185 cycles from ARVALID over seeds 245 to 247 (76 to 94 of about 1,850 over 600). The specification's own sum for reads queued three deep is 637 cycles with a refresh batch in the wait (64-byte read bound for reads queued deep, below). The test passed (worst 375) with the new row choice and ownership alone and fails since the ports reserve return space at read start; a build with the column scheduler of before its lead VBA fails the same way, and the cause was not traced further |
 | Row shares beside a stalled R channel (rready_stall_rows) | failing test | With port 3 holding RREADY low and ports 0 to 2 streaming RD_row at weights 8, 4 and 2, the ports get 0.500 to 0.501, 0.333 and 0.166 to 0.167 of the data cycles against weight shares of 0.571, 0.286 and 0.143 (seed 251). Port 0's R channel carries one beat per cycle, which is half of the two pseudo-channels' peak, so a weight share above 0.5 cannot be reached by one port and the test's target is not reachable as written; the specification does not say how a share above one R channel is to be met. Training during the stall, the data bus (busy in every window) and port 3's data after its release pass |
 | One-ID stream in weight_rewrite_rows_mixed_id | weakness | The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.247 to 0.261 (0.244 to 0.266) against a weight share of 0.727. The test asserts that the shares move toward the new weights, not that they reach them |
 | Column window held by work that cannot issue yet | weakness | The column scheduler's work flag keeps the command arbiter's column window open for up to 64 cycles while its only issuable work still waits on an interval, which can cost row throughput in mixed traffic; not measured beyond the listed tests |
