@@ -746,6 +746,17 @@ each port's share of data cycles is within 5% of its weight share over every
 100,000-cycle window, and that no 64-byte read on a port of nonzero weight
 waits more than 600 cycles while another port streams rows.
 
+A port's R channel carries at most one beat per cycle, which is half of the
+channel's peak of two. Where the ports that are backlogged do not all read at
+once (a port holds RREADY low, say), a port's weight share among them can
+exceed what its own channel carries. The target share of each backlogged port
+is then its weight share with every share capped at one half for a port that
+only reads, the excess divided among the uncapped ports in proportion to
+their weights, repeated until no share exceeds its cap. At weights 8, 4, 2
+and 2 with all four ports backlogged no share exceeds one half, so the rule
+changes nothing there. At weights 8, 4 and 2 over three reading ports the
+target shares are 0.500, 0.333 and 0.167 rather than 0.571, 0.286 and 0.143.
+
 For 64-byte traffic the design target is that four ports, each streaming
 reads of whole 4 KB blocks with no row hint through rows of a VBA that no
 other port uses, two ports on each pseudo-channel, together receive at least 90% of the data-bus peak of two beats per
