@@ -1,0 +1,367 @@
+.. ============================================================================
+.. results.rst : Courante-HBMC measured results and known issues
+.. ============================================================================
+
+######################################
+Courante-HBMC measured results
+######################################
+
+.. sectnum::
+
+Results
+=======
+
+The table below gives every measured figure of this release in full, with the
+make target that measured it and, where a figure changed with the design,
+the figure it replaced. Simulation figures are from the top-level suite
+(``make test-top``) unless a unit testbench is named. The README gives the
+same results in short.
+
+.. list-table:: Measured results
+   :header-rows: 1
+   :widths: 22 16 46 16
+
+   * - Target or check
+     - Requirement
+     - Measured
+     - Make target
+   * - Row streaming, 4 KB RD_row on both pseudo-channels, refresh on, reset timings
+     - at least 90% data-bus utilization
+     - 99.97% over 100,000 cycles (48 x tREFIpb, 96 REFPB)
+     - ``make test-top`` (row_stream_refresh)
+   * - Refresh overhead: data-bus cycles lost with refresh on against the same stream with refresh off
+     - at most 3.7%
+     - 0.03% (99.97% on, 100.00% off), because a batch blocks one VBA while the stream runs on the others
+     - ``make test-top`` (row_stream_refresh)
+   * - Row streaming, refresh off
+     - reported
+     - 100.00% over 40,000 cycles, 1,250 RD_row sequences
+     - ``make test-top`` (row_stream_util)
+   * - Row streaming at odd timings (tRRDS 5, tRCDRD 17, tRREFD 11 tCK), refresh on
+     - no break in the spacing
+     - 100.00%, 0 of 1,250 sequences with a column gap
+     - ``make test-top`` (row_stream_odd)
+   * - Requirements' row examples (AR 0x0004_2000, len 63, 64 B, ARUSER.row; AW/W likewise)
+     - one RD_row or WR_row; 64 column requests with the hint clear or unaligned; demotion of a partially strobed WR_row
+     - exactly one sequence at the PHY (two ACTs, 64 alternating columns, RDA/WRA last on each bank); the other forms as 64 column commands; data checked
+     - ``make test-top`` (row_ar_example, row_aw_example)
+   * - 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch, measured from ARVALID to the first R beat
+     - at most 600 cycles
+     - worst 208, 175 and 247 cycles over three seeds, 0 over 600, one forced batch in each; the bound monitor found none above the specification's 507
+     - ``make test-top`` (row_read_latency)
+   * - The same with a weight-1 reader and refresh at a cap of 0, so that batches of the reader's own VBA are forced during its waits
+     - at most 600 cycles
+     - worst 313 and 361 cycles over two seeds, 0 over 600, REF_FORCED 28 in each
+     - ``make test-top`` (row_read_latency_forced)
+   * - The same with a weight-1 reader whose VBA a weight-1 or weight-2 port keeps full of RD_row while weight-8 and weight-4 ports stream rows to the other VBAs, 96 reads per seed at random arrival times
+     - at most 600 cycles
+     - worst 235, 200, 217 and 199 cycles over four seeds, 0 of 384 reads over 600
+     - ``make test-top`` (row_read_latency_passes)
+   * - RD_row of a weight-1 port to a VBA of its own on PC0 while weight-8 and weight-4 ports stream RD_row to the other VBAs of PC0 and two ports keep up to three 64-byte reads each on the VBAs with queued rows, 64 victims per seed
+     - no bound given for the RD_row; every burst completes with data checked; the 64-byte reads at most 600 cycles
+     - worst 401, 356 and 308 cycles from ARVALID to the first R beat (464, 419 and 371 to RLAST) over seeds 245 to 247, at most 4 sequences on VBAs with a waiting 64-byte read started ahead of one victim; 64-byte reads worst 375, 304 and 353 cycles, 0 over 600
+     - ``make test-top`` (row_overdue_claims)
+   * - Shares at 8/4/2/2, all ports saturated with 64-byte reads, every 100,000-cycle window on a 10,000-cycle step
+     - each within 5% of its weight share
+     - window 0: 0.4994/0.2501/0.1254/0.1250 at 1.985 beats per cycle; worst relative error 0.64% over 11 windows
+     - ``make test-top`` (shares_8422)
+   * - Shares at 8/4/2/2, every port streaming RD_row, each port kept backlogged on AR
+     - each within 5% of its weight share
+     - window 0: 0.4910/0.2549/0.1269/0.1272 at 1.992 beats per cycle; port 0 between 0.4862 and 0.4910 over 11 windows, worst relative error 3.12% (seed 212); 0.250 to 0.305 before return space was reserved at read start and rows of one VBA were chosen by weight
+     - ``make test-top`` (shares_8422_rows)
+   * - Shares at 8/4/2/2, half RD_row and half 64-byte reads
+     - each within 5% of its weight share
+     - window 0: 0.4393/0.2797/0.1404/0.1406 at 1.944 beats per cycle, port 0 between 0.4368 and 0.4412 over 11 windows (seed 213); missed after three attempts (known issue)
+     - ``make test-top`` (shares_8422_mix)
+   * - Weight rewrite with rows queued, port 2 from weight 1 to 8
+     - share rises
+     - 0.2496 before, 0.4986 after, at 1.994 beats per cycle
+     - ``make test-top`` (weight_rewrite_rows)
+   * - 64-byte read after the B of a write to its block, under row load
+     - at most 600 cycles
+     - worst 164 cycles from ARVALID, mean 130 (column load worst 120)
+     - ``make test-top`` (write_read_load)
+   * - 64-byte reads behind three write streams on PC0
+     - at most 600 cycles
+     - worst 325 and 318 cycles over two seeds
+     - ``make test-top`` (read_behind_write_stream)
+   * - Write issue once urgent and the oldest queued write (a bound of the specification derived from the urgent-write rule, 235 cycles at reset values)
+     - within the bound
+     - worst 61 cycles over 24 writes under a read flood (full_queues), worst 0 and 38 cycles over 11,276 and 11,595 writes behind write streams (read_behind_write_stream); B to the device at most 331 cycles
+     - ``make test-top`` (full_queues, read_behind_write_stream)
+   * - Crossed admission pattern of two ports of one ID, and a port alternating RD_row and 64-byte reads while its R channel stalls (counterexamples of the admission model)
+     - no deadlock, R in ID order, data checked
+     - 12 rounds, worst round 1,949 cycles against the test's limit of 12,000, 7,032 R beats checked, 0 errors
+     - ``make test-top`` (row_adm_crossed)
+   * - A RD_row and a 64-byte read beside a stalled port's row that cannot reserve
+     - row start within 21,128 cycles, read within 600
+     - ACT A 10 cycles after the AR handshake; R beat 43 cycles after ARVALID
+     - ``make test-top`` (row_adm_stall_vba, row_adm_stall_token)
+   * - RD_row streams of ports 0 to 2 at weights 8/4/2 over both pseudo-channels while port 3 holds RREADY low with RD_row outstanding, every 100,000-cycle window of 150,000 cycles on a 10,000-cycle step, then training started and port 3 released
+     - shares among ports 0 to 2 within 5% of their weight shares; data bus busy (90%); training within 160,000 cycles; every beat of port 3 after its release
+     - 0.5008/0.3328/0.1664 in window 0, port 0 between 0.5000 and 0.5008, worst relative error 16.87% over 6 windows, missed (known issue; port 0's weight share of 0.571 is above the half of the channel that its R channel carries); data bus 99.87% busy over 150,000 cycles; training 139,216 cycles from the train_start write to init_done, 121 of them draining before the first MRS on PC0; every R beat of port 3 after its release (seed 251)
+     - ``make test-top`` (rready_stall_rows)
+   * - Weight rewrite of port 1 from 1 to 8 while it alternates RD_row and 64-byte reads on one AXI ID and ports 0, 2 and 3 stream RD_row, rows and reads of the ID queued at the APB write
+     - no deadlock, R in ID order, data checked, shares move toward the new weights
+     - every burst done with data checked (670 and 672 bursts of the ID over two seeds); port 1 share 0.2466 to 0.2614 and 0.2440 to 0.2658 against a weight share of 0.7273, summed distance of the four shares to the new weight shares 0.961 to 0.932 and 0.967 to 0.923
+     - ``make test-top`` (weight_rewrite_rows_mixed_id)
+   * - Core reset in the middle of 8/4/2/2 RD_row streams with 64-byte reads, and a 64-byte read, a RD_row and a 64-byte write presented in the first cycle after the reset
+     - each accepted in that cycle and completed with its data checked; no response from before the reset
+     - all three accepted in the first cycle in both seeds; read 533, RD_row 624 and write B 399 cycles after the reset; exactly the 66 R beats and one B of the new bursts after the reset, with 32 and 38 stream rows abandoned
+     - ``make test-top`` (reset_mid_row_stream)
+   * - Four 64-byte reads of a weight-2 port queued at once to four VBAs of PC0 that each hold two queued RD_row of ports 0, 1 and 3 (weights 8, 4 and 2), 40 rounds per seed
+     - every read within 600 cycles from ARVALID to the R beat; every RD_row within the row start bound (21,128 cycles)
+     - reads worst 272 and 251 cycles over seeds 256 and 257, 0 of 160 over 600; RD_row worst 1,832 and 2,117 cycles from the AR handshake to ACT A, 0 over the bound
+     - ``make test-top`` (row_claims_four_deep)
+   * - 64-byte reads of a weight-2 port every 70 cycles to the VBA of the youngest queued RD_row while ports 0, 1 and 3 (weights 8, 4 and 1) stream RD_row on PC0, 400 reads per seed
+     - every read within 600 cycles; every RD_row within the row start bound
+     - reads worst 240 and 239 cycles over seeds 258 and 259, 0 of 400 over 600; RD_row worst 2,200 and 2,243 cycles from the AR handshake to ACT A, 0 over the bound
+     - ``make test-top`` (row_aged_pattern)
+   * - RD_row stream of port 1 at a 64 KB stride on VBA 7 of PC0 while port 3 (weight 2) issues 64-byte reads to that VBA and the drift tracker probes it (review finding 20)
+     - each read within 600 cycles; probes within their interval
+     - 150 and 147 reads, worst 120 cycles from ARVALID to the R beat, 0 over 600; 180 PC0 tracking bursts over about 40,600 cycles (seeds 1 and 2)
+     - ``make test-top`` (row_one_vba_stream)
+   * - A RD_row X and then a 64-byte read Z on PC0 of a weight-2 port while weight-8 and weight-4 ports stream rows, Z of another ID and of the same ID (review finding 21), 16 rounds each
+     - each read within 600 cycles, R in ID order
+     - Z of another ID worst 197 and 195 cycles, of the same ID 324 and 304 cycles, 0 order errors (seeds 262 and 263)
+     - ``make test-top`` (row_then_col_read)
+   * - Port 3 holds RREADY low with an unstartable RD_row on VBA 4 while port 1 reads that VBA and writes the row's block with a 64-byte write and a WR_row, and training starts during the stall (review findings 22 to 24)
+     - read within 600 cycles; writes complete; the stalled row reads the new contents; training within 160,000 cycles after the drain
+     - read 63 cycles; WR_row B 72 and 64-byte write B 188 cycles after AWVALID; 0 of 64 beats of the stalled row differ from the new contents after release; training 139,089 cycles with a 137-cycle drain (seed 264)
+     - ``make test-top`` (rready_stall_others)
+   * - WR_row to a VBA while its refresh batch is owed and while the batch closes it (the requirements' corner case)
+     - row waits or goes first as specified, every interval held, data read back
+     - 156 WR_row on VBA 1, 135 ended before the batch (43 admitted while it was owed), 21 started after it, 0 overlapping; 46 WR_row admissions with a bank of the VBA owed refresh; every beat read back (seed 261)
+     - ``make test-top`` (row_wr_refresh_batch)
+   * - Column read and write queues of both pseudo-channels filled (full_queues)
+     - both queues of both pseudo-channels full, asserted by the test
+     - with the maintenance reservation at 0, read queues full for 604 cycles and write queues for 374 on each pseudo-channel; at the reset reservations the peak is 62 and 30, the maintenance requester's two entries of each; urgent writes worst 24 cycles against 235
+     - ``make test-top`` (full_queues)
+   * - Four ports streaming 4 KB column reads, two per pseudo-channel
+     - at least 1.8 beats per cycle, a target of the specification
+     - 1.964 beats per cycle (0.490 to 0.492 per port), 1.89% and 1.74% of the cycles of PC0 and PC1 idle; 1.755 before the column scheduler's lead VBA
+     - ``make sim-top TESTS=ext`` (read_stream_bw, seed 13)
+   * - Refresh at its cap while column hits keep a bank open
+     - batch within the stated bound (179 cycles), no deadlock
+     - second REFPB at most 17 cycles after the batch was forced
+     - ``make test-top`` (refresh_cap_hits)
+   * - Refresh after a core reset alone, REFPB just before the reset
+     - every bank keeps tRFCpb, every VBA refreshed before admission
+     - 2 resets, intervals checked by the device model, sweep before the first client command
+     - ``make test-top`` (refresh_core_reset)
+   * - Refresh never postponed past its cap
+     - proved
+     - unbounded proof (abc pdr) at small sizes, with the offer spacing and the refreshing window of the counters loaded a cycle after the grant exact for tRREFD 1 to 3 and tRFCpb 1 to 7 tCK; with the registered enable and counter events, 181 s wall and 59 s process run alone
+     - ``make formal`` (fv_refresh)
+   * - Training, every bit centered
+     - within one tap of the model's true eye center, 20 seeds
+     - on the PHY model with probe-tap sets and shadowed main taps: worst 0.99 taps for read and for write eyes; 20 of 20 seeds pass
+     - ``make test-top`` (train_center)
+   * - Training time
+     - bounded and stated (160,000 cycles)
+     - 139,633 cycles (seed 1); 151,449 to 151,658 in the unit testbench, whose maintenance reads now return out of order with up to 12 cycles of extra latency
+     - ``make test-top`` (train_center), ``make test-unit`` (maint)
+   * - Drift tracking at one tap per 10 us under client traffic
+     - within two taps, zero data errors, at most 1% of each pseudo-channel's data cycles (bursts, forced turnarounds and commit cycles), every edge probed at least every 6 us (3,198 cycles)
+     - top level, random client traffic on all ports, 21.2 taps of drift over 210 us: worst 1.61 taps (read) and 1.63 (write), 0 client data errors, 0.434% in bursts and 0.597% with turnarounds and commits on PC0 (PC1 0.424% and 0.523%), longest probe interval 3,080 cycles; every commit outside the data windows; unit testbench: worst 1 tap, 0 errors, 0.432% in bursts, maintenance reads returned out of order
+     - ``make test-top`` (train_drift), ``make test-unit`` (maint)
+   * - Write-eye drift tracked by write probes, a write probe's pass taken from its read-back
+     - within two taps, zero errors, at most 1%
+     - 12.3 taps of write drift: worst 1.60 taps, 0 errors, 0.641% with turnarounds and commits on PC0 (0.549% PC1)
+     - ``make test-top`` (train_drift_write)
+   * - Drift commit among client read data on the byte
+     - every commit in a data cycle with no burst of its pseudo-channel
+     - PC0 read stream: 12 commits, all between client bursts, 0 on a data window, 0.895% with turnarounds and commits (PC1 0.892%), lag from a round's last probe result to its commit at most 226 cycles
+     - ``make test-top`` (train_drift_collide)
+   * - Drift under pure read, pure write and turning client streams on both pseudo-channels, 0.1 taps per us on every eye for 120 us
+     - within two taps, zero errors, at most 1% of each pseudo-channel, probe interval at most 3,198 cycles, every commit outside the data windows
+     - read stream 0.919% and 0.881% (PC0, PC1), worst 1.58 taps, interval 2,886; turning stream 0.512% and 0.457%, worst 1.63 taps, interval 3,062; write stream 1.062% on both, missed (known issue), worst 1.62 taps, interval 3,067; 0 errors and 0 commits on a data window in all three
+     - ``make test-top`` (train_drift_read_stream, train_drift_turn_stream, train_drift_write_stream)
+   * - Core reset in the middle of a drift round, then retraining and tracking
+     - round abandoned with its results, no shadow committed by the tracker that the new rounds did not call for, checks as train_drift
+     - seeds 1 and 2 (resets 96 and 39 cycles after a PC0 probe burst, one in the update phase): 0 errors, every main-tap change after retraining as the rounds call for, worst 1.60 taps, 0.574% and 0.609%
+     - ``make test-top`` (train_reset_mid_round, train_reset_drift)
+   * - Drift at three times the required rate
+     - no data errors
+     - 0 client data errors, worst 2.30 taps
+     - ``make test-top`` (train_drift_fast)
+   * - Drift commits only in idle data cycles, one tap per round
+     - proved
+     - unbounded proof (abc pdr) at one bit per pseudo-channel, a commit lead of 5 cycles and latencies up to 7 tCK: 417 s wall, 412 s process time, run alone; a copy without the read hold of the commit cycle caught at step 36 (F9, BMC depth 48); both cover points of fv_drift_cover reached (commits on PC0 and PC1 at steps 36 and 39). A run at a lead of 8 and latencies up to 12 found a counterexample first (a write granted in the cycle of the choice reached the data cycle, because the hold started a cycle late), fixed by computing the hold in the cycle of the choice; the rerun at that size was stopped undecided at its 720 s limit
+     - ``make formal`` (fv_drift), ``make formal-faults``
+   * - Top-level tests
+     - all pass
+     - 132 runs of 77 tests in the last ``.ci/run`` on a clean clone (instrumented): 126 pass, 3 runs of 3 listed tests fail as listed (shares_8422_mix, rready_stall_rows, train_drift_write_stream), and the 3 runs of row_overdue_claims failed and are now listed (Known issues); no XPASS. That run was on the RTL before the fix that promotes only valid row entries; the row group (56 runs) was run again on the final RTL after it: 51 pass and 5 runs of 3 listed tests fail as listed
+     - ``make test``
+   * - Unit testbenches
+     - all pass
+     - 227 of 227 runs over nine unit testbenches in the last ``.ci/run``; after the fix that promotes only valid row entries, row_gen 46 of 46 and qos_arb 19 of 19 again
+     - ``make test-unit``
+   * - Planted faults (52 rows, deliberate test bugs applied to copies, in every unit whose tests pass)
+     - every one caught, at most two waived
+     - 50 killed, M37 proved equivalent by its k-induction miter (dv/mutants/equiv.sh) and M56 waived with its reason (dv/mutants/waivers.txt). In the last ``.ci/run`` M37 was not proved, because a promoted flag of an invalid row entry let the two copies differ in an unreachable state; with that flag limited to valid entries the proof passes (run alone)
+     - ``make mutants-ci``
+   * - SymbiYosys proofs
+     - all proved, each decided within CI time
+     - 16 of 16 in the last ``.ci/run`` (three jobs, 720 s limit per proof), 354 s in all: fv_drift unbounded (abc pdr, 250 s, at a commit lead of 5 cycles), fv_axi_rd_order BMC 14 (106 s), fv_qos BMC 30 (81 s), fv_firewall BMC 10 (66 s), fv_timing and fv_timing_rtp k-induction 12, fv_col_sched BMC 10, fv_refresh unbounded, fv_row_gen, fv_row_gen_small and fv_row_gen_live_inv k-induction 2, fv_row_gen_live BMC 48 (a bounded result), the rest under 20 s. fv_row_gen and its two variants were run again after the valid-entry fix and pass
+     - ``make formal``
+   * - Line and branch coverage of rtl/ over the unit and top-level tests
+     - at least 90% of each, every cover point hit or listed
+     - 4,876 of 4,906 lines (99.4%) and 1,584 of 1,614 branches (98.1%) over the data of the last ``.ci/run``, whose coverage step did not start because its test step failed; dv/coverage.sh was run on that data by hand. Every cover point is hit except five listed in dv/cov/gaps.txt with their reasons (Known issues, Coverage gaps)
+     - ``make coverage``
+   * - CI time
+     - aim of half an hour, at most 120 minutes
+     - 24.0 minutes for the last ``.ci/run`` on a clean clone with an empty HOME, on 8 cores with no other build: lint 33 s, elab 49 s, formal 354 s, mutants-ci 736 s, test (instrumented) 1,439 s; coverage did not run there (test failed) and takes under a minute
+     - ``make ci``
+   * - Whole-design synthesis, ASAP7, hierarchical
+     - finishes
+     - fourth run, on this release's RTL except the late refresh counter loads: 900,765 cells, 122,216 flops, 120,371.2 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 14 min and OpenSTA about 25 min under load. Third run, on the RTL before this release: 895,360 cells, 120,712 flops, 119,559.3 um2. Per-unit figures in doc/architecture.rst
+     - ``make synth`` (top cou_hbmc)
+   * - Setup timing at 533 MHz, ASAP7 WC, before placement
+     - no negative slack
+     - fourth run: register to register -255.2 ps on 906 endpoints, all starting at one flop of cou_axi_port and running through the exclusion and grant of cou_qos_arb to the ports' write burst counters (893) and the deficits (13, -73.7 ps); every other unit's worst endpoint positive (smallest cou_refresh +64.1 ps, cou_timing +83.3 ps); input to register +214.3 ps; register to output -712.4 ps (9 endpoints, the drift round index through the PHY control mux to o_phyctl_value); no input-to-output path; the synchronous reset net, not judged, -801.3 ps on 26,719 endpoints before buffering. Third run -1,160.5 ps on 7,577 endpoints, second -125.0 ps on 2,962, first -46.5 ps on 394 (earlier RTL). Missed after four attempts (known issue)
+     - ``make synth`` (top cou_hbmc)
+   * - Setup timing of the command path at 533 MHz, ASAP7 WC, before placement, with the large units as black boxes
+     - no negative slack
+     - register to register +301.6 ps, 0 failing (worst in the drift rounds; cou_refresh +472.0 ps, cou_timing +338.8 ps, cou_cmd_arb +837.0 ps); input to register +4,688.4 ps; register to output -595.8 ps on 9 endpoints (the drift chain to the PHY control port, not registered in this release); 170,323 cells. Run on the RTL with the refresh and timing counters loaded a cycle after the grant
+     - ``make synth`` (top cou_hbmc_cmd)
+   * - Timing tracker after the split into three modules, unit run
+     - no negative slack (input to output not judged in a unit)
+     - 26,901 cells; register to register +942.1 ps, input to register +140.0 ps, register to output +179.2 ps, input to output -460.6 ps on 12 endpoints (the exact check)
+     - ``make synth`` step (top cou_timing)
+   * - Timing proofs on the split tracker
+     - proved
+     - fv_timing by k-induction 12 at intervals up to 4 tCK (323 s wall, 111 s process) and fv_timing_rtp (314 s wall, 107 s process), three proofs at a time on a loaded machine
+     - ``make formal`` (fv_timing, fv_timing_rtp)
+   * - Layout of cou_refresh, ASAP7, 533 MHz, 40% utilization
+     - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
+     - passes with the registered refresh enable and counter events: 1,372 cells, 184.9 um2, 42.4% utilization, 0 DRC violations, 0 unrouted nets; setup +155.6 ps WC and +581.0 ps BC (rfc_left_r to o_shadow); hold +4.2 ps WC and +1.8 ps BC (i_timing to rfc_left_r); no path from an input to an output. The RTL before had -233.3 ps WC on i_refresh_en to o_bank_need
+     - ``make pnr`` (PNR_UNITS=cou_refresh)
+   * - Layout of cou_cmd_arb, ASAP7, 533 MHz
+     - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
+     - 1,197 cells, 124.3 um2, 64.8% utilization, 0 DRC violations, 0 unrouted nets; setup -670.5 ps WC and -308.6 ps BC on the input-to-output grant path i_col_cmd to o_issued; register to register +1,149.6 ps WC; hold +6.0 ps WC and -1.2 ps BC (i_rst_n to recovery_count_r); fails (known issue)
+     - ``make pnr`` (PNR_UNITS=cou_cmd_arb)
+   * - Routed netlist from X through reset, Icarus
+     - every control output known
+     - cou_refresh with the registered enable: 9 outputs known on each of 64 cycles after a 16-cycle reset
+     - ``make netlist-reset``
+   * - Top-level test with a routed netlist
+     - passes with data checked
+     - cou_refresh netlist in both pseudo-channels: smoke seed 1 passes, 4 R beats checked, 0 errors, 16 REFPB from the netlist
+     - ``make netlist-top``
+   * - Column scheduler size
+     - reduce
+     - 181,472 to 140,504 cells, 21,292 to 13,596 flops, 23,503.8 to 18,233.6 um2 per instance, register to register +140.3 ps
+     - ``make synth`` (top cou_col_sched)
+   * - Murphi ordering models
+     - no error, every cover point reached
+     - admission with reads and writes of two IDs, return reservation with the column-read bypass and promotion, parked rows, the row choice order, the block order of a 4 KB block, VBA ownership, the aged-row token, a stalled R channel and training: 147,153 states in 165 s, and 205,572 states in 258 s with three RD_row entries, one verifier thread, no error, liveness proved, every cover point reached, all fourteen admission variants stop on their counterexamples; column scheduler: unchanged, 2,020,001 states in 72 s. The run failed because the variant col_sched_no_withdraw_stale gave no result within its 300 s limit (1,483 s in all)
+     - ``MURPHI_THREADS=1 make model``
+
+Known issues
+============
+
+Each entry below is a missed target, a failing test, a feature limit or a
+weakness found by review, with its reason and the figures behind it. The
+README lists each in one line.
+
+.. list-table:: Known issues
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Item
+     - Kind
+     - Reason or figure
+   * - Mixed row and column shares at 8/4/2/2 (shares_8422_mix)
+     - failing test, missed after three attempts
+     - With half RD_row and half 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.437 to 0.441 of the data cycles over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.280, 0.140 and 0.140, at 1.944 to 1.947 beats per cycle (``make test-top``). The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.491). The cause in the mixed case was not traced
+   * - Drift tracking under a pure write stream (train_drift_write_stream)
+     - failing test
+     - Tracking takes 1.062% of each pseudo-channel's data cycles with its turnarounds and commits (0.440% in bursts), against 1%. A round forces one write-to-read and one read-to-write turn (24 tCK) when its eight reads issue as one run, but the maintenance requester has weight 1, so its reads are admitted one per turn of the five requesters among the client writes, and the column scheduler issues them in more than one run in some rounds (32 tCK of turns per round on average). Handing over each streamed access in the grant cycle of the one before lowered the share from 1.100%. The other figures of the test pass (worst 1.62 taps, 0 errors, probe interval 3,067 cycles)
+   * - Drift at three times the rate (train_drift_fast)
+     - limit
+     - No data errors, but the taps trail the eye by up to 2.30 taps; the requirement's two taps are stated for one tap per 10 us
+   * - QoS service bound with a requester in debt
+     - limit
+     - The bound N + (4D + 1) x ceil(B / A) for a waiter that starts with debt B is derived for deficit caps below 64 and checked by a_served_in_bound in cou_qos. fv_qos_any now proves it from any reachable state by k-induction at a reduced size (7-bit deficits, 2-bit weights and quantum, deficit cap 1), with each step of its derivation asserted; fv_qos checks it to BMC 30 from reset at the same reduced widths. The assertion counts waits only with the age cap at 0, so the top-level share and latency tests (cap 1024) do not reach it; the qos_arb unit test service_debt does
+   * - make formal under load
+     - limit
+     - ``make formal`` passes in ``make ci`` (567 s), but a full run with three jobs at a load average of about 46 on 8 cores stopped fv_timing, fv_timing_rtp and fv_col_sched at the 720 s limit per proof, although each passes in at most 502 s when run three at a time at a load of 23 to 38
+   * - Row exactly-once liveness
+     - bounded proof
+     - fv_row_gen proves by k-induction (depth 2) that no admitted row request is dropped or duplicated, that each runs as one well-formed sequence, and that every choice is a candidate by the choice rules: no column work on its VBA, no column head held by the row path on its VBA unless the row holds the aged-row token or goes before the holder by block order, a client row read first chosen only as its port's oldest unstarted row read while its port can reserve, and no candidate ranked ahead of it. Its environment admits at most one row per VBA at a time, so the order of rows within one VBA is checked by the row_gen unit tests and the row queue's simulation assertions (a_rank_total, a_pick_cand, a_block_order), not by the proof. cou_sva_row_gen, bound to cou_row_gen in the top-level build, checks that each row runs once with its direction at the unit's ports in every top-level test. The progress bound, restated as two steps at a reduced size (two RD_row and two WR_row entries, 4 columns, three VBAs, fair environment, ROW_AGE at most 3, bound 255 cycles), holds to a BMC depth of 48 cycles (fv_row_gen_live), which covers each step's bound for waits that start early but does not reach the composite bound; no unbounded form was tried on this change
+   * - Planted faults of the row choice
+     - weakness
+     - M55, the planted fault on the claim order of the row queue, left dv/mutants/mutants.tsv with the column claims, because its line is gone (the table keeps a row only while its line exists and builds). No row of the table now targets the new choice rules (aged-row token, block order, return-space gate, training hold); the formal faults F11 and F19 cover the order rule and the token in the proofs only
+   * - 64-byte reads queued three deep beside row streams (row_overdue_claims)
+     - failing test
+     - The 64-byte reads of ports 2 and 3, queued three deep while ports 0 and 1 stream rows, wait up to 1,196, 1,201 and 1,185 cycles from ARVALID over seeds 245 to 247 (76 to 94 of about 1,850 over 600). The specification's own sum for reads queued three deep is 637 cycles with a refresh batch in the wait (64-byte read bound for reads queued deep, below). The test passed (worst 375) with the new row choice and ownership alone and fails since the ports reserve return space at read start; a build with the column scheduler of before its lead VBA fails the same way, and the cause was not traced further
+   * - Row shares beside a stalled R channel (rready_stall_rows)
+     - failing test
+     - With port 3 holding RREADY low and ports 0 to 2 streaming RD_row at weights 8, 4 and 2, the ports get 0.500 to 0.501, 0.333 and 0.166 to 0.167 of the data cycles against weight shares of 0.571, 0.286 and 0.143 (seed 251). Port 0's R channel carries one beat per cycle, which is half of the two pseudo-channels' peak, so a weight share above 0.5 cannot be reached by one port and the test's target is not reachable as written; the specification does not say how a share above one R channel is to be met. Training during the stall, the data bus (busy in every window) and port 3's data after its release pass
+   * - One-ID stream in weight_rewrite_rows_mixed_id
+     - weakness
+     - The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.247 to 0.261 (0.244 to 0.266) against a weight share of 0.727. The test asserts that the shares move toward the new weights, not that they reach them
+   * - Column window held by work that cannot issue yet
+     - weakness
+     - The column scheduler's work flag keeps the command arbiter's column window open for up to 64 cycles while its only issuable work still waits on an interval, which can cost row throughput in mixed traffic; not measured beyond the listed tests
+   * - Refresh behind a stream of hits
+     - specification
+     - A batch waits until no column request is queued for its VBA, so under a continuous stream of hits to that VBA it waits for its postponement cap, as specified
+   * - Refresh counter loads and timing writes
+     - weakness
+     - cou_refresh loads its tRFCpb and tRREFD counters a cycle after the REFPB grant, from the timing values of that cycle, while the hold flags that cover the grant cycle use the values at the grant. A write to the timing registers that lands between the two mixes old and new values for that one batch. The tests and fv_refresh keep the timing table constant while refresh runs
+   * - Scoreboard
+     - weakness
+     - Reads in flight together on one block are checked against one admission order shared with the writes in flight, so a port's later read never sees an older value than its earlier one and two ports cannot see two writes in opposite orders, and each B is matched to the oldest write of its ID, with a B that fits only a younger write reported. Not checked: the order of a port's reads across blocks (AR order holds per pseudo-channel, the scoreboard keeps it per block); reads on a block whose outcomes with its reads pass 2,048 are checked one by one until its last open read retires, and a block whose write orders pass 16,384 keeps the bytes of its writes in flight unchecked; two OKAY B of one ID whose WLASTs are both accepted look the same at the port, and R beats are taken for the oldest read of their ID, so those orders show only through the data of later reads
+   * - Drift checks in the testbench
+     - weakness
+     - The round checks rebuild the tracker's windows from the training windows on the model's eyes, so a test whose eyes drift during training cannot run them and fails. A write probe's pass is taken from its read-back data, as the controller does, so a read-back bit sampled outside its read eye fails the write probe in the model as in the design (25 such read-backs in train_drift_write on PC0, reported as read-back fails inside the write eye). The grouping of a round's accesses and its first direction are counted but not checked, because the column scheduler may reorder them (at most 5 of 24 rounds with more than two turns of their own accesses)
+   * - Planted fault M56 with the grouped drift rounds
+     - weakness
+     - M56 (the drift round steps a bit without checking that the registered lookup names it) survives the maint unit testbench on this RTL (``MUTANT_JOBS=1 dv/mutants/run.sh build M49 M54 M56``: M49 and M54 killed, M56 survived), and is waived with its reason in dv/mutants/waivers.txt, the second of the at most two rows that stand without a kill (M37 is the first, proved equivalent). A reading of cou_drift_round and cou_drift finds no reachable case in which the check changes what a round does. A step reaches a round only in the cycle after a lookup grant of its own pseudo-channel, and a grant needs the round's slot request, which is raised only while an enabled probe-tap pass has sets left or while an update pass runs. In those states every granted step advances the bit, so the registered lookup names the bit in hand. A step that follows the last bit of a pass finds the round in a state where the step is read only by its lookup outputs, and these are not registered because the round raises no slot request. A drift disable does not stop an update pass and drops the step of a probe-tap pass together with its request, a slot turn moves the step with its own lookup, a core reset clears the pending step, DRIFT_PERIOD only times the next start, and the PHY control port gives the drift tracker no back-pressure. The argument was made by reading the RTL. No test drives these cases and no formal equivalence proof was run
+   * - Specification gaps found by the tests
+     - specification
+     - The specification does not say whether the 5% share tolerance is relative (the tests take it so), between which events the 600-cycle wait runs (the tests take ARVALID to the first R beat), or give a figure for a write's time from B to the device, a 64-byte read under column-only load, a RD_row behind 64-byte reads, or shares at weights other than 8/4/2/2. It bounds training at 160,000 cycles with no client traffic waiting and gives no figure for the drain of started client work ahead of it, so rready_stall_rows holds the time after the first MRS on PC0 to that bound and reports the drain (285 cycles). The share target is stated for four saturated ports, and rready_stall_rows applies it to the three ports that are not stalled, among themselves
+   * - Lead VBA of the column scheduler
+     - weakness
+     - The lead VBA's order holds only while the command arbiter grants its offers: a refused offer lets a ready bank of another VBA go in its place, so col_sched/row_ends runs without refusals (with 20% refusals it failed on 10 of 31 seeds, where four to six hits of the other pair went first against the three it allows and in two of them the precharge of the bank with a miss came after the other pair's last hit). The lead's stage 2 logic lies behind the ready vectors and has not been synthesized, so its setup slack at 533 MHz is not known
+   * - Hit flags of the column scheduler
+     - weakness
+     - Queued hit flags change only when a bank opens or closes, which relies on at most one bank opening per cycle; an assertion checks it in simulation only
+   * - Hot page with a large hit cap
+     - weakness
+     - The write-miss wait behind read hits grows with HIT_CAP: 352 cycles at HIT_CAP 63 against the 300-cycle bound that col_sched/hot_page_write states for the default of 16
+   * - Core reset between a WR and its data
+     - specification
+     - The write-data launch queue is reset with the core, so such a block holds whatever the PHY drove (specified as undefined)
+   * - cou_timing write data-bus map
+     - weakness
+     - Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case
+   * - Setup timing at 533 MHz
+     - missed after four whole-design runs
+     - Best register-to-register figure -46.5 ps (first run, on an earlier RTL). The fourth run has -255.2 ps on 906 endpoints, one path family from a flop of cou_axi_port through the exclusion and grant of cou_qos_arb to the ports' write burst counters and the deficits, and a register-to-output miss of 712.4 ps from the drift update to o_phyctl_value. A version that updated the counters and the deficits from a registered grant was built (the unit segments sum to 1,769.5 ps against 1,876, doc/architecture.rst, Admission grant), but it stopped pseudo-channel 0 for 260 cycles in row_random seed 222, so it is not in this release. The stop was traced to a cycle in the row generator's order between candidate rows, which left no candidate chosen; the order now falls back to a total order in that case (doc/architecture.rst, Choice of the next sequence), and with that fallback the registered grant was rebuilt so that B leaves in the same cycle as before. In unit runs (``make synth`` steps, tops cou_qos_arb, cou_axi_port and cou_qos) it gave register to register +427.7 ps, +735.0 ps and +342.4 ps, and the segments of the admission path sum to 1,792.6 ps against 1,876. That build passed the qos_arb, axi_port and row_gen unit testbenches and the core-group, shares, latency and row_random runs with figures equal to this release's, but it was not run through the whole suite, the planted faults or a whole-design synthesis, so it is not in this release. A fifth run, on the RTL with the timing tracker split and before the registered refresh enable, was stopped by its 12,600 s limit while ABC mapped the 160th module of the hierarchy, with the machine loaded three to six times over by other builds. Two earlier whole-design runs of this release did not finish either: one was killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one was stopped by the 3,600 s limit of syn/synth.sh under load; a third, of the RTL with the registered grant, was stopped when that change was taken out. The PHY control outputs are now registered in cou_maint after the choice of their owner, so the register-to-output path of the fourth run ends at a flop; no synthesis has been run on this RTL
+   * - Layout (make pnr)
+     - failing check, partial
+     - cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map has no clock and needs a budget of its own; cou_rdpath (20,453 cells) is over the 20,000-cell limit of this round; cou_addr_map, cou_apb_cdc, cou_regs and cou_timing were not laid out, because the shared machine had too little free memory for most of the time available
+   * - Aged-row token at train_start
+     - feature not built
+     - The admission model found that the token must be dropped at train_start, and the specification says so. In the RTL the token holds no column admission while training runs and no row is chosen then, but its holder keeps it after training ends instead of giving it up
+   * - Return space freed in ring order
+     - weakness
+     - A port frees the slots of sent beats back to its ring in ring order, so while R beats of one ID pass those of another its free space is below the specification's F, and a column read or a row can wait longer than the specification requires. The limit of two parked rows among the four RD_row entries is kept by the ports from each other's registered parked flags, and a port's promote flag is raised the cycle after the column read reaches its queue head. The hold of a read head is a gated valid on the admission path, whose timing was not synthesized
+   * - 64-byte read bound for reads queued deep
+     - specification gap
+     - The specification's sum is 507 cycles at the head of a port's queue and 556 behind a row read of its own ID, but 637 and 702 cycles for reads queued three and four deep on one port with a refresh batch in the wait (483 and 548 without), and 621 for a read behind two unstarted row reads of its port, above the 600-cycle target (doc/interface.rst, Latency bounds)
+   * - Coverage gaps
+     - open cover points
+     - dv/cov/gaps.txt lists five cover points. Two are unreachable by construction: PREA in command phase 1 (the named point and its cross bin), because PREA is only the first command after a core reset, so the requirement of every command kind in both phases is not met for PREA. Three are not reached by this release's suite: c_wr_row_then_refresh_same_vba, whose property compares the refreshed VBA with the VBA admitted in the cycle before the REFPB grant rather than that of the WR_row, so it hits only by coincidence (row_wr_refresh_batch reaches c_wr_row_refresh_due and counts the refresh that follows by itself); c_token_lost_reserve (a token holder whose port loses its return space while it waits); and c_space_during_training (the maintenance requester short of a queue entry while training runs). The partner-refresh case is the cover point of a WR_row held at admission while its VBA's batch closes it (c_wr_row_held_in_batch), because the specification closes the whole VBA for its batch
+   * - Row start and 64-byte read bound monitor (cou_bound_mon)
+     - weakness
+     - The monitor in every top-level test sees only the ports, the PHY commands and APB. It takes a row's start as the ACT A of its recognised sequence, and starts a row read's clock no earlier than the ACT A of its port's older row reads, so that clock can start a few cycles late by the time from an older row's choice to its ACT A. It checks 64-byte reads at the requirement's 600 cycles and only counts those above the specification's 507. Reads and rows outside the specification's cases (the recovery after a core reset, another port's 64-byte traffic, maintenance traffic, training, RREADY low, an older row read of the port, two refresh batches, weight 0, registers off reset) are left out and counted per rule in each test's log, so in tests with 64-byte traffic on several ports most reads are not checked
+   * - Urgent-write bound check
+     - weakness
+     - full_queues and read_behind_write_stream take each write's admission from the admission output inside the design (tb_top.dut.adm_valid and adm), which is the specification's ordering point but not a port. The bound's hit-run term assumes that reads arriving later in the write's bank are not older than the capped run, which a long run of other banks' reads could break
+   * - Unit input-to-output paths
+     - weakness
+     - Some units pass an input to an output without a register: the exact check of cou_timing (i_chk_row_bank to o_chk_row_ok, 12 endpoints, -460.6 ps in the unit run), the grant of cou_qos (i_req to o_req_grant, -1,197.0 ps, measured before o_col_claim was removed), i_rready to o_stat_rd_first in cou_axi_port (-139.3 ps), i_bank_open to o_bank_need in cou_row_gen (-64.3 ps on 16 endpoints in its unit run) and the grant of cou_cmd_arb (above). cou_refresh has none since it registers its enable and counter events. Their slack in the block depends on the neighbouring units and is measured only by a whole-design run
