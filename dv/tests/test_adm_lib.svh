@@ -125,14 +125,31 @@ endfunction
 // Shares among a subset of the ports
 // =============================================================================
 // Every window of a share log, with the shares of the ports in the set taken
-// among themselves
+// among themselves and held to the capped target shares of the set, every
+// port of which only reads
 function automatic int adm_check_shares(cou_env env, string label, ext_share_log log, longint window,
                                         int weights[4], bit in_set[4], output real worst_error);
   int  length = int'(window / log.step);
   int  failed = 0;
-  real weight_sum = 0.0;
+  real targets[4];
+  real target_sum = 0.0;
   worst_error = 0.0;
-  for (int p = 0; p < 4; p++) if (in_set[p]) weight_sum += real'(weights[p]);
+  ext_target_shares(weights, in_set, in_set, targets);
+  for (int p = 0; p < 4; p++) begin
+    if (!in_set[p]) continue;
+    target_sum += targets[p];
+    if (targets[p] == 0.0) begin
+      env.error($sformatf("%s: port %0d has a target share of 0, against which no relative error is defined", label, p));
+      return 1;
+    end
+  end
+  $display("%s target shares among the ports in the set: port0 %.4f port1 %.4f port2 %.4f port3 %.4f", label,
+           targets[0], targets[1], targets[2], targets[3]);
+  if (target_sum < 1.0 - 1e-9) begin
+    env.error($sformatf("%s: target shares of the set sum to %.4f, so shares taken among the set cannot meet them",
+                        label, target_sum));
+    failed++;
+  end
   for (int k = 0; k < log.windows(length); k++) begin
     longint counts[4];
     longint total = 0;
@@ -150,19 +167,24 @@ function automatic int adm_check_shares(cou_env env, string label, ext_share_log
       continue;
     end
     for (int p = 0; p < 4; p++) begin
-      real target;
       real relative;
       if (!in_set[p]) continue;
-      target   = real'(weights[p]) / weight_sum;
-      relative = (share[p] - target) / target;
+      relative = (share[p] - targets[p]) / targets[p];
       if (relative < 0.0 && -relative > worst_error) worst_error = -relative;
       if (relative > worst_error) worst_error = relative;
       if (relative > ADM_SHARE_TOLERANCE || relative < -ADM_SHARE_TOLERANCE) begin
-        line = {line, $sformatf(" port %0d %.4f against %.4f", p, share[p], target)};
+        line = {line, $sformatf(" port %0d %.4f against %.4f", p, share[p], targets[p])};
       end
     end
     if (line != "") begin
-      env.error($sformatf("%s window %0d: shares outside 5%% of the weight shares:%s", label, k, line));
+      env.error($sformatf("%s window %0d: shares outside 5%% of the target shares:%s", label, k, line));
+      failed++;
+    end
+  end
+  for (int p = 0; p < 4; p++) begin
+    if (in_set[p] && log.idle[p] != 0) begin
+      env.error($sformatf("%s: port %0d had no read to present on AR in %0d of %0d cycles, so it was not backlogged",
+                          label, p, log.idle[p], log.cycles));
       failed++;
     end
   end

@@ -6,10 +6,11 @@
 // rready_stall_rows
 // =============================================================================
 // Port 3 streams RD_row with RREADY held low while ports 0 to 2 stream RD_row
-// over both pseudo-channels at weights 8, 4 and 2. Over every 100,000-cycle
-// window of the stall the three streaming ports must keep their weight shares
-// among themselves within 5%, and the data bus must stay above the 90% row
-// streaming target. train_start is then written with the stall still in
+// over both pseudo-channels at weights 8, 4 and 2, each kept backlogged on
+// AR. Over every 100,000-cycle window of the stall the three streaming ports
+// must keep their target shares among themselves within 5%, which with port
+// 0 capped at the half that its R channel carries are 0.500, 0.333 and
+// 0.167, and the data bus must stay above the 90% row streaming target. train_start is then written with the stall still in
 // place, and training must end within its stated time once the work that
 // had started has drained. The drain is taken as the time to the first MRS
 // on PC0, which opens the read gate step. Port 3 is then released and all its
@@ -45,7 +46,9 @@ task automatic test_adm_rready_stall_rows(cou_env env);
   for (int p = 0; p < 4; p++) begin
     row_stream s = new(p, ROW_BASE + 4 * p);
     reg_write(env, cou_ref_model::REG_QOS_WEIGHT + 12'(4 * p), weights[p]);
-    s.depth = 16;
+    // More bursts than the 32 table entries and two AR buffer entries, so AR
+    // always has a read waiting and the streaming ports stay backlogged
+    s.depth = (p == STALLED) ? 16 : 40;
     s.preload(env);
     streams.push_back(s);
   end
@@ -61,7 +64,7 @@ task automatic test_adm_rready_stall_rows(cou_env env);
   after_log = new(env);
   delta = new(before_log, after_log);
   void'(adm_check_shares(env, "RREADY_STALL_ROWS", log, WINDOW, weights, in_set, worst_error));
-  $display("RREADY_STALL_ROWS ports 0 to 2 at weights 8/4/2 with port 3 holding RREADY low: worst relative share error %.2f%% over %0d windows of %0d cycles, data bus %.2f%% busy over %0d cycles (target %.0f%%), %0d R beats on port 3",
+  $display("RREADY_STALL_ROWS ports 0 to 2 at weights 8/4/2 with port 3 holding RREADY low: worst relative error against the target shares %.2f%% over %0d windows of %0d cycles, data bus %.2f%% busy over %0d cycles (target %.0f%%), %0d R beats on port 3",
            100.0 * worst_error, log.windows(int'(WINDOW / STEP)), WINDOW, 100.0 * delta.utilization(),
            delta.cycles, 100.0 * ROW_UTIL_TARGET, env.port[STALLED].r_beats - stalled_start);
   env.info(delta.text(0));

@@ -284,17 +284,73 @@ class ext_share_log;
   endfunction
 endclass
 
-// Shares over every window of a share log against 8/4/2/2-style weights.
-// The specification asks for each share within 5% of its weight share; this
-// is read as a relative error, which is the stricter reading.
+// Target shares of the backlogged ports (interface specification, Quality of
+// service). A port's target is its weight share among the backlogged ports,
+// capped at one half for a port that only reads, because its R channel
+// carries one beat per cycle. The excess of the capped ports goes to the
+// uncapped ones by weight, repeated until no share exceeds its cap. Ports
+// outside the set get 0. The targets sum to less than one only when every
+// weighted port of the set is capped.
+localparam real EXT_READ_SHARE_CAP = 0.5;
+
+function automatic void ext_target_shares(int weights[4], bit backlogged[4], bit reads_only[4],
+                                          output real target[4]);
+  bit capped[4] = '{default: 1'b0};
+  bit changed   = 1'b1;
+  while (changed) begin
+    real left        = 1.0;
+    real free_weight = 0.0;
+    changed = 1'b0;
+    for (int p = 0; p < 4; p++) begin
+      target[p] = 0.0;
+      if (!backlogged[p]) continue;
+      if (capped[p]) begin
+        target[p] = EXT_READ_SHARE_CAP;
+        left     -= EXT_READ_SHARE_CAP;
+      end else begin
+        free_weight += real'(weights[p]);
+      end
+    end
+    for (int p = 0; p < 4; p++) begin
+      if (!backlogged[p] || capped[p] || free_weight == 0.0) continue;
+      target[p] = left * real'(weights[p]) / free_weight;
+    end
+    for (int p = 0; p < 4; p++) begin
+      if (backlogged[p] && !capped[p] && reads_only[p] && target[p] > EXT_READ_SHARE_CAP) begin
+        capped[p] = 1'b1;
+        changed   = 1'b1;
+      end
+    end
+  end
+endfunction
+
+// Shares over every window of a share log, with every port backlogged. The
+// specification asks for each share within 5% of its target share; this is
+// read as a relative error, which is the stricter reading. The log counts R
+// beats and the streams of these tests only read, so every port is capped
+// as a reading port.
 function automatic int ext_check_shares(cou_env env, string label, ext_share_log log, longint window,
                                         int weights[4], output longint all_beats);
   localparam real TOLERANCE = 0.05;
   int  length = int'(window / log.step);
   int  failed = 0;
-  real weight_sum = 0.0;
+  bit  every_port[4] = '{default: 1'b1};
+  real targets[4];
+  real target_sum = 0.0;
   all_beats = 0;
-  for (int p = 0; p < 4; p++) weight_sum += real'(weights[p]);
+  ext_target_shares(weights, every_port, every_port, targets);
+  for (int p = 0; p < 4; p++) begin
+    target_sum += targets[p];
+    if (targets[p] == 0.0) begin
+      env.error($sformatf("%s: port %0d has a target share of 0, against which no relative error is defined", label, p));
+      return 1;
+    end
+  end
+  if (target_sum < 1.0 - 1e-9) begin
+    env.error($sformatf("%s: target shares %.4f %.4f %.4f %.4f sum to %.4f, so shares among the four ports cannot meet them",
+                        label, targets[0], targets[1], targets[2], targets[3], target_sum));
+    failed++;
+  end
   for (int k = 0; k < log.windows(length); k++) begin
     longint counts[4];
     longint total = 0;
@@ -306,20 +362,18 @@ function automatic int ext_check_shares(cou_env env, string label, ext_share_log
     if (k % length == 0) all_beats += total;
     $display("%s window %0d (cycles %0d to %0d): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, targets %.4f %.4f %.4f %.4f, %0d R beats, %.3f beats per cycle",
              label, k, log.points[k], log.points[k + length] - 1, share[0], share[1], share[2], share[3],
-             weights[0] / weight_sum, weights[1] / weight_sum, weights[2] / weight_sum,
-             weights[3] / weight_sum, total, real'(total) / real'(window));
+             targets[0], targets[1], targets[2], targets[3], total, real'(total) / real'(window));
     if (total == 0) begin
       env.error($sformatf("%s window %0d: expected R beats, seen none", label, k));
       failed++;
       continue;
     end
     for (int p = 0; p < 4; p++) begin
-      real target   = real'(weights[p]) / weight_sum;
-      real relative = (share[p] - target) / target;
+      real relative = (share[p] - targets[p]) / targets[p];
       if (relative > TOLERANCE || relative < -TOLERANCE) line = {line, $sformatf(" port %0d %.4f", p, share[p])};
     end
     if (line != "") begin
-      env.error($sformatf("%s window %0d: shares outside 5%% of the weight shares:%s", label, k, line));
+      env.error($sformatf("%s window %0d: shares outside 5%% of the target shares:%s", label, k, line));
       failed++;
     end
   end

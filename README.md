@@ -153,7 +153,7 @@ previous release, whose tests pass in this release's suite.
 | Write issue once urgent and the oldest queued write (a bound of the specification derived from the urgent-write rule, 235 cycles at reset values) | within the bound | worst 61 cycles over 24 writes under a read flood (full_queues), worst 0 and 38 cycles over 11,276 and 11,595 writes behind write streams (read_behind_write_stream); B to the device at most 331 cycles | `make test-top` (full_queues, read_behind_write_stream) |
 | Crossed admission pattern of two ports of one ID, and a port alternating RD_row and 64-byte reads while its R channel stalls (counterexamples of the admission model) | no deadlock, R in ID order, data checked | 12 rounds, worst round 1,949 cycles against the test's limit of 12,000, 7,032 R beats checked, 0 errors | `make test-top` (row_adm_crossed) |
 | A RD_row and a 64-byte read beside a stalled port's row that cannot reserve | row start within 21,128 cycles, read within 600 | ACT A 10 cycles after the AR handshake; R beat 43 cycles after ARVALID | `make test-top` (row_adm_stall_vba, row_adm_stall_token) |
-| RD_row streams of ports 0 to 2 at weights 8/4/2 over both pseudo-channels while port 3 holds RREADY low with RD_row outstanding, every 100,000-cycle window of 150,000 cycles on a 10,000-cycle step, then training started and port 3 released | shares among ports 0 to 2 within 5% of their weight shares; data bus busy (90%); training within 160,000 cycles; every beat of port 3 after its release | 0.5008/0.3328/0.1664 in window 0, port 0 between 0.5000 and 0.5008, worst relative error 16.87% over 6 windows, missed (known issue; port 0's weight share of 0.571 is above the half of the channel that its R channel carries); data bus 99.87% busy over 150,000 cycles; training 139,216 cycles from the train_start write to init_done, 121 of them draining before the first MRS on PC0; every R beat of port 3 after its release (seed 251) | `make test-top` (rready_stall_rows) |
+| RD_row streams of ports 0 to 2 at weights 8/4/2 over both pseudo-channels, each kept backlogged on AR, while port 3 holds RREADY low with RD_row outstanding, every 100,000-cycle window of 150,000 cycles on a 10,000-cycle step, then training started and port 3 released | shares among ports 0 to 2 within 5% of their target shares, 0.500/0.333/0.167 with port 0 capped at the half of the channel that its R channel carries; data bus busy (90%); training within 160,000 cycles; every beat of port 3 after its release | 0.5009/0.3327/0.1664 in window 0, worst relative error 0.48% over 6 windows; data bus 99.77% busy over 150,000 cycles; training 139,216 cycles from the train_start write to init_done, 105 of them draining before the first MRS on PC0; all 2,112 R beats of port 3 after its release (seed 251). Before the capped rule the test held the shares to the weight shares 0.571/0.286/0.143 and failed | `make test-top` (rready_stall_rows) |
 | Weight rewrite of port 1 from 1 to 8 while it alternates RD_row and 64-byte reads on one AXI ID and ports 0, 2 and 3 stream RD_row, rows and reads of the ID queued at the APB write | no deadlock, R in ID order, data checked, shares move toward the new weights | every burst done with data checked (670 and 672 bursts of the ID over two seeds); port 1 share 0.2466 to 0.2614 and 0.2440 to 0.2658 against a weight share of 0.7273, summed distance of the four shares to the new weight shares 0.961 to 0.932 and 0.967 to 0.923 | `make test-top` (weight_rewrite_rows_mixed_id) |
 | Core reset in the middle of 8/4/2/2 RD_row streams with 64-byte reads, and a 64-byte read, a RD_row and a 64-byte write presented in the first cycle after the reset | each accepted in that cycle and completed with its data checked; no response from before the reset | all three accepted in the first cycle in both seeds; read 533, RD_row 624 and write B 399 cycles after the reset; exactly the 66 R beats and one B of the new bursts after the reset, with 32 and 38 stream rows abandoned | `make test-top` (reset_mid_row_stream) |
 | Four 64-byte reads of a weight-2 port queued at once to four VBAs of PC0 that each hold two queued RD_row of ports 0, 1 and 3 (weights 8, 4 and 2), 40 rounds per seed | every read within 600 cycles from ARVALID to the R beat; every RD_row within the row start bound (21,128 cycles) | reads worst 272 and 251 cycles over seeds 256 and 257, 0 of 160 over 600; RD_row worst 1,832 and 2,117 cycles from the AR handshake to ACT A, 0 over the bound | `make test-top` (row_claims_four_deep) |
@@ -209,7 +209,6 @@ found by review, with its reason.
 | Row exactly-once liveness | bounded proof | fv_row_gen proves by k-induction (depth 2) that no admitted row request is dropped or duplicated, that each runs as one well-formed sequence, and that every choice is a candidate by the choice rules: no column work on its VBA, no column head held by the row path on its VBA unless the row holds the aged-row token or goes before the holder by block order, a client row read first chosen only as its port's oldest unstarted row read while its port can reserve, and no candidate ranked ahead of it. Its environment admits at most one row per VBA at a time, so the order of rows within one VBA is checked by the row_gen unit tests and the row queue's simulation assertions (a_rank_total, a_pick_cand, a_block_order), not by the proof. cou_sva_row_gen, bound to cou_row_gen in the top-level build, checks that each row runs once with its direction at the unit's ports in every top-level test. The progress bound, restated as two steps at a reduced size (two RD_row and two WR_row entries, 4 columns, three VBAs, fair environment, ROW_AGE at most 3, bound 255 cycles), holds to a BMC depth of 48 cycles (fv_row_gen_live), which covers each step's bound for waits that start early but does not reach the composite bound; no unbounded form was tried on this change |
 | Planted faults of the row choice | weakness | M55, the planted fault on the claim order of the row queue, left dv/mutants/mutants.tsv with the column claims, because its line is gone (the table keeps a row only while its line exists and builds). No row of the table now targets the new choice rules (aged-row token, block order, return-space gate, training hold); the formal faults F11 and F19 cover the order rule and the token in the proofs only |
 | 64-byte reads queued three deep beside row streams (row_overdue_claims) | failing test | The 64-byte reads of ports 2 and 3, queued three deep while ports 0 and 1 stream rows, wait up to 1,196, 1,201 and 1,185 cycles from ARVALID over seeds 245 to 247 (76 to 94 of about 1,850 over 600). The specification's own sum for reads queued three deep is 637 cycles with a refresh batch in the wait (64-byte read bound for reads queued deep, below). The test passed (worst 375) with the new row choice and ownership alone and fails since the ports reserve return space at read start; a build with the column scheduler of before its lead VBA fails the same way, and the cause was not traced further |
-| Row shares beside a stalled R channel (rready_stall_rows) | failing test | With port 3 holding RREADY low and ports 0 to 2 streaming RD_row at weights 8, 4 and 2, the ports get 0.500 to 0.501, 0.333 and 0.166 to 0.167 of the data cycles against weight shares of 0.571, 0.286 and 0.143 (seed 251). Port 0's R channel carries one beat per cycle, which is half of the two pseudo-channels' peak, so a weight share above 0.5 cannot be reached by one port and the test's target is not reachable as written; the specification does not say how a share above one R channel is to be met. Training during the stall, the data bus (busy in every window) and port 3's data after its release pass |
 | One-ID stream in weight_rewrite_rows_mixed_id | weakness | The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.247 to 0.261 (0.244 to 0.266) against a weight share of 0.727. The test asserts that the shares move toward the new weights, not that they reach them |
 | Column window held by work that cannot issue yet | weakness | The column scheduler's work flag keeps the command arbiter's column window open for up to 64 cycles while its only issuable work still waits on an interval, which can cost row throughput in mixed traffic; not measured beyond the listed tests |
 | Refresh behind a stream of hits | specification | A batch waits until no column request is queued for its VBA, so under a continuous stream of hits to that VBA it waits for its postponement cap, as specified |
@@ -217,7 +216,7 @@ found by review, with its reason.
 | Scoreboard | weakness | Reads in flight together on one block are checked against one admission order shared with the writes in flight, so a port's later read never sees an older value than its earlier one and two ports cannot see two writes in opposite orders, and each B is matched to the oldest write of its ID, with a B that fits only a younger write reported. Not checked: the order of a port's reads across blocks (AR order holds per pseudo-channel, the scoreboard keeps it per block); reads on a block whose outcomes with its reads pass 2,048 are checked one by one until its last open read retires, and a block whose write orders pass 16,384 keeps the bytes of its writes in flight unchecked; two OKAY B of one ID whose WLASTs are both accepted look the same at the port, and R beats are taken for the oldest read of their ID, so those orders show only through the data of later reads |
 | Drift checks in the testbench | weakness | The round checks rebuild the tracker's windows from the training windows on the model's eyes, so a test whose eyes drift during training cannot run them and fails. A write probe's pass is taken from its read-back data, as the controller does, so a read-back bit sampled outside its read eye fails the write probe in the model as in the design (25 such read-backs in train_drift_write on PC0, reported as read-back fails inside the write eye). The grouping of a round's accesses and its first direction are counted but not checked, because the column scheduler may reorder them (at most 5 of 24 rounds with more than two turns of their own accesses) |
 | Planted fault M56 with the grouped drift rounds | weakness | M56 (the drift round steps a bit without checking that the registered lookup names it) survives the maint unit testbench on this RTL (`MUTANT_JOBS=1 dv/mutants/run.sh build M49 M54 M56`: M49 and M54 killed, M56 survived), and is waived with its reason in dv/mutants/waivers.txt, the second of the at most two rows that stand without a kill (M37 is the first, proved equivalent). A reading of cou_drift_round and cou_drift finds no reachable case in which the check changes what a round does. A step reaches a round only in the cycle after a lookup grant of its own pseudo-channel, and a grant needs the round's slot request, which is raised only while an enabled probe-tap pass has sets left or while an update pass runs. In those states every granted step advances the bit, so the registered lookup names the bit in hand. A step that follows the last bit of a pass finds the round in a state where the step is read only by its lookup outputs, and these are not registered because the round raises no slot request. A drift disable does not stop an update pass and drops the step of a probe-tap pass together with its request, a slot turn moves the step with its own lookup, a core reset clears the pending step, DRIFT_PERIOD only times the next start, and the PHY control port gives the drift tracker no back-pressure. The argument was made by reading the RTL. No test drives these cases and no formal equivalence proof was run |
-| Specification gaps found by the tests | specification | The specification does not say whether the 5% share tolerance is relative (the tests take it so), between which events the 600-cycle wait runs (the tests take ARVALID to the first R beat), or give a figure for a write's time from B to the device, a 64-byte read under column-only load, a RD_row behind 64-byte reads, or shares at weights other than 8/4/2/2. It bounds training at 160,000 cycles with no client traffic waiting and gives no figure for the drain of started client work ahead of it, so rready_stall_rows holds the time after the first MRS on PC0 to that bound and reports the drain (285 cycles). The share target is stated for four saturated ports, and rready_stall_rows applies it to the three ports that are not stalled, among themselves |
+| Specification gaps found by the tests | specification | The specification does not say whether the 5% share tolerance is relative (the tests take it so), between which events the 600-cycle wait runs (the tests take ARVALID to the first R beat), or give a figure for a write's time from B to the device, a 64-byte read under column-only load, a RD_row behind 64-byte reads, or shares at weights other than 8/4/2/2. It bounds training at 160,000 cycles with no client traffic waiting and gives no figure for the drain of started client work ahead of it, so rready_stall_rows holds the time after the first MRS on PC0 to that bound and reports the drain (105 cycles) |
 | Lead VBA of the column scheduler | weakness | The lead VBA's order holds only while the command arbiter grants its offers: a refused offer lets a ready bank of another VBA go in its place, so col_sched/row_ends runs without refusals (with 20% refusals it failed on 10 of 31 seeds, where four to six hits of the other pair went first against the three it allows and in two of them the precharge of the bank with a miss came after the other pair's last hit). The lead's stage 2 logic lies behind the ready vectors and has not been synthesized, so its setup slack at 533 MHz is not known |
 | Hit flags of the column scheduler | weakness | Queued hit flags change only when a bank opens or closes, which relies on at most one bank opening per cycle; an assertion checks it in simulation only |
 | Hot page with a large hit cap | weakness | The write-miss wait behind read hits grows with HIT_CAP: 352 cycles at HIT_CAP 63 against the 300-cycle bound that col_sched/hot_page_write states for the default of 16 |
