@@ -7,6 +7,7 @@
 `include "test_train.svh"
 `include "test_train_drift.svh"
 `include "test_train_one_vba.svh"
+`include "test_train_token.svh"
 
 task automatic run_test_train(cou_env env, string name, output bit found);
   found = 1;
@@ -29,6 +30,7 @@ task automatic run_test_train(cou_env env, string name, output bit found);
     "train_drift_read_stream": test_train_drift_read_stream(env);
     "train_drift_write_stream": test_train_drift_write_stream(env);
     "train_drift_turn_stream": test_train_drift_turn_stream(env);
+    "train_token_drop":    test_train_token_drop(env);
 `endif
     default:               found = 0;
   endcase
