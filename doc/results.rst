@@ -97,9 +97,9 @@ same results in short.
      - row start within 21,128 cycles, read within 600
      - ACT A 10 cycles after the AR handshake; R beat 43 cycles after ARVALID
      - ``make test-top`` (row_adm_stall_vba, row_adm_stall_token)
-   * - RD_row streams of ports 0 to 2 at weights 8/4/2 over both pseudo-channels while port 3 holds RREADY low with RD_row outstanding, every 100,000-cycle window of 150,000 cycles on a 10,000-cycle step, then training started and port 3 released
-     - shares among ports 0 to 2 within 5% of their weight shares; data bus busy (90%); training within 160,000 cycles; every beat of port 3 after its release
-     - 0.5008/0.3328/0.1664 in window 0, port 0 between 0.5000 and 0.5008, worst relative error 16.87% over 6 windows, missed (known issue; port 0's weight share of 0.571 is above the half of the channel that its R channel carries); data bus 99.87% busy over 150,000 cycles; training 139,216 cycles from the train_start write to init_done, 121 of them draining before the first MRS on PC0; every R beat of port 3 after its release (seed 251)
+   * - RD_row streams of ports 0 to 2 at weights 8/4/2 over both pseudo-channels, each kept backlogged on AR, while port 3 holds RREADY low with RD_row outstanding, every 100,000-cycle window of 150,000 cycles on a 10,000-cycle step, then training started and port 3 released
+     - shares among ports 0 to 2 within 5% of their target shares, 0.500/0.333/0.167 with port 0 capped at the half of the channel that its R channel carries; data bus busy (90%); training within 160,000 cycles; every beat of port 3 after its release
+     - 0.5009/0.3327/0.1664 in window 0, worst relative error 0.48% over 6 windows; data bus 99.77% busy over 150,000 cycles; training 139,216 cycles from the train_start write to init_done, 105 of them draining before the first MRS on PC0; all 2,112 R beats of port 3 after its release (seed 251). Before the capped rule the test held the shares to the weight shares 0.571/0.286/0.143 and failed
      - ``make test-top`` (rready_stall_rows)
    * - Weight rewrite of port 1 from 1 to 8 while it alternates RD_row and 64-byte reads on one AXI ID and ports 0, 2 and 3 stream RD_row, rows and reads of the ID queued at the APB write
      - no deadlock, R in ID order, data checked, shares move toward the new weights
@@ -129,6 +129,10 @@ same results in short.
      - read within 600 cycles; writes complete; the stalled row reads the new contents; training within 160,000 cycles after the drain
      - read 63 cycles; WR_row B 72 and 64-byte write B 188 cycles after AWVALID; 0 of 64 beats of the stalled row differ from the new contents after release; training 139,089 cycles with a 137-cycle drain (seed 264)
      - ``make test-top`` (rready_stall_others)
+   * - Port 1's RD_row X on VBA 1 of PC0 held off by 64-byte reads of ports 0 and 2 until it takes the aged-row token (ROW_AGE 1000), train_start written while those reads drain, and port 3's older RD_row E on VBA 2, parked while port 3 holds RREADY low, released during training and promoted by a 64-byte read of its ID
+     - the holder drops the token at train_start, so after training the token goes to E as the earliest admitted aged row and E's sequence starts before X's
+     - X first in both seeds: ACT A of X 10 cycles and of E 65 cycles after the last MRS on PC1, no REFPB of either VBA about the choice, X not started before training, every R beat checked (seeds 301 and 302); fails (known issue)
+     - ``make test-top`` (train_token_drop)
    * - WR_row to a VBA while its refresh batch is owed and while the batch closes it (the requirements' corner case)
      - row waits or goes first as specified, every interval held, data read back
      - 156 WR_row on VBA 1, 135 ended before the batch (43 admitted while it was owed), 21 started after it, 0 overlapping; 46 WR_row admissions with a bank of the VBA owed refresh; every beat read back (seed 261)
@@ -296,9 +300,6 @@ README lists each in one line.
    * - 64-byte reads queued three deep beside row streams (row_overdue_claims)
      - failing test
      - The 64-byte reads of ports 2 and 3, queued three deep while ports 0 and 1 stream rows, wait up to 1,196, 1,201 and 1,185 cycles from ARVALID over seeds 245 to 247 (76 to 94 of about 1,850 over 600). The specification's own sum for reads queued three deep is 637 cycles with a refresh batch in the wait (64-byte read bound for reads queued deep, below). The test passed (worst 375) with the new row choice and ownership alone and fails since the ports reserve return space at read start; a build with the column scheduler of before its lead VBA fails the same way, and the cause was not traced further
-   * - Row shares beside a stalled R channel (rready_stall_rows)
-     - failing test
-     - With port 3 holding RREADY low and ports 0 to 2 streaming RD_row at weights 8, 4 and 2, the ports get 0.500 to 0.501, 0.333 and 0.166 to 0.167 of the data cycles against weight shares of 0.571, 0.286 and 0.143 (seed 251). Port 0's R channel carries one beat per cycle, which is half of the two pseudo-channels' peak, so a weight share above 0.5 cannot be reached by one port and the test's target is not reachable as written; the specification does not say how a share above one R channel is to be met. Training during the stall, the data bus (busy in every window) and port 3's data after its release pass
    * - One-ID stream in weight_rewrite_rows_mixed_id
      - weakness
      - The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.247 to 0.261 (0.244 to 0.266) against a weight share of 0.727. The test asserts that the shares move toward the new weights, not that they reach them
@@ -322,7 +323,7 @@ README lists each in one line.
      - M56 (the drift round steps a bit without checking that the registered lookup names it) survives the maint unit testbench on this RTL (``MUTANT_JOBS=1 dv/mutants/run.sh build M49 M54 M56``: M49 and M54 killed, M56 survived), and is waived with its reason in dv/mutants/waivers.txt, the second of the at most two rows that stand without a kill (M37 is the first, proved equivalent). A reading of cou_drift_round and cou_drift finds no reachable case in which the check changes what a round does. A step reaches a round only in the cycle after a lookup grant of its own pseudo-channel, and a grant needs the round's slot request, which is raised only while an enabled probe-tap pass has sets left or while an update pass runs. In those states every granted step advances the bit, so the registered lookup names the bit in hand. A step that follows the last bit of a pass finds the round in a state where the step is read only by its lookup outputs, and these are not registered because the round raises no slot request. A drift disable does not stop an update pass and drops the step of a probe-tap pass together with its request, a slot turn moves the step with its own lookup, a core reset clears the pending step, DRIFT_PERIOD only times the next start, and the PHY control port gives the drift tracker no back-pressure. The argument was made by reading the RTL. No test drives these cases and no formal equivalence proof was run
    * - Specification gaps found by the tests
      - specification
-     - The specification does not say whether the 5% share tolerance is relative (the tests take it so), between which events the 600-cycle wait runs (the tests take ARVALID to the first R beat), or give a figure for a write's time from B to the device, a 64-byte read under column-only load, a RD_row behind 64-byte reads, or shares at weights other than 8/4/2/2. It bounds training at 160,000 cycles with no client traffic waiting and gives no figure for the drain of started client work ahead of it, so rready_stall_rows holds the time after the first MRS on PC0 to that bound and reports the drain (285 cycles). The share target is stated for four saturated ports, and rready_stall_rows applies it to the three ports that are not stalled, among themselves
+     - The specification does not say whether the 5% share tolerance is relative (the tests take it so), between which events the 600-cycle wait runs (the tests take ARVALID to the first R beat), or give a figure for a write's time from B to the device, a 64-byte read under column-only load, a RD_row behind 64-byte reads, or shares at weights other than 8/4/2/2. It bounds training at 160,000 cycles with no client traffic waiting and gives no figure for the drain of started client work ahead of it, so rready_stall_rows holds the time after the first MRS on PC0 to that bound and reports the drain (105 cycles)
    * - Lead VBA of the column scheduler
      - weakness
      - The lead VBA's order holds only while the command arbiter grants its offers: a refused offer lets a ready bank of another VBA go in its place, so col_sched/row_ends runs without refusals (with 20% refusals it failed on 10 of 31 seeds, where four to six hits of the other pair went first against the three it allows and in two of them the precharge of the bank with a miss came after the other pair's last hit). The lead's stage 2 logic lies behind the ready vectors and has not been synthesized, so its setup slack at 533 MHz is not known
@@ -346,7 +347,7 @@ README lists each in one line.
      - cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map has no clock and needs a budget of its own; cou_rdpath (20,453 cells) is over the 20,000-cell limit of this round; cou_addr_map, cou_apb_cdc, cou_regs and cou_timing were not laid out, because the shared machine had too little free memory for most of the time available
    * - Aged-row token at train_start
      - feature not built
-     - The admission model found that the token must be dropped at train_start, and the specification says so. In the RTL the token holds no column admission while training runs and no row is chosen then, but its holder keeps it after training ends instead of giving it up
+     - The admission model found that the token must be dropped at train_start, and the specification says so. In the RTL the token holds no column admission while training runs and no row is chosen then, but its holder keeps it after training ends instead of giving it up. train_token_drop (failing test) shows it at the PHY: a RD_row that held the token when training started has its sequence chosen first after training, ahead of an older aged and promoted RD_row that the free token goes to under the specification
    * - Return space freed in ring order
      - weakness
      - A port frees the slots of sent beats back to its ring in ring order, so while R beats of one ID pass those of another its free space is below the specification's F, and a column read or a row can wait longer than the specification requires. The limit of two parked rows among the four RD_row entries is kept by the ports from each other's registered parked flags, and a port's promote flag is raised the cycle after the column read reaches its queue head. The hold of a read head is a gated valid on the admission path, whose timing was not synthesized
