@@ -31,6 +31,11 @@ module cou_cov_hbmc
     input req_t     [NUM_PC-1:0][ NUM_REQS-1:0]   i_arb_req,
     input logic     [NUM_PC-1:0][ NUM_VBAS-1:0]   i_vba_block,
 
+    // PHY commands
+    input logic  [NUM_PC-1:0][NUM_PHASES-1:0] i_phy_cmd_valid,
+    input cmd_e  [NUM_PC-1:0][NUM_PHASES-1:0] i_phy_cmd_kind,
+    input bank_t [NUM_PC-1:0][NUM_PHASES-1:0] i_phy_cmd_bank,
+
     // Training and drift tracking
     input logic                i_train_busy,
     input logic                i_init_done,
@@ -134,15 +139,39 @@ module cou_cov_hbmc
   c_excl_refresh_cap_row_head :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) |held_row);
 
-  // A WR_row head held at admission while its VBA is closed by its refresh
-  // batch. Refresh owes and issues whole VBAs and closes the VBA from the
-  // batch's offer to its second REFPB, so this is the case of a WR_row that
-  // meets one bank refreshing and its partner still due.
+  // A WR_row head held at admission between the two REFPB of its VBA's
+  // batch, seen on the PHY commands. Refresh owes and issues whole VBAs and
+  // closes the VBA from the batch's offer to its second REFPB, so this is
+  // the case of a WR_row that meets bank A refreshing and bank B still due.
+  logic [NUM_PC-1:0][ NUM_VBAS-1:0] batch_half_r;
+  logic [NUM_PC-1:0][ NUM_VBAS-1:0] batch_half_nxt;
   logic [NUM_PC-1:0][NUM_REQS-1:0] held_wr_row;
 
   always_comb begin
+    batch_half_nxt = batch_half_r;
     for (int pc = 0; pc < NUM_PC; pc++) begin
-      for (int r = 0; r < NUM_REQS; r++) held_wr_row[pc][r] = held_row[pc][r] && i_arb_req[pc][r].write;
+      for (int ph = 0; ph < NUM_PHASES; ph++) begin
+        if (i_phy_cmd_valid[pc][ph] && (i_phy_cmd_kind[pc][ph] == CMD_REFPB)) begin
+          batch_half_nxt[pc][bank_vba(i_phy_cmd_bank[pc][ph])] = !i_phy_cmd_bank[pc][ph][2];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      batch_half_r <= '0;
+    end else begin
+      batch_half_r <= batch_half_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      for (int r = 0; r < NUM_REQS; r++) begin
+        held_wr_row[pc][r] = i_arb_req_valid[pc][r] && i_arb_req[pc][r].row && i_arb_req[pc][r].write
+                          && batch_half_r[pc][bank_vba(i_arb_req[pc][r].bank)];
+      end
     end
   end
 

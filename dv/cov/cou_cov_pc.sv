@@ -114,11 +114,34 @@ module cou_cov_pc
   c_wr_row_refresh_due :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) adm_wr_row && (need_a || need_b));
 
-  // The batch of that VBA issues while the WR_row waits for it
+  // The batch that follows such a WR_row. The VBA of the last WR_row admitted
+  // while its batch was owed and not yet offered is kept until the first
+  // REFPB to that VBA. Only the head batch is owed, so one VBA is enough, and
+  // a cleared refresh_en drops the batch and with it the wait.
+  logic  due_wait_r;
+  vba_t  due_vba_r;
+  bank_t due_bank_a;
+  logic  due_admit;
+  logic  due_refpb;
+
+  assign due_bank_a = vba_bank_a(due_vba_r);
+  assign due_admit  = adm_wr_row && (need_a || need_b) && !i_vba_block[adm_vba];
+  assign due_refpb  = due_wait_r && i_ref_grant && (i_ref_cmd.bank == due_bank_a);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      due_wait_r <= 1'b0;
+      due_vba_r  <= '0;
+    end else if (due_admit) begin
+      due_wait_r <= 1'b1;
+      due_vba_r  <= adm_vba;
+    end else if (due_refpb || !i_ref_bank_need[due_bank_a]) begin
+      due_wait_r <= 1'b0;
+    end
+  end
+
   c_wr_row_then_refresh_same_vba :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    (adm_wr_row && (need_a || need_b)) ##[1:2000]
-    (i_ref_grant && (bank_vba(i_ref_cmd.bank) == $past(adm_vba))));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) due_refpb);
 
   // ===========================================================================
   // Row read followed by a column write
