@@ -17,6 +17,7 @@
 `include "test_adm_reset.svh"
 `include "test_adm_claims.svh"
 `include "test_row_corner.svh"
+`include "test_cov_space_training.svh"
 
 task automatic run_test_row(cou_env env, string name, output bit found);
   found = 1;
@@ -53,6 +54,7 @@ task automatic run_test_row(cou_env env, string name, output bit found);
     "row_aged_pattern":             test_adm_row_aged_pattern(env);
     "row_odd_ccds":                 test_row_odd_ccds(env);
     "row_queue_full":               test_row_queue_full(env);
+    "train_short_of_entries":       test_train_short_of_entries(env);
 `endif
     default: found = 0;
   endcase
