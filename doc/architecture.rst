@@ -1498,6 +1498,62 @@ because the PHY control outputs are not registered. The admission path would
 be cut by updating the port's burst counters from a registered grant, which
 has not been done.
 
+A fifth run synthesized the RTL with the admission and row choice rules,
+return space reserved at read start, the grouped drift rounds and the
+registered PHY control port, before the admission grant was registered. It
+counted 1,024,460 cells, 128,605 flops and 134,028.4 um2 of standard cells
+with the same 138 macros (37,150.4 um2). The growth over the fourth run is
+mostly in the ports (about 107,000 cells each, of which cou_axi_port_rd about
+68,000). Yosys took 32 minutes and OpenSTA about 20 minutes on a machine
+running four other jobs. Its timing is summarized below by path class.
+
+.. table:: cou_hbmc setup timing, fifth run
+
+   ============ ========= ========= =============================================
+   Class        Slack ps  Failing   Worst path
+   ============ ========= ========= =============================================
+   reg_to_reg   -633.2    3,915     a flop of cou_axi_port (port 1) through the
+                                    port's gated request valid, the exclusion
+                                    and grant of cou_qos_arb (pseudo-channel 1)
+                                    to the return reservation of port 2
+   in_to_reg    +184.4    0         i_axi_wvalid to the W border counter
+   reg_to_out   +571.7    0         the R data register of cou_axi_port_rd to
+                                    o_axi_rdata
+   in_to_out    no path   0
+   reset        -927.5    60,603    i_rst_n before buffering, not judged
+   ============ ========= ========= =============================================
+
+The registered PHY control port removed the register-to-output miss. The
+worst register path takes 1,068 ps from the port flop to the request valid
+that leaves cou_axi_port, because the return-space and read-head holds of a
+head are now computed in that cycle, then 745 ps through the arbiter to its
+grant, and the rest in the grant's consumers. The failing endpoints are
+grouped below by the register they end at.
+
+.. table:: cou_hbmc failing endpoints, fifth run
+
+   ===================================================== ========= ========
+   Endpoint                                              Endpoints Worst ps
+   ===================================================== ========= ========
+   cou_axi_port_rsv reservation registers                888       -633.2
+   cou_axi_port_wr burst counters (remaining_r)          896       -568.3
+   cou_axi_port_rd slot table (tbl_slot_r)               896       -382.3
+   cou_axi_port_rd started, slot set and admitted flags  384       -337.6
+   cou_maint_port pass, inverted, operation and state    330       -291.9
+   cou_qos_deficit balances                              90        -374.5
+   cou_row_gen_queue credit, from cou_refresh rfc_left_r 76        -153.6
+   cou_qos_arb admission output and head ages            147       -44.0
+   cou_axi_port queue FIFO count and read pointer        40        -147.6
+   cou_drift credit and round access registers           40        -569.7
+   cou_regs_status event increments                      1         -79.3
+   ===================================================== ========= ========
+
+Every family but the refresh one starts at the port's request valid and
+ends at a consumer of the grant. The worst endpoint of every other unit is
+positive (cou_col_sched +9.6 ps, cou_timing +118.9 ps, cou_wbuf +219.6 ps,
+cou_rdpath +353.5 ps, cou_refresh +430.4 ps, cou_phy_if +514.0 ps,
+cou_cmd_arb +716.6 ps).
+
 The timing tables below are from the earlier whole-design run, which had
 none of these changes and counted 853,487 cells, 120,767 flops and
 114,119.0 um2 of standard cells.

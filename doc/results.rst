@@ -219,11 +219,11 @@ same results in short.
      - ``make ci``
    * - Whole-design synthesis, ASAP7, hierarchical
      - finishes
-     - fourth run, on this release's RTL except the late refresh counter loads: 900,765 cells, 122,216 flops, 120,371.2 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 1 h 14 min and OpenSTA about 25 min under load. Third run, on the RTL before this release: 895,360 cells, 120,712 flops, 119,559.3 um2. Per-unit figures in doc/architecture.rst
+     - fifth run, on the RTL with the admission and row choice rules, return space at read start, the grouped drift rounds and the registered PHY control port, before the registered admission grant: 1,024,460 cells, 128,605 flops, 134,028.4 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 32 min and OpenSTA about 20 min beside four other jobs. Fourth run, on the RTL before: 900,765 cells, 122,216 flops, 120,371.2 um2. Per-unit figures in doc/architecture.rst
      - ``make synth`` (top cou_hbmc)
    * - Setup timing at 533 MHz, ASAP7 WC, before placement
      - no negative slack
-     - fourth run: register to register -255.2 ps on 906 endpoints, all starting at one flop of cou_axi_port and running through the exclusion and grant of cou_qos_arb to the ports' write burst counters (893) and the deficits (13, -73.7 ps); every other unit's worst endpoint positive (smallest cou_refresh +64.1 ps, cou_timing +83.3 ps); input to register +214.3 ps; register to output -712.4 ps (9 endpoints, the drift round index through the PHY control mux to o_phyctl_value); no input-to-output path; the synchronous reset net, not judged, -801.3 ps on 26,719 endpoints before buffering. Third run -1,160.5 ps on 7,577 endpoints, second -125.0 ps on 2,962, first -46.5 ps on 394 (earlier RTL). Missed after four attempts (known issue)
+     - fifth run: register to register -633.2 ps on 3,915 endpoints, from a flop of cou_axi_port through the port's gated request valid (1,068 ps) and the exclusion and grant of cou_qos_arb (745 ps) to the grant's consumers (return reservation, burst counters, slot table, maintenance ports, deficits, drift credit) and a second family from cou_refresh rfc_left_r to the row queue's credit (-153.6 ps, 76 endpoints); input to register +184.4 ps; register to output +571.7 ps (the PHY control port is registered); no input-to-output path. Fourth run: register to register -255.2 ps on 906 endpoints, register to output -712.4 ps. Best register-to-register figure -46.5 ps, on an earlier RTL
      - ``make synth`` (top cou_hbmc)
    * - Setup timing of the command path at 533 MHz, ASAP7 WC, before placement, with the large units as black boxes
      - no negative slack
@@ -340,8 +340,8 @@ README lists each in one line.
      - weakness
      - Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case
    * - Setup timing at 533 MHz
-     - missed after four whole-design runs
-     - Best register-to-register figure -46.5 ps (first run, on an earlier RTL). The fourth run has -255.2 ps on 906 endpoints, one path family from a flop of cou_axi_port through the exclusion and grant of cou_qos_arb to the ports' write burst counters and the deficits, and a register-to-output miss of 712.4 ps from the drift update to o_phyctl_value. A version that updated the counters and the deficits from a registered grant was built (the unit segments sum to 1,769.5 ps against 1,876, doc/architecture.rst, Admission grant), but it stopped pseudo-channel 0 for 260 cycles in row_random seed 222, so it is not in this release. The stop was traced to a cycle in the row generator's order between candidate rows, which left no candidate chosen; the order now falls back to a total order in that case (doc/architecture.rst, Choice of the next sequence), and with that fallback the registered grant was rebuilt so that B leaves in the same cycle as before. In unit runs (``make synth`` steps, tops cou_qos_arb, cou_axi_port and cou_qos) it gave register to register +427.7 ps, +735.0 ps and +342.4 ps, and the segments of the admission path sum to 1,792.6 ps against 1,876. That build passed the qos_arb, axi_port and row_gen unit testbenches and the core-group, shares, latency and row_random runs with figures equal to this release's, but it was not run through the whole suite, the planted faults or a whole-design synthesis, so it is not in this release. A fifth run, on the RTL with the timing tracker split and before the registered refresh enable, was stopped by its 12,600 s limit while ABC mapped the 160th module of the hierarchy, with the machine loaded three to six times over by other builds. Two earlier whole-design runs of this release did not finish either: one was killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one was stopped by the 3,600 s limit of syn/synth.sh under load; a third, of the RTL with the registered grant, was stopped when that change was taken out. The PHY control outputs are now registered in cou_maint after the choice of their owner, so the register-to-output path of the fourth run ends at a flop; no synthesis has been run on this RTL
+     - missed after five whole-design runs
+     - The fifth run, on the RTL with return space reserved at read start and before the registered admission grant, has -633.2 ps on 3,915 endpoints: the port's request valid now carries the return-space and read-head holds (1,068 ps from the flop), the arbiter adds 745 ps to its grant, and the grant feeds the reservation registers, burst counters, slot table, maintenance ports, deficits and drift credit; register to output is +571.7 ps since the PHY control port is registered. Earlier runs: Best register-to-register figure -46.5 ps (first run, on an earlier RTL). The fourth run has -255.2 ps on 906 endpoints, one path family from a flop of cou_axi_port through the exclusion and grant of cou_qos_arb to the ports' write burst counters and the deficits, and a register-to-output miss of 712.4 ps from the drift update to o_phyctl_value. A version that updated the counters and the deficits from a registered grant was built (the unit segments sum to 1,769.5 ps against 1,876, doc/architecture.rst, Admission grant), but it stopped pseudo-channel 0 for 260 cycles in row_random seed 222, so it is not in this release. The stop was traced to a cycle in the row generator's order between candidate rows, which left no candidate chosen; the order now falls back to a total order in that case (doc/architecture.rst, Choice of the next sequence), and with that fallback the registered grant was rebuilt so that B leaves in the same cycle as before. In unit runs (``make synth`` steps, tops cou_qos_arb, cou_axi_port and cou_qos) it gave register to register +427.7 ps, +735.0 ps and +342.4 ps, and the segments of the admission path sum to 1,792.6 ps against 1,876. That build passed the qos_arb, axi_port and row_gen unit testbenches and the core-group, shares, latency and row_random runs with figures equal to this release's, but it was not run through the whole suite, the planted faults or a whole-design synthesis, so it is not in this release. A fifth run, on the RTL with the timing tracker split and before the registered refresh enable, was stopped by its 12,600 s limit while ABC mapped the 160th module of the hierarchy, with the machine loaded three to six times over by other builds. Two earlier whole-design runs of this release did not finish either: one was killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one was stopped by the 3,600 s limit of syn/synth.sh under load; a third, of the RTL with the registered grant, was stopped when that change was taken out. The PHY control outputs are now registered in cou_maint after the choice of their owner, so the register-to-output path of the fourth run ends at a flop; no synthesis has been run on this RTL
    * - Layout (make pnr)
      - failing check, partial
      - cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map has no clock and needs a budget of its own; cou_rdpath (20,453 cells) is over the 20,000-cell limit of this round; cou_addr_map, cou_apb_cdc, cou_regs and cou_timing were not laid out, because the shared machine had too little free memory for most of the time available

@@ -174,8 +174,8 @@ were measured on the RTL their text names.
 | Line and branch coverage of rtl/ | at least 90% each | 99.4% lines, 98.1% branches; 5 cover points listed | `make coverage` |
 | Murphi ordering models | no error | 147,153 and 205,572 states, no error | `make model` |
 | CI time | aim of 30 minutes | 25.0 minutes | `make ci` |
-| Whole-design synthesis, ASAP7 | reported | 900,765 cells, 122,216 flops, 120,371 um2 and 138 macros | `make synth` |
-| Setup at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -255.2 ps, missed (known issue) | `make synth` |
+| Whole-design synthesis, ASAP7 | reported | 1,024,460 cells, 128,605 flops, 134,028 um2 and 138 macros | `make synth` |
+| Setup at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -633.2 ps, register to output +571.7 ps, missed (known issue) | `make synth` |
 | Layout of cou_refresh, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, setup +155.6 ps WC, hold +1.8 ps BC | `make pnr` |
 | Layout of cou_cmd_arb, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | setup -670.5 ps WC, missed (known issue) | `make pnr` |
 | Routed netlist from X through reset, Icarus | every control output known | cou_refresh, 9 outputs known | `make netlist-reset` |
@@ -195,7 +195,7 @@ analysis of each.
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
 | Read behind two unstarted row reads of its port | specification gap | the specification's sum is 621 cycles |
 | Aged-row token at train_start | feature not built | the holder keeps the token after training instead of dropping it, so train_token_drop fails |
-| Setup timing at 533 MHz | missed after four whole-design runs | the admission grant path of cou_axi_port and cou_qos_arb misses by 255.2 ps |
+| Setup timing at 533 MHz | missed after five whole-design runs | the port's gated request valid, the arbiter's grant and its consumers miss by 633.2 ps (best -46.5 ps, on earlier RTL) |
 | Layout | partial | only cou_refresh and cou_cmd_arb laid out; cou_cmd_arb misses setup on its combinational grant |
 | Coverage gaps | open cover points | three cover points not reached and two unreachable by design (dv/cov/gaps.txt) |
 | Drift at three times the rate | limit | taps trail by up to 2.30 taps, above the two taps stated for one tap per 10 us |
