@@ -76,8 +76,9 @@ endclass
 // while port 1 has rows and 64-byte reads of its ID queued. Every burst must
 // finish with no stall of the ports, with R in ID order and the data checked
 // by the scoreboard, and the shares must move toward the new weights: port 1
-// gains and the summed distance of the four shares to 1/11, 8/11, 1/11 and
-// 1/11 shrinks.
+// gains and the summed distance of the four shares to their target shares
+// at 1/8/1/1 shrinks. Port 1 only reads, so its target is capped at one half
+// and the other three get one sixth each.
 task automatic test_adm_weight_rewrite_mixed_id(cou_env env);
   localparam longint WARMUP    = 3000;
   localparam longint WINDOW    = 20000;
@@ -91,6 +92,8 @@ task automatic test_adm_weight_rewrite_mixed_id(cou_env env);
   real         earlier[4];
   real         later[4];
   real         target[4];
+  int          new_weights[4] = '{1, NEW_WEIGHT, 1, 1};
+  bit          every_port[4] = '{default: 1'b1};
   real         distance_before = 0.0;
   real         distance_after = 0.0;
   longint      total;
@@ -102,11 +105,11 @@ task automatic test_adm_weight_rewrite_mixed_id(cou_env env);
   bit          ok;
   test_begin(env, WARMUP + 2 * WINDOW + HANG + 40000);
   wait_ready(env);
+  ext_target_shares(new_weights, every_port, every_port, target);
 
   for (int p = 0; p < 4; p++) begin
     reg_write(env, cou_ref_model::REG_QOS_WEIGHT + 12'(4 * p), 32'd1);
     start_beats[p] = env.port[p].r_beats;
-    target[p] = ((p == MIXED) ? NEW_WEIGHT : 1.0) / (NEW_WEIGHT + 3.0);
     if (p == MIXED) continue;
     begin
       row_stream s = new(p, 1440 + 4 * p);
@@ -149,7 +152,7 @@ task automatic test_adm_weight_rewrite_mixed_id(cou_env env);
     distance_before += (earlier[p] > target[p]) ? earlier[p] - target[p] : target[p] - earlier[p];
     distance_after  += (later[p] > target[p]) ? later[p] - target[p] : target[p] - later[p];
   end
-  $display("WEIGHT_REWRITE_ROWS_MIXED_ID weights 1/8/1/1 (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, %.3f beats per cycle, port 1 share %.4f before and %.4f after (weight shares 0.2500 and %.4f), summed distance to the new weight shares %.4f before and %.4f after",
+  $display("WEIGHT_REWRITE_ROWS_MIXED_ID weights 1/8/1/1 (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, %.3f beats per cycle, port 1 share %.4f before and %.4f after (target shares 0.2500 and %.4f), summed distance to the new target shares %.4f before and %.4f after",
            WINDOW, later[0], later[1], later[2], later[3], real'(total) / real'(WINDOW), earlier[MIXED],
            later[MIXED], target[MIXED], distance_before, distance_after);
   if (!(later[MIXED] > earlier[MIXED])) begin
@@ -157,7 +160,7 @@ task automatic test_adm_weight_rewrite_mixed_id(cou_env env);
                         NEW_WEIGHT, earlier[MIXED], later[MIXED]));
   end
   if (!(distance_after < distance_before)) begin
-    env.error($sformatf("shares after the rewrite: expected closer to the new weight shares than %.4f, seen %.4f",
+    env.error($sformatf("shares after the rewrite: expected closer to the new target shares than %.4f, seen %.4f",
                         distance_before, distance_after));
   end
 
