@@ -102,8 +102,8 @@ same results in short.
      - 0.5009/0.3327/0.1664 in window 0, worst relative error 0.48% over 6 windows; data bus 99.77% busy over 150,000 cycles; training 139,216 cycles from the train_start write to init_done, 105 of them draining before the first MRS on PC0; all 2,112 R beats of port 3 after its release (seed 251). Before the capped rule the test held the shares to the weight shares 0.571/0.286/0.143 and failed
      - ``make test-top`` (rready_stall_rows)
    * - Weight rewrite of port 1 from 1 to 8 while it alternates RD_row and 64-byte reads on one AXI ID and ports 0, 2 and 3 stream RD_row, rows and reads of the ID queued at the APB write
-     - no deadlock, R in ID order, data checked, shares move toward the new weights
-     - every burst done with data checked (670 and 672 bursts of the ID over two seeds); port 1 share 0.2466 to 0.2614 and 0.2440 to 0.2658 against a weight share of 0.7273, summed distance of the four shares to the new weight shares 0.961 to 0.932 and 0.967 to 0.923
+     - no deadlock, R in ID order, data checked, shares move toward the new target shares (0.167/0.500/0.167/0.167, port 1 capped at the half that its R channel carries)
+     - every burst done with data checked (688 and 698 bursts of the ID over seeds 252 and 253); port 1 share 0.2513 to 0.2718 and 0.2509 to 0.2827 against a target share of 0.5000, summed distance of the four shares to the new target shares 0.497 to 0.456 and 0.498 to 0.435
      - ``make test-top`` (weight_rewrite_rows_mixed_id)
    * - Core reset in the middle of 8/4/2/2 RD_row streams with 64-byte reads, and a 64-byte read, a RD_row and a 64-byte write presented in the first cycle after the reset
      - each accepted in that cycle and completed with its data checked; no response from before the reset
@@ -302,7 +302,7 @@ README lists each in one line.
      - The 64-byte reads of ports 2 and 3, queued three deep while ports 0 and 1 stream rows, wait up to 1,196, 1,201 and 1,185 cycles from ARVALID over seeds 245 to 247 (76 to 94 of about 1,850 over 600). The specification's own sum for reads queued three deep is 637 cycles with a refresh batch in the wait (64-byte read bound for reads queued deep, below). The test passed (worst 375) with the new row choice and ownership alone and fails since the ports reserve return space at read start; a build with the column scheduler of before its lead VBA fails the same way, and the cause was not traced further
    * - One-ID stream in weight_rewrite_rows_mixed_id
      - weakness
-     - The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.247 to 0.261 (0.244 to 0.266) against a weight share of 0.727. The test asserts that the shares move toward the new weights, not that they reach them
+     - The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.251 to 0.272 (0.251 to 0.283) against a target share of 0.500 (seeds 252 and 253). The test asserts that the shares move toward the new target shares, not that they reach them
    * - Column window held by work that cannot issue yet
      - weakness
      - The column scheduler's work flag keeps the command arbiter's column window open for up to 64 cycles while its only issuable work still waits on an interval, which can cost row throughput in mixed traffic; not measured beyond the listed tests

@@ -204,7 +204,7 @@ analysis of each.
 | Row exactly-once liveness | bounded proof | fv_row_gen_live is a BMC of depth 48 |
 | Planted faults of the row choice | weakness | no row of the table targets the aged-row token, block order or return-space gate |
 | M56 | waived | the drift round's registered-lookup check survives the maint testbench |
-| One-ID stream after a weight rewrite | weakness | eight bursts in flight cap the port at 0.261 against 0.727 |
+| One-ID stream after a weight rewrite | weakness | eight bursts in flight hold the port at 0.272 against its target share of 0.500 |
 | Column window held by work that cannot issue | weakness | the column window stays open up to 64 cycles, not measured beyond the suite |
 | Refresh behind a stream of hits | specification | a batch waits for its cap under continuous hits, as specified |
 | Refresh counter loads and timing writes | weakness | a timing write between a grant and its counter load is seen one cycle late |
