@@ -34,13 +34,13 @@ The first review produced the findings below.
    === ================================ ======== ================================= ===================================
    #   Failing case                     Severity Fix                               Test or run
    === ================================ ======== ================================= ===================================
-   1   A column read to a VBA that one  high     A head held by exclusion places a qos_arb/excl_col_head,
-       port streams RD_row down waits            claim on its bank or VBA that     qos_arb/excl_row_head (unit),
-       forever, because each freed row           stops new admissions of the other row_read_latency,
-       entry admits the next RD_row.             path. A held head gives up its    row_starve_mirror,
-       The mirror case starves a row             DWRR turn. A request held by a    train_claim_vba7 (top level),
-       request, and drift probes starve          claim places none.                fv_qos
-       behind a VBA-7 stream.
+   1   A column read to a VBA that one  high     A held head gives up its DWRR     qos_arb/excl_col_head,
+       port streams RD_row down waits            turn. Claims were later replaced: qos_arb/excl_row_head (unit),
+       forever, because each freed row           a column head held by row         row_read_latency,
+       entry admits the next RD_row.             ownership counts as pending, so   row_starve_mirror,
+       The mirror case starves a row             no further row on its VBA is      train_claim_vba7,
+       request, and drift probes starve          chosen, and the aged-row token    row_one_vba_stream (top level),
+       behind a VBA-7 stream.                    bounds a row's wait               fv_qos
    2   Crossed WR_row pattern on two    high     Write-buffer space is allocated   crossed_wr_row (top level)
        ports fills both write buffers            at AW acceptance in AW order, W
        with writes whose data waits              data enters before admission, a
@@ -106,12 +106,12 @@ with the outcome on the design as it stands.
    === ================================ ======== ================================= ===================================
    #   Failing case                     Severity Fix or reason                     Test or run
    === ================================ ======== ================================= ===================================
-   1   Training starts while a client   high     While training holds client       qos_arb/train_claim (unit),
-       row head holds a claim on VBA 7.          admission, client claims are      ordering model (make model),
-       The claim outlives the stopped            dropped and client heads place    train_claim_vba7 (top level)
-       client and blocks the                     none
-       maintenance writes of training
-       in the same VBA, so training
+   1   Training starts while a client   high     Client heads are stopped while    qos_arb/train_stop (unit), ordering
+       row head holds a claim on VBA 7.          training runs. Claims are gone,   model (make model),
+       The claim outlives the stopped            and no row holds the aged-row     train_claim_vba7 (top level),
+       client and blocks the                     token during training             train_token_drop (top level, a
+       maintenance writes of training                                              known failure until the holder
+       in the same VBA, so training                                                drops the token at train_start)
        never ends.
    2   A port that withholds W data     high     Each port owns write-buffer space withheld_w (top level)
        after many AWs fills the shared           in each pseudo-channel, enough
@@ -129,11 +129,11 @@ with the outcome on the design as it stands.
        lets PREA and a new REFPB reach           that covers tRFCpb before PREA    core_reset_traffic,
                                                                                    refresh_core_reset (top level)
        a bank that is still refreshing.
-   6   The weight-8 port cannot reach   medium   The row generator chooses the     row_gen/weighted,
-       its share when every port                 next queued row sequence by port  row_gen/weighted_rounds (unit),
-       streams row reads, because its            weight in rounds, keeping         shares_8422_rows (top level),
-       two rows of return space wait             admission order within a VBA      a known failure: port 0 gets
-       behind the row queue.                                                       0.25 to 0.31
+   6   The weight-8 port cannot reach   medium   Return space is reserved when a   row_gen/weighted,
+       its share when every port                 row read starts, and rows of one  row_gen/weighted_rounds,
+       streams row reads, because its            VBA are chosen by the weighted    row_gen/vba_weighted (unit),
+       two rows of return space wait             order                             shares_8422_rows (top level): port
+       behind the row queue.                                                       0 gets 0.486 to 0.491
    === ================================ ======== ================================= ===================================
 
 Verification findings
@@ -181,19 +181,19 @@ found the faults below.
        tWTR + tRTP < tWR: the next ACT           MRS until tRP after the bank's    timing/rda_after_wr (unit)
        comes before the write recovery           latest RD or WR precharge
        of the WR has passed.                     condition
-   7   Four ports stream 4 KB column    medium   Stage 2 of the scheduler prefers  read_stream_bw (top level), listed
-       reads, two per pseudo-channel.            a bank group other than the one   as a known failure at 1.73 beats
-       Each bank gets one RD in three            on offer, because the ready       per cycle
+   7   Four ports stream 4 KB column    medium   Stage 2 of the scheduler prefers  read_stream_bw (top level): 1.964
+       reads, two per pseudo-channel.            a bank group other than the one   beats per cycle with the column
+       Each bank gets one RD in three            on offer, because the ready       scheduler's lead VBA
        cycles, and the total is 1.30 R           vectors do not yet show its
        beats per cycle against a target          grant. The rest of the gap is
        of 1.8.                                   admission filling the queue with
                                                  one port at a time
-   8   At 8/4/2/2 with the refill hold  high     The hold budget is 1024 cycles    shares_8422 (top level),
-       budgeted to 128 cycles between            between refills. The latency sum  qos_arb/refill_flicker (unit)
-       refills, the weight-8 port gets           for the row-streaming case rises
-       a share of 0.34, because it               to 1,488 cycles, listed as a
-       empties its queue many times              known issue
-       between refills.
+   8   At 8/4/2/2 with the refill hold  high     The refill hold was later         shares_8422 (top level),
+       budgeted to 128 cycles between            removed: a refill happens         qos_arb/work_conserve,
+       refills, the weight-8 port gets           whenever no eligible weighted     qos_arb/shares (unit)
+       a share of 0.34, because it               head is covered, and admission is
+       empties its queue many times              never idle while one could be
+       between refills.                          admitted
    9   The shares at 8/4/2/2 held only  high     One deficit per requester for the shares_8422 (top level),
        through the refill hold, which            channel, charged on either        qos_arb/channel_shares,
        idled the data bus (1.54 of 2             pseudo-channel, weighted visits,  qos_arb/work_conserve (unit),
@@ -244,38 +244,38 @@ found the faults below.
        write batch that first had to
        precharge and activate ends
        after one write.
-   17  Under client traffic each eye is high     Each pseudo-channel runs its own  maint unit testbench,
-       probed every 32 to 62 us against          rounds, a round that falls due    train_drift, train_drift_write,
-       6 us. One engine served both              during another is kept, and a     train_reset_drift (top level),
-       pseudo-channels in turn, a round          round tracks both edges of every  known failures: see the README
+   17  Under client traffic each eye is high     Each pseudo-channel runs its own  maint unit testbench, train_drift,
+       probed every 32 to 62 us against          rounds, a round that falls due    train_drift_write,
+       6 us. One engine served both              during another is kept, and a     train_reset_drift (top level), all
+       pseudo-channels in turn, a round          round tracks both edges of every  passing
        that fell due during another was          eye and steps the main tap
-       lost, and the fixed pair of               towards the centre of the
-       probes left a dead band of up to          tracked window
+       lost, and the fixed pair of               towards the centre of the tracked
+       probes left a dead band of up to          window
        1.5 taps.
-   18  A requester whose row and column high     The service bound gains a term    fv_qos BMC 30 (make formal),
-       admissions on both pseudo-                for the waiter's own debt B:      passes with the debt term and
-       channels leave its deficit at             N + (4D + 1) x ceil(B / A), A the fails without it; fv_qos_any
-       -65 waits 23 cycles for a head            refill of one turn. Derived for   undecided, known issue
+   18  A requester whose row and column high     The service bound gains a term    fv_qos BMC 30 (make formal), passes
+       admissions on both pseudo-                for the waiter's own debt B: N +  with the debt term and fails
+       channels leave its deficit at             (4D + 1) x ceil(B / A), A the     without it; fv_qos_any proves it by
+       -65 waits 23 cycles for a head            refill of one turn. Derived for   k-induction at reduced widths
        whose stated bound is 22.                 deficit caps below 64 only
-   19  Every port streams RD_row at     medium   A row head whose VBA holds two    row_gen/weighted_rounds (unit),
-       8/4/2/2. The weight-8 port's              rows keeps its turn, and the next shares_8422_rows (top level),
-       head is held by the two-per-VBA           sequence is chosen by rounds of   which still misses (known issue)
-       limit in 60% of cycles and loses          per-requester credit
+   19  Every port streams RD_row at     medium   Superseded by the row choice      row_gen/weighted_rounds,
+       8/4/2/2. The weight-8 port's              change: the per-VBA limit is gone row_gen/vba_weighted (unit),
+       head is held by the two-per-VBA           and rows of one VBA are chosen by shares_8422_rows (top level),
+       limit in 60% of cycles and loses          the weighted order                passing
        its turn each time.
    20  The timing tracker's zero tests  medium   Each wait counter has registered  timing unit tests, fv_timing,
        on wide counters, the command             flags per slack, set from the     make synth (top cou_hbmc)
        arbiter's grant and the counter           counter's next value, and
        load form one path of 1.92 ns             legality reads only the flags
        against 1.876 ns.
-   21  A 64-byte read on a weight-1     high     The rows of a VBA claimed by a    row_read_latency_passes (top
-       port meets a forced batch of its          held column head go ahead of      level): worst 365 to 476 cycles
-       own VBA beside a row stream and           every other row. The bound sum    over four seeds, 0 of 384 reads
-       waits 518 cycles, more than the           is 575 cycles with the sequence   over 600 (955 to 1,205 cycles
-       bound sum of 465, because the             chosen before the claim counts    before the change);
-       claimed VBA's rows can be passed                                            row_read_latency_forced: worst
-       by other weights' rows and a                                                447 and 478; row_gen/claim_first
-       sequence on another VBA runs                                                and claim_overdue (unit);
-       between rows on one VBA.                                                    fv_row_gen claim order
+   21  A 64-byte read on a weight-1     high     Claims were later replaced by the row_read_latency_passes,
+       port meets a forced batch of its          aged-row token and VBA ownership  row_read_latency_forced (top
+       own VBA beside a row stream and           from the choice, so a read waits  level), each under 600 cycles;
+       waits 518 cycles, more than the           for at most the sequences chosen  row_gen/token_age,
+       bound sum of 465, because the             or running on its VBA and the     row_gen/token_wait, row_gen/promote
+       claimed VBA's rows can be passed          token holder                      (unit); fv_row_gen choice rules
+       by other weights' rows and a
+       sequence on another VBA runs
+       between rows on one VBA.
    === ================================ ======== ================================= ===================================
 
 Review of the admission and drift changes
@@ -284,12 +284,9 @@ Review of the admission and drift changes
 The change to reserve return space when a read starts, to bound the wait of
 a queued row and to group drift rounds was reviewed against the
 requirements and the whole plan by a reviewer who had no part in it. Its
-findings are fixed in the plan. Findings 15 to 18 are written into the
-specification and checked in the Murphi admission model, but not yet built
-in the RTL, which still runs the earlier admission rules (README, Known
-issues). The
-top-level tests of findings 15 and 16 pass on that RTL, and those of
-findings 17 and 18 fail on it and are listed as known failures.
+findings are fixed in the plan, written into the specification, checked in
+the Murphi admission model and built in the RTL. Each has the tests named in
+the table below.
 
 .. table:: Findings of the review of the admission and drift changes
 
@@ -297,34 +294,34 @@ findings 17 and 18 fail on it and are listed as known failures.
    #   Failing case                     Severity Fix or reason                     Test or run
    === ================================ ======== ================================= ===================================
    15  Two ports of one AXI ID each     critical Reads of one ID are admitted in   Admission model, scenario 0, no
-       queue a 64-byte read on one               request order across both         deadlock; the model with the
-       pseudo-channel and RD_rows on             pseudo-channels, an R burst       earlier rules (admission_plan)
-       the other, crossed. Started rows          starts only once every beat is    stops on this deadlock (make
-       fill both return banks, their             admitted, and a queued row that   model); row_adm_crossed (top
-       data waits in ID order for the            has not been chosen holds no VBA. level)
-       64-byte reads, and those wait on          Specified, not yet built
+       queue a 64-byte read on one               request order across both pseudo- deadlock; the model with the
+       pseudo-channel and RD_rows on             channels, an R burst starts only  earlier rules (admission_plan)
+       the other, crossed. Started rows          once every beat is admitted, and  stops on this deadlock (make
+       fill both return banks, their             a queued row that has not been    model); row_adm_crossed (top level)
+       data waits in ID order for the            chosen holds no VBA
+       64-byte reads, and those wait on
        exclusion by rows that cannot
        reserve. Nothing moves.
    16  A master holds RREADY low. Its   high     A port whose return space is full Admission model with a stalled R
-       port's RD_rows are still                  holds at most one admitted RD_row channel and training, no
-       admitted until they hold every            that cannot start per pseudo-     deadlock; variant
-       RD_row entry of a pseudo-                 channel, and training drains only admission_no_stuck_row_passed
-       channel, and a training drain             started work. Specified, not yet  stops on the deadlock (make
-       never ends.                               built                             model); row_adm_stall_vba,
+       port's RD_rows are still                  holds at most one admitted RD_row channel and training, no deadlock;
+       admitted until they hold every            that cannot start per pseudo-     variant
+       RD_row entry of a pseudo-                 channel, and training drains only admission_no_stuck_row_passed stops
+       channel, and a training drain             started work                      on the deadlock (make model);
+       never ends.                                                                 row_adm_stall_vba,
                                                                                    row_adm_stall_token (top level)
-   17  A weight-2 port queues four      high     Column requests to a VBA are      row_overdue_claims,
-       64-byte reads to four VBAs that           admitted and served ahead of its  row_claims_four_deep (top level),
-       each hold two queued rows. Each           queued rows, except where a write both known failures on the
-       read claims its VBA only at the           overlaps, so depth does not add.  current RTL; four-deep reads wait
-       head of its port's queue, so the          Specified, not yet built          up to 829 cycles
-       fourth waits about 770 cycles.
-   18  Reads every 70 cycles to the     high     One aged-row token per pseudo-    Admission model, token cover
-       VBA of the youngest queued row            channel stops new column          points and variant
-       bring six or seven rows to their          admissions to its VBA until its   admission_no_token_needs_space
-       pass limit together, and the              row is chosen. Specified, not yet (make model); row_aged_pattern
-       next read waits for all of them           built                             (top level), a known failure on
-       (about 655 cycles).                                                         the current RTL (807 cycles in
-                                                                                   one of two seeds)
+   17  A weight-2 port queues four      high     Column requests to a VBA are      row_claims_four_deep (top level),
+       64-byte reads to four VBAs that           admitted and served ahead of its  worst 272 cycles;
+       each hold two queued rows. Each           queued rows, except where a write row_overdue_claims (top level), a
+       read claims its VBA only at the           overlaps, so depth does not add   known failure at up to 1,201
+       head of its port's queue, so the                                            cycles; the specification's own sum
+       fourth waits about 770 cycles.                                              for reads three and four deep is
+                                                                                   above 600 with a refresh batch
+   18  Reads every 70 cycles to the VBA high     One aged-row token per pseudo-    Admission model, token cover points
+       of the youngest queued row bring          channel stops new column          and variant
+       six or seven rows to their pass           admissions to its VBA until its   admission_no_token_needs_space
+       limit together, and the next              row is chosen                     (make model); row_aged_pattern (top
+       read waits for all of them                                                  level), worst 240 cycles
+       (about 655 cycles).
    19  Under a continuous row stream    medium   Main taps go into shadow          train_drift_read_stream,
        the only idle data cycles are in          registers and are committed in    train_drift_turn_stream,
        a round's own turnarounds, so             one data cycle that the round     train_drift_collide (top level):
@@ -337,6 +334,19 @@ findings 17 and 18 fail on it and are listed as known failures.
    === ================================ ======== ================================= ===================================
 
 
+Finding 19 is built with four probe-tap sets per direction, rounds grouped
+by direction that start in the bus direction, results matched to their
+accesses by number, and a registered PHY control port. The PHY model of the
+testbench checks every commit's cycle against the data windows of its
+pseudo-channel and takes a write probe's pass from its read-back. Under a
+pure write stream the tracking share is 1.062% against 1%, because the
+round's reads are admitted among the client writes at the maintenance
+requester's weight and then issue in more than one run (README, Known
+issues).
+
+Review of the row choice change
+===============================
+
 Rows of one VBA ran in admission order and a VBA took at most two queued
 rows, so the weight-8 port, whose stream walks the VBAs in the same order as
 the lighter ports' streams, caught up with their rows and waited behind them
@@ -348,6 +358,7 @@ rows that cannot start. A reviewer who had no part in the change worked
 cases through it against the requirements and the whole plan. The findings
 are fixed in the plan, written into the interface specification and built
 in the RTL, and each has the tests named in the table.
+
 Checking the rules in the admission model added four rules that the plan
 leaves open: the token holder and a promoted row bring the rows they must
 follow in block order, a promotion covers the port's unstarted rows ahead
@@ -387,14 +398,13 @@ keeps it afterwards.
                                                  order, to just after the token
                                                  holder. Both waits are terms of
                                                  the read bound
-   22  Port 1 holds RREADY low with its high     A row's age counts only while its rready_stall_others (top level): a
-       space full, and its one                   port can reserve for it, and a    64-byte read of another port to the
-       unstartable RD_row is the oldest          row that cannot reserve neither   stalled row's VBA against 600
-       row of PC0, so it takes the               takes nor keeps the token         cycles; rready_stall_rows and
-       aged-row token. Column                                                      row_adm_stall_token (top level);
-       admissions to its VBA stop for                                              admission model variant
-       as long as the master stalls.                                               admission_no_token_needs_space
-                                                                                   (make model)
+   22  Port 1 holds RREADY low with its high     A row's age counts only while its row_adm_stall_token and
+       space full, and its one                   port can reserve for it, and a    rready_stall_others (top level): a
+       unstartable RD_row is the oldest          row that cannot reserve neither   64-byte read of another port to the
+       row of PC0, so it takes the               takes nor keeps the token         stalled row's VBA within 600
+       aged-row token. Column                                                      cycles; admission model variant
+       admissions to its VBA stop for                                              admission_no_token_needs_space
+       as long as the master stalls.                                               (make model)
 
 
    23  Port 1's unstartable RD_row X    high     An unchosen RD_row takes its      rready_stall_others (top level):
@@ -411,12 +421,14 @@ keeps it afterwards.
    24  A port stalls R while holding an medium   Training drains only chosen and   rready_stall_rows and
        unstartable RD_row, and                   running sequences and the column  rready_stall_others (top level),
        train_start stops admission and           queues. Unchosen rows stay queued with training started during the
-       waits for the back end to drain.          and are not chosen until training stall; train_rows (maint unit) and
-       The row never starts, so                  ends, and no row holds the token  train_hold (row_gen unit);
-       training never runs.                      while training runs               admission model scenario 2 with
-                                                                                   training, and variant
-                                                                                   admission_token_in_training (make
-                                                                                   model)
+       waits for the back end to drain.          and are not chosen until training stall; train_token_drop (top level,
+       The row never starts, so                  ends, and no row holds the token  a known failure until the token is
+       training never runs.                      while training runs               dropped at train_start); train_rows
+                                                                                   (maint unit) and train_hold
+                                                                                   (row_gen unit); admission model
+                                                                                   scenario 2 with training, and
+                                                                                   variant admission_token_in_training
+                                                                                   (make model)
    === ================================ ======== ================================= ===================================
 
 The read bound of the interface specification, restated on these rules,
@@ -427,16 +439,3 @@ refresh batch falls in the wait, and 483 and 548 without one, so the plan's
 statement that the target holds for reads queued several deep is not
 supported by the sum in that case. The specification states the sum as it
 is, and the case is open.
-=======
-Finding 19 is built with four probe-tap sets per direction, rounds grouped
-by direction that start in the bus direction, results matched to their
-accesses by number, and a registered PHY control port. The PHY model of the
-testbench checks every commit's cycle against the data windows of its
-pseudo-channel and takes a write probe's pass from its read-back. Under a
-pure write stream the tracking share is 1.062% against 1%, because the
-round's reads are admitted among the client writes at the maintenance
-requester's weight and then issue in more than one run (README, Known
-issues).
-
-Review of the row choice change
-========================
