@@ -779,6 +779,13 @@ WR_row of its block ahead of it in block order (a block match of the
 entries' rows, kept beside the age matrix). The VBA is owned from the choice to the last column grant, as
 the four-state VBA model shows.
 
+The aged-row token is a one-hot vector over the entries. While training
+runs it is cleared from the cycle after i_train_busy rises and no entry
+takes it, and the waits of the entries go on counting, so when training
+ends the oldest aged entry takes the token at once by the usual rule,
+unless a column head waits for its VBA. The arbiter also ignores the token
+while training runs, which covers the first cycle of training.
+
 Activates and the first column
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

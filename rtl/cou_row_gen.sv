@@ -336,6 +336,7 @@ module cou_row_gen
       .i_rst_n       (i_rst_n),
       .i_weight      (i_weight),
       .i_row_age     (i_row_age),
+      .i_train_busy  (i_train_busy),
       .i_rsv_ok      (i_rsv_ok),
       .i_promote     (i_promote),
       .i_adm_valid   (i_adm_valid),

@@ -14,6 +14,9 @@ module cou_row_gen_queue
     input logic [NUM_REQS-1:0][WEIGHT_W-1:0] i_weight,
     input logic [   AGE_W-1:0]               i_row_age,
 
+    // Training
+    input logic i_train_busy,
+
     // Return space of each port
     input logic [NUM_PORTS-1:0] i_rsv_ok,
     input logic [NUM_PORTS-1:0] i_promote,
@@ -213,7 +216,9 @@ module cou_row_gen_queue
   // token goes to the oldest entry that has waited ROW_AGE cycles, and the
   // holder keeps it until it is chosen or, for a row read, until its port
   // can no longer reserve for it. While a column head waits on the VBA of
-  // the oldest aged entry, the token stays free.
+  // the oldest aged entry, the token stays free. Training drops the token
+  // and keeps it free, while the waits go on counting, so the oldest aged
+  // entry takes it again only after training by the same rule.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       aged[e] = valid_r[e] && !fresh_r[e] && !chosen_r[e] && can_reserve[e]
@@ -224,6 +229,9 @@ module cou_row_gen_queue
     end
     token_keep = |(token_r & valid_r & ~chosen_r & can_reserve & ~o_pick);
     token_nxt  = token_keep ? token_r : token_take & ~o_pick;
+    if (i_train_busy) begin
+      token_nxt = '0;
+    end
   end
 
   // The holder and the rows of its block that it must follow go first. Only
@@ -489,6 +497,10 @@ module cou_row_gen_queue
   a_token_holder :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((token_r & ~(valid_r & ~chosen_r)) == '0));
+
+  // No token from the cycle after training starts until it ends
+  a_token_train :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_train_busy |=> (token_r == '0));
 
   // The rank is a strict total order over the entries that can be chosen
   function automatic logic rank_total();

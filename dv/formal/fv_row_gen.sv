@@ -841,6 +841,23 @@ module fv_row_gen
     end
   end
 
+  // Training drops the token, and no row takes it while training runs
+  logic train_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      train_r <= 1'b0;
+    end else begin
+      train_r <= i_train_busy;
+    end
+  end
+
+  always_comb begin
+    if (started_r && train_r) begin
+      `FV_INVARIANT(u_row_gen.u_queue.token_r == '0);
+    end
+  end
+
   // Progress is stated with training stopped
   always_comb begin
     if (LIVE) begin

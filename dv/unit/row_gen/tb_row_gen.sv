@@ -978,6 +978,96 @@ module tb_row_gen;
     end
   endtask
 
+  // Training drops the token and no row takes it while training runs. The
+  // waits go on counting, so once training ends the oldest aged row takes
+  // the token at once, unless a column head waits for its VBA, in which case
+  // the token stays free until that head has been admitted.
+  task automatic token_check_free(int cycles, string what);
+    repeat (cycles) begin
+      @(posedge clk);
+      #1;
+      if (token_valid) begin
+        fail($sformatf("token held on VBA %0d %s", token_vba, what));
+        return;
+      end
+    end
+  endtask
+
+  task automatic token_expect(int vba, int limit, string what);
+    longint from;
+    from = cyc;
+    #1;
+    while (!(token_valid && token_vba == vba_t'(vba))) begin
+      if (cyc - from > limit) begin
+        fail($sformatf("token not on VBA %0d within %0d cycles %s", vba, limit, what));
+        return;
+      end
+      @(posedge clk);
+      #1;
+    end
+    $display("token_train: token on VBA %0d %0d cycles %s", vba, cyc - from, what);
+  endtask
+
+  task automatic t_token_train();
+    row_age = AGE_W'(60);
+    for (int round = 0; round < 3; round++) begin
+      int holder;
+      int younger;
+      int late;
+      int train_len;
+      train_len = 3 * int'(row_age) + $urandom_range(100);
+
+      // The holder cannot start while its VBA has column work
+      col_pending[bank_a_of(3)] <= 1'b1;
+      col_pending[bank_b_of(5)] <= 1'b1;
+      admit(1'b0, 3, 1, holder);
+      token_expect(3, int'(row_age) + 40, "before training");
+      admit(1'b1, 5, 2, younger);
+
+      // Training starts: the token is gone from the next cycle and stays free
+      #1;
+      train_busy = 1'b1;
+      @(posedge clk);
+      token_check_free(train_len, "while training runs");
+
+      // A column head waits for the holder's VBA as training ends, so the
+      // token stays free for the head and the younger aged row does not
+      // take it either
+      col_held[3] <= 1'b1;
+      @(posedge clk);
+      #1;
+      train_busy = 1'b0;
+      token_check_free(2 * int'(row_age), "while a column head waits for VBA 3");
+      if (recs[holder].stage != STAGE_QUEUED) fail("row chosen beside a waiting column head");
+
+      // Once the head is admitted the holder, still the oldest aged row,
+      // takes the token again with no new wait
+      col_held[3] <= 1'b0;
+      @(posedge clk);
+      token_expect(3, 4, "after the column head");
+      col_pending[bank_a_of(3)] <= 1'b0;
+      while (recs[holder].stage == STAGE_QUEUED) @(posedge clk);
+      token_expect(5, 4, "after the holder was chosen");
+      col_pending[bank_b_of(5)] <= 1'b0;
+      drain(4000);
+
+      // A row admitted just before training ages through it and takes the
+      // token as soon as training ends
+      col_pending[bank_b_of(6)] <= 1'b1;
+      admit(1'b0, 6, 3, late);
+      wait_cycles($urandom_range(10));
+      #1;
+      train_busy = 1'b1;
+      @(posedge clk);
+      token_check_free(train_len, "while training runs");
+      #1;
+      train_busy = 1'b0;
+      token_expect(6, 4, "after training");
+      col_pending[bank_b_of(6)] <= 1'b0;
+      drain(4000);
+    end
+  endtask
+
   // The DRAM model restarts too, since the unit test has no recovery PREA
   task automatic model_reset();
     recs.delete();
@@ -1083,6 +1173,7 @@ module tb_row_gen;
       "ref_block":       t_ref_block();
       "reset_mid":       t_reset_mid();
       "train_hold":      t_train_hold();
+      "token_train":     t_token_train();
       default:           $fatal(1, "unknown test %s", test);
     endcase
 
