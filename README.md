@@ -143,7 +143,7 @@ previous release, whose tests pass in this release's suite.
 | 64-byte reads on a weight-2 port while another port streams rows on both pseudo-channels, rows to the reader's VBA included, refresh on at a cap of one batch, measured from ARVALID to the first R beat | at most 600 cycles | worst 208, 175 and 247 cycles over three seeds, 0 over 600, one forced batch in each; the bound monitor found none above the specification's 507 | `make test-top` (row_read_latency) |
 | The same with a weight-1 reader and refresh at a cap of 0, so that batches of the reader's own VBA are forced during its waits | at most 600 cycles | worst 313 and 361 cycles over two seeds, 0 over 600, REF_FORCED 28 in each | `make test-top` (row_read_latency_forced) |
 | The same with a weight-1 reader whose VBA a weight-1 or weight-2 port keeps full of RD_row while weight-8 and weight-4 ports stream rows to the other VBAs, 96 reads per seed at random arrival times | at most 600 cycles | worst 235, 200, 217 and 199 cycles over four seeds, 0 of 384 reads over 600 | `make test-top` (row_read_latency_passes) |
-| RD_row of a weight-1 port to a VBA of its own on PC0 while weight-8 and weight-4 ports stream RD_row to the other VBAs of PC0 and two ports keep up to three 64-byte reads each on the VBAs with queued rows, 64 victims per seed | no bound given for the RD_row; every burst completes with data checked; the 64-byte reads at most 600 cycles | worst 401, 356 and 308 cycles from ARVALID to the first R beat (464, 419 and 371 to RLAST) over seeds 245 to 247, at most 4 sequences on VBAs with a waiting 64-byte read started ahead of one victim; 64-byte reads worst 375, 304 and 353 cycles, 0 over 600 | `make test-top` (row_overdue_claims) |
+| RD_row of a weight-1 port to a VBA of its own on PC0 while weight-8 and weight-4 ports stream RD_row to the other VBAs of PC0 and two ports keep up to three 64-byte reads each on the VBAs with queued rows, 64 victims per seed | no bound given for the RD_row; every burst completes with data checked; the 64-byte reads at most 600 cycles | worst 1,226, 1,239 and 1,347 cycles from ARVALID to the first R beat (1,289, 1,302 and 1,410 to RLAST) over seeds 245 to 247, at most 15 sequences on VBAs with a waiting 64-byte read started ahead of one victim, every burst done with data checked; 64-byte reads worst 1,196, 1,201 and 1,185 cycles, 92 of 1,846, 94 of 1,912 and 76 of 1,872 over 600, missed (known issue) | `make test-top` (row_overdue_claims) |
 | Shares at 8/4/2/2, all ports saturated with 64-byte reads, every 100,000-cycle window on a 10,000-cycle step | each within 5% of its weight share | window 0: 0.4994/0.2501/0.1254/0.1250 at 1.985 beats per cycle; worst relative error 0.64% over 11 windows | `make test-top` (shares_8422) |
 | Shares at 8/4/2/2, every port streaming RD_row, each port kept backlogged on AR | each within 5% of its weight share | window 0: 0.4910/0.2549/0.1269/0.1272 at 1.992 beats per cycle; port 0 between 0.4862 and 0.4910 over 11 windows, worst relative error 3.12% (seed 212); 0.250 to 0.305 before return space was reserved at read start and rows of one VBA were chosen by weight | `make test-top` (shares_8422_rows) |
 | Shares at 8/4/2/2, half RD_row and half 64-byte reads | each within 5% of its weight share | window 0: 0.4393/0.2797/0.1404/0.1406 at 1.944 beats per cycle, port 0 between 0.4368 and 0.4412 over 11 windows (seed 213); missed after three attempts (known issue) | `make test-top` (shares_8422_mix) |
@@ -208,7 +208,7 @@ found by review, with its reason.
 | make formal under load | limit | `make formal` passes in `make ci` (567 s), but a full run with three jobs at a load average of about 46 on 8 cores stopped fv_timing, fv_timing_rtp and fv_col_sched at the 720 s limit per proof, although each passes in at most 502 s when run three at a time at a load of 23 to 38 |
 | Row exactly-once liveness | bounded proof | fv_row_gen proves by k-induction (depth 2) that no admitted row request is dropped or duplicated, that each runs as one well-formed sequence, and that every choice is a candidate by the choice rules: no column work on its VBA, no column head held by the row path on its VBA unless the row holds the aged-row token or goes before the holder by block order, a client row read first chosen only as its port's oldest unstarted row read while its port can reserve, and no candidate ranked ahead of it. Its environment admits at most one row per VBA at a time, so the order of rows within one VBA is checked by the row_gen unit tests and the row queue's simulation assertions (a_rank_total, a_pick_cand, a_block_order), not by the proof. cou_sva_row_gen, bound to cou_row_gen in the top-level build, checks that each row runs once with its direction at the unit's ports in every top-level test. The progress bound, restated as two steps at a reduced size (two RD_row and two WR_row entries, 4 columns, three VBAs, fair environment, ROW_AGE at most 3, bound 255 cycles), holds to a BMC depth of 48 cycles (fv_row_gen_live), which covers each step's bound for waits that start early but does not reach the composite bound; no unbounded form was tried on this change |
 | Planted faults of the row choice | weakness | M55, the planted fault on the claim order of the row queue, left dv/mutants/mutants.tsv with the column claims, because its line is gone (the table keeps a row only while its line exists and builds). No row of the table now targets the new choice rules (aged-row token, block order, return-space gate, training hold); the formal faults F11 and F19 cover the order rule and the token in the proofs only |
-| 64-byte reads queued three deep beside row streams (row_overdue_claims) | failing test | The 64-byte reads of ports 2 and 3, queued three deep while ports 0 and 1 stream rows, wait up to 1,196, 1,201 and 1,185 cycles from ARVALID over seeds 245 to 247 (76 to 94 of about 1,850 over 600). The specification's own sum for reads queued three deep is 637 cycles with a refresh batch in the wait (64-byte read bound for reads queued deep, below). The test passed (worst 375) with the new row choice and ownership alone and fails since the ports reserve return space at read start; a build with the column scheduler of before its lead VBA fails the same way, and the cause was not traced further |
+| 64-byte reads behind a row read of their own port that waits for admission (row_overdue_claims) | specification gap | Every read over 600 cycles is one of port 3 (weight 1). It is queued on PC0 behind the port's own RD_row, the victim, which waits at the head of the port's queue, and the pieces of one port to one pseudo-channel are admitted in the port's order, so the read waits for that row. The RD_row waits for one of the four RD_row entries, which the rows of ports 0 and 1 (weights 8 and 4) keep taken, and port 3 takes a free one only while it is covered again, after the refill that follows the 8 and 4 rows that ports 0 and 1 are covered for at the reset quantum of 64. A simulation trace of seed 245 found the worst read (1,196 cycles from ARVALID) 3 cycles in the AR path, 1,103 cycles behind the RD_row at the head of the port's queue, none at the head itself and 87 from its admission to its first beat. During those 1,103 cycles every RD_row entry was taken for 1,088 cycles, 14 rows of ports 0 and 1 were admitted and two refills took place. The 92 reads over 600 in that seed waited 732 cycles behind the RD_row on average and at most 61 cycles at the head, and no read of port 2 went over 600. The specification's bound R allows 5 cycles to the head of the port's queue and counts no row read of the port that is ahead of the read and not yet admitted, so its rules allow this wait and the 600-cycle target is not met in this case. The test passed (worst 375) on the build before the ports reserved return space at read start, which was not traced |
 | Row shares beside a stalled R channel (rready_stall_rows) | failing test | With port 3 holding RREADY low and ports 0 to 2 streaming RD_row at weights 8, 4 and 2, the ports get 0.500 to 0.501, 0.333 and 0.166 to 0.167 of the data cycles against weight shares of 0.571, 0.286 and 0.143 (seed 251). Port 0's R channel carries one beat per cycle, which is half of the two pseudo-channels' peak, so a weight share above 0.5 cannot be reached by one port and the test's target is not reachable as written; the specification does not say how a share above one R channel is to be met. Training during the stall, the data bus (busy in every window) and port 3's data after its release pass |
 | One-ID stream in weight_rewrite_rows_mixed_id | weakness | The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.247 to 0.261 (0.244 to 0.266) against a weight share of 0.727. The test asserts that the shares move toward the new weights, not that they reach them |
 | Column window held by work that cannot issue yet | weakness | The column scheduler's work flag keeps the command arbiter's column window open for up to 64 cycles while its only issuable work still waits on an interval, which can cost row throughput in mixed traffic; not measured beyond the listed tests |
