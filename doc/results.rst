@@ -59,7 +59,7 @@ same results in short.
      - ``make test-top`` (row_read_latency_passes)
    * - RD_row of a weight-1 port to a VBA of its own on PC0 while weight-8 and weight-4 ports stream RD_row to the other VBAs of PC0 and two ports keep up to three 64-byte reads each on the VBAs with queued rows, 64 victims per seed
      - no bound given for the RD_row; every burst completes with data checked; the 64-byte reads at most 600 cycles
-     - worst 401, 356 and 308 cycles from ARVALID to the first R beat (464, 419 and 371 to RLAST) over seeds 245 to 247, at most 4 sequences on VBAs with a waiting 64-byte read started ahead of one victim; 64-byte reads worst 375, 304 and 353 cycles, 0 over 600
+     - worst 1,226, 1,239 and 1,347 cycles from ARVALID to the first R beat (1,289, 1,302 and 1,410 to RLAST) over seeds 245 to 247, at most 15 sequences on VBAs with a waiting 64-byte read started ahead of one victim, every burst done with data checked; 64-byte reads worst 1,196, 1,201 and 1,185 cycles, 92 of 1,846, 94 of 1,912 and 76 of 1,872 over 600, missed (known issue)
      - ``make test-top`` (row_overdue_claims)
    * - Shares at 8/4/2/2, all ports saturated with 64-byte reads, every 100,000-cycle window on a 10,000-cycle step
      - each within 5% of its weight share
@@ -297,9 +297,9 @@ README lists each in one line.
    * - Planted faults of the row choice
      - weakness
      - M55, the planted fault on the claim order of the row queue, left dv/mutants/mutants.tsv with the column claims, because its line is gone (the table keeps a row only while its line exists and builds). No row of the table now targets the new choice rules (aged-row token, block order, return-space gate, training hold); the formal faults F11 and F19 cover the order rule and the token in the proofs only
-   * - 64-byte reads queued three deep beside row streams (row_overdue_claims)
-     - failing test
-     - The 64-byte reads of ports 2 and 3, queued three deep while ports 0 and 1 stream rows, wait up to 1,196, 1,201 and 1,185 cycles from ARVALID over seeds 245 to 247 (76 to 94 of about 1,850 over 600). The specification's own sum for reads queued three deep is 637 cycles with a refresh batch in the wait (64-byte read bound for reads queued deep, below). The test passed (worst 375) with the new row choice and ownership alone and fails since the ports reserve return space at read start; a build with the column scheduler of before its lead VBA fails the same way, and the cause was not traced further
+   * - 64-byte reads behind a row read of their own port that waits for admission (row_overdue_claims)
+     - specification gap
+     - Every read over 600 cycles is one of port 3 (weight 1). It is queued on PC0 behind the port's own RD_row, the victim, which waits at the head of the port's queue, and the pieces of one port to one pseudo-channel are admitted in the port's order, so the read waits for that row. The RD_row waits for one of the four RD_row entries, which the rows of ports 0 and 1 (weights 8 and 4) keep taken, and port 3 takes a free one only while it is covered again, after the refill that follows the 8 and 4 rows that ports 0 and 1 are covered for at the reset quantum of 64. A simulation trace of seed 245 found the worst read (1,196 cycles from ARVALID) 3 cycles in the AR path, 1,103 cycles behind the RD_row at the head of the port's queue, none at the head itself and 87 from its admission to its first beat. During those 1,103 cycles every RD_row entry was taken for 1,088 cycles, 14 rows of ports 0 and 1 were admitted and two refills took place. The 92 reads over 600 in that seed waited 732 cycles behind the RD_row on average and at most 61 cycles at the head, and no read of port 2 went over 600. The specification's bound R allows 5 cycles to the head of the port's queue and counts no row read of the port that is ahead of the read and not yet admitted, so its rules allow this wait and the 600-cycle target is not met in this case. The test passed (worst 375) on the build before the ports reserved return space at read start, which was not traced
    * - One-ID stream in weight_rewrite_rows_mixed_id
      - weakness
      - The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.251 to 0.272 (0.251 to 0.283) against a target share of 0.500 (seeds 252 and 253). The test asserts that the shares move toward the new target shares, not that they reach them
@@ -345,9 +345,6 @@ README lists each in one line.
    * - Layout (make pnr)
      - failing check, partial
      - cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map has no clock and needs a budget of its own; cou_rdpath (20,453 cells) is over the 20,000-cell limit of this round; cou_addr_map, cou_apb_cdc, cou_regs and cou_timing were not laid out, because the shared machine had too little free memory for most of the time available
-   * - Aged-row token at train_start
-     - feature not built
-     - The admission model found that the token must be dropped at train_start, and the specification says so. In the RTL the token holds no column admission while training runs and no row is chosen then, but its holder keeps it after training ends instead of giving it up. train_token_drop (failing test) shows it at the PHY: a RD_row that held the token when training started has its sequence chosen first after training, ahead of an older aged and promoted RD_row that the free token goes to under the specification
    * - Return space freed in ring order
      - weakness
      - A port frees the slots of sent beats back to its ring in ring order, so while R beats of one ID pass those of another its free space is below the specification's F, and a column read or a row can wait longer than the specification requires. The limit of two parked rows among the four RD_row entries is kept by the ports from each other's registered parked flags, and a port's promote flag is raised the cycle after the column read reaches its queue head. The hold of a read head is a gated valid on the admission path, whose timing was not synthesized

@@ -140,7 +140,7 @@ were measured on the RTL their text names.
 | Requirements' RD_row and WR_row examples | one sequence each, data checked | one sequence each; 64 column commands when unhinted | `make test-top` (row_ar_example, row_aw_example) |
 | 64-byte read while another port streams rows | at most 600 cycles | worst 361 cycles over the latency tests with refresh forced | `make test-top` (row_read_latency, row_read_latency_forced, row_read_latency_passes) |
 | 64-byte reads four deep to VBAs with queued rows | at most 600 cycles | worst 272 cycles, 0 of 160 over | `make test-top` (row_claims_four_deep) |
-| 64-byte reads three deep beside two row streams | at most 600 cycles | worst 1,201 cycles, missed (known issue) | `make test-top` (row_overdue_claims) |
+| 64-byte reads beside row streams, behind the port's own RD_row | at most 600 cycles | worst 1,201 cycles, missed (known issue) | `make test-top` (row_overdue_claims) |
 | 64-byte reads to the VBA of the youngest queued row | at most 600 cycles | worst 240 cycles, 0 of 400 over | `make test-top` (row_aged_pattern) |
 | 64-byte read behind a RD_row of its own port | at most 600 cycles | worst 324 cycles (same ID), 197 (other ID) | `make test-top` (row_then_col_read) |
 | 64-byte reads against a one-VBA row stream | at most 600 cycles | worst 120 cycles | `make test-top` (row_one_vba_stream) |
@@ -190,11 +190,10 @@ analysis of each.
 | Item | Kind | Reason |
 |---|---|---|
 | shares_8422_mix | missed after three attempts | port 0 gets 0.437 to 0.441 against 0.475 with half RD_row and half 64-byte reads; cause not traced |
-| row_overdue_claims | failing test | reads queued three deep wait up to 1,201 cycles since return space is reserved at read start; cause not traced |
+| row_overdue_claims | specification gap | a 64-byte read waits up to 1,201 cycles behind its own port's RD_row, which waits for a row entry and a refill; the specification's bound does not count such a row |
 | train_drift_write_stream | missed | 1.062% against 1%, because a round's reads are admitted one per turn among client writes |
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
 | Read behind two unstarted row reads of its port | specification gap | the specification's sum is 621 cycles |
-| Aged-row token at train_start | feature not built | the holder keeps the token after training instead of dropping it, so train_token_drop fails |
 | Setup timing at 533 MHz | missed after five whole-design runs | the port's gated request valid, the arbiter's grant and its consumers miss by 633.2 ps (best -46.5 ps, on earlier RTL) |
 | Layout | partial | only cou_refresh and cou_cmd_arb laid out; cou_cmd_arb misses setup on its combinational grant |
 | Coverage gaps | open cover points | three cover points not reached and two unreachable by design (dv/cov/gaps.txt) |
