@@ -66,6 +66,8 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     row_gen/choice_cycle
    Stalled R channel, training      rready_stall_rows, row_adm_stall_vba,     (none)
    drain beside row streams         row_adm_stall_token, row_adm_crossed
+   Maintenance requester short of   train_short_of_entries                    c_space_during_training
+   a queue entry in training
    Weight rewrite, requests queued  weight_rewrite, weight_rewrite_rows,      c_weight_rewrite_queued,
                                     weight_rewrite_rows_mixed_id,             c_weight_rewrite_to_zero_queued
                                     weight_rewrite_zero, qos_arb/reweight
@@ -84,9 +86,11 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     row_read_latency_forced,                  c_excl_refresh_cap_row_head,
                                     qos_arb/vba_block
                                                                               c_refresh_cap_vba_closed
-   Aged-row token                   row_aged_pattern (the pattern at the      c_token_held, c_token_blocks_col
-                                    ports; the token is not built)
-                                                                              (gaps)
+   Aged-row token                   row_aged_pattern                          c_token_held, c_token_blocks_col,
+                                                                              c_token_holder_chosen,
+                                                                              c_token_follower_chosen,
+                                                                              c_token_beside_held_head
+                                                                              (c_token_lost_reserve a gap)
    Queues, drain, urgent writes     full_queues, write_read_load,             c_col_read_queue_full,
                                     read_behind_write_stream,                 c_col_read_queue_drained,
                                     col_sched/full_queues,                    c_col_write_queue_full,
@@ -152,19 +156,20 @@ any instance reaches it.
    ==================== =================== ==================================================
    cou_cov_hbmc         cou_hbmc            reset and retraining, first access after reset,
                                             APB error in core reset, weight rewrite, heads at a
-                                            VBA closed by refresh, WR_row held at a VBA closed
-                                            by its batch, drift updates
+                                            VBA closed by refresh, WR_row head held between the
+                                            two REFPB of its VBA, drift updates
    cou_cov_pc           cou_hbmc_pc         PHY command kinds and phases, WR_row with refresh
-                                            due, row read then column write, refresh paths,
-                                            ECC outcomes
+                                            due and the REFPB of its VBA that follows, row read
+                                            then column write, refresh paths, ECC outcomes
    cou_cov_port         cou_axi_port        SLVERR causes of reads and writes
    cou_cov_fifo         cou_axi_port_fifo   full and drained of every port FIFO
    cou_cov_credit       cou_qos_credit      column queue credits and reservations
    cou_cov_excl         cou_qos_excl        bank exclusion and claims
    cou_cov_col_queues   cou_col_sched       read and write queues, merge pool, drain, urgency
    cou_cov_row_queue    cou_row_gen_queue   row queue full, two rows on a VBA, drained
-   cou_cov_token        cou_qos_excl        aged-row token held and blocking columns, not
-                                            built in this release and listed as gaps
+   cou_cov_token        cou_row_gen_queue   aged-row token held, its holder and followers
+                                            chosen, holder beside a held column head, holder
+                                            without return space (a gap)
    ==================== =================== ==================================================
 
 The SLVERR causes are decoded in cou_cov_port from the address map and the
@@ -176,9 +181,7 @@ Cover points that cannot be reached
 -----------------------------------
 
 The cover points below are listed as gaps in dv/cov/gaps.txt. Each is
-unreachable in the built design, so the requirement that they stand for is
-not met by a test. Two of them, the aged-row token points, belong to a
-feature that is not built.
+unreachable in the built design, so no test reaches it.
 
 .. table:: Gaps
 
@@ -191,8 +194,19 @@ feature that is not built.
                                    PREA passes its check in phase 0 of the first cycle in
                                    which it is offered. The requirement of every command kind
                                    in both phases is therefore not met for PREA.
-   c_token_held,                   The aged-row token is not built in this release.
-   c_token_blocks_col
+   c_token_lost_reserve            Only a client row read needs return space, and a parked
+                                   row read neither takes nor keeps the token (interface
+                                   specification, Quality of service). A row read that is
+                                   not parked stays so until it starts, because a column
+                                   read reserves ahead of it only while its 64 slots stay
+                                   covered (section Outstanding bursts and flow control).
+                                   A holder therefore never loses its return space while it
+                                   waits. The RTL agrees: the token is taken and kept only
+                                   by the port's oldest unstarted row read while its port's
+                                   registered space flag is set, and that flag, prepared
+                                   from the row's fixed ring position and the oldest unsent
+                                   slot, is withheld only in the cycle after the row's own
+                                   choice, when the token has already been dropped.
    =============================== ==========================================================
 
 No other test puts a column command into phase 1, because all of them run
@@ -205,7 +219,7 @@ RD, RDA, WR and WRA of both paths into phase 1.
 Directed cover-point tests
 --------------------------
 
-The four tests below were written for cover points that the rest of the
+The five tests below were written for cover points that the rest of the
 suite does not reach. Each checks a rule of the interface specification as
 well as reaching its point.
 
@@ -242,62 +256,99 @@ well as reaching its point.
                                                        The hold must still be seen with training
                                                        active, and training must finish with
                                                        every bit at its true centre
+   train_short_of_      c_space_during_training        The ports reserve 16, 16, 16 and 15 read
+   entries                                             entries and the maintenance requester
+                                                       none, so a maintenance read is admitted
+                                                       only into an empty read queue and the
+                                                       second read of every sweep point waits
+                                                       for space. Training must finish within
+                                                       160,000 cycles with the PHY settings and
+                                                       TRAIN_RESULT that the specification's
+                                                       rules give on the model's eyes
    ==================== ============================== ==========================================
 
 Corner cases of the requirements
 --------------------------------
 
 Each corner case that the requirements name is reached on purpose by the
-test below, which also checks its outcome. The figure is the count that the
-test itself takes of the cover point's condition, or the test's own count of
-the case at the ports, in the run named.
+test below, which also checks its outcome. The figure is the count of each
+cover point in the coverage data of the run named, from a COVERAGE=1 build
+of the test's group (make sim-top TESTS=<group> COVERAGE=1) counted by
+dv/coverage.sh, followed where the test takes one by the test's own count of
+the case at the ports and the PHY.
 
 .. table:: Corner cases
 
-   =============================== ===================== ================================ ========================================
-   Corner case                     Test                  Cover points                     Figure reached
-   =============================== ===================== ================================ ========================================
-   WR_row to a bank pair whose     row_wr_refresh_batch  c_wr_row_refresh_due,            Seed 261: 46 WR_row admitted with a
-   partner bank has a per-bank                           c_wr_row_then_refresh_same_vba,  bank of the VBA owed refresh, the last
-   refresh due                                           c_wr_row_held_in_batch           109 cycles before REFPB A; 78 cycles
-                                                                                          with a WR_row head held at the closed
-                                                                                          VBA; 8 WR_row held across the batch
-   Drift update colliding with     train_drift_collide   c_drift_update_behind_read_      not counted in this round
-   read data returning on that                           data
-   byte
-   Weight rewrite while the port   weight_rewrite,       c_weight_rewrite_queued,         not counted in this round
-   has requests queued             weight_rewrite_zero   c_weight_rewrite_to_zero_
-                                                         queued
-   Row read followed by a column   row_col_mix           c_row_read_then_col_write        not counted in this round
+   =============================== ====================== ================================ ========================================
+   Corner case                     Test                   Cover points                     Figure reached
+   =============================== ====================== ================================ ========================================
+   WR_row to a bank pair whose     row_wr_refresh_batch   c_wr_row_refresh_due,            Seed 261: 46, 1 and 5 cycles. At the
+   partner bank has a per-bank                            c_wr_row_then_refresh_same_vba,  ports and the PHY, 46 WR_row admitted
+   refresh due                                            c_wr_row_held_in_batch           while the batch of VBA 1 was owed and
+                                                                                           not forced (44 ran before it, 2 after
+                                                                                           it), and 1 port's WR_row head held
+                                                                                           between REFPB A and REFPB B
+   Drift update colliding with     train_drift_collide    c_drift_update_behind_read_      Seed 1: 426, as many as the read
+   read data returning on that                            data                             main-tap updates of PC0, where four
+   byte                                                                                    ports stream reads; the test counts
+                                                                                           12 of 12 PC0 commits between client
+                                                                                           bursts
+   Weight rewrite while the port   weight_rewrite,        c_weight_rewrite_queued,         Seed 2 of each: 1 in weight_rewrite
+   has requests queued             weight_rewrite_zero    c_weight_rewrite_to_zero_        (QOS_WEIGHT2 from 1 to 8 with 33
+                                                          queued                           bursts of port 2 outstanding), 1 and 1
+                                                                                           in weight_rewrite_zero
+   Row read followed by a column   row_col_mix            c_row_read_then_col_write        Seeds 203 and 204: 4 each
    write on the same pseudo-
    channel
-   Reset under traffic followed    train_reset_traffic   c_reset_under_traffic,           not counted in this round
-   by retraining                                         c_reset_traffic_retrained
-   =============================== ===================== ================================ ========================================
+   Reset under traffic followed    train_reset_traffic    c_reset_under_traffic,           Seed 1: 1 and 1
+   by retraining                                          c_reset_traffic_retrained
+   =============================== ====================== ================================ ========================================
 
 Refresh owes, blocks and issues whole VBAs, and the interface specification
 (section Refresh) closes a VBA to admission from the offer of its batch to
-the second REFPB. A WR_row is therefore never admitted while bank A of its
-VBA refreshes and bank B is still due. The case is reached as a WR_row that
-is presented in that window and held at admission, which
-c_wr_row_held_in_batch in cou_cov_hbmc counts: a valid WR_row head at the
-arbiter whose VBA is closed by refresh. row_wr_refresh_batch keeps WR_row of
-all four ports queued to one VBA of PC0 with REF_CTRL at a cap of 1, so the
-VBA's batch is owed while WR_row are admitted and run first, and is then
-forced, which closes the VBA with WR_row heads waiting. It checks that no
-sequence of the VBA overlaps its batch, that WR_row admitted while the batch
-was owed ran before it, that WR_row presented before the first REFPB were
-answered after the second, and that every row reads back.
+the second REFPB. The partner-refresh case therefore takes two forms. A
+WR_row admitted while its VBA's batch is owed and not yet offered runs
+ahead of the batch, which c_wr_row_refresh_due counts at admission and
+c_wr_row_then_refresh_same_vba at the first REFPB of that WR_row's VBA that
+follows. A WR_row presented while bank A of its VBA refreshes and bank B is
+still due is held at admission, which c_wr_row_held_in_batch counts as a
+valid WR_row head at the arbiter whose VBA has had its REFPB A and not yet
+its REFPB B on the PHY command outputs.
 
-c_wr_row_refresh_due was reached only by chance in row_wr_refresh_due,
-whose WR_row go to random VBAs at a moderate load. The point needs a WR_row
-admitted to a VBA that is busy at the interval tick of its batch, and the
-stimulus and the cover point did not change between the run that reached it
-and the run that did not. In between, the registered refresh enable moved every
-interval tick by one cycle and the admission changes of the same round moved
-the row traffic. Either can lose such a coincidence, and the history of the
-tests and of dv/cov does not show which did. row_wr_refresh_batch reaches
-the point by construction.
+row_wr_refresh_batch keeps WR_row of all four ports queued to one VBA of
+PC0 with REF_CTRL at a cap of 1. The VBA is never idle, so its batch is owed
+from one interval tick, runs behind the WR_row admitted meanwhile, and is
+forced at the next tick. The test takes both cases from the ports and the
+PHY alone. The ticks follow from the last REFPB of the sweep after reset and
+T_REFIPB. A WR_row is admitted after its WLAST and before its B, and the test
+takes its B as the cycle of its admission, as row_wr_refresh_due does. It fails unless a WR_row admitted while the batch was owed
+and not forced ran before REFPB A, and unless some port's oldest WR_row not
+yet admitted at REFPB B had its data in before REFPB A. It also checks that
+the batch was forced and both REFPB were issued within the forced-batch
+bound, that no WR_row was admitted while the forced batch closed the VBA,
+that no sequence of the VBA overlaps the batch, that a WR_row whose ACT A
+came before the batch was forced ran before it, and that every row reads
+back. In seed 261 the batch was forced at cycle 12,885 and REFPB A and B
+came 72 and 77 cycles later, against the bound of 179. Two WR_row admitted
+while the batch was owed had not started when it was forced, and ran after
+it. The specification's sentence that such a WR_row runs first holds only
+while the batch is not forced, which its rules for a forced batch imply
+but do not state.
+
+The earlier c_wr_row_then_refresh_same_vba compared the refreshed VBA with
+the VBA admitted in the cycle before the REFPB grant, not with the VBA of
+the WR_row, so it could hit only by coincidence. It now keeps the WR_row's
+VBA in a register of the cover module until the first REFPB to that VBA.
+
+c_wr_row_refresh_due and c_wr_row_then_refresh_same_vba were reached in
+the run over both suites of section `Coverage results`_ and were not reached
+in the first run after the registered refresh enable was merged. Neither
+cover point nor the stimulus of row_wr_refresh_due changed in between, and
+the RTL of the two runs differs only in cou_refresh (the registered enable,
+which moves every interval tick by one cycle) and cou_row_gen_queue (rows
+that pass a row read that cannot reserve, and the fallback order of the row
+choice). In this release's row group, c_wr_row_refresh_due is also reached
+by chance in row_random seeds 221 and 243, and not in row_wr_refresh_due.
 
 Column queues full
 ------------------

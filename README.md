@@ -161,8 +161,8 @@ previous release, whose tests pass in this release's suite.
 | RD_row stream of port 1 at a 64 KB stride on VBA 7 of PC0 while port 3 (weight 2) issues 64-byte reads to that VBA and the drift tracker probes it (review finding 20) | each read within 600 cycles; probes within their interval | 150 and 147 reads, worst 120 cycles from ARVALID to the R beat, 0 over 600; 180 PC0 tracking bursts over about 40,600 cycles (seeds 1 and 2) | `make test-top` (row_one_vba_stream) |
 | A RD_row X and then a 64-byte read Z on PC0 of a weight-2 port while weight-8 and weight-4 ports stream rows, Z of another ID and of the same ID (review finding 21), 16 rounds each | each read within 600 cycles, R in ID order | Z of another ID worst 197 and 195 cycles, of the same ID 324 and 304 cycles, 0 order errors (seeds 262 and 263) | `make test-top` (row_then_col_read) |
 | Port 3 holds RREADY low with an unstartable RD_row on VBA 4 while port 1 reads that VBA and writes the row's block with a 64-byte write and a WR_row, and training starts during the stall (review findings 22 to 24) | read within 600 cycles; writes complete; the stalled row reads the new contents; training within 160,000 cycles after the drain | read 63 cycles; WR_row B 72 and 64-byte write B 188 cycles after AWVALID; 0 of 64 beats of the stalled row differ from the new contents after release; training 139,089 cycles with a 137-cycle drain (seed 264) | `make test-top` (rready_stall_others) |
-| WR_row to a VBA while its refresh batch is owed and while the batch closes it (the requirements' corner case) | row waits or goes first as specified, every interval held, data read back | 156 WR_row on VBA 1, 135 ended before the batch (43 admitted while it was owed), 21 started after it, 0 overlapping; 46 WR_row admissions with a bank of the VBA owed refresh; every beat read back (seed 261) | `make test-top` (row_wr_refresh_batch) |
-| Column read and write queues of both pseudo-channels filled (full_queues) | both queues of both pseudo-channels full, asserted by the test | with the maintenance reservation at 0, read queues full for 604 cycles and write queues for 374 on each pseudo-channel; at the reset reservations the peak is 62 and 30, the maintenance requester's two entries of each; urgent writes worst 24 cycles against 235 | `make test-top` (full_queues) |
+| WR_row to a VBA while its refresh batch is owed and while the batch closes it (the requirements' corner case) | row waits or goes first as specified, forced batch within its bound (179 cycles), every interval held, data read back | 156 WR_row on VBA 1; 46 admitted while the batch was owed and not forced, 44 of them ran before it and 2 after it because it was forced before their ACT A; 1 port's WR_row head held between REFPB A and REFPB B; REFPB B 77 cycles after the batch was forced; 0 overlapping; every beat read back (seed 261). Cover points c_wr_row_refresh_due 46, c_wr_row_then_refresh_same_vba 1, c_wr_row_held_in_batch 5 | `make sim-top TESTS=row COVERAGE=1` (row_wr_refresh_batch) |
+| Training while the maintenance requester can take only an empty read queue (ports reserve 16, 16, 16 and 15 read entries, the maintenance requester none) | training within 160,000 cycles with the outcome the specification's rules give | 146,514 cycles; PHY settings and TRAIN_RESULT as expected; the maintenance head short of a queue entry for 4,351 cycles on PC0 and 4,357 on PC1 while training ran (seed 271, c_space_during_training 8,708) | `make sim-top TESTS=row COVERAGE=1` (train_short_of_entries) || Column read and write queues of both pseudo-channels filled (full_queues) | both queues of both pseudo-channels full, asserted by the test | with the maintenance reservation at 0, read queues full for 604 cycles and write queues for 374 on each pseudo-channel; at the reset reservations the peak is 62 and 30, the maintenance requester's two entries of each; urgent writes worst 24 cycles against 235 | `make test-top` (full_queues) |
 | Four ports streaming 4 KB column reads, two per pseudo-channel | at least 1.8 beats per cycle, a target of the specification | 1.964 beats per cycle (0.490 to 0.492 per port), 1.89% and 1.74% of the cycles of PC0 and PC1 idle; 1.755 before the column scheduler's lead VBA | `make sim-top TESTS=ext` (read_stream_bw, seed 13) |
 | Refresh at its cap while column hits keep a bank open | batch within the stated bound (179 cycles), no deadlock | second REFPB at most 17 cycles after the batch was forced | `make test-top` (refresh_cap_hits) |
 | Refresh after a core reset alone, REFPB just before the reset | every bank keeps tRFCpb, every VBA refreshed before admission | 2 resets, intervals checked by the device model, sweep before the first client command | `make test-top` (refresh_core_reset) |
@@ -228,7 +228,7 @@ found by review, with its reason.
 | Aged-row token at train_start | feature not built | The admission model found that the token must be dropped at train_start, and the specification says so. In the RTL the token holds no column admission while training runs and no row is chosen then, but its holder keeps it after training ends instead of giving it up |
 | Return space freed in ring order | weakness | A port frees the slots of sent beats back to its ring in ring order, so while R beats of one ID pass those of another its free space is below the specification's F, and a column read or a row can wait longer than the specification requires. The limit of two parked rows among the four RD_row entries is kept by the ports from each other's registered parked flags, and a port's promote flag is raised the cycle after the column read reaches its queue head. The hold of a read head is a gated valid on the admission path, whose timing was not synthesized |
 | 64-byte read bound for reads queued deep | specification gap | The specification's sum is 507 cycles at the head of a port's queue and 556 behind a row read of its own ID, but 637 and 702 cycles for reads queued three and four deep on one port with a refresh batch in the wait (483 and 548 without), and 621 for a read behind two unstarted row reads of its port, above the 600-cycle target (doc/interface.rst, Latency bounds) |
-| Coverage gaps | open cover points | dv/cov/gaps.txt lists five cover points. Two are unreachable by construction: PREA in command phase 1 (the named point and its cross bin), because PREA is only the first command after a core reset, so the requirement of every command kind in both phases is not met for PREA. Three are not reached by this release's suite: c_wr_row_then_refresh_same_vba, whose property compares the refreshed VBA with the VBA admitted in the cycle before the REFPB grant rather than that of the WR_row, so it hits only by coincidence (row_wr_refresh_batch reaches c_wr_row_refresh_due and counts the refresh that follows by itself); c_token_lost_reserve (a token holder whose port loses its return space while it waits); and c_space_during_training (the maintenance requester short of a queue entry while training runs). The partner-refresh case is the cover point of a WR_row held at admission while its VBA's batch closes it (c_wr_row_held_in_batch), because the specification closes the whole VBA for its batch |
+| Coverage gaps | unreachable cover points | dv/cov/gaps.txt lists three cover points, each unreachable with its reason. PREA in command phase 1 (the named point and its cross bin) cannot occur, because PREA is only the first command after a core reset, so the requirement of every command kind in both phases is not met for PREA. c_token_lost_reserve (a token holder whose port loses its return space while it waits) cannot occur by the specification's rules, because a parked row read neither takes nor keeps the token and a row read that is not parked stays so until it starts. The partner-refresh case is reached as a WR_row admitted while its VBA's batch is owed (c_wr_row_refresh_due, c_wr_row_then_refresh_same_vba) and a WR_row head held between the two REFPB of the batch (c_wr_row_held_in_batch), because the specification closes the whole VBA for its batch. make coverage has not been run on this release's suite; the figures of the corner cases and of train_short_of_entries come from single runs of COVERAGE=1 group builds |
 | Row start and 64-byte read bound monitor (cou_bound_mon) | weakness | The monitor in every top-level test sees only the ports, the PHY commands and APB. It takes a row's start as the ACT A of its recognised sequence, and starts a row read's clock no earlier than the ACT A of its port's older row reads, so that clock can start a few cycles late by the time from an older row's choice to its ACT A. It checks 64-byte reads at the requirement's 600 cycles and only counts those above the specification's 507. Reads and rows outside the specification's cases (the recovery after a core reset, another port's 64-byte traffic, maintenance traffic, training, RREADY low, an older row read of the port, two refresh batches, weight 0, registers off reset) are left out and counted per rule in each test's log, so in tests with 64-byte traffic on several ports most reads are not checked |
 | Urgent-write bound check | weakness | full_queues and read_behind_write_stream take each write's admission from the admission output inside the design (tb_top.dut.adm_valid and adm), which is the specification's ordering point but not a port. The bound's hit-run term assumes that reads arriving later in the write's bank are not older than the capped run, which a long run of other banks' reads could break |
 | Unit input-to-output paths | weakness | Some units pass an input to an output without a register: the exact check of cou_timing (i_chk_row_bank to o_chk_row_ok, 12 endpoints, -460.6 ps in the unit run), the grant of cou_qos (i_req to o_req_grant, -1,197.0 ps, measured before o_col_claim was removed), i_rready to o_stat_rd_first in cou_axi_port (-139.3 ps), i_bank_open to o_bank_need in cou_row_gen (-64.3 ps on 16 endpoints in its unit run) and the grant of cou_cmd_arb (above). cou_refresh has none since it registers its enable and counter events. Their slack in the block depends on the neighbouring units and is measured only by a whole-design run |
