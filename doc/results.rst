@@ -134,9 +134,13 @@ same results in short.
      - X first in both seeds: ACT A of X 10 cycles and of E 65 cycles after the last MRS on PC1, no REFPB of either VBA about the choice, X not started before training, every R beat checked (seeds 301 and 302); fails (known issue)
      - ``make test-top`` (train_token_drop)
    * - WR_row to a VBA while its refresh batch is owed and while the batch closes it (the requirements' corner case)
-     - row waits or goes first as specified, every interval held, data read back
-     - 156 WR_row on VBA 1, 135 ended before the batch (43 admitted while it was owed), 21 started after it, 0 overlapping; 46 WR_row admissions with a bank of the VBA owed refresh; every beat read back (seed 261)
-     - ``make test-top`` (row_wr_refresh_batch)
+     - row waits or goes first as specified, forced batch within its bound (179 cycles), every interval held, data read back
+     - 156 WR_row on VBA 1; 46 admitted while the batch was owed and not forced, 44 of them ran before it and 2 after it because it was forced before their ACT A; 1 port's WR_row head held between REFPB A and REFPB B; REFPB B 77 cycles after the batch was forced; 0 overlapping; every beat read back (seed 261). Cover points c_wr_row_refresh_due 46, c_wr_row_then_refresh_same_vba 1, c_wr_row_held_in_batch 5
+     - ``make sim-top TESTS=row COVERAGE=1`` (row_wr_refresh_batch)
+   * - Training while the maintenance requester can take only an empty read queue (ports reserve 16, 16, 16 and 15 read entries, the maintenance requester none)
+     - training within 160,000 cycles with the outcome the specification's rules give
+     - 146,514 cycles; PHY settings and TRAIN_RESULT as expected; the maintenance head short of a queue entry for 4,351 cycles on PC0 and 4,357 on PC1 while training ran (seed 271, c_space_during_training 8,708)
+     - ``make sim-top TESTS=row COVERAGE=1`` (train_short_of_entries)
    * - Column read and write queues of both pseudo-channels filled (full_queues)
      - both queues of both pseudo-channels full, asserted by the test
      - with the maintenance reservation at 0, read queues full for 604 cycles and write queues for 374 on each pseudo-channel; at the reset reservations the peak is 62 and 30, the maintenance requester's two entries of each; urgent writes worst 24 cycles against 235
@@ -352,8 +356,8 @@ README lists each in one line.
      - specification gap
      - The specification's sum is 507 cycles at the head of a port's queue and 556 behind a row read of its own ID, but 637 and 702 cycles for reads queued three and four deep on one port with a refresh batch in the wait (483 and 548 without), and 621 for a read behind two unstarted row reads of its port, above the 600-cycle target (doc/interface.rst, Latency bounds)
    * - Coverage gaps
-     - open cover points
-     - dv/cov/gaps.txt lists five cover points. Two are unreachable by construction: PREA in command phase 1 (the named point and its cross bin), because PREA is only the first command after a core reset, so the requirement of every command kind in both phases is not met for PREA. Three are not reached by this release's suite: c_wr_row_then_refresh_same_vba, whose property compares the refreshed VBA with the VBA admitted in the cycle before the REFPB grant rather than that of the WR_row, so it hits only by coincidence (row_wr_refresh_batch reaches c_wr_row_refresh_due and counts the refresh that follows by itself); c_token_lost_reserve (a token holder whose port loses its return space while it waits); and c_space_during_training (the maintenance requester short of a queue entry while training runs). The partner-refresh case is the cover point of a WR_row held at admission while its VBA's batch closes it (c_wr_row_held_in_batch), because the specification closes the whole VBA for its batch
+     - unreachable cover points
+     - dv/cov/gaps.txt lists three cover points, each unreachable with its reason. PREA in command phase 1 (the named point and its cross bin) cannot occur, because PREA is only the first command after a core reset, so the requirement of every command kind in both phases is not met for PREA. c_token_lost_reserve (a token holder whose port loses its return space while it waits) cannot occur by the specification's rules, because a parked row read neither takes nor keeps the token and a row read that is not parked stays so until it starts. The partner-refresh case is reached as a WR_row admitted while its VBA's batch is owed (c_wr_row_refresh_due, c_wr_row_then_refresh_same_vba) and a WR_row head held between the two REFPB of the batch (c_wr_row_held_in_batch), because the specification closes the whole VBA for its batch. make coverage has not been run on this release's suite; the figures of the corner cases and of train_short_of_entries come from single runs of COVERAGE=1 group builds
    * - Row start and 64-byte read bound monitor (cou_bound_mon)
      - weakness
      - The monitor in every top-level test sees only the ports, the PHY commands and APB. It takes a row's start as the ACT A of its recognised sequence, and starts a row read's clock no earlier than the ACT A of its port's older row reads, so that clock can start a few cycles late by the time from an older row's choice to its ACT A. It checks 64-byte reads at the requirement's 600 cycles and only counts those above the specification's 507. Reads and rows outside the specification's cases (the recovery after a core reset, another port's 64-byte traffic, maintenance traffic, training, RREADY low, an older row read of the port, two refresh batches, weight 0, registers off reset) are left out and counted per rule in each test's log, so in tests with 64-byte traffic on several ports most reads are not checked

@@ -155,7 +155,8 @@ were measured on the RTL their text names.
 | Column read and write queues full on both pseudo-channels | reached and asserted | read queues full 604 cycles, write queues 374 | `make test-top` (full_queues) |
 | Four ports streaming 4 KB column reads | at least 1.8 beats per cycle (specification) | 1.964 beats per cycle | `make test-top` (read_stream_bw) |
 | Refresh at its cap under column hits | batch within 179 cycles | 17 cycles | `make test-top` (refresh_cap_hits) |
-| WR_row while its VBA's batch is owed or running | waits or goes first as specified, data read back | 156 WR_row, 0 overlapping a batch, every beat read back | `make test-top` (row_wr_refresh_batch) |
+| WR_row while its VBA's batch is owed or running | waits or goes first as specified, data read back | 46 admitted while owed, a head held between the two REFPB, 0 overlapping, every beat read back | `make test-top` (row_wr_refresh_batch) |
+| Training while the maintenance requester lacks a queue entry | training within 160,000 cycles | 146,514 cycles, settings as expected | `make test-top` (train_short_of_entries) |
 | Admission model counterexamples (crossed IDs, stalled R) | no deadlock, R in ID order | 12 rounds, 7,032 beats checked, 0 errors | `make test-top` (row_adm_crossed) |
 | Stalled R channel beside other ports' reads, writes and training | read within 600, writes done, training finishes | read 63 cycles, writes done, training 139,089 cycles | `make test-top` (rready_stall_others) |
 | Aged-row token dropped at train_start | the free token goes to the earliest aged row after training | the old holder is chosen first, missed (known issue) | `make test-top` (train_token_drop) |
@@ -171,7 +172,7 @@ were measured on the RTL their text names.
 | Unit testbenches | all pass | 227 of 227 runs | `make test-unit` |
 | SymbiYosys proofs, six properties of the requirements | proved at small sizes | 16 of 16 proofs; depths in doc/formal.rst | `make formal` |
 | Planted faults (deliberate test bugs, 52 rows) | every one caught, at most two waived | 50 killed, M37 proved equivalent, M56 waived | `make mutants-ci` |
-| Line and branch coverage of rtl/ | at least 90% each | 99.4% lines, 98.1% branches; 5 cover points listed | `make coverage` |
+| Line and branch coverage of rtl/ | at least 90% each | 99.4% lines, 98.1% branches; 3 unreachable cover points listed | `make coverage` |
 | Murphi ordering models | no error | 147,153 and 205,572 states, no error | `make model` |
 | CI time | aim of 30 minutes | 25.0 minutes | `make ci` |
 | Whole-design synthesis, ASAP7 | reported | 1,024,460 cells, 128,605 flops, 134,028 um2 and 138 macros | `make synth` |
@@ -196,7 +197,7 @@ analysis of each.
 | Read behind two unstarted row reads of its port | specification gap | the specification's sum is 621 cycles |
 | Setup timing at 533 MHz | missed after five whole-design runs | the port's gated request valid, the arbiter's grant and its consumers miss by 633.2 ps (best -46.5 ps, on earlier RTL) |
 | Layout | partial | only cou_refresh and cou_cmd_arb laid out; cou_cmd_arb misses setup on its combinational grant |
-| Coverage gaps | open cover points | three cover points not reached and two unreachable by design (dv/cov/gaps.txt) |
+| Coverage gaps | unreachable cover points | PREA in phase 1 (named point and cross bin) and c_token_lost_reserve cannot occur by the specification's rules (dv/cov/gaps.txt) |
 | Drift at three times the rate | limit | taps trail by up to 2.30 taps, above the two taps stated for one tap per 10 us |
 | QoS service bound with debt | limit | proved only at reduced widths, and the top-level tests run with the age cap on |
 | make formal under load | limit | three proofs can pass the 720 s limit at a load above 40 |
