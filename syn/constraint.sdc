@@ -12,7 +12,14 @@
 set core_period 1876
 set apb_period  10000
 
-create_clock -name core_clk -period $core_period [get_ports i_clk]
+# cou_addr_map has no clock of its own. It is timed against a virtual core
+# clock, so that its ports can carry the delays of the registers around it.
+set core_clock_port [get_ports -quiet i_clk]
+if {[llength $core_clock_port] > 0} {
+  create_clock -name core_clk -period $core_period $core_clock_port
+} else {
+  create_clock -name core_clk -period $core_period
+}
 
 set apb_clock_port [get_ports -quiet i_pclk]
 if {[llength $apb_clock_port] > 0} {
@@ -28,7 +35,7 @@ if {[llength $apb_clock_port] > 0} {
 # -----------------------------------------------------------------------------
 # Port groups
 # -----------------------------------------------------------------------------
-set clock_ports [list [get_ports i_clk]]
+set clock_ports [list $core_clock_port]
 if {[llength $apb_clock_port] > 0} {
   lappend clock_ports $apb_clock_port
 }
@@ -184,4 +191,21 @@ if {$unit_name eq "cou_cmd_arb"} {
   unit_output_delay 770.0 {o_rg_col_grant}
   unit_output_delay 325.1 {o_ref_grant}
   unit_output_delay 211.2 {o_recovered}
+}
+
+if {$unit_name eq "cou_addr_map"} {
+  set unit_budgets 1
+
+  # The AR and AW fields come straight from the block's AXI ports, which
+  # keep the half-period input delay of the block.
+  unit_input_delay $core_io_max {i_addr* i_len* i_size* i_burst* i_user*}
+
+  # The partition leaves a register of cou_regs_cfg with no logic
+  # (reg_to_out to o_partition, 111.1 ps, in the cou_regs_cfg unit run).
+  unit_input_delay 111.1 {i_partition*}
+
+  # Every decode output is written into an AR or AW skid-buffer entry of
+  # cou_axi_port through the entry's write-enable mux (in_to_reg of i_data,
+  # 85.6 ps, in the cou_axi_port_fifo unit run).
+  unit_output_delay 85.6 {o_pc o_row o_error o_pieces*}
 }

@@ -92,7 +92,18 @@ set timing {}
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     foreach {class filter} $classes {
-      set ends [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack {*}$filter]
+      # A unit without registers (cou_addr_map) has no register classes
+      set empty 0
+      foreach {option objects} $filter {
+        if {[llength $objects] == 0} {
+          set empty 1
+        }
+      }
+      if {$empty} {
+        set ends {}
+      } else {
+        set ends [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack {*}$filter]
+      }
       if {[llength $ends] == 0} {
         set slack none
       } else {
