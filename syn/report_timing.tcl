@@ -117,7 +117,7 @@ if {$::env(COU_TOP) ne "cou_hbmc" && [info exists core_io_max] && !$unit_budgets
   array set port_delay {}
   foreach port [concat $data_inputs [all_outputs]] {
     set name [get_full_name $port]
-    if {[string match *apb* $name] || [string match {[io]_p*} $name]} {
+    if {[string match *apb* $name] || [regexp {^[io]_p(clk|rst_n|sel|enable|write|addr|wdata|rdata|ready|slverr)\M} $name]} {
       continue
     }
     regsub {\[[0-9]+\]$} $name {} bus
