@@ -1839,22 +1839,28 @@ the exception on the minimum side. Each leaves a synchronizer flop on its own
 clock, so its minimum input delay is that flop's clock-to-output delay at the
 fast corner, 45.3 ps (a DFFHQNx1 with an INVx1 on the 3.9 fF port load, timed
 with OpenSTA on the FF libraries). The whole design (about 900,000 cells) and
-its large units are not laid out here.
+its large units are not laid out here. Two kinds of unit take other port
+delays, also from syn/constraint.sdc: cou_cmd_arb and cou_addr_map, whose
+paths run from input to output by design (Command arbiter budgets and
+Address mapper budgets below).
 
 After the flow's final report, syn/pnr_check.tcl reads the routed database,
 the extracted parasitics and the constraint file with clocks propagated,
 and checks both corners. A unit passes when every signal net is routed, the
 router's DRC report lists no violation, and no path has a negative setup or
 hold slack at either corner. The worst path of each class is written beside
-the verdict.
+the verdict. A unit without registers (cou_addr_map) has only the
+input-to-output class, and the classes that start or end at a register are
+reported as having no path.
 
 Routed units
 ------------
 
-The results of the units laid out so far are given below. Area counts every
-placed cell except fillers, taps and end caps. The cou_cmd_arb row is from
-the RTL and constraints before this release, with half the period on every
-port and no minimum delay on the reset.
+The results of the units laid out so far are given below, one run of
+``syn/pnr.sh`` per unit on two cores. Area counts every placed cell except
+fillers, taps and end caps. The cou_cmd_arb row is from the RTL and
+constraints before this release, with half the period on every port and no
+minimum delay on the reset.
 
 .. table:: Routed units (make pnr)
 
@@ -1863,6 +1869,9 @@ port and no minimum delay on the reset.
    ============ ====== ======== ===== ======== ======= ======== ======= ==== ======== =======
    cou_refresh  1,372  184.9    42.4% +155.6   +4.2    +581.0   +1.8    0    0        pass
    cou_cmd_arb  1,197  124.3    64.8% -670.5   +6.0    -308.6   -1.2    0    0        fail
+   cou_apb_cdc  815    110.0    46.1% -92.6    +12.4   -43.8    +2.5    0    0        fail
+   cou_addr_map 398    38.3     45.0% +51.7    +66.3   +481.8   +31.5   0    0        pass
+   cou_regs     11,980 1,545.9  46.2% -155.1   +31.1   -76.7    +18.4   0    0        fail
    ============ ====== ======== ===== ======== ======= ======== ======= ==== ======== =======
 
 cou_refresh passes since it registers CTRL.refresh_en and its two counter
@@ -1884,6 +1893,32 @@ Before the change the same flow gave 1,433 cells and -233.3 ps WC on
 i_refresh_en to o_bank_need, a path with no budget under half-period port
 delays. At the fast corner the routed unit has +581.0 ps of setup slack and
 +1.8 ps of hold slack (i_timing to rfc_left_r).
+
+cou_addr_map passes with the budgets given below (Address mapper budgets).
+Its worst setup path runs from i_size through the illegal-burst check to
+o_error, with +51.7 ps at the slow corner and +481.8 ps at the fast corner.
+Its worst hold path, i_addr to o_pc, has +66.3 ps and +31.5 ps.
+
+cou_apb_cdc fails setup on one path from input to output. The core-side
+request o_reg_req is ANDed with i_rst_n (APB bridge above), so the
+reset reaches the port through one gate, and under half-period port delays
+the path has no budget. It misses by 92.6 ps at the slow corner and by
+43.8 ps at the fast corner. Register to register has +1,495.6 ps, input to
+register +679.9 ps and register to output +620.7 ps at the slow corner, and
+hold passes at both corners (+12.4 ps and +2.5 ps, i_reg_rdata to
+rdata_r). The path is in the RTL and is not changed in this release.
+
+cou_regs fails setup on the training result request. o_res_req and
+o_res_addr are decoded from i_reg_req and i_reg_addr with no register,
+because the training engine returns the word in the acknowledge cycle
+(Register file above). i_reg_req to o_res_req misses by 155.1 ps at the
+slow corner and by 76.7 ps at the fast corner. In the block this is one
+path from the request logic of cou_apb_cdc through cou_regs to the result
+store of cou_maint, and laid out alone it has no budget under half-period
+port delays. Register to register has +912.1 ps, input to register +36.6 ps
+(i_reg_addr to rdata_r) and register to output +407.2 ps at the slow
+corner, and hold passes at both corners (+31.1 ps and +18.4 ps). The path
+is in the RTL and is not changed in this release.
 
 Command arbiter budgets
 -----------------------
@@ -1958,6 +1993,34 @@ upper bound on the block path. The run of cou_hbmc_cmd, which times the
 same chain through cou_row_gen, cou_cmd_arb and cou_timing without budgets,
 has +338.8 ps at cou_timing. The layout of cou_cmd_arb was not run again
 with the budgets.
+
+Address mapper budgets
+----------------------
+
+cou_addr_map is combinational, and each cou_axi_port holds two of them, one
+for AR and one for AW. syn/constraint.sdc times it against a virtual core
+clock at the block's period. Its burst fields come straight from the
+block's AXI ports, so they keep the block's half-period input delay. The
+partition leaves a register of cou_regs_cfg with no logic, and every output
+is written into a skid-buffer entry of cou_axi_port through the entry's
+write-enable mux. The delays come from unit runs of syn/synth.sh
+(``syn/synth.sh BUILD cou_regs_cfg cou_axi_port_fifo``, the .ports report
+of each top) at the slow corner before placement, and leave 852.4 ps from
+a burst field to the skid buffer. The minimum delays stay at zero. The
+budgets are listed below.
+
+.. table:: cou_addr_map port budgets
+
+   ======================================== ===== ======== =====================================
+   Ports                                    Dir   Delay ps Source
+   ======================================== ===== ======== =====================================
+   i_addr, i_len, i_size, i_burst, i_user   in    938.0    half the period, the block's AXI
+                                                           port budget
+   i_partition                              in    111.1    partition_r of cou_regs_cfg to
+                                                           o_partition
+   o_pc, o_row, o_error, o_pieces           out   85.6     i_data of cou_axi_port_fifo to its
+                                                           entry register
+   ======================================== ===== ======== =====================================
 
 Netlist checks
 --------------
