@@ -131,7 +131,7 @@ same results in short.
      - ``make test-top`` (rready_stall_others)
    * - Port 1's RD_row X on VBA 1 of PC0 held off by 64-byte reads of ports 0 and 2 until it takes the aged-row token (ROW_AGE 1000), train_start written while those reads drain, and port 3's older RD_row E on VBA 2, parked while port 3 holds RREADY low, released during training and promoted by a 64-byte read of its ID
      - the holder drops the token at train_start, so after training the token goes to E as the earliest admitted aged row and E's sequence starts before X's
-     - X first in both seeds: ACT A of X 10 cycles and of E 65 cycles after the last MRS on PC1, no REFPB of either VBA about the choice, X not started before training, every R beat checked (seeds 301 and 302); fails (known issue)
+     - E first in both seeds: ACT A of E 10 cycles and of X 95 cycles after the last MRS on PC1, 0 REFPB of either VBA about the choice, training 139,472 and 139,473 cycles, every R beat checked (seeds 301 and 302). Before the token was dropped at train_start, X went first (ACT A at 10, E at 65)
      - ``make test-top`` (train_token_drop)
    * - WR_row to a VBA while its refresh batch is owed and while the batch closes it (the requirements' corner case)
      - row waits or goes first as specified, forced batch within its bound (179 cycles), every interval held, data read back

@@ -159,7 +159,7 @@ were measured on the RTL their text names.
 | Training while the maintenance requester lacks a queue entry | training within 160,000 cycles | 146,514 cycles, settings as expected | `make test-top` (train_short_of_entries) |
 | Admission model counterexamples (crossed IDs, stalled R) | no deadlock, R in ID order | 12 rounds, 7,032 beats checked, 0 errors | `make test-top` (row_adm_crossed) |
 | Stalled R channel beside other ports' reads, writes and training | read within 600, writes done, training finishes | read 63 cycles, writes done, training 139,089 cycles | `make test-top` (rready_stall_others) |
-| Aged-row token dropped at train_start | the free token goes to the earliest aged row after training | the old holder is chosen first, missed (known issue) | `make test-top` (train_token_drop) |
+| Aged-row token dropped at train_start | the free token goes to the earliest aged row after training | that row starts first (ACT A +10 cycles, old holder +95) | `make test-top` (train_token_drop) |
 | Core reset under row traffic, access in the first cycle after it | accepted and completed | all three accepted in the first cycle, data checked | `make test-top` (reset_mid_row_stream) |
 | Training, every bit centered | within one tap of the true center | worst 0.99 taps, 20 of 20 seeds | `make test-top` (train_center) |
 | Training time | at most 160,000 cycles (specification) | 139,633 cycles | `make test-top` (train_center) |
