@@ -108,10 +108,10 @@ with the outcome on the design as it stands.
    === ================================ ======== ================================= ===================================
    1   Training starts while a client   high     Client heads are stopped while    qos_arb/train_stop (unit), ordering
        row head holds a claim on VBA 7.          training runs. Claims are gone,   model (make model),
-       The claim outlives the stopped            and no row holds the aged-row     train_claim_vba7 (top level),
-       client and blocks the                     token during training             train_token_drop (top level, a
-       maintenance writes of training                                              known failure until the holder
-       in the same VBA, so training                                                drops the token at train_start)
+       The claim outlives the stopped            and no row holds the aged-row     train_claim_vba7 and
+       client and blocks the                     token during training             train_token_drop (top level)
+       maintenance writes of training
+       in the same VBA, so training
        never ends.
    2   A port that withholds W data     high     Each port owns write-buffer space withheld_w (top level)
        after many AWs fills the shared           in each pseudo-channel, enough
@@ -364,10 +364,10 @@ leaves open: the token holder and a promoted row bring the rows they must
 follow in block order, a promotion covers the port's unstarted rows ahead
 of the promoted one, a port's own WR_row to the block of its queued RD_row
 waits at admission, and the token is dropped while training runs. They are
-given in Ordering models, section Counterexamples and rules. The first three
-are built. The token is not dropped at train_start in the RTL: it holds no
-column admission while training runs, no row is chosen then, and the holder
-keeps it afterwards.
+given in Ordering models, section Counterexamples and rules. All four are
+built. The holder drops the token when training starts, no row takes it
+while training runs, and train_token_drop checks at the PHY that the free
+token goes to the earliest aged row after training.
 
 .. table:: Findings of the review of the row choice change
 
@@ -421,10 +421,9 @@ keeps it afterwards.
    24  A port stalls R while holding an medium   Training drains only chosen and   rready_stall_rows and
        unstartable RD_row, and                   running sequences and the column  rready_stall_others (top level),
        train_start stops admission and           queues. Unchosen rows stay queued with training started during the
-       waits for the back end to drain.          and are not chosen until training stall; train_token_drop (top level,
-       The row never starts, so                  ends, and no row holds the token  a known failure until the token is
-       training never runs.                      while training runs               dropped at train_start); train_rows
-                                                                                   (maint unit) and train_hold
+       waits for the back end to drain.          and are not chosen until training stall; train_token_drop (top
+       The row never starts, so                  ends, and no row holds the token  level); train_rows (maint unit),
+       training never runs.                      while training runs               train_hold and the token drop test
                                                                                    (row_gen unit); admission model
                                                                                    scenario 2 with training, and
                                                                                    variant admission_token_in_training
