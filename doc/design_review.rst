@@ -423,11 +423,11 @@ token goes to the earliest aged row after training.
        train_start stops admission and           queues. Unchosen rows stay queued with training started during the
        waits for the back end to drain.          and are not chosen until training stall; train_token_drop (top
        The row never starts, so                  ends, and no row holds the token  level); train_rows (maint unit),
-       training never runs.                      while training runs               train_hold and the token drop test
-                                                                                   (row_gen unit); admission model
-                                                                                   scenario 2 with training, and
-                                                                                   variant admission_token_in_training
-                                                                                   (make model)
+       training never runs.                      while training runs               train_hold and token_train (row_gen
+                                                                                   unit); admission model scenario 2
+                                                                                   with training, and variant
+                                                                                   admission_token_in_training (make
+                                                                                   model)
    === ================================ ======== ================================= ===================================
 
 The read bound of the interface specification, restated on these rules,
