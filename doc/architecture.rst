@@ -136,6 +136,14 @@ is free again once its beat has been sent on R, and freed slots return to the
 ring in ring order. B is sent for the oldest complete burst of an ID once
 WLAST has arrived and every piece has been admitted.
 
+The read side is split in two. cou_axi_port_rd keeps the burst table, the ID
+order, the reservation of each pseudo-channel and the choice of the next
+burst for R. cou_axi_port_rout holds the return-buffer RAMs with their fill
+and error flags, the beat context of the burst on R, the RAM read stage and
+the three-entry output queue that counts each burst's latency. The burst
+table hands a chosen burst's fields to the context when the context is
+free, and the context reports its burst and its last beat back.
+
 Address mapper and firewall
 ---------------------------
 

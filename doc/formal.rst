@@ -1577,7 +1577,7 @@ machine, with the results listed below.
      - fv_qos, bmc3, 30, at 7-bit deficits
      - Caught at step 26 (service bound)
    * - F16
-     - cou_axi_port_rd.sv
+     - cou_axi_port_rout.sv
      - The back end's error flag of a slot is dropped from RRESP
      - fv_axi_rd_order, bmc3, 14
      - Caught at step 12 (engine verdict, check not named)

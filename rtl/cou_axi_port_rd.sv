@@ -1,5 +1,5 @@
 // =============================================================================
-// cou_axi_port_rd.sv : read bursts, return buffer and R ordering
+// cou_axi_port_rd.sv : read burst table, return space and R order
 // =============================================================================
 
 module cou_axi_port_rd
@@ -76,9 +76,7 @@ module cou_axi_port_rd
   localparam int PIECE_W = 7;
   localparam int NUM_IDS = 1 << AXI_ID_W;
   localparam int OUT_DEPTH = 3;
-  localparam int OUT_W = 2;
 
-  typedef logic [PAGE_W-1:0] page_addr_t;
   typedef logic [PIECE_W-1:0] piece_cnt_t;
   typedef logic [LAT_W-1:0] stamp_t;
   typedef logic [MAX_BURSTS-1:0] burst_vec_t;
@@ -104,41 +102,37 @@ module cou_axi_port_rd
   // Burst table
   // ===========================================================================
   // Control bits
-  burst_vec_t                valid_r;
-  burst_vec_t                ready_r;
-  burst_vec_t                selected_r;
-  burst_vec_t                blocked_r;
-  burst_vec_t                ovf_r;
+  burst_vec_t              valid_r;
+  burst_vec_t              ready_r;
+  burst_vec_t              selected_r;
+  burst_vec_t              blocked_r;
+  burst_vec_t              ovf_r;
 
   // Admission and start of each burst, and the older bursts of its ID
-  burst_vec_t                slot_set_r;
-  burst_vec_t                adm_all_r;
-  burst_vec_t                started_r;
-  burst_vec_t                id_wait_r;
-  burst_vec_t                id_unstarted_r;
-  burst_vec_t                older_r        [MAX_BURSTS];
+  burst_vec_t              slot_set_r;
+  burst_vec_t              adm_all_r;
+  burst_vec_t              started_r;
+  burst_vec_t              id_wait_r;
+  burst_vec_t              id_unstarted_r;
+  burst_vec_t              older_r        [MAX_BURSTS];
 
   // Payload, written at AR acceptance
-  axi_id_t                   tbl_id_r       [MAX_BURSTS];
-  axi_addr_t                 tbl_addr_r     [MAX_BURSTS];
-  logic       [         7:0] tbl_len_r      [MAX_BURSTS];
-  logic       [         2:0] tbl_size_r     [MAX_BURSTS];
-  logic       [         1:0] tbl_burst_r    [MAX_BURSTS];
-  logic                      tbl_pc_r       [MAX_BURSTS];
-  logic                      tbl_error_r    [MAX_BURSTS];
-  logic                      tbl_row_r      [MAX_BURSTS];
-  rb_slot_t                  tbl_slot_r     [MAX_BURSTS];
-  piece_cnt_t                tbl_pieces_r   [MAX_BURSTS];
-  stamp_t                    tbl_stamp_r    [MAX_BURSTS];
-  burst_t                    tbl_pred_r     [MAX_BURSTS];
+  axi_id_t                 tbl_id_r       [MAX_BURSTS];
+  axi_addr_t               tbl_addr_r     [MAX_BURSTS];
+  logic       [       7:0] tbl_len_r      [MAX_BURSTS];
+  logic       [       2:0] tbl_size_r     [MAX_BURSTS];
+  logic       [       1:0] tbl_burst_r    [MAX_BURSTS];
+  logic                    tbl_pc_r       [MAX_BURSTS];
+  logic                    tbl_error_r    [MAX_BURSTS];
+  logic                    tbl_row_r      [MAX_BURSTS];
+  rb_slot_t                tbl_slot_r     [MAX_BURSTS];
+  piece_cnt_t              tbl_pieces_r   [MAX_BURSTS];
+  stamp_t                  tbl_stamp_r    [MAX_BURSTS];
+  burst_t                  tbl_pred_r     [MAX_BURSTS];
 
   // Youngest outstanding burst of each ID
-  logic                      tail_valid_r   [   NUM_IDS];
-  burst_t                    tail_idx_r     [   NUM_IDS];
-
-  // Return-buffer slot state, one ring per bank
-  logic       [RB_SLOTS-1:0] filled_r       [    NUM_PC];
-  logic       [RB_SLOTS-1:0] slot_err_r     [    NUM_PC];
+  logic                    tail_valid_r   [   NUM_IDS];
+  burst_t                  tail_idx_r     [   NUM_IDS];
 
   // ===========================================================================
   // AR acceptance
@@ -146,18 +140,18 @@ module cou_axi_port_rd
   // An AR is accepted whenever a burst-table entry is free, because its
   // return space is reserved only when each read starts. The burst decode is
   // registered, and the burst is queued for its splitter in the next cycle.
-  logic                      table_free;
-  burst_t                    alloc_idx;
-  logic                      ar_fire;
-  logic                      acc_valid;
-  burst_t                    acc_idx;
-  logic                      acc_pc;
-  logic                      acc_error;
-  piece_cnt_t                acc_pieces;
-  logic                      acc_alloc;
-  logic                      acc_row_r;
-  logic       [  NUM_PC-1:0] advance;
-  rb_slot_t   [  NUM_PC-1:0] free_slot;
+  logic                    table_free;
+  burst_t                  alloc_idx;
+  logic                    ar_fire;
+  logic                    acc_valid;
+  burst_t                  acc_idx;
+  logic                    acc_pc;
+  logic                    acc_error;
+  piece_cnt_t              acc_pieces;
+  logic                    acc_alloc;
+  logic                    acc_row_r;
+  logic       [NUM_PC-1:0] advance;
+  rb_slot_t   [NUM_PC-1:0] free_slot;
 
   always_comb begin
     table_free = 1'b0;
@@ -191,55 +185,21 @@ module cou_axi_port_rd
   end
 
   // ===========================================================================
-  // R context: the burst on the R channel, or the next one to start
+  // R channel: the next burst for the beat context
   // ===========================================================================
-  logic             ctx_valid_r;
-  burst_t           ctx_idx_r;
-  axi_id_t          ctx_id_r;
-  logic             ctx_pc_r;
-  logic             ctx_error_r;
-  page_addr_t       ctx_addr_r;
-  logic       [3:0] ctx_wrap_len_r;
-  logic       [7:0] ctx_left_r;
-  logic       [2:0] ctx_size_r;
-  logic       [1:0] ctx_burst_r;
-  rb_slot_t         ctx_slot_r;
-  logic             ctx_first_r;
-  stamp_t           ctx_stamp_r;
-  logic             ctx_ovf_r;
-
-  logic             out_credit;
-  logic             ctx_data_ready;
-  logic             issue;
-  logic             issue_last;
-  logic             finish;
-  logic             ctx_free;
-  page_addr_t       beat_next;
-  logic             beat_new_block;
-  logic             release_slot;
-  logic             ring_release;
-  logic             ring_release_pc;
-  rb_slot_t         ring_release_slot;
-
-  cou_axi_port_beat u_beat (
-      .i_addr     (ctx_addr_r),
-      .i_wrap_len (ctx_wrap_len_r),
-      .i_size     (ctx_size_r),
-      .i_burst    (ctx_burst_r),
-      .o_next     (beat_next),
-      .o_new_block(beat_new_block)
-  );
-
-  assign ctx_data_ready = ctx_error_r || filled_r[ctx_pc_r][ctx_slot_r];
-  assign issue          = ctx_valid_r && out_credit && ctx_data_ready;
-  assign issue_last     = (ctx_left_r == '0);
-  assign finish         = issue && issue_last;
-  assign ctx_free       = !ctx_valid_r || finish;
-  assign release_slot   = issue && !ctx_error_r && (issue_last || beat_new_block);
-
   // Candidate selection, round robin over ready heads of their IDs. A burst
   // whose predecessor sits in the context may be picked, because it loads
   // only when that predecessor finishes.
+  logic       ctx_valid;
+  burst_t     ctx_idx;
+  axi_id_t    ctx_id;
+  logic       ctx_free;
+  logic       issue_first;
+  logic       finish;
+  logic       ring_release;
+  logic       ring_release_pc;
+  rb_slot_t   ring_release_slot;
+
   burst_vec_t candidate;
   burst_vec_t candidate_high;
   burst_vec_t rr_mask_r;
@@ -250,7 +210,7 @@ module cou_axi_port_rd
   always_comb begin
     for (int e = 0; e < MAX_BURSTS; e++) begin
       candidate[e] = valid_r[e] && ready_r[e] && adm_all_r[e] && !selected_r[e]
-                  && (!blocked_r[e] || (ctx_valid_r && (tbl_pred_r[e] == ctx_idx_r)));
+                  && (!blocked_r[e] || (ctx_valid && (tbl_pred_r[e] == ctx_idx)));
     end
   end
 
@@ -282,46 +242,49 @@ module cou_axi_port_rd
     end
   end
 
-  // Context registers
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ctx_valid_r <= 1'b0;
-    end else if (load_ctx) begin
-      ctx_valid_r <= 1'b1;
-    end else if (finish) begin
-      ctx_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (load_ctx) begin
-      ctx_idx_r      <= pick_idx;
-      ctx_id_r       <= tbl_id_r[pick_idx];
-      ctx_pc_r       <= tbl_pc_r[pick_idx];
-      ctx_error_r    <= tbl_error_r[pick_idx];
-      ctx_addr_r     <= tbl_addr_r[pick_idx][PAGE_W-1:0];
-      ctx_wrap_len_r <= tbl_len_r[pick_idx][3:0];
-      ctx_left_r     <= tbl_len_r[pick_idx];
-      ctx_size_r     <= tbl_size_r[pick_idx];
-      ctx_burst_r    <= tbl_burst_r[pick_idx];
-      ctx_slot_r     <= tbl_slot_r[pick_idx];
-      ctx_first_r    <= 1'b1;
-      ctx_stamp_r    <= tbl_stamp_r[pick_idx];
-      ctx_ovf_r      <= ovf_r[pick_idx] || (now_plus_one == tbl_stamp_r[pick_idx]);
-    end else begin
-      if (issue) begin
-        ctx_addr_r  <= beat_next;
-        ctx_left_r  <= ctx_left_r - 8'd1;
-        ctx_first_r <= 1'b0;
-      end
-      if (release_slot) begin
-        ctx_slot_r <= ctx_slot_r + rb_slot_t'(1);
-      end
-      if (now_plus_one == ctx_stamp_r) begin
-        ctx_ovf_r <= 1'b1;
-      end
-    end
-  end
+  cou_axi_port_rout #(
+      .PAGE_W   (PAGE_W),
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_rout (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_now_plus_one (now_plus_one),
+      .i_load         (load_ctx),
+      .i_load_idx     (pick_idx),
+      .i_load_id      (tbl_id_r[pick_idx]),
+      .i_load_pc      (tbl_pc_r[pick_idx]),
+      .i_load_error   (tbl_error_r[pick_idx]),
+      .i_load_addr    (tbl_addr_r[pick_idx][PAGE_W-1:0]),
+      .i_load_len     (tbl_len_r[pick_idx]),
+      .i_load_size    (tbl_size_r[pick_idx]),
+      .i_load_burst   (tbl_burst_r[pick_idx]),
+      .i_load_slot    (tbl_slot_r[pick_idx]),
+      .i_load_stamp   (tbl_stamp_r[pick_idx]),
+      .i_load_ovf     (ovf_r[pick_idx]),
+      .o_ctx_valid    (ctx_valid),
+      .o_ctx_idx      (ctx_idx),
+      .o_ctx_id       (ctx_id),
+      .o_ctx_free     (ctx_free),
+      .o_issue_first  (issue_first),
+      .o_finish       (finish),
+      .i_rb_valid     (i_rb_valid),
+      .i_rb_slot      (i_rb_slot),
+      .i_rb_data      (i_rb_data),
+      .i_rb_err       (i_rb_err),
+      .i_advance      (advance),
+      .i_free_slot    (free_slot),
+      .o_release      (ring_release),
+      .o_release_pc   (ring_release_pc),
+      .o_release_slot (ring_release_slot),
+      .o_rvalid       (o_rvalid),
+      .i_rready       (i_rready),
+      .o_rid          (o_rid),
+      .o_rdata        (o_rdata),
+      .o_rresp        (o_rresp),
+      .o_rlast        (o_rlast),
+      .o_stat_rd_first(o_stat_rd_first),
+      .o_stat_rd_lat  (o_stat_rd_lat)
+  );
 
   // ===========================================================================
   // Burst table control
@@ -341,7 +304,7 @@ module cou_axi_port_rd
             && i_rb_valid[tbl_pc_r[e]] && (i_rb_slot[tbl_pc_r[e]] == tbl_slot_r[e])) begin
           ready_r[e] <= 1'b1;
         end
-        if (finish && blocked_r[e] && (tbl_pred_r[e] == ctx_idx_r)) begin
+        if (finish && blocked_r[e] && (tbl_pred_r[e] == ctx_idx)) begin
           blocked_r[e] <= 1'b0;
         end
         if (now_plus_one == tbl_stamp_r[e]) begin
@@ -353,7 +316,7 @@ module cou_axi_port_rd
         selected_r[pick_idx] <= 1'b1;
       end
       if (finish) begin
-        valid_r[ctx_idx_r] <= 1'b0;
+        valid_r[ctx_idx] <= 1'b0;
       end
 
       if (ar_fire) begin
@@ -361,7 +324,7 @@ module cou_axi_port_rd
         ready_r[alloc_idx] <= 1'b0;
         selected_r[alloc_idx] <= 1'b0;
         blocked_r[alloc_idx]  <= tail_valid_r[i_arid]
-                              && !(finish && (tail_idx_r[i_arid] == ctx_idx_r));
+                              && !(finish && (tail_idx_r[i_arid] == ctx_idx));
         ovf_r[alloc_idx] <= i_ar_late || (now_plus_one == i_ar_stamp);
       end
 
@@ -480,8 +443,8 @@ module cou_axi_port_rd
         tail_valid_r[i] <= 1'b0;
       end
     end else begin
-      if (finish && (tail_idx_r[ctx_id_r] == ctx_idx_r)) begin
-        tail_valid_r[ctx_id_r] <= 1'b0;
+      if (finish && (tail_idx_r[ctx_id] == ctx_idx)) begin
+        tail_valid_r[ctx_id] <= 1'b0;
       end
       if (ar_fire) begin
         tail_valid_r[i_arid] <= 1'b1;
@@ -496,7 +459,7 @@ module cou_axi_port_rd
   end
 
   // ===========================================================================
-  // Return-buffer slot state and reservation
+  // Return-space reservation
   // ===========================================================================
   logic    [NUM_PC-1:0][ROW_ENTRIES-1:0] row_waiting;
   burst_t  [NUM_PC-1:0][ROW_ENTRIES-1:0] row_burst;
@@ -534,25 +497,6 @@ module cou_axi_port_rd
         .o_parked           (o_parked[pc]),
         .i_park_full        (i_park_full[pc])
     );
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        filled_r[pc] <= '0;
-      end else begin
-        if (advance[pc]) begin
-          filled_r[pc][free_slot[pc]] <= 1'b0;
-        end
-        if (i_rb_valid[pc]) begin
-          filled_r[pc][i_rb_slot[pc]] <= 1'b1;
-        end
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_rb_valid[pc]) begin
-        slot_err_r[pc][i_rb_slot[pc]] <= i_rb_err[pc];
-      end
-    end
   end
 
   // ===========================================================================
@@ -642,178 +586,22 @@ module cou_axi_port_rd
     );
   end
 
-  // ===========================================================================
-  // Return-buffer RAMs
-  // ===========================================================================
-  axi_data_t ram_rdata[NUM_PC];
-
-  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_ram
-    cou_ram_1r1w #(
-        .DEPTH(RB_SLOTS),
-        .WIDTH(AXI_DATA_W)
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_we   (i_rb_valid[pc]),
-        .i_waddr(i_rb_slot[pc]),
-        .i_wdata(i_rb_data[pc]),
-        .i_re   (issue && !ctx_error_r && (ctx_pc_r == 1'(pc))),
-        .i_raddr(ctx_slot_r),
-        .o_rdata(ram_rdata[pc])
-    );
-  end
-
-  // ===========================================================================
-  // R pipeline: RAM read stage, then a three-entry output queue
-  // ===========================================================================
-  logic           pipe_valid_r;
-  logic           pipe_pc_r;
-  logic           pipe_zero_r;
-  axi_id_t        pipe_id_r;
-  logic     [1:0] pipe_resp_r;
-  logic           pipe_last_r;
-  logic           pipe_first_r;
-  stamp_t         pipe_stamp_r;
-  logic           pipe_ovf_r;
-  logic           pipe_rel_r;
-  rb_slot_t       pipe_rel_slot_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pipe_valid_r <= 1'b0;
-    end else begin
-      pipe_valid_r <= issue;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (issue) begin
-      pipe_pc_r <= ctx_pc_r;
-      pipe_zero_r <= ctx_error_r;
-      pipe_id_r <= ctx_id_r;
-      pipe_resp_r <= (ctx_error_r || slot_err_r[ctx_pc_r][ctx_slot_r]) ? RESP_SLVERR : RESP_OKAY;
-      pipe_last_r <= issue_last;
-      pipe_first_r <= ctx_first_r;
-      pipe_stamp_r <= ctx_stamp_r;
-      pipe_ovf_r <= ctx_ovf_r || (now_plus_one == ctx_stamp_r);
-      pipe_rel_r <= release_slot;
-      pipe_rel_slot_r <= ctx_slot_r;
-    end else if (now_plus_one == pipe_stamp_r) begin
-      pipe_ovf_r <= 1'b1;
-    end
-  end
-
-  // Output queue. Kept inline rather than in the FIFO block because each
-  // entry's latency is counted in place, saturating at all ones, so the
-  // latency output is read straight from a register.
-  axi_data_t             out_data_r    [OUT_DEPTH];
-  axi_id_t               out_id_r      [OUT_DEPTH];
-  logic      [      1:0] out_resp_r    [OUT_DEPTH];
-  logic                  out_last_r    [OUT_DEPTH];
-  logic                  out_first_r   [OUT_DEPTH];
-  stamp_t                out_lat_r     [OUT_DEPTH];
-  logic                  out_rel_r     [OUT_DEPTH];
-  logic                  out_rel_pc_r  [OUT_DEPTH];
-  rb_slot_t              out_rel_slot_r[OUT_DEPTH];
-  logic                  out_release;
-  logic      [OUT_W-1:0] out_rd_r;
-  logic      [OUT_W-1:0] out_wr_r;
-  logic      [OUT_W-1:0] out_count_r;
-  logic                  out_push;
-  logic                  out_pop;
-
-  function automatic logic [OUT_W-1:0] out_next(logic [OUT_W-1:0] ptr);
-    return (ptr == OUT_W'(OUT_DEPTH - 1)) ? '0 : ptr + OUT_W'(1);
-  endfunction
-
-  assign out_push          = pipe_valid_r;
-  assign out_pop           = o_rvalid && i_rready;
-  assign out_release       = out_pop && out_rel_r[out_rd_r];
-
-  // Slot of the beat sent, back to its ring
-  assign ring_release      = out_release;
-  assign ring_release_pc   = out_rel_pc_r[out_rd_r];
-  assign ring_release_slot = out_rel_slot_r[out_rd_r];
-  assign out_credit        = ({1'b0, out_count_r} + 3'(pipe_valid_r)) < 3'(OUT_DEPTH);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_rd_r    <= '0;
-      out_wr_r    <= '0;
-      out_count_r <= '0;
-    end else begin
-      if (out_push) begin
-        out_wr_r <= out_next(out_wr_r);
-      end
-      if (out_pop) begin
-        out_rd_r <= out_next(out_rd_r);
-      end
-      out_count_r <= out_count_r + OUT_W'(out_push) - OUT_W'(out_pop);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < OUT_DEPTH; i++) begin
-      if (out_push && (out_wr_r == OUT_W'(i))) begin
-        out_data_r[i] <= pipe_zero_r ? '0 : ram_rdata[pipe_pc_r];
-        out_id_r[i] <= pipe_id_r;
-        out_resp_r[i] <= pipe_resp_r;
-        out_last_r[i] <= pipe_last_r;
-        out_first_r[i] <= pipe_first_r;
-        out_rel_r[i] <= pipe_rel_r;
-        out_rel_pc_r[i] <= pipe_pc_r;
-        out_rel_slot_r[i] <= pipe_rel_slot_r;
-        out_lat_r[i]   <= (pipe_ovf_r || (now_plus_one == pipe_stamp_r))
-                        ? '1 : (now_plus_one - pipe_stamp_r);
-      end else if (out_lat_r[i] != '1) begin
-        out_lat_r[i] <= out_lat_r[i] + stamp_t'(1);
-      end
-    end
-  end
-
-  assign o_rvalid = i_rst_n && (out_count_r != '0);
-  assign o_rid    = out_id_r[out_rd_r];
-  assign o_rdata  = out_data_r[out_rd_r];
-  assign o_rresp  = out_resp_r[out_rd_r];
-  assign o_rlast  = out_last_r[out_rd_r];
-
-  // Read latency, AR acceptance to the first beat
-  assign o_stat_rd_first = out_pop && out_first_r[out_rd_r];
-  assign o_stat_rd_lat   = out_lat_r[out_rd_r];
-
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   // verilog_format: off
 `ifndef SYNTHESIS
-  logic    r_open_r;
-  axi_id_t r_open_id_r;
+  logic r_pop;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      r_open_r <= 1'b0;
-    end else if (out_pop) begin
-      r_open_r    <= !o_rlast;
-      r_open_id_r <= o_rid;
-    end
-  end
+  assign r_pop = o_rvalid && i_rready;
 
   // Master obligations on AR
   a_ar_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_arvalid && !o_arready)
     |=> (i_arvalid && $stable({i_arid, i_araddr, i_arlen, i_arsize, i_arburst})));
 
-  // R handshake, and no interleaving once a burst has started
-  a_r_held          : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_rvalid && !i_rready) |=> (o_rvalid && $stable({o_rid, o_rdata, o_rresp, o_rlast})));
-  a_r_no_interleave : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_rvalid && r_open_r) |-> (o_rid == r_open_id_r));
-  a_out_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_push |-> ((out_count_r < OUT_W'(OUT_DEPTH)) || out_pop));
-
-  // Return-buffer writes, splitter queues and admission order
+  // Splitter queues and admission order
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_ring_check
-    a_rb_once      : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rb_valid[pc] |-> !filled_r[pc][i_rb_slot[pc]]);
     a_split_room   : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (acc_alloc && (acc_pc == 1'(pc))) |-> !split_full[pc]);
     a_head_live    : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -832,9 +620,9 @@ module cou_axi_port_rd
 
   // Bursts of one ID finish in AR order
   a_finish_in_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    finish |-> !blocked_r[ctx_idx_r]);
+    finish |-> !blocked_r[ctx_idx]);
   a_ctx_is_valid    : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ctx_valid_r |-> valid_r[ctx_idx_r]);
+    ctx_valid |-> valid_r[ctx_idx]);
 
   // Every accepted read returns its data once, in AXI ID order. A reference
   // table numbers the accepted bursts of each ID in AR order. The burst that
@@ -885,8 +673,8 @@ module cou_axi_port_rd
         chk_head_found = 1'b1;
         chk_head_idx   = chk_idx_t'(e);
       end
-      if (chk_valid_r[e] && (chk_id_r[e] == ctx_id_r)
-          && (chk_seq_r[e] == chk_run_seq_r[ctx_id_r])) begin
+      if (chk_valid_r[e] && (chk_id_r[e] == ctx_id)
+          && (chk_seq_r[e] == chk_run_seq_r[ctx_id])) begin
         chk_next_found = 1'b1;
         chk_next_idx   = chk_idx_t'(e);
       end
@@ -904,7 +692,7 @@ module cou_axi_port_rd
         chk_run_seq_r[i] <= '0;
       end
     end else begin
-      if (out_pop && chk_head_found) begin
+      if (r_pop && chk_head_found) begin
         chk_beats_r[chk_head_idx] <= chk_beats_r[chk_head_idx] + 8'd1;
         if (o_rlast) begin
           chk_valid_r[chk_head_idx] <= 1'b0;
@@ -912,7 +700,7 @@ module cou_axi_port_rd
         end
       end
       if (finish) begin
-        chk_run_seq_r[ctx_id_r] <= chk_run_seq_r[ctx_id_r] + chk_seq_t'(1);
+        chk_run_seq_r[ctx_id] <= chk_run_seq_r[ctx_id] + chk_seq_t'(1);
       end
       if (ar_fire && chk_free_found) begin
         chk_entry_r[chk_free_idx] <= alloc_idx;
@@ -932,7 +720,7 @@ module cou_axi_port_rd
   a_rd_owed       : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rvalid |-> chk_head_found);
   a_rd_order      : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (issue && ctx_first_r) |-> (chk_next_found && (chk_entry_r[chk_next_idx] == ctx_idx_r)));
+    issue_first |-> (chk_next_found && (chk_entry_r[chk_next_idx] == ctx_idx)));
   a_rd_last       : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_rvalid && chk_head_found)
     |-> (o_rlast == (chk_beats_r[chk_head_idx] == chk_len_r[chk_head_idx])));

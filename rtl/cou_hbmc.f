@@ -9,6 +9,7 @@ rtl/cou_axi_port_row.sv
 rtl/cou_axi_port_accept.sv
 rtl/cou_axi_port_split.sv
 rtl/cou_axi_port_rsv.sv
+rtl/cou_axi_port_rout.sv
 rtl/cou_axi_port_rd.sv
 rtl/cou_axi_port_wr.sv
 rtl/cou_axi_port.sv

@@ -45,7 +45,7 @@ faults=(
   "F20~rtl/cou_row_gen_queue.sv~valid_r[e]  <= 1'b0;~valid_r[e]  <= 1'b1;~fv_row_gen_live_inv~abc bmc3~16"
   "F14~rtl/cou_refresh.sv~assign forced_due = run && (owed_r > cap_r);~assign forced_due = run && (owed_r > cap_r + 1'b1);~fv_refresh~proof~"
   "F15~rtl/cou_qos_arb.sv~stopped[r]       = !i_admit_en || (i_train_active && client[r]);~stopped[r]       = !i_admit_en || client[r];~fv_qos~abc bmc3~30"
-  "F16~rtl/cou_axi_port_rd.sv~pipe_resp_r <= (ctx_error_r || slot_err_r[ctx_pc_r][ctx_slot_r]) ? RESP_SLVERR : RESP_OKAY;~pipe_resp_r <= ctx_error_r ? RESP_SLVERR : RESP_OKAY;~fv_axi_rd_order~abc bmc3~14"
+  "F16~rtl/cou_axi_port_rout.sv~pipe_resp_r <= (ctx_error_r || slot_err_r[ctx_pc_r][ctx_slot_r]) ? RESP_SLVERR : RESP_OKAY;~pipe_resp_r <= ctx_error_r ? RESP_SLVERR : RESP_OKAY;~fv_axi_rd_order~abc bmc3~14"
   "F17~rtl/cou_qos_deficit.sv~charge[r][pc] = weighted[r] && i_grant[pc][r];~charge[r][pc] = weighted[r] && i_grant[pc][r] && i_head_row[pc][r];~fv_qos_any_small~abc bmc3~20"
   "F18~rtl/cou_timing_load.sv~rrd_group      = larger(sum_t'(i_timing.t_rrds), sum_t'(i_timing.t_rrdl));~rrd_group      = sum_t'(i_timing.t_rrds);~fv_timing~abc bmc3~40"
 )

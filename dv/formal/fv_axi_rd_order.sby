@@ -6,7 +6,7 @@ depth 14
 abc bmc3
 
 [script]
-read_slang -DSYNTHESIS cou_pkg.sv cou_ram_1r1w.sv cou_addr_map.sv cou_axi_port_fifo.sv cou_axi_port_accept.sv cou_axi_port_beat.sv cou_axi_port_row.sv cou_axi_port_split.sv cou_axi_port_rsv.sv cou_axi_port_rd.sv cou_axi_port_wr.sv cou_axi_port.sv fv_axi_rd_order.sv --top fv_axi_rd_order
+read_slang -DSYNTHESIS cou_pkg.sv cou_ram_1r1w.sv cou_addr_map.sv cou_axi_port_fifo.sv cou_axi_port_accept.sv cou_axi_port_beat.sv cou_axi_port_row.sv cou_axi_port_split.sv cou_axi_port_rsv.sv cou_axi_port_rout.sv cou_axi_port_rd.sv cou_axi_port_wr.sv cou_axi_port.sv fv_axi_rd_order.sv --top fv_axi_rd_order
 prep -top fv_axi_rd_order
 flatten
 opt_mem
@@ -23,6 +23,7 @@ opt -keepdc -fast
 ../../rtl/cou_axi_port_row.sv
 ../../rtl/cou_axi_port_split.sv
 ../../rtl/cou_axi_port_rsv.sv
+../../rtl/cou_axi_port_rout.sv
 ../../rtl/cou_axi_port_rd.sv
 ../../rtl/cou_axi_port_wr.sv
 ../../rtl/cou_axi_port.sv

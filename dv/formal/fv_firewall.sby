@@ -6,7 +6,7 @@ depth 10
 abc bmc3
 
 [script]
-read_slang -DSYNTHESIS cou_pkg.sv cou_ram_1r1w.sv cou_addr_map.sv cou_axi_port_fifo.sv cou_axi_port_accept.sv cou_axi_port_beat.sv cou_axi_port_row.sv cou_axi_port_split.sv cou_axi_port_rsv.sv cou_axi_port_rd.sv cou_axi_port_wr.sv cou_axi_port.sv fv_firewall.sv --top fv_firewall
+read_slang -DSYNTHESIS cou_pkg.sv cou_ram_1r1w.sv cou_addr_map.sv cou_axi_port_fifo.sv cou_axi_port_accept.sv cou_axi_port_beat.sv cou_axi_port_row.sv cou_axi_port_split.sv cou_axi_port_rsv.sv cou_axi_port_rout.sv cou_axi_port_rd.sv cou_axi_port_wr.sv cou_axi_port.sv fv_firewall.sv --top fv_firewall
 prep -top fv_firewall
 flatten
 opt_clean
@@ -21,6 +21,7 @@ opt_clean
 ../../rtl/cou_axi_port_row.sv
 ../../rtl/cou_axi_port_split.sv
 ../../rtl/cou_axi_port_rsv.sv
+../../rtl/cou_axi_port_rout.sv
 ../../rtl/cou_axi_port_rd.sv
 ../../rtl/cou_axi_port_wr.sv
 ../../rtl/cou_axi_port.sv
