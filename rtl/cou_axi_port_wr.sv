@@ -498,6 +498,57 @@ module cou_axi_port_wr
   // ===========================================================================
   // Burst table control
   // ===========================================================================
+  // Pieces still to be admitted. A row request stands for all of them.
+  //
+  // The grant arrives late in the cycle, at the end of the admission path
+  // through the arbiter, so it is registered first and counted in the next
+  // cycle. remaining_now subtracts the registered grant from the count, which
+  // is what the B pick reads, so a response still loads in the cycle after
+  // the last grant.
+  logic       [NUM_PC-1:0] grant_valid_r;
+  logic       [NUM_PC-1:0] grant_row_r;
+  burst_t     [NUM_PC-1:0] grant_burst_r;
+  piece_cnt_t [NUM_PC-1:0] grant_cost;
+  piece_cnt_t              remaining_now [MAX_BURSTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_valid_r <= '0;
+    end else begin
+      grant_valid_r <= i_grant_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    grant_row_r   <= i_grant_row;
+    grant_burst_r <= i_grant_burst;
+  end
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_cost
+    assign grant_cost[pc] = grant_row_r[pc] ? piece_cnt_t'(ROW_BEATS) : piece_cnt_t'(1);
+  end
+
+  always_comb begin
+    for (int e = 0; e < MAX_BURSTS; e++) begin
+      remaining_now[e] = remaining_r[e]
+          - ((grant_valid_r[0] && (grant_burst_r[0] == burst_t'(e))) ? grant_cost[0] : '0)
+          - ((grant_valid_r[1] && (grant_burst_r[1] == burst_t'(e))) ? grant_cost[1] : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < MAX_BURSTS; e++) begin
+      if (!i_rst_n) begin
+        remaining_r[e] <= '0;
+      end else if (acc_valid && (acc_idx == burst_t'(e))) begin
+        remaining_r[e] <= acc_error ? '0 : acc_pieces;
+      end else begin
+        remaining_r[e] <= remaining_now[e];
+      end
+    end
+  end
+
+  // Response pick
   logic             b_valid_r;
   burst_t           b_idx_r;
   axi_id_t          b_id_r;
@@ -517,7 +568,7 @@ module cou_axi_port_wr
   // it loads only when that response is taken.
   always_comb begin
     for (int e = 0; e < MAX_BURSTS; e++) begin
-      b_candidate[e] = valid_r[e] && wlast_r[e] && !responded_r[e] && (remaining_r[e] == '0)
+      b_candidate[e] = valid_r[e] && wlast_r[e] && !responded_r[e] && (remaining_now[e] == '0)
                     && (!blocked_r[e] || (b_valid_r && (tbl_pred_r[e] == b_idx_r)));
     end
   end
@@ -560,27 +611,6 @@ module cou_axi_port_wr
         responded_r[alloc_idx] <= 1'b0;
         blocked_r[alloc_idx]   <= tail_valid_r[i_awid]
                                && !(b_fire && (tail_idx_r[i_awid] == b_idx_r));
-      end
-    end
-  end
-
-  // Pieces still to be admitted. A row request stands for all of them.
-  piece_cnt_t [NUM_PC-1:0] grant_cost;
-
-  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_cost
-    assign grant_cost[pc] = i_grant_row[pc] ? piece_cnt_t'(ROW_BEATS) : piece_cnt_t'(1);
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int e = 0; e < MAX_BURSTS; e++) begin
-      if (!i_rst_n) begin
-        remaining_r[e] <= '0;
-      end else if (acc_valid && (acc_idx == burst_t'(e))) begin
-        remaining_r[e] <= acc_error ? '0 : acc_pieces;
-      end else begin
-        remaining_r[e] <= remaining_r[e]
-            - ((i_grant_valid[0] && (i_grant_burst[0] == burst_t'(e))) ? grant_cost[0] : '0)
-            - ((i_grant_valid[1] && (i_grant_burst[1] == burst_t'(e))) ? grant_cost[1] : '0);
       end
     end
   end
@@ -671,17 +701,17 @@ module cou_axi_port_wr
       |-> (i_wb_free_slot[pc][WB_SLOT_W-1:WB_OFFSET_W] == (WB_SLOT_W - WB_OFFSET_W)'(PORT)));
     a_grant_pending  : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_grant_valid[pc]
-      |-> (valid_r[i_grant_burst[pc]] && (remaining_r[i_grant_burst[pc]] != '0)));
+      |-> (valid_r[i_grant_burst[pc]] && (remaining_now[i_grant_burst[pc]] != '0)));
     a_grant_row_all  : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_grant_valid[pc] && i_grant_row[pc])
-      |-> (remaining_r[i_grant_burst[pc]] == piece_cnt_t'(ROW_BEATS)));
+      |-> (remaining_now[i_grant_burst[pc]] == piece_cnt_t'(ROW_BEATS)));
   end
 
   // Burst table
   a_border_room    : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     acc_valid |-> !border_full);
   a_b_after_pieces : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    b_load |-> (wlast_r[b_pick_idx] && (remaining_r[b_pick_idx] == '0)));
+    b_load |-> (wlast_r[b_pick_idx] && (remaining_now[b_pick_idx] == '0)));
 `endif
 // verilog_format: on
 

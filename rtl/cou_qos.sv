@@ -143,7 +143,7 @@ module cou_qos
     weight_max = '0;
     for (int r = 0; r < NUM_REQS; r++) begin
       deficit_in_cap[r] = (cfg_r.weight[r] == '0) ||
-          (u_deficit.deficit_r[r] <= $signed({2'b00, cfg_r.deficit_cap}));
+          (u_deficit.deficit_now[r] <= $signed({2'b00, cfg_r.deficit_cap}));
       if (cfg_r.weight[r] > weight_max) begin
         weight_max = cfg_r.weight[r];
       end
@@ -169,7 +169,7 @@ module cou_qos
   // Bound terms
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
-      debt_now[r] = (u_deficit.deficit_r[r] < 0) ? DEBT_W'(-u_deficit.deficit_r[r]) : '0;
+      debt_now[r] = (u_deficit.deficit_now[r] < 0) ? DEBT_W'(-u_deficit.deficit_now[r]) : '0;
       refill_amount[r] = DEBT_W'(cfg_r.deficit_cap);
       if ((32'(cfg_r.weight[r]) * 32'(cfg_r.quantum)) < 32'(cfg_r.deficit_cap)) begin
         refill_amount[r] = DEBT_W'(32'(cfg_r.weight[r]) * 32'(cfg_r.quantum));

@@ -162,11 +162,11 @@ module cou_qos_arb
   logic                                       round_pick;
   logic        [ NUM_REQS-1:0]                grant;
 
-  // Admission output
-  logic                                       adm_valid_r;
-  logic                                       adm_valid_nxt;
-  adm_t                                       adm_r;
-  adm_t                                       adm_nxt;
+  // Admission output, the heads and grant registered and then selected
+  req_t        [ NUM_REQS-1:0]                adm_head_r;
+  logic        [ NUM_REQS-1:0]                adm_grant_r;
+  logic                                       adm_out_valid;
+  adm_t                                       adm_out;
 
   // Head age
   logic        [ NUM_REQS-1:0][AGE_CNT_W-1:0] age_r;
@@ -312,8 +312,8 @@ module cou_qos_arb
       .i_token_valid  (i_token_valid),
       .i_token_vba    (i_token_vba),
       .i_entry        (i_entry),
-      .i_adm_valid    (adm_valid_r),
-      .i_adm          (adm_r),
+      .i_adm_valid    (adm_out_valid),
+      .i_adm          (adm_out),
       .o_owned        (owned),
       .o_block        (block),
       .o_token        (token)
@@ -492,29 +492,30 @@ module cou_qos_arb
   // ===========================================================================
   // Admission output
   // ===========================================================================
-  // Registered, so the request reaches the scheduler a cycle after its grant.
-  // The one-hot selects below are written as reductions over the requesters
-  // because synthesis keeps a loop of ORs as a chain.
+  // Every head and the grant are registered as they are, and the admitted
+  // head is selected after the register. The grant then drives a few flops
+  // rather than a select of every request bit, which keeps its load, and so
+  // o_req_grant, off a buffer tree.
   always_comb begin
     for (int k = 0; k < $bits(req_id_t); k++) begin
       logic [NUM_REQS-1:0] column;
       for (int r = 0; r < NUM_REQS; r++) begin
         column[r] = ((r >> k) & 1) != 0;
       end
-      adm_nxt.src[k] = |(grant & column);
+      adm_out.src[k] = |(adm_grant_r & column);
     end
     for (int b = 0; b < $bits(req_t); b++) begin
       logic [NUM_REQS-1:0] column;
       for (int r = 0; r < NUM_REQS; r++) begin
-        column[r] = i_req[r][b];
+        column[r] = adm_head_r[r][b];
       end
-      adm_nxt.req[b] = |(grant & column);
+      adm_out.req[b] = |(adm_grant_r & column);
     end
   end
 
-  assign adm_valid_nxt = |grant;
-  assign o_adm_valid   = adm_valid_r;
-  assign o_adm         = adm_r;
+  assign adm_out_valid = |adm_grant_r;
+  assign o_adm_valid   = adm_out_valid;
+  assign o_adm         = adm_out;
 
   // ===========================================================================
   // Head age
@@ -537,8 +538,7 @@ module cou_qos_arb
       turn_oh_r       <= NUM_REQS'(1);
       turn_from_r     <= '1;
       run_r           <= '0;
-      adm_valid_r     <= 1'b0;
-      adm_r           <= '0;
+      adm_grant_r     <= '0;
       row_rd_used_r   <= '0;
       row_wr_used_r   <= '0;
       row_rd_adm_r    <= 1'b0;
@@ -555,8 +555,7 @@ module cou_qos_arb
       turn_oh_r       <= turn_oh_nxt;
       turn_from_r     <= turn_from_nxt;
       run_r           <= run_nxt;
-      adm_valid_r     <= adm_valid_nxt;
-      adm_r           <= adm_nxt;
+      adm_grant_r     <= grant;
       row_rd_used_r   <= row_rd_base;
       row_wr_used_r   <= row_wr_base;
       row_rd_adm_r    <= adm_row_rd;
@@ -578,6 +577,11 @@ module cou_qos_arb
     cfg_r <= i_cfg;
   end
 
+  // Heads of every cycle, read only with a grant
+  always_ff @(posedge i_clk) begin
+    adm_head_r <= i_req;
+  end
+
   logic unused_cfg;
   assign unused_cfg = ^{cfg_r.quantum, cfg_r.deficit_cap, cfg_r.row_age};
 
@@ -585,6 +589,22 @@ module cou_qos_arb
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Admission of this cycle as the output will show it
+  logic adm_valid_nxt;
+  adm_t adm_nxt;
+
+  always_comb begin
+    adm_nxt = '0;
+    for (int r = 0; r < NUM_REQS; r++) begin
+      if (grant[r]) begin
+        adm_nxt.src = req_id_t'(r);
+        adm_nxt.req = i_req[r];
+      end
+    end
+  end
+
+  assign adm_valid_nxt = |grant;
+
   // One admission per cycle, to a valid head
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_req_grant));

@@ -27,8 +27,8 @@ module cou_qos_deficit
   // A requester has one deficit for the whole channel, charged by admissions
   // on either pseudo-channel, so a port whose requests fall unevenly on the
   // two keeps its share. Both arbiters may charge the same requester in one
-  // cycle on the same registered cover, so a deficit can go below zero by up
-  // to two costs.
+  // cycle on the same cover, so a deficit can go below zero by up to two
+  // costs.
   //
   // A refill happens in a cycle in which a weighted requester has an eligible
   // head on either pseudo-channel and no eligible weighted head on either is
@@ -36,6 +36,12 @@ module cou_qos_deficit
   // so from a deficit cap of 64 a covered row head can hold the refill back
   // until its VBA frees. Every weighted requester then gains weight x
   // quantum, at most the deficit cap, and the sum is clamped to the cap.
+  //
+  // The grants and the refill come at the end of the admission path, so each
+  // cycle's charges, costs and refill are registered as they are, with the
+  // refill amount and cap they use. The next cycle applies them to the
+  // deficit before it computes the cover flags, which therefore follow every
+  // admission up to the previous cycle, as the arbiters need.
 
   // ===========================================================================
   // Sizes
@@ -43,38 +49,34 @@ module cou_qos_deficit
   localparam int DEF_W = DEFICIT_W + 2;
   localparam int ROW_COST = ROW_BEATS;
 
-  // Charge outcomes: none, pseudo-channel 0 only, 1 only, both
-  localparam int NUM_CHARGES = 4;
-
   localparam logic signed [DEF_W-1:0] DEF_MIN = -(DEF_W'(1) <<< DEFICIT_W);
 
   typedef logic signed [DEF_W-1:0] deficit_t;
 
-  // Deficit with its cover flags for row and column heads
-  typedef logic [DEF_W+1:0] balance_t;
-
   // ===========================================================================
   // Signals
   // ===========================================================================
-  logic     [ NUM_REQS-1:0][   WEIGHT_W-1:0] weight_r;
-  logic     [QUANTUM_W-1:0]                  quantum_r;
-  logic     [DEFICIT_W-1:0]                  cap_r;
-  logic     [ NUM_REQS-1:0]                  weighted;
-  logic                                      refill;
+  logic     [ NUM_REQS-1:0][ WEIGHT_W-1:0] weight_r;
+  logic     [QUANTUM_W-1:0]                quantum_r;
+  logic     [DEFICIT_W-1:0]                cap_r;
+  logic     [ NUM_REQS-1:0]                weighted;
+  logic                                    refill;
+  logic     [ NUM_REQS-1:0][DEFICIT_W-1:0] refill_amount_r;
 
-  deficit_t [ NUM_REQS-1:0]                  deficit_r;
-  deficit_t [ NUM_REQS-1:0]                  deficit_nxt;
-  logic     [ NUM_REQS-1:0]                  cover_col_r;
-  logic     [ NUM_REQS-1:0]                  cover_col_nxt;
-  logic     [ NUM_REQS-1:0]                  cover_row_r;
-  logic     [ NUM_REQS-1:0]                  cover_row_nxt;
-  logic     [ NUM_REQS-1:0][  DEFICIT_W-1:0] refill_amount_r;
+  // Settled deficit, and last cycle's outcome still to apply
+  deficit_t [ NUM_REQS-1:0]                deficit_r;
+  logic     [ NUM_REQS-1:0][   NUM_PC-1:0] charge_r;
+  logic     [   NUM_PC-1:0][ NUM_REQS-1:0] head_row_r;
+  logic     [ NUM_REQS-1:0]                topped_r;
+  logic     [ NUM_REQS-1:0][DEFICIT_W-1:0] topped_amount_r;
+  logic     [DEFICIT_W-1:0]                topped_cap_r;
 
-  deficit_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] charged;
-  balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] balance_plain;
-  balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] balance_topped;
-  balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] balance_pick;
-  logic     [ NUM_REQS-1:0][     NUM_PC-1:0] charge;
+  // Deficit of this cycle and its cover
+  deficit_t [ NUM_REQS-1:0]                charged;
+  deficit_t [ NUM_REQS-1:0]                deficit_now;
+  logic     [ NUM_REQS-1:0]                cover_col;
+  logic     [ NUM_REQS-1:0]                cover_row;
+  logic     [ NUM_REQS-1:0][   NUM_PC-1:0] charge;
 
   // ===========================================================================
   // Helpers
@@ -90,20 +92,35 @@ module cou_qos_deficit
     return (sum > deficit_t'(cap)) ? deficit_t'(cap) : sum;
   endfunction
 
-  function automatic balance_t with_cover(deficit_t value);
-    return {value >= deficit_t'(ROW_COST), value >= deficit_t'(1), value};
-  endfunction
+  // ===========================================================================
+  // Deficit of this cycle
+  // ===========================================================================
+  always_comb begin
+    for (int r = 0; r < NUM_REQS; r++) begin
+      deficit_t cost0;
+      deficit_t cost1;
+      cost0 = (!charge_r[r][0]) ? '0 : head_row_r[0][r] ? deficit_t'(ROW_COST) : deficit_t'(1);
+      cost1 = (!charge_r[r][1]) ? '0 : head_row_r[1][r] ? deficit_t'(ROW_COST) : deficit_t'(1);
+      charged[r] = sat_low(deficit_r[r] - cost0 - cost1);
+      deficit_now[r] = topped_r[r] ? add_refill(charged[r], topped_amount_r[r], topped_cap_r) :
+          charged[r];
+      cover_col[r] = (deficit_now[r] >= deficit_t'(1));
+      cover_row[r] = (deficit_now[r] >= deficit_t'(ROW_COST));
+    end
+  end
 
-  function automatic balance_t choose(logic pick_first, balance_t first, balance_t second);
-    return ({$bits(balance_t) {pick_first}} & first) | ({$bits(balance_t) {!pick_first}} & second);
-  endfunction
+  assign o_cover_col = cover_col;
+  assign o_cover_row = cover_row;
 
   // ===========================================================================
-  // Refill
+  // Refill and charges
   // ===========================================================================
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
       weighted[r] = (weight_r[r] != '0);
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        charge[r][pc] = weighted[r] && i_grant[pc][r];
+      end
     end
   end
 
@@ -111,60 +128,22 @@ module cou_qos_deficit
   assign o_refill = refill;
 
   // ===========================================================================
-  // Outcomes
-  // ===========================================================================
-  // Every charge outcome, with and without the refill, is prepared from the
-  // registered deficit and the head kinds, and the refill and then the grants
-  // only select one. The selects are AND-OR so synthesis keeps the adders
-  // ahead of the grant.
-  always_comb begin
-    for (int r = 0; r < NUM_REQS; r++) begin
-      deficit_t cost0;
-      deficit_t cost1;
-      cost0 = i_head_row[0][r] ? deficit_t'(ROW_COST) : deficit_t'(1);
-      cost1 = i_head_row[1][r] ? deficit_t'(ROW_COST) : deficit_t'(1);
-
-      charged[r][0] = deficit_r[r];
-      charged[r][1] = sat_low(deficit_r[r] - cost0);
-      charged[r][2] = sat_low(deficit_r[r] - cost1);
-      charged[r][3] = sat_low(deficit_r[r] - cost0 - cost1);
-
-      for (int c = 0; c < NUM_CHARGES; c++) begin
-        balance_plain[r][c] = with_cover(charged[r][c]);
-        balance_topped[r][c] = with_cover(add_refill(charged[r][c], refill_amount_r[r], cap_r));
-        balance_pick[r][c] =
-            choose(weighted[r] && refill, balance_topped[r][c], balance_plain[r][c]);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int r = 0; r < NUM_REQS; r++) begin
-      balance_t no_charge;
-      balance_t one_charge;
-      for (int pc = 0; pc < NUM_PC; pc++) begin
-        charge[r][pc] = weighted[r] && i_grant[pc][r];
-      end
-      no_charge = choose(charge[r] == 2'b11, balance_pick[r][3], balance_pick[r][0]);
-      one_charge = choose(charge[r][0], balance_pick[r][1], balance_pick[r][2]);
-      {cover_row_nxt[r], cover_col_nxt[r], deficit_nxt[r]} =
-          choose(charge[r][0] ^ charge[r][1], one_charge, no_charge);
-    end
-  end
-
-  // ===========================================================================
   // Registers
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       deficit_r       <= '0;
-      cover_col_r     <= '0;
-      cover_row_r     <= '0;
+      charge_r        <= '0;
+      topped_r        <= '0;
+      topped_amount_r <= '0;
+      topped_cap_r    <= '0;
       refill_amount_r <= '0;
     end else begin
-      deficit_r   <= deficit_nxt;
-      cover_col_r <= cover_col_nxt;
-      cover_row_r <= cover_row_nxt;
+      deficit_r       <= deficit_now;
+      charge_r        <= charge;
+      topped_r        <= weighted & {NUM_REQS{refill}};
+      topped_amount_r <= refill_amount_r;
+      topped_cap_r    <= cap_r;
 
       // Weight times quantum, no more than the cap, registered off the
       // refill path. Limiting the amount rather than only the sum keeps a
@@ -174,6 +153,11 @@ module cou_qos_deficit
                                                                  : DEFICIT_W'(weight_r[r] * quantum_r);
       end
     end
+  end
+
+  // Head kinds of every cycle, read only with a charge
+  always_ff @(posedge i_clk) begin
+    head_row_r <= i_head_row;
   end
 
   // The configuration is loaded in reset as well, so it is current when reset
@@ -187,25 +171,27 @@ module cou_qos_deficit
     cap_r     <= i_cfg.deficit_cap;
   end
 
-  assign o_cover_col = cover_col_r;
-  assign o_cover_row = cover_row_r;
-
   // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  // Deficit stays inside its range, and the cover flags follow it
+  // Deficit stays inside its range
   for (genvar r = 0; r < NUM_REQS; r++) begin : g_deficit_check
     a_deficit_range :
     assert property (
       @(posedge i_clk) disable iff (!i_rst_n)
-      (deficit_r[r] >= DEF_MIN) && (deficit_r[r] <= deficit_t'({DEFICIT_W{1'b1}})));
+      (deficit_now[r] >= DEF_MIN) && (deficit_now[r] <= deficit_t'({DEFICIT_W{1'b1}})));
 
-    a_cover_flags :
+    // Every charge is applied in the cycle after its grant
+    a_charge_applied :
     assert property (
       @(posedge i_clk) disable iff (!i_rst_n)
-      (cover_col_r[r] == (deficit_r[r] >= deficit_t'(1)))
-      && (cover_row_r[r] == (deficit_r[r] >= deficit_t'(ROW_COST))));
+      (charge[r] != '0)
+      |=> (deficit_now[r] < $past(
+        deficit_now[r]
+    )) || ($past(
+        deficit_now[r]
+    ) == DEF_MIN) || topped_r[r]);
   end
 
   // Able heads are eligible weighted heads

@@ -186,7 +186,7 @@ module fv_qos
   logic        [ BOUND_W-1:0] bound;
 
   assign counting    = armed_r && i_req_valid[0][i_watch] && !req_grant[0][i_watch];
-  assign deficit_now = u_qos.u_deficit.deficit_r[i_watch];
+  assign deficit_now = u_qos.u_deficit.deficit_now[i_watch];
   assign debt_now    = (deficit_now < 0) ? DEBT_W'(-deficit_now) : '0;
 
   // Cycles the armed head has waited, and its debt when the wait began

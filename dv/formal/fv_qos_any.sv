@@ -231,9 +231,9 @@ module fv_qos_any
   logic        [ BOUND_W-1:0] bound;
 
   assign counting    = watching && !req_grant[0][i_watch];
-  assign deficit_now = u_qos.u_deficit.deficit_r[i_watch];
+  assign deficit_now = u_qos.u_deficit.deficit_now[i_watch];
   assign debt_now    = (deficit_now < 0) ? DEBT_W'(-deficit_now) : '0;
-  assign covered     = u_qos.u_deficit.cover_col_r[i_watch];
+  assign covered     = u_qos.u_deficit.cover_col[i_watch];
   assign refill      = u_qos.u_deficit.refill;
 
   // Cycles the watched head has waited, and its debt when the wait began
@@ -287,7 +287,7 @@ module fv_qos_any
     others_covered = '0;
     for (int r = 0; r < NUM_REQS; r++) begin
       if ((req_id_t'(r) != i_watch) && (i_cfg.weight[r] != '0)) begin
-        others_covered = others_covered + 3'(u_qos.u_deficit.cover_col_r[r]);
+        others_covered = others_covered + 3'(u_qos.u_deficit.cover_col[r]);
       end
     end
   end
@@ -334,10 +334,10 @@ module fv_qos_any
       // Deficit unit: cover flags follow the deficit, which stays within the
       // cap, and the refill amount is loaded
       for (int r = 0; r < NUM_REQS; r++) begin
-        assert (u_qos.u_deficit.cover_col_r[r] == (u_qos.u_deficit.deficit_r[r] >= 1));
-        assert (u_qos.u_deficit.deficit_r[r] <= $signed({2'b00, cap}));
-        assert (u_qos.u_deficit.deficit_r[r] >= DEFICIT_FLOOR);
-        assert (!u_qos.u_deficit.cover_row_r[r]);
+        assert (u_qos.u_deficit.cover_col[r] == (u_qos.u_deficit.deficit_now[r] >= 1));
+        assert (u_qos.u_deficit.deficit_now[r] <= $signed({2'b00, cap}));
+        assert (u_qos.u_deficit.deficit_now[r] >= DEFICIT_FLOOR);
+        assert (!u_qos.u_deficit.cover_row[r]);
         if (settled) begin
           assert (u_qos.u_deficit.refill_amount_r[r] == ((i_cfg.weight[r] != '0) ? DEFICIT_W'(1)
                                                                                   : '0));
