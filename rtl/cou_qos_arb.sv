@@ -138,8 +138,7 @@ module cou_qos_arb
   // Selection
   logic        [ NUM_REQS-1:0]                turn_oh_r;
   logic        [ NUM_REQS-1:0]                turn_oh_nxt;
-  logic        [ NUM_REQS-1:0]                turn_from_r;
-  logic        [ NUM_REQS-1:0]                turn_from_nxt;
+  logic        [ NUM_REQS-1:0]                turn_from;
   logic        [ WEIGHT_W-1:0]                run_r;
   logic        [ WEIGHT_W-1:0]                run_nxt;
   logic        [ WEIGHT_W-1:0]                run_pick;
@@ -170,6 +169,8 @@ module cou_qos_arb
 
   // Head age
   logic        [ NUM_REQS-1:0][AGE_CNT_W-1:0] age_r;
+  logic        [ NUM_REQS-1:0][AGE_CNT_W-1:0] age;
+  logic        [ NUM_REQS-1:0]                aged;
   logic        [ NUM_REQS-1:0][AGE_CNT_W-1:0] age_nxt;
   logic        [ NUM_REQS-1:0][AGE_CNT_W-1:0] age_kept;
   logic        [ NUM_REQS-1:0]                aged_r;
@@ -380,7 +381,7 @@ module cou_qos_arb
       able[r]        = standing[r] && weighted[r] && covered[r];
       ready[r]       = eligible[r] && weighted[r] && covered[r];
       owing[r]       = eligible[r] && weighted[r];
-      aged_go[r]     = eligible[r] && aged_r[r];
+      aged_go[r]     = eligible[r] && aged[r];
       background[r]  = eligible[r] && !weighted[r];
     end
   end
@@ -435,11 +436,13 @@ module cou_qos_arb
   assign any_weighted = |(standing & weighted);
 
   // Requester q is ahead of r when it comes first counting from the turn
+  assign turn_from    = mask_from(turn_oh_r);
+
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
       for (int q = 0; q < NUM_REQS; q++) begin
-        turn_ahead[r][q] = (turn_from_r[q] && !turn_from_r[r])
-                        || ((turn_from_r[q] == turn_from_r[r]) && (q < r));
+        turn_ahead[r][q] = (turn_from[q] && !turn_from[r])
+                        || ((turn_from[q] == turn_from[r]) && (q < r));
       end
     end
   end
@@ -475,9 +478,8 @@ module cou_qos_arb
     end
   end
 
-  assign visit_end     = |(pick_round & end_if);
-  assign turn_oh_nxt   = !round_pick ? turn_oh_r : visit_end ? rotate_next(pick_round) : pick_round;
-  assign turn_from_nxt = round_pick ? mask_from(turn_oh_nxt) : turn_from_r;
+  assign visit_end   = |(pick_round & end_if);
+  assign turn_oh_nxt = !round_pick ? turn_oh_r : visit_end ? rotate_next(pick_round) : pick_round;
 
   always_comb begin
     run_pick = '0;
@@ -520,12 +522,15 @@ module cou_qos_arb
   // ===========================================================================
   // Head age
   // ===========================================================================
-  // The age compare uses the kept value, so the grant only clears it
+  // The registers hold the age of every head as if it stayed, and last
+  // cycle's grant clears it on the way out, so the grant only goes to flops.
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
-      age_kept[r] = (age_r[r] != '1) ? age_r[r] + 1'b1 : age_r[r];
-      age_nxt[r] = (!i_req_valid[r] || grant[r]) ? '0 : age_kept[r];
-      aged_nxt[r] = i_req_valid[r] && !grant[r] && (cfg_r.age_cap != '0)
+      age[r] = adm_grant_r[r] ? '0 : age_r[r];
+      aged[r] = aged_r[r] && !adm_grant_r[r];
+      age_kept[r] = (age[r] != '1) ? age[r] + 1'b1 : age[r];
+      age_nxt[r] = !i_req_valid[r] ? '0 : age_kept[r];
+      aged_nxt[r] = i_req_valid[r] && (cfg_r.age_cap != '0)
                  && (age_kept[r] > AGE_CNT_W'(cfg_r.age_cap));
     end
   end
@@ -536,7 +541,6 @@ module cou_qos_arb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       turn_oh_r       <= NUM_REQS'(1);
-      turn_from_r     <= '1;
       run_r           <= '0;
       adm_grant_r     <= '0;
       row_rd_used_r   <= '0;
@@ -553,7 +557,6 @@ module cou_qos_arb
       aged_r          <= '0;
     end else begin
       turn_oh_r       <= turn_oh_nxt;
-      turn_from_r     <= turn_from_nxt;
       run_r           <= run_nxt;
       adm_grant_r     <= grant;
       row_rd_used_r   <= row_rd_base;
@@ -674,7 +677,7 @@ module cou_qos_arb
   // Turn state, and a visit never longer than the holder's weight
   logic turn_state_ok;
 
-  assign turn_state_ok = $onehot(turn_oh_r) && (turn_from_r == mask_from(turn_oh_r));
+  assign turn_state_ok = $onehot(turn_oh_r);
 
   a_turn_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) turn_state_ok);

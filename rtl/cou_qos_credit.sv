@@ -28,11 +28,11 @@ module cou_qos_credit
 );
 
   // The flags of the next cycle are prepared from the counts for every
-  // admission outcome, and the admission only gates them, so the reservation
-  // sums stay off the admission path. The admission and the retire are both
-  // registered before they reach the counts. A late retire only delays its
-  // credit, and the registered admission is added back wherever a count is
-  // read.
+  // admission outcome and registered, and the registered admission selects
+  // them, so neither the reservation sums nor the flag select are on the
+  // admission path. The admission and the retire are both registered before
+  // they reach the counts. A late retire only delays its credit, and the
+  // registered admission is added back wherever a count is read.
 
   // ===========================================================================
   // Sizes
@@ -70,17 +70,20 @@ module cou_qos_credit
 
   // Flags for each admission outcome
   logic    [NUM_REQS-1:0]               adm;
-  logic                                 adm_any;
   logic    [NUM_REQS-1:0]               ok_idle;
   logic    [NUM_REQS-1:0]               resv_idle;
   logic    [NUM_REQS-1:0][NUM_REQS-1:0] ok_by;
   logic    [NUM_REQS-1:0][NUM_REQS-1:0] resv_by;
-  logic    [NUM_REQS-1:0]               ok_r;
-  logic    [NUM_REQS-1:0]               ok_nxt;
-  logic    [NUM_REQS-1:0]               resv_r;
-  logic    [NUM_REQS-1:0]               resv_nxt;
-  logic                                 in_use_r;
-  logic                                 in_use_nxt;
+  logic    [NUM_REQS-1:0]               ok_idle_r;
+  logic    [NUM_REQS-1:0]               resv_idle_r;
+  logic    [NUM_REQS-1:0][NUM_REQS-1:0] ok_change;
+  logic    [NUM_REQS-1:0][NUM_REQS-1:0] resv_change;
+  logic    [NUM_REQS-1:0][NUM_REQS-1:0] ok_change_r;
+  logic    [NUM_REQS-1:0][NUM_REQS-1:0] resv_change_r;
+  logic                                 held_r;
+  logic    [NUM_REQS-1:0]               ok;
+  logic    [NUM_REQS-1:0]               resv;
+  logic                                 in_use;
 
   // ===========================================================================
   // Counts with last cycle's admission and retire
@@ -142,27 +145,30 @@ module cou_qos_credit
     end
   end
 
-  assign adm     = i_grant & i_head_in_queue;
-  assign adm_any = |adm;
+  assign adm = i_grant & i_head_in_queue;
 
-  // The flag without an admission picks the reduction over the admitters
-  // that can change it, and the queue match is folded in ahead of the
-  // grant. They are reductions because synthesis keeps a loop of ORs as a
-  // chain.
+  // A flag changes with an admission only where the admitter's entry moves
+  // it. The admission reaches the select through adm_r, which holds only
+  // requesters whose heads went into this queue.
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
-      logic [NUM_REQS-1:0] ok_change;
-      logic [NUM_REQS-1:0] resv_change;
       for (int a = 0; a < NUM_REQS; a++) begin
-        ok_change[a]   = i_head_in_queue[a] && (ok_by[a][r] != ok_idle[r]);
-        resv_change[a] = i_head_in_queue[a] && (resv_by[a][r] != resv_idle[r]);
+        ok_change[r][a]   = (ok_by[a][r] != ok_idle[r]);
+        resv_change[r][a] = (resv_by[a][r] != resv_idle[r]);
       end
-      ok_nxt[r]   = ok_idle[r] ^ |(i_grant & ok_change);
-      resv_nxt[r] = resv_idle[r] ^ |(i_grant & resv_change);
     end
   end
 
-  assign in_use_nxt = adm_any || (total_base != '0);
+  // Selected by the registered admission. They are reductions because
+  // synthesis keeps a loop of ORs as a chain.
+  always_comb begin
+    for (int r = 0; r < NUM_REQS; r++) begin
+      ok[r]   = ok_idle_r[r] ^ |(adm_r & ok_change_r[r]);
+      resv[r] = resv_idle_r[r] ^ |(adm_r & resv_change_r[r]);
+    end
+  end
+
+  assign in_use = held_r || (|adm_r);
 
   // ===========================================================================
   // Registers
@@ -174,24 +180,28 @@ module cou_qos_credit
       retire_src_r   <= '0;
       used_r         <= '0;
       total_r        <= '0;
-      ok_r           <= '0;
-      resv_r         <= '0;
-      in_use_r       <= 1'b0;
+      ok_idle_r      <= '0;
+      resv_idle_r    <= '0;
+      ok_change_r    <= '0;
+      resv_change_r  <= '0;
+      held_r         <= 1'b0;
     end else begin
       adm_r          <= adm;
       retire_valid_r <= i_retire_valid;
       retire_src_r   <= i_retire_src;
       used_r         <= used_nxt;
       total_r        <= total_nxt;
-      ok_r           <= ok_nxt;
-      resv_r         <= resv_nxt;
-      in_use_r       <= in_use_nxt;
+      ok_idle_r      <= ok_idle;
+      resv_idle_r    <= resv_idle;
+      ok_change_r    <= ok_change;
+      resv_change_r  <= resv_change;
+      held_r         <= (total_base != '0);
     end
   end
 
-  assign o_ok     = ok_r;
-  assign o_resv   = resv_r;
-  assign o_in_use = in_use_r;
+  assign o_ok     = ok;
+  assign o_resv   = resv;
+  assign o_in_use = in_use;
 
   // ===========================================================================
   // Assertions
@@ -220,7 +230,7 @@ module cou_qos_credit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_grant));
 
   a_adm_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (adm & ~ok_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (adm & ~ok) == '0);
 `endif
 
 endmodule

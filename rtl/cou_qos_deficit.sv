@@ -37,11 +37,12 @@ module cou_qos_deficit
   // until its VBA frees. Every weighted requester then gains weight x
   // quantum, at most the deficit cap, and the sum is clamped to the cap.
   //
-  // The grants and the refill come at the end of the admission path, so each
-  // cycle's charges, costs and refill are registered as they are, with the
-  // refill amount and cap they use. The next cycle applies them to the
-  // deficit before it computes the cover flags, which therefore follow every
-  // admission up to the previous cycle, as the arbiters need.
+  // The grants and the refill come at the end of the admission path, so the
+  // balance of every charge outcome, with and without the refill, is prepared
+  // from this cycle's deficit and head kinds and registered. The grants and
+  // the refill are registered beside them and select the deficit and its
+  // cover in the next cycle. The cover flags thus follow every admission up
+  // to the previous cycle, as the arbiters need, and leave a select of flops.
 
   // ===========================================================================
   // Sizes
@@ -49,34 +50,50 @@ module cou_qos_deficit
   localparam int DEF_W = DEFICIT_W + 2;
   localparam int ROW_COST = ROW_BEATS;
 
+  // Charge outcomes: none, pseudo-channel 0 only, 1 only, both
+  localparam int NUM_CHARGES = 4;
+
+  // Amounts a cycle's charges can take: 0, 1, 2, 64, 65 and 128
+  localparam int NUM_TAKES = 6;
+  localparam int TAKE_1 = 1;
+  localparam int TAKE_2 = 2;
+  localparam int TAKE_ROW = 3;
+  localparam int TAKE_ROW_1 = 4;
+  localparam int TAKE_ROW_2 = 5;
+
   localparam logic signed [DEF_W-1:0] DEF_MIN = -(DEF_W'(1) <<< DEFICIT_W);
 
   typedef logic signed [DEF_W-1:0] deficit_t;
 
+  // Deficit with its cover flags for row and column heads
+  typedef logic [DEF_W+1:0] balance_t;
+
   // ===========================================================================
   // Signals
   // ===========================================================================
-  logic     [ NUM_REQS-1:0][ WEIGHT_W-1:0] weight_r;
-  logic     [QUANTUM_W-1:0]                quantum_r;
-  logic     [DEFICIT_W-1:0]                cap_r;
-  logic     [ NUM_REQS-1:0]                weighted;
-  logic                                    refill;
-  logic     [ NUM_REQS-1:0][DEFICIT_W-1:0] refill_amount_r;
+  logic     [ NUM_REQS-1:0][   WEIGHT_W-1:0]      weight_r;
+  logic     [QUANTUM_W-1:0]                       quantum_r;
+  logic     [DEFICIT_W-1:0]                       cap_r;
+  logic     [ NUM_REQS-1:0]                       weighted;
+  logic                                           refill;
+  logic     [ NUM_REQS-1:0][  DEFICIT_W-1:0]      refill_amount_r;
 
-  // Settled deficit, and last cycle's outcome still to apply
-  deficit_t [ NUM_REQS-1:0]                deficit_r;
-  logic     [ NUM_REQS-1:0][   NUM_PC-1:0] charge_r;
-  logic     [   NUM_PC-1:0][ NUM_REQS-1:0] head_row_r;
-  logic     [ NUM_REQS-1:0]                topped_r;
-  logic     [ NUM_REQS-1:0][DEFICIT_W-1:0] topped_amount_r;
-  logic     [DEFICIT_W-1:0]                topped_cap_r;
+  // Balances of every outcome, and the outcome that selects one
+  balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0][1:0] balance_r;
+  balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0][1:0] balance_nxt;
+  logic     [ NUM_REQS-1:0][     NUM_PC-1:0]      charge_r;
+  logic     [ NUM_REQS-1:0]                       topped_r;
 
   // Deficit of this cycle and its cover
-  deficit_t [ NUM_REQS-1:0]                charged;
-  deficit_t [ NUM_REQS-1:0]                deficit_now;
-  logic     [ NUM_REQS-1:0]                cover_col;
-  logic     [ NUM_REQS-1:0]                cover_row;
-  logic     [ NUM_REQS-1:0][   NUM_PC-1:0] charge;
+  balance_t [ NUM_REQS-1:0]                       balance_now;
+  deficit_t [ NUM_REQS-1:0]                       deficit_now;
+  logic     [ NUM_REQS-1:0]                       cover_col;
+  logic     [ NUM_REQS-1:0]                       cover_row;
+  logic     [ NUM_REQS-1:0][     NUM_PC-1:0]      charge;
+
+  // Balances after each amount, plain and topped up by the refill
+  balance_t [ NUM_REQS-1:0][  NUM_TAKES-1:0]      take_plain;
+  balance_t [ NUM_REQS-1:0][  NUM_TAKES-1:0]      take_topped;
 
   // ===========================================================================
   // Helpers
@@ -92,25 +109,72 @@ module cou_qos_deficit
     return (sum > deficit_t'(cap)) ? deficit_t'(cap) : sum;
   endfunction
 
+  function automatic balance_t with_cover(deficit_t value);
+    return {value >= deficit_t'(ROW_COST), value >= deficit_t'(1), value};
+  endfunction
+
+  function automatic balance_t choose(logic pick_first, balance_t first, balance_t second);
+    return ({$bits(balance_t) {pick_first}} & first) | ({$bits(balance_t) {!pick_first}} & second);
+  endfunction
+
   // ===========================================================================
   // Deficit of this cycle
   // ===========================================================================
+  // Selected by last cycle's charges and refill, AND-OR so that only the
+  // select follows the registers
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
-      deficit_t cost0;
-      deficit_t cost1;
-      cost0 = (!charge_r[r][0]) ? '0 : head_row_r[0][r] ? deficit_t'(ROW_COST) : deficit_t'(1);
-      cost1 = (!charge_r[r][1]) ? '0 : head_row_r[1][r] ? deficit_t'(ROW_COST) : deficit_t'(1);
-      charged[r] = sat_low(deficit_r[r] - cost0 - cost1);
-      deficit_now[r] = topped_r[r] ? add_refill(charged[r], topped_amount_r[r], topped_cap_r) :
-          charged[r];
-      cover_col[r] = (deficit_now[r] >= deficit_t'(1));
-      cover_row[r] = (deficit_now[r] >= deficit_t'(ROW_COST));
+      balance_now[r] = '0;
+      for (int c = 0; c < NUM_CHARGES; c++) begin
+        balance_now[r] = balance_now[r] |
+            ({$bits(balance_t) {(charge_r[r] == 2'(c)) && !topped_r[r]}} & balance_r[r][c][0]) |
+            ({$bits(balance_t) {(charge_r[r] == 2'(c)) && topped_r[r]}} & balance_r[r][c][1]);
+      end
+      {cover_row[r], cover_col[r], deficit_now[r]} = balance_now[r];
     end
   end
 
   assign o_cover_col = cover_col;
   assign o_cover_row = cover_row;
+
+  // ===========================================================================
+  // Outcomes of this cycle
+  // ===========================================================================
+  // Every amount is taken from the deficit ahead of the head kinds, which
+  // only select the amount of each charge outcome.
+  always_comb begin
+    for (int r = 0; r < NUM_REQS; r++) begin
+      deficit_t taken[NUM_TAKES];
+      taken[0]          = deficit_now[r];
+      taken[TAKE_1]     = sat_low(deficit_now[r] - deficit_t'(1));
+      taken[TAKE_2]     = sat_low(deficit_now[r] - deficit_t'(2));
+      taken[TAKE_ROW]   = sat_low(deficit_now[r] - deficit_t'(ROW_COST));
+      taken[TAKE_ROW_1] = sat_low(deficit_now[r] - deficit_t'(ROW_COST + 1));
+      taken[TAKE_ROW_2] = sat_low(deficit_now[r] - deficit_t'(2 * ROW_COST));
+      for (int t = 0; t < NUM_TAKES; t++) begin
+        take_plain[r][t]  = with_cover(taken[t]);
+        take_topped[r][t] = with_cover(add_refill(taken[t], refill_amount_r[r], cap_r));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_REQS; r++) begin
+      logic row0;
+      logic row1;
+      row0 = i_head_row[0][r];
+      row1 = i_head_row[1][r];
+      for (int f = 0; f < 2; f++) begin
+        balance_t [NUM_TAKES-1:0] take;
+        take = (f == 0) ? take_plain[r] : take_topped[r];
+        balance_nxt[r][0][f] = take[0];
+        balance_nxt[r][1][f] = choose(row0, take[TAKE_ROW], take[TAKE_1]);
+        balance_nxt[r][2][f] = choose(row1, take[TAKE_ROW], take[TAKE_1]);
+        balance_nxt[r][3][f] = choose(row0 && row1, take[TAKE_ROW_2],
+                                      choose(row0 || row1, take[TAKE_ROW_1], take[TAKE_2]));
+      end
+    end
+  end
 
   // ===========================================================================
   // Refill and charges
@@ -132,18 +196,14 @@ module cou_qos_deficit
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      deficit_r       <= '0;
+      balance_r       <= '0;
       charge_r        <= '0;
       topped_r        <= '0;
-      topped_amount_r <= '0;
-      topped_cap_r    <= '0;
       refill_amount_r <= '0;
     end else begin
-      deficit_r       <= deficit_now;
-      charge_r        <= charge;
-      topped_r        <= weighted & {NUM_REQS{refill}};
-      topped_amount_r <= refill_amount_r;
-      topped_cap_r    <= cap_r;
+      balance_r <= balance_nxt;
+      charge_r  <= charge;
+      topped_r  <= weighted & {NUM_REQS{refill}};
 
       // Weight times quantum, no more than the cap, registered off the
       // refill path. Limiting the amount rather than only the sum keeps a
@@ -153,11 +213,6 @@ module cou_qos_deficit
                                                                  : DEFICIT_W'(weight_r[r] * quantum_r);
       end
     end
-  end
-
-  // Head kinds of every cycle, read only with a charge
-  always_ff @(posedge i_clk) begin
-    head_row_r <= i_head_row;
   end
 
   // The configuration is loaded in reset as well, so it is current when reset
@@ -175,12 +230,18 @@ module cou_qos_deficit
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  // Deficit stays inside its range
+  // Deficit stays inside its range, and the cover flags follow it
   for (genvar r = 0; r < NUM_REQS; r++) begin : g_deficit_check
     a_deficit_range :
     assert property (
       @(posedge i_clk) disable iff (!i_rst_n)
       (deficit_now[r] >= DEF_MIN) && (deficit_now[r] <= deficit_t'({DEFICIT_W{1'b1}})));
+
+    a_cover_flags :
+    assert property (
+      @(posedge i_clk) disable iff (!i_rst_n)
+      (cover_col[r] == (deficit_now[r] >= deficit_t'(1)))
+      && (cover_row[r] == (deficit_now[r] >= deficit_t'(ROW_COST))));
 
     // Every charge is applied in the cycle after its grant
     a_charge_applied :
