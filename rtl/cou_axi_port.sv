@@ -425,8 +425,9 @@ module cou_axi_port
     end
 
     cou_axi_port_fifo #(
-        .DEPTH(REQ_DEPTH),
-        .T    (queue_entry_t)
+        .DEPTH   (REQ_DEPTH),
+        .T       (queue_entry_t),
+        .HEAD_REG(1'b1)
     ) u_fifo (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),

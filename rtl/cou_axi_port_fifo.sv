@@ -3,10 +3,11 @@
 // =============================================================================
 
 module cou_axi_port_fifo #(
-    parameter int  DEPTH   = 4,
-    parameter type T       = logic,
-    parameter int  COUNT_W = $clog2(DEPTH + 1),
-    parameter int  PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int  DEPTH    = 4,
+    parameter type T        = logic,
+    parameter bit  HEAD_REG = 1'b0,
+    parameter int  COUNT_W  = $clog2(DEPTH + 1),
+    parameter int  PTR_W    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -53,7 +54,29 @@ module cou_axi_port_fifo #(
     end
   end
 
-  assign o_head  = mem_r[rd_ptr_r];
+  // Head
+  //
+  // With HEAD_REG the head is kept in a register of its own, loaded with
+  // the entry that will be at the head in the next cycle, so o_head leaves a
+  // flop rather than the read select. Both candidates are prepared ahead of
+  // the pop, which only selects one.
+  if (HEAD_REG) begin : g_head_reg
+    T head_r;
+    T head_kept;
+    T head_next;
+
+    assign head_kept = (count_r == '0) ? i_data : head_r;
+    assign head_next = (32'(count_r) == 1) ? i_data : mem_r[ptr_next(rd_ptr_r)];
+
+    always_ff @(posedge i_clk) begin
+      head_r <= i_pop ? head_next : head_kept;
+    end
+
+    assign o_head = head_r;
+  end else begin : g_head_mem
+    assign o_head = mem_r[rd_ptr_r];
+  end
+
   assign o_empty = (count_r == '0);
   assign o_full  = (32'(count_r) == DEPTH);
 
@@ -68,6 +91,8 @@ module cou_axi_port_fifo #(
     i_pop |-> !o_empty);
   a_count_range  : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(count_r) <= DEPTH);
+  a_head_entry   : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_empty |-> (o_head == mem_r[rd_ptr_r]));
 `endif
 // verilog_format: on
 
