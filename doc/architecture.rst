@@ -154,8 +154,9 @@ four port queues and the maintenance requester. It keeps the column and row
 queue credits per requester from its own admissions and the back end's
 retire reports, and applies bank exclusion with claims (cou_qos_excl)
 against the pending-work vectors of the two paths and the VBAs closed by
-refresh. The admission output is registered, so the scheduler receives a
-request in the cycle after its grant. The exclusion registers the pending
+refresh. Every head and the grant are registered, and the admitted request
+is selected from those registers, so the scheduler receives a request in the
+cycle after its grant. The exclusion registers the pending
 vectors at its input and folds in the arbiter's admissions of the last two
 cycles, which the registered vectors do not show yet. Work that ends is
 seen a cycle late, which can hold a head of the other path for one more
@@ -165,12 +166,13 @@ entry returns its credit a cycle after the report and a configuration write
 applies a cycle later.
 
 The deficit unit keeps one deficit per requester for the whole channel. Both
-arbiters read the same registered cover flags (deficit at least 1, and at
-least 64), and the unit charges the grants of both in the cycle they are
-made, so a requester admitted on both pseudo-channels at once on one cover
-goes below zero by at most two costs. Every charge and refill outcome is
-prepared from the registered deficit and the head kinds, and the grants only
-select one.
+arbiters read the same cover flags (deficit at least 1, and at least 64),
+which follow every grant up to the previous cycle, so a requester admitted on
+both pseudo-channels at once on one cover goes below zero by at most two
+costs. The balance of every charge and refill outcome is prepared from the
+deficit and the head kinds and registered, and the grants and the refill,
+registered beside them, select the deficit and its cover flags in the next
+cycle (section Admission grant).
 
 The arbiter interleaves the ports in visits of as many admissions as their
 weight (8, 4, 2 and 2 at the share target). A heavy port is then admitted at
@@ -1494,9 +1496,9 @@ The worst endpoint of every other unit has a positive slack, the smallest
 being cou_refresh at +64.1 ps and cou_timing at +83.3 ps. The drift lookup
 chain of the third run is gone, and the tracker's worst register-to-register
 endpoint inside cou_maint has +139.1 ps. The register-to-output miss remains
-because the PHY control outputs are not registered. The admission path would
-be cut by updating the port's burst counters from a registered grant, which
-has not been done.
+because the PHY control outputs are not registered. The burst counters and
+the deficits now take a registered grant (section Admission grant), which no
+whole-design run has timed.
 
 The timing tables below are from the earlier whole-design run, which had
 none of these changes and counted 853,487 cells, 120,767 flops and
@@ -1802,28 +1804,110 @@ Admission grant
 The fourth whole-design run failed on one path family: from a flop of
 cou_axi_port through the exclusion and grant of cou_qos_arb back into the
 write burst counters of cou_axi_port_wr (893 endpoints) and the deficits of
-cou_qos_deficit (13). A version in which the burst counters counted a
-registered copy of the grant, and the deficits registered every charge and
-refill outcome for the registered grant and refill to pick in the next
-cycle, was built and timed in unit runs (``syn/synth.sh BUILD TOP``, the
-step that ``make synth`` runs for each top, with half the period on every
-port).
+cou_qos_deficit (13). The grant still pops a port's queue head in its own
+cycle, so the next head is shown in the following cycle and a head is never
+offered twice. Every other unit that counts a grant takes it from a register
+and prepares its update for each outcome ahead of the grant, as listed
+below.
 
-.. table:: Admission path segments with the registered grant, unit runs
+.. table:: Grant consumers with a registered grant
 
-   ================================== ============= =====================================
-   Segment                            Delay ps      Run
-   ================================== ============= =====================================
-   Clock to o_req of cou_axi_port     378.0         cou_axi_port, reg_to_out to o_req
-   i_req to o_req_grant of cou_qos    1,197.0       cou_qos, in_to_out
-   i_req_grant to a flop, with setup  194.5         cou_axi_port, worst from i_req_grant
-   Sum                                1,769.5       against 1,876
-   ================================== ============= =====================================
+   ====================== =====================================================
+   Unit                   Use of the grant
+   ====================== =====================================================
+   cou_axi_port_wr        The grant, its burst and its kind are registered.
+                          The burst counters subtract them in the next cycle,
+                          and the B pick reads the count less the registered
+                          grant, so B still loads in the cycle after the last
+                          piece is admitted.
+   cou_qos_deficit        The balance after each of the four charge outcomes,
+                          with and without the refill, is prepared from the
+                          deficit and the head kinds and registered (eight
+                          balances per requester). The registered grants and
+                          refill select the deficit and its cover flags in
+                          the next cycle.
+   cou_qos_credit         The entry flags of each admission outcome are
+                          registered, and the registered admission selects
+                          them.
+   cou_qos_arb            Every head and the grant are registered, and o_adm
+                          is selected after the register. The head ages are
+                          cleared by the registered grant, and the turn mask
+                          is derived from the turn register.
+   ====================== =====================================================
 
-That version stopped pseudo-channel 0 for 260 cycles with requests queued in
-row_random seed 222 (the progress assertion of cou_hbmc_pc), which passes
-without it, so it was taken out and the grant updates the counters and the
-deficits in its own cycle as before. The cause of the stall was not traced.
+The request queue of each pseudo-channel keeps its head in a register of its
+own (HEAD_REG of cou_axi_port_fifo), so o_req leaves a flop rather than the
+read select of the queue. The register is loaded with the entry that will
+be at the head in the next cycle. Both candidates are prepared ahead of the
+pop: the current head, or the entry pushed into an empty queue, and the
+second entry, or the entry pushed behind a single one. The grant only
+selects between them.
+
+Admission is unchanged cycle for cycle. The cover flags, queue flags and
+ages that an arbiter reads in a cycle include every grant up to the
+previous cycle, as before, and the qos_arb testbench checks each grant
+against its reference model. Nothing changes at the ports of the block. The
+grant reaches the registers of cou_axi_port_wr, the deficits and the
+credits through at most one gate, and goes through more logic only into the
+head registers and pointers of the request queues, the turn, visit,
+row-queue and VBA wait registers of cou_qos_arb, and the slot and
+return-space state of cou_axi_port_rd and cou_axi_port_rsv.
+
+The segments of the admission path were measured in unit runs
+(``syn/synth.sh BUILD TOP``, the step that ``make synth`` runs for each top,
+with half the period on every port, so a segment that ends at a port is the
+budget less the slack). The first column is from the release before this
+change (cou_qos measured again here, the cou_axi_port segments from the
+earlier measurement in this section), the second from this design. The
+port-delay step of syn/synth.sh times each port bit of cou_axi_port on its
+own and had not finished after 28 minutes, so it was stopped, and the
+segments of cou_axi_port were taken from the same netlist with OpenSTA
+queries between the named ports and registers.
+
+.. table:: Admission path segments, unit runs
+
+   ============================================ ========= ========= ============
+   Segment                                      Before ps This ps   Run
+   ============================================ ========= ========= ============
+   Clock to o_req of cou_axi_port               378.0     303.8     cou_axi_port
+   Clock to o_req_valid of cou_axi_port         none      532.5     cou_axi_port
+   i_req to o_req_grant of cou_qos              1,197.7   1,106.1   cou_qos
+   i_req_valid to o_req_grant of cou_qos        none      875.7     cou_qos
+   i_req to a flop of cou_qos, with setup       1,382.5   1,284.5   cou_qos
+   i_req_grant to a flop, with setup            194.5     812.7     cou_axi_port
+   i_req_grant to the burst counters' register  none      128.5     cou_axi_port
+   i_req_grant to the queue head and pointers   none      321.5     cou_axi_port
+   i_req_grant to the burst table of the reads  none      352.4     cou_axi_port
+   ============================================ ========= ========= ============
+
+From o_req to the registers of cou_qos the path takes 1,588.3 ps and
+leaves 287.7 ps against the period of 1,876 ps. The path back into the port
+does not close. i_req_grant ends at the return-space flags of
+cou_axi_port_rsv (row_fits_r and col_fits_r), which add the grant's cost to
+the admission position and compare the sum with the oldest slot in the
+grant cycle, and it sums to 2,222.6 ps through o_req and 2,220.9 ps through
+o_req_valid. The figure of 194.5 ps predates the return space reserved when
+a read starts. Without those flags the worst endpoint back in the port is
+the burst table of the reads, and the sums would be 1,762.3 ps through
+o_req and 1,760.6 ps through o_req_valid, about 114 ps of margin. Preparing
+the return-space flags for each grant outcome is not done in this release.
+No whole-design run has timed this RTL.
+
+Within cou_qos the unit run gives register to register +390.5 ps (+355.8 ps
+before), input to register -346.5 ps on 88 endpoints (-444.5 ps on 485),
+register to output -323.7 ps on 10 (-249.0 ps) and input to output
+-1,106.1 ps (-1,197.7 ps). The input-to-register endpoints are the grant's
+own registers in the arbiters, and the register-to-output path runs from
+the registered grant through the admitted row of the exclusion. The
+prepared outcomes cost area. cou_qos has 29,556 cells, 2,208 flops and
+3,756.1 um2 against 21,883 cells, 897 flops and 2,636.5 um2 before, most of
+it in the eight balances per requester of the deficit unit. cou_qos_arb
+alone gives 6,786 cells, 698 flops and 936.0 um2, with register to register
++299.8 ps, input to register -350.0 ps (39), register to output -339.6 ps
+(5) and input to output -1,125.8 ps. cou_axi_port gives 107,296 cells and
+14,781 flops (114 more than without the head registers), with register to
+register +703.7 ps, input to register +125.3 ps, register to output
++387.8 ps and input to output -243.2 ps (i_parked to o_req_valid).
 
 Layout
 ======

@@ -1575,7 +1575,9 @@ machine, with the results listed below.
      - cou_qos_arb.sv
      - Client heads are stopped as in training at all times
      - fv_qos, bmc3, 30, at 7-bit deficits
-     - Caught at step 26 (service bound)
+     - Missed in the latest run, on this RTL and on the RTL before the
+       registered grant (a known issue). Caught at step 26 (service bound)
+       in an earlier run
    * - F16
      - cou_axi_port_rd.sv
      - The back end's error flag of a slot is dropped from RRESP
@@ -1658,11 +1660,11 @@ below.
      - Of each ``u_qos.g_arb[pc].u_arb``: ``space_ok``, ``in_use``,
        ``resv_ok`` (cut by the script), ``excluded``, ``claim_held``,
        ``blocked``, ``row_rd_in_use_r``, ``row_wr_in_use_r``. Of
-       ``u_qos.u_deficit``: ``deficit_r``
+       ``u_qos.u_deficit``: ``deficit_now``
    * - fv_qos_any
      - cou_qos
-     - As fv_qos, and ``aged_r`` of each arbiter and ``cover_col_r``,
-       ``cover_row_r``, ``refill``, ``refill_amount_r`` of
+     - As fv_qos, and ``aged_r`` of each arbiter and ``cover_col``,
+       ``cover_row``, ``refill``, ``refill_amount_r`` of
        ``u_qos.u_deficit``
    * - fv_col_sched
      - cou_col_sched

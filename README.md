@@ -217,13 +217,14 @@ found by review, with its reason.
 | Scoreboard | weakness | Reads in flight together on one block are checked against one admission order shared with the writes in flight, so a port's later read never sees an older value than its earlier one and two ports cannot see two writes in opposite orders, and each B is matched to the oldest write of its ID, with a B that fits only a younger write reported. Not checked: the order of a port's reads across blocks (AR order holds per pseudo-channel, the scoreboard keeps it per block); reads on a block whose outcomes with its reads pass 2,048 are checked one by one until its last open read retires, and a block whose write orders pass 16,384 keeps the bytes of its writes in flight unchecked; two OKAY B of one ID whose WLASTs are both accepted look the same at the port, and R beats are taken for the oldest read of their ID, so those orders show only through the data of later reads |
 | Drift checks in the testbench | weakness | The round checks rebuild the tracker's windows from the training windows on the model's eyes, so a test whose eyes drift during training cannot run them and fails. A write probe's pass is taken from its read-back data, as the controller does, so a read-back bit sampled outside its read eye fails the write probe in the model as in the design (25 such read-backs in train_drift_write on PC0, reported as read-back fails inside the write eye). The grouping of a round's accesses and its first direction are counted but not checked, because the column scheduler may reorder them (at most 5 of 24 rounds with more than two turns of their own accesses) |
 | Planted fault M56 with the grouped drift rounds | weakness | M56 (the drift round steps a bit without checking that the registered lookup names it) survives the maint unit testbench on this RTL (`MUTANT_JOBS=1 dv/mutants/run.sh build M49 M54 M56`: M49 and M54 killed, M56 survived), and is waived with its reason in dv/mutants/waivers.txt, the second of the at most two rows that stand without a kill (M37 is the first, proved equivalent). A reading of cou_drift_round and cou_drift finds no reachable case in which the check changes what a round does. A step reaches a round only in the cycle after a lookup grant of its own pseudo-channel, and a grant needs the round's slot request, which is raised only while an enabled probe-tap pass has sets left or while an update pass runs. In those states every granted step advances the bit, so the registered lookup names the bit in hand. A step that follows the last bit of a pass finds the round in a state where the step is read only by its lookup outputs, and these are not registered because the round raises no slot request. A drift disable does not stop an update pass and drops the step of a probe-tap pass together with its request, a slot turn moves the step with its own lookup, a core reset clears the pending step, DRIFT_PERIOD only times the next start, and the PHY control port gives the drift tracker no back-pressure. The argument was made by reading the RTL. No test drives these cases and no formal equivalence proof was run |
+| Formal planted fault F15 | weakness | F15 (client heads stopped as in training at all times, in cou_qos_arb) is not caught: `dv/formal/faults.sh BUILD F15` reports fv_qos passing at bmc3 depth 30 with the fault applied, both on this RTL and on the RTL before the registered grant. While a client is watched, the harness assumes its head is eligible, which the fault rules out, so only a watch of the maintenance requester remains; the cause of the earlier catch at step 26 was not traced |
 | Specification gaps found by the tests | specification | The specification does not say whether the 5% share tolerance is relative (the tests take it so), between which events the 600-cycle wait runs (the tests take ARVALID to the first R beat), or give a figure for a write's time from B to the device, a 64-byte read under column-only load, a RD_row behind 64-byte reads, or shares at weights other than 8/4/2/2. It bounds training at 160,000 cycles with no client traffic waiting and gives no figure for the drain of started client work ahead of it, so rready_stall_rows holds the time after the first MRS on PC0 to that bound and reports the drain (285 cycles). The share target is stated for four saturated ports, and rready_stall_rows applies it to the three ports that are not stalled, among themselves |
 | Lead VBA of the column scheduler | weakness | The lead VBA's order holds only while the command arbiter grants its offers: a refused offer lets a ready bank of another VBA go in its place, so col_sched/row_ends runs without refusals (with 20% refusals it failed on 10 of 31 seeds, where four to six hits of the other pair went first against the three it allows and in two of them the precharge of the bank with a miss came after the other pair's last hit). The lead's stage 2 logic lies behind the ready vectors and has not been synthesized, so its setup slack at 533 MHz is not known |
 | Hit flags of the column scheduler | weakness | Queued hit flags change only when a bank opens or closes, which relies on at most one bank opening per cycle; an assertion checks it in simulation only |
 | Hot page with a large hit cap | weakness | The write-miss wait behind read hits grows with HIT_CAP: 352 cycles at HIT_CAP 63 against the 300-cycle bound that col_sched/hot_page_write states for the default of 16 |
 | Core reset between a WR and its data | specification | The write-data launch queue is reset with the core, so such a block holds whatever the PHY drove (specified as undefined) |
 | cou_timing write data-bus map | weakness | Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case |
-| Setup timing at 533 MHz | missed after four whole-design runs | Best register-to-register figure -46.5 ps (first run, on an earlier RTL). The fourth run has -255.2 ps on 906 endpoints, one path family from a flop of cou_axi_port through the exclusion and grant of cou_qos_arb to the ports' write burst counters and the deficits, and a register-to-output miss of 712.4 ps from the drift update to o_phyctl_value. A version that updated the counters and the deficits from a registered grant was built (the unit segments sum to 1,769.5 ps against 1,876, doc/architecture.rst, Admission grant), but it stopped pseudo-channel 0 for 260 cycles in row_random seed 222, so it is not in this release. The stop was traced to a cycle in the row generator's order between candidate rows, which left no candidate chosen; the order now falls back to a total order in that case (doc/architecture.rst, Choice of the next sequence), and with that fallback the registered grant was rebuilt so that B leaves in the same cycle as before. In unit runs (`make synth` steps, tops cou_qos_arb, cou_axi_port and cou_qos) it gave register to register +427.7 ps, +735.0 ps and +342.4 ps, and the segments of the admission path sum to 1,792.6 ps against 1,876. That build passed the qos_arb, axi_port and row_gen unit testbenches and the core-group, shares, latency and row_random runs with figures equal to this release's, but it was not run through the whole suite, the planted faults or a whole-design synthesis, so it is not in this release. A fifth run, on the RTL with the timing tracker split and before the registered refresh enable, was stopped by its 12,600 s limit while ABC mapped the 160th module of the hierarchy, with the machine loaded three to six times over by other builds. Two earlier whole-design runs of this release did not finish either: one was killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one was stopped by the 3,600 s limit of syn/synth.sh under load; a third, of the RTL with the registered grant, was stopped when that change was taken out. The PHY control outputs are now registered in cou_maint after the choice of their owner, so the register-to-output path of the fourth run ends at a flop; no synthesis has been run on this RTL |
+| Setup timing at 533 MHz | missed after four whole-design runs | Best register-to-register figure -46.5 ps (first run, on an earlier RTL). The fourth run has -255.2 ps on 906 endpoints, one path family from a flop of cou_axi_port through the exclusion and grant of cou_qos_arb to the ports' write burst counters and the deficits, and a register-to-output miss of 712.4 ps from the drift update to o_phyctl_value. The burst counters and the deficits now take a registered grant and the request queues keep their heads in registers (doc/architecture.rst, Admission grant), so those no longer end the path, but the unit segments of the admission path back into the port still sum to 2,222.6 ps against 1,876 (`make synth` steps, tops cou_axi_port and cou_qos), because the grant ends at the return-space flags of cou_axi_port_rsv (812.7 ps from i_req_grant). Without those flags the sum would be 1,762.3 ps, and from o_req to the registers of cou_qos it is 1,588.3 ps. No whole-design run has timed this RTL. A fifth run, on the RTL with the timing tracker split and before the registered refresh enable, was stopped by its 12,600 s limit while ABC mapped the 160th module of the hierarchy, with the machine loaded three to six times over by other builds. Two earlier whole-design runs of this release did not finish either: one was killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one was stopped by the 3,600 s limit of syn/synth.sh under load; a third, of the RTL with the registered grant, was stopped when that change was taken out. The PHY control outputs are now registered in cou_maint after the choice of their owner, so the register-to-output path of the fourth run ends at a flop; no synthesis has been run on this RTL |
 | Layout (make pnr) | failing check, partial | cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map has no clock and needs a budget of its own; cou_rdpath (20,453 cells) is over the 20,000-cell limit of this round; cou_addr_map, cou_apb_cdc, cou_regs and cou_timing were not laid out, because the shared machine had too little free memory for most of the time available |
 | Aged-row token at train_start | feature not built | The admission model found that the token must be dropped at train_start, and the specification says so. In the RTL the token holds no column admission while training runs and no row is chosen then, but its holder keeps it after training ends instead of giving it up |
 | Return space freed in ring order | weakness | A port frees the slots of sent beats back to its ring in ring order, so while R beats of one ID pass those of another its free space is below the specification's F, and a column read or a row can wait longer than the specification requires. The limit of two parked rows among the four RD_row entries is kept by the ports from each other's registered parked flags, and a port's promote flag is raised the cycle after the column read reaches its queue head. The hold of a read head is a gated valid on the admission path, whose timing was not synthesized |
@@ -231,4 +232,4 @@ found by review, with its reason.
 | Coverage gaps | open cover points | dv/cov/gaps.txt lists five cover points. Two are unreachable by construction: PREA in command phase 1 (the named point and its cross bin), because PREA is only the first command after a core reset, so the requirement of every command kind in both phases is not met for PREA. Three are not reached by this release's suite: c_wr_row_then_refresh_same_vba, whose property compares the refreshed VBA with the VBA admitted in the cycle before the REFPB grant rather than that of the WR_row, so it hits only by coincidence (row_wr_refresh_batch reaches c_wr_row_refresh_due and counts the refresh that follows by itself); c_token_lost_reserve (a token holder whose port loses its return space while it waits); and c_space_during_training (the maintenance requester short of a queue entry while training runs). The partner-refresh case is the cover point of a WR_row held at admission while its VBA's batch closes it (c_wr_row_held_in_batch), because the specification closes the whole VBA for its batch |
 | Row start and 64-byte read bound monitor (cou_bound_mon) | weakness | The monitor in every top-level test sees only the ports, the PHY commands and APB. It takes a row's start as the ACT A of its recognised sequence, and starts a row read's clock no earlier than the ACT A of its port's older row reads, so that clock can start a few cycles late by the time from an older row's choice to its ACT A. It checks 64-byte reads at the requirement's 600 cycles and only counts those above the specification's 507. Reads and rows outside the specification's cases (the recovery after a core reset, another port's 64-byte traffic, maintenance traffic, training, RREADY low, an older row read of the port, two refresh batches, weight 0, registers off reset) are left out and counted per rule in each test's log, so in tests with 64-byte traffic on several ports most reads are not checked |
 | Urgent-write bound check | weakness | full_queues and read_behind_write_stream take each write's admission from the admission output inside the design (tb_top.dut.adm_valid and adm), which is the specification's ordering point but not a port. The bound's hit-run term assumes that reads arriving later in the write's bank are not older than the capped run, which a long run of other banks' reads could break |
-| Unit input-to-output paths | weakness | Some units pass an input to an output without a register: the exact check of cou_timing (i_chk_row_bank to o_chk_row_ok, 12 endpoints, -460.6 ps in the unit run), the grant of cou_qos (i_req to o_req_grant, -1,197.0 ps, measured before o_col_claim was removed), i_rready to o_stat_rd_first in cou_axi_port (-139.3 ps), i_bank_open to o_bank_need in cou_row_gen (-64.3 ps on 16 endpoints in its unit run) and the grant of cou_cmd_arb (above). cou_refresh has none since it registers its enable and counter events. Their slack in the block depends on the neighbouring units and is measured only by a whole-design run |
+| Unit input-to-output paths | weakness | Some units pass an input to an output without a register: the exact check of cou_timing (i_chk_row_bank to o_chk_row_ok, 12 endpoints, -460.6 ps in the unit run), the grant of cou_qos (i_req to o_req_grant, -1,106.1 ps with the registered grant), i_rready to o_stat_rd_first in cou_axi_port (-139.3 ps), i_bank_open to o_bank_need in cou_row_gen (-64.3 ps on 16 endpoints in its unit run) and the grant of cou_cmd_arb (above). cou_refresh has none since it registers its enable and counter events. Their slack in the block depends on the neighbouring units and is measured only by a whole-design run |
