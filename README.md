@@ -176,8 +176,8 @@ previous release, whose tests pass in this release's suite.
 | Core reset in the middle of a drift round, then retraining and tracking | round abandoned with its results, no shadow committed by the tracker that the new rounds did not call for, checks as train_drift | seeds 1 and 2 (resets 96 and 39 cycles after a PC0 probe burst, one in the update phase): 0 errors, every main-tap change after retraining as the rounds call for, worst 1.60 taps, 0.574% and 0.609% | `make test-top` (train_reset_mid_round, train_reset_drift) |
 | Drift at three times the required rate | no data errors | 0 client data errors, worst 2.30 taps | `make test-top` (train_drift_fast) |
 | Drift commits only in idle data cycles, one tap per round | proved | unbounded proof (abc pdr) at one bit per pseudo-channel, a commit lead of 5 cycles and latencies up to 7 tCK: 417 s wall, 412 s process time, run alone; a copy without the read hold of the commit cycle caught at step 36 (F9, BMC depth 48); both cover points of fv_drift_cover reached (commits on PC0 and PC1 at steps 36 and 39). A run at a lead of 8 and latencies up to 12 found a counterexample first (a write granted in the cycle of the choice reached the data cycle, because the hold started a cycle late), fixed by computing the hold in the cycle of the choice; the rerun at that size was stopped undecided at its 720 s limit | `make formal` (fv_drift), `make formal-faults` |
-| Top-level tests | all pass | 132 runs of 77 tests in the last `.ci/run` on a clean clone (instrumented): 126 pass, 3 runs of 3 listed tests fail as listed (shares_8422_mix, rready_stall_rows, train_drift_write_stream), and the 3 runs of row_overdue_claims failed and are now listed (Known issues); no XPASS. That run was on the RTL before the fix that promotes only valid row entries; the row group (56 runs) was run again on the final RTL after it: 51 pass and 5 runs of 3 listed tests fail as listed | `make test` |
-| Unit testbenches | all pass | 227 of 227 runs over nine unit testbenches in the last `.ci/run`; after the fix that promotes only valid row entries, row_gen 46 of 46 and qos_arb 19 of 19 again | `make test-unit` |
+| Top-level tests | all pass | 132 runs of 77 tests in the last `.ci/run` on a clean clone (instrumented): 126 pass, 3 runs of 3 listed tests fail as listed (shares_8422_mix, rready_stall_rows, train_drift_write_stream), and the 3 runs of row_overdue_claims failed and are now listed (Known issues); no XPASS. That run was on the RTL before the fix that promotes only valid row entries; the row group (56 runs) was run again on the final RTL after it: 51 pass and 5 runs of 3 listed tests fail as listed. With the registered admission grant and the queue head registers the core, row and ext groups (93 runs) give 88 passes and the same 5 listed failures, and their figures equal those given here for shares_8422_rows, shares_8422_mix, weight_rewrite_rows, row_read_latency, row_read_latency_forced, row_read_latency_passes, row_then_col_read and row_overdue_claims, and those of a run of the RTL before the change for shares_8422, full_queues, write_read_load, read_behind_write_stream and read_stream_bw | `make test` |
+| Unit testbenches | all pass | 227 of 227 runs over nine unit testbenches in the last `.ci/run`; after the fix that promotes only valid row entries, row_gen 46 of 46 and qos_arb 19 of 19 again; with the registered admission grant and the queue head registers, qos_arb 19 of 19 and axi_port 28 of 28 | `make test-unit` |
 | Planted faults (52 rows, deliberate test bugs applied to copies, in every unit whose tests pass) | every one caught, at most two waived | 50 killed, M37 proved equivalent by its k-induction miter (dv/mutants/equiv.sh) and M56 waived with its reason (dv/mutants/waivers.txt). In the last `.ci/run` M37 was not proved, because a promoted flag of an invalid row entry let the two copies differ in an unreachable state; with that flag limited to valid entries the proof passes (run alone) | `make mutants-ci` |
 | SymbiYosys proofs | all proved, each decided within CI time | 16 of 16 in the last `.ci/run` (three jobs, 720 s limit per proof), 354 s in all: fv_drift unbounded (abc pdr, 250 s, at a commit lead of 5 cycles), fv_axi_rd_order BMC 14 (106 s), fv_qos BMC 30 (81 s), fv_firewall BMC 10 (66 s), fv_timing and fv_timing_rtp k-induction 12, fv_col_sched BMC 10, fv_refresh unbounded, fv_row_gen, fv_row_gen_small and fv_row_gen_live_inv k-induction 2, fv_row_gen_live BMC 48 (a bounded result), the rest under 20 s. fv_row_gen and its two variants were run again after the valid-entry fix and pass | `make formal` |
 | Line and branch coverage of rtl/ over the unit and top-level tests | at least 90% of each, every cover point hit or listed | 4,876 of 4,906 lines (99.4%) and 1,584 of 1,614 branches (98.1%) over the data of the last `.ci/run`, whose coverage step did not start because its test step failed; dv/coverage.sh was run on that data by hand. Every cover point is hit except five listed in dv/cov/gaps.txt with their reasons (Known issues, Coverage gaps) | `make coverage` |
