@@ -313,6 +313,9 @@ README lists each in one line.
    * - Planted faults of the row choice
      - weakness
      - M55, the planted fault on the claim order of the row queue, left dv/mutants/mutants.tsv with the column claims, because its line is gone (the table keeps a row only while its line exists and builds). No row of the table now targets the new choice rules (aged-row token, block order, return-space gate, training hold); the formal faults F11 and F19 cover the order rule and the token in the proofs only
+   * - Formal planted fault F15
+     - weakness
+     - F15 (client heads stopped as in training at all times, in cou_qos_arb) is not caught: ``dv/formal/faults.sh BUILD F15`` reports fv_qos passing at bmc3 depth 30 with the fault applied, both on this RTL and on the RTL before the registered grant. While a client is watched, the harness assumes its head is eligible, which the fault rules out, so only a watch of the maintenance requester remains; the cause of the earlier catch at step 26 was not traced
    * - 64-byte reads behind a row read of their own port that waits for admission (row_overdue_claims)
      - specification gap
      - Every read over 600 cycles is one of port 3 (weight 1). It is queued on PC0 behind the port's own RD_row, the victim, which waits at the head of the port's queue, and the pieces of one port to one pseudo-channel are admitted in the port's order, so the read waits for that row. The RD_row waits for one of the four RD_row entries, which the rows of ports 0 and 1 (weights 8 and 4) keep taken, and port 3 takes a free one only while it is covered again, after the refill that follows the 8 and 4 rows that ports 0 and 1 are covered for at the reset quantum of 64. A simulation trace of seed 245 found the worst read (1,196 cycles from ARVALID) 3 cycles in the AR path, 1,103 cycles behind the RD_row at the head of the port's queue, none at the head itself and 87 from its admission to its first beat. During those 1,103 cycles every RD_row entry was taken for 1,088 cycles, 14 rows of ports 0 and 1 were admitted and two refills took place. The 92 reads over 600 in that seed waited 732 cycles behind the RD_row on average and at most 61 cycles at the head, and no read of port 2 went over 600. The specification's bound R allows 5 cycles to the head of the port's queue and counts no row read of the port that is ahead of the read and not yet admitted, so its rules allow this wait and the 600-cycle target is not met in this case. The test passed (worst 375) on the build before the ports reserved return space at read start, which was not traced
@@ -357,7 +360,7 @@ README lists each in one line.
      - Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case
    * - Setup timing at 533 MHz
      - missed after five whole-design runs
-     - The fifth run, on the RTL with return space reserved at read start and before the registered admission grant, has -633.2 ps on 3,915 endpoints: the port's request valid now carries the return-space and read-head holds (1,068 ps from the flop), the arbiter adds 745 ps to its grant, and the grant feeds the reservation registers, burst counters, slot table, maintenance ports, deficits and drift credit; register to output is +571.7 ps since the PHY control port is registered. Earlier runs: Best register-to-register figure -46.5 ps (first run, on an earlier RTL). The fourth run has -255.2 ps on 906 endpoints, one path family from a flop of cou_axi_port through the exclusion and grant of cou_qos_arb to the ports' write burst counters and the deficits, and a register-to-output miss of 712.4 ps from the drift update to o_phyctl_value. A version that updated the counters and the deficits from a registered grant was built (the unit segments sum to 1,769.5 ps against 1,876, doc/architecture.rst, Admission grant), but it stopped pseudo-channel 0 for 260 cycles in row_random seed 222, so it is not in this release. The stop was traced to a cycle in the row generator's order between candidate rows, which left no candidate chosen; the order now falls back to a total order in that case (doc/architecture.rst, Choice of the next sequence), and with that fallback the registered grant was rebuilt so that B leaves in the same cycle as before. In unit runs (``make synth`` steps, tops cou_qos_arb, cou_axi_port and cou_qos) it gave register to register +427.7 ps, +735.0 ps and +342.4 ps, and the segments of the admission path sum to 1,792.6 ps against 1,876. That build passed the qos_arb, axi_port and row_gen unit testbenches and the core-group, shares, latency and row_random runs with figures equal to this release's, but it was not run through the whole suite, the planted faults or a whole-design synthesis, so it is not in this release. A fifth run, on the RTL with the timing tracker split and before the registered refresh enable, was stopped by its 12,600 s limit while ABC mapped the 160th module of the hierarchy, with the machine loaded three to six times over by other builds. Two earlier whole-design runs of this release did not finish either: one was killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one was stopped by the 3,600 s limit of syn/synth.sh under load; a third, of the RTL with the registered grant, was stopped when that change was taken out. The PHY control outputs are now registered in cou_maint after the choice of their owner, so the register-to-output path of the fourth run ends at a flop; no synthesis has been run on this RTL
+     - The fifth whole-design run, on the RTL with return space reserved at read start and before the registered admission grant, has -633.2 ps on 3,915 endpoints: the port's request valid carries the return-space and read-head holds (1,068 ps from the flop), the arbiter adds 745 ps to its grant, and the grant feeds the reservation registers, burst counters, slot table, maintenance ports, deficits and drift credit; register to output is +571.7 ps since the PHY control port is registered. The burst counters and the deficits now take a registered grant and the request queues keep their heads in registers (doc/architecture.rst, Admission grant), so those no longer end the path, but the unit segments of the admission path back into the port still sum to 2,222.6 ps against 1,876 (``make synth`` steps, tops cou_axi_port and cou_qos), because the grant ends at the return-space flags of cou_axi_port_rsv (812.7 ps from i_req_grant). Without those flags the sum would be 1,762.3 ps, and from o_req to the registers of cou_qos it is 1,588.3 ps. Earlier finished runs: fourth -255.2 ps on 906 endpoints with a register-to-output miss of 712.4 ps, third -1,160.5 ps, second -125.0 ps, first -46.5 ps (the best, on an earlier RTL). Three other runs did not finish: one stopped by its 12,600 s limit while ABC mapped the 160th module with the machine loaded three to six times over, one killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one stopped by the 3,600 s limit of syn/synth.sh under load
    * - Layout (make pnr)
      - failing check, partial
      - cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map passes against a virtual clock with the budgets of its neighbours (Courante-HBMC microarchitecture, Address mapper budgets). cou_apb_cdc misses setup by 92.6 ps WC on i_rst_n to o_reg_req, because the reset gates the core-side request with no register, and cou_regs by 155.1 ps WC on i_reg_req to o_res_req, the training result request decoded with no register. Both are paths from input to output in the RTL, which has no budget under half-period port delays, and every other path class of both units passes. cou_timing and cou_rdpath are not yet laid out
@@ -378,4 +381,4 @@ README lists each in one line.
      - full_queues and read_behind_write_stream take each write's admission from the admission output inside the design (tb_top.dut.adm_valid and adm), which is the specification's ordering point but not a port. The bound's hit-run term assumes that reads arriving later in the write's bank are not older than the capped run, which a long run of other banks' reads could break
    * - Unit input-to-output paths
      - weakness
-     - Some units pass an input to an output without a register: the exact check of cou_timing (i_chk_row_bank to o_chk_row_ok, 12 endpoints, -460.6 ps in the unit run), the grant of cou_qos (i_req to o_req_grant, -1,197.0 ps, measured before o_col_claim was removed), i_rready to o_stat_rd_first in cou_axi_port (-139.3 ps), i_bank_open to o_bank_need in cou_row_gen (-64.3 ps on 16 endpoints in its unit run) and the grant of cou_cmd_arb (above). cou_refresh has none since it registers its enable and counter events. Their slack in the block depends on the neighbouring units and is measured only by a whole-design run
+     - Some units pass an input to an output without a register: the exact check of cou_timing (i_chk_row_bank to o_chk_row_ok, 12 endpoints, -460.6 ps in the unit run), the grant of cou_qos (i_req to o_req_grant, -1,106.1 ps with the registered grant), i_rready to o_stat_rd_first in cou_axi_port (-139.3 ps), i_bank_open to o_bank_need in cou_row_gen (-64.3 ps on 16 endpoints in its unit run) and the grant of cou_cmd_arb (above). cou_refresh has none since it registers its enable and counter events. Their slack in the block depends on the neighbouring units and is measured only by a whole-design run

@@ -138,8 +138,7 @@ module cou_qos_arb
   // Selection
   logic        [ NUM_REQS-1:0]                turn_oh_r;
   logic        [ NUM_REQS-1:0]                turn_oh_nxt;
-  logic        [ NUM_REQS-1:0]                turn_from_r;
-  logic        [ NUM_REQS-1:0]                turn_from_nxt;
+  logic        [ NUM_REQS-1:0]                turn_from;
   logic        [ WEIGHT_W-1:0]                run_r;
   logic        [ WEIGHT_W-1:0]                run_nxt;
   logic        [ WEIGHT_W-1:0]                run_pick;
@@ -162,14 +161,16 @@ module cou_qos_arb
   logic                                       round_pick;
   logic        [ NUM_REQS-1:0]                grant;
 
-  // Admission output
-  logic                                       adm_valid_r;
-  logic                                       adm_valid_nxt;
-  adm_t                                       adm_r;
-  adm_t                                       adm_nxt;
+  // Admission output, the heads and grant registered and then selected
+  req_t        [ NUM_REQS-1:0]                adm_head_r;
+  logic        [ NUM_REQS-1:0]                adm_grant_r;
+  logic                                       adm_out_valid;
+  adm_t                                       adm_out;
 
   // Head age
   logic        [ NUM_REQS-1:0][AGE_CNT_W-1:0] age_r;
+  logic        [ NUM_REQS-1:0][AGE_CNT_W-1:0] age;
+  logic        [ NUM_REQS-1:0]                aged;
   logic        [ NUM_REQS-1:0][AGE_CNT_W-1:0] age_nxt;
   logic        [ NUM_REQS-1:0][AGE_CNT_W-1:0] age_kept;
   logic        [ NUM_REQS-1:0]                aged_r;
@@ -312,8 +313,8 @@ module cou_qos_arb
       .i_token_valid  (i_token_valid),
       .i_token_vba    (i_token_vba),
       .i_entry        (i_entry),
-      .i_adm_valid    (adm_valid_r),
-      .i_adm          (adm_r),
+      .i_adm_valid    (adm_out_valid),
+      .i_adm          (adm_out),
       .o_owned        (owned),
       .o_block        (block),
       .o_token        (token)
@@ -380,7 +381,7 @@ module cou_qos_arb
       able[r]        = standing[r] && weighted[r] && covered[r];
       ready[r]       = eligible[r] && weighted[r] && covered[r];
       owing[r]       = eligible[r] && weighted[r];
-      aged_go[r]     = eligible[r] && aged_r[r];
+      aged_go[r]     = eligible[r] && aged[r];
       background[r]  = eligible[r] && !weighted[r];
     end
   end
@@ -435,11 +436,13 @@ module cou_qos_arb
   assign any_weighted = |(standing & weighted);
 
   // Requester q is ahead of r when it comes first counting from the turn
+  assign turn_from    = mask_from(turn_oh_r);
+
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
       for (int q = 0; q < NUM_REQS; q++) begin
-        turn_ahead[r][q] = (turn_from_r[q] && !turn_from_r[r])
-                        || ((turn_from_r[q] == turn_from_r[r]) && (q < r));
+        turn_ahead[r][q] = (turn_from[q] && !turn_from[r])
+                        || ((turn_from[q] == turn_from[r]) && (q < r));
       end
     end
   end
@@ -475,9 +478,8 @@ module cou_qos_arb
     end
   end
 
-  assign visit_end     = |(pick_round & end_if);
-  assign turn_oh_nxt   = !round_pick ? turn_oh_r : visit_end ? rotate_next(pick_round) : pick_round;
-  assign turn_from_nxt = round_pick ? mask_from(turn_oh_nxt) : turn_from_r;
+  assign visit_end   = |(pick_round & end_if);
+  assign turn_oh_nxt = !round_pick ? turn_oh_r : visit_end ? rotate_next(pick_round) : pick_round;
 
   always_comb begin
     run_pick = '0;
@@ -492,39 +494,43 @@ module cou_qos_arb
   // ===========================================================================
   // Admission output
   // ===========================================================================
-  // Registered, so the request reaches the scheduler a cycle after its grant.
-  // The one-hot selects below are written as reductions over the requesters
-  // because synthesis keeps a loop of ORs as a chain.
+  // Every head and the grant are registered as they are, and the admitted
+  // head is selected after the register. The grant then drives a few flops
+  // rather than a select of every request bit, which keeps its load, and so
+  // o_req_grant, off a buffer tree.
   always_comb begin
     for (int k = 0; k < $bits(req_id_t); k++) begin
       logic [NUM_REQS-1:0] column;
       for (int r = 0; r < NUM_REQS; r++) begin
         column[r] = ((r >> k) & 1) != 0;
       end
-      adm_nxt.src[k] = |(grant & column);
+      adm_out.src[k] = |(adm_grant_r & column);
     end
     for (int b = 0; b < $bits(req_t); b++) begin
       logic [NUM_REQS-1:0] column;
       for (int r = 0; r < NUM_REQS; r++) begin
-        column[r] = i_req[r][b];
+        column[r] = adm_head_r[r][b];
       end
-      adm_nxt.req[b] = |(grant & column);
+      adm_out.req[b] = |(adm_grant_r & column);
     end
   end
 
-  assign adm_valid_nxt = |grant;
-  assign o_adm_valid   = adm_valid_r;
-  assign o_adm         = adm_r;
+  assign adm_out_valid = |adm_grant_r;
+  assign o_adm_valid   = adm_out_valid;
+  assign o_adm         = adm_out;
 
   // ===========================================================================
   // Head age
   // ===========================================================================
-  // The age compare uses the kept value, so the grant only clears it
+  // The registers hold the age of every head as if it stayed, and last
+  // cycle's grant clears it on the way out, so the grant only goes to flops.
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
-      age_kept[r] = (age_r[r] != '1) ? age_r[r] + 1'b1 : age_r[r];
-      age_nxt[r] = (!i_req_valid[r] || grant[r]) ? '0 : age_kept[r];
-      aged_nxt[r] = i_req_valid[r] && !grant[r] && (cfg_r.age_cap != '0)
+      age[r] = adm_grant_r[r] ? '0 : age_r[r];
+      aged[r] = aged_r[r] && !adm_grant_r[r];
+      age_kept[r] = (age[r] != '1) ? age[r] + 1'b1 : age[r];
+      age_nxt[r] = !i_req_valid[r] ? '0 : age_kept[r];
+      aged_nxt[r] = i_req_valid[r] && (cfg_r.age_cap != '0)
                  && (age_kept[r] > AGE_CNT_W'(cfg_r.age_cap));
     end
   end
@@ -535,10 +541,8 @@ module cou_qos_arb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       turn_oh_r       <= NUM_REQS'(1);
-      turn_from_r     <= '1;
       run_r           <= '0;
-      adm_valid_r     <= 1'b0;
-      adm_r           <= '0;
+      adm_grant_r     <= '0;
       row_rd_used_r   <= '0;
       row_wr_used_r   <= '0;
       row_rd_adm_r    <= 1'b0;
@@ -553,10 +557,8 @@ module cou_qos_arb
       aged_r          <= '0;
     end else begin
       turn_oh_r       <= turn_oh_nxt;
-      turn_from_r     <= turn_from_nxt;
       run_r           <= run_nxt;
-      adm_valid_r     <= adm_valid_nxt;
-      adm_r           <= adm_nxt;
+      adm_grant_r     <= grant;
       row_rd_used_r   <= row_rd_base;
       row_wr_used_r   <= row_wr_base;
       row_rd_adm_r    <= adm_row_rd;
@@ -578,6 +580,11 @@ module cou_qos_arb
     cfg_r <= i_cfg;
   end
 
+  // Heads of every cycle, read only with a grant
+  always_ff @(posedge i_clk) begin
+    adm_head_r <= i_req;
+  end
+
   logic unused_cfg;
   assign unused_cfg = ^{cfg_r.quantum, cfg_r.deficit_cap, cfg_r.row_age};
 
@@ -585,6 +592,22 @@ module cou_qos_arb
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Admission of this cycle as the output will show it
+  logic adm_valid_nxt;
+  adm_t adm_nxt;
+
+  always_comb begin
+    adm_nxt = '0;
+    for (int r = 0; r < NUM_REQS; r++) begin
+      if (grant[r]) begin
+        adm_nxt.src = req_id_t'(r);
+        adm_nxt.req = i_req[r];
+      end
+    end
+  end
+
+  assign adm_valid_nxt = |grant;
+
   // One admission per cycle, to a valid head
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_req_grant));
@@ -654,7 +677,7 @@ module cou_qos_arb
   // Turn state, and a visit never longer than the holder's weight
   logic turn_state_ok;
 
-  assign turn_state_ok = $onehot(turn_oh_r) && (turn_from_r == mask_from(turn_oh_r));
+  assign turn_state_ok = $onehot(turn_oh_r);
 
   a_turn_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) turn_state_ok);

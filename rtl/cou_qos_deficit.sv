@@ -27,8 +27,8 @@ module cou_qos_deficit
   // A requester has one deficit for the whole channel, charged by admissions
   // on either pseudo-channel, so a port whose requests fall unevenly on the
   // two keeps its share. Both arbiters may charge the same requester in one
-  // cycle on the same registered cover, so a deficit can go below zero by up
-  // to two costs.
+  // cycle on the same cover, so a deficit can go below zero by up to two
+  // costs.
   //
   // A refill happens in a cycle in which a weighted requester has an eligible
   // head on either pseudo-channel and no eligible weighted head on either is
@@ -36,6 +36,13 @@ module cou_qos_deficit
   // so from a deficit cap of 64 a covered row head can hold the refill back
   // until its VBA frees. Every weighted requester then gains weight x
   // quantum, at most the deficit cap, and the sum is clamped to the cap.
+  //
+  // The grants and the refill come at the end of the admission path, so the
+  // balance of every charge outcome, with and without the refill, is prepared
+  // from this cycle's deficit and head kinds and registered. The grants and
+  // the refill are registered beside them and select the deficit and its
+  // cover in the next cycle. The cover flags thus follow every admission up
+  // to the previous cycle, as the arbiters need, and leave a select of flops.
 
   // ===========================================================================
   // Sizes
@@ -45,6 +52,14 @@ module cou_qos_deficit
 
   // Charge outcomes: none, pseudo-channel 0 only, 1 only, both
   localparam int NUM_CHARGES = 4;
+
+  // Amounts a cycle's charges can take: 0, 1, 2, 64, 65 and 128
+  localparam int NUM_TAKES = 6;
+  localparam int TAKE_1 = 1;
+  localparam int TAKE_2 = 2;
+  localparam int TAKE_ROW = 3;
+  localparam int TAKE_ROW_1 = 4;
+  localparam int TAKE_ROW_2 = 5;
 
   localparam logic signed [DEF_W-1:0] DEF_MIN = -(DEF_W'(1) <<< DEFICIT_W);
 
@@ -56,25 +71,29 @@ module cou_qos_deficit
   // ===========================================================================
   // Signals
   // ===========================================================================
-  logic     [ NUM_REQS-1:0][   WEIGHT_W-1:0] weight_r;
-  logic     [QUANTUM_W-1:0]                  quantum_r;
-  logic     [DEFICIT_W-1:0]                  cap_r;
-  logic     [ NUM_REQS-1:0]                  weighted;
-  logic                                      refill;
+  logic     [ NUM_REQS-1:0][   WEIGHT_W-1:0]      weight_r;
+  logic     [QUANTUM_W-1:0]                       quantum_r;
+  logic     [DEFICIT_W-1:0]                       cap_r;
+  logic     [ NUM_REQS-1:0]                       weighted;
+  logic                                           refill;
+  logic     [ NUM_REQS-1:0][  DEFICIT_W-1:0]      refill_amount_r;
 
-  deficit_t [ NUM_REQS-1:0]                  deficit_r;
-  deficit_t [ NUM_REQS-1:0]                  deficit_nxt;
-  logic     [ NUM_REQS-1:0]                  cover_col_r;
-  logic     [ NUM_REQS-1:0]                  cover_col_nxt;
-  logic     [ NUM_REQS-1:0]                  cover_row_r;
-  logic     [ NUM_REQS-1:0]                  cover_row_nxt;
-  logic     [ NUM_REQS-1:0][  DEFICIT_W-1:0] refill_amount_r;
+  // Balances of every outcome, and the outcome that selects one
+  balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0][1:0] balance_r;
+  balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0][1:0] balance_nxt;
+  logic     [ NUM_REQS-1:0][     NUM_PC-1:0]      charge_r;
+  logic     [ NUM_REQS-1:0]                       topped_r;
 
-  deficit_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] charged;
-  balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] balance_plain;
-  balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] balance_topped;
-  balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0] balance_pick;
-  logic     [ NUM_REQS-1:0][     NUM_PC-1:0] charge;
+  // Deficit of this cycle and its cover
+  balance_t [ NUM_REQS-1:0]                       balance_now;
+  deficit_t [ NUM_REQS-1:0]                       deficit_now;
+  logic     [ NUM_REQS-1:0]                       cover_col;
+  logic     [ NUM_REQS-1:0]                       cover_row;
+  logic     [ NUM_REQS-1:0][     NUM_PC-1:0]      charge;
+
+  // Balances after each amount, plain and topped up by the refill
+  balance_t [ NUM_REQS-1:0][  NUM_TAKES-1:0]      take_plain;
+  balance_t [ NUM_REQS-1:0][  NUM_TAKES-1:0]      take_topped;
 
   // ===========================================================================
   // Helpers
@@ -99,11 +118,73 @@ module cou_qos_deficit
   endfunction
 
   // ===========================================================================
-  // Refill
+  // Deficit of this cycle
+  // ===========================================================================
+  // Selected by last cycle's charges and refill, AND-OR so that only the
+  // select follows the registers
+  always_comb begin
+    for (int r = 0; r < NUM_REQS; r++) begin
+      balance_now[r] = '0;
+      for (int c = 0; c < NUM_CHARGES; c++) begin
+        balance_now[r] = balance_now[r] |
+            ({$bits(balance_t) {(charge_r[r] == 2'(c)) && !topped_r[r]}} & balance_r[r][c][0]) |
+            ({$bits(balance_t) {(charge_r[r] == 2'(c)) && topped_r[r]}} & balance_r[r][c][1]);
+      end
+      {cover_row[r], cover_col[r], deficit_now[r]} = balance_now[r];
+    end
+  end
+
+  assign o_cover_col = cover_col;
+  assign o_cover_row = cover_row;
+
+  // ===========================================================================
+  // Outcomes of this cycle
+  // ===========================================================================
+  // Every amount is taken from the deficit ahead of the head kinds, which
+  // only select the amount of each charge outcome.
+  always_comb begin
+    for (int r = 0; r < NUM_REQS; r++) begin
+      deficit_t taken[NUM_TAKES];
+      taken[0]          = deficit_now[r];
+      taken[TAKE_1]     = sat_low(deficit_now[r] - deficit_t'(1));
+      taken[TAKE_2]     = sat_low(deficit_now[r] - deficit_t'(2));
+      taken[TAKE_ROW]   = sat_low(deficit_now[r] - deficit_t'(ROW_COST));
+      taken[TAKE_ROW_1] = sat_low(deficit_now[r] - deficit_t'(ROW_COST + 1));
+      taken[TAKE_ROW_2] = sat_low(deficit_now[r] - deficit_t'(2 * ROW_COST));
+      for (int t = 0; t < NUM_TAKES; t++) begin
+        take_plain[r][t]  = with_cover(taken[t]);
+        take_topped[r][t] = with_cover(add_refill(taken[t], refill_amount_r[r], cap_r));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_REQS; r++) begin
+      logic row0;
+      logic row1;
+      row0 = i_head_row[0][r];
+      row1 = i_head_row[1][r];
+      for (int f = 0; f < 2; f++) begin
+        balance_t [NUM_TAKES-1:0] take;
+        take = (f == 0) ? take_plain[r] : take_topped[r];
+        balance_nxt[r][0][f] = take[0];
+        balance_nxt[r][1][f] = choose(row0, take[TAKE_ROW], take[TAKE_1]);
+        balance_nxt[r][2][f] = choose(row1, take[TAKE_ROW], take[TAKE_1]);
+        balance_nxt[r][3][f] = choose(row0 && row1, take[TAKE_ROW_2],
+                                      choose(row0 || row1, take[TAKE_ROW_1], take[TAKE_2]));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Refill and charges
   // ===========================================================================
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
       weighted[r] = (weight_r[r] != '0);
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        charge[r][pc] = weighted[r] && i_grant[pc][r];
+      end
     end
   end
 
@@ -111,60 +192,18 @@ module cou_qos_deficit
   assign o_refill = refill;
 
   // ===========================================================================
-  // Outcomes
-  // ===========================================================================
-  // Every charge outcome, with and without the refill, is prepared from the
-  // registered deficit and the head kinds, and the refill and then the grants
-  // only select one. The selects are AND-OR so synthesis keeps the adders
-  // ahead of the grant.
-  always_comb begin
-    for (int r = 0; r < NUM_REQS; r++) begin
-      deficit_t cost0;
-      deficit_t cost1;
-      cost0 = i_head_row[0][r] ? deficit_t'(ROW_COST) : deficit_t'(1);
-      cost1 = i_head_row[1][r] ? deficit_t'(ROW_COST) : deficit_t'(1);
-
-      charged[r][0] = deficit_r[r];
-      charged[r][1] = sat_low(deficit_r[r] - cost0);
-      charged[r][2] = sat_low(deficit_r[r] - cost1);
-      charged[r][3] = sat_low(deficit_r[r] - cost0 - cost1);
-
-      for (int c = 0; c < NUM_CHARGES; c++) begin
-        balance_plain[r][c] = with_cover(charged[r][c]);
-        balance_topped[r][c] = with_cover(add_refill(charged[r][c], refill_amount_r[r], cap_r));
-        balance_pick[r][c] =
-            choose(weighted[r] && refill, balance_topped[r][c], balance_plain[r][c]);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int r = 0; r < NUM_REQS; r++) begin
-      balance_t no_charge;
-      balance_t one_charge;
-      for (int pc = 0; pc < NUM_PC; pc++) begin
-        charge[r][pc] = weighted[r] && i_grant[pc][r];
-      end
-      no_charge = choose(charge[r] == 2'b11, balance_pick[r][3], balance_pick[r][0]);
-      one_charge = choose(charge[r][0], balance_pick[r][1], balance_pick[r][2]);
-      {cover_row_nxt[r], cover_col_nxt[r], deficit_nxt[r]} =
-          choose(charge[r][0] ^ charge[r][1], one_charge, no_charge);
-    end
-  end
-
-  // ===========================================================================
   // Registers
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      deficit_r       <= '0;
-      cover_col_r     <= '0;
-      cover_row_r     <= '0;
+      balance_r       <= '0;
+      charge_r        <= '0;
+      topped_r        <= '0;
       refill_amount_r <= '0;
     end else begin
-      deficit_r   <= deficit_nxt;
-      cover_col_r <= cover_col_nxt;
-      cover_row_r <= cover_row_nxt;
+      balance_r <= balance_nxt;
+      charge_r  <= charge;
+      topped_r  <= weighted & {NUM_REQS{refill}};
 
       // Weight times quantum, no more than the cap, registered off the
       // refill path. Limiting the amount rather than only the sum keeps a
@@ -187,9 +226,6 @@ module cou_qos_deficit
     cap_r     <= i_cfg.deficit_cap;
   end
 
-  assign o_cover_col = cover_col_r;
-  assign o_cover_row = cover_row_r;
-
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -199,13 +235,24 @@ module cou_qos_deficit
     a_deficit_range :
     assert property (
       @(posedge i_clk) disable iff (!i_rst_n)
-      (deficit_r[r] >= DEF_MIN) && (deficit_r[r] <= deficit_t'({DEFICIT_W{1'b1}})));
+      (deficit_now[r] >= DEF_MIN) && (deficit_now[r] <= deficit_t'({DEFICIT_W{1'b1}})));
 
     a_cover_flags :
     assert property (
       @(posedge i_clk) disable iff (!i_rst_n)
-      (cover_col_r[r] == (deficit_r[r] >= deficit_t'(1)))
-      && (cover_row_r[r] == (deficit_r[r] >= deficit_t'(ROW_COST))));
+      (cover_col[r] == (deficit_now[r] >= deficit_t'(1)))
+      && (cover_row[r] == (deficit_now[r] >= deficit_t'(ROW_COST))));
+
+    // Every charge is applied in the cycle after its grant
+    a_charge_applied :
+    assert property (
+      @(posedge i_clk) disable iff (!i_rst_n)
+      (charge[r] != '0)
+      |=> (deficit_now[r] < $past(
+        deficit_now[r]
+    )) || ($past(
+        deficit_now[r]
+    ) == DEF_MIN) || topped_r[r]);
   end
 
   // Able heads are eligible weighted heads

@@ -205,6 +205,7 @@ analysis of each.
 | QoS service bound with debt | limit | proved only at reduced widths, and the top-level tests run with the age cap on |
 | make formal under load | limit | three proofs can pass the 720 s limit at a load above 40 |
 | Row exactly-once liveness | bounded proof | fv_row_gen_live is a BMC of depth 48 |
+| Formal planted fault F15 | weakness | fv_qos does not catch client heads stopped at all times, because its harness assumes a watched client head is eligible |
 | Planted faults of the row choice | weakness | no row of the table targets the aged-row token, block order or return-space gate |
 | M56 | waived | the drift round's registered-lookup check survives the maint testbench |
 | One-ID stream after a weight rewrite | weakness | eight bursts in flight hold the port at 0.272 against its target share of 0.500 |
