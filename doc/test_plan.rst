@@ -245,7 +245,7 @@ well as reaching its point.
                                                        order. The test counts the requests held
                                                        from admission to the last column and
                                                        fails unless all eight are held at once
-   weight_rewrite_zero  c_weight_rewrite_to_zero_      QOS_WEIGHT2 written to 0 while port 2 has
+   weight_rewrite_zero  c_weight_rewrite_to_zero\_     QOS_WEIGHT2 written to 0 while port 2 has
                         queued                         requests queued under a four-port read
                                                        load. Port 2's share falls below its share
                                                        at weight 1, it is served once the other
@@ -256,7 +256,7 @@ well as reaching its point.
                                                        The hold must still be seen with training
                                                        active, and training must finish with
                                                        every bit at its true centre
-   train_short_of_      c_space_during_training        The ports reserve 16, 16, 16 and 15 read
+   train_short_of\_     c_space_during_training        The ports reserve 16, 16, 16 and 15 read
    entries                                             entries and the maintenance requester
                                                        none, so a maintenance read is admitted
                                                        only into an empty read queue and the
@@ -288,13 +288,13 @@ the case at the ports and the PHY.
                                                                                            not forced (44 ran before it, 2 after
                                                                                            it), and 1 port's WR_row head held
                                                                                            between REFPB A and REFPB B
-   Drift update colliding with     train_drift_collide    c_drift_update_behind_read_      Seed 1: 426, as many as the read
+   Drift update colliding with     train_drift_collide    c_drift_update_behind_read\_     Seed 1: 426, as many as the read
    read data returning on that                            data                             main-tap updates of PC0, where four
    byte                                                                                    ports stream reads; the test counts
                                                                                            12 of 12 PC0 commits between client
                                                                                            bursts
    Weight rewrite while the port   weight_rewrite,        c_weight_rewrite_queued,         Seed 2 of each: 1 in weight_rewrite
-   has requests queued             weight_rewrite_zero    c_weight_rewrite_to_zero_        (QOS_WEIGHT2 from 1 to 8 with 33
+   has requests queued             weight_rewrite_zero    c_weight_rewrite_to_zero\_       (QOS_WEIGHT2 from 1 to 8 with 33
                                                           queued                           bursts of port 2 outstanding), 1 and 1
                                                                                            in weight_rewrite_zero
    Row read followed by a column   row_col_mix            c_row_read_then_col_write        Seeds 203 and 204: 4 each
@@ -343,12 +343,19 @@ VBA in a register of the cover module until the first REFPB to that VBA.
 c_wr_row_refresh_due and c_wr_row_then_refresh_same_vba were reached in
 the run over both suites of section `Coverage results`_ and were not reached
 in the first run after the registered refresh enable was merged. Neither
-cover point nor the stimulus of row_wr_refresh_due changed in between, and
-the RTL of the two runs differs only in cou_refresh (the registered enable,
-which moves every interval tick by one cycle) and cou_row_gen_queue (rows
-that pass a row read that cannot reserve, and the fallback order of the row
-choice). In this release's row group, c_wr_row_refresh_due is also reached
-by chance in row_random seeds 221 and 243, and not in row_wr_refresh_due.
+cover point nor the stimulus of row_wr_refresh_due changed in between. Two
+earlier trees were built with coverage and their row groups run: the tree
+just before the registered enable, whose RTL differs from that of the later
+run only in cou_refresh (the registered enable, which moves every interval
+tick by one cycle) and cou_row_gen_queue (rows that pass a row read that
+cannot reserve, and the fallback order of the row choice), and the tree on
+which this test plan was first written, before the timing tracker split.
+Neither reaches either point in any run of its row group. The earlier hit
+therefore came from a test of another group or from the drift tracker build
+that the run's tree held. The other groups of those trees were not run, so
+the change that lost the points was not found. In this release's row group,
+c_wr_row_refresh_due is also reached by chance in row_random seeds 221 and
+243, and not in row_wr_refresh_due.
 
 Column queues full
 ------------------
@@ -446,9 +453,17 @@ drift tracker build which is not in this release: 99.3% of lines and 97.8%
 of branches, and 14 cover points never hit. Three of them are now listed
 as gaps (section `Cover points that cannot be reached`_), and the directed
 tests of section `Directed cover-point tests`_ were written for the others.
-Of these, only row_odd_ccds has been run, from a COVERAGE=1 build of the row
-group (make sim-top TESTS=row COVERAGE=1), and its data count RD, RDA, WR
-and WRA in phase 1. make coverage has not been run on this tree.
+In this round the row group was run in full from a COVERAGE=1 build (make
+sim-top TESTS=row COVERAGE=1): of its 57 runs, 52 passed and the 5 runs of
+listed known failures failed as listed. With the runs of
+train_drift_collide, train_reset_traffic, weight_rewrite and
+weight_rewrite_zero from COVERAGE=1 builds of their groups, dv/coverage.sh
+on the data of the 56 runs that wrote it gives 96.1% of lines and 92.1% of
+branches of rtl/ and 15 of 120 cover points not hit. These are the SLVERR
+causes, the ECC outcomes, c_excl_maint_head_owned, c_apb_slverr_core_reset
+and c_drift_update_write_main, whose tests lie in the core, ext and train
+groups that were not run. The unit testbenches were not run either, so make
+coverage has not been run on this tree.
 
 .. table:: Unit coverage (unit tests only)
 
