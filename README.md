@@ -161,7 +161,7 @@ previous release, whose tests pass in this release's suite.
 | RD_row stream of port 1 at a 64 KB stride on VBA 7 of PC0 while port 3 (weight 2) issues 64-byte reads to that VBA and the drift tracker probes it (review finding 20) | each read within 600 cycles; probes within their interval | 150 and 147 reads, worst 120 cycles from ARVALID to the R beat, 0 over 600; 180 PC0 tracking bursts over about 40,600 cycles (seeds 1 and 2) | `make test-top` (row_one_vba_stream) |
 | A RD_row X and then a 64-byte read Z on PC0 of a weight-2 port while weight-8 and weight-4 ports stream rows, Z of another ID and of the same ID (review finding 21), 16 rounds each | each read within 600 cycles, R in ID order | Z of another ID worst 197 and 195 cycles, of the same ID 324 and 304 cycles, 0 order errors (seeds 262 and 263) | `make test-top` (row_then_col_read) |
 | Port 3 holds RREADY low with an unstartable RD_row on VBA 4 while port 1 reads that VBA and writes the row's block with a 64-byte write and a WR_row, and training starts during the stall (review findings 22 to 24) | read within 600 cycles; writes complete; the stalled row reads the new contents; training within 160,000 cycles after the drain | read 63 cycles; WR_row B 72 and 64-byte write B 188 cycles after AWVALID; 0 of 64 beats of the stalled row differ from the new contents after release; training 139,089 cycles with a 137-cycle drain (seed 264) | `make test-top` (rready_stall_others) |
-| WR_row to a VBA while its refresh batch is owed and while the batch closes it (the requirements' corner case) | row waits or goes first as specified, forced batch within its bound (179 cycles), every interval held, data read back | 156 WR_row on VBA 1; 46 admitted while the batch was owed and not forced, 44 of them ran before it and 2 after it because it was forced before their ACT A; 1 port's WR_row head held between REFPB A and REFPB B; REFPB B 77 cycles after the batch was forced; 0 overlapping; every beat read back (seed 261). Cover points c_wr_row_refresh_due 46, c_wr_row_then_refresh_same_vba 1, c_wr_row_held_in_batch 5 | `make sim-top TESTS=row COVERAGE=1` (row_wr_refresh_batch) |
+| WR_row to a VBA while its refresh batch is owed and while the batch closes it (the requirements' corner case) | row waits or goes first as specified, forced batch within its bound (179 cycles), every interval held, data read back | 156 WR_row on VBA 1; 46 admitted while the batch was owed and not forced, 44 of them ran before it and 2 after it because it was forced before their ACT A (the specification's sentence that such a WR_row runs first holds only while its batch is not forced, which its forced-batch rules imply but do not state); 1 port's WR_row head held between REFPB A and REFPB B; REFPB B 77 cycles after the batch was forced; 0 overlapping; every beat read back (seed 261). Cover points c_wr_row_refresh_due 46, c_wr_row_then_refresh_same_vba 1, c_wr_row_held_in_batch 5 | `make sim-top TESTS=row COVERAGE=1` (row_wr_refresh_batch) |
 | Training while the maintenance requester can take only an empty read queue (ports reserve 16, 16, 16 and 15 read entries, the maintenance requester none) | training within 160,000 cycles with the outcome the specification's rules give | 146,514 cycles; PHY settings and TRAIN_RESULT as expected; the maintenance head short of a queue entry for 4,351 cycles on PC0 and 4,357 on PC1 while training ran (seed 271, c_space_during_training 8,708) | `make sim-top TESTS=row COVERAGE=1` (train_short_of_entries) || Column read and write queues of both pseudo-channels filled (full_queues) | both queues of both pseudo-channels full, asserted by the test | with the maintenance reservation at 0, read queues full for 604 cycles and write queues for 374 on each pseudo-channel; at the reset reservations the peak is 62 and 30, the maintenance requester's two entries of each; urgent writes worst 24 cycles against 235 | `make test-top` (full_queues) |
 | Four ports streaming 4 KB column reads, two per pseudo-channel | at least 1.8 beats per cycle, a target of the specification | 1.964 beats per cycle (0.490 to 0.492 per port), 1.89% and 1.74% of the cycles of PC0 and PC1 idle; 1.755 before the column scheduler's lead VBA | `make sim-top TESTS=ext` (read_stream_bw, seed 13) |
 | Refresh at its cap while column hits keep a bank open | batch within the stated bound (179 cycles), no deadlock | second REFPB at most 17 cycles after the batch was forced | `make test-top` (refresh_cap_hits) |
