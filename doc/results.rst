@@ -135,7 +135,7 @@ same results in short.
      - ``make test-top`` (train_token_drop)
    * - WR_row to a VBA while its refresh batch is owed and while the batch closes it (the requirements' corner case)
      - row waits or goes first as specified, forced batch within its bound (179 cycles), every interval held, data read back
-     - 156 WR_row on VBA 1; 46 admitted while the batch was owed and not forced, 44 of them ran before it and 2 after it because it was forced before their ACT A; 1 port's WR_row head held between REFPB A and REFPB B; REFPB B 77 cycles after the batch was forced; 0 overlapping; every beat read back (seed 261). Cover points c_wr_row_refresh_due 46, c_wr_row_then_refresh_same_vba 1, c_wr_row_held_in_batch 5
+     - 156 WR_row on VBA 1; 46 admitted while the batch was owed and not forced, 44 of them ran before it and 2 after it because it was forced before their ACT A (the specification's sentence that such a WR_row runs first holds only while its batch is not forced, which its forced-batch rules imply but do not state); 1 port's WR_row head held between REFPB A and REFPB B; REFPB B 77 cycles after the batch was forced; 0 overlapping; every beat read back (seed 261). Cover points c_wr_row_refresh_due 46, c_wr_row_then_refresh_same_vba 1, c_wr_row_held_in_batch 5
      - ``make sim-top TESTS=row COVERAGE=1`` (row_wr_refresh_batch)
    * - Training while the maintenance requester can take only an empty read queue (ports reserve 16, 16, 16 and 15 read entries, the maintenance requester none)
      - training within 160,000 cycles with the outcome the specification's rules give
