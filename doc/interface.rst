@@ -1163,8 +1163,8 @@ the last cycle before the one whose phase 0 is at least tRFCpb after its
 second REFPB, and neither path issues a command to its banks in that time. The
 drift tracker treats any refreshing VBA as a refresh shadow. A row request
 to a VBA with a batch owed but not forced is admitted and runs first, and
-the batch follows it. When the batch is forced before the row's sequence
-has started, the row waits in its queue for both REFPB and then runs. A
+the batch follows it. When the batch is forced before the row's first
+activate, the row waits in its queue for both REFPB and then runs. A
 WR_row to a VBA whose batch is forced waits at admission until both REFPB
 have been issued, and then runs. In both cases
 the data written is the WR_row data.
