@@ -54,7 +54,7 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                                                               four c_slverr_write_* points,
                                                                               c_slverr_r_beat, c_slverr_b
    Row requests and demotion        row_hint, row_ar_example,                 c_row_queue_all_entries,
-                                    row_aw_example, row_col_mix,              c_row_queue_vba_two_rows,
+                                    row_aw_example, row_col_mix,              c_row_queue_vba_three_rows,
                                     row_random, row_queue_full,               c_row_queue_drained
                                     axi_port/row_forms,
                                     row_gen/pipeline_rd,
@@ -71,17 +71,13 @@ Unit tests are named unit/test, and top-level tests by their name alone.
    Weight rewrite, requests queued  weight_rewrite, weight_rewrite_rows,      c_weight_rewrite_queued,
                                     weight_rewrite_rows_mixed_id,             c_weight_rewrite_to_zero_queued
                                     weight_rewrite_zero, qos_arb/reweight
-   Bank exclusion and claims        row_starve_mirror,                        c_excl_col_head_by_row_pending,
-                                    row_overdue_claims, row_claims_four_deep, c_excl_row_head_by_col_pending,
-                                    train_claim_vba7, train_claim_drift,
-                                    qos_arb/excl_col_head,                    c_excl_maint_head,
-                                    qos_arb/excl_row_head,                    c_excl_two_heads_same_cycle,
-                                    qos_arb/train_claim,                      c_claim_by_col_head,
-                                    row_gen/claim_first,                      c_claim_by_row_head,
-                                    row_gen/claim_overdue                     c_claim_holds_col_head,
-                                                                              c_claim_holds_row_head,
-                                                                              c_claim_during_training,
-                                                                              c_excl_head_then_granted
+   VBA ownership and block order    row_starve_mirror, row_one_vba_stream,    c_excl_col_head_owned,
+                                    row_overdue_claims, row_claims_four_deep, c_excl_maint_head_owned,
+                                    train_claim_vba7, train_claim_drift,      c_excl_two_heads_same_cycle,
+                                    qos_arb/excl_col_head,                    c_excl_owned_then_granted,
+                                    qos_arb/excl_row_head,                    c_excl_held_head_pending,
+                                    qos_arb/train_stop,                       c_block_col_read,
+                                    qos_arb/block_order, row_gen/col_work     c_block_col_write
    VBA closed by refresh at cap     refresh_cap_hits,                         c_excl_refresh_cap_col_head,
                                     row_read_latency_forced,                  c_excl_refresh_cap_row_head,
                                     qos_arb/vba_block
@@ -250,9 +246,9 @@ well as reaching its point.
                                                        load. Port 2's share falls below its share
                                                        at weight 1, it is served once the other
                                                        ports stop, and every burst completes
-   train_claim_drift    c_claim_during_training        A second training is started while a
-                                                       drift probe of PC0 is held by bank
-                                                       exclusion behind RD_row traffic on VBA 7.
+   train_claim_drift    c_excl_maint_head_owned        A second training is started while a
+                                                       drift probe of PC0 is held by row
+                                                       ownership behind RD_row traffic on VBA 7.
                                                        The hold must still be seen with training
                                                        active, and training must finish with
                                                        every bit at its true centre
