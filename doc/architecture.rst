@@ -1908,6 +1908,13 @@ register +679.9 ps and register to output +620.7 ps at the slow corner, and
 hold passes at both corners (+12.4 ps and +2.5 ps, i_reg_rdata to
 rdata_r). The path is in the RTL and is not changed in this release.
 
+The layout of cou_timing (26,901 cells after synthesis) had not finished
+when this release's runs closed. It was still in detailed routing after
+50 minutes on two cores, with 1,038 violations left after the router's
+second pass, so it has no result and counts as failed. cou_rdpath was not
+started, because no run could follow that of cou_timing in the time
+available. Neither unit is in PNR_UNITS.
+
 cou_regs fails setup on the training result request. o_res_req and
 o_res_addr are decoded from i_reg_req and i_reg_addr with no register,
 because the training engine returns the word in the acknowledge cycle

@@ -180,6 +180,8 @@ were measured on the RTL their text names.
 | Layout of cou_apb_cdc, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | setup -92.6 ps WC on i_rst_n to o_reg_req, missed (known issue) | `make pnr` |
 | Layout of cou_addr_map, ASAP7, 533 MHz, virtual clock | routed, 0 DRC, no negative slack | 0 DRC, setup +51.7 ps WC, hold +31.5 ps BC | `make pnr` |
 | Layout of cou_regs, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | setup -155.1 ps WC on i_reg_req to o_res_req, missed (known issue) | `make pnr` |
+| Layout of cou_timing, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | run did not finish, counted as failed (known issue) | `make pnr` |
+| Layout of cou_rdpath, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | not run (known issue) | `make pnr` |
 | Routed netlist from X through reset, Icarus | every control output known | cou_refresh, 9 outputs known | `make netlist-reset` |
 | Top-level test with a routed netlist | passes, data checked | cou_refresh netlist: smoke passes, 0 errors | `make netlist-top` |
 
@@ -199,7 +201,7 @@ analysis of each.
 | Read behind two unstarted row reads of its port | specification gap | the specification's sum is 621 cycles |
 | Aged-row token at train_start | feature not built | the holder keeps the token after training instead of dropping it |
 | Setup timing at 533 MHz | missed after four whole-design runs | the admission grant path of cou_axi_port and cou_qos_arb misses by 255.2 ps |
-| Layout | partial | cou_refresh and cou_addr_map pass; cou_cmd_arb, cou_apb_cdc and cou_regs miss setup on paths from input to output in the RTL; cou_timing and cou_rdpath not yet laid out |
+| Layout | partial | cou_refresh and cou_addr_map pass; cou_cmd_arb, cou_apb_cdc and cou_regs miss setup on paths from input to output in the RTL; the cou_timing run did not finish and cou_rdpath was not run, for lack of time |
 | Coverage gaps | open cover points | three cover points not reached and two unreachable by design (dv/cov/gaps.txt) |
 | Drift at three times the rate | limit | taps trail by up to 2.30 taps, above the two taps stated for one tap per 10 us |
 | QoS service bound with debt | limit | proved only at reduced widths, and the top-level tests run with the age cap on |
