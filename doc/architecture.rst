@@ -1913,7 +1913,7 @@ when this release's runs closed. It was still in detailed routing after
 50 minutes on two cores, with 1,038 violations left after the router's
 second pass, so it has no result and counts as failed. cou_rdpath was not
 started, because no run could follow that of cou_timing in the time
-available. Neither unit is in PNR_UNITS.
+available, and it is not in PNR_UNITS.
 
 cou_regs fails setup on the training result request. o_res_req and
 o_res_addr are decoded from i_reg_req and i_reg_addr with no register,
