@@ -1980,6 +1980,56 @@ alone gives 6,786 cells, 698 flops and 936.0 um2, with register to register
 register +703.7 ps, input to register +125.3 ps, register to output
 +387.8 ps and input to output -243.2 ps (i_parked to o_req_valid).
 
+Port request and grant timing
+-----------------------------
+
+The admission grant of cou_qos_arb is made late in the cycle, so the units
+that count it take a registered copy and add it to their count where the
+next cycle's decision needs the count. The maintenance side works as
+follows.
+
+.. table:: Maintenance consumers of the admission grant
+
+   ================= ======================= ====================================
+   Unit              Registered copy         Read in the next cycle through
+   ================= ======================= ====================================
+   cou_maint_port    op_take_r, burst_r      the result clear of a new operation
+                                             and o_burst, which feeds the drift
+                                             probe counter of cou_regs_status
+   cou_drift_round   op_taken_r              access_now, the access count with
+                                             the registered take added
+   cou_drift         charged_r               credit_now, which selects the
+                                             credit prepared after the charge
+   ================= ======================= ====================================
+
+The requester's own sequence (state_r, op_r, second_r and pending_r of
+cou_maint_port) still follows the grant in its cycle, because a streamed
+round hands over to its next access in the cycle of the grant. The table
+below gives the unit run of cou_maint (``NUM_CORES=1 syn/synth.sh BUILD
+cou_maint``, half the period as input delay on i_req_grant). Delays are from
+i_req_grant to the flop, with setup.
+
+.. table:: cou_maint grant paths, unit run
+
+   ============================================ ========== ========
+   Endpoint                                     Delay ps   Slack ps
+   ============================================ ========== ========
+   cou_train state_r (not changed)              421.5      +516.5
+   cou_maint_port op_r                          322.0      +616.0
+   cou_drift charged_r                          294.8      +643.2
+   cou_drift_round op_taken_r                   253.7      +684.3
+   cou_drift credit_r                           no path    
+   ============================================ ========== ========
+
+The run counted 93,231 cells and 11,062 flops. Its register-to-register
+slack is +403.9 ps and its register-to-output slack -244.9 ps (o_drift_update_inc).
+The in_to_reg class misses by up to 305.4 ps on 69 endpoints, all from
+configuration inputs (i_rtw, i_drift_period) and i_res_addr. These paths
+were not changed and were not examined further. The per-port delay table of
+the run was not written, because its OpenSTA step was stopped after the
+summary, and the grant paths above were reported separately from the same
+netlist.
+
 Layout
 ======
 

@@ -115,6 +115,9 @@ module cou_drift
   logic    [NUM_PC-1:0] due;
   logic    [NUM_PC-1:0] pending_r;
   budget_t [NUM_PC-1:0] credit_r;
+  budget_t [NUM_PC-1:0] credit_less_r;
+  logic    [NUM_PC-1:0] charged_r;
+  budget_t [NUM_PC-1:0] credit_now;
   logic    [NUM_PC-1:0] affordable;
   logic    [NUM_PC-1:0] round_idle;
   logic    [NUM_PC-1:0] round_finishing;
@@ -136,7 +139,7 @@ module cou_drift
 
   always_comb begin
     for (int pc = 0; pc < NUM_PC; pc++) begin
-      affordable[pc]  = i_shadow[pc] || (credit_r[pc] >= charge_r);
+      affordable[pc]  = i_shadow[pc] || (credit_now[pc] >= charge_r);
       round_start[pc] = pending_r[pc] && round_idle[pc];
     end
   end
@@ -152,10 +155,21 @@ module cou_drift
     end
   end
 
+  // A round's charge comes with its first take, which carries the port's
+  // arbiter grant, so it is registered. The credit after the charge is made
+  // every cycle and selected by the registered charge in the next.
+  always_comb begin
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      credit_now[pc] = charged_r[pc] ? credit_less_r[pc] : credit_r[pc];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
-      pending_r <= '0;
-      credit_r  <= '0;
+      pending_r     <= '0;
+      credit_r      <= '0;
+      credit_less_r <= '0;
+      charged_r     <= '0;
     end else begin
       for (int pc = 0; pc < NUM_PC; pc++) begin
         if (round_start[pc]) begin
@@ -164,11 +178,9 @@ module cou_drift
         if (due[pc]) begin
           pending_r[pc] <= 1'b1;
         end
-        if (due[pc]) begin
-          credit_r[pc] <= i_budget;
-        end else if (charge[pc] && !i_shadow[pc]) begin
-          credit_r[pc] <= credit_r[pc] - charge_r;
-        end
+        credit_r[pc]      <= due[pc] ? i_budget : credit_now[pc];
+        credit_less_r[pc] <= credit_now[pc] - charge_r;
+        charged_r[pc]     <= charge[pc] && !i_shadow[pc] && !due[pc];
       end
     end
   end
@@ -468,7 +480,7 @@ module cou_drift
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_assert
     a_charge_covered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      charge[pc] |-> i_shadow[pc] || credit_r[pc] >= charge_r);
+      charge[pc] |-> i_shadow[pc] || credit_now[pc] >= charge_r);
   end
 `endif
 

@@ -92,6 +92,8 @@ module cou_drift_round
   count_t                   set_count_r;
   dq_t                      set_index_r;
   access_t                  access_r;
+  logic                     op_taken_r;
+  access_t                  access_now;
   count_t                   result_count_r;
   logic                     first_write_r;
   logic                     moved_r;
@@ -115,7 +117,7 @@ module cou_drift_round
   assign setting = (state_r == ST_SET) && (set_count_r != count_t'(NUM_EDGES));
   assign set_step = setting && step_ok && i_enable;
   assign op_take = o_op_valid && i_op_ready;
-  assign accesses_done = (access_r == access_t'(DRIFT_ACCESSES));
+  assign accesses_done = (access_now == access_t'(DRIFT_ACCESSES));
   assign results_done = (result_count_r == count_t'(DRIFT_RESULTS));
 
   // ===========================================================================
@@ -172,8 +174,8 @@ module cou_drift_round
   logic       is_probe_read;
   logic       is_probe_write;
 
-  assign access_group = access_r[3:2];
-  assign access_set   = access_r[1:0];
+  assign access_group = access_now[3:2];
+  assign access_set   = access_now[1:0];
 
   always_comb begin
     if (first_write_r) begin
@@ -186,8 +188,8 @@ module cou_drift_round
   end
 
   assign o_op_valid = (state_r == ST_ACCESS) && i_enable && !accesses_done
-                   && ((access_r != '0) || i_affordable);
-  assign o_charge = op_take && (access_r == '0);
+                   && ((access_now != '0) || i_affordable);
+  assign o_charge = op_take && (access_now == '0);
 
   always_comb begin
     o_op              = '0;
@@ -296,6 +298,22 @@ module cou_drift_round
   assign advance = (state_r == ST_UPDATE) && step_ok;
 
   // ===========================================================================
+  // Access count
+  // ===========================================================================
+  // The port's ready carries its arbiter grant, which comes late in the
+  // cycle, so a take is registered and counted in the next cycle. The ops of
+  // that cycle read the count with the registered take added.
+  assign access_now = access_r + access_t'(op_taken_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_taken_r <= 1'b0;
+    end else begin
+      op_taken_r <= op_take;
+    end
+  end
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
   always_ff @(posedge i_clk) begin
@@ -341,9 +359,7 @@ module cou_drift_round
         end
 
         ST_ACCESS: begin
-          if (op_take) begin
-            access_r <= access_r + access_t'(1);
-          end
+          access_r <= access_now;
           if (i_ret_valid) begin
             pass_r[{i_ret_result[1:0], i_ret_result[2]}] <= i_ret_pass;
             result_count_r                               <= result_count_r + count_t'(1);
@@ -446,7 +462,12 @@ module cou_drift_round
 
   a_first_access_paid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_op_valid && (access_r == '0) |-> i_affordable);
+    o_op_valid && (access_now == '0) |-> i_affordable);
+
+  // Takes are made only in ST_ACCESS, so none is left to count outside it
+  a_take_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    op_taken_r |-> (state_r == ST_ACCESS));
 
   a_no_probe_write_in_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

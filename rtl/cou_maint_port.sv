@@ -76,6 +76,9 @@ module cou_maint_port
   logic                           write_grant;
   logic                           accumulate;
   logic                           slot_free_now;
+  logic                           op_take;
+  logic                           op_take_r;
+  logic                           burst_r;
 
   // A streamed operation hands over to the next one in the cycle of its
   // grant, so the requester shows a head in every cycle of a round's group
@@ -85,8 +88,22 @@ module cou_maint_port
   assign write_grant   = (state_r == ST_REQ_WRITE) && i_req_grant;
   assign stream_next   = op_r.stream && (read_grant || write_grant);
   assign o_op_ready    = (state_r == ST_IDLE) || stream_next;
-  assign o_burst       = read_grant || write_grant;
+  assign op_take       = o_op_ready && i_op_valid;
   assign slot_free_now = !busy_r[alloc_r];
+
+  // The grant arrives at the end of the admission path, so the burst count
+  // and the result reset of a new operation take registered copies of it
+  assign o_burst       = burst_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_take_r <= 1'b0;
+      burst_r   <= 1'b0;
+    end else begin
+      op_take_r <= op_take;
+      burst_r   <= read_grant || write_grant;
+    end
+  end
 
   always_comb begin
     state_nxt = state_r;
@@ -144,7 +161,7 @@ module cou_maint_port
       if (read_grant) begin
         second_r <= 1'b1;
       end
-      if (o_op_ready && i_op_valid) begin
+      if (op_take) begin
         op_r     <= i_op;
         second_r <= 1'b0;
       end
@@ -249,6 +266,9 @@ module cou_maint_port
   logic unused_slot;
   assign unused_slot = ^i_maint_slot[RB_SLOT_W-1:RESULT_W];
 
+  // A taken operation clears the results a cycle late. The first return of
+  // a waited operation comes after its grant, so it is never folded in before
+  // the clear. Returns of a streamed operation are read from o_ret_pass.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r  <= '0;
@@ -258,12 +278,9 @@ module cou_maint_port
     end else begin
       pending_r <= pending_r + pending_t'(read_grant) - pending_t'(accumulate);
       o_done    <= (state_r == ST_WAIT) && (pending_r == '0) && !o_done;
-      if (o_op_ready && i_op_valid) begin
-        o_pass     <= '1;
-        o_inverted <= '1;
-      end else if (accumulate) begin
-        o_pass     <= o_pass & ret_pass;
-        o_inverted <= o_inverted & ret_inverted;
+      if (op_take_r || accumulate) begin
+        o_pass     <= (op_take_r ? '1 : o_pass) & (accumulate ? ret_pass : '1);
+        o_inverted <= (op_take_r ? '1 : o_inverted) & (accumulate ? ret_inverted : '1);
       end
     end
   end
@@ -287,7 +304,12 @@ module cou_maint_port
   // A streamed round and a waited operation never share the port
   a_no_mixed_ops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_op_ready && i_op_valid && !i_op.stream |-> pending_r == '0);
+    op_take && !i_op.stream |-> pending_r == '0);
+
+  // The late clear of a waited operation's results loses no return
+  a_clear_before_return :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    op_take_r && !op_r.stream |-> !accumulate);
 
   a_wb_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
