@@ -175,8 +175,8 @@ were measured on the RTL their text names.
 | Line and branch coverage of rtl/ | at least 90% each | 99.4% lines, 98.1% branches; 3 unreachable cover points listed | `make coverage` |
 | Murphi ordering models | no error | 147,153 and 205,572 states, no error | `make model` |
 | CI time | aim of 30 minutes | 25.0 minutes | `make ci` |
-| Whole-design synthesis, ASAP7 | reported | 1,024,460 cells, 128,605 flops, 134,028 um2 and 138 macros | `make synth` |
-| Setup at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -633.2 ps, register to output +571.7 ps, missed (known issue) | `make synth` |
+| Whole-design synthesis, ASAP7 | reported | 1,029,552 cells, 130,480 flops, 135,097 um2 and 138 macros | `make synth` |
+| Setup at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -246.4 ps on 391 endpoints, input to register +182.9 ps, register to output +547.8 ps, from i_rst_n -984.0 ps, missed (known issue) | `make synth` |
 | Layout of cou_refresh, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, setup +155.6 ps WC, hold +1.8 ps BC | `make pnr` |
 | Layout of cou_cmd_arb, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | setup -670.5 ps WC, missed (known issue) | `make pnr` |
 | Layout of cou_apb_cdc, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | setup -92.6 ps WC on i_rst_n to o_reg_req, missed (known issue) | `make pnr` |
@@ -200,7 +200,7 @@ analysis of each.
 | train_drift_write_stream | missed | 1.062% against 1%, because a round's reads are admitted one per turn among client writes |
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
 | Read behind two unstarted row reads of its port | specification gap | the specification's sum is 621 cycles |
-| Setup timing at 533 MHz | missed after five whole-design runs | the port's gated request valid, the arbiter's grant and its consumers miss by 633.2 ps (best -46.5 ps, on earlier RTL) |
+| Setup timing at 533 MHz | missed after six whole-design runs | the registered admission grant ends at the return-space flags of cou_axi_port_rsv, 246.4 ps short on 391 endpoints; paths from i_rst_n to outputs such as o_axi_arready miss by 984.0 ps (best register to register -46.5 ps, on earlier RTL) |
 | Layout | partial | cou_refresh and cou_addr_map pass; cou_cmd_arb, cou_apb_cdc and cou_regs miss setup on paths from input to output in the RTL; the cou_timing run did not finish and cou_rdpath was not run, for lack of time |
 | Coverage gaps | unreachable cover points | PREA in phase 1 (named point and cross bin) and c_token_lost_reserve cannot occur by the specification's rules (dv/cov/gaps.txt) |
 | Drift at three times the rate | limit | taps trail by up to 2.30 taps, above the two taps stated for one tap per 10 us |
