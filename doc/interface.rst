@@ -366,7 +366,12 @@ Each port accepts up to 32 outstanding read bursts and 32 outstanding write
 bursts into its burst tables, and holds up to two more of each in a two-entry
 AR buffer and a two-entry AW buffer in front of them. A read burst is
 outstanding from the AR handshake to its last R beat, and a write burst from
-the AW handshake to its B handshake.
+the AW handshake to its B handshake. A read burst leaves its table entry when
+its last beat enters the R output queue, which holds three beats, so bursts
+whose data waits there no longer count against the table. A port therefore
+has at most 37 read bursts outstanding (32 in the table, three in the R
+output queue and two in the AR buffer), a figure reached with single-beat
+reads while RREADY is low, and at most 34 write bursts.
 
 Each port owns a return buffer of two banks of 128 slots of 64 bytes, one bank
 per pseudo-channel. A read burst leaves the AR buffer when a burst-table entry

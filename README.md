@@ -26,8 +26,10 @@ The target clock is 533 MHz on ASAP7.
 The list below is what this release contains and what its tests exercise.
 
 * Four AXI4 slave ports of 512 bits: INCR, WRAP and FIXED bursts, narrow
-  transfers, 32 outstanding read and 32 outstanding write bursts per port
-  plus two of each in the AR and AW skid buffers, R in AXI ID order from a 16 KB return buffer per port, B after WLAST and
+  transfers, up to 37 outstanding read and 34 outstanding write bursts per
+  port (32 in each burst table, two in each of the AR and AW skid buffers,
+  and three reads whose last beat waits in the R output queue), R in AXI ID
+  order from a 16 KB return buffer per port, B after WLAST and
   admission. Return space is reserved in each port's request order when a
   read starts, reads of one ID are admitted in request order across both
   pseudo-channels, an R burst starts only once every piece of it is admitted,
