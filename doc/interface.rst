@@ -425,8 +425,8 @@ and waits there until its slots are free. AR or AW is held off while both
 entries of its buffer are taken. A port never waits for another port's
 data, so a port that withholds its W data holds up only its own writes.
 
-The W beats of a burst are accepted only after its AW has been accepted. W
-bursts follow AW order.
+The W beats of a burst are accepted only from the cycle after its AW
+handshake. W bursts follow AW order.
 
 A row write holds the 64 write-buffer slots that its burst took at
 acceptance, and a row read the 64 return-buffer slots that it reserved when
