@@ -1126,6 +1126,9 @@ admitted to the VBA in the cycles before it closed wait until the batch has
 been issued. A REFPB that is not forced is the lowest-priority row-class
 command, below row-path activates and column-path ACT and PRE. The second
 REFPB of every batch is offered as forced, so that the two tRFCpb overlap.
+On a pseudo-channel with no request queued, an owed batch whose two banks are
+idle (section `Command timing`_) has its first REFPB issued within 16 cycles
+of the tick.
 
 A batch that waits is postponed. At each interval tick that finds an owed
 batch not yet started, one postponement is counted in REF_POSTPONED. When
@@ -1165,7 +1168,9 @@ another, and the count is again at most cap + 1 once they have been issued.
 
 A VBA is refreshing from the cycle after the issue of its first REFPB until
 the last cycle before the one whose phase 0 is at least tRFCpb after its
-second REFPB, and neither path issues a command to its banks in that time. The
+second REFPB, and neither path issues a command to its banks in that time
+except a PRE to bank B between the two REFPB of a forced batch, which starts
+whatever its banks hold. The
 drift tracker treats any refreshing VBA as a refresh shadow. A row request
 to a VBA with a batch owed but not forced is admitted and runs first, and
 the batch follows it. When the batch is forced before the row's first
