@@ -140,7 +140,7 @@ crosses into the core domain.
    i_apb_psel       in    1      Select
    i_apb_penable    in    1      Enable (access phase)
    i_apb_pwrite     in    1      Write
-   i_apb_paddr      in    12     Byte address
+   i_apb_paddr      in    12     Byte address, bits [1:0] ignored
    i_apb_pwdata     in    32     Write data
    o_apb_prdata     out   32     Read data
    o_apb_pready     out   1      Ready
@@ -1749,7 +1749,9 @@ Register map
 
 Registers are 32 bits wide. Reserved bits read 0, addresses not listed read
 0, and writes to them are ignored without PSLVERR. Counters saturate at
-2^32 - 1.
+2^32 - 1. A write takes effect in the core before its PREADY. A burst whose
+AR or AW handshake falls during a PARTITION write is judged whole by either
+the old or the new value.
 
 .. table:: Registers
 
@@ -1761,7 +1763,9 @@ Registers are 32 bits wide. Reserved bits read 0, addresses not listed read
                                              [8] train_start (write 1, reads 0)
    0x008          STATUS              RO     [0] init_done, [1] ready,
                                              [2] train_busy, [3] train_error,
-                                             [4] gate_error
+                                             [4] gate_error, cleared only by a
+                                             core reset. IRQ_STATUS.gate_error
+                                             is the copy that software clears
    0x00C          IRQ_STATUS          W1C    [0] ecc_corrected, [1] ecc_uncorrected,
                                              [2] train_error, [3] gate_error
    0x010          IRQ_ENABLE          RW     [3:0] (0)
@@ -1803,10 +1807,12 @@ Registers are 32 bits wide. Reserved bits read 0, addresses not listed read
    0x204 + 0x20p  PORT_WR_BEATS[p]    RW     W beats accepted, any write clears
    0x208 + 0x20p  PORT_RD_BURSTS[p]   RW     read bursts whose first beat was
                                              sent, any write clears
-   0x20C + 0x20p  PORT_RD_LAT_SUM[p]  RW     sum of read latencies, any write
-                                             clears
-   0x210 + 0x20p  PORT_RD_LAT_MAX[p]  RW     largest read latency, any write
-                                             clears
+   0x20C + 0x20p  PORT_RD_LAT_SUM[p]  RW     sum of read latencies, each read's
+                                             latency counted up to 65,535
+                                             cycles, any write clears
+   0x210 + 0x20p  PORT_RD_LAT_MAX[p]  RW     largest read latency, each read's
+                                             latency counted up to 65,535
+                                             cycles, any write clears
    0x400 + 4k     TRAIN_RESULT[k]     RO     training result word k, k = 0..255
    ============== =================== ====== ======================================
 
