@@ -461,7 +461,10 @@ The responses are listed below.
    Condition                                   Response  Data
    =========================================== ========= =======================
    Normal                                      OKAY      Block contents
-   Uncorrectable ECC error in the beat's block SLVERR    As read, uncorrected
+   Uncorrectable ECC error in the beat's block SLVERR    Each word decoded
+                                                         alone. Uncorrectable
+                                                         words as read, others
+                                                         corrected
    Firewall or illegal burst (read)            SLVERR    Zero, every beat
    Firewall or illegal burst (write)           SLVERR    W data dropped
    =========================================== ========= =======================
@@ -1689,9 +1692,10 @@ words are masked.
 Error log
 ---------
 
-The error log holds the first failing word since it was last cleared: the
-byte address of the word (the 64-byte block address plus 8 times the word),
-its syndrome and whether it was uncorrectable. Two saturating counters count
+The error log holds the first failing word since it was last cleared, taking
+the words of one burst in increasing word order. It records the byte address
+of the word (the 64-byte block address plus 8 times the word), its syndrome
+and whether it was uncorrectable. Two saturating counters count
 corrected and uncorrectable words. A corrected word sets
 IRQ_STATUS.ecc_corrected and an uncorrectable word sets
 IRQ_STATUS.ecc_uncorrected. Errors found by the reads of read-modify-write are
