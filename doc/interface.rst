@@ -752,7 +752,9 @@ request even over queued row hits.
 The target is that with all four ports saturated at weights 8, 4, 2 and 2
 each port's share of data cycles is within 5% of its weight share over every
 100,000-cycle window, and that no 64-byte read on a port of nonzero weight
-waits more than 600 cycles while another port streams rows.
+waits more than 600 cycles while another port streams rows. A port is
+saturated when it keeps a request waiting for admission at its queue head on
+each pseudo-channel that it uses.
 
 A port's R channel carries at most one beat per cycle, which is half of the
 channel's peak of two. Where the ports that are backlogged do not all read at
@@ -1441,6 +1443,8 @@ With no client traffic waiting and the reset timings, training takes at most
 point costs up to 72 PHY control updates plus one maintenance round trip, and
 the 10 sweeps of 64 points per pseudo-channel dominate. Admissions of client
 requests that were queued when training started add their drain time.
+Training assumes eyes that hold still while it runs. The tracking figures of
+section `Drift tracking`_ apply from the end of training.
 
 A core reset abandons training. init_done, train_busy, train_error,
 TRAIN_INFO and the result window return to their reset values, and the PHY
