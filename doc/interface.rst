@@ -140,7 +140,7 @@ crosses into the core domain.
    i_apb_psel       in    1      Select
    i_apb_penable    in    1      Enable (access phase)
    i_apb_pwrite     in    1      Write
-   i_apb_paddr      in    12     Byte address
+   i_apb_paddr      in    12     Byte address, bits [1:0] ignored
    i_apb_pwdata     in    32     Write data
    o_apb_prdata     out   32     Read data
    o_apb_pready     out   1      Ready
@@ -366,7 +366,12 @@ Each port accepts up to 32 outstanding read bursts and 32 outstanding write
 bursts into its burst tables, and holds up to two more of each in a two-entry
 AR buffer and a two-entry AW buffer in front of them. A read burst is
 outstanding from the AR handshake to its last R beat, and a write burst from
-the AW handshake to its B handshake.
+the AW handshake to its B handshake. A read burst leaves its table entry when
+its last beat enters the R output queue, which holds three beats, so bursts
+whose data waits there no longer count against the table. A port therefore
+has at most 37 read bursts outstanding (32 in the table, three in the R
+output queue and two in the AR buffer), a figure reached with single-beat
+reads while RREADY is low, and at most 34 write bursts.
 
 Each port owns a return buffer of two banks of 128 slots of 64 bytes, one bank
 per pseudo-channel. A read burst leaves the AR buffer when a burst-table entry
@@ -420,8 +425,8 @@ and waits there until its slots are free. AR or AW is held off while both
 entries of its buffer are taken. A port never waits for another port's
 data, so a port that withholds its W data holds up only its own writes.
 
-The W beats of a burst are accepted only after its AW has been accepted. W
-bursts follow AW order.
+The W beats of a burst are accepted only from the cycle after its AW
+handshake. W bursts follow AW order.
 
 A row write holds the 64 write-buffer slots that its burst took at
 acceptance, and a row read the 64 return-buffer slots that it reserved when
@@ -456,7 +461,10 @@ The responses are listed below.
    Condition                                   Response  Data
    =========================================== ========= =======================
    Normal                                      OKAY      Block contents
-   Uncorrectable ECC error in the beat's block SLVERR    As read, uncorrected
+   Uncorrectable ECC error in the beat's block SLVERR    Each word decoded
+                                                         alone. Uncorrectable
+                                                         words as read, others
+                                                         corrected
    Firewall or illegal burst (read)            SLVERR    Zero, every beat
    Firewall or illegal burst (write)           SLVERR    W data dropped
    =========================================== ========= =======================
@@ -744,7 +752,9 @@ request even over queued row hits.
 The target is that with all four ports saturated at weights 8, 4, 2 and 2
 each port's share of data cycles is within 5% of its weight share over every
 100,000-cycle window, and that no 64-byte read on a port of nonzero weight
-waits more than 600 cycles while another port streams rows.
+waits more than 600 cycles while another port streams rows. A port is
+saturated when it keeps a request waiting for admission at its queue head on
+each pseudo-channel that it uses.
 
 A port's R channel carries at most one beat per cycle, which is half of the
 channel's peak of two. Where the ports that are backlogged do not all read at
@@ -1121,6 +1131,9 @@ admitted to the VBA in the cycles before it closed wait until the batch has
 been issued. A REFPB that is not forced is the lowest-priority row-class
 command, below row-path activates and column-path ACT and PRE. The second
 REFPB of every batch is offered as forced, so that the two tRFCpb overlap.
+On a pseudo-channel with no request queued, an owed batch whose two banks are
+idle (section `Command timing`_) has its first REFPB issued within 16 cycles
+of the tick.
 
 A batch that waits is postponed. At each interval tick that finds an owed
 batch not yet started, one postponement is counted in REF_POSTPONED. When
@@ -1160,7 +1173,9 @@ another, and the count is again at most cap + 1 once they have been issued.
 
 A VBA is refreshing from the cycle after the issue of its first REFPB until
 the last cycle before the one whose phase 0 is at least tRFCpb after its
-second REFPB, and neither path issues a command to its banks in that time. The
+second REFPB, and neither path issues a command to its banks in that time
+except a PRE to bank B between the two REFPB of a forced batch, which starts
+whatever its banks hold. The
 drift tracker treats any refreshing VBA as a refresh shadow. A row request
 to a VBA with a batch owed but not forced is admitted and runs first, and
 the batch follows it. When the batch is forced before the row's first
@@ -1428,6 +1443,8 @@ With no client traffic waiting and the reset timings, training takes at most
 point costs up to 72 PHY control updates plus one maintenance round trip, and
 the 10 sweeps of 64 points per pseudo-channel dominate. Admissions of client
 requests that were queued when training started add their drain time.
+Training assumes eyes that hold still while it runs. The tracking figures of
+section `Drift tracking`_ apply from the end of training.
 
 A core reset abandons training. init_done, train_busy, train_error,
 TRAIN_INFO and the result window return to their reset values, and the PHY
@@ -1679,9 +1696,10 @@ words are masked.
 Error log
 ---------
 
-The error log holds the first failing word since it was last cleared: the
-byte address of the word (the 64-byte block address plus 8 times the word),
-its syndrome and whether it was uncorrectable. Two saturating counters count
+The error log holds the first failing word since it was last cleared, taking
+the words of one burst in increasing word order. It records the byte address
+of the word (the 64-byte block address plus 8 times the word), its syndrome
+and whether it was uncorrectable. Two saturating counters count
 corrected and uncorrectable words. A corrected word sets
 IRQ_STATUS.ecc_corrected and an uncorrectable word sets
 IRQ_STATUS.ecc_uncorrected. Errors found by the reads of read-modify-write are
@@ -1739,7 +1757,9 @@ Register map
 
 Registers are 32 bits wide. Reserved bits read 0, addresses not listed read
 0, and writes to them are ignored without PSLVERR. Counters saturate at
-2^32 - 1.
+2^32 - 1. A write takes effect in the core before its PREADY. A burst whose
+AR or AW handshake falls during a PARTITION write is judged whole by either
+the old or the new value.
 
 .. table:: Registers
 
@@ -1751,7 +1771,9 @@ Registers are 32 bits wide. Reserved bits read 0, addresses not listed read
                                              [8] train_start (write 1, reads 0)
    0x008          STATUS              RO     [0] init_done, [1] ready,
                                              [2] train_busy, [3] train_error,
-                                             [4] gate_error
+                                             [4] gate_error, cleared only by a
+                                             core reset. IRQ_STATUS.gate_error
+                                             is the copy that software clears
    0x00C          IRQ_STATUS          W1C    [0] ecc_corrected, [1] ecc_uncorrected,
                                              [2] train_error, [3] gate_error
    0x010          IRQ_ENABLE          RW     [3:0] (0)
@@ -1793,10 +1815,12 @@ Registers are 32 bits wide. Reserved bits read 0, addresses not listed read
    0x204 + 0x20p  PORT_WR_BEATS[p]    RW     W beats accepted, any write clears
    0x208 + 0x20p  PORT_RD_BURSTS[p]   RW     read bursts whose first beat was
                                              sent, any write clears
-   0x20C + 0x20p  PORT_RD_LAT_SUM[p]  RW     sum of read latencies, any write
-                                             clears
-   0x210 + 0x20p  PORT_RD_LAT_MAX[p]  RW     largest read latency, any write
-                                             clears
+   0x20C + 0x20p  PORT_RD_LAT_SUM[p]  RW     sum of read latencies, each read's
+                                             latency counted up to 65,535
+                                             cycles, any write clears
+   0x210 + 0x20p  PORT_RD_LAT_MAX[p]  RW     largest read latency, each read's
+                                             latency counted up to 65,535
+                                             cycles, any write clears
    0x400 + 4k     TRAIN_RESULT[k]     RO     training result word k, k = 0..255
    ============== =================== ====== ======================================
 
