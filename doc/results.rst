@@ -267,7 +267,7 @@ same results in short.
      - ``make pnr`` (PNR_UNITS=cou_timing)
    * - Layout of cou_rdpath, ASAP7, 533 MHz
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - not run: units were laid out one at a time on two cores, and no run could start after that of cou_timing in the time available (known issue)
+     - no result: the run (``NUM_CORES=2 syn/pnr.sh build/pnr cou_rdpath``, 21,648 cells, ten of them register-file macros, after synthesis, 5,832 um2 at 40% utilization) stopped in clock tree synthesis. The macros' write data comes from i_phy_rdata with no register, so with a minimum input delay of zero and the macros' clock arriving through the tree, 1,546 macro data pins missed hold at BC by up to 323.8 ps, and the hold repair reached the flow's buffer limit after inserting 5,152 buffers (RSZ-0060); fails (known issue)
      - ``make pnr`` (PNR_UNITS=cou_rdpath)
    * - Routed netlist from X through reset, Icarus
      - every control output known

@@ -185,7 +185,7 @@ were measured on the RTL their text names.
 | Layout of cou_addr_map, ASAP7, 533 MHz, virtual clock | routed, 0 DRC, no negative slack | 0 DRC, setup +51.7 ps WC, hold +31.5 ps BC | `make pnr` |
 | Layout of cou_regs, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | setup -155.1 ps WC on i_reg_req to o_res_req, missed (known issue) | `make pnr` |
 | Layout of cou_timing, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | run did not finish, counted as failed (known issue) | `make pnr` |
-| Layout of cou_rdpath, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | not run (known issue) | `make pnr` |
+| Layout of cou_rdpath, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | stopped in clock tree synthesis: hold repair on the RAM write data from i_phy_rdata (up to -323.8 ps at BC) reached the buffer limit (known issue) | `make pnr` |
 | Routed netlist from X through reset, Icarus | every control output known | cou_refresh, 9 outputs known | `make netlist-reset` |
 | Top-level test with a routed netlist | passes, data checked | cou_refresh netlist: smoke passes, 0 errors | `make netlist-top` |
 
@@ -203,7 +203,7 @@ analysis of each.
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
 | Read behind two unstarted row reads of its port | specification gap | the specification's sum is 621 cycles |
 | Setup timing at 533 MHz | missed after six whole-design runs | the registered admission grant ends at the return-space flags of cou_axi_port_rsv, 246.4 ps short on 391 endpoints; paths from i_rst_n to outputs such as o_axi_arready miss by 984.0 ps (best register to register -46.5 ps, on earlier RTL) |
-| Layout | partial | cou_refresh and cou_addr_map pass; cou_cmd_arb, cou_apb_cdc and cou_regs miss setup on paths from input to output in the RTL; the cou_timing run did not finish and cou_rdpath was not run, for lack of time |
+| Layout | partial | cou_refresh and cou_addr_map pass; cou_cmd_arb, cou_apb_cdc and cou_regs miss setup on paths from input to output in the RTL; the cou_timing run did not finish; cou_rdpath stopped in clock tree synthesis, because its RAM macros take i_phy_rdata with no register and the hold repair reached the buffer limit |
 | Coverage gaps | unreachable cover points | PREA in phase 1 (named point and cross bin) and c_token_lost_reserve cannot occur by the specification's rules (dv/cov/gaps.txt) |
 | Drift at three times the rate | limit | taps trail by up to 2.30 taps, above the two taps stated for one tap per 10 us |
 | QoS service bound with debt | limit | proved only at reduced widths, and the top-level tests run with the age cap on |
