@@ -371,7 +371,7 @@ README lists each in one line.
      - The fifth whole-design run, on the RTL with return space reserved at read start and before the registered admission grant, has -633.2 ps on 3,915 endpoints: the port's request valid carries the return-space and read-head holds (1,068 ps from the flop), the arbiter adds 745 ps to its grant, and the grant feeds the reservation registers, burst counters, slot table, maintenance ports, deficits and drift credit; register to output is +571.7 ps since the PHY control port is registered. The burst counters and the deficits now take a registered grant and the request queues keep their heads in registers (doc/architecture.rst, Admission grant), so those no longer end the path, but the unit segments of the admission path back into the port still sum to 2,222.6 ps against 1,876 (``make synth`` steps, tops cou_axi_port and cou_qos), because the grant ends at the return-space flags of cou_axi_port_rsv (812.7 ps from i_req_grant). Without those flags the sum would be 1,762.3 ps, and from o_req to the registers of cou_qos it is 1,588.3 ps. Earlier finished runs: fourth -255.2 ps on 906 endpoints with a register-to-output miss of 712.4 ps, third -1,160.5 ps, second -125.0 ps, first -46.5 ps (the best, on an earlier RTL). Three other runs did not finish: one stopped by its 12,600 s limit while ABC mapped the 160th module with the machine loaded three to six times over, one killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one stopped by the 3,600 s limit of syn/synth.sh under load
    * - Layout (make pnr)
      - failing check, partial
-     - cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map passes against a virtual clock with the budgets of its neighbours (Courante-HBMC microarchitecture, Address mapper budgets). cou_apb_cdc misses setup by 92.6 ps WC on i_rst_n to o_reg_req, because the reset gates the core-side request with no register, and cou_regs by 155.1 ps WC on i_reg_req to o_res_req, the training result request decoded with no register. Both are paths from input to output in the RTL, which has no budget under half-period port delays, and every other path class of both units passes. The layout of cou_timing had not finished when this release's runs closed (still in detailed routing) and counts as failed, and cou_rdpath was not started for lack of time; PNR_UNITS lists the six units whose layout was run
+     - cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map passes against a virtual clock with the budgets of its neighbours (Courante-HBMC microarchitecture, Address mapper budgets). cou_apb_cdc misses setup by 92.6 ps WC on i_rst_n to o_reg_req, because the reset gates the core-side request with no register, and cou_regs by 155.1 ps WC on i_reg_req to o_res_req, the training result request decoded with no register. Both are paths from input to output in the RTL, which has no budget under half-period port delays, and every other path class of both units passes. The layout of cou_timing had not finished when this release's runs closed (still in detailed routing) and counts as failed, and cou_rdpath stopped in clock tree synthesis on hold at its RAM write data, which comes from i_phy_rdata with no register; PNR_UNITS lists the six units whose layout was run
    * - Return space freed in ring order
      - weakness
      - A port frees the slots of sent beats back to its ring in ring order, so while R beats of one ID pass those of another its free space is below the specification's F, and a column read or a row can wait longer than the specification requires. The limit of two parked rows among the four RD_row entries is kept by the ports from each other's registered parked flags, and a port's promote flag is raised the cycle after the column read reaches its queue head. The hold of a read head is a gated valid on the admission path, whose timing was not synthesized
