@@ -173,6 +173,18 @@ Retire reports and the QoS configuration are registered at its inputs, so an
 entry returns its credit a cycle after the report and a configuration write
 applies a cycle later.
 
+Each column queue's credits are kept by cou_qos_credit, which applies the
+reservation rule of the interface specification (section Quality of
+service). It counts the entries of each requester and in total, and flags a
+requester that may take an entry by its own right when it holds fewer
+entries than its reservation, or than one where the reservation is 0. The
+sum of the other requesters' unused reservations, which decides every other
+admission, counts only the reservations themselves. A requester without a
+reservation therefore takes its first entry past the others' reservations,
+and no reservation setting locks it out. The flags of the next cycle are
+prepared for every admission outcome and selected by the registered
+admission.
+
 The deficit unit keeps one deficit per requester for the whole channel. Both
 arbiters read the same cover flags (deficit at least 1, and at least 64),
 which follow every grant up to the previous cycle, so a requester admitted on
@@ -198,11 +210,19 @@ head happens to be ready when an entry frees. The holder keeps the turn in
 two cases in which the resource it waits for frees by itself:
 
 * its head lacks queue space while entries of that queue are in use, and
-  others are then admitted only into another queue or into their own
-  reserved entries,
+  others are then admitted only into another queue or into entries that they
+  may take by their own right,
 * its head is a row request whose VBA already holds two row requests, or
   received a row admission in the previous cycle, and others may then still
   take row entries of that direction while at least one stays free.
+
+A background head is picked when no weighted head is eligible, under the
+same limit while the holder waits for space. Weighted heads that wait for
+space do not count, because a row head among them can wait for an entry
+held by rows of the VBA that a background head keeps from being chosen.
+The arbiter registers the VBAs of column heads that wait on the row path's
+ownership (o_col_held) for the row choice. A head held by block order is
+left out, since it waits for a queued row of its own VBA.
 
 A row head that waits for its VBA also counts as wanting admission for the
 refill, so a covered heavy port that waits for its VBA is not refilled past
@@ -379,9 +399,10 @@ against 460. The remaining idle cycles are mostly hits that were legal one cycle
 the scheduler offered them.
 
 Note that the reserved column-queue entries limit one port to 64 minus the
-other requesters' unused reservations on one pseudo-channel (38 entries at
-the reset reservations), so a port whose requests all fall on one
-pseudo-channel for a while cannot take more than that share of it.
+other requesters' unused reservations on one pseudo-channel, or to one entry
+if that is more (38 entries at the reset reservations), so a port whose
+requests all fall on one pseudo-channel for a while cannot take more than
+that share of it.
 
 Admission under the row choice change
 -------------------------------------

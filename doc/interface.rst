@@ -314,10 +314,19 @@ request can start when all of the following hold:
 
 A column head waits for its VBA when it is a column request at the head of
 its port's queue on the pseudo-channel, its class is Owned VBA (section
-`Quality of service`_), and it would be eligible if the row path did not own
-its VBA and no row request held the aged-row token there. Such a head counts as a pending column request of the VBA for the
-choice of further rows there, so a chain of rows on one VBA never keeps it
-waiting. This holds for the maintenance requester too.
+`Quality of service`_), and it would be eligible or waiting for space if the
+row path did not own its VBA and no row request held the aged-row token
+there. Once the ownership ends it goes on waiting while its class is
+Eligible or Waiting for space, until it is admitted. Such a head counts as a
+pending column request of the VBA for the choice of further rows there, so
+a chain of rows on one VBA never keeps it waiting. This holds for the
+maintenance requester and for background requesters too.
+
+A head that waits for its VBA never waits for a row of that VBA itself. A
+head held by block order waits for a queued row of its own 4 KB block, so it
+does not count. A head that lacks queue space waits only for column entries
+to retire, and an eligible head, weighted or background, is admitted
+without any row request being chosen (section `Quality of service`_).
 
 A row request starts when the row command generator chooses its sequence,
 and the row path owns its VBA from that cycle to the last column command of
@@ -614,15 +623,29 @@ unevenly on the two pseudo-channels keeps its share of the channel.
   space frees by itself. A head that is not eligible does not keep its
   turn.
 * A weight of 0 marks a background requester, served only when no weighted
-  requester is eligible.
+  requester is eligible. A weighted head that waits for queue space is not
+  eligible, so it never holds a background head back. While the turn holder
+  waits for space, a background head is admitted under the same limit as a
+  weighted one, into another queue or into an entry that it may take by its
+  own right (below).
 * A head that has waited at the head of its queue longer than the age cap is
   admitted ahead of the round, and its cost is still charged, so its deficit
   may go negative. An age cap of 0 disables this.
 * A new weight takes effect at the requester's next refill, with its deficit
   clamped to the new cap, and sets the length of its next visit.
 * Each requester has reserved entries in each column queue (QOS_RESERVE). A
-  requester may take a free entry while it is under its reservation, or while
-  the free entries exceed the other requesters' unused reservations.
+  requester may take a free entry by its own right while it holds no entry of
+  that queue or is under its reservation, and otherwise while the free
+  entries exceed the other requesters' unused reservations.
+
+Every requester can therefore enter an idle queue, and no setting of the
+reservations keeps a requester out of a queue for good. The free entries
+always cover the unused reservations, less the amount by which the
+reservations add up to more than the queue and less one entry for each
+requester with a reservation of 0 that holds entries of the queue.
+Reservations are therefore met in full while they add up to at most the
+queue's entries (64 reads, 32 writes) and every requester reserves at least
+one entry, as at the reset values.
 
 Each head falls in exactly one class, checked in the order of the table
 below. The first class that applies decides, and only a head of the last

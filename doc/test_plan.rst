@@ -357,10 +357,10 @@ Column queues full
 ------------------
 
 The reservations of the maintenance requester (QOS_RESERVE4, 2 read and 2
-write entries at reset) are entries that no client may take. A client takes
-a free entry only under its own reservation or while the free entries exceed
-the other requesters' unused reservations, so with the maintenance requester
-idle at least 2 entries of each queue stay free. full_queues therefore fills
+write entries at reset) are entries that no client may take. A client that
+holds entries takes a free entry only under its own reservation or while the
+free entries exceed the other requesters' unused reservations, so with the
+maintenance requester idle at least 2 entries of each queue stay free. full_queues therefore fills
 the queues twice on both pseudo-channels, with every port sending one-beat
 reads, then writes, each to its own row of one bank. At the reset
 reservations it checks that the peak is exactly 62 reads and 30 writes. With
