@@ -76,7 +76,9 @@ module cou_qos_arb
   //
   // Ahead of the round, an aged head that is admissible is admitted first,
   // in index order from the turn, and charged. Weight 0 requesters are
-  // admitted only when no weighted requester is eligible.
+  // admitted only when no weighted requester is eligible. A weighted head
+  // short of space does not count, and while the holder waits for space a
+  // background head is limited as the weighted ones are.
   //
   // The configuration and the retire reports are registered at the input and
   // the admission at the output, so a configuration write and a returned
@@ -154,10 +156,10 @@ module cou_qos_arb
   logic        [ NUM_REQS-1:0]                pick_owing;
   logic        [ NUM_REQS-1:0]                pick_round;
   logic        [ NUM_REQS-1:0]                pick_background;
+  logic        [ NUM_REQS-1:0]                pick_wait_background;
   logic                                       any_aged;
   logic                                       any_ready;
   logic                                       any_owing;
-  logic                                       any_weighted;
   logic                                       round_pick;
   logic        [ NUM_REQS-1:0]                grant;
 
@@ -389,12 +391,13 @@ module cou_qos_arb
   // Column heads held only by the row path's ownership count as pending
   // column work of their VBA for the row choice. Such a head keeps counting
   // after the ownership ends until it is admitted, so that the aged-row token
-  // is not taken on its VBA in between.
+  // is not taken on its VBA in between. A head held by block order waits for
+  // a queued row of its own VBA, so it never counts.
   always_comb begin
     col_held_nxt = '0;
     for (int r = 0; r < NUM_REQS; r++) begin
       vba_wait[r] = i_req_valid[r] && !head_row[r]
-                 && ((head_class[r] == HEAD_OWNED)
+                 && (((head_class[r] == HEAD_OWNED) && !block[r])
                      || (vba_wait_r[r] && (head_class[r] inside {HEAD_ELIGIBLE, HEAD_SPACE})));
       if (vba_wait[r]) begin
         col_held_nxt[head_vba[r]] = 1'b1;
@@ -429,14 +432,13 @@ module cou_qos_arb
     end
   end
 
-  assign turn_wait    = |(holder & short_space & in_use);
-  assign any_aged     = |aged_go;
-  assign any_ready    = |ready;
-  assign any_owing    = |owing;
-  assign any_weighted = |(standing & weighted);
+  assign turn_wait = |(holder & short_space & in_use);
+  assign any_aged  = |aged_go;
+  assign any_ready = |ready;
+  assign any_owing = |owing;
 
   // Requester q is ahead of r when it comes first counting from the turn
-  assign turn_from    = mask_from(turn_oh_r);
+  assign turn_from = mask_from(turn_oh_r);
 
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
@@ -448,23 +450,24 @@ module cou_qos_arb
   end
 
   // Every class is picked in parallel, and the class only selects the result
-  assign pick_aged       = pick_turn(aged_go, turn_ahead);
-  assign pick_wait       = pick_turn(ready & alt_ok, turn_ahead);
-  assign pick_wait_owing = pick_turn(owing & alt_ok, turn_ahead);
-  assign pick_ready      = pick_turn(ready, turn_ahead);
-  assign pick_owing      = pick_turn(owing, turn_ahead);
-  assign pick_background = pick_turn(background, turn_ahead);
-  assign pick_round      = any_ready ? pick_ready : pick_owing;
+  assign pick_aged            = pick_turn(aged_go, turn_ahead);
+  assign pick_wait            = pick_turn(ready & alt_ok, turn_ahead);
+  assign pick_wait_owing      = pick_turn(owing & alt_ok, turn_ahead);
+  assign pick_ready           = pick_turn(ready, turn_ahead);
+  assign pick_owing           = pick_turn(owing, turn_ahead);
+  assign pick_background      = pick_turn(background, turn_ahead);
+  assign pick_wait_background = pick_turn(background & alt_ok, turn_ahead);
+  assign pick_round           = any_ready ? pick_ready : pick_owing;
 
   always_comb begin
     if (any_aged) begin
       grant = pick_aged;
     end else if (turn_wait) begin
-      grant = (|(ready & alt_ok)) ? pick_wait : pick_wait_owing;
+      grant = (|(ready & alt_ok)) ? pick_wait : any_owing ? pick_wait_owing : pick_wait_background;
     end else if (any_owing) begin
       grant = pick_round;
     end else begin
-      grant = any_weighted ? '0 : pick_background;
+      grant = pick_background;
     end
     round_pick = !any_aged && !turn_wait && any_owing;
   end
@@ -629,13 +632,18 @@ module cou_qos_arb
       adm_nxt.req.bank
   )]);
 
-  // Admission is never idle while a weighted head could be admitted. While
+  // Admission is never idle while a weighted head could be admitted, nor
+  // while a background head could be and no weighted head is eligible. While
   // the turn holder waits for space, only heads of another queue or with
-  // their own reserved entries count.
+  // space by their own right count.
+  logic [NUM_REQS-1:0] admissible;
+
+  assign admissible = turn_wait ? alt_ok : '1;
+
   a_work_conserving :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    (|(owing & (turn_wait ? alt_ok : '1))) |-> adm_valid_nxt);
+    (|(owing & admissible)) || (!any_owing && (|(background & admissible))) |-> adm_valid_nxt);
 
   // Row queues within their four entries, retires only for entries in use
   a_row_queues :

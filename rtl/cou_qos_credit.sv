@@ -21,7 +21,7 @@ module cou_qos_credit
     input logic    i_retire_valid,
     input req_id_t i_retire_src,
 
-    // Space for the next cycle
+    // Space for the next cycle, and space by the requester's own right
     output logic [NUM_REQS-1:0] o_ok,
     output logic [NUM_REQS-1:0] o_resv,
     output logic                o_in_use
@@ -62,7 +62,9 @@ module cou_qos_credit
   logic    [   SUM_W-1:0]               unused_sum;
   logic    [NUM_REQS-1:0][   SUM_W-1:0] others;
   logic    [NUM_REQS-1:0]               under;
-  logic    [NUM_REQS-1:0]               under_next;
+  logic    [NUM_REQS-1:0][  RESV_W-1:0] own_limit;
+  logic    [NUM_REQS-1:0]               own;
+  logic    [NUM_REQS-1:0]               own_next;
   logic    [NUM_REQS-1:0]               cover_same;
   logic    [NUM_REQS-1:0]               cover_less;
   logic                                 free_one;
@@ -107,15 +109,20 @@ module cou_qos_credit
   // ===========================================================================
   // Reservation terms, before the admission is known
   // ===========================================================================
-  // A requester may take a free entry while it is under its reservation, or
-  // while the free entries exceed the unused reservations of all others.
+  // A requester may take a free entry by its own right while it holds fewer
+  // entries than its reservation, or than one where the reservation is 0,
+  // and otherwise while the free entries exceed the unused reservations of
+  // all others. The unused reservations leave the one entry out, so that no
+  // reservation setting locks a requester out of the queue.
   always_comb begin
     unused_sum = '0;
     for (int r = 0; r < NUM_REQS; r++) begin
-      under[r]      = (used_base[r] < CNT_W'(i_resv[r]));
-      under_next[r] = ({1'b0, used_base[r]} + 1'b1 < (CNT_W + 1)'(i_resv[r]));
-      unused[r]     = under[r] ? CNT_W'(i_resv[r]) - used_base[r] : '0;
-      unused_sum    = unused_sum + SUM_W'(unused[r]);
+      own_limit[r] = (i_resv[r] != '0) ? i_resv[r] : RESV_W'(1);
+      under[r]     = (used_base[r] < CNT_W'(i_resv[r]));
+      own[r]       = (used_base[r] < CNT_W'(own_limit[r]));
+      own_next[r]  = ({1'b0, used_base[r]} + 1'b1 < (CNT_W + 1)'(own_limit[r]));
+      unused[r]    = under[r] ? CNT_W'(i_resv[r]) - used_base[r] : '0;
+      unused_sum   = unused_sum + SUM_W'(unused[r]);
     end
     for (int r = 0; r < NUM_REQS; r++) begin
       others[r]     = unused_sum - SUM_W'(unused[r]);
@@ -131,15 +138,15 @@ module cou_qos_credit
   // ===========================================================================
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
-      ok_idle[r]   = free_one && (under[r] || cover_same[r]);
-      resv_idle[r] = free_one && under[r];
+      ok_idle[r]   = free_one && (own[r] || cover_same[r]);
+      resv_idle[r] = free_one && own[r];
       for (int a = 0; a < NUM_REQS; a++) begin
         if (a == r) begin
-          ok_by[a][r]   = free_two && (under_next[r] || cover_less[r]);
-          resv_by[a][r] = free_two && under_next[r];
+          ok_by[a][r]   = free_two && (own_next[r] || cover_less[r]);
+          resv_by[a][r] = free_two && own_next[r];
         end else begin
-          ok_by[a][r]   = free_two && (under[r] || (under[a] ? cover_same[r] : cover_less[r]));
-          resv_by[a][r] = free_two && under[r];
+          ok_by[a][r]   = free_two && (own[r] || (under[a] ? cover_same[r] : cover_less[r]));
+          resv_by[a][r] = free_two && own[r];
         end
       end
     end
@@ -231,6 +238,21 @@ module cou_qos_credit
 
   a_adm_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (adm & ~ok) == '0);
+
+  // A requester that holds no entry may take any free one. The flags are
+  // clear in the first cycle after reset.
+  logic [NUM_REQS-1:0] holds_none;
+
+  always_comb begin
+    for (int r = 0; r < NUM_REQS; r++) begin
+      holds_none[r] = (used_now[r] == '0);
+    end
+  end
+
+  a_own_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && (total_now < CNT_W'(ENTRIES)) |-> ((holds_none & ~(ok & resv)) == '0));
 `endif
 
 endmodule
