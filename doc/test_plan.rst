@@ -63,7 +63,12 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     shares_8422_mix, qos_arb/shares,          c_credit_reserved_entry_used
                                     qos_arb/channel_shares,
                                     qos_arb/reserve, qos_arb/age_charge,
+                                    qos_arb/reserve_lone,
+                                    qos_arb/reserve_even,
                                     row_gen/choice_cycle
+   Background requester behind      qos_arb/background,                       (none)
+   rows and weighted heads short    qos_arb/background_rows
+   of space
    Stalled R channel, training      rready_stall_rows, row_adm_stall_vba,     (none)
    drain beside row streams         row_adm_stall_token, row_adm_crossed
    Maintenance requester short of   train_short_of_entries                    c_space_during_training

@@ -96,6 +96,7 @@ package qos_arb_model_pkg;
     bit       eligible           [NUM_REQS];
     head_class_e head_class      [NUM_REQS];
     bit       blocked            [NUM_REQS];
+    bit       block_hold         [NUM_REQS];
     bit [NUM_VBAS-1:0] held_vba;
     bit       vba_wait           [NUM_REQS];
     bit       owing              [NUM_REQS];
@@ -163,7 +164,16 @@ package qos_arb_model_pkg;
           && ((last_adm_write && !q.row) || (!last_adm_write && q.write && last_adm_src == r));
     endfunction
 
-    // Reservation rule for one column queue
+    // Reservation rule for one column queue: a free entry by the requester's
+    // own right while it holds none or is under its reservation, otherwise
+    // while the free entries exceed the others' unused reservations
+    static function bit own_right(int used[NUM_REQS], int resv[NUM_REQS], int total, int r);
+      int in_use;
+      in_use = 0;
+      foreach (used[x]) in_use += used[x];
+      return (in_use < total) && ((used[r] == 0) || (used[r] < resv[r]));
+    endfunction
+
     static function bit may_take(int used[NUM_REQS], int resv[NUM_REQS], int total, int r);
       int in_use;
       int others;
@@ -172,7 +182,7 @@ package qos_arb_model_pkg;
       foreach (used[x]) in_use += used[x];
       foreach (used[x]) if (x != r && resv[x] > used[x]) others += resv[x] - used[x];
       if (total - in_use == 0) return 0;
-      if (used[r] < resv[r]) return 1;
+      if (own_right(used, resv, total, r)) return 1;
       return (total - in_use) > others;
     endfunction
 
@@ -199,7 +209,6 @@ package qos_arb_model_pkg;
       bit cand[NUM_REQS];
       bit any_aged;
       bit any_ready;
-      bit any_weighted_eligible;
       bit any_owing;
       bit any_able;
       bit any_want;
@@ -223,7 +232,6 @@ package qos_arb_model_pkg;
 
       any_aged = 0;
       any_ready = 0;
-      any_weighted_eligible = 0;
       any_owing = 0;
       any_able = 0;
       any_want = 0;
@@ -240,12 +248,12 @@ package qos_arb_model_pkg;
           0: begin
             space_ok[r] = !fresh && may_take(rd_used, resv_rd, RD_ENTRIES, r);
             in_use[r]   = sum_rd != 0;
-            own_resv[r] = !fresh && rd_used[r] < resv_rd[r] && sum_rd < RD_ENTRIES;
+            own_resv[r] = !fresh && own_right(rd_used, resv_rd, RD_ENTRIES, r);
           end
           1: begin
             space_ok[r] = !fresh && may_take(wr_used, resv_wr, WR_ENTRIES, r);
             in_use[r]   = sum_wr != 0;
-            own_resv[r] = !fresh && wr_used[r] < resv_wr[r] && sum_wr < WR_ENTRIES;
+            own_resv[r] = !fresh && own_right(wr_used, resv_wr, WR_ENTRIES, r);
           end
           2: begin
             space_ok[r] = row_rd_used < ROW_QUEUE;
@@ -259,12 +267,13 @@ package qos_arb_model_pkg;
           end
         endcase
         weighted[r] = in.cfg.weight[r] != 0;
+        block_hold[r] = block_held(in, r, q);
 
         // Class table, first match
         if (stopped) head_class[r] = HEAD_STOPPED;
         else if (in.vba_block[vba]) head_class[r] = HEAD_REFRESH;
         else if (!q.row && in.owned[vba]) head_class[r] = HEAD_OWNED;
-        else if (block_held(in, r, q)) head_class[r] = HEAD_BLOCK;
+        else if (block_hold[r]) head_class[r] = HEAD_BLOCK;
         else if (!q.row && in.token_valid && in.token_vba == vba && !in.train) head_class[r] = HEAD_TOKEN;
         else if (!space_ok[r]) head_class[r] = HEAD_SPACE;
         else head_class[r] = HEAD_ELIGIBLE;
@@ -282,17 +291,17 @@ package qos_arb_model_pkg;
         aged[r] = (prev_age_cap != 0) && (age[r] > prev_age_cap);
         if (eligible[r] && aged[r]) any_aged = 1;
         if (ready[r]) any_ready = 1;
-        if (want[r]) any_weighted_eligible = 1;
       end
 
       // Column heads that wait for their VBA, shown a cycle later to the row
-      // choice. A head that waited on the row path's ownership still waits
-      // once the ownership ends, until it is admitted, so that the token
-      // stays free on its VBA.
+      // choice: held by the row path's ownership and otherwise eligible or
+      // short of space, the token aside. A head that waited still waits once
+      // the ownership ends, until it is admitted, so that the token stays
+      // free on its VBA.
       held_vba = '0;
       for (int r = 0; r < NUM_REQS; r++) begin
         vba_wait[r] = in.valid[r] && !in.req[r].row
-                   && (head_class[r] == HEAD_OWNED
+                   && ((head_class[r] == HEAD_OWNED && !block_hold[r])
                        || (vba_wait[r] && head_class[r] inside {HEAD_ELIGIBLE, HEAD_SPACE}));
         if (vba_wait[r]) held_vba[vba_of(in.req[r].bank)] = 1;
       end
@@ -326,6 +335,15 @@ package qos_arb_model_pkg;
             cand[r] = owing[r] && ((kind_of(in.req[r]) != kind_of(in.req[holder])) || own_resv[r]);
           end
         end
+
+        // Background heads under the same limit, when no weighted head is
+        // eligible
+        if (!any_owing) begin
+          foreach (cand[r]) begin
+            cand[r] = eligible[r] && !weighted[r]
+                   && ((kind_of(in.req[r]) != kind_of(in.req[holder])) || own_resv[r]);
+          end
+        end
       end else if (any_ready) begin
         foreach (cand[r]) cand[r] = ready[r];
         round_pick = 1;
@@ -333,7 +351,9 @@ package qos_arb_model_pkg;
         foreach (cand[r]) cand[r] = owing[r];
         round_pick = 1;
         owing_pick = 1;
-      end else if (!any_weighted_eligible) begin
+      end else begin
+        // Weight 0 only when no weighted head is eligible. Weighted heads
+        // short of space are not eligible.
         foreach (cand[r]) cand[r] = eligible[r] && !weighted[r];
       end
 

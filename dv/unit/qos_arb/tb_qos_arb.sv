@@ -451,20 +451,28 @@ module tb_qos_arb;
     if (!cur_in.admit_en) fail("admission while disabled");
   endfunction
 
-  // Occupancy of one requester never cuts into others' unused reservations
+  // Entries held beyond reservations never cut into the unused reservations,
+  // except by the amount that the reservations exceed the queue and one
+  // entry for each requester without a reservation that holds entries
   function automatic void check_reservations();
     int used[NUM_REQS];
-    int unused;
+    int over;
+    int resv_sum;
+    int excess;
+    int no_resv;
     foreach (used[r]) used[r] = 0;
     foreach (rd_list[i]) used[rd_list[i].src]++;
+    over     = 0;
+    resv_sum = 0;
+    no_resv  = 0;
     for (int r = 0; r < NUM_REQS; r++) begin
-      unused = 0;
-      for (int x = 0; x < NUM_REQS; x++) begin
-        if (x != r && int'(cfg.resv_rd[x]) > used[x]) unused += int'(cfg.resv_rd[x]) - used[x];
-      end
-      if (used[r] > int'(cfg.resv_rd[r]) && rd_list.size() + unused > RD_ENTRIES) begin
-        fail($sformatf("requester %0d holds %0d reads over others' reservations", r, used[r]));
-      end
+      resv_sum += int'(cfg.resv_rd[r]);
+      if (used[r] > int'(cfg.resv_rd[r])) over += used[r] - int'(cfg.resv_rd[r]);
+      if (cfg.resv_rd[r] == '0 && used[r] != 0) no_resv++;
+    end
+    excess = (resv_sum > RD_ENTRIES) ? resv_sum - RD_ENTRIES : 0;
+    if (resv_sum - RD_ENTRIES + over > excess + no_resv) begin
+      fail($sformatf("%0d reads held over reservations of %0d in all", over, resv_sum));
     end
   endfunction
 
@@ -612,6 +620,14 @@ module tb_qos_arb;
         fail($sformatf("o_col_held %b, model expects %b", col_held[0], held_expect));
       end
       held_expect = model.held_vba;
+      if (g >= 0 && !model.weighted[g]) begin
+        bit weighted_eligible;
+        weighted_eligible = 0;
+        for (int r = 0; r < NUM_REQS; r++) if (model.owing[r]) weighted_eligible = 1;
+        if (model.aged[g]) bg_aged_grants++;
+        else if (weighted_eligible) fail($sformatf("background %0d admitted past an eligible weighted head", g));
+        else if (cur_in.valid[0] || cur_in.valid[1] || cur_in.valid[2]) bg_space_grants++;
+      end
       if (g >= 0 && model.weighted[g] && !model.aged[g] && model.deficit[g] < model.cost_of(
               cur_in.req[g]
           )) begin
@@ -762,9 +778,20 @@ module tb_qos_arb;
   bit probe_live;
   int port0_peak;
 
+  // Cycles in a row in which o_col_held marks a VBA that the row path does
+  // not own
+  int held_free_run[NUM_VBAS];
+  int held_free_max;
+  int grants_mark[NUM_REQS];
+
   // Admissions below zero deficit, and the grant and owing heads of the
   // cycle that just ended
   int owing_grants;
+
+  // Background admissions by age, and those made while the weighted heads
+  // of ports 0 to 2 were all held or short of space
+  int bg_aged_grants;
+  int bg_space_grants;
   int blocked_seen;
 
   // Column probe of one requester, measured from head to admission
@@ -838,18 +865,24 @@ module tb_qos_arb;
         if (phase == 2) finish_test();
       end
 
-      // Port 3 is background and gets service only by the age cap
+      // Port 3 is background. It is served by the age cap, and from its
+      // reserved entries while the weighted heads wait for space, and never
+      // past an eligible weighted head (checked at every admission).
       "background": begin
         if (cycle == 5000) begin
           clear_window();
-          mark = grants[3];
+          mark            = grants[3];
+          bg_aged_grants  = 0;
+          bg_space_grants = 0;
         end
         if (cycle == 5000 + WINDOW) begin
           int bg;
           bg = grants[3] - mark;
-          $display("  background grants in window: %0d (age cap %0d)", bg, cfg.age_cap);
-          if (bg > WINDOW / (int'(cfg.age_cap) + 1) + 2)
-            fail("background port served beyond the age cap");
+          $display("  background grants in window: %0d, %0d by age (age cap %0d), %0d with the weighted heads short of space",
+                   bg, bg_aged_grants, cfg.age_cap, bg_space_grants);
+          if (bg_aged_grants > WINDOW / (int'(cfg.age_cap) + 1) + 2)
+            fail("background port aged beyond the age cap");
+          if (bg != bg_aged_grants + bg_space_grants) fail("background grants miscounted");
           check_shares(8, 4, 2, 0, "weighted ports");
           for (int r = 0; r < 3; r++) src_kind[r] = SRC_IDLE;
           mark = grants[3];
@@ -1088,6 +1121,99 @@ module tb_qos_arb;
         end
       end
 
+      // Column reads of the two background requesters (port 3 and the
+      // maintenance requester, weight 0) to VBA 0, where the weighted ports
+      // keep the row read queue full of rows. Once the ownership ends no
+      // weighted head is eligible, because every one waits for a row entry,
+      // so the background head must go in, and o_col_held must clear
+      // rather than hold the rows that those heads wait for.
+      "background_rows": begin
+        probe_check(2 * ROW_SEQ + 16, "background head behind rows");
+        for (int v = 0; v < NUM_VBAS; v++) begin
+          held_free_run[v] = (col_held[0][v] && !cur_in.owned[v]) ? held_free_run[v] + 1 : 0;
+          if (held_free_run[v] > held_free_max) held_free_max = held_free_run[v];
+          if (held_free_run[v] == 17) begin
+            fail($sformatf("o_col_held holds VBA %0d for 17 cycles without ownership", v));
+          end
+        end
+        if (!probe_live && cycle > 1000 && cycle % 300 == 0) begin
+          probe_start((probe_count % 2 == 0) ? 3 : MAINT_REQ, 0, bank_a(0) + 4 * (probe_count % 2));
+        end
+        if (cycle == 40_000) begin
+          $display("  background probes: %0d, longest wait %0d (bound %0d), rows admitted %0d %0d %0d, owned holds %0d, longest held without ownership %0d",
+                   probe_count, probe_wait_max, 2 * ROW_SEQ + 16, grants[0], grants[1], grants[2],
+                   owned_holds, held_free_max);
+          if (probe_count < 40) fail("too few background probes measured");
+          if (owned_holds < 1000) fail("background heads were not held by ownership");
+          for (int r = 0; r < 3; r++) begin
+            if (grants[r] < 20) fail($sformatf("row port %0d starved", r));
+          end
+          finish_test();
+        end
+      end
+
+      // The other requesters reserve the whole read queue (18 + 13 + 14 + 19)
+      // and port 0 reserves nothing. Port 0's lone reads and writes into the
+      // idle queues go in at once, and its stream keeps going, alone and
+      // beside the others.
+      "reserve_lone": begin
+        probe_check(2, "lone request");
+        if (phase == 0 && !probe_live && cycle > 1000 && cycle % 500 == 0) begin
+          probe_src  = 0;
+          probe_live = 1;
+          mark       = grants[0];
+          push(0, 0, probe_count % 2, $urandom_range(15));
+        end
+        if (cycle == 20_000) begin
+          $display("  lone requests: %0d, longest wait %0d", probe_count, probe_wait_max);
+          if (probe_count < 30) fail("too few lone requests measured");
+          phase       = 1;
+          mark        = grants[0];
+          src_kind[0] = SRC_COL_MIX;
+        end
+        if (cycle == 30_000) begin
+          $display("  port 0 alone: %0d admissions", grants[0] - mark);
+          if (grants[0] - mark < 100) fail("port 0 stream stalled alone");
+          mark = grants[0];
+          for (int r = 1; r < NUM_REQS; r++) src_kind[r] = SRC_COL_MIX;
+        end
+        if (cycle == 50_000) begin
+          $display("  port 0 beside the others: %0d admissions, others %0d %0d %0d %0d",
+                   grants[0] - mark, grants[1], grants[2], grants[3], grants[4]);
+          if (grants[0] - mark < 100) fail("port 0 stream stalled beside the others");
+          finish_test();
+        end
+      end
+
+      // Ports reserve 16 read and 4 write entries each and the maintenance
+      // requester none. Ports fill the queues, then training stops them and
+      // the maintenance requester must be admitted as their entries drain.
+      "reserve_even": begin
+        if (cycle == 3000) begin
+          train_next = 1;
+          for (int r = 0; r < NUM_PORTS; r++) src_kind[r] = SRC_IDLE;
+          src_kind[MAINT_REQ] = SRC_COL_MIX;
+          mark                = grants[MAINT_REQ];
+        end
+        if (cycle == 23_000) begin
+          $display("  maintenance admissions in training: %0d, longest wait %0d",
+                   grants[MAINT_REQ] - mark, wait_max[MAINT_REQ]);
+          if (grants[MAINT_REQ] - mark < 100) fail("maintenance requester locked out");
+          train_next = 0;
+          for (int r = 0; r < NUM_PORTS; r++) src_kind[r] = SRC_COL_MIX;
+          for (int r = 0; r < NUM_REQS; r++) grants_mark[r] = grants[r];
+        end
+        if (cycle == 33_000) begin
+          $display("  admissions after training: %0d %0d %0d %0d %0d", grants[0] - grants_mark[0],
+                   grants[1] - grants_mark[1], grants[2] - grants_mark[2], grants[3] - grants_mark[3],
+                   grants[4] - grants_mark[4]);
+          for (int r = 0; r < NUM_REQS; r++) begin
+            if (grants[r] - grants_mark[r] < 100) fail($sformatf("requester %0d stalled", r));
+          end
+          finish_test();
+        end
+      end
+
       // Everything random, checked against the model cycle by cycle
       "random": begin
         if (cycle % 1500 == 0) begin
@@ -1162,6 +1288,8 @@ module tb_qos_arb;
     block_holds    = 0;
     row_block_holds = 0;
     owned_holds    = 0;
+    held_free_max  = 0;
+    foreach (held_free_run[v]) held_free_run[v] = 0;
     held_expect    = '0;
     aged_grants    = 0;
     col_hold_min   = 20;
@@ -1170,6 +1298,8 @@ module tb_qos_arb;
     loop_limit     = 0;
     loop_delay     = 0;
     owing_grants   = 0;
+    bg_aged_grants = 0;
+    bg_space_grants = 0;
     blocked_seen   = 0;
     other_count    = 0;
     block_next     = '0;
@@ -1331,6 +1461,37 @@ module tb_qos_arb;
         cfg_next.age_cap = 12'd0;
         cfg_next.quantum = 8'd4;
         cfg_next.deficit_cap = 16'd48;
+      end
+      "background_rows": begin
+        set_weights(8, 3, 2, 0, 0);
+        cfg_next.quantum     = 8'd255;
+        cfg_next.deficit_cap = 16'd3492;
+        cfg_next.age_cap     = 12'd0;
+        for (int r = 0; r < 3; r++) begin
+          src_kind[r] = SRC_ROW_RD;
+          src_vba[r]  = 0;
+        end
+        retire_pct = 100;
+      end
+      "reserve_lone", "reserve_even": begin
+        for (int r = 0; r < NUM_REQS; r++) begin
+          cfg_next.resv_rd[r] = (r == MAINT_REQ) ? 6'd0 : 6'd16;
+          cfg_next.resv_wr[r] = (r == MAINT_REQ) ? 5'd0 : 5'd4;
+        end
+        if (test_name == "reserve_lone") begin
+          cfg_next.resv_rd[0] = 6'd0;
+          cfg_next.resv_rd[1] = 6'd18;
+          cfg_next.resv_rd[2] = 6'd13;
+          cfg_next.resv_rd[3] = 6'd14;
+          cfg_next.resv_rd[4] = 6'd19;
+          cfg_next.resv_wr[0] = 5'd0;
+          cfg_next.resv_wr[1] = 5'd0;
+          cfg_next.resv_wr[2] = 5'd4;
+          cfg_next.resv_wr[3] = 5'd2;
+          cfg_next.resv_wr[4] = 5'd1;
+        end else begin
+          for (int r = 0; r < NUM_PORTS; r++) src_kind[r] = SRC_COL_MIX;
+        end
       end
       "random": begin
       end
