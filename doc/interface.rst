@@ -639,13 +639,13 @@ unevenly on the two pseudo-channels keeps its share of the channel.
   entries exceed the other requesters' unused reservations.
 
 Every requester can therefore enter an idle queue, and no setting of the
-reservations keeps a requester out of a queue for good. The free entries
-always cover the unused reservations, less the amount by which the
-reservations add up to more than the queue and less one entry for each
-requester with a reservation of 0 that holds entries of the queue.
-Reservations are therefore met in full while they add up to at most the
-queue's entries (64 reads, 32 writes) and every requester reserves at least
-one entry, as at the reset values.
+reservations keeps a requester out of a queue for good. While the
+reservations are unchanged, the free entries cover the unused reservations,
+less the amount by which the reservations add up to more than the queue and
+less one entry for each requester with a reservation of 0 that holds
+entries of the queue. Reservations are therefore met in full while they add
+up to at most the queue's entries (64 reads, 32 writes) and every requester
+reserves at least one entry, as at the reset values.
 
 Each head falls in exactly one class, checked in the order of the table
 below. The first class that applies decides, and only a head of the last

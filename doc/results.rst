@@ -327,7 +327,9 @@ README lists each in one line.
    * - 64-byte reads behind a row read of their own port that waits for admission (row_overdue_claims)
      - specification gap
      - Every read over 600 cycles is one of port 3 (weight 1). It is queued on PC0 behind the port's own RD_row, the victim, which waits at the head of the port's queue, and the pieces of one port to one pseudo-channel are admitted in the port's order, so the read waits for that row. The RD_row waits for one of the four RD_row entries, which the rows of ports 0 and 1 (weights 8 and 4) keep taken, and port 3 takes a free one only while it is covered again, after the refill that follows the 8 and 4 rows that ports 0 and 1 are covered for at the reset quantum of 64. A simulation trace of seed 245 found the worst read (1,196 cycles from ARVALID) 3 cycles in the AR path, 1,103 cycles behind the RD_row at the head of the port's queue, none at the head itself and 87 from its admission to its first beat. During those 1,103 cycles every RD_row entry was taken for 1,088 cycles, 14 rows of ports 0 and 1 were admitted and two refills took place. The 92 reads over 600 in that seed waited 732 cycles behind the RD_row on average and at most 61 cycles at the head, and no read of port 2 went over 600. The specification's bound R allows 5 cycles to the head of the port's queue and counts no row read of the port that is ahead of the read and not yet admitted, so its rules allow this wait and the 600-cycle target is not met in this case. The test passed (worst 375) on the build before the ports reserved return space at read start, which was not traced
-   * - One-ID stream in weight_rewrite_rows_mixed_id
+   * - Background column head waiting on its VBA
+     - weakness
+     - A background column head that waited on the row path's ownership of its VBA still counts as pending column work of that VBA once the ownership ends, until it is admitted, and it is admitted only while no weighted head is eligible. With the age cap at 0 and weighted heads that stay eligible (column streams of other ports, say), the rows of weighted ports on that VBA are therefore not chosen for as long as the background head waits. Nothing waits for a row of that VBA, so admission goes on, but those rows wait behind a request of weight 0. At a nonzero age cap the head is admitted by age. Found by review of the rule; no test measures it
      - weakness
      - The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.251 to 0.272 (0.251 to 0.283) against a target share of 0.500 (seeds 252 and 253). The test asserts that the shares move toward the new target shares, not that they reach them
    * - Column window held by work that cannot issue yet

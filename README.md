@@ -211,6 +211,7 @@ analysis of each.
 | Planted faults of the row choice | weakness | no row of the table targets the aged-row token, block order or return-space gate |
 | M56 | waived | the drift round's registered-lookup check survives the maint testbench |
 | One-ID stream after a weight rewrite | weakness | eight bursts in flight hold the port at 0.272 against its target share of 0.500 |
+| Background head waiting on its VBA | weakness | with QOS_AGE_CAP 0, rows of weighted ports on the VBA of a waiting background column head are not chosen while weighted heads stay eligible; not measured |
 | Column window held by work that cannot issue | weakness | the column window stays open up to 64 cycles, not measured beyond the suite |
 | Refresh behind a stream of hits | specification | a batch waits for its cap under continuous hits, as specified |
 | Refresh counter loads and timing writes | weakness | a timing write between a grant and its counter load is seen one cycle late |
