@@ -399,8 +399,9 @@ against 460. The remaining idle cycles are mostly hits that were legal one cycle
 the scheduler offered them.
 
 Note that the reserved column-queue entries limit one port to 64 minus the
-other requesters' unused reservations on one pseudo-channel, or to one entry
-if that is more (38 entries at the reset reservations), so a port whose
+other requesters' unused reservations on one pseudo-channel, or to its own
+reservation and at least one entry where that is more (38 entries at the
+reset reservations), so a port whose
 requests all fall on one pseudo-channel for a while cannot take more than
 that share of it.
 
