@@ -63,7 +63,12 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     shares_8422_mix, qos_arb/shares,          c_credit_reserved_entry_used
                                     qos_arb/channel_shares,
                                     qos_arb/reserve, qos_arb/age_charge,
+                                    qos_arb/reserve_lone,
+                                    qos_arb/reserve_even,
                                     row_gen/choice_cycle
+   Background requester behind      qos_arb/background,                       (none)
+   rows and weighted heads short    qos_arb/background_rows
+   of space
    Stalled R channel, training      rready_stall_rows, row_adm_stall_vba,     (none)
    drain beside row streams         row_adm_stall_token, row_adm_crossed
    Maintenance requester short of   train_short_of_entries                    c_space_during_training
@@ -357,10 +362,10 @@ Column queues full
 ------------------
 
 The reservations of the maintenance requester (QOS_RESERVE4, 2 read and 2
-write entries at reset) are entries that no client may take. A client takes
-a free entry only under its own reservation or while the free entries exceed
-the other requesters' unused reservations, so with the maintenance requester
-idle at least 2 entries of each queue stay free. full_queues therefore fills
+write entries at reset) are entries that no client may take. A client that
+holds entries takes a free entry only under its own reservation or while the
+free entries exceed the other requesters' unused reservations, so with the
+maintenance requester idle at least 2 entries of each queue stay free. full_queues therefore fills
 the queues twice on both pseudo-channels, with every port sending one-beat
 reads, then writes, each to its own row of one bank. At the reset
 reservations it checks that the peak is exactly 62 reads and 30 writes. With
