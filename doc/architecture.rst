@@ -1142,24 +1142,33 @@ APB bridge
 ----------
 
 cou_apb_cdc carries one transfer at a time between the clocks with a
-four-phase request and acknowledge through cou_sync_2ff. The transfer fields
-stay in APB-side flops and are sampled by the core only while the request is
-up, and the read data and an error flag stay in core-side flops while the
-acknowledge is up. No part of the bridge counts cycles of the other clock,
-so it works at any ratio. Two handshakes keep a stale acknowledge from
-answering a later transfer:
+four-phase request and acknowledge through cou_sync_2ff. The APB side takes
+the response when it sees the acknowledge rise and completes the transfer
+when it sees it fall. The transfer fields stay in APB-side flops and the read
+data and an error flag in core-side flops. None of these fields has a reset,
+and each changes only while the other side cannot sample it. The transfer
+fields therefore hold through an APB reset until the core has seen the
+request fall, and the acknowledge and its response hold through a core
+reset. No part of the bridge counts cycles of the other clock. The fields
+cross beside the synchronizers, so they must settle within one period of
+the receiving clock, which the synthesis constraints check. Two handshakes keep a
+stale acknowledge from answering a later transfer:
 
 * after an APB reset the APB side raises a flush request and waits for its
   acknowledge to rise and fall before the first transfer, and the core side
   drops its acknowledge and discards the access in progress on the flush,
 * after a core reset the core side waits two cycles for its request
   synchronizer and answers a request that is still high with the error flag
-  and no access, because it may have been raised before the reset.
+  and no access, because it may have been raised before the reset. An
+  acknowledge that was up when the reset began stays up and falls only after
+  this wait, so the transfer completes after the reset with its response.
 
-The APB side also refuses a new transfer at once, with PSLVERR, while the
-core is seen in reset. PREADY is decoded from the APB-side state alone. The
-response state is only entered after a setup phase, so PSEL and PENABLE are
-not needed to qualify it.
+The APB side also refuses a transfer with PSLVERR in its setup phase while
+the core is seen in reset. A transfer that is already in its access phase
+waits instead, so a transfer that began before the reset was seen completes
+after it. PREADY is decoded from the APB-side state alone. The response
+state is only entered after a setup phase, so PSEL and PENABLE are not
+needed to qualify it.
 
 Bounds
 ======

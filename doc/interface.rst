@@ -1723,7 +1723,11 @@ completes after the reset has ended. It completes with PSLVERR and no effect,
 or, if the core had already carried it out, with OKAY and its effect then
 undone by the reset, or, if it reached the core only after the reset, with
 OKAY and its effect kept. PREADY stays low while the transfer waits for the
-reset to end.
+reset to end. A transfer counts as in flight until the core domain has
+withdrawn its acknowledge. One whose acknowledge was withdrawn before the
+reset began has been carried out and can still complete, with OKAY, during
+the first cycles of the reset, because the APB domain sees the acknowledge
+fall only a few i_pclk cycles later.
 
 APB reset alone
 ---------------

@@ -132,7 +132,9 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     refresh_core_reset                        c_refresh_sweep_after_reset
    APB and register file            regs_reset_values, apb_reset_traffic,     c_apb_slverr_core_reset
                                     regs/bridge, regs/apb_reset,
-                                    regs/core_reset
+                                    regs/core_reset,
+                                    regs/apb_reset_payload,
+                                    regs/core_reset_ack
    Training                         train_center, train_error,                (line and branch coverage)
                                     maint/train, maint/train_fail
    ================================ ========================================= ===================================

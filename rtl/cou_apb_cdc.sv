@@ -33,17 +33,23 @@ module cou_apb_cdc
   // A four-phase handshake carries one transfer at a time: the APB side
   // raises req_r with the transfer held in write_r, addr_r and wdata_r, the
   // core side makes the access and raises ack_r with rdata_r and error_r, the
-  // APB side drops req_r, and the core side drops ack_r. The APB side raises
-  // a new request only after it has seen ack_r low. Nothing in the bridge
-  // counts cycles of the other clock, so any ratio of i_pclk to i_clk works.
+  // APB side takes the response and drops req_r, and the core side drops
+  // ack_r. The transfer completes on APB only once ack_r is seen low again.
+  // Nothing in the bridge counts cycles of the other clock, so any ratio of
+  // i_pclk to i_clk works.
   //
   // After an APB reset the APB side runs a flush handshake (flush_r, then
   // flush_ack_r) before its first transfer. The core side drops ack_r and
   // discards any access in progress when it sees flush_r, so no acknowledge
-  // of an abandoned transfer can answer a later one. After a core reset the
-  // core side waits for its request synchronizer to settle and answers a
-  // request that is still high with error_r set and no access, because that
-  // request may straddle the reset.
+  // of an abandoned transfer can answer a later one.
+  //
+  // A core reset leaves ack_r, rdata_r and error_r as they are. An
+  // acknowledge already on its way to the APB side keeps its response and
+  // falls only after the reset, and a transfer not yet acknowledged is
+  // answered after it, so a transfer in flight completes after the reset.
+  // After the reset the core side waits for its request synchronizer to
+  // settle and refuses a request that is still high with error_r set and no
+  // access, because that request may straddle the reset.
 
   // ===========================================================================
   // States
@@ -56,7 +62,8 @@ module cou_apb_cdc
     APB_FLUSH_END = 3'd1,
     APB_IDLE      = 3'd2,
     APB_WAIT      = 3'd3,
-    APB_RESP      = 3'd4
+    APB_ACK_LOW   = 3'd4,
+    APB_RESP      = 3'd5
   } apb_state_e;
 
   typedef enum logic [2:0] {
@@ -194,19 +201,21 @@ module cou_apb_cdc
         end
       end
 
+      // The fields change only while ack_r is seen low, when the core no
+      // longer sees the previous request. A transfer is refused at once only
+      // in its setup phase. One that waits into its access phase has begun
+      // before the core reset was seen, so it waits for the reset to end.
       APB_IDLE: begin
-        if (i_psel && !ack_sync) begin
-          write_nxt = i_pwrite;
-          addr_nxt  = i_paddr;
-          wdata_nxt = i_pwdata;
-          if (core_run_sync) begin
-            req_nxt       = 1'b1;
-            apb_state_nxt = APB_WAIT;
-          end else begin
-            prdata_nxt    = '0;
-            pslverr_nxt   = 1'b1;
-            apb_state_nxt = APB_RESP;
-          end
+        if (i_psel && !i_penable && !core_run_sync) begin
+          prdata_nxt    = '0;
+          pslverr_nxt   = 1'b1;
+          apb_state_nxt = APB_RESP;
+        end else if (i_psel && core_run_sync && !ack_sync) begin
+          write_nxt     = i_pwrite;
+          addr_nxt      = i_paddr;
+          wdata_nxt     = i_pwdata;
+          req_nxt       = 1'b1;
+          apb_state_nxt = APB_WAIT;
         end
       end
 
@@ -215,6 +224,12 @@ module cou_apb_cdc
           req_nxt       = 1'b0;
           prdata_nxt    = (write_r || error_r) ? '0 : rdata_r;
           pslverr_nxt   = error_r;
+          apb_state_nxt = APB_ACK_LOW;
+        end
+      end
+
+      APB_ACK_LOW: begin
+        if (!ack_sync) begin
           apb_state_nxt = APB_RESP;
         end
       end
@@ -236,20 +251,25 @@ module cou_apb_cdc
       apb_state_r <= APB_FLUSH;
       req_r       <= 1'b0;
       flush_r     <= 1'b1;
-      write_r     <= 1'b0;
-      addr_r      <= '0;
-      wdata_r     <= '0;
       prdata_r    <= '0;
       pslverr_r   <= 1'b0;
     end else begin
       apb_state_r <= apb_state_nxt;
       req_r       <= req_nxt;
       flush_r     <= flush_nxt;
-      write_r     <= write_nxt;
-      addr_r      <= addr_nxt;
-      wdata_r     <= wdata_nxt;
       prdata_r    <= prdata_nxt;
       pslverr_r   <= pslverr_nxt;
+    end
+  end
+
+  // The transfer fields are data, not control state. They hold through an
+  // APB reset, so the core still sees the request as presented until req_r
+  // low reaches it.
+  always_ff @(posedge i_pclk) begin
+    if (i_prst_n) begin
+      write_r <= write_nxt;
+      addr_r  <= addr_nxt;
+      wdata_r <= wdata_nxt;
     end
   end
 
@@ -274,15 +294,18 @@ module cou_apb_cdc
     settle_nxt     = settled ? settle_r : settle_r + 1'b1;
 
     unique case (core_state_r)
-      // A request seen high once the synchronizer has settled after a core
-      // reset may have been raised before the reset, so it is refused.
+      // A request seen high once the synchronizer has settled keeps an
+      // acknowledge held through the reset, or else is refused.
       CORE_STALE: begin
         if (settled) begin
           if (req_sync) begin
-            ack_nxt        = 1'b1;
-            error_nxt      = 1'b1;
+            if (!ack_r) begin
+              ack_nxt   = 1'b1;
+              error_nxt = 1'b1;
+            end
             core_state_nxt = CORE_DONE;
           end else begin
+            ack_nxt        = 1'b0;
             core_state_nxt = CORE_IDLE;
           end
         end
@@ -341,26 +364,31 @@ module cou_apb_cdc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       core_state_r <= CORE_STALE;
-      ack_r        <= 1'b0;
-      error_r      <= 1'b0;
       flush_ack_r  <= 1'b0;
       core_run_r   <= 1'b0;
       settle_r     <= '0;
-      rdata_r      <= '0;
     end else begin
       core_state_r <= core_state_nxt;
-      ack_r        <= ack_nxt;
-      error_r      <= error_nxt;
       flush_ack_r  <= (core_state_nxt == CORE_FLUSH);
       core_run_r   <= core_run_nxt;
       settle_r     <= settle_nxt;
-      rdata_r      <= rdata_nxt;
+    end
+  end
+
+  // The acknowledge and its response hold through a core reset, because the
+  // APB side may be sampling them. An acknowledge left high from power-up
+  // falls in the flush that follows the first APB reset.
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      ack_r   <= ack_nxt;
+      error_r <= error_nxt;
+      rdata_r <= rdata_nxt;
     end
   end
 
   // The transfer fields come straight from the APB-side flops. They are
-  // stable from before req_r rises until after ack_r is seen, so they are
-  // only sampled by the core inside that window.
+  // stable from before req_r rises until ack_r is seen low, which is after
+  // the core has seen req_r low, so the core samples them inside that window.
   assign o_reg_req   = i_rst_n && (core_state_r == CORE_IDLE) && req_sync && !flush_sync;
   assign o_reg_write = write_r;
   assign o_reg_addr  = addr_r;
@@ -392,6 +420,18 @@ module cou_apb_cdc
   a_no_req_in_flush :
   assert property (@(posedge i_pclk) disable iff (!i_prst_n) flush_r |-> !req_r);
 
+  // Transfer fields held while the core sees the request
+  a_fields_stable_core :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_sync && $past(
+      req_sync
+  ) && (core_state_r inside {CORE_IDLE, CORE_ACCESS}) |-> $stable(
+      addr_r
+  ) && $stable(
+      wdata_r
+  ) && $stable(
+      write_r
+  ));
+
   // Register file answers one cycle after each request
   a_reg_ack_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_req |=> i_reg_ack);
@@ -399,9 +439,11 @@ module cou_apb_cdc
   a_reg_ack_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reg_ack |-> $past(o_reg_req));
 
-  // Acknowledge only while the core is running, and never during a flush
+  // Acknowledge only while the core is running or holding the reset's
+  // acknowledge, and never during a flush
   a_ack_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_r |-> core_run_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ack_r |-> core_run_r || (core_state_r == CORE_STALE));
   a_ack_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_ack_r |-> !ack_r);
 

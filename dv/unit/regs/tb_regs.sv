@@ -640,6 +640,8 @@ module tb_regs;
       "event_counters": test_event_counters();
       "train_window": test_train_window();
       "bridge":       test_bridge(600);
+      "apb_reset_payload": test_apb_reset_payload();
+      "core_reset_ack": test_core_reset_ack();
       default:        $fatal(1, "unknown test %s", test_name);
     endcase
 

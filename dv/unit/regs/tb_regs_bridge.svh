@@ -332,3 +332,213 @@ task automatic test_apb_reset();
     wr('h184, 32'(500 + i));
   end
 endtask
+
+// Transfer presented on APB, for the checks of what the core makes of it
+bit          presented_valid;
+bit          presented_write;
+int          presented_addr;
+logic [31:0] presented_wdata;
+int          core_accesses;
+time         capture_time;
+
+// The core acts on exactly the transfer presented, never on a mix of it and
+// other fields
+always @(posedge clk) begin
+  if (rst_n && reg_req) begin
+    capture_time = $time;
+    if (presented_valid) begin
+      core_accesses++;
+      if (reg_write !== presented_write || int'(reg_addr) != presented_addr
+          || (presented_write && reg_wdata !== presented_wdata)) begin
+        fail($sformatf("core made %s of 0x%03x (0x%08x), presented %s of 0x%03x (0x%08x)",
+                       reg_write ? "a write" : "a read", reg_addr, reg_wdata,
+                       presented_write ? "a write" : "a read", presented_addr, presented_wdata));
+      end
+    end
+  end
+end
+
+// The fields seen by the core hold while it can act on its synchronized
+// request (core states idle and access)
+logic        fields_seen_valid;
+logic [APB_ADDR_W+APB_DATA_W:0] fields_seen;
+always @(posedge clk) begin
+  if (rst_n && u_apb_cdc.req_sync && (int'(u_apb_cdc.core_state_r) inside {1, 2})) begin
+    if (fields_seen_valid && fields_seen !== {reg_write, reg_addr, reg_wdata}) begin
+      fail($sformatf("fields changed from %h to %h while the core sees the request", fields_seen,
+                     {reg_write, reg_addr, reg_wdata}));
+    end
+    fields_seen_valid = 1'b1;
+    fields_seen       = {reg_write, reg_addr, reg_wdata};
+  end else begin
+    fields_seen_valid = 1'b0;
+  end
+end
+
+// APB reset beside the core's capture: writes of PARTITION[1] cut off by an
+// APB reset at every pclk edge from the setup phase on, the clocks drifting
+// against each other between rounds. The write is made as presented or not
+// at all, and no other register changes.
+task automatic test_apb_reset_payload();
+  logic [31:0] data;
+  logic [31:0] expect_value;
+  int          made;
+  int          dropped;
+  int          beside;
+  bit          slverr;
+  expect_value = 32'hF003;
+  made         = 0;
+  dropped      = 0;
+  beside       = 0;
+  for (int i = 0; i < 240; i++) begin
+    int          accesses_before;
+    time         reset_time;
+    logic [31:0] wdata;
+    wdata = (i % 2 == 0) ? 32'h0000_7001 : (32'($urandom) & 32'hFF03);
+    repeat ($urandom_range(3)) @(posedge clk);
+    #($urandom_range(2 * clk_half - 1));
+    presented_valid = 1'b1;
+    presented_write = 1'b1;
+    presented_addr  = 'h144;
+    presented_wdata = wdata;
+    accesses_before = core_accesses;
+    capture_time    = 0;
+    fork
+      begin : xfer
+        apb(1, 'h144, wdata, data, slverr);
+      end
+      begin
+        repeat (1 + i % 8) @(posedge pclk);
+        prst_n <= 1'b0;
+        reset_time = $time;
+        disable xfer;
+        psel    <= 1'b0;
+        penable <= 1'b0;
+        repeat (1 + $urandom_range(2)) @(posedge pclk);
+        prst_n <= 1'b1;
+      end
+    join
+    // Past the request synchronizer, then compare
+    repeat (4) @(posedge clk);
+    presented_valid = 1'b0;
+    if (core_accesses > accesses_before) begin
+      made++;
+      expect_value = wdata;
+      if (capture_time >= reset_time && capture_time - reset_time <= 2 * clk_half) beside++;
+    end else begin
+      dropped++;
+    end
+    rd('h144, data);
+    if (data !== expect_value) begin
+      fail($sformatf("PARTITION[1] reads 0x%08x after round %0d, expected 0x%08x", data, i,
+                     expect_value));
+    end
+  end
+  expect_rd('h004, 32'h3, "CTRL after APB resets");
+  expect_rd('h040, 32'd3, "T_RRDS after APB resets");
+  expect_rd('h140, 32'hF003, "PARTITION[0] after APB resets");
+  $display("  APB resets beside the capture: %0d writes made, %0d dropped, %0d made within a core cycle after the reset",
+           made, dropped, beside);
+  if (made == 0 || dropped == 0 || beside == 0) fail("the resets missed the core's capture window");
+endtask
+
+// Core reset while the acknowledge is on its way to the APB side, at every
+// core cycle from the setup phase on. A transfer that the core side had not
+// finished (acknowledge not yet withdrawn) completes only after the reset has
+// ended, with PSLVERR and no effect or with OKAY and its effect. One that it
+// had finished may complete in the reset, with OKAY.
+time core_reset_start;
+time core_reset_end;
+bit  core_reset_watch;
+bit  core_finished;
+always @(posedge pclk) begin
+  if (core_reset_watch && pready && !core_finished && core_reset_start != 0
+      && core_reset_end == 0) begin
+    fail($sformatf("PREADY high %0d time units into a core reset", $time - core_reset_start));
+  end
+end
+
+task automatic test_core_reset_ack();
+  int          in_flight;
+  int          acked;
+  int          refused;
+  int          kept;
+  in_flight = 0;
+  acked     = 0;
+  refused   = 0;
+  kept      = 0;
+  for (int i = 0; i < 160; i++) begin
+    logic [31:0] data;
+    logic [31:0] wdata;
+    bit          slverr;
+    bit          write;
+    bit          done;
+    bit          ack_up;
+    int          tries;
+    write            = (i % 2 == 1);
+    wdata            = 32'(100 + i) & 32'hFF;
+    done             = 0;
+    ack_up           = 0;
+    core_reset_start = 0;
+    core_reset_end   = 0;
+    core_finished    = 0;
+    core_reset_watch = 1;
+    repeat ($urandom_range(2)) @(posedge clk);
+    fork
+      begin
+        apb(write, write ? 'h114 : 'h000, wdata, data, slverr);
+        done = 1;
+      end
+      begin
+        @(posedge pclk iff psel);
+        repeat ((i / 2) % 40) @(posedge clk);
+        if (!done) begin
+          rst_n <= 1'b0;
+          @(posedge clk);
+          core_reset_start = $time;
+          ack_up = u_apb_cdc.ack_r;
+          // Handshake over in the core domain, response taken on APB
+          core_finished = !u_apb_cdc.ack_r && !u_apb_cdc.req_r
+                       && (int'(u_apb_cdc.apb_state_r) >= 4);
+          repeat (39) @(posedge clk);
+          rst_n <= 1'b1;
+          @(posedge clk);
+          core_reset_end = $time;
+        end
+      end
+    join
+    core_reset_watch = 0;
+    if (core_reset_start == 0) continue;
+    in_flight++;
+    if (ack_up) acked++;
+    if (slverr) refused++;
+    if (core_finished && slverr) fail($sformatf("transfer %0d finished by the core got PSLVERR", i));
+
+    // Response the specification allows
+    if (!write) begin
+      if (slverr && data !== 0) fail($sformatf("refused ID read %0d returned 0x%08x", i, data));
+      if (!slverr && data !== 32'h434F_0100)
+        fail($sformatf("ID read %0d across a core reset returned 0x%08x with OKAY", i, data));
+    end else begin
+      repeat (10) @(posedge clk);
+      tries = 0;
+      do begin
+        logic [31:0] value;
+        bit          value_err;
+        apb(0, 'h114, 0, value, value_err);
+        tries++;
+        data = value;
+        if (!value_err) break;
+      end while (tries < 6);
+      if (slverr && data != 64) fail($sformatf("refused write %0d took effect (0x%08x)", i, data));
+      if (!slverr && data != 64 && data != wdata) fail($sformatf("write %0d left 0x%08x", i, data));
+      if (!slverr && data == wdata) kept++;
+      wr('h114, 64);
+    end
+  end
+  $display("  core resets with a transfer in flight: %0d, acknowledge already up %0d, PSLVERR %0d, writes kept %0d",
+           in_flight, acked, refused, kept);
+  if (acked == 0 || refused == 0 || in_flight == refused) begin
+    fail("no reset met both an acknowledge in flight and a refused transfer");
+  end
+endtask
