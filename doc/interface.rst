@@ -44,11 +44,15 @@ reset.
    Clock      Reset     Frequency   Logic
    ========== ========= =========== =========================================
    i_clk      i_rst_n   533 MHz     AXI ports, arbiters, back ends, registers
-   i_pclk     i_prst_n  any         APB slave side of the register bridge
+   i_pclk     i_prst_n  533 MHz max APB slave side of the register bridge
    ========== ========= =========== =========================================
 
-The two clocks are asynchronous, and i_pclk may be slower than, equal to or
-faster than i_clk.
+The two clocks are asynchronous, and i_pclk may run at any frequency up to
+533 MHz, slower than or equal to i_clk. The limit holds the payload rule of
+the bridge handshake, because the transfer fields and the response cross
+beside its synchronizers and the constraints check that they settle within
+one period of the receiving clock with i_pclk at 533 MHz, which covers every
+slower i_pclk and no faster one.
 
 The DRAM command clock tCK is one command phase, half a controller cycle
 (0.938 ns at 533 MHz). A command in controller cycle c and phase p (0 or 1)
@@ -130,7 +134,7 @@ APB port
 The APB slave follows APB3 with PSLVERR. Registers are 32 bits wide at
 word-aligned byte addresses. Every access is either accepted or answered with
 PSLVERR, and PREADY may be held low for several cycles while the transfer
-crosses into the core domain.
+crosses into the core domain. i_pclk runs at up to 533 MHz.
 
 .. table:: APB signals
 

@@ -9,8 +9,10 @@
 # -----------------------------------------------------------------------------
 # Clocks
 # -----------------------------------------------------------------------------
+# The APB clock is timed at the highest i_pclk frequency of the interface
+# specification, 533 MHz, which is also the core clock.
 set core_period 1876
-set apb_period  10000
+set apb_period  1876
 
 # cou_addr_map has no clock of its own. It is timed against a virtual core
 # clock, so that its ports can carry the delays of the registers around it.
@@ -26,10 +28,18 @@ if {[llength $apb_clock_port] > 0} {
   create_clock -name apb_clk -period $apb_period $apb_clock_port
 
   # The APB and core clocks are unrelated. Every control signal between them
-  # passes a cou_sync_2ff synchronizer, and the request fields and read data
-  # that travel beside it are held stable by the request/acknowledge protocol
-  # until the far side has sampled them, so no path between the clocks is timed.
-  set_clock_groups -asynchronous -group core_clk -group apb_clk
+  # passes a cou_sync_2ff synchronizer. The request fields and the response
+  # travel beside it and are sampled two periods of the receiving clock
+  # after the synchronizer first sees the handshake change, so every path
+  # between the clocks is limited to one receiving period, without clock
+  # latency, and hold is not checked. OpenSTA has no -datapath_only, and
+  # -ignore_clock_latency gives the same check.
+  set_max_delay -ignore_clock_latency -from [get_clocks apb_clk] -to [get_clocks core_clk] \
+    $core_period
+  set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks apb_clk] \
+    $apb_period
+  set_false_path -hold -from [get_clocks apb_clk] -to [get_clocks core_clk]
+  set_false_path -hold -from [get_clocks core_clk] -to [get_clocks apb_clk]
 }
 
 # -----------------------------------------------------------------------------
@@ -40,19 +50,32 @@ if {[llength $apb_clock_port] > 0} {
   lappend clock_ports $apb_clock_port
 }
 
-set apb_inputs  [get_ports -quiet {i_apb_* i_prst_n}]
-set apb_outputs [get_ports -quiet {o_apb_*}]
+# APB ports as named on the block and on cou_apb_cdc
+set apb_input_names  {i_apb_* i_prst_n i_psel i_penable i_pwrite i_paddr* i_pwdata*}
+set apb_output_names {o_apb_* o_prdata* o_pready o_pslverr}
+
+proc matches_any {name patterns} {
+  foreach pattern $patterns {
+    if {[string match $pattern $name]} {
+      return 1
+    }
+  }
+  return 0
+}
+
+set apb_inputs  [get_ports -quiet $apb_input_names]
+set apb_outputs [get_ports -quiet $apb_output_names]
 
 set core_inputs {}
 foreach port [all_inputs] {
   set name [get_full_name $port]
-  if {$name ne "i_clk" && $name ne "i_pclk" && ![string match i_apb_* $name] && $name ne "i_prst_n"} {
+  if {$name ne "i_clk" && $name ne "i_pclk" && ![matches_any $name $apb_input_names]} {
     lappend core_inputs $port
   }
 }
 set core_outputs {}
 foreach port [all_outputs] {
-  if {![string match o_apb_* [get_full_name $port]]} {
+  if {![matches_any [get_full_name $port] $apb_output_names]} {
     lappend core_outputs $port
   }
 }

@@ -74,9 +74,10 @@ The list below is what this release contains and what its tests exercise.
 * Data path: write launch at WL with phase and word mask, SECDED (72,64),
   poisoned check bits after an uncorrectable read-modify-write, per-lane read
   capture, error log, counters and interrupt.
-* APB register file on its own clock at any ratio to the core clock, with
-  the full register map, refresh, drift and training status, per-port
-  bandwidth and latency counters, and a C header (sw/cou_hbmc_regs.h).
+* APB register file on its own clock, asynchronous to the core clock and at
+  up to 533 MHz, with the full register map, refresh, drift and training
+  status, per-port bandwidth and latency counters, and a C header
+  (sw/cou_hbmc_regs.h).
 
 ## Documents
 
