@@ -126,7 +126,9 @@ module cou_drift
 
   // The due compares are made on the next phase and registered, so the
   // period compare stays out of the round and slot logic. PC0 is due at phase
-  // 0, which is also the reset phase.
+  // 0, which is also the reset phase. The phase rests at 0 while the tracker
+  // is off, where DRIFT_PERIOD 0 would also make PC1 due, so PC1 is never
+  // made due in a cycle with the tracker off.
   always_comb begin
     if (!i_enable || (phase_r >= i_period - period_t'(1))) begin
       phase_nxt = '0;
@@ -151,7 +153,7 @@ module cou_drift
     end else begin
       phase_r  <= phase_nxt;
       due_r[0] <= (phase_nxt == '0);
-      due_r[1] <= (phase_nxt == (i_period >> 1));
+      due_r[1] <= i_enable && (phase_nxt == (i_period >> 1));
     end
   end
 

@@ -192,6 +192,12 @@ module tb_maint;
   longint         commits = 0;
   longint         reordered = 0;
 
+  // Drift rounds per pseudo-channel: a probe tap write after a quiet gap
+  // starts a round
+  localparam int ROUND_GAP = 200;
+  longint         last_probe_write   [NUM_PC];
+  longint         round_starts       [NUM_PC] [$];
+
   function automatic void fail(string msg);
     errors++;
     if (errors < 20) $display("ERROR cycle %0d: %s", cycle, msg);
@@ -448,6 +454,10 @@ module tb_maint;
         end
       end
       PHYCTL_RD_PROBE, PHYCTL_WR_PROBE: begin
+        if (init_done && (round_starts[pc].size() == 0 || cycle - last_probe_write[pc] > ROUND_GAP)) begin
+          round_starts[pc].push_back(cycle);
+        end
+        last_probe_write[pc] = cycle;
         if (i >= BITS) begin
           fail("tap update out of range");
         end else if (phy_sel == PHYCTL_RD_PROBE) begin
@@ -731,6 +741,47 @@ module tb_maint;
     if (client_bursts == 0) fail("no client traffic");
   endtask
 
+  // DRIFT_PERIOD written from 0 after training: PC0 is due in the first
+  // enabled cycle and PC1 half a period later, then each a period apart
+  task automatic test_drift_start();
+    localparam int PERIOD = 2000;
+    localparam int ROUNDS = 4;
+    localparam int START_SLACK = 100;
+    longint took;
+    longint enabled_at;
+    randomize_eyes();
+    load_pct = 0;
+    drift_period <= '0;
+    start_training();
+    wait_training(took);
+    if (!init_done) fail("training failed");
+    repeat (500) @(posedge clk);
+    for (int pc = 0; pc < NUM_PC; pc++) round_starts[pc].delete();
+    drift_period <= 24'(PERIOD);
+    @(posedge clk);
+    enabled_at = cycle;
+    repeat (ROUNDS * PERIOD + PERIOD / 2) @(posedge clk);
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      string starts = "";
+      foreach (round_starts[pc][k]) starts = {starts, $sformatf(" %0d", round_starts[pc][k] - enabled_at)};
+      $display("pc%0d rounds start at cycles%s after the enable", pc, starts);
+      if (round_starts[pc].size() < ROUNDS) begin
+        fail($sformatf("pc%0d ran %0d rounds in %0d periods", pc, round_starts[pc].size(), ROUNDS));
+        continue;
+      end
+      for (int k = 0; k < ROUNDS; k++) begin
+        longint due_at;
+        longint offset;
+        due_at = longint'(k * PERIOD + pc * (PERIOD / 2));
+        offset = round_starts[pc][k] - enabled_at - due_at;
+        if (offset < 0 || offset > START_SLACK) begin
+          fail($sformatf("pc%0d round %0d starts %0d cycles after the enable, due at %0d", pc, k,
+                         round_starts[pc][k] - enabled_at, due_at));
+        end
+      end
+    end
+  endtask
+
   task automatic test_reset();
     longint took;
     randomize_eyes();
@@ -833,6 +884,7 @@ module tb_maint;
       "train_rows": test_train_rows();
       "drift":      test_drift(30);
       "drift_busy": test_drift(95);
+      "drift_start": test_drift_start();
       "reset":      test_reset();
       "phyctl":     test_phyctl();
       "budget":     test_budget();
