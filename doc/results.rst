@@ -339,6 +339,15 @@ README lists each in one line.
    * - Refresh counter loads and timing writes
      - weakness
      - cou_refresh loads its tRFCpb and tRREFD counters a cycle after the REFPB grant, from the timing values of that cycle, while the hold flags that cover the grant cycle use the values at the grant. A write to the timing registers that lands between the two mixes old and new values for that one batch. The tests and fv_refresh keep the timing table constant while refresh runs
+   * - Interval counters and timing writes
+     - weakness
+     - The same holds in cou_timing_bank and cou_timing_bus: the flags that cover the cycle after a grant use the timing table as it stood at the grant, and the counters load a cycle later from the table of that cycle. A command granted in the cycle in which a timing write reaches the table therefore counts its first cycle with the old value and its later cycles with the new one, so its intervals meet the smaller of the two. The assertions a_bank_now, a_channel_now and a_group_now check the flags against the table at the grant, and timing/rand_live_write checks every exact-check answer against the smaller values while intervals from before a write are open and against the model once they have run out. RL and WL are not written under traffic in that test
+   * - APB reset input to PREADY
+     - weakness
+     - o_pready is gated by i_prst_n so that it is low from the first cycle of an APB reset. With the APB ports of cou_apb_cdc timed on the APB clock at 533 MHz and half the period on each side, this one-gate path misses setup by 130.7 ps before placement (``syn/synth.sh BUILD cou_apb_cdc``, reset class). The path from i_rst_n to o_reg_req is of the same kind
+   * - APB transfer finished by the core as a core reset begins
+     - specification
+     - The APB side sees the acknowledge fall a few i_pclk cycles after the core drops it, so a transfer that the core finished just before a core reset can complete with OKAY in the first cycles of the reset. The interface specification states this case. regs/core_reset_ack checks that every other transfer in flight completes after the reset
    * - Scoreboard
      - weakness
      - Reads in flight together on one block are checked against one admission order shared with the writes in flight, so a port's later read never sees an older value than its earlier one and two ports cannot see two writes in opposite orders, and each B is matched to the oldest write of its ID, with a B that fits only a younger write reported. Not checked: the order of a port's reads across blocks (AR order holds per pseudo-channel, the scoreboard keeps it per block); reads on a block whose outcomes with its reads pass 2,048 are checked one by one until its last open read retires, and a block whose write orders pass 16,384 keeps the bytes of its writes in flight unchecked; two OKAY B of one ID whose WLASTs are both accepted look the same at the port, and R beats are taken for the oldest read of their ID, so those orders show only through the data of later reads

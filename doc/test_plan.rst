@@ -125,6 +125,10 @@ Unit tests are named unit/test, and top-level tests by their name alone.
    Drift update beside read data    train_drift_collide, train_drift,         c_drift_update_behind_read_data,
                                     maint/drift_busy                          c_drift_update_read_main,
                                                                               c_drift_update_write_main
+   Drift rounds after DRIFT_PERIOD  maint/drift_start                         (checks of the test)
+   is written from 0
+   Timing writes under traffic      timing/rand_live_write                    (assertions of cou_timing_bus
+                                                                              and cou_timing_bank)
    Reset under traffic, retraining  core_reset_traffic, reset_recovery,       c_reset_under_traffic,
                                     reset_mid_row_stream,
                                     train_reset_traffic,                      c_reset_traffic_retrained,

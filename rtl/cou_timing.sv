@@ -110,8 +110,8 @@ module cou_timing
   logic        [NUM_PHASES-1:0]                read_issued_nxt;
   row_load_t                                   row_load;
   col_load_t                                   col_load;
-  row_load_t                                   row_early;
-  col_load_t                                   col_early;
+  row_load_t                                   row_early_r;
+  col_load_t                                   col_early_r;
   logic        [ NUM_BANKS-1:0]                act_hit_r;
   logic        [ NUM_BANKS-1:0]                pre_hit_r;
   logic        [ NUM_BANKS-1:0]                ref_hit_r;
@@ -242,8 +242,6 @@ module cou_timing
   assign col_read_nxt = (col_kind_nxt == CMD_RD) || (col_kind_nxt == CMD_RDA);
   assign row_load = row_late_r[row_phase_r];
   assign col_load = col_late_r[col_phase_r];
-  assign row_early = row_load_r[row_phase_r];
-  assign col_early = col_load_r[col_phase_r];
 
 
   // ===========================================================================
@@ -254,8 +252,8 @@ module cou_timing
       .i_rst_n       (i_rst_n),
       .i_row_load    (row_load),
       .i_col_load    (col_load),
-      .i_row_early   (row_early),
-      .i_col_early   (col_early),
+      .i_row_early   (row_early_r),
+      .i_col_early   (col_early_r),
       .i_row_over    (row_cmd_over_r),
       .i_col_pre_over(col_pre_over_r),
       .i_implied_over(implied_over_r),
@@ -285,8 +283,8 @@ module cou_timing
       .i_col_over_now (col_over_r),
       .i_row_load     (row_load),
       .i_col_load     (col_load),
-      .i_row_early    (row_early),
-      .i_col_early    (col_early),
+      .i_row_early    (row_early_r),
+      .i_col_early    (col_early_r),
       .i_row_over     (row_cmd_over_r),
       .i_col_valid_nxt(col_valid_nxt),
       .i_col_phase_nxt(col_phase_nxt),
@@ -320,11 +318,16 @@ module cou_timing
   // The column slacks of the counters are picked in cou_timing_bus
   assign unused_pick = ^col_pick;
 
-  // Like the load tables these follow the timing registers and need no reset
+  // Like the load tables these follow the timing registers and need no
+  // reset. The loads as they stood at the grant serve only the assertions of
+  // the counters, which check the rule that a timing write applies to the
+  // intervals that start after it.
   always_ff @(posedge i_clk) begin
     row_cmd_over_r <= row_over_r[row_phase_nxt];
     col_pre_over_r <= col_pre_over_nxt;
     implied_over_r <= implied_over_nxt;
+    row_early_r    <= row_load_r[row_phase_nxt];
+    col_early_r    <= col_load_r[col_phase_nxt];
   end
 
   // ===========================================================================

@@ -9,7 +9,8 @@ module cou_timing_bank
     input logic i_clk,
     input logic i_rst_n,
 
-    // Loads of the previous cycle's commands, one cycle short and in full
+    // Loads of the previous cycle's commands, one cycle short, and in full as
+    // they stood at the grant
     input row_load_t i_row_load,
     input col_load_t i_col_load,
     input row_load_t i_row_early,
@@ -299,8 +300,9 @@ module cou_timing_bank
   a_bank_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_done_seen == bank_done_want);
 
-  // Flags with the previous cycle's command, against the larger of its
-  // load and the counter
+  // Flags with the previous cycle's command, against the larger of the
+  // counter and the load that applied at the command's grant. A timing
+  // write in between applies only to later commands.
   function automatic tck_t wait_now(tck_t value, logic load, tck_t interval);
     return (load && (interval > value)) ? interval : value;
   endfunction

@@ -9,7 +9,8 @@ module cou_timing_bus
     input logic i_clk,
     input logic i_rst_n,
 
-    // Load tables by phase, and the previous cycle's loads in full
+    // Load tables by phase, the previous cycle's loads in full, and its
+    // loads as they stood at the grant
     input col_load_t [NUM_PHASES-1:0] i_col_load_now,
     input col_over_t [NUM_PHASES-1:0] i_col_over_now,
     input row_load_t                  i_row_load,
@@ -350,11 +351,18 @@ module cou_timing_bus
   a_channel_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) channel_done_seen == channel_done_want);
 
-  // Flags with the previous cycle's command, against the larger of its
-  // load and the counter
+  // Flags with the previous cycle's command, against the larger of the
+  // counter and the load that applied at the command's grant. A timing
+  // write in between applies only to later commands.
   function automatic tck_t wait_now(tck_t value, logic load, tck_t interval);
     return (load && (interval > value)) ? interval : value;
   endfunction
+
+  logic rd_beyond_granted_r;
+
+  always_ff @(posedge i_clk) begin
+    rd_beyond_granted_r <= rd_beyond_window[i_col_phase_nxt];
+  end
 
   logic [NUM_SLACK-1:0][           5:0] channel_now_seen;
   logic [NUM_SLACK-1:0][           5:0] channel_now_want;
@@ -397,7 +405,7 @@ module cou_timing_bus
         wait_done(
           wait_now(
             tck_t'(wr_bus_wait_r),
-            i_col_valid && (!i_col_read || rd_beyond_window[i_col_phase]),
+            i_col_valid && (!i_col_read || rd_beyond_granted_r),
             i_col_read ? tck_t'(i_col_early.rd_bus_wr) : tck_t'(i_col_early.same_bus)
           ),
           2'(s)

@@ -387,6 +387,76 @@ module tb_timing;
     end
   endfunction
 
+  // Live timing writes. Intervals that started before a write keep the old
+  // value and later ones take the new value, so while intervals of both
+  // kinds are open a legal answer of the exact check must meet the smaller
+  // of the two values of every register. The tracker's answers are used as
+  // the candidates then, and the model is compared exactly again once every
+  // interval from before the write has run out.
+  localparam int LIVE_WINDOW = 100;
+  int      live_left;
+  int      live_writes;
+  int      live_checks;
+  timing_t live_min;
+
+  function automatic void live_compare(cmd_e kind, int b, int p, bit seen, bit seen_other,
+                                       ref cand_t cands[$]);
+    timing_t keep;
+    bit      floor_ok;
+    bit      floor_other;
+    keep        = model.cfg;
+    model.cfg   = live_min;
+    floor_ok    = model.legal_path(kind, b, tck_of(p), d_path);
+    floor_other = model.legal_path(kind, b, tck_of(p), !d_path);
+    model.cfg   = keep;
+    live_checks++;
+    if (seen && !floor_ok) begin
+      fail($sformatf("check allows %s bank %0d phase %0d against both the old and the new timings",
+                     kind.name(), b, p));
+    end
+    if (seen_other && !floor_other) begin
+      fail($sformatf("check of the other path allows %s bank %0d phase %0d against both timings",
+                     kind.name(), b, p));
+    end
+    if (seen) cands.push_back('{kind, bank_t'(b), 1'(p)});
+  endfunction
+
+  // A new value for one interval register, kept within the relations of the
+  // specification (T_CCDS <= T_CCDL, T_RRDS <= T_RRDL)
+  function automatic timing_t live_change(timing_t now);
+    timing_t next;
+    next = now;
+    case ($urandom_range(9))
+      0: next.t_ccdl = short_tck_t'($urandom_range(int'(now.t_ccds), 8));
+      1: next.t_ccds = short_tck_t'($urandom_range(1, int'(now.t_ccdl)));
+      2: next.t_rtp = (now.t_rtp == 8) ? 5 : 8;
+      3: next.t_rtw = (now.t_rtw == 6) ? 3 : 6;
+      4: next.t_wtr = short_tck_t'($urandom_range(2, 10));
+      5: next.t_rrdl = short_tck_t'($urandom_range(int'(now.t_rrds), 8));
+      6: next.t_rrds = short_tck_t'($urandom_range(1, int'(now.t_rrdl)));
+      7: next.t_rcdrd = short_tck_t'($urandom_range(10, 18));
+      8: next.t_faw = short_tck_t'($urandom_range(8, 24));
+      default: next.t_rrefd = short_tck_t'($urandom_range(3, 12));
+    endcase
+    return next;
+  endfunction
+
+  function automatic timing_t smaller_timings(timing_t first, timing_t second);
+    timing_t low;
+    low        = first;
+    low.t_ccdl = (second.t_ccdl < first.t_ccdl) ? second.t_ccdl : first.t_ccdl;
+    low.t_ccds = (second.t_ccds < first.t_ccds) ? second.t_ccds : first.t_ccds;
+    low.t_rtp  = (second.t_rtp < first.t_rtp) ? second.t_rtp : first.t_rtp;
+    low.t_rtw  = (second.t_rtw < first.t_rtw) ? second.t_rtw : first.t_rtw;
+    low.t_wtr  = (second.t_wtr < first.t_wtr) ? second.t_wtr : first.t_wtr;
+    low.t_rrdl = (second.t_rrdl < first.t_rrdl) ? second.t_rrdl : first.t_rrdl;
+    low.t_rrds = (second.t_rrds < first.t_rrds) ? second.t_rrds : first.t_rrds;
+    low.t_rcdrd = (second.t_rcdrd < first.t_rcdrd) ? second.t_rcdrd : first.t_rcdrd;
+    low.t_faw  = (second.t_faw < first.t_faw) ? second.t_faw : first.t_faw;
+    low.t_rrefd = (second.t_rrefd < first.t_rrefd) ? second.t_rrefd : first.t_rrefd;
+    return low;
+  endfunction
+
   // One proposal through the exact check against the model
   function automatic void compare_check(bit is_col, cmd_e kind, int b, ref cand_t cands[$]);
     for (int p = 0; p < NUM_PHASES; p++) begin
@@ -396,6 +466,10 @@ module tb_timing;
       bit expect_other;
       seen         = is_col ? d_chk_col_ok[p] : d_chk_row_ok[p];
       seen_other   = is_col ? d_chk_col_ok_other[p] : d_chk_row_ok_other[p];
+      if (live_left > 0) begin
+        live_compare(kind, b, p, seen, seen_other, cands);
+        continue;
+      end
       expect_ok    = model.legal_path(kind, b, tck_of(p), d_path);
       expect_other = model.legal_path(kind, b, tck_of(p), !d_path);
       check_count++;
@@ -586,16 +660,20 @@ module tb_timing;
   // ===========================================================================
   // Random test of the tracker alone
   // ===========================================================================
-  task automatic run_tracker(int cycles, bit issue_enable, ref bit first_after_reset);
+  task automatic run_tracker(int cycles, bit issue_enable, ref bit first_after_reset,
+                             input bit live = 1'b0);
     cand_t        col_cands   [$];
     cand_t        row_cands   [$];
     plan_e        plan;
     int           drain_left;
     col_weights_t col_weights;
     row_weights_t row_weights;
+    int           next_write;
+    bit           write_now;
 
     plan       = PLAN_MIXED;
     drain_left = 0;
+    next_write = 200;
     for (int i = 0; i < cycles; i++) begin
       // A read or write run, a mix, or now and then a drain that lets PREA
       // and MRS become legal
@@ -613,9 +691,24 @@ module tb_timing;
       // A quarter of the cycles issue for the row path, which opens banks
       // of its own and never precharges them explicitly
       d_path = ($urandom_range(3) == 0);
+
+      // A live write takes effect in this cycle. A command granted in it may
+      // count its intervals with either value, and later ones with the new.
+      write_now = live && (i == next_write);
+      if (live_left > 0) live_left--;
+      if (write_now) begin
+        timing_t next;
+        next       = live_change(timing);
+        live_min   = smaller_timings(timing, next);
+        timing     = next;
+        model.cfg  = next;
+        live_left  = LIVE_WINDOW;
+        live_writes++;
+        next_write = i + $urandom_range(150, 400);
+      end
       #1;
       check_bank_state();
-      if (!first_after_reset) check_ready();
+      if (!first_after_reset && live_left == 0) check_ready();
       first_after_reset = 1'b0;
       sweep_check(col_cands, row_cands);
       if (d_path) begin
@@ -661,7 +754,7 @@ module tb_timing;
     bit      issue;
   } segment_t;
 
-  task automatic test_tracker(bit reprogram);
+  task automatic test_tracker(bit reprogram, bit live = 1'b0);
     bit       first;
     timing_t  programmed;
     segment_t segments   [$];
@@ -692,7 +785,12 @@ module tb_timing;
         timing    = programmed;
         model.cfg = programmed;
       end
-      run_tracker(segments[i].cycles, segments[i].issue, first);
+      run_tracker(segments[i].cycles, segments[i].issue, first, live);
+    end
+    if (live) begin
+      $display("live timing writes %0d, exact checks against the smaller values %0d", live_writes,
+               live_checks);
+      if (live_writes < 20 || live_checks == 0) fail("too few live timing writes");
     end
   endtask
 
@@ -1515,6 +1613,9 @@ module tb_timing;
     string test_name;
     cycle          = 0;
     errors         = 0;
+    live_left      = 0;
+    live_writes    = 0;
+    live_checks    = 0;
     rst_n          = 1'b0;
     arb_rst_n      = 1'b0;
     timing         = TIMING_DEFAULT;
@@ -1543,6 +1644,7 @@ module tb_timing;
     case (test_name)
       "rand_tracker":   test_tracker(1'b0);
       "rand_reprogram": test_tracker(1'b1);
+      "rand_live_write": test_tracker(1'b0, 1'b1);
       "arb_random":     test_arb_random();
       "arb_recovery":   test_arb_recovery();
       "rda_after_wr":   test_rda_after_wr();
@@ -1551,7 +1653,9 @@ module tb_timing;
     endcase
 
     print_summary();
-    if (test_name inside {"rand_tracker", "rand_reprogram"}) check_tracker_coverage();
+    if (test_name inside {"rand_tracker", "rand_reprogram", "rand_live_write"}) begin
+      check_tracker_coverage();
+    end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;

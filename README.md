@@ -215,6 +215,9 @@ analysis of each.
 | Column window held by work that cannot issue | weakness | the column window stays open up to 64 cycles, not measured beyond the suite |
 | Refresh behind a stream of hits | specification | a batch waits for its cap under continuous hits, as specified |
 | Refresh counter loads and timing writes | weakness | a timing write between a grant and its counter load is seen one cycle late |
+| Interval counters and timing writes | weakness | a command granted in the cycle of a timing write counts its first cycle with the old value and later ones with the new, so it meets the smaller of the two |
+| APB reset input to PREADY | weakness | i_prst_n reaches o_pready through one gate and misses setup by 130.7 ps before placement with the APB ports timed at 533 MHz |
+| APB transfer finished by the core as a core reset begins | specification | it can complete with OKAY in the first cycles of the reset, because the APB side sees the acknowledge fall a few cycles late |
 | Scoreboard | weakness | reads in flight together on one block share one admission order |
 | Drift checks in the testbench | weakness | the checks rebuild windows from the training windows, so eyes may not drift during training |
 | Lead VBA of the column scheduler | weakness | its order holds only while the command arbiter grants its offers |
