@@ -35,8 +35,8 @@ module cou_apb_cdc
   // core side makes the access and raises ack_r with rdata_r and error_r, the
   // APB side takes the response and drops req_r, and the core side drops
   // ack_r. The transfer completes on APB only once ack_r is seen low again.
-  // Nothing in the bridge counts cycles of the other clock, so any ratio of
-  // i_pclk to i_clk works.
+  // Nothing in the bridge counts cycles of the other clock, so its logic
+  // works at any ratio of i_pclk to i_clk.
   //
   // After an APB reset the APB side runs a flush handshake (flush_r, then
   // flush_ack_r) before its first transfer. The core side drops ack_r and
