@@ -130,6 +130,10 @@ Unit tests are named unit/test, and top-level tests by their name alone.
    Drift update beside read data    train_drift_collide, train_drift,         c_drift_update_behind_read_data,
                                     maint/drift_busy                          c_drift_update_read_main,
                                                                               c_drift_update_write_main
+   Drift rounds after DRIFT_PERIOD  maint/drift_start                         (checks of the test)
+   is written from 0
+   Timing writes under traffic      timing/rand_live_write                    (assertions of cou_timing_bus
+                                                                              and cou_timing_bank)
    Reset under traffic, retraining  core_reset_traffic, reset_recovery,       c_reset_under_traffic,
                                     reset_mid_row_stream,
                                     train_reset_traffic,                      c_reset_traffic_retrained,
@@ -137,7 +141,9 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     refresh_core_reset                        c_refresh_sweep_after_reset
    APB and register file            regs_reset_values, apb_reset_traffic,     c_apb_slverr_core_reset
                                     regs/bridge, regs/apb_reset,
-                                    regs/core_reset
+                                    regs/core_reset,
+                                    regs/apb_reset_payload,
+                                    regs/core_reset_ack
    Training                         train_center, train_error,                (line and branch coverage)
                                     maint/train, maint/train_fail
    ================================ ========================================= ===================================
