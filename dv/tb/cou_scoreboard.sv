@@ -169,6 +169,7 @@ class cou_scoreboard extends cou_sb_outcomes;
         cou_sb_read  r = new();
         r.block  = b.block;
         r.port   = port;
+        r.id     = txn.id;
         r.serial = read_serial++;
         r.row    = sb.decoded.row;
         r.seen   = 1'b0;

@@ -21,6 +21,7 @@ endclass
 class cou_sb_read;
   int unsigned block;
   int          port;
+  bit [5:0]    id;
   int          serial;
   bit          row;
   bit          seen;

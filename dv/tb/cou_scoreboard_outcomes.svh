@@ -118,9 +118,11 @@ virtual class cou_sb_outcomes extends cou_axi_observer;
   // an earlier AR, because a port's pieces to a pseudo-channel are admitted
   // in AR order. A row read takes its place in the order when its sequence
   // is chosen, not at admission, so a later column read of its port may
-  // take its place first.
+  // take its place first, but only one of another ID. A column read waits
+  // for the start of every older read of its ID, and once the row has
+  // started it is served after the row's last column command.
   static function bit passes(cou_sb_read o, cou_sb_read r);
-    return o.row && !r.row;
+    return o.row && !r.row && o.id != r.id;
   endfunction
 
   function bit admissible(cou_sb_block b, cou_sb_state s, cou_sb_read r);
