@@ -13,6 +13,7 @@
 `include "test_row_stream.svh"
 `include "cou_tests_train.svh"
 `include "cou_tests_row.svh"
+`include "test_ext_stop.svh"
 
 task automatic run_test_ext(cou_env env, string name, output bit found);
   found = 1;
@@ -31,6 +32,10 @@ task automatic run_test_ext(cou_env env, string name, output bit found);
     "write_read_load":          test_ext_write_read_load(env);
     "read_behind_write_stream": test_ext_read_behind_write_stream(env);
     "read_stream_bw":           test_ext_read_stream_bw(env);
+    "background_stop":          test_ext_background_stop(env);
+    "background_stop_quiet":    test_ext_background_stop_quiet(env);
+    "reserve_full_queue":       test_ext_reserve_full_queue(env);
+    "reserve_full_train":       test_ext_reserve_full_train(env);
 `endif
     default: begin
       run_test_row(env, name, found);
