@@ -18,6 +18,7 @@
 `include "test_adm_claims.svh"
 `include "test_row_corner.svh"
 `include "test_cov_space_training.svh"
+`include "test_row_choice.svh"
 
 task automatic run_test_row(cou_env env, string name, output bit found);
   found = 1;
@@ -55,6 +56,7 @@ task automatic run_test_row(cou_env env, string name, output bit found);
     "row_odd_ccds":                 test_row_odd_ccds(env);
     "row_queue_full":               test_row_queue_full(env);
     "train_short_of_entries":       test_train_short_of_entries(env);
+    "row_choice_return":            test_row_choice_return(env);
 `endif
     default: found = 0;
   endcase
