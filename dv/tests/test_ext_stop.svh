@@ -10,7 +10,7 @@
 localparam longint STOP_GAP_LIMIT = 5000;
 
 // Stretch of traffic with one draw of the valid and ready delays
-localparam longint STOP_EPISODE = 20000;
+localparam longint STOP_EPISODE = 50000;
 
 // Drain time after the traffic stops, with the weighted ports idle
 localparam longint STOP_DRAIN_LIMIT = 40000;
@@ -107,7 +107,8 @@ endclass
 // Every port keeps six bursts queued, a fifth of them RD_row or WR_row and
 // the rest column bursts of every kind, 40% writes, over eight 4 KB blocks
 // on VBAs 0 and 2 of both pseudo-channels, with random valid and ready
-// delays on every channel, drawn again every STOP_EPISODE cycles. No
+// delays on every channel, drawn again every STOP_EPISODE cycles
+// (+STOP_EPISODE, +STOP_MAX_GAP and +STOP_MIN_READY change the draw). No
 // pseudo-channel may go STOP_GAP_LIMIT cycles without a command while a
 // burst to it is unanswered, and once the traffic stops everything must
 // drain within STOP_DRAIN_LIMIT cycles. The data of every beat is checked
@@ -120,8 +121,14 @@ task automatic stop_background_run(cou_env env, string label, int age_cap, bit r
   stop_watch   watch       = new(env);
   longint      sent[4]     = '{0, 0, 0, 0};
   longint      start;
+  longint      episode   = STOP_EPISODE;
+  int          max_gap   = 30;
+  int          min_ready = 40;
   bit          ok;
   void'($value$plusargs("STOP_CYCLES=%d", cycles));
+  void'($value$plusargs("STOP_EPISODE=%d", episode));
+  void'($value$plusargs("STOP_MAX_GAP=%d", max_gap));
+  void'($value$plusargs("STOP_MIN_READY=%d", min_ready));
   test_begin(env, cycles + STOP_DRAIN_LIMIT + 20000);
   env.set_progress_timeout(cycles + STOP_DRAIN_LIMIT);
   wait_ready(env);
@@ -151,8 +158,15 @@ task automatic stop_background_run(cou_env env, string label, int age_cap, bit r
   join_none
   start = env.cycle;
   while (env.cycle - start < cycles && watch.stops == 0) begin
-    if ((env.cycle - start) % STOP_EPISODE == 0) begin
-      for (int p = 0; p < 4; p++) random_knobs(env, p, 30, 40);
+    if ((env.cycle - start) % episode == 0) begin
+      string knobs = "";
+      for (int p = 0; p < 4; p++) begin
+        random_knobs(env, p, max_gap, min_ready);
+        knobs = {knobs, $sformatf(" port %0d AW/AR/W gaps %0d/%0d/%0d%% W delay %0d RREADY %0d%% BREADY %0d%%;", p,
+                                  env.port[p].aw_gap_pct, env.port[p].ar_gap_pct, env.port[p].w_gap_pct,
+                                  env.port[p].w_delay, env.port[p].r_ready_pct, env.port[p].b_ready_pct)};
+      end
+      env.info($sformatf("%s: cycle %0d,%s", label, env.cycle, knobs));
     end
     for (int p = 0; p < 4; p++) begin
       while (env.port[p].busy() < 6) begin
@@ -178,11 +192,11 @@ task automatic stop_background_run(cou_env env, string label, int age_cap, bit r
 endtask
 
 task automatic test_ext_background_stop(cou_env env);
-  stop_background_run(env, "BACKGROUND_STOP age cap 1386, refresh on", 1386, 1'b1, 120000);
+  stop_background_run(env, "BACKGROUND_STOP age cap 1386, refresh on", 1386, 1'b1, 200000);
 endtask
 
 task automatic test_ext_background_stop_quiet(cou_env env);
-  stop_background_run(env, "BACKGROUND_STOP age cap 0, refresh off", 0, 1'b0, 120000);
+  stop_background_run(env, "BACKGROUND_STOP age cap 0, refresh off", 0, 1'b0, 200000);
 endtask
 
 // =============================================================================
