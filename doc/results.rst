@@ -73,6 +73,18 @@ same results in short.
      - each within 5% of its weight share
      - window 0: 0.4393/0.2797/0.1404/0.1406 at 1.944 beats per cycle, port 0 between 0.4368 and 0.4412 over 11 windows (seed 213); missed after three attempts (known issue)
      - ``make test-top`` (shares_8422_mix)
+   * - Column read of ID 1 behind two RD_row of ID 1 to one 4 KB block, beside column reads and RD_row of two ports on the block's VBA and column writes and a WR_row of a third to the block, 60 rounds at the reset refresh settings and 60 at a short T_REFIPB with REF_CTRL.cap 0
+     - no read of an ID returns older data than an earlier read of that ID, and the column read issues after the last column command of the second row sequence
+     - fails in 5 of 6 seeds (281 to 286): the second RD_row of ID 1 returns older data than the first, or the column read issues its RD 14 tCK before the second row's ACT A and returns older data (seed 286); the passing seed 283 had column commands to the VBA while the second row waited in 96 rounds and REFPB in 20 (known issue)
+     - ``make test-top`` (row_choice_return)
+   * - Mixed row and column traffic of every burst kind over eight 4 KB blocks at weights 8/3/2/0/2, QOS_QUANTUM 255, QOS_DEFICIT_CAP 3492, the reservations 0x906/0x50F/0x000/0x80B/0x309, random valid and ready delays, 200,000 cycles
+     - no pseudo-channel stops, data checked
+     - with QOS_AGE_CAP 1386 a_pc_progress fires at cycles 141,037 and 8,660 (seeds 301, 302); with QOS_AGE_CAP 0 and refresh_en 0 at cycle 58,391 (seed 305), and with assertions off both pseudo-channels issue no command from cycle 197,495 to the end, over 43,000 cycles (seed 302); seeds 303 and 304 of the first setting and 301, 303, 304 and 306 of the second run without a stop (known issue)
+     - ``make test-top`` (background_stop, background_stop_quiet)
+   * - Lone reads and writes of a port with no reservation while the other requesters reserve a whole queue, and training while the ports reserve the whole read queue
+     - every requester admitted into an idle queue within 600 cycles, training within 160,000 cycles
+     - none of the lone reads and writes of ports 0 to 3 is answered within 600 cycles, and training is not done after 160,202 cycles (STATUS 0x6); with every reservation at its field maximum all are answered (known issue)
+     - ``make test-top`` (reserve_full_queue, reserve_full_train)
    * - Weight rewrite with rows queued, port 2 from weight 1 to 8
      - share rises
      - 0.2496 before, 0.4986 after, at 1.994 beats per cycle
