@@ -96,9 +96,14 @@ not yet sent on R. A column read starts at admission, so a column head is held
 until its slot fits, and also while an admitted RD_row of the port on that
 pseudo-channel has not started, unless no older read of its ID is unstarted. A
 passing column read lies behind the 64 positions of every row it passes, so
-the space left always covers them. A RD_row starts when the row generator
-chooses it, which it does only for the port's oldest unchosen RD_row there and
-only while the port's registered rsv_ok flag says that row fits. A RD_row head
+the space left always covers them. The row generator chooses a RD_row only
+when it is the port's oldest unstarted RD_row there and the port's registered
+rsv_ok flag says that row fits. The RD_row starts at the grant of its ACT A,
+after which the choice can no longer be returned, and the row generator
+reports the start in the next cycle. Until then the port keeps the row
+unstarted, so rsv_ok still describes it and the column reads of its ID stay
+held. Its room can only grow meanwhile, because its positions were fixed at
+admission. A RD_row head
 is held while the youngest admitted row of the port there does not fit, so at
 most one admitted row per port and pseudo-channel cannot start. Each port
 shows such a parked row on its parked flag, and a RD_row head that would not
@@ -106,7 +111,7 @@ fit once admitted is also held while two other ports are parked there, so at
 most two of the four RD_row entries hold parked rows. A column read at either
 queue head whose ID has an older RD_row that has not started raises the port's
 promote flag on the pseudo-channel of the oldest such row, and the row
-generator then promotes the port's oldest unchosen RD_row there, which takes
+generator then promotes the port's oldest unstarted RD_row there, which takes
 the rows ahead of it along. A read head of either kind is held while an older
 burst of its ID still has a piece to admit on either pseudo-channel. A held
 head is offered to the arbiter with its valid low, so it does not keep its
@@ -118,10 +123,10 @@ with the row generator and with the other ports.
 =================  =========  ==================================================
 Signal             Direction  Meaning
 =================  =========  ==================================================
-rd_start_valid     in         A client RD_row was first chosen in the last cycle
+rd_start_valid     in         ACT A of a client RD_row was granted in the last cycle
 rd_start_port      in         Port of that RD_row
 rd_start_burst     in         Burst-table index the RD_row was admitted with
-rsv_ok             out        The port's oldest unchosen RD_row fits, low on a start
+rsv_ok             out        The port's oldest unstarted RD_row fits, low on a start
 promote            out        A column read waits for an unstarted RD_row of its ID
 parked             out        The port holds an admitted RD_row that cannot start
 parked (others)    in         The parked flags of the other ports
@@ -787,7 +792,7 @@ empty. A candidate also needs a clear bit in a vector of VBAs with a column
 head waiting on ownership, which the arbiter registers, and no queued
 WR_row of its block ahead of it in block order (a block match of the
 entries' rows, kept beside the age matrix). The VBA is owned from the choice to the last column grant, as
-the four-state VBA model shows.
+the four-state VBA model shows, or to the return of the choice.
 
 The aged-row token is a one-hot vector over the entries. While training
 runs it is cleared from the cycle after i_train_busy rises and no entry
@@ -867,7 +872,13 @@ Refresh
 
 A VBA with i_ref_block or i_vba_refreshing set is not ready, so no new
 sequence is chosen for it. A chosen sequence whose ACT A has not been granted
-returns to the queue when its VBA is blocked, keeping its age. Once ACT A has
+returns to the queue when its VBA is blocked, keeping its age. It also returns
+when a column request to its VBA arrives from admission in the cycle after
+the choice, because the arbiter admitted it before it saw the ownership, and
+its ACT A is withheld in that cycle. A returned entry is unstarted and is
+chosen again by the same rules, so the start of a RD_row is reported to its
+port only from the grant of ACT A, and the entry counts as started in the
+queue from then on. Once ACT A has
 been granted, the sequence runs to its end, because its bank would otherwise
 stay open and the refresh could never issue. An ACT A granted in the same
 cycle as i_ref_block rises therefore completes, and the refresh engine sees

@@ -319,9 +319,14 @@ its VBA and no row request held the aged-row token there. Such a head counts as 
 choice of further rows there, so a chain of rows on one VBA never keeps it
 waiting. This holds for the maintenance requester too.
 
-A row request starts when the row command generator chooses its sequence,
-and the row path owns its VBA from that cycle to the last column command of
-the sequence. The choice among the row requests of a pseudo-channel that
+A row request is chosen when the row command generator takes its sequence,
+and it starts when ACT A of that sequence is issued. The row path owns its
+VBA from the choice to the last column command of the sequence. A choice is
+returned to the queue before ACT A is issued when refresh closes the VBA, or
+when a column request to the VBA was admitted in the cycle of the choice. The
+row request then keeps its age, has not started and no longer owns the VBA,
+and it can be chosen again by the same rules. Once ACT A is issued the
+choice is final. The choice among the row requests of a pseudo-channel that
 can start follows one total order, and the first request in it is taken:
 
 #. the row request that holds the aged-row token of the pseudo-channel
@@ -352,7 +357,7 @@ requests to the blocks of the row request.
 A row request and a column request that meet on a VBA are ordered as
 section `Ordering`_ gives. A row request issues ACT A after the last column
 command of every column request to either bank of its VBA that is pending
-when it starts, and a column request admitted while the row path owns the
+when it is chosen, and a column request admitted while the row path owns the
 VBA issues its commands after the last column command of the sequence.
 Between sequences the command arbiter chooses between the row path and the
 column path.
@@ -374,7 +379,7 @@ is free, whatever the return space. Return space is reserved when a read
 starts on the device:
 
 * a column read reserves its slot when it is admitted,
-* a row read reserves its 64 slots when the row command generator chooses
+* a row read reserves its 64 slots when it starts, at the issue of ACT A of
   its sequence,
 * a maintenance read uses no return space.
 
@@ -383,7 +388,9 @@ pseudo-channel, with one exception given below. Let W be the number of row
 reads of a port admitted to a pseudo-channel that have not started, and F
 the port's free slots there. A row read is not chosen while an older row
 read of its port to the same pseudo-channel has not started, nor while its
-port has fewer than 64 free slots there. A column read whose port has no
+port has fewer than 64 free slots there. The 64 slots found free at the
+choice stay free until the row read starts, because the reads that reserve
+ahead of it leave them. A column read whose port has no
 free slot on its pseudo-channel is not admitted. A slot is free again once
 its beat has been sent on R.
 
@@ -395,7 +402,7 @@ for each of them, that is while 64 x W is at most F - 1.
 
 A column read that has reached the head of its port's queue while its ID
 has an older row read that has not started promotes the oldest such row
-read until it is chosen, together with every row read of its port that is
+read until it starts, together with every row read of its port that is
 ahead of that row read in the port's request order on its pseudo-channel
 and has not started. A promoted row read is chosen ahead of the weighted
 round (section `Row requests`_). A column read whose ID has no older row
@@ -497,7 +504,7 @@ Ordering
 
 Admission by the arbiter of a pseudo-channel is the point at which requests
 are ordered, except that a row read takes its place against the requests of
-other ports when its sequence is chosen. Two requests meet when they touch
+other ports when it starts. Two requests meet when they touch
 the same 64-byte block or the same bank. Each 64-byte column request is
 atomic with respect to every other request. The outcomes are listed below.
 
@@ -516,7 +523,7 @@ atomic with respect to every other request. The outcomes are listed below.
                                            the B of a write sees that write
    Different ports, same block             Admission order, which is free,
                                            with a row read placed at its
-                                           choice. The later write's bytes
+                                           start. The later write's bytes
                                            win and a read sees the writes
                                            placed before it
    Read after B of a write, any port       The read sees the write, or a write
@@ -573,9 +580,10 @@ queued from its admission to its last column command.
   read must follow every queued WR_row of its block, in the row choice of
   section `Row requests`_.
 
-A row starts only once no column request to its VBA is pending, so a row
-read placed at its choice returns every write admitted to its block before
-that cycle. A request waits for a row read of another port that has not
+A row is chosen only while no column request to its VBA is pending, and its
+choice is returned if a column request to the VBA is admitted in the cycle of
+the choice, so a row read placed at its start returns every write admitted to
+its block before that cycle. A request waits for a row read of another port that has not
 started only while that row read holds the aged-row token, which a row read
 that cannot reserve return space never takes, so a port that stalls its R
 channel never holds another port's requests.
@@ -801,7 +809,7 @@ the row next in turn.
 
 H is the longest time for which the token stays free while a column head
 waits for the VBA of the row next in turn, and T the longest time from a row
-taking the token to its sequence being chosen.
+taking the token to the issue of its ACT A.
 
 .. table:: Token held free H
 
@@ -938,7 +946,7 @@ the pseudo-channel cover 64 for each of its row reads that have not started
 and one more, the read reserves ahead of the row read and the bound R
 applies unchanged. With fewer free slots it waits for its port's own R
 channel to free them, which the bound does not cover. When the row read has
-the read's own ID, the read promotes it, is admitted once it is chosen, and
+the read's own ID, the read promotes it, is admitted once it starts, and
 its R beat follows the row read's last beat. The sum for that case is given
 below.
 
