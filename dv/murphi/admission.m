@@ -22,11 +22,14 @@ const
   TRAIN_DROPS_TOKEN : true;   -- false keeps the token through training
   ROW_BLOCK_ORDER   : true;   -- false chooses rows without their block order
   COLUMN_BLOCK_ORDER: true;   -- false admits columns over a queued WR_row
+  START_AT_ACT      : true;   -- false starts a RD_row for its port at its choice
+  CLASH_RETURNS     : true;   -- a column admitted as a row is chosen returns it
+  REFRESH_RETURNS   : true;   -- refresh may return a choice before ACT A
   STALL             : true;   -- port 1 may hold RREADY low for good
   TRAINING          : true;
   PORTS             : 2;
   REQUESTS          : 4;
-  SCENARIOS         : 9;
+  SCENARIOS         : 10;
   PCS               : 2;
   VBAS              : 2;
   BLOCKS            : 2;      -- 4 KB blocks per VBA
@@ -64,7 +67,7 @@ type
 
   -- COL and ROW are reads (64-byte and RD_row), WCOL and WROW writes
   kind_t     : enum { COL, ROW, WCOL, WROW };
-  stage_t    : enum { QUEUED, ADMITTED, CHOSEN, RETURNED, DONE };
+  stage_t    : enum { QUEUED, ADMITTED, CHOSEN, STARTED, RETURNED, DONE };
   train_t    : enum { TRAIN_IDLE, TRAIN_DRAIN, TRAIN_MAINT, TRAIN_OVER };
   maint_t    : enum { MAINT_NONE, MAINT_QUEUED, MAINT_PENDING, MAINT_DONE };
 
@@ -87,6 +90,7 @@ type
     own_after : count_t;
     passes    : passes_t;
     behind    : passes_t;
+    reported  : boolean;
   end;
 
   holder_t : record
@@ -161,7 +165,25 @@ end;
 -- A row is queued from its admission to its last column command
 function row_queued(p : port_t; i : index_t) : boolean;
 begin
+  return at(p, i, ADMITTED) | at(p, i, CHOSEN) | at(p, i, STARTED);
+end;
+
+-- A row keeps its age from admission to the issue of ACT A (its start)
+function row_unstarted(p : port_t; i : index_t) : boolean;
+begin
   return at(p, i, ADMITTED) | at(p, i, CHOSEN);
+end;
+
+-- A chosen or started row owns its VBA
+function row_in_path(p : port_t; i : index_t) : boolean;
+begin
+  return at(p, i, CHOSEN) | at(p, i, STARTED);
+end;
+
+-- A RD_row that its port has not seen start
+function rdrow_waiting(p : port_t; i : index_t) : boolean;
+begin
+  return kind_is(p, i, ROW) & row_unstarted(p, i) & !request[p][i].reported;
 end;
 
 -- Reads of a port are queued per pseudo-channel in AR order, and a read of
@@ -209,7 +231,8 @@ end;
 -- ---------------------------------------------------------------------------
 
 -- Slots reserved by a port in a pseudo-channel: a column piece from its
--- admission, a row from its choice, each until its beat is sent
+-- admission, a row from the start that its port saw, each until its beat
+-- is sent
 function recount_reserved(p : port_t; c : pc_t) : slots_t;
 var n : 0..PORTS*REQUESTS*2;
 begin
@@ -218,8 +241,7 @@ begin
     if live(p, i) & request[p][i].pc = c then
       if kind_is(p, i, COL) then
         n := n + request[p][i].admitted - request[p][i].sent;
-      elsif kind_is(p, i, ROW) &
-            (request[p][i].stage = CHOSEN | request[p][i].stage = RETURNED) then
+      elsif kind_is(p, i, ROW) & request[p][i].reported then
         n := n + ROW_SLOTS - request[p][i].sent;
       endif;
     endif;
@@ -239,7 +261,7 @@ var n : count_t;
 begin
   n := 0;
   for i : index_t do
-    if at(p, i, ADMITTED) & kind_is(p, i, ROW) & request[p][i].pc = c then
+    if rdrow_waiting(p, i) & request[p][i].pc = c then
       n := n + 1;
     endif;
   endfor;
@@ -249,7 +271,7 @@ end;
 function oldest_unstarted_row(p : port_t; c : pc_t) : count_t;
 begin
   for i : index_t do
-    if at(p, i, ADMITTED) & kind_is(p, i, ROW) & request[p][i].pc = c then
+    if rdrow_waiting(p, i) & request[p][i].pc = c then
       return i;
     endif;
   endfor;
@@ -261,7 +283,7 @@ var n : count_t;
 begin
   n := REQUESTS;
   for i : index_t do
-    if at(p, i, ADMITTED) & kind_is(p, i, ROW) & request[p][i].pc = c then
+    if rdrow_waiting(p, i) & request[p][i].pc = c then
       n := i;
     endif;
   endfor;
@@ -305,7 +327,7 @@ function older_unstarted_of_id(p : port_t; i : index_t) : boolean;
 begin
   return exists j : index_t do
            j < i & is_read(p, j) & request[p][j].id = request[p][i].id &
-           (at(p, j, QUEUED) | at(p, j, ADMITTED) & kind_is(p, j, ROW))
+           (at(p, j, QUEUED) | rdrow_waiting(p, j))
          end;
 end;
 
@@ -375,7 +397,7 @@ begin
   n := 0;
   for p : port_t do
     for i : index_t do
-      if at(p, i, CHOSEN) & is_row(p, i) & request[p][i].pc = c &
+      if row_in_path(p, i) & is_row(p, i) & request[p][i].pc = c &
          request[p][i].vba = v then
         n := n + 1;
       endif;
@@ -384,18 +406,34 @@ begin
   return n;
 end;
 
+function chosen_of(c : pc_t; k : kind_t) : 0..PORTS*REQUESTS;
+begin
+  return rows_at(c, k, CHOSEN) + rows_at(c, k, STARTED);
+end;
+
+-- A chosen row of the pseudo-channel whose ACT A has not been issued. The
+-- row generator holds one such choice and chooses no other row until its
+-- activates are granted.
+function choice_waits(c : pc_t) : boolean;
+begin
+  return exists p : port_t do exists i : index_t do
+           at(p, i, CHOSEN) & request[p][i].pc = c
+         end end;
+end;
+
 function chosen_rows(c : pc_t) : 0..PORTS*REQUESTS;
 begin
-  return rows_at(c, ROW, CHOSEN) + rows_at(c, WROW, CHOSEN);
+  return chosen_of(c, ROW) + chosen_of(c, WROW);
 end;
 
 -- Row entries, counted from admission to the last column
 function entries_of(c : pc_t; k : kind_t) : 0..PORTS*REQUESTS;
 begin
-  return rows_at(c, k, ADMITTED) + rows_at(c, k, CHOSEN);
+  return rows_at(c, k, ADMITTED) + chosen_of(c, k);
 end;
 
--- The row path owns a VBA from the choice of a sequence to its last column.
+-- The row path owns a VBA from the choice of a sequence to its last column,
+-- or to the return of the choice.
 -- With UNCHOSEN_FREE false an admitted row holds it too.
 function row_owned(c : pc_t; v : vba_t) : boolean;
 begin
@@ -457,7 +495,7 @@ end;
 -- which follows it instead.
 function must_follow(p : port_t; i : index_t; q : port_t; j : index_t) : boolean;
 begin
-  if !at(q, j, ADMITTED) | !is_row(q, j) | !same_block(p, i, q, j) |
+  if !row_unstarted(q, j) | !is_row(q, j) | !same_block(p, i, q, j) |
      (p = q & i = j) then
     return false;
   elsif kind_is(p, i, WROW) & kind_is(q, j, WROW) then
@@ -479,7 +517,7 @@ end;
 function older_row_of_vba(p : port_t; i : index_t) : boolean;
 begin
   return exists q : port_t do exists j : index_t do
-           at(q, j, ADMITTED) & is_row(q, j) &
+           row_unstarted(q, j) & is_row(q, j) &
            request[q][j].pc = request[p][i].pc &
            request[q][j].vba = request[p][i].vba &
            request[q][j].rank < request[p][i].rank
@@ -602,8 +640,8 @@ begin
   endif;
   c := request[p][i].pc;
   v := request[p][i].vba;
-  return chosen_rows(c) < CHOSEN_MAX &
-         (kind_is(p, i, WROW) | can_reserve_row(p, i)) &
+  return chosen_rows(c) < CHOSEN_MAX & !choice_waits(c) &
+         (kind_is(p, i, WROW) | request[p][i].reported | can_reserve_row(p, i)) &
          !pending_columns(c, v) & (!ROW_BLOCK_ORDER | !follows_a_row(p, i)) &
          (STUCK_ROW_PASSED | !older_row_of_vba(p, i));
 end;
@@ -621,8 +659,7 @@ end;
 function promotion_target(p : port_t; j : index_t) : count_t;
 begin
   for i : index_t do
-    if i < j & at(p, i, ADMITTED) & kind_is(p, i, ROW) &
-       request[p][i].id = request[p][j].id then
+    if i < j & rdrow_waiting(p, i) & request[p][i].id = request[p][j].id then
       return i;
     endif;
   endfor;
@@ -769,6 +806,7 @@ begin
   request[p][i].own_after := 0;
   request[p][i].passes := 0;
   request[p][i].behind := 0;
+  request[p][i].reported := false;
   used[p] := i + 1;
 end;
 
@@ -840,6 +878,11 @@ begin
     enter(0, 2, COL, 0, 0, 0, 0, 1); enter(0, 3, WCOL, 0, 0, 0, 0, 1);
     enter(1, 0, WROW, 0, 0, 0, 0, 1); enter(1, 1, COL, 0, 0, 0, 0, 1);
     enter(1, 2, ROW, 0, 0, 0, 0, 1); enter(1, 3, WCOL, 0, 0, 1, 0, 1);
+  case 9:
+    -- Port 0 reads a block by a RD_row and then a 64-byte read of the same
+    -- ID, while port 1 writes it by a column write and a WR_row
+    enter(0, 0, ROW, 0, 0, 0, 0, 1); enter(0, 1, COL, 0, 0, 0, 0, 1);
+    enter(1, 0, WCOL, 0, 0, 0, 0, 1); enter(1, 1, WROW, 0, 0, 0, 0, 1);
   endswitch;
 end;
 
@@ -852,11 +895,11 @@ var n : rank_t;
 begin
   for p : port_t do
     for i : index_t do
-      if at(p, i, ADMITTED) & is_row(p, i) then
+      if row_unstarted(p, i) & is_row(p, i) then
         n := 0;
         for q : port_t do
           for j : index_t do
-            if at(q, j, ADMITTED) & is_row(q, j) then
+            if row_unstarted(q, j) & is_row(q, j) then
               if request[q][j].rank < request[p][i].rank then
                 n := n + 1;
               endif;
@@ -872,6 +915,31 @@ end;
 -- ---------------------------------------------------------------------------
 -- Admission
 -- ---------------------------------------------------------------------------
+
+-- One piece of a column request
+procedure admit_column(p : port_t; i : index_t);
+var c : pc_t;
+    v : vba_t;
+    b : block_t;
+begin
+  c := request[p][i].pc;
+  v := request[p][i].vba;
+  b := request[p][i].blk;
+  if request[p][i].admitted = 0 then
+    request[p][i].ord := wr_ordered[c][v][b];
+    if kind_is(p, i, WCOL) then
+      wr_ordered[c][v][b] := wr_ordered[c][v][b] + 1;
+    endif;
+  endif;
+  request[p][i].admitted := request[p][i].admitted + 1;
+  columns[c][v] := columns[c][v] + 1;
+  if kind_is(p, i, COL) then
+    held[p][c] := held[p][c] + 1;
+  endif;
+  if request[p][i].admitted = request[p][i].pieces then
+    request[p][i].stage := ADMITTED;
+  endif;
+end;
 
 ruleset p : port_t; i : index_t do
   rule "admit"
@@ -900,20 +968,7 @@ ruleset p : port_t; i : index_t do
         wr_ordered[c][v][b] := wr_ordered[c][v][b] + 1;
       endif;
     else
-      if request[p][i].admitted = 0 then
-        request[p][i].ord := wr_ordered[c][v][b];
-        if kind_is(p, i, WCOL) then
-          wr_ordered[c][v][b] := wr_ordered[c][v][b] + 1;
-        endif;
-      endif;
-      request[p][i].admitted := request[p][i].admitted + 1;
-      columns[c][v] := columns[c][v] + 1;
-      if kind_is(p, i, COL) then
-        held[p][c] := held[p][c] + 1;
-      endif;
-      if request[p][i].admitted = request[p][i].pieces then
-        request[p][i].stage := ADMITTED;
-      endif;
+      admit_column(p, i);
     endif;
   end;
 end;
@@ -1028,25 +1083,92 @@ ruleset p : port_t; i : index_t do
       endfor;
     endfor;
 
-    -- A RD_row reads every write ordered before it, and a WR_row is done
-    -- in its place among the writes of its block
+    -- A RD_row is placed among the writes of its block at its choice, and
+    -- the VBA is owned from then on, so a write done after the choice is
+    -- one that a return let in
     if kind_is(p, i, ROW) then
       assert wr_done[c][v][b] + request[p][i].own_after = wr_ordered[c][v][b]
         "row read misses a write ordered before it";
+    endif;
+
+    -- With START_AT_ACT false the port sees a RD_row start at its choice
+    -- and reserves for it then, as the design first did
+    if !START_AT_ACT & kind_is(p, i, ROW) & !request[p][i].reported then
+      request[p][i].reported := true;
       held[p][c] := held[p][c] + ROW_SLOTS;
       assert held[p][c] <= CAPACITY "return slots reserved beyond the capacity";
+    endif;
+
+    request[p][i].stage := CHOSEN;
+    if holds_token(p, i) then
+      undefine token[c];
+      token[c].held := false;
+    endif;
+  end;
+end;
+
+-- Refresh closes the VBA of a chosen row before its ACT A, and the row
+-- goes back to the queue with its age
+ruleset p : port_t; i : index_t do
+  rule "refresh returns a choice"
+    REFRESH_RETURNS & at(p, i, CHOSEN)
+  ==>
+  begin
+    request[p][i].stage := ADMITTED;
+  end;
+end;
+
+-- A column head admitted by the arbiter before it saw the choice reaches
+-- the row path after it, and the choice goes back to the queue. Any step
+-- before ACT A is allowed, which includes the cycle after the choice.
+ruleset p : port_t; i : index_t; q : port_t; j : index_t do
+  rule "column admission returns a choice"
+    CLASH_RETURNS & at(p, i, CHOSEN) & is_column(q, j) & is_head(q, j) &
+    request[q][j].pc = request[p][i].pc & request[q][j].vba = request[p][i].vba &
+    chosen_on(request[p][i].pc, request[p][i].vba) = 1 &
+    !token_on(request[p][i].pc, request[p][i].vba) & column_ok_but_owner(q, j)
+  ==>
+  begin
+    request[p][i].stage := ADMITTED;
+    admit_column(q, j);
+  end;
+end;
+
+-- ACT A: the choice is final, a RD_row reads the writes placed before its
+-- choice and starts for its port, and a WR_row is done in its place among
+-- the writes of its block
+ruleset p : port_t; i : index_t do
+  rule "row start"
+    at(p, i, CHOSEN)
+  ==>
+  var c : pc_t;
+      v : vba_t;
+      b : block_t;
+  begin
+    c := request[p][i].pc;
+    v := request[p][i].vba;
+    b := request[p][i].blk;
+    assert !pending_columns(c, v) "row started over a pending column request";
+    if kind_is(p, i, ROW) then
+      for j : index_t do
+        if j > i & kind_is(p, j, COL) & request[p][j].id = request[p][i].id &
+           same_block(p, j, p, i) & request[p][j].issued > 0 then
+          assert request[p][j].ord = wr_done[c][v][b]
+            "later read of an ID returns older data";
+        endif;
+      endfor;
+      if !request[p][i].reported then
+        request[p][i].reported := true;
+        held[p][c] := held[p][c] + ROW_SLOTS;
+        assert held[p][c] <= CAPACITY "return slots reserved beyond the capacity";
+      endif;
     else
       assert wr_done[c][v][b] = request[p][i].ord
         "row write out of order among the writes of its block";
       wr_done[c][v][b] := wr_done[c][v][b] + 1;
     endif;
-
-    request[p][i].stage := CHOSEN;
+    request[p][i].stage := STARTED;
     undefine request[p][i].rank;
-    if holds_token(p, i) then
-      undefine token[c];
-      token[c].held := false;
-    endif;
     rerank();
   end;
 end;
@@ -1054,7 +1176,7 @@ end;
 -- The sequence runs to its last column, and its beats land in reserved slots
 ruleset p : port_t; i : index_t do
   rule "row sequence"
-    at(p, i, CHOSEN)
+    at(p, i, STARTED)
   ==>
   begin
     assert !pending_columns(request[p][i].pc, request[p][i].vba)
@@ -1161,7 +1283,7 @@ end;
 function started_work() : boolean;
 begin
   return exists p : port_t do exists i : index_t do
-           at(p, i, CHOSEN) |
+           row_in_path(p, i) |
            live(p, i) & is_column(p, i) &
            request[p][i].issued < request[p][i].admitted
          end end;
@@ -1290,7 +1412,7 @@ invariant "at most one parked row per port and pseudo-channel"
 
 invariant "rows that cannot reserve leave a row entry"
   forall c : pc_t do
-    (entries_of(c, ROW) = RD_ENTRIES & rows_at(c, ROW, CHOSEN) = 0) ->
+    (entries_of(c, ROW) = RD_ENTRIES & chosen_of(c, ROW) = 0) ->
       exists p : port_t do exists i : index_t do
         at(p, i, ADMITTED) & kind_is(p, i, ROW) & request[p][i].pc = c &
         !parked(p, i)
@@ -1364,7 +1486,7 @@ cover "promoted row chosen"
 
 cover "row chosen beside an unchosen row of its VBA"
   exists p : port_t do exists i : index_t do
-    at(p, i, CHOSEN) & kind_is(p, i, ROW) &
+    row_in_path(p, i) & kind_is(p, i, ROW) &
     exists q : port_t do exists j : index_t do
       at(q, j, ADMITTED) & is_row(q, j) & request[q][j].pc = request[p][i].pc &
       request[q][j].vba = request[p][i].vba
@@ -1392,3 +1514,12 @@ cover "training with a stalled port"
 
 cover "two sequences chosen on a pseudo-channel"
   exists c : pc_t do chosen_rows(c) = CHOSEN_MAX end;
+
+cover "column read of its ID waits for a chosen RD_row"
+  exists p : port_t do exists i : index_t do
+    at(p, i, CHOSEN) & kind_is(p, i, ROW) &
+    exists j : index_t do
+      j > i & kind_is(p, j, COL) & at(p, j, QUEUED) &
+      request[p][j].id = request[p][i].id
+    end
+  end end;

@@ -123,8 +123,10 @@ admission=$here/admission.m
 check admission "$admission" stuck pass || status=1
 
 # The same rules with three RD_row entries per pseudo-channel, which lets a
-# port hold two unstarted rows beside another port's row
-if variant "$admission" admission_three_entries all RD_ENTRIES=3; then
+# port hold two unstarted rows beside another port's row. Returned choices
+# are left out to keep the run within the limit. The two-entry run covers
+# them.
+if variant "$admission" admission_three_entries all RD_ENTRIES=3 REFRESH_RETURNS CLASH_RETURNS; then
   check admission_three_entries "$build/admission_three_entries.m" stuck pass || status=1
 else
   status=1
@@ -134,6 +136,8 @@ fi
 # architecture first stated it, and must stop on its counterexample. Stalls
 # and training are turned off where the counterexample does not need them,
 # because stuck detection fires only once both one-shot events have been used.
+# Returned choices are turned off where a return would stop the run on
+# another check first.
 # A numeric setting widens a check that would otherwise stop the run first,
 # or adds the row entry that the counterexample needs.
 run_variant() {
@@ -147,7 +151,7 @@ run_variant() {
 }
 
 run_variant admission_plan deadlock 0 ORDER_ACROSS_PCS UNCHOSEN_FREE HEAD_BLOCKS_CHOICE \
-  STALL TRAINING
+  STALL TRAINING REFRESH_RETURNS CLASH_RETURNS
 run_variant admission_no_stuck_row_passed deadlock 3 STUCK_ROW_PASSED TRAINING \
   BEHIND_ROW_WAITS=8
 run_variant admission_no_token_needs_space deadlock 2 TOKEN_NEEDS_SPACE TRAINING
@@ -167,6 +171,10 @@ run_variant admission_token_in_training deadlock 2 TRAIN_DROPS_TOKEN
 run_variant admission_no_row_block_order 'row read misses a write' 8 ROW_BLOCK_ORDER \
   STALL TRAINING
 run_variant admission_no_column_block_order deadlock 8 COLUMN_BLOCK_ORDER STALL TRAINING
+run_variant admission_start_at_choice_clash 'later read of an ID returns older data' 9 \
+  START_AT_ACT REFRESH_RETURNS STALL TRAINING
+run_variant admission_start_at_choice_refresh 'later read of an ID returns older data' 9 \
+  START_AT_ACT CLASH_RETURNS STALL TRAINING
 
 fi
 
