@@ -276,6 +276,17 @@ found the faults below.
        by other weights' rows and a
        sequence on another VBA runs
        between rows on one VBA.
+   22  A port's RD_row is chosen and    high     A row read starts at the grant of row_gen/clash_return,
+       its start reported, and the               its ACT A, after which the choice row_gen/refresh_return (unit),
+       choice then returns to the                cannot return. The start is       fv_row_gen start report; admission
+       queue, because a column request           reported then, and until then the model scenario 9 and variants
+       to its VBA was admitted in the            row queue keeps the read          admission_start_at_choice_clash and
+       cycle of the choice or refresh            unstarted, so a returned read     admission_start_at_choice_refresh
+       blocks the VBA before ACT A. The          needs its port's space again and  (make model)
+       port counts the row started, so           the port's younger rows wait for
+       a younger 64-byte read of its ID          it
+       is admitted and served first and
+       returns older data than the row.
    === ================================ ======== ================================= ===================================
 
 Review of the admission and drift changes

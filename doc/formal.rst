@@ -838,6 +838,9 @@ following:
   refresh blocks its VBA,
 * ``o_row_retire_valid`` pulses once, in the cycle after the last column,
   with the request's direction,
+* ``o_rd_start_valid`` is raised exactly in the cycle after the grant of ACT
+  A of a client row read, when the choice can no longer be returned, with
+  the read's port,
 * ``o_row_pending``, ``o_vba_full``, ``o_vba_state``, ``o_seq_active`` and
   ``o_bank_need`` match the reference.
 
@@ -890,7 +893,8 @@ choice order of settled entries are strict, the oldest entry of each VBA has
 the direction (and on the watched VBA the payload) at the front of the
 reference, the chosen entries are exactly those in the two sequence slots,
 the slots hold their entries' fields, the reference's activates match the
-slots, and the ACT and column offers are those of the slots. One further
+slots, an entry counts as started exactly when its ACT A has been granted,
+and the ACT and column offers are those of the slots. One further
 check covers the claim order of the choice: a candidate of a VBA claimed in
 the previous cycle is passed only by an older row of a claimed VBA. These
 are the only checks that name internal signals of the generator.

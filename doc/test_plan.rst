@@ -58,7 +58,9 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     row_random, row_queue_full,               c_row_queue_drained
                                     axi_port/row_forms,
                                     row_gen/pipeline_rd,
-                                    row_gen/pipeline_wr, row_gen/same_vba
+                                    row_gen/pipeline_wr, row_gen/same_vba,
+                                    row_gen/clash_return,
+                                    row_gen/refresh_return
    Weighted admission and shares    shares_8422, shares_8422_rows,            c_credit_queue_full_head_held,
                                     shares_8422_mix, qos_arb/shares,          c_credit_reserved_entry_used
                                     qos_arb/channel_shares,

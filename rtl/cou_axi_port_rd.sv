@@ -371,7 +371,7 @@ module cou_axi_port_rd
   // Admission order
   // ===========================================================================
   // A burst is admitted when its last piece is, and starts then, except a
-  // RD_row, which starts when its sequence is chosen. older_r holds the
+  // RD_row, which starts at the grant of its ACT A. older_r holds the
   // bursts of the same ID accepted before each burst. The two wait flags
   // are taken from the previous cycle, which only delays a piece, and are
   // set on acceptance until they are first computed.
@@ -505,7 +505,7 @@ module cou_axi_port_rd
   // A column read at either queue head whose ID has an older RD_row that has
   // not started promotes the oldest such row, which is the first of its ID
   // waiting on its pseudo-channel and has no older one of its ID waiting on
-  // the other. The row generator promotes the port's oldest unchosen RD_row
+  // the other. The row generator promotes the port's oldest unstarted RD_row
   // there, so the rows ahead of it go too.
   logic [NUM_PC-1:0] col_head;
   logic [NUM_PC-1:0] promote_nxt;

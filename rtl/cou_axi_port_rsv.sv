@@ -23,7 +23,7 @@ module cou_axi_port_rsv
     output rb_slot_t o_head_slot,
     output logic     o_hold,
 
-    // Row sequence chosen for this port
+    // RD_row of this port started, at the grant of its ACT A
     input logic   i_start,
     input burst_t i_start_burst,
 
@@ -49,8 +49,8 @@ module cou_axi_port_rsv
 
   // Every read of the port on this pseudo-channel takes its slots at the ring
   // position that follows the read admitted before it, so positions follow
-  // the request order. A column read starts at admission and a RD_row when
-  // its sequence is chosen, and a read may start once its last position is
+  // the request order. A column read starts at admission and a RD_row at
+  // the grant of its ACT A, and a read may start once its last position is
   // within RB_SLOTS of the oldest slot not yet sent on R. Positions carry
   // three bits above the slot index, because admitted rows that have not
   // started and the reads behind them reach past the ring.
@@ -156,8 +156,8 @@ module cou_axi_port_rsv
   // ===========================================================================
   // Each flag is prepared from the positions after this cycle's admission
   // and start, and from the oldest slot as it is now, which can only move
-  // on. A column read admitted in the cycle a row is chosen takes a later
-  // position than the row, so it never takes the row's room.
+  // on. A read admitted after a row, before or after the row's choice,
+  // takes a later position than the row, so it never takes the row's room.
   logic col_fits_r;
   logic row_fits_r;
   logic park_ok_r;
@@ -188,8 +188,8 @@ module cou_axi_port_rsv
     end
   end
 
-  // The start of a row comes a cycle after its choice, when the registered
-  // flag still describes that row, so the flag is withheld in that cycle.
+  // A row's start arrives while the registered flag still describes that
+  // row, so the flag is withheld in that cycle.
   assign o_rsv_ok = rsv_ok_r && !i_start;
   assign o_parked = !park_ok_r;
 

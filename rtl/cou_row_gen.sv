@@ -191,6 +191,8 @@ module cou_row_gen
   logic                                         next_act_a_r;
   logic                                         next_act_b_r;
   wait_t                                        next_wait_r;
+  logic                                         next_first_r;
+  burst_t                                       next_burst_r;
   logic                                         next_valid_nxt;
   logic       [NUM_ENTRIES-1:0]                 next_entry_nxt;
   seq_t                                         next_seq_nxt;
@@ -348,6 +350,8 @@ module cou_row_gen
       .o_pick_valid  (pick_valid),
       .o_pick        (pick),
       .o_pick_first  (pick_first),
+      .i_start_valid (act_a_granted),
+      .i_start       (next_entry_r),
       .i_drop_valid  (next_drop),
       .i_drop        (next_entry_r),
       .i_retire_valid(run_end),
@@ -424,7 +428,8 @@ module cou_row_gen
   // ownership a cycle after the choice, so a column request to the VBA can
   // be admitted in the cycle of the choice. It arrives here a cycle later,
   // when its ACT A is withheld and the choice is returned, so the column
-  // request is served first.
+  // request is served first. A row read therefore starts, for its port and
+  // the queue, only at the grant of ACT A.
   assign adm_clash = next_valid_r && !next_act_a_r && col_adm_vba[next_seq_r.vba];
   assign next_drop = next_valid_r && !next_act_a_r && !act_a_granted
                   && (i_ref_block[next_seq_r.vba] || i_vba_refreshing[next_seq_r.vba] || adm_clash);
@@ -477,6 +482,22 @@ module cou_row_gen
       act_offer_nxt.bank = next_act_a_nxt ? seq_bank_b(next_seq_r.vba) : seq_bank_a(next_seq_r.vba);
       act_offer_nxt.row = next_seq_r.row;
       act_offer_b_nxt = next_act_a_nxt;
+    end
+  end
+
+  // A client row read that was not started when it was chosen is reported
+  // to its port in the cycle after its ACT A grant
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_first_r <= 1'b0;
+    end else if (pick_valid) begin
+      next_first_r <= pick_first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_valid) begin
+      next_burst_r <= pick_burst;
     end
   end
 
@@ -622,15 +643,15 @@ module cou_row_gen
       retire_valid_r   <= run_end;
       retire_write_r   <= run_seq_r.write;
       col_adm_r        <= col_adm_vba;
-      rd_start_valid_r <= pick_first;
+      rd_start_valid_r <= act_a_granted && next_first_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     next_seq_r <= next_seq_nxt;
     run_seq_r <= run_seq_nxt;
-    rd_start_port_r <= port_t'(pick_seq.src);
-    rd_start_burst_r <= pick_burst;
+    rd_start_port_r <= port_t'(next_seq_r.src);
+    rd_start_burst_r <= next_burst_r;
   end
 
   // Queued rows that can start as far as return space goes. A client row read

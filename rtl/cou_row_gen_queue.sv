@@ -36,6 +36,10 @@ module cou_row_gen_queue
     output logic [NUM_ENTRIES-1:0] o_pick,
     output logic                   o_pick_first,
 
+    // ACT A of the chosen entry granted
+    input logic                   i_start_valid,
+    input logic [NUM_ENTRIES-1:0] i_start,
+
     // A chosen entry returned before its first activate
     input logic                   i_drop_valid,
     input logic [NUM_ENTRIES-1:0] i_drop,
@@ -168,9 +172,12 @@ module cou_row_gen_queue
   // ===========================================================================
   // Entry classes
   // ===========================================================================
-  // A client row read reserves its return space when it is first chosen, in
-  // its port's order, so only its port's oldest unstarted read may be chosen
-  // and only while the port can reserve. Once started it keeps its space.
+  // A client row read reserves its return space when it starts, at the
+  // grant of its ACT A, in its port's order. Only its port's oldest
+  // unstarted read may be chosen, and only while the port can reserve, so a
+  // chosen read that has not started keeps the port's younger rows out and
+  // a returned one needs the port's space again. Once started it keeps its
+  // space.
   // bound[e][j]: entry j is a row write of e's 4 KB block that e must
   // follow. A row write follows the older row writes of its block, and a row
   // read every row write of its block, because another port's write goes
@@ -195,7 +202,8 @@ module cou_row_gen_queue
       port_first[e] = client_rd[e] && !started_r[e] && !older_rd;
       can_reserve[e] = !client_rd[e] || started_r[e]
                     || (port_first[e] && i_rsv_ok[src_r[e][REQ_W-2:0]]);
-      promoted[e] = valid_r[e] && client_rd[e] && !started_r[e] && i_promote[src_r[e][REQ_W-2:0]];
+      promoted[e] = valid_r[e] && client_rd[e] && !started_r[e] && !chosen_r[e]
+                 && i_promote[src_r[e][REQ_W-2:0]];
       block_wait[e] = (|bound[e]) || adm_bound[e];
     end
   end
@@ -370,10 +378,12 @@ module cou_row_gen_queue
             valid_r[e]  <= 1'b0;
             chosen_r[e] <= 1'b0;
           end else if (o_pick[e]) begin
-            chosen_r[e]  <= 1'b1;
-            started_r[e] <= 1'b1;
+            chosen_r[e] <= 1'b1;
           end else if (i_drop_valid && i_drop[e]) begin
             chosen_r[e] <= 1'b0;
+          end
+          if (i_start_valid && i_start[e]) begin
+            started_r[e] <= 1'b1;
           end
           if (valid_r[e] && !chosen_r[e] && can_reserve[e] && (wait_r[e] != '1)) begin
             wait_r[e] <= wait_r[e] + 1'b1;

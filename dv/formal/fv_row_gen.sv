@@ -234,6 +234,10 @@ module fv_row_gen
   // Previous cycle, for the offer rules and the column work of a VBA
   logic   [NUM_VBAS-1:0] col_adm_r;
   logic   [NUM_VBAS-1:0] blocked_r;
+
+  // ACT A of a client row read granted in the last cycle, and its requester
+  logic                  start_owed_r;
+  req_id_t               start_src_r;
   logic   [NUM_VBAS-1:0] refreshing_r;
   row_cmd_t              act_prev_r;
   logic                  act_wait_r;
@@ -464,6 +468,7 @@ module fv_row_gen
       act_wait_r     <= 1'b0;
       act_may_drop_r <= 1'b0;
       col_wait_r     <= 1'b0;
+      start_owed_r   <= 1'b0;
     end else begin
       col_adm_r      <= col_adm_now;
       blocked_r      <= i_ref_block | i_vba_refreshing;
@@ -471,7 +476,10 @@ module fv_row_gen
       act_wait_r     <= act_cmd.valid && !i_act_grant;
       act_may_drop_r <= !act_member_b && (i_ref_block[act_vba] || i_vba_refreshing[act_vba]);
       col_wait_r     <= col_cmd.valid && !i_col_grant;
+      start_owed_r   <= act_granted && !act_member_b && !dir_first_r[act_vba]
+                     && (u_row_gen.next_seq_r.src != req_id_t'(MAINT_REQ));
     end
+    start_src_r <= u_row_gen.next_seq_r.src;
     act_prev_r <= act_cmd;
     col_prev_r <= col_cmd;
   end
@@ -595,6 +603,14 @@ module fv_row_gen
       // the last of each bank and the direction of the request
       assert (col_first == (col_cmd.valid && !stream_r));
       assert (seq_active == stream_r);
+
+      // A client row read is reported started in the cycle after the grant
+      // of its ACT A, when its choice can no longer be returned, and at no
+      // other time
+      assert (rd_start_valid == start_owed_r);
+      if (rd_start_valid) begin
+        assert (rd_start_port == port_t'(start_src_r));
+      end
       if (stream_r) begin
         assert (col_cmd.valid);
       end
@@ -733,10 +749,23 @@ module fv_row_gen
       // Column admissions seen by the generator and by the reference
       `FV_INVARIANT(u_row_gen.col_adm_r == col_adm_r);
 
-      // One token, held by a waiting entry, and a chosen entry has started
+      // One token, held by a waiting entry, and an entry has started exactly
+      // when its ACT A has been granted
       `FV_INVARIANT($countones(u_row_gen.u_queue.token_r) <= 1);
       `FV_INVARIANT((u_row_gen.u_queue.token_r & ~(q_valid & ~q_chosen)) == '0);
-      `FV_INVARIANT((q_chosen & ~u_row_gen.u_queue.started_r) == '0);
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (q_valid[e]) begin
+          `FV_INVARIANT(u_row_gen.u_queue.started_r[e]
+                        == ((u_row_gen.run_valid_r && u_row_gen.run_entry_r[e])
+                            || (u_row_gen.next_valid_r && u_row_gen.next_act_a_r
+                                && u_row_gen.next_entry_r[e])));
+        end
+      end
+      if (u_row_gen.next_valid_r) begin
+        `FV_INVARIANT(u_row_gen.next_first_r
+                      == (!u_row_gen.next_seq_r.write
+                          && (u_row_gen.next_seq_r.src != req_id_t'(MAINT_REQ))));
+      end
       for (int v = 0; v < NUM_VBAS; v++) begin
         if (count_r[v] == '0) begin
           `FV_INVARIANT(!act_a_r[v] && !act_b_r[v]);

@@ -44,6 +44,8 @@ module tb_row_gen;
     int     burst;
     bit     reported;
     longint report_cyc;
+    longint offer_cyc;
+    bit     offer_rsv;
   } rq_t;
 
   localparam int STAGE_QUEUED = 0;
@@ -1068,12 +1070,102 @@ module tb_row_gen;
     end
   endtask
 
+  // ===========================================================================
+  // Returned choices
+  // ===========================================================================
+  // Waits, driving just after the edge, until ACT A of the VBA is offered
+  task automatic wait_offer(int vba, int limit, string what);
+    longint start;
+    start = cyc;
+    while (!(act_cmd.valid && (act_cmd.bank == bank_t'(bank_a_of(vba))))) begin
+      if (cyc - start > limit) begin
+        fail($sformatf("%s: no ACT A offer on VBA %0d in %0d cycles", what, vba, limit));
+        return;
+      end
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  // A column request of another requester admitted to the VBA
+  task automatic admit_column(int vba, int src);
+    adm_valid        = 1'b1;
+    adm              = '0;
+    adm.src          = req_id_t'(src);
+    adm.req.bank     = bank_t'(bank_a_of(vba));
+    adm.req.row_addr = row_t'($urandom_range((1 << ROW_W) - 1));
+    @(posedge clk);
+    #1;
+    adm_valid = 1'b0;
+  endtask
+
+  // A client row read is chosen while its ACT A is held, and the choice is
+  // returned by a column admission to its VBA or by refresh blocking the
+  // VBA. Its port must see no start until ACT A is granted, and the port's
+  // younger row read must not be chosen while the older one waits. Each row
+  // read starts once, in the cycle after its ACT A.
+  task automatic t_choice_return(bit by_refresh);
+    for (int round = 0; round < 4; round++) begin
+      int vba;
+      int other;
+      int first;
+      int second;
+      vba            = 1 + 2 * round;
+      other          = (vba + 4) % NUM_VBAS;
+      hold_act_force = 1'b1;
+      admit(1'b0, vba, round, first);
+      admit(1'b0, other, round, second);
+      wait_offer(vba, 50, "first choice");
+      wait_cycles(4);
+      #1;
+      if (recs[first].reported) fail($sformatf("request %0d reported while ACT A is held", first));
+
+      if (by_refresh) begin
+        ref_block[vba] = 1'b1;
+      end else begin
+        admit_column(vba, (round + 1) % NUM_PORTS);
+      end
+      wait_cycles(1);
+      #1;
+      if (act_cmd.valid && (act_cmd.bank == bank_t'(bank_a_of(vba)))) begin
+        fail($sformatf("ACT A offer on VBA %0d kept after its choice was returned", vba));
+      end
+
+      for (int n = 0; n < 30; n++) begin
+        if (act_cmd.valid && (act_cmd.bank == bank_t'(bank_a_of(other)))) begin
+          fail($sformatf("row read %0d chosen while the older row read %0d of its port waits",
+                         second, first));
+        end
+        if (recs[first].reported) begin
+          fail($sformatf("request %0d reported before its ACT A", first));
+        end
+        @(posedge clk);
+        #1;
+      end
+
+      ref_block[vba] = 1'b0;
+      hold_act_force = 1'b0;
+      drain(3000);
+      foreach (recs[k]) begin
+        if (client_read(k) && !recs[k].reported) begin
+          fail($sformatf("row read %0d ran without a start report", k));
+        end
+        if (client_read(k) && recs[k].reported && recs[k].report_cyc != recs[k].act_a_cyc + 1) begin
+          fail($sformatf("row read %0d reported at cycle %0d, ACT A at %0d", k, recs[k].report_cyc,
+                         recs[k].act_a_cyc));
+        end
+      end
+    end
+  endtask
+
   // The DRAM model restarts too, since the unit test has no recovery PREA
   task automatic model_reset();
     recs.delete();
     tm.reset();
-    cur          = -1;
-    adm_seen     = 0;
+    cur           = -1;
+    adm_seen      = 0;
+    start_due     = -1;
+    prev_offer_id = -1;
     last_col_cyc = NO_CYCLE;
     exp_retire   = 1'b0;
     for (int v = 0; v < NUM_VBAS; v++) prev_seen[v] = 1'b0;
@@ -1106,6 +1198,7 @@ module tb_row_gen;
     hold_act_len   = 1;
     hold_act_left  = 0;
     hold_act       = 1'b0;
+    hold_act_force = 1'b0;
     if ($value$plusargs("HOLD_ACT=%d", value)) hold_act_pct = value;
     if ($value$plusargs("HOLD_ACT_LEN=%d", value)) hold_act_len = value;
     if ($value$plusargs("HOLD_FIRST=%d", value)) hold_first_pct = value;
@@ -1174,6 +1267,8 @@ module tb_row_gen;
       "reset_mid":       t_reset_mid();
       "train_hold":      t_train_hold();
       "token_train":     t_token_train();
+      "clash_return":    t_choice_return(1'b0);
+      "refresh_return":  t_choice_return(1'b1);
       default:           $fatal(1, "unknown test %s", test);
     endcase
 

@@ -18,6 +18,7 @@
   logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] ok_rd;
   logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] ok_wr;
   logic                                        hold_act;
+  logic                                        hold_act_force;
   logic                                        hold_first;
   int                                          hold_act_pct;
   int                                          hold_act_len;
@@ -51,7 +52,7 @@
     col_go    = col_offer && (|col_ok);
     col_phase = !col_ok[0];
 
-    dut_row   = act_cmd.valid && !hold_act
+    dut_row   = act_cmd.valid && !hold_act && !hold_act_force
              && (ok_act[0][act_cmd.bank] || ok_act[1][act_cmd.bank]);
     row_offer = dut_row || cp_cmd.valid;
     row_kind  = dut_row ? CMD_ACT : cp_cmd.kind;
@@ -162,6 +163,9 @@
   longint space_over_max;
   int     adm_seen;
 
+  // Client row read whose ACT A was granted in the last cycle
+  int     start_due;
+
   // Previous-cycle copies used by the checks
   bit     exp_retire_now;
   bit     exp_retire_write_now;
@@ -218,19 +222,25 @@
   endfunction
 
   // Activated request of a VBA, or with ACT A the oldest queued request of
-  // the VBA with that row. Row reads of one block may pass each other, so a
-  // client row read whose start has been reported is taken first.
+  // the VBA with that row, a row write or maintenance row first. Row reads
+  // of one block may pass each other, so the start report that follows ACT
+  // A of a client row read may name another read of that block, and
+  // on_rd_start then swaps the two.
   function automatic int request_of(int vba, int row, bit act_a);
     int found;
     found = -1;
     foreach (recs[k]) begin
       if (recs[k].vba == vba && recs[k].row == row && recs[k].adm_cyc < cyc
           && (act_a ? (recs[k].stage == STAGE_QUEUED) : (recs[k].stage == STAGE_ACT_A))) begin
-        if (!act_a || recs[k].write || recs[k].src == MAINT_SRC || recs[k].reported) return k;
+        if (!act_a || recs[k].write || recs[k].src == MAINT_SRC) return k;
         if (found < 0) found = k;
       end
     end
     return found;
+  endfunction
+
+  function automatic bit client_read(int id);
+    return !recs[id].write && (recs[id].src != MAINT_SRC);
   endfunction
 
   // ACT: ACT A belongs to a queued request of its VBA with its row, and
@@ -247,13 +257,12 @@
       return;
     end
     if (bank == bank_a_of(vba)) begin
-      // A client row read is placed at its choice, the cycle before its
-      // start report, so it follows the row writes admitted up to then. For
-      // other row reads the choice is not seen, so only older writes count.
+      // A client row read is placed at its last choice, the cycle before
+      // its ACT A offer, so it follows the row writes admitted up to then.
+      // For other rows only older writes count.
       foreach (recs[k]) begin
         bit before_choice;
-        before_choice = (k < id)
-            || (!recs[id].write && recs[id].reported && recs[k].adm_cyc < recs[id].report_cyc);
+        before_choice = (k < id) || (client_read(id) && recs[k].adm_cyc < recs[id].offer_cyc);
         if (k != id && recs[k].vba == vba && recs[k].row == row && recs[k].stage != STAGE_DONE
             && recs[k].write && before_choice) begin
           fail($sformatf("request %0d passed row write %0d of its block", id, k));
@@ -262,8 +271,18 @@
       if (vba_started(vba)) begin
         fail($sformatf("ACT A of request %0d while another sequence holds VBA %0d", id, vba));
       end
-      if (!recs[id].write && recs[id].src != MAINT_SRC && !recs[id].reported) begin
-        fail($sformatf("ACT A of row read %0d before its start was reported", id));
+      if (client_read(id)) begin
+        if (recs[id].reported) begin
+          fail($sformatf("ACT A of row read %0d after its start was reported", id));
+        end
+        foreach (recs[k]) begin
+          if (k < id && client_read(k) && recs[k].src == recs[id].src
+              && recs[k].stage == STAGE_QUEUED) begin
+            fail($sformatf("row read %0d of port %0d started ahead of its older row read %0d", id,
+                           recs[id].src, k));
+          end
+        end
+        start_due = id;
       end
       if (block_prev[vba]) begin
         fail($sformatf("ACT A to VBA %0d blocked by refresh in the previous cycle", vba));
@@ -425,6 +444,10 @@
     end
   endtask
 
+  // The choice of a sequence is seen as the first cycle of its ACT A offer.
+  // A returned choice withdraws the offer for at least a cycle.
+  int prev_offer_id;
+
   // Per-cycle checks of the outputs against the model
   // A VBA is owned from the choice of its sequence, seen as the offer of its
   // activates, to its last column. A column request admitted in the cycle
@@ -459,6 +482,11 @@
         offered[recs[k].vba] = 1'b1;
       end
     end
+    if (offer_id >= 0 && offer_id != prev_offer_id) begin
+      recs[offer_id].offer_cyc = cyc;
+      recs[offer_id].offer_rsv = !client_read(offer_id) || rsv_ok_prev[recs[offer_id].src];
+    end
+    prev_offer_id = offer_id;
     if (adm_valid && !adm.req.row) skip[bank_vba(adm.req.bank)] = 1'b1;
     for (int v = 0; v < NUM_VBAS; v++) begin
       if (block_refreshing[v]) state[v] = VBA_REFRESHING;
@@ -511,7 +539,12 @@
                col_cmd.bank, col_first);
     end
     check_outputs();
-    if (rd_start_valid) on_rd_start();
+    if (rd_start_valid) begin
+      on_rd_start();
+    end else if (start_due >= 0) begin
+      fail($sformatf("no start reported in the cycle after ACT A of row read %0d", start_due));
+    end
+    start_due = -1;
     exp_retire_now       = 1'b0;
     exp_retire_write_now = 1'b0;
     stream_gap           = (cur >= 0) && !col_grant;
@@ -553,29 +586,48 @@
     rsv_ok_prev = rsv_ok;
   endtask
 
-  // A client row read's start is reported once, in the cycle after its
-  // first choice, for its port's oldest unreported row read, and only when
-  // its port could reserve in the cycle of the choice
+  // A client row read's start is reported exactly once, in the cycle after
+  // the grant of its ACT A, when its choice can no longer be returned. It
+  // was chosen only while its port could reserve.
   logic [NUM_PORTS-1:0] rsv_ok_prev;
 
   task automatic on_rd_start();
     int id;
-    id = -1;
-    foreach (recs[k]) begin
-      if (id < 0 && !recs[k].write && recs[k].src == int'(rd_start_port) && !recs[k].reported
-          && recs[k].adm_cyc < cyc) begin
-        id = k;
-      end
-    end
+    id = start_due;
     if (id < 0) begin
-      fail($sformatf("start reported for port %0d with no unreported row read", rd_start_port));
+      fail($sformatf("start reported for port %0d with no ACT A of a row read in the last cycle",
+                     rd_start_port));
       return;
     end
-    if (int'(rd_start_burst) != recs[id].burst) begin
-      fail($sformatf("start of request %0d reported with burst %0d, admitted with %0d", id,
-                     rd_start_burst, recs[id].burst));
+    if (recs[id].src != int'(rd_start_port) || recs[id].burst != int'(rd_start_burst)) begin
+      int other;
+      other = -1;
+      foreach (recs[k]) begin
+        if (other < 0 && client_read(k) && recs[k].stage == STAGE_QUEUED && recs[k].vba == recs[id].vba
+            && recs[k].row == recs[id].row && recs[k].src == int'(rd_start_port)
+            && recs[k].burst == int'(rd_start_burst)) begin
+          other = k;
+        end
+      end
+      if (other < 0) begin
+        fail($sformatf("start of port %0d burst %0d reported after ACT A of request %0d", rd_start_port,
+                       rd_start_burst, id));
+        return;
+      end
+      recs[other].stage     = recs[id].stage;
+      recs[other].t_a       = recs[id].t_a;
+      recs[other].act_a_cyc = recs[id].act_a_cyc;
+      recs[other].offer_cyc = recs[id].offer_cyc;
+      recs[other].offer_rsv = recs[id].offer_rsv;
+      recs[id].stage        = STAGE_QUEUED;
+      recs[id].act_a_cyc    = NO_CYCLE;
+      start_order[start_order.size()-1] = other;
+      id = other;
     end
-    if (!rsv_ok_prev[rd_start_port]) begin
+    if (recs[id].reported) begin
+      fail($sformatf("start of request %0d reported twice", id));
+    end
+    if (!recs[id].offer_rsv) begin
       fail($sformatf("request %0d chosen while port %0d could not reserve", id, rd_start_port));
     end
     recs[id].reported   = 1'b1;
