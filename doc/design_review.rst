@@ -287,6 +287,14 @@ found the faults below.
        a younger 64-byte read of its ID          it
        is admitted and served first and
        returns older data than the row.
+   23  QOS_WEIGHT of a requester is     medium   The clamp takes the weight that   row_gen/weight_lower (unit)
+       lowered while its rows are                the register holds from the next
+       queued, and a_credit_limit                cycle
+       fires, because the round credit
+       was clamped to twice the old
+       weight in the cycle in which the
+       weight register takes the new
+       one.
    === ================================ ======== ================================= ===================================
 
 Review of the admission and drift changes

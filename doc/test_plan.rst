@@ -72,7 +72,8 @@ Unit tests are named unit/test, and top-level tests by their name alone.
    a queue entry in training
    Weight rewrite, requests queued  weight_rewrite, weight_rewrite_rows,      c_weight_rewrite_queued,
                                     weight_rewrite_rows_mixed_id,             c_weight_rewrite_to_zero_queued
-                                    weight_rewrite_zero, qos_arb/reweight
+                                    weight_rewrite_zero, qos_arb/reweight,
+                                    row_gen/weight_lower
    VBA ownership and block order    row_starve_mirror, row_one_vba_stream,    c_excl_col_head_owned,
                                     row_overdue_claims, row_claims_four_deep, c_excl_maint_head_owned,
                                     train_claim_vba7, train_claim_drift,      c_excl_two_heads_same_cycle,

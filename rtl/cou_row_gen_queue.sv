@@ -313,8 +313,11 @@ module cou_row_gen_queue
   // with a pick while no candidate has credit left, and each requester then
   // gains its weight again, keeping at most one round unused so that a port
   // that briefly had no row queued can catch up. A lowered weight clamps the
-  // credit at once. A requester without credit is picked free and the round
-  // goes on, because the credit cannot go below zero.
+  // credit at once. The clamp takes the weight from the input, which
+  // weight_r holds from the next cycle, so the stored credit never lies above
+  // two rounds of the weight that it is used with. A requester without
+  // credit is picked free and the round goes on, because the credit cannot
+  // go below zero.
   always_comb begin
     pick_src = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
@@ -326,7 +329,7 @@ module cou_row_gen_queue
     for (int r = 0; r < NUM_REQS; r++) begin
       credit_t topped;
       credit_t limit;
-      limit = {weight_r[r], 1'b0};
+      limit = {i_weight[r], 1'b0};
       topped = credit_r[r] + credit_t'(weight_r[r]);
       credit_nxt[r] = round_end ? topped : credit_r[r];
       if (credit_nxt[r] > limit) begin

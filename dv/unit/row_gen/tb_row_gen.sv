@@ -1158,6 +1158,67 @@ module tb_row_gen;
     end
   endtask
 
+  // ===========================================================================
+  // Weight lowered under queued rows
+  // ===========================================================================
+  // Stops the producer of t_weight_lower, kept at module level like
+  // rounds_stop
+  bit lower_stop;
+
+  // Every client requester keeps two rows queued while the weights are
+  // lowered, each write made while the requester's round credit lies above
+  // twice the new weight. The credit must follow the new weight at once
+  // (a_credit_limit) and every row must run.
+  task automatic t_weight_lower();
+    int src_list[4];
+    int from_list[4];
+    int to_list[4];
+    src_list  = '{1, 2, 3, 0};
+    from_list = '{8, 8, 1, 8};
+    to_list   = '{3, 2, 0, 1};
+    for (int r = 0; r < NUM_PORTS; r++) weight[r] = 8'd8;
+    lower_stop = 1'b0;
+    fork
+      begin
+        int next_vba[NUM_PORTS];
+        int id;
+        bit sent;
+        next_vba = '{default: 0};
+        while (!lower_stop) begin
+          sent = 1'b0;
+          for (int src = 0; src < NUM_PORTS; src++) begin
+            if (src_count(src) < 2) begin
+              admit($urandom_range(1), 2 * src + next_vba[src], src, id);
+              next_vba[src] = (next_vba[src] + 1) % 2;
+              sent = 1'b1;
+            end
+          end
+          if (!sent) @(posedge clk);
+        end
+      end
+    join_none
+    foreach (src_list[n]) begin
+      longint start;
+      int     src;
+      src = src_list[n];
+      weight[src] = 8'(from_list[n]);
+      wait_cycles(100);
+      start = cyc;
+      while (int'(u_dut.u_queue.credit_r[src]) <= 2 * to_list[n]) begin
+        if (cyc - start > 5000) begin
+          fail($sformatf("credit of requester %0d never above %0d", src, 2 * to_list[n]));
+          break;
+        end
+        @(posedge clk);
+      end
+      #1;
+      weight[src] = 8'(to_list[n]);
+      wait_cycles(300);
+    end
+    lower_stop = 1'b1;
+    drain(8000);
+  endtask
+
   // The DRAM model restarts too, since the unit test has no recovery PREA
   task automatic model_reset();
     recs.delete();
@@ -1269,6 +1330,7 @@ module tb_row_gen;
       "token_train":     t_token_train();
       "clash_return":    t_choice_return(1'b0);
       "refresh_return":  t_choice_return(1'b1);
+      "weight_lower":    t_weight_lower();
       default:           $fatal(1, "unknown test %s", test);
     endcase
 
