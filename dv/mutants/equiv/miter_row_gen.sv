@@ -243,7 +243,11 @@ module miter_row_gen
       assert (gold.vba_state_r == gate.vba_state_r);
       assert (gold.retire_valid_r == gate.retire_valid_r);
       if (gold.retire_valid_r) assert (gold.retire_write_r == gate.retire_write_r);
-      if (gold.next_valid_r) assert (gold.next_seq_r == gate.next_seq_r);
+      if (gold.next_valid_r) begin
+        assert (gold.next_seq_r == gate.next_seq_r);
+        assert (gold.next_first_r == gate.next_first_r);
+        if (gold.next_first_r) assert (gold.next_burst_r == gate.next_burst_r);
+      end
       if (gold.run_valid_r) begin
         assert (gold.run_seq_r == gate.run_seq_r);
         assert (gold.run_idx_r == gate.run_idx_r);
