@@ -32,8 +32,9 @@ Contents
 
 Two client ports send reads and writes to two pseudo-channels of two VBAs
 each, two 4 KB blocks per VBA. Every request of a run is queued at its port
-from the start, in one of nine fixed scenarios, and the model explores
-every order of admission, choice, column issue, data return and R transfer.
+from the start, in one of ten fixed scenarios, and the model explores
+every order of admission, choice, return of a choice, start, column issue,
+data return and R transfer.
 The elements of the model are listed below.
 
 .. list-table::
@@ -54,7 +55,7 @@ The elements of the model are listed below.
        age cap can give.
    * - Return space
      - Four slots per port and pseudo-channel (two RD_row). A column piece
-       reserves one slot at admission and a RD_row two at its choice, in
+       reserves one slot at admission and a RD_row two at its start, in
        each port's request order on each pseudo-channel. A column read
        whose ID has no older unstarted read may reserve ahead of its
        port's unstarted RD_rows while two slots stay for each of them.
@@ -77,8 +78,14 @@ The elements of the model are listed below.
        rows that it must follow in block order have started. The choice
        takes the token holder and the rows it must follow first, then the
        promoted rows and the rows they must follow, and otherwise any row
-       that can start, which includes every order of the weighted round. A
-       chosen sequence runs to its last column as one step.
+       that can start, which includes every order of the weighted round.
+       A chosen row starts (ACT A) at a later step, and its choice may be
+       returned before that, by refresh or by a column head of its VBA that
+       is admitted as the arbiter saw the VBA before the choice. A returned
+       row keeps its age and has not started. While a choice waits for its
+       start no other row of its pseudo-channel is chosen, as the design's
+       next-sequence slot holds one choice until its activates are granted.
+       A started sequence runs to its last column as one step.
    * - Promotion
      - A column read that has reached the head of its port's queue while
        its ID has an older unstarted RD_row promotes the oldest such row and
@@ -98,8 +105,9 @@ The elements of the model are listed below.
    * - Data order
      - Each write takes its place among the writes of its block at
        admission. A 64-byte read is placed at admission and a RD_row at its
-       choice. A row sequence is done at its choice, because the row path
-       owns its VBA from then on.
+       last choice. A row sequence is done at its start, because the row
+       path owns its VBA from the choice on and a column admission that
+       meets the choice returns it.
    * - R channel
      - The oldest unfinished read of an ID sends its next beat when the
        beat's data is back. A column burst starts only once every piece is
@@ -158,6 +166,9 @@ the pieces of a column read where they are not 0, 0 and 1.
        VBA 0
      - WR_row PC0 VBA 0 (W), RD PC0 VBA 0, RD_row PC0 VBA 0, WR PC0 VBA 0
        block 1
+   * - 9
+     - RD_row PC0 VBA 0, RD PC0 VBA 0
+     - WR PC0 VBA 0, WR_row PC0 VBA 0
 
 Scenario 0 is the crossed case of the admission review: X, D1, D2 and Z
 against Y, E1, E2 and Qr, with Z on the VBA of Y and Qr on the VBA of X.
@@ -171,7 +182,10 @@ stream at a 64 KB stride against 64-byte reads of that VBA. Scenario 6 has
 a light port send a RD_row and then 64-byte reads of another ID and of the
 row's ID while the other port streams rows. Scenario 7 parks a RD_row of
 port 1 on a block that port 0 then writes and reads. Scenario 8 puts both
-ports' RD_rows, WR_rows and column requests on one block.
+ports' RD_rows, WR_rows and column requests on one block. Scenario 9 has
+port 0 read a block by a RD_row and then a 64-byte read of the same ID
+while port 1 writes the block, so a choice of the RD_row can be returned
+by the other port's write or by refresh.
 
 Checks
 ------
@@ -194,7 +208,7 @@ The checks below are made in every reachable state.
        every row starts and every column request is admitted.
    * - One path per VBA
      - No VBA has a pending column request and a chosen sequence at once.
-       The row choice and column issue steps also assert it.
+       The row choice, row start and column issue steps also assert it.
    * - Return space
      - Reservations never exceed the four slots of a port, and every
        returned beat has a reserved slot, so returning data never waits.
@@ -221,6 +235,9 @@ The checks below are made in every reachable state.
    * - Data order
      - Every read returns exactly the writes placed before it on its block,
        and every write is done in its place among the writes of its block.
+       When a RD_row starts, no later 64-byte read of its port and ID on its
+       block has been issued with fewer writes done, so a later read of an
+       ID never returns older data than an earlier one.
    * - R order
      - Every R beat belongs to the oldest unfinished read of its ID, and a
        started burst is not interleaved.
@@ -228,16 +245,17 @@ The checks below are made in every reachable state.
      - The counts kept beside the requests (reserved slots and column
        requests per VBA) agree with the requests.
 
-The model has fourteen cover points (both ports full with a parked row,
+The model has fifteen cover points (both ports full with a parked row,
 the token stopping a column head, a column head waiting on ownership, the
 token held free for such a head, a column request admitted over an
 unchosen row of its VBA, the row queue full beside a parked row, a column
 read reserved ahead of an unstarted row, a promoted row that can be chosen,
 a row chosen beside an unchosen row of its VBA, a write done ahead of a
 parked row of its block, a RD_row waiting for a WR_row of its block, a
-burst with one piece admitted, training ended while port 1 stalls, and two
-chosen sequences on a pseudo-channel). Each must be reached for the run to
-pass.
+burst with one piece admitted, training ended while port 1 stalls, two
+chosen sequences on a pseudo-channel, and a 64-byte read waiting for a
+chosen RD_row of its ID that has not started). Each must be reached for the
+run to pass.
 
 
 Column scheduler model
@@ -387,11 +405,23 @@ The points below were decided in writing the model.
    the ownership and the token at once counts too. Variant
    admission_no_token_yields passed until the last point was added, because
    the token holder's own choice then hid the head.
-#. A chosen sequence is one step, and a RD_row's R beats are one step. Two
-   chosen sequences may be on one VBA, which the design does not allow
+#. A started sequence is one step, and a RD_row's R beats are one step. Two
+   started sequences may be on one VBA, which the design does not allow
    before the first one's banks close. Column slots held by a running
    sequence, tR2RS and the pipelining of activates only delay steps and are
    not modeled.
+#. A column admission that meets a choice may return it at any step between
+   the choice and the start, while the design allows it only in the cycle
+   after the choice, and refresh may return a choice at any step before the
+   start, so the model admits more orders than the design. With
+   START_AT_ACT false the port sees a RD_row start at its choice, as the
+   design did before, and variants admission_start_at_choice_clash and
+   admission_start_at_choice_refresh, each with one cause of a return, stop
+   on the data order check in scenario 9.
+#. admission_three_entries starts a row in the step that chooses it and
+   returns no choice (SPLIT_START, REFRESH_RETURNS and CLASH_RETURNS false),
+   which keeps it within the five-minute limit. The steps between the
+   choice and the start are covered by the two-entry run only.
 #. train_start comes only in scenario 2 while port 1 stalls, where port 1
    holds a row that cannot reserve, to keep the run under five minutes.
 #. Two RD_row entries per pseudo-channel, one per port as in the design's
@@ -448,9 +478,11 @@ and its variants only.
 
    dv/murphi/run.sh build/murphi
 
-The results below were measured by ``MURPHI_THREADS=1 make model
-BUILD=build`` on an eight-core machine with a load average of about 8, one
-verifier thread. The limit for each run is five minutes.
+The admission rows below were measured by ``MURPHI_THREADS=2
+dv/murphi/run.sh build/murphi admission`` on an eight-core machine with a
+load average of 5 to 7, two verifier threads. The col_sched.m row is from
+the earlier run of ``MURPHI_THREADS=1 make model``, because that model has
+not changed since. The limit for each run is five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -464,15 +496,16 @@ verifier thread. The limit for each run is five minutes.
      - Rumur deadlock mode
    * - admission.m
      - no error
-     - 147,153
-     - 600,356
-     - 165 s
+     - 252,093
+     - 1,123,256
+     - 226 s
      - stuck
-   * - admission.m, three RD_row entries (admission_three_entries)
+   * - admission.m, three RD_row entries, choice and start in one step
+       (admission_three_entries)
      - no error
-     - 205,572
-     - 905,645
-     - 258 s
+     - 205,796
+     - 906,211
+     - 197 s
      - stuck
    * - col_sched.m
      - no error
@@ -482,10 +515,15 @@ verifier thread. The limit for each run is five minutes.
      - off (age bound)
 
 Both admission runs reach every cover point and prove the liveness
-property. The column scheduler model is unchanged and reaches every cover
-point. Each variant of section 5 removes one rule or sets it back as the
-plan first stated it, and must stop on its counterexample. The admission
-variants all stopped as expected in the same run, as listed below.
+property. The three-entry run leaves out the cover of a 64-byte read
+waiting for a chosen RD_row, which no state of it has. The admission run
+uses about three quarters of its limit, and on a more loaded machine an
+earlier run of the same model reached the limit. The column scheduler
+model is unchanged and reaches every cover point. Each variant of section
+5 removes one rule or sets it back as the plan first stated it, and must
+stop on its counterexample. The admission variants all stopped as expected
+in the same run, as listed below. With two verifier threads the states
+explored before a stop vary from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -497,63 +535,71 @@ variants all stopped as expected in the same run, as listed below.
      - Time
    * - admission_plan
      - deadlock
-     - 10,483
-     - 10 s
+     - 20,527
+     - 12 s
    * - admission_no_stuck_row_passed
      - deadlock
-     - 598
-     - 1 s
+     - 668
+     - 0 s
    * - admission_no_token_needs_space
      - deadlock
-     - 16,318
-     - 14 s
+     - 29,028
+     - 16 s
    * - admission_no_park_leaves_entry
      - row entry check
-     - 1,667
+     - 3,287
      - 1 s
    * - admission_no_head_pending
      - read wait check
-     - 452
+     - 406
      - 0 s
    * - admission_no_token_yields
      - read wait check
-     - 1,160
+     - 1,083
      - 0 s
    * - admission_no_bypass
      - read-behind check
      - 12
-     - 1 s
+     - 0 s
    * - admission_no_promotion
      - read-behind check
-     - 350
+     - 279
      - 0 s
    * - admission_same_id_promotion_only
      - read-behind check
-     - 152
+     - 298
      - 0 s
    * - admission_writes_wait_for_rows
      - deadlock
-     - 14,505
+     - 22,339
      - 9 s
    * - admission_own_row_write_at_choice
      - deadlock
-     - 190
-     - 1 s
+     - 288
+     - 0 s
    * - admission_token_in_training
      - deadlock
-     - 419
-     - 0 s
+     - 59
+     - 1 s
    * - admission_no_row_block_order
      - data order check
      - 23
      - 0 s
    * - admission_no_column_block_order
      - deadlock
-     - 546
+     - 1,012
+     - 0 s
+   * - admission_start_at_choice_clash
+     - data order check
+     - 158
+     - 0 s
+   * - admission_start_at_choice_refresh
+     - data order check
+     - 188
      - 0 s
 
-The last two variants drop the block order of the row choice and the hold
-of column requests behind a queued WR_row of their block. They are not
+The two block order variants drop the block order of the row choice and
+the hold of column requests behind a queued WR_row of their block. They are not
 counterexamples of a rule that the plan left open, and are run to show that
 the data order check and the deadlock check catch a lost block order. In
 the first, a RD_row chosen ahead of the other port's WR_row of its block
@@ -588,7 +634,10 @@ in the last column sets the constants false and, where given, explores one
 scenario only, with the stall or training left out when the counterexample
 does not need them. A2 also widens the read-behind check (BEHIND_ROW_WAITS
 8), because strict admission order on a VBA otherwise stops the run on that
-check first, and A9 runs with three RD_row entries.
+check first. A11 widens it too, because a RD_row that the port's own
+WR_row must follow can then be chosen while a 64-byte read waits behind a
+promoted row. A9 runs with three RD_row entries, and A1 runs without
+returned choices.
 
 .. list-table::
    :header-rows: 1
@@ -699,13 +748,27 @@ check first, and A9 runs with three RD_row entries.
      - The token is dropped at train_start and not given while training
        runs.
      - TRAIN_DROPS_TOKEN (admission_token_in_training)
+   * - A13
+     - Scenario 9, with the port seeing a RD_row start at its choice. Port
+       0's RD_row X is chosen and its choice is returned, by a column
+       admission to its VBA or by refresh. X counts as started for its
+       port, so port 0's 64-byte read of X's ID is admitted and issued
+       first. Port 1's write to the block is done after it, and X, chosen
+       again, returns that write while the later read does not.
+     - A RD_row starts at the issue of its ACT A, after which its choice is
+       not returned (verification finding 22).
+     - START_AT_ACT with REFRESH_RETURNS (admission_start_at_choice_clash)
+       or with CLASH_RETURNS (admission_start_at_choice_refresh), stops on
+       the data order check
 
 A1 is the deadlock that the admission review found. A2, A3 and A10 need a
 stalled R channel, and are ways in which a master that holds RREADY low
 stops another port. A4 keeps rows that could start out of the row queue.
 A5 to A9 bound the wait of a 64-byte read, and A11 and A12 are deadlocks of
 rules that the architecture leaves open (the order of a port's own WR_row
-against its queued RD_row, and the token during training). The interface
+against its queued RD_row, and the token during training). A13 is a data
+order fault of the design, in which a returned choice of a RD_row had
+already been reported to its port. The interface
 specification adopts every rule of this table. The top-level tests are as
 follows. Those of A1 to A3 are in the suite, and the others are planned.
 

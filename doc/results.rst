@@ -283,8 +283,8 @@ same results in short.
      - ``make synth`` (top cou_col_sched)
    * - Murphi ordering models
      - no error, every cover point reached
-     - admission with reads and writes of two IDs, return reservation with the column-read bypass and promotion, parked rows, the row choice order, the block order of a 4 KB block, VBA ownership, the aged-row token, a stalled R channel and training: 147,153 states in 165 s, and 205,572 states in 258 s with three RD_row entries, one verifier thread, no error, liveness proved, every cover point reached, all fourteen admission variants stop on their counterexamples; column scheduler: unchanged, 2,020,001 states in 72 s. The run failed because the variant col_sched_no_withdraw_stale gave no result within its 300 s limit (1,483 s in all)
-     - ``MURPHI_THREADS=1 make model``
+     - admission with reads and writes of two IDs, return reservation with the column-read bypass and promotion, parked rows, the row choice order, a row's choice, return and start as separate steps, the block order of a 4 KB block, VBA ownership, the aged-row token, a stalled R channel and training: 252,093 states in 226 s, and 205,796 states in 197 s with three RD_row entries and the choice and start in one step, two verifier threads, no error, liveness proved, every cover point reached, all sixteen admission variants stop on their counterexamples (``MURPHI_THREADS=2 dv/murphi/run.sh build/murphi admission``); column scheduler, from the earlier ``MURPHI_THREADS=1 make model``: unchanged, 2,020,001 states in 72 s, and that run failed because the variant col_sched_no_withdraw_stale gave no result within its 300 s limit
+     - ``make model``
 
 Known issues
 ============

@@ -25,6 +25,7 @@ const
   START_AT_ACT      : true;   -- false starts a RD_row for its port at its choice
   CLASH_RETURNS     : true;   -- a column admitted as a row is chosen returns it
   REFRESH_RETURNS   : true;   -- refresh may return a choice before ACT A
+  SPLIT_START       : true;   -- false starts a row in the step that chooses it
   STALL             : true;   -- port 1 may hold RREADY low for good
   TRAINING          : true;
   PORTS             : 2;
@@ -1051,6 +1052,41 @@ begin
   return ROW_SLOTS * unstarted_rows(p, c) + 1 <= free_slots(p, c);
 end;
 
+-- ACT A: the choice is final, a RD_row reads the writes placed before its
+-- choice and starts for its port, and a WR_row is done in its place among
+-- the writes of its block
+procedure start_row(p : port_t; i : index_t);
+var c : pc_t;
+    v : vba_t;
+    b : block_t;
+begin
+  c := request[p][i].pc;
+  v := request[p][i].vba;
+  b := request[p][i].blk;
+  assert !pending_columns(c, v) "row started over a pending column request";
+  if kind_is(p, i, ROW) then
+    for j : index_t do
+      if j > i & kind_is(p, j, COL) & request[p][j].id = request[p][i].id &
+         same_block(p, j, p, i) & request[p][j].issued > 0 then
+        assert request[p][j].ord = wr_done[c][v][b]
+          "later read of an ID returns older data";
+      endif;
+    endfor;
+    if !request[p][i].reported then
+      request[p][i].reported := true;
+      held[p][c] := held[p][c] + ROW_SLOTS;
+      assert held[p][c] <= CAPACITY "return slots reserved beyond the capacity";
+    endif;
+  else
+    assert wr_done[c][v][b] = request[p][i].ord
+      "row write out of order among the writes of its block";
+    wr_done[c][v][b] := wr_done[c][v][b] + 1;
+  endif;
+  request[p][i].stage := STARTED;
+  undefine request[p][i].rank;
+  rerank();
+end;
+
 ruleset p : port_t; i : index_t do
   rule "row choice"
     choosable(p, i) & first_in_order(p, i)
@@ -1104,6 +1140,9 @@ ruleset p : port_t; i : index_t do
       undefine token[c];
       token[c].held := false;
     endif;
+    if !SPLIT_START then
+      start_row(p, i);
+    endif;
   end;
 end;
 
@@ -1134,42 +1173,13 @@ ruleset p : port_t; i : index_t; q : port_t; j : index_t do
   end;
 end;
 
--- ACT A: the choice is final, a RD_row reads the writes placed before its
--- choice and starts for its port, and a WR_row is done in its place among
--- the writes of its block
+-- The grant of ACT A
 ruleset p : port_t; i : index_t do
   rule "row start"
-    at(p, i, CHOSEN)
+    SPLIT_START & at(p, i, CHOSEN)
   ==>
-  var c : pc_t;
-      v : vba_t;
-      b : block_t;
   begin
-    c := request[p][i].pc;
-    v := request[p][i].vba;
-    b := request[p][i].blk;
-    assert !pending_columns(c, v) "row started over a pending column request";
-    if kind_is(p, i, ROW) then
-      for j : index_t do
-        if j > i & kind_is(p, j, COL) & request[p][j].id = request[p][i].id &
-           same_block(p, j, p, i) & request[p][j].issued > 0 then
-          assert request[p][j].ord = wr_done[c][v][b]
-            "later read of an ID returns older data";
-        endif;
-      endfor;
-      if !request[p][i].reported then
-        request[p][i].reported := true;
-        held[p][c] := held[p][c] + ROW_SLOTS;
-        assert held[p][c] <= CAPACITY "return slots reserved beyond the capacity";
-      endif;
-    else
-      assert wr_done[c][v][b] = request[p][i].ord
-        "row write out of order among the writes of its block";
-      wr_done[c][v][b] := wr_done[c][v][b] + 1;
-    endif;
-    request[p][i].stage := STARTED;
-    undefine request[p][i].rank;
-    rerank();
+    start_row(p, i);
   end;
 end;
 

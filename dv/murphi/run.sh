@@ -123,12 +123,19 @@ admission=$here/admission.m
 check admission "$admission" stuck pass || status=1
 
 # The same rules with three RD_row entries per pseudo-channel, which lets a
-# port hold two unstarted rows beside another port's row. Returned choices
-# are left out to keep the run within the limit. The two-entry run covers
-# them.
-if variant "$admission" admission_three_entries all RD_ENTRIES=3 REFRESH_RETURNS CLASH_RETURNS; then
-  check admission_three_entries "$build/admission_three_entries.m" stuck pass || status=1
+# port hold two unstarted rows beside another port's row. To keep the run
+# within the limit a row starts in the step that chooses it and no choice
+# is returned. The two-entry run covers the steps between.
+# No chosen row waits for its start there, so the cover of a 64-byte read
+# waiting for one is removed.
+three=$build/admission_three_entries.m
+if variant "$admission" admission_three_entries all RD_ENTRIES=3 REFRESH_RETURNS CLASH_RETURNS \
+  SPLIT_START \
+  && sed -i '/^cover "column read of its ID waits for a chosen RD_row"/,/^  end end;/d' "$three" \
+  && ! grep -q 'waits for a chosen RD_row' "$three"; then
+  check admission_three_entries "$three" stuck pass || status=1
 else
+  echo "FAIL  admission_three_entries: variant not built"
   status=1
 fi
 
@@ -166,7 +173,8 @@ run_variant admission_no_promotion 'read behind its rows' 6 PROMOTE STALL TRAINI
 run_variant admission_same_id_promotion_only 'read behind its rows' 6 PROMOTE_OLDER \
   STALL TRAINING RD_ENTRIES=3
 run_variant admission_writes_wait_for_rows deadlock 7 OTHER_WRITES_FIRST TRAINING
-run_variant admission_own_row_write_at_choice deadlock 8 OWN_WRITES_WAIT STALL TRAINING
+run_variant admission_own_row_write_at_choice deadlock 8 OWN_WRITES_WAIT STALL TRAINING \
+  BEHIND_ROW_WAITS=8
 run_variant admission_token_in_training deadlock 2 TRAIN_DROPS_TOKEN
 run_variant admission_no_row_block_order 'row read misses a write' 8 ROW_BLOCK_ORDER \
   STALL TRAINING

@@ -173,7 +173,7 @@ were measured on the RTL their text names.
 | SymbiYosys proofs, six properties of the requirements | proved at small sizes | 16 of 16 proofs; depths in doc/formal.rst | `make formal` |
 | Planted faults (deliberate test bugs, 52 rows) | every one caught, at most two waived | 50 killed, M37 proved equivalent, M56 waived | `make mutants-ci` |
 | Line and branch coverage of rtl/ | at least 90% each | 99.4% lines, 98.1% branches; 3 unreachable cover points listed | `make coverage` |
-| Murphi ordering models | no error | 147,153 and 205,572 states, no error | `make model` |
+| Murphi ordering models | no error | admission 252,093 and 205,796 states (three entries), no error | `make model` |
 | CI time | aim of 30 minutes | 25.0 minutes | `make ci` |
 | Whole-design synthesis, ASAP7 | reported | 1,029,552 cells, 130,480 flops, 135,097 um2 and 138 macros | `make synth` |
 | Setup at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -246.4 ps on 391 endpoints, input to register +182.9 ps, register to output +547.8 ps, from i_rst_n -984.0 ps, missed (known issue) | `make synth` |
@@ -207,6 +207,7 @@ analysis of each.
 | QoS service bound with debt | limit | proved only at reduced widths, and the top-level tests run with the age cap on |
 | make formal under load | limit | three proofs can pass the 720 s limit at a load above 40 |
 | Row exactly-once liveness | bounded proof | fv_row_gen_live is a BMC of depth 48 |
+| Admission model run time | limit | the admission run takes about 230 s of its 300 s limit with two verifier threads, and its three-entry run leaves out the steps between a row's choice and its start |
 | Formal planted fault F15 | weakness | fv_qos does not catch client heads stopped at all times, because its harness assumes a watched client head is eligible |
 | Planted faults of the row choice | weakness | no row of the table targets the aged-row token, block order or return-space gate |
 | M56 | waived | the drift round's registered-lookup check survives the maint testbench |
