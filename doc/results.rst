@@ -71,7 +71,7 @@ same results in short.
      - ``make test-top`` (shares_8422_rows)
    * - Shares at 8/4/2/2, half RD_row and half 64-byte reads
      - each within 5% of its weight share
-     - window 0: 0.4393/0.2797/0.1404/0.1406 at 1.944 beats per cycle, port 0 between 0.4368 and 0.4412 over 11 windows (seed 213); missed after three attempts (known issue)
+     - window 0: 0.4357/0.2820/0.1407/0.1417 at 1.949 beats per cycle, port 0 between 0.4275 and 0.4391 over 11 windows (seed 213); missed after three attempts (known issue)
      - ``make test-top`` (shares_8422_mix)
    * - Weight rewrite with rows queued, port 2 from weight 1 to 8
      - share rises
@@ -302,7 +302,7 @@ README lists each in one line.
      - Reason or figure
    * - Mixed row and column shares at 8/4/2/2 (shares_8422_mix)
      - failing test, missed after three attempts
-     - With half RD_row and half 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.437 to 0.441 of the data cycles over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.280, 0.140 and 0.140, at 1.944 to 1.947 beats per cycle (``make test-top``). The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.491). The cause in the mixed case was not traced
+     - With half RD_row and half 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.428 to 0.439 of the data cycles over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.280 to 0.286, 0.141 to 0.143 and 0.140 to 0.143, at 1.944 to 1.949 beats per cycle (``make test-top``). While a row read started at its choice, port 0 got 0.437 to 0.441 on the same seed. A row read now starts at its ACT A, and a 64-byte read of its ID and the port's next row read wait until then. The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.491). The cause in the mixed case was not traced
    * - Drift tracking under a pure write stream (train_drift_write_stream)
      - failing test
      - Tracking takes 1.062% of each pseudo-channel's data cycles with its turnarounds and commits (0.440% in bursts), against 1%. A round forces one write-to-read and one read-to-write turn (24 tCK) when its eight reads issue as one run, but the maintenance requester has weight 1, so its reads are admitted one per turn of the five requesters among the client writes, and the column scheduler issues them in more than one run in some rounds (32 tCK of turns per round on average). Handing over each streamed access in the grant cycle of the one before lowered the share from 1.100%. The other figures of the test pass (worst 1.62 taps, 0 errors, probe interval 3,067 cycles)

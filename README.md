@@ -146,7 +146,7 @@ were measured on the RTL their text names.
 | 64-byte reads against a one-VBA row stream | at most 600 cycles | worst 120 cycles | `make test-top` (row_one_vba_stream) |
 | Shares at 8/4/2/2, 64-byte reads | within 5% of weight share | worst relative error 0.64% over 11 windows | `make test-top` (shares_8422) |
 | Shares at 8/4/2/2, RD_row streams | within 5% of weight share | worst relative error 3.12%, port 0 0.486 to 0.491 | `make test-top` (shares_8422_rows) |
-| Shares at 8/4/2/2, half RD_row and half 64-byte reads | within 5% of weight share | port 0 0.437 to 0.441, missed (known issue) | `make test-top` (shares_8422_mix) |
+| Shares at 8/4/2/2, half RD_row and half 64-byte reads | within 5% of weight share | port 0 0.428 to 0.439, missed (known issue) | `make test-top` (shares_8422_mix) |
 | Shares at 8/4/2 while port 3 stalls RREADY | within 5% of the capped target shares 0.500/0.333/0.167 | worst relative error 0.48% over 6 windows | `make test-top` (rready_stall_rows) |
 | Weight rewrite with requests queued | share follows the new weight | 0.250 before, 0.499 after | `make test-top` (weight_rewrite_rows) |
 | 64-byte read after the B of a write to its block, row load | at most 600 cycles | worst 164 cycles | `make test-top` (write_read_load) |
@@ -195,7 +195,7 @@ analysis of each.
 
 | Item | Kind | Reason |
 |---|---|---|
-| shares_8422_mix | missed after three attempts | port 0 gets 0.437 to 0.441 against 0.475 with half RD_row and half 64-byte reads; cause not traced |
+| shares_8422_mix | missed after three attempts | port 0 gets 0.428 to 0.439 against 0.475 with half RD_row and half 64-byte reads (0.437 to 0.441 while a row read started at its choice); cause not traced |
 | row_overdue_claims | specification gap | a 64-byte read waits up to 1,201 cycles behind its own port's RD_row, which waits for a row entry and a refill; the specification's bound does not count such a row |
 | train_drift_write_stream | missed | 1.062% against 1%, because a round's reads are admitted one per turn among client writes |
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
