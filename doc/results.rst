@@ -71,7 +71,7 @@ same results in short.
      - ``make test-top`` (shares_8422_rows)
    * - Shares at 8/4/2/2, half RD_row and half 64-byte reads
      - each within 5% of its weight share
-     - window 0: 0.4393/0.2797/0.1404/0.1406 at 1.944 beats per cycle, port 0 between 0.4368 and 0.4412 over 11 windows (seed 213); missed after three attempts (known issue)
+     - window 0: 0.4357/0.2820/0.1407/0.1417 at 1.949 beats per cycle, port 0 between 0.4275 and 0.4391 over 11 windows (seed 213); missed after three attempts (known issue)
      - ``make test-top`` (shares_8422_mix)
    * - Column read of ID 1 behind two RD_row of ID 1 to one 4 KB block, beside column reads and RD_row of two ports on the block's VBA and column writes and a WR_row of a third to the block, 60 rounds at the reset refresh settings and 60 at a short T_REFIPB with REF_CTRL.cap 0
      - no read of an ID returns older data than an earlier read of that ID, and the column read issues after the last column command of the second row sequence
@@ -295,8 +295,8 @@ same results in short.
      - ``make synth`` (top cou_col_sched)
    * - Murphi ordering models
      - no error, every cover point reached
-     - admission with reads and writes of two IDs, return reservation with the column-read bypass and promotion, parked rows, the row choice order, the block order of a 4 KB block, VBA ownership, the aged-row token, a stalled R channel and training: 147,153 states in 165 s, and 205,572 states in 258 s with three RD_row entries, one verifier thread, no error, liveness proved, every cover point reached, all fourteen admission variants stop on their counterexamples; column scheduler: unchanged, 2,020,001 states in 72 s. The run failed because the variant col_sched_no_withdraw_stale gave no result within its 300 s limit (1,483 s in all)
-     - ``MURPHI_THREADS=1 make model``
+     - admission with reads and writes of two IDs, return reservation with the column-read bypass and promotion, parked rows, the row choice order, a row's choice, return and start as separate steps, the block order of a 4 KB block, VBA ownership, the aged-row token, a stalled R channel and training: 252,093 states in 226 s, and 205,796 states in 197 s with three RD_row entries and the choice and start in one step, two verifier threads, no error, liveness proved, every cover point reached, all sixteen admission variants stop on their counterexamples (``MURPHI_THREADS=2 dv/murphi/run.sh build/murphi admission``); column scheduler, from the earlier ``MURPHI_THREADS=1 make model``: unchanged, 2,020,001 states in 72 s, and that run failed because the variant col_sched_no_withdraw_stale gave no result within its 300 s limit
+     - ``make model``
 
 Known issues
 ============
@@ -314,7 +314,7 @@ README lists each in one line.
      - Reason or figure
    * - Mixed row and column shares at 8/4/2/2 (shares_8422_mix)
      - failing test, missed after three attempts
-     - With half RD_row and half 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.437 to 0.441 of the data cycles over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.280, 0.140 and 0.140, at 1.944 to 1.947 beats per cycle (``make test-top``). The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.491). The cause in the mixed case was not traced
+     - With half RD_row and half 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.428 to 0.439 of the data cycles over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.280 to 0.286, 0.141 to 0.143 and 0.140 to 0.143, at 1.944 to 1.949 beats per cycle (``make test-top``). While a row read started at its choice, port 0 got 0.437 to 0.441 on the same seed. A row read now starts at its ACT A, and a 64-byte read of its ID and the port's next row read wait until then. The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.491). The cause in the mixed case was not traced
    * - Drift tracking under a pure write stream (train_drift_write_stream)
      - failing test
      - Tracking takes 1.062% of each pseudo-channel's data cycles with its turnarounds and commits (0.440% in bursts), against 1%. A round forces one write-to-read and one read-to-write turn (24 tCK) when its eight reads issue as one run, but the maintenance requester has weight 1, so its reads are admitted one per turn of the five requesters among the client writes, and the column scheduler issues them in more than one run in some rounds (32 tCK of turns per round on average). Handing over each streamed access in the grant cycle of the one before lowered the share from 1.100%. The other figures of the test pass (worst 1.62 taps, 0 errors, probe interval 3,067 cycles)

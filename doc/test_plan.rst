@@ -58,7 +58,9 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     row_random, row_queue_full,               c_row_queue_drained
                                     axi_port/row_forms,
                                     row_gen/pipeline_rd,
-                                    row_gen/pipeline_wr, row_gen/same_vba
+                                    row_gen/pipeline_wr, row_gen/same_vba,
+                                    row_gen/clash_return,
+                                    row_gen/refresh_return
    Weighted admission and shares    shares_8422, shares_8422_rows,            c_credit_queue_full_head_held,
                                     shares_8422_mix, qos_arb/shares,          c_credit_reserved_entry_used
                                     qos_arb/channel_shares,
@@ -75,7 +77,8 @@ Unit tests are named unit/test, and top-level tests by their name alone.
    a queue entry in training
    Weight rewrite, requests queued  weight_rewrite, weight_rewrite_rows,      c_weight_rewrite_queued,
                                     weight_rewrite_rows_mixed_id,             c_weight_rewrite_to_zero_queued
-                                    weight_rewrite_zero, qos_arb/reweight
+                                    weight_rewrite_zero, qos_arb/reweight,
+                                    row_gen/weight_lower
    VBA ownership and block order    row_starve_mirror, row_one_vba_stream,    c_excl_col_head_owned,
                                     row_overdue_claims, row_claims_four_deep, c_excl_maint_head_owned,
                                     train_claim_vba7, train_claim_drift,      c_excl_two_heads_same_cycle,

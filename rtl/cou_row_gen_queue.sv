@@ -36,6 +36,10 @@ module cou_row_gen_queue
     output logic [NUM_ENTRIES-1:0] o_pick,
     output logic                   o_pick_first,
 
+    // ACT A of the chosen entry granted
+    input logic                   i_start_valid,
+    input logic [NUM_ENTRIES-1:0] i_start,
+
     // A chosen entry returned before its first activate
     input logic                   i_drop_valid,
     input logic [NUM_ENTRIES-1:0] i_drop,
@@ -168,9 +172,12 @@ module cou_row_gen_queue
   // ===========================================================================
   // Entry classes
   // ===========================================================================
-  // A client row read reserves its return space when it is first chosen, in
-  // its port's order, so only its port's oldest unstarted read may be chosen
-  // and only while the port can reserve. Once started it keeps its space.
+  // A client row read reserves its return space when it starts, at the
+  // grant of its ACT A, in its port's order. Only its port's oldest
+  // unstarted read may be chosen, and only while the port can reserve, so a
+  // chosen read that has not started keeps the port's younger rows out and
+  // a returned one needs the port's space again. Once started it keeps its
+  // space.
   // bound[e][j]: entry j is a row write of e's 4 KB block that e must
   // follow. A row write follows the older row writes of its block, and a row
   // read every row write of its block, because another port's write goes
@@ -195,7 +202,8 @@ module cou_row_gen_queue
       port_first[e] = client_rd[e] && !started_r[e] && !older_rd;
       can_reserve[e] = !client_rd[e] || started_r[e]
                     || (port_first[e] && i_rsv_ok[src_r[e][REQ_W-2:0]]);
-      promoted[e] = valid_r[e] && client_rd[e] && !started_r[e] && i_promote[src_r[e][REQ_W-2:0]];
+      promoted[e] = valid_r[e] && client_rd[e] && !started_r[e] && !chosen_r[e]
+                 && i_promote[src_r[e][REQ_W-2:0]];
       block_wait[e] = (|bound[e]) || adm_bound[e];
     end
   end
@@ -305,8 +313,11 @@ module cou_row_gen_queue
   // with a pick while no candidate has credit left, and each requester then
   // gains its weight again, keeping at most one round unused so that a port
   // that briefly had no row queued can catch up. A lowered weight clamps the
-  // credit at once. A requester without credit is picked free and the round
-  // goes on, because the credit cannot go below zero.
+  // credit at once. The clamp takes the weight from the input, which
+  // weight_r holds from the next cycle, so the stored credit never lies above
+  // two rounds of the weight that it is used with. A requester without
+  // credit is picked free and the round goes on, because the credit cannot
+  // go below zero.
   always_comb begin
     pick_src = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
@@ -318,7 +329,7 @@ module cou_row_gen_queue
     for (int r = 0; r < NUM_REQS; r++) begin
       credit_t topped;
       credit_t limit;
-      limit = {weight_r[r], 1'b0};
+      limit = {i_weight[r], 1'b0};
       topped = credit_r[r] + credit_t'(weight_r[r]);
       credit_nxt[r] = round_end ? topped : credit_r[r];
       if (credit_nxt[r] > limit) begin
@@ -370,10 +381,12 @@ module cou_row_gen_queue
             valid_r[e]  <= 1'b0;
             chosen_r[e] <= 1'b0;
           end else if (o_pick[e]) begin
-            chosen_r[e]  <= 1'b1;
-            started_r[e] <= 1'b1;
+            chosen_r[e] <= 1'b1;
           end else if (i_drop_valid && i_drop[e]) begin
             chosen_r[e] <= 1'b0;
+          end
+          if (i_start_valid && i_start[e]) begin
+            started_r[e] <= 1'b1;
           end
           if (valid_r[e] && !chosen_r[e] && can_reserve[e] && (wait_r[e] != '1)) begin
             wait_r[e] <= wait_r[e] + 1'b1;

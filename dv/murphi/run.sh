@@ -123,10 +123,19 @@ admission=$here/admission.m
 check admission "$admission" stuck pass || status=1
 
 # The same rules with three RD_row entries per pseudo-channel, which lets a
-# port hold two unstarted rows beside another port's row
-if variant "$admission" admission_three_entries all RD_ENTRIES=3; then
-  check admission_three_entries "$build/admission_three_entries.m" stuck pass || status=1
+# port hold two unstarted rows beside another port's row. To keep the run
+# within the limit a row starts in the step that chooses it and no choice
+# is returned. The two-entry run covers the steps between.
+# No chosen row waits for its start there, so the cover of a 64-byte read
+# waiting for one is removed.
+three=$build/admission_three_entries.m
+if variant "$admission" admission_three_entries all RD_ENTRIES=3 REFRESH_RETURNS CLASH_RETURNS \
+  SPLIT_START \
+  && sed -i '/^cover "column read of its ID waits for a chosen RD_row"/,/^  end end;/d' "$three" \
+  && ! grep -q 'waits for a chosen RD_row' "$three"; then
+  check admission_three_entries "$three" stuck pass || status=1
 else
+  echo "FAIL  admission_three_entries: variant not built"
   status=1
 fi
 
@@ -134,6 +143,8 @@ fi
 # architecture first stated it, and must stop on its counterexample. Stalls
 # and training are turned off where the counterexample does not need them,
 # because stuck detection fires only once both one-shot events have been used.
+# Returned choices are turned off where a return would stop the run on
+# another check first.
 # A numeric setting widens a check that would otherwise stop the run first,
 # or adds the row entry that the counterexample needs.
 run_variant() {
@@ -147,7 +158,7 @@ run_variant() {
 }
 
 run_variant admission_plan deadlock 0 ORDER_ACROSS_PCS UNCHOSEN_FREE HEAD_BLOCKS_CHOICE \
-  STALL TRAINING
+  STALL TRAINING REFRESH_RETURNS CLASH_RETURNS
 run_variant admission_no_stuck_row_passed deadlock 3 STUCK_ROW_PASSED TRAINING \
   BEHIND_ROW_WAITS=8
 run_variant admission_no_token_needs_space deadlock 2 TOKEN_NEEDS_SPACE TRAINING
@@ -162,11 +173,16 @@ run_variant admission_no_promotion 'read behind its rows' 6 PROMOTE STALL TRAINI
 run_variant admission_same_id_promotion_only 'read behind its rows' 6 PROMOTE_OLDER \
   STALL TRAINING RD_ENTRIES=3
 run_variant admission_writes_wait_for_rows deadlock 7 OTHER_WRITES_FIRST TRAINING
-run_variant admission_own_row_write_at_choice deadlock 8 OWN_WRITES_WAIT STALL TRAINING
+run_variant admission_own_row_write_at_choice deadlock 8 OWN_WRITES_WAIT STALL TRAINING \
+  BEHIND_ROW_WAITS=8
 run_variant admission_token_in_training deadlock 2 TRAIN_DROPS_TOKEN
 run_variant admission_no_row_block_order 'row read misses a write' 8 ROW_BLOCK_ORDER \
   STALL TRAINING
 run_variant admission_no_column_block_order deadlock 8 COLUMN_BLOCK_ORDER STALL TRAINING
+run_variant admission_start_at_choice_clash 'later read of an ID returns older data' 9 \
+  START_AT_ACT REFRESH_RETURNS STALL TRAINING
+run_variant admission_start_at_choice_refresh 'later read of an ID returns older data' 9 \
+  START_AT_ACT CLASH_RETURNS STALL TRAINING
 
 fi
 

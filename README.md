@@ -149,7 +149,7 @@ were measured on the RTL their text names.
 | 64-byte reads against a one-VBA row stream | at most 600 cycles | worst 120 cycles | `make test-top` (row_one_vba_stream) |
 | Shares at 8/4/2/2, 64-byte reads | within 5% of weight share | worst relative error 0.64% over 11 windows | `make test-top` (shares_8422) |
 | Shares at 8/4/2/2, RD_row streams | within 5% of weight share | worst relative error 3.12%, port 0 0.486 to 0.491 | `make test-top` (shares_8422_rows) |
-| Shares at 8/4/2/2, half RD_row and half 64-byte reads | within 5% of weight share | port 0 0.437 to 0.441, missed (known issue) | `make test-top` (shares_8422_mix) |
+| Shares at 8/4/2/2, half RD_row and half 64-byte reads | within 5% of weight share | port 0 0.428 to 0.439, missed (known issue) | `make test-top` (shares_8422_mix) |
 | Shares at 8/4/2 while port 3 stalls RREADY | within 5% of the capped target shares 0.500/0.333/0.167 | worst relative error 0.48% over 6 windows | `make test-top` (rready_stall_rows) |
 | Weight rewrite with requests queued | share follows the new weight | 0.250 before, 0.499 after | `make test-top` (weight_rewrite_rows) |
 | 64-byte read after the B of a write to its block, row load | at most 600 cycles | worst 164 cycles | `make test-top` (write_read_load) |
@@ -176,7 +176,7 @@ were measured on the RTL their text names.
 | SymbiYosys proofs, six properties of the requirements | proved at small sizes | 16 of 16 proofs; depths in doc/formal.rst | `make formal` |
 | Planted faults (deliberate test bugs, 52 rows) | every one caught, at most two waived | 50 killed, M37 proved equivalent, M56 waived | `make mutants-ci` |
 | Line and branch coverage of rtl/ | at least 90% each | 99.4% lines, 98.1% branches; 3 unreachable cover points listed | `make coverage` |
-| Murphi ordering models | no error | 147,153 and 205,572 states, no error | `make model` |
+| Murphi ordering models | no error | admission 252,093 and 205,796 states (three entries), no error | `make model` |
 | CI time | aim of 30 minutes | 25.0 minutes | `make ci` |
 | Whole-design synthesis, ASAP7 | reported | 1,029,552 cells, 130,480 flops, 135,097 um2 and 138 macros | `make synth` |
 | Setup at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -246.4 ps on 391 endpoints, input to register +182.9 ps, register to output +547.8 ps, from i_rst_n -984.0 ps, missed (known issue) | `make synth` |
@@ -198,7 +198,7 @@ analysis of each.
 
 | Item | Kind | Reason |
 |---|---|---|
-| shares_8422_mix | missed after three attempts | port 0 gets 0.437 to 0.441 against 0.475 with half RD_row and half 64-byte reads; cause not traced |
+| shares_8422_mix | missed after three attempts | port 0 gets 0.428 to 0.439 against 0.475 with half RD_row and half 64-byte reads (0.437 to 0.441 while a row read started at its choice); cause not traced |
 | row_overdue_claims | specification gap | a 64-byte read waits up to 1,201 cycles behind its own port's RD_row, which waits for a row entry and a refill; the specification's bound does not count such a row |
 | train_drift_write_stream | missed | 1.062% against 1%, because a round's reads are admitted one per turn among client writes |
 | row_choice_return | failing test | the column read of ID 1 issues its RD before the second RD_row of ID 1 has run and returns older data than that row read, or the second RD_row of ID 1 returns older data than the first |
@@ -213,6 +213,7 @@ analysis of each.
 | QoS service bound with debt | limit | proved only at reduced widths, and the top-level tests run with the age cap on |
 | make formal under load | limit | three proofs can pass the 720 s limit at a load above 40 |
 | Row exactly-once liveness | bounded proof | fv_row_gen_live is a BMC of depth 48 |
+| Admission model run time | limit | the admission run takes about 230 s of its 300 s limit with two verifier threads, and its three-entry run leaves out the steps between a row's choice and its start |
 | Formal planted fault F15 | weakness | fv_qos does not catch client heads stopped at all times, because its harness assumes a watched client head is eligible |
 | Planted faults of the row choice | weakness | no row of the table targets the aged-row token, block order or return-space gate |
 | M56 | waived | the drift round's registered-lookup check survives the maint testbench |
