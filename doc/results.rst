@@ -79,11 +79,11 @@ same results in short.
      - ``make test-top`` (row_choice_return)
    * - Mixed row and column traffic of every burst kind over eight 4 KB blocks at weights 8/3/2/0/2, QOS_QUANTUM 255, QOS_DEFICIT_CAP 3492, the reservations 0x906/0x50F/0x000/0x80B/0x309, random valid and ready delays, 200,000 cycles
      - no pseudo-channel stops, data checked
-     - with QOS_AGE_CAP 1386 a_pc_progress fires at cycles 141,037 and 8,660 (seeds 301, 302); with QOS_AGE_CAP 0 and refresh_en 0 at cycle 58,391 (seed 305), and with assertions off both pseudo-channels issue no command from cycle 197,495 to the end, over 43,000 cycles (seed 302); seeds 303 and 304 of the first setting and 301, 303, 304 and 306 of the second run without a stop (known issue)
+     - no stop: the longest gap in commands with bursts waiting was 376 cycles at QOS_AGE_CAP 1386 (seeds 301, 302) and 693 cycles at QOS_AGE_CAP 0 with refresh_en 0 (seeds 305, and 302 with assertions off), every burst answered and the data checked. Before background heads were admitted past weighted heads short of space, a_pc_progress fired in seeds 301, 302 and 305 and both pseudo-channels stopped for over 43,000 cycles in seed 302 with assertions off
      - ``make test-top`` (background_stop, background_stop_quiet)
    * - Lone reads and writes of a port with no reservation while the other requesters reserve a whole queue, and training while the ports reserve the whole read queue
      - every requester admitted into an idle queue within 600 cycles, training within 160,000 cycles
-     - none of the lone reads and writes of ports 0 to 3 is answered within 600 cycles, and training is not done after 160,202 cycles (STATUS 0x6); with every reservation at its field maximum all are answered (known issue)
+     - every lone read and write answered within 600 cycles in all six settings (seed 303), and training done after 146,130 cycles (seed 304). Before a requester holding no entry could take a free one, none of the lone reads and writes of ports 0 to 3 was answered and training was not done after 160,202 cycles
      - ``make test-top`` (reserve_full_queue, reserve_full_train)
    * - Weight rewrite with rows queued, port 2 from weight 1 to 8
      - share rises
