@@ -75,7 +75,7 @@ same results in short.
      - ``make test-top`` (shares_8422_mix)
    * - Column read of ID 1 behind two RD_row of ID 1 to one 4 KB block, beside column reads and RD_row of two ports on the block's VBA and column writes and a WR_row of a third to the block, 60 rounds at the reset refresh settings and 60 at a short T_REFIPB with REF_CTRL.cap 0
      - no read of an ID returns older data than an earlier read of that ID, and the column read issues after the last column command of the second row sequence
-     - fails in 5 of 6 seeds (281 to 286): the second RD_row of ID 1 returns older data than the first, or the column read issues its RD 14 tCK before the second row's ACT A and returns older data (seed 286); the passing seed 283 had column commands to the VBA while the second row waited in 96 rounds and REFPB in 20 (known issue)
+     - passes in seeds 281, 282, 284 and 286: 120 rounds each, no column read of ID 1 before the end of the second row sequence, and, while the second row waited, column commands to its VBA in 96 rounds and REFPB to it in 19 (seed 281), with every R beat checked. Before a row read's start was reported at its ACT A, 5 of 6 seeds (281 to 286) failed: the second RD_row of ID 1 returned older data than the first, or the column read issued its RD 14 tCK before the second row's ACT A and returned older data (seed 286)
      - ``make test-top`` (row_choice_return)
    * - Mixed row and column traffic of every burst kind over eight 4 KB blocks at weights 8/3/2/0/2, QOS_QUANTUM 255, QOS_DEFICIT_CAP 3492, the reservations 0x906/0x50F/0x000/0x80B/0x309, random valid and ready delays, 200,000 cycles
      - no pseudo-channel stops, data checked

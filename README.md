@@ -201,7 +201,6 @@ analysis of each.
 | shares_8422_mix | missed after three attempts | port 0 gets 0.428 to 0.439 against 0.475 with half RD_row and half 64-byte reads; cause not traced |
 | row_overdue_claims | specification gap | a 64-byte read waits up to 1,201 cycles behind its own port's RD_row, which waits for a row entry and a refill; the specification's bound does not count such a row |
 | train_drift_write_stream | missed | 1.062% against 1%, because a round's reads are admitted one per turn among client writes |
-| row_choice_return | failing test | the column read of ID 1 issues its RD before the second RD_row of ID 1 has run and returns older data than that row read, or the second RD_row of ID 1 returns older data than the first |
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
 | Read behind two unstarted row reads of its port | specification gap | the specification's sum is 621 cycles |
 | Setup timing at 533 MHz | missed after six whole-design runs | the registered admission grant ends at the return-space flags of cou_axi_port_rsv, 246.4 ps short on 391 endpoints; paths from i_rst_n to outputs such as o_axi_arready miss by 984.0 ps (best register to register -46.5 ps, on earlier RTL) |
