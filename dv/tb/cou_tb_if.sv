@@ -11,6 +11,9 @@ interface cou_sys_if;
   logic rst_n;
   logic prst_n;
   logic irq;
+
+  // APB clock period in ps, read at every rising edge
+  int unsigned pclk_ps;
 endinterface
 
 // =============================================================================

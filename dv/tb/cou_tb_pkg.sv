@@ -42,6 +42,8 @@
 //
 // cou_dram_model (env.dram[pc])
 //   set_timing(name, value)                      mirror a timing register write (T_RRDS .. RD_LAT)
+//   begin_timing_write(name, value)              the write is under way: intervals that start now
+//                                                are held to the lower of the old and new values
 //   get_timing(name)                             current value of the copy
 //   core_reset()                                 restore the timing defaults (env calls it)
 //   peek(bank, row, col) poke(bank, row, col, d) raw 576-bit burst
@@ -82,7 +84,9 @@
 //   set_watchdog(max_cycles)                     fail when the test runs max_cycles more cycles
 //   set_progress_timeout(n)                      fail after n cycles with no R or B while busy
 //   set_timing(name, value)                      set_timing on both device models
-//   program_timing(name, value)                  APB write of the register and set_timing
+//   program_timing(name, value)                  APB write of the register and set_timing, with
+//                                                begin_timing_write for the time of the transfer
+//   set_pclk_period(ps)                          APB clock period from its next rising edge
 //   error(msg) info(msg) errors()                count and print an error, print, count so far
 //   final_check()                                end-of-test checks and observer hooks
 //
@@ -1210,6 +1214,20 @@ package cou_tb_pkg;
       end
     endfunction
 
+    // A write takes effect in the core at some cycle between the APB setup
+    // phase and PREADY, so an interval that starts in between may use either
+    // value. The lower one is kept until set_timing gives the new value.
+    function void begin_timing_write(string tname, int unsigned value);
+      int k = timing_index(tname);
+      int unsigned masked;
+      if (k < 0) begin
+        err($sformatf("begin_timing_write: unknown timing register '%s'", tname));
+        return;
+      end
+      masked = value & timing_mask(k);
+      if (masked < tm.value[k]) tm.value[k] = masked;
+    endfunction
+
     function int unsigned get_timing(string tname);
       int k = timing_index(tname);
       if (k < 0) return 0;
@@ -1408,7 +1426,7 @@ package cou_tb_pkg;
           if (open[b] && (kind == CMD_RDA || kind == CMD_WRA)) begin
             longint at = (kind == CMD_RDA) ? t + tm.t(TM_RTP)
                                            : t + tm.t(TM_WL) + 2 + tm.t(TM_WR);
-            if (act_time[b] + tm.t(TM_RAS) > at) at = act_time[b] + tm.t(TM_RAS);
+            if (due_ras[b] > at) at = due_ras[b];
             close_bank(b, at);
             ap_pending[b] = 1;
             ap_time[b] = at;
@@ -1643,10 +1661,15 @@ package cou_tb_pkg;
         error($sformatf("program_timing: unknown timing register '%s'", name));
         return;
       end
+      foreach (dram[pc]) dram[pc].begin_timing_write(name, value);
       apb.write(timing_addr(k), value, slverr);
       if (slverr) error($sformatf("program_timing: write of %s got PSLVERR", name));
       set_timing(name, value);
     endtask
+
+    function void set_pclk_period(int unsigned ps);
+      sys.pclk_ps = ps;
+    endfunction
 
     task wait_cycles(longint n);
       repeat (n) @(posedge sys.clk);

@@ -12,9 +12,9 @@ module tb_top;
   // ===========================================================================
   // Clocks
   // ===========================================================================
-  localparam realtime CLK_HALF  = 938ps;
-  localparam realtime PCLK_HALF = 5000ps;
-  localparam realtime PCLK_SKEW = 3217ps;
+  localparam realtime     CLK_HALF    = 938ps;
+  localparam int unsigned PCLK_PERIOD = 10000;
+  localparam realtime     PCLK_SKEW   = 3217ps;
 
   cou_sys_if sys ();
 
@@ -23,11 +23,19 @@ module tb_top;
     forever #(CLK_HALF) sys.clk = ~sys.clk;
   end
 
-  // The APB clock is asynchronous to the core clock
+  // The APB clock is asynchronous to the core clock. +PCLK_PS sets its
+  // period, and a test may change sys.pclk_ps while it runs.
   initial begin
-    sys.pclk = 1'b0;
+    int unsigned period = PCLK_PERIOD;
+    void'($value$plusargs("PCLK_PS=%d", period));
+    sys.pclk_ps = period;
+    sys.pclk    = 1'b0;
     #(PCLK_SKEW);
-    forever #(PCLK_HALF) sys.pclk = ~sys.pclk;
+    forever begin
+      int unsigned high = sys.pclk_ps / 2;
+      #((sys.pclk_ps - high) * 1ps) sys.pclk = 1'b1;
+      #(high * 1ps) sys.pclk = 1'b0;
+    end
   end
 
   // ===========================================================================
