@@ -61,6 +61,9 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     row_gen/pipeline_wr, row_gen/same_vba
    Weighted admission and shares    shares_8422, shares_8422_rows,            c_credit_queue_full_head_held,
                                     shares_8422_mix, qos_arb/shares,          c_credit_reserved_entry_used
+                                    shares_8422_rows_random,
+                                    shares_8422_rows_one_id,
+                                    shares_8422_mix_random,
                                     qos_arb/channel_shares,
                                     qos_arb/reserve, qos_arb/age_charge,
                                     row_gen/choice_cycle
@@ -70,7 +73,8 @@ Unit tests are named unit/test, and top-level tests by their name alone.
    a queue entry in training
    Weight rewrite, requests queued  weight_rewrite, weight_rewrite_rows,      c_weight_rewrite_queued,
                                     weight_rewrite_rows_mixed_id,             c_weight_rewrite_to_zero_queued
-                                    weight_rewrite_zero, qos_arb/reweight
+                                    weight_rewrite_zero, qos_arb/reweight,
+                                    weight_lower_rows
    VBA ownership and block order    row_starve_mirror, row_one_vba_stream,    c_excl_col_head_owned,
                                     row_overdue_claims, row_claims_four_deep, c_excl_maint_head_owned,
                                     train_claim_vba7, train_claim_drift,      c_excl_two_heads_same_cycle,
@@ -131,8 +135,12 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     train_reset_drift,                        c_access_first_cycle_after_reset,
                                     refresh_core_reset                        c_refresh_sweep_after_reset
    APB and register file            regs_reset_values, apb_reset_traffic,     c_apb_slverr_core_reset
+                                    apb_core_reset_read,
+                                    apb_core_reset_write,
                                     regs/bridge, regs/apb_reset,
                                     regs/core_reset
+   Timing writes under traffic      timing_rewrite_live                       (design assertions of the timing
+                                                                              tracker)
    Training                         train_center, train_error,                (line and branch coverage)
                                     maint/train, maint/train_fail
    ================================ ========================================= ===================================

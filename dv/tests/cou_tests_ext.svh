@@ -13,6 +13,9 @@
 `include "test_row_stream.svh"
 `include "cou_tests_train.svh"
 `include "cou_tests_row.svh"
+`include "test_ext_apb_reset.svh"
+`include "test_ext_live.svh"
+`include "test_ext_row_shares.svh"
 
 task automatic run_test_ext(cou_env env, string name, output bit found);
   found = 1;
@@ -31,6 +34,13 @@ task automatic run_test_ext(cou_env env, string name, output bit found);
     "write_read_load":          test_ext_write_read_load(env);
     "read_behind_write_stream": test_ext_read_behind_write_stream(env);
     "read_stream_bw":           test_ext_read_stream_bw(env);
+    "apb_core_reset_read":      test_apb_core_reset_read(env);
+    "apb_core_reset_write":     test_apb_core_reset_write(env);
+    "timing_rewrite_live":      test_ext_timing_rewrite(env);
+    "weight_lower_rows":        test_ext_weight_lower_rows(env);
+    "shares_8422_rows_random":  test_ext_shares_rows_random(env);
+    "shares_8422_rows_one_id":  test_ext_shares_rows_one_id(env);
+    "shares_8422_mix_random":   test_ext_shares_mix_random(env);
 `endif
     default: begin
       run_test_row(env, name, found);
