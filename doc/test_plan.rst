@@ -141,6 +141,8 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     regs/core_reset
    Timing writes under traffic      timing_rewrite_live                       (design assertions of the timing
                                                                               tracker)
+   First drift rounds after         train_drift_first                         (none)
+   DRIFT_PERIOD is set
    Training                         train_center, train_error,                (line and branch coverage)
                                     maint/train, maint/train_fail
    ================================ ========================================= ===================================

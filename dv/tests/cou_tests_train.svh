@@ -8,6 +8,7 @@
 `include "test_train_drift.svh"
 `include "test_train_one_vba.svh"
 `include "test_train_token.svh"
+`include "test_train_drift_first.svh"
 
 task automatic run_test_train(cou_env env, string name, output bit found);
   found = 1;
@@ -31,6 +32,7 @@ task automatic run_test_train(cou_env env, string name, output bit found);
     "train_drift_write_stream": test_train_drift_write_stream(env);
     "train_drift_turn_stream": test_train_drift_turn_stream(env);
     "train_token_drop":    test_train_token_drop(env);
+    "train_drift_first":   test_train_drift_first(env);
 `endif
     default:               found = 0;
   endcase

@@ -200,6 +200,7 @@ analysis of each.
 | apb_core_reset_read, apb_core_reset_write | failing test | an APB transfer met by a core reset can complete inside the reset with OKAY and PRDATA 0, rather than after it |
 | timing_rewrite_live | failing test | a_group_now, a_channel_now and a_bank_now fire after a live write of T_CCDS, T_CCDL, T_RTP or T_RTW under traffic |
 | weight_lower_rows | failing test | a_credit_limit fires when a weight is lowered with rows queued |
+| train_drift_first | failing test | PC1's first drift round starts with PC0's when DRIFT_PERIOD is written from 0, not half a period later |
 | row_overdue_claims | specification gap | a 64-byte read waits up to 1,201 cycles behind its own port's RD_row, which waits for a row entry and a refill; the specification's bound does not count such a row |
 | train_drift_write_stream | missed | 1.062% against 1%, because a round's reads are admitted one per turn among client writes |
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
