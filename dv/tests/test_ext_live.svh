@@ -108,7 +108,7 @@ task automatic test_ext_timing_rewrite(cou_env env);
   row_traffic gen;
   test_flag   done = new();
   string      which = "all";
-  int         per_port = 150;
+  int         per_port = 400;
   int         ccds = 2;
   int         ccdl = 4;
   int         rtp = 8;
@@ -192,13 +192,15 @@ endtask
 // =============================================================================
 // weight_lower_rows
 // =============================================================================
-// Every port keeps four RD_row queued on random VBAs of both pseudo-channels
-// at weight 1. QOS_WEIGHT1 is written to +WEIGHT_FROM (8 by default) and a
-// window measured, then lowered to +WEIGHT_TO (3 by default) and raised back
-// eight times, 300 to 500 cycles apart, and finally lowered again for a
-// second window. Every burst must finish with its data checked, and port 1's
-// share must follow the new weight: lower than before, and closer to its
-// target share at the new weights.
+// Every port keeps four RD_row queued on random VBAs of both pseudo-channels,
+// ports 0, 2 and 3 at weight 2. QOS_WEIGHT1 is written to +WEIGHT_FROM (8 by
+// default) and a window measured, then lowered to +WEIGHT_TO (3 by default)
+// and raised back eight times, 300 to 500 cycles apart, and finally lowered
+// again for a second window. The other ports' weight of 2 keeps port 1's
+// target share below the one-half cap of a reading port at weight 3, so the
+// target falls with every lowering. Every burst must finish with its data
+// checked, and port 1's share must follow the new weight: lower than before,
+// and closer to its target share at the new weights.
 task automatic test_ext_weight_lower_rows(cou_env env);
   localparam longint WARMUP  = 3000;
   localparam longint WINDOW  = 20000;
@@ -206,7 +208,7 @@ task automatic test_ext_weight_lower_rows(cou_env env);
   localparam int     PORT    = 1;
   int          from = 8;
   int          to = 3;
-  int          weights[4] = '{1, 1, 1, 1};
+  int          weights[4] = '{2, 1, 2, 2};
   bit          every_port[4] = '{default: 1'b1};
   real         target_from[4];
   real         target_to[4];
@@ -225,7 +227,7 @@ task automatic test_ext_weight_lower_rows(cou_env env);
 
   for (int p = 0; p < 4; p++) begin
     ext_row_feed f = new(p, 1500 + 4 * p);
-    reg_write(env, cou_ref_model::REG_QOS_WEIGHT + 12'(4 * p), 32'd1);
+    reg_write(env, cou_ref_model::REG_QOS_WEIGHT + 12'(4 * p), weights[p]);
     f.depth = 4;
     f.preload(env);
     feeds.push_back(f);
@@ -239,7 +241,7 @@ task automatic test_ext_weight_lower_rows(cou_env env);
   reg_write(env, weight_reg, from);
   ext_window(env, WINDOW, beats);
   ext_shares(beats, earlier, total);
-  $display("WEIGHT_LOWER_ROWS weights 1/%0d/1/1 (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, %.3f beats per cycle",
+  $display("WEIGHT_LOWER_ROWS weights 2/%0d/2/2 (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, %.3f beats per cycle",
            from, WINDOW, earlier[0], earlier[1], earlier[2], earlier[3], real'(total) / real'(WINDOW));
 
   // Lowering writes with rows queued
@@ -255,7 +257,7 @@ task automatic test_ext_weight_lower_rows(cou_env env);
   reg_write(env, weight_reg, to);
   ext_window(env, WINDOW, beats);
   ext_shares(beats, later, total);
-  $display("WEIGHT_LOWER_ROWS weights 1/%0d/1/1 (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, %.3f beats per cycle, port 1 share %.4f at weight %0d (target %.4f) and %.4f at weight %0d (target %.4f)",
+  $display("WEIGHT_LOWER_ROWS weights 2/%0d/2/2 (%0d cycles): port0 %.4f port1 %.4f port2 %.4f port3 %.4f, %.3f beats per cycle, port 1 share %.4f at weight %0d (target %.4f) and %.4f at weight %0d (target %.4f)",
            to, WINDOW, later[0], later[1], later[2], later[3], real'(total) / real'(WINDOW), earlier[PORT], from,
            target_from[PORT], later[PORT], to, target_to[PORT]);
   if (!(later[PORT] < earlier[PORT])) begin
