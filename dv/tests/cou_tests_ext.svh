@@ -14,6 +14,9 @@
 `include "cou_tests_train.svh"
 `include "cou_tests_row.svh"
 `include "test_ext_stop.svh"
+`include "test_ext_apb_reset.svh"
+`include "test_ext_live.svh"
+`include "test_ext_row_shares.svh"
 
 task automatic run_test_ext(cou_env env, string name, output bit found);
   found = 1;
@@ -36,6 +39,13 @@ task automatic run_test_ext(cou_env env, string name, output bit found);
     "background_stop_quiet":    test_ext_background_stop_quiet(env);
     "reserve_full_queue":       test_ext_reserve_full_queue(env);
     "reserve_full_train":       test_ext_reserve_full_train(env);
+    "apb_core_reset_read":      test_apb_core_reset_read(env);
+    "apb_core_reset_write":     test_apb_core_reset_write(env);
+    "timing_rewrite_live":      test_ext_timing_rewrite(env);
+    "weight_lower_rows":        test_ext_weight_lower_rows(env);
+    "shares_8422_rows_random":  test_ext_shares_rows_random(env);
+    "shares_8422_rows_one_id":  test_ext_shares_rows_one_id(env);
+    "shares_8422_mix_random":   test_ext_shares_mix_random(env);
 `endif
     default: begin
       run_test_row(env, name, found);
