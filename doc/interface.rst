@@ -1778,9 +1778,9 @@ undone by the reset, or, if it reached the core only after the reset, with
 OKAY and its effect kept. PREADY stays low while the transfer waits for the
 reset to end. A transfer counts as in flight until the core domain has
 withdrawn its acknowledge. One whose acknowledge was withdrawn before the
-reset began has been carried out and can still complete, with OKAY, during
-the first cycles of the reset, because the APB domain sees the acknowledge
-fall only a few i_pclk cycles later.
+reset began has been carried out and can still complete, with OKAY and the
+response of the access, within four i_pclk cycles of the start of the reset,
+because the APB domain sees the acknowledge fall only that much later.
 
 APB reset alone
 ---------------
