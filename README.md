@@ -201,9 +201,6 @@ analysis of each.
 | shares_8422_mix | missed after three attempts | port 0 gets 0.428 to 0.439 against 0.475 with half RD_row and half 64-byte reads; cause not traced |
 | shares_8422_rows_random, shares_8422_rows_one_id, shares_8422_mix_random | missed | RD_row to random blocks give 0.429/0.285/0.143/0.143, one ID per port 0.334/0.333/0.167/0.167, and one RD_row per eight 8-beat reads 0.270/0.246/0.242/0.242 against 0.500/0.250/0.125/0.125 |
 | apb_core_reset_read, apb_core_reset_write | failing test | an APB transfer met by a core reset can complete inside the reset with OKAY and PRDATA 0, rather than after it |
-| timing_rewrite_live | failing test | a_group_now, a_channel_now and a_bank_now fire after a live write of T_CCDS, T_CCDL, T_RTP or T_RTW under traffic |
-| weight_lower_rows | failing test | a_credit_limit fires when a weight is lowered with rows queued |
-| train_drift_first | failing test | PC1's first drift round starts with PC0's when DRIFT_PERIOD is written from 0, not half a period later |
 | row_overdue_claims | specification gap | a 64-byte read waits up to 1,201 cycles behind its own port's RD_row, which waits for a row entry and a refill; the specification's bound does not count such a row |
 | train_drift_write_stream | missed | 1.062% against 1%, because a round's reads are admitted one per turn among client writes |
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
