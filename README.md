@@ -152,6 +152,10 @@ were measured on the RTL their text names.
 | Shares at 8/4/2/2, half RD_row and half 64-byte reads | within 5% of weight share | port 0 0.428 to 0.439, missed (known issue) | `make test-top` (shares_8422_mix) |
 | Shares at 8/4/2 while port 3 stalls RREADY | within 5% of the capped target shares 0.500/0.333/0.167 | worst relative error 0.48% over 6 windows | `make test-top` (rready_stall_rows) |
 | Weight rewrite with requests queued | share follows the new weight | 0.250 before, 0.499 after | `make test-top` (weight_rewrite_rows) |
+| Shares at 8/4/2/2, RD_row to random blocks, IDs 0 to 3 | within 5% of weight share | 0.419/0.289/0.146/0.146, missed (known issue) | `make test-top` (shares_8422_rows_random) |
+| Shares at 8/4/2/2, RD_row with one ID per port | within 5% of weight share | 0.333/0.333/0.167/0.167, missed (known issue) | `make test-top` (shares_8422_rows_one_id) |
+| Shares at 8/4/2/2, one RD_row per eight 8-beat reads to random blocks | within 5% of weight share | 0.278/0.261/0.232/0.228, missed (known issue) | `make test-top` (shares_8422_mix_random) |
+| Weight lowered with rows queued, 8 to 3, 8 to 2 and 1 to 0 | share falls toward the new target, assertions on | 0.406 to 0.351 (target 0.333), 0.403 to 0.269 (0.250), 0.145 to 0.083 (0) | `make test-top` (weight_lower_rows) |
 | 64-byte read after the B of a write to its block, row load | at most 600 cycles | worst 164 cycles | `make test-top` (write_read_load) |
 | 64-byte reads behind three write streams | at most 600 cycles | worst 325 cycles | `make test-top` (read_behind_write_stream) |
 | Urgent write to its command | at most 235 cycles (specification) | worst 61 cycles | `make test-top` (full_queues, read_behind_write_stream) |
@@ -163,6 +167,11 @@ were measured on the RTL their text names.
 | Admission model counterexamples (crossed IDs, stalled R) | no deadlock, R in ID order | 12 rounds, 7,032 beats checked, 0 errors | `make test-top` (row_adm_crossed) |
 | Stalled R channel beside other ports' reads, writes and training | read within 600, writes done, training finishes | read 63 cycles, writes done, training 139,089 cycles | `make test-top` (rready_stall_others) |
 | Aged-row token dropped at train_start | the free token goes to the earliest aged row after training | that row starts first (ACT A +10 cycles, old holder +95) | `make test-top` (train_token_drop) |
+| Column read of an ID behind two RD_row of that ID whose choice can be returned | no read returns older data than an earlier read of its ID | 0 of 480 rounds with the read ahead of the row, every beat checked | `make test-top` (row_choice_return) |
+| Weight-0 port beside rows and mixed traffic at 8/3/2/0/2, 200,000 cycles | no pseudo-channel stops | longest gap with bursts waiting 376 cycles, 693 at QOS_AGE_CAP 0 and refresh off | `make test-top` (background_stop, background_stop_quiet) |
+| Reservations adding up to a whole queue | lone access answered, training finishes | every lone read and write within 600 cycles, training in 146,130 cycles | `make test-top` (reserve_full_queue, reserve_full_train) |
+| Timing registers rewritten under traffic, assertions on | no interval broken, data checked | 67 to 76 writes per run, 0 errors | `make test-top` (timing_rewrite_live) |
+| First drift rounds after DRIFT_PERIOD is set from 0 | PC1 half a period after PC0 | 1,000 cycles after PC0 at a period of 2,000 | `make test-top` (train_drift_first) |
 | Core reset under row traffic, access in the first cycle after it | accepted and completed | all three accepted in the first cycle, data checked | `make test-top` (reset_mid_row_stream) |
 | Training, every bit centered | within one tap of the true center | worst 0.99 taps, 20 of 20 seeds | `make test-top` (train_center) |
 | Training time | at most 160,000 cycles (specification) | 139,633 cycles | `make test-top` (train_center) |
@@ -199,7 +208,7 @@ analysis of each.
 | Item | Kind | Reason |
 |---|---|---|
 | shares_8422_mix | missed after three attempts | port 0 gets 0.428 to 0.439 against 0.475 with half RD_row and half 64-byte reads; cause not traced |
-| shares_8422_rows_random, shares_8422_rows_one_id, shares_8422_mix_random | missed | RD_row to random blocks give 0.429/0.285/0.143/0.143, one ID per port 0.334/0.333/0.167/0.167, and one RD_row per eight 8-beat reads 0.270/0.246/0.242/0.242 against 0.500/0.250/0.125/0.125 |
+| shares_8422_rows_random, shares_8422_rows_one_id, shares_8422_mix_random | missed, cause traced in part | RD_row to random blocks give 0.419/0.289/0.146/0.146, one ID per port 0.333/0.333/0.167/0.167, and one RD_row per eight 8-beat reads 0.278/0.261/0.232/0.228 against 0.500/0.250/0.125/0.125; port 0's row heads wait on the per-ID order across pseudo-channels and the parked-row rule, so it holds about one of the four RD_row entries |
 | apb_core_reset_read, apb_core_reset_write | failing test | an APB transfer met by a core reset can complete inside the reset with OKAY and PRDATA 0, rather than after it |
 | row_overdue_claims | specification gap | a 64-byte read waits up to 1,201 cycles behind its own port's RD_row, which waits for a row entry and a refill; the specification's bound does not count such a row |
 | train_drift_write_stream | missed | 1.062% against 1%, because a round's reads are admitted one per turn among client writes |
