@@ -117,6 +117,26 @@ same results in short.
      - no deadlock, R in ID order, data checked, shares move toward the new target shares (0.167/0.500/0.167/0.167, port 1 capped at the half that its R channel carries)
      - every burst done with data checked (688 and 698 bursts of the ID over seeds 252 and 253); port 1 share 0.2513 to 0.2718 and 0.2509 to 0.2827 against a target share of 0.5000, summed distance of the four shares to the new target shares 0.497 to 0.456 and 0.498 to 0.435
      - ``make test-top`` (weight_rewrite_rows_mixed_id)
+   * - Shares at 8/4/2/2, every port keeping eight RD_row waiting on AR, each to a random pseudo-channel, VBA and row, IDs random in 0 to 3, one 100,000-cycle window after 5,000 cycles
+     - each within 5% of its weight share
+     - 0.4193/0.2894/0.1458/0.1455 at 1.883 R beats per cycle (seed 412); missed (known issue)
+     - ``make test-top`` (shares_8422_rows_random)
+   * - Shares at 8/4/2/2, RD_row with one ID per port, rows alternating between the pseudo-channels
+     - each within 5% of its weight share
+     - 0.3331/0.3334/0.1668/0.1668 at 1.995 R beats per cycle (seed 413); weights 8 and 4 get the same; missed (known issue)
+     - ``make test-top`` (shares_8422_rows_one_id)
+   * - Shares at 8/4/2/2, one RD_row per eight 8-beat column reads, random blocks, IDs random in 0 to 3
+     - each within 5% of its weight share
+     - 0.2780/0.2614/0.2322/0.2284 at 1.762 R beats per cycle (seed 414); missed (known issue)
+     - ``make test-top`` (shares_8422_mix_random)
+   * - Weight of port 1 lowered and raised eight times, 300 to 500 cycles apart, with four RD_row queued per port on random VBAs, design assertions on
+     - the share falls toward the new target share, data checked
+     - 8 to 3 at weights x/2/2/2: 0.4059 to 0.3505 (target 0.5000 and 0.3333); 8 to 2: 0.4029 to 0.2687 (0.5000 and 0.2500); 1 to 0: 0.1447 to 0.0828 (0.1429 and 0), the weight-0 port served while the weighted row heads wait for row entries (seeds 409 to 411)
+     - ``make test-top`` (weight_lower_rows)
+   * - Timing registers rewritten every 200 to 500 cycles under random row and column traffic (T_CCDS and T_CCDL within their relation, T_RTP 8 and 5, T_RTW 6, 3 and 8, and all together), design assertions on
+     - no command breaks the value that applied when its interval began, data checked
+     - 67 to 76 writes per run, 22 to 30 of them lowering a value, about 26,000 R beats checked per run, 0 device-model errors and no assertion (seeds 405 to 408)
+     - ``make test-top`` (timing_rewrite_live)
    * - Core reset in the middle of 8/4/2/2 RD_row streams with 64-byte reads, and a 64-byte read, a RD_row and a 64-byte write presented in the first cycle after the reset
      - each accepted in that cycle and completed with its data checked; no response from before the reset
      - all three accepted in the first cycle in both seeds; read 533, RD_row 624 and write B 399 cycles after the reset; exactly the 66 R beats and one B of the new bursts after the reset, with 32 and 38 stream rows abandoned
@@ -201,6 +221,10 @@ same results in short.
      - round abandoned with its results, no shadow committed by the tracker that the new rounds did not call for, checks as train_drift
      - seeds 1 and 2 (resets 96 and 39 cycles after a PC0 probe burst, one in the update phase): 0 errors, every main-tap change after retraining as the rounds call for, worst 1.60 taps, 0.574% and 0.609%
      - ``make test-top`` (train_reset_mid_round, train_reset_drift)
+   * - First drift rounds after DRIFT_PERIOD is written from 0 to 2,000 after training, no client traffic
+     - PC0 first due in the cycle the tracker is enabled, PC1 half a period later
+     - PC1's first round 1,000 cycles after PC0's (seed 415)
+     - ``make test-top`` (train_drift_first)
    * - Drift at three times the required rate
      - no data errors
      - 0 client data errors, worst 2.30 taps
