@@ -339,6 +339,9 @@ README lists each in one line.
    * - Mixed row and column shares at 8/4/2/2 (shares_8422_mix)
      - failing test, missed after three attempts
      - With half RD_row and half 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.428 to 0.439 of the data cycles over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.280 to 0.286, 0.141 to 0.143 and 0.140 to 0.143, at 1.944 to 1.949 beats per cycle (``make test-top``). While a row read started at its choice, port 0 got 0.437 to 0.441 on the same seed. A row read now starts at its ACT A, and a 64-byte read of its ID and the port's next row read wait until then. The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.491). The cause in the mixed case was not traced
+   * - Row shares at 8/4/2/2 with random blocks, one ID per port, and one RD_row per eight 8-beat reads (shares_8422_rows_random, shares_8422_rows_one_id, shares_8422_mix_random)
+     - missed
+     - Port 0 (weight 8) gets 0.419, 0.333 and 0.278 against 0.500, and weights 8 and 4 get the same with one ID per port. A trace of the random-block input on the RTL before the row start moved to ACT A found port 0's RD_row head held at the port in 39% of the cycles on PC0 and 51% on PC1, mostly by the per-ID admission order across pseudo-channels (an older burst of the same ID with a piece not yet admitted on the other pseudo-channel, 28% and 36%) and by the parked-row rule (14% and 21%), and port 0 holding on average 1.0 of the four RD_row entries, so the entries and sequences go to the lighter ports. The trace was not repeated on this release, the mixed input was not traced, and no change has been tried for these inputs. The passing shares_8422_rows walks consecutive blocks over both pseudo-channels with eight IDs in turn
    * - Drift tracking under a pure write stream (train_drift_write_stream)
      - failing test
      - Tracking takes 1.062% of each pseudo-channel's data cycles with its turnarounds and commits (0.440% in bursts), against 1%. A round forces one write-to-read and one read-to-write turn (24 tCK) when its eight reads issue as one run, but the maintenance requester has weight 1, so its reads are admitted one per turn of the five requesters among the client writes, and the column scheduler issues them in more than one run in some rounds (32 tCK of turns per round on average). Handing over each streamed access in the grant cycle of the one before lowered the share from 1.100%. The other figures of the test pass (worst 1.62 taps, 0 errors, probe interval 3,067 cycles)
