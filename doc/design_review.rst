@@ -282,19 +282,73 @@ found the faults below.
        queue, because a column request           reported then, and until then the model scenario 9 and variants
        to its VBA was admitted in the            row queue keeps the read          admission_start_at_choice_clash and
        cycle of the choice or refresh            unstarted, so a returned read     admission_start_at_choice_refresh
-       blocks the VBA before ACT A. The          needs its port's space again and  (make model)
-       port counts the row started, so           the port's younger rows wait for
+       blocks the VBA before ACT A. The          needs its port's space again and  (make model);
+       port counts the row started, so           the port's younger rows wait for  row_choice_return (top level)
        a younger 64-byte read of its ID          it
        is admitted and served first and
        returns older data than the row.
-   23  QOS_WEIGHT of a requester is     medium   The clamp takes the weight that   row_gen/weight_lower (unit)
-       lowered while its rows are                the register holds from the next
+   23  QOS_WEIGHT of a requester is     medium   The clamp takes the weight that   row_gen/weight_lower (unit),
+       lowered while its rows are                the register holds from the next  weight_lower_rows (top level)
        queued, and a_credit_limit                cycle
        fires, because the round credit
        was clamped to twice the old
        weight in the cycle in which the
        weight register takes the new
        one.
+   24  Port 3 has weight 0 and its      high     A weighted head short of queue    background_stop,
+       column head waits on VBA 0 while          space is not eligible, so a       background_stop_quiet (top level);
+       the RD_row entries hold rows of           background head is admitted past  qos_arb/background_rows (unit)
+       VBA 0 and the weighted heads              it, under the same limit as a
+       wait for row entries. The                 weighted head while the turn
+       background head is not admitted           holder waits. A head held by
+       because a weighted head is                block order no longer counts as
+       standing, it keeps the VBA's              pending work of its VBA
+       rows from being chosen, and the
+       pseudo-channel stops (for good
+       at QOS_AGE_CAP 0 with refresh
+       off).
+   25  The reservations of the other    high     A requester may also take a free  reserve_full_queue,
+       requesters add up to a whole              entry while it holds no entry of  reserve_full_train (top level);
+       queue. A requester with none is           that queue. The specification     qos_arb/reserve_lone,
+       never admitted, even into an              states when the reservations are  qos_arb/reserve_even (unit)
+       idle queue, and training never            met in full
+       finishes when the maintenance
+       requester has none.
+   26  An APB reset clears the bridge's high     The transfer fields have no reset regs/apb_reset_payload (unit),
+       address, data and write flag in           and hold until the core has seen  apb_reset_traffic (top level)
+       the edge that drops the request,          the request fall
+       while the core side may still
+       act on the request it has
+       synchronized, so a write can
+       land on another register with
+       mixed bits.
+   27  A core reset clears the bridge's medium   The acknowledge and response hold regs/core_reset_ack (unit),
+       acknowledge and response while            through a core reset, and the APB apb_core_reset_read,
+       the acknowledge is in the APB-            side completes only once it sees  apb_core_reset_write (top level)
+       side synchronizer, so a transfer          the acknowledge fall. A transfer
+       in flight completes inside the            the core had finished can
+       reset with OKAY and zero data.            complete within four i_pclk
+                                                 cycles of the reset's start, as
+                                                 the specification states
+   28  Timing registers rewritten under medium   The assertions compare against    timing/rand_live_write (unit),
+       traffic make a_group_now,                 the loads registered at each      timing_rewrite_live (top level)
+       a_channel_now and a_bank_now              command's grant. The design's
+       fire, because they compare the            flags are unchanged
+       done flags with the current
+       values rather than the ones that
+       applied when each interval
+       began.
+   29  DRIFT_PERIOD written from 0 to   low      PC1 is made due only while the    maint/drift_start (unit),
+       2,000 after training starts               tracker is enabled                train_drift_first (top level)
+       PC1's first round one cycle
+       after PC0's, because PC1 is made
+       due while the period is 0.
+   30  The constraints time i_pclk at   medium   The specification states 533 MHz  make synth (top cou_apb_cdc), port
+       100 MHz only and cut every path           as the highest i_pclk. The        and crossing paths reported; layout
+       between the clocks, and miss the          constraints time the APB clock at not rerun
+       bridge's own port names, while            it, limit every crossing path to
+       the specification allows any              one receiving period and name the
+       i_pclk.                                   bridge's ports
    === ================================ ======== ================================= ===================================
 
 Review of the admission and drift changes
