@@ -209,7 +209,6 @@ analysis of each.
 |---|---|---|
 | shares_8422_mix | missed after three attempts | port 0 gets 0.428 to 0.439 against 0.475 with half RD_row and half 64-byte reads; cause not traced |
 | shares_8422_rows_random, shares_8422_rows_one_id, shares_8422_mix_random | missed, cause traced in part | RD_row to random blocks give 0.419/0.289/0.146/0.146, one ID per port 0.333/0.333/0.167/0.167, and one RD_row per eight 8-beat reads 0.278/0.261/0.232/0.228 against 0.500/0.250/0.125/0.125; port 0's row heads wait on the per-ID order across pseudo-channels and the parked-row rule, so it holds about one of the four RD_row entries |
-| apb_core_reset_read, apb_core_reset_write | failing test | an APB transfer met by a core reset can complete inside the reset with OKAY and PRDATA 0, rather than after it |
 | row_overdue_claims | specification gap | a 64-byte read waits up to 1,201 cycles behind its own port's RD_row, which waits for a row entry and a refill; the specification's bound does not count such a row |
 | train_drift_write_stream | missed | 1.062% against 1%, because a round's reads are admitted one per turn among client writes |
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
