@@ -137,6 +137,10 @@ same results in short.
      - no command breaks the value that applied when its interval began, data checked
      - 67 to 76 writes per run, 22 to 30 of them lowering a value, about 26,000 R beats checked per run, 0 device-model errors and no assertion (seeds 405 to 408)
      - ``make test-top`` (timing_rewrite_live)
+   * - APB read of ID and write of QOS_WEIGHT1 met by a 40-cycle core reset started at each core cycle from the setup phase on, i_pclk 7,013 ps and 10 ns
+     - completion after the reset with PSLVERR and no effect or OKAY and the access's response, or, for an access the core had made, OKAY within four i_pclk cycles of the reset's start
+     - 124 resets met a transfer; 25 completed inside the reset, at most 3.42, 3.51, 3.37 and 3.49 i_pclk cycles in (seeds 401 to 404), each with OKAY, 0x434F_0100 for the reads and the register back at its reset value for the writes; the rest after the reset with an allowed response
+     - ``make test-top`` (apb_core_reset_read, apb_core_reset_write)
    * - Core reset in the middle of 8/4/2/2 RD_row streams with 64-byte reads, and a 64-byte read, a RD_row and a 64-byte write presented in the first cycle after the reset
      - each accepted in that cycle and completed with its data checked; no response from before the reset
      - all three accepted in the first cycle in both seeds; read 533, RD_row 624 and write B 399 cycles after the reset; exactly the 66 R beats and one B of the new bursts after the reset, with 32 and 38 stream rows abandoned

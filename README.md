@@ -172,6 +172,7 @@ were measured on the RTL their text names.
 | Reservations adding up to a whole queue | lone access answered, training finishes | every lone read and write within 600 cycles, training in 146,130 cycles | `make test-top` (reserve_full_queue, reserve_full_train) |
 | Timing registers rewritten under traffic, assertions on | no interval broken, data checked | 67 to 76 writes per run, 0 errors | `make test-top` (timing_rewrite_live) |
 | First drift rounds after DRIFT_PERIOD is set from 0 | PC1 half a period after PC0 | 1,000 cycles after PC0 at a period of 2,000 | `make test-top` (train_drift_first) |
+| APB read or write met by a core reset, i_pclk 7,013 ps and 10 ns | after the reset, or with OKAY within four i_pclk cycles of its start if the core had made the access | 25 of 124 inside the reset, at most 3.51 i_pclk cycles in, each OKAY with the access's response | `make test-top` (apb_core_reset_read, apb_core_reset_write) |
 | Core reset under row traffic, access in the first cycle after it | accepted and completed | all three accepted in the first cycle, data checked | `make test-top` (reset_mid_row_stream) |
 | Training, every bit centered | within one tap of the true center | worst 0.99 taps, 20 of 20 seeds | `make test-top` (train_center) |
 | Training time | at most 160,000 cycles (specification) | 139,633 cycles | `make test-top` (train_center) |
