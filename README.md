@@ -133,7 +133,10 @@ Each row gives one figure and the make target that measured it. Simulation
 figures come from the top-level suite (`make test-top`, which `make test`
 runs) unless a unit testbench is named. doc/results.rst gives every figure in
 full, with its seeds and the figures it replaced. The synthesis and layout rows
-were measured on the RTL their text names.
+were measured on the RTL before the mends to the row start, background
+admission, reservations, the APB bridge and the first drift round, and
+before the APB clock was constrained at 533 MHz. That RTL has not been
+synthesized or laid out again.
 
 | Target or check | Requirement | Measured | Make target |
 |---|---|---|---|
