@@ -376,6 +376,21 @@ README lists each in one line.
    * - One-ID stream in weight_rewrite_rows_mixed_id
      - weakness
      - The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.251 to 0.272 (0.251 to 0.283) against a target share of 0.500 (seeds 252 and 253). The test asserts that the shares move toward the new target shares, not that they reach them
+   * - Returned row choice
+     - weakness
+     - A choice returned to the queue before its ACT A (refresh closing the VBA, or a column request admitted in the cycle of the choice) has already been charged against its requester's round credit, and is charged again when it is chosen again. It also gave up the aged-row token when it was first chosen and must win it back. Found by review of the row queue; not measured
+   * - Refill and heads short of space
+     - weakness
+     - The deficit refill of the arbiter counts weighted heads that wait for queue space as wanting admission (o_want), while the specification's rules name eligible heads, and a head short of space is not eligible. Found by review; no test measures a difference in shares
+   * - APB bridge acknowledge
+     - weakness
+     - ack_r, rdata_r and error_r of cou_apb_cdc have no reset, so that an acknowledge on its way to the APB side keeps its response through a core reset. A value left from power-up is cleared by the flush handshake that follows the first APB reset, or by the settle step after the core reset when no request is pending. This departs from the rule that control state is reset
+   * - Seeds of background_stop
+     - weakness
+     - A stop needs about 20,000 cycles of one draw of the random delays, so on the earlier RTL each seed stopped in about half the runs. The seeds in the list are ones that stopped it (301, 302, 305, and 302 with assertions off). The test's own check flags only command gaps over 5,000 cycles with bursts waiting, and relies on a_pc_progress for shorter ones
+   * - Device model during timing writes
+     - weakness
+     - While a timing register write is in its APB transfer, the device model checks an interval that starts then against the lower of the old and new values, because either may apply. A command that breaks the new value in that window by less than the difference is not caught
    * - Column window held by work that cannot issue yet
      - weakness
      - The column scheduler's work flag keeps the command arbiter's column window open for up to 64 cycles while its only issuable work still waits on an interval, which can cost row throughput in mixed traffic; not measured beyond the listed tests

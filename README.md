@@ -230,6 +230,11 @@ analysis of each.
 | M56 | waived | the drift round's registered-lookup check survives the maint testbench |
 | One-ID stream after a weight rewrite | weakness | eight bursts in flight hold the port at 0.272 against its target share of 0.500 |
 | Background head waiting on its VBA | weakness | with QOS_AGE_CAP 0, rows of weighted ports on the VBA of a waiting background column head are not chosen while weighted heads stay eligible; not measured |
+| Returned row choice | weakness | a returned choice is charged its round credit again when it is chosen again, and it gives up the aged-row token at the first choice |
+| Refill and heads short of space | weakness | the deficit refill counts weighted heads that wait for queue space as wanting admission, where the specification's rule names eligible heads; not measured |
+| APB bridge acknowledge | weakness | ack_r and its response have no reset, so they hold through a core reset; a value left from power-up is cleared by the flush after the first APB reset |
+| background_stop seeds | weakness | a stop needs about 20,000 cycles of one draw of the delays, so the listed seeds are ones that stopped the earlier RTL, and the port-side check flags only gaps over 5,000 cycles |
+| Device model during timing writes | weakness | for the few APB cycles of a timing write it accepts the lower of the old and new values |
 | Column window held by work that cannot issue | weakness | the column window stays open up to 64 cycles, not measured beyond the suite |
 | Refresh behind a stream of hits | specification | a batch waits for its cap under continuous hits, as specified |
 | Refresh counter loads and timing writes | weakness | a timing write between a grant and its counter load is seen one cycle late |
