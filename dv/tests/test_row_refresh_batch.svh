@@ -70,6 +70,7 @@ task automatic test_row_wr_refresh_batch(cou_env env);
   // A WR_row counts as admitted inside a window only with this margin on
   // either side, for the cycles from the engine's tick to the PHY
   localparam int EDGE = 8;
+  localparam int STREAM_PHASE = 130;
   cou_axi_txn     writes[$];
   row_batch_wlast obs = new();
   test_flag       stop = new();
@@ -110,6 +111,11 @@ task automatic test_row_wr_refresh_batch(cou_env env);
     return;
   end
   sweep_end = m.ref_time[2*8-1] / 2;
+
+  // The interval ticks count from the end of the sweep. The streams start
+  // at a fixed point between two ticks, so that the register writes above,
+  // whose length follows the APB clock, do not move them against the ticks.
+  while ((env.cycle - sweep_end) % refi != STREAM_PHASE) env.wait_cycles(1);
 
   // The VBA after the next batch in order, so the stream is in place before
   // its batch becomes owed
