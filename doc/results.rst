@@ -239,27 +239,27 @@ same results in short.
      - ``make formal`` (fv_drift), ``make formal-faults``
    * - Top-level tests
      - all pass
-     - 132 runs of 77 tests in the last ``.ci/run`` on a clean clone (instrumented): 126 pass, 3 runs of 3 listed tests fail as listed (shares_8422_mix, rready_stall_rows, train_drift_write_stream), and the 3 runs of row_overdue_claims failed and are now listed (Known issues); no XPASS. That run was on the RTL before the fix that promotes only valid row entries; the row group (56 runs) was run again on the final RTL after it: 51 pass and 5 runs of 3 listed tests fail as listed
+     - 160 runs of 92 tests in the last ``.ci/run`` on a clean clone with an empty HOME (instrumented): 152 pass, and 8 runs of 6 listed tests fail as listed (shares_8422_mix, train_drift_write_stream, row_overdue_claims three seeds, shares_8422_rows_random, shares_8422_rows_one_id, shares_8422_mix_random); no XPASS
      - ``make test``
    * - Unit testbenches
      - all pass
-     - 227 of 227 runs over nine unit testbenches in the last ``.ci/run``; after the fix that promotes only valid row entries, row_gen 46 of 46 and qos_arb 19 of 19 again
+     - 249 of 249 runs over nine unit testbenches in the last ``.ci/run``
      - ``make test-unit``
    * - Planted faults (52 rows, deliberate test bugs applied to copies, in every unit whose tests pass)
      - every one caught, at most two waived
-     - 50 killed, M37 proved equivalent by its k-induction miter (dv/mutants/equiv.sh) and M56 waived with its reason (dv/mutants/waivers.txt). In the last ``.ci/run`` M37 was not proved, because a promoted flag of an invalid row entry let the two copies differ in an unreachable state; with that flag limited to valid entries the proof passes (run alone)
+     - 50 killed, M37 proved equivalent by its k-induction miter (dv/mutants/equiv.sh) and M56 waived with its reason (dv/mutants/waivers.txt), in the last ``.ci/run``
      - ``make mutants-ci``
    * - SymbiYosys proofs
      - all proved, each decided within CI time
-     - 16 of 16 in the last ``.ci/run`` (three jobs, 720 s limit per proof), 354 s in all: fv_drift unbounded (abc pdr, 250 s, at a commit lead of 5 cycles), fv_axi_rd_order BMC 14 (106 s), fv_qos BMC 30 (81 s), fv_firewall BMC 10 (66 s), fv_timing and fv_timing_rtp k-induction 12, fv_col_sched BMC 10, fv_refresh unbounded, fv_row_gen, fv_row_gen_small and fv_row_gen_live_inv k-induction 2, fv_row_gen_live BMC 48 (a bounded result), the rest under 20 s. fv_row_gen and its two variants were run again after the valid-entry fix and pass
+     - 16 of 16 in the last ``.ci/run`` (three jobs, 720 s limit per proof), 522 s in all: fv_drift unbounded (abc pdr, at a commit lead of 5 cycles), fv_axi_rd_order BMC 14, fv_qos BMC 30, fv_firewall BMC 10, fv_timing and fv_timing_rtp k-induction 12, fv_col_sched BMC 10, fv_refresh unbounded, fv_row_gen, fv_row_gen_small and fv_row_gen_live_inv k-induction 2, fv_row_gen_live BMC 48 (a bounded result)
      - ``make formal``
    * - Line and branch coverage of rtl/ over the unit and top-level tests
      - at least 90% of each, every cover point hit or listed
-     - 4,876 of 4,906 lines (99.4%) and 1,584 of 1,614 branches (98.1%) over the data of the last ``.ci/run``, whose coverage step did not start because its test step failed; dv/coverage.sh was run on that data by hand. Every cover point is hit except five listed in dv/cov/gaps.txt with their reasons (Known issues, Coverage gaps)
+     - 4,944 of 4,976 lines (99.4%) and 1,614 of 1,645 branches (98.1%) in the last ``.ci/run``. Every cover point is hit except those listed in dv/cov/gaps.txt with their reasons (Known issues, Coverage gaps)
      - ``make coverage``
    * - CI time
      - aim of half an hour, at most 120 minutes
-     - 24.0 minutes for the last ``.ci/run`` on a clean clone with an empty HOME, on 8 cores with no other build: lint 33 s, elab 49 s, formal 354 s, mutants-ci 736 s, test (instrumented) 1,439 s; coverage did not run there (test failed) and takes under a minute
+     - 35.7 minutes for the last ``.ci/run`` on a clean clone with an empty HOME, on 8 cores with no other build: lint 27 s, elab 53 s, formal 522 s, mutants-ci 817 s, test (instrumented) 2,135 s, coverage 9 s; over the half-hour aim, because the top-level suite grew by 28 runs
      - ``make ci``
    * - Whole-design synthesis, ASAP7, hierarchical
      - finishes

@@ -184,13 +184,13 @@ synthesized or laid out again.
 | Drift update among read data on its byte | never on a data window | 0 of 12 commits on a data window, 0.895% | `make test-top` (train_drift_collide) |
 | Drift under read, turning and write streams | within two taps, 0 errors, at most 1% | 0.919%, 0.512% and 1.062%; write stream missed (known issue) | `make test-top` (train_drift_read_stream, train_drift_turn_stream, train_drift_write_stream) |
 | Drift after a core reset mid-round and retraining | as train_drift | 0 errors, worst 1.60 taps | `make test-top` (train_reset_mid_round, train_reset_drift) |
-| Top-level tests | all pass | 132 runs of 77 tests: 126 pass, 6 listed failures | `make test` |
-| Unit testbenches | all pass | 227 of 227 runs | `make test-unit` |
+| Top-level tests | all pass | 160 runs of 92 tests: 152 pass, 8 listed failures | `make test` |
+| Unit testbenches | all pass | 249 of 249 runs | `make test-unit` |
 | SymbiYosys proofs, six properties of the requirements | proved at small sizes | 16 of 16 proofs; depths in doc/formal.rst | `make formal` |
 | Planted faults (deliberate test bugs, 52 rows) | every one caught, at most two waived | 50 killed, M37 proved equivalent, M56 waived | `make mutants-ci` |
 | Line and branch coverage of rtl/ | at least 90% each | 99.4% lines, 98.1% branches; 3 unreachable cover points listed | `make coverage` |
 | Murphi ordering models | no error | admission 252,093 and 205,796 states (three entries), no error | `make model` |
-| CI time | aim of 30 minutes | 25.0 minutes | `make ci` |
+| CI time | aim of 30 minutes | 35.7 minutes, over the aim | `make ci` |
 | Whole-design synthesis, ASAP7 | reported | 1,029,552 cells, 130,480 flops, 135,097 um2 and 138 macros | `make synth` |
 | Setup at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -246.4 ps on 391 endpoints, input to register +182.9 ps, register to output +547.8 ps, from i_rst_n -984.0 ps, missed (known issue) | `make synth` |
 | Layout of cou_refresh, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, setup +155.6 ps WC, hold +1.8 ps BC | `make pnr` |
@@ -218,6 +218,8 @@ analysis of each.
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
 | Read behind two unstarted row reads of its port | specification gap | the specification's sum is 621 cycles |
 | Setup timing at 533 MHz | missed after six whole-design runs | the registered admission grant ends at the return-space flags of cou_axi_port_rsv, 246.4 ps short on 391 endpoints; paths from i_rst_n to outputs such as o_axi_arready miss by 984.0 ps (best register to register -46.5 ps, on earlier RTL) |
+| Synthesis and layout of the mended RTL | not run | no whole-design synthesis or layout has run on the RTL with the latest mends and the APB clock constrained at 533 MHz |
+| CI time | missed | 35.7 minutes against the 30-minute aim, with 160 top-level runs |
 | Layout | partial | cou_refresh and cou_addr_map pass; cou_cmd_arb, cou_apb_cdc and cou_regs miss setup on paths from input to output in the RTL; the cou_timing run did not finish; cou_rdpath stopped in clock tree synthesis, because its RAM macros take i_phy_rdata with no register and the hold repair reached the buffer limit |
 | Coverage gaps | unreachable cover points | PREA in phase 1 (named point and cross bin) and c_token_lost_reserve cannot occur by the specification's rules (dv/cov/gaps.txt) |
 | Drift at three times the rate | limit | taps trail by up to 2.30 taps, above the two taps stated for one tap per 10 us |
