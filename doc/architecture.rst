@@ -950,12 +950,14 @@ stored strobes.
 Read path
 ---------
 
-cou_rdpath keeps the tags of granted reads in an in-order FIFO and captures
-each lane of the PHY read data in a small per-lane FIFO when it arrives. The
-oldest read's burst is released when all nine lanes are present and RD_LAT
-cycles have passed since its command. SECDED decoding is pipelined, and the
-corrected data goes to the owning port's return-buffer bank, to the write
-buffer's merge slots (read-modify-write) or to maintenance. The columns of a
+cou_rdpath registers the PHY read data and valids at its input, keeps the
+tags of granted reads in an in-order FIFO and captures each lane of the
+registered data in a small per-lane FIFO. The oldest read's burst is released
+when all nine lanes are present and RD_LAT + 1 cycles have passed since its
+command, which is the specification's arrival rule one cycle later. SECDED
+decoding is pipelined, and the corrected data goes to the owning port's
+return-buffer bank, to the write buffer's merge slots (read-modify-write) or
+to maintenance. The columns of a
 RD_row carry return-buffer slots base + i modulo 128 from the row generator,
 so the burst fills the slots allocated when the port split it.
 
@@ -1238,9 +1240,9 @@ given in controller cycles at the default timings.
    Sequence on another VBA chosen before the VBA is ready, LEAD   81
    Sequence on another VBA chosen during the last claimed row     64
    Idle cycles at sequence boundaries and window registers        8
-   Read latency to release (RD_LAT + 1)                           17
+   Read latency to release (RD_LAT + 2)                           18
    SECDED, return buffer and R output                             7
-   Total                                                          575
+   Total                                                          576
    ============================================================== =======
 
 The claim is registered once in the arbiter and once more in the row
@@ -1270,7 +1272,7 @@ the case that sets the bound the VBA is refreshing between the two claimed
 rows, and waiting through the batch would leave the column path idle for
 more than 154 cycles. Waiting only while the VBA precharges would shorten
 the waits without a batch, which are not the largest, so the bound would
-stay at 575 cycles while every claim left the column path idle for the
+stay at 576 cycles while every claim left the column path idle for the
 precharge, the choice and tRCD.
 
 After the last claimed row retires, the read is admitted and its bank is
@@ -1281,7 +1283,7 @@ the only heads that can be admitted ahead of the read are row requests, one
 per free row entry, so the admission takes a few cycles. The idle cycles
 allow one empty cycle at each of the five sequence boundaries of the wait
 and two for the window to open, with margin. The last two terms add up to
-the 24 cycles from the RD to the first R beat.
+the 25 cycles from the RD to the first R beat.
 
 The arbiter never holds a refill back from a column head, because an
 uncovered head is admitted rather than left waiting. A row head that waits

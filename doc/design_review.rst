@@ -76,7 +76,7 @@ The first review produced the findings below.
                                                                                    maint unit testbench
    9   The 600-cycle latency budget     high     At most two pending row requests  row_read_latency (worst 376),
        missed four row sequences and a           per VBA. The bound is an explicit row_read_latency_forced (worst
-       forced batch.                             sum (575 cycles)                  478), row_read_latency_passes
+       forced batch.                             sum (576 cycles)                  478), row_read_latency_passes
                                                                                    (worst 476), see finding 21 of
                                                                                    the verification findings
    10  Odd tRRDS or tRREFD with a held  medium   Offsets derive from programmed    timing/rand_tracker (unit).
@@ -504,10 +504,10 @@ token goes to the earliest aged row after training.
    === ================================ ======== ================================= ===================================
 
 The read bound of the interface specification, restated on these rules,
-meets the 600-cycle target for a read at the head of its port's queue (507
-cycles) and behind a row read of its own ID (556 cycles). For 64-byte reads
-queued three and four deep on one port the sum is 637 and 702 cycles when a
-refresh batch falls in the wait, and 483 and 548 without one, so the plan's
+meets the 600-cycle target for a read at the head of its port's queue (508
+cycles) and behind a row read of its own ID (557 cycles). For 64-byte reads
+queued three and four deep on one port the sum is 638 and 703 cycles when a
+refresh batch falls in the wait, and 484 and 549 without one, so the plan's
 statement that the target holds for reads queued several deep is not
 supported by the sum in that case. The specification states the sum as it
 is, and the case is open.

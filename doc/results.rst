@@ -447,7 +447,7 @@ README lists each in one line.
      - A port frees the slots of sent beats back to its ring in ring order, so while R beats of one ID pass those of another its free space is below the specification's F, and a column read or a row can wait longer than the specification requires. The limit of two parked rows among the four RD_row entries is kept by the ports from each other's registered parked flags, and a port's promote flag is raised the cycle after the column read reaches its queue head. The hold of a read head is a gated valid on the admission path, whose timing was not synthesized
    * - 64-byte read bound for reads queued deep
      - specification gap
-     - The specification's sum is 507 cycles at the head of a port's queue and 556 behind a row read of its own ID, but 637 and 702 cycles for reads queued three and four deep on one port with a refresh batch in the wait (483 and 548 without), and 621 for a read behind two unstarted row reads of its port, above the 600-cycle target (doc/interface.rst, Latency bounds)
+     - The specification's sum is 508 cycles at the head of a port's queue and 557 behind a row read of its own ID, but 638 and 703 cycles for reads queued three and four deep on one port with a refresh batch in the wait (484 and 549 without), and 622 for a read behind two unstarted row reads of its port, above the 600-cycle target (doc/interface.rst, Latency bounds)
    * - Coverage gaps
      - unreachable cover points
      - dv/cov/gaps.txt lists three cover points, each unreachable with its reason. PREA in command phase 1 (the named point and its cross bin) cannot occur, because PREA is only the first command after a core reset, so the requirement of every command kind in both phases is not met for PREA. c_token_lost_reserve (a token holder whose port loses its return space while it waits) cannot occur by the specification's rules, because a parked row read neither takes nor keeps the token and a row read that is not parked stays so until it starts. The partner-refresh case is reached as a WR_row admitted while its VBA's batch is owed (c_wr_row_refresh_due, c_wr_row_then_refresh_same_vba) and a WR_row head held between the two REFPB of the batch (c_wr_row_held_in_batch), because the specification closes the whole VBA for its batch. make coverage has not been run on this release's suite; the figures of the corner cases and of train_short_of_entries come from single runs of COVERAGE=1 group builds

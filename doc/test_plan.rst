@@ -428,7 +428,7 @@ of the sweep on the row's pseudo-channel.
 
 A 64-byte read is a read burst of one 64-byte piece. It is timed from the
 first cycle of its ARVALID to its first R beat and checked against 600
-cycles, and the count above the specification's 507 is reported. A read is
+cycles, and the count above the specification's 508 is reported. A read is
 left out, under the first rule that applies, when in some cycle of its wait
 its pseudo-channel was in the recovery after a core reset, RREADY of its
 port was low, another port had a burst outstanding to its
