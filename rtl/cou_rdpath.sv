@@ -62,6 +62,7 @@ module cou_rdpath
   localparam int RECOVERY_W = $clog2(RECOVERY_CYCLES + 1);
   localparam int COUNT_INC_W = 4;
   localparam int PHY_READ_PIPE = 2;
+  localparam int INPUT_STAGE = 1;
 
   typedef logic [TIME_W-1:0] cycle_t;
   typedef logic [TAG_PTR_W-1:0] tag_ptr_t;
@@ -92,7 +93,6 @@ module cou_rdpath
     end
   end
 
-  // Data of reads issued before the reset can still arrive, so drop it all
   assign recovering = (recovery_r != '0);
 
   // ===========================================================================
@@ -149,8 +149,11 @@ module cou_rdpath
   assign head_valid  = (tag_count_r != '0);
   assign o_rd_inflight = push_valid_r || head_valid;
   assign head_age    = now_r - stamp_r[tag_head_r];
-  assign latency_met = (age_t'(head_age) >= age_t'(i_rd_lat));
-  assign gate_due    = (age_t'(head_age) >= age_t'(i_rd_lat) + age_t'(GATE_SLACK));
+
+  // Lanes are seen a cycle after they reach the port, so both deadlines move
+  // by that cycle and still fall at c + RD_LAT and c + RD_LAT + 8 in port time
+  assign latency_met = (age_t'(head_age) >= age_t'(i_rd_lat) + age_t'(INPUT_STAGE));
+  assign gate_due    = (age_t'(head_age) >= age_t'(i_rd_lat) + age_t'(INPUT_STAGE + GATE_SLACK));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -169,9 +172,43 @@ module cou_rdpath
   end
 
   // ===========================================================================
+  // Input register
+  // ===========================================================================
+  // The lane RAMs and the bypass take the PHY data from here, never from the
+  // port, because the RAM clock arrives late through the tree and a port
+  // path to a RAM input cannot be made to meet hold.
+  lane_data_t lane_in    [NUM_LANES];
+  lane_data_t lane_in_r  [NUM_LANES];
+  lane_mask_t valid_in_r;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int w = 0; w < NUM_WORDS; w++) begin
+        lane_in[l][LANE_BEAT_W*w+:LANE_BEAT_W] = i_phy_rdata[CODE_W*w+LANE_BEAT_W*l+:LANE_BEAT_W];
+      end
+    end
+  end
+
+  // Data of reads issued before the reset can still arrive, so drop it all
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_in_r <= '0;
+    end else begin
+      valid_in_r <= recovering ? '0 : i_phy_rdata_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (i_phy_rdata_valid[l]) begin
+        lane_in_r[l] <= lane_in[l];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Lane capture
   // ===========================================================================
-  lane_data_t  lane_in      [NUM_LANES];
   lane_data_t  lane_ram     [NUM_LANES];
   lane_count_t lane_count_r [NUM_LANES];
   lane_ptr_t   lane_head_r  [NUM_LANES];
@@ -187,19 +224,11 @@ module cou_rdpath
   lane_mask_t  lane_missing;
   lane_mask_t  lane_write;
 
-  always_comb begin
-    for (int l = 0; l < NUM_LANES; l++) begin
-      for (int w = 0; w < NUM_WORDS; w++) begin
-        lane_in[l][LANE_BEAT_W*w+:LANE_BEAT_W] = i_phy_rdata[CODE_W*w+LANE_BEAT_W*l+:LANE_BEAT_W];
-      end
-    end
-  end
-
   // A lane still owed to a burst that timed out takes the next arrival on
   // that lane, which is the late data of that burst.
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      arrive[l]  = i_phy_rdata_valid[l] && !recovering;
+      arrive[l]  = valid_in_r[l];
       late[l]    = arrive[l] && (discard_r[l] != '0);
       fresh[l]   = arrive[l] && (discard_r[l] == '0);
       held[l]    = (lane_count_r[l] != '0);
@@ -227,7 +256,7 @@ module cou_rdpath
         .i_clk  (i_clk),
         .i_we   (lane_write[l]),
         .i_waddr(lane_tail_r[l]),
-        .i_wdata(lane_in[l]),
+        .i_wdata(lane_in_r[l]),
         .i_re   (lane_pop[l]),
         .i_raddr(lane_head_r[l]),
         .o_rdata(lane_ram[l])
@@ -281,7 +310,7 @@ module cou_rdpath
     end
     for (int l = 0; l < NUM_LANES; l++) begin
       if (lane_bypass[l]) begin
-        bypass_data_r[l] <= lane_in[l];
+        bypass_data_r[l] <= lane_in_r[l];
       end
     end
   end

@@ -15,6 +15,9 @@ module tb_datapath;
   localparam int REQ_SLOTS = 8;
   localparam int WATCHDOG = 400000;
   localparam int GATE_SLACK = 8;
+  // The read data is registered at the input, so a burst is released the
+  // cycle after its last lane and not before c + RD_LAT + 1
+  localparam int INPUT_STAGE = 1;
   // Cycles from the release of a burst to its read-path outputs
   localparam int READ_OUT_DELAY = 4;
   localparam int CODEC_WORDS = 600;
@@ -250,6 +253,8 @@ module tb_datapath;
   int          pct_double;
   int          pct_gate;
   int          pct_idle;
+  bit          gate_edge;
+  bit          lat_exact;
   int          reset_at_op;
   int          req_batch;
 
@@ -305,6 +310,10 @@ module tb_datapath;
   int          n_rmw_reads;
   int          n_resets;
   int          n_garbage;
+  int          n_at_lat;
+  int          n_before_lat;
+  int          n_at_gate;
+  int          n_past_gate;
 
   // ===========================================================================
   // Helpers
@@ -407,6 +416,8 @@ module tb_datapath;
     pct_double  = 30;
     pct_gate    = 0;
     pct_idle    = 20;
+    gate_edge   = 1'b0;
+    lat_exact   = 1'b0;
     reset_at_op = -1;
     req_batch   = 1;
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -468,6 +479,28 @@ module tb_datapath;
           cfg_skew[l] = $urandom_range(3);
         end
       end
+      // RL odd puts phase 1 lanes exactly at c + RD_LAT and phase 0 lanes a
+      // cycle earlier
+      "release_edge": begin
+        cfg_rl    = 15;
+        lat_exact = 1'b1;
+        pct_write = 20;
+        pct_idle  = 10;
+        for (int l = 0; l < NUM_LANES; l++) begin
+          cfg_skew[l] = $urandom_range(7);
+        end
+      end
+      // The late lane lands exactly at c + RD_LAT + 8 or one cycle after it
+      "gate_edge": begin
+        pct_write = 20;
+        pct_rmw   = 10;
+        pct_gate  = 25;
+        pct_idle  = 10;
+        gate_edge = 1'b1;
+        for (int l = 0; l < NUM_LANES; l++) begin
+          cfg_skew[l] = $urandom_range(3);
+        end
+      end
       "reset": begin
         pct_write   = 40;
         pct_rmw     = 15;
@@ -502,7 +535,7 @@ module tb_datapath;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (cfg_skew[l] > value) value = cfg_skew[l];
     end
-    cfg_rd_lat = (1 + cfg_rl) / 2 + 2 + value + $urandom_range(3);
+    cfg_rd_lat = (1 + cfg_rl) / 2 + 2 + value + (lat_exact ? 0 : $urandom_range(3));
     if ($value$plusargs("RD_LAT=%d", value)) cfg_rd_lat = value;
     if (cfg_rd_lat >= (1 << RDLAT_W)) $fatal(1, "RD_LAT %0d out of range", cfg_rd_lat);
 
@@ -766,7 +799,8 @@ module tb_datapath;
       arrival = c + (p + cfg_rl) / 2 + 2 + cfg_skew[l];
       if (l == late_lane) begin
         // From one cycle before the gate deadline to a few cycles after it
-        extra   = cfg_rd_lat + GATE_SLACK - 1 - (arrival - c) + $urandom_range(7);
+        extra = cfg_rd_lat + GATE_SLACK - 1 - (arrival - c) + $urandom_range(7);
+        if (gate_edge) extra = cfg_rd_lat + GATE_SLACK - (arrival - c) + $urandom_range(1);
         arrival = arrival + extra;
       end
       if (arrival <= lane_last[l]) begin
@@ -782,11 +816,16 @@ module tb_datapath;
     end
     exp.gate   = (latest > cfg_rd_lat + GATE_SLACK);
 
-    // Release at RD_LAT, at the last lane, or at the gate deadline
+    // Release after RD_LAT, after the last lane, or after the gate deadline
     release_at = c + cfg_rd_lat;
     if (exp.gate) release_at = c + cfg_rd_lat + GATE_SLACK;
     else if (c + latest > release_at) release_at = c + latest;
+    release_at = release_at + INPUT_STAGE;
     if (release_at <= last_release) release_at = last_release + 1;
+    else if (latest == cfg_rd_lat) n_at_lat++;
+    else if (latest < cfg_rd_lat) n_before_lat++;
+    else if (latest == cfg_rd_lat + GATE_SLACK) n_at_gate++;
+    else if (latest == cfg_rd_lat + GATE_SLACK + 1) n_past_gate++;
     last_release  = release_at;
     exp.out_cycle = release_at + READ_OUT_DELAY;
 
@@ -1377,6 +1416,16 @@ module tb_datapath;
       fail("no poisoned word written and read back");
     end
     if (pct_gate > 0 && n_gate == 0) fail("no gate error");
+    $display("released reads with the last lane before c + RD_LAT %0d, at it %0d", n_before_lat,
+             n_at_lat);
+    $display("released reads with the last lane at c + RD_LAT + 8 %0d, at c + RD_LAT + 9 %0d",
+             n_at_gate, n_past_gate);
+    if (lat_exact && (n_at_lat == 0 || n_before_lat == 0)) begin
+      fail("no read with its last lane exactly at or before c + RD_LAT");
+    end
+    if (gate_edge && (n_at_gate == 0 || n_past_gate == 0)) begin
+      fail("no read with its last lane exactly at or after the gate deadline");
+    end
     if (pct_maint > 0 && n_maint == 0) fail("no maintenance read");
     if (reset_at_op >= 0 && (n_resets != 2 || n_garbage == 0)) fail("reset not exercised");
     $display("in-flight checks %0d", n_inflight_checks);
@@ -1408,6 +1457,10 @@ module tb_datapath;
     n_rmw_reads      = 0;
     n_resets         = 0;
     n_garbage        = 0;
+    n_at_lat         = 0;
+    n_before_lat     = 0;
+    n_at_gate        = 0;
+    n_past_gate      = 0;
     for (int l = 0; l < NUM_LANES; l++) lane_last[l] = 0;
     for (int r = 0; r < NUM_REQS; r++) begin
       req_next[r]    = 0;
