@@ -291,7 +291,7 @@ same results in short.
      - ``make pnr`` (PNR_UNITS=cou_cmd_arb)
    * - Layout of cou_apb_cdc, ASAP7, 533 MHz
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - 815 cells, 110.0 um2, 46.1% utilization, 0 DRC violations, 0 unrouted nets; setup -92.6 ps WC and -43.8 ps BC on the input-to-output path i_rst_n to o_reg_req, where the reset gates the core-side request; register to register +1,495.6 ps WC; hold +12.4 ps WC and +2.5 ps BC (i_reg_rdata to rdata_r); fails (known issue)
+     - no result: the run on commit dd22ec0 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_apb_cdc``), with the payload registers not reset and the APB clock at 533 MHz, stopped in clock tree synthesis, not routed and with no DRC figure. Its hold repair found 82 endpoints, worst -46.5 ps at o_reg_wdata[0], and reached the flow's buffer limit (RSZ-0060) after 168 buffers with -24.6 ps left. The payload registers load from i_pwdata, i_paddr, i_pwrite and i_reg_rdata through their enable alone, so with a minimum input delay of zero and the clock arriving through the tree they miss hold. Timing on the clock tree without its repair (the flow's clock tree step with SKIP_CTS_REPAIR_TIMING=1 on a copy, placement parasitics): 721 cells, 105.7 um2, 45.7% utilization; setup -109.5 ps WC and -51.8 ps BC on i_rst_n to o_reg_req and -108.0 ps WC on i_prst_n to o_pready (input to output), register to register +1,349.2 ps, input to register +483.5 ps and register to output +599.8 ps WC; hold -25.4 ps WC and -15.1 ps BC on i_pwdata[1] to o_reg_wdata[1] with 79 endpoints below zero at each corner (32 of i_pwdata, 12 of i_paddr, i_pwrite, i_psel, 32 of i_reg_rdata to rdata_r, i_reg_ack), and at BC register to register +49.7 ps, register to output +120.2 ps, input to output +93.5 ps; fails (known issue). The run before, on the RTL with reset payload registers and the APB clock unconstrained, routed with 815 cells, 0 DRC violations, setup -92.6 ps WC on i_rst_n to o_reg_req and hold +2.5 ps BC
      - ``make pnr`` (PNR_UNITS=cou_apb_cdc)
    * - Layout of cou_addr_map, ASAP7, 533 MHz, against a virtual clock with its own port budgets (Courante-HBMC microarchitecture, Address mapper budgets)
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
@@ -311,11 +311,11 @@ same results in short.
      - ``make pnr`` (PNR_UNITS=cou_rdpath)
    * - Routed netlist from X through reset, Icarus
      - every control output known
-     - cou_refresh with the registered enable: 9 outputs known on each of 64 cycles after a 16-cycle reset
+     - cou_refresh with the registered enable: 9 outputs known on each of 64 cycles after a 16-cycle reset. cou_apb_cdc (NETLIST_UNIT=cou_apb_cdc, commit dd22ec0): fails, no routed netlist because its layout stopped in clock tree synthesis. The same script on its synthesized netlist (1_2_yosys.v) finds o_reg_addr, o_reg_wdata and o_reg_write unknown on all 64 cycles, the payload registers that are not reset and are read only with o_reg_req; the check takes every output as a control output
      - ``make netlist-reset``
    * - Top-level test with a routed netlist
      - passes with data checked
-     - cou_refresh netlist in both pseudo-channels: smoke seed 1 passes, 4 R beats checked, 0 errors, 16 REFPB from the netlist
+     - cou_refresh netlist in both pseudo-channels: smoke seed 1 passes, 4 R beats checked, 0 errors, 16 REFPB from the netlist. cou_apb_cdc (NETLIST_UNIT=cou_apb_cdc, commit dd22ec0): fails, no routed netlist. The script accepts the unit, whose RTL is one file of the block's file list, and was not run on the synthesized netlist
      - ``make netlist-top``
    * - Column scheduler size
      - reduce
