@@ -127,6 +127,9 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     datapath/poison, datapath/rmw             c_slverr_read_ecc_uncorrected,
                                                                               c_ecc_poison_written,
                                                                               c_ecc_poison_read
+   Read release and gate error      datapath/release_edge,                    (checks of the test)
+   times at c + RD_LAT and          datapath/gate_edge, datapath/gate
+   c + RD_LAT + 8
    PHY commands in both phases      every top-level test, row_odd_ccds,       c_phy_<kind>_phase0 and
                                     timing/arb_random                         c_phy_<kind>_phase1 for ACT,
                                                                               PRE, PREA, RD, RDA, WR, WRA,
