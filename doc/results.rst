@@ -453,7 +453,7 @@ README lists each in one line.
      - dv/cov/gaps.txt lists three cover points, each unreachable with its reason. PREA in command phase 1 (the named point and its cross bin) cannot occur, because PREA is only the first command after a core reset, so the requirement of every command kind in both phases is not met for PREA. c_token_lost_reserve (a token holder whose port loses its return space while it waits) cannot occur by the specification's rules, because a parked row read neither takes nor keeps the token and a row read that is not parked stays so until it starts. The partner-refresh case is reached as a WR_row admitted while its VBA's batch is owed (c_wr_row_refresh_due, c_wr_row_then_refresh_same_vba) and a WR_row head held between the two REFPB of the batch (c_wr_row_held_in_batch), because the specification closes the whole VBA for its batch. make coverage has not been run on this release's suite; the figures of the corner cases and of train_short_of_entries come from single runs of COVERAGE=1 group builds
    * - Row start and 64-byte read bound monitor (cou_bound_mon)
      - weakness
-     - The monitor in every top-level test sees only the ports, the PHY commands and APB. It takes a row's start as the ACT A of its recognised sequence, and starts a row read's clock no earlier than the ACT A of its port's older row reads, so that clock can start a few cycles late by the time from an older row's choice to its ACT A. It checks 64-byte reads at the requirement's 600 cycles and only counts those above the specification's 507. Reads and rows outside the specification's cases (the recovery after a core reset, another port's 64-byte traffic, maintenance traffic, training, RREADY low, an older row read of the port, two refresh batches, weight 0, registers off reset) are left out and counted per rule in each test's log, so in tests with 64-byte traffic on several ports most reads are not checked
+     - The monitor in every top-level test sees only the ports, the PHY commands and APB. It takes a row's start as the ACT A of its recognised sequence, and starts a row read's clock no earlier than the ACT A of its port's older row reads, so that clock can start a few cycles late by the time from an older row's choice to its ACT A. It checks 64-byte reads at the requirement's 600 cycles and only counts those above the specification's 508. Reads and rows outside the specification's cases (the recovery after a core reset, another port's 64-byte traffic, maintenance traffic, training, RREADY low, an older row read of the port, two refresh batches, weight 0, registers off reset) are left out and counted per rule in each test's log, so in tests with 64-byte traffic on several ports most reads are not checked
    * - Urgent-write bound check
      - weakness
      - full_queues and read_behind_write_stream take each write's admission from the admission output inside the design (tb_top.dut.adm_valid and adm), which is the specification's ordering point but not a port. The bound's hit-run term assumes that reads arriving later in the write's bank are not older than the capped run, which a long run of other banks' reads could break
