@@ -206,7 +206,8 @@ buffer drains evenly, and the column queue holds work of every streaming
 port rather than of one VBA. An uncovered weighted head with queue space is
 admitted when no covered one can be, so admission does not stop while the
 other pseudo-channel still spends deficit. The debt is carried below zero
-and repaid from later refills, so no refill is ever held back.
+and repaid from later refills, so a refill is never held back for an
+admission.
 
 The requester that holds the turn for the purposes below is the first
 covered weighted requester counting from the turn. A turn that lands on a
@@ -234,13 +235,55 @@ refill, so a covered heavy port that waits for its VBA is not refilled past
 while lighter ports are served. A head held by bank exclusion, a claim or a
 refresh block does neither.
 
-This rule weakens the service bound of a weighted column head. Below a
-deficit cap of 64 no row head is ever covered, so the rule never applies,
+A row admission holds the refill back for the next 4 cycles while the
+admitted requester's deficit still covers another row (64). Each row
+admission restarts the hold, which is kept per requester by a 3-bit counter
+in cou_qos_deficit. A port whose RD_row alternate between the
+pseudo-channels under one ID shows its next row head only after the other
+pseudo-channel has admitted the row ahead of it, a gap of a few cycles after
+each admission. Without the hold a refill fell in that gap as soon as the
+lighter ports had spent their deficits. The weight-8 port's deficit was then
+clipped at the cap while the others gained their full amounts, and since a
+row admission ends a visit, ports 0 and 1 were admitted rows one for one.
+Admission itself is never held, because an uncovered head is admitted when
+no covered one can be.
+
+A monitor bound to cou_qos_deficit, cou_qos_arb, cou_row_gen_queue and the
+ports' return-space units, on a build that took the hold length from a
+plusarg, gave the figures below for shares_8422_rows_one_id (seed 413) over
+the test's window of 100,000 cycles, with hold lengths of 0 and 4. The
+monitor and the plusarg are not part of the repository.
+
+.. table:: Row admission of shares_8422_rows_one_id with and without the hold
+
+   ============================================ ===== ===== ===== =====
+   Figure                                       Port0 Port1 Port2 Port3
+   ============================================ ===== ===== ===== =====
+   Row admissions on PC0, without the hold      519   520   260   261
+   Row admissions on PC0, with the hold         772   393   197   197
+   Mean deficit, without the hold               917   130   43    64
+   Mean deficit, with the hold                  848   100   34    51
+   Mean RD_row entries of PC0, without the hold 0.69  0.98  1.05  1.23
+   Mean RD_row entries of PC0, with the hold    1.15  0.85  0.87  1.09
+   Share of R beats, without the hold           0.333 0.333 0.167 0.167
+   Share of R beats, with the hold              0.496 0.253 0.126 0.126
+   ============================================ ===== ===== ===== =====
+
+Without the hold 260 refills fell in the window and with it 197. Without
+the hold every port had a row head at the PC0 arbiter in 97% to 99% of the
+cycles, and 96% to 98% of them waited for one of the four RD_row entries,
+so the entries went to the ports in turn and the deficits alone set the
+shares.
+
+The VBA rule and the row hold weaken the service bound of a weighted column
+head. Below a deficit cap of 64 no row head is ever covered and no deficit
+covers a row, so neither rule applies,
 and the wait of a requester in debt grows only by one refill period of
 4D + 1 cycles for each refill that its debt needs. From a cap of 64 a
 holder that waits for its VBA keeps both the refill and the turn, while
 others are admitted past it from other queues. The bound then gains every
-cycle of such a hold, and the wait after the head is covered is limited by
+cycle of such a hold and up to 4 cycles after every covered row admission,
+and the wait after the head is covered is limited by
 the others' deficits (4D) rather than by their weights. One holder waits
 only until its VBA frees, but the arbiter rules set no limit on the number
 of such holds in one wait, so at the reset cap of 1024 the bound is known
@@ -1285,8 +1328,9 @@ the 24 cycles from the RD to the first R beat.
 
 The arbiter never holds a refill back from a column head, because an
 uncovered head is admitted rather than left waiting. A row head that waits
-for its VBA does hold the refill, but a column head of another requester is
-then admitted uncovered all the same, so no refill term enters the sum.
+for its VBA, and a row admission in the 4 cycles after it, do hold the
+refill, but a column head of another requester is then admitted uncovered
+all the same, so no refill term enters the sum.
 
 Within the case covered only the read's VBA is claimed, so no row is chosen
 ahead of a claimed candidate and no pass term remains. Outside it, 64-byte

@@ -490,7 +490,10 @@ debt of the waiting requester when the wait starts (minus its deficit, or 0
 when the deficit is not negative), and A is the amount one refill adds to
 its deficit, its own weight times the quantum or D if that is smaller. S is
 the number of cycles of the wait in which the turn holder of either
-pseudo-channel is a row head that waits for its VBA (section `VBA hold`_).
+pseudo-channel is a row head that waits for its VBA (section `VBA hold`_),
+or in which a requester admitted a row request in the 4 cycles before it
+and still has a deficit of at least 64 (the row hold of the interface
+specification, section "Quality of service").
 With no debt and a cap below 64 the bound is N. The proof checks the first
 form at the small values of the next section, with D = 1 and W = 2 (the
 largest weight the harness allows), where N is 22, A is 1 and N(B) is
@@ -548,9 +551,11 @@ entries. Under the same assumptions the three steps change as follows.
    If the turn holder of its pseudo-channel can be admitted, a covered head
    is admitted there in that cycle. With queue space for every head, a
    covered head that cannot be admitted is a row head that waits for its
-   VBA, so a cycle with neither a refill nor a covered admission is one in
-   which the holder of a pseudo-channel waits for its VBA, and it is counted
-   in S. A stretch between refills therefore holds at most 4D cycles with a
+   VBA. A cycle with neither a refill nor a covered admission is therefore
+   one in which the holder of a pseudo-channel waits for its VBA or a row
+   hold keeps the refill back, and it is counted in S. Each covered row
+   admission costs 64, so one requester adds at most 4 x (1 + D / 64)
+   cycles of row hold to a stretch between refills. A stretch between refills therefore holds at most 4D cycles with a
    covered admission of another requester, the refill and cycles of S.
 3. Once covered, the waiting column head can be admitted in every cycle,
    also beside a holder that waits for its VBA, whose head is a row. Its
@@ -561,8 +566,8 @@ entries. Under the same assumptions the three steps change as follows.
    others are admitted.
 
 The wait is therefore at most (4D + 1) x (1 + ceil(B / A)) + S + 4D cycles,
-which is no more than N(B). Below a cap of 64 no row head is covered, so S
-is 0 there.
+which is no more than N(B). Below a cap of 64 no row head is covered and no
+deficit covers a row, so S is 0 there.
 
 VBA hold
 ~~~~~~~~

@@ -633,10 +633,12 @@ unevenly on the two pseudo-channels keeps its share of the channel.
   Admission is therefore never idle while a weighted head could be admitted,
   and the debt is repaid from later refills.
 * A refill happens in a cycle in which a weighted requester has an eligible
-  head on either pseudo-channel and no eligible weighted head on either
-  pseudo-channel is covered. At a refill every weighted requester's deficit
-  grows by its weight times the quantum, or by the deficit cap if that is
-  smaller, and the result is capped at the deficit cap.
+  head on either pseudo-channel, no eligible weighted head on either
+  pseudo-channel is covered, and no weighted requester that was admitted a
+  row request in the last 4 cycles still has a deficit of at least 64. At a
+  refill every weighted requester's deficit grows by its weight times the
+  quantum, or by the deficit cap if that is smaller, and the result is
+  capped at the deficit cap.
 * The turn holder is the first covered weighted requester with an eligible
   head, counting from the turn.
 * A requester whose head request lacks queue space keeps its turn, because

@@ -70,6 +70,7 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     qos_arb/reserve, qos_arb/age_charge,
                                     qos_arb/reserve_lone,
                                     qos_arb/reserve_even,
+                                    qos_arb/row_gap_shares,
                                     row_gen/choice_cycle
    Background requester behind      qos_arb/background,                       (none)
    rows and weighted heads short    qos_arb/background_rows

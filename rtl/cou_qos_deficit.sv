@@ -37,6 +37,14 @@ module cou_qos_deficit
   // until its VBA frees. Every weighted requester then gains weight x
   // quantum, at most the deficit cap, and the sum is clamped to the cap.
   //
+  // A requester admitted a row request holds the refill back for ROW_HOLD
+  // cycles while its deficit still covers another row. A port whose rows
+  // alternate between the pseudo-channels under one ID shows its next row
+  // head only a few cycles after each admission, and a refill in that gap
+  // would clip its unspent deficit at the cap while the lighter ports gain
+  // their full amount. Admission is not held, since an uncovered head is
+  // still admitted when no covered one can be.
+  //
   // The grants and the refill come at the end of the admission path, so the
   // balance of every charge outcome, with and without the refill, is prepared
   // from this cycle's deficit and head kinds and registered. The grants and
@@ -49,6 +57,10 @@ module cou_qos_deficit
   // ===========================================================================
   localparam int DEF_W = DEFICIT_W + 2;
   localparam int ROW_COST = ROW_BEATS;
+
+  // Cycles a row admission holds the refill back
+  localparam int ROW_HOLD = 4;
+  localparam int ROW_HOLD_W = $clog2(ROW_HOLD + 1);
 
   // Charge outcomes: none, pseudo-channel 0 only, 1 only, both
   localparam int NUM_CHARGES = 4;
@@ -77,6 +89,9 @@ module cou_qos_deficit
   logic     [ NUM_REQS-1:0]                       weighted;
   logic                                           refill;
   logic     [ NUM_REQS-1:0][  DEFICIT_W-1:0]      refill_amount_r;
+  logic     [ NUM_REQS-1:0][ ROW_HOLD_W-1:0]      row_hold_r;
+  logic     [ NUM_REQS-1:0]                       row_granted;
+  logic     [ NUM_REQS-1:0]                       row_hold;
 
   // Balances of every outcome, and the outcome that selects one
   balance_t [ NUM_REQS-1:0][NUM_CHARGES-1:0][1:0] balance_r;
@@ -188,7 +203,15 @@ module cou_qos_deficit
     end
   end
 
-  assign refill   = (|i_want) && !(|i_able);
+  // Refill hold after a row admission
+  always_comb begin
+    for (int r = 0; r < NUM_REQS; r++) begin
+      row_granted[r] = (i_grant[0][r] && i_head_row[0][r]) || (i_grant[1][r] && i_head_row[1][r]);
+      row_hold[r]    = (row_hold_r[r] != '0) && weighted[r] && cover_row[r];
+    end
+  end
+
+  assign refill   = (|i_want) && !(|i_able) && !(|row_hold);
   assign o_refill = refill;
 
   // ===========================================================================
@@ -200,10 +223,19 @@ module cou_qos_deficit
       charge_r        <= '0;
       topped_r        <= '0;
       refill_amount_r <= '0;
+      row_hold_r      <= '0;
     end else begin
       balance_r <= balance_nxt;
       charge_r  <= charge;
       topped_r  <= weighted & {NUM_REQS{refill}};
+
+      for (int r = 0; r < NUM_REQS; r++) begin
+        if (row_granted[r]) begin
+          row_hold_r[r] <= ROW_HOLD_W'(ROW_HOLD);
+        end else if (row_hold_r[r] != '0) begin
+          row_hold_r[r] <= row_hold_r[r] - 1'b1;
+        end
+      end
 
       // Weight times quantum, no more than the cap, registered off the
       // refill path. Limiting the amount rather than only the sum keeps a
@@ -254,6 +286,11 @@ module cou_qos_deficit
         deficit_now[r]
     ) == DEF_MIN) || topped_r[r]);
   end
+
+  // No refill while a requester admitted a row within ROW_HOLD cycles and
+  // still covers another
+  a_row_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|row_hold) |-> !refill);
 
   // Able heads are eligible weighted heads
   a_able_wanted :

@@ -47,6 +47,7 @@ package qos_arb_model_pkg;
   class qos_arb_model;
     localparam int ROW_COST = 64;
     localparam int ROW_QUEUE = 4;
+    localparam int ROW_HOLD = 4;
     localparam int DEFICIT_MIN = -65536;
     localparam int AGE_MAX = 8191;
 
@@ -56,6 +57,9 @@ package qos_arb_model_pkg;
     int       last_refill        [NUM_REQS];
     int       turn;
     int       run;
+
+    // Cycles left of the refill hold after a row admission
+    int       row_hold           [NUM_REQS];
 
     // Retire reports and the configuration are registered in the arbiter,
     // so they act one cycle after they are presented
@@ -117,6 +121,7 @@ package qos_arb_model_pkg;
         rd_used[r]     = 0;
         wr_used[r]     = 0;
         charged[r]     = 0;
+        row_hold[r]    = 0;
       end
       foreach (prev_resv_rd[r]) begin
         prev_resv_rd[r] = 0;
@@ -368,8 +373,13 @@ package qos_arb_model_pkg;
       end
 
       // Refill for the channel: a weighted head is eligible on either
-      // pseudo-channel and none of them is covered
+      // pseudo-channel and none of them is covered. A requester admitted a
+      // row in the last ROW_HOLD cycles that still covers another row holds
+      // the refill back.
       refill = (any_want || (in.other_want != '0)) && !any_able && (in.other_able == '0);
+      for (int r = 0; r < NUM_REQS; r++) begin
+        if (row_hold[r] > 0 && weighted[r] && deficit[r] >= ROW_COST) refill = 0;
+      end
       return expected;
     endfunction
 
@@ -401,6 +411,12 @@ package qos_arb_model_pkg;
         // the refill
         last_refill[r] = int'(in.cfg.weight[r]) * int'(in.cfg.quantum);
         if (last_refill[r] > int'(in.cfg.deficit_cap)) last_refill[r] = in.cfg.deficit_cap;
+      end
+
+      // Refill hold, restarted by a row admission on either pseudo-channel
+      for (int r = 0; r < NUM_REQS; r++) begin
+        if ((grant == r && in.req[r].row) || (in.other_grant == r && in.other_row)) row_hold[r] = ROW_HOLD;
+        else if (row_hold[r] > 0) row_hold[r]--;
       end
 
       // A visit lasts up to the holder's weight in admissions and ends at a

@@ -486,11 +486,16 @@ module tb_qos_arb;
     SRC_COL_MIX,
     SRC_ROW_RD,
     SRC_ANY,
-    SRC_COL_RD_LOOP
+    SRC_COL_RD_LOOP,
+    SRC_ROW_RD_GAP
   } src_kind_e;
 
   src_kind_e src_kind   [NUM_REQS];
   int        src_vba    [NUM_REQS];
+
+  // A gapped row source shows its next row head row_gap cycles after a grant
+  int        row_gap;
+  int        gap_until  [NUM_REQS];
 
   // Closed-loop sources: a read is issued again loop_delay cycles after it
   // retires, with at most loop_limit reads outstanding per source
@@ -520,6 +525,10 @@ module tb_qos_arb;
           push(r, 0, 0, int'($urandom_range(NUM_BANKS - 1)));
           loop_out[r]++;
         end
+        continue;
+      end
+      if (src_kind[r] == SRC_ROW_RD_GAP) begin
+        if (srcq[r].size() == 0 && cycle >= gap_until[r]) push(r, 1, 0, int'($urandom_range(NUM_BANKS - 1)));
         continue;
       end
       while (srcq[r].size() < 3 && src_kind[r] != SRC_IDLE) begin
@@ -645,6 +654,7 @@ module tb_qos_arb;
         admit_entry(g, q);
         win_cost[g] += q.row ? ROW_SEQ : 1;
         grants[g]++;
+        gap_until[g] = cycle + 1 + row_gap;
         last_wait[g] = cycle - head_since[g];
         if (last_wait[g] > wait_max[g]) wait_max[g] = last_wait[g];
         head_since[g] = cycle + 1;
@@ -845,6 +855,19 @@ module tb_qos_arb;
       // Closed-loop column ports at 8/4/2/2, each emptying its queue between
       // returns
       "shares_loop": begin
+        if (cycle == 5000) clear_window();
+        if (cycle > 5000 && cycle - win_start == WINDOW) begin
+          check_shares(8, 4, 2, 2, $sformatf("window %0d", phase));
+          phase++;
+          clear_window();
+        end
+        if (phase == 2) finish_test();
+      end
+
+      // Row streams at 8/4/2/2 where port 0 shows its next row head a few
+      // cycles after each admission, as a port does whose rows alternate
+      // between the pseudo-channels under one ID
+      "row_gap_shares": begin
         if (cycle == 5000) clear_window();
         if (cycle > 5000 && cycle - win_start == WINDOW) begin
           check_shares(8, 4, 2, 2, $sformatf("window %0d", phase));
@@ -1318,7 +1341,9 @@ module tb_qos_arb;
       min_deficit[r] = 0;
       win_cost[r]    = 0;
       loop_out[r]    = 0;
+      gap_until[r]   = 0;
     end
+    row_gap        = 0;
     foreach (other_on[r]) begin
       other_on[r]     = 0;
       other_grants[r] = 0;
@@ -1367,6 +1392,13 @@ module tb_qos_arb;
         for (int r = 0; r < NUM_PORTS; r++) src_kind[r] = SRC_COL_RD_LOOP;
         loop_limit = RB_SLOTS;
         loop_delay = 120;
+      end
+      "row_gap_shares": begin
+        set_weights(8, 4, 2, 2, 1);
+        for (int r = 0; r < NUM_PORTS; r++) src_kind[r] = SRC_ROW_RD;
+        src_kind[0] = SRC_ROW_RD_GAP;
+        row_gap     = 3;
+        retire_pct  = 100;
       end
       "shares_mixed": begin
         set_weights(8, 4, 2, 2, 1);

@@ -41,8 +41,10 @@ The list below is what this release contains and what its tests exercise.
   WR_row. A row write with a partially strobed word is demoted to 64 column
   writes.
 * QoS: one deficit per requester for the whole channel, charged by
-  admissions on either pseudo-channel, weighted visits, no refill hold and no
-  idle admission while an eligible head waits, reservations, age cap with
+  admissions on either pseudo-channel, weighted visits, a refill held back
+  only for 4 cycles after a row admission while the requester still covers
+  another row, no idle admission while an eligible head waits,
+  reservations, age cap with
   charging, weight 0 as background, live reweighting, one class per head from
   the class table of the specification (row ownership of the VBA, block
   order, the aged-row token, refresh) and VBAs closed by refresh.
