@@ -67,11 +67,11 @@ same results in short.
      - ``make test-top`` (shares_8422)
    * - Shares at 8/4/2/2, every port streaming RD_row, each port kept backlogged on AR
      - each within 5% of its weight share
-     - window 0: 0.4910/0.2549/0.1269/0.1272 at 1.992 beats per cycle; port 0 between 0.4862 and 0.4910 over 11 windows, worst relative error 3.12% (seed 212); 0.250 to 0.305 before return space was reserved at read start and rows of one VBA were chosen by weight
+     - window 0: 0.4893/0.2557/0.1274/0.1276 at 1.994 beats per cycle; port 0 between 0.4857 and 0.4893 over 11 windows, worst relative error 3.04% (seed 212); 0.250 to 0.305 before return space was reserved at read start and rows of one VBA were chosen by weight
      - ``make test-top`` (shares_8422_rows)
    * - Shares at 8/4/2/2, half RD_row and half 64-byte reads
      - each within 5% of its weight share
-     - window 0: 0.4357/0.2820/0.1407/0.1417 at 1.949 beats per cycle, port 0 between 0.4275 and 0.4391 over 11 windows (seed 213); missed after three attempts (known issue)
+     - window 0: 0.4453/0.2768/0.1388/0.1391 at 1.942 beats per cycle, port 0 between 0.4390 and 0.4486 over 11 windows (seed 213); missed after four attempts (known issue)
      - ``make test-top`` (shares_8422_mix)
    * - Column read of ID 1 behind two RD_row of ID 1 to one 4 KB block, beside column reads and RD_row of two ports on the block's VBA and column writes and a WR_row of a third to the block, 60 rounds at the reset refresh settings and 60 at a short T_REFIPB with REF_CTRL.cap 0
      - no read of an ID returns older data than an earlier read of that ID, and the column read issues after the last column command of the second row sequence
@@ -119,15 +119,15 @@ same results in short.
      - ``make test-top`` (weight_rewrite_rows_mixed_id)
    * - Shares at 8/4/2/2, every port keeping eight RD_row waiting on AR, each to a random pseudo-channel, VBA and row, IDs random in 0 to 3, one 100,000-cycle window after 5,000 cycles
      - each within 5% of its weight share
-     - 0.4193/0.2894/0.1458/0.1455 at 1.883 R beats per cycle (seed 412); missed (known issue)
+     - 0.4499/0.2752/0.1379/0.1370 at 1.898 R beats per cycle (seed 412); missed (known issue)
      - ``make test-top`` (shares_8422_rows_random)
    * - Shares at 8/4/2/2, RD_row with one ID per port, rows alternating between the pseudo-channels
      - each within 5% of its weight share
-     - 0.3331/0.3334/0.1668/0.1668 at 1.995 R beats per cycle (seed 413); weights 8 and 4 get the same; missed (known issue)
+     - 0.4956/0.2528/0.1257/0.1259 at 1.996 R beats per cycle (seed 413); 0.3331/0.3334/0.1668/0.1668 before the refill hold after a row admission
      - ``make test-top`` (shares_8422_rows_one_id)
    * - Shares at 8/4/2/2, one RD_row per eight 8-beat column reads, random blocks, IDs random in 0 to 3
      - each within 5% of its weight share
-     - 0.2780/0.2614/0.2322/0.2284 at 1.762 R beats per cycle (seed 414); missed (known issue)
+     - 0.2716/0.2599/0.2320/0.2365 at 1.781 R beats per cycle (seed 414); missed (known issue)
      - ``make test-top`` (shares_8422_mix_random)
    * - Weight of port 1 lowered and raised eight times, 300 to 500 cycles apart, with four RD_row queued per port on random VBAs, design assertions on
      - the share falls toward the new target share, data checked
@@ -341,11 +341,11 @@ README lists each in one line.
      - Kind
      - Reason or figure
    * - Mixed row and column shares at 8/4/2/2 (shares_8422_mix)
-     - failing test, missed after three attempts
-     - With half RD_row and half 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.428 to 0.439 of the data cycles over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.280 to 0.286, 0.141 to 0.143 and 0.140 to 0.143, at 1.944 to 1.949 beats per cycle (``make test-top``). While a row read started at its choice, port 0 got 0.437 to 0.441 on the same seed. A row read now starts at its ACT A, and a 64-byte read of its ID and the port's next row read wait until then. The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.491). The cause in the mixed case was not traced
-   * - Row shares at 8/4/2/2 with random blocks, one ID per port, and one RD_row per eight 8-beat reads (shares_8422_rows_random, shares_8422_rows_one_id, shares_8422_mix_random)
+     - failing test, missed after four attempts
+     - With half RD_row and half 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.439 to 0.449 of the data cycles over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.275 to 0.281, 0.138 to 0.141 and 0.138 to 0.140, at 1.940 to 1.944 beats per cycle (``make test-top``). Before the refill hold after a row admission port 0 got 0.428 to 0.439. While a row read started at its choice, port 0 got 0.437 to 0.441 on the same seed. A row read now starts at its ACT A, and a 64-byte read of its ID and the port's next row read wait until then. The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.489). The cause in the mixed case was not traced
+   * - Row shares at 8/4/2/2 with random blocks, and with one RD_row per eight 8-beat reads (shares_8422_rows_random, shares_8422_mix_random)
      - missed
-     - Port 0 (weight 8) gets 0.419, 0.333 and 0.278 against 0.500, and weights 8 and 4 get the same with one ID per port. A trace of the random-block input on the RTL before the row start moved to ACT A found port 0's RD_row head held at the port in 39% of the cycles on PC0 and 51% on PC1, mostly by the per-ID admission order across pseudo-channels (an older burst of the same ID with a piece not yet admitted on the other pseudo-channel, 28% and 36%) and by the parked-row rule (14% and 21%), and port 0 holding on average 1.0 of the four RD_row entries, so the entries and sequences go to the lighter ports. The trace was not repeated on this release, the mixed input was not traced, and no change has been tried for these inputs. The passing shares_8422_rows walks consecutive blocks over both pseudo-channels with eight IDs in turn
+     - Port 0 (weight 8) gets 0.450 and 0.272 against 0.500 (seeds 412 and 414). A monitor bound to the arbiters, the deficit unit, the row queues and the ports' return-space units for one run of each seed, not part of the repository's tests, gave the figures below over the test's window. With random blocks and IDs, port 0's RD_row head was held at the port in 47% of the cycles on PC0 and 46% on PC1 before the refill hold (36% and 35% by the per-ID admission order across pseudo-channels, 11% and 11% by the parked-row rule), and in 52% and 51% with the hold, and before the hold port 0 had no candidate at 818 of 1,456 row choices of PC0. The hold raised port 0 from 0.419 to 0.450. With one RD_row per eight 8-beat reads, port 0's column read heads were held at the port in 63% of the cycles on PC0 and 64% on PC1 (34% and 40% by the per-ID order, 11% and 10% for want of a return slot, 18% and 15% behind an unstarted RD_row of their ID), and its heads reached the arbiter in only 32% and 31% of the cycles, 11% and 10% of them held by the row path's ownership of their VBA. Ports 0 and 1 kept mean deficits of 909 and 900 against the cap of 1024, so admission, which is never idle, goes to whichever port shows a head and the weights hardly act. The hold does not change this input (0.278 before it). The passing shares_8422_rows walks consecutive blocks over both pseudo-channels with eight IDs in turn
    * - Drift tracking under a pure write stream (train_drift_write_stream)
      - failing test
      - Tracking takes 1.062% of each pseudo-channel's data cycles with its turnarounds and commits (0.440% in bursts), against 1%. A round forces one write-to-read and one read-to-write turn (24 tCK) when its eight reads issue as one run, but the maintenance requester has weight 1, so its reads are admitted one per turn of the five requesters among the client writes, and the column scheduler issues them in more than one run in some rounds (32 tCK of turns per round on average). Handing over each streamed access in the grant cycle of the one before lowered the share from 1.100%. The other figures of the test pass (worst 1.62 taps, 0 errors, probe interval 3,067 cycles)

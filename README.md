@@ -153,13 +153,13 @@ synthesized or laid out again.
 | 64-byte read behind a RD_row of its own port | at most 600 cycles | worst 324 cycles (same ID), 197 (other ID) | `make test-top` (row_then_col_read) |
 | 64-byte reads against a one-VBA row stream | at most 600 cycles | worst 120 cycles | `make test-top` (row_one_vba_stream) |
 | Shares at 8/4/2/2, 64-byte reads | within 5% of weight share | worst relative error 0.64% over 11 windows | `make test-top` (shares_8422) |
-| Shares at 8/4/2/2, RD_row streams | within 5% of weight share | worst relative error 3.12%, port 0 0.486 to 0.491 | `make test-top` (shares_8422_rows) |
-| Shares at 8/4/2/2, half RD_row and half 64-byte reads | within 5% of weight share | port 0 0.428 to 0.439, missed (known issue) | `make test-top` (shares_8422_mix) |
+| Shares at 8/4/2/2, RD_row streams | within 5% of weight share | worst relative error 3.04%, port 0 0.486 to 0.489 | `make test-top` (shares_8422_rows) |
+| Shares at 8/4/2/2, half RD_row and half 64-byte reads | within 5% of weight share | port 0 0.439 to 0.449, missed (known issue) | `make test-top` (shares_8422_mix) |
 | Shares at 8/4/2 while port 3 stalls RREADY | within 5% of the capped target shares 0.500/0.333/0.167 | worst relative error 0.48% over 6 windows | `make test-top` (rready_stall_rows) |
 | Weight rewrite with requests queued | share follows the new weight | 0.250 before, 0.499 after | `make test-top` (weight_rewrite_rows) |
-| Shares at 8/4/2/2, RD_row to random blocks, IDs 0 to 3 | within 5% of weight share | 0.419/0.289/0.146/0.146, missed (known issue) | `make test-top` (shares_8422_rows_random) |
-| Shares at 8/4/2/2, RD_row with one ID per port | within 5% of weight share | 0.333/0.333/0.167/0.167, missed (known issue) | `make test-top` (shares_8422_rows_one_id) |
-| Shares at 8/4/2/2, one RD_row per eight 8-beat reads to random blocks | within 5% of weight share | 0.278/0.261/0.232/0.228, missed (known issue) | `make test-top` (shares_8422_mix_random) |
+| Shares at 8/4/2/2, RD_row to random blocks, IDs 0 to 3 | within 5% of weight share | 0.450/0.275/0.138/0.137, missed (known issue) | `make test-top` (shares_8422_rows_random) |
+| Shares at 8/4/2/2, RD_row with one ID per port | within 5% of weight share | 0.496/0.253/0.126/0.126 | `make test-top` (shares_8422_rows_one_id) |
+| Shares at 8/4/2/2, one RD_row per eight 8-beat reads to random blocks | within 5% of weight share | 0.272/0.260/0.232/0.237, missed (known issue) | `make test-top` (shares_8422_mix_random) |
 | Weight lowered with rows queued, 8 to 3, 8 to 2 and 1 to 0 | share falls toward the new target, assertions on | 0.406 to 0.351 (target 0.333), 0.403 to 0.269 (0.250), 0.145 to 0.083 (0) | `make test-top` (weight_lower_rows) |
 | 64-byte read after the B of a write to its block, row load | at most 600 cycles | worst 164 cycles | `make test-top` (write_read_load) |
 | 64-byte reads behind three write streams | at most 600 cycles | worst 325 cycles | `make test-top` (read_behind_write_stream) |
@@ -213,8 +213,8 @@ analysis of each.
 
 | Item | Kind | Reason |
 |---|---|---|
-| shares_8422_mix | missed after three attempts | port 0 gets 0.428 to 0.439 against 0.475 with half RD_row and half 64-byte reads; cause not traced |
-| shares_8422_rows_random, shares_8422_rows_one_id, shares_8422_mix_random | missed, cause traced in part | RD_row to random blocks give 0.419/0.289/0.146/0.146, one ID per port 0.333/0.333/0.167/0.167, and one RD_row per eight 8-beat reads 0.278/0.261/0.232/0.228 against 0.500/0.250/0.125/0.125; port 0's row heads wait on the per-ID order across pseudo-channels and the parked-row rule, so it holds about one of the four RD_row entries |
+| shares_8422_mix | missed after four attempts | port 0 gets 0.439 to 0.449 against 0.475 with half RD_row and half 64-byte reads; cause not traced |
+| shares_8422_rows_random, shares_8422_mix_random | missed, cause traced | RD_row to random blocks give 0.450/0.275/0.138/0.137 and one RD_row per eight 8-beat reads 0.272/0.260/0.232/0.237 against 0.500/0.250/0.125/0.125; port 0's heads are held at the port by the per-ID order across pseudo-channels, the parked-row rule and, for its 64-byte reads, unstarted rows of their ID, so it shows a head to the arbiter too rarely for the weights to act |
 | row_overdue_claims | specification gap | a 64-byte read waits up to 1,201 cycles behind its own port's RD_row, which waits for a row entry and a refill; the specification's bound does not count such a row |
 | train_drift_write_stream | missed | 1.062% against 1%, because a round's reads are admitted one per turn among client writes |
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
