@@ -342,7 +342,7 @@ README lists each in one line.
      - Reason or figure
    * - Mixed row and column shares at 8/4/2/2 (shares_8422_mix)
      - failing test, missed after four attempts
-     - With half RD_row and half 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.439 to 0.449 of the data cycles over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.275 to 0.281, 0.138 to 0.141 and 0.138 to 0.140, at 1.940 to 1.944 beats per cycle (``make test-top``). Before the refill hold after a row admission port 0 got 0.428 to 0.439. While a row read started at its choice, port 0 got 0.437 to 0.441 on the same seed. A row read now starts at its ACT A, and a 64-byte read of its ID and the port's next row read wait until then. The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.489). The cause in the mixed case was not traced
+     - With half RD_row and half 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.439 to 0.449 of the data cycles over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.275 to 0.281, 0.138 to 0.141 and 0.138 to 0.140, at 1.940 to 1.944 beats per cycle (``make test-top``). A build with the refill hold after a row admission set to 0 cycles gave port 0 0.437 to 0.445 on the same seed. While a row read started at its choice, port 0 got 0.437 to 0.441 on the same seed. A row read now starts at its ACT A, and a 64-byte read of its ID and the port's next row read wait until then. The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.489). The cause in the mixed case was not traced
    * - Row shares at 8/4/2/2 with random blocks, and with one RD_row per eight 8-beat reads (shares_8422_rows_random, shares_8422_mix_random)
      - missed
      - Port 0 (weight 8) gets 0.450 and 0.272 against 0.500 (seeds 412 and 414). A monitor bound to the arbiters, the deficit unit, the row queues and the ports' return-space units for one run of each seed, not part of the repository's tests, gave the figures below over the test's window. With random blocks and IDs, port 0's RD_row head was held at the port in 47% of the cycles on PC0 and 46% on PC1 before the refill hold (36% and 35% by the per-ID admission order across pseudo-channels, 11% and 11% by the parked-row rule), and in 52% and 51% with the hold, and before the hold port 0 had no candidate at 818 of 1,456 row choices of PC0. The hold raised port 0 from 0.419 to 0.450. With one RD_row per eight 8-beat reads, port 0's column read heads were held at the port in 63% of the cycles on PC0 and 64% on PC1 (34% and 40% by the per-ID order, 11% and 10% for want of a return slot, 18% and 15% behind an unstarted RD_row of their ID), and its heads reached the arbiter in only 32% and 31% of the cycles, 11% and 10% of them held by the row path's ownership of their VBA. Ports 0 and 1 kept mean deficits of 909 and 900 against the cap of 1024, so admission, which is never idle, goes to whichever port shows a head and the weights hardly act. The hold does not change this input (0.278 before it). The passing shares_8422_rows walks consecutive blocks over both pseudo-channels with eight IDs in turn
