@@ -159,6 +159,26 @@ module tb_top;
   );
 
   // ===========================================================================
+  // Read service per port at the AXI ports, with +SHARE_MON
+  // ===========================================================================
+  cou_share_mon u_share_mon (
+    .i_clk    (sys.clk),
+    .i_rst_n  (sys.rst_n),
+    .i_arvalid(axi_arvalid),
+    .i_arready(axi_arready),
+    .i_arid   (axi_arid),
+    .i_araddr (axi_araddr),
+    .i_arlen  (axi_arlen),
+    .i_arsize (axi_arsize),
+    .i_arburst(axi_arburst),
+    .i_aruser (axi_aruser),
+    .i_rvalid (axi_rvalid),
+    .i_rready (axi_rready),
+    .i_rid    (axi_rid),
+    .i_rlast  (axi_rlast)
+  );
+
+  // ===========================================================================
   // Row start and 64-byte read bounds, in every test
   // ===========================================================================
   cou_bound_mon u_bound_mon (
