@@ -326,6 +326,364 @@ same results in short.
      - admission with reads and writes of two IDs, return reservation with the column-read bypass and promotion, parked rows, the row choice order, a row's choice, return and start as separate steps, the block order of a 4 KB block, VBA ownership, the aged-row token, a stalled R channel and training: 252,093 states in 226 s, and 205,796 states in 197 s with three RD_row entries and the choice and start in one step, two verifier threads, no error, liveness proved, every cover point reached, all sixteen admission variants stop on their counterexamples (``MURPHI_THREADS=2 dv/murphi/run.sh build/murphi admission``); column scheduler, from the earlier ``MURPHI_THREADS=1 make model``: unchanged, 2,020,001 states in 72 s, and that run failed because the variant col_sched_no_withdraw_stale gave no result within its 300 s limit
      - ``make model``
 
+Share measurements
+==================
+
+The share tests hold the ports backlogged at fixed weights and count the
+share of a port as its R beats over the R beats of all ports (or of the
+ports in the test's set) in a window. Every read of these tests moves whole
+64-byte beats and none of them writes, so one R beat stands for one data
+cycle of the port. A RD_row below is a 4 KB aligned read with ARLEN 63,
+ARSIZE 6, INCR and ARUSER 1, and a column burst is an INCR read of 64-byte
+beats with ARUSER 0. RREADY is always high unless a port is named. The
+testbench presents AR only while a port has fewer than 32 reads outstanding
+(the handshake taken and RLAST not yet seen), unless a test raises that
+limit.
+
+Test inputs
+-----------
+
+The table below gives the input of each share test as the test makes it.
+The first window of every test starts at cycle 5,641 of the seeds listed.
+
+.. list-table:: Inputs of the share tests
+   :header-rows: 1
+   :widths: 16 24 26 18 16
+
+   * - Test
+     - Weights and bursts
+     - Blocks and IDs
+     - Bursts kept per port
+     - Window and check
+   * - shares_8422
+     - 8/4/2/2; column bursts of 8 beats (ARLEN 7)
+     - a random VBA, one of two rows of the port and a random 512-byte eighth of the 4 KB block; the pseudo-channel with fewer beats pending, random on a tie; IDs 0 to 7 in turn
+     - 40 unfinished, at most 32 outstanding
+     - every 100,000-cycle window on a 10,000-cycle step over 200,000 cycles after 5,000 (11 windows); each share within 5% of its weight share
+   * - shares_8422_rows
+     - 8/4/2/2; RD_row only
+     - consecutive 4 KB blocks of two rows of the port: block n on pseudo-channel n mod 2 and VBA (n / 2) mod 8, so the stream alternates the pseudo-channels and walks the VBAs over 32 blocks; IDs 0 to 7 in turn
+     - 40 unfinished, at most 32 outstanding
+     - as shares_8422
+   * - shares_8422_mix
+     - 8/4/2/2; each burst a RD_row with probability one half, otherwise a column burst of 8 beats in a random 512-byte eighth of the block, so about 8 of 9 beats are in rows
+     - as shares_8422_rows
+     - 40 unfinished, at most 32 outstanding
+     - as shares_8422
+   * - rready_stall_rows
+     - 8/4/2/2; RD_row only
+     - as shares_8422_rows
+     - ports 0 to 2 40 unfinished, at most 32 outstanding; port 3 16 unfinished with RREADY held low
+     - every 100,000-cycle window on a 10,000-cycle step over 150,000 cycles after 5,000 (6 windows); shares among ports 0 to 2 within 5% of the capped target shares 0.500/0.333/0.167
+   * - weight_rewrite_rows
+     - 1/1/1/1, then QOS_WEIGHT2 written to 8 with rows of port 2 outstanding; RD_row only
+     - as shares_8422_rows
+     - 16 unfinished
+     - 20,000 cycles after 3,000 and 20,000 cycles after the write; the share of port 2 rises
+   * - weight_rewrite_rows_mixed_id
+     - 1/1/1/1, then QOS_WEIGHT1 written to 8; ports 0, 2 and 3 RD_row only; port 1 alternates a RD_row and a one-beat read (ARLEN 0)
+     - ports 0, 2 and 3 as shares_8422_rows; port 1 rows on consecutive blocks and reads to a random pseudo-channel, VBA, bank, row and column, all with ID 5
+     - ports 0, 2 and 3 16 unfinished, port 1 8
+     - 20,000 cycles after 3,000 and 20,000 cycles after the write; the share of port 1 rises and the summed distance to the capped target shares 0.167/0.500/0.167/0.167 falls
+   * - shares_8422_rows_random
+     - 8/4/2/2; RD_row only
+     - a random pseudo-channel, VBA and one of four rows of the port; IDs random in 0 to 3
+     - eight waiting on AR beyond those accepted, up to 64 outstanding, so the port refuses AR
+     - one 100,000-cycle window after 5,000; each share within 5% of its weight share
+   * - shares_8422_rows_one_id
+     - 8/4/2/2; RD_row only
+     - pseudo-channels alternating, a random VBA and row; the ID of each port is its number
+     - as shares_8422_rows_random
+     - as shares_8422_rows_random
+   * - shares_8422_mix_random
+     - 8/4/2/2; a RD_row then eight column bursts of 8 beats, so half of the beats are in rows
+     - every burst to a random pseudo-channel, VBA and row, a column burst in a random 512-byte eighth of its block; IDs random in 0 to 3
+     - as shares_8422_rows_random
+     - as shares_8422_rows_random
+   * - weight_lower_rows
+     - 2/W/2/2 with W of port 1 8 then 3 (seed 409), 8 then 2 (410) and 1 then 0 (411), lowered and raised eight times 300 to 500 cycles apart between the windows; RD_row only
+     - a random pseudo-channel, VBA and one of four rows; IDs random in 0 to 3
+     - 4 unfinished, so AR is not kept busy
+     - 20,000 cycles after 3,000 at the higher weight and 20,000 at the lower; the share of port 1 falls and comes closer to its new target share
+
+Share figures
+-------------
+
+The table below gives the figures of the runs of this release with the seeds
+of dv/tests/top_tests.txt, and the figures they replace where the design
+changed them. A share is given to four places as the test prints it, and a
+relative error is worked from those printed shares. The extra seeds 1001 to
+1003 are not in the list and were run one at a time on the binary of ``make
+sim-top TESTS=ext``.
+
+.. list-table:: Share figures
+   :header-rows: 1
+   :widths: 18 16 50 16
+
+   * - Test
+     - Target
+     - Measured
+     - Make target
+   * - shares_8422, seed 1
+     - each within 5% of its weight share
+     - window 0: 0.4997/0.2502/0.1251/0.1250 at 1.982 beats per cycle; port 0 0.4997 to 0.5011 over 11 windows, worst relative error 0.40% (port 2, 0.1245); 1.983 beats per cycle over 200,000 cycles. Replaces window 0 0.4994/0.2501/0.1254/0.1250 at 1.985 and a worst error of 0.64%
+     - ``make test-top`` (shares_8422)
+   * - shares_8422_rows, seed 212
+     - each within 5% of its weight share
+     - window 0: 0.4880/0.2563/0.1279/0.1278 at 1.992 beats per cycle; port 0 0.4862 to 0.4913 over 11 windows, worst relative error 3.12% (port 3, 0.1289); 1.993 beats per cycle over 200,000 cycles. Replaces window 0 0.4910/0.2549/0.1269/0.1272
+     - ``make test-top`` (shares_8422_rows)
+   * - shares_8422_mix, seed 213
+     - each within 5% of its weight share
+     - window 0: 0.4433/0.2781/0.1388/0.1398 at 1.946 beats per cycle; over 11 windows port 0 0.4370 to 0.4447, port 1 0.2781 to 0.2811, port 2 0.1385 to 0.1415 and port 3 0.1384 to 0.1405, worst relative error 13.2% (port 2); 1.943 beats per cycle over 200,000 cycles; missed (known issue). Replaces window 0 0.4357/0.2820/0.1407/0.1417 at 1.949 and port 0 0.4275 to 0.4391
+     - ``make test-top`` (shares_8422_mix)
+   * - rready_stall_rows, seed 251
+     - within 5% of 0.500/0.333/0.167 among ports 0 to 2
+     - window 0: 0.5010/0.3327/0.1663, worst relative error 0.35% over 6 windows; data bus 99.77% busy; training 139,217 cycles with 111 of them before the first MRS on PC0; 2,240 R beats of port 3 after its release. Replaces 0.5009/0.3327/0.1664, 0.48%, 139,216 and 105 cycles, and 2,112 beats
+     - ``make test-top`` (rready_stall_rows)
+   * - weight_rewrite_rows, seed 214
+     - the share of port 2 rises
+     - 0.2482 at weight 1 and 0.4972 at weight 8 (capped target share 0.500), at 1.999 and 1.998 beats per cycle. Replaces 0.2496 and 0.4986
+     - ``make test-top`` (weight_rewrite_rows)
+   * - weight_rewrite_rows_mixed_id, seeds 252 and 253
+     - the share of port 1 rises and the summed distance falls
+     - port 1 0.2492 to 0.2842 and 0.2523 to 0.2648 against 0.500; summed distance 0.5017 to 0.4317 and 0.4954 to 0.4704; 692 and 674 bursts of ID 5, none unfinished. Replaces 0.2513 to 0.2718 and 0.2509 to 0.2827, 0.497 to 0.456 and 0.498 to 0.435, 688 and 698 bursts
+     - ``make test-top`` (weight_rewrite_rows_mixed_id)
+   * - shares_8422_rows_random, seed 412
+     - each within 5% of its weight share
+     - 0.4193/0.2894/0.1458/0.1455 at 1.883 beats per cycle; missed (known issue). Seeds 1001 to 1003: port 0 0.4192, 0.4192 and 0.4210, port 1 0.2900, 0.2898 and 0.2898, at 1.891, 1.870 and 1.885
+     - ``make test-top`` (shares_8422_rows_random)
+   * - shares_8422_rows_one_id, seed 413
+     - each within 5% of its weight share
+     - 0.3331/0.3334/0.1668/0.1668 at 1.995 beats per cycle; missed (known issue). Seed 1001: 0.3334/0.3322/0.1674/0.1670 at 1.997
+     - ``make test-top`` (shares_8422_rows_one_id)
+   * - shares_8422_mix_random, seed 414
+     - each within 5% of its weight share
+     - 0.2780/0.2614/0.2322/0.2284 at 1.762 beats per cycle; missed (known issue). Seeds 1001 to 1003: port 0 0.2705, 0.2598 and 0.2730 at 1.799, 1.764 and 1.777
+     - ``make test-top`` (shares_8422_mix_random)
+   * - weight_lower_rows, seeds 409 to 411
+     - the share of port 1 falls toward its new target share
+     - 8 to 3: 0.4059 to 0.3505 (target shares 0.5000 and 0.3333) at 1.907 and 1.825 beats per cycle; 8 to 2: 0.4029 to 0.2687 (0.5000 and 0.2500); 1 to 0: 0.1447 to 0.0828 (0.1429 and 0)
+     - ``make test-top`` (weight_lower_rows)
+
+How a share is counted
+----------------------
+
+The specification, the tests and the unit model of the arbiter count a
+share in different ways, as listed below. None of the differences changes a
+verdict at the inputs above, since all of their reads move whole 64-byte
+beats, but a test at other inputs could be judged differently.
+
+* The interface specification takes a port's share of data cycles within
+  every 100,000-cycle window, for ports that keep a request waiting at the
+  queue head of each pseudo-channel that they use. The top-level tests count
+  R beats at the ports, take windows on a 10,000-cycle step (or one window
+  only), and judge a port backlogged when the testbench has a read waiting
+  for AR. A narrow read would count one R beat against a whole data cycle,
+  and a port whose reads are all admitted counts as backlogged.
+* The tests of shares_8422, shares_8422_rows, shares_8422_mix and
+  rready_stall_rows keep each port at 32 outstanding reads, so the backlog
+  of these tests waits in the testbench and the port never refuses AR. The
+  random tests raise the limit to 64, and the port then holds 34 reads and
+  refuses AR (section Port-level trace of the row-share inputs).
+* The unit testbench of the QoS arbiter counts the admitted cost at the
+  arbiter (1 per column request, 64 per row request) against an uncapped
+  weight share, while the specification and the top-level tests cap the
+  share of a port that only reads at one half. The unit check at weights
+  8/4/2/0 holds port 0 to 0.571, where the capped rule gives 0.500. The unit
+  has no R channel, so the cap does not bound what it counts.
+* The transaction-level model of the testbench (cou_ref_model) has no share
+  rule, so no expected share comes from it. Every share target of the tests
+  is worked from the weights by the rule of the specification.
+* weight_rewrite (not a published share figure) gives port 2 15% writes and
+  counts its share in R beats only.
+
+Port-level trace of the row-share inputs
+========================================
+
+The testbench monitor cou_share_mon (dv/tb) follows every read burst at the
+AXI ports, from its AR handshake to RLAST, and sees no net inside the
+design. With ``+SHARE_MON=<cycle>`` it prints per port, over
+``+SHARE_SPAN`` cycles (100,000 unless given) from that cycle, the R beats
+by pseudo-channel and burst kind, the cycles with ARVALID high and ARREADY
+low, the mean reads outstanding by kind and pseudo-channel, the cycles with
+RVALID low while reads are outstanding, and the mean waits from ARVALID to
+the handshake and from the handshake to the first R beat by kind. It is off
+by default.
+
+The table below gives the figures over window 0 (cycles 5,641 to 105,640)
+of the two mixed inputs and, for comparison, the two row-only inputs, run
+as ``build/top-<group>/obj/sim +TEST=<test> +verilator+seed+<seed>
++verilator+rand+reset+2 +SHARE_MON=5641`` on the binaries of ``make sim-top
+TESTS=row`` and ``TESTS=ext``. The R beats that the monitor counts equal
+those of the tests in all four runs. The wait to the first beat is given in
+cycles for row and column bursts.
+
+.. list-table:: Read service per port at the AXI ports, window 0
+   :header-rows: 1
+   :widths: 22 30 12 12 12 12
+
+   * - Test, seed
+     - Figure
+     - Port 0
+     - Port 1
+     - Port 2
+     - Port 3
+   * - shares_8422_rows, 212
+     - share of R beats (1.992 beats per cycle)
+     - 0.488
+     - 0.256
+     - 0.128
+     - 0.128
+   * -
+     - reads outstanding, PC0 + PC1
+     - 15.2 + 16.8
+     - 16.7 + 15.3
+     - 16.2 + 15.8
+     - 16.2 + 15.8
+   * -
+     - cycles with AR refused
+     - 0
+     - 0
+     - 0
+     - 0
+   * -
+     - cycles with RVALID low, reads outstanding
+     - 2.8%
+     - 48.9%
+     - 74.5%
+     - 74.5%
+   * -
+     - handshake to first beat, row
+     - 2,044
+     - 3,949
+     - 7,911
+     - 7,917
+   * - shares_8422_mix, 213
+     - share of R beats (1.946 beats per cycle)
+     - 0.443
+     - 0.278
+     - 0.139
+     - 0.140
+   * -
+     - reads outstanding, PC0 + PC1 (of them column)
+     - 19.1 + 12.8 (15.1)
+     - 19.6 + 12.4 (14.1)
+     - 14.0 + 18.0 (14.5)
+     - 26.8 + 5.2 (14.0)
+   * -
+     - cycles with AR refused
+     - 0
+     - 0
+     - 0
+     - 0
+   * -
+     - cycles with RVALID low, reads outstanding
+     - 13.8%
+     - 45.9%
+     - 73.0%
+     - 72.8%
+   * -
+     - handshake to first beat, row and column
+     - 1,350 and 1,231
+     - 2,278 and 1,967
+     - 4,512 and 3,827
+     - 4,692 and 3,585
+   * - shares_8422_rows_random, 412
+     - share of R beats (1.883 beats per cycle)
+     - 0.419
+     - 0.289
+     - 0.146
+     - 0.145
+   * -
+     - reads outstanding, PC0 + PC1
+     - 17.0 + 17.0
+     - 16.4 + 17.6
+     - 16.4 + 17.6
+     - 17.0 + 17.0
+   * -
+     - cycles with AR refused (mean ARVALID to handshake)
+     - 98.8% (80)
+     - 99.1% (116)
+     - 99.6% (232)
+     - 99.6% (233)
+   * -
+     - cycles with RVALID low, reads outstanding
+     - 21.0%
+     - 45.5%
+     - 72.5%
+     - 72.6%
+   * -
+     - handshake to first beat, row
+     - 2,694
+     - 3,918
+     - 7,847
+     - 7,858
+   * - shares_8422_mix_random, 414
+     - share of R beats (1.762 beats per cycle)
+     - 0.278
+     - 0.261
+     - 0.232
+     - 0.228
+   * -
+     - reads outstanding, PC0 + PC1 (of them column)
+     - 16.9 + 17.1 (29.7)
+     - 16.9 + 17.1 (29.7)
+     - 17.3 + 16.7 (29.7)
+     - 17.3 + 16.7 (29.7)
+   * -
+     - cycles with AR refused (mean ARVALID to handshake)
+     - 96.6% (28)
+     - 96.8% (30)
+     - 97.1% (34)
+     - 97.2% (34)
+   * -
+     - cycles with RVALID low, reads outstanding
+     - 51.0%
+     - 53.9%
+     - 59.1%
+     - 59.8%
+   * -
+     - handshake to first beat, row and column
+     - 1,055 and 956
+     - 1,145 and 1,017
+     - 1,284 and 1,146
+     - 1,286 and 1,162
+
+In all four inputs every port holds the same number of reads outstanding
+for the whole window: 32 in shares_8422_rows and shares_8422_mix, where the
+testbench stops presenting AR at its limit and the port never refuses one,
+and 34 in the random inputs, where the port refuses AR in 97% to 99.6% of
+the cycles. The R rate of a port is then its beats outstanding over their
+time outstanding, so the weights reach the shares only through the waits
+from the handshake to the data. In the passing row input these waits stand
+at 1 : 1.93 : 3.87 : 3.87, close to the inverse of 8/4/2/2.
+
+In shares_8422_mix the waits of row reads stand at 1 : 1.69 : 3.34 : 3.48.
+About half of each port's 32 reads are 8-beat column bursts, so port 0 has
+about 1,200 beats outstanding against 2,048 in the row input, and its R
+channel is idle in 13.8% of the cycles with 32 reads outstanding (2.8% in
+the row input). It receives 0.862 beats per cycle against the 0.973 that its
+share would need at the measured data rate. The reads outstanding are
+uneven between the pseudo-channels although every stream alternates them and
+the beats of each port split evenly: port 3 keeps 26.8 reads on PC0 and 5.2
+on PC1, so by Little's law its reads on PC0 are outstanding about five
+times as long as those on PC1, and port 0 keeps 19.1 and 12.8.
+
+In shares_8422_rows_random the waits stand at 1 : 1.45 : 2.91 : 2.92 with
+34 row reads per port, and port 0's R channel is idle in 21.0% of the
+cycles. In shares_8422_mix_random 29.7 of the 34 reads of each port are
+8-beat column bursts, so each port has about 510 beats outstanding. The
+waits of the four ports are within a factor of 1.22 of each other, every R
+channel is idle in more than half of the cycles, and the shares come out
+near a quarter each at 1.762 beats per cycle. With that many beats
+outstanding, port 0 would reach its share (0.881 beats per cycle) only at a
+time outstanding of about 580 cycles, against about 1,000 measured.
+
+The monitor shows where the time is spent only as the wait from the AR
+handshake to the first beat. It does not show which unit holds a read, so
+these figures say which waits the weights would have to set, not why they
+are as measured.
+
 Known issues
 ============
 
