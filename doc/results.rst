@@ -63,15 +63,15 @@ same results in short.
      - ``make test-top`` (row_overdue_claims)
    * - Shares at 8/4/2/2, all ports saturated with 64-byte reads, every 100,000-cycle window on a 10,000-cycle step
      - each within 5% of its weight share
-     - window 0: 0.4994/0.2501/0.1254/0.1250 at 1.985 beats per cycle; worst relative error 0.64% over 11 windows
+     - window 0: 0.4997/0.2502/0.1251/0.1250 at 1.982 beats per cycle; worst relative error 0.40% over 11 windows (seed 1)
      - ``make test-top`` (shares_8422)
    * - Shares at 8/4/2/2, every port streaming RD_row, each port kept backlogged on AR
      - each within 5% of its weight share
-     - window 0: 0.4910/0.2549/0.1269/0.1272 at 1.992 beats per cycle; port 0 between 0.4862 and 0.4910 over 11 windows, worst relative error 3.12% (seed 212); 0.250 to 0.305 before return space was reserved at read start and rows of one VBA were chosen by weight
+     - window 0: 0.4880/0.2563/0.1279/0.1278 at 1.992 beats per cycle; port 0 between 0.4862 and 0.4913 over 11 windows, worst relative error 3.12% (seed 212); 0.250 to 0.305 before return space was reserved at read start and rows of one VBA were chosen by weight
      - ``make test-top`` (shares_8422_rows)
-   * - Shares at 8/4/2/2, half RD_row and half 64-byte reads
+   * - Shares at 8/4/2/2, half of the bursts RD_row and the rest 8-beat column reads
      - each within 5% of its weight share
-     - window 0: 0.4357/0.2820/0.1407/0.1417 at 1.949 beats per cycle, port 0 between 0.4275 and 0.4391 over 11 windows (seed 213); missed after three attempts (known issue)
+     - window 0: 0.4433/0.2781/0.1388/0.1398 at 1.946 beats per cycle, port 0 between 0.4370 and 0.4447 over 11 windows (seed 213); missed after three attempts (known issue)
      - ``make test-top`` (shares_8422_mix)
    * - Column read of ID 1 behind two RD_row of ID 1 to one 4 KB block, beside column reads and RD_row of two ports on the block's VBA and column writes and a WR_row of a third to the block, 60 rounds at the reset refresh settings and 60 at a short T_REFIPB with REF_CTRL.cap 0
      - no read of an ID returns older data than an earlier read of that ID, and the column read issues after the last column command of the second row sequence
@@ -87,7 +87,7 @@ same results in short.
      - ``make test-top`` (reserve_full_queue, reserve_full_train)
    * - Weight rewrite with rows queued, port 2 from weight 1 to 8
      - share rises
-     - 0.2496 before, 0.4986 after, at 1.994 beats per cycle
+     - 0.2482 before, 0.4972 after, at 1.999 and 1.998 beats per cycle (seed 214)
      - ``make test-top`` (weight_rewrite_rows)
    * - 64-byte read after the B of a write to its block, under row load
      - at most 600 cycles
@@ -111,11 +111,11 @@ same results in short.
      - ``make test-top`` (row_adm_stall_vba, row_adm_stall_token)
    * - RD_row streams of ports 0 to 2 at weights 8/4/2 over both pseudo-channels, each kept backlogged on AR, while port 3 holds RREADY low with RD_row outstanding, every 100,000-cycle window of 150,000 cycles on a 10,000-cycle step, then training started and port 3 released
      - shares among ports 0 to 2 within 5% of their target shares, 0.500/0.333/0.167 with port 0 capped at the half of the channel that its R channel carries; data bus busy (90%); training within 160,000 cycles; every beat of port 3 after its release
-     - 0.5009/0.3327/0.1664 in window 0, worst relative error 0.48% over 6 windows; data bus 99.77% busy over 150,000 cycles; training 139,216 cycles from the train_start write to init_done, 105 of them draining before the first MRS on PC0; all 2,112 R beats of port 3 after its release (seed 251). Before the capped rule the test held the shares to the weight shares 0.571/0.286/0.143 and failed
+     - 0.5010/0.3327/0.1663 in window 0, worst relative error 0.35% over 6 windows; data bus 99.77% busy over 150,000 cycles; training 139,217 cycles from the train_start write to init_done, 111 of them draining before the first MRS on PC0; all 2,240 R beats of port 3 after its release (seed 251). Before the capped rule the test held the shares to the weight shares 0.571/0.286/0.143 and failed
      - ``make test-top`` (rready_stall_rows)
    * - Weight rewrite of port 1 from 1 to 8 while it alternates RD_row and 64-byte reads on one AXI ID and ports 0, 2 and 3 stream RD_row, rows and reads of the ID queued at the APB write
      - no deadlock, R in ID order, data checked, shares move toward the new target shares (0.167/0.500/0.167/0.167, port 1 capped at the half that its R channel carries)
-     - every burst done with data checked (688 and 698 bursts of the ID over seeds 252 and 253); port 1 share 0.2513 to 0.2718 and 0.2509 to 0.2827 against a target share of 0.5000, summed distance of the four shares to the new target shares 0.497 to 0.456 and 0.498 to 0.435
+     - every burst done with data checked (692 and 674 bursts of the ID over seeds 252 and 253); port 1 share 0.2492 to 0.2842 and 0.2523 to 0.2648 against a target share of 0.5000, summed distance of the four shares to the new target shares 0.502 to 0.432 and 0.495 to 0.470
      - ``make test-top`` (weight_rewrite_rows_mixed_id)
    * - Shares at 8/4/2/2, every port keeping eight RD_row waiting on AR, each to a random pseudo-channel, VBA and row, IDs random in 0 to 3, one 100,000-cycle window after 5,000 cycles
      - each within 5% of its weight share
@@ -700,10 +700,10 @@ README lists each in one line.
      - Reason or figure
    * - Mixed row and column shares at 8/4/2/2 (shares_8422_mix)
      - failing test, missed after three attempts
-     - With half RD_row and half 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.428 to 0.439 of the data cycles over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.280 to 0.286, 0.141 to 0.143 and 0.140 to 0.143, at 1.944 to 1.949 beats per cycle (``make test-top``). While a row read started at its choice, port 0 got 0.437 to 0.441 on the same seed. A row read now starts at its ACT A, and a 64-byte read of its ID and the port's next row read wait until then. The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.491). The cause in the mixed case was not traced
+     - With half of the bursts RD_row and the rest 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.437 to 0.445 of the R beats over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.2781 to 0.2811, 0.1385 to 0.1415 and 0.1384 to 0.1405, at 1.940 to 1.947 beats per cycle (``make test-top``). While a row read started at its choice, port 0 got 0.437 to 0.441 on the same seed. A row read now starts at its ACT A, and a 64-byte read of its ID and the port's next row read wait until then. The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.491). At the ports (section Port-level trace of the row-share inputs) every port holds 32 reads outstanding for the whole window and AR is never refused, and the waits from the AR handshake to the first beat of a row read stand at 1 : 1.69 : 3.34 : 3.48 against 1 : 1.93 : 3.87 : 3.87 in the row-only case. The cause inside the design was not traced
    * - Row shares at 8/4/2/2 with random blocks, one ID per port, and one RD_row per eight 8-beat reads (shares_8422_rows_random, shares_8422_rows_one_id, shares_8422_mix_random)
      - missed
-     - Port 0 (weight 8) gets 0.419, 0.333 and 0.278 against 0.500, and weights 8 and 4 get the same with one ID per port. A trace of the random-block input on the RTL before the row start moved to ACT A found port 0's RD_row head held at the port in 39% of the cycles on PC0 and 51% on PC1, mostly by the per-ID admission order across pseudo-channels (an older burst of the same ID with a piece not yet admitted on the other pseudo-channel, 28% and 36%) and by the parked-row rule (14% and 21%), and port 0 holding on average 1.0 of the four RD_row entries, so the entries and sequences go to the lighter ports. The trace was not repeated on this release, the mixed input was not traced, and no change has been tried for these inputs. The passing shares_8422_rows walks consecutive blocks over both pseudo-channels with eight IDs in turn
+     - Port 0 (weight 8) gets 0.419, 0.333 and 0.278 against 0.500, and weights 8 and 4 get the same with one ID per port. A trace of the random-block input on the RTL before the row start moved to ACT A found port 0's RD_row head held at the port in 39% of the cycles on PC0 and 51% on PC1, mostly by the per-ID admission order across pseudo-channels (an older burst of the same ID with a piece not yet admitted on the other pseudo-channel, 28% and 36%) and by the parked-row rule (14% and 21%), and port 0 holding on average 1.0 of the four RD_row entries, so the entries and sequences go to the lighter ports. The trace was not repeated inside the design on this release, and no change has been tried for these inputs. At the ports every port holds 34 reads and AR is refused in 97% to 99.6% of the cycles, and the waits to the first beat stand at 1 : 1.45 : 2.91 : 2.92 with random rows and within a factor of 1.22 of each other with the mixed input (section Port-level trace of the row-share inputs). The passing shares_8422_rows walks consecutive blocks over both pseudo-channels with eight IDs in turn
    * - Drift tracking under a pure write stream (train_drift_write_stream)
      - failing test
      - Tracking takes 1.062% of each pseudo-channel's data cycles with its turnarounds and commits (0.440% in bursts), against 1%. A round forces one write-to-read and one read-to-write turn (24 tCK) when its eight reads issue as one run, but the maintenance requester has weight 1, so its reads are admitted one per turn of the five requesters among the client writes, and the column scheduler issues them in more than one run in some rounds (32 tCK of turns per round on average). Handing over each streamed access in the grant cycle of the one before lowered the share from 1.100%. The other figures of the test pass (worst 1.62 taps, 0 errors, probe interval 3,067 cycles)
@@ -733,7 +733,7 @@ README lists each in one line.
      - A background column head that waited on the row path's ownership of its VBA still counts as pending column work of that VBA once the ownership ends, until it is admitted, and it is admitted only while no weighted head is eligible. With the age cap at 0 and weighted heads that stay eligible (column streams of other ports, say), the rows of weighted ports on that VBA are therefore not chosen for as long as the background head waits. Nothing waits for a row of that VBA, so admission goes on, but those rows wait behind a request of weight 0. At a nonzero age cap the head is admitted by age. Found by review of the rule; no test measures it
    * - One-ID stream in weight_rewrite_rows_mixed_id
      - weakness
-     - The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.251 to 0.272 (0.251 to 0.283) against a target share of 0.500 (seeds 252 and 253). The test asserts that the shares move toward the new target shares, not that they reach them
+     - The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.249 to 0.284 (0.252 to 0.265) against a target share of 0.500 (seeds 252 and 253). The test asserts that the shares move toward the new target shares, not that they reach them
    * - Returned row choice
      - weakness
      - A choice returned to the queue before its ACT A (refresh closing the VBA, or a column request admitted in the cycle of the choice) has already been charged against its requester's round credit, and is charged again when it is chosen again. It also gave up the aged-row token when it was first chosen and must win it back. Found by review of the row queue; not measured

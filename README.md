@@ -150,11 +150,11 @@ synthesized or laid out again.
 | 64-byte reads to the VBA of the youngest queued row | at most 600 cycles | worst 240 cycles, 0 of 400 over | `make test-top` (row_aged_pattern) |
 | 64-byte read behind a RD_row of its own port | at most 600 cycles | worst 324 cycles (same ID), 197 (other ID) | `make test-top` (row_then_col_read) |
 | 64-byte reads against a one-VBA row stream | at most 600 cycles | worst 120 cycles | `make test-top` (row_one_vba_stream) |
-| Shares at 8/4/2/2, 64-byte reads | within 5% of weight share | worst relative error 0.64% over 11 windows | `make test-top` (shares_8422) |
+| Shares at 8/4/2/2, 64-byte reads | within 5% of weight share | worst relative error 0.40% over 11 windows | `make test-top` (shares_8422) |
 | Shares at 8/4/2/2, RD_row streams | within 5% of weight share | worst relative error 3.12%, port 0 0.486 to 0.491 | `make test-top` (shares_8422_rows) |
-| Shares at 8/4/2/2, half RD_row and half 64-byte reads | within 5% of weight share | port 0 0.428 to 0.439, missed (known issue) | `make test-top` (shares_8422_mix) |
-| Shares at 8/4/2 while port 3 stalls RREADY | within 5% of the capped target shares 0.500/0.333/0.167 | worst relative error 0.48% over 6 windows | `make test-top` (rready_stall_rows) |
-| Weight rewrite with requests queued | share follows the new weight | 0.250 before, 0.499 after | `make test-top` (weight_rewrite_rows) |
+| Shares at 8/4/2/2, half of the bursts RD_row and the rest 8-beat column reads | within 5% of weight share | port 0 0.437 to 0.445, missed (known issue) | `make test-top` (shares_8422_mix) |
+| Shares at 8/4/2 while port 3 stalls RREADY | within 5% of the capped target shares 0.500/0.333/0.167 | worst relative error 0.35% over 6 windows | `make test-top` (rready_stall_rows) |
+| Weight rewrite with requests queued | share follows the new weight | 0.248 before, 0.497 after | `make test-top` (weight_rewrite_rows) |
 | Shares at 8/4/2/2, RD_row to random blocks, IDs 0 to 3 | within 5% of weight share | 0.419/0.289/0.146/0.146, missed (known issue) | `make test-top` (shares_8422_rows_random) |
 | Shares at 8/4/2/2, RD_row with one ID per port | within 5% of weight share | 0.333/0.333/0.167/0.167, missed (known issue) | `make test-top` (shares_8422_rows_one_id) |
 | Shares at 8/4/2/2, one RD_row per eight 8-beat reads to random blocks | within 5% of weight share | 0.278/0.261/0.232/0.228, missed (known issue) | `make test-top` (shares_8422_mix_random) |
@@ -211,7 +211,7 @@ analysis of each.
 
 | Item | Kind | Reason |
 |---|---|---|
-| shares_8422_mix | missed after three attempts | port 0 gets 0.428 to 0.439 against 0.475 with half RD_row and half 64-byte reads; cause not traced |
+| shares_8422_mix | missed after three attempts | port 0 gets 0.437 to 0.445 against 0.475 with half of the bursts RD_row and the rest 8-beat column reads; traced at the ports only, where every port holds 32 reads and port 0's waits are too long for its share |
 | shares_8422_rows_random, shares_8422_rows_one_id, shares_8422_mix_random | missed, cause traced in part | RD_row to random blocks give 0.419/0.289/0.146/0.146, one ID per port 0.333/0.333/0.167/0.167, and one RD_row per eight 8-beat reads 0.278/0.261/0.232/0.228 against 0.500/0.250/0.125/0.125; port 0's row heads wait on the per-ID order across pseudo-channels and the parked-row rule, so it holds about one of the four RD_row entries |
 | row_overdue_claims | specification gap | a 64-byte read waits up to 1,201 cycles behind its own port's RD_row, which waits for a row entry and a refill; the specification's bound does not count such a row |
 | train_drift_write_stream | missed | 1.062% against 1%, because a round's reads are admitted one per turn among client writes |
@@ -230,7 +230,7 @@ analysis of each.
 | Formal planted fault F15 | weakness | fv_qos does not catch client heads stopped at all times, because its harness assumes a watched client head is eligible |
 | Planted faults of the row choice | weakness | no row of the table targets the aged-row token, block order or return-space gate |
 | M56 | waived | the drift round's registered-lookup check survives the maint testbench |
-| One-ID stream after a weight rewrite | weakness | eight bursts in flight hold the port at 0.272 against its target share of 0.500 |
+| One-ID stream after a weight rewrite | weakness | eight bursts in flight hold the port at 0.284 and 0.265 against its target share of 0.500 |
 | Background head waiting on its VBA | weakness | with QOS_AGE_CAP 0, rows of weighted ports on the VBA of a waiting background column head are not chosen while weighted heads stay eligible; not measured |
 | Returned row choice | weakness | a returned choice is charged its round credit again when it is chosen again, and it gives up the aged-row token at the first choice |
 | Refill and heads short of space | weakness | the deficit refill counts weighted heads that wait for queue space as wanting admission, where the specification's rule names eligible heads; not measured |
