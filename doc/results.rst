@@ -131,7 +131,7 @@ same results in short.
      - ``make test-top`` (shares_8422_mix_random)
    * - Weight of port 1 lowered and raised eight times, 300 to 500 cycles apart, with four RD_row queued per port on random VBAs, design assertions on
      - the share falls toward the new target share, data checked
-     - 8 to 3 at weights x/2/2/2: 0.4059 to 0.3505 (target 0.5000 and 0.3333); 8 to 2: 0.4029 to 0.2687 (0.5000 and 0.2500); 1 to 0: 0.1447 to 0.0828 (0.1429 and 0), the weight-0 port served while the weighted row heads wait for row entries (seeds 409 to 411)
+     - 8 to 3 at weights 2/x/2/2 (port 1 varied): 0.4059 to 0.3505 (target 0.5000 and 0.3333); 8 to 2: 0.4029 to 0.2687 (0.5000 and 0.2500); 1 to 0: 0.1447 to 0.0828 (0.1429 and 0), the weight-0 port served while the weighted row heads wait for row entries (seeds 409 to 411)
      - ``make test-top`` (weight_lower_rows)
    * - Timing registers rewritten every 200 to 500 cycles under random row and column traffic (T_CCDS and T_CCDL within their relation, T_RTP 8 and 5, T_RTW 6, 3 and 8, and all together), design assertions on
      - no command breaks the value that applied when its interval began, data checked
