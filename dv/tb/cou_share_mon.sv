@@ -5,10 +5,11 @@
 // Passive, on the AR and R channels only. With +SHARE_MON=<cycle> it follows
 // every read burst from its AR handshake to RLAST and prints per port, for
 // the +SHARE_SPAN cycles (100,000 unless given) that start at that cycle,
-// the figures of the table below. Cycles are numbered as the testbench's
-// env.cycle, so the start can be taken from a share window of a test. A
-// burst is a row burst when it qualifies as RD_row by its AR fields, and a
-// beat belongs to the pseudo-channel of its own address.
+// the R beats, the cycles with AR refused, the reads outstanding, the idle R
+// cycles and the waits of the bursts. Cycles are numbered as the
+// testbench's env.cycle, so the start can be taken from a share window of a
+// test. A burst is a row burst when it qualifies as RD_row by its AR fields,
+// and a beat belongs to the pseudo-channel of its own address.
 
 module cou_share_mon
   import cou_pkg::*;
@@ -42,6 +43,7 @@ module cou_share_mon
     int     size;
     int     burst;
     int     beat;
+    int     first_pc;
     longint accept;
   } burst_t;
 
@@ -64,8 +66,10 @@ module cou_share_mon
   longint r_idle        [NUM_PORTS];
   longint accepted      [NUM_PORTS][NUM_KINDS];
   longint ar_wait       [NUM_PORTS][NUM_KINDS];
-  longint first_beats   [NUM_PORTS][NUM_KINDS];
-  longint first_wait    [NUM_PORTS][NUM_KINDS];
+  longint first_beats   [NUM_PORTS][NUM_KINDS][NUM_PC];
+  longint first_wait    [NUM_PORTS][NUM_KINDS][NUM_PC];
+  longint last_beats    [NUM_PORTS][NUM_KINDS];
+  longint last_wait     [NUM_PORTS][NUM_KINDS];
 
   initial begin
     enabled = $value$plusargs("SHARE_MON=%d", start);
@@ -77,12 +81,14 @@ module cou_share_mon
       beats[p][k][pc]       = 0;
       ar_stall[p][k][pc]    = 0;
       outstanding[p][k][pc] = 0;
+      first_beats[p][k][pc] = 0;
+      first_wait[p][k][pc]  = 0;
     end
     foreach (accepted[p, k]) begin
-      accepted[p][k]    = 0;
-      ar_wait[p][k]     = 0;
-      first_beats[p][k] = 0;
-      first_wait[p][k]  = 0;
+      accepted[p][k]   = 0;
+      ar_wait[p][k]    = 0;
+      last_beats[p][k] = 0;
+      last_wait[p][k]  = 0;
     end
     foreach (r_idle[p]) r_idle[p] = 0;
   end
@@ -130,19 +136,28 @@ module cou_share_mon
       if (reads[p].size() != 0 && i_rvalid[p] !== 1'b1) r_idle[p]++;
     end
 
-    // R beat, taken for the oldest burst of its ID
+    // R beat, taken for the oldest burst of its ID. The waits are counted
+    // for bursts whose first or last beat falls in the span.
     if (i_rvalid[p] === 1'b1 && i_rready[p] === 1'b1) begin
       for (int k = 0; k < reads[p].size(); k++) begin
+        int kind;
         if (reads[p][k].id != int'(i_rid[p])) continue;
+        kind = reads[p][k].kind;
         if (count) begin
-          beats[p][reads[p][k].kind][beat_pc(reads[p][k], reads[p][k].beat)]++;
+          beats[p][kind][beat_pc(reads[p][k], reads[p][k].beat)]++;
           if (reads[p][k].beat == 0) begin
-            first_beats[p][reads[p][k].kind]++;
-            first_wait[p][reads[p][k].kind] += cycle - reads[p][k].accept;
+            first_beats[p][kind][reads[p][k].first_pc]++;
+            first_wait[p][kind][reads[p][k].first_pc] += cycle - reads[p][k].accept;
           end
         end
         reads[p][k].beat++;
-        if (i_rlast[p] === 1'b1 || reads[p][k].beat > reads[p][k].len) reads[p].delete(k);
+        if (i_rlast[p] === 1'b1 || reads[p][k].beat > reads[p][k].len) begin
+          if (count) begin
+            last_beats[p][kind]++;
+            last_wait[p][kind] += cycle - reads[p][k].accept;
+          end
+          reads[p].delete(k);
+        end
         break;
       end
     end
@@ -169,8 +184,9 @@ module cou_share_mon
       b.len    = int'(i_arlen[p]);
       b.size   = int'(i_arsize[p]);
       b.burst  = int'(i_arburst[p]);
-      b.beat   = 0;
-      b.accept = cycle;
+      b.beat     = 0;
+      b.first_pc = beat_pc(b, 0);
+      b.accept   = cycle;
       reads[p].push_back(b);
       if (count) begin
         accepted[p][b.kind]++;
@@ -268,10 +284,16 @@ module cou_share_mon
     print_row("mean ARVALID to handshake, row bursts", v, 0);
     foreach (v[p]) v[p] = ratio(ar_wait[p][K_COL], accepted[p][K_COL]);
     print_row("mean ARVALID to handshake, column bursts", v, 0);
-    foreach (v[p]) v[p] = ratio(first_wait[p][K_ROW], first_beats[p][K_ROW]);
-    print_row("mean handshake to first beat, row bursts", v, 0);
-    foreach (v[p]) v[p] = ratio(first_wait[p][K_COL], first_beats[p][K_COL]);
-    print_row("mean handshake to first beat, column bursts", v, 0);
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      foreach (v[p]) v[p] = ratio(first_wait[p][K_ROW][pc], first_beats[p][K_ROW][pc]);
+      print_row($sformatf("mean handshake to first beat, row, PC%0d", pc), v, 0);
+      foreach (v[p]) v[p] = ratio(first_wait[p][K_COL][pc], first_beats[p][K_COL][pc]);
+      print_row($sformatf("mean handshake to first beat, column, PC%0d", pc), v, 0);
+    end
+    foreach (v[p]) v[p] = ratio(last_wait[p][K_ROW], last_beats[p][K_ROW]);
+    print_row("mean handshake to RLAST, row bursts", v, 0);
+    foreach (v[p]) v[p] = ratio(last_wait[p][K_COL], last_beats[p][K_COL]);
+    print_row("mean handshake to RLAST, column bursts", v, 0);
   endfunction
 
 endmodule

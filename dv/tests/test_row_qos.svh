@@ -283,8 +283,17 @@ task automatic row_shares(cou_env env, string label, int row_pct);
   row_stream    streams[$];
   ext_share_log log;
   longint       all_beats = 0;
+  int           ar_limit;
   test_begin(env, WARMUP + WINDOWS * WINDOW + 80000);
   wait_ready(env);
+
+  // Diagnostic only: +SHARE_AR_LIMIT=<n> lets every port have n reads
+  // outstanding in place of the testbench's 32, so that the port decides
+  // when to refuse AR
+  if ($value$plusargs("SHARE_AR_LIMIT=%d", ar_limit)) begin
+    for (int p = 0; p < 4; p++) env.port[p].max_rd_outstanding = ar_limit;
+    env.info($sformatf("diagnostic run: up to %0d reads outstanding per port", ar_limit));
+  end
 
   for (int p = 0; p < 4; p++) begin
     row_stream s = new(p, 820 + 4 * p);
