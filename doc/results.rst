@@ -344,7 +344,9 @@ Test inputs
 -----------
 
 The table below gives the input of each share test as the test makes it.
-The first window of every test starts at cycle 5,641 of the seeds listed.
+In the runs of the listed seeds the first window starts at cycle 5,641,
+except in shares_8422 (cycle 5,833) and in the two-window tests
+weight_rewrite_rows, weight_rewrite_rows_mixed_id and weight_lower_rows.
 
 .. list-table:: Inputs of the share tests
    :header-rows: 1
@@ -362,7 +364,7 @@ The first window of every test starts at cycle 5,641 of the seeds listed.
      - every 100,000-cycle window on a 10,000-cycle step over 200,000 cycles after 5,000 (11 windows); each share within 5% of its weight share
    * - shares_8422_rows
      - 8/4/2/2; RD_row only
-     - consecutive 4 KB blocks of two rows of the port: block n on pseudo-channel n mod 2 and VBA (n / 2) mod 8, so the stream alternates the pseudo-channels and walks the VBAs over 32 blocks; IDs 0 to 7 in turn
+     - consecutive 4 KB blocks of two rows of the port: block n on pseudo-channel n mod 2 and VBA (n / 2) mod 8, so the stream alternates the pseudo-channels and walks the VBAs over 32 blocks; IDs 0 to 7 in turn, block n with ID n mod 8, so the even IDs stay on PC0 and the odd ones on PC1
      - 40 unfinished, at most 32 outstanding
      - as shares_8422
    * - shares_8422_mix
@@ -413,8 +415,11 @@ The table below gives the figures of the runs of this release with the seeds
 of dv/tests/top_tests.txt, and the figures they replace where the design
 changed them. A share is given to four places as the test prints it, and a
 relative error is worked from those printed shares. The extra seeds 1001 to
-1003 are not in the list and were run one at a time on the binary of ``make
-sim-top TESTS=ext``.
+1003 are not in the list and were run on the binaries of ``make sim-top``
+through dv/run_tests.sh. The traffic of shares_8422_rows and
+rready_stall_rows depends on no random number, so their seed changes only
+the random initial state, and seed 1001 of shares_8422_rows gives exactly
+the figures of seed 212.
 
 .. list-table:: Share figures
    :header-rows: 1
@@ -434,7 +439,7 @@ sim-top TESTS=ext``.
      - ``make test-top`` (shares_8422_rows)
    * - shares_8422_mix, seed 213
      - each within 5% of its weight share
-     - window 0: 0.4433/0.2781/0.1388/0.1398 at 1.946 beats per cycle; over 11 windows port 0 0.4370 to 0.4447, port 1 0.2781 to 0.2811, port 2 0.1385 to 0.1415 and port 3 0.1384 to 0.1405, worst relative error 13.2% (port 2); 1.943 beats per cycle over 200,000 cycles; missed (known issue). Replaces window 0 0.4357/0.2820/0.1407/0.1417 at 1.949 and port 0 0.4275 to 0.4391
+     - window 0: 0.4433/0.2781/0.1388/0.1398 at 1.946 beats per cycle; over 11 windows port 0 0.4370 to 0.4447, port 1 0.2781 to 0.2811, port 2 0.1385 to 0.1415 and port 3 0.1384 to 0.1405, worst relative error 13.2% (port 2); 1.943 beats per cycle over 200,000 cycles; missed (known issue). Seeds 1001 to 1003: port 0 0.4375 to 0.4432, 0.4394 to 0.4450 and 0.4398 to 0.4457 over 11 windows. Replaces window 0 0.4357/0.2820/0.1407/0.1417 at 1.949 and port 0 0.4275 to 0.4391
      - ``make test-top`` (shares_8422_mix)
    * - rready_stall_rows, seed 251
      - within 5% of 0.500/0.333/0.167 among ports 0 to 2
@@ -506,17 +511,17 @@ design. With ``+SHARE_MON=<cycle>`` it prints per port, over
 ``+SHARE_SPAN`` cycles (100,000 unless given) from that cycle, the R beats
 by pseudo-channel and burst kind, the cycles with ARVALID high and ARREADY
 low, the mean reads outstanding by kind and pseudo-channel, the cycles with
-RVALID low while reads are outstanding, and the mean waits from ARVALID to
-the handshake and from the handshake to the first R beat by kind. It is off
-by default.
+RVALID low while reads are outstanding, the mean wait from ARVALID to the
+handshake by kind, from the handshake to the first R beat by kind and
+pseudo-channel, and from the handshake to RLAST by kind. It is off by
+default.
 
 The table below gives the figures over window 0 (cycles 5,641 to 105,640)
 of the two mixed inputs and, for comparison, the two row-only inputs, run
 as ``build/top-<group>/obj/sim +TEST=<test> +verilator+seed+<seed>
 +verilator+rand+reset+2 +SHARE_MON=5641`` on the binaries of ``make sim-top
 TESTS=row`` and ``TESTS=ext``. The R beats that the monitor counts equal
-those of the tests in all four runs. The wait to the first beat is given in
-cycles for row and column bursts.
+those of the tests in all four runs. The waits are given in cycles.
 
 .. list-table:: Read service per port at the AXI ports, window 0
    :header-rows: 1
@@ -558,6 +563,12 @@ cycles for row and column bursts.
      - 3,949
      - 7,911
      - 7,917
+   * -
+     - the same, PC0 and PC1
+     - 1,939 and 2,150
+     - 4,131 and 3,767
+     - 8,008 and 7,816
+     - 7,995 and 7,840
    * - shares_8422_mix, 213
      - share of R beats (1.946 beats per cycle)
      - 0.443
@@ -588,6 +599,18 @@ cycles for row and column bursts.
      - 2,278 and 1,967
      - 4,512 and 3,827
      - 4,692 and 3,585
+   * -
+     - the same for rows, PC0 and PC1
+     - 1,627 and 1,073
+     - 2,747 and 1,802
+     - 4,007 and 5,010
+     - 7,388 and 1,789
+   * -
+     - the same for columns, PC0 and PC1
+     - 1,474 and 983
+     - 2,482 and 1,475
+     - 3,177 and 4,413
+     - 6,731 and 974
    * - shares_8422_rows_random, 412
      - share of R beats (1.883 beats per cycle)
      - 0.419
@@ -649,8 +672,8 @@ cycles for row and column bursts.
      - 1,284 and 1,146
      - 1,286 and 1,162
 
-In all four inputs every port holds the same number of reads outstanding
-for the whole window: 32 in shares_8422_rows and shares_8422_mix, where the
+In all four inputs every port holds the same number of reads outstanding for
+the whole window: 32 in shares_8422_rows and shares_8422_mix, where the
 testbench stops presenting AR at its limit and the port never refuses one,
 and 34 in the random inputs, where the port refuses AR in 97% to 99.6% of
 the cycles. The R rate of a port is then its beats outstanding over their
@@ -663,26 +686,40 @@ About half of each port's 32 reads are 8-beat column bursts, so port 0 has
 about 1,200 beats outstanding against 2,048 in the row input, and its R
 channel is idle in 13.8% of the cycles with 32 reads outstanding (2.8% in
 the row input). It receives 0.862 beats per cycle against the 0.973 that its
-share would need at the measured data rate. The reads outstanding are
-uneven between the pseudo-channels although every stream alternates them and
-the beats of each port split evenly: port 3 keeps 26.8 reads on PC0 and 5.2
-on PC1, so by Little's law its reads on PC0 are outstanding about five
-times as long as those on PC1, and port 0 keeps 19.1 and 12.8.
+share would need at the measured data rate. Each stream alternates the
+pseudo-channels and the beats of each port split evenly between them, but
+the waits do not. Port 3 waits 7,388 cycles for the first beat of a row read
+on PC0 and 1,789 on PC1, and keeps 26.8 of its 32 reads on PC0. Port 2 waits
+longer on PC1, and port 0 waits 1,627 and 1,073 cycles. In the row input the
+two pseudo-channels are within 11% of each other for every port. Each ID of
+these streams stays on one pseudo-channel, so the rule that reads of one ID
+are admitted in request order across both pseudo-channels never puts a read
+behind one on the other pseudo-channel in either input.
 
-In shares_8422_rows_random the waits stand at 1 : 1.45 : 2.91 : 2.92 with
-34 row reads per port, and port 0's R channel is idle in 21.0% of the
-cycles. In shares_8422_mix_random 29.7 of the 34 reads of each port are
-8-beat column bursts, so each port has about 510 beats outstanding. The
-waits of the four ports are within a factor of 1.22 of each other, every R
-channel is idle in more than half of the cycles, and the shares come out
-near a quarter each at 1.762 beats per cycle. With that many beats
-outstanding, port 0 would reach its share (0.881 beats per cycle) only at a
-time outstanding of about 580 cycles, against about 1,000 measured.
+A diagnostic run of shares_8422_mix as above with ``+SHARE_AR_LIMIT=64``
+added, which lets the port rather than the testbench refuse AR, gave each
+port 34 reads outstanding and port 0 0.4316 to 0.4456 over the 11 windows
+(0.4340 in window 0), and shares_8422_rows gave the same R beats as with the
+limit of 32. The testbench's limit is therefore not the cause of the miss,
+and two more reads per port only lengthen the waits.
 
-The monitor shows where the time is spent only as the wait from the AR
-handshake to the first beat. It does not show which unit holds a read, so
-these figures say which waits the weights would have to set, not why they
-are as measured.
+In shares_8422_rows_random the waits stand at 1 : 1.45 : 2.91 : 2.92 with 34
+row reads per port, within 2% between the pseudo-channels, and port 0's R
+channel is idle in 21.0% of the cycles.
+
+In shares_8422_mix_random 29.7 of the 34 reads of each port are 8-beat
+column bursts, so each port has about 510 beats outstanding. The waits of
+the four ports are within a factor of 1.22 of each other and within 7%
+between the pseudo-channels, every R channel is idle in more than half of
+the cycles, and the shares come out near a quarter each at 1.762 beats per
+cycle. With that many beats outstanding, port 0 would reach its share (0.881
+beats per cycle) only at a time outstanding of about 580 cycles, against
+about 1,000 measured.
+
+The monitor shows where the time is spent only as the waits from the AR
+handshake to the first beat and to RLAST. It does not show which unit holds
+a read, so these figures say which waits the weights would have to set, not
+why they are as measured.
 
 Known issues
 ============
