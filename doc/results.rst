@@ -485,11 +485,12 @@ beats, but a test at other inputs could be judged differently.
   only), and judge a port backlogged when the testbench has a read waiting
   for AR. A narrow read would count one R beat against a whole data cycle,
   and a port whose reads are all admitted counts as backlogged.
-* The tests of shares_8422, shares_8422_rows, shares_8422_mix and
-  rready_stall_rows keep each port at 32 outstanding reads, so the backlog
-  of these tests waits in the testbench and the port never refuses AR. The
-  random tests raise the limit to 64, and the port then holds 34 reads and
-  refuses AR (section Port-level trace of the row-share inputs).
+* shares_8422, shares_8422_rows, shares_8422_mix and rready_stall_rows let
+  each port have at most 32 reads outstanding, so their backlog waits in
+  the testbench. In shares_8422_rows and shares_8422_mix the port never
+  refused AR. The random tests raise the limit to 64, and the port then
+  holds 34 reads and refuses AR (section Port-level trace of the row-share
+  inputs).
 * The unit testbench of the QoS arbiter counts the admitted cost at the
   arbiter (1 per column request, 64 per row request) against an uncapped
   weight share, while the specification and the top-level tests cap the
