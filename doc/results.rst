@@ -63,13 +63,13 @@ same results in short.
      - ``make test-top`` (row_overdue_claims)
    * - Shares at 8/4/2/2, all ports saturated with 64-byte reads, every 100,000-cycle window on a 10,000-cycle step
      - each within 5% of its weight share
-     - window 0: 0.4994/0.2501/0.1254/0.1250 at 1.985 beats per cycle; worst relative error 0.64% over 11 windows
+     - window 0: 0.4997/0.2502/0.1251/0.1250 at 1.982 beats per cycle; worst relative error 0.40% over 11 windows (seed 1)
      - ``make test-top`` (shares_8422)
    * - Shares at 8/4/2/2, every port streaming RD_row, each port kept backlogged on AR
      - each within 5% of its weight share
      - window 0: 0.4893/0.2557/0.1274/0.1276 at 1.994 beats per cycle; port 0 between 0.4857 and 0.4893 over 11 windows, worst relative error 3.04% (seed 212); 0.250 to 0.305 before return space was reserved at read start and rows of one VBA were chosen by weight
      - ``make test-top`` (shares_8422_rows)
-   * - Shares at 8/4/2/2, half RD_row and half 64-byte reads
+   * - Shares at 8/4/2/2, half of the bursts RD_row and the rest 8-beat column reads
      - each within 5% of its weight share
      - window 0: 0.4453/0.2768/0.1388/0.1391 at 1.942 beats per cycle, port 0 between 0.4390 and 0.4486 over 11 windows (seed 213); missed after four attempts (known issue)
      - ``make test-top`` (shares_8422_mix)
@@ -87,7 +87,7 @@ same results in short.
      - ``make test-top`` (reserve_full_queue, reserve_full_train)
    * - Weight rewrite with rows queued, port 2 from weight 1 to 8
      - share rises
-     - 0.2496 before, 0.4986 after, at 1.994 beats per cycle
+     - 0.2482 before, 0.4972 after, at 1.999 and 1.998 beats per cycle (seed 214)
      - ``make test-top`` (weight_rewrite_rows)
    * - 64-byte read after the B of a write to its block, under row load
      - at most 600 cycles
@@ -111,11 +111,11 @@ same results in short.
      - ``make test-top`` (row_adm_stall_vba, row_adm_stall_token)
    * - RD_row streams of ports 0 to 2 at weights 8/4/2 over both pseudo-channels, each kept backlogged on AR, while port 3 holds RREADY low with RD_row outstanding, every 100,000-cycle window of 150,000 cycles on a 10,000-cycle step, then training started and port 3 released
      - shares among ports 0 to 2 within 5% of their target shares, 0.500/0.333/0.167 with port 0 capped at the half of the channel that its R channel carries; data bus busy (90%); training within 160,000 cycles; every beat of port 3 after its release
-     - 0.5009/0.3327/0.1664 in window 0, worst relative error 0.48% over 6 windows; data bus 99.77% busy over 150,000 cycles; training 139,216 cycles from the train_start write to init_done, 105 of them draining before the first MRS on PC0; all 2,112 R beats of port 3 after its release (seed 251). Before the capped rule the test held the shares to the weight shares 0.571/0.286/0.143 and failed
+     - 0.5010/0.3327/0.1663 in window 0, worst relative error 0.35% over 6 windows; data bus 99.77% busy over 150,000 cycles; training 139,217 cycles from the train_start write to init_done, 111 of them draining before the first MRS on PC0; all 2,240 R beats of port 3 after its release (seed 251). Before the capped rule the test held the shares to the weight shares 0.571/0.286/0.143 and failed
      - ``make test-top`` (rready_stall_rows)
    * - Weight rewrite of port 1 from 1 to 8 while it alternates RD_row and 64-byte reads on one AXI ID and ports 0, 2 and 3 stream RD_row, rows and reads of the ID queued at the APB write
      - no deadlock, R in ID order, data checked, shares move toward the new target shares (0.167/0.500/0.167/0.167, port 1 capped at the half that its R channel carries)
-     - every burst done with data checked (688 and 698 bursts of the ID over seeds 252 and 253); port 1 share 0.2513 to 0.2718 and 0.2509 to 0.2827 against a target share of 0.5000, summed distance of the four shares to the new target shares 0.497 to 0.456 and 0.498 to 0.435
+     - every burst done with data checked (692 and 674 bursts of the ID over seeds 252 and 253); port 1 share 0.2492 to 0.2842 and 0.2523 to 0.2648 against a target share of 0.5000, summed distance of the four shares to the new target shares 0.502 to 0.432 and 0.495 to 0.470
      - ``make test-top`` (weight_rewrite_rows_mixed_id)
    * - Shares at 8/4/2/2, every port keeping eight RD_row waiting on AR, each to a random pseudo-channel, VBA and row, IDs random in 0 to 3, one 100,000-cycle window after 5,000 cycles
      - each within 5% of its weight share
@@ -131,7 +131,7 @@ same results in short.
      - ``make test-top`` (shares_8422_mix_random)
    * - Weight of port 1 lowered and raised eight times, 300 to 500 cycles apart, with four RD_row queued per port on random VBAs, design assertions on
      - the share falls toward the new target share, data checked
-     - 8 to 3 at weights x/2/2/2: 0.4059 to 0.3505 (target 0.5000 and 0.3333); 8 to 2: 0.4029 to 0.2687 (0.5000 and 0.2500); 1 to 0: 0.1447 to 0.0828 (0.1429 and 0), the weight-0 port served while the weighted row heads wait for row entries (seeds 409 to 411)
+     - 8 to 3 at weights 2/x/2/2 (port 1 varied): 0.4059 to 0.3505 (target 0.5000 and 0.3333); 8 to 2: 0.4029 to 0.2687 (0.5000 and 0.2500); 1 to 0: 0.1447 to 0.0828 (0.1429 and 0), the weight-0 port served while the weighted row heads wait for row entries (seeds 409 to 411)
      - ``make test-top`` (weight_lower_rows)
    * - Timing registers rewritten every 200 to 500 cycles under random row and column traffic (T_CCDS and T_CCDL within their relation, T_RTP 8 and 5, T_RTW 6, 3 and 8, and all together), design assertions on
      - no command breaks the value that applied when its interval began, data checked
@@ -326,6 +326,402 @@ same results in short.
      - admission with reads and writes of two IDs, return reservation with the column-read bypass and promotion, parked rows, the row choice order, a row's choice, return and start as separate steps, the block order of a 4 KB block, VBA ownership, the aged-row token, a stalled R channel and training: 252,093 states in 226 s, and 205,796 states in 197 s with three RD_row entries and the choice and start in one step, two verifier threads, no error, liveness proved, every cover point reached, all sixteen admission variants stop on their counterexamples (``MURPHI_THREADS=2 dv/murphi/run.sh build/murphi admission``); column scheduler, from the earlier ``MURPHI_THREADS=1 make model``: unchanged, 2,020,001 states in 72 s, and that run failed because the variant col_sched_no_withdraw_stale gave no result within its 300 s limit
      - ``make model``
 
+Share measurements
+==================
+
+The share tests hold the ports backlogged at fixed weights and count the
+share of a port as its R beats over the R beats of all ports (or of the
+ports in the test's set) in a window. Every read of these tests moves whole
+64-byte beats and none of them writes, so one R beat stands for one data
+cycle of the port. A RD_row below is a 4 KB aligned read with ARLEN 63,
+ARSIZE 6, INCR and ARUSER 1, and a column burst is an INCR read of 64-byte
+beats with ARUSER 0. RREADY is always high unless a port is named. The
+testbench presents AR only while a port has fewer than 32 reads outstanding
+(the handshake taken and RLAST not yet seen), unless a test raises that
+limit.
+
+Test inputs
+-----------
+
+The table below gives the input of each share test as the test makes it.
+In the runs of the listed seeds the first window starts at cycle 5,641,
+except in shares_8422 (cycle 5,833) and in the two-window tests
+weight_rewrite_rows, weight_rewrite_rows_mixed_id and weight_lower_rows.
+
+.. list-table:: Inputs of the share tests
+   :header-rows: 1
+   :widths: 16 24 26 18 16
+
+   * - Test
+     - Weights and bursts
+     - Blocks and IDs
+     - Bursts kept per port
+     - Window and check
+   * - shares_8422
+     - 8/4/2/2; column bursts of 8 beats (ARLEN 7)
+     - a random VBA, one of two rows of the port and a random 512-byte eighth of the 4 KB block; the pseudo-channel with fewer beats pending, random on a tie; IDs 0 to 7 in turn
+     - 40 unfinished, at most 32 outstanding
+     - every 100,000-cycle window on a 10,000-cycle step over 200,000 cycles after 5,000 (11 windows); each share within 5% of its weight share
+   * - shares_8422_rows
+     - 8/4/2/2; RD_row only
+     - consecutive 4 KB blocks of two rows of the port: block n on pseudo-channel n mod 2 and VBA (n / 2) mod 8, so the stream alternates the pseudo-channels and walks the VBAs over 32 blocks; IDs 0 to 7 in turn, block n with ID n mod 8, so the even IDs stay on PC0 and the odd ones on PC1
+     - 40 unfinished, at most 32 outstanding
+     - as shares_8422
+   * - shares_8422_mix
+     - 8/4/2/2; each burst a RD_row with probability one half, otherwise a column burst of 8 beats in a random 512-byte eighth of the block, so about 8 of 9 beats are in rows
+     - as shares_8422_rows
+     - 40 unfinished, at most 32 outstanding
+     - as shares_8422
+   * - rready_stall_rows
+     - 8/4/2/2; RD_row only
+     - as shares_8422_rows
+     - ports 0 to 2 40 unfinished, at most 32 outstanding; port 3 16 unfinished with RREADY held low
+     - every 100,000-cycle window on a 10,000-cycle step over 150,000 cycles after 5,000 (6 windows); shares among ports 0 to 2 within 5% of the capped target shares 0.500/0.333/0.167
+   * - weight_rewrite_rows
+     - 1/1/1/1, then QOS_WEIGHT2 written to 8 with rows of port 2 outstanding; RD_row only
+     - as shares_8422_rows
+     - 16 unfinished
+     - 20,000 cycles after 3,000 and 20,000 cycles after the write; the share of port 2 rises
+   * - weight_rewrite_rows_mixed_id
+     - 1/1/1/1, then QOS_WEIGHT1 written to 8; ports 0, 2 and 3 RD_row only; port 1 alternates a RD_row and a one-beat read (ARLEN 0)
+     - ports 0, 2 and 3 as shares_8422_rows; port 1 rows on consecutive blocks and reads to a random pseudo-channel, VBA, bank, row and column, all with ID 5
+     - ports 0, 2 and 3 16 unfinished, port 1 8
+     - 20,000 cycles after 3,000 and 20,000 cycles after the write; the share of port 1 rises and the summed distance to the capped target shares 0.167/0.500/0.167/0.167 falls
+   * - shares_8422_rows_random
+     - 8/4/2/2; RD_row only
+     - a random pseudo-channel, VBA and one of four rows of the port; IDs random in 0 to 3
+     - eight waiting on AR beyond those accepted, up to 64 outstanding, so the port refuses AR
+     - one 100,000-cycle window after 5,000; each share within 5% of its weight share
+   * - shares_8422_rows_one_id
+     - 8/4/2/2; RD_row only
+     - pseudo-channels alternating, a random VBA and row; the ID of each port is its number
+     - as shares_8422_rows_random
+     - as shares_8422_rows_random
+   * - shares_8422_mix_random
+     - 8/4/2/2; a RD_row then eight column bursts of 8 beats, so half of the beats are in rows
+     - every burst to a random pseudo-channel, VBA and row, a column burst in a random 512-byte eighth of its block; IDs random in 0 to 3
+     - as shares_8422_rows_random
+     - as shares_8422_rows_random
+   * - weight_lower_rows
+     - 2/W/2/2 with W of port 1 8 then 3 (seed 409), 8 then 2 (410) and 1 then 0 (411), lowered and raised eight times 300 to 500 cycles apart between the windows; RD_row only
+     - a random pseudo-channel, VBA and one of four rows; IDs random in 0 to 3
+     - 4 unfinished, so AR is not kept busy
+     - 20,000 cycles after 3,000 at the higher weight and 20,000 at the lower; the share of port 1 falls and comes closer to its new target share
+
+Share figures
+-------------
+
+The table below gives the figures of the runs of this release with the seeds
+of dv/tests/top_tests.txt, and the figures they replace where the design
+changed them. A share is given to four places as the test prints it, and a
+relative error is worked from those printed shares. The extra seeds 1001 to
+1003 are not in the list and were run on the binaries of ``make sim-top``
+through dv/run_tests.sh. The traffic of shares_8422_rows and
+rready_stall_rows depends on no random number, so their seed changes only
+the random initial state, and seed 1001 of shares_8422_rows gives exactly
+the figures of seed 212.
+
+.. list-table:: Share figures
+   :header-rows: 1
+   :widths: 18 16 50 16
+
+   * - Test
+     - Target
+     - Measured
+     - Make target
+   * - shares_8422, seed 1
+     - each within 5% of its weight share
+     - window 0: 0.4997/0.2502/0.1251/0.1250 at 1.982 beats per cycle; port 0 0.4997 to 0.5011 over 11 windows, worst relative error 0.40% (port 2, 0.1245); 1.983 beats per cycle over 200,000 cycles. Replaces window 0 0.4994/0.2501/0.1254/0.1250 at 1.985 and a worst error of 0.64%
+     - ``make test-top`` (shares_8422)
+   * - shares_8422_rows, seed 212
+     - each within 5% of its weight share
+     - window 0: 0.4880/0.2563/0.1279/0.1278 at 1.992 beats per cycle; port 0 0.4862 to 0.4913 over 11 windows, worst relative error 3.12% (port 3, 0.1289); 1.993 beats per cycle over 200,000 cycles. Replaces window 0 0.4910/0.2549/0.1269/0.1272
+     - ``make test-top`` (shares_8422_rows)
+   * - shares_8422_mix, seed 213
+     - each within 5% of its weight share
+     - window 0: 0.4433/0.2781/0.1388/0.1398 at 1.946 beats per cycle; over 11 windows port 0 0.4370 to 0.4447, port 1 0.2781 to 0.2811, port 2 0.1385 to 0.1415 and port 3 0.1384 to 0.1405, worst relative error 13.2% (port 2); 1.943 beats per cycle over 200,000 cycles; missed (known issue). Seeds 1001 to 1003: port 0 0.4375 to 0.4432, 0.4394 to 0.4450 and 0.4398 to 0.4457 over 11 windows. Replaces window 0 0.4357/0.2820/0.1407/0.1417 at 1.949 and port 0 0.4275 to 0.4391
+     - ``make test-top`` (shares_8422_mix)
+   * - rready_stall_rows, seed 251
+     - within 5% of 0.500/0.333/0.167 among ports 0 to 2
+     - window 0: 0.5010/0.3327/0.1663, worst relative error 0.35% over 6 windows; data bus 99.77% busy; training 139,217 cycles with 111 of them before the first MRS on PC0; 2,240 R beats of port 3 after its release. Replaces 0.5009/0.3327/0.1664, 0.48%, 139,216 and 105 cycles, and 2,112 beats
+     - ``make test-top`` (rready_stall_rows)
+   * - weight_rewrite_rows, seed 214
+     - the share of port 2 rises
+     - 0.2482 at weight 1 and 0.4972 at weight 8 (capped target share 0.500), at 1.999 and 1.998 beats per cycle. Replaces 0.2496 and 0.4986
+     - ``make test-top`` (weight_rewrite_rows)
+   * - weight_rewrite_rows_mixed_id, seeds 252 and 253
+     - the share of port 1 rises and the summed distance falls
+     - port 1 0.2492 to 0.2842 and 0.2523 to 0.2648 against 0.500; summed distance 0.5017 to 0.4317 and 0.4954 to 0.4704; 692 and 674 bursts of ID 5, none unfinished. Replaces 0.2513 to 0.2718 and 0.2509 to 0.2827, 0.497 to 0.456 and 0.498 to 0.435, 688 and 698 bursts
+     - ``make test-top`` (weight_rewrite_rows_mixed_id)
+   * - shares_8422_rows_random, seed 412
+     - each within 5% of its weight share
+     - 0.4193/0.2894/0.1458/0.1455 at 1.883 beats per cycle; missed (known issue). Seeds 1001 to 1003: port 0 0.4192, 0.4192 and 0.4210, port 1 0.2900, 0.2898 and 0.2898, at 1.891, 1.870 and 1.885
+     - ``make test-top`` (shares_8422_rows_random)
+   * - shares_8422_rows_one_id, seed 413
+     - each within 5% of its weight share
+     - 0.3331/0.3334/0.1668/0.1668 at 1.995 beats per cycle; missed (known issue). Seed 1001: 0.3334/0.3322/0.1674/0.1670 at 1.997
+     - ``make test-top`` (shares_8422_rows_one_id)
+   * - shares_8422_mix_random, seed 414
+     - each within 5% of its weight share
+     - 0.2780/0.2614/0.2322/0.2284 at 1.762 beats per cycle; missed (known issue). Seeds 1001 to 1003: port 0 0.2705, 0.2598 and 0.2730 at 1.799, 1.764 and 1.777
+     - ``make test-top`` (shares_8422_mix_random)
+   * - weight_lower_rows, seeds 409 to 411
+     - the share of port 1 falls toward its new target share
+     - 8 to 3: 0.4059 to 0.3505 (target shares 0.5000 and 0.3333) at 1.907 and 1.825 beats per cycle; 8 to 2: 0.4029 to 0.2687 (0.5000 and 0.2500); 1 to 0: 0.1447 to 0.0828 (0.1429 and 0)
+     - ``make test-top`` (weight_lower_rows)
+
+How a share is counted
+----------------------
+
+The specification, the tests and the unit model of the arbiter count a
+share in different ways, as listed below. None of the differences changes a
+verdict at the inputs above, since all of their reads move whole 64-byte
+beats, but a test at other inputs could be judged differently.
+
+* The interface specification takes a port's share of data cycles within
+  every 100,000-cycle window, for ports that keep a request waiting at the
+  queue head of each pseudo-channel that they use. The top-level tests count
+  R beats at the ports, take windows on a 10,000-cycle step (or one window
+  only), and judge a port backlogged when the testbench has a read waiting
+  for AR. A narrow read would count one R beat against a whole data cycle,
+  and a port whose reads are all admitted counts as backlogged.
+* shares_8422, shares_8422_rows, shares_8422_mix and rready_stall_rows let
+  each port have at most 32 reads outstanding, so their backlog waits in
+  the testbench. In shares_8422_rows and shares_8422_mix the port never
+  refused AR. The random tests raise the limit to 64, and the port then
+  holds 34 reads and refuses AR (section Port-level trace of the row-share
+  inputs).
+* The unit testbench of the QoS arbiter counts the admitted cost at the
+  arbiter (1 per column request, 64 per row request) against an uncapped
+  weight share, while the specification and the top-level tests cap the
+  share of a port that only reads at one half. The unit check at weights
+  8/4/2/0 holds port 0 to 0.571, where the capped rule gives 0.500. The unit
+  has no R channel, so the cap does not bound what it counts.
+* The transaction-level model of the testbench (cou_ref_model) has no share
+  rule, so no expected share comes from it. Every share target of the tests
+  is worked from the weights by the rule of the specification.
+* weight_rewrite (not a published share figure) gives port 2 15% writes and
+  counts its share in R beats only.
+
+Port-level trace of the row-share inputs
+========================================
+
+The testbench monitor cou_share_mon (dv/tb) follows every read burst at the
+AXI ports, from its AR handshake to RLAST, and sees no net inside the
+design. With ``+SHARE_MON=<cycle>`` it prints per port, over
+``+SHARE_SPAN`` cycles (100,000 unless given) from that cycle, the R beats
+by pseudo-channel and burst kind, the cycles with ARVALID high and ARREADY
+low, the mean reads outstanding by kind and pseudo-channel, the cycles with
+RVALID low while reads are outstanding, the mean wait from ARVALID to the
+handshake by kind, from the handshake to the first R beat by kind and
+pseudo-channel, and from the handshake to RLAST by kind. It is off by
+default.
+
+The table below gives the figures over window 0 (cycles 5,641 to 105,640)
+of the two mixed inputs and, for comparison, the two row-only inputs, run
+as ``build/top-<group>/obj/sim +TEST=<test> +verilator+seed+<seed>
++verilator+rand+reset+2 +SHARE_MON=5641`` on the binaries of ``make sim-top
+TESTS=row`` and ``TESTS=ext``. The R beats that the monitor counts equal
+those of the tests in all four runs. The waits are given in cycles.
+
+.. list-table:: Read service per port at the AXI ports, window 0
+   :header-rows: 1
+   :widths: 22 30 12 12 12 12
+
+   * - Test, seed
+     - Figure
+     - Port 0
+     - Port 1
+     - Port 2
+     - Port 3
+   * - shares_8422_rows, 212
+     - share of R beats (1.992 beats per cycle)
+     - 0.488
+     - 0.256
+     - 0.128
+     - 0.128
+   * -
+     - reads outstanding, PC0 + PC1
+     - 15.2 + 16.8
+     - 16.7 + 15.3
+     - 16.2 + 15.8
+     - 16.2 + 15.8
+   * -
+     - cycles with AR refused
+     - 0
+     - 0
+     - 0
+     - 0
+   * -
+     - cycles with RVALID low, reads outstanding
+     - 2.8%
+     - 48.9%
+     - 74.5%
+     - 74.5%
+   * -
+     - handshake to first beat, row
+     - 2,044
+     - 3,949
+     - 7,911
+     - 7,917
+   * -
+     - the same, PC0 and PC1
+     - 1,939 and 2,150
+     - 4,131 and 3,767
+     - 8,008 and 7,816
+     - 7,995 and 7,840
+   * - shares_8422_mix, 213
+     - share of R beats (1.946 beats per cycle)
+     - 0.443
+     - 0.278
+     - 0.139
+     - 0.140
+   * -
+     - reads outstanding, PC0 + PC1 (of them column)
+     - 19.1 + 12.8 (15.1)
+     - 19.6 + 12.4 (14.1)
+     - 14.0 + 18.0 (14.5)
+     - 26.8 + 5.2 (14.0)
+   * -
+     - cycles with AR refused
+     - 0
+     - 0
+     - 0
+     - 0
+   * -
+     - cycles with RVALID low, reads outstanding
+     - 13.8%
+     - 45.9%
+     - 73.0%
+     - 72.8%
+   * -
+     - handshake to first beat, row and column
+     - 1,350 and 1,231
+     - 2,278 and 1,967
+     - 4,512 and 3,827
+     - 4,692 and 3,585
+   * -
+     - the same for rows, PC0 and PC1
+     - 1,627 and 1,073
+     - 2,747 and 1,802
+     - 4,007 and 5,010
+     - 7,388 and 1,789
+   * -
+     - the same for columns, PC0 and PC1
+     - 1,474 and 983
+     - 2,482 and 1,475
+     - 3,177 and 4,413
+     - 6,731 and 974
+   * - shares_8422_rows_random, 412
+     - share of R beats (1.883 beats per cycle)
+     - 0.419
+     - 0.289
+     - 0.146
+     - 0.145
+   * -
+     - reads outstanding, PC0 + PC1
+     - 17.0 + 17.0
+     - 16.4 + 17.6
+     - 16.4 + 17.6
+     - 17.0 + 17.0
+   * -
+     - cycles with AR refused (mean ARVALID to handshake)
+     - 98.8% (80)
+     - 99.1% (116)
+     - 99.6% (232)
+     - 99.6% (233)
+   * -
+     - cycles with RVALID low, reads outstanding
+     - 21.0%
+     - 45.5%
+     - 72.5%
+     - 72.6%
+   * -
+     - handshake to first beat, row
+     - 2,694
+     - 3,918
+     - 7,847
+     - 7,858
+   * - shares_8422_mix_random, 414
+     - share of R beats (1.762 beats per cycle)
+     - 0.278
+     - 0.261
+     - 0.232
+     - 0.228
+   * -
+     - reads outstanding, PC0 + PC1 (of them column)
+     - 16.9 + 17.1 (29.7)
+     - 16.9 + 17.1 (29.7)
+     - 17.3 + 16.7 (29.7)
+     - 17.3 + 16.7 (29.7)
+   * -
+     - cycles with AR refused (mean ARVALID to handshake)
+     - 96.6% (28)
+     - 96.8% (30)
+     - 97.1% (34)
+     - 97.2% (34)
+   * -
+     - cycles with RVALID low, reads outstanding
+     - 51.0%
+     - 53.9%
+     - 59.1%
+     - 59.8%
+   * -
+     - handshake to first beat, row and column
+     - 1,055 and 956
+     - 1,145 and 1,017
+     - 1,284 and 1,146
+     - 1,286 and 1,162
+
+In all four inputs every port holds the same number of reads outstanding for
+the whole window: 32 in shares_8422_rows and shares_8422_mix, where the
+testbench stops presenting AR at its limit and the port never refuses one,
+and 34 in the random inputs, where the port refuses AR in 97% to 99.6% of
+the cycles. The R rate of a port is then its beats outstanding over their
+time outstanding, so the weights reach the shares only through the waits
+from the handshake to the data. In the passing row input these waits stand
+at 1 : 1.93 : 3.87 : 3.87, close to the inverse of 8/4/2/2.
+
+In shares_8422_mix the waits of row reads stand at 1 : 1.69 : 3.34 : 3.48.
+About half of each port's 32 reads are 8-beat column bursts, so port 0 has
+about 1,200 beats outstanding against 2,048 in the row input, and its R
+channel is idle in 13.8% of the cycles with 32 reads outstanding (2.8% in
+the row input). It receives 0.862 beats per cycle against the 0.973 that its
+share would need at the measured data rate. Each stream alternates the
+pseudo-channels and the beats of each port split evenly between them, but
+the waits do not. Port 3 waits 7,388 cycles for the first beat of a row read
+on PC0 and 1,789 on PC1, and keeps 26.8 of its 32 reads on PC0. Port 2 waits
+longer on PC1, and port 0 waits 1,627 and 1,073 cycles. In the row input the
+two pseudo-channels are within 11% of each other for every port. Each ID of
+these streams stays on one pseudo-channel, so the rule that reads of one ID
+are admitted in request order across both pseudo-channels never puts a read
+behind one on the other pseudo-channel in either input.
+
+A diagnostic run of shares_8422_mix as above with ``+SHARE_AR_LIMIT=64``
+added, which lets the port rather than the testbench refuse AR, gave each
+port 34 reads outstanding and port 0 0.4316 to 0.4456 over the 11 windows
+(0.4340 in window 0), and shares_8422_rows gave the same R beats as with the
+limit of 32. The testbench's limit is therefore not the cause of the miss,
+and two more reads per port only lengthen the waits.
+
+In shares_8422_rows_random the waits stand at 1 : 1.45 : 2.91 : 2.92 with 34
+row reads per port, within 2% between the pseudo-channels, and port 0's R
+channel is idle in 21.0% of the cycles.
+
+In shares_8422_mix_random 29.7 of the 34 reads of each port are 8-beat
+column bursts, so each port has about 510 beats outstanding. The waits of
+the four ports are within a factor of 1.22 of each other and within 7%
+between the pseudo-channels, every R channel is idle in more than half of
+the cycles, and the shares come out near a quarter each at 1.762 beats per
+cycle. With that many beats outstanding, port 0 would reach its share (0.881
+beats per cycle) only at a time outstanding of about 580 cycles, against
+about 1,000 measured.
+
+The monitor shows where the time is spent only as the waits from the AR
+handshake to the first beat and to RLAST. It does not show which unit holds
+a read, so these figures say which waits the weights would have to set, not
+why they are as measured.
+
 Known issues
 ============
 
@@ -342,10 +738,10 @@ README lists each in one line.
      - Reason or figure
    * - Mixed row and column shares at 8/4/2/2 (shares_8422_mix)
      - failing test, missed after four attempts
-     - With half RD_row and half 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.439 to 0.449 of the data cycles over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.275 to 0.281, 0.138 to 0.141 and 0.138 to 0.140, at 1.940 to 1.944 beats per cycle (``make test-top``). A build with the refill hold after a row admission set to 0 cycles gave port 0 0.437 to 0.445 on the same seed. While a row read started at its choice, port 0 got 0.437 to 0.441 on the same seed. A row read now starts at its ACT A, and a 64-byte read of its ID and the port's next row read wait until then. The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.489). The cause in the mixed case was not traced
+     - With half of the bursts RD_row and the rest 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.439 to 0.449 of the R beats over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.275 to 0.281, 0.138 to 0.141 and 0.138 to 0.140, at 1.940 to 1.944 beats per cycle (``make test-top``). A build with the refill hold after a row admission set to 0 cycles gave port 0 0.437 to 0.445 on the same seed, and while a row read started at its choice port 0 got 0.437 to 0.441. The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.489). At the ports (section Port-level trace of the row-share inputs) every port holds 32 reads outstanding for the whole window and AR is never refused, and the waits from the AR handshake to the first beat of a row read stand at 1 : 1.69 : 3.34 : 3.48 against 1 : 1.93 : 3.87 : 3.87 in the row-only case. Inside the design port 0's column read heads are held at the port about 65% of the cycles and its row heads 11%, by the parked-row rule (a monitor bound to the ports for one run, not part of the repository's tests)
    * - Row shares at 8/4/2/2 with random blocks, and with one RD_row per eight 8-beat reads (shares_8422_rows_random, shares_8422_mix_random)
-     - missed
-     - Port 0 (weight 8) gets 0.450 and 0.272 against 0.500 (seeds 412 and 414). A monitor bound to the arbiters, the deficit unit, the row queues and the ports' return-space units for one run of each seed, not part of the repository's tests, gave the figures below over the test's window. With random blocks and IDs, port 0's RD_row head was held at the port in 47% of the cycles on PC0 and 46% on PC1 before the refill hold (36% and 35% by the per-ID admission order across pseudo-channels, 11% and 11% by the parked-row rule), and in 52% and 51% with the hold, and before the hold port 0 had no candidate at 818 of 1,456 row choices of PC0. The hold raised port 0 from 0.419 to 0.450. With one RD_row per eight 8-beat reads, port 0's column read heads were held at the port in 63% of the cycles on PC0 and 64% on PC1 (34% and 40% by the per-ID order, 11% and 10% for want of a return slot, 18% and 15% behind an unstarted RD_row of their ID), and its heads reached the arbiter in only 32% and 31% of the cycles, 11% and 10% of them held by the row path's ownership of their VBA. Ports 0 and 1 kept mean deficits of 909 and 900 against the cap of 1024, so admission, which is never idle, goes to whichever port shows a head and the weights hardly act. The hold does not change this input (0.278 before it). The passing shares_8422_rows walks consecutive blocks over both pseudo-channels with eight IDs in turn
+     - missed after two attempts
+     - Port 0 (weight 8) gets 0.450 and 0.272 against 0.500 (seeds 412 and 414). A monitor bound to the arbiters, the deficit unit, the row queues and the ports' return-space units for one run of each seed, not part of the repository's tests, gave the figures below over the test's window. With random blocks and IDs, port 0's RD_row head was held at the port in 47% of the cycles on PC0 and 46% on PC1 before the refill hold (36% and 35% by the per-ID admission order across pseudo-channels, 11% and 11% by the parked-row rule), and in 52% and 51% with the hold, and before the hold port 0 had no candidate at 818 of 1,456 row choices of PC0. The hold raised port 0 from 0.419 to 0.450. With one RD_row per eight 8-beat reads, port 0's column read heads were held at the port in 63% of the cycles on PC0 and 64% on PC1 (34% and 40% by the per-ID order, 11% and 10% for want of a return slot, 18% and 15% behind an unstarted RD_row of their ID), and its heads reached the arbiter in only 32% and 31% of the cycles, 11% and 10% of them held by the row path's ownership of their VBA. Ports 0 and 1 kept mean deficits of 909 and 900 against the cap of 1024, so admission, which is never idle, goes to whichever port shows a head and the weights hardly act. The hold does not change this input (0.278 before it). The second attempt, not in this release, let a RD_row be admitted ahead of older reads of its ID on the other pseudo-channel, parked until they are admitted and counted against both parked-row limits, with the Murphi admission model extended to it (a variant without the parking deadlocks as expected). Without the refill hold it gave 0.441/0.281/0.139/0.139 on seed 412 and 0.484/0.258/0.129/0.129 on seed 413 in a build of the ext group, and left seed 414 at 0.281. Port 0's row head was then held mostly because the port already had a parked row on that pseudo-channel. It was not taken because its top-level suite did not run and the full admission model did not finish within five minutes on the loaded machine. At the ports every port holds 34 reads and AR is refused in 97% to 99.6% of the cycles, and the waits to the first beat stand at 1 : 1.45 : 2.91 : 2.92 with random rows and within a factor of 1.22 of each other with the mixed input (section Port-level trace of the row-share inputs). The passing shares_8422_rows walks consecutive blocks over both pseudo-channels with eight IDs in turn
    * - Drift tracking under a pure write stream (train_drift_write_stream)
      - failing test
      - Tracking takes 1.062% of each pseudo-channel's data cycles with its turnarounds and commits (0.440% in bursts), against 1%. A round forces one write-to-read and one read-to-write turn (24 tCK) when its eight reads issue as one run, but the maintenance requester has weight 1, so its reads are admitted one per turn of the five requesters among the client writes, and the column scheduler issues them in more than one run in some rounds (32 tCK of turns per round on average). Handing over each streamed access in the grant cycle of the one before lowered the share from 1.100%. The other figures of the test pass (worst 1.62 taps, 0 errors, probe interval 3,067 cycles)
@@ -375,7 +771,7 @@ README lists each in one line.
      - A background column head that waited on the row path's ownership of its VBA still counts as pending column work of that VBA once the ownership ends, until it is admitted, and it is admitted only while no weighted head is eligible. With the age cap at 0 and weighted heads that stay eligible (column streams of other ports, say), the rows of weighted ports on that VBA are therefore not chosen for as long as the background head waits. Nothing waits for a row of that VBA, so admission goes on, but those rows wait behind a request of weight 0. At a nonzero age cap the head is admitted by age. Found by review of the rule; no test measures it
    * - One-ID stream in weight_rewrite_rows_mixed_id
      - weakness
-     - The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.251 to 0.272 (0.251 to 0.283) against a target share of 0.500 (seeds 252 and 253). The test asserts that the shares move toward the new target shares, not that they reach them
+     - The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.249 to 0.284 (0.252 to 0.265) against a target share of 0.500 (seeds 252 and 253). The test asserts that the shares move toward the new target shares, not that they reach them
    * - Returned row choice
      - weakness
      - A choice returned to the queue before its ACT A (refresh closing the VBA, or a column request admitted in the cycle of the choice) has already been charged against its requester's round credit, and is charged again when it is chosen again. It also gave up the aged-row token when it was first chosen and must win it back. Found by review of the row queue; not measured
