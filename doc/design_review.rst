@@ -501,6 +501,23 @@ token goes to the earliest aged row after training.
                                                                                    with training, and variant
                                                                                    admission_token_in_training (make
                                                                                    model)
+   31  Every port streams RD_row at     medium   A row admission holds the refill  qos_arb/row_gap_shares (unit),
+       8/4/2/2 with one ID per port,             back for 4 cycles while the       shares_8422_rows_one_id,
+       rows alternating between the              admitted requester still covers   shares_8422_rows_random,
+       pseudo-channels. Weights 8 and 4          another row. With random blocks   shares_8422_mix_random,
+       both get 0.333, because a refill          and IDs, and with rows mixed with shares_8422_mix (top level)
+       lands in the few cycles before            64-byte reads, port 0 is still
+       port 0 shows its next row head            held at the port by the per-ID
+       and clips its unspent deficit at          order and the parked-row rule and
+       the cap.                                  stays short (listed)
+   32  The lane RAMs of cou_rdpath take medium   The PHY read data and valids are  datapath release and gate error
+       i_phy_rdata with no register, so          registered at the unit input, and timing tests (unit), make pnr
+       their write data pins miss hold           a burst is released the cycle     (cou_rdpath)
+       at BC by up to 323.8 ps behind            after its last lane. The read
+       the clock tree and the layout             bounds gain one cycle (508 at the
+       stops.                                    head of the queue). Hold at the
+                                                 unit inputs is still missed
+                                                 (listed)
    === ================================ ======== ================================= ===================================
 
 The read bound of the interface specification, restated on these rules,

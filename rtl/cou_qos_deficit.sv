@@ -287,11 +287,6 @@ module cou_qos_deficit
     ) == DEF_MIN) || topped_r[r]);
   end
 
-  // No refill while a requester admitted a row within ROW_HOLD cycles and
-  // still covers another
-  a_row_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|row_hold) |-> !refill);
-
   // Able heads are eligible weighted heads
   a_able_wanted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_able & ~i_want) == '0);

@@ -134,11 +134,10 @@ a time, and the two netlist checks take the routed netlist of NETLIST_UNIT
 Each row gives one figure and the make target that measured it. Simulation
 figures come from the top-level suite (`make test-top`, which `make test`
 runs) unless a unit testbench is named. doc/results.rst gives every figure in
-full, with its seeds and the figures it replaced. The synthesis and layout rows
-were measured on the RTL before the mends to the row start, background
-admission, reservations, the APB bridge and the first drift round, and
-before the APB clock was constrained at 533 MHz. That RTL has not been
-synthesized or laid out again.
+full, with its seeds and the figures it replaced. The whole-design synthesis
+ran on commit dd22ec0, before the read data input register of cou_rdpath and
+the refill hold after a row admission. The layout rows name their commit in
+doc/results.rst.
 
 | Target or check | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -196,15 +195,15 @@ synthesized or laid out again.
 | Line and branch coverage of rtl/ | at least 90% each | 99.4% lines, 98.1% branches; 3 unreachable cover points listed | `make coverage` |
 | Murphi ordering models | no error | admission 252,093 and 205,796 states (three entries), no error | `make model` |
 | CI time | aim of 30 minutes | 35.7 minutes, over the aim | `make ci` |
-| Whole-design synthesis, ASAP7 | reported | 1,029,552 cells, 130,480 flops, 135,097 um2 and 138 macros | `make synth` |
-| Setup at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -246.4 ps on 391 endpoints, input to register +182.9 ps, register to output +547.8 ps, from i_rst_n -984.0 ps, missed (known issue) | `make synth` |
+| Whole-design synthesis, ASAP7 | reported | 1,031,266 cells, 130,885 flops, 135,329 um2 of cells and 138 macros (37,150 um2) | `make synth` |
+| Setup at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -300.1 ps on 1,852 endpoints, input to register +152.1 ps, register to output +577.6 ps, from i_rst_n -876.3 ps, missed (known issue) | `make synth` |
 | Layout of cou_refresh, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, setup +155.6 ps WC, hold +1.8 ps BC | `make pnr` |
 | Layout of cou_cmd_arb, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | setup -670.5 ps WC, missed (known issue) | `make pnr` |
-| Layout of cou_apb_cdc, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | setup -92.6 ps WC on i_rst_n to o_reg_req, missed (known issue) | `make pnr` |
+| Layout of cou_apb_cdc, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | stopped in clock tree synthesis: hold from its inputs into the payload registers (-15.1 ps BC, 79 endpoints) reached the buffer limit, setup -109.5 ps WC on i_rst_n to o_reg_req (known issue) | `make pnr` |
 | Layout of cou_addr_map, ASAP7, 533 MHz, virtual clock | routed, 0 DRC, no negative slack | 0 DRC, setup +51.7 ps WC, hold +31.5 ps BC | `make pnr` |
 | Layout of cou_regs, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | setup -155.1 ps WC on i_reg_req to o_res_req, missed (known issue) | `make pnr` |
 | Layout of cou_timing, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | run did not finish, counted as failed (known issue) | `make pnr` |
-| Layout of cou_rdpath, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | stopped in clock tree synthesis: hold repair on the RAM write data from i_phy_rdata (up to -323.8 ps at BC) reached the buffer limit (known issue) | `make pnr` |
+| Layout of cou_rdpath, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | stopped in clock tree synthesis: hold from its inputs into the input register (-85.9 ps BC, 639 endpoints) reached the buffer limit (known issue) | `make pnr` |
 | Routed netlist from X through reset, Icarus | every control output known | cou_refresh, 9 outputs known | `make netlist-reset` |
 | Top-level test with a routed netlist | passes, data checked | cou_refresh netlist: smoke passes, 0 errors | `make netlist-top` |
 
@@ -225,10 +224,10 @@ analysis of each.
 | train_drift_write_stream | missed | 1.062% against 1%, because a round's reads are admitted one per turn among client writes |
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
 | Read behind two unstarted row reads of its port | specification gap | the specification's sum is 621 cycles |
-| Setup timing at 533 MHz | missed after six whole-design runs | the registered admission grant ends at the return-space flags of cou_axi_port_rsv, 246.4 ps short on 391 endpoints; paths from i_rst_n to outputs such as o_axi_arready miss by 984.0 ps (best register to register -46.5 ps, on earlier RTL) |
-| Synthesis and layout of the mended RTL | not run | no whole-design synthesis or layout has run on the RTL with the latest mends and the APB clock constrained at 533 MHz |
+| Setup timing at 533 MHz | missed after seven whole-design runs | the port queue heads of one port reach the return-space flags of cou_axi_port_rsv in every port through the admission grant, 300.1 ps short on 1,852 endpoints; paths from i_rst_n miss before placement because the reset fans out unbuffered; the unit run of cou_axi_port did not finish its timing within 3,600 s on the loaded machine; best register to register -46.5 ps, on earlier RTL |
+| Hold at unit inputs | missed after two layouts of each unit | cou_apb_cdc and cou_rdpath stop in clock tree synthesis, because a minimum input delay of zero launches every input at the ideal clock edge while their registers see the clock through the tree |
 | CI time | missed | 35.7 minutes against the 30-minute aim, with 160 top-level runs |
-| Layout | partial | cou_refresh and cou_addr_map pass; cou_cmd_arb, cou_apb_cdc and cou_regs miss setup on paths from input to output in the RTL; the cou_timing run did not finish; cou_rdpath stopped in clock tree synthesis, because its RAM macros take i_phy_rdata with no register and the hold repair reached the buffer limit |
+| Layout | partial | cou_refresh and cou_addr_map pass; cou_cmd_arb and cou_regs miss setup on paths from input to output in the RTL; the cou_timing run did not finish; cou_apb_cdc and cou_rdpath stop in clock tree synthesis on hold at their inputs |
 | Coverage gaps | unreachable cover points | PREA in phase 1 (named point and cross bin) and c_token_lost_reserve cannot occur by the specification's rules (dv/cov/gaps.txt) |
 | Drift at three times the rate | limit | taps trail by up to 2.30 taps, above the two taps stated for one tap per 10 us |
 | QoS service bound with debt | limit | proved only at reduced widths, and the top-level tests run with the age cap on |
