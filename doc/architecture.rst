@@ -337,45 +337,23 @@ Interleaving the ports by weight admits it at a steady rate, so it keeps
 enough reads in flight to stream its R channel at about 0.95 beats per cycle
 while the scheduler queue runs fuller.
 
-The admission figures below were measured by the top-level tests of ``make
-test-top`` on the design described here, with the seeds of
-dv/tests/top_tests.txt. The targets are those of the interface
-specification.
-
-.. table:: Measured admission results
-
-   ============================ =============================== ===========================
-   Test                         Result                          Target
-   ============================ =============================== ===========================
-   shares_8422, window 0        0.4816 0.2592 0.1296 0.1296     each within 5% of its share
-   shares_8422, data bus        1.977 beats per cycle           none
-   shares_8422_rows, window 0   0.2502 0.2506 0.2497 0.2495     each within 5% of its share
-   shares_8422_rows, window 10  port 0 at 0.3049                each within 5% of its share
-   shares_8422_mix, window 0    0.2644 0.2628 0.2332 0.2396     each within 5% of its share
-   shares_8422_mix, data bus    1.842 beats per cycle           none
-   weight_rewrite_rows, port 2  0.2490 before, 0.3630 after     higher after the rewrite
-   read_stream_bw, data bus     1.964 beats per cycle           at least 1.8
-   row_read_latency, worst wait 358, 376 and 363 cycles         at most 600 cycles
-   ============================ =============================== ===========================
-
-shares_8422 meets every share in all 11 windows (worst relative error
-4.32%) since the column scheduler opens a bank that refresh needs for the
+The admission figures of this design, with the input of every share test,
+are given in the measured results document (Courante-HBMC measured results,
+section Share measurements). shares_8422 meets every share in all 11
+windows since the column scheduler opens a bank that refresh needs for the
 requests queued to it. Before that fix both pseudo-channels stopped for
 about 16,000 cycles at a time in this test.
 
-With every port streaming RD_row the shares still come out near 0.25 each.
-The monitor described above shows why. On PC0 the weight-8 port has no head
-in 43% of the cycles, because its four row reads in flight fill its return
-buffer, and when it has one, its VBA already holds two rows of lighter ports
-in 58% of those cycles. Rows on one VBA run in admission order and the
-streams walk the VBAs in the same order, so the heavy port's rows wait behind
-light ones. At a quarter of the data cycles each of its reads is in flight
-for about 512 cycles, against the 256 that half of the data cycles would
-need. Holding the light ports back while the heavy port is short of return
-space would trade data-bus cycles for shares, and it is not done. The mixed
-test misses for the same reason and because the weight-8 port's heads are
-held by bank exclusion in about three quarters of the cycles in which it has
-one.
+With every port streaming RD_row over consecutive blocks the shares meet
+the target (shares_8422_rows), because return space is reserved when a read
+starts and rows of one VBA are chosen by weight. Before those two rules the
+weight-8 port had no head in 43% of the cycles on PC0, its return buffer
+full of rows that waited behind lighter ports' rows on their VBA, and the
+shares came out near 0.25 each. With rows to random blocks and several IDs,
+and with rows mixed with 64-byte reads, the weight-8 port's heads are held
+at the port by the per-ID order across pseudo-channels, the parked-row rule
+and unstarted rows of their ID, and the shares miss (measured results,
+section Known issues).
 
 The testbench monitor cou_row_wait_mon (dv/tb) splits the row-stream misses
 by cause. With +ROW_WAIT_MON=<cycle> it puts every cycle from then on, for

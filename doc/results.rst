@@ -63,7 +63,7 @@ same results in short.
      - ``make test-top`` (row_overdue_claims)
    * - Shares at 8/4/2/2, all ports saturated with 64-byte reads, every 100,000-cycle window on a 10,000-cycle step
      - each within 5% of its weight share
-     - window 0: 0.4997/0.2502/0.1251/0.1250 at 1.982 beats per cycle; worst relative error 0.40% over 11 windows (seed 1)
+     - window 0: 0.5005/0.2497/0.1248/0.1250 at 1.982 beats per cycle; worst relative error 0.48% over 11 windows (seed 1)
      - ``make test-top`` (shares_8422)
    * - Shares at 8/4/2/2, every port streaming RD_row, each port kept backlogged on AR
      - each within 5% of its weight share
@@ -71,7 +71,7 @@ same results in short.
      - ``make test-top`` (shares_8422_rows)
    * - Shares at 8/4/2/2, half of the bursts RD_row and the rest 8-beat column reads
      - each within 5% of its weight share
-     - window 0: 0.4453/0.2768/0.1388/0.1391 at 1.942 beats per cycle, port 0 between 0.4390 and 0.4486 over 11 windows (seed 213); missed after four attempts (known issue)
+     - window 0: 0.4456/0.2773/0.1387/0.1384 at 1.948 beats per cycle, port 0 between 0.4435 and 0.4476 over 11 windows (seed 213); missed after four attempts (known issue)
      - ``make test-top`` (shares_8422_mix)
    * - Column read of ID 1 behind two RD_row of ID 1 to one 4 KB block, beside column reads and RD_row of two ports on the block's VBA and column writes and a WR_row of a third to the block, 60 rounds at the reset refresh settings and 60 at a short T_REFIPB with REF_CTRL.cap 0
      - no read of an ID returns older data than an earlier read of that ID, and the column read issues after the last column command of the second row sequence
@@ -119,15 +119,15 @@ same results in short.
      - ``make test-top`` (weight_rewrite_rows_mixed_id)
    * - Shares at 8/4/2/2, every port keeping eight RD_row waiting on AR, each to a random pseudo-channel, VBA and row, IDs random in 0 to 3, one 100,000-cycle window after 5,000 cycles
      - each within 5% of its weight share
-     - 0.4499/0.2752/0.1379/0.1370 at 1.898 R beats per cycle (seed 412); missed (known issue)
+     - 0.4501/0.2751/0.1371/0.1377 at 1.896 R beats per cycle (seed 412); missed (known issue)
      - ``make test-top`` (shares_8422_rows_random)
    * - Shares at 8/4/2/2, RD_row with one ID per port, rows alternating between the pseudo-channels
      - each within 5% of its weight share
-     - 0.4956/0.2528/0.1257/0.1259 at 1.996 R beats per cycle (seed 413); 0.3331/0.3334/0.1668/0.1668 before the refill hold after a row admission
+     - 0.4924/0.2541/0.1264/0.1271 at 1.995 R beats per cycle (seed 413); 0.3331/0.3334/0.1668/0.1668 before the refill hold after a row admission
      - ``make test-top`` (shares_8422_rows_one_id)
    * - Shares at 8/4/2/2, one RD_row per eight 8-beat column reads, random blocks, IDs random in 0 to 3
      - each within 5% of its weight share
-     - 0.2716/0.2599/0.2320/0.2365 at 1.781 R beats per cycle (seed 414); missed (known issue)
+     - 0.2622/0.2568/0.2468/0.2342 at 1.780 R beats per cycle (seed 414); missed (known issue)
      - ``make test-top`` (shares_8422_mix_random)
    * - Weight of port 1 lowered and raised eight times, 300 to 500 cycles apart, with four RD_row queued per port on random VBAs, design assertions on
      - the share falls toward the new target share, data checked
@@ -255,11 +255,11 @@ same results in short.
      - ``make formal``
    * - Line and branch coverage of rtl/ over the unit and top-level tests
      - at least 90% of each, every cover point hit or listed
-     - 4,944 of 4,976 lines (99.4%) and 1,614 of 1,645 branches (98.1%) in the last ``.ci/run``. Every cover point is hit except those listed in dv/cov/gaps.txt with their reasons (Known issues, Coverage gaps)
+     - 4,963 of 4,995 lines (99.4%) and 1,623 of 1,654 branches (98.1%) in the last ``.ci/run``. Every cover point is hit except those listed in dv/cov/gaps.txt with their reasons (Known issues, Coverage gaps)
      - ``make coverage``
    * - CI time
      - aim of half an hour, at most 120 minutes
-     - 35.7 minutes for the last ``.ci/run`` on a clean clone with an empty HOME, on 8 cores with no other build: lint 27 s, elab 53 s, formal 522 s, mutants-ci 817 s, test (instrumented) 2,135 s, coverage 9 s; over the half-hour aim, because the top-level suite grew by 28 runs
+     - 28.8 minutes for the last ``.ci/run`` (commit 337c815) on a clean clone with an empty HOME, on 8 cores with no other build: lint 15 s, elab 31 s, formal 301 s, mutants-ci 570 s, test (instrumented) 1,719 s, coverage 7 s; unit 254 of 254 runs, top level 160 runs with 153 passes and 7 listed failures, coverage 99.4% of lines and 98.1% of branches. The run before took 35.7 minutes (lint 27 s, elab 53 s, formal 522 s, mutants-ci 817 s, test 2,135 s)
      - ``make ci``
    * - Whole-design synthesis, ASAP7, hierarchical
      - finishes
@@ -412,8 +412,8 @@ Share figures
 -------------
 
 The table below gives the figures of the runs of this release with the seeds
-of dv/tests/top_tests.txt, and the figures they replace where the design
-changed them. A share is given to four places as the test prints it, and a
+of dv/tests/top_tests.txt (``make test-top`` in the CI run on commit
+337c815), and the figures they replace where the design changed them. A share is given to four places as the test prints it, and a
 relative error is worked from those printed shares. The extra seeds 1001 to
 1003 are not in the list and were run on the binaries of ``make sim-top``
 through dv/run_tests.sh. The traffic of shares_8422_rows and
@@ -431,43 +431,43 @@ the figures of seed 212.
      - Make target
    * - shares_8422, seed 1
      - each within 5% of its weight share
-     - window 0: 0.4997/0.2502/0.1251/0.1250 at 1.982 beats per cycle; port 0 0.4997 to 0.5011 over 11 windows, worst relative error 0.40% (port 2, 0.1245); 1.983 beats per cycle over 200,000 cycles. Replaces window 0 0.4994/0.2501/0.1254/0.1250 at 1.985 and a worst error of 0.64%
+     - window 0: 0.5005/0.2497/0.1248/0.1250 at 1.982 beats per cycle; port 0 0.4988 to 0.5005 over 11 windows, worst relative error 0.48%; 1.981 to 1.984 beats per cycle. Replaces window 0 0.4997/0.2502/0.1251/0.1250 and a worst error of 0.40%, before the refill hold after a row admission and the read data input register
      - ``make test-top`` (shares_8422)
    * - shares_8422_rows, seed 212
      - each within 5% of its weight share
-     - window 0: 0.4880/0.2563/0.1279/0.1278 at 1.992 beats per cycle; port 0 0.4862 to 0.4913 over 11 windows, worst relative error 3.12% (port 3, 0.1289); 1.993 beats per cycle over 200,000 cycles. Replaces window 0 0.4910/0.2549/0.1269/0.1272
+     - window 0: 0.4893/0.2557/0.1274/0.1276 at 1.994 beats per cycle; port 0 0.4857 to 0.4893 over 11 windows, worst relative error 3.04%; 1.994 to 1.997 beats per cycle. Replaces window 0 0.4880/0.2563/0.1279/0.1278, port 0 0.4862 to 0.4913 and 3.12%
      - ``make test-top`` (shares_8422_rows)
    * - shares_8422_mix, seed 213
      - each within 5% of its weight share
-     - window 0: 0.4433/0.2781/0.1388/0.1398 at 1.946 beats per cycle; over 11 windows port 0 0.4370 to 0.4447, port 1 0.2781 to 0.2811, port 2 0.1385 to 0.1415 and port 3 0.1384 to 0.1405, worst relative error 13.2% (port 2); 1.943 beats per cycle over 200,000 cycles; missed (known issue). Seeds 1001 to 1003: port 0 0.4375 to 0.4432, 0.4394 to 0.4450 and 0.4398 to 0.4457 over 11 windows. Replaces window 0 0.4357/0.2820/0.1407/0.1417 at 1.949 and port 0 0.4275 to 0.4391
+     - window 0: 0.4456/0.2773/0.1387/0.1384 at 1.948 beats per cycle; over 11 windows port 0 0.4435 to 0.4476, port 1 0.2757 to 0.2785, port 2 0.1379 to 0.1391 and port 3 0.1374 to 0.1393, worst relative error 11.4% (port 1); 1.935 to 1.948 beats per cycle; missed (known issue). Replaces window 0 0.4433/0.2781/0.1388/0.1398 and port 0 0.4370 to 0.4447
      - ``make test-top`` (shares_8422_mix)
    * - rready_stall_rows, seed 251
      - within 5% of 0.500/0.333/0.167 among ports 0 to 2
-     - window 0: 0.5010/0.3327/0.1663, worst relative error 0.35% over 6 windows; data bus 99.77% busy; training 139,217 cycles with 111 of them before the first MRS on PC0; 2,240 R beats of port 3 after its release. Replaces 0.5009/0.3327/0.1664, 0.48%, 139,216 and 105 cycles, and 2,112 beats
+     - window 0: 0.5008/0.3328/0.1664, worst relative error 0.33% over 6 windows; data bus 99.81% busy; training 140,368 cycles with 88 of them before the first MRS on PC0. Replaces 0.5010/0.3327/0.1663, 0.35%, 99.77%, 139,217 and 111 cycles
      - ``make test-top`` (rready_stall_rows)
    * - weight_rewrite_rows, seed 214
      - the share of port 2 rises
-     - 0.2482 at weight 1 and 0.4972 at weight 8 (capped target share 0.500), at 1.999 and 1.998 beats per cycle. Replaces 0.2496 and 0.4986
+     - 0.2481 at weight 1 and 0.4972 at weight 8 (capped target share 0.500), at 1.998 beats per cycle. Replaces 0.2482 and 0.4972
      - ``make test-top`` (weight_rewrite_rows)
    * - weight_rewrite_rows_mixed_id, seeds 252 and 253
      - the share of port 1 rises and the summed distance falls
-     - port 1 0.2492 to 0.2842 and 0.2523 to 0.2648 against 0.500; summed distance 0.5017 to 0.4317 and 0.4954 to 0.4704; 692 and 674 bursts of ID 5, none unfinished. Replaces 0.2513 to 0.2718 and 0.2509 to 0.2827, 0.497 to 0.456 and 0.498 to 0.435, 688 and 698 bursts
+     - port 1 0.2500 to 0.3171 and 0.2511 to 0.3144 against 0.500, at 1.945 and 1.958 beats per cycle. Replaces 0.2492 to 0.2842 and 0.2523 to 0.2648
      - ``make test-top`` (weight_rewrite_rows_mixed_id)
    * - shares_8422_rows_random, seed 412
      - each within 5% of its weight share
-     - 0.4193/0.2894/0.1458/0.1455 at 1.883 beats per cycle; missed (known issue). Seeds 1001 to 1003: port 0 0.4192, 0.4192 and 0.4210, port 1 0.2900, 0.2898 and 0.2898, at 1.891, 1.870 and 1.885
+     - 0.4501/0.2751/0.1371/0.1377 at 1.896 beats per cycle; missed (known issue). Replaces 0.4193/0.2894/0.1458/0.1455 at 1.883; before the refill hold, seeds 1001 to 1003 gave port 0 0.4192, 0.4192 and 0.4210 (not run again)
      - ``make test-top`` (shares_8422_rows_random)
    * - shares_8422_rows_one_id, seed 413
      - each within 5% of its weight share
-     - 0.3331/0.3334/0.1668/0.1668 at 1.995 beats per cycle; missed (known issue). Seed 1001: 0.3334/0.3322/0.1674/0.1670 at 1.997
+     - 0.4924/0.2541/0.1264/0.1271 at 1.995 beats per cycle, worst relative error 1.7% (port 1); passes. Replaces 0.3331/0.3334/0.1668/0.1668, missed, before the refill hold after a row admission
      - ``make test-top`` (shares_8422_rows_one_id)
    * - shares_8422_mix_random, seed 414
      - each within 5% of its weight share
-     - 0.2780/0.2614/0.2322/0.2284 at 1.762 beats per cycle; missed (known issue). Seeds 1001 to 1003: port 0 0.2705, 0.2598 and 0.2730 at 1.799, 1.764 and 1.777
+     - 0.2622/0.2568/0.2468/0.2342 at 1.780 beats per cycle; missed (known issue). Replaces 0.2780/0.2614/0.2322/0.2284 at 1.762; before the refill hold, seeds 1001 to 1003 gave port 0 0.2705, 0.2598 and 0.2730 (not run again)
      - ``make test-top`` (shares_8422_mix_random)
    * - weight_lower_rows, seeds 409 to 411
      - the share of port 1 falls toward its new target share
-     - 8 to 3: 0.4059 to 0.3505 (target shares 0.5000 and 0.3333) at 1.907 and 1.825 beats per cycle; 8 to 2: 0.4029 to 0.2687 (0.5000 and 0.2500); 1 to 0: 0.1447 to 0.0828 (0.1429 and 0)
+     - 8 to 3: 0.4261 to 0.3388 (target shares 0.5000 and 0.3333) at 1.838 and 1.904 beats per cycle; 8 to 2: 0.4349 to 0.2606 (0.5000 and 0.2500); 1 to 0: 0.1439 to 0.0821 (0.1429 and 0). Replaces 0.4059 to 0.3505, 0.4029 to 0.2687 and 0.1447 to 0.0828
      - ``make test-top`` (weight_lower_rows)
 
 How a share is counted
@@ -738,10 +738,10 @@ README lists each in one line.
      - Reason or figure
    * - Mixed row and column shares at 8/4/2/2 (shares_8422_mix)
      - failing test, missed after four attempts
-     - With half of the bursts RD_row and the rest 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.439 to 0.449 of the R beats over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.275 to 0.281, 0.138 to 0.141 and 0.138 to 0.140, at 1.940 to 1.944 beats per cycle (``make test-top``). A build with the refill hold after a row admission set to 0 cycles gave port 0 0.437 to 0.445 on the same seed, and while a row read started at its choice port 0 got 0.437 to 0.441. The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.489). At the ports (section Port-level trace of the row-share inputs) every port holds 32 reads outstanding for the whole window and AR is never refused, and the waits from the AR handshake to the first beat of a row read stand at 1 : 1.69 : 3.34 : 3.48 against 1 : 1.93 : 3.87 : 3.87 in the row-only case. Inside the design port 0's column read heads are held at the port about 65% of the cycles and its row heads 11%, by the parked-row rule (a monitor bound to the ports for one run, not part of the repository's tests)
+     - With half of the bursts RD_row and the rest 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.444 to 0.448 of the R beats over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.276 to 0.279, 0.138 to 0.139 and 0.137 to 0.139, at 1.935 to 1.948 beats per cycle (``make test-top``). A build with the refill hold after a row admission set to 0 cycles gave port 0 0.437 to 0.445 on the same seed, and while a row read started at its choice port 0 got 0.437 to 0.441. The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.489). At the ports (section Port-level trace of the row-share inputs) every port holds 32 reads outstanding for the whole window and AR is never refused, and the waits from the AR handshake to the first beat of a row read stand at 1 : 1.69 : 3.34 : 3.48 against 1 : 1.93 : 3.87 : 3.87 in the row-only case. Inside the design port 0's column read heads are held at the port about 65% of the cycles and its row heads 11%, by the parked-row rule (a monitor bound to the ports for one run, not part of the repository's tests)
    * - Row shares at 8/4/2/2 with random blocks, and with one RD_row per eight 8-beat reads (shares_8422_rows_random, shares_8422_mix_random)
      - missed after two attempts
-     - Port 0 (weight 8) gets 0.450 and 0.272 against 0.500 (seeds 412 and 414). A monitor bound to the arbiters, the deficit unit, the row queues and the ports' return-space units for one run of each seed, not part of the repository's tests, gave the figures below over the test's window. With random blocks and IDs, port 0's RD_row head was held at the port in 47% of the cycles on PC0 and 46% on PC1 before the refill hold (36% and 35% by the per-ID admission order across pseudo-channels, 11% and 11% by the parked-row rule), and in 52% and 51% with the hold, and before the hold port 0 had no candidate at 818 of 1,456 row choices of PC0. The hold raised port 0 from 0.419 to 0.450. With one RD_row per eight 8-beat reads, port 0's column read heads were held at the port in 63% of the cycles on PC0 and 64% on PC1 (34% and 40% by the per-ID order, 11% and 10% for want of a return slot, 18% and 15% behind an unstarted RD_row of their ID), and its heads reached the arbiter in only 32% and 31% of the cycles, 11% and 10% of them held by the row path's ownership of their VBA. Ports 0 and 1 kept mean deficits of 909 and 900 against the cap of 1024, so admission, which is never idle, goes to whichever port shows a head and the weights hardly act. The hold does not change this input (0.278 before it). The second attempt, not in this release, let a RD_row be admitted ahead of older reads of its ID on the other pseudo-channel, parked until they are admitted and counted against both parked-row limits, with the Murphi admission model extended to it (a variant without the parking deadlocks as expected). Without the refill hold it gave 0.441/0.281/0.139/0.139 on seed 412 and 0.484/0.258/0.129/0.129 on seed 413 in a build of the ext group, and left seed 414 at 0.281. Port 0's row head was then held mostly because the port already had a parked row on that pseudo-channel. It was not taken because its top-level suite did not run and the full admission model did not finish within five minutes on the loaded machine. At the ports every port holds 34 reads and AR is refused in 97% to 99.6% of the cycles, and the waits to the first beat stand at 1 : 1.45 : 2.91 : 2.92 with random rows and within a factor of 1.22 of each other with the mixed input (section Port-level trace of the row-share inputs). The passing shares_8422_rows walks consecutive blocks over both pseudo-channels with eight IDs in turn
+     - Port 0 (weight 8) gets 0.450 and 0.262 against 0.500 (seeds 412 and 414). A monitor bound to the arbiters, the deficit unit, the row queues and the ports' return-space units for one run of each seed, not part of the repository's tests, gave the figures below over the test's window. With random blocks and IDs, port 0's RD_row head was held at the port in 47% of the cycles on PC0 and 46% on PC1 before the refill hold (36% and 35% by the per-ID admission order across pseudo-channels, 11% and 11% by the parked-row rule), and in 52% and 51% with the hold, and before the hold port 0 had no candidate at 818 of 1,456 row choices of PC0. The hold raised port 0 from 0.419 to 0.450. With one RD_row per eight 8-beat reads, port 0's column read heads were held at the port in 63% of the cycles on PC0 and 64% on PC1 (34% and 40% by the per-ID order, 11% and 10% for want of a return slot, 18% and 15% behind an unstarted RD_row of their ID), and its heads reached the arbiter in only 32% and 31% of the cycles, 11% and 10% of them held by the row path's ownership of their VBA. Ports 0 and 1 kept mean deficits of 909 and 900 against the cap of 1024, so admission, which is never idle, goes to whichever port shows a head and the weights hardly act. The hold does not change this input (0.278 before it). The second attempt, not in this release, let a RD_row be admitted ahead of older reads of its ID on the other pseudo-channel, parked until they are admitted and counted against both parked-row limits, with the Murphi admission model extended to it (a variant without the parking deadlocks as expected). Without the refill hold it gave 0.441/0.281/0.139/0.139 on seed 412 and 0.484/0.258/0.129/0.129 on seed 413 in a build of the ext group, and left seed 414 at 0.281. Port 0's row head was then held mostly because the port already had a parked row on that pseudo-channel. It was not taken because its top-level suite did not run and the full admission model did not finish within five minutes on the loaded machine. At the ports every port holds 34 reads and AR is refused in 97% to 99.6% of the cycles, and the waits to the first beat stand at 1 : 1.45 : 2.91 : 2.92 with random rows and within a factor of 1.22 of each other with the mixed input (section Port-level trace of the row-share inputs). The passing shares_8422_rows walks consecutive blocks over both pseudo-channels with eight IDs in turn
    * - Drift tracking under a pure write stream (train_drift_write_stream)
      - failing test
      - Tracking takes 1.062% of each pseudo-channel's data cycles with its turnarounds and commits (0.440% in bursts), against 1%. A round forces one write-to-read and one read-to-write turn (24 tCK) when its eight reads issue as one run, but the maintenance requester has weight 1, so its reads are admitted one per turn of the five requesters among the client writes, and the column scheduler issues them in more than one run in some rounds (32 tCK of turns per round on average). Handing over each streamed access in the grant cycle of the one before lowered the share from 1.100%. The other figures of the test pass (worst 1.62 taps, 0 errors, probe interval 3,067 cycles)
