@@ -165,9 +165,9 @@ deficit unit (cou_qos_deficit) and one arbiter (cou_qos_arb) per
 pseudo-channel. Each arbiter admits at most one request per cycle from the
 four port queues and the maintenance requester. It keeps the column and row
 queue credits per requester from its own admissions and the back end's
-retire reports, and applies bank exclusion with claims (cou_qos_excl)
-against the pending-work vectors of the two paths and the VBAs closed by
-refresh. Every head and the grant are registered, and the admitted request
+retire reports, and gives each head one class of the specification's class
+table (cou_qos_excl) from the VBA states, the aged-row token, the queued row
+entries and the VBAs closed by refresh. Every head and the grant are registered, and the admitted request
 is selected from those registers, so the scheduler receives a request in the
 cycle after its grant. The exclusion registers the pending
 vectors at its input and folds in the arbiter's admissions of the last two
@@ -212,15 +212,12 @@ admission.
 The requester that holds the turn for the purposes below is the first
 covered weighted requester counting from the turn. A turn that lands on a
 requester with no head therefore passes on at once, rather than to whichever
-head happens to be ready when an entry frees. The holder keeps the turn in
-two cases in which the resource it waits for frees by itself:
-
-* its head lacks queue space while entries of that queue are in use, and
-  others are then admitted only into another queue or into entries that they
-  may take by their own right,
-* its head is a row request whose VBA already holds two row requests, or
-  received a row admission in the previous cycle, and others may then still
-  take row entries of that direction while at least one stays free.
+head happens to be ready when an entry frees. The holder keeps the turn
+only while its head lacks queue space and entries of that queue are in use,
+because that space frees by itself. Others are then admitted only into
+another queue or into entries that they may take by their own right. A head
+held by the row path's ownership of its VBA, by block order or by the
+aged-row token does not keep the turn.
 
 A background head is picked when no weighted head is eligible, under the
 same limit while the holder waits for space. Weighted heads that wait for
@@ -230,10 +227,9 @@ The arbiter registers the VBAs of column heads that wait on the row path's
 ownership (o_col_held) for the row choice. A head held by block order is
 left out, since it waits for a queued row of its own VBA.
 
-A row head that waits for its VBA also counts as wanting admission for the
-refill, so a covered heavy port that waits for its VBA is not refilled past
-while lighter ports are served. A head held by bank exclusion, a claim or a
-refresh block does neither.
+A weighted head that is eligible or short of queue space counts as wanting
+admission for the refill (o_want). A head held by the row path, block order,
+the aged-row token or a refresh block does not.
 
 A row admission holds the refill back for the next 4 cycles while the
 admitted requester's deficit still covers another row (64). Each row
@@ -431,12 +427,10 @@ reset reservations), so a port whose
 requests all fall on one pseudo-channel for a while cannot take more than
 that share of it.
 
-Admission under the row choice change
--------------------------------------
+Admission rules by unit
+-----------------------
 
-The interface specification now places the admission rules as follows, and
-the description above is of the build that still runs the earlier ones
-(claims, the two-row VBA hold and return space reserved at admission).
+The admission rules of the interface specification are placed as follows.
 
 * cou_axi_port keeps, per pseudo-channel, the count W of its admitted row
   reads that have not started and its free slots F. It offers a column read
@@ -446,8 +440,7 @@ the description above is of the build that still runs the earlier ones
   row reads ahead of that one on its pseudo-channel. It flags a row read
   head that would be parked.
 * cou_qos_arb gives each head exactly one class of the specification's
-  class table. Claims, claimed-row promotion and the VBA hold of a row head
-  are gone. The parked-row limit reads one registered count per
+  class table. The parked-row limit reads one registered count per
   pseudo-channel of row read entries that hold parked rows.
 * The block order of a 4 KB block compares the head's block with the
   queued WR_row blocks and with the queued row read blocks of the head's own
@@ -713,11 +706,11 @@ sequence pipeline in cou_row_gen.
 
 The queue holds four RD_row and four WR_row entries in flops. Each entry keeps
 the VBA, row, first buffer slot, requester and probe flag of its admission,
-and an age matrix orders the entries. An entry is the head of its VBA when no
-older valid entry has the same VBA. Only heads are candidates, so the requests
-to one VBA run in admission order while requests to different VBAs pass each
-other. The entry count per direction and the limit of two requests per VBA
-are kept by admission. The row generator checks both with assertions and
+and an age matrix orders the entries. Rows of one VBA pass each other like
+rows of different VBAs, except within a 4 KB block that holds a WR_row: a
+row read follows every queued WR_row of its block, and a WR_row the older
+WR_rows of its block (block order). The entry count per direction is kept by
+admission, which the assertion a_adm_space checks, and the row generator
 never refuses an admission.
 
 Sequences pass through two slots. The next slot holds the chosen sequence
@@ -742,107 +735,73 @@ which is 17 cycles at the reset timings. The 8 cycles cover the choice and
 offer registers and an activate held for a few cycles behind other row-class
 commands.
 
-A candidate is a head entry that is not already chosen, was admitted at least
-two cycles earlier, and whose VBA is ready. A VBA is ready when all of the
-conditions below hold.
+An entry is a candidate when all of the conditions below hold.
 
-.. table:: Conditions for a ready VBA
+.. table:: Conditions for a candidate
 
-   ========================================= =================================
-   Condition                                 Source
-   ========================================= =================================
-   i_ref_block and i_vba_refreshing low      refresh engine
-   Spacing since the last ACT A has elapsed  tR2RS or tW2WS counter of the VBA
-   Both banks closed                         i_bank_open
-   ACT ready for bank A in either phase      i_ready_act
-   ========================================= =================================
+   =================================================== ============================
+   Condition                                           Source
+   =================================================== ============================
+   Valid, not chosen, admitted at least two cycles     entry state
+   earlier
+   Its port can reserve for it: a started entry, a     cou_axi_port_rsv (i_rsv_ok)
+   write or maintenance row, or a client row read
+   that is its port's oldest unstarted row read while
+   the port has 64 free slots
+   No WR_row of its block that it must follow          block match beside the age
+                                                       matrix
+   VBA ready: refresh clear, tR2RS or tW2WS since the  refresh engine, timing
+   last ACT A, both banks closed, ACT ready for bank A tracker
+   No other entry of its VBA chosen                    entry state
+   No column request to its VBA pending in the column  column scheduler and
+   scheduler or admitted in this or the last cycle     admission
+   (i_col_busy)
+   No column head waiting on the row path's ownership  cou_qos_arb (i_col_held)
+   of its VBA, unless the entry is on the token path
+   =================================================== ============================
 
-The choice runs in rounds. In a round a requester may start as many
-sequences as its weight (QOS_WEIGHT) on that pseudo-channel, counted by a
-credit per requester. Between entries of requesters of different weights,
-the one whose requester has credit left goes first, and otherwise the one of
-the higher weight. Entries of equal weight are taken oldest first, which
-serves them equally. The heavier requester goes first because a port has
-return-buffer space for two row reads per pseudo-channel only, and it reaches
-its share only if its rows do not wait behind lighter ones. A round ends with
-a pick while no candidate has credit left, and every requester then gains its
-weight again, keeping at most one round unused (a credit of twice the
-weight). A weight of 0 never has credit. An entry that has been passed over
-by a younger entry seven times while it was a candidate (PASS_LIMIT) goes
-ahead of the weights and credits, oldest first, so a light requester's row
-is delayed but never held back for good.
+The token path is the holder of the aged-row token and the rows of its block
+that it must follow. When a candidate is on the token path, only those
+candidates are considered. Among the candidates the pick is the one that no
+other ranks ahead of, by one total order: a promoted row read (with the rows
+it must follow), then a requester with round credit left, then the heavier
+requester, then the older entry. Promoted rows rank among themselves by age
+alone. Every part of the key is a function of one entry and age is strict,
+so the order is total and a pick is made whenever a candidate exists, which
+the assertion a_pick_live checks. The rank is registered a cycle ahead of
+its use, and the token path is applied in front of it unregistered.
 
-The rows of a VBA claimed by a held column head (i_col_claim, from the QoS
-arbiter) go ahead of every other row, overdue entries included, oldest
-first, because the 64-byte read that holds the claim cannot be admitted
-before they have run. The full order between two candidates is given below.
+The weighted round gives each requester as many sequences per round as its
+weight (QOS_WEIGHT) on that pseudo-channel, counted by a credit per
+requester. The heavier requester goes first because a port has return space
+for two row reads per pseudo-channel, and it reaches its share only if its
+rows do not wait behind lighter ones. A round ends with a pick while no
+candidate has credit left, and every requester then gains its weight again,
+keeping at most one round unused (a credit of twice the weight). A requester
+without credit is picked free and the round goes on. A weight of 0 never has
+credit. A lowered weight clamps the credit at once.
 
-.. table:: Order between two candidate rows
+A row read is promoted while a column read of its port and ID waits behind
+it at the head of the port's queue (i_promote), together with the rows of
+its port ahead of it on the pseudo-channel. A light requester's row is never
+held back for good, because it takes the aged-row token once it has waited
+ROW_AGE cycles while its port could reserve for it and no older row has
+aged, and the token holder goes ahead of every other candidate. The start
+bound of the interface specification (section Latency bounds, Row start)
+counts only the token.
 
-   ===== =================================================================
-   Rank  Entry that goes first
-   ===== =================================================================
-   1     The row of a claimed VBA, or the older of two such rows
-   2     The entry passed PASS_LIMIT (7) times, or the older of two
-   3     Between different weights, the one whose requester has credit
-   4     Between different weights, with credit on both or neither, the
-         heavier one
-   5     Otherwise the older entry
-   ===== =================================================================
+The aged-row token is a one-hot vector over the entries. A free token goes to
+the oldest aged entry unless a column head waits for its VBA, and the holder
+keeps it until it is chosen or, for a row read, until its port can no longer
+reserve for it. While training runs it is cleared from the cycle after
+i_train_busy rises and no entry takes it, and the waits of the entries go on
+counting, so when training ends the oldest aged entry takes the token at
+once by the usual rule, unless a column head waits for its VBA. The arbiter
+also ignores the token while training runs, which covers the first cycle of
+training.
 
-This order is not transitive. An older row of a requester without credit
-goes ahead of a row of equal weight with credit, that row goes ahead of a
-lighter row with credit, and the lighter row goes ahead of the first. With
-such three candidates every one is passed and none is chosen, and because
-the round credit changes only on a pick, the row path of the
-pseudo-channel stops for good. This was seen in row_random seed 222 on a
-build with a registered admission grant, whose different timing made the
-three candidates meet. The queue therefore keeps a second, total order
-beside the first: claimed rows, then overdue rows, each oldest first, then
-credit, then weight, then age. When no candidate is ahead of all the others
-in the first order, the pick is the candidate that no other outranks in the
-total order, so every choice that the first order makes is kept and a pick
-is made whenever a candidate exists. The assertion a_pick_live checks the
-last point in every test.
-
-A claimed row can therefore pass an overdue entry. A claim stops row
-admission to its VBA, so each claim adds at most ROW_PER_VBA (2) sequences
-to the wait of an overdue entry. The number of claims is not limited, so
-64-byte reads that keep claiming other VBAs with rows queued could delay an
-overdue entry without bound. No test or proof covers that case (known
-issue). A claimed row is charged to its requester's
-round credit like any other pick while that credit is above zero. With no
-credit left it is taken free and the round does not end, since the credit
-cannot go below zero, so a claim gives the requester at most two sequences
-beyond its weight. The order between every pair of entries is registered a
-cycle ahead, and the pick itself is one AND-OR level over the candidates. A
-claim therefore counts from the second cycle after the arbiter raises it.
-The assertion a_claim_first checks that a candidate of a VBA claimed in the
-previous cycle is passed only by an older row of a claimed VBA.
-
-Choice under the row choice change
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-The interface specification replaces the order above and its total-order
-fallback by one total order (token holder, promoted row read, weighted
-round, age), drops the head-of-VBA rule, PASS_LIMIT and the limit of two
-rows per VBA, and keeps admission order only between rows of one 4 KB block
-with a WR_row among them. In cou_row_gen_queue this becomes a rank per
-entry rather than a pair order: two bits for the token and promotion
-classes, the requester's distance from the round's turn and the age matrix,
-so the pick is a priority select over the candidates and cannot come out
-empty. A candidate also needs a clear bit in a vector of VBAs with a column
-head waiting on ownership, which the arbiter registers, and no queued
-WR_row of its block ahead of it in block order (a block match of the
-entries' rows, kept beside the age matrix). The VBA is owned from the choice to the last column grant, as
-the four-state VBA model shows, or to the return of the choice.
-
-The aged-row token is a one-hot vector over the entries. While training
-runs it is cleared from the cycle after i_train_busy rises and no entry
-takes it, and the waits of the entries go on counting, so when training
-ends the oldest aged entry takes the token at once by the usual rule,
-unless a column head waits for its VBA. The arbiter also ignores the token
-while training runs, which covers the first cycle of training.
+The VBA is owned from the choice to the last column grant, as the
+four-state VBA model shows, or to the return of the choice.
 
 Activates and the first column
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1232,117 +1191,17 @@ Bounds
 Read latency while another port streams rows
 --------------------------------------------
 
-A 64-byte read to a VBA that holds row requests is excluded at admission
-until they have run. Its head places a claim on the VBA, which stops further
-row admissions there, so the read waits for two row sequences on the claimed
-VBA at most (the limit per VBA). The row queue puts the rows of a claimed VBA
-ahead of every other row, so once the claim counts in the queue no other row
-is chosen ahead of a claimed row that is a candidate. The bound below covers
-a read on a port of nonzero weight while other ports stream RD_row on its VBA
-and on the others, with no WR_row, no 64-byte traffic of other requesters and
-no training round (the arbiter drops client claims while training is active),
-and with at most one refresh batch of the read's VBA during the wait. At a
-postponement cap of 0 or 1, as in both tests, at most two batches are owed,
-and a second batch of the same VBA needs eight more ticks of T_REFIPB. It is
-given in controller cycles at the default timings.
-
-.. table:: Read latency bound
-
-   ============================================================== =======
-   Term                                                           Cycles
-   ============================================================== =======
-   AR acceptance, skid buffer, map and split to queue head        5
-   Sequence on another VBA holding the column slot at arrival     64
-   Sequence on another VBA chosen before the claim counts         19
-   Two row sequences on the claimed VBA (2 x 64)                  128
-   Precharge after the first one's last RDA (tRTP + tRP = 23 tCK) 12
-   Refresh batch of the VBA (tRREFD + tRFCpb = 308 tCK)           154
-   Registered offers of refresh, row generator and arbiter        16
-   Sequence on another VBA chosen before the VBA is ready, LEAD   81
-   Sequence on another VBA chosen during the last claimed row     64
-   Idle cycles at sequence boundaries and window registers        8
-   Read latency to release (RD_LAT + 2)                           18
-   SECDED, return buffer and R output                             7
-   Total                                                          576
-   ============================================================== =======
-
-The claim is registered once in the arbiter and once more in the row
-queue's pair order, so it counts for the choice from the second cycle after
-the read's head is first held. A sequence on another VBA chosen up to that
-cycle still runs ahead of the claimed rows. Such a choice is made with at
-most LEAD (17) columns of the running sequence left, so it adds LEAD + 2
-cycles to the sequence that holds the column slot at arrival. The arbiter
-places one claim per cycle, lowest port first, so the term assumes that no
-other head places a claim in the cycle the read's head is first held. A
-claim placed later adds the same number of cycles to this term.
-
-The next row sequence is chosen with LEAD columns of the running one left.
-When the running sequence is a claimed row, the banks of its VBA are still
-open at that point, so the next claimed row is not a candidate and a
-sequence on another VBA is chosen whenever one is queued. The same happens
-while the VBA is blocked or refreshing. A forced batch placed between the two
-claimed rows therefore waits for the precharge of the first, its own two
-REFPB and tRFCpb, and the registered offers, and the second row then follows
-a sequence of another VBA chosen just before its VBA became ready, which can
-start as late as one sequence and LEAD after that point (64 + 17). Placing
-the batch before the first claimed row, or after the read's admission while
-its bank is blocked, gives the same total or a smaller one.
-
-The choice does not wait for a claimed VBA whose banks are still closing. In
-the case that sets the bound the VBA is refreshing between the two claimed
-rows, and waiting through the batch would leave the column path idle for
-more than 154 cycles. Waiting only while the VBA precharges would shorten
-the waits without a batch, which are not the largest, so the bound would
-stay at 576 cycles while every claim left the column path idle for the
-precharge, the choice and tRCD.
-
-After the last claimed row retires, the read is admitted and its bank is
-activated while the sequence chosen during that row runs, and its RD goes in
-the column window that follows. This holds when the admission, the precharge
-of the RDA (tRTP + tRP) and tRCDRD fit in that sequence. In the case covered
-the only heads that can be admitted ahead of the read are row requests, one
-per free row entry, so the admission takes a few cycles. The idle cycles
-allow one empty cycle at each of the five sequence boundaries of the wait
-and two for the window to open, with margin. The last two terms add up to
-the 25 cycles from the RD to the first R beat.
-
-The arbiter never holds a refill back from a column head, because an
-uncovered head is admitted rather than left waiting. A row head that waits
-for its VBA, and a row admission in the 4 cycles after it, do hold the
-refill, but a column head of another requester is then admitted uncovered
-all the same, so no refill term enters the sum.
-
-Within the case covered only the read's VBA is claimed, so no row is chosen
-ahead of a claimed candidate and no pass term remains. Outside it, 64-byte
-reads of other requesters can claim further VBAs. Claimed rows are taken
-oldest first among themselves, so every older row of another claimed VBA
-can add one sequence and one idle cycle (65 cycles) to the wait. Rows that
-reached PASS_LIMIT no longer go ahead of a claimed row.
-
-The two top-level tests below measure the wait from ARVALID to the first R
-beat with the row-group binary of ``make test-top`` (``make sim-top
-TESTS=row``) at the seeds of dv/tests/top_tests.txt.
-
-.. table:: Measured read latency beside row streams
-
-   ======================= ====================================== ==============
-   Test                    Configuration                          Worst wait
-   ======================= ====================================== ==============
-   row_read_latency        port 0 at weight 2, cap 1, seeds       358, 376, 363
-                           208 to 210, 384 reads
-   row_read_latency_forced port 0 at weight 1, cap 0, forced      447, 478
-                           batch of its VBA, seeds 215 and 216,
-                           25 and 22 reads
-   ======================= ====================================== ==============
-
-No read of either test waited more than 600 cycles. The figures are from the
-RTL with the registered drift lookup, which moves the drift probes and so the
-client traffic around them. Before that change the same tests gave 347, 360
-and 370 cycles, and 477 and 492 cycles. Before claimed rows went first, they
-gave 439, 419 and 430 cycles, and 477 and 518 cycles,
-where the worst read of seed 216 had two sequences of port 1 placed ahead of
-a claimed row that was a candidate. The worst reads of this table were not
-followed in a trace.
+The interface specification gives the bound on a 64-byte read while other
+ports stream rows as an explicit sum (section Latency bounds, 64-byte read).
+A queued row that has not been chosen holds no VBA, so the read waits only
+for the sequences chosen or running on its VBA when it reaches the head of
+its port's queue, for the row holding the aged-row token of that VBA and for
+one refresh batch. A column head that waits on the row path's ownership of
+its VBA is registered by the arbiter (o_col_held) and keeps further rows of
+that VBA from being chosen, except the token path, so the rows do not pile
+up ahead of it. The testbench's bound monitor checks every read of every
+top-level test against the sum, and doc/results.rst gives the measured
+waits.
 
 Refresh at the postponement cap
 -------------------------------

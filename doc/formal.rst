@@ -187,7 +187,7 @@ times the process times, which SymbiYosys reports beside them.
      - With a fair environment, a VBA with row requests finishes a
        sequence within 255 cycles, in two steps
      - Two RD_row and two WR_row entries, 4 columns, three VBAs, two
-       requesters, pass limit 2, intervals up to 2 tCK
+       requesters, weights of two bits, intervals up to 2 tCK
      - abc bmc3
      - BMC 48
      - Pass
@@ -489,11 +489,9 @@ D is the deficit cap (QOS_DEFICIT_CAP) and W the largest weight. B is the
 debt of the waiting requester when the wait starts (minus its deficit, or 0
 when the deficit is not negative), and A is the amount one refill adds to
 its deficit, its own weight times the quantum or D if that is smaller. S is
-the number of cycles of the wait in which the turn holder of either
-pseudo-channel is a row head that waits for its VBA (section `VBA hold`_),
-or in which a requester admitted a row request in the 4 cycles before it
-and still has a deficit of at least 64 (the row hold of the interface
-specification, section "Quality of service").
+the number of cycles of the wait in which a requester admitted a row request
+in the 4 cycles before it and still has a deficit of at least 64 (the row
+hold of the interface specification, section "Quality of service").
 With no debt and a cap below 64 the bound is N. The proof checks the first
 form at the small values of the next section, with D = 1 and W = 2 (the
 largest weight the harness allows), where N is 22, A is 1 and N(B) is
@@ -539,90 +537,29 @@ waiting while the others are served.
 Caps of 64 and more
 ~~~~~~~~~~~~~~~~~~~
 
-From a cap of 64 a row head can be covered. A covered row head whose VBA
-holds two row requests, or received a row admission in the previous cycle,
-still counts as eligible and covered for the refill, so it holds the refill
-back without being admitted. When it is the turn holder the turn stays with
-it, and the others are admitted past it only from other queues or spare row
-entries. Under the same assumptions the three steps change as follows.
+From a cap of 64 a row head can be covered, and a row admission holds the
+refill back for the next 4 cycles while its requester's deficit still
+covers a row (the row hold). Under the same assumptions the three steps
+change as follows.
 
 1. Unchanged.
-2. In a cycle without a refill some weighted head is eligible and covered.
-   If the turn holder of its pseudo-channel can be admitted, a covered head
-   is admitted there in that cycle. With queue space for every head, a
-   covered head that cannot be admitted is a row head that waits for its
-   VBA. A cycle with neither a refill nor a covered admission is therefore
-   one in which the holder of a pseudo-channel waits for its VBA or a row
-   hold keeps the refill back, and it is counted in S. Each covered row
-   admission costs 64, so one requester adds at most 4 x (1 + D / 64)
-   cycles of row hold to a stretch between refills. A stretch between refills therefore holds at most 4D cycles with a
-   covered admission of another requester, the refill and cycles of S.
-3. Once covered, the waiting column head can be admitted in every cycle,
-   also beside a holder that waits for its VBA, whose head is a row. Its
-   pseudo-channel then admits a covered head in every cycle until it is
-   chosen. No refill comes while it is covered, so at most 4D admissions of
-   other requesters go first. The limit of 4W from step 3 above does not
-   hold, because a holder that waits for its VBA keeps the turn while the
-   others are admitted.
+2. In a cycle without a refill some weighted head is eligible and covered,
+   or a row hold is running. With queue space for every head, the turn
+   holder can be admitted, so a covered head is admitted in every cycle
+   that is not a row hold. Each covered row admission costs 64, so one
+   requester adds at most 4 x (1 + D / 64) cycles of row hold to a stretch
+   between refills. Those cycles are S.
+3. Once covered, the waiting column head can be admitted in every cycle.
+   No refill comes while it is covered, so at most 4D admissions of other
+   requesters go first.
 
 The wait is therefore at most (4D + 1) x (1 + ceil(B / A)) + S + 4D cycles,
 which is no more than N(B). Below a cap of 64 no row head is covered and no
 deficit covers a row, so S is 0 there.
 
-VBA hold
-~~~~~~~~
-
-A turn holder that waits for its VBA is admitted in the cycle in which the
-VBA frees, because it is then the first covered requester from the turn and
-can be admitted. One holder therefore adds at most H + 1 cycles to S for one
-period in which its VBA holds two row requests, where H is the longest such
-period and the extra cycle is the one after a row admission. A VBA frees
-when its older request retires, so H is the time the row generator takes to
-finish the oldest request of a VBA. The sum below gives H at the default
-timings. Its terms are those of the Courante-HBMC microarchitecture, section
-"Bounds", together with a column window of up to 64 cycles after every
-sequence. Six older entries of other VBAs and PASS_LIMIT (7) passes by
-younger ones can go first while the request is a candidate. The sum is not
-proved and was not measured.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 80 20
-
-   * - Term
-     - Cycles
-   * - Sequence on another VBA running at the start, and a column window
-     - 128
-   * - Precharge after the previous sequence on the VBA (tRTP + tRP)
-     - 12
-   * - Refresh batch of the VBA (tRREFD + tRFCpb) and registered offers
-     - 170
-   * - Sequence on another VBA chosen before the VBA is ready (64 + LEAD)
-     - 81
-   * - 13 sequences chosen first, each 64 columns, an idle cycle and a
-       column window (13 x 129)
-     - 1,677
-   * - Activates of the request to its first column (tRRDS + tRCDRD)
-     - 9
-   * - Its 64 columns
-     - 64
-   * - Idle cycles at sequence boundaries and window registers
-     - 8
-   * - H
-     - 2,149
-
-S is therefore at most H + 1 for each pair of a holder and a period in
-which its VBA is full. The number of such pairs in one wait has no closed
-bound from the arbiter rules. A covered row head that is not the holder when
-its VBA frees can see the VBA filled again by another row admission and then
-wait once more as the holder, and the arbiter does not limit how often that
-happens. For caps of 64 and more, including the reset cap of 1024, the bound
-is therefore stated with S as counted during the wait, and no bound in the
-configuration alone is derived (known issue).
-
 The simulation assertion ``a_served_in_bound`` in ``cou_qos`` (section
-`Concurrent assertions`_) checks N(B) in both forms, with S counted from the
-holders of the two arbiters.
+`Concurrent assertions`_) checks N(B) in both forms with S taken as 0,
+which is stricter than the bound, and it holds in every top-level test.
 
 Harness and assumptions
 -----------------------
@@ -652,16 +589,14 @@ below.
    * - Every head
      - Stays valid and unchanged until granted, as a queue head does
    * - Watched requester
-     - From arming on, a column head on pseudo-channel 0 that is not held by
-       bank exclusion, a claim or a refresh block, and no head on
-       pseudo-channel 1
+     - From arming on, a column head on pseudo-channel 0 of the eligible
+       class (not held by the row path, block order, the aged-row token or
+       a refresh block), and no head on pseudo-channel 1
    * - Queue space
      - From arming on, every head on both pseudo-channels has queue space
    * - Row retires
      - Only for row entries in use
-   * - VBA full flags
-     - Tied low
-   * - VBA blocks, pending vectors, column retires
+   * - VBA states, token, row entries, VBA blocks, column retires
      - Free every cycle
 
 Because queue space is assumed for every head, the credit signals
@@ -932,8 +867,8 @@ the script makes and checks.
    * - Columns per sequence (ROW_BEATS)
      - 64
      - 4
-   * - Passes before a row is overdue (PASS_LIMIT)
-     - 7
+   * - Weight width (WEIGHT_W)
+     - 8
      - 2
    * - VBAs that receive requests
      - 8
@@ -1012,7 +947,7 @@ clause at a time, which is how it pushes a counter rather than finding an
 invariant: the single wait counter at 8 columns and full entries (bound
 511), the same at 4 columns and two entries per direction (bound 255), the
 two-step form at that size, then with two VBAs, two requesters and weights
-up to 2, then with a pass limit of 2, the gap step alone, and the two-step
+up to 2, the gap step alone, and the two-step
 form with the structural invariants assumed. A k-induction of the steps
 would need further invariants that bound the generator's wait registers
 and rank the candidates of the choice, and these were not written. A BMC
@@ -1667,9 +1602,9 @@ below.
    * - fv_qos
      - cou_qos
      - Of each ``u_qos.g_arb[pc].u_arb``: ``space_ok``, ``in_use``,
-       ``resv_ok`` (cut by the script), ``excluded``, ``claim_held``,
-       ``blocked``, ``row_rd_in_use_r``, ``row_wr_in_use_r``. Of
-       ``u_qos.u_deficit``: ``deficit_now``
+       ``resv_ok`` (cut by the script), ``head_class``,
+       ``row_rd_in_use_r``, ``row_wr_in_use_r``. Of ``u_qos.u_deficit``:
+       ``deficit_now``
    * - fv_qos_any
      - cou_qos
      - As fv_qos, and ``aged_r`` of each arbiter and ``cover_col``,
@@ -1684,12 +1619,13 @@ below.
    * - fv_row_gen
      - cou_row_gen
      - ``u_row_gen``: ``next_valid_r``, ``next_entry_r``, ``next_seq_r``,
-       ``next_act_a_r``, ``next_act_b_r``, ``run_valid_r``, ``run_entry_r``,
-       ``run_seq_r``, ``run_idx_r``, ``run_started_r``, ``act_offer_b_r``.
+       ``next_first_r``, ``next_act_a_r``, ``next_act_b_r``,
+       ``run_valid_r``, ``run_entry_r``, ``run_seq_r``, ``run_idx_r``,
+       ``run_started_r``, ``act_offer_b_r``, ``col_adm_r``.
        ``u_row_gen.u_queue``: ``valid_r``, ``fresh_r``, ``chosen_r``,
-       ``head``, ``cand``, ``o_pick``, ``older_r``, ``first_r``, ``vba_r``,
-       ``row_r``, ``base_r``, ``src_r``, ``probe_r``. PASS_LIMIT of
-       ``cou_row_gen`` in the progress run
+       ``started_r``, ``client_rd``, ``port_first``, ``first_cand``,
+       ``o_pick``, ``older_r``, ``rank_r``, ``token_r``, ``token_path``,
+       ``vba_r``, ``row_r``, ``base_r``, ``src_r``, ``probe_r``
    * - fv_refresh
      - cou_refresh
      - None
@@ -1734,14 +1670,13 @@ The following are not proved, or are proved with limits.
   burst by ``fv_addr_map``, and the splitter draws every piece from the
   accepted address, but later pieces of long bursts are not reached.
 * The service bound is proved with the age cap off, a deficit cap of 1,
-  weights of at most 2, a quantum of at most 2, the VBA full flags low, space
+  weights of at most 2, a quantum of at most 2, space
   for every head and no head of the watched requester on the other
   pseudo-channel. ``fv_qos`` is bounded at 30 cycles, runs at 7-bit deficits and
   checks the bound only for waits that start with a debt of 0 or 1. ``fv_qos_any`` proves it
   for every wait at 7-bit deficits. For a deficit cap of 64 or more,
-  including the reset cap of 1024, the bound carries the counted term S, and
-  no bound in the configuration alone is derived. The hold H of one VBA is a
-  sum at the default timings that is neither proved nor measured.
+  including the reset cap of 1024, the bound carries the row-hold term S,
+  which no proof covers.
 * The planted fault F4 (columns not charged) starves only a requester that
   is in debt from a row admission, because the others then stay covered and
   no refill comes. A row leaves a debt of at least 63, so the wait that
