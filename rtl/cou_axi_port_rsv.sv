@@ -75,14 +75,18 @@ module cou_axi_port_rsv
   // ===========================================================================
   pos_t                adm_pos_r;
   pos_t                adm_pos_nxt;
+  pos_t                adm_pos_col;
+  pos_t                adm_pos_row;
   pos_t                free_r;
   logic [RB_SLOTS-1:0] released_r;
 
-  assign adm_pos_nxt = adm_pos_r
-                     + (i_head_grant ? (i_head_row ? pos_t'(ROW_BEATS) : pos_t'(1)) : '0);
+  assign adm_pos_col = adm_pos_r + pos_t'(1);
+  assign adm_pos_row = adm_pos_r + pos_t'(ROW_BEATS);
+  assign adm_pos_nxt = i_head_grant ? (i_head_row ? adm_pos_row : adm_pos_col) : adm_pos_r;
+
   assign o_head_slot = rb_slot_t'(adm_pos_r);
   assign o_free_slot = rb_slot_t'(free_r);
-  assign o_advance = (free_r != adm_pos_r) && released_r[o_free_slot];
+  assign o_advance   = (free_r != adm_pos_r) && released_r[o_free_slot];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -109,17 +113,22 @@ module cou_axi_port_rsv
   burst_t   row_burst_r    [ROW_DEPTH];
   row_cnt_t row_count_r;
   row_cnt_t row_count_nxt;
+  row_cnt_t row_count_kept;
+  row_cnt_t row_count_push;
   pos_t     row_tail_end_r;
   logic     row_push;
   logic     row_pop;
   logic     rows_waiting;
   logic     row_full;
 
-  assign row_push      = i_head_grant && i_head_row;
-  assign row_pop       = i_start && rows_waiting;
-  assign rows_waiting  = (row_count_r != '0);
-  assign row_full      = (row_count_r == row_cnt_t'(ROW_DEPTH));
-  assign row_count_nxt = row_count_r + row_cnt_t'(row_push) - row_cnt_t'(row_pop);
+  assign row_push       = i_head_grant && i_head_row;
+  assign row_pop        = i_start && rows_waiting;
+  assign rows_waiting   = (row_count_r != '0);
+  assign row_full       = (row_count_r == row_cnt_t'(ROW_DEPTH));
+
+  assign row_count_kept = row_count_r - row_cnt_t'(row_pop);
+  assign row_count_push = row_count_r + row_cnt_t'(1) - row_cnt_t'(row_pop);
+  assign row_count_nxt  = row_push ? row_count_push : row_count_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -158,10 +167,15 @@ module cou_axi_port_rsv
   // and start, and from the oldest slot as it is now, which can only move
   // on. A read admitted after a row, before or after the row's choice,
   // takes a later position than the row, so it never takes the row's room.
+  //
+  // The admission grant arrives late in the cycle. Every flag is therefore
+  // prepared for each outcome (no grant, column grant, row grant) from
+  // registered state, and the grant only selects one ahead of the flop.
   logic col_fits_r;
   logic row_fits_r;
   logic park_ok_r;
   pos_t first_row_nxt;
+  logic first_row_fits;
   logic rsv_ok_r;
 
   always_comb begin
@@ -172,6 +186,48 @@ module cou_axi_port_rsv
     end
   end
 
+  assign first_row_fits = fits(first_row_nxt + pos_t'(ROW_BEATS), free_r);
+
+  // Outcomes without a grant
+  logic col_fits_idle;
+  logic row_fits_idle;
+  logic park_ok_idle;
+  logic rsv_ok_idle;
+
+  assign col_fits_idle = fits(adm_pos_r + pos_t'(1), free_r);
+  assign row_fits_idle = fits(adm_pos_r + pos_t'(ROW_BEATS), free_r);
+  assign park_ok_idle  = (row_count_kept == '0) || fits(row_tail_end_r, free_r);
+  assign rsv_ok_idle   = (row_count_kept != '0) && first_row_fits;
+
+  // Outcomes of a column grant
+  logic col_fits_col;
+  logic row_fits_col;
+
+  assign col_fits_col = fits(adm_pos_col + pos_t'(1), free_r);
+  assign row_fits_col = fits(adm_pos_col + pos_t'(ROW_BEATS), free_r);
+
+  // Outcomes of a row grant
+  logic col_fits_row;
+  logic row_fits_row;
+  logic park_ok_row;
+  logic rsv_ok_row;
+
+  assign col_fits_row = fits(adm_pos_row + pos_t'(1), free_r);
+  assign row_fits_row = fits(adm_pos_row + pos_t'(ROW_BEATS), free_r);
+  assign park_ok_row  = (row_count_push == '0) || row_fits_idle;
+  assign rsv_ok_row   = (row_count_push != '0) && first_row_fits;
+
+  // Outcome of the granted head
+  logic col_fits_grant;
+  logic row_fits_grant;
+  logic park_ok_grant;
+  logic rsv_ok_grant;
+
+  assign col_fits_grant = i_head_row ? col_fits_row : col_fits_col;
+  assign row_fits_grant = i_head_row ? row_fits_row : row_fits_col;
+  assign park_ok_grant  = i_head_row ? park_ok_row : park_ok_idle;
+  assign rsv_ok_grant   = i_head_row ? rsv_ok_row : rsv_ok_idle;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       col_fits_r <= 1'b0;
@@ -179,12 +235,10 @@ module cou_axi_port_rsv
       park_ok_r  <= 1'b1;
       rsv_ok_r   <= 1'b0;
     end else begin
-      col_fits_r <= fits(adm_pos_nxt + pos_t'(1), free_r);
-      row_fits_r <= fits(adm_pos_nxt + pos_t'(ROW_BEATS), free_r);
-      park_ok_r <= (row_count_nxt == '0) || fits(
-          row_push ? adm_pos_r + pos_t'(ROW_BEATS) : row_tail_end_r, free_r
-      );
-      rsv_ok_r <= (row_count_nxt != '0) && fits(first_row_nxt + pos_t'(ROW_BEATS), free_r);
+      col_fits_r <= i_head_grant ? col_fits_grant : col_fits_idle;
+      row_fits_r <= i_head_grant ? row_fits_grant : row_fits_idle;
+      park_ok_r  <= i_head_grant ? park_ok_grant : park_ok_idle;
+      rsv_ok_r   <= i_head_grant ? rsv_ok_grant : rsv_ok_idle;
     end
   end
 
