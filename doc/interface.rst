@@ -935,9 +935,9 @@ read of its port waiting before it is given below.
    Activate to read                                           tRCDRD / 2     8
    Idle cycles at sequence boundaries and window registers    8              8
    (assumed)
-   Read latency to release                                    RD_LAT + 2     18
+   Read latency to release                                    RD_LAT + 1     17
    SECDED, return buffer and R output (assumed)               7              7
-   Total                                                                     508
+   Total                                                                     507
    ========================================================== ============== ========
 
 A read with k older 64-byte reads of its port queued ahead of it on its
@@ -967,10 +967,10 @@ below with and without the refresh batch in the wait.
    ================================= ================== ======================
    Read                              With a batch       Without a batch
    ================================= ================== ======================
-   First (k = 0)                     508                354
-   Second (k = 1)                    573                419
-   Third (k = 2)                     638                484
-   Fourth (k = 3)                    703                549
+   First (k = 0)                     507                353
+   Second (k = 1)                    572                418
+   Third (k = 2)                     637                483
+   Fourth (k = 3)                    702                548
    ================================= ================== ======================
 
 The 600-cycle target is met by this sum for the first two reads of a port's
@@ -1012,21 +1012,21 @@ below.
    Sequence on another VBA holding the column slots           64             64
    Idle cycles at sequence boundaries and window registers    8              8
    (assumed)
-   Read latency to release                                    RD_LAT + 2     18
+   Read latency to release                                    RD_LAT + 1     17
    SECDED, return buffer and R output (assumed)               7              7
-   Total                                                                     557
+   Total                                                                     556
    ========================================================== ============== ========
 
 The row read's own R beats leave while its later columns are issued, one
 beat per cycle, so they are back out by the time the read's data returns.
-The target of 600 cycles is met with 43 cycles of margin in this case, and
-with 92 cycles for a read at the head of its port's queue.
+The target of 600 cycles is met with 44 cycles of margin in this case, and
+with 93 cycles for a read at the head of its port's queue.
 
 A row read of the port ahead of the promoted one in the port's request
 order on the pseudo-channel is promoted with it and adds its sequence and
 one idle cycle (65 cycles) to the sum. A read behind two row reads of its
 port that have not started, the younger of its own ID, therefore waits at
-most 622 cycles, above the target.
+most 621 cycles, above the target.
 
 DRAM command interface
 ======================
@@ -1264,17 +1264,37 @@ g(l) is the lane's gate offset and 2 is the PHY's read pipeline. The data on
 a lane is correct only when g(l) equals the lane's true arrival skew. The
 DRAM returns reads in issue order.
 
-The controller registers the read data and its valids at its input, and
-releases a burst in the cycle after all nine lanes have arrived, and not
-before c + RD_LAT + 1. RD_LAT must be at least floor((1 + RL) / 2) + 2 plus
-the largest gate offset. A lane still missing at c + RD_LAT + 8 is a gate
-error. The burst is then released in cycle c + RD_LAT + 9 and returned as
-uncorrectable in every word with its missing lanes read as zero, STATUS.gate_error and IRQ_STATUS.gate_error are set, and
-the late data is discarded. A gate error is not an ECC event and is not
+The controller releases a burst in the cycle in which the last of its nine
+lanes arrives, and not before c + RD_LAT. RD_LAT must be at least
+floor((1 + RL) / 2) + 2 plus the largest gate offset. A lane still missing
+at c + RD_LAT + 8 is a gate error. The burst is then released in that cycle
+and returned as uncorrectable in every word with its missing lanes read as
+zero, STATUS.gate_error and IRQ_STATUS.gate_error are set, and the late data
+is discarded. A gate error is not an ECC event and is not
 logged or counted as one. Its R beats are SLVERR whether ECC is enabled or
 not. With ECC disabled, a gate error on the read of a
 read-modify-write merges zero bytes for the missing lanes, and only the gate
 error status shows it.
+
+A lone 64-byte read on an idle controller, to a closed bank and with no
+refresh batch of its VBA under way, has its R beat 43 cycles after its AR
+handshake at the reset timings and register values, with RREADY high. The
+terms are given below, rounded up to whole cycles.
+
+.. table:: Lone 64-byte read to a closed bank
+
+   ========================================================== ============== ========
+   Term                                                       Cycles         Default
+   ========================================================== ============== ========
+   AR acceptance, skid buffer, map and split to the queue     5              5
+   head (assumed)
+   Admission, column scheduler selection and command          6              6
+   arbiter, to the ACT (assumed)
+   Activate to read                                           tRCDRD / 2     8
+   Read latency to release                                    RD_LAT + 1     17
+   SECDED, return buffer and R output (assumed)               7              7
+   Total                                                                     43
+   ========================================================== ============== ========
 
 PHY control
 -----------

@@ -821,7 +821,7 @@ A9 test (planned, ``row_promote_order``).
   RD_row X2 (ARID 1) and a 64-byte read Z2 (ARID 1), all to PC0, while
   ports 0 to 2 stream RD_row at 8/4/2. Z and Z2 must each have their R
   beat within 600 cycles of ARVALID, and the data must match the reference
-  model. The specification's sum for Z2 is 622 cycles, so the test reports
+  model. The specification's sum for Z2 is 621 cycles, so the test reports
   Z2's wait and is expected to fail where it exceeds 600.
 
 A10 test (planned, the stalled-R test of finding 23).
@@ -933,10 +933,10 @@ specification and the tests need them.
    row's block is queued and ports 0 to 2 stream rows, with the read
    against 600 cycles.
 #. The rule of A9 makes a read behind two row reads of its port wait for
-   both. The interface specification's sum for that case is 622 cycles,
+   both. The interface specification's sum for that case is 621 cycles,
    above the 600-cycle target, and it says so.
 #. The model does not count cycles, so the four-deep sums of the
-   interface specification (703 cycles for the fourth read with a refresh
+   interface specification (702 cycles for the fourth read with a refresh
    batch in the wait) are not checked here.
 
 Limits

@@ -66,7 +66,7 @@ module cou_bound_mon
   // ===========================================================================
   // Bounds
   // ===========================================================================
-  localparam longint R_SPEC        = 508;
+  localparam longint R_SPEC        = 507;
   localparam longint TOKEN_PERIOD  = 2577;
   localparam longint ROW_AGE_RESET = 512;
   localparam longint SEQ_MARGIN    = 1000;
