@@ -971,16 +971,25 @@ stored strobes.
 Read path
 ---------
 
-cou_rdpath registers the PHY read data and valids at its input, keeps the
-tags of granted reads in an in-order FIFO and captures each lane of the
-registered data in a small per-lane FIFO. The oldest read's burst is released
-when all nine lanes are present and RD_LAT + 1 cycles have passed since its
-command, which is the specification's arrival rule one cycle later. SECDED
-decoding is pipelined, and the corrected data goes to the owning port's
-return-buffer bank, to the write buffer's merge slots (read-modify-write) or
-to maintenance. The columns of a
-RD_row carry return-buffer slots base + i modulo 128 from the row generator,
-so the burst fills the slots allocated when the port split it.
+cou_rdpath keeps the tags of granted reads in an in-order FIFO and captures
+each lane of the PHY read data in a small per-lane FIFO. The oldest read's
+burst is released when all nine lanes are present and RD_LAT cycles have
+passed since its command. The release is decided from i_phy_rdata_valid as
+it arrives, while the data itself is taken into an input register
+(lane_in_r) that is the only source of the lane RAMs' write data. A lane
+queue keeps its older entries in the lane RAM and its newest in that
+register, so a lane that is not released in its arrival cycle is written to
+the RAM in the next one. A released lane comes from the RAM, from a copy of
+the input register taken in the release cycle (when the lane arrived the
+cycle before), or from the input register itself (when it arrived in the
+release cycle). The
+lane RAMs and the tag RAM take every input from flops of the unit, and read
+their queue heads whenever the queue holds data, so no port reaches a RAM
+pin. SECDED decoding is pipelined, and the corrected data goes to the owning
+port's return-buffer bank, to the write buffer's merge slots
+(read-modify-write) or to maintenance. The columns of a RD_row carry
+return-buffer slots base + i modulo 128 from the row generator, so the burst
+fills the slots allocated when the port split it.
 
 Both units report whether a burst is in flight, which the training engine
 uses to find the back end idle. The signals are listed below.
@@ -1261,9 +1270,9 @@ given in controller cycles at the default timings.
    Sequence on another VBA chosen before the VBA is ready, LEAD   81
    Sequence on another VBA chosen during the last claimed row     64
    Idle cycles at sequence boundaries and window registers        8
-   Read latency to release (RD_LAT + 2)                           18
+   Read latency to release (RD_LAT + 1)                           17
    SECDED, return buffer and R output                             7
-   Total                                                          576
+   Total                                                          575
    ============================================================== =======
 
 The claim is registered once in the arbiter and once more in the row
@@ -1293,7 +1302,7 @@ the case that sets the bound the VBA is refreshing between the two claimed
 rows, and waiting through the batch would leave the column path idle for
 more than 154 cycles. Waiting only while the VBA precharges would shorten
 the waits without a batch, which are not the largest, so the bound would
-stay at 576 cycles while every claim left the column path idle for the
+stay at 575 cycles while every claim left the column path idle for the
 precharge, the choice and tRCD.
 
 After the last claimed row retires, the read is admitted and its bank is
@@ -1304,7 +1313,7 @@ the only heads that can be admitted ahead of the read are row requests, one
 per free row entry, so the admission takes a few cycles. The idle cycles
 allow one empty cycle at each of the five sequence boundaries of the wait
 and two for the window to open, with margin. The last two terms add up to
-the 25 cycles from the RD to the first R beat.
+the 24 cycles from the RD to the first R beat.
 
 The arbiter never holds a refill back from a column head, because an
 uncovered head is admitted rather than left waiting. A row head that waits

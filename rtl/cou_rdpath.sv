@@ -62,7 +62,6 @@ module cou_rdpath
   localparam int RECOVERY_W = $clog2(RECOVERY_CYCLES + 1);
   localparam int COUNT_INC_W = 4;
   localparam int PHY_READ_PIPE = 2;
-  localparam int INPUT_STAGE = 1;
 
   typedef logic [TIME_W-1:0] cycle_t;
   typedef logic [TAG_PTR_W-1:0] tag_ptr_t;
@@ -141,19 +140,16 @@ module cou_rdpath
       .i_we   (push_valid_r),
       .i_waddr(tag_tail_r),
       .i_wdata(push_tag_r),
-      .i_re   (release_burst),
+      .i_re   (head_valid),
       .i_raddr(tag_head_r),
       .o_rdata(release_tag)
   );
 
-  assign head_valid  = (tag_count_r != '0);
+  assign head_valid    = (tag_count_r != '0);
   assign o_rd_inflight = push_valid_r || head_valid;
-  assign head_age    = now_r - stamp_r[tag_head_r];
-
-  // Lanes are seen a cycle after they reach the port, so both deadlines move
-  // by that cycle and still fall at c + RD_LAT and c + RD_LAT + 8 in port time
-  assign latency_met = (age_t'(head_age) >= age_t'(i_rd_lat) + age_t'(INPUT_STAGE));
-  assign gate_due    = (age_t'(head_age) >= age_t'(i_rd_lat) + age_t'(INPUT_STAGE + GATE_SLACK));
+  assign head_age      = now_r - stamp_r[tag_head_r];
+  assign latency_met   = (age_t'(head_age) >= age_t'(i_rd_lat));
+  assign gate_due      = (age_t'(head_age) >= age_t'(i_rd_lat) + age_t'(GATE_SLACK));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -174,27 +170,18 @@ module cou_rdpath
   // ===========================================================================
   // Input register
   // ===========================================================================
-  // The lane RAMs and the bypass take the PHY data from here, never from the
-  // port, because the RAM clock arrives late through the tree and a port
-  // path to a RAM input cannot be made to meet hold.
-  lane_data_t lane_in    [NUM_LANES];
-  lane_data_t lane_in_r  [NUM_LANES];
-  lane_mask_t valid_in_r;
+  // Every RAM pin is driven by flops of this unit and never by a port,
+  // because the macro clock arrives late through the tree and a path from a
+  // port to a RAM input cannot meet hold. The valids are used at the port,
+  // so a burst is still released in the cycle its last lane arrives.
+  lane_data_t lane_in  [NUM_LANES];
+  lane_data_t lane_in_r[NUM_LANES];
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
       for (int w = 0; w < NUM_WORDS; w++) begin
         lane_in[l][LANE_BEAT_W*w+:LANE_BEAT_W] = i_phy_rdata[CODE_W*w+LANE_BEAT_W*l+:LANE_BEAT_W];
       end
-    end
-  end
-
-  // Data of reads issued before the reset can still arrive, so drop it all
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_in_r <= '0;
-    end else begin
-      valid_in_r <= recovering ? '0 : i_phy_rdata_valid;
     end
   end
 
@@ -209,29 +196,37 @@ module cou_rdpath
   // ===========================================================================
   // Lane capture
   // ===========================================================================
+  // A lane queue keeps its older entries in the lane RAM and its newest in
+  // the input register (staged_r). An arrival that is not released at once
+  // is written from the register to the RAM in the next cycle.
   lane_data_t  lane_ram     [NUM_LANES];
   lane_count_t lane_count_r [NUM_LANES];
   lane_ptr_t   lane_head_r  [NUM_LANES];
   lane_ptr_t   lane_tail_r  [NUM_LANES];
   discard_t    discard_r    [NUM_LANES];
+  lane_mask_t  staged_r;
   lane_mask_t  arrive;
   lane_mask_t  late;
   lane_mask_t  fresh;
+  lane_mask_t  stored;
   lane_mask_t  held;
   lane_mask_t  present;
   lane_mask_t  lane_pop;
+  lane_mask_t  lane_unstage;
   lane_mask_t  lane_bypass;
   lane_mask_t  lane_missing;
-  lane_mask_t  lane_write;
+  lane_mask_t  lane_commit;
 
+  // Data of reads issued before the reset can still arrive, so drop it all.
   // A lane still owed to a burst that timed out takes the next arrival on
   // that lane, which is the late data of that burst.
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      arrive[l]  = valid_in_r[l];
+      arrive[l]  = i_phy_rdata_valid[l] && !recovering;
       late[l]    = arrive[l] && (discard_r[l] != '0);
       fresh[l]   = arrive[l] && (discard_r[l] == '0);
-      held[l]    = (lane_count_r[l] != '0);
+      stored[l]  = (lane_count_r[l] != '0);
+      held[l]    = stored[l] || staged_r[l];
       present[l] = held[l] || fresh[l];
     end
   end
@@ -239,43 +234,50 @@ module cou_rdpath
   assign release_burst = head_valid && ((latency_met && (&present)) || gate_due);
   assign gate_error    = head_valid && gate_due && !(&present);
 
+  // The oldest lane data is in the RAM, else in the input register, else at
+  // the port
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      lane_pop[l]     = release_burst && held[l];
+      lane_pop[l]     = release_burst && stored[l];
+      lane_unstage[l] = release_burst && !stored[l] && staged_r[l];
       lane_bypass[l]  = release_burst && !held[l] && fresh[l];
       lane_missing[l] = release_burst && !held[l] && !fresh[l];
-      lane_write[l]   = fresh[l] && !lane_bypass[l];
+      lane_commit[l]  = staged_r[l] && !lane_unstage[l];
     end
   end
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    // A staged lane is written even when it is released from the register.
+    // Its slot is then left free, and the write enable stays a plain flop.
     cou_ram_1r1w #(
         .DEPTH(LANE_DEPTH),
         .WIDTH(LANE_W)
     ) u_lane_ram (
         .i_clk  (i_clk),
-        .i_we   (lane_write[l]),
+        .i_we   (staged_r[l]),
         .i_waddr(lane_tail_r[l]),
         .i_wdata(lane_in_r[l]),
-        .i_re   (lane_pop[l]),
+        .i_re   (stored[l]),
         .i_raddr(lane_head_r[l]),
         .o_rdata(lane_ram[l])
     );
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
+        staged_r[l]     <= 1'b0;
         lane_head_r[l]  <= '0;
         lane_tail_r[l]  <= '0;
         lane_count_r[l] <= '0;
         discard_r[l]    <= '0;
       end else begin
-        if (lane_write[l]) begin
+        staged_r[l] <= fresh[l] && !lane_bypass[l];
+        if (lane_commit[l]) begin
           lane_tail_r[l] <= lane_tail_r[l] + lane_ptr_t'(1);
         end
         if (lane_pop[l]) begin
           lane_head_r[l] <= lane_head_r[l] + lane_ptr_t'(1);
         end
-        lane_count_r[l] <= lane_count_r[l] + lane_count_t'(lane_write[l])
+        lane_count_r[l] <= lane_count_r[l] + lane_count_t'(lane_commit[l])
                            - lane_count_t'(lane_pop[l]);
         discard_r[l] <= discard_r[l] + discard_t'(lane_missing[l]) - discard_t'(late[l]);
       end
@@ -288,8 +290,9 @@ module cou_rdpath
   logic       release_valid_r;
   logic       release_gate_r;
   lane_mask_t release_ram_r;
-  lane_mask_t release_bypass_r;
-  lane_data_t bypass_data_r    [NUM_LANES];
+  lane_mask_t release_staged_r;
+  lane_mask_t release_port_r;
+  lane_data_t staged_data_r    [NUM_LANES];
   lane_data_t burst_lane       [NUM_LANES];
   phy_data_t  burst;
   logic       correct;
@@ -302,15 +305,18 @@ module cou_rdpath
     end
   end
 
+  // A lane released from the input register is copied out, because the
+  // register can take the next arrival on that lane in the same cycle
   always_ff @(posedge i_clk) begin
     if (release_burst) begin
       release_gate_r   <= gate_error;
       release_ram_r    <= lane_pop;
-      release_bypass_r <= lane_bypass;
+      release_staged_r <= lane_unstage;
+      release_port_r   <= lane_bypass;
     end
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (lane_bypass[l]) begin
-        bypass_data_r[l] <= lane_in_r[l];
+      if (lane_unstage[l]) begin
+        staged_data_r[l] <= lane_in_r[l];
       end
     end
   end
@@ -320,8 +326,10 @@ module cou_rdpath
     for (int l = 0; l < NUM_LANES; l++) begin
       if (release_ram_r[l]) begin
         burst_lane[l] = lane_ram[l];
-      end else if (release_bypass_r[l]) begin
-        burst_lane[l] = bypass_data_r[l];
+      end else if (release_staged_r[l]) begin
+        burst_lane[l] = staged_data_r[l];
+      end else if (release_port_r[l]) begin
+        burst_lane[l] = lane_in_r[l];
       end else begin
         burst_lane[l] = '0;
       end
@@ -509,13 +517,13 @@ module cou_rdpath
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_check
     a_lane_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lane_write[l] |-> (lane_count_r[l] < lane_count_t'(LANE_DEPTH)) || lane_pop[l]);
+      lane_commit[l] |-> (lane_count_r[l] < lane_count_t'(LANE_DEPTH)) || lane_pop[l]);
     a_lane_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_pop[l] |-> lane_count_r[l] != '0);
     // Lane data with no read left to own it means the tags and lanes slipped
     a_lane_owned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fresh[l] |-> tag_count_t'(lane_count_r[l]) < tag_count_r);
+      fresh[l] |-> tag_count_t'(lane_count_r[l]) + tag_count_t'(staged_r[l]) < tag_count_r);
     a_discard_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       lane_missing[l] |-> discard_r[l] != '1);

@@ -15,9 +15,6 @@ module tb_datapath;
   localparam int REQ_SLOTS = 8;
   localparam int WATCHDOG = 400000;
   localparam int GATE_SLACK = 8;
-  // The read data is registered at the input, so a burst is released the
-  // cycle after its last lane and not before c + RD_LAT + 1
-  localparam int INPUT_STAGE = 1;
   // Cycles from the release of a burst to its read-path outputs
   localparam int READ_OUT_DELAY = 4;
   localparam int CODEC_WORDS = 600;
@@ -314,6 +311,7 @@ module tb_datapath;
   int          n_before_lat;
   int          n_at_gate;
   int          n_past_gate;
+  int          n_restaged;
 
   // ===========================================================================
   // Helpers
@@ -806,6 +804,9 @@ module tb_datapath;
       if (arrival <= lane_last[l]) begin
         arrival = lane_last[l] + 1;
       end
+      // Lane lands in the release cycle of the read before, whose own lane
+      // came a cycle earlier and is still at the input
+      if (lane_last[l] == last_release - 1 && arrival == last_release) n_restaged++;
       lane_last[l] = arrival;
       if (arrival - c > latest) latest = arrival - c;
       beat.cycle = arrival;
@@ -816,11 +817,10 @@ module tb_datapath;
     end
     exp.gate   = (latest > cfg_rd_lat + GATE_SLACK);
 
-    // Release after RD_LAT, after the last lane, or after the gate deadline
+    // Release at RD_LAT, at the last lane, or at the gate deadline
     release_at = c + cfg_rd_lat;
     if (exp.gate) release_at = c + cfg_rd_lat + GATE_SLACK;
     else if (c + latest > release_at) release_at = c + latest;
-    release_at = release_at + INPUT_STAGE;
     if (release_at <= last_release) release_at = last_release + 1;
     else if (latest == cfg_rd_lat) n_at_lat++;
     else if (latest < cfg_rd_lat) n_before_lat++;
@@ -1420,9 +1420,11 @@ module tb_datapath;
              n_at_lat);
     $display("released reads with the last lane at c + RD_LAT + 8 %0d, at c + RD_LAT + 9 %0d",
              n_at_gate, n_past_gate);
+    $display("lanes landing while the read before is released from the input %0d", n_restaged);
     if (lat_exact && (n_at_lat == 0 || n_before_lat == 0)) begin
       fail("no read with its last lane exactly at or before c + RD_LAT");
     end
+    if (lat_exact && n_restaged == 0) fail("no lane landing as the read before is released");
     if (gate_edge && (n_at_gate == 0 || n_past_gate == 0)) begin
       fail("no read with its last lane exactly at or after the gate deadline");
     end
@@ -1461,6 +1463,7 @@ module tb_datapath;
     n_before_lat     = 0;
     n_at_gate        = 0;
     n_past_gate      = 0;
+    n_restaged       = 0;
     for (int l = 0; l < NUM_LANES; l++) lane_last[l] = 0;
     for (int r = 0; r < NUM_REQS; r++) begin
       req_next[r]    = 0;
