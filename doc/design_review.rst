@@ -76,7 +76,7 @@ The first review produced the findings below.
                                                                                    maint unit testbench
    9   The 600-cycle latency budget     high     At most two pending row requests  row_read_latency (worst 376),
        missed four row sequences and a           per VBA. The bound is an explicit row_read_latency_forced (worst
-       forced batch.                             sum (576 cycles)                  478), row_read_latency_passes
+       forced batch.                             sum (575 cycles)                  478), row_read_latency_passes
                                                                                    (worst 476), see finding 21 of
                                                                                    the verification findings
    10  Odd tRRDS or tRREFD with a held  medium   Offsets derive from programmed    timing/rand_tracker (unit).
@@ -510,21 +510,22 @@ token goes to the earliest aged row after training.
        port 0 shows its next row head            held at the port by the per-ID
        and clips its unspent deficit at          order and the parked-row rule and
        the cap.                                  stays short (listed)
-   32  The lane RAMs of cou_rdpath take medium   The PHY read data and valids are  datapath release and gate error
-       i_phy_rdata with no register, so          registered at the unit input, and timing tests (unit), make pnr
-       their write data pins miss hold           a burst is released the cycle     (cou_rdpath)
-       at BC by up to 323.8 ps behind            after its last lane. The read
-       the clock tree and the layout             bounds gain one cycle (508 at the
-       stops.                                    head of the queue). Hold at the
-                                                 unit inputs is still missed
-                                                 (listed)
+   32  The lane RAMs of cou_rdpath take medium   The PHY read data is registered   datapath release and gate error
+       i_phy_rdata with no register, so          at the unit input and drives the  timing tests (unit),
+       their write data pins miss hold           lane RAMs, whose every input      read_latency_idle (top level),
+       at BC by up to 323.8 ps behind            comes from flops. The release is  make pnr (cou_rdpath)
+       the clock tree and the layout             still decided from the valids at
+       stops.                                    the port, so the read bounds keep
+                                                 their values (507 at the head of
+                                                 the queue). Hold at the unit
+                                                 inputs is still missed (listed)
    === ================================ ======== ================================= ===================================
 
 The read bound of the interface specification, restated on these rules,
-meets the 600-cycle target for a read at the head of its port's queue (508
-cycles) and behind a row read of its own ID (557 cycles). For 64-byte reads
-queued three and four deep on one port the sum is 638 and 703 cycles when a
-refresh batch falls in the wait, and 484 and 549 without one, so the plan's
+meets the 600-cycle target for a read at the head of its port's queue (507
+cycles) and behind a row read of its own ID (556 cycles). For 64-byte reads
+queued three and four deep on one port the sum is 637 and 702 cycles when a
+refresh batch falls in the wait, and 483 and 548 without one, so the plan's
 statement that the target holds for reads queued several deep is not
 supported by the sum in that case. The specification states the sum as it
 is, and the case is open.

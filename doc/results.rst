@@ -57,6 +57,10 @@ same results in short.
      - at most 600 cycles
      - worst 235, 200, 217 and 199 cycles over four seeds, 0 of 384 reads over 600
      - ``make test-top`` (row_read_latency_passes)
+   * - Lone 64-byte read on an idle controller, to a closed bank, reset timings, from the AR handshake to the R beat
+     - the specification's 43 cycles (Read data)
+     - 43 cycles for 19 of 20 reads, one to each of 20 banks with 200 quiet cycles before each from STATUS.ready (seeds 62, 63 and 64 alike); the other read took 198 cycles, which is 43 plus the 154 cycles of a refresh batch, and the run holds one batch per pseudo-channel after the sweep (18 REFPB each)
+     - ``make test-top`` (read_latency_idle)
    * - RD_row of a weight-1 port to a VBA of its own on PC0 while weight-8 and weight-4 ports stream RD_row to the other VBAs of PC0 and two ports keep up to three 64-byte reads each on the VBAs with queued rows, 64 victims per seed
      - no bound given for the RD_row; every burst completes with data checked; the 64-byte reads at most 600 cycles
      - worst 1,226, 1,239 and 1,347 cycles from ARVALID to the first R beat (1,289, 1,302 and 1,410 to RLAST) over seeds 245 to 247, at most 15 sequences on VBAs with a waiting 64-byte read started ahead of one victim, every burst done with data checked; 64-byte reads worst 1,196, 1,201 and 1,185 cycles, 92 of 1,846, 94 of 1,912 and 76 of 1,872 over 600, missed (known issue)
@@ -305,9 +309,13 @@ same results in short.
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
      - no result: the run (``NUM_CORES=2 syn/pnr.sh build/pnr cou_timing``, 26,901 cells after synthesis) was still in detailed routing when this release's runs closed, with 1,038 router violations after the second pass; a run that did not finish counts as failed (known issue)
      - ``make pnr`` (PNR_UNITS=cou_timing)
+   * - Read path unit synthesis, ASAP7 WC, 533 MHz, before placement
+     - no negative slack (input to output not judged in a unit)
+     - 24,175 cells, 5,576 flops, 10 register-file macros, 6,154.5 um2; register to register +706.6 ps (to lane_count_r), input to register +295.3 ps (i_phy_rdata_valid through the release to a lane's queue registers), register to output +631.2 ps (tag_count_r to o_rd_inflight), no path from an input to an output. Replaces 23,387 cells, 5,567 flops, 6,068.2 um2 and +761.7, +301.1 and +678.7 ps of the RTL that released a burst from the registered valids (commit 62a733a, run the same way)
+     - ``make synth`` step (top cou_rdpath)
    * - Layout of cou_rdpath, ASAP7, 533 MHz
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - no result: the run on commit 9c6b92b (``NUM_CORES=2 syn/pnr.sh build/pnr cou_rdpath``), with the PHY read data and valids registered at the unit's input, stopped in clock tree synthesis, not routed and with no DRC figure; 23,387 cells and 6,068.2 um2 after synthesis, ten of them register-file macros. No macro pin misses hold any more. The flow's hold repair found 1,813 endpoints, all on paths from the unit's inputs to its registers, worst -308.7 ps at lane_in_r (the input register of i_phy_rdata), and reached the flow's buffer limit (RSZ-0060) after 5,523 buffers with -112.2 ps left at correct_r of a SECDED decoder, loaded from i_ecc_en. The clock reaches the registers through a tree of 207.7 ps at WC and 114.6 ps at BC, and a minimum input delay of zero launches every input at the ideal clock edge, so each path from an input to a register must be longer than the tree. Timing on the clock tree without its repair (the flow's clock tree step with SKIP_CTS_REPAIR_TIMING=1 on a copy, placement parasitics): 25,803 cells, 6,441.6 um2, 42.2% utilization; setup +227.8 ps WC (register to register, to bypass_data_r), input to register +273.9 ps and register to output +409.6 ps WC, no path from an input to an output; hold -147.2 ps WC and -85.9 ps BC on i_phy_rdata[257] to lane_in_r, with 639 endpoints below zero at BC (576 of i_phy_rdata, 37 of i_rd_issue_tag, 9 of i_phy_rdata_valid, 14 of i_rst_n, i_ecc_en, i_rd_lat and i_rd_issue_valid), register to register +25.5 ps BC (tag_head_r to the tag RAM's read address), register to output +172.1 ps BC. The copy, with both hold repairs skipped, went through global routing with no overflow and was stopped in detailed routing at 30% because the router held 7.6 GB of the shared machine; fails (known issue). The run before, without the input register, stopped at the same step with 1,546 macro data pins below zero at BC by up to 323.8 ps
+     - no result: the run on commit 9c6b92b (``NUM_CORES=2 syn/pnr.sh build/pnr cou_rdpath``), with the PHY read data and valids registered at the unit's input, stopped in clock tree synthesis, not routed and with no DRC figure; 23,387 cells and 6,068.2 um2 after synthesis, ten of them register-file macros. No macro pin misses hold any more. The flow's hold repair found 1,813 endpoints, all on paths from the unit's inputs to its registers, worst -308.7 ps at lane_in_r (the input register of i_phy_rdata), and reached the flow's buffer limit (RSZ-0060) after 5,523 buffers with -112.2 ps left at correct_r of a SECDED decoder, loaded from i_ecc_en. The clock reaches the registers through a tree of 207.7 ps at WC and 114.6 ps at BC, and a minimum input delay of zero launches every input at the ideal clock edge, so each path from an input to a register must be longer than the tree. Timing on the clock tree without its repair (the flow's clock tree step with SKIP_CTS_REPAIR_TIMING=1 on a copy, placement parasitics): 25,803 cells, 6,441.6 um2, 42.2% utilization; setup +227.8 ps WC (register to register, to bypass_data_r), input to register +273.9 ps and register to output +409.6 ps WC, no path from an input to an output; hold -147.2 ps WC and -85.9 ps BC on i_phy_rdata[257] to lane_in_r, with 639 endpoints below zero at BC (576 of i_phy_rdata, 37 of i_rd_issue_tag, 9 of i_phy_rdata_valid, 14 of i_rst_n, i_ecc_en, i_rd_lat and i_rd_issue_valid), register to register +25.5 ps BC (tag_head_r to the tag RAM's read address), register to output +172.1 ps BC. The copy, with both hold repairs skipped, went through global routing with no overflow and was stopped in detailed routing at 30% because the router held 7.6 GB of the shared machine; fails (known issue). The run before, without the input register, stopped at the same step with 1,546 macro data pins below zero at BC by up to 323.8 ps. The RTL of this release, which decides the release from the valids at the port and drives every RAM input from flops of the unit, has not been laid out
      - ``make pnr`` (PNR_UNITS=cou_rdpath)
    * - Routed netlist from X through reset, Icarus
      - every control output known
@@ -843,13 +851,13 @@ README lists each in one line.
      - A port frees the slots of sent beats back to its ring in ring order, so while R beats of one ID pass those of another its free space is below the specification's F, and a column read or a row can wait longer than the specification requires. The limit of two parked rows among the four RD_row entries is kept by the ports from each other's registered parked flags, and a port's promote flag is raised the cycle after the column read reaches its queue head. The hold of a read head is a gated valid on the admission path, whose timing was not synthesized
    * - 64-byte read bound for reads queued deep
      - specification gap
-     - The specification's sum is 508 cycles at the head of a port's queue and 557 behind a row read of its own ID, but 638 and 703 cycles for reads queued three and four deep on one port with a refresh batch in the wait (484 and 549 without), and 622 for a read behind two unstarted row reads of its port, above the 600-cycle target (doc/interface.rst, Latency bounds)
+     - The specification's sum is 507 cycles at the head of a port's queue and 556 behind a row read of its own ID, but 637 and 702 cycles for reads queued three and four deep on one port with a refresh batch in the wait (483 and 548 without), and 621 for a read behind two unstarted row reads of its port, above the 600-cycle target (doc/interface.rst, Latency bounds)
    * - Coverage gaps
      - unreachable cover points
      - dv/cov/gaps.txt lists three cover points, each unreachable with its reason. PREA in command phase 1 (the named point and its cross bin) cannot occur, because PREA is only the first command after a core reset, so the requirement of every command kind in both phases is not met for PREA. c_token_lost_reserve (a token holder whose port loses its return space while it waits) cannot occur by the specification's rules, because a parked row read neither takes nor keeps the token and a row read that is not parked stays so until it starts. The partner-refresh case is reached as a WR_row admitted while its VBA's batch is owed (c_wr_row_refresh_due, c_wr_row_then_refresh_same_vba) and a WR_row head held between the two REFPB of the batch (c_wr_row_held_in_batch), because the specification closes the whole VBA for its batch. make coverage has not been run on this release's suite; the figures of the corner cases and of train_short_of_entries come from single runs of COVERAGE=1 group builds
    * - Row start and 64-byte read bound monitor (cou_bound_mon)
      - weakness
-     - The monitor in every top-level test sees only the ports, the PHY commands and APB. It takes a row's start as the ACT A of its recognised sequence, and starts a row read's clock no earlier than the ACT A of its port's older row reads, so that clock can start a few cycles late by the time from an older row's choice to its ACT A. It checks 64-byte reads at the requirement's 600 cycles and only counts those above the specification's 508. Reads and rows outside the specification's cases (the recovery after a core reset, another port's 64-byte traffic, maintenance traffic, training, RREADY low, an older row read of the port, two refresh batches, weight 0, registers off reset) are left out and counted per rule in each test's log, so in tests with 64-byte traffic on several ports most reads are not checked
+     - The monitor in every top-level test sees only the ports, the PHY commands and APB. It takes a row's start as the ACT A of its recognised sequence, and starts a row read's clock no earlier than the ACT A of its port's older row reads, so that clock can start a few cycles late by the time from an older row's choice to its ACT A. It checks 64-byte reads at the requirement's 600 cycles and only counts those above the specification's 507. Reads and rows outside the specification's cases (the recovery after a core reset, another port's 64-byte traffic, maintenance traffic, training, RREADY low, an older row read of the port, two refresh batches, weight 0, registers off reset) are left out and counted per rule in each test's log, so in tests with 64-byte traffic on several ports most reads are not checked
    * - Urgent-write bound check
      - weakness
      - full_queues and read_behind_write_stream take each write's admission from the admission output inside the design (tb_top.dut.adm_valid and adm), which is the specification's ordering point but not a port. The bound's hit-run term assumes that reads arriving later in the write's bank are not older than the capped run, which a long run of other banks' reads could break

@@ -131,6 +131,8 @@ Unit tests are named unit/test, and top-level tests by their name alone.
    Read release and gate error      datapath/release_edge,                    (checks of the test)
    times at c + RD_LAT and          datapath/gate_edge, datapath/gate
    c + RD_LAT + 8
+   Lone 64-byte read latency on an  read_latency_idle                         (checks of the test)
+   idle controller
    PHY commands in both phases      every top-level test, row_odd_ccds,       c_phy_<kind>_phase0 and
                                     timing/arb_random                         c_phy_<kind>_phase1 for ACT,
                                                                               PRE, PREA, RD, RDA, WR, WRA,
@@ -432,7 +434,7 @@ of the sweep on the row's pseudo-channel.
 
 A 64-byte read is a read burst of one 64-byte piece. It is timed from the
 first cycle of its ARVALID to its first R beat and checked against 600
-cycles, and the count above the specification's 508 is reported. A read is
+cycles, and the count above the specification's 507 is reported. A read is
 left out, under the first rule that applies, when in some cycle of its wait
 its pseudo-channel was in the recovery after a core reset, RREADY of its
 port was low, another port had a burst outstanding to its

@@ -31,6 +31,7 @@ task automatic run_test(cou_env env, string name);
     "apb_reset_traffic":     test_apb_reset_traffic(env);
     "regs_reset_values":     test_regs_reset_values(env);
     "write_then_read":       test_write_then_read(env);
+    "read_latency_idle":     test_read_latency_idle(env);
     "partial_write_ecc_off": test_partial_write_ecc_off(env);
     "ecc_inject":            test_ecc_inject(env);
     "poison":                test_poison(env);

@@ -27,6 +27,41 @@ task automatic test_smoke(cou_env env);
 endtask
 
 // =============================================================================
+// read_latency_idle
+// =============================================================================
+// Each read goes to a bank of its own that no request has opened, so every
+// read pays its activate, and the next read starts only after a quiet gap.
+// The first one waits for the refresh sweep after reset to end.
+task automatic test_read_latency_idle(cou_env env);
+  // Interface specification, Read data: lone 64-byte read to a closed bank
+  localparam longint LONE_READ = 43;
+  localparam int READS = 20;
+  localparam int GAP = 200;
+  longint shortest = -1;
+  longint longest = 0;
+  test_begin(env, 100000);
+  wait_ready(env);
+
+  for (int i = 0; i < READS; i++) begin
+    bit [29:0]  addr = block_address(i % 2, (i / 2) % 8, i / 16, 100 + i, i);
+    cou_axi_txn r = new_read(6'(i % 8), addr, 0);
+    longint     latency;
+    env.wait_cycles(GAP);
+    env.port[i % 4].submit(r);
+    env.port[i % 4].wait_done(r);
+    latency = r.done_cycle - r.accept_cycle;
+    if (shortest < 0 || latency < shortest) shortest = latency;
+    if (latency > longest) longest = latency;
+  end
+  test_finish(env);
+
+  env.info($sformatf("lone 64-byte reads to closed banks: AR handshake to R beat %0d to %0d cycles",
+                     shortest, longest));
+  expect_eq(env, "shortest lone read, AR handshake to R beat", LONE_READ, shortest);
+  expect_eq(env, "R beats checked by the scoreboard", READS, test_sb.beats_checked);
+endtask
+
+// =============================================================================
 // narrow_wrap_fixed
 // =============================================================================
 task automatic narrow_case(cou_env env, int port, bit [29:0] addr, int len, int size,

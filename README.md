@@ -151,6 +151,7 @@ doc/results.rst.
 | 64-byte reads to the VBA of the youngest queued row | at most 600 cycles | worst 240 cycles, 0 of 400 over | `make test-top` (row_aged_pattern) |
 | 64-byte read behind a RD_row of its own port | at most 600 cycles | worst 324 cycles (same ID), 197 (other ID) | `make test-top` (row_then_col_read) |
 | 64-byte reads against a one-VBA row stream | at most 600 cycles | worst 120 cycles | `make test-top` (row_one_vba_stream) |
+| Lone 64-byte read on an idle controller, AR handshake to R beat | 43 cycles (specification) | 43 cycles for 19 of 20 reads, one met a refresh batch | `make test-top` (read_latency_idle) |
 <<<<<<< HEAD
 | Shares at 8/4/2/2, 64-byte reads | within 5% of weight share | worst relative error 0.48% over 11 windows | `make test-top` (shares_8422) |
 | Shares at 8/4/2/2, RD_row streams | within 5% of weight share | worst relative error 3.04%, port 0 0.486 to 0.489 | `make test-top` (shares_8422_rows) |
@@ -203,7 +204,8 @@ doc/results.rst.
 | Layout of cou_addr_map, ASAP7, 533 MHz, virtual clock | routed, 0 DRC, no negative slack | 0 DRC, setup +51.7 ps WC, hold +31.5 ps BC | `make pnr` |
 | Layout of cou_regs, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | setup -155.1 ps WC on i_reg_req to o_res_req, missed (known issue) | `make pnr` |
 | Layout of cou_timing, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | run did not finish, counted as failed (known issue) | `make pnr` |
-| Layout of cou_rdpath, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | stopped in clock tree synthesis: hold from its inputs into the input register (-85.9 ps BC, 639 endpoints) reached the buffer limit (known issue) | `make pnr` |
+| Read path unit synthesis, 533 MHz, ASAP7 WC, before placement | no negative slack | register to register +706.6 ps, input to register +295.3 ps, register to output +631.2 ps | `make synth` step (top cou_rdpath) |
+| Layout of cou_rdpath, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | on earlier RTL, stopped in clock tree synthesis: hold from its inputs into the input register (-85.9 ps BC, 639 endpoints) reached the buffer limit; this release's read path not laid out (known issue) | `make pnr` |
 | Routed netlist from X through reset, Icarus | every control output known | cou_refresh, 9 outputs known | `make netlist-reset` |
 | Top-level test with a routed netlist | passes, data checked | cou_refresh netlist: smoke passes, 0 errors | `make netlist-top` |
 
