@@ -66,6 +66,8 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     shares_8422_rows_random,
                                     shares_8422_rows_one_id,
                                     shares_8422_mix_random,
+                                    shares_8422_rows_spread,
+                                    shares_8422_mix_spread,
                                     qos_arb/channel_shares,
                                     qos_arb/reserve, qos_arb/age_charge,
                                     qos_arb/reserve_lone,

@@ -46,6 +46,8 @@ task automatic run_test_ext(cou_env env, string name, output bit found);
     "shares_8422_rows_random":  test_ext_shares_rows_random(env);
     "shares_8422_rows_one_id":  test_ext_shares_rows_one_id(env);
     "shares_8422_mix_random":   test_ext_shares_mix_random(env);
+    "shares_8422_rows_spread":  test_ext_shares_rows_spread(env);
+    "shares_8422_mix_spread":   test_ext_shares_mix_spread(env);
 `endif
     default: begin
       run_test_row(env, name, found);

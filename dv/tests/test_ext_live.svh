@@ -9,7 +9,10 @@
 // pseudo-channel, VBA and row of its own rows, with a random ID. The feed
 // keeps depth bursts unfinished, or with waiting set, that many bursts
 // waiting on AR beyond those the port has accepted. cols_per_row adds that
-// many 8-beat column reads after every RD_row.
+// many 8-beat column reads after every RD_row. With spread set, rows are
+// drawn from the whole row space (less the maintenance row), a column read
+// starts at any 64-byte block that leaves room for its eight beats, and
+// every block is preloaded before its first read.
 class ext_row_feed;
   int       port;
   int       row_base;
@@ -20,6 +23,7 @@ class ext_row_feed;
   int       fixed_id     = -1;
   bit       alternate_pc = 0;
   int       cols_per_row = 0;
+  bit       spread       = 0;
   bit       stop;
   longint   beats;
   longint   row_bursts;
@@ -40,10 +44,23 @@ class ext_row_feed;
     end
   endfunction
 
+  // Blocks preloaded by any spread feed, since feeds may meet on a block
+  static bit loaded[int unsigned];
+
   function bit [29:0] pick_base();
     bit pc = alternate_pc ? next_pc : 1'($urandom_range(1));
     next_pc = !pc;
+    if (spread) return block_address(pc, $urandom_range(7), 0, $urandom_range(16382), 0);
     return block_address(pc, $urandom_range(7), 0, row_base + $urandom_range(rows - 1), 0);
+  endfunction
+
+  function void preload_burst(cou_env env, cou_axi_txn t);
+    for (int i = 0; i < t.num_beats(); i++) begin
+      bit [29:0] addr = t.addr + 30'(64 * i);
+      if (loaded.exists(addr >> 6)) continue;
+      loaded[addr >> 6] = 1'b1;
+      void'(ext_preload(env, addr));
+    end
   endfunction
 
   function cou_axi_txn next();
@@ -52,6 +69,9 @@ class ext_row_feed;
     if (next_kind == 0) begin
       t = row_read(id, pick_base());
       row_bursts++;
+    end else if (spread) begin
+      t = new_read(id, pick_base() + 30'(64 * $urandom_range(56)), 7);
+      col_bursts++;
     end else begin
       t = new_read(id, pick_base() + 30'(512 * $urandom_range(7)), 7);
       col_bursts++;
@@ -69,7 +89,11 @@ class ext_row_feed;
   task run(cou_env env);
     stop = 0;
     while (!stop) begin
-      while (wants_more(env)) env.port[port].submit(next());
+      while (wants_more(env)) begin
+        cou_axi_txn t = next();
+        if (spread) preload_burst(env, t);
+        env.port[port].submit(t);
+      end
       env.wait_cycles(1);
     end
   endtask

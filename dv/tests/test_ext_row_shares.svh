@@ -3,7 +3,8 @@
 // =============================================================================
 
 // =============================================================================
-// shares_8422_rows_random, shares_8422_rows_one_id, shares_8422_mix_random
+// shares_8422_rows_random, shares_8422_rows_one_id, shares_8422_mix_random,
+// shares_8422_rows_spread, shares_8422_mix_spread
 // =============================================================================
 // Weights 8/4/2/2. Every port keeps eight reads waiting on AR beyond those
 // it has accepted, RREADY always high, and the R beats of each port are
@@ -17,7 +18,10 @@
 // pseudo-channels.
 // mix: as random, one RD_row per eight 8-beat column reads, so half of the
 // data is in rows.
-task automatic ext_row_shares(cou_env env, string label, bit one_id, int cols_per_row);
+// rows_spread, mix_spread: as random and mix, with rows drawn from the whole
+// row space and column reads starting at any 64-byte block of their 4 KB
+// block.
+task automatic ext_row_shares(cou_env env, string label, bit one_id, int cols_per_row, bit spread = 0);
   localparam longint WARMUP  = 5000;
   localparam longint WINDOW  = 100000;
   int           weights[4] = '{8, 4, 2, 2};
@@ -38,7 +42,8 @@ task automatic ext_row_shares(cou_env env, string label, bit one_id, int cols_pe
     f.alternate_pc = one_id;
     f.fixed_id     = one_id ? p : -1;
     f.cols_per_row = cols_per_row;
-    f.preload(env);
+    f.spread       = spread;
+    if (!spread) f.preload(env);
     feeds.push_back(f);
 
     // AR stays valid whenever a read waits, and the port decides when to take it
@@ -49,6 +54,7 @@ task automatic ext_row_shares(cou_env env, string label, bit one_id, int cols_pe
   mix   = "RD_row only";
   if (one_id) ids = "one ID per port and rows alternating between the pseudo-channels";
   if (cols_per_row != 0) mix = $sformatf("one RD_row per %0d 8-beat column reads", cols_per_row);
+  if (spread) mix = {mix, ", random rows of the whole row space and random column blocks"};
   env.info($sformatf("%s: weights 8/4/2/2, eight reads waiting on AR per port, %s, %s, one %0d-cycle window after %0d cycles",
                      label, ids, mix, WINDOW, WARMUP));
   ext_start_feeds(env, feeds);
@@ -83,4 +89,12 @@ endtask
 
 task automatic test_ext_shares_mix_random(cou_env env);
   ext_row_shares(env, "SHARES_8422_MIX_RANDOM", 0, 8);
+endtask
+
+task automatic test_ext_shares_rows_spread(cou_env env);
+  ext_row_shares(env, "SHARES_8422_ROWS_SPREAD", 0, 0, 1);
+endtask
+
+task automatic test_ext_shares_mix_spread(cou_env env);
+  ext_row_shares(env, "SHARES_8422_MIX_SPREAD", 0, 8, 1);
 endtask
