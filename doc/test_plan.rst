@@ -144,6 +144,8 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                                                               c_drift_update_write_main
    Drift rounds after DRIFT_PERIOD  maint/drift_start                         (checks of the test)
    is written from 0
+   Drift round cost under column    train_budget_column_stream,               (checks of the test)
+   read streams                     train_budget_column_random
    Timing writes under traffic      timing/rand_live_write                    (assertions of cou_timing_bus
                                                                               and cou_timing_bank)
    Reset under traffic, retraining  core_reset_traffic, reset_recovery,       c_reset_under_traffic,
@@ -525,3 +527,23 @@ worst was 61 cycles over 24 writes under a read flood (full_queues) and 38
 cycles over 11,595 writes behind write streams (read_behind_write_stream),
 against the bound of 235 cycles at the reset values (``make test-top``).
 
+Drift round cost
+================
+
+train_budget_column_stream and train_budget_column_random measure the cost
+of a drift round from the bandwidth that client reads lose to it. After
+training on eyes that hold still, each port reads whole 4 KB blocks without
+the row hint through consecutive rows of one VBA, with four bursts waiting
+on AR and RREADY high. Ports 0 and 2 use PC0 and ports 1 and 3 use PC1. The
+stream test uses VBAs 2 and 5 on each pseudo-channel from row 1000, and the
+random test two different VBAs on each pseudo-channel and a first row drawn
+from the seed.
+
+The R beats of a window with DRIFT_PERIOD 0 are compared with those of a
+window with DRIFT_PERIOD 1400. Each window is twelve refresh intervals
+(12 x T_REFIPB cycles) long, so both hold the same refresh work. An R beat
+is one data cycle of its pseudo-channel, and the difference divided by the
+rounds seen on the PHY in the second window (twelve tracking bursts each)
+is the loss per round. A test fails when that loss is above the charge of a
+round in the interface specification (section Bandwidth budget) or above 1%
+of the 2800 data cycles of the reset DRIFT_PERIOD.
