@@ -124,6 +124,8 @@ Unit tests are named unit/test, and top-level tests by their name alone.
    Row start and 64-byte read       every top-level test (cou_bound_mon),     (checks of cou_bound_mon)
    bounds                           row_one_vba_stream, row_then_col_read,
                                     rready_stall_others
+   Lone 64-byte read on an idle     lone_read_latency                         (checks of the test)
+   controller
    ECC outcomes                     ecc_inject, poison,                       c_ecc_clean, c_ecc_corrected,
                                     partial_write_ecc_off,                    c_ecc_uncorrected,
                                     datapath/ecc_errors,                      c_ecc_uncorrected_r_slverr,

@@ -14,6 +14,7 @@
 `include "test_ecc.svh"
 `include "test_withheld.svh"
 `include "cou_tests_ext.svh"
+`include "test_lone_read.svh"
 
 task automatic run_test(cou_env env, string name);
   bit found;
@@ -35,6 +36,7 @@ task automatic run_test(cou_env env, string name);
     "ecc_inject":            test_ecc_inject(env);
     "poison":                test_poison(env);
     "withheld_w":            test_withheld_w(env);
+    "lone_read_latency":     test_lone_read_latency(env);
 `endif
     default: begin
       run_test_ext(env, name, found);
