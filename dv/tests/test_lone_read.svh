@@ -12,9 +12,8 @@
 // The wait runs from the AR handshake to the first R beat, and the shortest
 // must not exceed LONE_READ_MAX. The scoreboard checks every beat.
 //
-// Shortest lone read at the reset timings. The interface specification
-// (Latency bounds, 64-byte read) does not state this figure yet, and the
-// value must follow it once it does.
+// Lone read to a closed bank at the reset timings (interface
+// specification, DRAM command interface, Read data)
 localparam longint LONE_READ_MAX   = 43;
 localparam int     LONE_READ_COUNT = 20;
 
