@@ -1980,68 +1980,96 @@ pop: the current head, or the entry pushed into an empty queue, and the
 second entry, or the entry pushed behind a single one. The grant only
 selects between them.
 
+The return-space reservation of each pseudo-channel (cou_axi_port_rsv)
+prepares its admission position, its count of admitted rows and its four
+space flags (col_fits_r, row_fits_r, park_ok_r and rsv_ok_r) for each
+outcome of the grant: no grant, a column grant and a row grant. Every
+outcome is computed from registered state and the kind of the queue head,
+and the grant selects one of them just ahead of each flop.
+
 Admission is unchanged cycle for cycle. The cover flags, queue flags and
 ages that an arbiter reads in a cycle include every grant up to the
 previous cycle, as before, and the qos_arb testbench checks each grant
 against its reference model. Nothing changes at the ports of the block. The
-grant reaches the registers of cou_axi_port_wr, the deficits and the
-credits through at most one gate, and goes through more logic only into the
-head registers and pointers of the request queues, the turn, visit,
-row-queue and VBA wait registers of cou_qos_arb, and the slot and
-return-space state of cou_axi_port_rd and cou_axi_port_rsv.
+grant reaches every register of cou_axi_port, the deficits and the credits
+through a few gates at most: a select, the one-step count of a request
+queue, or the decoded write enable of a table entry (the admitted rows of
+the reservation and the slot table and burst flags of cou_axi_port_rd). It
+goes through more logic only into the turn, visit, row-queue and VBA wait
+registers of cou_qos_arb, where the grant is made, and into the maintenance
+sequence (section Port request and grant timing).
 
-The segments of the admission path were measured in unit runs
-(``syn/synth.sh BUILD TOP``, the step that ``make synth`` runs for each top,
-with half the period on every port, so a segment that ends at a port is the
-budget less the slack). The first column is from the release before this
-change (cou_qos measured again here, the cou_axi_port segments from the
-earlier measurement in this section), the second from this design. The
-port-delay step of syn/synth.sh times each port bit of cou_axi_port on its
-own and had not finished after 28 minutes, so it was stopped, and the
-segments of cou_axi_port were taken from the same netlist with OpenSTA
-queries between the named ports and registers.
+The segments of the admission path are measured in unit runs. The netlist
+is that of the Yosys step of ``syn/synth.sh BUILD TOP``, which ``make
+synth`` runs for each top, and the segments are reported by
+``syn/segments.tcl`` through OpenSTA with the same library and constraint
+files. The port-delay step of syn/synth.sh times each port bit of
+cou_axi_port on its own and does not finish within its limit, so the timing
+step of syn/synth.sh is not used for this unit. Every port carries half the
+period, so a segment that ends at a port is the budget less the slack, and
+a segment that ends at a register includes setup. The slot field of o_req
+is payload and has no path to the grant, so it is listed apart. The first
+column is the reservation that added the grant's cost to the position in
+the grant cycle, the second the prepared outcomes. cou_qos is the same in
+both.
 
 .. table:: Admission path segments, unit runs
 
    ============================================ ========= ========= ============
    Segment                                      Before ps This ps   Run
    ============================================ ========= ========= ============
-   Clock to o_req of cou_axi_port               378.0     303.8     cou_axi_port
-   Clock to o_req_valid of cou_axi_port         none      532.5     cou_axi_port
-   i_req to o_req_grant of cou_qos              1,197.7   1,106.1   cou_qos
-   i_req_valid to o_req_grant of cou_qos        none      875.7     cou_qos
-   i_req to a flop of cou_qos, with setup       1,382.5   1,284.5   cou_qos
-   i_req_grant to a flop, with setup            194.5     812.7     cou_axi_port
-   i_req_grant to the burst counters' register  none      128.5     cou_axi_port
-   i_req_grant to the queue head and pointers   none      321.5     cou_axi_port
-   i_req_grant to the burst table of the reads  none      352.4     cou_axi_port
+   Clock to o_req of cou_axi_port, slot field   299.8     351.3     cou_axi_port
+   Clock to o_req of cou_axi_port, other fields 151.5     150.4     cou_axi_port
+   Clock to o_req_valid of cou_axi_port         569.8     549.0     cou_axi_port
+   i_req to o_req_grant of cou_qos              1,104.8   1,104.8   cou_qos
+   i_req_valid to o_req_grant of cou_qos        835.7     835.7     cou_qos
+   i_req to a flop of cou_qos, with setup       1,285.3   1,285.3   cou_qos
+   i_req_valid to a flop of cou_qos, with setup 1,025.6   1,025.6   cou_qos
+   i_req_grant to a flop, with setup            789.3     371.0     cou_axi_port
+   i_req_grant to the return-space flags        789.3     282.1     cou_axi_port
+   i_req_grant to the admission position        396.3     278.6     cou_axi_port
+   i_req_grant to the admitted rows             469.0     350.3     cou_axi_port
+   i_req_grant to the burst table of the reads  359.8     371.0     cou_axi_port
+   i_req_grant to the queue head                350.7     319.5     cou_axi_port
+   i_req_grant to the write grant register      157.7     157.1     cou_axi_port
    ============================================ ========= ========= ============
 
-From o_req to the registers of cou_qos the path takes 1,588.3 ps and
-leaves 287.7 ps against the period of 1,876 ps. The path back into the port
-does not close. i_req_grant ends at the return-space flags of
-cou_axi_port_rsv (row_fits_r and col_fits_r), which add the grant's cost to
-the admission position and compare the sum with the oldest slot in the
-grant cycle, and it sums to 2,222.6 ps through o_req and 2,220.9 ps through
-o_req_valid. The figure of 194.5 ps predates the return space reserved when
-a read starts. Without those flags the worst endpoint back in the port is
-the burst table of the reads, and the sums would be 1,762.3 ps through
-o_req and 1,760.6 ps through o_req_valid, about 114 ps of margin. Preparing
-the return-space flags for each grant outcome is not done in this release.
-No whole-design run has timed this RTL.
+The path from the port through the arbiter and back into the port now sums
+to 1,755.7 ps through o_req_valid and 1,626.2 ps through o_req, against the
+period of 1,876 ps, about 120 ps of margin. Before, the same sums were
+2,194.8 ps and 2,045.6 ps, ending at col_fits_r. The worst endpoint of the
+grant in the port is now the slot table of cou_axi_port_rd, which takes the
+grant through the decoded enable of its entry. From o_req_valid to the
+registers of cou_qos the path takes 1,574.6 ps. The slot field of o_req
+leaves later than before, because adm_pos_r now drives three prepared
+positions, but it only reaches the head registers of cou_qos.
 
-Within cou_qos the unit run gives register to register +390.5 ps (+355.8 ps
+Outside the port the latest consumer of the grant is state_r of cou_train,
+which the grant reaches through the ready of the maintenance port (section
+Port request and grant timing). A unit run of cou_maint by the same two
+steps gives 429.3 ps from i_req_grant to that register, so the path sums to
+1,814.0 ps through o_req_valid, about 62 ps of margin, and is now the
+latest path of the grant. No whole-design run has timed this RTL.
+
+The runs above count 107,713 cells and 14,781 flops in cou_axi_port
+(107,724 and 14,781 before), and its register-to-register slack is
++762.3 ps (+781.0 ps before). cou_qos counts 29,396 cells and 2,223 flops.
+The other path classes were not timed in these runs. The figures below are
+from the unit runs made when the grant was first registered, before the
+refill hold after a row admission.
+
+Within cou_qos the unit run gave register to register +390.5 ps (+355.8 ps
 before), input to register -346.5 ps on 88 endpoints (-444.5 ps on 485),
 register to output -323.7 ps on 10 (-249.0 ps) and input to output
 -1,106.1 ps (-1,197.7 ps). The input-to-register endpoints are the grant's
 own registers in the arbiters, and the register-to-output path runs from
 the registered grant through the admitted row of the exclusion. The
-prepared outcomes cost area. cou_qos has 29,556 cells, 2,208 flops and
+prepared outcomes cost area. cou_qos had 29,556 cells, 2,208 flops and
 3,756.1 um2 against 21,883 cells, 897 flops and 2,636.5 um2 before, most of
 it in the eight balances per requester of the deficit unit. cou_qos_arb
-alone gives 6,786 cells, 698 flops and 936.0 um2, with register to register
+alone gave 6,786 cells, 698 flops and 936.0 um2, with register to register
 +299.8 ps, input to register -350.0 ps (39), register to output -339.6 ps
-(5) and input to output -1,125.8 ps. cou_axi_port gives 107,296 cells and
+(5) and input to output -1,125.8 ps. cou_axi_port gave 107,296 cells and
 14,781 flops (114 more than without the head registers), with register to
 register +703.7 ps, input to register +125.3 ps, register to output
 +387.8 ps and input to output -243.2 ps (i_parked to o_req_valid).
