@@ -2046,10 +2046,11 @@ positions, but it only reaches the head registers of cou_qos.
 
 Outside the port the latest consumer of the grant is state_r of cou_train,
 which the grant reaches through the ready of the maintenance port (section
-Port request and grant timing). A unit run of cou_maint by the same two
-steps gives 429.3 ps from i_req_grant to that register, so the path sums to
-1,814.0 ps through o_req_valid, about 62 ps of margin, and is now the
-latest path of the grant. No whole-design run has timed this RTL.
+Port request and grant timing). A unit run of cou_maint on this RTL by the
+same two steps gives 429.3 ps from i_req_grant to that register (421.5 ps
+in the earlier run listed there), so the path sums to 1,814.0 ps through
+o_req_valid, about 62 ps of margin, and is now the latest path of the
+grant. No whole-design run has timed this RTL.
 
 The runs above count 107,713 cells and 14,781 flops in cou_axi_port
 (107,724 and 14,781 before), and its register-to-register slack is
