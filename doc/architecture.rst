@@ -1080,12 +1080,21 @@ cycle, so the sets go out in order with reads first. The probe tap is the
 last passing tap of the edge, or one tap outside it for an outer edge.
 
 In the second phase an access pointer hands the port twelve streamed
-operations in three groups of four, one per set: probe reads of column 0 (R),
-probe writes of P to columns 16 to 19 (W) and reads of those columns with
-the main taps (B). The direction of the last column command on the PHY port
-of the pseudo-channel is registered in cou_maint, and the round runs R W B
-when it was a read and W B R when it was a write, so the round turns the bus
-twice at most. The charge of the round is taken when its first operation is
+operations in three groups of four, one per set: probe writes of P to
+columns 16 to 19 (W), probe reads of column 0 (R) and reads of columns 16 to
+19 with the main taps (B). The low bit of the set picks the bank of every
+access (bank A of VBA 7 for sets 1 and 3, bank B for sets 2 and 4), and
+cou_maint_port turns it into the request's bank, so the four accesses of a
+group reach the column scheduler on alternate bank groups and can go out at
+tCCDS. The direction of the last column command on the PHY port of the
+pseudo-channel is registered in cou_maint. The round hands over W B R when
+it was a write and W R B when it was a read, and in the second order B waits
+until the four R results are in. Among client reads the column scheduler
+issues the queued writes only when a read-back depends on them, so R issues
+first and opens the maintenance row in both banks, the queued writes keep
+the row open as live hits, and the write group then issues in one run
+between two bus turns. With one bank held on a client row the group would
+otherwise issue in two runs. The charge of the round is taken when its first operation is
 handed over. Each returned result is stored under its number, four for the
 read probes and four for the read-backs, and the round goes on when all
 eight are in, without counting returns in order.

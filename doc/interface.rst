@@ -1327,22 +1327,25 @@ ECC counters.
 Maintenance region use
 ----------------------
 
-Every maintenance access is a 64-byte column access to bank 11 (bank A of
-VBA 7), row 16383 of its pseudo-channel, which is the byte address
-0x3FFF_E000 + 0x1000 x pc + 0x80 x col. Column 0 holds the drift read
-pattern and the other columns are used as listed below.
+Every maintenance access is a 64-byte column access to row 16383 of VBA 7
+of its pseudo-channel, in bank 11 (bank A, member m = 0) or bank 15 (bank B,
+m = 1), which is the byte address 0x3FFF_E000 + 0x1000 x pc + 0x80 x col +
+0x40 x m. The two banks are in different bank groups, so accesses that
+alternate between them are spaced by tCCDS. The columns are used as listed
+below.
 
 .. table:: Maintenance region columns
 
-   ========= ====================================================
-   Column    Use
-   ========= ====================================================
-   0         Pattern P, written at the end of training, read by
-             drift read probes
-   1 to 4    Reads in read-pattern mode (contents not used)
-   8 to 15   Write deskew, sweep step t uses column 8 + (t mod 8)
-   16 to 19  Drift write probes with probe-tap sets 1 to 4
-   ========= ====================================================
+   ========= ======== ====================================================
+   Column    Bank     Use
+   ========= ======== ====================================================
+   0         A and B  Pattern P, written at the end of training, read by
+                      drift read probes
+   1 to 4    A        Reads in read-pattern mode (contents not used)
+   8 to 15   A        Write deskew, sweep step t uses column 8 + (t mod 8)
+   16 to 19  A or B   Drift write probes with probe-tap sets 1 to 4, bank
+                      A for sets 1 and 3 and bank B for sets 2 and 4
+   ========= ======== ====================================================
 
 The reads and writes of the engines follow every interval of section
 `Command timing`_. MRS is issued only when every bank of its
@@ -1440,7 +1443,8 @@ range in increasing order. Training uses probe-tap set 1 only.
    5      Finish                     Write the chosen Vref, the 72 read main
                                      taps and the 72 write main taps, and
                                      commit them. MRS disable. Write P to
-                                     column 0 with main taps.
+                                     column 0 of bank A and then of bank B
+                                     with main taps.
    ====== ========================== ===========================================
 
 All PHY control updates of a sweep point are made before its first access,
@@ -1559,14 +1563,14 @@ tap beyond it, clamped to 0 and 63, each in its own probe-tap set.
 
 .. table:: Probe-tap sets of a drift round, for reads and for writes alike
 
-   ===== ============ ==========================================
-   Set   Probe tap    Burst
-   ===== ============ ==========================================
-   1     lo           read of column 0, or write of P to column 16
-   2     hi           read of column 0, or write of P to column 17
-   3     lo - 1       read of column 0, or write of P to column 18
-   4     hi + 1       read of column 0, or write of P to column 19
-   ===== ============ ==========================================
+   ===== ============ ====== ============================================
+   Set   Probe tap    Bank   Burst
+   ===== ============ ====== ============================================
+   1     lo           A      read of column 0, or write of P to column 16
+   2     hi           B      read of column 0, or write of P to column 17
+   3     lo - 1       A      read of column 0, or write of P to column 18
+   4     hi + 1       B      read of column 0, or write of P to column 19
+   ===== ============ ====== ============================================
 
 Round sequence
 ~~~~~~~~~~~~~~
@@ -1578,14 +1582,23 @@ A round runs in four steps.
 2. Accesses. The round makes twelve accesses in two groups: four probe
    reads of column 0 with sets 1 to 4, and four probe writes of P to
    columns 16 to 19 with sets 1 to 4 followed by four reads of those
-   columns with the main taps (the read-backs). The first group is the
-   direction of the last column command issued on the pseudo-channel (reads
-   when there was none): the probe reads first when that command was a
-   read, and the probe writes first when it was a write. The accesses are
-   requested back to back, each as soon as the one before it has been
-   admitted, without waiting for read data. The read-back of a column
-   follows its probe write by the read-after-write rule of section
-   `Ordering`_.
+   columns with the main taps (the read-backs). Every access goes to the
+   bank of its set in the table above, so the accesses of a group alternate
+   between bank A and bank B. The first group to issue is the direction of
+   the last column command issued on the pseudo-channel (reads when there
+   was none). Each access is requested as soon as the one before it has
+   been admitted, without waiting for read data, in the order below.
+
+   * After a write: the probe writes, the read-backs, the probe reads.
+   * After a read or none: the probe writes, the probe reads, the
+     read-backs. The first read-back is requested only once the results of
+     the four probe reads are in.
+
+   Among client reads, the column path issues a write when a read-back
+   depends on it. The probe reads open the maintenance row in both banks,
+   and the writes queued on that row keep it open, so the write group is
+   then issued in one run. The read-back of a column follows its probe
+   write by the read-after-write rule of section `Ordering`_.
 3. Results. Every maintenance read returns with its access number, so each
    result is matched to the access that produced it whatever order the
    column scheduler issued the reads in. A read probe passes on bit d when
@@ -1642,12 +1655,18 @@ and the first group runs in the bus direction, a round forces at most one
 read-to-write and one write-to-read turn among client bursts of either
 direction. The turnaround charge of a round is
 
-   T = ceil((max(0, tRTW + WL - RL - 2) + tWTR + RL) / 2)
+   T = ceil((max(0, tRTW + WL - RL - 2) + tWTR + RL) / 2) + 2
 
-data cycles, the data-bus gaps of the two turns at the programmed timings
-(1 and 11 cycles at the reset values, so T = 12). A round is charged
-12 + T + 1 data cycles when its first access is requested, 25 at the reset
-timings. DRIFT_BUDGET is the charge that one pseudo-channel may take per
+data cycles. The first term is the data-bus gaps of the two turns at the
+programmed timings (1 and 11 cycles at the reset values). The second term
+is one cycle for each turn, because the column path issues the first
+command after a turn one cycle after its interval allows it, so T = 14 at
+the reset values. The accesses of a group alternate between the banks of
+VBA 7, so a group of four takes four data cycles in a row. A round is
+charged 12 + T + 1 data cycles when its first access is requested, 27 at
+the reset timings. The charge does not count the precharge and activate
+that a round needs when client traffic holds a bank of VBA 7 on another
+row. DRIFT_BUDGET is the charge that one pseudo-channel may take per
 DRIFT_PERIOD. A round starts its accesses only when the credit of the
 current period covers its whole charge, or when its pseudo-channel's refresh
 engine signals a refresh shadow, in which case it is charged nothing. The
@@ -1656,10 +1675,10 @@ DRIFT_BUDGET below the charge of a round lets rounds run only in refresh
 shadows.
 
 The reset DRIFT_PERIOD of 2800 cycles (5.25 us) meets the two figures of the
-requirement with margin.
+requirement.
 
-* Bandwidth. 25 data cycles per 2800 is 0.89% of each pseudo-channel's data
-  cycles, against 1%. The 1% would allow a period down to 2500 cycles.
+* Bandwidth. 27 data cycles per 2800 is 0.96% of each pseudo-channel's data
+  cycles, against 1%. The 1% would allow a period down to 2700 cycles.
 * Tracking. At one tap per 10 us, every bit stays within two taps when each
   edge is probed at least every 6 us (3198 cycles), which keeps the lag of
   an edge under 0.6 taps. The probes of an edge in consecutive rounds are

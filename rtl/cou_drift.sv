@@ -82,7 +82,11 @@ module cou_drift
   // Round charge
   // ===========================================================================
   // Twelve bursts, the data-bus gaps of one read-to-write and one
-  // write-to-read turn at the programmed timings, and the commit cycle
+  // write-to-read turn at the programmed timings, and the commit cycle. The
+  // column path issues the first command after a turn one cycle after its
+  // interval allows, so each turn is charged one cycle more.
+  localparam int TURN_LATE_CYCLES = 2;
+
   turn_t   rtw_sum;
   turn_t   rtw_less;
   turn_t   rtw_gap;
@@ -100,7 +104,7 @@ module cou_drift
     if (!i_rst_n) begin
       charge_r <= '0;
     end else begin
-      charge_r <= budget_t'(DRIFT_ACCESSES + 1) + budget_t'(turn_cycles);
+      charge_r <= budget_t'(DRIFT_ACCESSES + 1 + TURN_LATE_CYCLES) + budget_t'(turn_cycles);
     end
   end
 

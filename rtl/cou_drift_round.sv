@@ -164,30 +164,30 @@ module cou_drift_round
   // ===========================================================================
   // Accesses
   // ===========================================================================
-  // Three groups of four, one per probe-tap set: the probe reads (R), the
-  // probe writes (W) and their read-backs (B). The round runs R W B when the
-  // bus last ran reads and W B R when it last ran writes, so it turns the bus
-  // twice at most. Reads carry their result number: the set for R, four
-  // more than the set for B.
+  // Three groups of four, one per probe-tap set: probe writes (W), probe
+  // reads (R) and the read-backs of the writes (B). The set's low bit picks
+  // the bank of VBA 7, so each group alternates bank groups.
+  //
+  // The writes are requested first, and after a write the round runs W B R.
+  // After a read it runs W R B and holds B until the four R results are in.
+  // The queued writes then keep the maintenance row open in both banks that
+  // R has opened, so the write group issues in one run once B makes it due.
+  // Reads carry their result number: the set for R, four more than the set
+  // for B.
   logic [1:0] access_group;
   logic [1:0] access_set;
   logic       is_probe_read;
   logic       is_probe_write;
+  logic       readback_held;
 
   assign access_group = access_now[3:2];
-  assign access_set   = access_now[1:0];
+  assign access_set = access_now[1:0];
+  assign is_probe_write = (access_group == 2'd0);
+  assign is_probe_read = first_write_r ? (access_group == 2'd2) : (access_group == 2'd1);
+  assign readback_held  = !first_write_r && (access_group == 2'd2)
+                       && (result_count_r != count_t'(DRIFT_SETS));
 
-  always_comb begin
-    if (first_write_r) begin
-      is_probe_write = (access_group == 2'd0);
-      is_probe_read  = (access_group == 2'd2);
-    end else begin
-      is_probe_read  = (access_group == 2'd0);
-      is_probe_write = (access_group == 2'd1);
-    end
-  end
-
-  assign o_op_valid = (state_r == ST_ACCESS) && i_enable && !accesses_done
+  assign o_op_valid = (state_r == ST_ACCESS) && i_enable && !accesses_done && !readback_held
                    && ((access_now != '0) || i_affordable);
   assign o_charge = op_take && (access_now == '0);
 
@@ -196,6 +196,7 @@ module cou_drift_round
     o_op.stream       = 1'b1;
     o_op.two_reads    = 1'b0;
     o_op.pattern_mode = 1'b0;
+    o_op.member       = access_set[0];
     if (is_probe_read) begin
       o_op.kind   = OP_READ;
       o_op.col    = COL_DRIFT_READ;

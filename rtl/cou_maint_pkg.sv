@@ -30,7 +30,8 @@ package cou_maint_pkg;
   // ===========================================================================
   // Maintenance region and read-pattern mode
   // ===========================================================================
-  localparam bank_t MAINT_BANK = 4'd11;
+  localparam bank_t MAINT_BANK_A = 4'd11;
+  localparam bank_t MAINT_BANK_B = 4'd15;
   localparam row_t MAINT_ROW = '1;
   localparam col_t COL_DRIFT_READ = 5'd0;
   localparam col_t COL_PATTERN_READ = 5'd1;
@@ -72,9 +73,10 @@ package cou_maint_pkg;
   typedef logic [RESULT_W-1:0] result_t;
 
   // A streamed operation frees the port at its grant, and its read returns
-  // on its own with its result number
+  // on its own with its result number. member picks bank B of VBA 7.
   typedef struct packed {
     maint_op_e kind;
+    logic      member;
     col_t      col;
     logic      two_reads;
     probe_t    probe;

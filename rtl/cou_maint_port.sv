@@ -201,7 +201,7 @@ module cou_maint_port
     o_req              = '0;
     o_req.write        = (state_r == ST_REQ_WRITE);
     o_req.row          = 1'b0;
-    o_req.bank         = MAINT_BANK;
+    o_req.bank         = op_r.member ? MAINT_BANK_B : MAINT_BANK_A;
     o_req.row_addr     = MAINT_ROW;
     o_req.col          = op_r.col + col_t'(second_r && op_r.kind == OP_READ);
     o_req.slot         = (state_r == ST_REQ_WRITE) ? slot_r : wb_slot_t'(op_r.result);

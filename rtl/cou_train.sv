@@ -99,6 +99,7 @@ module cou_train
   state_e                         state_r;
   state_e                         mrs_next_r;
   logic                           mrs_on_r;
+  logic                           final_member_r;
   logic                           start_pending_r;
   logic        [     DRAIN_W-1:0] drain_r;
   logic                           pc_r;
@@ -198,6 +199,7 @@ module cou_train
       state_r         <= ST_IDLE;
       mrs_next_r      <= ST_IDLE;
       mrs_on_r        <= 1'b0;
+      final_member_r  <= 1'b0;
       start_pending_r <= 1'b0;
       drain_r         <= '0;
       pc_r            <= 1'b0;
@@ -423,8 +425,13 @@ module cou_train
           end
         end
 
+        // P goes to column 0 of bank A, then of bank B
         ST_FINAL_WAIT: begin
-          if (i_op_done) begin
+          if (i_op_done && !final_member_r) begin
+            final_member_r <= 1'b1;
+            state_r        <= ST_FINAL_OP;
+          end else if (i_op_done) begin
+            final_member_r <= 1'b0;
             if (pc_r) begin
               state_r <= ST_DONE;
             end else begin
@@ -486,6 +493,7 @@ module cou_train
         o_op_valid = 1'b1;
         o_op = '{
             kind: OP_READ,
+            member: 1'b0,
             col: COL_PATTERN_READ,
             two_reads: 1'b1,
             probe: PROBE_MAIN,
@@ -499,6 +507,7 @@ module cou_train
         if (step_r == STEP_WRITE) begin
           o_op = '{
               kind: OP_WRITE_READ,
+              member: 1'b0,
               col: COL_WRITE_BASE | col_t'(tap_r[2:0]),
               two_reads: 1'b0,
               probe: PROBE_TRAIN,
@@ -509,6 +518,7 @@ module cou_train
         end else begin
           o_op = '{
               kind: OP_READ,
+              member: 1'b0,
               col: COL_PATTERN_READ,
               two_reads: 1'b1,
               probe: PROBE_TRAIN,
@@ -522,6 +532,7 @@ module cou_train
         o_op_valid = 1'b1;
         o_op = '{
             kind: OP_WRITE,
+            member: final_member_r,
             col: COL_DRIFT_READ,
             two_reads: 1'b0,
             probe: PROBE_MAIN,

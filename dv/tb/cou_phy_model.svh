@@ -508,7 +508,7 @@
           if (probe != 0) begin
             track_probe_edges(cycle, write, probe);
           end
-          if (!client) round_access(cycle, write, probe, vif.cmd_col[p]);
+          if (!client) round_access(cycle, write, probe, vif.cmd_bank[p], vif.cmd_col[p]);
           if (!client && quiet_from >= 0 && cycle >= quiet_from) begin
             quiet_error(cycle, $sformatf("maintenance %s bank %0d col %0d probe-tap set %0d", kind.name(),
                                          vif.cmd_bank[p], vif.cmd_col[p], probe), quiet_from);

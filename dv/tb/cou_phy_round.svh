@@ -195,8 +195,20 @@
       return (last_pass > 0) ? last_pass - 1 : 0;
     endfunction
 
-    function void round_access(longint cycle, bit write, int set, int col);
+    // Bank of the accesses of probe-tap set s: bank A (11) of VBA 7 for
+    // sets 1 and 3, bank B (15) for sets 2 and 4. A read-back takes the set
+    // of its column.
+    function int round_bank(int set);
+      return (set % 2 == 1) ? 11 : 15;
+    endfunction
+
+    function void round_access(longint cycle, bit write, int set, int bank, int col);
+      int bank_set = (set != 0) ? set : (col >= 16 && col < 16 + NUM_PROBE_SETS) ? col - 15 : 0;
       if (!round_live) return;
+      if (bank_set != 0 && bank != round_bank(bank_set)) begin
+        round_error($sformatf("cycle %0d: %s of column %0d with set %0d to bank %0d, expected bank %0d", cycle,
+                              write ? "write" : "read", col, set, bank, round_bank(bank_set)));
+      end
       if (round_accesses == 0) begin
         round_check_moves_done(cycle);
         round_drift[0] = rd_drift_total;

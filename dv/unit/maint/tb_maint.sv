@@ -170,7 +170,7 @@ module tb_maint;
   bit             pmode              [NUM_PC];
   bit     [ 12:0] seed               [NUM_PC];
 
-  bit     [575:0] mem                [NUM_PC] [   32];
+  bit     [575:0] mem                [NUM_PC] [   64];
   bit     [511:0] wbuf               [NUM_PC] [   64];
 
   // Knobs set by the tests
@@ -283,6 +283,28 @@ module tb_maint;
     end
   endfunction
 
+  // Bank of each maintenance access. Drift probes and read-backs go to bank
+  // A of VBA 7 for probe-tap sets 1 and 3 and to bank B for sets 2 and 4,
+  // the read-backs by the set of their column. Training uses bank A, except
+  // for its last write of P to column 0 of both banks.
+  function automatic void check_bank(int pc, bit write, int bank, int col, int probe);
+    int set;
+    int want;
+    if (train_busy) begin
+      if (bank != 11 && !(write && col == 0)) begin
+        fail($sformatf("pc%0d: training access to bank %0d column %0d", pc, bank, col));
+      end
+      return;
+    end
+    set  = (probe != 0) ? probe : col - 15;
+    want = (set % 2 == 1) ? 11 : 15;
+    if (set < 1 || set > 4) begin
+      fail($sformatf("pc%0d: drift access to column %0d with probe-tap set %0d", pc, col, probe));
+    end else if (bank != want) begin
+      fail($sformatf("pc%0d: drift access of set %0d to bank %0d, expected %0d", pc, set, bank, want));
+    end
+  endfunction
+
   // Earliest return due by now, -1 when none
   function automatic int due_return(int pc);
     int pick = -1;
@@ -331,15 +353,17 @@ module tb_maint;
             fail($sformatf("training request on pc%0d while a row sequence owns a VBA", pc));
           end
           if (train_busy && train_grant_at == 0) train_grant_at = cycle;
+          // Bank B columns sit 32 above those of bank A in the model's memory
           c.write = req[pc].write;
-          c.col   = int'(req[pc].col);
+          c.col   = int'(req[pc].col) + ((req[pc].bank == 4'd15) ? 32 : 0);
           c.probe = req[pc].probe;
           c.slot  = req[pc].write ? int'(req[pc].slot[5:0]) : int'(req[pc].slot[RB_SLOT_W-1:0]);
           c.at    = cycle + 3 + $urandom_range(6);
           if (pipe[pc].size() != 0 && pipe[pc][$].at >= c.at) c.at = pipe[pc][$].at + 1;
-          if (req[pc].bank != 4'd11 || req[pc].row_addr != '1 || req[pc].row) begin
+          if (!(req[pc].bank inside {4'd11, 4'd15}) || req[pc].row_addr != '1 || req[pc].row) begin
             fail("maintenance request outside the maintenance region");
           end
+          check_bank(pc, req[pc].write, int'(req[pc].bank), int'(req[pc].col), int'(req[pc].probe));
           if (req[pc].write && req[pc].slot[8:6] != 3'd4)
             fail("write slot outside the maintenance region");
           pipe[pc].push_back(c);
@@ -543,7 +567,7 @@ module tb_maint;
       vref[pc]  = 32;
       pmode[pc] = 0;
       seed[pc]  = '0;
-      for (int c = 0; c < 32; c++) mem[pc][c] = '0;
+      for (int c = 0; c < 64; c++) mem[pc][c] = '0;
       maint_bursts[pc] = 0;
     end
   endtask
@@ -793,7 +817,7 @@ module tb_maint;
       fail("status not cleared by a core reset");
     for (int pc = 0; pc < NUM_PC; pc++) begin
       pmode[pc] = 0;
-      for (int c = 0; c < 32; c++) mem[pc][c] = '0;
+      for (int c = 0; c < 64; c++) mem[pc][c] = '0;
     end
     repeat (50) @(posedge clk);
     start_training();
