@@ -400,10 +400,11 @@ the table below.
        a round's own turnarounds, so             one data cycle that the round     train_drift_collide (top level):
        main-tap updates wait up to               keeps idle by holding column      every commit outside the data
        12 us, a lag of 1.2 taps.                 issue                             windows, lag from the last probe
-                                                                                   result at most 233 cycles, 0.919%
-                                                                                   and 0.512%;
-                                                                                   train_drift_write_stream is a
-                                                                                   known failure at 1.062%; fv_drift
+                                                                                   result at most 233 cycles;
+                                                                                   train_drift_write_stream; read,
+                                                                                   turning and write streams at
+                                                                                   0.937%, 0.549% and 0.934%;
+                                                                                   fv_drift
    === ================================ ======== ================================= ===================================
 
 
@@ -411,11 +412,9 @@ Finding 19 is built with four probe-tap sets per direction, rounds grouped
 by direction that start in the bus direction, results matched to their
 accesses by number, and a registered PHY control port. The PHY model of the
 testbench checks every commit's cycle against the data windows of its
-pseudo-channel and takes a write probe's pass from its read-back. Under a
-pure write stream the tracking share is 1.062% against 1%, because the
-round's reads are admitted among the client writes at the maintenance
-requester's weight and then issue in more than one run (README, Known
-issues).
+pseudo-channel and takes a write probe's pass from its read-back. The
+accesses of a group alternate between the two banks of VBA 7 (finding 33),
+which brought the share under a pure write stream from above 1% to 0.934%.
 
 Review of the row choice change
 ===============================
@@ -518,6 +517,21 @@ token goes to the earliest aged row after training.
        stops.                                    head of the queue). Hold at the
                                                  unit inputs is still missed
                                                  (listed)
+   33  Four ports read 4 KB blocks as   medium   A round's accesses alternate      train_drift_read_loss and
+       64-byte reads through                     between banks 11 and 15 of VBA 7  train_drift_read_loss_random (top
+       consecutive rows of VBAs 2 and 5          by set, and training writes P to  level), train_drift_read_stream,
+       on both pseudo-channels. A                column 0 of both. After a read    train_drift_write_stream and
+       round's four probe writes go to           the round requests its writes     train_drift_turn_stream (top
+       bank 11 at tCCDL with one data            first and its read-backs only     level), maint/drift (unit, bank of
+       cycle each, and each of its two           once the probe-read results are   every access), fv_drift
+       bus turns comes a cycle after             in, so the write group issues in
+       tRTW or tWTR allows, so a round           one run. The charge counts one
+       takes about 30 data cycles                cycle for each turn, 27 at the
+       against the 25 charged.                   reset timings (0.96%). The late
+                                                 turn itself is not removed. With
+                                                 client streams on VBAs 7 and 1 of
+                                                 PC1 and 4 and 5 of PC0 a round
+                                                 still takes 33.1 (listed)
    === ================================ ======== ================================= ===================================
 
 The read bound of the interface specification, restated on these rules,

@@ -203,27 +203,31 @@ same results in short.
      - ``make test-top`` (train_center)
    * - Training time
      - bounded and stated (160,000 cycles)
-     - 139,633 cycles (seed 1); 151,449 to 151,658 in the unit testbench, whose maintenance reads now return out of order with up to 12 cycles of extra latency
+     - 140,976 cycles (seed 1), 139,633 before training wrote P to both banks; 151,449 to 151,658 in the unit testbench, whose maintenance reads now return out of order with up to 12 cycles of extra latency
      - ``make test-top`` (train_center), ``make test-unit`` (maint)
    * - Drift tracking at one tap per 10 us under client traffic
      - within two taps, zero data errors, at most 1% of each pseudo-channel's data cycles (bursts, forced turnarounds and commit cycles), every edge probed at least every 6 us (3,198 cycles)
-     - top level, random client traffic on all ports, 21.2 taps of drift over 210 us: worst 1.61 taps (read) and 1.63 (write), 0 client data errors, 0.434% in bursts and 0.597% with turnarounds and commits on PC0 (PC1 0.424% and 0.523%), longest probe interval 3,080 cycles; every commit outside the data windows; unit testbench: worst 1 tap, 0 errors, 0.432% in bursts, maintenance reads returned out of order
+     - top level, random client traffic on all ports, 21.2 taps of drift over 210 us: worst 1.65 taps (read and write), 0 client data errors, 0.435% in bursts and 0.544% with turnarounds and commits on PC0 (PC1 0.424% and 0.512%), longest probe interval 3,126 cycles; every commit outside the data windows; unit testbench: worst 1 tap, 0 errors, 0.432% in bursts, maintenance reads returned out of order
      - ``make test-top`` (train_drift), ``make test-unit`` (maint)
    * - Write-eye drift tracked by write probes, a write probe's pass taken from its read-back
      - within two taps, zero errors, at most 1%
-     - 12.3 taps of write drift: worst 1.60 taps, 0 errors, 0.641% with turnarounds and commits on PC0 (0.549% PC1)
+     - 12.3 taps of write drift: worst 1.62 taps, 0 errors, 0.712% with turnarounds and commits on PC0 (0.602% PC1)
      - ``make test-top`` (train_drift_write)
    * - Drift commit among client read data on the byte
      - every commit in a data cycle with no burst of its pseudo-channel
-     - PC0 read stream: 12 commits, all between client bursts, 0 on a data window, 0.895% with turnarounds and commits (PC1 0.892%), lag from a round's last probe result to its commit at most 226 cycles
+     - PC0 read stream: 12 commits, all between client bursts, 0 on a data window, 0.896% with turnarounds and commits (PC1 0.893%), lag from a round's last probe result to its commit at most 227 cycles
      - ``make test-top`` (train_drift_collide)
    * - Drift under pure read, pure write and turning client streams on both pseudo-channels, 0.1 taps per us on every eye for 120 us
      - within two taps, zero errors, at most 1% of each pseudo-channel, probe interval at most 3,198 cycles, every commit outside the data windows
-     - read stream 0.919% and 0.881% (PC0, PC1), worst 1.58 taps, interval 2,886; turning stream 0.512% and 0.457%, worst 1.63 taps, interval 3,062; write stream 1.062% on both, missed (known issue), worst 1.62 taps, interval 3,067; 0 errors and 0 commits on a data window in all three
+     - seed 1, worst pseudo-channel: read stream 0.937%, worst 1.60 taps, interval 2,942; turning stream 0.549%, worst 1.67 taps, interval 3,073; write stream 0.934%, worst 1.61 taps, interval 3,042; 0 errors and 0 commits on a data window in all three. With the probe accesses of a round on one bank and the read-backs requested with the probe reads, the same runs on the design before gave 0.919%, 0.530% and 1.155% (write stream missed)
      - ``make test-top`` (train_drift_read_stream, train_drift_turn_stream, train_drift_write_stream)
+   * - Data cycles that a drift round takes from four ports reading 4 KB blocks as 64-byte reads through consecutive rows of one VBA each, two ports per pseudo-channel, eyes still
+     - at most 1% of each pseudo-channel at the reset DRIFT_PERIOD (28 data cycles a round), and within the charge of a round (27 at the reset timings)
+     - R beats of two pairs of 49,884-cycle windows with DRIFT_PERIOD 0 and 1,400, the difference over the rounds counted at the PHY. VBAs 2 and 5 on both pseudo-channels: 24.1 data cycles a round (0.860%), every probe write group in four consecutive cycles (70 and 68 groups on PC0 and PC1), and 26.3 (0.939%) on the design before, with the probe accesses of a round on one bank. Random VBAs, seed 2 (4 and 5 on PC0, 7 and 1 on PC1): 33.1 (1.183%), missed (known issue), 37.6 (1.341%) on the design before
+     - ``make test-top`` (train_drift_read_loss, train_drift_read_loss_random)
    * - Core reset in the middle of a drift round, then retraining and tracking
      - round abandoned with its results, no shadow committed by the tracker that the new rounds did not call for, checks as train_drift
-     - seeds 1 and 2 (resets 96 and 39 cycles after a PC0 probe burst, one in the update phase): 0 errors, every main-tap change after retraining as the rounds call for, worst 1.60 taps, 0.574% and 0.609%
+     - seeds 1 and 2 (resets 96 and 39 cycles after a PC0 probe burst, one in the update phase): 0 errors, every main-tap change after retraining as the rounds call for, worst 1.64 taps, 0.607% and 0.609%
      - ``make test-top`` (train_reset_mid_round, train_reset_drift)
    * - First drift rounds after DRIFT_PERIOD is written from 0 to 2,000 after training, no client traffic
      - PC0 first due in the cycle the tracker is enabled, PC1 half a period later
@@ -231,7 +235,7 @@ same results in short.
      - ``make test-top`` (train_drift_first)
    * - Drift at three times the required rate
      - no data errors
-     - 0 client data errors, worst 2.30 taps
+     - 0 client data errors, worst 2.22 taps
      - ``make test-top`` (train_drift_fast)
    * - Drift commits only in idle data cycles, one tap per round
      - proved
@@ -742,12 +746,15 @@ README lists each in one line.
    * - Row shares at 8/4/2/2 with random blocks, and with one RD_row per eight 8-beat reads (shares_8422_rows_random, shares_8422_mix_random)
      - missed after two attempts
      - Port 0 (weight 8) gets 0.450 and 0.262 against 0.500 (seeds 412 and 414). A monitor bound to the arbiters, the deficit unit, the row queues and the ports' return-space units for one run of each seed, not part of the repository's tests, gave the figures below over the test's window. With random blocks and IDs, port 0's RD_row head was held at the port in 47% of the cycles on PC0 and 46% on PC1 before the refill hold (36% and 35% by the per-ID admission order across pseudo-channels, 11% and 11% by the parked-row rule), and in 52% and 51% with the hold, and before the hold port 0 had no candidate at 818 of 1,456 row choices of PC0. The hold raised port 0 from 0.419 to 0.450. With one RD_row per eight 8-beat reads, port 0's column read heads were held at the port in 63% of the cycles on PC0 and 64% on PC1 (34% and 40% by the per-ID order, 11% and 10% for want of a return slot, 18% and 15% behind an unstarted RD_row of their ID), and its heads reached the arbiter in only 32% and 31% of the cycles, 11% and 10% of them held by the row path's ownership of their VBA. Ports 0 and 1 kept mean deficits of 909 and 900 against the cap of 1024, so admission, which is never idle, goes to whichever port shows a head and the weights hardly act. The hold does not change this input (0.278 before it). The second attempt, not in this release, let a RD_row be admitted ahead of older reads of its ID on the other pseudo-channel, parked until they are admitted and counted against both parked-row limits, with the Murphi admission model extended to it (a variant without the parking deadlocks as expected). Without the refill hold it gave 0.441/0.281/0.139/0.139 on seed 412 and 0.484/0.258/0.129/0.129 on seed 413 in a build of the ext group, and left seed 414 at 0.281. Port 0's row head was then held mostly because the port already had a parked row on that pseudo-channel. It was not taken because its top-level suite did not run and the full admission model did not finish within five minutes on the loaded machine. At the ports every port holds 34 reads and AR is refused in 97% to 99.6% of the cycles, and the waits to the first beat stand at 1 : 1.45 : 2.91 : 2.92 with random rows and within a factor of 1.22 of each other with the mixed input (section Port-level trace of the row-share inputs). The passing shares_8422_rows walks consecutive blocks over both pseudo-channels with eight IDs in turn
-   * - Drift tracking under a pure write stream (train_drift_write_stream)
+   * - Drift round under a column read stream on random VBAs (train_drift_read_loss_random)
      - failing test
-     - Tracking takes 1.062% of each pseudo-channel's data cycles with its turnarounds and commits (0.440% in bursts), against 1%. A round forces one write-to-read and one read-to-write turn (24 tCK) when its eight reads issue as one run, but the maintenance requester has weight 1, so its reads are admitted one per turn of the five requesters among the client writes, and the column scheduler issues them in more than one run in some rounds (32 tCK of turns per round on average). Handing over each streamed access in the grant cycle of the one before lowered the share from 1.100%. The other figures of the test pass (worst 1.62 taps, 0 errors, probe interval 3,067 cycles)
+     - With four ports reading 4 KB blocks as 64-byte reads, on VBAs 4 and 5 of PC0 and 7 and 1 of PC1 (seed 2), a round takes 33.1 data cycles (1.183% of DRIFT_PERIOD 2800) against 1% and its charge of 27. A client stream runs on VBA 7, whose two banks hold the maintenance row, and VBAs 4 and 5 use the bank groups of those banks. On PC1, whose client stream runs on VBA 7, 40 of 66 probe write groups do not issue in four consecutive cycles, against none on PC0. The excess over the charge has not been traced further. With VBAs 2 and 5 on both pseudo-channels a round takes 24.1 (train_drift_read_loss)
+   * - Bus turn a cycle beyond tRTW and tWTR
+     - limit
+     - A command trace of one PC0 round under the read stream of train_drift_read_loss (a scratch test, not part of the repository's tests) shows the first probe write one cycle after tRTW allows it and the next client read one cycle after tWTR allows it. The charge of a round counts the cycle for each of its two turns. The late cycle arises in the column scheduler or the timing tracker, which the change did not touch, and client turns were not traced
    * - Drift at three times the rate (train_drift_fast)
      - limit
-     - No data errors, but the taps trail the eye by up to 2.30 taps; the requirement's two taps are stated for one tap per 10 us
+     - No data errors, but the taps trail the eye by up to 2.22 taps; the requirement's two taps are stated for one tap per 10 us
    * - QoS service bound with a requester in debt
      - limit
      - The bound N + (4D + 1) x ceil(B / A) for a waiter that starts with debt B is derived for deficit caps below 64 and checked by a_served_in_bound in cou_qos. fv_qos_any now proves it from any reachable state by k-induction at a reduced size (7-bit deficits, 2-bit weights and quantum, deficit cap 1), with each step of its derivation asserted; fv_qos checks it to BMC 30 from reset at the same reduced widths. The assertion counts waits only with the age cap at 0, so the top-level share and latency tests (cap 1024) do not reach it; the qos_arb unit test service_debt does

@@ -162,6 +162,9 @@ Unit tests are named unit/test, and top-level tests by their name alone.
    DRIFT_PERIOD is set
    Training                         train_center, train_error,                (line and branch coverage)
                                     maint/train, maint/train_fail
+   Data cycles of a drift round     train_drift_read_loss,                    (checks of the test)
+   under a column read stream,      train_drift_read_loss_random,
+   probe banks of a round           maint/drift
    ================================ ========================================= ===================================
 
 Cover points

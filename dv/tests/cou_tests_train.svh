@@ -9,6 +9,7 @@
 `include "test_train_one_vba.svh"
 `include "test_train_token.svh"
 `include "test_train_drift_first.svh"
+`include "test_train_drift_loss.svh"
 
 task automatic run_test_train(cou_env env, string name, output bit found);
   found = 1;
@@ -33,6 +34,8 @@ task automatic run_test_train(cou_env env, string name, output bit found);
     "train_drift_turn_stream": test_train_drift_turn_stream(env);
     "train_token_drop":    test_train_token_drop(env);
     "train_drift_first":   test_train_drift_first(env);
+    "train_drift_read_loss": test_train_drift_read_loss(env);
+    "train_drift_read_loss_random": test_train_drift_read_loss_random(env);
 `endif
     default:               found = 0;
   endcase

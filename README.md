@@ -182,12 +182,13 @@ doc/results.rst.
 | APB read or write met by a core reset, i_pclk 7,013 ps and 10 ns | after the reset, or with OKAY within four i_pclk cycles of its start if the core had made the access | 25 of 124 inside the reset, at most 3.51 i_pclk cycles in, each OKAY with the access's response | `make test-top` (apb_core_reset_read, apb_core_reset_write) |
 | Core reset under row traffic, access in the first cycle after it | accepted and completed | all three accepted in the first cycle, data checked | `make test-top` (reset_mid_row_stream) |
 | Training, every bit centered | within one tap of the true center | worst 0.99 taps, 20 of 20 seeds | `make test-top` (train_center) |
-| Training time | at most 160,000 cycles (specification) | 139,633 cycles | `make test-top` (train_center) |
-| Drift tracking at one tap per 10 us | within two taps, 0 errors, at most 1% | worst 1.63 taps, 0 errors, 0.597% | `make test-top` (train_drift) |
-| Drift tracking of write eyes | within two taps, 0 errors, at most 1% | worst 1.60 taps, 0 errors, 0.641% | `make test-top` (train_drift_write) |
-| Drift update among read data on its byte | never on a data window | 0 of 12 commits on a data window, 0.895% | `make test-top` (train_drift_collide) |
-| Drift under read, turning and write streams | within two taps, 0 errors, at most 1% | 0.919%, 0.512% and 1.062%; write stream missed (known issue) | `make test-top` (train_drift_read_stream, train_drift_turn_stream, train_drift_write_stream) |
-| Drift after a core reset mid-round and retraining | as train_drift | 0 errors, worst 1.60 taps | `make test-top` (train_reset_mid_round, train_reset_drift) |
+| Training time | at most 160,000 cycles (specification) | 140,976 cycles | `make test-top` (train_center) |
+| Drift tracking at one tap per 10 us | within two taps, 0 errors, at most 1% | worst 1.65 taps, 0 errors, 0.544% | `make test-top` (train_drift) |
+| Drift tracking of write eyes | within two taps, 0 errors, at most 1% | worst 1.62 taps, 0 errors, 0.712% | `make test-top` (train_drift_write) |
+| Drift update among read data on its byte | never on a data window | 0 of 12 commits on a data window, 0.896% | `make test-top` (train_drift_collide) |
+| Drift under read, turning and write streams | within two taps, 0 errors, at most 1% | 0.937%, 0.549% and 0.934% | `make test-top` (train_drift_read_stream, train_drift_turn_stream, train_drift_write_stream) |
+| Data cycles of a drift round under a four-port column read stream | at most 1% at the reset DRIFT_PERIOD, within the charge of 27 | 24.1 (0.860%) on VBAs 2 and 5; 33.1 (1.183%) on random VBAs, missed (known issue) | `make test-top` (train_drift_read_loss, train_drift_read_loss_random) |
+| Drift after a core reset mid-round and retraining | as train_drift | 0 errors, worst 1.64 taps | `make test-top` (train_reset_mid_round, train_reset_drift) |
 | Top-level tests | all pass | 160 runs of 92 tests: 153 pass, 7 listed failures | `make test` |
 | Unit testbenches | all pass | 254 of 254 runs | `make test-unit` |
 | SymbiYosys proofs, six properties of the requirements | proved at small sizes | 16 of 16 proofs; depths in doc/formal.rst | `make formal` |
@@ -221,14 +222,15 @@ analysis of each.
 =======
 >>>>>>> vshare
 | row_overdue_claims | specification gap | a 64-byte read waits up to 1,201 cycles behind its own port's RD_row, which waits for a row entry and a refill; the specification's bound does not count such a row |
-| train_drift_write_stream | missed | 1.062% against 1%, because a round's reads are admitted one per turn among client writes |
+| train_drift_read_loss_random | missed | a drift round takes 33.1 data cycles (1.183%) against 1% and its charge of 27 with client streams on VBAs 4 and 5 of PC0 and 7 and 1 of PC1; on PC1 the client stream on VBA 7 splits 40 of 66 probe write groups |
+| Bus turn | limit | a turn issues one cycle after tRTW or tWTR allows it; the drift charge counts it |
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
 | Read behind two unstarted row reads of its port | specification gap | the specification's sum is 621 cycles |
 | Setup timing at 533 MHz | missed after seven whole-design runs | the port queue heads of one port reach the return-space flags of cou_axi_port_rsv in every port through the admission grant, 300.1 ps short on 1,852 endpoints; paths from i_rst_n miss before placement because the reset fans out unbuffered; the unit run of cou_axi_port did not finish its timing within 3,600 s on the loaded machine; best register to register -46.5 ps, on earlier RTL |
 | Hold at unit inputs | missed after two layouts of each unit | cou_apb_cdc and cou_rdpath stop in clock tree synthesis, because a minimum input delay of zero launches every input at the ideal clock edge while their registers see the clock through the tree |
 | Layout | partial | cou_refresh and cou_addr_map pass; cou_cmd_arb and cou_regs miss setup on paths from input to output in the RTL; the cou_timing run did not finish; cou_apb_cdc and cou_rdpath stop in clock tree synthesis on hold at their inputs |
 | Coverage gaps | unreachable cover points | PREA in phase 1 (named point and cross bin) and c_token_lost_reserve cannot occur by the specification's rules (dv/cov/gaps.txt) |
-| Drift at three times the rate | limit | taps trail by up to 2.30 taps, above the two taps stated for one tap per 10 us |
+| Drift at three times the rate | limit | taps trail by up to 2.22 taps, above the two taps stated for one tap per 10 us |
 | QoS service bound with debt | limit | proved only at reduced widths, and the top-level tests run with the age cap on |
 | make formal under load | limit | three proofs can pass the 720 s limit at a load above 40 |
 | Row exactly-once liveness | bounded proof | fv_row_gen_live is a BMC of depth 48 |
