@@ -7,7 +7,7 @@
 // =============================================================================
 // Data cycles charged to one round at the reset timings (interface
 // specification, Training and drift tracking, Bandwidth budget)
-localparam real    TRAIN_ROUND_CHARGE      = 25.0;
+localparam real    TRAIN_ROUND_CHARGE      = 27.0;
 
 // Both windows span the same number of refresh intervals, so refresh costs
 // them alike and cancels from the difference
