@@ -7,7 +7,7 @@
 // =============================================================================
 // Data cycles charged to one round at the reset timings (interface
 // specification, Training and drift tracking, Bandwidth budget)
-localparam real    TRAIN_ROUND_CHARGE      = 27.0;
+localparam real    BUDGET_ROUND_CHARGE      = 27.0;
 
 // Both windows span the same number of refresh intervals, so refresh costs
 // them alike and cancels from the difference
@@ -174,14 +174,14 @@ task automatic train_budget_run(cou_env env, string label, int vbas[4], int firs
     share     = per_round / real'(TRAIN_DRIFT_PERIOD);
     $display("%s PC%0d loss: %.1f data cycles per round over %.1f rounds, %.3f%% of the pseudo-channel's data cycles at DRIFT_PERIOD %0d (limit %.0f%%), charge %.0f data cycles",
              label, pc, per_round, rounds_total[pc], 100.0 * share, TRAIN_DRIFT_PERIOD, 100.0 * TRAIN_SHARE_MAX,
-             TRAIN_ROUND_CHARGE);
+             BUDGET_ROUND_CHARGE);
     if (share > TRAIN_SHARE_MAX) begin
       env.error($sformatf("%s PC%0d: tracking takes %.1f data cycles per round, %.3f%% of the pseudo-channel's data cycles at DRIFT_PERIOD %0d, above %.0f%%",
                           label, pc, per_round, 100.0 * share, TRAIN_DRIFT_PERIOD, 100.0 * TRAIN_SHARE_MAX));
     end
-    if (per_round > TRAIN_ROUND_CHARGE) begin
+    if (per_round > BUDGET_ROUND_CHARGE) begin
       env.error($sformatf("%s PC%0d: tracking takes %.1f data cycles per round, above the charge of %.0f", label,
-                          pc, per_round, TRAIN_ROUND_CHARGE));
+                          pc, per_round, BUDGET_ROUND_CHARGE));
     end
     lost_all   += off_total[pc] - on_total[pc];
     rounds_all += rounds_total[pc];
