@@ -346,10 +346,15 @@ starts and rows of one VBA are chosen by weight. Before those two rules the
 weight-8 port had no head in 43% of the cycles on PC0, its return buffer
 full of rows that waited behind lighter ports' rows on their VBA, and the
 shares came out near 0.25 each. With rows to random blocks and several IDs,
-and with rows mixed with 64-byte reads, the weight-8 port's heads are held
-at the port by the per-ID order across pseudo-channels, the parked-row rule
-and unstarted rows of their ID, and the shares miss (measured results,
-section Known issues).
+and with rows mixed with 64-byte reads, the shares miss (measured results,
+section Known issues). Reads of one ID are no longer held in AR order across
+the pseudo-channels, which took the largest hold off the weight-8 port's
+heads, but its return space then fills with data that waits in ID order
+for an older read of its ID on the other pseudo-channel. Its R channel
+idles while that read starts and returns, and a row read that waits for
+its choice pins the ring positions behind it, because slots return to the
+ring in ring order. The port is then limited by its own return space
+rather than by its weight.
 
 The testbench monitor cou_row_wait_mon (dv/tb) splits the row-stream misses
 by cause. With +ROW_WAIT_MON=<cycle> it puts every cycle from then on, for

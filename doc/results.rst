@@ -115,8 +115,8 @@ same results in short.
      - ``make test-top`` (rready_stall_rows)
    * - Weight rewrite of port 1 from 1 to 8 while it alternates RD_row and 64-byte reads on one AXI ID and ports 0, 2 and 3 stream RD_row, rows and reads of the ID queued at the APB write
      - no deadlock, R in ID order, data checked, shares move toward the new target shares (0.167/0.500/0.167/0.167, port 1 capped at the half that its R channel carries)
-     - every burst done with data checked (692 and 674 bursts of the ID over seeds 252 and 253); port 1 share 0.2492 to 0.2842 and 0.2523 to 0.2648 against a target share of 0.5000, summed distance of the four shares to the new target shares 0.502 to 0.432 and 0.495 to 0.470
-     - ``make test-top`` (weight_rewrite_rows_mixed_id)
+     - every burst done with data checked (850 and 832 bursts of the ID over seeds 252 and 253); port 1 share 0.2497 to 0.4160 and 0.2510 to 0.4011 against a target share of 0.5000, summed distance of the four shares to the new target shares 0.501 to 0.168 and 0.498 to 0.198
+     - ``make sim-top-row``, dv/run_tests.sh (weight_rewrite_rows_mixed_id)
    * - Shares at 8/4/2/2, every port keeping eight RD_row waiting on AR, each to a random pseudo-channel, VBA and row, IDs random in 0 to 3, one 100,000-cycle window after 5,000 cycles
      - each within 5% of its weight share
      - 0.4501/0.2751/0.1371/0.1377 at 1.896 R beats per cycle (seed 412); missed (known issue)
@@ -412,11 +412,16 @@ Share figures
 -------------
 
 The table below gives the figures of the runs of this release with the seeds
-of dv/tests/top_tests.txt (``make test-top`` in the CI run on commit
-337c815), and the figures they replace where the design changed them. A share is given to four places as the test prints it, and a
-relative error is worked from those printed shares. The extra seeds 1001 to
-1003 are not in the list and were run on the binaries of ``make sim-top``
-through dv/run_tests.sh. The traffic of shares_8422_rows and
+of dv/tests/top_tests.txt, and the figures they replace where the design
+changed them. Rows whose make target is ``make sim-top-ext`` or ``make
+sim-top-row`` were run through dv/run_tests.sh on the binaries of those
+targets, on the RTL in which reads of one ID are admitted in either order
+across the pseudo-channels. The other rows come from ``make test-top`` in
+the CI run on commit 337c815, and the same runs on the later RTL gave the
+same shares. A share is given to four places as the test prints it, and a
+relative error is worked from those printed shares. The extra seeds 1001 and
+1002 are not in the list and were run on the same binaries with the command
+line that dv/run_tests.sh gives a test. The traffic of shares_8422_rows and
 rready_stall_rows depends on no random number, so their seed changes only
 the random initial state, and seed 1001 of shares_8422_rows gives exactly
 the figures of seed 212.
@@ -431,8 +436,8 @@ the figures of seed 212.
      - Make target
    * - shares_8422, seed 1
      - each within 5% of its weight share
-     - window 0: 0.5005/0.2497/0.1248/0.1250 at 1.982 beats per cycle; port 0 0.4988 to 0.5005 over 11 windows, worst relative error 0.48%; 1.981 to 1.984 beats per cycle. Replaces window 0 0.4997/0.2502/0.1251/0.1250 and a worst error of 0.40%, before the refill hold after a row admission and the read data input register
-     - ``make test-top`` (shares_8422)
+     - window 0: 0.4990/0.2497/0.1261/0.1253 at 1.987 beats per cycle; port 0 0.4986 to 0.4994 over 11 windows, worst relative error 1.60% (port 2, 0.1270); 1.987 to 1.988 beats per cycle. Replaces window 0 0.5005/0.2497/0.1248/0.1250 and a worst error of 0.48%, before reads of one ID were admitted in either order across the pseudo-channels
+     - ``make sim-top-ext``, dv/run_tests.sh (shares_8422)
    * - shares_8422_rows, seed 212
      - each within 5% of its weight share
      - window 0: 0.4893/0.2557/0.1274/0.1276 at 1.994 beats per cycle; port 0 0.4857 to 0.4893 over 11 windows, worst relative error 3.04%; 1.994 to 1.997 beats per cycle. Replaces window 0 0.4880/0.2563/0.1279/0.1278, port 0 0.4862 to 0.4913 and 3.12%
@@ -451,24 +456,24 @@ the figures of seed 212.
      - ``make test-top`` (weight_rewrite_rows)
    * - weight_rewrite_rows_mixed_id, seeds 252 and 253
      - the share of port 1 rises and the summed distance falls
-     - port 1 0.2500 to 0.3171 and 0.2511 to 0.3144 against 0.500, at 1.945 and 1.958 beats per cycle. Replaces 0.2492 to 0.2842 and 0.2523 to 0.2648
-     - ``make test-top`` (weight_rewrite_rows_mixed_id)
+     - port 1 0.2497 to 0.4160 and 0.2510 to 0.4011 against 0.500, at 1.943 and 1.937 beats per cycle. Replaces 0.2500 to 0.3171 and 0.2511 to 0.3144, with reads of one ID admitted in AR order across both pseudo-channels
+     - ``make sim-top-row``, dv/run_tests.sh (weight_rewrite_rows_mixed_id)
    * - shares_8422_rows_random, seed 412
      - each within 5% of its weight share
-     - 0.4501/0.2751/0.1371/0.1377 at 1.896 beats per cycle; missed (known issue). Replaces 0.4193/0.2894/0.1458/0.1455 at 1.883; before the refill hold, seeds 1001 to 1003 gave port 0 0.4192, 0.4192 and 0.4210 (not run again)
-     - ``make test-top`` (shares_8422_rows_random)
+     - 0.4535/0.2742/0.1360/0.1362 at 1.929 beats per cycle; missed (known issue). Replaces 0.4501/0.2751/0.1371/0.1377 at 1.896, with reads of one ID admitted in AR order across both pseudo-channels. Seeds 1001 and 1002, run on the same binary and on one of the RTL before the change (62a733a), gave port 0 0.4421 and 0.4472 at 1.934 and 1.903 beats per cycle, against 0.4527 and 0.4482 at 1.883 and 1.921 before
+     - ``make sim-top-ext``, dv/run_tests.sh (shares_8422_rows_random)
    * - shares_8422_rows_one_id, seed 413
      - each within 5% of its weight share
-     - 0.4924/0.2541/0.1264/0.1271 at 1.995 beats per cycle, worst relative error 1.7% (port 1); passes. Replaces 0.3331/0.3334/0.1668/0.1668, missed, before the refill hold after a row admission
-     - ``make test-top`` (shares_8422_rows_one_id)
+     - 0.4852/0.2568/0.1288/0.1292 at 1.997 beats per cycle, worst relative error 3.4% (port 3); passes. Replaces 0.4924/0.2541/0.1264/0.1271 and 1.7%, with reads of one ID admitted in AR order across both pseudo-channels, which in this input alternate between them
+     - ``make sim-top-ext``, dv/run_tests.sh (shares_8422_rows_one_id)
    * - shares_8422_mix_random, seed 414
      - each within 5% of its weight share
-     - 0.2622/0.2568/0.2468/0.2342 at 1.780 beats per cycle; missed (known issue). Replaces 0.2780/0.2614/0.2322/0.2284 at 1.762; before the refill hold, seeds 1001 to 1003 gave port 0 0.2705, 0.2598 and 0.2730 (not run again)
-     - ``make test-top`` (shares_8422_mix_random)
+     - 0.2725/0.2589/0.2363/0.2322 at 1.827 beats per cycle; missed (known issue). Replaces 0.2622/0.2568/0.2468/0.2342 at 1.780, with reads of one ID admitted in AR order across both pseudo-channels. Seeds 1001 and 1002, run as for shares_8422_rows_random, gave port 0 0.2732 and 0.2820 at 1.816 and 1.837 beats per cycle, against 0.2679 and 0.2724 at 1.773 and 1.767 before
+     - ``make sim-top-ext``, dv/run_tests.sh (shares_8422_mix_random)
    * - weight_lower_rows, seeds 409 to 411
      - the share of port 1 falls toward its new target share
-     - 8 to 3: 0.4261 to 0.3388 (target shares 0.5000 and 0.3333) at 1.838 and 1.904 beats per cycle; 8 to 2: 0.4349 to 0.2606 (0.5000 and 0.2500); 1 to 0: 0.1439 to 0.0821 (0.1429 and 0). Replaces 0.4059 to 0.3505, 0.4029 to 0.2687 and 0.1447 to 0.0828
-     - ``make test-top`` (weight_lower_rows)
+     - 8 to 3: 0.4198 to 0.3491 (target shares 0.5000 and 0.3333) at 1.929 and 1.870 beats per cycle; 8 to 2: 0.4209 to 0.2619 (0.5000 and 0.2500); 1 to 0: 0.1452 to 0.0675 (0.1429 and 0). Replaces 0.4261 to 0.3388, 0.4349 to 0.2606 and 0.1439 to 0.0821, with reads of one ID admitted in AR order across both pseudo-channels
+     - ``make sim-top-ext``, dv/run_tests.sh (weight_lower_rows)
 
 How a share is counted
 ----------------------
@@ -740,8 +745,8 @@ README lists each in one line.
      - failing test, missed after four attempts
      - With half of the bursts RD_row and the rest 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.444 to 0.448 of the R beats over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.276 to 0.279, 0.138 to 0.139 and 0.137 to 0.139, at 1.935 to 1.948 beats per cycle (``make test-top``). A build with the refill hold after a row admission set to 0 cycles gave port 0 0.437 to 0.445 on the same seed, and while a row read started at its choice port 0 got 0.437 to 0.441. The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.489). At the ports (section Port-level trace of the row-share inputs) every port holds 32 reads outstanding for the whole window and AR is never refused, and the waits from the AR handshake to the first beat of a row read stand at 1 : 1.69 : 3.34 : 3.48 against 1 : 1.93 : 3.87 : 3.87 in the row-only case. Inside the design port 0's column read heads are held at the port about 65% of the cycles and its row heads 11%, by the parked-row rule (a monitor bound to the ports for one run, not part of the repository's tests)
    * - Row shares at 8/4/2/2 with random blocks, and with one RD_row per eight 8-beat reads (shares_8422_rows_random, shares_8422_mix_random)
-     - missed after two attempts
-     - Port 0 (weight 8) gets 0.450 and 0.262 against 0.500 (seeds 412 and 414). A monitor bound to the arbiters, the deficit unit, the row queues and the ports' return-space units for one run of each seed, not part of the repository's tests, gave the figures below over the test's window. With random blocks and IDs, port 0's RD_row head was held at the port in 47% of the cycles on PC0 and 46% on PC1 before the refill hold (36% and 35% by the per-ID admission order across pseudo-channels, 11% and 11% by the parked-row rule), and in 52% and 51% with the hold, and before the hold port 0 had no candidate at 818 of 1,456 row choices of PC0. The hold raised port 0 from 0.419 to 0.450. With one RD_row per eight 8-beat reads, port 0's column read heads were held at the port in 63% of the cycles on PC0 and 64% on PC1 (34% and 40% by the per-ID order, 11% and 10% for want of a return slot, 18% and 15% behind an unstarted RD_row of their ID), and its heads reached the arbiter in only 32% and 31% of the cycles, 11% and 10% of them held by the row path's ownership of their VBA. Ports 0 and 1 kept mean deficits of 909 and 900 against the cap of 1024, so admission, which is never idle, goes to whichever port shows a head and the weights hardly act. The hold does not change this input (0.278 before it). The second attempt, not in this release, let a RD_row be admitted ahead of older reads of its ID on the other pseudo-channel, parked until they are admitted and counted against both parked-row limits, with the Murphi admission model extended to it (a variant without the parking deadlocks as expected). Without the refill hold it gave 0.441/0.281/0.139/0.139 on seed 412 and 0.484/0.258/0.129/0.129 on seed 413 in a build of the ext group, and left seed 414 at 0.281. Port 0's row head was then held mostly because the port already had a parked row on that pseudo-channel. It was not taken because its top-level suite did not run and the full admission model did not finish within five minutes on the loaded machine. At the ports every port holds 34 reads and AR is refused in 97% to 99.6% of the cycles, and the waits to the first beat stand at 1 : 1.45 : 2.91 : 2.92 with random rows and within a factor of 1.22 of each other with the mixed input (section Port-level trace of the row-share inputs). The passing shares_8422_rows walks consecutive blocks over both pseudo-channels with eight IDs in turn
+     - missed after three attempts
+     - Port 0 (weight 8) gets 0.4535 and 0.2725 against 0.500 (seeds 412 and 414, section Share figures). Reads of one ID on different pseudo-channels are now admitted in either order, which the admission model checks free of deadlock. Before that change a probe bound to the ports for one run of the test's window, not part of the repository's tests, found port 0's RD_row head held for an older read of its ID on the other pseudo-channel in 39% of the cycles on PC0 and 32% on PC1 (seed 412), and its column read heads in 39% and 34% (seed 414). In an experimental build of the change without the promotion fix below, the same probe found that hold gone, and port 0's R channel idle in 12.5% of the cycles with seed 412 and 49% with seed 414, nearly all of them with data in the return buffer that waits in ID order behind an older read of its ID whose data has not returned (10.8% and 34.9%). Port 0's row head then waited for return space in 31% of the cycles, and its column heads found no free slot in 34% to 40%. Port 0 is therefore limited by its own return space, not by its weight: data that waits in ID order holds slots, and a row read that waits for its choice holds 64 ring positions, while slots return to the ring in ring order only. On the extra seeds the change is not a steady gain for the row input: port 0 got 0.4421 and 0.4472 on seeds 1001 and 1002 against 0.4527 and 0.4482 before it, and 0.2732 and 0.2820 against 0.2679 and 0.2724 with the mixed input. The data rate of the mixed input rose in every run, and that of the row input in two of three (section Share figures). Three further changes were tried in experimental builds of the ext group and not taken: starting an R burst of column reads only once all its data is back, letting a column read reserve ahead of an unstarted row of its own ID, and preferring the burst at the head of the return ring on R gave 0.2683 to 0.2940 with seed 414 and 0.4488 with seed 412. A hold of the row choice for a heavier port that waits only for return space stopped on the row generator's progress assertion a_pick_live and was not measured. The earlier attempts were a refill hold after a row admission (0.419 to 0.450 with seed 412, kept) and a RD_row admitted ahead of older reads of its ID and parked until they were admitted (0.441 without the hold, not kept)
    * - Drift tracking under a pure write stream (train_drift_write_stream)
      - failing test
      - Tracking takes 1.062% of each pseudo-channel's data cycles with its turnarounds and commits (0.440% in bursts), against 1%. A round forces one write-to-read and one read-to-write turn (24 tCK) when its eight reads issue as one run, but the maintenance requester has weight 1, so its reads are admitted one per turn of the five requesters among the client writes, and the column scheduler issues them in more than one run in some rounds (32 tCK of turns per round on average). Handing over each streamed access in the grant cycle of the one before lowered the share from 1.100%. The other figures of the test pass (worst 1.62 taps, 0 errors, probe interval 3,067 cycles)
@@ -771,7 +776,7 @@ README lists each in one line.
      - A background column head that waited on the row path's ownership of its VBA still counts as pending column work of that VBA once the ownership ends, until it is admitted, and it is admitted only while no weighted head is eligible. With the age cap at 0 and weighted heads that stay eligible (column streams of other ports, say), the rows of weighted ports on that VBA are therefore not chosen for as long as the background head waits. Nothing waits for a row of that VBA, so admission goes on, but those rows wait behind a request of weight 0. At a nonzero age cap the head is admitted by age. Found by review of the rule; no test measures it
    * - One-ID stream in weight_rewrite_rows_mixed_id
      - weakness
-     - The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.249 to 0.284 (0.252 to 0.265) against a target share of 0.500 (seeds 252 and 253). The test asserts that the shares move toward the new target shares, not that they reach them
+     - The port that alternates RD_row and 64-byte reads on one ID keeps eight bursts in flight, so after its weight rises from 1 to 8 its share goes only from 0.250 to 0.416 (0.251 to 0.401) against a target share of 0.500 (seeds 252 and 253). The test asserts that the shares move toward the new target shares, not that they reach them
    * - Returned row choice
      - weakness
      - A choice returned to the queue before its ACT A (refresh closing the VBA, or a column request admitted in the cycle of the choice) has already been charged against its requester's round credit, and is charged again when it is chosen again. It also gave up the aged-row token when it was first chosen and must win it back. Found by review of the row queue; not measured
