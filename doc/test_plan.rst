@@ -66,6 +66,8 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     shares_8422_rows_random,
                                     shares_8422_rows_one_id,
                                     shares_8422_mix_random,
+                                    shares_8422_rows_spread,
+                                    shares_8422_mix_spread,
                                     qos_arb/channel_shares,
                                     qos_arb/reserve, qos_arb/age_charge,
                                     qos_arb/reserve_lone,
@@ -122,6 +124,8 @@ Unit tests are named unit/test, and top-level tests by their name alone.
    Row start and 64-byte read       every top-level test (cou_bound_mon),     (checks of cou_bound_mon)
    bounds                           row_one_vba_stream, row_then_col_read,
                                     rready_stall_others
+   Lone 64-byte read on an idle     lone_read_latency                         (checks of the test)
+   controller
    ECC outcomes                     ecc_inject, poison,                       c_ecc_clean, c_ecc_corrected,
                                     partial_write_ecc_off,                    c_ecc_uncorrected,
                                     datapath/ecc_errors,                      c_ecc_uncorrected_r_slverr,
@@ -131,6 +135,8 @@ Unit tests are named unit/test, and top-level tests by their name alone.
    Read release and gate error      datapath/release_edge,                    (checks of the test)
    times at c + RD_LAT and          datapath/gate_edge, datapath/gate
    c + RD_LAT + 8
+   Lone 64-byte read latency on an  read_latency_idle                         (checks of the test)
+   idle controller
    PHY commands in both phases      every top-level test, row_odd_ccds,       c_phy_<kind>_phase0 and
                                     timing/arb_random                         c_phy_<kind>_phase1 for ACT,
                                                                               PRE, PREA, RD, RDA, WR, WRA,
@@ -142,6 +148,8 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                                                               c_drift_update_write_main
    Drift rounds after DRIFT_PERIOD  maint/drift_start                         (checks of the test)
    is written from 0
+   Drift round cost under column    train_budget_column_stream,               (checks of the test)
+   read streams                     train_budget_column_random
    Timing writes under traffic      timing/rand_live_write                    (assertions of cou_timing_bus
                                                                               and cou_timing_bank)
    Reset under traffic, retraining  core_reset_traffic, reset_recovery,       c_reset_under_traffic,
@@ -432,7 +440,7 @@ of the sweep on the row's pseudo-channel.
 
 A 64-byte read is a read burst of one 64-byte piece. It is timed from the
 first cycle of its ARVALID to its first R beat and checked against 600
-cycles, and the count above the specification's 508 is reported. A read is
+cycles, and the count above the specification's 507 is reported. A read is
 left out, under the first rule that applies, when in some cycle of its wait
 its pseudo-channel was in the recovery after a core reset, RREADY of its
 port was low, another port had a burst outstanding to its
@@ -523,3 +531,23 @@ worst was 61 cycles over 24 writes under a read flood (full_queues) and 38
 cycles over 11,595 writes behind write streams (read_behind_write_stream),
 against the bound of 235 cycles at the reset values (``make test-top``).
 
+Drift round cost
+================
+
+train_budget_column_stream and train_budget_column_random measure the cost
+of a drift round from the bandwidth that client reads lose to it. After
+training on eyes that hold still, each port reads whole 4 KB blocks without
+the row hint through consecutive rows of one VBA, with four bursts waiting
+on AR and RREADY high. Ports 0 and 2 use PC0 and ports 1 and 3 use PC1. The
+stream test uses VBAs 2 and 5 on each pseudo-channel from row 1000, and the
+random test two different VBAs on each pseudo-channel and a first row drawn
+from the seed.
+
+The R beats of a window with DRIFT_PERIOD 0 are compared with those of a
+window with DRIFT_PERIOD 1400. Each window is twelve refresh intervals
+(12 x T_REFIPB cycles) long, so both hold the same refresh work. An R beat
+is one data cycle of its pseudo-channel, and the difference divided by the
+rounds seen on the PHY in the second window (twelve tracking bursts each)
+is the loss per round. A test fails when that loss is above the charge of a
+round in the interface specification (section Bandwidth budget) or above 1%
+of the 2800 data cycles of the reset DRIFT_PERIOD.

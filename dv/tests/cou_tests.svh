@@ -14,6 +14,7 @@
 `include "test_ecc.svh"
 `include "test_withheld.svh"
 `include "cou_tests_ext.svh"
+`include "test_lone_read.svh"
 
 task automatic run_test(cou_env env, string name);
   bit found;
@@ -31,10 +32,12 @@ task automatic run_test(cou_env env, string name);
     "apb_reset_traffic":     test_apb_reset_traffic(env);
     "regs_reset_values":     test_regs_reset_values(env);
     "write_then_read":       test_write_then_read(env);
+    "read_latency_idle":     test_read_latency_idle(env);
     "partial_write_ecc_off": test_partial_write_ecc_off(env);
     "ecc_inject":            test_ecc_inject(env);
     "poison":                test_poison(env);
     "withheld_w":            test_withheld_w(env);
+    "lone_read_latency":     test_lone_read_latency(env);
 `endif
     default: begin
       run_test_ext(env, name, found);
