@@ -523,7 +523,7 @@ token goes to the earliest aged row after training.
        random blocks with IDs 0 to 3 at          pseudo-channels are admitted in   fv_axi_rd_order (make formal),
        8/4/2/2. Port 0's read head               either order, and the R order     admission model (make model),
        waits for an older read of its            alone keeps AXI order. Port 0     shares_8422_rows_random and
-       ID on the other pseudo-channel            still gets 0.454, and 0.273 with  shares_8422_mix_random (top level,
+       ID on the other pseudo-channel            still gets 0.446, and 0.277 with  shares_8422_mix_random (top level,
        in 32% to 39% of the cycles, so           one row per eight 8-beat reads,   listed)
        the two queues of a port move in          because its return space fills
        step.                                     with data that waits in ID order

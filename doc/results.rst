@@ -468,7 +468,7 @@ the figures of seed 212.
      - ``make sim-top-row``, dv/run_tests.sh (weight_rewrite_rows_mixed_id)
    * - shares_8422_rows_random, seed 412
      - each within 5% of its weight share
-     - 0.4535/0.2742/0.1360/0.1362 at 1.929 beats per cycle; missed (known issue). Replaces 0.4501/0.2751/0.1371/0.1377 at 1.896, with reads of one ID admitted in AR order across both pseudo-channels. Seeds 1001 and 1002, run on the same binary and on one of the RTL before the change (62a733a), gave port 0 0.4421 and 0.4472 at 1.934 and 1.903 beats per cycle, against 0.4527 and 0.4482 at 1.883 and 1.921 before
+     - 0.4535/0.2742/0.1360/0.1362 at 1.929 beats per cycle; missed (known issue). Replaces 0.4501/0.2751/0.1371/0.1377 at 1.896, with reads of one ID admitted in AR order across both pseudo-channels. Seeds 1001 and 1002, run on the same binary and on one of the RTL before the change (62a733a), gave port 0 0.4421 and 0.4472 at 1.934 and 1.903 beats per cycle, against 0.4527 and 0.4482 at 1.883 and 1.921 before. After the merge of the read release decided at the port (commit 26e08e3) seed 412 gave 0.4462/0.2764/0.1369/0.1404 at 1.914 beats per cycle, and the RTL before the change was not run again on that merge
      - ``make sim-top-ext``, dv/run_tests.sh (shares_8422_rows_random)
    * - shares_8422_rows_one_id, seed 413
      - each within 5% of its weight share
@@ -476,8 +476,16 @@ the figures of seed 212.
      - ``make sim-top-ext``, dv/run_tests.sh (shares_8422_rows_one_id)
    * - shares_8422_mix_random, seed 414
      - each within 5% of its weight share
-     - 0.2725/0.2589/0.2363/0.2322 at 1.827 beats per cycle; missed (known issue). Replaces 0.2622/0.2568/0.2468/0.2342 at 1.780, with reads of one ID admitted in AR order across both pseudo-channels. Seeds 1001 and 1002, run as for shares_8422_rows_random, gave port 0 0.2732 and 0.2820 at 1.816 and 1.837 beats per cycle, against 0.2679 and 0.2724 at 1.773 and 1.767 before
+     - 0.2725/0.2589/0.2363/0.2322 at 1.827 beats per cycle; missed (known issue). Replaces 0.2622/0.2568/0.2468/0.2342 at 1.780, with reads of one ID admitted in AR order across both pseudo-channels. Seeds 1001 and 1002, run as for shares_8422_rows_random, gave port 0 0.2732 and 0.2820 at 1.816 and 1.837 beats per cycle, against 0.2679 and 0.2724 at 1.773 and 1.767 before. After the merge of commit 26e08e3 seed 414 gave 0.2767/0.2654/0.2285/0.2294 at 1.858 beats per cycle
      - ``make sim-top-ext``, dv/run_tests.sh (shares_8422_mix_random)
+   * - shares_8422_rows_spread, seed 416
+     - each within 5% of its weight share
+     - 0.4508/0.2744/0.1371/0.1378 at 1.909 beats per cycle on the RTL of commit 26e08e3; missed (known issue). The known failures list of the RTL before reads of one ID were admitted in either order gives 0.4453/0.2771/0.1386/0.1390 at 1.888, not run again here
+     - ``make sim-top-ext``, dv/run_tests.sh (shares_8422_rows_spread)
+   * - shares_8422_mix_spread, seed 417
+     - each within 5% of its weight share
+     - 0.2870/0.2563/0.2309/0.2257 at 1.827 beats per cycle on the RTL of commit 26e08e3; missed (known issue). The known failures list of the RTL before the change gives 0.2742/0.2573/0.2342/0.2344 at 1.749, not run again here
+     - ``make sim-top-ext``, dv/run_tests.sh (shares_8422_mix_spread)
    * - weight_lower_rows, seeds 409 to 411
      - the share of port 1 falls toward its new target share
      - 8 to 3: 0.4198 to 0.3491 (target shares 0.5000 and 0.3333) at 1.929 and 1.870 beats per cycle; 8 to 2: 0.4209 to 0.2619 (0.5000 and 0.2500); 1 to 0: 0.1452 to 0.0675 (0.1429 and 0). Replaces 0.4261 to 0.3388, 0.4349 to 0.2606 and 0.1439 to 0.0821, with reads of one ID admitted in AR order across both pseudo-channels
@@ -752,9 +760,9 @@ README lists each in one line.
    * - Mixed row and column shares at 8/4/2/2 (shares_8422_mix)
      - failing test, missed after four attempts
      - With half of the bursts RD_row and the rest 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.444 to 0.448 of the R beats over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.276 to 0.279, 0.138 to 0.139 and 0.137 to 0.139, at 1.935 to 1.948 beats per cycle (``make test-top``). A build with the refill hold after a row admission set to 0 cycles gave port 0 0.437 to 0.445 on the same seed, and while a row read started at its choice port 0 got 0.437 to 0.441. The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.489). At the ports (section Port-level trace of the row-share inputs) every port holds 32 reads outstanding for the whole window and AR is never refused, and the waits from the AR handshake to the first beat of a row read stand at 1 : 1.69 : 3.34 : 3.48 against 1 : 1.93 : 3.87 : 3.87 in the row-only case. Inside the design port 0's column read heads are held at the port about 65% of the cycles and its row heads 11%, by the parked-row rule (a monitor bound to the ports for one run, not part of the repository's tests)
-   * - Row shares at 8/4/2/2 with random blocks, and with one RD_row per eight 8-beat reads (shares_8422_rows_random, shares_8422_mix_random)
+   * - Row shares at 8/4/2/2 with random blocks, and with one RD_row per eight 8-beat reads (shares_8422_rows_random, shares_8422_mix_random, shares_8422_rows_spread, shares_8422_mix_spread)
      - missed after three attempts
-     - Port 0 (weight 8) gets 0.4535 and 0.2725 against 0.500 (seeds 412 and 414, section Share figures). Reads of one ID on different pseudo-channels are now admitted in either order, which the admission model checks free of deadlock. Before that change a probe bound to the ports for one run of the test's window, not part of the repository's tests, found port 0's RD_row head held for an older read of its ID on the other pseudo-channel in 39% of the cycles on PC0 and 32% on PC1 (seed 412), and its column read heads in 39% and 34% (seed 414). In an experimental build of the change without the promotion fix below, the same probe found that hold gone, and port 0's R channel idle in 12.5% of the cycles with seed 412 and 49% with seed 414, nearly all of them with data in the return buffer that waits in ID order behind an older read of its ID whose data has not returned (10.8% and 34.9%). Port 0's row head then waited for return space in 31% of the cycles, and its column heads found no free slot in 34% to 40%. Port 0 is therefore limited by its own return space, not by its weight: data that waits in ID order holds slots, and a row read that waits for its choice holds 64 ring positions, while slots return to the ring in ring order only. On the extra seeds the change is not a steady gain for the row input: port 0 got 0.4421 and 0.4472 on seeds 1001 and 1002 against 0.4527 and 0.4482 before it, and 0.2732 and 0.2820 against 0.2679 and 0.2724 with the mixed input. The data rate of the mixed input rose in every run, and that of the row input in two of three (section Share figures). Three further changes were tried in experimental builds of the ext group and not taken: starting an R burst of column reads only once all its data is back, letting a column read reserve ahead of an unstarted row of its own ID, and preferring the burst at the head of the return ring on R gave 0.2683 to 0.2940 with seed 414 and 0.4488 with seed 412. A hold of the row choice for a heavier port that waits only for return space stopped on the row generator's progress assertion a_pick_live and was not measured. The earlier attempts were a refill hold after a row admission (0.419 to 0.450 with seed 412, kept) and a RD_row admitted ahead of older reads of its ID and parked until they were admitted (0.441 without the hold, not kept)
+     - Port 0 (weight 8) gets 0.4462 and 0.2767 against 0.500 (seeds 412 and 414), and 0.4508 and 0.2870 over the whole row space (seeds 416 and 417), on the RTL of commit 26e08e3 (section Share figures). Reads of one ID on different pseudo-channels are now admitted in either order, which the admission model checks free of deadlock. Before that change a probe bound to the ports for one run of the test's window, not part of the repository's tests, found port 0's RD_row head held for an older read of its ID on the other pseudo-channel in 39% of the cycles on PC0 and 32% on PC1 (seed 412), and its column read heads in 39% and 34% (seed 414). In an experimental build of the change without the promotion fix below, the same probe found that hold gone, and port 0's R channel idle in 12.5% of the cycles with seed 412 and 49% with seed 414, nearly all of them with data in the return buffer that waits in ID order behind an older read of its ID whose data has not returned (10.8% and 34.9%). Port 0's row head then waited for return space in 31% of the cycles, and its column heads found no free slot in 34% to 40%. Port 0 is therefore limited by its own return space, not by its weight: data that waits in ID order holds slots, and a row read that waits for its choice holds 64 ring positions, while slots return to the ring in ring order only. On the extra seeds the change is not a steady gain for the row input: port 0 got 0.4421 and 0.4472 on seeds 1001 and 1002 against 0.4527 and 0.4482 before it, and 0.2732 and 0.2820 against 0.2679 and 0.2724 with the mixed input. The data rate of the mixed input rose in every run, and that of the row input in two of three (section Share figures). Three further changes were tried in experimental builds of the ext group and not taken: starting an R burst of column reads only once all its data is back, letting a column read reserve ahead of an unstarted row of its own ID, and preferring the burst at the head of the return ring on R gave 0.2683 to 0.2940 with seed 414 and 0.4488 with seed 412. A hold of the row choice for a heavier port that waits only for return space stopped on the row generator's progress assertion a_pick_live and was not measured. The earlier attempts were a refill hold after a row admission (0.419 to 0.450 with seed 412, kept) and a RD_row admitted ahead of older reads of its ID and parked until they were admitted (0.441 without the hold, not kept)
    * - Drift tracking under a pure write stream (train_drift_write_stream)
      - failing test
      - Tracking takes 1.062% of each pseudo-channel's data cycles with its turnarounds and commits (0.440% in bursts), against 1%. A round forces one write-to-read and one read-to-write turn (24 tCK) when its eight reads issue as one run, but the maintenance requester has weight 1, so its reads are admitted one per turn of the five requesters among the client writes, and the column scheduler issues them in more than one run in some rounds (32 tCK of turns per round on average). Handing over each streamed access in the grant cycle of the one before lowered the share from 1.100%. The other figures of the test pass (worst 1.62 taps, 0 errors, probe interval 3,067 cycles)

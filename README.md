@@ -157,9 +157,11 @@ doc/results.rst.
 | Shares at 8/4/2/2, half of the bursts RD_row and the rest 8-beat column reads | within 5% of weight share | port 0 0.444 to 0.448, missed (known issue) | `make test-top` (shares_8422_mix) |
 | Shares at 8/4/2 while port 3 stalls RREADY | within 5% of the capped target shares 0.500/0.333/0.167 | worst relative error 0.33% over 6 windows | `make test-top` (rready_stall_rows) |
 | Weight rewrite with requests queued | share follows the new weight | 0.248 before, 0.497 after | `make test-top` (weight_rewrite_rows) |
-| Shares at 8/4/2/2, RD_row to random blocks, IDs 0 to 3 | within 5% of weight share | 0.454/0.274/0.136/0.136, missed (known issue) | `make sim-top-ext` (shares_8422_rows_random) |
+| Shares at 8/4/2/2, RD_row to random blocks, IDs 0 to 3 | within 5% of weight share | 0.446/0.276/0.137/0.140, missed (known issue) | `make sim-top-ext` (shares_8422_rows_random) |
 | Shares at 8/4/2/2, RD_row with one ID per port | within 5% of weight share | 0.485/0.257/0.129/0.129 | `make sim-top-ext` (shares_8422_rows_one_id) |
-| Shares at 8/4/2/2, one RD_row per eight 8-beat reads to random blocks | within 5% of weight share | 0.273/0.259/0.236/0.232, missed (known issue) | `make sim-top-ext` (shares_8422_mix_random) |
+| Shares at 8/4/2/2, one RD_row per eight 8-beat reads to random blocks | within 5% of weight share | 0.277/0.265/0.229/0.229, missed (known issue) | `make sim-top-ext` (shares_8422_mix_random) |
+| Shares at 8/4/2/2, RD_row over the whole row space, IDs 0 to 3 | within 5% of weight share | 0.451/0.274/0.137/0.138, missed (known issue) | `make sim-top-ext` (shares_8422_rows_spread) |
+| Shares at 8/4/2/2, one RD_row per eight 8-beat reads over the whole row space | within 5% of weight share | 0.287/0.256/0.231/0.226, missed (known issue) | `make sim-top-ext` (shares_8422_mix_spread) |
 | Weight lowered with rows queued, 8 to 3, 8 to 2 and 1 to 0 | share falls toward the new target, assertions on | 0.420 to 0.349 (target 0.333), 0.421 to 0.262 (0.250), 0.145 to 0.068 (0) | `make sim-top-ext` (weight_lower_rows) |
 | 64-byte read after the B of a write to its block, row load | at most 600 cycles | worst 164 cycles | `make test-top` (write_read_load) |
 | 64-byte reads behind three write streams | at most 600 cycles | worst 325 cycles | `make test-top` (read_behind_write_stream) |
@@ -215,7 +217,7 @@ analysis of each.
 | Item | Kind | Reason |
 |---|---|---|
 | shares_8422_mix | missed after four attempts | port 0 gets 0.444 to 0.448 against 0.475 with half of the bursts RD_row and the rest 8-beat column reads; its 64-byte read heads are held at the port about 65% of the cycles |
-| shares_8422_rows_random, shares_8422_mix_random | missed after three attempts, cause traced | RD_row to random blocks give 0.454/0.274/0.136/0.136 and one RD_row per eight 8-beat reads 0.273/0.259/0.236/0.232 against 0.500/0.250/0.125/0.125 (seeds 412 and 414); with reads of one ID admitted in either order across the pseudo-channels, port 0 is limited by its own return space, which fills with data held in ID order behind an older read of its ID on the other pseudo-channel |
+| shares_8422_rows_random, shares_8422_mix_random | missed after three attempts, cause traced | RD_row to random blocks give 0.446/0.276/0.137/0.140 and one RD_row per eight 8-beat reads 0.277/0.265/0.229/0.229 against 0.500/0.250/0.125/0.125 (seeds 412 and 414), and 0.451 and 0.287 for port 0 over the whole row space (shares_8422_rows_spread, shares_8422_mix_spread); with reads of one ID admitted in either order across the pseudo-channels, port 0 is limited by its own return space, which fills with data held in ID order behind an older read of its ID on the other pseudo-channel |
 | row_overdue_claims | specification gap | a 64-byte read waits up to 1,201 cycles behind its own port's RD_row, which waits for a row entry and a refill; the specification's bound does not count such a row |
 | train_drift_write_stream | missed | 1.062% against 1%, because a round's reads are admitted one per turn among client writes |
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
