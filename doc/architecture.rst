@@ -112,10 +112,10 @@ most two of the four RD_row entries hold parked rows. A column read at either
 queue head whose ID has an older RD_row that has not started raises the port's
 promote flag on the pseudo-channel of the oldest such row, and the row
 generator then promotes the port's oldest unstarted RD_row there, which takes
-the rows ahead of it along. A read head of either kind is held while an older
-burst of its ID still has a piece to admit on either pseudo-channel. A held
-head is offered to the arbiter with its valid low, so it does not keep its
-turn.
+the rows ahead of it along. A read head is never held for a read of its ID
+on the other pseudo-channel, because the interface specification leaves
+that order free and the R order alone keeps AXI order. A held head is
+offered to the arbiter with its valid low, so it does not keep its turn.
 
 The table below lists the signals that a port exchanges, per pseudo-channel,
 with the row generator and with the other ports.
@@ -346,10 +346,15 @@ starts and rows of one VBA are chosen by weight. Before those two rules the
 weight-8 port had no head in 43% of the cycles on PC0, its return buffer
 full of rows that waited behind lighter ports' rows on their VBA, and the
 shares came out near 0.25 each. With rows to random blocks and several IDs,
-and with rows mixed with 64-byte reads, the weight-8 port's heads are held
-at the port by the per-ID order across pseudo-channels, the parked-row rule
-and unstarted rows of their ID, and the shares miss (measured results,
-section Known issues).
+and with rows mixed with 64-byte reads, the shares miss (measured results,
+section Known issues). Reads of one ID are no longer held in AR order across
+the pseudo-channels, which took the largest hold off the weight-8 port's
+heads, but its return space then fills with data that waits in ID order
+for an older read of its ID on the other pseudo-channel. Its R channel
+idles while that read starts and returns, and a row read that waits for
+its choice pins the ring positions behind it, because slots return to the
+ring in ring order. The port is then limited by its own return space
+rather than by its weight.
 
 The testbench monitor cou_row_wait_mon (dv/tb) splits the row-stream misses
 by cause. With +ROW_WAIT_MON=<cycle> it puts every cycle from then on, for

@@ -533,6 +533,15 @@ token goes to the earliest aged row after training.
                                                  client streams on VBAs 7 and 1 of
                                                  PC1 and 4 and 5 of PC0 a round
                                                  still takes 33.1 (listed)
+   34  Every port reads RD_row to       medium   Reads of one ID on different      axi_port/id_cross_pc (unit),
+       random blocks with IDs 0 to 3 at          pseudo-channels are admitted in   fv_axi_rd_order (make formal),
+       8/4/2/2. Port 0's read head               either order, and the R order     admission model (make model),
+       waits for an older read of its            alone keeps AXI order. Port 0     shares_8422_rows_random and
+       ID on the other pseudo-channel            still gets 0.446, and 0.277 with  shares_8422_mix_random (top level,
+       in 32% to 39% of the cycles, so           one row per eight 8-beat reads,   listed)
+       the two queues of a port move in          because its return space fills
+       step.                                     with data that waits in ID order
+                                                 (listed)
    === ================================ ======== ================================= ===================================
 
 The read bound of the interface specification, restated on these rules,

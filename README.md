@@ -31,8 +31,8 @@ The list below is what this release contains and what its tests exercise.
   and three reads whose last beat waits in the R output queue), R in AXI ID
   order from a 16 KB return buffer per port, B after WLAST and
   admission. Return space is reserved in each port's request order when a
-  read starts, reads of one ID are admitted in request order across both
-  pseudo-channels, an R burst starts only once every piece of it is admitted,
+  read starts, reads of one ID on different pseudo-channels are admitted in
+  either order, an R burst starts only once every piece of it is admitted,
   and a port holds at most one parked row read per pseudo-channel.
 * Address mapper and firewall: pseudo-channel, virtual bank, bank, row and
   column decode, row and column classification, per-port partitions, the
@@ -152,15 +152,17 @@ doc/results.rst.
 | 64-byte read behind a RD_row of its own port | at most 600 cycles | worst 324 cycles (same ID), 197 (other ID) | `make test-top` (row_then_col_read) |
 | 64-byte reads against a one-VBA row stream | at most 600 cycles | worst 120 cycles | `make test-top` (row_one_vba_stream) |
 | Lone 64-byte read on an idle controller, AR handshake to R beat | 43 cycles (specification) | 43 cycles for 19 of 20 reads, one met a refresh batch | `make test-top` (read_latency_idle) |
-| Shares at 8/4/2/2, 64-byte reads | within 5% of weight share | worst relative error 0.48% over 11 windows | `make test-top` (shares_8422) |
+| Shares at 8/4/2/2, 64-byte reads | within 5% of weight share | worst relative error 1.60% over 11 windows | `make sim-top-ext` (shares_8422) |
 | Shares at 8/4/2/2, RD_row streams | within 5% of weight share | worst relative error 3.04%, port 0 0.486 to 0.489 | `make test-top` (shares_8422_rows) |
 | Shares at 8/4/2/2, half of the bursts RD_row and the rest 8-beat column reads | within 5% of weight share | port 0 0.444 to 0.448, missed (known issue) | `make test-top` (shares_8422_mix) |
 | Shares at 8/4/2 while port 3 stalls RREADY | within 5% of the capped target shares 0.500/0.333/0.167 | worst relative error 0.33% over 6 windows | `make test-top` (rready_stall_rows) |
 | Weight rewrite with requests queued | share follows the new weight | 0.248 before, 0.497 after | `make test-top` (weight_rewrite_rows) |
-| Shares at 8/4/2/2, RD_row to random blocks, IDs 0 to 3 | within 5% of weight share | 0.450/0.275/0.137/0.138, missed (known issue) | `make test-top` (shares_8422_rows_random) |
-| Shares at 8/4/2/2, RD_row with one ID per port | within 5% of weight share | 0.492/0.254/0.126/0.127 | `make test-top` (shares_8422_rows_one_id) |
-| Shares at 8/4/2/2, one RD_row per eight 8-beat reads to random blocks | within 5% of weight share | 0.262/0.257/0.247/0.234, missed (known issue) | `make test-top` (shares_8422_mix_random) |
-| Weight lowered with rows queued, 8 to 3, 8 to 2 and 1 to 0 | share falls toward the new target, assertions on | 0.426 to 0.339 (target 0.333), 0.435 to 0.261 (0.250), 0.144 to 0.082 (0) | `make test-top` (weight_lower_rows) |
+| Shares at 8/4/2/2, RD_row to random blocks, IDs 0 to 3 | within 5% of weight share | 0.446/0.276/0.137/0.140, missed (known issue) | `make sim-top-ext` (shares_8422_rows_random) |
+| Shares at 8/4/2/2, RD_row with one ID per port | within 5% of weight share | 0.485/0.257/0.129/0.129 | `make sim-top-ext` (shares_8422_rows_one_id) |
+| Shares at 8/4/2/2, one RD_row per eight 8-beat reads to random blocks | within 5% of weight share | 0.277/0.265/0.229/0.229, missed (known issue) | `make sim-top-ext` (shares_8422_mix_random) |
+| Shares at 8/4/2/2, RD_row over the whole row space, IDs 0 to 3 | within 5% of weight share | 0.451/0.274/0.137/0.138, missed (known issue) | `make sim-top-ext` (shares_8422_rows_spread) |
+| Shares at 8/4/2/2, one RD_row per eight 8-beat reads over the whole row space | within 5% of weight share | 0.287/0.256/0.231/0.226, missed (known issue) | `make sim-top-ext` (shares_8422_mix_spread) |
+| Weight lowered with rows queued, 8 to 3, 8 to 2 and 1 to 0 | share falls toward the new target, assertions on | 0.420 to 0.349 (target 0.333), 0.421 to 0.262 (0.250), 0.145 to 0.068 (0) | `make sim-top-ext` (weight_lower_rows) |
 | 64-byte read after the B of a write to its block, row load | at most 600 cycles | worst 164 cycles | `make test-top` (write_read_load) |
 | 64-byte reads behind three write streams | at most 600 cycles | worst 325 cycles | `make test-top` (read_behind_write_stream) |
 | Urgent write to its command | at most 235 cycles (specification) | worst 61 cycles | `make test-top` (full_queues, read_behind_write_stream) |
@@ -216,7 +218,7 @@ analysis of each.
 | Item | Kind | Reason |
 |---|---|---|
 | shares_8422_mix | missed after four attempts | port 0 gets 0.444 to 0.448 against 0.475 with half of the bursts RD_row and the rest 8-beat column reads; its 64-byte read heads are held at the port about 65% of the cycles |
-| shares_8422_rows_random, shares_8422_mix_random | missed after two attempts, cause traced | RD_row to random blocks give 0.450/0.275/0.137/0.138 and one RD_row per eight 8-beat reads 0.262/0.257/0.247/0.234 against 0.500/0.250/0.125/0.125; port 0's heads are held at the port by the per-ID order across pseudo-channels, the parked-row rule and, for its 64-byte reads, unstarted rows of their ID, so it shows a head to the arbiter too rarely for the weights to act |
+| shares_8422_rows_random, shares_8422_mix_random | missed after three attempts, cause traced | RD_row to random blocks give 0.446/0.276/0.137/0.140 and one RD_row per eight 8-beat reads 0.277/0.265/0.229/0.229 against 0.500/0.250/0.125/0.125 (seeds 412 and 414), and 0.451 and 0.287 for port 0 over the whole row space (shares_8422_rows_spread, shares_8422_mix_spread); with reads of one ID admitted in either order across the pseudo-channels, port 0 is limited by its own return space, which fills with data held in ID order behind an older read of its ID on the other pseudo-channel |
 | row_overdue_claims | specification gap | a 64-byte read waits up to 1,201 cycles behind its own port's RD_row, which waits for a row entry and a refill; the specification's bound does not count such a row |
 | train_drift_read_loss_random | missed | a drift round takes 33.1 data cycles (1.183%) against 1% and its charge of 27 with client streams on VBAs 4 and 5 of PC0 and 7 and 1 of PC1; on PC1 the client stream on VBA 7 splits 40 of 66 probe write groups |
 | Bus turn | limit | a turn issues one cycle after tRTW or tWTR allows it; the drift charge counts it |
