@@ -1,3 +1,4 @@
++incdir+dv/unit/datapath
 rtl/cou_pkg.sv
 rtl/cou_secded_pkg.sv
 rtl/cou_ram_1r1w.sv
