@@ -196,8 +196,8 @@ doc/results.rst.
 | Line and branch coverage of rtl/ | at least 90% each | 99.4% lines, 98.1% branches; 3 unreachable cover points listed | `make coverage` |
 | Murphi ordering models | no error | admission 252,093 and 205,796 states (three entries), no error | `make model` |
 | CI time | aim of 30 minutes | 28.8 minutes on an idle machine | `make ci` |
-| Whole-design synthesis, ASAP7 | reported | 1,031,266 cells, 130,885 flops, 135,329 um2 of cells and 138 macros (37,150 um2) | `make synth` |
-| Setup at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -300.1 ps on 1,852 endpoints, input to register +152.1 ps, register to output +577.6 ps, from i_rst_n -876.3 ps, missed (known issue) | `make synth` |
+| Whole-design synthesis, ASAP7 | reported | 1,047,402 cells, 131,963 flops, 137,166 um2 of cells and 138 macros (37,150 um2) | `make synth` |
+| Setup at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -232.8 ps on 2,155 endpoints, input to register +152.1 ps, register to output +577.6 ps, from i_rst_n -915.6 ps, missed (known issue) | `make synth` |
 | Layout of cou_refresh, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, setup +155.6 ps WC, hold +1.8 ps BC | `make pnr` |
 | Layout of cou_cmd_arb, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | setup -670.5 ps WC, missed (known issue) | `make pnr` |
 | Layout of cou_apb_cdc, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | stopped in clock tree synthesis: hold from its inputs into the payload registers (-15.1 ps BC, 79 endpoints) reached the buffer limit, setup -109.5 ps WC on i_rst_n to o_reg_req (known issue) | `make pnr` |
@@ -224,7 +224,7 @@ analysis of each.
 | Bus turn | limit | a turn issues one cycle after tRTW or tWTR allows it; the drift charge counts it |
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
 | Read behind two unstarted row reads of its port | specification gap | the specification's sum is 621 cycles |
-| Setup timing at 533 MHz | missed after seven whole-design runs | the port queue heads of one port reach the return-space flags of cou_axi_port_rsv in every port through the admission grant, 300.1 ps short on 1,852 endpoints; paths from i_rst_n miss before placement because the reset fans out unbuffered; the unit run of cou_axi_port did not finish its timing within 3,600 s on the loaded machine; best register to register -46.5 ps, on earlier RTL |
+| Setup timing at 533 MHz | missed after eight whole-design runs | the admission grant, made late in the cycle from the registered queue heads, reaches the drain and state registers of cou_train through the maintenance port's ready (-232.8 ps) and the burst table of cou_axi_port_rd (-151.9 ps); cou_row_gen, cou_timing and cou_col_sched miss on paths of their own (-163.3, -134.8 and -35.0 ps); paths from i_rst_n miss before placement because the reset fans out unbuffered; best register to register -46.5 ps, on earlier RTL |
 | Hold at unit inputs | missed after two layouts of each unit | cou_apb_cdc and cou_rdpath stop in clock tree synthesis, because a minimum input delay of zero launches every input at the ideal clock edge while their registers see the clock through the tree |
 | Layout | partial | cou_refresh and cou_addr_map pass; cou_cmd_arb and cou_regs miss setup on paths from input to output in the RTL; the cou_timing run did not finish; cou_apb_cdc and cou_rdpath stop in clock tree synthesis on hold at their inputs |
 | Coverage gaps | unreachable cover points | PREA in phase 1 (named point and cross bin) and c_token_lost_reserve cannot occur by the specification's rules (dv/cov/gaps.txt) |
