@@ -81,12 +81,11 @@ foreach port [all_outputs] {
 }
 
 # -----------------------------------------------------------------------------
-# Port delays
+# Maximum port delays
 # -----------------------------------------------------------------------------
 # Half the period on each side of a port: a path that leaves one unit and
 # enters the next then meets the clock whenever both units meet their own
-# budget. The minimum delays of zero check hold against a neighbour that
-# changes its output at the clock edge.
+# budget.
 set io_fraction 0.5
 
 set core_io_max [expr {$core_period * $io_fraction}]
@@ -94,34 +93,88 @@ set apb_io_max  [expr {$apb_period * $io_fraction}]
 
 if {[llength $core_inputs] > 0} {
   set_input_delay  -max $core_io_max -clock core_clk $core_inputs
-  set_input_delay  -min 0            -clock core_clk $core_inputs
 }
 if {[llength $core_outputs] > 0} {
   set_output_delay -max $core_io_max -clock core_clk $core_outputs
-  set_output_delay -min 0            -clock core_clk $core_outputs
 }
 if {[llength $apb_inputs] > 0} {
   set_input_delay  -max $apb_io_max  -clock apb_clk $apb_inputs
-  set_input_delay  -min 0            -clock apb_clk $apb_inputs
 }
 if {[llength $apb_outputs] > 0} {
   set_output_delay -max $apb_io_max  -clock apb_clk $apb_outputs
-  set_output_delay -min 0            -clock apb_clk $apb_outputs
 }
 
-# Each reset leaves a synchronizer flop on its own clock, so it cannot change
-# earlier than that flop's clock-to-output delay at the fast corner (a
-# DFFHQNx1 with an INVx1 on a 3.9 fF load, 45.3 ps). A minimum of zero would
-# time hold against a reset that changes at the clock edge.
-set reset_clock_to_output 45.3
+# -----------------------------------------------------------------------------
+# Minimum port delays
+# -----------------------------------------------------------------------------
+# Every input, the resets included, leaves a register of a neighbouring unit
+# whose clock comes through the same tree as the clock of this unit's own
+# registers. It cannot change before that register's clock arrives plus its
+# clock-to-output delay. The flow times with propagated clocks from clock
+# tree synthesis on, so a minimum input delay of zero would launch the input
+# at the ideal edge while the capturing register sees the whole tree.
+#
+# OpenSTA takes one port delay for both corners. The insertion delay is the
+# earliest register clock arrival of the unit's own tree at BC, so the check
+# at WC, where both trees are slower, is pessimistic by their difference.
+# set_clock_latency -source cannot model this, because OpenSTA adds it both
+# to the launch of an input and to the capture at the register. A reference
+# pin on a register clock would follow each corner, but OpenSTA keeps one
+# reference pin for the minimum and maximum delays of a port, and the
+# maximum delays must stay relative to the ideal edge.
+#
+# The clock-to-output delay is that of a DFFHQNx1 with an INVx1 on the
+# output load below at BC with an ideal clock edge, 45.3 ps. A DFFHQx4, the
+# flop of the cou_apb_cdc netlist, takes 46.9 ps.
+set clock_to_output 45.3
 
-set core_reset [get_ports -quiet i_rst_n]
-set apb_reset  [get_ports -quiet i_prst_n]
-if {[llength $core_reset] > 0} {
-  set_input_delay -min $reset_clock_to_output -clock core_clk $core_reset
+# Earliest register clock arrival at BC in ps, from report_clock_latency on
+# each unit's clock tree before its timing repair (placement parasitics). A
+# unit that is not listed, such as cou_addr_map, which has no clock, takes
+# the clock-to-output delay alone.
+set tree_insertion {
+  cou_apb_cdc {core_clk 41.3 apb_clk 47.3}
 }
-if {[llength $apb_reset] > 0} {
-  set_input_delay -min $reset_clock_to_output -clock apb_clk $apb_reset
+
+set unit_name ""
+foreach variable {COU_TOP DESIGN_NAME} {
+  if {[info exists ::env($variable)]} {
+    set unit_name $::env($variable)
+    break
+  }
+}
+set unit_trees {}
+if {[dict exists $tree_insertion $unit_name]} {
+  set unit_trees [dict get $tree_insertion $unit_name]
+}
+
+proc earliest_change {clock_name} {
+  global unit_trees clock_to_output
+  set insertion 0.0
+  if {[dict exists $unit_trees $clock_name]} {
+    set insertion [dict get $unit_trees $clock_name]
+  }
+  return [expr {$insertion + $clock_to_output}]
+}
+
+# An output must not change before the time at which the receiving unit
+# takes its inputs to change. Each unit uses its own tree for both, which
+# holds in the block only while the trees of neighbouring units start their
+# registers no earlier than this unit's own tree.
+set core_change [earliest_change core_clk]
+set apb_change  [earliest_change apb_clk]
+
+if {[llength $core_inputs] > 0} {
+  set_input_delay  -min $core_change            -clock core_clk $core_inputs
+}
+if {[llength $core_outputs] > 0} {
+  set_output_delay -min [expr {-$core_change}] -clock core_clk $core_outputs
+}
+if {[llength $apb_inputs] > 0} {
+  set_input_delay  -min $apb_change             -clock apb_clk $apb_inputs
+}
+if {[llength $apb_outputs] > 0} {
+  set_output_delay -min [expr {-$apb_change}]  -clock apb_clk $apb_outputs
 }
 
 # -----------------------------------------------------------------------------
@@ -141,13 +194,6 @@ set_load 3.898 [all_outputs]
 # are those of the neighbours' unit runs of make synth (syn/synth.sh, the
 # .ports report of each top), at the slow corner before placement. A port
 # whose neighbour has no such figure keeps half the period.
-set unit_name ""
-foreach variable {COU_TOP DESIGN_NAME} {
-  if {[info exists ::env($variable)]} {
-    set unit_name $::env($variable)
-    break
-  }
-}
 set unit_budgets 0
 
 proc unit_input_delay {delay ports} {

@@ -35,7 +35,7 @@ for unit in "${units[@]}"; do
   log="$build/$unit.flow.log"
   report="$build/$unit.check"
   echo "pnr: $unit"
-  rm -f "$report" "$report.paths"
+  rm -f "$report" "$report.paths" "$report.tree"
   sed -i "/^$unit /d" "$summary"
 
   if ! timeout "$limit" "${flow[@]}" DESIGN_NAME="$unit" > "$log" 2>&1; then

@@ -121,6 +121,16 @@ foreach corner $::env(CORNERS) {
 }
 close $detail
 
+# Clock tree latency per corner, beside the tree figures of the minimum
+# port delays in constraint.sdc
+set tree [open $::env(COU_REPORT).tree w]
+foreach corner $::env(CORNERS) {
+  sta::redirect_string_begin
+  report_clock_latency -scenes $corner
+  puts $tree "corner $corner\n[sta::redirect_string_end]"
+}
+close $tree
+
 puts $out [format "cells=%d cell_um2=%.1f core_um2=%.1f util=%.1f signal_nets=%d unrouted=%d drc=%s %s" \
   $cells $cell_um2 $core_um2 [expr {100.0 * $cell_um2 / $core_um2}] $signal_nets $unrouted $drc [join $timing " "]]
 close $out
