@@ -129,11 +129,12 @@ if {[llength $apb_outputs] > 0} {
 set clock_to_output 45.3
 
 # Earliest register clock arrival at BC in ps, from report_clock_latency on
-# each unit's clock tree before its timing repair (placement parasitics). A
+# the unit's clock tree before timing repair (placement parasitics) or on
+# the routed unit (the .tree report of make pnr), whichever is earlier. A
 # unit that is not listed, such as cou_addr_map, which has no clock, takes
 # the clock-to-output delay alone.
 set tree_insertion {
-  cou_apb_cdc {core_clk 41.3 apb_clk 47.3}
+  cou_apb_cdc {core_clk 38.3 apb_clk 42.7}
 }
 
 set unit_name ""
