@@ -134,7 +134,10 @@ set clock_to_output 45.3
 # unit that is not listed, such as cou_addr_map, which has no clock, takes
 # the clock-to-output delay alone.
 set tree_insertion {
-  cou_apb_cdc {core_clk 38.3 apb_clk 42.7}
+  cou_apb_cdc  {core_clk 38.3 apb_clk 42.7}
+  cou_cmd_arb  {core_clk 38.9}
+  cou_refresh  {core_clk 60.5}
+  cou_regs     {core_clk 102.4}
 }
 
 set unit_name ""
