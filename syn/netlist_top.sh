@@ -45,11 +45,17 @@ for group in ext row train; do
   skip="$skip +define+COU_SKIP_${group^^}"
 done
 
+# The tests read the coverage monitors bound into the design
+cover=""
+if [ -d "$repo/dv/cov" ]; then
+  cover="-f dv/cov/cou_cov.f"
+fi
+
 cd "$repo"
 # shellcheck disable=SC2086
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique -O2 -j "${JOBS:-2}" $skip \
-  -f "$work/files.f" --top-module tb_top --Mdir "$work/obj" -o sim > "$work/build.log" 2>&1 \
+  -f "$work/files.f" $cover --top-module tb_top --Mdir "$work/obj" -o sim > "$work/build.log" 2>&1 \
   || { tail -30 "$work/build.log"; exit 1; }
 
 # The RTL module must be gone from the build
