@@ -135,9 +135,9 @@ set clock_to_output 45.3
 # the clock-to-output delay alone.
 set tree_insertion {
   cou_apb_cdc  {core_clk 38.3 apb_clk 42.7}
-  cou_cmd_arb  {core_clk 38.9}
-  cou_refresh  {core_clk 60.5}
-  cou_regs     {core_clk 102.4}
+  cou_cmd_arb  {core_clk 36.7}
+  cou_refresh  {core_clk 53.2}
+  cou_regs     {core_clk 81.5}
 }
 
 set unit_name ""
