@@ -1963,13 +1963,43 @@ ASAP7 (``make pnr``, which runs syn/pnr.sh). Every unit takes the same
 syn/config.mk and syn/constraint.sdc as synthesis, at 40% core utilization
 and a placement density of 0.60, with the slow corner (WC) for optimization
 and both corners (WC and BC) loaded. The constraint file gives every port
-half the period as maximum input or output delay and zero as minimum delay,
-so a unit is held to the budget it has in the whole design. The resets are
-the exception on the minimum side. Each leaves a synchronizer flop on its own
-clock, so its minimum input delay is that flop's clock-to-output delay at the
-fast corner, 45.3 ps (a DFFHQNx1 with an INVx1 on the 3.9 fF port load, timed
-with OpenSTA on the FF libraries). The whole design (about 900,000 cells) and
-its large units are not laid out here. Two kinds of unit take other port
+half the period as maximum input or output delay, so a unit is held to the
+budget it has in the whole design. The whole design (about 900,000 cells)
+and its large units are not laid out here.
+
+The minimum delays stand for a neighbouring unit whose registers are clocked
+through a tree like the unit's own. An input, the resets included, changes
+no earlier than the earliest register clock arrival of the unit's tree at BC
+plus the clock-to-output delay of a flop at BC, 45.3 ps (a DFFHQNx1 with an
+INVx1 on the 3.9 fF port load, timed with OpenSTA on the FF libraries), and
+an output must not change before that time. The tree figures are read with
+report_clock_latency from the flow's clock tree step before timing repair
+and from the routed unit, and the earlier of the two is kept. They are
+listed below. OpenSTA takes one port delay for both corners, so the check at
+WC, where the trees are slower, is pessimistic by the difference between
+the corners. The flow propagates the clocks from clock tree synthesis on,
+and with minimum delays of zero an input was launched at the ideal edge
+while the capturing register saw the whole tree. cou_apb_cdc and cou_rdpath
+stopped in clock tree synthesis on hold for that reason.
+
+.. table:: Earliest register clock arrival at BC (make pnr)
+
+   ============ ======== ======= ========= ====== ============
+   Unit         Clock    Tree ps Routed ps SDC ps Input min ps
+   ============ ======== ======= ========= ====== ============
+   cou_apb_cdc  core_clk 41.26   38.35     38.3   83.6
+   cou_apb_cdc  apb_clk  47.27   42.72     42.7   88.0
+   cou_cmd_arb  core_clk 38.96   36.74     36.7   82.0
+   cou_refresh  core_clk 60.58   53.20     53.2   98.5
+   cou_regs     core_clk 102.44  81.57     81.5   126.8
+   ============ ======== ======= ========= ====== ============
+
+A unit without a figure takes the clock-to-output delay alone. cou_addr_map
+has no clock and is timed against a virtual clock with no tree, so that is
+its figure too. Each unit is checked against its own tree on both sides of
+its ports, which holds in the block only while neighbouring units start
+their registers no earlier than the unit's own tree does. Only a layout of
+the block can check that. Two kinds of unit take other port
 delays, also from syn/constraint.sdc: cou_cmd_arb and cou_addr_map, whose
 paths run from input to output by design (Command arbiter budgets and
 Address mapper budgets below).
@@ -1987,22 +2017,28 @@ Routed units
 ------------
 
 The results of the units laid out so far are given below, one run of
-``syn/pnr.sh`` per unit on two cores. Area counts every placed cell except
-fillers, taps and end caps. The cou_cmd_arb row is from the RTL and
-constraints before this release, with half the period on every port and no
-minimum delay on the reset.
+``syn/pnr.sh`` per unit on two cores with the minimum port delays described
+above. Area counts every placed cell except fillers, taps and end caps. The
+cou_regs row is the check of its routed database with the routed tree
+figure, after a layout made with the figure of the tree before timing
+repair.
 
 .. table:: Routed units (make pnr)
 
    ============ ====== ======== ===== ======== ======= ======== ======= ==== ======== =======
    Unit         Cells  Area um2 Util  Setup WC Hold WC Setup BC Hold BC DRC  Unrouted Verdict
    ============ ====== ======== ===== ======== ======= ======== ======= ==== ======== =======
-   cou_refresh  1,372  184.9    42.4% +155.6   +4.2    +581.0   +1.8    0    0        pass
-   cou_cmd_arb  1,197  124.3    64.8% -670.5   +6.0    -308.6   -1.2    0    0        fail
-   cou_apb_cdc  815    110.0    46.1% -92.6    +12.4   -43.8    +2.5    0    0        fail
+   cou_refresh  1,250  176.0    40.4% +152.3   +9.4    +579.3   +20.0   0    0        pass
+   cou_cmd_arb  1,211  123.0    61.7% -535.9   +57.6   -248.3   +22.6   0    0        fail
+   cou_apb_cdc  721    106.0    45.9% -95.1    +46.0   -45.2    +34.8   0    0        fail
    cou_addr_map 398    38.3     45.0% +51.7    +66.3   +481.8   +31.5   0    0        pass
-   cou_regs     11,980 1,545.9  46.2% -155.1   +31.1   -76.7    +18.4   0    0        fail
+   cou_regs     10,597 1,445.0  43.2% -154.1   +11.9   -76.2    +24.5   0    0        fail
    ============ ====== ======== ===== ======== ======= ======== ======= ==== ======== =======
+
+Every unit above now meets hold at both corners, and the flow adds few or
+no hold buffers (one in cou_refresh, seven in cou_regs). Each failing unit
+misses setup only on a path from an input to an output, except for 12.2 ps
+of register to output in cou_cmd_arb at WC.
 
 cou_refresh passes since it registers CTRL.refresh_en and its two counter
 events (Refresh engine above). The table below gives the worst path of each
@@ -2013,16 +2049,16 @@ class at the slow corner. No path runs from an input to an output.
    ============ ======== ======== ===========================================
    Class        Setup ps Hold ps  Worst setup path
    ============ ======== ======== ===========================================
-   reg_to_reg   +1,254.2 +97.4    interval_r to interval_r
-   in_to_reg    +394.6   +4.2     i_timing to rfc_left_r
-   reg_to_out   +155.6   +247.7   rfc_left_r to o_shadow
+   reg_to_reg   +1,268.9 +97.3    rfc_left_r to rfc_left_r
+   in_to_reg    +397.0   +9.4     i_timing to rfc_left_r
+   reg_to_out   +152.3   +149.6   rfc_left_r to o_shadow
    in_to_out    no path  no path
    ============ ======== ======== ===========================================
 
 Before the change the same flow gave 1,433 cells and -233.3 ps WC on
 i_refresh_en to o_bank_need, a path with no budget under half-period port
-delays. At the fast corner the routed unit has +581.0 ps of setup slack and
-+1.8 ps of hold slack (i_timing to rfc_left_r).
+delays. At the fast corner the routed unit has +579.3 ps of setup slack and
++20.0 ps of hold slack (o_postpone_inc from its register to the port).
 
 cou_addr_map passes with the budgets given below (Address mapper budgets).
 Its worst setup path runs from i_size through the illegal-burst check to
@@ -2032,29 +2068,34 @@ Its worst hold path, i_addr to o_pc, has +66.3 ps and +31.5 ps.
 cou_apb_cdc fails setup on one path from input to output. The core-side
 request o_reg_req is ANDed with i_rst_n (APB bridge above), so the
 reset reaches the port through one gate, and under half-period port delays
-the path has no budget. It misses by 92.6 ps at the slow corner and by
-43.8 ps at the fast corner. Register to register has +1,495.6 ps, input to
-register +679.9 ps and register to output +620.7 ps at the slow corner, and
-hold passes at both corners (+12.4 ps and +2.5 ps, i_reg_rdata to
-rdata_r). The path is in the RTL and is not changed in this release.
+the path has no budget. It misses by 95.1 ps at the slow corner and by
+45.2 ps at the fast corner. Register to register has +1,345.9 ps, input to
+register +510.5 ps and register to output +589.5 ps at the slow corner, and
+hold passes at both corners (+46.0 ps and +34.8 ps) with no hold buffer.
+The path is in the RTL and is not changed in this release.
+
+cou_cmd_arb misses setup from i_hold_wr to o_issued (-535.9 ps at the slow
+corner) and to o_mrs_grant (-248.3 ps at the fast corner). i_hold_wr has no
+neighbour figure in the budgets below and keeps half the period, so with
+the 798.0 ps output delay of o_issued the path through the pick has 140 ps. Register to output misses by 12.2 ps at the slow corner (state_r to
+o_chk_col_kind), register to register has +1,038.0 ps and input to register
++338.2 ps.
 
 The layout of cou_timing (26,901 cells after synthesis) had not finished
-when this release's runs closed. It was still in detailed routing after
-50 minutes on two cores, with 1,038 violations left after the router's
-second pass, so it has no result and counts as failed. cou_rdpath was not
-started, because no run could follow that of cou_timing in the time
-available, and it is not in PNR_UNITS.
+when the runs of the release before closed. It was still in detailed
+routing after 50 minutes on two cores, with 1,038 violations left after the
+router's second pass, so it has no result and counts as failed.
 
 cou_regs fails setup on the training result request. o_res_req and
 o_res_addr are decoded from i_reg_req and i_reg_addr with no register,
 because the training engine returns the word in the acknowledge cycle
-(Register file above). i_reg_req to o_res_req misses by 155.1 ps at the
-slow corner and by 76.7 ps at the fast corner. In the block this is one
+(Register file above). i_reg_req to o_res_req misses by 154.1 ps at the
+slow corner and by 76.2 ps at the fast corner. In the block this is one
 path from the request logic of cou_apb_cdc through cou_regs to the result
 store of cou_maint, and laid out alone it has no budget under half-period
-port delays. Register to register has +912.1 ps, input to register +36.6 ps
-(i_reg_addr to rdata_r) and register to output +407.2 ps at the slow
-corner, and hold passes at both corners (+31.1 ps and +18.4 ps). The path
+port delays. Register to register has +913.4 ps, input to register +35.0 ps
+(i_reg_addr to rdata_r) and register to output +411.1 ps at the slow
+corner, and hold passes at both corners (+11.9 ps and +24.5 ps). The path
 is in the RTL and is not changed in this release.
 
 Command arbiter budgets
@@ -2092,7 +2133,8 @@ no wire delay. The budgets are listed below.
                                                     compare gated by the pseudo-channel)
    i_chk_col_ok                     in    771.5     column offer + 150 + check 460.6
    i_chk_row_ok                     in    1,017.5   row-class offer + 150 + check 460.6
-   i_rst_n (minimum)                in    45.3      synchronizer flop, fast corner
+   every input (minimum)            in    82.0      own tree at BC + flop, fast corner
+   every output (minimum)           out   -82.0     same figure, as a requirement
    o_chk_col_*                      out   1,565.1   leave within 150 ps of the offer
    o_chk_row_*                      out   1,319.1   leave within 150 ps of the offer
    o_issued, o_issued_row_path      out   798.0     worst input-to-register delay of
@@ -2143,8 +2185,9 @@ is written into a skid-buffer entry of cou_axi_port through the entry's
 write-enable mux. The delays come from unit runs of syn/synth.sh
 (``syn/synth.sh BUILD cou_regs_cfg cou_axi_port_fifo``, the .ports report
 of each top) at the slow corner before placement, and leave 852.4 ps from
-a burst field to the skid buffer. The minimum delays stay at zero. The
-budgets are listed below.
+a burst field to the skid buffer. The minimum delays are 45.3 ps on the
+inputs and -45.3 ps on the outputs, because the virtual clock has no tree.
+The budgets are listed below.
 
 .. table:: cou_addr_map port budgets
 

@@ -283,23 +283,23 @@ same results in short.
      - ``make formal`` (fv_timing, fv_timing_rtp)
    * - Layout of cou_refresh, ASAP7, 533 MHz, 40% utilization
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - passes with the registered refresh enable and counter events: 1,372 cells, 184.9 um2, 42.4% utilization, 0 DRC violations, 0 unrouted nets; setup +155.6 ps WC and +581.0 ps BC (rfc_left_r to o_shadow); hold +4.2 ps WC and +1.8 ps BC (i_timing to rfc_left_r); no path from an input to an output. The RTL before had -233.3 ps WC on i_refresh_en to o_bank_need
+     - passes on the constraints of commit 63b1b81 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_refresh``, RTL of cou_refresh unchanged since 0d90ad8), with minimum port delays from the unit's own tree (98.5 ps): 1,250 cells, 176.0 um2, 40.4% utilization, 0 DRC violations, 0 unrouted nets, one hold buffer added in clock tree synthesis; setup +152.3 ps WC and +579.3 ps BC (rfc_left_r to o_shadow); hold +9.4 ps WC (i_timing to interval_r) and +20.0 ps BC (o_postpone_inc from its register); no path from an input to an output. The routed tree starts its registers at 53.20 ps at BC and 112.65 ps at WC. A first run on commit 30a406f, with the figure of the tree before timing repair (60.5 ps), also passed, with hold +16.9 ps WC and +12.7 ps BC. The run before, with minimum delays of zero, passed with 1,372 cells and hold +1.8 ps BC. The RTL before the registered refresh enable had -233.3 ps WC on i_refresh_en to o_bank_need
      - ``make pnr`` (PNR_UNITS=cou_refresh)
    * - Layout of cou_cmd_arb, ASAP7, 533 MHz
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - 1,197 cells, 124.3 um2, 64.8% utilization, 0 DRC violations, 0 unrouted nets; setup -670.5 ps WC and -308.6 ps BC on the input-to-output grant path i_col_cmd to o_issued; register to register +1,149.6 ps WC; hold +6.0 ps WC and -1.2 ps BC (i_rst_n to recovery_count_r); fails (known issue)
+     - routed, fails setup: the run on the constraints of commit 63b1b81 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_cmd_arb``, with the port budgets of its neighbours and minimum port delays of 82.0 ps from its own tree): 1,211 cells, 123.0 um2, 61.7% utilization, 0 DRC violations, 0 unrouted nets, no hold buffer. Setup -535.9 ps WC on i_hold_wr[0] to o_issued[39] and -248.3 ps BC on i_hold_wr[0] to o_mrs_grant (input to output, i_hold_wr keeps half the period for want of a neighbour figure), register to output -12.2 ps WC (state_r to o_chk_col_kind), register to register +1,038.0 ps and input to register +338.2 ps WC; hold +57.6 ps WC (i_rst_n to recovery_count_r) and +22.6 ps BC (state_r to o_chk_row_kind). The routed tree starts its registers at 36.74 ps at BC and 72.37 ps at WC. A first run on commit 30a406f with the figure before timing repair (38.9 ps) gave the same setup figures and hold +59.8 ps WC and +20.4 ps BC; fails (known issue). The run before, on the constraints before the port budgets and with minimum delays of zero, had setup -670.5 ps WC on i_col_cmd to o_issued and hold -1.2 ps BC on i_rst_n to recovery_count_r
      - ``make pnr`` (PNR_UNITS=cou_cmd_arb)
    * - Layout of cou_apb_cdc, ASAP7, 533 MHz
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - no result: the run on commit dd22ec0 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_apb_cdc``), with the payload registers not reset and the APB clock at 533 MHz, stopped in clock tree synthesis, not routed and with no DRC figure. Its hold repair found 82 endpoints, worst -46.5 ps at o_reg_wdata[0], and reached the flow's buffer limit (RSZ-0060) after 168 buffers with -24.6 ps left. The payload registers load from i_pwdata, i_paddr, i_pwrite and i_reg_rdata through their enable alone, so with a minimum input delay of zero and the clock arriving through the tree they miss hold. Timing on the clock tree without its repair (the flow's clock tree step with SKIP_CTS_REPAIR_TIMING=1 on a copy, placement parasitics): 721 cells, 105.7 um2, 45.7% utilization; setup -109.5 ps WC and -51.8 ps BC on i_rst_n to o_reg_req and -108.0 ps WC on i_prst_n to o_pready (input to output), register to register +1,349.2 ps, input to register +483.5 ps and register to output +599.8 ps WC; hold -25.4 ps WC and -15.1 ps BC on i_pwdata[1] to o_reg_wdata[1] with 79 endpoints below zero at each corner (32 of i_pwdata, 12 of i_paddr, i_pwrite, i_psel, 32 of i_reg_rdata to rdata_r, i_reg_ack), and at BC register to register +49.7 ps, register to output +120.2 ps, input to output +93.5 ps; fails (known issue). The run before, on the RTL with reset payload registers and the APB clock unconstrained, routed with 815 cells, 0 DRC violations, setup -92.6 ps WC on i_rst_n to o_reg_req and hold +2.5 ps BC
+     - routed, fails setup only: the run on commit 26dc2d8 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_apb_cdc``, RTL of cou_apb_cdc unchanged since 1546fca), with minimum port delays from the unit's own clock tree (83.6 ps on the core-clock ports and 88.0 ps on the APB ports): 721 cells, 106.0 um2, 45.9% utilization, 0 DRC violations, 0 unrouted nets; clock tree synthesis and global routing found no hold violation and added no hold buffer. Setup -95.1 ps WC and -45.2 ps BC on i_rst_n to o_reg_req (input to output, the reset ANDed into the request); register to register +1,345.9 ps, input to register +510.5 ps and register to output +589.5 ps WC; hold +46.0 ps WC (i_pwdata[0] to o_reg_wdata[0]) and +34.8 ps BC (prdata_r[2] to o_prdata[2]), input to register +66.4 ps BC. The routed tree starts its registers at 38.35 ps (core clock) and 42.72 ps (APB clock) at BC and at 75.67 ps and 85.90 ps at WC; fails (known issue). A first run on commit 250752b, with the figures of the tree before timing repair (41.3 ps and 47.3 ps), gave the same routed netlist with hold +50.6 ps WC and +30.2 ps BC. The run before, on commit dd22ec0 with minimum input delays of zero, stopped in clock tree synthesis when its hold repair reached the flow's buffer limit (RSZ-0060) on 82 endpoints, with -25.4 ps WC and -15.1 ps BC on i_pwdata[1] to o_reg_wdata[1] before repair. The run before that, on the RTL with reset payload registers and the APB clock unconstrained, routed with 815 cells, 0 DRC violations, setup -92.6 ps WC on i_rst_n to o_reg_req and hold +2.5 ps BC
      - ``make pnr`` (PNR_UNITS=cou_apb_cdc)
    * - Layout of cou_addr_map, ASAP7, 533 MHz, against a virtual clock with its own port budgets (Courante-HBMC microarchitecture, Address mapper budgets)
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - passes: 398 cells, 38.3 um2, 45.0% utilization, 0 DRC violations, 0 unrouted nets; setup +51.7 ps WC and +481.8 ps BC (i_size to o_error, then o_pieces at BC); hold +66.3 ps WC and +31.5 ps BC (i_addr to o_pc). It has no clock, so the two netlist checks do not apply to it
+     - passes on commit 375da49 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_addr_map``), with a minimum input delay of 45.3 ps and a minimum output delay of -45.3 ps, the clock-to-output delay alone because the virtual clock has no tree: 398 cells, 38.3 um2, 45.0% utilization, 0 DRC violations, 0 unrouted nets; setup +51.7 ps WC and +481.8 ps BC (i_size to o_error, then o_pieces at BC); hold +66.3 ps WC and +31.5 ps BC (i_addr[12] to o_pc), the same as with minimum delays of zero, since both port delays move by the same amount. It has no clock, so the two netlist checks do not apply to it
      - ``make pnr`` (PNR_UNITS=cou_addr_map)
    * - Layout of cou_regs, ASAP7, 533 MHz
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - 11,980 cells, 1,545.9 um2, 46.2% utilization, 0 DRC violations, 0 unrouted nets; setup -155.1 ps WC and -76.7 ps BC on the input-to-output path i_reg_req to o_res_req, the training result request decoded with no register; register to register +912.1 ps WC, input to register +36.6 ps WC (i_reg_addr to rdata_r); hold +31.1 ps WC and +18.4 ps BC; fails (known issue)
+     - routed, fails setup: the run on commit 375da49 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_regs``), laid out with a tree figure of 102.4 ps from the tree before timing repair: 10,597 cells, 1,445.0 um2, 43.2% utilization, 0 DRC violations, 0 unrouted nets, 7 hold buffers on 5 endpoints added in clock tree synthesis. Setup -154.1 ps WC and -76.2 ps BC on i_reg_req to o_res_req, the training result request decoded with no register; register to register +913.4 ps, input to register +35.0 ps (i_reg_addr to rdata_r) and register to output +411.1 ps WC. The routed tree starts its registers at 81.57 ps at BC (146.20 ps at WC), 20.9 ps earlier than the figure of the layout, so the check (syn/pnr_check.tcl alone, on the same routed database) was run again with 81.5 ps, the figure of commit 63b1b81: hold +11.9 ps WC (i_ref_postpone_inc to u_status.count_inc_r) and +24.5 ps BC (u_cfg.o_qos_cfg to o_qos_cfg). With 102.4 ps it gave +32.8 ps WC and +3.6 ps BC. The layout was not run again with the routed figure; fails (known issue). The run before, with minimum delays of zero, had 11,980 cells, setup -155.1 ps WC and hold +18.4 ps BC
      - ``make pnr`` (PNR_UNITS=cou_regs)
    * - Layout of cou_timing, ASAP7, 533 MHz
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
@@ -311,11 +311,11 @@ same results in short.
      - ``make pnr`` (PNR_UNITS=cou_rdpath)
    * - Routed netlist from X through reset, Icarus
      - every control output known
-     - cou_refresh with the registered enable: 9 outputs known on each of 64 cycles after a 16-cycle reset. cou_apb_cdc (NETLIST_UNIT=cou_apb_cdc, commit dd22ec0): fails, no routed netlist because its layout stopped in clock tree synthesis. The same script on its synthesized netlist (1_2_yosys.v) finds o_reg_addr, o_reg_wdata and o_reg_write unknown on all 64 cycles, the payload registers that are not reset and are read only with o_reg_req; the check takes every output as a control output
+     - cou_refresh with the registered enable: 9 outputs known on each of 64 cycles after a 16-cycle reset. cou_apb_cdc (NETLIST_UNIT=cou_apb_cdc, routed netlist of commit 26dc2d8): fails, o_reg_addr, o_reg_wdata and o_reg_write are unknown on all 64 cycles (192 samples), the payload registers that are not reset and are read only with o_reg_req; o_reg_req, o_pready, o_pslverr and o_prdata are known. The check takes every output as a control output. The synthesized netlist of commit dd22ec0 gave the same three outputs
      - ``make netlist-reset``
    * - Top-level test with a routed netlist
      - passes with data checked
-     - cou_refresh netlist in both pseudo-channels: smoke seed 1 passes, 4 R beats checked, 0 errors, 16 REFPB from the netlist. cou_apb_cdc (NETLIST_UNIT=cou_apb_cdc, commit dd22ec0): fails, no routed netlist. The script accepts the unit, whose RTL is one file of the block's file list, and was not run on the synthesized netlist
+     - cou_refresh netlist in both pseudo-channels: smoke seed 1 passes, 4 R beats checked, 0 errors, 16 REFPB from the netlist. cou_apb_cdc netlist (NETLIST_UNIT=cou_apb_cdc, routed on commit 26dc2d8, run on commit 04c7eeb): smoke seed 1 passes, 4 R beats checked, 0 errors, after the script was given the coverage monitor file list that the tests now read (without it the build stopped on u_cov_col_queues)
      - ``make netlist-top``
    * - Column scheduler size
      - reduce
