@@ -930,16 +930,25 @@ stored strobes.
 Read path
 ---------
 
-cou_rdpath registers the PHY read data and valids at its input, keeps the
-tags of granted reads in an in-order FIFO and captures each lane of the
-registered data in a small per-lane FIFO. The oldest read's burst is released
-when all nine lanes are present and RD_LAT + 1 cycles have passed since its
-command, which is the specification's arrival rule one cycle later. SECDED
-decoding is pipelined, and the corrected data goes to the owning port's
-return-buffer bank, to the write buffer's merge slots (read-modify-write) or
-to maintenance. The columns of a
-RD_row carry return-buffer slots base + i modulo 128 from the row generator,
-so the burst fills the slots allocated when the port split it.
+cou_rdpath keeps the tags of granted reads in an in-order FIFO and captures
+each lane of the PHY read data in a small per-lane FIFO. The oldest read's
+burst is released when all nine lanes are present and RD_LAT cycles have
+passed since its command. The release is decided from i_phy_rdata_valid as
+it arrives, while the data itself is taken into an input register
+(lane_in_r) that is the only source of the lane RAMs' write data. A lane
+queue keeps its older entries in the lane RAM and its newest in that
+register, so a lane that is not released in its arrival cycle is written to
+the RAM in the next one. A released lane comes from the RAM, from a copy of
+the input register taken in the release cycle (when the lane arrived the
+cycle before), or from the input register itself (when it arrived in the
+release cycle). The
+lane RAMs and the tag RAM take every input from flops of the unit, and read
+their queue heads whenever the queue holds data, so no port reaches a RAM
+pin. SECDED decoding is pipelined, and the corrected data goes to the owning
+port's return-buffer bank, to the write buffer's merge slots
+(read-modify-write) or to maintenance. The columns of a RD_row carry
+return-buffer slots base + i modulo 128 from the row generator, so the burst
+fills the slots allocated when the port split it.
 
 Both units report whether a burst is in flight, which the training engine
 uses to find the back end idle. The signals are listed below.
