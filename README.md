@@ -195,16 +195,16 @@ doc/results.rst.
 | CI time | aim of 30 minutes | 28.8 minutes on an idle machine | `make ci` |
 | Whole-design synthesis, ASAP7 | reported | 1,031,266 cells, 130,885 flops, 135,329 um2 of cells and 138 macros (37,150 um2) | `make synth` |
 | Setup at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -300.1 ps on 1,852 endpoints, input to register +152.1 ps, register to output +577.6 ps, from i_rst_n -876.3 ps, missed (known issue) | `make synth` |
-| Layout of cou_refresh, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, setup +155.6 ps WC, hold +1.8 ps BC | `make pnr` |
-| Layout of cou_cmd_arb, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | setup -670.5 ps WC, missed (known issue) | `make pnr` |
-| Layout of cou_apb_cdc, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | stopped in clock tree synthesis: hold from its inputs into the payload registers (-15.1 ps BC, 79 endpoints) reached the buffer limit, setup -109.5 ps WC on i_rst_n to o_reg_req (known issue) | `make pnr` |
+| Layout of cou_refresh, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, setup +152.3 ps WC, hold +9.4 ps WC and +20.0 ps BC | `make pnr` |
+| Layout of cou_cmd_arb, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +22.6 ps BC; setup -535.9 ps WC on i_hold_wr to o_issued, missed (known issue) | `make pnr` |
+| Layout of cou_apb_cdc, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +34.8 ps BC; setup -95.1 ps WC on i_rst_n to o_reg_req, missed (known issue) | `make pnr` |
 | Layout of cou_addr_map, ASAP7, 533 MHz, virtual clock | routed, 0 DRC, no negative slack | 0 DRC, setup +51.7 ps WC, hold +31.5 ps BC | `make pnr` |
-| Layout of cou_regs, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | setup -155.1 ps WC on i_reg_req to o_res_req, missed (known issue) | `make pnr` |
+| Layout of cou_regs, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +11.9 ps WC; setup -154.1 ps WC on i_reg_req to o_res_req, missed (known issue) | `make pnr` |
 | Layout of cou_timing, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | run did not finish, counted as failed (known issue) | `make pnr` |
 | Read path unit synthesis, 533 MHz, ASAP7 WC, before placement | no negative slack | register to register +706.6 ps, input to register +295.3 ps, register to output +631.2 ps | `make synth` step (top cou_rdpath) |
 | Layout of cou_rdpath, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | on earlier RTL, stopped in clock tree synthesis: hold from its inputs into the input register (-85.9 ps BC, 639 endpoints) reached the buffer limit; this release's read path not laid out (known issue) | `make pnr` |
-| Routed netlist from X through reset, Icarus | every control output known | cou_refresh, 9 outputs known | `make netlist-reset` |
-| Top-level test with a routed netlist | passes, data checked | cou_refresh netlist: smoke passes, 0 errors | `make netlist-top` |
+| Routed netlist from X through reset, Icarus | every control output known | cou_refresh, 9 outputs known; cou_apb_cdc leaves o_reg_addr, o_reg_wdata and o_reg_write unknown (known issue) | `make netlist-reset` |
+| Top-level test with a routed netlist | passes, data checked | cou_refresh and cou_apb_cdc netlists: smoke passes, 0 errors | `make netlist-top` |
 
 ## Known issues
 
@@ -221,8 +221,9 @@ analysis of each.
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
 | Read behind two unstarted row reads of its port | specification gap | the specification's sum is 621 cycles |
 | Setup timing at 533 MHz | missed after seven whole-design runs | the port queue heads of one port reach the return-space flags of cou_axi_port_rsv in every port through the admission grant, 300.1 ps short on 1,852 endpoints; paths from i_rst_n miss before placement because the reset fans out unbuffered; the unit run of cou_axi_port did not finish its timing within 3,600 s on the loaded machine; best register to register -46.5 ps, on earlier RTL |
-| Hold at unit inputs | missed after two layouts of each unit | cou_apb_cdc and cou_rdpath stop in clock tree synthesis, because a minimum input delay of zero launches every input at the ideal clock edge while their registers see the clock through the tree |
-| Layout | partial | cou_refresh and cou_addr_map pass; cou_cmd_arb and cou_regs miss setup on paths from input to output in the RTL; the cou_timing run did not finish; cou_apb_cdc and cou_rdpath stop in clock tree synthesis on hold at their inputs |
+| Hold at unit inputs | met where laid out again | the minimum port delays now start from the earliest register clock of the unit's own tree at BC plus a flop's clock-to-output delay; they hold only while neighbouring units start their registers no earlier, which only a block layout can check, and at WC they are pessimistic, because the BC figure serves both corners |
+| Layout | partial | cou_refresh and cou_addr_map pass; cou_apb_cdc, cou_cmd_arb and cou_regs route with hold met and miss setup on paths from input to output in the RTL or without a neighbour budget; the cou_timing run did not finish; cou_rdpath not yet laid out on this release's RTL |
+| Netlist reset check of cou_apb_cdc | failing check | o_reg_addr, o_reg_wdata and o_reg_write come from payload registers that are not reset and are read only with o_reg_req, and the check takes every output as a control output |
 | Coverage gaps | unreachable cover points | PREA in phase 1 (named point and cross bin) and c_token_lost_reserve cannot occur by the specification's rules (dv/cov/gaps.txt) |
 | Drift at three times the rate | limit | taps trail by up to 2.30 taps, above the two taps stated for one tap per 10 us |
 | QoS service bound with debt | limit | proved only at reduced widths, and the top-level tests run with the age cap on |
