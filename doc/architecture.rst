@@ -1978,8 +1978,8 @@ and its large units are not laid out here.
 
 The minimum delays stand for a neighbouring unit whose registers are clocked
 through a tree like the unit's own. An input, the resets included, changes
-no earlier than the earliest register clock arrival of the unit's tree at BC
-plus the clock-to-output delay of a flop at BC, 45.3 ps (a DFFHQNx1 with an
+no earlier than the earliest clock arrival of the unit's tree at BC (at a
+register or RAM macro) plus the clock-to-output delay of a flop at BC, 45.3 ps (a DFFHQNx1 with an
 INVx1 on the 3.9 fF port load, timed with OpenSTA on the FF libraries), and
 an output must not change before that time. The tree figures are read with
 report_clock_latency from the flow's clock tree step before timing repair

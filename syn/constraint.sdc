@@ -115,8 +115,8 @@ if {[llength $apb_outputs] > 0} {
 # at the ideal edge while the capturing register sees the whole tree.
 #
 # OpenSTA takes one port delay for both corners. The insertion delay is the
-# earliest register clock arrival of the unit's own tree at BC, so the check
-# at WC, where both trees are slower, is pessimistic by their difference.
+# earliest clock arrival of the unit's own tree at BC, so the check at WC,
+# where both trees are slower, is pessimistic by their difference.
 # set_clock_latency -source cannot model this, because OpenSTA adds it both
 # to the launch of an input and to the capture at the register. A reference
 # pin on a register clock would follow each corner, but OpenSTA keeps one
@@ -128,11 +128,11 @@ if {[llength $apb_outputs] > 0} {
 # flop of the cou_apb_cdc netlist, takes 46.9 ps.
 set clock_to_output 45.3
 
-# Earliest register clock arrival at BC in ps, from report_clock_latency on
-# the unit's clock tree before timing repair (placement parasitics) or on
-# the routed unit (the .tree report of make pnr), whichever is earlier. A
-# unit that is not listed, such as cou_addr_map, which has no clock, takes
-# the clock-to-output delay alone.
+# Earliest clock arrival at a register or RAM macro at BC in ps, from
+# report_clock_latency on the unit's clock tree before timing repair
+# (placement parasitics) or on the routed unit (the .tree report of make
+# pnr), whichever is earlier. A unit that is not listed, such as
+# cou_addr_map, which has no clock, takes the clock-to-output delay alone.
 set tree_insertion {
   cou_apb_cdc  {core_clk 38.3 apb_clk 42.7}
   cou_cmd_arb  {core_clk 36.7}

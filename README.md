@@ -221,7 +221,7 @@ analysis of each.
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
 | Read behind two unstarted row reads of its port | specification gap | the specification's sum is 621 cycles |
 | Setup timing at 533 MHz | missed after seven whole-design runs | the port queue heads of one port reach the return-space flags of cou_axi_port_rsv in every port through the admission grant, 300.1 ps short on 1,852 endpoints; paths from i_rst_n miss before placement because the reset fans out unbuffered; the unit run of cou_axi_port did not finish its timing within 3,600 s on the loaded machine; best register to register -46.5 ps, on earlier RTL |
-| Hold at unit inputs | met where laid out again | the minimum port delays now start from the earliest register clock of the unit's own tree at BC plus a flop's clock-to-output delay; they hold only while neighbouring units start their registers no earlier, which only a block layout can check, and at WC they are pessimistic, because the BC figure serves both corners |
+| Hold at unit inputs | met where laid out again | the minimum port delays now start from the earliest clock arrival of the unit's own tree at BC plus a flop's clock-to-output delay; they hold only while neighbouring units start their registers no earlier, which only a block layout can check, and at WC they are pessimistic, because the BC figure serves both corners |
 | Layout | partial | cou_refresh and cou_addr_map pass; cou_apb_cdc, cou_cmd_arb and cou_regs route with hold met and miss setup on paths from input to output in the RTL or without a neighbour budget; the cou_timing run did not finish; cou_rdpath not yet laid out on this release's RTL |
 | Netlist reset check of cou_apb_cdc | failing check | o_reg_addr, o_reg_wdata and o_reg_write come from payload registers that are not reset and are read only with o_reg_req, and the check takes every output as a control output |
 | Coverage gaps | unreachable cover points | PREA in phase 1 (named point and cross bin) and c_token_lost_reserve cannot occur by the specification's rules (dv/cov/gaps.txt) |
