@@ -136,7 +136,7 @@ set clock_to_output 45.3
 set tree_insertion {
   cou_apb_cdc  {core_clk 38.3 apb_clk 42.7}
   cou_cmd_arb  {core_clk 36.7}
-  cou_rdpath   {core_clk 218.4}
+  cou_rdpath   {core_clk 135.4}
   cou_refresh  {core_clk 53.2}
   cou_regs     {core_clk 81.5}
   cou_timing   {core_clk 141.1}
