@@ -2000,6 +2000,7 @@ stopped in clock tree synthesis on hold for that reason.
    cou_apb_cdc  apb_clk  47.27   42.72     42.7   88.0
    cou_cmd_arb  core_clk 38.96   36.74     36.7   82.0
    cou_refresh  core_clk 60.58   53.20     53.2   98.5
+   cou_rdpath   core_clk 218.46  135.41    135.4  180.7
    cou_regs     core_clk 102.44  81.57     81.5   126.8
    ============ ======== ======= ========= ====== ============
 
@@ -2028,9 +2029,9 @@ Routed units
 The results of the units laid out so far are given below, one run of
 ``syn/pnr.sh`` per unit on two cores with the minimum port delays described
 above. Area counts every placed cell except fillers, taps and end caps. The
-cou_regs row is the check of its routed database with the routed tree
-figure, after a layout made with the figure of the tree before timing
-repair.
+cou_regs and cou_rdpath rows are the checks of their routed databases with
+the routed tree figures, after layouts made with the figures of the trees
+before timing repair.
 
 .. table:: Routed units (make pnr)
 
@@ -2042,10 +2043,12 @@ repair.
    cou_apb_cdc  721    106.0    45.9% -95.1    +46.0   -45.2    +34.8   0    0        fail
    cou_addr_map 398    38.3     45.0% +51.7    +66.3   +481.8   +31.5   0    0        pass
    cou_regs     10,597 1,445.0  43.2% -154.1   +11.9   -76.2    +24.5   0    0        fail
+   cou_rdpath   30,187 6,791.2  43.9% +152.3   +0.6    +609.7   +12.9   0    0        pass
    ============ ====== ======== ===== ======== ======= ======== ======= ==== ======== =======
 
 Every unit above now meets hold at both corners, and the flow adds few or
-no hold buffers (one in cou_refresh, seven in cou_regs). Each failing unit
+no hold buffers (one in cou_refresh, seven in cou_regs), except cou_rdpath.
+Each failing unit
 misses setup only on a path from an input to an output, except for 12.2 ps
 of register to output in cou_cmd_arb at WC.
 
@@ -2089,6 +2092,18 @@ neighbour figure in the budgets below and keeps half the period, so with
 the 798.0 ps output delay of o_issued the path through the pick has 140 ps. Register to output misses by 12.2 ps at the slow corner (state_r to
 o_chk_col_kind), register to register has +1,038.0 ps and input to register
 +338.2 ps.
+
+cou_rdpath passes the check on the RTL that registers the PHY read data at
+its input. Its first clock sink is a lane RAM, and its tree is the largest
+of the units (135.41 ps to 184.04 ps at BC when routed). The clock tree step
+estimated that tree at 218.46 ps at BC with placement parasitics, so the
+layout was made with a figure 83 ps too late. Its hold repair then added
+2,152 buffers before routing and 1,525 after global routing, 3,677 of the
+30,187 cells, and the check with that figure failed by 42.0 ps at BC on
+o_rmw_data from its register. With the routed figure every class passes,
+with +0.6 ps of hold at WC from i_phy_rdata into lane_in_r and +12.9 ps at
+BC from lane_in_r into a lane RAM. A layout made with the routed figure has
+not been run.
 
 The layout of cou_timing (26,901 cells after synthesis) had not finished
 when the runs of the release before closed. It was still in detailed

@@ -315,15 +315,15 @@ same results in short.
      - ``make synth`` step (top cou_rdpath)
    * - Layout of cou_rdpath, ASAP7, 533 MHz
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - no result: the run on commit 9c6b92b (``NUM_CORES=2 syn/pnr.sh build/pnr cou_rdpath``), with the PHY read data and valids registered at the unit's input, stopped in clock tree synthesis, not routed and with no DRC figure; 23,387 cells and 6,068.2 um2 after synthesis, ten of them register-file macros. No macro pin misses hold any more. The flow's hold repair found 1,813 endpoints, all on paths from the unit's inputs to its registers, worst -308.7 ps at lane_in_r (the input register of i_phy_rdata), and reached the flow's buffer limit (RSZ-0060) after 5,523 buffers with -112.2 ps left at correct_r of a SECDED decoder, loaded from i_ecc_en. The clock reaches the registers through a tree of 207.7 ps at WC and 114.6 ps at BC, and a minimum input delay of zero launches every input at the ideal clock edge, so each path from an input to a register must be longer than the tree. Timing on the clock tree without its repair (the flow's clock tree step with SKIP_CTS_REPAIR_TIMING=1 on a copy, placement parasitics): 25,803 cells, 6,441.6 um2, 42.2% utilization; setup +227.8 ps WC (register to register, to bypass_data_r), input to register +273.9 ps and register to output +409.6 ps WC, no path from an input to an output; hold -147.2 ps WC and -85.9 ps BC on i_phy_rdata[257] to lane_in_r, with 639 endpoints below zero at BC (576 of i_phy_rdata, 37 of i_rd_issue_tag, 9 of i_phy_rdata_valid, 14 of i_rst_n, i_ecc_en, i_rd_lat and i_rd_issue_valid), register to register +25.5 ps BC (tag_head_r to the tag RAM's read address), register to output +172.1 ps BC. The copy, with both hold repairs skipped, went through global routing with no overflow and was stopped in detailed routing at 30% because the router held 7.6 GB of the shared machine; fails (known issue). The run before, without the input register, stopped at the same step with 1,546 macro data pins below zero at BC by up to 323.8 ps. The RTL of this release, which decides the release from the valids at the port and drives every RAM input from flops of the unit, has not been laid out
+     - routed, passes the check with the routed tree figure, from a layout made with the figure of the tree before timing repair: the run on commit dc8f5a7 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_rdpath``, RTL of cou_rdpath from c4fe4f3), laid out with a tree figure of 218.4 ps (263.7 ps minimum port delay), took 1 h 37 min on two cores and peaked at 10.6 GB in detailed routing: 30,187 cells, 6,791.2 um2, 43.9% utilization, ten register-file macros, 0 DRC violations, 0 unrouted nets. Hold repair added 2,152 buffers in clock tree synthesis (1,144 endpoints, worst -59.5 ps into lane_in_r) and 1,525 after global routing (1,443 endpoints, worst -15.4 ps at the port o_rb_data[421]), and no repair stopped at the buffer limit. The routed tree starts its first clock sink, a lane RAM, at 135.41 ps at BC and 214.31 ps at WC, 83.1 ps earlier at BC than the figure of the layout, and the check with 218.4 ps failed hold by 42.0 ps at BC on o_rmw_data[173] from its register. The check (syn/pnr_check.tcl alone, on the same routed database) was run again with 135.4 ps, the figure of commit 36c3b13: setup +152.3 ps WC (register to register, into staged_data_r) and +609.7 ps BC, input to register +282.7 ps and register to output +313.6 ps WC; hold +0.6 ps WC (i_phy_rdata[445] to lane_in_r) and +12.9 ps BC (lane_in_r to a lane RAM write data pin), with no path from an input to an output. The layout was not run again with the routed figure, so its hold buffers were sized against the earlier figure. The runs before, with minimum input delays of zero, stopped in clock tree synthesis at the flow's buffer limit on hold from the unit's inputs (-85.9 ps BC on 639 endpoints before repair, commit 9c6b92b)
      - ``make pnr`` (PNR_UNITS=cou_rdpath)
    * - Routed netlist from X through reset, Icarus
      - every control output known
-     - cou_refresh with the registered enable: 9 outputs known on each of 64 cycles after a 16-cycle reset. cou_apb_cdc (NETLIST_UNIT=cou_apb_cdc, routed netlist of commit 26dc2d8): fails, o_reg_addr, o_reg_wdata and o_reg_write are unknown on all 64 cycles (192 samples), the payload registers that are not reset and are read only with o_reg_req; o_reg_req, o_pready, o_pslverr and o_prdata are known. The check takes every output as a control output. The synthesized netlist of commit dd22ec0 gave the same three outputs
+     - cou_refresh with the registered enable: 9 outputs known on each of 64 cycles after a 16-cycle reset. cou_apb_cdc (NETLIST_UNIT=cou_apb_cdc, routed netlist of commit 26dc2d8): fails, o_reg_addr, o_reg_wdata and o_reg_write are unknown on all 64 cycles (192 samples), the payload registers that are not reset and are read only with o_reg_req; o_reg_req, o_pready, o_pslverr and o_prdata are known. The check takes every output as a control output. The synthesized netlist of commit dd22ec0 gave the same three outputs. cou_cmd_arb and cou_regs (routed on commit 63b1b81 and 375da49): 21 and 20 outputs known on each of 64 cycles. cou_rdpath (routed on commit dc8f5a7): fails, cannot run, because Icarus has no model of the fakeregfile_64x64 macros that its routed netlist instantiates and the repository holds none
      - ``make netlist-reset``
    * - Top-level test with a routed netlist
      - passes with data checked
-     - cou_refresh netlist in both pseudo-channels: smoke seed 1 passes, 4 R beats checked, 0 errors, 16 REFPB from the netlist. cou_apb_cdc netlist (NETLIST_UNIT=cou_apb_cdc, routed on commit 26dc2d8, run on commit 04c7eeb): smoke seed 1 passes, 4 R beats checked, 0 errors, after the script was given the coverage monitor file list that the tests now read (without it the build stopped on u_cov_col_queues)
+     - cou_refresh netlist in both pseudo-channels: smoke seed 1 passes, 4 R beats checked, 0 errors, 16 REFPB from the netlist. cou_apb_cdc netlist (NETLIST_UNIT=cou_apb_cdc, routed on commit 26dc2d8, run on commit 04c7eeb): smoke seed 1 passes, 4 R beats checked, 0 errors, after the script was given the coverage monitor file list that the tests now read (without it the build stopped on u_cov_col_queues). cou_refresh netlist of the run on the constraints of commit 63b1b81: smoke seed 1 passes, 4 R beats checked, 0 errors. cou_cmd_arb: fails, the build stops because cou_hbmc_pc sets NUM_COL_CHK and NUM_ROW_CHK on the instance and the netlist has no parameters (the values equal the defaults the unit was laid out with, but the script does not waive the error)
      - ``make netlist-top``
    * - Column scheduler size
      - reduce
@@ -845,7 +845,7 @@ README lists each in one line.
      - The fifth whole-design run, on the RTL with return space reserved at read start and before the registered admission grant, has -633.2 ps on 3,915 endpoints: the port's request valid carries the return-space and read-head holds (1,068 ps from the flop), the arbiter adds 745 ps to its grant, and the grant feeds the reservation registers, burst counters, slot table, maintenance ports, deficits and drift credit; register to output is +571.7 ps since the PHY control port is registered. The burst counters and the deficits now take a registered grant and the request queues keep their heads in registers (doc/architecture.rst, Admission grant), so those no longer end the path, but the unit segments of the admission path back into the port still sum to 2,222.6 ps against 1,876 (``make synth`` steps, tops cou_axi_port and cou_qos), because the grant ends at the return-space flags of cou_axi_port_rsv (812.7 ps from i_req_grant). Without those flags the sum would be 1,762.3 ps, and from o_req to the registers of cou_qos it is 1,588.3 ps. Earlier finished runs: fourth -255.2 ps on 906 endpoints with a register-to-output miss of 712.4 ps, third -1,160.5 ps, second -125.0 ps, first -46.5 ps (the best, on an earlier RTL). Three other runs did not finish: one stopped by its 12,600 s limit while ABC mapped the 160th module with the machine loaded three to six times over, one killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one stopped by the 3,600 s limit of syn/synth.sh under load
    * - Layout (make pnr)
      - failing check, partial
-     - cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map passes against a virtual clock with the budgets of its neighbours (Courante-HBMC microarchitecture, Address mapper budgets). cou_regs misses setup by 155.1 ps WC on i_reg_req to o_res_req, the training result request decoded with no register. That is a path from input to output in the RTL, which has no budget under half-period port delays, and every other path class passes. cou_apb_cdc, laid out again with its payload registers not reset and the APB clock at 533 MHz, stops in clock tree synthesis: 79 paths from its APB and register inputs into its registers miss hold by up to 15.1 ps at BC (25.4 ps at WC), the hold repair reaches the flow's buffer limit, and setup still misses on i_rst_n to o_reg_req (-109.5 ps WC) and i_prst_n to o_pready (-108.0 ps WC). cou_rdpath, with its read data now registered at the input, also stops in clock tree synthesis on hold, now on the paths from its inputs to its registers (-85.9 ps at BC, 639 endpoints) instead of at the RAM pins. Both hold misses come from the minimum input delay of zero, which launches an input at the ideal clock edge while the unit's registers see the clock through the tree (114.6 ps at BC in cou_rdpath). A path between two registers of the block has the tree at both ends, so the unit runs ask more than the block does. The layout of cou_timing had not finished when this release's runs closed (still in detailed routing) and counts as failed; PNR_UNITS lists the six units whose layout was run
+     - The minimum port delays now start from the earliest clock sink of each unit's own tree at BC plus 45.3 ps of clock-to-output delay (Courante-HBMC microarchitecture, Layout). With them cou_refresh and cou_addr_map pass, and cou_apb_cdc, cou_cmd_arb and cou_regs route with hold met at both corners. cou_apb_cdc misses setup by 95.1 ps WC on i_rst_n to o_reg_req, cou_regs by 154.1 ps WC on i_reg_req to o_res_req (both input to output in the RTL), and cou_cmd_arb by 535.9 ps WC on i_hold_wr to o_issued, a port that has no neighbour budget and keeps half the period, and by 12.2 ps WC from state_r to o_chk_col_kind. cou_rdpath, on the RTL of c4fe4f3, routes with 0 DRC and passes the check with its routed tree figure (135.4 ps), but the layout was made with the clock tree step's figure (218.4 ps), with which the same database fails hold by 42.0 ps at BC, and it was not laid out again. The flow's estimate of the tree before timing repair was later than the routed tree in every unit (by 2.2 ps in cou_cmd_arb up to 83.1 ps in cou_rdpath), so the first layout of a unit is made with a figure that is not safe. One figure serves both corners, so the WC check is pessimistic, and each unit assumes that its neighbours' trees start no earlier than its own, which only a block layout can check. The netlist checks of cou_rdpath cannot run without a RAM macro model, and netlist-top cannot build cou_cmd_arb because its instance sets parameters
    * - Return space freed in ring order
      - weakness
      - A port frees the slots of sent beats back to its ring in ring order, so while R beats of one ID pass those of another its free space is below the specification's F, and a column read or a row can wait longer than the specification requires. The limit of two parked rows among the four RD_row entries is kept by the ports from each other's registered parked flags, and a port's promote flag is raised the cycle after the column read reaches its queue head. The hold of a read head is a gated valid on the admission path, whose timing was not synthesized
