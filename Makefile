@@ -209,7 +209,7 @@ clean:
 # -----------------------------------------------------------------------------
 # PNR_UNITS lists the units laid out by make pnr, and NETLIST_UNIT the laid-out
 # unit whose netlist the two netlist checks take.
-PNR_UNITS    ?= cou_cmd_arb cou_refresh cou_apb_cdc cou_addr_map cou_regs cou_timing
+PNR_UNITS    ?= cou_cmd_arb cou_refresh cou_apb_cdc cou_addr_map cou_regs cou_timing cou_rdpath
 NETLIST_UNIT ?= cou_refresh
 ASAP7_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 

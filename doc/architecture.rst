@@ -2002,6 +2002,7 @@ stopped in clock tree synthesis on hold for that reason.
    cou_refresh  core_clk 60.58   53.20     53.2   98.5
    cou_rdpath   core_clk 218.46  135.41    135.4  180.7
    cou_regs     core_clk 102.44  81.57     81.5   126.8
+   cou_timing   core_clk 141.11  104.62    104.6  149.9
    ============ ======== ======= ========= ====== ============
 
 A unit without a figure takes the clock-to-output delay alone. cou_addr_map
@@ -2029,9 +2030,9 @@ Routed units
 The results of the units laid out so far are given below, one run of
 ``syn/pnr.sh`` per unit on two cores with the minimum port delays described
 above. Area counts every placed cell except fillers, taps and end caps. The
-cou_regs and cou_rdpath rows are the checks of their routed databases with
-the routed tree figures, after layouts made with the figures of the trees
-before timing repair.
+cou_regs, cou_rdpath and cou_timing rows are the checks of their routed
+databases with the routed tree figures, after layouts made with the figures
+of the trees before timing repair.
 
 .. table:: Routed units (make pnr)
 
@@ -2044,13 +2045,14 @@ before timing repair.
    cou_addr_map 398    38.3     45.0% +51.7    +66.3   +481.8   +31.5   0    0        pass
    cou_regs     10,597 1,445.0  43.2% -154.1   +11.9   -76.2    +24.5   0    0        fail
    cou_rdpath   30,187 6,791.2  43.9% +152.3   +0.6    +609.7   +12.9   0    0        pass
+   cou_timing   26,128 3,427.3  40.8% -481.2   +9.4    -224.6   +22.2   0    0        fail
    ============ ====== ======== ===== ======== ======= ======== ======= ==== ======== =======
 
 Every unit above now meets hold at both corners, and the flow adds few or
 no hold buffers (one in cou_refresh, seven in cou_regs), except cou_rdpath.
 Each failing unit
-misses setup only on a path from an input to an output, except for 12.2 ps
-of register to output in cou_cmd_arb at WC.
+misses setup on a path from an input to an output, and cou_cmd_arb and
+cou_timing also miss register to output at WC (by 12.2 ps and 170.9 ps).
 
 cou_refresh passes since it registers CTRL.refresh_en and its two counter
 events (Refresh engine above). The table below gives the worst path of each
@@ -2105,10 +2107,13 @@ with +0.6 ps of hold at WC from i_phy_rdata into lane_in_r and +12.9 ps at
 BC from lane_in_r into a lane RAM. A layout made with the routed figure has
 not been run.
 
-The layout of cou_timing (26,901 cells after synthesis) had not finished
-when the runs of the release before closed. It was still in detailed
-routing after 50 minutes on two cores, with 1,038 violations left after the
-router's second pass, so it has no result and counts as failed.
+cou_timing routes for the first time, in 55 minutes on two cores, with 0
+DRC violations. It misses setup by 481.2 ps at the slow corner on
+i_chk_row_bank to o_chk_row_ok, the exact check from input to output, and
+by 170.9 ps from row_kind_r to o_chk_row_ok. Register to register has
++562.3 ps and input to register +203.1 ps. Laid out with the clock tree
+step's figure of 141.1 ps, its routed tree starts at 104.62 ps at BC, and
+with that figure hold passes at both corners (+9.4 ps and +22.2 ps).
 
 cou_regs fails setup on the training result request. o_res_req and
 o_res_addr are decoded from i_reg_req and i_reg_addr with no register,

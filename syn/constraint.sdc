@@ -139,7 +139,7 @@ set tree_insertion {
   cou_rdpath   {core_clk 135.4}
   cou_refresh  {core_clk 53.2}
   cou_regs     {core_clk 81.5}
-  cou_timing   {core_clk 141.1}
+  cou_timing   {core_clk 104.6}
 }
 
 set unit_name ""

@@ -16,7 +16,7 @@ build=$(realpath -m "${1:?usage: syn/pnr.sh BUILD_DIR [UNIT ...]}")
 shift
 units=("$@")
 if [ ${#units[@]} -eq 0 ]; then
-  units=(cou_cmd_arb cou_refresh cou_apb_cdc cou_addr_map cou_regs cou_timing)
+  units=(cou_cmd_arb cou_refresh cou_apb_cdc cou_addr_map cou_regs cou_timing cou_rdpath)
 fi
 
 : "${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow folder}"
