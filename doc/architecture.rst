@@ -2001,7 +2001,7 @@ stopped in clock tree synthesis on hold for that reason.
    cou_cmd_arb  core_clk 38.96   36.74     36.7   82.0
    cou_refresh  core_clk 60.58   53.20     53.2   98.5
    cou_rdpath   core_clk 218.46  135.41    135.4  180.7
-   cou_regs     core_clk 102.44  81.57     81.5   126.8
+   cou_regs     core_clk 102.44  81.31     81.3   126.6
    cou_timing   core_clk 141.11  104.62    104.6  149.9
    ============ ======== ======= ========= ====== ============
 
@@ -2030,9 +2030,9 @@ Routed units
 The results of the units laid out so far are given below, one run of
 ``syn/pnr.sh`` per unit on two cores with the minimum port delays described
 above. Area counts every placed cell except fillers, taps and end caps. The
-cou_regs, cou_rdpath and cou_timing rows are the checks of their routed
-databases with the routed tree figures, after layouts made with the figures
-of the trees before timing repair.
+cou_rdpath and cou_timing rows are the checks of their routed databases
+with the routed tree figures, after layouts made with the figures of the
+trees before timing repair.
 
 .. table:: Routed units (make pnr)
 
@@ -2043,13 +2043,13 @@ of the trees before timing repair.
    cou_cmd_arb  1,211  123.0    61.7% -535.9   +57.6   -248.3   +22.6   0    0        fail
    cou_apb_cdc  721    106.0    45.9% -95.1    +46.0   -45.2    +34.8   0    0        fail
    cou_addr_map 398    38.3     45.0% +51.7    +66.3   +481.8   +31.5   0    0        pass
-   cou_regs     10,597 1,445.0  43.2% -154.1   +11.9   -76.2    +24.5   0    0        fail
+   cou_regs     10,603 1,445.5  43.2% -155.8   +20.9   -77.3    +23.6   0    0        fail
    cou_rdpath   30,187 6,791.2  43.9% +152.3   +0.6    +609.7   +12.9   0    0        pass
    cou_timing   26,128 3,427.3  40.8% -481.2   +9.4    -224.6   +22.2   0    0        fail
    ============ ====== ======== ===== ======== ======= ======== ======= ==== ======== =======
 
 Every unit above now meets hold at both corners, and the flow adds few or
-no hold buffers (one in cou_refresh, seven in cou_regs), except cou_rdpath.
+no hold buffers (one in cou_refresh, 13 in cou_regs), except cou_rdpath.
 Each failing unit
 misses setup on a path from an input to an output, and cou_cmd_arb and
 cou_timing also miss register to output at WC (by 12.2 ps and 170.9 ps).
@@ -2118,13 +2118,13 @@ with that figure hold passes at both corners (+9.4 ps and +22.2 ps).
 cou_regs fails setup on the training result request. o_res_req and
 o_res_addr are decoded from i_reg_req and i_reg_addr with no register,
 because the training engine returns the word in the acknowledge cycle
-(Register file above). i_reg_req to o_res_req misses by 154.1 ps at the
-slow corner and by 76.2 ps at the fast corner. In the block this is one
+(Register file above). i_reg_req to o_res_req misses by 155.8 ps at the
+slow corner and by 77.3 ps at the fast corner. In the block this is one
 path from the request logic of cou_apb_cdc through cou_regs to the result
 store of cou_maint, and laid out alone it has no budget under half-period
-port delays. Register to register has +913.4 ps, input to register +35.0 ps
-(i_reg_addr to rdata_r) and register to output +411.1 ps at the slow
-corner, and hold passes at both corners (+11.9 ps and +24.5 ps). The path
+port delays. Register to register has +914.4 ps, input to register +32.9 ps
+(i_reg_addr to rdata_r) and register to output +411.8 ps at the slow
+corner, and hold passes at both corners (+20.9 ps and +23.6 ps). The path
 is in the RTL and is not changed in this release.
 
 Command arbiter budgets

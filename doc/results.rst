@@ -303,7 +303,7 @@ same results in short.
      - ``make pnr`` (PNR_UNITS=cou_addr_map)
    * - Layout of cou_regs, ASAP7, 533 MHz
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - routed, fails setup: the run on commit 375da49 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_regs``), laid out with a tree figure of 102.4 ps from the tree before timing repair: 10,597 cells, 1,445.0 um2, 43.2% utilization, 0 DRC violations, 0 unrouted nets, 7 hold buffers on 5 endpoints added in clock tree synthesis. Setup -154.1 ps WC and -76.2 ps BC on i_reg_req to o_res_req, the training result request decoded with no register; register to register +913.4 ps, input to register +35.0 ps (i_reg_addr to rdata_r) and register to output +411.1 ps WC. The routed tree starts its registers at 81.57 ps at BC (146.20 ps at WC), 20.9 ps earlier than the figure of the layout, so the check (syn/pnr_check.tcl alone, on the same routed database) was run again with 81.5 ps, the figure of commit 63b1b81: hold +11.9 ps WC (i_ref_postpone_inc to u_status.count_inc_r) and +24.5 ps BC (u_cfg.o_qos_cfg to o_qos_cfg). With 102.4 ps it gave +32.8 ps WC and +3.6 ps BC. The layout was not run again with the routed figure; fails (known issue). The run before, with minimum delays of zero, had 11,980 cells, setup -155.1 ps WC and hold +18.4 ps BC
+     - routed, fails setup: the run on commit 66f5a58 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_regs``), laid out with the routed tree figure of 81.5 ps: 10,603 cells, 1,445.5 um2, 43.2% utilization, 0 DRC violations, 0 unrouted nets, 13 hold buffers on 5 endpoints added in clock tree synthesis. Setup -155.8 ps WC and -77.3 ps BC on i_reg_req to o_res_req, the training result request decoded with no register; register to register +914.4 ps, input to register +32.9 ps (i_reg_addr to rdata_r) and register to output +411.8 ps WC. Its routed tree starts at 81.31 ps at BC (145.78 ps at WC), 0.19 ps earlier than the figure, so the check was run again with 81.3 ps: hold +20.9 ps WC (i_drift_update_inc to u_status.count_inc_r) and +23.6 ps BC (u_cfg.o_qos_cfg to o_qos_cfg); with 81.5 ps it gave +21.1 ps and +23.4 ps; fails (known issue). The first run, on commit 375da49 with the clock tree step's figure of 102.4 ps, had 10,597 cells and a routed tree starting at 81.57 ps, and its check with 81.5 ps gave hold +11.9 ps WC and +24.5 ps BC (+32.8 ps and +3.6 ps with 102.4 ps). The run before, with minimum delays of zero, had 11,980 cells, setup -155.1 ps WC and hold +18.4 ps BC
      - ``make pnr`` (PNR_UNITS=cou_regs)
    * - Layout of cou_timing, ASAP7, 533 MHz
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
@@ -319,7 +319,7 @@ same results in short.
      - ``make pnr`` (PNR_UNITS=cou_rdpath)
    * - Routed netlist from X through reset, Icarus
      - every control output known
-     - cou_refresh with the registered enable: 9 outputs known on each of 64 cycles after a 16-cycle reset. cou_apb_cdc (NETLIST_UNIT=cou_apb_cdc, routed netlist of commit 26dc2d8): fails, o_reg_addr, o_reg_wdata and o_reg_write are unknown on all 64 cycles (192 samples), the payload registers that are not reset and are read only with o_reg_req; o_reg_req, o_pready, o_pslverr and o_prdata are known. The check takes every output as a control output. The synthesized netlist of commit dd22ec0 gave the same three outputs. cou_cmd_arb and cou_regs (routed on commit 63b1b81 and 375da49): 21 and 20 outputs known on each of 64 cycles. cou_rdpath (routed on commit dc8f5a7): fails, cannot run, because Icarus has no model of the fakeregfile_64x64 macros that its routed netlist instantiates and the repository holds none
+     - cou_refresh with the registered enable: 9 outputs known on each of 64 cycles after a 16-cycle reset. cou_apb_cdc (NETLIST_UNIT=cou_apb_cdc, routed netlist of commit 26dc2d8): fails, o_reg_addr, o_reg_wdata and o_reg_write are unknown on all 64 cycles (192 samples), the payload registers that are not reset and are read only with o_reg_req; o_reg_req, o_pready, o_pslverr and o_prdata are known. The check takes every output as a control output. The synthesized netlist of commit dd22ec0 gave the same three outputs. cou_cmd_arb and cou_regs (routed on commit 63b1b81 and 66f5a58): 21 and 20 outputs known on each of 64 cycles. cou_rdpath (routed on commit dc8f5a7): fails, cannot run, because Icarus has no model of the fakeregfile_64x64 macros that its routed netlist instantiates and the repository holds none
      - ``make netlist-reset``
    * - Top-level test with a routed netlist
      - passes with data checked
@@ -845,7 +845,7 @@ README lists each in one line.
      - The fifth whole-design run, on the RTL with return space reserved at read start and before the registered admission grant, has -633.2 ps on 3,915 endpoints: the port's request valid carries the return-space and read-head holds (1,068 ps from the flop), the arbiter adds 745 ps to its grant, and the grant feeds the reservation registers, burst counters, slot table, maintenance ports, deficits and drift credit; register to output is +571.7 ps since the PHY control port is registered. The burst counters and the deficits now take a registered grant and the request queues keep their heads in registers (doc/architecture.rst, Admission grant), so those no longer end the path, but the unit segments of the admission path back into the port still sum to 2,222.6 ps against 1,876 (``make synth`` steps, tops cou_axi_port and cou_qos), because the grant ends at the return-space flags of cou_axi_port_rsv (812.7 ps from i_req_grant). Without those flags the sum would be 1,762.3 ps, and from o_req to the registers of cou_qos it is 1,588.3 ps. Earlier finished runs: fourth -255.2 ps on 906 endpoints with a register-to-output miss of 712.4 ps, third -1,160.5 ps, second -125.0 ps, first -46.5 ps (the best, on an earlier RTL). Three other runs did not finish: one stopped by its 12,600 s limit while ABC mapped the 160th module with the machine loaded three to six times over, one killed by the kernel when the machine ran out of memory after 48 minutes of Yosys, and one stopped by the 3,600 s limit of syn/synth.sh under load
    * - Layout (make pnr)
      - failing check, partial
-     - The minimum port delays now start from the earliest clock sink of each unit's own tree at BC plus 45.3 ps of clock-to-output delay (Courante-HBMC microarchitecture, Layout). With them cou_refresh and cou_addr_map pass, and cou_apb_cdc, cou_cmd_arb and cou_regs route with hold met at both corners. cou_apb_cdc misses setup by 95.1 ps WC on i_rst_n to o_reg_req, cou_regs by 154.1 ps WC on i_reg_req to o_res_req (both input to output in the RTL), and cou_cmd_arb by 535.9 ps WC on i_hold_wr to o_issued, a port that has no neighbour budget and keeps half the period, and by 12.2 ps WC from state_r to o_chk_col_kind. cou_rdpath, on the RTL of c4fe4f3, routes with 0 DRC and passes the check with its routed tree figure (135.4 ps), but the layout was made with the clock tree step's figure (218.4 ps), with which the same database fails hold by 42.0 ps at BC, and it was not laid out again. cou_timing routes for the first time, with 0 DRC violations, and misses setup by 481.2 ps WC on i_chk_row_bank to o_chk_row_ok, the exact check from input to output, and by 170.9 ps WC from row_kind_r to o_chk_row_ok; its hold passes with the routed tree figure (104.6 ps) on a layout made with 141.1 ps. The flow's estimate of the tree before timing repair was later than the routed tree in every unit (by 2.2 ps in cou_cmd_arb up to 36.5 ps in cou_timing and 83.1 ps in cou_rdpath), so the first layout of a unit is made with a figure that is not safe. One figure serves both corners, so the WC check is pessimistic, and each unit assumes that its neighbours' trees start no earlier than its own, which only a block layout can check. The netlist checks of cou_rdpath cannot run without a RAM macro model, and netlist-top cannot build cou_cmd_arb because its instance sets parameters
+     - The minimum port delays now start from the earliest clock sink of each unit's own tree at BC plus 45.3 ps of clock-to-output delay (Courante-HBMC microarchitecture, Layout). With them cou_refresh and cou_addr_map pass, and cou_apb_cdc, cou_cmd_arb and cou_regs route with hold met at both corners. cou_apb_cdc misses setup by 95.1 ps WC on i_rst_n to o_reg_req, cou_regs by 155.8 ps WC on i_reg_req to o_res_req (both input to output in the RTL), and cou_cmd_arb by 535.9 ps WC on i_hold_wr to o_issued, a port that has no neighbour budget and keeps half the period, and by 12.2 ps WC from state_r to o_chk_col_kind. cou_rdpath, on the RTL of c4fe4f3, routes with 0 DRC and passes the check with its routed tree figure (135.4 ps), but the layout was made with the clock tree step's figure (218.4 ps), with which the same database fails hold by 42.0 ps at BC, and it was not laid out again. cou_timing routes for the first time, with 0 DRC violations, and misses setup by 481.2 ps WC on i_chk_row_bank to o_chk_row_ok, the exact check from input to output, and by 170.9 ps WC from row_kind_r to o_chk_row_ok; its hold passes with the routed tree figure (104.6 ps) on a layout made with 141.1 ps. The flow's estimate of the tree before timing repair was later than the routed tree in every unit (by 2.2 ps in cou_cmd_arb up to 36.5 ps in cou_timing and 83.1 ps in cou_rdpath), so the first layout of a unit is made with a figure that is not safe. One figure serves both corners, so the WC check is pessimistic, and each unit assumes that its neighbours' trees start no earlier than its own, which only a block layout can check. The netlist checks of cou_rdpath cannot run without a RAM macro model, and netlist-top cannot build cou_cmd_arb because its instance sets parameters
    * - Return space freed in ring order
      - weakness
      - A port frees the slots of sent beats back to its ring in ring order, so while R beats of one ID pass those of another its free space is below the specification's F, and a column read or a row can wait longer than the specification requires. The limit of two parked rows among the four RD_row entries is kept by the ports from each other's registered parked flags, and a port's promote flag is raised the cycle after the column read reaches its queue head. The hold of a read head is a gated valid on the admission path, whose timing was not synthesized

@@ -138,7 +138,7 @@ set tree_insertion {
   cou_cmd_arb  {core_clk 36.7}
   cou_rdpath   {core_clk 135.4}
   cou_refresh  {core_clk 53.2}
-  cou_regs     {core_clk 81.5}
+  cou_regs     {core_clk 81.3}
   cou_timing   {core_clk 104.6}
 }
 

@@ -199,7 +199,7 @@ doc/results.rst.
 | Layout of cou_cmd_arb, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +22.6 ps BC; setup -535.9 ps WC on i_hold_wr to o_issued, missed (known issue) | `make pnr` |
 | Layout of cou_apb_cdc, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +34.8 ps BC; setup -95.1 ps WC on i_rst_n to o_reg_req, missed (known issue) | `make pnr` |
 | Layout of cou_addr_map, ASAP7, 533 MHz, virtual clock | routed, 0 DRC, no negative slack | 0 DRC, setup +51.7 ps WC, hold +31.5 ps BC | `make pnr` |
-| Layout of cou_regs, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +11.9 ps WC; setup -154.1 ps WC on i_reg_req to o_res_req, missed (known issue) | `make pnr` |
+| Layout of cou_regs, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +20.9 ps WC; setup -155.8 ps WC on i_reg_req to o_res_req, missed (known issue) | `make pnr` |
 | Layout of cou_timing, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +9.4 ps WC with the routed tree figure; setup -481.2 ps WC on i_chk_row_bank to o_chk_row_ok, missed (known issue) | `make pnr` |
 | Read path unit synthesis, 533 MHz, ASAP7 WC, before placement | no negative slack | register to register +706.6 ps, input to register +295.3 ps, register to output +631.2 ps | `make synth` step (top cou_rdpath) |
 | Layout of cou_rdpath, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, setup +152.3 ps WC, hold +0.6 ps WC and +12.9 ps BC, checked with the routed tree figure on a layout made with an earlier figure (known issue) | `make pnr` |
@@ -222,7 +222,7 @@ analysis of each.
 | Read behind two unstarted row reads of its port | specification gap | the specification's sum is 621 cycles |
 | Setup timing at 533 MHz | missed after seven whole-design runs | the port queue heads of one port reach the return-space flags of cou_axi_port_rsv in every port through the admission grant, 300.1 ps short on 1,852 endpoints; paths from i_rst_n miss before placement because the reset fans out unbuffered; the unit run of cou_axi_port did not finish its timing within 3,600 s on the loaded machine; best register to register -46.5 ps, on earlier RTL |
 | Hold at unit inputs | met where laid out again | the minimum port delays now start from the earliest clock arrival of the unit's own tree at BC plus a flop's clock-to-output delay; they hold only while neighbouring units start their registers no earlier, which only a block layout can check, and at WC they are pessimistic, because the BC figure serves both corners |
-| Layout | partial | cou_refresh and cou_addr_map pass; cou_rdpath passes the check with its routed tree figure, but its layout was made with the clock tree step's figure, 83 ps later at BC, and carries 3,677 hold buffers sized for it; cou_apb_cdc, cou_cmd_arb and cou_regs route with hold met and miss setup on paths from input to output in the RTL or without a neighbour budget; cou_timing routes and misses setup by 481.2 ps WC on its exact check from input to output and by 170.9 ps from register to output; cou_regs, cou_rdpath and cou_timing were checked with their routed tree figures on layouts made with the clock tree step's figures, which were later by 20.9, 83.1 and 36.5 ps at BC |
+| Layout | partial | cou_refresh and cou_addr_map pass; cou_rdpath passes the check with its routed tree figure, but its layout was made with the clock tree step's figure, 83 ps later at BC, and carries 3,677 hold buffers sized for it; cou_apb_cdc, cou_cmd_arb and cou_regs route with hold met and miss setup on paths from input to output in the RTL or without a neighbour budget; cou_timing routes and misses setup by 481.2 ps WC on its exact check from input to output and by 170.9 ps from register to output; cou_rdpath and cou_timing were checked with their routed tree figures on layouts made with the clock tree step's figures, which were later by 83.1 and 36.5 ps at BC |
 | Netlist reset check of cou_apb_cdc | failing check | o_reg_addr, o_reg_wdata and o_reg_write come from payload registers that are not reset and are read only with o_reg_req, and the check takes every output as a control output |
 | Netlist checks of cou_rdpath and cou_cmd_arb | failing check | Icarus has no model of the fakeregfile_64x64 macros in the cou_rdpath netlist, and the cou_cmd_arb netlist cannot take the parameters that cou_hbmc_pc sets on its instance in the top-level build |
 | Coverage gaps | unreachable cover points | PREA in phase 1 (named point and cross bin) and c_token_lost_reserve cannot occur by the specification's rules (dv/cov/gaps.txt) |
