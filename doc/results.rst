@@ -291,27 +291,27 @@ same results in short.
      - ``make formal`` (fv_timing, fv_timing_rtp)
    * - Layout of cou_refresh, ASAP7, 533 MHz, 40% utilization
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - passes with the registered refresh enable and counter events: 1,372 cells, 184.9 um2, 42.4% utilization, 0 DRC violations, 0 unrouted nets; setup +155.6 ps WC and +581.0 ps BC (rfc_left_r to o_shadow); hold +4.2 ps WC and +1.8 ps BC (i_timing to rfc_left_r); no path from an input to an output. The RTL before had -233.3 ps WC on i_refresh_en to o_bank_need
+     - passes on the constraints of commit 63b1b81 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_refresh``, RTL of cou_refresh unchanged since 0d90ad8), with minimum port delays from the unit's own tree (98.5 ps): 1,250 cells, 176.0 um2, 40.4% utilization, 0 DRC violations, 0 unrouted nets, one hold buffer added in clock tree synthesis; setup +152.3 ps WC and +579.3 ps BC (rfc_left_r to o_shadow); hold +9.4 ps WC (i_timing to interval_r) and +20.0 ps BC (o_postpone_inc from its register); no path from an input to an output. The routed tree starts its registers at 53.20 ps at BC and 112.65 ps at WC. A first run on commit 30a406f, with the figure of the tree before timing repair (60.5 ps), also passed, with hold +16.9 ps WC and +12.7 ps BC. The run before, with minimum delays of zero, passed with 1,372 cells and hold +1.8 ps BC. The RTL before the registered refresh enable had -233.3 ps WC on i_refresh_en to o_bank_need
      - ``make pnr`` (PNR_UNITS=cou_refresh)
    * - Layout of cou_cmd_arb, ASAP7, 533 MHz
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - 1,197 cells, 124.3 um2, 64.8% utilization, 0 DRC violations, 0 unrouted nets; setup -670.5 ps WC and -308.6 ps BC on the input-to-output grant path i_col_cmd to o_issued; register to register +1,149.6 ps WC; hold +6.0 ps WC and -1.2 ps BC (i_rst_n to recovery_count_r); fails (known issue)
+     - routed, fails setup: the run on the constraints of commit 63b1b81 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_cmd_arb``, with the port budgets of its neighbours and minimum port delays of 82.0 ps from its own tree): 1,211 cells, 123.0 um2, 61.7% utilization, 0 DRC violations, 0 unrouted nets, no hold buffer. Setup -535.9 ps WC on i_hold_wr[0] to o_issued[39] and -248.3 ps BC on i_hold_wr[0] to o_mrs_grant (input to output, i_hold_wr keeps half the period for want of a neighbour figure), register to output -12.2 ps WC (state_r to o_chk_col_kind), register to register +1,038.0 ps and input to register +338.2 ps WC; hold +57.6 ps WC (i_rst_n to recovery_count_r) and +22.6 ps BC (state_r to o_chk_row_kind). The routed tree starts its registers at 36.74 ps at BC and 72.37 ps at WC. A first run on commit 30a406f with the figure before timing repair (38.9 ps) gave the same setup figures and hold +59.8 ps WC and +20.4 ps BC; fails (known issue). The run before, on the constraints before the port budgets and with minimum delays of zero, had setup -670.5 ps WC on i_col_cmd to o_issued and hold -1.2 ps BC on i_rst_n to recovery_count_r
      - ``make pnr`` (PNR_UNITS=cou_cmd_arb)
    * - Layout of cou_apb_cdc, ASAP7, 533 MHz
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - no result: the run on commit dd22ec0 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_apb_cdc``), with the payload registers not reset and the APB clock at 533 MHz, stopped in clock tree synthesis, not routed and with no DRC figure. Its hold repair found 82 endpoints, worst -46.5 ps at o_reg_wdata[0], and reached the flow's buffer limit (RSZ-0060) after 168 buffers with -24.6 ps left. The payload registers load from i_pwdata, i_paddr, i_pwrite and i_reg_rdata through their enable alone, so with a minimum input delay of zero and the clock arriving through the tree they miss hold. Timing on the clock tree without its repair (the flow's clock tree step with SKIP_CTS_REPAIR_TIMING=1 on a copy, placement parasitics): 721 cells, 105.7 um2, 45.7% utilization; setup -109.5 ps WC and -51.8 ps BC on i_rst_n to o_reg_req and -108.0 ps WC on i_prst_n to o_pready (input to output), register to register +1,349.2 ps, input to register +483.5 ps and register to output +599.8 ps WC; hold -25.4 ps WC and -15.1 ps BC on i_pwdata[1] to o_reg_wdata[1] with 79 endpoints below zero at each corner (32 of i_pwdata, 12 of i_paddr, i_pwrite, i_psel, 32 of i_reg_rdata to rdata_r, i_reg_ack), and at BC register to register +49.7 ps, register to output +120.2 ps, input to output +93.5 ps; fails (known issue). The run before, on the RTL with reset payload registers and the APB clock unconstrained, routed with 815 cells, 0 DRC violations, setup -92.6 ps WC on i_rst_n to o_reg_req and hold +2.5 ps BC
+     - routed, fails setup only: the run on commit 26dc2d8 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_apb_cdc``, RTL of cou_apb_cdc unchanged since 1546fca), with minimum port delays from the unit's own clock tree (83.6 ps on the core-clock ports and 88.0 ps on the APB ports): 721 cells, 106.0 um2, 45.9% utilization, 0 DRC violations, 0 unrouted nets; clock tree synthesis and global routing found no hold violation and added no hold buffer. Setup -95.1 ps WC and -45.2 ps BC on i_rst_n to o_reg_req (input to output, the reset ANDed into the request); register to register +1,345.9 ps, input to register +510.5 ps and register to output +589.5 ps WC; hold +46.0 ps WC (i_pwdata[0] to o_reg_wdata[0]) and +34.8 ps BC (prdata_r[2] to o_prdata[2]), input to register +66.4 ps BC. The routed tree starts its registers at 38.35 ps (core clock) and 42.72 ps (APB clock) at BC and at 75.67 ps and 85.90 ps at WC; fails (known issue). A first run on commit 250752b, with the figures of the tree before timing repair (41.3 ps and 47.3 ps), gave the same routed netlist with hold +50.6 ps WC and +30.2 ps BC. The run before, on commit dd22ec0 with minimum input delays of zero, stopped in clock tree synthesis when its hold repair reached the flow's buffer limit (RSZ-0060) on 82 endpoints, with -25.4 ps WC and -15.1 ps BC on i_pwdata[1] to o_reg_wdata[1] before repair. The run before that, on the RTL with reset payload registers and the APB clock unconstrained, routed with 815 cells, 0 DRC violations, setup -92.6 ps WC on i_rst_n to o_reg_req and hold +2.5 ps BC
      - ``make pnr`` (PNR_UNITS=cou_apb_cdc)
    * - Layout of cou_addr_map, ASAP7, 533 MHz, against a virtual clock with its own port budgets (Courante-HBMC microarchitecture, Address mapper budgets)
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - passes: 398 cells, 38.3 um2, 45.0% utilization, 0 DRC violations, 0 unrouted nets; setup +51.7 ps WC and +481.8 ps BC (i_size to o_error, then o_pieces at BC); hold +66.3 ps WC and +31.5 ps BC (i_addr to o_pc). It has no clock, so the two netlist checks do not apply to it
+     - passes on commit 375da49 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_addr_map``), with a minimum input delay of 45.3 ps and a minimum output delay of -45.3 ps, the clock-to-output delay alone because the virtual clock has no tree: 398 cells, 38.3 um2, 45.0% utilization, 0 DRC violations, 0 unrouted nets; setup +51.7 ps WC and +481.8 ps BC (i_size to o_error, then o_pieces at BC); hold +66.3 ps WC and +31.5 ps BC (i_addr[12] to o_pc), the same as with minimum delays of zero, since both port delays move by the same amount. It has no clock, so the two netlist checks do not apply to it
      - ``make pnr`` (PNR_UNITS=cou_addr_map)
    * - Layout of cou_regs, ASAP7, 533 MHz
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - 11,980 cells, 1,545.9 um2, 46.2% utilization, 0 DRC violations, 0 unrouted nets; setup -155.1 ps WC and -76.7 ps BC on the input-to-output path i_reg_req to o_res_req, the training result request decoded with no register; register to register +912.1 ps WC, input to register +36.6 ps WC (i_reg_addr to rdata_r); hold +31.1 ps WC and +18.4 ps BC; fails (known issue)
+     - routed, fails setup: the run on commit 66f5a58 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_regs``), laid out with the routed tree figure of 81.5 ps: 10,603 cells, 1,445.5 um2, 43.2% utilization, 0 DRC violations, 0 unrouted nets, 13 hold buffers on 5 endpoints added in clock tree synthesis. Setup -155.8 ps WC and -77.3 ps BC on i_reg_req to o_res_req, the training result request decoded with no register; register to register +914.4 ps, input to register +32.9 ps (i_reg_addr to rdata_r) and register to output +411.8 ps WC. Its routed tree starts at 81.31 ps at BC (145.78 ps at WC), 0.19 ps earlier than the figure, so the check was run again with 81.3 ps: hold +20.9 ps WC (i_drift_update_inc to u_status.count_inc_r) and +23.6 ps BC (u_cfg.o_qos_cfg to o_qos_cfg); with 81.5 ps it gave +21.1 ps and +23.4 ps; fails (known issue). The first run, on commit 375da49 with the clock tree step's figure of 102.4 ps, had 10,597 cells and a routed tree starting at 81.57 ps, and its check with 81.5 ps gave hold +11.9 ps WC and +24.5 ps BC (+32.8 ps and +3.6 ps with 102.4 ps). The run before, with minimum delays of zero, had 11,980 cells, setup -155.1 ps WC and hold +18.4 ps BC
      - ``make pnr`` (PNR_UNITS=cou_regs)
    * - Layout of cou_timing, ASAP7, 533 MHz
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - no result: the run (``NUM_CORES=2 syn/pnr.sh build/pnr cou_timing``, 26,901 cells after synthesis) was still in detailed routing when this release's runs closed, with 1,038 router violations after the second pass; a run that did not finish counts as failed (known issue)
+     - routed, fails setup: the run on commit 848ffcd (``NUM_CORES=2 syn/pnr.sh build/pnr cou_timing``, RTL of cou_timing.sv from e2b4d77), laid out with a tree figure of 141.1 ps from the tree before timing repair, finished in 55 min on two cores and peaked at 8.1 GB in detailed routing, whose last pass left 0 violations: 26,128 cells, 3,427.3 um2, 40.8% utilization, 0 DRC violations, 0 unrouted nets, 54 hold buffers on 59 endpoints added in clock tree synthesis. Setup -481.2 ps WC and -224.6 ps BC on i_chk_row_bank to o_chk_row_ok (input to output, the exact check), register to output -170.9 ps WC (row_kind_r to o_chk_row_ok), register to register +562.3 ps and input to register +203.1 ps WC. The routed tree starts its registers at 104.62 ps at BC and 177.45 ps at WC, 36.5 ps earlier at BC than the figure of the layout, with which the check failed hold by 14.3 ps at BC on o_ready_act[7] from its register. The check (syn/pnr_check.tcl alone, on the same routed database) was run again with 104.6 ps: hold +9.4 ps WC (i_timing to u_load.o_row_late) and +22.2 ps BC (o_ready_act from its register). The layout was not run again with the routed figure; fails (known issue). The run before, with minimum delays of zero, was still in detailed routing when the runs of the release before closed
      - ``make pnr`` (PNR_UNITS=cou_timing)
    * - Read path unit synthesis, ASAP7 WC, 533 MHz, before placement
      - no negative slack (input to output not judged in a unit)
@@ -319,15 +319,15 @@ same results in short.
      - ``make synth`` step (top cou_rdpath)
    * - Layout of cou_rdpath, ASAP7, 533 MHz
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - no result: the run on commit 9c6b92b (``NUM_CORES=2 syn/pnr.sh build/pnr cou_rdpath``), with the PHY read data and valids registered at the unit's input, stopped in clock tree synthesis, not routed and with no DRC figure; 23,387 cells and 6,068.2 um2 after synthesis, ten of them register-file macros. No macro pin misses hold any more. The flow's hold repair found 1,813 endpoints, all on paths from the unit's inputs to its registers, worst -308.7 ps at lane_in_r (the input register of i_phy_rdata), and reached the flow's buffer limit (RSZ-0060) after 5,523 buffers with -112.2 ps left at correct_r of a SECDED decoder, loaded from i_ecc_en. The clock reaches the registers through a tree of 207.7 ps at WC and 114.6 ps at BC, and a minimum input delay of zero launches every input at the ideal clock edge, so each path from an input to a register must be longer than the tree. Timing on the clock tree without its repair (the flow's clock tree step with SKIP_CTS_REPAIR_TIMING=1 on a copy, placement parasitics): 25,803 cells, 6,441.6 um2, 42.2% utilization; setup +227.8 ps WC (register to register, to bypass_data_r), input to register +273.9 ps and register to output +409.6 ps WC, no path from an input to an output; hold -147.2 ps WC and -85.9 ps BC on i_phy_rdata[257] to lane_in_r, with 639 endpoints below zero at BC (576 of i_phy_rdata, 37 of i_rd_issue_tag, 9 of i_phy_rdata_valid, 14 of i_rst_n, i_ecc_en, i_rd_lat and i_rd_issue_valid), register to register +25.5 ps BC (tag_head_r to the tag RAM's read address), register to output +172.1 ps BC. The copy, with both hold repairs skipped, went through global routing with no overflow and was stopped in detailed routing at 30% because the router held 7.6 GB of the shared machine; fails (known issue). The run before, without the input register, stopped at the same step with 1,546 macro data pins below zero at BC by up to 323.8 ps. The RTL of this release, which decides the release from the valids at the port and drives every RAM input from flops of the unit, has not been laid out
+     - routed, passes the check with the routed tree figure, from a layout made with the figure of the tree before timing repair: the run on commit dc8f5a7 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_rdpath``, RTL of cou_rdpath from c4fe4f3), laid out with a tree figure of 218.4 ps (263.7 ps minimum port delay), took 1 h 37 min on two cores and peaked at 10.6 GB in detailed routing: 30,187 cells, 6,791.2 um2, 43.9% utilization, ten register-file macros, 0 DRC violations, 0 unrouted nets. Hold repair added 2,152 buffers in clock tree synthesis (1,144 endpoints, worst -59.5 ps into lane_in_r) and 1,525 after global routing (1,443 endpoints, worst -15.4 ps at the port o_rb_data[421]), and no repair stopped at the buffer limit. The routed tree starts its first clock sink, a lane RAM, at 135.41 ps at BC and 214.31 ps at WC, 83.1 ps earlier at BC than the figure of the layout, and the check with 218.4 ps failed hold by 42.0 ps at BC on o_rmw_data[173] from its register. The check (syn/pnr_check.tcl alone, on the same routed database) was run again with 135.4 ps, the figure of commit 36c3b13: setup +152.3 ps WC (register to register, into staged_data_r) and +609.7 ps BC, input to register +282.7 ps and register to output +313.6 ps WC; hold +0.6 ps WC (i_phy_rdata[445] to lane_in_r) and +12.9 ps BC (lane_in_r to a lane RAM write data pin), with no path from an input to an output. The layout was not run again with the routed figure, so its hold buffers were sized against the earlier figure. The runs before, with minimum input delays of zero, stopped in clock tree synthesis at the flow's buffer limit on hold from the unit's inputs (-85.9 ps BC on 639 endpoints before repair, commit 9c6b92b)
      - ``make pnr`` (PNR_UNITS=cou_rdpath)
    * - Routed netlist from X through reset, Icarus
      - every control output known
-     - cou_refresh with the registered enable: 9 outputs known on each of 64 cycles after a 16-cycle reset. cou_apb_cdc (NETLIST_UNIT=cou_apb_cdc, commit dd22ec0): fails, no routed netlist because its layout stopped in clock tree synthesis. The same script on its synthesized netlist (1_2_yosys.v) finds o_reg_addr, o_reg_wdata and o_reg_write unknown on all 64 cycles, the payload registers that are not reset and are read only with o_reg_req; the check takes every output as a control output
+     - cou_refresh with the registered enable: 9 outputs known on each of 64 cycles after a 16-cycle reset. cou_apb_cdc (NETLIST_UNIT=cou_apb_cdc, routed netlist of commit 26dc2d8): fails, o_reg_addr, o_reg_wdata and o_reg_write are unknown on all 64 cycles (192 samples), the payload registers that are not reset and are read only with o_reg_req; o_reg_req, o_pready, o_pslverr and o_prdata are known. The check takes every output as a control output. The synthesized netlist of commit dd22ec0 gave the same three outputs. cou_cmd_arb and cou_regs (routed on commit 63b1b81 and 66f5a58): 21 and 20 outputs known on each of 64 cycles. cou_rdpath (routed on commit dc8f5a7): fails, cannot run, because Icarus has no model of the fakeregfile_64x64 macros that its routed netlist instantiates and the repository holds none
      - ``make netlist-reset``
    * - Top-level test with a routed netlist
      - passes with data checked
-     - cou_refresh netlist in both pseudo-channels: smoke seed 1 passes, 4 R beats checked, 0 errors, 16 REFPB from the netlist. cou_apb_cdc (NETLIST_UNIT=cou_apb_cdc, commit dd22ec0): fails, no routed netlist. The script accepts the unit, whose RTL is one file of the block's file list, and was not run on the synthesized netlist
+     - cou_refresh netlist in both pseudo-channels: smoke seed 1 passes, 4 R beats checked, 0 errors, 16 REFPB from the netlist. cou_apb_cdc netlist (NETLIST_UNIT=cou_apb_cdc, routed on commit 26dc2d8, run on commit 04c7eeb): smoke seed 1 passes, 4 R beats checked, 0 errors, after the script was given the coverage monitor file list that the tests now read (without it the build stopped on u_cov_col_queues). cou_refresh netlist of the run on the constraints of commit 63b1b81: smoke seed 1 passes, 4 R beats checked, 0 errors. cou_cmd_arb: fails, the build stops because cou_hbmc_pc sets NUM_COL_CHK and NUM_ROW_CHK on the instance and the netlist has no parameters (the values equal the defaults the unit was laid out with, but the script does not waive the error)
      - ``make netlist-top``
    * - Column scheduler size
      - reduce
@@ -865,7 +865,7 @@ README lists each in one line.
      - The eighth whole-design run (commit 28c1c4c, ``make synth`` top cou_hbmc) has register to register -232.8 ps on 2,155 endpoints, against -300.1 ps on 1,852 in the seventh. The return-space flags of cou_axi_port_rsv are now prepared for every grant outcome, which took the grant's path into the port from 789.3 ps to 371.0 ps in the unit segments (doc/architecture.rst, Admission grant). The admission grant is still made late in the cycle from the registered queue heads, and its latest consumers are now the drain and state registers of cou_train through the maintenance port's ready (-232.8 ps) and the burst table's slot fields in cou_axi_port_rd (-151.9 ps). Other units miss on paths of their own: cou_row_gen -163.3 ps (space_wait_r, o_col_cmd), cou_timing -134.8 ps (o_bank_row, the bus turn state) and cou_col_sched -35.0 ps. Paths from i_rst_n miss before placement because the reset fans out unbuffered. Earlier finished runs: seventh -300.1 ps, fifth -633.2 ps, fourth -255.2 ps, third -1,160.5 ps, second -125.0 ps and first -46.5 ps (the best, on an earlier RTL). Three other runs did not finish: one stopped by its 12,600 s limit with the machine loaded three to six times over, one killed by the kernel when the machine ran out of memory, and one stopped by the 3,600 s limit of syn/synth.sh under load
    * - Layout (make pnr)
      - failing check, partial
-     - cou_refresh passes with the registered refresh enable and counter events (0 DRC, 0 unrouted, setup +155.6 ps WC, hold +1.8 ps BC). cou_cmd_arb was last routed on the earlier constraints and failed setup on its combinational grant (-670.5 ps WC) and hold at BC by 1.2 ps from i_rst_n. The constraint file now gives the resets a 45.3 ps minimum input delay and gives cou_cmd_arb the port budgets its neighbours leave it (doc/architecture.rst, Command arbiter budgets); synthesized with them, it still misses input to output by 370.8 ps on 132 endpoints (i_chk_row_ok through the row-class pick to o_issued), and it was not laid out again. The budgets stack each neighbour's worst figure and keep half the period where cou_col_sched, cou_rdpath, cou_wbuf and cou_maint have no per-port figure. cou_addr_map passes against a virtual clock with the budgets of its neighbours (Courante-HBMC microarchitecture, Address mapper budgets). cou_regs misses setup by 155.1 ps WC on i_reg_req to o_res_req, the training result request decoded with no register. That is a path from input to output in the RTL, which has no budget under half-period port delays, and every other path class passes. cou_apb_cdc, laid out again with its payload registers not reset and the APB clock at 533 MHz, stops in clock tree synthesis: 79 paths from its APB and register inputs into its registers miss hold by up to 15.1 ps at BC (25.4 ps at WC), the hold repair reaches the flow's buffer limit, and setup still misses on i_rst_n to o_reg_req (-109.5 ps WC) and i_prst_n to o_pready (-108.0 ps WC). cou_rdpath, with its read data now registered at the input, also stops in clock tree synthesis on hold, now on the paths from its inputs to its registers (-85.9 ps at BC, 639 endpoints) instead of at the RAM pins. Both hold misses come from the minimum input delay of zero, which launches an input at the ideal clock edge while the unit's registers see the clock through the tree (114.6 ps at BC in cou_rdpath). A path between two registers of the block has the tree at both ends, so the unit runs ask more than the block does. The layout of cou_timing had not finished when this release's runs closed (still in detailed routing) and counts as failed; PNR_UNITS lists the six units whose layout was run
+     - The minimum port delays now start from the earliest clock sink of each unit's own tree at BC plus 45.3 ps of clock-to-output delay (Courante-HBMC microarchitecture, Layout). With them cou_refresh and cou_addr_map pass, and cou_apb_cdc, cou_cmd_arb and cou_regs route with hold met at both corners. cou_apb_cdc misses setup by 95.1 ps WC on i_rst_n to o_reg_req, cou_regs by 155.8 ps WC on i_reg_req to o_res_req (both input to output in the RTL), and cou_cmd_arb by 535.9 ps WC on i_hold_wr to o_issued, a port that has no neighbour budget and keeps half the period, and by 12.2 ps WC from state_r to o_chk_col_kind. cou_rdpath, on the RTL of c4fe4f3, routes with 0 DRC and passes the check with its routed tree figure (135.4 ps), but the layout was made with the clock tree step's figure (218.4 ps), with which the same database fails hold by 42.0 ps at BC, and it was not laid out again. cou_timing routes for the first time, with 0 DRC violations, and misses setup by 481.2 ps WC on i_chk_row_bank to o_chk_row_ok, the exact check from input to output, and by 170.9 ps WC from row_kind_r to o_chk_row_ok; its hold passes with the routed tree figure (104.6 ps) on a layout made with 141.1 ps. The flow's estimate of the tree before timing repair was later than the routed tree in every unit (by 2.2 ps in cou_cmd_arb up to 36.5 ps in cou_timing and 83.1 ps in cou_rdpath), so the first layout of a unit is made with a figure that is not safe. One figure serves both corners, so the WC check is pessimistic, and each unit assumes that its neighbours' trees start no earlier than its own, which only a block layout can check. The netlist checks of cou_rdpath cannot run without a RAM macro model, and netlist-top cannot build cou_cmd_arb because its instance sets parameters
    * - Return space freed in ring order
      - weakness
      - A port frees the slots of sent beats back to its ring in ring order, so while R beats of one ID pass those of another its free space is below the specification's F, and a column read or a row can wait longer than the specification requires. The limit of two parked rows among the four RD_row entries is kept by the ports from each other's registered parked flags, and a port's promote flag is raised the cycle after the column read reaches its queue head. The hold of a read head is a gated valid on the admission path, whose timing was not synthesized

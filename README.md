@@ -198,16 +198,16 @@ doc/results.rst.
 | CI time | aim of 30 minutes | 28.8 minutes on an idle machine | `make ci` |
 | Whole-design synthesis, ASAP7 | reported | 1,047,402 cells, 131,963 flops, 137,166 um2 of cells and 138 macros (37,150 um2) | `make synth` |
 | Setup at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -232.8 ps on 2,155 endpoints, input to register +152.1 ps, register to output +577.6 ps, from i_rst_n -915.6 ps, missed (known issue) | `make synth` |
-| Layout of cou_refresh, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, setup +155.6 ps WC, hold +1.8 ps BC | `make pnr` |
-| Layout of cou_cmd_arb, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | setup -670.5 ps WC, missed (known issue) | `make pnr` |
-| Layout of cou_apb_cdc, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | stopped in clock tree synthesis: hold from its inputs into the payload registers (-15.1 ps BC, 79 endpoints) reached the buffer limit, setup -109.5 ps WC on i_rst_n to o_reg_req (known issue) | `make pnr` |
+| Layout of cou_refresh, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, setup +152.3 ps WC, hold +9.4 ps WC and +20.0 ps BC | `make pnr` |
+| Layout of cou_cmd_arb, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +22.6 ps BC; setup -535.9 ps WC on i_hold_wr to o_issued, missed (known issue) | `make pnr` |
+| Layout of cou_apb_cdc, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +34.8 ps BC; setup -95.1 ps WC on i_rst_n to o_reg_req, missed (known issue) | `make pnr` |
 | Layout of cou_addr_map, ASAP7, 533 MHz, virtual clock | routed, 0 DRC, no negative slack | 0 DRC, setup +51.7 ps WC, hold +31.5 ps BC | `make pnr` |
-| Layout of cou_regs, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | setup -155.1 ps WC on i_reg_req to o_res_req, missed (known issue) | `make pnr` |
-| Layout of cou_timing, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | run did not finish, counted as failed (known issue) | `make pnr` |
+| Layout of cou_regs, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +20.9 ps WC; setup -155.8 ps WC on i_reg_req to o_res_req, missed (known issue) | `make pnr` |
+| Layout of cou_timing, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +9.4 ps WC with the routed tree figure; setup -481.2 ps WC on i_chk_row_bank to o_chk_row_ok, missed (known issue) | `make pnr` |
 | Read path unit synthesis, 533 MHz, ASAP7 WC, before placement | no negative slack | register to register +706.6 ps, input to register +295.3 ps, register to output +631.2 ps | `make synth` step (top cou_rdpath) |
-| Layout of cou_rdpath, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | on earlier RTL, stopped in clock tree synthesis: hold from its inputs into the input register (-85.9 ps BC, 639 endpoints) reached the buffer limit; this release's read path not laid out (known issue) | `make pnr` |
-| Routed netlist from X through reset, Icarus | every control output known | cou_refresh, 9 outputs known | `make netlist-reset` |
-| Top-level test with a routed netlist | passes, data checked | cou_refresh netlist: smoke passes, 0 errors | `make netlist-top` |
+| Layout of cou_rdpath, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, setup +152.3 ps WC, hold +0.6 ps WC and +12.9 ps BC, checked with the routed tree figure on a layout made with an earlier figure (known issue) | `make pnr` |
+| Routed netlist from X through reset, Icarus | every control output known | cou_refresh, cou_cmd_arb and cou_regs, all outputs known; cou_apb_cdc leaves o_reg_addr, o_reg_wdata and o_reg_write unknown; cou_rdpath cannot run for want of a RAM macro model (known issues) | `make netlist-reset` |
+| Top-level test with a routed netlist | passes, data checked | cou_refresh and cou_apb_cdc netlists: smoke passes, 0 errors | `make netlist-top` |
 
 ## Known issues
 
@@ -225,8 +225,10 @@ analysis of each.
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
 | Read behind two unstarted row reads of its port | specification gap | the specification's sum is 621 cycles |
 | Setup timing at 533 MHz | missed after eight whole-design runs | the admission grant, made late in the cycle from the registered queue heads, reaches the drain and state registers of cou_train through the maintenance port's ready (-232.8 ps) and the burst table of cou_axi_port_rd (-151.9 ps); cou_row_gen, cou_timing and cou_col_sched miss on paths of their own (-163.3, -134.8 and -35.0 ps); paths from i_rst_n miss before placement because the reset fans out unbuffered; best register to register -46.5 ps, on earlier RTL |
-| Hold at unit inputs | missed after two layouts of each unit | cou_apb_cdc and cou_rdpath stop in clock tree synthesis, because a minimum input delay of zero launches every input at the ideal clock edge while their registers see the clock through the tree |
-| Layout | partial | cou_refresh and cou_addr_map pass; cou_cmd_arb and cou_regs miss setup on paths from input to output in the RTL; the cou_timing run did not finish; cou_apb_cdc and cou_rdpath stop in clock tree synthesis on hold at their inputs |
+| Hold at unit inputs | met where laid out again | the minimum port delays now start from the earliest clock arrival of the unit's own tree at BC plus a flop's clock-to-output delay; they hold only while neighbouring units start their registers no earlier, which only a block layout can check, and at WC they are pessimistic, because the BC figure serves both corners |
+| Layout | partial | cou_refresh and cou_addr_map pass; cou_rdpath passes the check with its routed tree figure, but its layout was made with the clock tree step's figure, 83 ps later at BC, and carries 3,677 hold buffers sized for it; cou_apb_cdc, cou_cmd_arb and cou_regs route with hold met and miss setup on paths from input to output in the RTL or without a neighbour budget; cou_timing routes and misses setup by 481.2 ps WC on its exact check from input to output and by 170.9 ps from register to output; cou_rdpath and cou_timing were checked with their routed tree figures on layouts made with the clock tree step's figures, which were later by 83.1 and 36.5 ps at BC |
+| Netlist reset check of cou_apb_cdc | failing check | o_reg_addr, o_reg_wdata and o_reg_write come from payload registers that are not reset and are read only with o_reg_req, and the check takes every output as a control output |
+| Netlist checks of cou_rdpath and cou_cmd_arb | failing check | Icarus has no model of the fakeregfile_64x64 macros in the cou_rdpath netlist, and the cou_cmd_arb netlist cannot take the parameters that cou_hbmc_pc sets on its instance in the top-level build |
 | Coverage gaps | unreachable cover points | PREA in phase 1 (named point and cross bin) and c_token_lost_reserve cannot occur by the specification's rules (dv/cov/gaps.txt) |
 | Drift at three times the rate | limit | taps trail by up to 2.22 taps, above the two taps stated for one tap per 10 us |
 | QoS service bound with debt | limit | proved only at reduced widths, and the top-level tests run with the age cap on |
