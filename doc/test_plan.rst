@@ -148,6 +148,9 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                                                               c_drift_update_write_main
    Drift rounds after DRIFT_PERIOD  maint/drift_start                         (checks of the test)
    is written from 0
+   Read-back result returned        maint/drift_readback_gap                  (checks of the test)
+   before the next read-back is
+   granted
    Drift round cost under column    train_budget_column_stream,               (checks of the test)
    read streams                     train_budget_column_random
    Timing writes under traffic      timing/rand_live_write                    (assertions of cou_timing_bus

@@ -174,6 +174,9 @@ module cou_drift_round
   // R has opened, so the write group issues in one run once B makes it due.
   // Reads carry their result number: the set for R, four more than the set
   // for B.
+  //
+  // A read-back result can return while a later read-back still waits for
+  // its grant, so the hold ends at four results and does not come back.
   logic [1:0] access_group;
   logic [1:0] access_set;
   logic       is_probe_read;
@@ -185,7 +188,7 @@ module cou_drift_round
   assign is_probe_write = (access_group == 2'd0);
   assign is_probe_read = first_write_r ? (access_group == 2'd2) : (access_group == 2'd1);
   assign readback_held  = !first_write_r && (access_group == 2'd2)
-                       && (result_count_r != count_t'(DRIFT_SETS));
+                       && (result_count_r < count_t'(DRIFT_SETS));
 
   assign o_op_valid = (state_r == ST_ACCESS) && i_enable && !accesses_done && !readback_held
                    && ((access_now != '0) || i_affordable);

@@ -21,6 +21,7 @@ module tb_maint;
   localparam int SHADOW_CYCLES = 150;
   localparam int DRIFT_CYCLES = 5330;
   localparam int SETS = NUM_PROBE_SETS;
+  localparam int READBACK_GAP = 48;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -85,7 +86,20 @@ module tb_maint;
   logic                                            update_inc;
   logic                                            probe_inc;
 
-  assign req_grant = req_valid & grant_en;
+  // A read-back waits for its grant until readback_gap cycles after the
+  // read-back granted before it, so the result of one read-back returns
+  // while the next is still requested
+  logic   [NUM_PC-1:0] readback_wait;
+  int                  readback_gap = 0;
+  longint              last_readback_grant[NUM_PC];
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_grant
+    assign readback_wait[pc] = (readback_gap != 0) && init_done && !req[pc].write
+                               && (req[pc].probe == cou_maint_pkg::PROBE_MAIN)
+                               && (cycle - last_readback_grant[pc] < longint'(readback_gap));
+    assign req_grant[pc] = req_valid[pc] && grant_en[pc] && !readback_wait[pc];
+  end
+
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_mrs
     assign mrs_grant[pc] = mrs_cmd[pc].valid && mrs_en[pc];
   end
@@ -331,6 +345,7 @@ module tb_maint;
         launches[pc].delete();
         client_until[pc] = 0;
         row_until[pc]    = 0;
+        last_readback_grant[pc] = 0;
       end
       train_grant_at = 0;
       maint_valid   <= '0;
@@ -353,6 +368,7 @@ module tb_maint;
             fail($sformatf("training request on pc%0d while a row sequence owns a VBA", pc));
           end
           if (train_busy && train_grant_at == 0) train_grant_at = cycle;
+          if (!req[pc].write && req[pc].probe == cou_maint_pkg::PROBE_MAIN) last_readback_grant[pc] = cycle;
           // Bank B columns sit 32 above those of bank A in the model's memory
           c.write = req[pc].write;
           c.col   = int'(req[pc].col) + ((req[pc].bank == 4'd15) ? 32 : 0);
@@ -908,6 +924,10 @@ module tb_maint;
       "train_rows": test_train_rows();
       "drift":      test_drift(30);
       "drift_busy": test_drift(95);
+      "drift_readback_gap": begin
+        readback_gap = READBACK_GAP;
+        test_drift(30);
+      end
       "drift_start": test_drift_start();
       "reset":      test_reset();
       "phyctl":     test_phyctl();
