@@ -205,6 +205,7 @@ endclass
 task automatic test_train_claim_drift(cou_env env);
   localparam int     ROW_BASE   = 300;
   localparam longint HOLD_LIMIT = 20 * TRAIN_DRIFT_PERIOD;
+  localparam int     CLAIM_TRIES = 4;
   train_hold_watch watch = new();
   row_stream       rows;
   row_stream       streams[$];
@@ -231,26 +232,34 @@ task automatic test_train_claim_drift(cou_env env);
   join_none
   row_start_streams(env, streams);
 
-  // Second training once a probe is held by the rows
-  start = env.cycle;
-  while (watch.held_seen < 0 && env.cycle - start < HOLD_LIMIT) env.wait_cycles(1);
-  if (watch.held_seen < 0) begin
-    env.error($sformatf("no PC0 maintenance head held by bank exclusion within %0d cycles of RD_row traffic on VBA 7",
-                        HOLD_LIMIT));
-    row_stop_streams(env, streams);
-    watch.stop = 1;
-    return;
+  // Training once a probe is held by the rows. A hold lasts at most the rest
+  // of the running sequence on VBA 7, which can end before train_start
+  // lands, so training is started again on a later hold, up to CLAIM_TRIES
+  // times, until one overlaps it.
+  for (int attempt = 0; attempt < CLAIM_TRIES && watch.held_trained < 0; attempt++) begin
+    watch.held_seen = -1;
+    start = env.cycle;
+    while (watch.held_seen < 0 && env.cycle - start < HOLD_LIMIT) env.wait_cycles(1);
+    if (watch.held_seen < 0) begin
+      env.error($sformatf("no PC0 maintenance head held by bank exclusion within %0d cycles of RD_row traffic on VBA 7",
+                          HOLD_LIMIT));
+      row_stop_streams(env, streams);
+      watch.stop = 1;
+      return;
+    end
+    train_run(env, 2 * TRAIN_MAX_CYCLES, ok, cycles);
+    env.info($sformatf("train_claim_drift: training %0d, maintenance head held from cycle %0d, train_start written at %0d, training finished %0d cycles later",
+                       attempt + 2, watch.held_seen, env.cycle - cycles, cycles));
+    if (!ok) break;
+    train_check_centers(env, "train_claim_drift, later training");
   end
-  train_run(env, 2 * TRAIN_MAX_CYCLES, ok, cycles);
-  env.info($sformatf("train_claim_drift: maintenance head held from cycle %0d, train_start written at %0d, training finished %0d cycles later",
-                     watch.held_seen, env.cycle - cycles, cycles));
   row_stop_streams(env, streams);
   watch.stop = 1;
   if (!ok) return;
   $display("TRAIN_CLAIM_DRIFT maintenance head held at cycle %0d while training was active, training took %0d cycles (limit %0d), %0d row reads",
            watch.held_trained, cycles, 2 * TRAIN_MAX_CYCLES, rows.row_bursts);
   if (watch.held_trained < 0) env.error("the maintenance head was not held while training was active");
-  train_check_centers(env, "train_claim_drift, second training");
+  train_check_centers(env, "train_claim_drift, last training");
   train_finish(env);
   for (int pc = 0; pc < 2; pc++) begin
     expect_eq(env, $sformatf("pc %0d client data errors", pc), 0, env.phy[pc].client_errors());
