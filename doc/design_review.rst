@@ -524,9 +524,11 @@ token goes to the earliest aged row after training.
        on both pseudo-channels. A                column 0 of both. After a read    train_drift_write_stream and
        round's four probe writes go to           the round requests its writes     train_drift_turn_stream (top
        bank 11 at tCCDL with one data            first and its read-backs only     level), maint/drift (unit, bank of
-       cycle each, and each of its two           once the probe-read results are   every access), fv_drift
-       bus turns comes a cycle after             in, so the write group issues in
-       tRTW or tWTR allows, so a round           one run. The charge counts one
+       cycle each, and each of its two           once the probe-read results are   every access), maint/drift_readback_gap
+       bus turns comes a cycle after             in, so the write group issues in  (unit, a read-back result before
+       tRTW or tWTR allows, so a round           one run. The charge counts one    the next read-back's grant),
+                                                                                   train_budget_column_stream (top
+                                                                                   level), fv_drift
        takes about 30 data cycles                cycle for each turn, 27 at the
        against the 25 charged.                   reset timings (0.96%). The late
                                                  turn itself is not removed. With
