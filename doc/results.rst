@@ -271,15 +271,15 @@ same results in short.
      - ``make ci``
    * - Whole-design synthesis, ASAP7, hierarchical
      - finishes
-     - eighth run, on commit 28c1c4c (the return-space flags prepared for every grant outcome, the read release decided at the port with the input register kept, the drift round on both banks of VBA 7, and reads of one ID admitted in either order across the pseudo-channels): 1,047,402 cells, 131,963 flops, 137,166.1 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 34 min and OpenSTA 15 min for cou_hbmc (``syn/synth.sh BUILD cou_hbmc cou_hbmc_cmd``, the two whole-design tops of make synth, with one layout and the top-level suite running beside it). Seventh run, on commit dd22ec0 (the mended row start, background admission, reservations, APB bridge and first drift round, with the APB clock at 533 MHz, before the read data input register of cou_rdpath and the refill hold): 1,031,266 cells, 130,885 flops, 135,328.5 um2 of standard cells and 138 RAM macros (37,150.4 um2); the whole make synth of ten tops took 3 h 14 min beside three helpers' builds, with the machine loaded up to three times over. Fifth run, on the RTL with the admission and row choice rules, return space at read start, the grouped drift rounds and the registered PHY control port, before the registered admission grant: 1,024,460 cells, 128,605 flops, 134,028.4 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 32 min and OpenSTA about 20 min beside four other jobs. Fourth run, on the RTL before: 900,765 cells, 122,216 flops, 120,371.2 um2. Per-unit figures in doc/architecture.rst
+     - eighth run, on commit 497e23a (the return-space flags prepared for every grant outcome, the read release decided at the port with the input register kept, the drift round on both banks of VBA 7, reads of one ID admitted in either order across the pseudo-channels, and the read-back hold of a drift round ended at four results; a run on commit 28c1c4c, before that last change, gave the same figures within 0.1 ps): 1,047,452 cells, 131,963 flops, 137,171.6 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys about 35 min and OpenSTA about 15 min for cou_hbmc (``syn/synth.sh BUILD cou_hbmc cou_hbmc_cmd``, the two whole-design tops of make synth, with one layout and the top-level suite running beside it). Seventh run, on commit dd22ec0 (the mended row start, background admission, reservations, APB bridge and first drift round, with the APB clock at 533 MHz, before the read data input register of cou_rdpath and the refill hold): 1,031,266 cells, 130,885 flops, 135,328.5 um2 of standard cells and 138 RAM macros (37,150.4 um2); the whole make synth of ten tops took 3 h 14 min beside three helpers' builds, with the machine loaded up to three times over. Fifth run, on the RTL with the admission and row choice rules, return space at read start, the grouped drift rounds and the registered PHY control port, before the registered admission grant: 1,024,460 cells, 128,605 flops, 134,028.4 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 32 min and OpenSTA about 20 min beside four other jobs. Fourth run, on the RTL before: 900,765 cells, 122,216 flops, 120,371.2 um2. Per-unit figures in doc/architecture.rst
      - ``make synth`` (top cou_hbmc)
    * - Setup timing at 533 MHz, ASAP7 WC, before placement
      - no negative slack
-     - eighth run (commit 28c1c4c): register to register -232.8 ps on 2,155 endpoints, from the request queue heads of one port (g_queue[0].u_fifo.o_head) through the admission grant and the maintenance port's ready to the drain and state registers of cou_train; by unit, cou_maint -232.8 ps, cou_row_gen -163.3 ps, cou_axi_port -151.9 ps (the same heads through the grant to the burst table's slot fields, tbl_slot_r of cou_axi_port_rd), cou_timing -134.8 ps and cou_col_sched -35.0 ps, every other unit positive; the return-space flags of cou_axi_port_rsv no longer end a failing path; input to register +152.1 ps; register to output +577.6 ps; reset paths -915.6 ps on 60,722 endpoints (unbuffered before placement, not judged). The command-path run (top cou_hbmc_cmd) on the same commit has register to register +199.0 ps, input to register +667.6 ps, register to output +704.0 ps and i_prst_n to o_apb_pready -139.9 ps. Seventh run (commit dd22ec0): register to register -300.1 ps on 1,852 endpoints, from the request queue heads of one port (g_queue[0].u_fifo.o_head) through the admission grant to the return-space flags (col_fits_r, row_fits_r, park_ok_r) of cou_axi_port_rsv in every port; by unit, cou_axi_port -300.1 ps, cou_maint -187.7 ps, cou_row_gen -163.3 ps, cou_timing -134.8 ps and cou_col_sched -33.5 ps, every other unit positive; input to register +152.1 ps; register to output +577.6 ps; reset paths -876.3 ps on 54,502 endpoints (i_rst_n to o_axi_arready, unbuffered before placement and not judged). The command-path run (top cou_hbmc_cmd) on the same commit has register to register +249.9 ps, input to register +667.6 ps, register to output +704.0 ps and i_prst_n to o_apb_pready -139.9 ps. The unit run of cou_axi_port stopped at the 3,600 s limit of syn/synth.sh during its timing and gave no figure, a failed run. Fifth run: register to register -633.2 ps on 3,915 endpoints, from a flop of cou_axi_port through the port's gated request valid (1,068 ps) and the exclusion and grant of cou_qos_arb (745 ps) to the grant's consumers (return reservation, burst counters, slot table, maintenance ports, deficits, drift credit) and a second family from cou_refresh rfc_left_r to the row queue's credit (-153.6 ps, 76 endpoints); input to register +184.4 ps; register to output +571.7 ps (the PHY control port is registered); no input-to-output path. Fourth run: register to register -255.2 ps on 906 endpoints, register to output -712.4 ps. Best register-to-register figure -46.5 ps, on an earlier RTL
+     - eighth run (commit 497e23a): register to register -232.7 ps on 2,155 endpoints, from the request queue heads of one port (g_queue[0].u_fifo.o_head) through the admission grant and the maintenance port's ready to the drain and state registers of cou_train; by unit, cou_maint -232.7 ps, cou_row_gen -163.3 ps, cou_axi_port -151.9 ps (the same heads through the grant to the burst table's slot fields, tbl_slot_r of cou_axi_port_rd), cou_timing -134.8 ps and cou_col_sched -35.0 ps, every other unit positive; the return-space flags of cou_axi_port_rsv no longer end a failing path; input to register +152.1 ps; register to output +577.6 ps; reset paths -909.0 ps on 60,804 endpoints (unbuffered before placement, not judged). The command-path run (top cou_hbmc_cmd) on the same commit has register to register +209.1 ps, input to register +667.6 ps, register to output +704.0 ps and i_prst_n to o_apb_pready -139.9 ps. Seventh run (commit dd22ec0): register to register -300.1 ps on 1,852 endpoints, from the request queue heads of one port (g_queue[0].u_fifo.o_head) through the admission grant to the return-space flags (col_fits_r, row_fits_r, park_ok_r) of cou_axi_port_rsv in every port; by unit, cou_axi_port -300.1 ps, cou_maint -187.7 ps, cou_row_gen -163.3 ps, cou_timing -134.8 ps and cou_col_sched -33.5 ps, every other unit positive; input to register +152.1 ps; register to output +577.6 ps; reset paths -876.3 ps on 54,502 endpoints (i_rst_n to o_axi_arready, unbuffered before placement and not judged). The command-path run (top cou_hbmc_cmd) on the same commit has register to register +249.9 ps, input to register +667.6 ps, register to output +704.0 ps and i_prst_n to o_apb_pready -139.9 ps. The unit run of cou_axi_port stopped at the 3,600 s limit of syn/synth.sh during its timing and gave no figure, a failed run. Fifth run: register to register -633.2 ps on 3,915 endpoints, from a flop of cou_axi_port through the port's gated request valid (1,068 ps) and the exclusion and grant of cou_qos_arb (745 ps) to the grant's consumers (return reservation, burst counters, slot table, maintenance ports, deficits, drift credit) and a second family from cou_refresh rfc_left_r to the row queue's credit (-153.6 ps, 76 endpoints); input to register +184.4 ps; register to output +571.7 ps (the PHY control port is registered); no input-to-output path. Fourth run: register to register -255.2 ps on 906 endpoints, register to output -712.4 ps. Best register-to-register figure -46.5 ps, on an earlier RTL
      - ``make synth`` (top cou_hbmc)
    * - Setup timing of the command path at 533 MHz, ASAP7 WC, before placement, with the large units as black boxes
      - no negative slack
-     - eighth run (commit 28c1c4c): register to register +199.0 ps, 0 failing (drift round index_r to an entry of the training store); input to register +667.6 ps; register to output +704.0 ps; i_prst_n to o_apb_pready -139.9 ps on 1 endpoint (known issue). Earlier run: register to register +301.6 ps, 0 failing (worst in the drift rounds; cou_refresh +472.0 ps, cou_timing +338.8 ps, cou_cmd_arb +837.0 ps); input to register +4,688.4 ps; register to output -595.8 ps on 9 endpoints (the drift chain to the PHY control port, not registered in this release); 170,323 cells. Run on the RTL with the refresh and timing counters loaded a cycle after the grant
+     - eighth run (commit 497e23a): register to register +209.1 ps, 0 failing (cou_refresh rfc_left_r to the row queue's round credit); input to register +667.6 ps; register to output +704.0 ps; i_prst_n to o_apb_pready -139.9 ps on 1 endpoint (known issue). Earlier run: register to register +301.6 ps, 0 failing (worst in the drift rounds; cou_refresh +472.0 ps, cou_timing +338.8 ps, cou_cmd_arb +837.0 ps); input to register +4,688.4 ps; register to output -595.8 ps on 9 endpoints (the drift chain to the PHY control port, not registered in this release); 170,323 cells. Run on the RTL with the refresh and timing counters loaded a cycle after the grant
      - ``make synth`` (top cou_hbmc_cmd)
    * - Timing tracker after the split into three modules, unit run
      - no negative slack (input to output not judged in a unit)
@@ -862,7 +862,7 @@ README lists each in one line.
      - Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case
    * - Setup timing at 533 MHz
      - missed after eight whole-design runs
-     - The eighth whole-design run (commit 28c1c4c, ``make synth`` top cou_hbmc) has register to register -232.8 ps on 2,155 endpoints, against -300.1 ps on 1,852 in the seventh. The return-space flags of cou_axi_port_rsv are now prepared for every grant outcome, which took the grant's path into the port from 789.3 ps to 371.0 ps in the unit segments (doc/architecture.rst, Admission grant). The admission grant is still made late in the cycle from the registered queue heads, and its latest consumers are now the drain and state registers of cou_train through the maintenance port's ready (-232.8 ps) and the burst table's slot fields in cou_axi_port_rd (-151.9 ps). Other units miss on paths of their own: cou_row_gen -163.3 ps (space_wait_r, o_col_cmd), cou_timing -134.8 ps (o_bank_row, the bus turn state) and cou_col_sched -35.0 ps. Paths from i_rst_n miss before placement because the reset fans out unbuffered. Earlier finished runs: seventh -300.1 ps, fifth -633.2 ps, fourth -255.2 ps, third -1,160.5 ps, second -125.0 ps and first -46.5 ps (the best, on an earlier RTL). Three other runs did not finish: one stopped by its 12,600 s limit with the machine loaded three to six times over, one killed by the kernel when the machine ran out of memory, and one stopped by the 3,600 s limit of syn/synth.sh under load
+     - The eighth whole-design run (commit 497e23a, ``make synth`` top cou_hbmc) has register to register -232.7 ps on 2,155 endpoints, against -300.1 ps on 1,852 in the seventh. The return-space flags of cou_axi_port_rsv are now prepared for every grant outcome, which took the grant's path into the port from 789.3 ps to 371.0 ps in the unit segments (doc/architecture.rst, Admission grant). The admission grant is still made late in the cycle from the registered queue heads, and its latest consumers are now the drain and state registers of cou_train through the maintenance port's ready (-232.7 ps) and the burst table's slot fields in cou_axi_port_rd (-151.9 ps). Other units miss on paths of their own: cou_row_gen -163.3 ps (space_wait_r, o_col_cmd), cou_timing -134.8 ps (o_bank_row, the bus turn state) and cou_col_sched -35.0 ps. Paths from i_rst_n miss before placement because the reset fans out unbuffered. Earlier finished runs: seventh -300.1 ps, fifth -633.2 ps, fourth -255.2 ps, third -1,160.5 ps, second -125.0 ps and first -46.5 ps (the best, on an earlier RTL). Three other runs did not finish: one stopped by its 12,600 s limit with the machine loaded three to six times over, one killed by the kernel when the machine ran out of memory, and one stopped by the 3,600 s limit of syn/synth.sh under load
    * - Layout (make pnr)
      - failing check, partial
      - The minimum port delays now start from the earliest clock sink of each unit's own tree at BC plus 45.3 ps of clock-to-output delay (Courante-HBMC microarchitecture, Layout). With them cou_refresh and cou_addr_map pass, and cou_apb_cdc, cou_cmd_arb and cou_regs route with hold met at both corners. cou_apb_cdc misses setup by 95.1 ps WC on i_rst_n to o_reg_req, cou_regs by 155.8 ps WC on i_reg_req to o_res_req (both input to output in the RTL), and cou_cmd_arb by 535.9 ps WC on i_hold_wr to o_issued, a port that has no neighbour budget and keeps half the period, and by 12.2 ps WC from state_r to o_chk_col_kind. cou_rdpath, on the RTL of c4fe4f3, routes with 0 DRC and passes the check with its routed tree figure (135.4 ps), but the layout was made with the clock tree step's figure (218.4 ps), with which the same database fails hold by 42.0 ps at BC, and it was not laid out again. cou_timing routes for the first time, with 0 DRC violations, and misses setup by 481.2 ps WC on i_chk_row_bank to o_chk_row_ok, the exact check from input to output, and by 170.9 ps WC from row_kind_r to o_chk_row_ok; its hold passes with the routed tree figure (104.6 ps) on a layout made with 141.1 ps. The flow's estimate of the tree before timing repair was later than the routed tree in every unit (by 2.2 ps in cou_cmd_arb up to 36.5 ps in cou_timing and 83.1 ps in cou_rdpath), so the first layout of a unit is made with a figure that is not safe. One figure serves both corners, so the WC check is pessimistic, and each unit assumes that its neighbours' trees start no earlier than its own, which only a block layout can check. The netlist checks of cou_rdpath cannot run without a RAM macro model, and netlist-top cannot build cou_cmd_arb because its instance sets parameters
