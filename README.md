@@ -151,18 +151,18 @@ doc/results.rst.
 | 64-byte reads to the VBA of the youngest queued row | at most 600 cycles | worst 240 cycles, 0 of 400 over | `make test-top` (row_aged_pattern) |
 | 64-byte read behind a RD_row of its own port | at most 600 cycles | worst 324 cycles (same ID), 197 (other ID) | `make test-top` (row_then_col_read) |
 | 64-byte reads against a one-VBA row stream | at most 600 cycles | worst 120 cycles | `make test-top` (row_one_vba_stream) |
-| Lone 64-byte read on an idle controller, AR handshake to R beat | 43 cycles (specification) | 43 cycles for 19 of 20 reads, one met a refresh batch | `make test-top` (read_latency_idle) |
-| Shares at 8/4/2/2, 64-byte reads | within 5% of weight share | worst relative error 1.60% over 11 windows | `make sim-top-ext` (shares_8422) |
+| Lone 64-byte read on an idle controller, AR handshake to R beat | 43 cycles (specification) | 43 cycles for 19 of 20 reads to closed banks, one met a refresh batch; shortest 43 of 20 reads to spread blocks | `make test-top` (read_latency_idle, lone_read_latency) |
+| Shares at 8/4/2/2, 64-byte reads | within 5% of weight share | worst relative error 2.08% over 11 windows | `make test-top` (shares_8422) |
 | Shares at 8/4/2/2, RD_row streams | within 5% of weight share | worst relative error 3.04%, port 0 0.486 to 0.489 | `make test-top` (shares_8422_rows) |
 | Shares at 8/4/2/2, half of the bursts RD_row and the rest 8-beat column reads | within 5% of weight share | port 0 0.444 to 0.448, missed (known issue) | `make test-top` (shares_8422_mix) |
 | Shares at 8/4/2 while port 3 stalls RREADY | within 5% of the capped target shares 0.500/0.333/0.167 | worst relative error 0.33% over 6 windows | `make test-top` (rready_stall_rows) |
 | Weight rewrite with requests queued | share follows the new weight | 0.248 before, 0.497 after | `make test-top` (weight_rewrite_rows) |
-| Shares at 8/4/2/2, RD_row to random blocks, IDs 0 to 3 | within 5% of weight share | 0.446/0.276/0.137/0.140, missed (known issue) | `make sim-top-ext` (shares_8422_rows_random) |
-| Shares at 8/4/2/2, RD_row with one ID per port | within 5% of weight share | 0.485/0.257/0.129/0.129 | `make sim-top-ext` (shares_8422_rows_one_id) |
-| Shares at 8/4/2/2, one RD_row per eight 8-beat reads to random blocks | within 5% of weight share | 0.277/0.265/0.229/0.229, missed (known issue) | `make sim-top-ext` (shares_8422_mix_random) |
-| Shares at 8/4/2/2, RD_row over the whole row space, IDs 0 to 3 | within 5% of weight share | 0.451/0.274/0.137/0.138, missed (known issue) | `make sim-top-ext` (shares_8422_rows_spread) |
-| Shares at 8/4/2/2, one RD_row per eight 8-beat reads over the whole row space | within 5% of weight share | 0.287/0.256/0.231/0.226, missed (known issue) | `make sim-top-ext` (shares_8422_mix_spread) |
-| Weight lowered with rows queued, 8 to 3, 8 to 2 and 1 to 0 | share falls toward the new target, assertions on | 0.420 to 0.349 (target 0.333), 0.421 to 0.262 (0.250), 0.145 to 0.068 (0) | `make sim-top-ext` (weight_lower_rows) |
+| Shares at 8/4/2/2, RD_row to random blocks, IDs 0 to 3 | within 5% of weight share | 0.446/0.276/0.137/0.140, missed (known issue) | `make test-top` (shares_8422_rows_random) |
+| Shares at 8/4/2/2, RD_row with one ID per port | within 5% of weight share | 0.484/0.258/0.129/0.129 | `make test-top` (shares_8422_rows_one_id) |
+| Shares at 8/4/2/2, one RD_row per eight 8-beat reads to random blocks | within 5% of weight share | 0.277/0.265/0.229/0.229, missed (known issue) | `make test-top` (shares_8422_mix_random) |
+| Shares at 8/4/2/2, RD_row over the whole row space, IDs 0 to 3 | within 5% of weight share | 0.451/0.274/0.137/0.138, missed (known issue) | `make test-top` (shares_8422_rows_spread) |
+| Shares at 8/4/2/2, one RD_row per eight 8-beat reads over the whole row space | within 5% of weight share | 0.287/0.256/0.231/0.226, missed (known issue) | `make test-top` (shares_8422_mix_spread) |
+| Weight lowered with rows queued, 8 to 3, 8 to 2 and 1 to 0 | share falls toward the new target, assertions on | 0.420 to 0.349 (target 0.333), 0.421 to 0.262 (0.250), 0.145 to 0.068 (0) | `make test-top` (weight_lower_rows) |
 | 64-byte read after the B of a write to its block, row load | at most 600 cycles | worst 164 cycles | `make test-top` (write_read_load) |
 | 64-byte reads behind three write streams | at most 600 cycles | worst 325 cycles | `make test-top` (read_behind_write_stream) |
 | Urgent write to its command | at most 235 cycles (specification) | worst 61 cycles | `make test-top` (full_queues, read_behind_write_stream) |
@@ -186,14 +186,14 @@ doc/results.rst.
 | Drift tracking at one tap per 10 us | within two taps, 0 errors, at most 1% | worst 1.65 taps, 0 errors, 0.544% | `make test-top` (train_drift) |
 | Drift tracking of write eyes | within two taps, 0 errors, at most 1% | worst 1.62 taps, 0 errors, 0.712% | `make test-top` (train_drift_write) |
 | Drift update among read data on its byte | never on a data window | 0 of 12 commits on a data window, 0.896% | `make test-top` (train_drift_collide) |
-| Drift under read, turning and write streams | within two taps, 0 errors, at most 1% | 0.937%, 0.549% and 0.934% | `make test-top` (train_drift_read_stream, train_drift_turn_stream, train_drift_write_stream) |
-| Data cycles of a drift round under a four-port column read stream | at most 1% at the reset DRIFT_PERIOD, within the charge of 27 | 24.1 (0.860%) on VBAs 2 and 5; 33.1 (1.183%) on random VBAs, missed (known issue) | `make test-top` (train_drift_read_loss, train_drift_read_loss_random) |
+| Drift under read, turning and write streams | within two taps, 0 errors, at most 1% | 0.919%, 0.529% and 0.953% | `make test-top` (train_drift_read_stream, train_drift_turn_stream, train_drift_write_stream) |
+| Data cycles of a drift round under a four-port column read stream | at most 1% at the reset DRIFT_PERIOD, within the charge of 27 | 25.6 (0.914%) and 24.4 (0.872%) on VBAs 2 and 5, 23.0 on VBAs 4, 6 and 2; 32.5 (1.159%) and 50.1 (1.791%) with a client stream on VBA 7, missed (known issue) | `make test-top` (train_drift_read_loss, train_budget_column_stream, train_budget_column_random, train_drift_read_loss_random) |
 | Drift after a core reset mid-round and retraining | as train_drift | 0 errors, worst 1.64 taps | `make test-top` (train_reset_mid_round, train_reset_drift) |
-| Top-level tests | all pass | 160 runs of 92 tests: 153 pass, 7 listed failures | `make test` |
-| Unit testbenches | all pass | 254 of 254 runs | `make test-unit` |
+| Top-level tests | all pass | 169 runs of 100 tests: 158 pass, 10 listed failures, 1 listed test passing on one of its seeds | `make test` |
+| Unit testbenches | all pass | 256 of 256 runs | `make test-unit` |
 | SymbiYosys proofs, six properties of the requirements | proved at small sizes | 16 of 16 proofs; depths in doc/formal.rst | `make formal` |
 | Planted faults (deliberate test bugs, 52 rows) | every one caught, at most two waived | 50 killed, M37 proved equivalent, M56 waived | `make mutants-ci` |
-| Line and branch coverage of rtl/ | at least 90% each | 99.4% lines, 98.1% branches; 3 unreachable cover points listed | `make coverage` |
+| Line and branch coverage of rtl/ | at least 90% each | 99.4% lines, 98.2% branches; 3 unreachable cover points listed | `make coverage` |
 | Murphi ordering models | no error | admission 252,093 and 205,796 states (three entries), no error | `make model` |
 | CI time | aim of 30 minutes | 28.8 minutes on an idle machine | `make ci` |
 | Whole-design synthesis, ASAP7 | reported | 1,047,452 cells, 131,963 flops, 137,172 um2 of cells and 138 macros (37,150 um2) | `make synth` |
@@ -220,7 +220,7 @@ analysis of each.
 | shares_8422_mix | missed after four attempts | port 0 gets 0.444 to 0.448 against 0.475 with half of the bursts RD_row and the rest 8-beat column reads; its 64-byte read heads are held at the port about 65% of the cycles |
 | shares_8422_rows_random, shares_8422_mix_random | missed after three attempts, cause traced | RD_row to random blocks give 0.446/0.276/0.137/0.140 and one RD_row per eight 8-beat reads 0.277/0.265/0.229/0.229 against 0.500/0.250/0.125/0.125 (seeds 412 and 414), and 0.451 and 0.287 for port 0 over the whole row space (shares_8422_rows_spread, shares_8422_mix_spread); with reads of one ID admitted in either order across the pseudo-channels, port 0 is limited by its own return space, which fills with data held in ID order behind an older read of its ID on the other pseudo-channel |
 | row_overdue_claims | specification gap | a 64-byte read waits up to 1,201 cycles behind its own port's RD_row, which waits for a row entry and a refill; the specification's bound does not count such a row |
-| train_drift_read_loss_random | missed | a drift round takes 33.1 data cycles (1.183%) against 1% and its charge of 27 with client streams on VBAs 4 and 5 of PC0 and 7 and 1 of PC1; on PC1 the client stream on VBA 7 splits 40 of 66 probe write groups |
+| train_drift_read_loss_random, train_budget_column_random | missed | with a client column stream on VBA 7, whose two banks hold the maintenance row, a drift round takes 32.5 and 50.1 data cycles (1.159% and 1.791%) against 1% and its charge of 27; the client stream splits the round's probe write group (39 of 65 groups on PC1) |
 | Bus turn | limit | a turn issues one cycle after tRTW or tWTR allows it; the drift charge counts it |
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
 | Read behind two unstarted row reads of its port | specification gap | the specification's sum is 621 cycles |
