@@ -247,11 +247,11 @@ same results in short.
      - ``make formal`` (fv_drift), ``make formal-faults``
    * - Top-level tests
      - all pass
-     - 160 runs of 92 tests in the last ``.ci/run`` on a clean clone with an empty HOME (instrumented): 152 pass, and 8 runs of 6 listed tests fail as listed (shares_8422_mix, train_drift_write_stream, row_overdue_claims three seeds, shares_8422_rows_random, shares_8422_rows_one_id, shares_8422_mix_random); no XPASS
+     - 169 runs of 100 tests in the ``.ci/run`` on commit c094738 on a clean clone with an empty HOME (instrumented): 158 pass, 10 runs of 7 listed tests fail as listed (shares_8422_mix, shares_8422_rows_random, shares_8422_mix_random, shares_8422_rows_spread, shares_8422_mix_spread, row_overdue_claims three seeds, train_drift_read_loss_random, train_budget_column_random seed 419), and train_budget_column_random seed 420 passes although the test is listed for seed 419
      - ``make test``
    * - Unit testbenches
      - all pass
-     - 249 of 249 runs over nine unit testbenches in the last ``.ci/run``
+     - 256 of 256 runs over nine unit testbenches in the ``.ci/run`` on commit c094738
      - ``make test-unit``
    * - Planted faults (52 rows, deliberate test bugs applied to copies, in every unit whose tests pass)
      - every one caught, at most two waived
@@ -263,7 +263,7 @@ same results in short.
      - ``make formal``
    * - Line and branch coverage of rtl/ over the unit and top-level tests
      - at least 90% of each, every cover point hit or listed
-     - 4,963 of 4,995 lines (99.4%) and 1,623 of 1,654 branches (98.1%) in the last ``.ci/run``. Every cover point is hit except those listed in dv/cov/gaps.txt with their reasons (Known issues, Coverage gaps)
+     - 4,978 of 5,008 lines (99.4%) and 1,646 of 1,677 branches (98.2%) in the ``.ci/run`` on commit c094738. Every cover point is hit except those listed in dv/cov/gaps.txt with their reasons (Known issues, Coverage gaps)
      - ``make coverage``
    * - CI time
      - aim of half an hour, at most 120 minutes
