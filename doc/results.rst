@@ -247,7 +247,7 @@ same results in short.
      - ``make formal`` (fv_drift), ``make formal-faults``
    * - Top-level tests
      - all pass
-     - 169 runs of 100 tests in the ``.ci/run`` on commit c094738 on a clean clone with an empty HOME (instrumented): 158 pass, 10 runs of 7 listed tests fail as listed (shares_8422_mix, shares_8422_rows_random, shares_8422_mix_random, shares_8422_rows_spread, shares_8422_mix_spread, row_overdue_claims three seeds, train_drift_read_loss_random, train_budget_column_random seed 419), and train_budget_column_random seed 420 passes although the test is listed for seed 419
+     - 169 runs of 100 tests in the ``.ci/run`` on commits c094738 and 1bac651 on a clean clone with an empty HOME (instrumented): 158 pass, 10 runs of 7 listed tests fail as listed (shares_8422_mix, shares_8422_rows_random, shares_8422_mix_random, shares_8422_rows_spread, shares_8422_mix_spread, row_overdue_claims three seeds, train_drift_read_loss_random, train_budget_column_random seed 419), and train_budget_column_random seed 420 passes although the test is listed for seed 419
      - ``make test``
    * - Unit testbenches
      - all pass
@@ -255,11 +255,11 @@ same results in short.
      - ``make test-unit``
    * - Planted faults (52 rows, deliberate test bugs applied to copies, in every unit whose tests pass)
      - every one caught, at most two waived
-     - 50 killed, M37 proved equivalent by its k-induction miter (dv/mutants/equiv.sh) and M56 waived with its reason (dv/mutants/waivers.txt), in the last ``.ci/run``
+     - 50 killed, M37 proved equivalent by its k-induction miter (dv/mutants/equiv.sh) and M56 waived with its reason (dv/mutants/waivers.txt), in the last ``.ci/run`` (commit 1bac651). M03, M04 and M10 follow their lines in cou_axi_port_rd, which moved up with the per-ID order across the pseudo-channels, with their text unchanged
      - ``make mutants-ci``
    * - SymbiYosys proofs
      - all proved, each decided within CI time
-     - 16 of 16 in the last ``.ci/run`` (three jobs, 720 s limit per proof), 522 s in all: fv_drift unbounded (abc pdr, at a commit lead of 5 cycles), fv_axi_rd_order BMC 14, fv_qos BMC 30, fv_firewall BMC 10, fv_timing and fv_timing_rtp k-induction 12, fv_col_sched BMC 10, fv_refresh unbounded, fv_row_gen, fv_row_gen_small and fv_row_gen_live_inv k-induction 2, fv_row_gen_live BMC 48 (a bounded result)
+     - 16 of 16 in the last ``.ci/run`` (three jobs, 720 s limit per proof), 588 s in all:
      - ``make formal``
    * - Line and branch coverage of rtl/ over the unit and top-level tests
      - at least 90% of each, every cover point hit or listed
@@ -267,7 +267,7 @@ same results in short.
      - ``make coverage``
    * - CI time
      - aim of half an hour, at most 120 minutes
-     - 28.8 minutes for the last ``.ci/run`` (commit 337c815) on a clean clone with an empty HOME, on 8 cores with no other build: lint 15 s, elab 31 s, formal 301 s, mutants-ci 570 s, test (instrumented) 1,719 s, coverage 7 s; unit 254 of 254 runs, top level 160 runs with 153 passes and 7 listed failures, coverage 99.4% of lines and 98.1% of branches. The run before took 35.7 minutes (lint 27 s, elab 53 s, formal 522 s, mutants-ci 817 s, test 2,135 s)
+     - 36.9 minutes for the last ``.ci/run`` (commit 1bac651) on a clean clone with an empty HOME, on 8 cores with no other build: lint 22 s, elab 40 s, formal 588 s, mutants-ci 808 s, test (instrumented) 2,206 s, coverage 8 s; unit 256 of 256 runs, top level 169 runs with 158 passes, 10 listed failures and one listed test passing on one of its seeds, coverage 99.4% of lines and 98.2% of branches, the same as the run before on commit c094738. The run on commit 337c815 took 28.8 minutes with 160 top-level runs
      - ``make ci``
    * - Whole-design synthesis, ASAP7, hierarchical
      - finishes

@@ -195,7 +195,7 @@ doc/results.rst.
 | Planted faults (deliberate test bugs, 52 rows) | every one caught, at most two waived | 50 killed, M37 proved equivalent, M56 waived | `make mutants-ci` |
 | Line and branch coverage of rtl/ | at least 90% each | 99.4% lines, 98.2% branches; 3 unreachable cover points listed | `make coverage` |
 | Murphi ordering models | no error | admission 252,093 and 205,796 states (three entries), no error | `make model` |
-| CI time | aim of 30 minutes | 28.8 minutes on an idle machine | `make ci` |
+| CI time | aim of 30 minutes | 36.9 minutes on an idle machine, missed (known issue) | `make ci` |
 | Whole-design synthesis, ASAP7 | reported | 1,047,452 cells, 131,963 flops, 137,172 um2 of cells and 138 macros (37,150 um2) | `make synth` |
 | Setup at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -232.7 ps on 2,155 endpoints, input to register +152.1 ps, register to output +577.6 ps, from i_rst_n -909.0 ps, missed (known issue) | `make synth` |
 | Layout of cou_refresh, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, setup +152.3 ps WC, hold +9.4 ps WC and +20.0 ps BC | `make pnr` |
@@ -232,6 +232,7 @@ analysis of each.
 | Coverage gaps | unreachable cover points | PREA in phase 1 (named point and cross bin) and c_token_lost_reserve cannot occur by the specification's rules (dv/cov/gaps.txt) |
 | Drift at three times the rate | limit | taps trail by up to 2.22 taps, above the two taps stated for one tap per 10 us |
 | QoS service bound with debt | limit | proved only at reduced widths, and the top-level tests run with the age cap on |
+| CI time | missed aim | 36.9 minutes against the aim of 30, because the top-level suite grew by nine runs of up to 170 s each (drift-round, share and latency tests); well under the 120-minute limit |
 | make formal under load | limit | three proofs can pass the 720 s limit at a load above 40 |
 | Row exactly-once liveness | bounded proof | fv_row_gen_live is a BMC of depth 48 |
 | Admission model run time | limit | the admission run takes about 230 s of its 300 s limit with two verifier threads, and its three-entry run leaves out the steps between a row's choice and its start |
