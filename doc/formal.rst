@@ -168,7 +168,7 @@ times the process times, which SymbiYosys reports beside them.
    * - fv_row_gen
      - cou_row_gen, cou_row_gen_queue
      - Every admitted row request is issued as one sequence of 64
-       columns, in its VBA's admission order, and retired once
+       columns and retired once, and every choice keeps the choice rules
      - Full, four RD_row and four WR_row entries
      - smtbmc bitwuzla
      - k-induction 2
@@ -187,7 +187,8 @@ times the process times, which SymbiYosys reports beside them.
      - With a fair environment, a VBA with row requests finishes a
        sequence within 255 cycles, in two steps
      - Two RD_row and two WR_row entries, 4 columns, three VBAs, two
-       requesters, weights of two bits, intervals up to 2 tCK
+       requesters, weights of two bits, ROW_AGE up to 3, intervals up to
+       2 tCK
      - abc bmc3
      - BMC 48
      - Pass
@@ -235,6 +236,11 @@ times the process times, which SymbiYosys reports beside them.
      - Cover 50
      - Pass
      - 23 / 22
+
+The times of the four row generator proofs were measured on an earlier form
+of ``fv_row_gen``, before its choice rules (section `Row command
+generator`_) were written. The current form passed in the last CI run of
+the Courante-HBMC measured results, which gives no time per proof.
 
 Three proofs were reduced for this release so that each decides well
 inside the limit of ``make formal`` on a loaded machine. ``fv_qos`` runs on
@@ -345,7 +351,9 @@ Harness and assumptions
 -----------------------
 
 The harness ``fv_timing`` instantiates ``cou_timing`` and ``cou_cmd_arb`` as
-they are connected in ``cou_hbmc_pc``. The assumptions are listed below.
+they are connected in ``cou_hbmc_pc``, except that the column holds of the
+drift tracker are left open (section `Harness connections`_). The
+assumptions are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -603,7 +611,8 @@ Because queue space is assumed for every head, the credit signals
 ``space_ok``, ``in_use`` and ``resv_ok`` of both arbiters are cut into free
 inputs before the proof (Yosys ``expose -cut``), which removes the credit
 counters from it. Other heads are otherwise free, so they may be rows, held
-by exclusion or claims, or of weight 0.
+by a refresh block, the row path's ownership of their VBA, block order or
+the aged-row token, or of weight 0.
 
 Result
 ------
@@ -751,16 +760,16 @@ Property
 
 Every admitted RD_row or WR_row is issued as exactly one command sequence of
 the Courante-HBMC interface specification, section "Row requests", and is
-retired exactly once. The harness keeps a reference of the row path that is
-independent of the generator: for every VBA the number of admitted and
-unfinished requests, their directions in admission order and whether ACT A
-and ACT B of the oldest have been granted, and for one watched VBA (a free
-constant) the row, buffer slot, requester and probe flag of each request.
-It follows the granted column commands as one stream and checks the
-following:
+retired exactly once. The harness admits one row request per VBA at a
+time and keeps a reference of the row path that is independent of the
+generator: for every VBA whether it holds an admitted, unfinished request,
+its direction and whether its ACT A and ACT B have been granted, and for
+one watched VBA (a free constant) the request's row, buffer slot, requester
+and probe flag. It follows the granted column commands as one stream and
+checks the following:
 
-* ACT A is granted only for the oldest request of a VBA whose sequence has
-  not started, and ACT B only after it, both with the request's row on the
+* ACT A is granted only for a VBA with a request whose sequence has not
+  started, and ACT B only after it, both with the request's row on the
   watched VBA,
 * an ACT A is never offered for a VBA that refresh blocked in the cycle
   before, and at most two sequences are activated and unfinished,
@@ -775,20 +784,29 @@ following:
   probe flag and word enables),
 * a started sequence keeps its column on offer every cycle, and an offer
   stays unchanged until granted, except that ACT A may be withdrawn when
-  refresh blocks its VBA,
+  refresh blocks its VBA or a column request to its VBA is admitted,
 * ``o_row_retire_valid`` pulses once, in the cycle after the last column,
   with the request's direction,
 * ``o_rd_start_valid`` is raised exactly in the cycle after the grant of ACT
   A of a client row read, when the choice can no longer be returned, with
   the read's port,
-* ``o_row_pending``, ``o_vba_full``, ``o_vba_state``, ``o_seq_active`` and
-  ``o_bank_need`` match the reference.
+* ``o_row_pending``, ``o_vba_state``, ``o_seq_active`` and ``o_bank_need``
+  match the reference.
 
-A request that is issued twice, out of its VBA's order, or whose sequence is
-cut short fails one of these checks. A request that the generator drops
-fails the pending and full checks. That a held request is eventually issued
-is a progress property, which ``fv_row_gen_live`` checks under a fair
-environment to a bounded depth.
+A request that is issued twice or whose sequence is cut short fails one of
+these checks, and a request that the generator drops fails the pending
+check.
+
+Each choice of the row queue must also keep the choice rules of the
+Courante-HBMC interface specification, section "Row requests". The chosen
+entry is valid, settled and not yet chosen, and its VBA has no column work.
+No column head waits on the row path for its VBA, unless the entry holds the
+aged-row token or must go before the holder by block order. A client row
+read is first chosen only as its port's oldest unstarted row read while the
+port can reserve return space. No other candidate ranks ahead of it in the
+queue's own rank, and no row is chosen while training runs. That a held
+request is eventually issued is a progress property, which
+``fv_row_gen_live`` checks under a fair environment to a bounded depth.
 
 Harness and assumptions
 -----------------------
@@ -829,15 +847,15 @@ freely, with the assumptions below.
 The induction needs invariants that tie the reference to the generator's
 state, and the harness asserts them beside the property: the valid entries
 per VBA and per direction equal the reference counts, the age order and the
-choice order of settled entries are strict, the oldest entry of each VBA has
-the direction (and on the watched VBA the payload) at the front of the
-reference, the chosen entries are exactly those in the two sequence slots,
-the slots hold their entries' fields, the reference's activates match the
-slots, an entry counts as started exactly when its ACT A has been granted,
-and the ACT and column offers are those of the slots. One further
-check covers the claim order of the choice: a candidate of a VBA claimed in
-the previous cycle is passed only by an older row of a claimed VBA. These
-are the only checks that name internal signals of the generator.
+rank of settled entries are strict, each entry has the direction (and on
+the watched VBA the payload) of its VBA's request in the reference, the
+chosen entries are exactly those in the two sequence slots, the slots hold
+their entries' fields, the reference's activates match the slots, an entry
+counts as started exactly when its ACT A has been granted, at most one
+waiting entry holds the token and none does from the cycle after training
+starts, and the ACT and column offers are those of the slots. The
+invariants and the choice rules are the only checks that name internal
+signals of the generator.
 
 ``fv_row_gen_small`` runs the same harness on a copy of the package with
 ROW_BEATS set to 8, which the script makes before reading the sources and
@@ -846,13 +864,12 @@ run.
 
 ``fv_row_gen_live`` checks progress with the environment made fair: every
 offer is granted in the cycle it is made, the late phase reports only a
-granted command, banks are closed and ready for ACT, refresh stays away, and
-the timing registers and weights are constant. Only the watched VBA may be
-claimed. The harness does not stop admissions to a claimed VBA as the
-arbiter does, so a claim held on another VBA would let its rows go ahead of
-the watched VBA without end. The run is reduced as listed below, through
-harness parameters and copies of the package and of ``cou_row_gen`` that
-the script makes and checks.
+granted command, banks are closed and ready for ACT, and refresh stays away.
+Only row requests are admitted, no VBA has column work or a held column
+head, every port can reserve return space and none promotes, training is
+off, and the timing registers, weights and ROW_AGE are constant, with
+ROW_AGE at most 3. The run is reduced as listed below, through harness
+parameters and a copy of the package that the script makes and checks.
 
 .. list-table::
    :header-rows: 1
@@ -873,9 +890,9 @@ the script makes and checks.
    * - VBAs that receive requests
      - 8
      - 3
-   * - Requesters, largest weight, WEIGHT_W
-     - 5, 255, 8
-     - 2, 2, 2
+   * - Requesters, largest weight
+     - 5, 255
+     - 2, 2
    * - tRRDS, tCCDS, tRCDRD, tRCDWR, tR2RS, tW2WS
      - Free
      - At most 2 tCK
@@ -893,9 +910,9 @@ in the fair environment as well. The payload checks are left out of the
 progress run, because progress does not read the payload.
 
 Three VBAs are needed for the choice order to matter. With two, the other
-VBA never has a candidate while its own sequence runs, because its second
-request becomes the oldest of the VBA only when the first retires, and the
-next choice is made before that. The watched VBA is then chosen next
+VBA never has a candidate while its own sequence runs, because the harness
+admits its next request only when the running one finishes, and the next
+choice is made before that. The watched VBA is then chosen next
 whatever its weight and age, so a fault in the choice order cannot show.
 
 
@@ -904,27 +921,22 @@ Result
 
 ``fv_row_gen`` is proved by k-induction at depth 2 (``smtbmc bitwuzla``) for
 every reachable state at full size, and ``fv_row_gen_small`` likewise at 8
-columns, both in the ``make formal`` run of section `Results`_, with the
-claim order check in place. The invariants are now written through a macro,
+columns (section `Results`_). The invariants are written through a macro,
 so that the progress run can take them as assumptions, and a failing
 invariant is therefore reported without its source line. Timing values,
-weights, claims, grants, refresh flags and bank state are free every cycle,
-so the result holds for any timing writes and any arbiter that keeps the
-grant rule. The claim order check was not shown to fail on a broken choice.
-With claimed and overdue rows ranked together in age order, as in an earlier
-form of the queue, the depth-2 base case passed and only the induction step
-failed, which gives no trace from reset. The unit test claim_overdue does
-fail on that form. Before the invariants were written, ``abc pdr`` was
+weights, ROW_AGE, column work, held heads, return space, promotion, grants,
+refresh flags and bank state are free every cycle, so the result holds for
+any timing writes and any arbiter that keeps the grant rule. The choice
+rules were not shown to fail on a broken choice, because no planted fault
+removes one of them. Before the invariants were written, ``abc pdr`` was
 stopped undecided after 24 minutes at full size and after 13 minutes at 8
 columns. With the invariants, the induction step of ``smtbmc yices`` at
 depth 3 had not finished after 15 minutes on the 8-column build, which is
 why the scripts use bitwuzla. The faults F10, F11 and F13 of section
 `Planted faults`_ show that the checks fail on a broken generator and that
 whole sequences are reached on the 8-column build. F11 is caught by an
-invariant rather than by the external order check. The harness also checks
-that no row is chosen while the training input is set, and the progress run
-holds that input low. No cover run shows a whole 64-column sequence at full
-size.
+invariant rather than by the choice rules. No cover run shows a whole
+64-column sequence at full size.
 
 ``fv_row_gen_live`` is a bounded result. It holds to a BMC depth of 48
 cycles from reset (``abc bmc3``). A violation of the gap step needs a
@@ -938,8 +950,9 @@ breaks that step at step 46, close to the depth. The composite bound of 255
 cycles is not reached by any trace of that depth, and it holds only as far
 as the two steps and the tie check do. The run does not cover a wait that
 starts later in a trace, refresh, banks left open, grants held back by the
-command arbiter, claims on other VBAs (section `Not proved`_), more than
-three VBAs or two requesters, or the full entry and column counts.
+command arbiter, column work, promotion, ports without return space,
+training, more than three VBAs or two requesters, or the full entry and
+column counts.
 
 No unbounded form was decided. With ``abc pdr`` every form tried was
 stopped undecided after 2 to 20 minutes, with the engine adding frames one
@@ -1226,16 +1239,22 @@ assertions are listed below.
      - ``cou_row_gen`` and ``cou_row_gen_queue``, assertions blocks
      - ``a_shape_first``, ``a_shape_not_first``, ``a_shape_bank``,
        ``a_shape_column``, ``a_shape_auto_pre``, ``a_shape_end``,
-       ``a_not_interrupted``, ``a_retire``, ``a_adm_space``, ``a_per_vba``,
-       ``a_pick_onehot``, ``a_pick_head``, ``a_retire_head``,
+       ``a_not_interrupted``, ``a_retire``, ``a_slots_apart``,
+       ``a_adm_space``, ``a_pick_onehot``, ``a_retire_chosen``,
        ``a_drop_chosen``, ``a_one_chosen_per_vba``
    * - Row issue once
      - ``cou_sva_row_gen``, bound to ``cou_row_gen``
      - ``a_once_room``, ``a_once_act``, ``a_once_start``, ``a_once_flag``,
        ``a_once_vba``, ``a_once_dir``, ``a_once_retire``,
-       ``a_once_retire_dir``, ``a_once_pending``, ``a_once_full``, from a
-       reference of admitted and unfinished requests per VBA kept at the
+       ``a_once_retire_dir``, ``a_once_pending``, from a reference of
+       admitted and unfinished row reads and row writes per VBA kept at the
        unit's ports
+   * - Row choice rules
+     - ``cou_row_gen`` and ``cou_row_gen_queue``, assertions blocks
+     - ``a_pick_cand``, ``a_pick_live``, ``a_pick_reserve``,
+       ``a_block_order``, ``a_token_first``, ``a_token_onehot``,
+       ``a_token_holder``, ``a_token_train``, ``a_rank_total``,
+       ``a_age_strict``, ``a_credit_limit``, ``a_no_choice_in_training``
    * - Refresh cap
      - ``cou_refresh``, assertions block
      - ``a_grant_offer``, ``a_offer_held``, ``a_grant_issued``,
@@ -1253,28 +1272,33 @@ assertions are listed below.
 Every property of the table runs in Verilator, which builds every unit and
 top-level test with ``--assert``, and none of the files is read with
 SYNTHESIS defined there. ``cou_sva_row_gen`` checks at the ports of
-``cou_row_gen`` what ``fv_row_gen`` proves: a sequence starts only for a
-VBA with an admitted, unfinished request, in the direction of its oldest
-request, each sequence retires once in the cycle after its last column,
-and ``o_row_pending`` and ``o_vba_full`` follow the reference, so a request
-that is dropped or issued twice fails. It passed the 36 ``row_gen`` unit tests in a
-build outside ``make`` with the bind added, and fired
-(``a_once_retire_dir``) on a deliberately broken copy whose retire pulse
-carries the wrong direction (``rand_rows``, seed 3). The top-level row group
-with the bind was not run, because its build did not finish on the loaded
-machine.
+``cou_row_gen`` what ``fv_row_gen`` proves: an ACT and a sequence start only
+for a VBA with an admitted, unfinished request of the sequence's direction,
+a sequence keeps its VBA and direction, each sequence retires once in the
+cycle after its last column with its direction, and ``o_row_pending``
+follows the reference, so a request that is dropped or issued twice fails.
+Rows of one VBA need not run in admission order, so the reference keeps
+counts only.
+An earlier form of the module, which kept each VBA's requests in admission
+order, fired (``a_once_retire_dir``) on a deliberately broken copy whose
+retire pulse carries the wrong direction (``row_gen`` testbench with the
+bind added, ``rand_rows``, seed 3). That check was not repeated on the
+current form.
 
 Two proved properties have no concurrent assertion of their own. The row
-progress bound of ``fv_row_gen_live`` has none, because the design gives no
-bound that holds in the top-level tests: the rows of a VBA claimed by a
-waiting 64-byte read go ahead of every other row, and the number of claims
-is not limited (known issue "Claimed rows ahead of overdue rows"). The row
-start bound S of the Courante-HBMC interface specification, section
-"Latency bounds", is counted from the first cycle in which the port can
-reserve return space, which ``cou_row_gen`` does not see, and is checked
-by the testbench's latency checks only. A row request that waits without
-end in simulation is therefore caught only by those checks and the test's
-own time limit. The service bound from any reachable state of
+progress bound of ``fv_row_gen_live`` holds only in the fair environment of
+that run. Outside it, a client row read is a candidate only while its port
+can reserve return space, which frees as the client takes its R data, and
+its wait for the aged-row token counts only then. Training holds every
+choice. The unit therefore gives no bound in cycles alone, and
+``a_pick_live`` checks only that a candidate is chosen whenever the
+generator asks for one. The row start bound S of the Courante-HBMC
+interface specification, section "Latency bounds", is checked instead in
+every top-level test by the testbench's bound monitor ``cou_bound_mon``, at
+the AXI ports and the PHY command stream. It leaves out rows during
+recovery, training and with registers off their reset values, and such a
+row that waits without end is caught only by the test's own time limit.
+The service bound from any reachable state of
 ``fv_qos_any`` is the same bound as ``a_served_in_bound``, which counts
 waits only while the age cap is 0, so the top-level tests, which keep the
 age cap at 1024, never reach it (see below).
@@ -1382,59 +1406,13 @@ bugs, applied to copies only. The results are listed below.
 The unbroken sources pass all 17 ``qos_arb`` tests without a firing.
 
 
-Admission model with refresh blocks
-===================================
+Ordering models
+===============
 
-The Murphi admission model ``dv/murphi/admission.m`` (run by ``make model``)
-now runs with the refresh block on, as the constant REFRESH. A refresh batch
-at its cap closes the model's only VBA to admission and to new commands of
-both paths until the batch issues. The earlier form allowed one block per
-run, counted in a separate variable, and was undecided after five minutes.
-The block may now start and end at any time and any number of times. This
-covers every trace of the earlier form and more, and it removes the count,
-so the block adds one state bit instead of tripling the states.
-
-With repeated blocks every state has a step to another state, so Rumur's
-stuck-state check can no longer report a deadlock in this model. A deadlock
-then shows as a state from which quiescence cannot be reached, which the
-liveness property "all work completes" checks. The planted variants of the
-model (the training fix removed in part or in full) therefore run with
-REFRESH false, where they stop on a stuck state as before. The results are
-listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 34 14 14 14
-
-   * - Model
-     - Run
-     - States
-     - Result
-     - Time
-   * - admission.m, REFRESH true
-     - make model, two threads
-     - 573,996
-     - No error, every cover point reached, liveness proved
-     - 211 s
-   * - admission.m, one block per run (earlier form)
-     - Rumur, one thread, run once
-     - 860,994
-     - No error, every cover point reached, liveness proved
-     - 274 s
-   * - admission.m, REFRESH true, TRAIN_DROPS_CLAIMS false
-     - Rumur, two threads, run once
-     - Not recorded
-     - Liveness violated, as expected for the planted variant
-     - 262 s
-
-In the ``make model`` run for this release (695 s in all) the three planted
-variants each stopped on the expected deadlock within 3 s, the column
-scheduler model passed with 2,020,001 states in 136 s, and its three
-variants stopped on their expected counterexamples. The earlier form with
-one block per run also ends within five minutes when its verifier runs on
-one thread, as the table shows, and took 303 s on two threads. It had been
-run with as many threads as the machine has cores, and
-``dv/murphi/run.sh`` now builds every verifier for two threads.
+Admission, the row choice and the column scheduler pipeline are also
+checked with the Murphi models of ``dv/murphi``, which ``make model`` runs.
+Their rules, planted variants and results are given in the Courante-HBMC
+ordering models.
 
 Planted faults
 ==============
@@ -1558,11 +1536,9 @@ check, because SymbiYosys had not written the trace when the run ended (F3
 was still writing it at the 900 s limit), and the engine's verdict counts.
 F9 removes the read hold of the drift commit
 and runs as a BMC of depth 48, which found a trace at step 36 in 12 s, run
-alone with ``faults.sh`` and the ID. F11 and F19
-were restated on the row queue as it now stands, because their former lines
-(the per-VBA head and the pass count) are gone. F11 breaks the order rule
-and F19 the aged-row token. Without the token, a row of a requester with
-weight 0 or without credit can be passed by rows of other VBAs without
+alone with ``faults.sh`` and the ID. F11 breaks the order rule of the row
+queue and F19 the aged-row token. Without the token, a row of a requester
+with weight 0 or without credit can be passed by rows of other VBAs without
 limit, so F19 fails the step that bounds the sequences of other VBAs ahead.
 Both were run with ``faults.sh`` and their IDs. The block order is not the
 target of F11, because the harness admits one row per VBA at a time and so
@@ -1576,12 +1552,16 @@ property.
 Harness connections
 ===================
 
-Every harness connects its unit by port name, so a port that is renamed or
-added stops the proof at elaboration rather than being connected silently
-to the wrong signal. Some harnesses also read or cut internal signals of
-the unit, for assumptions and for the invariants of an induction. These
-follow the RTL and must be updated with it. The dependencies are listed
-below.
+Every harness connects its unit by port name, so a port that is renamed
+stops the proof at elaboration rather than being connected silently to the
+wrong signal. A port that is added stays unconnected until the harness is
+updated. ``fv_row_gen`` leaves ``o_row_work`` of ``cou_row_gen`` open,
+``fv_col_sched`` leaves ``o_work`` of ``cou_col_sched`` open, and
+``fv_timing`` leaves ``o_bank_row_path`` of ``cou_timing`` and the column
+holds ``i_hold_rd`` and ``i_hold_wr`` of ``cou_cmd_arb`` open. Some
+harnesses also read or cut internal signals of the unit, for assumptions
+and for the invariants of an induction. These follow the RTL and must be
+updated with it. The dependencies are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1639,21 +1619,23 @@ Not proved
 
 The following are not proved, or are proved with limits.
 
-* The training engine has no proof of its own. The row generator's choice
-  by weight, its pass count and its timing of the first column are not
-  checked by ``fv_row_gen`` (only the claim order of the choice is), which
-  takes any choice and any timing the generator makes, and they rest on
-  simulation and, for the intervals, on the timing proofs. That every held row
+* The training engine has no proof of its own. The rank of the row choice
+  (promotion, round credit, weight and age) and the generator's timing of
+  the first column are not checked by ``fv_row_gen``, which takes the
+  queue's own rank and any timing the generator makes. They rest on
+  simulation and, for the intervals, on the timing proofs. The harness
+  admits one row per VBA at a time, so the order of rows within a VBA,
+  block order included, is not covered by the proof. That every held row
   request is finished within a bound is checked only by
-  ``fv_row_gen_live``, at a reduced size, with a fair environment, claims
-  on the watched VBA only and a BMC depth of 48 cycles, which does not
-  reach the composite bound of 255 cycles. No unbounded form is decided
-  (known issue), and the top-level tests have no assertion of a row bound,
-  because claims can hold a row back without limit in the RTL as built.
+  ``fv_row_gen_live``, at a reduced size, with a fair environment and a BMC
+  depth of 48 cycles, which does not reach the composite bound of 255
+  cycles. No unbounded form is decided (known issue). The top-level tests
+  check the row start bound S in the testbench's bound monitor, not with a
+  concurrent assertion (section `Concurrent assertions`_).
 * ``fv_row_gen`` checks the beat payload (row, slot, requester, probe flag)
   on one watched VBA, a free constant, and the sequence shape on every VBA.
-  Its invariants name internal signals of ``cou_row_gen`` and
-  ``cou_row_gen_queue`` and must follow changes to them.
+  Its invariants and choice rules name internal signals of ``cou_row_gen``
+  and ``cou_row_gen_queue`` and must follow changes to them.
 * Read data order at ``cou_axi_port`` is proved to a BMC depth of 14 with
   two IDs, two outstanding INCR bursts of at most two beats and the low eight
   data bits. Longer bursts, WRAP and FIXED are not covered by the proof, and
