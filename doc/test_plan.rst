@@ -201,7 +201,7 @@ any instance reaches it.
    cou_cov_port         cou_axi_port        SLVERR causes of reads and writes
    cou_cov_fifo         cou_axi_port_fifo   full and drained of every port FIFO
    cou_cov_credit       cou_qos_credit      column queue credits and reservations
-   cou_cov_excl         cou_qos_excl        bank exclusion and claims
+   cou_cov_excl         cou_qos_excl        heads held by the row path, block order, token, space
    cou_cov_col_queues   cou_col_sched       read and write queues, merge pool, drain, urgency
    cou_cov_row_queue    cou_row_gen_queue   row queue full, two rows on a VBA, drained
    cou_cov_token        cou_row_gen_queue   aged-row token held, its holder and followers
