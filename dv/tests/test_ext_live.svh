@@ -6,13 +6,14 @@
 // Row read feed over random blocks
 // =============================================================================
 // One port reads 4 KB blocks with the row hint, each to a random
-// pseudo-channel, VBA and row of its own rows, with a random ID. The feed
-// keeps depth bursts unfinished, or with waiting set, that many bursts
-// waiting on AR beyond those the port has accepted. cols_per_row adds that
-// many 8-beat column reads after every RD_row. With spread set, rows are
-// drawn from the whole row space (less the maintenance row), a column read
-// starts at any 64-byte block that leaves room for its eight beats, and
-// every block is preloaded before its first read.
+// pseudo-channel, VBA and row of its own rows, with a random ID in 0 to
+// max_id. The feed keeps depth bursts unfinished, or with waiting set, that
+// many bursts waiting on AR beyond those the port has accepted.
+// cols_per_row adds that many 8-beat column reads after every RD_row, and
+// cols_only sends column reads alone. A column read starts at a random
+// 512-byte offset of a random 4 KB block, with an ID in 0 to col_max_id.
+// With spread set, rows are drawn from the whole row space (less the
+// maintenance row) and every block is preloaded before its first read.
 class ext_row_feed;
   int       port;
   int       row_base;
@@ -20,6 +21,8 @@ class ext_row_feed;
   int       depth        = 4;
   int       waiting      = 0;
   int       max_id       = 3;
+  int       col_max_id   = 3;
+  bit       cols_only    = 0;
   int       fixed_id     = -1;
   bit       alternate_pc = 0;
   int       cols_per_row = 0;
@@ -63,15 +66,18 @@ class ext_row_feed;
     end
   endfunction
 
+  function bit [5:0] pick_id(int largest);
+    if (fixed_id >= 0) return 6'(fixed_id);
+    return 6'($urandom_range(largest));
+  endfunction
+
   function cou_axi_txn next();
-    bit [5:0]   id = (fixed_id >= 0) ? 6'(fixed_id) : 6'($urandom_range(max_id));
+    bit         row = (next_kind == 0) && !cols_only;
+    bit [5:0]   id = pick_id(row ? max_id : col_max_id);
     cou_axi_txn t;
-    if (next_kind == 0) begin
+    if (row) begin
       t = row_read(id, pick_base());
       row_bursts++;
-    end else if (spread) begin
-      t = new_read(id, pick_base() + 30'(64 * $urandom_range(56)), 7);
-      col_bursts++;
     end else begin
       t = new_read(id, pick_base() + 30'(512 * $urandom_range(7)), 7);
       col_bursts++;

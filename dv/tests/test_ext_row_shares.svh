@@ -16,12 +16,15 @@
 // random pseudo-channel, VBA and row, IDs random in 0 to 3.
 // one_id: as random, one ID per port, rows alternating between the
 // pseudo-channels.
-// mix: as random, one RD_row per eight 8-beat column reads, so half of the
-// data is in rows.
-// rows_spread, mix_spread: as random and mix, with rows drawn from the whole
-// row space and column reads starting at any 64-byte block of their 4 KB
-// block.
-task automatic ext_row_shares(cou_env env, string label, bit one_id, int cols_per_row, bit spread = 0);
+// mix: as random, one RD_row per eight 8-beat column reads (ARLEN 7, ARSIZE
+// 6, INCR, ARUSER 0) at a random 512-byte offset of a random 4 KB block, so
+// half of the data is in rows.
+// rows_spread: as random, with rows drawn from the whole row space.
+// mix_spread: as mix, with rows drawn from the whole row space and the IDs
+// of the column reads random in 0 to 7.
+// cols_only: 8-beat column reads alone, as those of mix_spread.
+task automatic ext_row_shares(cou_env env, string label, bit one_id, int cols_per_row, bit spread = 0,
+                              int col_max_id = 3, bit cols_only = 0);
   localparam longint WARMUP  = 5000;
   localparam longint WINDOW  = 100000;
   int           weights[4] = '{8, 4, 2, 2};
@@ -43,6 +46,8 @@ task automatic ext_row_shares(cou_env env, string label, bit one_id, int cols_pe
     f.fixed_id     = one_id ? p : -1;
     f.cols_per_row = cols_per_row;
     f.spread       = spread;
+    f.col_max_id   = col_max_id;
+    f.cols_only    = cols_only;
     if (!spread) f.preload(env);
     feeds.push_back(f);
 
@@ -50,11 +55,14 @@ task automatic ext_row_shares(cou_env env, string label, bit one_id, int cols_pe
     env.port[p].max_rd_outstanding = 2 * MAX_BURSTS;
     start_beats[p] = env.port[p].r_beats;
   end
-  ids   = "IDs random in 0 to 3 and random pseudo-channels";
+  ids   = "random pseudo-channels";
   mix   = "RD_row only";
   if (one_id) ids = "one ID per port and rows alternating between the pseudo-channels";
   if (cols_per_row != 0) mix = $sformatf("one RD_row per %0d 8-beat column reads", cols_per_row);
-  if (spread) mix = {mix, ", random rows of the whole row space and random column blocks"};
+  if (cols_only) mix = "8-beat column reads only";
+  if (!one_id && !cols_only) ids = {ids, ", RD_row IDs random in 0 to 3"};
+  if (!one_id && (cols_only || cols_per_row != 0)) ids = {ids, $sformatf(", column read IDs random in 0 to %0d", col_max_id)};
+  if (spread) mix = {mix, ", random rows of the whole row space"};
   env.info($sformatf("%s: weights 8/4/2/2, eight reads waiting on AR per port, %s, %s, one %0d-cycle window after %0d cycles",
                      label, ids, mix, WINDOW, WARMUP));
   ext_start_feeds(env, feeds);
@@ -96,5 +104,5 @@ task automatic test_ext_shares_rows_spread(cou_env env);
 endtask
 
 task automatic test_ext_shares_mix_spread(cou_env env);
-  ext_row_shares(env, "SHARES_8422_MIX_SPREAD", 0, 8, 1);
+  ext_row_shares(env, "SHARES_8422_MIX_SPREAD", 0, 8, 1, 7);
 endtask
