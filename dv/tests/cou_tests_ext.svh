@@ -17,6 +17,7 @@
 `include "test_ext_apb_reset.svh"
 `include "test_ext_live.svh"
 `include "test_ext_row_shares.svh"
+`include "test_ext_share_spread.svh"
 
 task automatic run_test_ext(cou_env env, string name, output bit found);
   found = 1;
@@ -48,6 +49,7 @@ task automatic run_test_ext(cou_env env, string name, output bit found);
     "shares_8422_mix_random":   test_ext_shares_mix_random(env);
     "shares_8422_rows_spread":  test_ext_shares_rows_spread(env);
     "shares_8422_mix_spread":   test_ext_shares_mix_spread(env);
+    "shares_8422_col_spread":   test_ext_shares_col_spread(env);
 `endif
     default: begin
       run_test_row(env, name, found);
