@@ -22,14 +22,16 @@ localparam longint TRAIN_BUDGET_PERIOD     = 1400;
 // One port reads whole 4 KB blocks without the row hint (ARLEN 63, ARSIZE 6,
 // INCR, ARUSER 0), row after row of one VBA, and keeps a fixed number of
 // bursts waiting on AR beyond those the port has accepted. Each row is
-// preloaded just before its burst is submitted.
+// preloaded just before its burst is submitted. With row_limit set, the
+// walk goes back to row 0 when it reaches that row.
 class train_row_walk;
   int       port;
   bit       pc;
   int       vba;
   int       row;
-  int       waiting = 4;
-  int       ids     = 4;
+  int       waiting   = 4;
+  int       ids       = 4;
+  int       row_limit = 0;
   bit       stop;
   bit [5:0] next_id;
   longint   bursts;
@@ -46,6 +48,7 @@ class train_row_walk;
     ext_preload_row(env, pc, vba, row);
     t       = new_read(next_id, block_address(pc, vba, 0, row, 0), 63);
     row     = row + 1;
+    if (row_limit > 0 && row >= row_limit) row = 0;
     next_id = 6'((next_id + 1) % ids);
     bursts++;
     return t;
