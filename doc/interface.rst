@@ -419,8 +419,8 @@ row reads that have not started while the space left still covers 64 slots
 for each of them, that is while 64 x W is at most F - 1.
 
 A column read that has reached the head of its port's queue while its ID
-has an older row read that has been admitted and has not started promotes
-the oldest such row read until it starts, together with every row read of its port that is
+has an older row read that has not started promotes the oldest such row
+read until it starts, together with every row read of its port that is
 ahead of that row read in the port's request order on its pseudo-channel
 and has not started. A promoted row read is chosen ahead of the weighted
 round (section `Row requests`_). A column read whose ID has no older row
@@ -537,8 +537,8 @@ atomic with respect to every other request. The outcomes are listed below.
    Same port, same ID, reads               R in AR order
    Same port, same ID, writes              B in AW order, pieces admitted in AW
                                            order, so the later write wins
-   Same port, same ID, reads on both       Admission order is free. R in AR
-   pseudo-channels                         order
+   Same port, same ID, reads on both       Pieces admitted in AR order across
+   pseudo-channels                         both pseudo-channels
    Same port, different IDs                Order of responses is free
    Same port, read and write channels      Order is free. A read issued after
                                            the B of a write sees that write
@@ -579,23 +579,10 @@ atomic with respect to every other request. The outcomes are listed below.
 Inside a pseudo-channel the column path orders read after write, write after
 read and write after write on one 64-byte block in admission order. Pieces of
 one port to one pseudo-channel are admitted in the port's own order, which is
-AR order for reads and AW order for writes. Reads of one ID on different
-pseudo-channels are admitted in either order, so a read can be admitted,
-start and have its data in the return buffer before an older read of its
-ID on the other pseudo-channel is admitted. Its R beats still wait for that
-read's (section `Responses`_). The relative order of a port's reads and
-writes to one pseudo-channel is free.
-
-This order is free of deadlock because every wait of a port's read is on
-an older request of the same port or on work that finishes by itself. Its R
-beats wait for older reads of its ID, its start for the return space of the
-reads admitted before it on its pseudo-channel, and its admission for the
-requests ahead of it in its pseudo-channel's queue. A write there waits
-only for an older row read of its own port on its block, a queued WR_row or
-the aged-row token holder. The back end never waits for return space,
-because a read reserves its space when it starts, and a row read that
-cannot reserve holds no request of another port. The oldest read of a port
-therefore always makes progress.
+AR order for reads and AW order for writes. Read pieces of one port and one
+ID are admitted in AR order across both pseudo-channels, so a piece waits
+until every piece of the older bursts of its ID has been admitted. The
+relative order of a port's reads and writes to one pseudo-channel is free.
 
 A row request that has been admitted and has not started holds no bank, so
 column requests to its VBA are admitted and served ahead of it. The block
@@ -701,18 +688,20 @@ class is eligible.
    5     Token              Column request to the VBA of the aged-row token
                             holder, or write overlapping the block of a row
                             read that holds it
-   6     Return order       Column read whose port has an admitted row read
+   6     ID order           Read piece whose port has an older read burst of
+                            the same ID with a piece not yet admitted
+   7     Return order       Column read whose port has an admitted row read
                             on the pseudo-channel that has not started,
                             unless its ID has no older read that has not
                             started and 64 x W is at most F - 1
-   7     Return space       Column read whose port has no free slot on the
+   8     Return space       Column read whose port has no free slot on the
                             pseudo-channel, row read head with 64 x W above
                             F, or row read head with 64 x (W + 1) above F
                             while two row read entries of the
                             pseudo-channel hold parked row reads (section
                             `Outstanding bursts and flow control`_)
-   8     Waiting for space  Lacks a queue entry. Keeps the turn
-   9     Eligible           None of the above
+   9     Waiting for space  Lacks a queue entry. Keeps the turn
+   10    Eligible           None of the above
    ===== ================== ===================================================
 
 A queued row request that has not started holds no bank and holds no

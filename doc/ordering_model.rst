@@ -49,9 +49,8 @@ The elements of the model are listed below.
        with an AXI ID (0 or 1) and a block.
    * - Admission order
      - The reads of a port are queued per pseudo-channel in AR order and
-       its writes in AW order. Reads of one ID on different
-       pseudo-channels are admitted in either order (ORDER_ACROSS_PCS
-       false). Any admissible head may be
+       its writes in AW order, and the reads of one ID are admitted in AR
+       order across both pseudo-channels. Any admissible head may be
        admitted in any step, which includes every order that DWRR and the
        age cap can give.
    * - Return space
@@ -423,12 +422,6 @@ The points below were decided in writing the model.
    returns no choice (SPLIT_START, REFRESH_RETURNS and CLASH_RETURNS false),
    which keeps it within the five-minute limit. The steps between the
    choice and the start are covered by the two-entry run only.
-#. Both admission runs explore the scenarios in two parts, 0 to 4 and 5 to
-   9, each within the five-minute limit. A part reports the cover points
-   that its scenarios do not reach, and run.sh passes the run when every
-   part passes and every cover point is hit in one part or the other. No
-   state is left out, because every state is reached from one start
-   state.
 #. train_start comes only in scenario 2 while port 1 stalls, where port 1
    holds a row that cannot reserve, to keep the run under five minutes.
 #. Two RD_row entries per pseudo-channel, one per port as in the design's
@@ -487,7 +480,7 @@ and its variants only.
 
 The admission rows below were measured by ``MURPHI_THREADS=2
 dv/murphi/run.sh build/murphi admission`` on an eight-core machine with a
-load average of 6 to 16, two verifier threads. The col_sched.m row is from
+load average of 5 to 7, two verifier threads. The col_sched.m row is from
 the earlier run of ``MURPHI_THREADS=1 make model``, because that model has
 not changed since. The limit for each run is five minutes.
 
@@ -501,30 +494,18 @@ not changed since. The limit for each run is five minutes.
      - Rules fired
      - Time
      - Rumur deadlock mode
-   * - admission.m, scenarios 0 to 4 (admission_0_to_4)
+   * - admission.m
      - no error
-     - 282,594
-     - 1,437,924
-     - 235 s
+     - 252,093
+     - 1,123,256
+     - 226 s
      - stuck
-   * - admission.m, scenarios 5 to 9 (admission_5_to_9)
+   * - admission.m, three RD_row entries, choice and start in one step
+       (admission_three_entries)
      - no error
-     - 128,214
-     - 537,086
-     - 105 s
-     - stuck
-   * - admission.m, three RD_row entries, choice and start in one step,
-       scenarios 0 to 4 (admission_three_entries_0_to_4)
-     - no error
-     - 215,895
-     - 1,091,194
-     - 142 s
-     - stuck
-   * - the same, scenarios 5 to 9 (admission_three_entries_5_to_9)
-     - no error
-     - 101,314
-     - 418,807
-     - 102 s
+     - 205,796
+     - 906,211
+     - 197 s
      - stuck
    * - col_sched.m
      - no error
@@ -533,14 +514,11 @@ not changed since. The limit for each run is five minutes.
      - 72 s
      - off (age bound)
 
-Both admission runs reach every cover point in one of their parts and
-prove the liveness property in each part. The three-entry run leaves out
-the cover of a 64-byte read waiting for a chosen RD_row, which no state of
-it has. With reads of one ID held in AR order across both pseudo-channels,
-as the design admitted them before, the model had 252,093 states and ran
-226 s in one part. Without that order it has 410,808 states, and one run
-from all ten scenarios took 489 s at a load average of about 16, so the
-runs are split. The column scheduler
+Both admission runs reach every cover point and prove the liveness
+property. The three-entry run leaves out the cover of a 64-byte read
+waiting for a chosen RD_row, which no state of it has. The admission run
+uses about three quarters of its limit, and on a more loaded machine an
+earlier run of the same model reached the limit. The column scheduler
 model is unchanged and reaches every cover point. Each variant of section
 5 removes one rule or sets it back as the plan first stated it, and must
 stop on its counterexample. The admission variants all stopped as expected
@@ -557,27 +535,27 @@ explored before a stop vary from run to run.
      - Time
    * - admission_plan
      - deadlock
-     - 23,485
-     - 30 s
+     - 20,527
+     - 12 s
    * - admission_no_stuck_row_passed
      - deadlock
-     - 794
+     - 668
      - 0 s
    * - admission_no_token_needs_space
      - deadlock
-     - 67,126
-     - 65 s
+     - 29,028
+     - 16 s
    * - admission_no_park_leaves_entry
      - row entry check
-     - 14,156
-     - 10 s
+     - 3,287
+     - 1 s
    * - admission_no_head_pending
      - read wait check
-     - 622
-     - 1 s
+     - 406
+     - 0 s
    * - admission_no_token_yields
      - read wait check
-     - 1,309
+     - 1,083
      - 0 s
    * - admission_no_bypass
      - read-behind check
@@ -585,23 +563,23 @@ explored before a stop vary from run to run.
      - 0 s
    * - admission_no_promotion
      - read-behind check
-     - 247
+     - 279
      - 0 s
    * - admission_same_id_promotion_only
      - read-behind check
-     - 258
+     - 298
      - 0 s
    * - admission_writes_wait_for_rows
      - deadlock
-     - 29,338
-     - 13 s
+     - 22,339
+     - 9 s
    * - admission_own_row_write_at_choice
      - deadlock
-     - 294
+     - 288
      - 0 s
    * - admission_token_in_training
      - deadlock
-     - 2,048
+     - 59
      - 1 s
    * - admission_no_row_block_order
      - data order check
@@ -609,15 +587,15 @@ explored before a stop vary from run to run.
      - 0 s
    * - admission_no_column_block_order
      - deadlock
-     - 113
+     - 1,012
      - 0 s
    * - admission_start_at_choice_clash
      - data order check
-     - 157
+     - 158
      - 0 s
    * - admission_start_at_choice_refresh
      - data order check
-     - 145
+     - 188
      - 0 s
 
 The two block order variants drop the block order of the row choice and
@@ -675,10 +653,10 @@ returned choices.
        E1 and E2 fill port 1's PC1 space, and their data waits in ID order
        for X and Y. Z and Qr cannot reserve, and X and Y wait at admission
        on Qr and Z. Nothing moves.
-     - A row that has not been chosen holds no VBA. Admitting the reads of
-       one ID in AR order across both pseudo-channels is not needed, and
-       the model runs without it.
-     - UNCHOSEN_FREE, HEAD_BLOCKS_CHOICE (admission_plan)
+     - Reads of one ID are admitted in AR order across both
+       pseudo-channels, and a row that has not been chosen holds no VBA.
+     - ORDER_ACROSS_PCS, UNCHOSEN_FREE, HEAD_BLOCKS_CHOICE
+       (admission_plan)
    * - A2
      - Scenario 3, rows of one VBA in admission order. Port 1 has a 64-byte
        read and one RD_row of VBA 0 back in its PC0 space and a second

@@ -7,7 +7,7 @@
 -- ---------------------------------------------------------------------------
 
 const
-  ORDER_ACROSS_PCS  : false;  -- true admits reads of one ID in AR order on both
+  ORDER_ACROSS_PCS  : true;   -- false admits reads in order per pseudo-channel only
   UNCHOSEN_FREE     : true;   -- false gives admitted rows the VBA
   TOKEN_NEEDS_SPACE : true;   -- false gives the token to parked rows
   HEAD_BLOCKS_CHOICE: true;   -- false chooses rows over a head waiting on ownership
@@ -187,9 +187,9 @@ begin
   return kind_is(p, i, ROW) & row_unstarted(p, i) & !request[p][i].reported;
 end;
 
--- Reads of a port are queued per pseudo-channel in AR order and writes in
--- AW order. Reads of one ID on different pseudo-channels are admitted in
--- either order, unless ORDER_ACROSS_PCS holds them in AR order.
+-- Reads of a port are queued per pseudo-channel in AR order, and a read of
+-- one ID is admitted only after the older reads of its ID, on either
+-- pseudo-channel. Writes are queued per pseudo-channel in AW order.
 function is_head(p : port_t; i : index_t) : boolean;
 begin
   if !at(p, i, QUEUED) then

@@ -24,17 +24,15 @@ command -v rumur > /dev/null || { echo "FAIL  rumur not found"; exit 1; }
 # Variant source with constants set false and, optionally, one scenario
 # -----------------------------------------------------------------------------
 
-# variant SOURCE NAME SCENARIO CONSTANT..., where SCENARIO is a number, a
-# range such as 0..4, or "all". A CONSTANT of the form NAME=VALUE sets a
-# numeric constant instead.
+# variant SOURCE NAME SCENARIO CONSTANT..., where SCENARIO is a number or
+# "all". A CONSTANT of the form NAME=VALUE sets a numeric constant instead.
 variant() {
   local source=$1 name=$2 scenario=$3
   shift 3
   cp "$source" "$build/$name.m" || return 1
   if [ "$scenario" != all ]; then
-    [[ $scenario == *..* ]] || scenario=${scenario}..${scenario}
-    sed -Ei "s/^ruleset s : scenario_t do/ruleset s : ${scenario} do/" "$build/$name.m"
-    if ! grep -Fq "ruleset s : ${scenario} do" "$build/$name.m"; then
+    sed -Ei "s/^ruleset s : scenario_t do/ruleset s : ${scenario}..${scenario} do/" "$build/$name.m"
+    if ! grep -Eq "^ruleset s : ${scenario}\.\.${scenario} do" "$build/$name.m"; then
       echo "FAIL  $name: scenario start states not found"
       return 1
     fi
@@ -61,9 +59,8 @@ variant() {
 # Build and run one model
 # -----------------------------------------------------------------------------
 
-# check NAME SOURCE DEADLOCK_MODE EXPECT, where EXPECT is "pass", "part" or
-# the error text the run must stop on. A part passes when its only errors
-# are cover points that it does not hit, and check_parts judges those.
+# check NAME SOURCE DEADLOCK_MODE EXPECT, where EXPECT is "pass" or the error
+# text the run must stop on.
 check() {
   local name=$1 source=$2 deadlock=$3 expect=$4
   local log="$build/$name.log"
@@ -96,17 +93,9 @@ check() {
     return 1
   fi
 
-  if [ "$expect" = pass ] || [ "$expect" = part ]; then
+  if [ "$expect" = pass ]; then
     if [ $rc -eq 0 ] && grep -q 'No error found' "$log"; then
       echo "PASS  $name: $summary in $((end - start)) s"
-      return 0
-    fi
-    local errors unhit
-    errors=$(grep -Eo '[0-9]+ error\(s\) found' "$log" | grep -Eo '^[0-9]+')
-    unhit=$(grep -c 'not hit' "$log")
-    if [ "$expect" = part ] && [ -n "$errors" ] && [ "$errors" -eq "$unhit" ] \
-       && ! grep -q 'error trace for the error' "$log"; then
-      echo "PASS  $name: $summary in $((end - start)) s, $unhit cover points left to the other parts"
       return 0
     fi
     local error
@@ -124,46 +113,14 @@ check() {
   return 1
 }
 
-# check_parts NAME SOURCE RANGE..., runs the model from each range of start
-# scenarios in turn and passes when every part passes and every cover point
-# is hit in at least one of them. A cover point of the model is then
-# reached by one run or another, as in a single run from all scenarios.
-check_parts() {
-  local name=$1 source=$2
-  shift 2
-  local range part logs=() failed=0
-  for range in "$@"; do
-    part=${name}_${range/../_to_}
-    if variant "$source" "$part" "$range"; then
-      check "$part" "$build/$part.m" stuck part || failed=1
-      logs+=("$build/$part.log")
-    else
-      failed=1
-    fi
-  done
-  [ $failed -eq 0 ] || return 1
-
-  local cover missing=0
-  while read -r cover; do
-    if ! grep -h "cover \"$cover\" hit" "${logs[@]}" > /dev/null; then
-      echo "FAIL  $name: cover \"$cover\" not hit in any part"
-      missing=1
-    fi
-  done < <(grep -ho 'cover "[^"]*"' "${logs[@]}" | sed 's/^cover "//; s/"$//' | sort -u)
-  [ $missing -eq 0 ] || return 1
-  echo "PASS  $name: every part passes and every cover point is hit"
-}
-
 # -----------------------------------------------------------------------------
 # Admission model
 # -----------------------------------------------------------------------------
 
 if [ "$models" = all ] || [ "$models" = admission ]; then
 
-# The model runs from the scenarios in two parts to keep each run within the
-# limit.
 admission=$here/admission.m
-check_parts admission "$admission" 0..4 5..9 || status=1
+check admission "$admission" stuck pass || status=1
 
 # The same rules with three RD_row entries per pseudo-channel, which lets a
 # port hold two unstarted rows beside another port's row. To keep the run
@@ -176,7 +133,7 @@ if variant "$admission" admission_three_entries all RD_ENTRIES=3 REFRESH_RETURNS
   SPLIT_START \
   && sed -i '/^cover "column read of its ID waits for a chosen RD_row"/,/^  end end;/d' "$three" \
   && ! grep -q 'waits for a chosen RD_row' "$three"; then
-  check_parts admission_three_entries "$three" 0..4 5..9 || status=1
+  check admission_three_entries "$three" stuck pass || status=1
 else
   echo "FAIL  admission_three_entries: variant not built"
   status=1
@@ -200,7 +157,7 @@ run_variant() {
   fi
 }
 
-run_variant admission_plan deadlock 0 UNCHOSEN_FREE HEAD_BLOCKS_CHOICE \
+run_variant admission_plan deadlock 0 ORDER_ACROSS_PCS UNCHOSEN_FREE HEAD_BLOCKS_CHOICE \
   STALL TRAINING REFRESH_RETURNS CLASH_RETURNS
 run_variant admission_no_stuck_row_passed deadlock 3 STUCK_ROW_PASSED TRAINING \
   BEHIND_ROW_WAITS=8
