@@ -112,10 +112,10 @@ most two of the four RD_row entries hold parked rows. A column read at either
 queue head whose ID has an older RD_row that has not started raises the port's
 promote flag on the pseudo-channel of the oldest such row, and the row
 generator then promotes the port's oldest unstarted RD_row there, which takes
-the rows ahead of it along. A read head is never held for a read of its ID
-on the other pseudo-channel, because the interface specification leaves
-that order free and the R order alone keeps AXI order. A held head is
-offered to the arbiter with its valid low, so it does not keep its turn.
+the rows ahead of it along. A read head of either kind is held while an older
+burst of its ID still has a piece to admit on either pseudo-channel. A held
+head is offered to the arbiter with its valid low, so it does not keep its
+turn.
 
 The table below lists the signals that a port exchanges, per pseudo-channel,
 with the row generator and with the other ports.

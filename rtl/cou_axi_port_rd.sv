@@ -112,6 +112,7 @@ module cou_axi_port_rd
   burst_vec_t              slot_set_r;
   burst_vec_t              adm_all_r;
   burst_vec_t              started_r;
+  burst_vec_t              id_wait_r;
   burst_vec_t              id_unstarted_r;
   burst_vec_t              older_r        [MAX_BURSTS];
 
@@ -371,10 +372,9 @@ module cou_axi_port_rd
   // ===========================================================================
   // A burst is admitted when its last piece is, and starts then, except a
   // RD_row, which starts at the grant of its ACT A. older_r holds the
-  // bursts of the same ID accepted before each burst. Bursts of one ID on
-  // different pseudo-channels are admitted in either order, so only the
-  // unstarted flag is kept. It is taken from the previous cycle, which only
-  // delays a piece, and is set on acceptance until it is first computed.
+  // bursts of the same ID accepted before each burst. The two wait flags
+  // are taken from the previous cycle, which only delays a piece, and are
+  // set on acceptance until they are first computed.
   burst_vec_t ar_same_id;
 
   always_comb begin
@@ -388,9 +388,11 @@ module cou_axi_port_rd
       slot_set_r     <= '0;
       adm_all_r      <= '0;
       started_r      <= '0;
+      id_wait_r      <= '1;
       id_unstarted_r <= '1;
     end else begin
       for (int e = 0; e < MAX_BURSTS; e++) begin
+        id_wait_r[e]      <= |(older_r[e] & valid_r & ~adm_all_r);
         id_unstarted_r[e] <= |(older_r[e] & valid_r & ~started_r);
       end
       for (int pc = 0; pc < NUM_PC; pc++) begin
@@ -415,6 +417,7 @@ module cou_axi_port_rd
         slot_set_r[alloc_idx]     <= 1'b0;
         adm_all_r[alloc_idx]      <= 1'b0;
         started_r[alloc_idx]      <= 1'b0;
+        id_wait_r[alloc_idx]      <= 1'b1;
         id_unstarted_r[alloc_idx] <= 1'b1;
       end
     end
@@ -475,6 +478,7 @@ module cou_axi_port_rd
         .i_head_row         (i_head_row[pc]),
         .i_head_id          (tbl_id_r[i_head_burst[pc]]),
         .i_head_burst       (i_head_burst[pc]),
+        .i_head_id_wait     (id_wait_r[i_head_burst[pc]]),
         .i_head_id_unstarted(id_unstarted_r[i_head_burst[pc]]),
         .i_head_grant       (i_head_grant[pc]),
         .o_head_slot        (o_head_slot[pc]),
@@ -498,13 +502,11 @@ module cou_axi_port_rd
   // ===========================================================================
   // Promotion
   // ===========================================================================
-  // A column read at either queue head whose ID has an older admitted RD_row
-  // that has not started promotes the oldest such row, which is the first of
-  // its ID waiting on its pseudo-channel and has no older one of its ID
-  // waiting on the other. A waiting row of the ID may be younger than the
-  // head, because the two pseudo-channels admit in either order, so the
-  // head's own older bits pick the rows. The row generator promotes the
-  // port's oldest unstarted RD_row there, so the rows ahead of it go too.
+  // A column read at either queue head whose ID has an older RD_row that has
+  // not started promotes the oldest such row, which is the first of its ID
+  // waiting on its pseudo-channel and has no older one of its ID waiting on
+  // the other. The row generator promotes the port's oldest unstarted RD_row
+  // there, so the rows ahead of it go too.
   logic [NUM_PC-1:0] col_head;
   logic [NUM_PC-1:0] promote_nxt;
   logic [NUM_PC-1:0] promote_r;
@@ -531,7 +533,7 @@ module cou_axi_port_rd
         end
         wanted = 1'b0;
         for (int h = 0; h < NUM_PC; h++) begin
-          if (col_head[h] && older_r[i_head_burst[h]][row_burst[pc][k]]) begin
+          if (col_head[h] && (tbl_id_r[i_head_burst[h]] == row_id[pc][k])) begin
             wanted = 1'b1;
           end
         end
@@ -593,17 +595,6 @@ module cou_axi_port_rd
 
   assign r_pop = o_rvalid && i_rready;
 
-  // Bursts of each pseudo-channel
-  burst_vec_t [NUM_PC-1:0] on_pc;
-
-  always_comb begin
-    for (int pc = 0; pc < NUM_PC; pc++) begin
-      for (int e = 0; e < MAX_BURSTS; e++) begin
-        on_pc[pc][e] = (tbl_pc_r[e] == 1'(pc));
-      end
-    end
-  end
-
   // Master obligations on AR
   a_ar_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_arvalid && !o_arready)
@@ -617,7 +608,7 @@ module cou_axi_port_rd
       i_head_read[pc] |-> (valid_r[i_head_burst[pc]] && !adm_all_r[i_head_burst[pc]]
                            && (tbl_pc_r[i_head_burst[pc]] == 1'(pc))));
     a_id_order     : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_head_grant[pc] |-> !(|(older_r[i_head_burst[pc]] & valid_r & ~adm_all_r & on_pc[pc])));
+      i_head_grant[pc] |-> !(|(older_r[i_head_burst[pc]] & valid_r & ~adm_all_r)));
     a_row_start    : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start[pc] |-> (valid_r[i_start_burst[pc]] && tbl_row_r[i_start_burst[pc]]
                        && adm_all_r[i_start_burst[pc]] && !started_r[i_start_burst[pc]]));

@@ -15,6 +15,7 @@ module cou_axi_port_rsv
     input logic    i_head_row,
     input axi_id_t i_head_id,
     input burst_t  i_head_burst,
+    input logic    i_head_id_wait,
     input logic    i_head_id_unstarted,
     input logic    i_head_grant,
 
@@ -258,8 +259,8 @@ module cou_axi_port_rsv
   logic col_hold;
   logic row_hold;
 
-  assign col_hold = !col_fits_r || (rows_waiting && i_head_id_unstarted);
-  assign row_hold = !park_ok_r || row_full || (!row_fits_r && i_park_full);
+  assign col_hold = i_head_id_wait || !col_fits_r || (rows_waiting && i_head_id_unstarted);
+  assign row_hold = i_head_id_wait || !park_ok_r || row_full || (!row_fits_r && i_park_full);
   assign o_hold   = i_head_read && (i_head_row ? row_hold : col_hold);
 
   always_comb begin

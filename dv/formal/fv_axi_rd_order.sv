@@ -558,8 +558,7 @@ module fv_axi_rd_order
     return offset >= SEQ_W'(pieces);
   endfunction
 
-  // Older bursts of the ID of each grant on its pseudo-channel that still
-  // have pieces to grant
+  // Older bursts of the ID of each grant that still have pieces to grant
   logic [NUM_PC-1:0] grant_passes;
 
   always_comb begin
@@ -567,7 +566,7 @@ module fv_axi_rd_order
       grant_passes[pc] = 1'b0;
       for (int f = 0; f < MAX_OUT; f++) begin
         if (busy_r[f] && entry_inside_r[f] && older_r[f][want_idx[pc]]
-            && (entry_id_r[f] == entry_id_r[want_idx[pc]]) && (entry_pc_r[f] == pc[0])
+            && (entry_id_r[f] == entry_id_r[want_idx[pc]])
             && !all_granted(grant_seq_r[entry_pc_r[f]], entry_seq_r[f], entry_pieces_r[f])) begin
           grant_passes[pc] = 1'b1;
         end
@@ -622,7 +621,7 @@ module fv_axi_rd_order
           assert (want_found[pc]);
           assert (req_block(req[pc], pc[0]) == want_block[pc]);
 
-          // Reads of one ID admitted in AR order on each pseudo-channel,
+          // Reads of one ID admitted in AR order across both pseudo-channels,
           // each into a slot that no outstanding read holds
           assert (!grant_passes[pc]);
           assert (!slot_taken[pc]);

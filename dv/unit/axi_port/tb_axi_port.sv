@@ -204,7 +204,7 @@ module tb_axi_port;
   int            min_bypass = 0;
   int            min_promote = 0;
   int            min_parked = 0;
-  int            min_cross_pass = 0;
+  int            min_id_wait = 0;
   int            min_early = 0;
   int            p_opark = 0;
   int            min_park_full = 0;
@@ -393,7 +393,7 @@ module tb_axi_port;
   int      promote_cycles = 0;
   int      parked_cycles = 0;
   int      rows_started = 0;
-  int      cross_passes = 0;
+  int      id_wait_cycles = 0;
   int      early_data = 0;
   int      park_full_rows = 0;
   bit      parked_prev       [2];
@@ -680,30 +680,25 @@ module tb_axi_port;
     end
   endfunction
 
-  // Reads of one ID are admitted in AR order on each pseudo-channel and in
-  // either order across the two. A column read passes an admitted RD_row of
-  // the port on its pseudo-channel that has not started only if no older
-  // read of its ID is unstarted. A RD_row is admitted only while every
-  // admitted RD_row of the port on that pseudo-channel that has not started
-  // could start.
+  // Reads of one ID are admitted in AR order across both pseudo-channels. A
+  // column read passes an admitted RD_row of the port on its pseudo-channel
+  // that has not started only if no older read of its ID is unstarted. A
+  // RD_row is admitted only while every admitted RD_row of the port on that
+  // pseudo-channel that has not started could start.
   function automatic void check_read_order(int pc, tb_burst b, bit is_row);
-    bit passed;
-    passed = 0;
     foreach (r_by_id[b.id][k]) begin
       tb_burst older;
       older = r_by_id[b.id][k];
       if (older == b) break;
-      if (!older.all_granted() && (older.pc == pc)) begin
-        fail($sformatf("uid %0d admitted ahead of the older uid %0d of ID %0d on pc %0d", b.uid,
-                       older.uid, b.id, pc));
+      if (!older.all_granted()) begin
+        fail($sformatf("uid %0d admitted ahead of the older uid %0d of ID %0d", b.uid, older.uid,
+                       b.id));
       end
-      if (!older.all_granted() && (older.pc != pc)) passed = 1;
       if (!is_row && (rows_waiting[pc].size() > 0) && !older.started()) begin
         fail($sformatf("uid %0d passed a RD_row on pc %0d with the older uid %0d of its ID unstarted",
                        b.uid, pc, older.uid));
       end
     end
-    if (passed) cross_passes++;
     if (!is_row && (rows_waiting[pc].size() > 0) && (b.granted == 0)) bypasses++;
     if (is_row && (rows_waiting[pc].size() > 0) && (rsv_low_run[pc] >= 3)) begin
       fail($sformatf("RD_row uid %0d admitted on pc %0d behind a row that cannot start", b.uid, pc));
@@ -727,8 +722,8 @@ module tb_axi_port;
     foreach (b.pieces[k]) pending_rb[pc].push_back(b.pieces[k]);
   endfunction
 
-  // Promotion for a column read at either head whose ID has an older admitted
-  // RD_row that has not started, on the pseudo-channel of the oldest such row, one
+  // Promotion for a column read at either head whose ID has an older RD_row
+  // that has not started, on the pseudo-channel of the oldest such row, one
   // cycle after the head shows it, and the parked-row limit: a
   // pseudo-channel whose oldest row has shown no room for three cycles holds
   // no second row.
@@ -741,8 +736,8 @@ module tb_axi_port;
         tb_burst older;
         older = r_by_id[b.id][k];
         if (older == b) break;
-        if (expect_row(older) && !older.row_started && (older.granted > 0)) begin
-          if (older.pc == pc) return 1;
+        if (expect_row(older) && !older.row_started) begin
+          if ((older.granted > 0) && (older.pc == pc)) return 1;
           break;
         end
       end
@@ -753,6 +748,19 @@ module tb_axi_port;
   function automatic void check_rows(int pc);
     bit due;
     due = promote_wanted(pc) && !(rd_start_valid[pc] && (rd_start_port[pc] == port_t'(PORT)));
+
+    // Head waiting for an older read of its ID on the other pseudo-channel
+    if (u_dut.head_read[pc] && (exp_rd[pc].size() > 0)) begin
+      foreach (r_by_id[exp_rd[pc][0].burst.id][k]) begin
+        tb_burst older;
+        older = r_by_id[exp_rd[pc][0].burst.id][k];
+        if (older == exp_rd[pc][0].burst) break;
+        if (!older.all_granted() && (older.pc != pc)) begin
+          id_wait_cycles++;
+          break;
+        end
+      end
+    end
 
     if (promote[pc] != promote_due[pc]) begin
       fail($sformatf("promote %0d on pc %0d, expected %0d", promote[pc], pc, promote_due[pc]));
@@ -1111,7 +1119,7 @@ module tb_axi_port;
     if ($value$plusargs("MIN_BYPASS=%d", value)) min_bypass = value;
     if ($value$plusargs("MIN_PROMOTE=%d", value)) min_promote = value;
     if ($value$plusargs("MIN_PARKED=%d", value)) min_parked = value;
-    if ($value$plusargs("MIN_CROSS_PASS=%d", value)) min_cross_pass = value;
+    if ($value$plusargs("MIN_ID_WAIT=%d", value)) min_id_wait = value;
     if ($value$plusargs("MIN_EARLY=%d", value)) min_early = value;
     if ($value$plusargs("P_OPARK=%d", value)) p_opark = value;
     if ($value$plusargs("MIN_PARK_FULL=%d", value)) min_park_full = value;
@@ -1200,9 +1208,9 @@ module tb_axi_port;
     if (bypasses < min_bypass) fail("too few column reads past a waiting row");
     if (promote_cycles < min_promote) fail("too few promote cycles");
     if (parked_cycles < min_parked) fail("too few cycles with a row that cannot start");
-    $display("reads admitted ahead of an older read of their ID on the other pseudo-channel %0d (at least %0d)",
-             cross_passes, min_cross_pass);
-    if (cross_passes < min_cross_pass) fail("too few reads admitted ahead of the other pseudo-channel");
+    $display("head cycles waiting for an older read of the ID on the other pseudo-channel %0d (at least %0d)",
+             id_wait_cycles, min_id_wait);
+    if (id_wait_cycles < min_id_wait) fail("too few waits for the other pseudo-channel");
     $display("column bursts whose first data was back before their last piece was admitted %0d (at least %0d)",
              early_data, min_early);
     if (early_data < min_early) fail("too few bursts with data back before the last admission");

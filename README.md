@@ -31,8 +31,8 @@ The list below is what this release contains and what its tests exercise.
   and three reads whose last beat waits in the R output queue), R in AXI ID
   order from a 16 KB return buffer per port, B after WLAST and
   admission. Return space is reserved in each port's request order when a
-  read starts, reads of one ID on different pseudo-channels are admitted in
-  either order, an R burst starts only once every piece of it is admitted,
+  read starts, reads of one ID are admitted in request order across both
+  pseudo-channels, an R burst starts only once every piece of it is admitted,
   and a port holds at most one parked row read per pseudo-channel.
 * Address mapper and firewall: pseudo-channel, virtual bank, bank, row and
   column decode, row and column classification, per-port partitions, the
