@@ -980,10 +980,12 @@ column, a write of the pattern P, or a write followed by a read of the same
 column. The drift tracker streams its operations instead. A streamed
 operation is one burst, and the port is ready for the next one as soon as
 the arbiter grants it, so a round's accesses reach the arbiter back to back.
-For a write the port puts P into the next free slot of the maintenance
-region of the write buffer, waits two cycles for the RAM write, and then
-offers the write to the arbiter as requester 4, holding each request until
-it is granted. Returned bursts arrive raw from cou_rdpath, registered and
+The port keeps P written ahead in the next four slots of the maintenance
+region of the write buffer. It fills one slot per write-port grant, and a
+slot can be used two cycles after its RAM write, so the four probe writes
+of a round find their data in place and are offered in consecutive cycles.
+Every request goes to the arbiter as requester 4 and is held until it is
+granted. Returned bursts arrive raw from cou_rdpath, registered and
 compared with the expected burst (the read-pattern burst or P with its check
 bytes, both package constants). For a waited operation the per-bit pass and
 inverted vectors are ANDed over its reads. A streamed read carries its result
@@ -1064,13 +1066,26 @@ pseudo-channel is registered in cou_maint. The round hands over W B R when
 it was a write and W R B when it was a read, and in the second order B waits
 until the four R results are in. Among client reads the column scheduler
 issues the queued writes only when a read-back depends on them, so R issues
-first and opens the maintenance row in both banks, the queued writes keep
-the row open as live hits, and the write group then issues in one run
-between two bus turns. With one bank held on a client row the group would
-otherwise issue in two runs. The charge of the round is taken when its first operation is
-handed over. Each returned result is stored under its number, four for the
-read probes and four for the read-backs, and the round goes on when all
-eight are in, without counting returns in order.
+first and opens the maintenance row in both banks, and the write group
+then issues in one run between two bus turns. The charge of the round is
+taken when its first operation is handed over. Each returned result is
+stored under its number, four for the read probes and four for the
+read-backs, and the round goes on when all eight are in, without counting
+returns in order.
+
+From the round's first grant to four cycles after its last, cou_drift_round
+raises its keep, and cou_maint turns it into the banks of VBA 7 (o_bank_keep)
+with the maintenance row (o_keep_row). The four cycles cover the arbiter's
+output register and the scheduler's admission register and queue entry. In
+cou_col_sched a kept bank that holds the kept row is not precharged for a
+miss, so the maintenance row stays open through the wait for the R results
+and for accesses still in admission, even after the queued writes have
+issued. A need, a block or the hit cap still precharges it, so a row
+sequence or refresh that waits for the bank is never held by the keep. The
+keep drops when the tracker is stopped, and a count stops it 255 cycles
+after the round's first result whatever the round does. The wait of the
+first accesses for the row is not counted, because they can wait behind
+several client rows before the maintenance row opens.
 
 The third phase walks the 144 entries one per step cycle. For each entry
 it reads the main tap and the two edge distances from cou_train_store,
