@@ -20,9 +20,9 @@ module cou_maint_port
     output logic      o_quiet,
 
     // Result of each streamed read, with the number it was requested with
-    output logic      o_ret_valid,
-    output result_t   o_ret_result,
-    output dq_mask_t  o_ret_pass,
+    output logic     o_ret_valid,
+    output result_t  o_ret_result,
+    output dq_mask_t o_ret_pass,
 
     // Maintenance requester of the arbiter
     output logic o_req_valid,
@@ -46,12 +46,11 @@ module cou_maint_port
 
   localparam int SETTLE_CYCLES = 2;
   localparam int PENDING_W = 4;
+  localparam int READY_SLOTS = DRIFT_SETS;
   localparam logic [WB_SLOT_W-WB_OFFSET_W-1:0] MAINT_REGION = (WB_SLOT_W - WB_OFFSET_W)'(MAINT_REQ);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     ST_IDLE,
-    ST_WB_WRITE,
-    ST_WB_SETTLE,
     ST_REQ_WRITE,
     ST_REQ_READ,
     ST_WAIT
@@ -63,37 +62,33 @@ module cou_maint_port
   // ===========================================================================
   // Operation sequence
   // ===========================================================================
-  state_e                         state_r;
-  state_e                         state_nxt;
-  maint_op_t                      op_r;
-  logic                           second_r;
-  logic      [               1:0] settle_r;
-  offset_t                        alloc_r;
-  wb_slot_t                       slot_r;
-  logic      [WB_MAINT_SLOTS-1:0] busy_r;
-  pending_t                       pending_r;
-  logic                           read_grant;
-  logic                           write_grant;
-  logic                           accumulate;
-  logic                           slot_free_now;
-  logic                           op_take;
-  logic                           op_take_r;
-  logic                           burst_r;
+  state_e    state_r;
+  state_e    state_nxt;
+  maint_op_t op_r;
+  logic      second_r;
+  logic      slot_ready;
+  offset_t   use_r;
+  pending_t  pending_r;
+  logic      read_grant;
+  logic      write_grant;
+  logic      accumulate;
+  logic      op_take;
+  logic      op_take_r;
+  logic      burst_r;
 
   // A streamed operation hands over to the next one in the cycle of its
   // grant, so the requester shows a head in every cycle of a round's group
-  logic stream_next;
+  logic      stream_next;
 
-  assign read_grant    = (state_r == ST_REQ_READ) && i_req_grant;
-  assign write_grant   = (state_r == ST_REQ_WRITE) && i_req_grant;
-  assign stream_next   = op_r.stream && (read_grant || write_grant);
-  assign o_op_ready    = (state_r == ST_IDLE) || stream_next;
-  assign op_take       = o_op_ready && i_op_valid;
-  assign slot_free_now = !busy_r[alloc_r];
+  assign read_grant  = (state_r == ST_REQ_READ) && i_req_grant;
+  assign write_grant = (state_r == ST_REQ_WRITE) && i_req_grant;
+  assign stream_next = op_r.stream && (read_grant || write_grant);
+  assign o_op_ready  = (state_r == ST_IDLE) || stream_next;
+  assign op_take     = o_op_ready && i_op_valid;
 
   // The grant arrives at the end of the admission path, so the burst count
   // and the result reset of a new operation take registered copies of it
-  assign o_burst       = burst_r;
+  assign o_burst     = burst_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -110,23 +105,13 @@ module cou_maint_port
     case (state_r)
       ST_IDLE: begin
         if (i_op_valid) begin
-          state_nxt = (i_op.kind == OP_READ) ? ST_REQ_READ : ST_WB_WRITE;
-        end
-      end
-      ST_WB_WRITE: begin
-        if (i_wb_ready) begin
-          state_nxt = ST_WB_SETTLE;
-        end
-      end
-      ST_WB_SETTLE: begin
-        if (settle_r == 2'(SETTLE_CYCLES - 1)) begin
-          state_nxt = ST_REQ_WRITE;
+          state_nxt = (i_op.kind == OP_READ) ? ST_REQ_READ : ST_REQ_WRITE;
         end
       end
       ST_REQ_WRITE: begin
         if (i_req_grant) begin
           if (op_r.stream && i_op_valid) begin
-            state_nxt = (i_op.kind == OP_READ) ? ST_REQ_READ : ST_WB_WRITE;
+            state_nxt = (i_op.kind == OP_READ) ? ST_REQ_READ : ST_REQ_WRITE;
           end else if (op_r.stream) begin
             state_nxt = ST_IDLE;
           end else begin
@@ -136,7 +121,7 @@ module cou_maint_port
       end
       ST_REQ_READ: begin
         if (stream_next && i_op_valid) begin
-          state_nxt = (i_op.kind == OP_READ) ? ST_REQ_READ : ST_WB_WRITE;
+          state_nxt = (i_op.kind == OP_READ) ? ST_REQ_READ : ST_REQ_WRITE;
         end else if (i_req_grant && (second_r || !op_r.two_reads || op_r.kind != OP_READ)) begin
           state_nxt = op_r.stream ? ST_IDLE : ST_WAIT;
         end
@@ -155,7 +140,6 @@ module cou_maint_port
       state_r  <= ST_IDLE;
       op_r     <= '0;
       second_r <= 1'b0;
-      settle_r <= '0;
     end else begin
       state_r <= state_nxt;
       if (read_grant) begin
@@ -165,27 +149,48 @@ module cou_maint_port
         op_r     <= i_op;
         second_r <= 1'b0;
       end
-      settle_r <= (state_r == ST_WB_SETTLE) ? settle_r + 2'd1 : '0;
     end
   end
 
   // ===========================================================================
   // Write-buffer slots of the maintenance region
   // ===========================================================================
-  assign o_wb_valid = (state_r == ST_WB_WRITE) && slot_free_now;
+  // P is written ahead into the next READY_SLOTS slots, so a group of probe
+  // writes finds its data in place and is requested in consecutive cycles.
+  // Slots are filled, settled and used in order: filled up to alloc_r,
+  // settled up to settled_r and requested up to use_r.
+  offset_t                      alloc_r;
+  offset_t                      settled_r;
+  logic    [ SETTLE_CYCLES-1:0] fill_age_r;
+  logic    [WB_MAINT_SLOTS-1:0] busy_r;
+  offset_t                      filled;
+  logic                         fill;
+
+  assign filled     = alloc_r - use_r;
+  assign o_wb_valid = (filled < offset_t'(READY_SLOTS)) && !busy_r[alloc_r];
   assign o_wb_slot  = wb_base(req_id_t'(MAINT_REQ)) | wb_slot_t'(alloc_r);
   assign o_wb_data  = PATTERN_DATA;
   assign o_wb_strb  = '1;
+  assign fill       = o_wb_valid && i_wb_ready;
+  assign slot_ready = (use_r != settled_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      alloc_r <= '0;
-      slot_r  <= '0;
-      busy_r  <= '0;
+      alloc_r    <= '0;
+      settled_r  <= '0;
+      use_r      <= '0;
+      fill_age_r <= '0;
+      busy_r     <= '0;
     end else begin
-      if (o_wb_valid && i_wb_ready) begin
+      fill_age_r <= {fill_age_r[SETTLE_CYCLES-2:0], fill};
+      if (fill_age_r[SETTLE_CYCLES-1]) begin
+        settled_r <= settled_r + offset_t'(1);
+      end
+      if (write_grant) begin
+        use_r <= use_r + offset_t'(1);
+      end
+      if (fill) begin
         alloc_r         <= alloc_r + offset_t'(1);
-        slot_r          <= o_wb_slot;
         busy_r[alloc_r] <= 1'b1;
       end
       if (i_wb_free_valid && (i_wb_free_slot[WB_SLOT_W-1:WB_OFFSET_W] == MAINT_REGION)) begin
@@ -198,19 +203,20 @@ module cou_maint_port
   // Request to the arbiter
   // ===========================================================================
   always_comb begin
-    o_req              = '0;
-    o_req.write        = (state_r == ST_REQ_WRITE);
-    o_req.row          = 1'b0;
-    o_req.bank         = op_r.member ? MAINT_BANK_B : MAINT_BANK_A;
-    o_req.row_addr     = MAINT_ROW;
-    o_req.col          = op_r.col + col_t'(second_r && op_r.kind == OP_READ);
-    o_req.slot         = (state_r == ST_REQ_WRITE) ? slot_r : wb_slot_t'(op_r.result);
-    o_req.word_en      = '1;
+    o_req = '0;
+    o_req.write = (state_r == ST_REQ_WRITE);
+    o_req.row = 1'b0;
+    o_req.bank = op_r.member ? MAINT_BANK_B : MAINT_BANK_A;
+    o_req.row_addr = MAINT_ROW;
+    o_req.col = op_r.col + col_t'(second_r && op_r.kind == OP_READ);
+    o_req.slot = (state_r == ST_REQ_WRITE) ? (wb_base(req_id_t'(MAINT_REQ)) | wb_slot_t'(use_r)) :
+        wb_slot_t'(op_r.result);
+    o_req.word_en = '1;
     o_req.word_partial = '0;
-    o_req.probe        = (state_r == ST_REQ_READ && op_r.kind == OP_WRITE_READ) ? PROBE_MAIN : op_r.probe;
+    o_req.probe = (state_r == ST_REQ_READ && op_r.kind == OP_WRITE_READ) ? PROBE_MAIN : op_r.probe;
   end
 
-  assign o_req_valid = (state_r == ST_REQ_WRITE) || (state_r == ST_REQ_READ);
+  assign o_req_valid = ((state_r == ST_REQ_WRITE) && slot_ready) || (state_r == ST_REQ_READ);
 
   // ===========================================================================
   // Returned data compare
@@ -255,7 +261,7 @@ module cou_maint_port
     ret_inverted = all_diff;
   end
 
-  assign accumulate = ret_valid_r && (pending_r != '0);
+  assign accumulate   = ret_valid_r && (pending_r != '0);
 
   // Streamed reads
   assign o_ret_valid  = accumulate && op_r.stream;
@@ -310,6 +316,14 @@ module cou_maint_port
   a_clear_before_return :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     op_take_r && !op_r.stream |-> !accumulate);
+
+  // A write is requested only with settled data in its slot
+  a_write_slot_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_grant |-> slot_ready);
+
+  a_ready_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (filled <= offset_t'(READY_SLOTS)) && (offset_t'(settled_r - use_r) <= filled));
 
   a_wb_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
