@@ -101,6 +101,8 @@ module tb_col_sched;
   logic       [ NUM_BANKS-1:0]                bank_pending;
   logic       [ NUM_BANKS-1:0]                bank_need;
   logic       [ NUM_BANKS-1:0]                bank_block;
+  logic       [ NUM_BANKS-1:0]                bank_keep;
+  row_t                                       keep_row;
   logic       [ NUM_BANKS-1:0]                bank_open;
   row_t       [ NUM_BANKS-1:0]                bank_row;
   logic       [NUM_PHASES-1:0][NUM_BANKS-1:0] ready_act;
@@ -133,6 +135,8 @@ module tb_col_sched;
       .o_bank_pending   (bank_pending),
       .i_bank_need      (bank_need),
       .i_bank_block     (bank_block),
+      .i_bank_keep      (bank_keep),
+      .i_keep_row       (keep_row),
       .i_bank_open      (bank_open),
       .i_bank_row       (bank_row),
       .i_ready_act      (ready_act),
@@ -1579,6 +1583,116 @@ module tb_col_sched;
     end
   endtask
 
+  // Drift round on the maintenance row of banks 11 and 15 while a client
+  // stream reads other rows of the same banks. The probe reads and writes
+  // are admitted together, three read-backs after the probe reads have
+  // issued and the last one LATE_READBACK cycles later, with the keep on
+  // both banks from the first access until the last has been admitted.
+  // The maintenance row must be activated once in each bank, and a client
+  // row may be broken once.
+  localparam int MAINT_ROW_ADDR = (1 << ROW_W) - 1;
+  localparam int MAINT_BANK_A = 11;
+  localparam int MAINT_BANK_B = 15;
+  localparam int CLIENT_ROW = 100;
+  localparam int READBACK_DELAY = 30;
+  localparam int LATE_READBACK = 100;
+  localparam int KEEP_TAIL = 4;
+
+  int act_rows[NUM_BANKS][$];
+
+  always @(posedge clk) begin
+    if (rst_n && row_grant && row_cmd.kind == CMD_ACT) begin
+      act_rows[row_cmd.bank].push_back(int'(row_cmd.row));
+    end
+  end
+
+  function automatic ask_t mk_maint(bit write, int set, int col);
+    ask_t a;
+    a = mk(write, (set % 2 == 1) ? MAINT_BANK_A : MAINT_BANK_B, MAINT_ROW_ADDR, col, MAINT_SRC);
+    a.probe = (col == 0);
+    return a;
+  endfunction
+
+  task automatic wait_issued(int first, int count);
+    longint start;
+    start = cyc;
+    while (recs.size() < first + count) @(posedge clk);
+    for (int k = first; k < first + count; k++) begin
+      while (!recs[k].issued) begin
+        if (cyc - start > 4000) $fatal(1, "watchdog: maintenance access %0d not issued", k);
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  task automatic t_maint_keep();
+    int probe_first;
+    int late_id;
+    int maint_acts;
+    int reopened;
+    bit stream_done;
+    stream_done = 1'b0;
+    keep_row    = row_t'(MAINT_ROW_ADDR);
+    fork
+      begin
+        for (int k = 0; k < 1600; k++) begin
+          while (out_rd > 24) @(posedge clk);
+          feed(mk(1'b0, (k % 2 == 0) ? MAINT_BANK_A : MAINT_BANK_B, CLIENT_ROW + k / 64,
+                  (k / 2) % 32, 1));
+        end
+        stream_done = 1'b1;
+      end
+      begin
+        wait_cycles(600);
+        bank_keep[MAINT_BANK_A] <= 1'b1;
+        bank_keep[MAINT_BANK_B] <= 1'b1;
+        probe_first = recs.size() + ask_q.size();
+        for (int set = 1; set <= 4; set++) ask_q.push_back(mk_maint(1'b0, set, 0));
+        for (int set = 1; set <= 4; set++) ask_q.push_back(mk_maint(1'b1, set, 15 + set));
+        wait_issued(probe_first, 4);
+        wait_cycles(READBACK_DELAY);
+        for (int set = 1; set <= 3; set++) ask_q.push_back(mk_maint(1'b0, set, 15 + set));
+        wait_cycles(LATE_READBACK);
+        ask_q.push_back(mk_maint(1'b0, 4, 19));
+        find_rec(late_id, 1'b0, MAINT_BANK_B, MAINT_ROW_ADDR, 19);
+        wait_cycles(KEEP_TAIL);
+        bank_keep[MAINT_BANK_A] <= 1'b0;
+        bank_keep[MAINT_BANK_B] <= 1'b0;
+        wait_issued(late_id, 1);
+      end
+    join
+    drain(20000);
+
+    // Activates of the maintenance row, and client rows opened again after
+    // they were left for another row
+    maint_acts = 0;
+    reopened   = 0;
+    foreach (act_rows[b]) begin
+      string rows;
+      rows = "";
+      foreach (act_rows[b][k]) begin
+        if (act_rows[b][k] == MAINT_ROW_ADDR) begin
+          maint_acts++;
+        end else begin
+          for (int j = 0; j < k; j++) begin
+            if (act_rows[b][j] == act_rows[b][k]) begin
+              reopened++;
+              break;
+            end
+          end
+        end
+        if (b == MAINT_BANK_A || b == MAINT_BANK_B) rows = {rows, $sformatf(" %0d", act_rows[b][k])};
+      end
+      if (b == MAINT_BANK_A || b == MAINT_BANK_B) $display("bank %0d activates:%s", b, rows);
+    end
+    $display("maint_keep: %0d activates of the maintenance row, %0d client rows opened again",
+             maint_acts, reopened);
+    if (maint_acts != 2) fail($sformatf("maintenance row activated %0d times in two banks",
+                                        maint_acts));
+    if (reopened > 2) fail($sformatf("%0d client rows opened again, at most one per bank",
+                                     reopened));
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1632,6 +1746,8 @@ module tb_col_sched;
     adm            = '0;
     bank_need      = '0;
     bank_block     = '0;
+    bank_keep      = '0;
+    keep_row       = '1;
     bank_open      = '0;
     bank_row       = '0;
     ready_act      = '0;
@@ -1664,6 +1780,7 @@ module tb_col_sched;
       "hot_page_write": t_hot_page_write();
       "row_ends":       t_row_ends();
       "stream_rows":    t_stream_rows();
+      "maint_keep":     t_maint_keep();
       default:          $fatal(1, "unknown test %s", test);
     endcase
     finish_test(test);

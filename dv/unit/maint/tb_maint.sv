@@ -66,6 +66,8 @@ module tb_maint;
   logic        [        NUM_PC-1:0]                mrs_grant;
   logic        [        NUM_PC-1:0]                mrs_en;
   logic        [        NUM_PC-1:0][NUM_BANKS-1:0] bank_close;
+  logic        [        NUM_PC-1:0][NUM_BANKS-1:0] bank_keep;
+  row_t                                            keep_row;
   logic                                            sw_valid;
   logic                                            sw_pc;
   phyctl_sel_e                                     sw_sel;
@@ -141,6 +143,8 @@ module tb_maint;
       .o_mrs_cmd         (mrs_cmd),
       .i_mrs_grant       (mrs_grant),
       .o_bank_close      (bank_close),
+      .o_bank_keep       (bank_keep),
+      .o_keep_row        (keep_row),
       .i_sw_phyctl_valid (sw_valid),
       .i_sw_phyctl_pc    (sw_pc),
       .i_sw_phyctl_sel   (sw_sel),
@@ -192,6 +196,7 @@ module tb_maint;
   bit             drift_on = 0;
   bit             check_track = 0;
   int             track_limit = 2;
+  bit             grant_all = 0;
 
   // Results
   int             errors = 0;
@@ -450,7 +455,7 @@ module tb_maint;
         shadow[pc] <= ((cycle + 1000 * pc) % REFRESH_EVERY) < SHADOW_CYCLES;
 
         // Random handshakes
-        grant_en[pc] <= $urandom_range(3) != 0;
+        grant_en[pc] <= grant_all || ($urandom_range(3) != 0);
         wb_ready[pc] <= $urandom_range(1);
         mrs_en[pc]      <= pipe[pc].size() == 0 && returns[pc].size() == 0 && launches[pc].size() == 0
                            && $urandom_range(
@@ -545,6 +550,78 @@ module tb_maint;
           if (lag > worst_lag) worst_lag = lag;
           if (lag > track_limit)
             fail($sformatf("pc%0d bit %0d is %0d taps off centre", pc, d, lag));
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Drift access groups and the maintenance row keep
+  // ===========================================================================
+  // Group of a drift access: 0 probe writes, 1 probe reads, 2 read-backs.
+  // With every request granted at once, each group of four must be granted
+  // in four consecutive cycles, and the keep must cover the round's later
+  // grants and fall soon after its last.
+  localparam int KEEP_SLACK = 8;
+  localparam int KEEP_LAG = 3;
+  localparam logic [NUM_BANKS-1:0] KEEP_BANKS = 16'h8800;
+
+  bit     check_groups = 0;
+  int     group_runs = 0;
+  int     group_splits = 0;
+  int     keep_misses = 0;
+  int     run_group     [NUM_PC];
+  int     run_length    [NUM_PC];
+  longint run_last      [NUM_PC];
+  longint round_first   [NUM_PC];
+  int     round_grants  [NUM_PC];
+
+  task automatic close_run(int pc);
+    if (run_group[pc] >= 0) begin
+      group_runs++;
+      if (run_length[pc] != SETS) begin
+        group_splits++;
+        fail($sformatf("pc%0d: group %0d granted as a run of %0d", pc, run_group[pc],
+                       run_length[pc]));
+      end
+    end
+    run_group[pc]  = -1;
+    run_length[pc] = 0;
+  endtask
+
+  always @(posedge clk) begin
+    int group;
+    if (rst_n && check_groups) begin
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        if (bank_keep[pc] != '0 && bank_keep[pc] != KEEP_BANKS) begin
+          fail($sformatf("pc%0d: keep on banks %04h", pc, bank_keep[pc]));
+        end
+        if (bank_keep[pc] != '0 && round_grants[pc] == 3 * SETS
+            && cycle - run_last[pc] > KEEP_SLACK) begin
+          keep_misses++;
+          fail($sformatf("pc%0d: keep set %0d cycles after the last grant", pc,
+                         cycle - run_last[pc]));
+        end
+        if (req_grant[pc] && init_done && !train_busy) begin
+          group = req[pc].write ? 0 : ((req[pc].probe != cou_maint_pkg::PROBE_MAIN) ? 1 : 2);
+          if (cycle - run_last[pc] > ROUND_GAP) begin
+            round_first[pc]  = cycle;
+            round_grants[pc] = 0;
+          end
+          round_grants[pc]++;
+          if (group == run_group[pc] && cycle == run_last[pc] + 1) begin
+            run_length[pc]++;
+          end else begin
+            close_run(pc);
+            run_group[pc]  = group;
+            run_length[pc] = 1;
+          end
+          if (cycle - round_first[pc] >= KEEP_LAG && bank_keep[pc] != KEEP_BANKS) begin
+            keep_misses++;
+            fail($sformatf("pc%0d: grant %0d cycles into a round without the keep", pc,
+                           cycle - round_first[pc]));
+          end
+          run_last[pc] = cycle;
         end
       end
     end
@@ -781,6 +858,32 @@ module tb_maint;
     if (client_bursts == 0) fail("no client traffic");
   endtask
 
+  // Every request granted when shown: each group of a round is granted in
+  // consecutive cycles, probe writes included, under the keep
+  task automatic test_drift_group();
+    longint took;
+    randomize_eyes();
+    load_pct = 30;
+    start_training();
+    wait_training(took);
+    if (!init_done) fail("training failed");
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      run_group[pc]   = -1;
+      run_length[pc]  = 0;
+      run_last[pc]    = cycle;
+      round_first[pc] = cycle;
+      round_grants[pc] = 0;
+    end
+    grant_all    = 1;
+    check_groups = 1;
+    repeat (12 * 2800) @(posedge clk);
+    check_groups = 0;
+    for (int pc = 0; pc < NUM_PC; pc++) close_run(pc);
+    $display("drift_group: %0d groups, %0d split, %0d grants outside the keep", group_runs,
+             group_splits, keep_misses);
+    if (group_runs < 6 * 2 * 3) fail("too few drift groups");
+  endtask
+
   // DRIFT_PERIOD written from 0 after training: PC0 is due in the first
   // enabled cycle and PC1 half a period later, then each a period apart
   task automatic test_drift_start();
@@ -929,6 +1032,7 @@ module tb_maint;
         test_drift(30);
       end
       "drift_start": test_drift_start();
+      "drift_group": test_drift_group();
       "reset":      test_reset();
       "phyctl":     test_phyctl();
       "budget":     test_budget();
