@@ -1621,7 +1621,10 @@ A round runs in four steps.
    is admitted, without waiting for read data, in the order below. The
    pattern P of the probe writes is placed in the write buffer ahead of
    them, so a group of writes is requested in consecutive cycles like a
-   group of reads.
+   group of reads. A group is admitted within the maintenance requester's
+   reservation of each column queue (QOS_RESERVE[4], four reads and four
+   writes at reset), so its four accesses do not wait for client entries
+   to retire when client requests fill the rest of the queue.
 
    * After a write: the probe writes, the read-backs, the probe reads.
    * After a read or none: the probe writes, the probe reads, the
@@ -1711,9 +1714,13 @@ command after a turn one cycle after its interval allows it, so T = 14 at
 the reset values. The accesses of a group alternate between the banks of
 VBA 7, so a group of four takes four data cycles in a row. A round is
 charged 12 + T + 1 data cycles when its first access is requested, 27 at
-the reset timings. The charge does not count the precharge and activate
-that a round needs when client traffic holds a bank of VBA 7 on another
-row. DRIFT_BUDGET is the charge that one pseudo-channel may take per
+the reset timings. The charge does not count the precharges and activates
+that a round causes when client traffic holds the banks of VBA 7 on another
+row. The client row is then precharged and the maintenance row activated in
+each bank, and after the round the client row is opened again. The two
+banks are out of client service for about 20 cycles at each change, which
+costs data cycles whenever the other banks have no column work ready.
+DRIFT_BUDGET is the charge that one pseudo-channel may take per
 DRIFT_PERIOD. A round starts its accesses only when the credit of the
 current period covers its whole charge, or when its pseudo-channel's refresh
 engine signals a refresh shadow, in which case it is charged nothing. The
@@ -1721,11 +1728,19 @@ credit is set to DRIFT_BUDGET each time the pseudo-channel becomes due. A
 DRIFT_BUDGET below the charge of a round lets rounds run only in refresh
 shadows.
 
-The reset DRIFT_PERIOD of 2800 cycles (5.25 us) meets the two figures of the
-requirement.
+The reset DRIFT_PERIOD of 2800 cycles (5.25 us) meets the tracking figure
+of the requirement, and its bandwidth figure for a round that costs its
+charge.
 
 * Bandwidth. 27 data cycles per 2800 is 0.96% of each pseudo-channel's data
-  cycles, against 1%. The 1% would allow a period down to 2700 cycles.
+  cycles, against 1%. The 1% would allow a period down to 2700 cycles. With
+  client column streams on VBA 7 and on one other VBA of the pseudo-channel,
+  a round takes 29.2 to 39.5 data cycles (``make sim-top TESTS=train``,
+  train_drift_vba7_stream seeds 432 to 434, and 36.5 in
+  train_budget_column_random seed 419), which would need a period of
+  3950 cycles to stay within 1%. That is above the 3198 cycles of the
+  tracking figure, so in that case the bandwidth figure is not met at the
+  reset period.
 * Tracking. At one tap per 10 us, every bit stays within two taps when each
   edge is probed at least every 6 us (3198 cycles), which keeps the lag of
   an edge under 0.6 taps. The probes of an edge in consecutive rounds are
@@ -1894,7 +1909,7 @@ the old or the new value.
    0x118          QOS_DEFICIT_CAP     RW     [15:0] (1024)
    0x11C          QOS_AGE_CAP         RW     [11:0] cycles (1024), 0 disables
    0x120 + 4r     QOS_RESERVE[r]      RW     [5:0] read entries, [12:8] write
-                                             entries (8 and 4 for ports, 2 and 2
+                                             entries (8 and 4 for ports, 4 and 4
                                              for maintenance)
    0x140 + 4p     PARTITION[p]        RW     [1:0] pc_mask (3), [11:8] bank_lo (0),
                                              [15:12] bank_hi (15), p = 0..3
