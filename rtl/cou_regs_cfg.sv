@@ -46,8 +46,8 @@ module cou_regs_cfg
   localparam logic [AGE_W-1:0] RESET_ROW_AGE = 12'd512;
   localparam logic [RESV_RD_W-1:0] RESET_RESV_RD_PORT = 6'd8;
   localparam logic [RESV_WR_W-1:0] RESET_RESV_WR_PORT = 5'd4;
-  localparam logic [RESV_RD_W-1:0] RESET_RESV_RD_MNT = 6'd2;
-  localparam logic [RESV_WR_W-1:0] RESET_RESV_WR_MNT = 5'd2;
+  localparam logic [RESV_RD_W-1:0] RESET_RESV_RD_MNT = 6'd4;
+  localparam logic [RESV_WR_W-1:0] RESET_RESV_WR_MNT = 5'd4;
   localparam logic [WMARK_W-1:0] RESET_WR_HIGH = 6'd24;
   localparam logic [WMARK_W-1:0] RESET_WR_LOW = 6'd8;
   localparam logic [AGE_W-1:0] RESET_WR_AGE_CAP = 12'd256;

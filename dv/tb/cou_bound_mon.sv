@@ -268,7 +268,7 @@ module cou_bound_mon
       'h118: begin reset = 1024; mask = 32'hFFFF; end
       'h11C: begin reset = 1024; mask = 32'hFFF;  end
       'h120, 'h124, 'h128, 'h12C: begin reset = 32'h0408; mask = 32'h1F3F; end
-      'h130: begin reset = 32'h0202; mask = 32'h1F3F; end
+      'h130: begin reset = 32'h0404; mask = 32'h1F3F; end
       'h160: begin reset = 32'h0818; mask = 32'h3F3F; end
       'h164: begin reset = 256;  mask = 32'hFFF;  end
       'h168: begin reset = 16;   mask = 32'h3F;   end

@@ -521,7 +521,7 @@ class cou_ref_model;
     add_reg("QOS_AGE_CAP",      REG_QOS_AGE_CAP,  32'd1024,      32'h0000_0FFF, REG_RW);
     for (int r = 0; r < 5; r++) begin
       add_reg($sformatf("QOS_RESERVE%0d", r), REG_QOS_RESERVE + 12'(4 * r),
-              (r == 4) ? 32'h0000_0202 : 32'h0000_0408, 32'h0000_1F3F, REG_RW);
+              (r == 4) ? 32'h0000_0404 : 32'h0000_0408, 32'h0000_1F3F, REG_RW);
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       add_reg($sformatf("PARTITION%0d", p), REG_PARTITION + 12'(4 * p), 32'h0000_F003,

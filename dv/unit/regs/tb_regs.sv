@@ -199,7 +199,8 @@ module tb_regs;
     map.push_back(r);
   endfunction
 
-  // Read-write registers with their reset values and writable bits
+  // Read-write registers with their writable bits and the reset values of
+  // the register map in the interface specification
   function automatic void build_map();
     int timing_reset[22] = '{
         3,
@@ -236,7 +237,7 @@ module tb_regs;
     add('h118, "QOS_DEFICIT_CAP", 1024, 32'hFFFF);
     add('h11C, "QOS_AGE_CAP", 1024, 32'hFFF);
     for (int r = 0; r < 5; r++) begin
-      add('h120 + 4 * r, $sformatf("QOS_RESERVE[%0d]", r), (r == 4) ? 32'h202 : 32'h408, 32'h1F3F);
+      add('h120 + 4 * r, $sformatf("QOS_RESERVE[%0d]", r), (r == 4) ? 32'h404 : 32'h408, 32'h1F3F);
     end
     for (int p = 0; p < 4; p++)
     add('h140 + 4 * p, $sformatf("PARTITION[%0d]", p), 32'hF003, 32'hFF03);
