@@ -1066,26 +1066,15 @@ pseudo-channel is registered in cou_maint. The round hands over W B R when
 it was a write and W R B when it was a read, and in the second order B waits
 until the four R results are in. Among client reads the column scheduler
 issues the queued writes only when a read-back depends on them, so R issues
-first and opens the maintenance row in both banks, and the write group
-then issues in one run between two bus turns. The charge of the round is
-taken when its first operation is handed over. Each returned result is
-stored under its number, four for the read probes and four for the
-read-backs, and the round goes on when all eight are in, without counting
-returns in order.
-
-From the round's first grant to four cycles after its last, cou_drift_round
-raises its keep, and cou_maint turns it into the banks of VBA 7 (o_bank_keep)
-with the maintenance row (o_keep_row). The four cycles cover the arbiter's
-output register and the scheduler's admission register and queue entry. In
-cou_col_sched a kept bank that holds the kept row is not precharged for a
-miss, so the maintenance row stays open through the wait for the R results
-and for accesses still in admission, even after the queued writes have
-issued. A need, a block or the hit cap still precharges it, so a row
-sequence or refresh that waits for the bank is never held by the keep. The
-keep drops when the tracker is stopped, and a count stops it 255 cycles
-after the round's first result whatever the round does. The wait of the
-first accesses for the row is not counted, because they can wait behind
-several client rows before the maintenance row opens.
+first and opens the maintenance row in both banks, the queued writes keep
+the row open as live hits, and the write group then issues in one run
+between two bus turns. When no read is issuable as the round starts, the
+scheduler turns to the writes first and they open the row, and the second
+bank's activate then leaves a one-cycle gap in the group. The charge of the
+round is taken when its first operation is handed over. Each returned
+result is stored under its number, four for the read probes and four for
+the read-backs, and the round goes on when all eight are in, without
+counting returns in order.
 
 The third phase walks the 144 entries one per step cycle. For each entry
 it reads the main tap and the two edge distances from cou_train_store,

@@ -1631,24 +1631,15 @@ A round runs in four steps.
      read-backs. The first read-back is requested only once the results of
      the four probe reads are in.
 
-   From the admission of the round's first access until 4 cycles after the
-   admission of its last, the column path keeps the maintenance row open
-   in each bank of VBA 7 where it is open. A client miss does not close it
-   in that time, and the accesses still on their way through admission
-   find it open. A need of the row path or refresh, a refresh hold at the
-   postponement cap and the hit cap still close it. The keep ends 4 cycles
-   after the tracker is stopped, and 255 cycles after the round's first
-   read result returns at the latest. Once the last access is queued, the
-   queued accesses keep the row open as row hits.
    Among client reads, the column path issues a write when a read-back
-   depends on it. The read-back of a column follows its probe write by the
+   depends on it. When the probe reads open the maintenance row in both
+   banks, the writes queued on that row keep it open, and the write group
+   is then issued in one run. When no client read can issue as the round's
+   writes are queued, the column path can turn to them first, and they
+   open the row themselves. The write to the bank activated second then
+   waits for its tRCDWR, which leaves one idle data cycle inside the group.
+   The read-back of a column follows its probe write by the
    read-after-write rule of section `Ordering`_.
-
-   A round therefore activates the maintenance row once in each bank of
-   VBA 7, and precharges a client row there at most once, when no need,
-   refresh hold or hit cap falls in the round. At the reset HIT_CAP of 16
-   the hit cap never closes the maintenance row, because a round has six
-   accesses per bank.
 3. Results. Every maintenance read returns with its access number, so each
    result is matched to the access that produced it whatever order the
    column scheduler issued the reads in. A read probe passes on bit d when

@@ -24,10 +24,6 @@ module cou_col_sched
     input logic [NUM_BANKS-1:0] i_bank_need,
     input logic [NUM_BANKS-1:0] i_bank_block,
 
-    // Banks kept open on row i_keep_row against misses
-    input logic [NUM_BANKS-1:0] i_bank_keep,
-    input row_t                 i_keep_row,
-
     // Bank state and readiness from the tracker
     input logic [ NUM_BANKS-1:0]                i_bank_open,
     input row_t [ NUM_BANKS-1:0]                i_bank_row,
@@ -70,9 +66,8 @@ module cou_col_sched
   logic       [     AGE_W-1:0]                 age_cap_r;
   logic       [  HITCAP_W-1:0]                 hit_cap_r;
 
-  // Banks opened and kept
+  // Banks opened
   logic       [ NUM_BANKS-1:0]                 open_last_r;
-  logic       [ NUM_BANKS-1:0]                 bank_keep;
   logic       [ NUM_BANKS-1:0]                 bank_opened;
   row_t                                        opened_row;
 
@@ -235,13 +230,6 @@ module cou_col_sched
     end
   end
 
-  // A keep applies only while the bank holds the kept row
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_keep[b] = i_bank_keep[b] && i_bank_open[b] && (i_bank_row[b] == i_keep_row);
-    end
-  end
-
   // ===========================================================================
   // Admission stage
   // ===========================================================================
@@ -385,7 +373,6 @@ module cou_col_sched
       .i_bank_open   (i_bank_open),
       .i_bank_need   (i_bank_need),
       .i_bank_block  (i_bank_block),
-      .i_bank_keep   (bank_keep),
       .i_dir_write   (dir_r == DIR_WRITE),
       .i_col_granted (col_granted),
       .i_col_bank    (col_offer_r.bank),

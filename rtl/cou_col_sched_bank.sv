@@ -13,7 +13,6 @@ module cou_col_sched_bank
     input logic [NUM_BANKS-1:0] i_bank_open,
     input logic [NUM_BANKS-1:0] i_bank_need,
     input logic [NUM_BANKS-1:0] i_bank_block,
-    input logic [NUM_BANKS-1:0] i_bank_keep,
 
     // Current direction
     input logic i_dir_write,
@@ -77,7 +76,6 @@ module cou_col_sched_bank
   logic [ NUM_BANKS-1:0]                 open_r;
   logic [ NUM_BANKS-1:0]                 need_r;
   logic [ NUM_BANKS-1:0]                 block_r;
-  logic [ NUM_BANKS-1:0]                 keep_r;
   logic [ NUM_BANKS-1:0][  SETTLE_W-1:0] settle_r;
   logic [ NUM_BANKS-1:0][  HITCAP_W-1:0] hit_count_r;
   logic [ NUM_BANKS-1:0]                 miss_wait_r;
@@ -146,12 +144,10 @@ module cou_col_sched_bank
       open_r  <= '0;
       need_r  <= '0;
       block_r <= '0;
-      keep_r  <= '0;
     end else begin
       open_r  <= i_bank_open;
       need_r  <= i_bank_need;
       block_r <= i_bank_block;
-      keep_r  <= i_bank_keep;
     end
   end
 
@@ -245,8 +241,7 @@ module cou_col_sched_bank
         row_req_nxt[b] = open_r[b];
         row_act_nxt[b] = 1'b0;
       end else if (open_r[b]) begin
-        row_req_nxt[b] = !live_hit_bank[b]
-                      && ((!keep_r[b] && (rd_elig_bank[b] || wr_elig_bank[b])) || need_r[b]);
+        row_req_nxt[b] = !live_hit_bank[b] && (rd_elig_bank[b] || wr_elig_bank[b] || need_r[b]);
         row_act_nxt[b] = 1'b0;
       end else begin
         row_req_nxt[b] = rd_elig_bank[b] || wr_elig_bank[b];
@@ -288,11 +283,6 @@ module cou_col_sched_bank
 
   assign rd_urgent_nxt = |(rd_urgent_bank & (rd_pick_bank | row_req_nxt));
   assign wr_urgent_nxt = |(wr_urgent_bank & (wr_pick_bank | row_req_nxt));
-
-  // A kept bank waits for the rest of its row's accesses, which are still
-  // on their way through admission, rather than closing for a miss. A need
-  // still closes it, because the requester of the kept row can wait on the
-  // row path or refresh.
 
   // Banks served first by stage 2
   //
@@ -402,13 +392,6 @@ module cou_col_sched_bank
     a_settle_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (settle_r[b] <= SETTLE_W'(SETTLE_CYCLES)));
-  end
-
-  // A kept bank is not closed for a miss
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_keep_check
-    a_keep_open :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      keep_r[b] && open_r[b] && !blocked[b] && !need_r[b] |=> !row_req_r[b]);
   end
 
   // The lead stays with its VBA while that VBA has a queued miss, and is

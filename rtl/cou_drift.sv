@@ -62,9 +62,6 @@ module cou_drift
     output tap_t o_tap_low,
     output tap_t o_tap_high,
 
-    // Maintenance row kept open on each pseudo-channel
-    output logic [NUM_PC-1:0] o_keep,
-
     // Status
     output logic o_busy,
     output logic o_finishing,
@@ -260,7 +257,6 @@ module cou_drift
         .o_store_tap   (store_tap[pc]),
         .o_store_low   (store_low[pc]),
         .o_store_high  (store_high[pc]),
-        .o_keep        (o_keep[pc]),
         .o_commit_req  (commit_req[pc]),
         .i_commit_done (commit_done[pc])
     );

@@ -59,9 +59,6 @@ module cou_drift_round
     output tap_t o_store_low,
     output tap_t o_store_high,
 
-    // Maintenance row kept open while the round's accesses are admitted
-    output logic o_keep,
-
     // Commit of the written shadows
     output logic o_commit_req,
     input  logic i_commit_done
@@ -73,10 +70,6 @@ module cou_drift_round
   localparam int ACCESS_W = 4;
   localparam dq_t LAST_BIT = dq_t'(NUM_BITS - 1);
   localparam tap_t TAP_TOP = tap_t'(NUM_TAPS - 1);
-  localparam int KEEP_TAIL = 4;
-  localparam int KEEP_TAIL_W = 3;
-  localparam int KEEP_LIMIT = 255;
-  localparam int KEEP_AGE_W = 8;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -325,42 +318,6 @@ module cou_drift_round
   end
 
   // ===========================================================================
-  // Maintenance row keep
-  // ===========================================================================
-  // From the first admission of the round to KEEP_TAIL cycles after its last,
-  // which covers the admission registers up to the column queues. Past that,
-  // the queued accesses keep the row open as hits. The keep is dropped
-  // KEEP_LIMIT cycles after the first result whatever the round does. The
-  // round's accesses can wait long for the row before that, so that wait is
-  // not counted.
-  logic [KEEP_TAIL_W-1:0] keep_tail_r;
-  logic [ KEEP_AGE_W-1:0] keep_age_r;
-  logic                   admitting;
-
-  assign admitting = (state_r == ST_ACCESS) && i_enable && (access_now != '0) && !accesses_done
-                  && (keep_age_r != KEEP_AGE_W'(KEEP_LIMIT));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      keep_tail_r <= '0;
-      keep_age_r  <= '0;
-    end else begin
-      if (admitting) begin
-        keep_tail_r <= KEEP_TAIL_W'(KEEP_TAIL);
-      end else if (keep_tail_r != '0) begin
-        keep_tail_r <= keep_tail_r - KEEP_TAIL_W'(1);
-      end
-      if (state_r != ST_ACCESS) begin
-        keep_age_r <= '0;
-      end else if ((result_count_r != '0) && (keep_age_r != KEEP_AGE_W'(KEEP_LIMIT))) begin
-        keep_age_r <= keep_age_r + KEEP_AGE_W'(1);
-      end
-    end
-  end
-
-  assign o_keep = (keep_tail_r != '0);
-
-  // ===========================================================================
   // Sequence
   // ===========================================================================
   always_ff @(posedge i_clk) begin
@@ -513,14 +470,8 @@ module cou_drift_round
 
   // Takes are made only in ST_ACCESS, so none is left to count outside it
   a_take_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_taken_r |-> (state_r == ST_ACCESS));
-
-  // The keep never outlasts the round's access phase by more than its tail
-  a_keep_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (keep_tail_r == KEEP_TAIL_W'(KEEP_TAIL)) |-> $past(
-      state_r == ST_ACCESS
-  ));
+    op_taken_r |-> (state_r == ST_ACCESS));
 
   a_no_probe_write_in_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

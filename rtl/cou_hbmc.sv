@@ -230,8 +230,6 @@ module cou_hbmc
   logic        [        NUM_PC-1:0]                  rd_inflight;
   logic        [        NUM_PC-1:0]                  wr_inflight;
   logic        [        NUM_PC-1:0][  NUM_BANKS-1:0] maint_bank_close;
-  logic        [        NUM_PC-1:0][  NUM_BANKS-1:0] maint_bank_keep;
-  row_t                                              maint_keep_row;
   logic        [        NUM_PC-1:0][ NUM_PHASES-1:0] maint_hold_rd;
   logic        [        NUM_PC-1:0][ NUM_PHASES-1:0] maint_hold_wr;
 
@@ -521,8 +519,6 @@ module cou_hbmc
       .o_mrs_cmd         (mrs_cmd),
       .i_mrs_grant       (mrs_grant),
       .o_bank_close      (maint_bank_close),
-      .o_bank_keep       (maint_bank_keep),
-      .o_keep_row        (maint_keep_row),
       .i_sw_phyctl_valid (sw_phyctl_valid),
       .i_sw_phyctl_pc    (sw_phyctl_pc),
       .i_sw_phyctl_sel   (sw_phyctl_sel),
@@ -604,8 +600,6 @@ module cou_hbmc
         .i_mrs_cmd         (mrs_cmd[pc]),
         .o_mrs_grant       (mrs_grant[pc]),
         .i_maint_bank_close(maint_bank_close[pc]),
-        .i_maint_bank_keep (maint_bank_keep[pc]),
-        .i_maint_keep_row  (maint_keep_row),
         .i_hold_rd         (maint_hold_rd[pc]),
         .i_hold_wr         (maint_hold_wr[pc]),
         .o_maint_valid     (maint_valid[pc]),

@@ -58,9 +58,6 @@ module cou_maint
     output row_cmd_t [NUM_PC-1:0]                o_mrs_cmd,
     input  logic     [NUM_PC-1:0]                i_mrs_grant,
     output logic     [NUM_PC-1:0][NUM_BANKS-1:0] o_bank_close,
-    // Banks whose maintenance row a drift round keeps open
-    output logic     [NUM_PC-1:0][NUM_BANKS-1:0] o_bank_keep,
-    output row_t                                 o_keep_row,
 
     // PHY control from the PHY_CTL register
     input logic                             i_sw_phyctl_valid,
@@ -255,7 +252,6 @@ module cou_maint
   dq_t                    drift_look_index;
   logic                   drift_finishing;
   logic      [NUM_PC-1:0] last_write_r;
-  logic      [NUM_PC-1:0] drift_keep;
   logic                   tap_we;
   logic                   tap_pc;
   logic                   tap_dir;
@@ -316,23 +312,12 @@ module cou_maint
       .o_tap_value (tap_value),
       .o_tap_low   (tap_low),
       .o_tap_high  (tap_high),
-      .o_keep      (drift_keep),
       .o_busy      (drift_busy),
       .o_finishing (drift_finishing),
       .o_update_inc(o_drift_update_inc)
   );
 
   assign o_drift_probe_inc = !train_busy && (op_burst != '0);
-
-  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_keep
-    always_comb begin
-      o_bank_keep[pc]               = '0;
-      o_bank_keep[pc][MAINT_BANK_A] = drift_keep[pc];
-      o_bank_keep[pc][MAINT_BANK_B] = drift_keep[pc];
-    end
-  end
-
-  assign o_keep_row = MAINT_ROW;
 
   // ===========================================================================
   // Operation and lookup muxes

@@ -113,7 +113,6 @@ module fv_drift
   tap_t                                   tap_low;
   tap_t                                   tap_high;
   logic                                   busy;
-  logic      [NUM_PC-1:0]                 keep;
   logic                                   finishing;
   logic                                   update_inc;
 
@@ -155,7 +154,6 @@ module fv_drift
       .o_tap_value (tap_value),
       .o_tap_low   (tap_low),
       .o_tap_high  (tap_high),
-      .o_keep      (keep),
       .o_busy      (busy),
       .o_finishing (finishing),
       .o_update_inc(update_inc)
