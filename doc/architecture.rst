@@ -1066,11 +1066,11 @@ pseudo-channel is registered in cou_maint. The round hands over W B R when
 it was a write and W R B when it was a read, and in the second order B waits
 until the four R results are in. Among client reads the column scheduler
 issues the queued writes only when a read-back depends on them, so R issues
-first and opens the maintenance row in both banks, the queued writes keep
-the row open as live hits, and the write group then issues in one run
-between two bus turns. When no read is issuable as the round starts, the
-scheduler turns to the writes first and they open the row, and the second
-bank's activate then leaves a one-cycle gap in the group. The charge of the
+first and opens the maintenance row in both banks, and the write group then
+issues between two bus turns. When no read is issuable as the round starts,
+the scheduler turns to the writes first. A client miss can also close the
+row before B is requested. In both cases the writes open the row, and the
+second bank's activate leaves a one-cycle gap in the group. The charge of the
 round is taken when its first operation is handed over. Each returned
 result is stored under its number, four for the read probes and four for
 the read-backs, and the round goes on when all eight are in, without

@@ -1632,12 +1632,14 @@ A round runs in four steps.
      the four probe reads are in.
 
    Among client reads, the column path issues a write when a read-back
-   depends on it. When the probe reads open the maintenance row in both
-   banks, the writes queued on that row keep it open, and the write group
-   is then issued in one run. When no client read can issue as the round's
-   writes are queued, the column path can turn to them first, and they
-   open the row themselves. The write to the bank activated second then
-   waits for its tRCDWR, which leaves one idle data cycle inside the group.
+   depends on it. The probe reads open the maintenance row in both banks,
+   and a write group issued on that open row goes out in one run. A client
+   miss can close the row before the read-backs are requested, and the
+   write group then opens it again. When no client read can issue as the
+   round's writes are queued, the column path can also turn to the writes
+   first. A write group that opens the row itself leaves one idle data
+   cycle inside the group, because the write to the bank activated second
+   waits for its tRCDWR.
    The read-back of a column follows its probe write by the
    read-after-write rule of section `Ordering`_.
 3. Results. Every maintenance read returns with its access number, so each

@@ -101,8 +101,6 @@ module tb_col_sched;
   logic       [ NUM_BANKS-1:0]                bank_pending;
   logic       [ NUM_BANKS-1:0]                bank_need;
   logic       [ NUM_BANKS-1:0]                bank_block;
-  logic       [ NUM_BANKS-1:0]                bank_keep;
-  row_t                                       keep_row;
   logic       [ NUM_BANKS-1:0]                bank_open;
   row_t       [ NUM_BANKS-1:0]                bank_row;
   logic       [NUM_PHASES-1:0][NUM_BANKS-1:0] ready_act;
@@ -135,8 +133,6 @@ module tb_col_sched;
       .o_bank_pending   (bank_pending),
       .i_bank_need      (bank_need),
       .i_bank_block     (bank_block),
-      .i_bank_keep      (bank_keep),
-      .i_keep_row       (keep_row),
       .i_bank_open      (bank_open),
       .i_bank_row       (bank_row),
       .i_ready_act      (ready_act),
@@ -1584,19 +1580,17 @@ module tb_col_sched;
   endtask
 
   // Drift round on the maintenance row of banks 11 and 15 while a client
-  // stream reads other rows of the same banks. The probe reads and writes
-  // are admitted together, three read-backs after the probe reads have
-  // issued and the last one LATE_READBACK cycles later, with the keep on
-  // both banks from the first access until the last has been admitted.
-  // The maintenance row must be activated once in each bank, and a client
-  // row may be broken once.
+  // stream reads other rows of the same banks, in the order of a round after
+  // a read: probe writes and probe reads admitted back to back, and the
+  // read-backs READBACK_DELAY cycles after the probe reads have issued. The
+  // maintenance row must be activated once in each bank, a client row may
+  // be broken once per bank, and the four probe writes must issue in four
+  // consecutive cycles.
   localparam int MAINT_ROW_ADDR = (1 << ROW_W) - 1;
   localparam int MAINT_BANK_A = 11;
   localparam int MAINT_BANK_B = 15;
   localparam int CLIENT_ROW = 100;
   localparam int READBACK_DELAY = 30;
-  localparam int LATE_READBACK = 100;
-  localparam int KEEP_TAIL = 4;
 
   int act_rows[NUM_BANKS][$];
 
@@ -1625,14 +1619,14 @@ module tb_col_sched;
     end
   endtask
 
-  task automatic t_maint_keep();
-    int probe_first;
-    int late_id;
-    int maint_acts;
-    int reopened;
-    bit stream_done;
-    stream_done = 1'b0;
-    keep_row    = row_t'(MAINT_ROW_ADDR);
+  task automatic t_maint_round();
+    int     round_first;
+    int     readback_first;
+    int     write_ids[4];
+    int     maint_acts;
+    int     reopened;
+    longint write_low;
+    longint write_high;
     fork
       begin
         for (int k = 0; k < 1600; k++) begin
@@ -1640,28 +1634,32 @@ module tb_col_sched;
           feed(mk(1'b0, (k % 2 == 0) ? MAINT_BANK_A : MAINT_BANK_B, CLIENT_ROW + k / 64,
                   (k / 2) % 32, 1));
         end
-        stream_done = 1'b1;
       end
       begin
         wait_cycles(600);
-        bank_keep[MAINT_BANK_A] <= 1'b1;
-        bank_keep[MAINT_BANK_B] <= 1'b1;
-        probe_first = recs.size() + ask_q.size();
-        for (int set = 1; set <= 4; set++) ask_q.push_back(mk_maint(1'b0, set, 0));
+        round_first = recs.size() + ask_q.size();
         for (int set = 1; set <= 4; set++) ask_q.push_back(mk_maint(1'b1, set, 15 + set));
-        wait_issued(probe_first, 4);
+        for (int set = 1; set <= 4; set++) ask_q.push_back(mk_maint(1'b0, set, 0));
+        wait_issued(round_first + 4, 4);
         wait_cycles(READBACK_DELAY);
-        for (int set = 1; set <= 3; set++) ask_q.push_back(mk_maint(1'b0, set, 15 + set));
-        wait_cycles(LATE_READBACK);
-        ask_q.push_back(mk_maint(1'b0, 4, 19));
-        find_rec(late_id, 1'b0, MAINT_BANK_B, MAINT_ROW_ADDR, 19);
-        wait_cycles(KEEP_TAIL);
-        bank_keep[MAINT_BANK_A] <= 1'b0;
-        bank_keep[MAINT_BANK_B] <= 1'b0;
-        wait_issued(late_id, 1);
+        readback_first = recs.size() + ask_q.size();
+        for (int set = 1; set <= 4; set++) ask_q.push_back(mk_maint(1'b0, set, 15 + set));
+        wait_issued(readback_first, 4);
       end
     join
     drain(20000);
+
+    // Probe writes in one run
+    for (int set = 1; set <= 4; set++) begin
+      find_rec(write_ids[set-1], 1'b1, (set % 2 == 1) ? MAINT_BANK_A : MAINT_BANK_B, MAINT_ROW_ADDR,
+               15 + set);
+    end
+    write_low  = recs[write_ids[0]].grant_cyc;
+    write_high = recs[write_ids[0]].grant_cyc;
+    foreach (write_ids[k]) begin
+      if (recs[write_ids[k]].grant_cyc < write_low) write_low = recs[write_ids[k]].grant_cyc;
+      if (recs[write_ids[k]].grant_cyc > write_high) write_high = recs[write_ids[k]].grant_cyc;
+    end
 
     // Activates of the maintenance row, and client rows opened again after
     // they were left for another row
@@ -1685,12 +1683,19 @@ module tb_col_sched;
       end
       if (b == MAINT_BANK_A || b == MAINT_BANK_B) $display("bank %0d activates:%s", b, rows);
     end
-    $display("maint_keep: %0d activates of the maintenance row, %0d client rows opened again",
-             maint_acts, reopened);
+    $display("maint_round: %0d activates of the maintenance row, %0d client rows opened again, probe writes granted over %0d cycles",
+             maint_acts, reopened, write_high - write_low + 1);
     if (maint_acts != 2) fail($sformatf("maintenance row activated %0d times in two banks",
                                         maint_acts));
     if (reopened > 2) fail($sformatf("%0d client rows opened again, at most one per bank",
                                      reopened));
+    $display("probe writes granted in cycles %0d %0d %0d %0d", recs[write_ids[0]].grant_cyc,
+             recs[write_ids[1]].grant_cyc, recs[write_ids[2]].grant_cyc, recs[write_ids[3]].grant_cyc);
+
+    // Refused grants can split the run, so it is judged only without them
+    if (refuse_default == 0 && write_high - write_low != 3) begin
+      fail($sformatf("probe writes granted over %0d cycles, expected 4", write_high - write_low + 1));
+    end
   endtask
 
   // ===========================================================================
@@ -1746,8 +1751,6 @@ module tb_col_sched;
     adm            = '0;
     bank_need      = '0;
     bank_block     = '0;
-    bank_keep      = '0;
-    keep_row       = '1;
     bank_open      = '0;
     bank_row       = '0;
     ready_act      = '0;
@@ -1780,7 +1783,7 @@ module tb_col_sched;
       "hot_page_write": t_hot_page_write();
       "row_ends":       t_row_ends();
       "stream_rows":    t_stream_rows();
-      "maint_keep":     t_maint_keep();
+      "maint_round":    t_maint_round();
       default:          $fatal(1, "unknown test %s", test);
     endcase
     finish_test(test);

@@ -66,8 +66,6 @@ module tb_maint;
   logic        [        NUM_PC-1:0]                mrs_grant;
   logic        [        NUM_PC-1:0]                mrs_en;
   logic        [        NUM_PC-1:0][NUM_BANKS-1:0] bank_close;
-  logic        [        NUM_PC-1:0][NUM_BANKS-1:0] bank_keep;
-  row_t                                            keep_row;
   logic                                            sw_valid;
   logic                                            sw_pc;
   phyctl_sel_e                                     sw_sel;
@@ -143,8 +141,6 @@ module tb_maint;
       .o_mrs_cmd         (mrs_cmd),
       .i_mrs_grant       (mrs_grant),
       .o_bank_close      (bank_close),
-      .o_bank_keep       (bank_keep),
-      .o_keep_row        (keep_row),
       .i_sw_phyctl_valid (sw_valid),
       .i_sw_phyctl_pc    (sw_pc),
       .i_sw_phyctl_sel   (sw_sel),
@@ -556,25 +552,23 @@ module tb_maint;
   end
 
   // ===========================================================================
-  // Drift access groups and the maintenance row keep
+  // Drift access groups
   // ===========================================================================
   // Group of a drift access: 0 probe writes, 1 probe reads, 2 read-backs.
   // With every request granted at once, each group of four must be granted
-  // in four consecutive cycles, and the keep must cover the round's later
-  // grants and fall soon after its last.
-  localparam int KEEP_SLACK = 8;
-  localparam int KEEP_LAG = 3;
-  localparam logic [NUM_BANKS-1:0] KEEP_BANKS = 16'h8800;
-
+  // in four consecutive cycles, and a round must make twelve grants in the
+  // group order W B R or W R B.
   bit     check_groups = 0;
   int     group_runs = 0;
   int     group_splits = 0;
-  int     keep_misses = 0;
+  int     rounds_seen = 0;
+  int     round_faults = 0;
   int     run_group     [NUM_PC];
   int     run_length    [NUM_PC];
   longint run_last      [NUM_PC];
   longint round_first   [NUM_PC];
   int     round_grants  [NUM_PC];
+  string  round_order   [NUM_PC];
 
   task automatic close_run(int pc);
     if (run_group[pc] >= 0) begin
@@ -589,24 +583,28 @@ module tb_maint;
     run_length[pc] = 0;
   endtask
 
+  task automatic close_round(int pc);
+    if (round_grants[pc] != 0) begin
+      rounds_seen++;
+      if (round_grants[pc] != 3 * SETS || !(round_order[pc] inside {"WBR", "WRB"})) begin
+        round_faults++;
+        fail($sformatf("pc%0d: round from cycle %0d made %0d grants in the group order %s", pc,
+                       round_first[pc], round_grants[pc], round_order[pc]));
+      end
+    end
+    round_grants[pc] = 0;
+    round_order[pc]  = "";
+  endtask
+
   always @(posedge clk) begin
     int group;
     if (rst_n && check_groups) begin
       for (int pc = 0; pc < NUM_PC; pc++) begin
-        if (bank_keep[pc] != '0 && bank_keep[pc] != KEEP_BANKS) begin
-          fail($sformatf("pc%0d: keep on banks %04h", pc, bank_keep[pc]));
-        end
-        if (bank_keep[pc] != '0 && round_grants[pc] == 3 * SETS
-            && cycle - run_last[pc] > KEEP_SLACK) begin
-          keep_misses++;
-          fail($sformatf("pc%0d: keep set %0d cycles after the last grant", pc,
-                         cycle - run_last[pc]));
-        end
         if (req_grant[pc] && init_done && !train_busy) begin
           group = req[pc].write ? 0 : ((req[pc].probe != cou_maint_pkg::PROBE_MAIN) ? 1 : 2);
           if (cycle - run_last[pc] > ROUND_GAP) begin
-            round_first[pc]  = cycle;
-            round_grants[pc] = 0;
+            close_round(pc);
+            round_first[pc] = cycle;
           end
           round_grants[pc]++;
           if (group == run_group[pc] && cycle == run_last[pc] + 1) begin
@@ -615,11 +613,7 @@ module tb_maint;
             close_run(pc);
             run_group[pc]  = group;
             run_length[pc] = 1;
-          end
-          if (cycle - round_first[pc] >= KEEP_LAG && bank_keep[pc] != KEEP_BANKS) begin
-            keep_misses++;
-            fail($sformatf("pc%0d: grant %0d cycles into a round without the keep", pc,
-                           cycle - round_first[pc]));
+            round_order[pc] = {round_order[pc], (group == 0) ? "W" : ((group == 1) ? "R" : "B")};
           end
           run_last[pc] = cycle;
         end
@@ -859,7 +853,7 @@ module tb_maint;
   endtask
 
   // Every request granted when shown: each group of a round is granted in
-  // consecutive cycles, probe writes included, under the keep
+  // consecutive cycles, probe writes included
   task automatic test_drift_group();
     longint took;
     randomize_eyes();
@@ -873,14 +867,19 @@ module tb_maint;
       run_last[pc]    = cycle;
       round_first[pc] = cycle;
       round_grants[pc] = 0;
+      round_order[pc] = "";
     end
     grant_all    = 1;
     check_groups = 1;
     repeat (12 * 2800) @(posedge clk);
     check_groups = 0;
-    for (int pc = 0; pc < NUM_PC; pc++) close_run(pc);
-    $display("drift_group: %0d groups, %0d split, %0d grants outside the keep", group_runs,
-             group_splits, keep_misses);
+    // A round cut off by the end of the check is left out
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      close_run(pc);
+      if (round_grants[pc] == 3 * SETS) close_round(pc);
+    end
+    $display("drift_group: %0d groups, %0d split, %0d rounds, %0d not in a group order of the specification",
+             group_runs, group_splits, rounds_seen, round_faults);
     if (group_runs < 6 * 2 * 3) fail("too few drift groups");
   endtask
 
