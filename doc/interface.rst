@@ -1728,10 +1728,10 @@ charge.
 * Bandwidth. 27 data cycles per 2800 is 0.96% of each pseudo-channel's data
   cycles, against 1%. The 1% would allow a period down to 2700 cycles. With
   client column streams on VBA 7 and on one other VBA of the pseudo-channel,
-  a round takes 29.2 to 39.5 data cycles (``make sim-top TESTS=train``,
+  a round takes 30.6 to 39.0 data cycles (``make sim-top TESTS=train``,
   train_drift_vba7_stream seeds 432 to 434, and 36.5 in
   train_budget_column_random seed 419), which would need a period of
-  3950 cycles to stay within 1%. That is above the 3198 cycles of the
+  3900 cycles to stay within 1%. That is above the 3198 cycles of the
   tracking figure, so in that case the bandwidth figure is not met at the
   reset period.
 * Tracking. At one tap per 10 us, every bit stays within two taps when each
