@@ -117,6 +117,7 @@ $(BUILD)/unit/%.results: FORCE
 	@if $(VERILATOR) $(SIM_FLAGS) -j $(UNIT_BUILD_JOBS) $(UNIT_SPLIT) -f dv/unit/$*/files.f --top-module tb_$* \
 	     --Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*.build.log 2>&1; then \
 	   $(if $(filter 1,$(COVERAGE)),COV_DIR=$(COV_DATA)/unit/$*) \
+	   $(if $(wildcard dv/unit/$*/known_fail.txt),KNOWN_FAIL=dv/unit/$*/known_fail.txt) \
 	   dv/run_tests.sh $(BUILD)/unit/$*/sim dv/unit/$*/tests.txt $(BUILD)/unit/$* > $@; \
 	 else \
 	   echo "BUILD FAILED: $*"; echo "$* FAIL build" > $@; \
