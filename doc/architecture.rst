@@ -980,10 +980,12 @@ column, a write of the pattern P, or a write followed by a read of the same
 column. The drift tracker streams its operations instead. A streamed
 operation is one burst, and the port is ready for the next one as soon as
 the arbiter grants it, so a round's accesses reach the arbiter back to back.
-For a write the port puts P into the next free slot of the maintenance
-region of the write buffer, waits two cycles for the RAM write, and then
-offers the write to the arbiter as requester 4, holding each request until
-it is granted. Returned bursts arrive raw from cou_rdpath, registered and
+The port keeps P written ahead in the next four slots of the maintenance
+region of the write buffer. It fills one slot per write-port grant, and a
+slot can be used two cycles after its RAM write, so the four probe writes
+of a round find their data in place and are offered in consecutive cycles.
+Every request goes to the arbiter as requester 4 and is held until it is
+granted. Returned bursts arrive raw from cou_rdpath, registered and
 compared with the expected burst (the read-pattern burst or P with its check
 bytes, both package constants). For a waited operation the per-bit pass and
 inverted vectors are ANDed over its reads. A streamed read carries its result
@@ -1064,13 +1066,15 @@ pseudo-channel is registered in cou_maint. The round hands over W B R when
 it was a write and W R B when it was a read, and in the second order B waits
 until the four R results are in. Among client reads the column scheduler
 issues the queued writes only when a read-back depends on them, so R issues
-first and opens the maintenance row in both banks, the queued writes keep
-the row open as live hits, and the write group then issues in one run
-between two bus turns. With one bank held on a client row the group would
-otherwise issue in two runs. The charge of the round is taken when its first operation is
-handed over. Each returned result is stored under its number, four for the
-read probes and four for the read-backs, and the round goes on when all
-eight are in, without counting returns in order.
+first and opens the maintenance row in both banks, and the write group then
+issues between two bus turns. When no read is issuable as the round starts,
+the scheduler turns to the writes first. A client miss can also close the
+row before B is requested. In both cases the writes open the row, and the
+second bank's activate leaves a one-cycle gap in the group. The charge of the
+round is taken when its first operation is handed over. Each returned
+result is stored under its number, four for the read probes and four for
+the read-backs, and the round goes on when all eight are in, without
+counting returns in order.
 
 The third phase walks the 144 entries one per step cycle. For each entry
 it reads the main tap and the two edge distances from cou_train_store,

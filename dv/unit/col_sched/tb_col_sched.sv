@@ -1579,6 +1579,125 @@ module tb_col_sched;
     end
   endtask
 
+  // Drift round on the maintenance row of banks 11 and 15 while a client
+  // stream reads other rows of the same banks, in the order of a round after
+  // a read: probe writes and probe reads admitted back to back, and the
+  // read-backs READBACK_DELAY cycles after the probe reads have issued. The
+  // maintenance row must be activated once in each bank, a client row may
+  // be broken once per bank, and the four probe writes must issue in four
+  // consecutive cycles.
+  localparam int MAINT_ROW_ADDR = (1 << ROW_W) - 1;
+  localparam int MAINT_BANK_A = 11;
+  localparam int MAINT_BANK_B = 15;
+  localparam int CLIENT_ROW = 100;
+  localparam int READBACK_DELAY = 30;
+
+  int act_rows[NUM_BANKS][$];
+
+  always @(posedge clk) begin
+    if (rst_n && row_grant && row_cmd.kind == CMD_ACT) begin
+      act_rows[row_cmd.bank].push_back(int'(row_cmd.row));
+    end
+  end
+
+  function automatic ask_t mk_maint(bit write, int set, int col);
+    ask_t a;
+    a = mk(write, (set % 2 == 1) ? MAINT_BANK_A : MAINT_BANK_B, MAINT_ROW_ADDR, col, MAINT_SRC);
+    a.probe = (col == 0);
+    return a;
+  endfunction
+
+  task automatic wait_issued(int first, int count);
+    longint start;
+    start = cyc;
+    while (recs.size() < first + count) @(posedge clk);
+    for (int k = first; k < first + count; k++) begin
+      while (!recs[k].issued) begin
+        if (cyc - start > 4000) $fatal(1, "watchdog: maintenance access %0d not issued", k);
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  task automatic t_maint_round();
+    int     round_first;
+    int     readback_first;
+    int     write_ids[4];
+    int     maint_acts;
+    int     reopened;
+    longint write_low;
+    longint write_high;
+    fork
+      begin
+        for (int k = 0; k < 1600; k++) begin
+          while (out_rd > 24) @(posedge clk);
+          feed(mk(1'b0, (k % 2 == 0) ? MAINT_BANK_A : MAINT_BANK_B, CLIENT_ROW + k / 64,
+                  (k / 2) % 32, 1));
+        end
+      end
+      begin
+        wait_cycles(600);
+        round_first = recs.size() + ask_q.size();
+        for (int set = 1; set <= 4; set++) ask_q.push_back(mk_maint(1'b1, set, 15 + set));
+        for (int set = 1; set <= 4; set++) ask_q.push_back(mk_maint(1'b0, set, 0));
+        wait_issued(round_first + 4, 4);
+        wait_cycles(READBACK_DELAY);
+        readback_first = recs.size() + ask_q.size();
+        for (int set = 1; set <= 4; set++) ask_q.push_back(mk_maint(1'b0, set, 15 + set));
+        wait_issued(readback_first, 4);
+      end
+    join
+    drain(20000);
+
+    // Probe writes in one run
+    for (int set = 1; set <= 4; set++) begin
+      find_rec(write_ids[set-1], 1'b1, (set % 2 == 1) ? MAINT_BANK_A : MAINT_BANK_B, MAINT_ROW_ADDR,
+               15 + set);
+    end
+    write_low  = recs[write_ids[0]].grant_cyc;
+    write_high = recs[write_ids[0]].grant_cyc;
+    foreach (write_ids[k]) begin
+      if (recs[write_ids[k]].grant_cyc < write_low) write_low = recs[write_ids[k]].grant_cyc;
+      if (recs[write_ids[k]].grant_cyc > write_high) write_high = recs[write_ids[k]].grant_cyc;
+    end
+
+    // Activates of the maintenance row, and client rows opened again after
+    // they were left for another row
+    maint_acts = 0;
+    reopened   = 0;
+    foreach (act_rows[b]) begin
+      string rows;
+      rows = "";
+      foreach (act_rows[b][k]) begin
+        if (act_rows[b][k] == MAINT_ROW_ADDR) begin
+          maint_acts++;
+        end else begin
+          for (int j = 0; j < k; j++) begin
+            if (act_rows[b][j] == act_rows[b][k]) begin
+              reopened++;
+              break;
+            end
+          end
+        end
+        if (b == MAINT_BANK_A || b == MAINT_BANK_B) rows = {rows, $sformatf(" %0d", act_rows[b][k])};
+      end
+      if (b == MAINT_BANK_A || b == MAINT_BANK_B) $display("bank %0d activates:%s", b, rows);
+    end
+    $display("maint_round: %0d activates of the maintenance row, %0d client rows opened again, probe writes granted over %0d cycles",
+             maint_acts, reopened, write_high - write_low + 1);
+    if (maint_acts != 2) fail($sformatf("maintenance row activated %0d times in two banks",
+                                        maint_acts));
+    if (reopened > 2) fail($sformatf("%0d client rows opened again, at most one per bank",
+                                     reopened));
+    $display("probe writes granted in cycles %0d %0d %0d %0d", recs[write_ids[0]].grant_cyc,
+             recs[write_ids[1]].grant_cyc, recs[write_ids[2]].grant_cyc, recs[write_ids[3]].grant_cyc);
+
+    // Refused grants can split the run, so it is judged only without them
+    if (refuse_default == 0 && write_high - write_low != 3) begin
+      fail($sformatf("probe writes granted over %0d cycles, expected 4", write_high - write_low + 1));
+    end
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1664,6 +1783,7 @@ module tb_col_sched;
       "hot_page_write": t_hot_page_write();
       "row_ends":       t_row_ends();
       "stream_rows":    t_stream_rows();
+      "maint_round":    t_maint_round();
       default:          $fatal(1, "unknown test %s", test);
     endcase
     finish_test(test);

@@ -192,6 +192,7 @@ module tb_maint;
   bit             drift_on = 0;
   bit             check_track = 0;
   int             track_limit = 2;
+  bit             grant_all = 0;
 
   // Results
   int             errors = 0;
@@ -450,7 +451,7 @@ module tb_maint;
         shadow[pc] <= ((cycle + 1000 * pc) % REFRESH_EVERY) < SHADOW_CYCLES;
 
         // Random handshakes
-        grant_en[pc] <= $urandom_range(3) != 0;
+        grant_en[pc] <= grant_all || ($urandom_range(3) != 0);
         wb_ready[pc] <= $urandom_range(1);
         mrs_en[pc]      <= pipe[pc].size() == 0 && returns[pc].size() == 0 && launches[pc].size() == 0
                            && $urandom_range(
@@ -545,6 +546,76 @@ module tb_maint;
           if (lag > worst_lag) worst_lag = lag;
           if (lag > track_limit)
             fail($sformatf("pc%0d bit %0d is %0d taps off centre", pc, d, lag));
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Drift access groups
+  // ===========================================================================
+  // Group of a drift access: 0 probe writes, 1 probe reads, 2 read-backs.
+  // With every request granted at once, each group of four must be granted
+  // in four consecutive cycles, and a round must make twelve grants in the
+  // group order W B R or W R B.
+  bit     check_groups = 0;
+  int     group_runs = 0;
+  int     group_splits = 0;
+  int     rounds_seen = 0;
+  int     round_faults = 0;
+  int     run_group     [NUM_PC];
+  int     run_length    [NUM_PC];
+  longint run_last      [NUM_PC];
+  longint round_first   [NUM_PC];
+  int     round_grants  [NUM_PC];
+  string  round_order   [NUM_PC];
+
+  task automatic close_run(int pc);
+    if (run_group[pc] >= 0) begin
+      group_runs++;
+      if (run_length[pc] != SETS) begin
+        group_splits++;
+        fail($sformatf("pc%0d: group %0d granted as a run of %0d", pc, run_group[pc],
+                       run_length[pc]));
+      end
+    end
+    run_group[pc]  = -1;
+    run_length[pc] = 0;
+  endtask
+
+  task automatic close_round(int pc);
+    if (round_grants[pc] != 0) begin
+      rounds_seen++;
+      if (round_grants[pc] != 3 * SETS || !(round_order[pc] inside {"WBR", "WRB"})) begin
+        round_faults++;
+        fail($sformatf("pc%0d: round from cycle %0d made %0d grants in the group order %s", pc,
+                       round_first[pc], round_grants[pc], round_order[pc]));
+      end
+    end
+    round_grants[pc] = 0;
+    round_order[pc]  = "";
+  endtask
+
+  always @(posedge clk) begin
+    int group;
+    if (rst_n && check_groups) begin
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        if (req_grant[pc] && init_done && !train_busy) begin
+          group = req[pc].write ? 0 : ((req[pc].probe != cou_maint_pkg::PROBE_MAIN) ? 1 : 2);
+          if (cycle - run_last[pc] > ROUND_GAP) begin
+            close_round(pc);
+            round_first[pc] = cycle;
+          end
+          round_grants[pc]++;
+          if (group == run_group[pc] && cycle == run_last[pc] + 1) begin
+            run_length[pc]++;
+          end else begin
+            close_run(pc);
+            run_group[pc]  = group;
+            run_length[pc] = 1;
+            round_order[pc] = {round_order[pc], (group == 0) ? "W" : ((group == 1) ? "R" : "B")};
+          end
+          run_last[pc] = cycle;
         end
       end
     end
@@ -781,6 +852,37 @@ module tb_maint;
     if (client_bursts == 0) fail("no client traffic");
   endtask
 
+  // Every request granted when shown: each group of a round is granted in
+  // consecutive cycles, probe writes included
+  task automatic test_drift_group();
+    longint took;
+    randomize_eyes();
+    load_pct = 30;
+    start_training();
+    wait_training(took);
+    if (!init_done) fail("training failed");
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      run_group[pc]   = -1;
+      run_length[pc]  = 0;
+      run_last[pc]    = cycle;
+      round_first[pc] = cycle;
+      round_grants[pc] = 0;
+      round_order[pc] = "";
+    end
+    grant_all    = 1;
+    check_groups = 1;
+    repeat (12 * 2800) @(posedge clk);
+    check_groups = 0;
+    // A round cut off by the end of the check is left out
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      close_run(pc);
+      if (round_grants[pc] == 3 * SETS) close_round(pc);
+    end
+    $display("drift_group: %0d groups, %0d split, %0d rounds, %0d not in a group order of the specification",
+             group_runs, group_splits, rounds_seen, round_faults);
+    if (group_runs < 6 * 2 * 3) fail("too few drift groups");
+  endtask
+
   // DRIFT_PERIOD written from 0 after training: PC0 is due in the first
   // enabled cycle and PC1 half a period later, then each a period apart
   task automatic test_drift_start();
@@ -929,6 +1031,7 @@ module tb_maint;
         test_drift(30);
       end
       "drift_start": test_drift_start();
+      "drift_group": test_drift_group();
       "reset":      test_reset();
       "phyctl":     test_phyctl();
       "budget":     test_budget();
