@@ -427,8 +427,8 @@ the scheduler offered them.
 
 Note that the reserved column-queue entries limit one port to 64 minus the
 other requesters' unused reservations on one pseudo-channel, or to its own
-reservation and at least one entry where that is more (38 entries at the
-reset reservations), so a port whose
+reservation and at least one entry where that is more (36 read entries and 16 write
+entries at the reset reservations), so a port whose
 requests all fall on one pseudo-channel for a while cannot take more than
 that share of it.
 

@@ -1612,8 +1612,11 @@ A round runs in four steps.
    them, so a group of writes is requested in consecutive cycles like a
    group of reads. A group is admitted within the maintenance requester's
    reservation of each column queue (QOS_RESERVE[4], four reads and four
-   writes at reset), so its four accesses do not wait for client entries
-   to retire when client requests fill the rest of the queue.
+   writes at reset), so the four accesses of the first group of a queue do
+   not wait for client entries to retire when client requests fill the rest
+   of that queue. In the order after a write, the read-backs take the four
+   reserved read entries until their probe writes issue, so the probe reads
+   that follow can wait for client entries to retire.
 
    * After a write: the probe writes, the read-backs, the probe reads.
    * After a read or none: the probe writes, the probe reads, the
