@@ -43,7 +43,7 @@ endclass
 task automatic test_train_short_of_entries(cou_env env);
   localparam bit [31:0] PORT_RESERVE[4] = '{32'h0410, 32'h0410, 32'h0410, 32'h040F};
   localparam bit [31:0] RESET_PORT      = 32'h0408;
-  localparam bit [31:0] RESET_MAINT     = 32'h0202;
+  localparam bit [31:0] RESET_MAINT     = 32'h0404;
   train_space_watch watch = new();
   bit               ok;
   longint           cycles;

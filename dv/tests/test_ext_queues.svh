@@ -94,13 +94,13 @@ task automatic ext_fill_queues(cou_env env, ext_queue_peak q, int row_base, int 
   q.record = 0;
 endtask
 
-// The reservations of the maintenance requester (QOS_RESERVE4, 2 read and 2
+// The reservations of the maintenance requester (QOS_RESERVE4, 4 read and 4
 // write entries at reset) are free entries that no client may take, so with
-// maintenance idle the column queues stop 2 short of full. The fill is run
+// maintenance idle the column queues stop 4 short of full. The fill is run
 // at the reset reservations, where that limit is checked, and then with
 // QOS_RESERVE4 at 0, where every queue of both pseudo-channels must be full.
 task automatic ext_full_queues_fill(cou_env env);
-  localparam int MAINT_RESERVE = 32'h0202;
+  localparam int MAINT_RESERVE = 32'h0404;
   ext_queue_peak q = new();
   bit            ok;
   fork
@@ -108,15 +108,15 @@ task automatic ext_full_queues_fill(cou_env env);
   join_none
 
   ext_fill_queues(env, q, 4000, 24, 12, ok);
-  $display("FULL_QUEUES fill at the reset reservations (maintenance 2 read and 2 write entries): %s",
+  $display("FULL_QUEUES fill at the reset reservations (maintenance 4 read and 4 write entries): %s",
            q.text());
   for (int pc = 0; pc < 2; pc++) begin
-    if (q.peak_rd[pc] > 62 || q.peak_wr[pc] > 30) begin
-      env.error($sformatf("PC%0d column queues with QOS_RESERVE4 at reset and maintenance idle: expected at most 62 reads and 30 writes, seen %0d and %0d",
+    if (q.peak_rd[pc] > 60 || q.peak_wr[pc] > 28) begin
+      env.error($sformatf("PC%0d column queues with QOS_RESERVE4 at reset and maintenance idle: expected at most 60 reads and 28 writes, seen %0d and %0d",
                           pc, q.peak_rd[pc], q.peak_wr[pc]));
     end
-    expect_at_least(env, $sformatf("PC%0d read queue peak at the reset reservations", pc), 62, q.peak_rd[pc]);
-    expect_at_least(env, $sformatf("PC%0d write queue peak at the reset reservations", pc), 30, q.peak_wr[pc]);
+    expect_at_least(env, $sformatf("PC%0d read queue peak at the reset reservations", pc), 60, q.peak_rd[pc]);
+    expect_at_least(env, $sformatf("PC%0d write queue peak at the reset reservations", pc), 28, q.peak_wr[pc]);
   end
 
   reg_write(env, cou_ref_model::REG_QOS_RESERVE + 12'(4 * MAINT_REQ), 32'h0);
