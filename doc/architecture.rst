@@ -178,6 +178,16 @@ Retire reports and the QoS configuration are registered at its inputs, so an
 entry returns its credit a cycle after the report and a configuration write
 applies a cycle later.
 
+A client row read head is held in the class Row entry kept while the free
+row read entries are no more than the ports ranking ahead of it in the row
+round that have a row read head but no row waiting in the queue. The row
+command generator reports its round credits and a registered flag per port
+for a row read admitted and not chosen. The arbiter registers the rank of
+every pair of ports and the ports that need an entry, masks the latter with
+its own row read admissions that the queue does not show yet, and compares
+the count with the free entries of its row count, so the class is decided
+from flops alone and stays off the grant path.
+
 Each column queue's credits are kept by cou_qos_credit, which applies the
 reservation rule of the interface specification (section Quality of
 service). It counts the entries of each requester and in total, and flags a

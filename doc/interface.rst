@@ -348,21 +348,22 @@ can start follows one total order, and the first request in it is taken:
 #. a row read promoted by a 64-byte read of its port (section
    `Outstanding bursts and flow control`_), or a row that a promoted row
    read must follow in block order, the older first,
-#. the requester's place in the weighted round below,
+#. a requester with round credit left before one without (below),
+#. the larger weight (QOS_WEIGHT) first,
 #. age, the older first.
 
-The weighted round has a turn over the requesters 0 to 4, like the
-arbiter's in section `Quality of service`_. Requesters rank from the turn
-holder onwards in index order, and requesters of weight 0 rank after every
-weighted requester. The turn holder keeps the turn for as many chosen
-sequences as its weight (QOS_WEIGHT), counting every sequence of its own
-that is chosen while it holds the turn, and then the turn passes to the
-next requester in index order. When the chosen sequence belongs to another
-requester because the turn holder had no row request that could start, the
-turn passes to that requester. Rows of one VBA are therefore chosen by
-weight like rows of different VBAs, so a heavy port's rows never queue
-behind a lighter port's rows on a shared VBA, and there is no limit on the
-number of row requests queued for one VBA.
+The weighted round gives every requester a round credit of as many
+sequences as its weight on the pseudo-channel. Each chosen sequence takes
+one from its requester's credit while any is left, and a requester without
+credit is chosen all the same when no row that can start has credit. A
+round ends with a choice made while no row request that can start has
+credit left, and every requester then gains its weight again, keeping at
+most one round unused (a credit of twice the weight). A lowered weight
+clamps the credit at once, and a requester of weight 0 never has credit.
+Rows of one VBA are therefore chosen by weight like rows of different VBAs,
+so a heavy port's rows never queue behind a lighter port's rows on a shared
+VBA, and there is no limit on the number of row requests queued for one
+VBA.
 
 The data read or written and the responses are the same as for 64 column
 requests to the blocks of the row request.
@@ -701,12 +702,42 @@ class is eligible.
                             pseudo-channel hold parked row reads (section
                             `Outstanding bursts and flow control`_)
    9     Waiting for space  Lacks a queue entry. Keeps the turn
-   10    Eligible           None of the above
+   10    Row entry kept     Row read of a client port while at least one
+                            row read entry of the pseudo-channel is free
+                            and the free entries are no more than the
+                            ports ahead of it that need one (below). Does
+                            not keep the turn
+   11    Eligible           None of the above
    ===== ================== ===================================================
 
 A queued row request that has not started holds no bank and holds no
 request at admission except by classes 4 and 5. The maintenance requester
 follows the same rules, and its reads need no return space.
+
+Class 10 keeps the row read entries of a pseudo-channel for the ports that
+rank ahead in the row round (section `Row requests`_), because the waiting
+rows of lighter ports would otherwise take the entries that the next choices
+of the round need. Another client port q needs an entry ahead of port r when
+all of the following hold:
+
+* q ranks ahead of r, that is q has the larger round credit on the
+  pseudo-channel,
+* q has no row read in the row queue of the pseudo-channel that has not been
+  chosen,
+* the head of q on the pseudo-channel is a row read in class 9, 10 or 11.
+
+A head is never held by class 10 while an entry is free and no port ahead
+of it needs one, so the port that ranks first among those with such a head
+is never held, and every row read is admitted once the ports ahead of it
+have rows waiting or drop out of the round. A head in classes 1 to 8 never counts as needing an
+entry, because a head that waits for the other pseudo-channel could then
+hold heads of this one that its own wait depends on.
+
+The class is decided from the state of the previous cycle: the round
+credits, the weights, the classes of the heads, and the row reads that the
+row command generator reported as waiting, which it takes from its queue one
+cycle earlier still. A row read admitted to q in the last three cycles
+counts as waiting. The free entries are those of the current cycle.
 
 Each pseudo-channel has one aged-row token. The age of a row request counts
 the cycles since its admission in which its port can reserve return space
