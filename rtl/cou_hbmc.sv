@@ -201,6 +201,11 @@ module cou_hbmc
   // Queued rows per pseudo-channel, for the block order at admission
   row_entry_t  [        NUM_PC-1:0][ROW_QUEUE_N-1:0] row_entry;
 
+  // Round credits and waiting row reads per pseudo-channel, for the row
+  // entries kept at admission
+  row_credit_t [        NUM_PC-1:0][   NUM_REQS-1:0] row_credit;
+  logic        [        NUM_PC-1:0][  NUM_PORTS-1:0] row_rd_wait;
+
   // Row reads between the ports and the row generators
   logic        [        NUM_PC-1:0][  NUM_PORTS-1:0] rsv_ok;
   logic        [        NUM_PC-1:0][  NUM_PORTS-1:0] promote;
@@ -434,6 +439,8 @@ module cou_hbmc
       .i_token_valid     (token_valid),
       .i_token_vba       (token_vba),
       .i_entry           (row_entry),
+      .i_row_credit      (row_credit),
+      .i_row_rd_wait     (row_rd_wait),
       .i_vba_block       (vba_block),
       .o_col_held        (col_held)
   );
@@ -580,6 +587,8 @@ module cou_hbmc
         .o_token_valid     (token_valid[pc]),
         .o_token_vba       (token_vba[pc]),
         .o_entry           (row_entry[pc]),
+        .o_row_credit      (row_credit[pc]),
+        .o_row_rd_wait     (row_rd_wait[pc]),
         .i_rsv_ok          (rsv_ok[pc]),
         .i_promote         (promote[pc]),
         .o_rd_start_valid  (rd_start_valid[pc]),

@@ -347,6 +347,11 @@ package cou_pkg;
     logic [AGE_W-1:0]                   row_age;
   } qos_cfg_t;
 
+  // Round credit of the row choice, up to two rounds of a weight
+  localparam int ROW_CREDIT_W = WEIGHT_W + 1;
+
+  typedef logic [ROW_CREDIT_W-1:0] row_credit_t;
+
   // Class of a head request at admission, in the order in which the classes
   // are checked. ID order, return order and return space are decided in the
   // ports, which do not offer such a head.
@@ -360,7 +365,8 @@ package cou_pkg;
     HEAD_RETURN   = 4'd7,
     HEAD_RSV      = 4'd8,
     HEAD_SPACE    = 4'd9,
-    HEAD_ELIGIBLE = 4'd10
+    HEAD_KEEP     = 4'd10,
+    HEAD_ELIGIBLE = 4'd11
   } head_class_e;
 
   typedef struct packed {

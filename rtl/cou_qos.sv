@@ -31,11 +31,13 @@ module cou_qos
     input logic    [NUM_PC-1:0] i_row_retire_write,
 
     // Row path per pseudo-channel, and VBAs closed by refresh
-    input vba_state_e [NUM_PC-1:0][   NUM_VBAS-1:0] i_vba_state,
-    input logic       [NUM_PC-1:0]                  i_token_valid,
-    input vba_t       [NUM_PC-1:0]                  i_token_vba,
-    input row_entry_t [NUM_PC-1:0][ROW_QUEUE_N-1:0] i_entry,
-    input logic       [NUM_PC-1:0][   NUM_VBAS-1:0] i_vba_block,
+    input vba_state_e  [NUM_PC-1:0][   NUM_VBAS-1:0] i_vba_state,
+    input logic        [NUM_PC-1:0]                  i_token_valid,
+    input vba_t        [NUM_PC-1:0]                  i_token_vba,
+    input row_entry_t  [NUM_PC-1:0][ROW_QUEUE_N-1:0] i_entry,
+    input row_credit_t [NUM_PC-1:0][   NUM_REQS-1:0] i_row_credit,
+    input logic        [NUM_PC-1:0][  NUM_PORTS-1:0] i_row_rd_wait,
+    input logic        [NUM_PC-1:0][   NUM_VBAS-1:0] i_vba_block,
 
     // VBAs with a column head held only by row ownership, per pseudo-channel
     output logic [NUM_PC-1:0][NUM_VBAS-1:0] o_col_held
@@ -89,6 +91,8 @@ module cou_qos
         .i_token_valid     (i_token_valid[pc]),
         .i_token_vba       (i_token_vba[pc]),
         .i_entry           (i_entry[pc]),
+        .i_row_credit      (i_row_credit[pc]),
+        .i_row_rd_wait     (i_row_rd_wait[pc]),
         .i_vba_block       (i_vba_block[pc]),
         .i_cover_col       (cover_col),
         .i_cover_row       (cover_row),

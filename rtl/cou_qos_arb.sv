@@ -38,6 +38,11 @@ module cou_qos_arb
     input row_entry_t [ROW_QUEUE_N-1:0] i_entry,
     input logic       [   NUM_VBAS-1:0] i_vba_block,
 
+    // Row round: credit of each requester, and the ports with a row read
+    // waiting to be chosen
+    input row_credit_t [ NUM_REQS-1:0] i_row_credit,
+    input logic        [NUM_PORTS-1:0] i_row_rd_wait,
+
     // Channel-wide deficit: cover of each requester's head, and this
     // arbiter's weighted heads that are eligible and covered
     input  logic [NUM_REQS-1:0] i_cover_col,
@@ -62,6 +67,12 @@ module cou_qos_arb
   // their own reserved entries. A head held by the row path, block order or
   // the aged-row token does not keep the turn. When the holder is not ready,
   // the next ready requester in index order is admitted and takes the turn.
+  //
+  // A client row read is held, without keeping the turn, while the free row
+  // read entries are no more than the other ports that rank ahead of it in
+  // the row round, have no row read waiting to be chosen and have a row
+  // read head. The lighter ports' rows wait longest for their turn in the
+  // round, so otherwise they fill the entries that the next choices need.
   //
   // Short visits interleave the ports in proportion to their weights, so the
   // column queue holds work of every port and a heavy port receives a steady
@@ -206,6 +217,22 @@ module cou_qos_arb
   logic                                       row_wr_in_use_r;
   logic                                       row_wr_in_use_nxt;
 
+  // Row read entries kept for ports ahead in the row round
+  logic        [ NUM_REQS-1:0]                row_rd_head;
+  logic        [ NUM_REQS-1:0]                row_want;
+  logic        [ NUM_REQS-1:0]                row_waiting;
+  logic        [ NUM_REQS-1:0]                row_read_adm;
+  logic        [ NUM_REQS-1:0]                row_read_adm_r;
+  logic        [ NUM_REQS-1:0]                row_need;
+  logic        [ NUM_REQS-1:0]                row_need_r;
+  logic        [ NUM_REQS-1:0]                row_need_nxt;
+  logic        [ NUM_REQS-1:0][ NUM_REQS-1:0] row_ahead_r;
+  logic        [ NUM_REQS-1:0][ NUM_REQS-1:0] row_ahead_nxt;
+  logic        [ROW_CNT_W-1:0]                row_rd_free_r;
+  logic        [ROW_CNT_W-1:0]                row_rd_free_nxt;
+  logic        [ NUM_REQS-1:0][ROW_CNT_W-1:0] row_need_ahead;
+  logic        [ NUM_REQS-1:0]                keep;
+
   // ===========================================================================
   // Helpers
   // ===========================================================================
@@ -227,6 +254,14 @@ module cou_qos_arb
       mask[r] = mask[r-1] | onehot[r];
     end
     return mask;
+  endfunction
+
+  // Requester q ranks ahead of r in the row round
+  function automatic logic row_rank_ahead(row_credit_t credit_q, logic [WEIGHT_W-1:0] weight_q,
+                                          row_credit_t credit_r, logic [WEIGHT_W-1:0] weight_r);
+    logic unused_weight;
+    unused_weight = ^{weight_q, weight_r};
+    return credit_q > credit_r;
   endfunction
 
   // Next requester in index order after a one-hot position
@@ -301,6 +336,43 @@ module cou_qos_arb
                       || (!adm_row_wr && (row_wr_base < ROW_CNT_W'(ROW_ENTRIES)));
   assign row_rd_in_use_nxt = adm_row_rd || (row_rd_base != '0);
   assign row_wr_in_use_nxt = adm_row_wr || (row_wr_base != '0);
+  assign row_rd_free_nxt = ROW_CNT_W'(ROW_ENTRIES) - row_rd_base - ROW_CNT_W'(adm_row_rd);
+
+  // ===========================================================================
+  // Row read entries kept
+  // ===========================================================================
+  // The ranks and the ports that need an entry are registered from this
+  // cycle's heads and the row generator's flags, so the class reads only
+  // flops. The generator's flags lag its queue by one cycle and the queue
+  // lags the grant by two, so the row reads admitted in the last three
+  // cycles count as waiting.
+  assign row_waiting = NUM_REQS'(i_row_rd_wait);
+
+  always_comb begin
+    for (int r = 0; r < NUM_REQS; r++) begin
+      row_rd_head[r] = client[r] && head_row[r] && !head_write[r];
+      row_want[r] = i_req_valid[r] && row_rd_head[r]
+                 && (head_class[r] inside {HEAD_SPACE, HEAD_KEEP, HEAD_ELIGIBLE});
+      row_read_adm[r] = adm_grant_r[r] && adm_head_r[r].row && !adm_head_r[r].write;
+      for (int q = 0; q < NUM_REQS; q++) begin
+        row_ahead_nxt[r][q] = client[r] && client[q] && (q != r) &&
+            row_rank_ahead(i_row_credit[q], cfg_r.weight[q], i_row_credit[r], cfg_r.weight[r]);
+      end
+    end
+  end
+
+  assign row_need_nxt = row_want & ~row_waiting & ~row_read_adm & ~row_read_adm_r;
+  assign row_need     = row_need_r & ~row_read_adm;
+
+  always_comb begin
+    for (int r = 0; r < NUM_REQS; r++) begin
+      row_need_ahead[r] = '0;
+      for (int q = 0; q < NUM_REQS; q++) begin
+        row_need_ahead[r] = row_need_ahead[r] + ROW_CNT_W'(row_ahead_r[r][q] && row_need[q]);
+      end
+      keep[r] = row_rd_head[r] && (row_need_ahead[r] >= row_rd_free_r);
+    end
+  end
 
   // ===========================================================================
   // Holds by the row path
@@ -367,6 +439,8 @@ module cou_qos_arb
         head_class[r] = HEAD_TOKEN;
       end else if (!space_ok[r]) begin
         head_class[r] = HEAD_SPACE;
+      end else if (keep[r]) begin
+        head_class[r] = HEAD_KEEP;
       end else begin
         head_class[r] = HEAD_ELIGIBLE;
       end
@@ -558,6 +632,10 @@ module cou_qos_arb
       vba_wait_r      <= '0;
       age_r           <= '0;
       aged_r          <= '0;
+      row_read_adm_r  <= '0;
+      row_need_r      <= '0;
+      row_ahead_r     <= '0;
+      row_rd_free_r   <= ROW_CNT_W'(ROW_ENTRIES);
     end else begin
       turn_oh_r       <= turn_oh_nxt;
       run_r           <= run_nxt;
@@ -574,6 +652,10 @@ module cou_qos_arb
       vba_wait_r      <= vba_wait & ~grant;
       age_r           <= age_nxt;
       aged_r          <= aged_nxt;
+      row_read_adm_r  <= row_read_adm;
+      row_need_r      <= row_need_nxt;
+      row_ahead_r     <= row_ahead_nxt;
+      row_rd_free_r   <= row_rd_free_nxt;
     end
   end
 
@@ -720,6 +802,39 @@ module cou_qos_arb
     @(posedge i_clk) disable iff (!i_rst_n)
     !weight_moved_r && (cfg_r.weight == weight_last_r)
     |-> ((run_r == '0) || (run_r < turn_weight)));
+
+  // A kept head is a client row read with an entry free, and at least as
+  // many ports ahead of it need an entry as are free. No requester ranks
+  // ahead of itself or of one that ranks ahead of it, so the first of the
+  // ports that need an entry is never kept.
+  for (genvar r = 0; r < NUM_REQS; r++) begin : g_keep
+    a_keep_rule :
+    assert property (
+      @(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid[r] && (head_class[r] == HEAD_KEEP)
+      |-> row_rd_head[r] && (row_rd_free_r != '0)
+          && ($countones(
+        row_ahead_r[r] & row_need
+    ) >= int'(row_rd_free_r)));
+
+    a_keep_only :
+    assert property (
+      @(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid[r] && (head_class[r] == HEAD_ELIGIBLE) && row_rd_head[r]
+      |-> ($countones(
+        row_ahead_r[r] & row_need
+    ) < int'(row_rd_free_r)));
+
+    for (genvar q = 0; q < NUM_REQS; q++) begin : g_pair
+      a_keep_rank_order :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(row_ahead_r[r][q] && row_ahead_r[q][r]));
+    end
+  end
+
+  a_keep_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(row_rd_free_r) == ROW_ENTRIES - 32'(row_rd_now));
 
   // Admission output one cycle after its grant
   a_adm_output :

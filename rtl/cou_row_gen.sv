@@ -32,15 +32,17 @@ module cou_row_gen
     input logic [ NUM_VBAS-1:0] i_col_held,
 
     // Entry release and row-path state
-    output logic                         o_row_retire_valid,
-    output logic                         o_row_retire_write,
-    output logic       [   NUM_VBAS-1:0] o_row_pending,
-    output logic                         o_row_work,
-    output vba_state_e [   NUM_VBAS-1:0] o_vba_state,
-    output logic       [  NUM_BANKS-1:0] o_bank_need,
-    output logic                         o_token_valid,
-    output vba_t                         o_token_vba,
-    output row_entry_t [ROW_QUEUE_N-1:0] o_entry,
+    output logic                          o_row_retire_valid,
+    output logic                          o_row_retire_write,
+    output logic        [   NUM_VBAS-1:0] o_row_pending,
+    output logic                          o_row_work,
+    output vba_state_e  [   NUM_VBAS-1:0] o_vba_state,
+    output logic        [  NUM_BANKS-1:0] o_bank_need,
+    output logic                          o_token_valid,
+    output vba_t                          o_token_vba,
+    output row_entry_t  [ROW_QUEUE_N-1:0] o_entry,
+    output row_credit_t [   NUM_REQS-1:0] o_row_credit,
+    output logic        [  NUM_PORTS-1:0] o_row_rd_wait,
 
     // Bank state and readiness from the tracker
     input logic        [ NUM_BANKS-1:0]                i_bank_open,
@@ -365,7 +367,9 @@ module cou_row_gen
       .o_probe       (q_probe),
       .o_pending     (q_pending),
       .o_token_valid (o_token_valid),
-      .o_token_vba   (o_token_vba)
+      .o_token_vba   (o_token_vba),
+      .o_credit      (o_row_credit),
+      .o_rd_wait     (o_row_rd_wait)
   );
 
   always_comb begin

@@ -60,16 +60,18 @@ module cou_row_gen_queue
 
     // Aged-row token
     output logic o_token_valid,
-    output vba_t o_token_vba
+    output vba_t o_token_vba,
+
+    // Round credits, and the ports with a row read waiting to be chosen
+    output row_credit_t [ NUM_REQS-1:0] o_credit,
+    output logic        [NUM_PORTS-1:0] o_rd_wait
 );
 
   // ===========================================================================
   // Widths
   // ===========================================================================
   // Entries 0 to ROW_ENTRIES-1 hold reads and the rest hold writes.
-  localparam int CREDIT_W = WEIGHT_W + 1;
-
-  typedef logic [CREDIT_W-1:0] credit_t;
+  typedef row_credit_t credit_t;
   typedef logic [AGE_W-1:0] wait_t;
 
   // Rank key, compared as one number: promoted, round credit, weight
@@ -139,6 +141,10 @@ module cou_row_gen_queue
   logic     [NUM_ENTRIES-1:0]                  free_rd;
   logic     [NUM_ENTRIES-1:0]                  free_wr;
   logic     [NUM_ENTRIES-1:0]                  alloc;
+
+  // Ports with an unchosen row read
+  logic     [  NUM_PORTS-1:0]                  rd_wait_r;
+  logic     [  NUM_PORTS-1:0]                  rd_wait_nxt;
 
   // ===========================================================================
   // Allocation
@@ -342,10 +348,23 @@ module cou_row_gen_queue
   end
 
   // ===========================================================================
+  // Waiting row reads
+  // ===========================================================================
+  always_comb begin
+    rd_wait_nxt = '0;
+    for (int e = 0; e < ROW_ENTRIES; e++) begin
+      if (valid_r[e] && !chosen_r[e] && client_rd[e]) begin
+        rd_wait_nxt[src_r[e][REQ_W-2:0]] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // State
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      rd_wait_r <= '0;
       valid_r   <= '0;
       fresh_r   <= '0;
       chosen_r  <= '0;
@@ -358,6 +377,7 @@ module cou_row_gen_queue
       row_age_r <= '0;
       credit_r  <= '0;
     end else begin
+      rd_wait_r <= rd_wait_nxt;
       weight_r  <= i_weight;
       row_age_r <= i_row_age;
       rank_r    <= rank_nxt;
@@ -426,6 +446,8 @@ module cou_row_gen_queue
   end
 
   assign o_token_valid = |token_r;
+  assign o_credit      = credit_r;
+  assign o_rd_wait     = rd_wait_r;
   assign o_valid       = valid_r;
   assign o_vba         = vba_r;
   assign o_row         = row_r;

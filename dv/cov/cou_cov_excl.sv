@@ -21,6 +21,7 @@ module cou_cov_excl
   logic [NUM_REQS-1:0] block;
   logic [NUM_REQS-1:0] token;
   logic [NUM_REQS-1:0] space;
+  logic [NUM_REQS-1:0] keep;
 
   always_comb begin
     for (int r = 0; r < NUM_REQS; r++) begin
@@ -28,6 +29,7 @@ module cou_cov_excl
       block[r] = i_req_valid[r] && (i_class[r] == HEAD_BLOCK);
       token[r] = i_req_valid[r] && (i_class[r] == HEAD_TOKEN);
       space[r] = i_req_valid[r] && (i_class[r] == HEAD_SPACE);
+      keep[r]  = i_req_valid[r] && (i_class[r] == HEAD_KEEP);
     end
   end
 
@@ -63,5 +65,9 @@ module cou_cov_excl
   cover property (@(posedge i_clk) disable iff (!i_rst_n) |(space & i_head_row));
   c_space_during_training :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_train_active && space[MAINT_REQ]);
+  c_keep_row_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |keep);
+  c_keep_two_heads :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $countones(keep) >= 2);
 
 endmodule

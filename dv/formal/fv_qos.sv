@@ -29,10 +29,12 @@ module fv_qos
     input req_id_t [NUM_PC-1:0]                i_wr_retire_src,
     input logic    [NUM_PC-1:0]                i_row_retire_valid,
     input logic    [NUM_PC-1:0]                i_row_retire_write,
-    input vba_state_e [NUM_PC-1:0][   NUM_VBAS-1:0] i_vba_state,
-    input logic       [NUM_PC-1:0]                  i_token_valid,
-    input vba_t       [NUM_PC-1:0]                  i_token_vba,
-    input row_entry_t [NUM_PC-1:0][ROW_QUEUE_N-1:0] i_entry,
+    input vba_state_e  [NUM_PC-1:0][   NUM_VBAS-1:0] i_vba_state,
+    input logic        [NUM_PC-1:0]                  i_token_valid,
+    input vba_t        [NUM_PC-1:0]                  i_token_vba,
+    input row_entry_t  [NUM_PC-1:0][ROW_QUEUE_N-1:0] i_entry,
+    input row_credit_t [NUM_PC-1:0][   NUM_REQS-1:0] i_row_credit,
+    input logic        [NUM_PC-1:0][  NUM_PORTS-1:0] i_row_rd_wait,
     input logic    [NUM_PC-1:0][ NUM_VBAS-1:0] i_vba_block
 );
 
@@ -108,6 +110,8 @@ module fv_qos
       .i_token_valid     (i_token_valid),
       .i_token_vba       (i_token_vba),
       .i_entry           (i_entry),
+      .i_row_credit      (i_row_credit),
+      .i_row_rd_wait     (i_row_rd_wait),
       .i_vba_block       (i_vba_block),
       .o_col_held        ()
   );

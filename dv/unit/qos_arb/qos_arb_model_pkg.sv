@@ -32,6 +32,11 @@ package qos_arb_model_pkg;
     bit                 row_retire_write;
     bit [NUM_VBAS-1:0]  vba_block;
 
+    // Row round of the row command generator: credit of each requester, and
+    // the ports it reports with a row read waiting to be chosen
+    int                 row_credit[NUM_REQS];
+    bit                 row_rd_wait[NUM_PORTS];
+
     // The other pseudo-channel's arbiter, which shares the deficits: its
     // eligible and covered weighted heads, its grant and the kind of its
     // granted head
@@ -92,6 +97,16 @@ package qos_arb_model_pkg;
     int       prev_resv_wr       [NUM_REQS];
     int       prev_age_cap;
 
+    // Row entries kept: the row read heads that stood for an entry, the
+    // round credits and weights and the waiting rows as they were in the
+    // previous cycle, and the row read admissions of the last three cycles
+    bit       last_row_want      [NUM_REQS];
+    int       last_row_credit    [NUM_REQS];
+    int       last_row_weight    [NUM_REQS];
+    bit       last_row_rd_wait   [NUM_REQS];
+    bit       row_rd_recent      [3][NUM_REQS];
+    int       keep_ahead         [NUM_REQS];
+
     // Per-cycle decisions, kept for the testbench checks
     bit       refill;
     bit       round_pick;
@@ -141,6 +156,43 @@ package qos_arb_model_pkg;
       last_adm           = 0;
       held_vba           = '0;
       foreach (vba_wait[r]) vba_wait[r] = 0;
+      for (int r = 0; r < NUM_REQS; r++) begin
+        last_row_want[r]    = 0;
+        last_row_credit[r]  = 0;
+        last_row_weight[r]  = 0;
+        last_row_rd_wait[r] = 0;
+        keep_ahead[r]       = 0;
+        foreach (row_rd_recent[k]) row_rd_recent[k][r] = 0;
+      end
+    endfunction
+
+    // Requester q ranks ahead of r in the row round
+    static function bit row_rank_ahead(int credit_q, int weight_q, int credit_r, int weight_r);
+      return credit_q > credit_r;
+    endfunction
+
+    static function bit client_row_read(int r, req_t q);
+      return (r != MAINT_REQ) && q.row && !q.write;
+    endfunction
+
+    // Ports that need a row read entry ahead of client port r, from the
+    // previous cycle: they rank ahead of r, stood with a row read head, were
+    // not reported with a waiting row read and were not admitted one in the
+    // last three cycles
+    function int need_ahead(int r);
+      int count;
+      count = 0;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        bit recent;
+        recent = row_rd_recent[0][q] || row_rd_recent[1][q] || row_rd_recent[2][q];
+        if (q != r && r != MAINT_REQ
+            && row_rank_ahead(last_row_credit[q], last_row_weight[q], last_row_credit[r],
+                              last_row_weight[r])
+            && last_row_want[q] && !last_row_rd_wait[q] && !recent) begin
+          count++;
+        end
+      end
+      return count;
     endfunction
 
     static function int vba_of(int bank);
@@ -281,7 +333,10 @@ package qos_arb_model_pkg;
         else if (block_hold[r]) head_class[r] = HEAD_BLOCK;
         else if (!q.row && in.token_valid && in.token_vba == vba && !in.train) head_class[r] = HEAD_TOKEN;
         else if (!space_ok[r]) head_class[r] = HEAD_SPACE;
-        else head_class[r] = HEAD_ELIGIBLE;
+        else if (client_row_read(r, q) && need_ahead(r) >= ROW_QUEUE - row_rd_used) begin
+          head_class[r] = HEAD_KEEP;
+        end else head_class[r] = HEAD_ELIGIBLE;
+        keep_ahead[r] = need_ahead(r);
 
         eligible[r] = in.valid[r] && head_class[r] == HEAD_ELIGIBLE;
         standing[r] = in.valid[r] && head_class[r] inside {HEAD_ELIGIBLE, HEAD_SPACE};
@@ -390,6 +445,18 @@ package qos_arb_model_pkg;
 
       in.cfg = cfg_late;
       if (grant >= 0) vba_wait[grant] = 0;
+
+      // Row entries kept: this cycle's view, used in the next
+      for (int r = 0; r < NUM_REQS; r++) begin
+        last_row_want[r] = in.valid[r] && client_row_read(r, in.req[r])
+                        && (head_class[r] inside {HEAD_SPACE, HEAD_KEEP, HEAD_ELIGIBLE});
+        last_row_credit[r] = in.row_credit[r];
+        last_row_weight[r] = int'(in.cfg.weight[r]);
+        last_row_rd_wait[r] = (r < NUM_PORTS) && in.row_rd_wait[r % NUM_PORTS];
+        row_rd_recent[2][r] = row_rd_recent[1][r];
+        row_rd_recent[1][r] = row_rd_recent[0][r];
+        row_rd_recent[0][r] = (grant == r) && client_row_read(r, in.req[r]);
+      end
 
       // Deficits, charged by both pseudo-channels
       for (int r = 0; r < NUM_REQS; r++) begin

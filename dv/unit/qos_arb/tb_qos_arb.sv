@@ -55,6 +55,8 @@ module tb_qos_arb;
   row_entry_t [ROW_QUEUE_N-1:0]           row_entry;
   logic     [ NUM_VBAS-1:0]               vba_block;
   logic     [   NUM_PC-1:0][NUM_VBAS-1:0] col_held;
+  row_credit_t [NUM_REQS-1:0]             row_credit;
+  logic     [NUM_PORTS-1:0]               row_rd_wait;
 
   // The other pseudo-channel, which shares the deficits. Its heads are
   // column reads, retired by a simple back end below.
@@ -102,6 +104,8 @@ module tb_qos_arb;
       .i_token_valid     ({1'b0, token_valid}),
       .i_token_vba       ({vba_t'(0), token_vba}),
       .i_entry           ({{ROW_QUEUE_N{row_entry_t'(0)}}, row_entry}),
+      .i_row_credit      ({{NUM_REQS{row_credit_t'(0)}}, row_credit}),
+      .i_row_rd_wait     ({NUM_PORTS'(0), row_rd_wait}),
       .i_vba_block       ({NUM_VBAS'(0), vba_block}),
       .o_col_held        (col_held)
   );
@@ -144,9 +148,18 @@ module tb_qos_arb;
   int                           block_holds;
   int                           row_block_holds;
   int                           owned_holds;
+  int                           keep_holds;
   int                           col_hold_min;
   int                           col_hold_max;
   int                           retire_pct;
+
+  // Row round of the stand-in, which the test may fix instead, rows held
+  // back from starting, and a queued row read of one port to drop
+  int                           round_credit          [NUM_REQS];
+  bit                           credit_fixed;
+  int                           fixed_credit          [NUM_REQS];
+  bit                           rows_hold;
+  int                           drop_src;
 
   // Other pseudo-channel: heads, admitted reads and the inputs of the next
   // cycle. Its admissions count toward the shares when other_count is set.
@@ -308,11 +321,31 @@ module tb_qos_arb;
     return 0;
   endfunction
 
+  function automatic int row_key(int i);
+    int src;
+    src = row_list[i].src;
+    return ((round_credit[src] != 0) ? 256 : 0) + int'(cur_in.cfg.weight[src]);
+  endfunction
+
   function automatic void row_step(int n, ref arb_in_t nxt);
     int run;
     int pick;
+    bit cand_credit;
     run = -1;
     foreach (row_list[i]) if (row_list[i].start >= 0) run = i;
+    if (drop_src >= 0 && run < 0) begin
+      foreach (row_list[i]) begin
+        if (row_list[i].src == drop_src && !row_list[i].write && row_list[i].start < 0) begin
+          nxt.row_retire       = 1;
+          nxt.row_retire_write = 0;
+          if (token_idx == i) token_idx = -1;
+          else if (token_idx > i) token_idx--;
+          row_list.delete(i);
+          break;
+        end
+      end
+      drop_src = -1;
+    end
     if (run >= 0 && row_list[run].ready <= n) begin
       nxt.row_retire       = 1;
       nxt.row_retire_write = row_list[run].write;
@@ -330,8 +363,9 @@ module tb_qos_arb;
       end
       if (oldest >= 0 && !col_held[0][vba_of(row_list[oldest].bank)]) token_idx = oldest;
     end
-    if (run < 0) begin
-      pick = -1;
+    pick        = -1;
+    cand_credit = 0;
+    if (run < 0 && !rows_hold) begin
       foreach (row_list[i]) begin
         int  vba;
         bit  cand;
@@ -340,13 +374,33 @@ module tb_qos_arb;
             && !row_bound(i) && !block_next[vba]
             && (!col_held[0][vba] || token_idx == i)
             && !(train_next && row_list[i].src != MAINT_REQ);
-        if (cand && (pick < 0 || token_idx == i)) pick = i;
+        if (cand && round_credit[row_list[i].src] != 0) cand_credit = 1;
+        if (cand && (pick < 0 || token_idx == i
+                     || (token_idx != pick && row_key(i) > row_key(pick)))) begin
+          pick = i;
+        end
       end
       if (pick >= 0) begin
         row_list[pick].start = n;
         row_list[pick].ready = n + row_len;
         if (n - row_list[pick].admit > row_start_max) row_start_max = n - row_list[pick].admit;
         if (token_idx == pick) token_idx = -1;
+      end
+    end
+
+    // Round credit as the row generator keeps it
+    for (int r = 0; r < NUM_REQS; r++) begin
+      int weight;
+      weight = int'(cur_in.cfg.weight[r]);
+      if (pick >= 0 && !cand_credit) round_credit[r] += weight;
+      if (round_credit[r] > 2 * weight) round_credit[r] = 2 * weight;
+      if (pick >= 0 && row_list[pick].src == r && round_credit[r] != 0) round_credit[r]--;
+      nxt.row_credit[r] = credit_fixed ? fixed_credit[r] : round_credit[r];
+    end
+    foreach (nxt.row_rd_wait[p]) nxt.row_rd_wait[p] = 0;
+    foreach (row_list[i]) begin
+      if (row_list[i].src < NUM_PORTS && !row_list[i].write && row_list[i].start < 0) begin
+        nxt.row_rd_wait[row_list[i].src] = 1;
       end
     end
 
@@ -624,6 +678,7 @@ module tb_qos_arb;
           if (cur_in.req[r].row) row_block_holds++;
         end
         if (cur_in.valid[r] && model.head_class[r] == HEAD_OWNED) owned_holds++;
+        if (cur_in.valid[r] && model.head_class[r] == HEAD_KEEP) keep_holds++;
       end
       if (col_held[0] != held_expect) begin
         fail($sformatf("o_col_held %b, model expects %b", col_held[0], held_expect));
@@ -756,6 +811,8 @@ module tb_qos_arb;
     vba_block        <= x.vba_block;
     token_valid      <= x.token_valid;
     token_vba        <= vba_t'(x.token_vba);
+    for (int r = 0; r < NUM_REQS; r++) row_credit[r] <= row_credit_t'(x.row_credit[r]);
+    for (int p = 0; p < NUM_PORTS; p++) row_rd_wait[p] <= x.row_rd_wait[p];
     for (int v = 0; v < NUM_VBAS; v++) begin
       vba_state[v] <= x.owned[v] ? VBA_READING : VBA_IDLE;
     end
@@ -781,6 +838,9 @@ module tb_qos_arb;
   // Phase state shared by the stimulus of each test
   int phase;
   int mark;
+  int keep_mark;
+  int keep_runs;
+  int free_runs;
   int probe_count;
   int probe_wait_max;
   int probe_src;
@@ -1237,6 +1297,92 @@ module tb_qos_arb;
         end
       end
 
+      // Rows are held in the queue while lighter ports fill it. Port 1 ranks
+      // ahead of ports 2 and 3 in the row round, and once its row read head
+      // waits, the next free entry is kept for it. Once its row is queued,
+      // the next free entry goes to port 2 or 3 at once. While no port
+      // ahead has a row read head, ports 2 and 3 fill every entry.
+      "row_keep": begin
+        int queued;
+        int row_grant;
+        queued = 0;
+        foreach (row_list[i]) if (!row_list[i].write) queued++;
+        row_grant = (last_grant >= 0 && last_grant_req.row && !last_grant_req.write)
+                  ? last_grant : -1;
+        unique case (phase)
+          0: begin
+            if (queued == ROW_QUEUE && cycle > mark + 8) begin
+              if (keep_holds != keep_mark) begin
+                fail("row read held while no port ahead had a row read head");
+              end
+              push(1, 1, 0, int'($urandom_range(NUM_BANKS - 1)));
+              mark  = cycle;
+              phase = 1;
+            end
+          end
+          1: begin
+            if (cycle == mark + 6) begin
+              drop_src  = (grants[2] % 2 == 0) ? 2 : 3;
+              keep_mark = keep_holds;
+              mark      = cycle;
+              phase     = 2;
+            end
+          end
+          2: begin
+            if (row_grant >= 0) begin
+              if (row_grant != 1) begin
+                fail($sformatf("port %0d took the row entry kept for port 1", row_grant));
+              end
+              if (keep_holds == keep_mark) fail("no row read head was held for port 1");
+              keep_runs++;
+              mark  = cycle;
+              phase = 3;
+            end else if (cycle > mark + 20) begin
+              fail("no row read admitted into the freed entry");
+              keep_runs++;
+              mark  = cycle;
+              phase = 3;
+            end
+          end
+          3: begin
+            if (cycle == mark + 6) begin
+              drop_src  = (grants[2] % 2 == 0) ? 2 : 3;
+              keep_mark = keep_holds;
+              mark      = cycle;
+              phase     = 4;
+            end
+          end
+          4: begin
+            if (row_grant >= 0 || cycle > mark + 8) begin
+              if (row_grant < 0) fail("row read held although port 1 has its row queued");
+              if (keep_holds != keep_mark) fail("row read held after port 1 queued its row");
+              free_runs++;
+              for (int r = 2; r < NUM_PORTS; r++) begin
+                src_kind[r] = SRC_IDLE;
+                srcq[r].delete();
+              end
+              rows_hold = 0;
+              mark      = cycle;
+              phase     = 5;
+            end
+          end
+          default: begin
+            if (row_list.size() == 0 && cycle > mark + 10) begin
+              if (keep_runs == 40) begin
+                $display("  kept entries taken by port 1: %0d of %0d, free entries taken at once: %0d, kept head cycles %0d",
+                         keep_runs, 40, free_runs, keep_holds);
+                finish_test();
+              end
+              for (int r = 2; r < NUM_PORTS; r++) src_kind[r] = SRC_ROW_RD;
+              rows_hold = 1;
+              keep_mark = keep_holds;
+              mark      = cycle;
+              phase     = 0;
+            end
+          end
+        endcase
+      end
+
       // Everything random, checked against the model cycle by cycle
       "random": begin
         if (cycle % 1500 == 0) begin
@@ -1263,8 +1409,9 @@ module tb_qos_arb;
         end
         if (cycle % 1013 == 0) train_next = ($urandom_range(4) == 0);
         if (cycle == 150_000) begin
-          $display("  grants: %0d %0d %0d %0d %0d, aged %0d", grants[0], grants[1], grants[2],
-                   grants[3], grants[4], aged_grants);
+          $display("  grants: %0d %0d %0d %0d %0d, aged %0d, kept row head cycles %0d", grants[0],
+                   grants[1], grants[2], grants[3], grants[4], aged_grants, keep_holds);
+          if (keep_holds == 0) fail("no row read head was kept");
           finish_test();
         end
       end
@@ -1301,6 +1448,9 @@ module tb_qos_arb;
     probe_live     = 0;
     probe_count    = 0;
     probe_wait_max = 0;
+    keep_mark      = 0;
+    keep_runs      = 0;
+    free_runs      = 0;
     token_age      = 300;
     rows_free      = 0;
     row_len        = ROW_SEQ;
@@ -1311,6 +1461,14 @@ module tb_qos_arb;
     block_holds    = 0;
     row_block_holds = 0;
     owned_holds    = 0;
+    keep_holds     = 0;
+    credit_fixed   = 0;
+    rows_hold      = 0;
+    drop_src       = -1;
+    foreach (round_credit[r]) begin
+      round_credit[r] = 0;
+      fixed_credit[r] = 0;
+    end
     held_free_max  = 0;
     foreach (held_free_run[v]) held_free_run[v] = 0;
     held_expect    = '0;
@@ -1369,6 +1527,8 @@ module tb_qos_arb;
     cur_in.row_retire       = 0;
     cur_in.row_retire_write = 0;
     cur_in.vba_block        = '0;
+    foreach (cur_in.row_credit[r]) cur_in.row_credit[r] = 0;
+    foreach (cur_in.row_rd_wait[p]) cur_in.row_rd_wait[p] = 0;
     cur_in.other_want       = '0;
     cur_in.other_able       = '0;
     cur_in.other_grant      = -1;
@@ -1524,6 +1684,16 @@ module tb_qos_arb;
         end else begin
           for (int r = 0; r < NUM_PORTS; r++) src_kind[r] = SRC_COL_MIX;
         end
+      end
+      "row_keep": begin
+        set_weights(8, 4, 2, 2, 1);
+        src_kind[2]  = SRC_ROW_RD;
+        src_kind[3]  = SRC_ROW_RD;
+        rows_hold    = 1;
+        row_len      = 8;
+        retire_pct   = 100;
+        credit_fixed = 1;
+        fixed_credit = '{8, 4, 2, 2, 0};
       end
       "random": begin
       end
