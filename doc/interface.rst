@@ -720,8 +720,9 @@ rows of lighter ports would otherwise take the entries that the next choices
 of the round need. Another client port q needs an entry ahead of port r when
 all of the following hold:
 
-* q ranks ahead of r, that is q has the larger round credit on the
-  pseudo-channel,
+* q ranks ahead of r in the order of the row choice, that is q has round
+  credit left on the pseudo-channel and r has none, or both or neither have
+  credit left and q has the larger weight,
 * q has no row read in the row queue of the pseudo-channel that has not been
   chosen,
 * the head of q on the pseudo-channel is a row read in class 9, 10 or 11.

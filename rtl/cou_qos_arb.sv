@@ -256,12 +256,11 @@ module cou_qos_arb
     return mask;
   endfunction
 
-  // Requester q ranks ahead of r in the row round
+  // Requester q ranks ahead of r in the row round by the row choice's own
+  // key: credit left, then weight
   function automatic logic row_rank_ahead(row_credit_t credit_q, logic [WEIGHT_W-1:0] weight_q,
                                           row_credit_t credit_r, logic [WEIGHT_W-1:0] weight_r);
-    logic unused_weight;
-    unused_weight = ^{weight_q, weight_r};
-    return credit_q > credit_r;
+    return {credit_q != '0, weight_q} > {credit_r != '0, weight_r};
   endfunction
 
   // Next requester in index order after a one-hot position

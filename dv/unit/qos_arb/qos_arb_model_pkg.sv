@@ -168,7 +168,8 @@ package qos_arb_model_pkg;
 
     // Requester q ranks ahead of r in the row round
     static function bit row_rank_ahead(int credit_q, int weight_q, int credit_r, int weight_r);
-      return credit_q > credit_r;
+      if ((credit_q != 0) != (credit_r != 0)) return credit_q != 0;
+      return weight_q > weight_r;
     endfunction
 
     static function bit client_row_read(int r, req_t q);
