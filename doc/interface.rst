@@ -730,9 +730,10 @@ all of the following hold:
 A head is never held by class 10 while an entry is free and no port ahead
 of it needs one, so the port that ranks first among those with such a head
 is never held, and every row read is admitted once the ports ahead of it
-have rows waiting or drop out of the round. A head in classes 1 to 8 never counts as needing an
-entry, because a head that waits for the other pseudo-channel could then
-hold heads of this one that its own wait depends on.
+have rows waiting or drop out of the round. A head in classes 1 to 8 never
+counts as needing an entry, because a head that waits for the other
+pseudo-channel could then hold heads of this one that its own wait depends
+on.
 
 The class is decided from the state of the previous cycle: the round
 credits, the weights, the classes of the heads, and the row reads that the
