@@ -186,7 +186,12 @@ for a row read admitted and not chosen. The arbiter registers the rank of
 every pair of ports and the ports that need an entry, masks the latter with
 its own row read admissions that the queue does not show yet, and compares
 the count with the free entries of its row count, so the class is decided
-from flops alone and stays off the grant path.
+from flops alone and stays off the grant path. A counter per requester
+counts the cycles in which its head is kept and is cleared on the way out
+like the head age, and a head whose count has reached ROW_KEEP_LIMIT or
+whose age flag is set is not kept. A kept head is reported to the deficit
+unit as wanting, and as able when covered, but it never becomes the turn
+holder.
 
 Each column queue's credits are kept by cou_qos_credit, which applies the
 reservation rule of the interface specification (section Quality of

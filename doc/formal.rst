@@ -665,13 +665,14 @@ of the watch. The configuration and the cut credit signals are those of
 ``fv_qos``.
 
 The proof runs on a copy of the package with DEFICIT_W cut from 16 to 7
-bits, WEIGHT_W and QUANTUM_W from 8 to 2 and AGE_W from 12 to 1, which the
-script makes and checks before reading the sources. Seven bits is the
-smallest deficit width at which two row charges in one cycle cannot wrap
-the deficit, whose floor is then -128. The weights and quantum of the proof
-fit in 2 bits, and the age counters play no part with the age cap tied to
-0. At a deficit cap of 1 a refill adds exactly 1, so the bound is stated in
-closed form as N(B) = 22 + 5B, without a divider.
+bits, WEIGHT_W and QUANTUM_W from 8 to 2, AGE_W from 12 to 1 and
+ROW_KEEP_LIMIT from 128 to 4 cycles, which the script makes and checks
+before reading the sources. Seven bits is the smallest deficit width at
+which two row charges in one cycle cannot wrap the deficit, whose floor is
+then -128. The weights and quantum of the proof fit in 2 bits, and the age
+counters play no part with the age cap tied to 0. At a deficit cap of 1 a
+refill adds exactly 1, so the bound is stated in closed form as
+N(B) = 22 + 5B, without a divider.
 
 The bound is proved by k-induction at depth 4. The harness splits the wait
 into its cycles before and after the watched head is covered and asserts

@@ -633,13 +633,15 @@ unevenly on the two pseudo-channels keeps its share of the channel.
   the same order is admitted all the same and its deficit goes below zero.
   Admission is therefore never idle while a weighted head could be admitted,
   and the debt is repaid from later refills.
-* A refill happens in a cycle in which a weighted requester has an eligible
-  head on either pseudo-channel, no eligible weighted head on either
-  pseudo-channel is covered, and no weighted requester that was admitted a
-  row request in the last 4 cycles still has a deficit of at least 64. At a
-  refill every weighted requester's deficit grows by its weight times the
-  quantum, or by the deficit cap if that is smaller, and the result is
-  capped at the deficit cap.
+* A refill happens in a cycle in which a weighted requester has a head in
+  class 9, 10 or 11 of the table below on either pseudo-channel, no such
+  weighted head on either pseudo-channel is covered, and no weighted
+  requester that was admitted a row request in the last 4 cycles still has
+  a deficit of at least 64. A row read held by class 10 therefore never
+  lets a refill clip the deficit that covers it. At a refill every weighted
+  requester's deficit grows by its weight times the quantum, or by the
+  deficit cap if that is smaller, and the result is capped at the deficit
+  cap.
 * The turn holder is the first covered weighted requester with an eligible
   head, counting from the turn.
 * A requester whose head request lacks queue space keeps its turn, because
@@ -705,8 +707,10 @@ class is eligible.
    10    Row entry kept     Row read of a client port while at least one
                             row read entry of the pseudo-channel is free
                             and the free entries are no more than the
-                            ports ahead of it that need one (below). Does
-                            not keep the turn
+                            ports ahead of it that need one (below),
+                            unless it has been held by this class for
+                            ROW_KEEP_LIMIT cycles or has waited longer
+                            than the age cap. Does not keep the turn
    11    Eligible           None of the above
    ===== ================== ===================================================
 
@@ -725,15 +729,24 @@ all of the following hold:
   credit left and q has the larger weight,
 * q has no row read in the row queue of the pseudo-channel that has not been
   chosen,
-* the head of q on the pseudo-channel is a row read in class 9, 10 or 11.
+* the head of q on the pseudo-channel is a row read in class 9 or 11.
 
 A head is never held by class 10 while an entry is free and no port ahead
 of it needs one, so the port that ranks first among those with such a head
-is never held, and every row read is admitted once the ports ahead of it
-have rows waiting or drop out of the round. A head in classes 1 to 8 never
-counts as needing an entry, because a head that waits for the other
-pseudo-channel could then hold heads of this one that its own wait depends
-on.
+is never held. A head in classes 1 to 8 never counts as needing an entry,
+because a head that waits for the other pseudo-channel could then hold
+heads of this one that its own wait depends on. A head held by class 10
+does not count either, because the ports ahead of it that hold it back
+already count for the ports behind it.
+
+A head is held by class 10 for at most ROW_KEEP_LIMIT cycles, 128 cycles,
+counted over the cycles in which the class applies to it. From then until
+it is admitted the class no longer applies to that head, which takes the
+next class of the table that applies. A head that has waited at the head of
+its queue longer than the age cap is never held by class 10, so it is
+admitted ahead of the round as any other aged head. Without the limit, a
+lighter port's row read, and the requests of its port behind it, could wait
+for every credited choice of the ports ahead.
 
 The class is decided from the state of the previous cycle: the round
 credits, the weights, the classes of the heads, and the row reads that the
@@ -943,7 +956,13 @@ for the sequences chosen or running on its VBA when it reaches the head of
 its port's queue, for the aged row, and for the older reads of its port.
 
 The sum for a read that reaches the head of its port's queue with no row
-read of its port waiting before it is given below.
+read of its port waiting before it is given below. A read behind a row read
+of its port that has not been admitted also waits for that admission, which
+the bound does not cover. Class 10 of the admission classes (section
+`Quality of service`_) adds at most ROW_KEEP_LIMIT cycles (128) to that
+wait while it holds the row read. Each entry that a port ahead takes in
+those cycles can then leave the row read waiting for space until a row read
+entry frees, which is not bounded here either.
 
 .. table:: 64-byte read bound R at the head of the queue
 

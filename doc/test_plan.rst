@@ -73,6 +73,8 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     qos_arb/reserve_lone,
                                     qos_arb/reserve_even,
                                     qos_arb/row_gap_shares,
+                                    qos_arb/row_keep,
+                                    qos_arb/row_keep_limit,
                                     row_gen/choice_cycle
    Background requester behind      qos_arb/background,                       (none)
    rows and weighted heads short    qos_arb/background_rows

@@ -352,6 +352,10 @@ package cou_pkg;
 
   typedef logic [ROW_CREDIT_W-1:0] row_credit_t;
 
+  // Cycles for which a row read head may be held to keep entries for ports
+  // ahead of it in the row round
+  localparam int ROW_KEEP_LIMIT = 128;
+
   // Class of a head request at admission, in the order in which the classes
   // are checked. ID order, return order and return space are decided in the
   // ports, which do not offer such a head.

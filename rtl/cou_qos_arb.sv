@@ -101,6 +101,7 @@ module cou_qos_arb
   // Sizes
   // ===========================================================================
   localparam int AGE_CNT_W = AGE_W + 1;
+  localparam int KEEP_W = $clog2(ROW_KEEP_LIMIT + 1);
   localparam int ROW_CNT_W = 3;
 
   localparam logic [1:0] KIND_RD = 2'b00;
@@ -128,6 +129,7 @@ module cou_qos_arb
   logic        [ NUM_REQS-1:0]                block;
   logic        [ NUM_REQS-1:0]                token;
   logic        [ NUM_REQS-1:0]                standing;
+  logic        [ NUM_REQS-1:0]                kept;
   logic        [ NUM_REQS-1:0]                eligible;
   logic        [ NUM_REQS-1:0]                short_space;
   logic        [ NUM_REQS-1:0]                space_ok;
@@ -232,6 +234,10 @@ module cou_qos_arb
   logic        [ROW_CNT_W-1:0]                row_rd_free_nxt;
   logic        [ NUM_REQS-1:0][ROW_CNT_W-1:0] row_need_ahead;
   logic        [ NUM_REQS-1:0]                keep;
+  logic        [ NUM_REQS-1:0][   KEEP_W-1:0] keep_cnt_r;
+  logic        [ NUM_REQS-1:0][   KEEP_W-1:0] keep_cnt;
+  logic        [ NUM_REQS-1:0][   KEEP_W-1:0] keep_cnt_nxt;
+  logic        [ NUM_REQS-1:0]                keep_spent;
 
   // ===========================================================================
   // Helpers
@@ -351,7 +357,7 @@ module cou_qos_arb
     for (int r = 0; r < NUM_REQS; r++) begin
       row_rd_head[r] = client[r] && head_row[r] && !head_write[r];
       row_want[r] = i_req_valid[r] && row_rd_head[r]
-                 && (head_class[r] inside {HEAD_SPACE, HEAD_KEEP, HEAD_ELIGIBLE});
+                 && (head_class[r] inside {HEAD_SPACE, HEAD_ELIGIBLE});
       row_read_adm[r] = adm_grant_r[r] && adm_head_r[r].row && !adm_head_r[r].write;
       for (int q = 0; q < NUM_REQS; q++) begin
         row_ahead_nxt[r][q] = client[r] && client[q] && (q != r) &&
@@ -369,7 +375,19 @@ module cou_qos_arb
       for (int q = 0; q < NUM_REQS; q++) begin
         row_need_ahead[r] = row_need_ahead[r] + ROW_CNT_W'(row_ahead_r[r][q] && row_need[q]);
       end
-      keep[r] = row_rd_head[r] && (row_need_ahead[r] >= row_rd_free_r);
+      keep[r] = row_rd_head[r] && (row_need_ahead[r] >= row_rd_free_r) && !keep_spent[r]
+             && !aged[r];
+    end
+  end
+
+  // Cycles held by the class, cleared on the way out like the age. A head
+  // that has used up the limit is not held again until it is admitted.
+  always_comb begin
+    for (int r = 0; r < NUM_REQS; r++) begin
+      keep_cnt[r] = adm_grant_r[r] ? '0 : keep_cnt_r[r];
+      keep_spent[r] = (keep_cnt[r] >= KEEP_W'(ROW_KEEP_LIMIT));
+      keep_cnt_nxt[r] = !i_req_valid[r] ? '0
+                      : (head_class[r] == HEAD_KEEP) ? keep_cnt[r] + 1'b1 : keep_cnt[r];
     end
   end
 
@@ -452,6 +470,7 @@ module cou_qos_arb
       eligible[r]    = i_req_valid[r] && (head_class[r] == HEAD_ELIGIBLE);
       short_space[r] = i_req_valid[r] && (head_class[r] == HEAD_SPACE);
       standing[r]    = eligible[r] || short_space[r];
+      kept[r]        = i_req_valid[r] && (head_class[r] == HEAD_KEEP);
       covered[r]     = head_row[r] ? i_cover_row[r] : i_cover_col[r];
       able[r]        = standing[r] && weighted[r] && covered[r];
       ready[r]       = eligible[r] && weighted[r] && covered[r];
@@ -479,8 +498,11 @@ module cou_qos_arb
   end
 
   assign o_head_row = head_row;
-  assign o_want     = standing & weighted;
-  assign o_able     = able;
+  // A kept row read counts for the refill as if it stood in the round, so
+  // that a refill does not clip the deficit of a port whose row waits. It
+  // never holds the turn, so it stays out of able.
+  assign o_want     = (standing | kept) & weighted;
+  assign o_able     = able | (kept & weighted & covered);
   assign o_col_held = col_held_r;
 
   // ===========================================================================
@@ -635,6 +657,7 @@ module cou_qos_arb
       row_need_r      <= '0;
       row_ahead_r     <= '0;
       row_rd_free_r   <= ROW_CNT_W'(ROW_ENTRIES);
+      keep_cnt_r      <= '0;
     end else begin
       turn_oh_r       <= turn_oh_nxt;
       run_r           <= run_nxt;
@@ -655,6 +678,7 @@ module cou_qos_arb
       row_need_r      <= row_need_nxt;
       row_ahead_r     <= row_ahead_nxt;
       row_rd_free_r   <= row_rd_free_nxt;
+      keep_cnt_r      <= keep_cnt_nxt;
     end
   end
 
@@ -802,10 +826,11 @@ module cou_qos_arb
     !weight_moved_r && (cfg_r.weight == weight_last_r)
     |-> ((run_r == '0) || (run_r < turn_weight)));
 
-  // A kept head is a client row read with an entry free, and at least as
-  // many ports ahead of it need an entry as are free. No requester ranks
-  // ahead of itself or of one that ranks ahead of it, so the first of the
-  // ports that need an entry is never kept.
+  // A kept head is a client row read with an entry free, at least as many
+  // ports ahead of it need an entry as are free, it has been kept for less
+  // than the limit and it is not aged. No requester ranks ahead of itself or
+  // of one that ranks ahead of it, so the first of the ports that need an
+  // entry is never kept.
   for (genvar r = 0; r < NUM_REQS; r++) begin : g_keep
     a_keep_rule :
     assert property (
@@ -814,7 +839,7 @@ module cou_qos_arb
       |-> row_rd_head[r] && (row_rd_free_r != '0)
           && ($countones(
         row_ahead_r[r] & row_need
-    ) >= int'(row_rd_free_r)));
+    ) >= int'(row_rd_free_r)) && (32'(keep_cnt[r]) < ROW_KEEP_LIMIT) && !aged[r]);
 
     a_keep_only :
     assert property (
@@ -822,7 +847,14 @@ module cou_qos_arb
       i_req_valid[r] && (head_class[r] == HEAD_ELIGIBLE) && row_rd_head[r]
       |-> ($countones(
         row_ahead_r[r] & row_need
-    ) < int'(row_rd_free_r)));
+    ) < int'(row_rd_free_r)) || (32'(keep_cnt[r]) >= ROW_KEEP_LIMIT) || aged[r]);
+
+    a_keep_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(keep_cnt_r[r]) <= ROW_KEEP_LIMIT);
+
+    a_keep_wanted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      kept[r] && weighted[r] |-> o_want[r] && (o_able[r] == covered[r]));
 
     for (genvar q = 0; q < NUM_REQS; q++) begin : g_pair
       a_keep_rank_order :

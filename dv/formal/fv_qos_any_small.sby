@@ -6,11 +6,12 @@ depth 4
 smtbmc yices
 
 [script]
-!sed -E -e 's/^( *localparam int DEFICIT_W = )16;/\17;/' -e 's/^( *localparam int AGE_W = )12;/\11;/' -e 's/^( *localparam int (WEIGHT|QUANTUM)_W = )8;/\12;/' cou_pkg.sv > cou_pkg_small.sv
+!sed -E -e 's/^( *localparam int DEFICIT_W = )16;/\17;/' -e 's/^( *localparam int AGE_W = )12;/\11;/' -e 's/^( *localparam int (WEIGHT|QUANTUM)_W = )8;/\12;/' -e 's/^( *localparam int ROW_KEEP_LIMIT = )128;/\14;/' cou_pkg.sv > cou_pkg_small.sv
 !grep -Eq '^ *localparam int DEFICIT_W = 7;' cou_pkg_small.sv
 !grep -Eq '^ *localparam int AGE_W = 1;' cou_pkg_small.sv
 !grep -Eq '^ *localparam int WEIGHT_W = 2;' cou_pkg_small.sv
 !grep -Eq '^ *localparam int QUANTUM_W = 2;' cou_pkg_small.sv
+!grep -Eq '^ *localparam int ROW_KEEP_LIMIT = 4;' cou_pkg_small.sv
 read_slang -DSYNTHESIS cou_pkg_small.sv cou_qos_credit.sv cou_qos_excl.sv cou_qos_arb.sv cou_qos_deficit.sv cou_qos.sv fv_qos_any.sv --top fv_qos_any -G WAIT_W=10 -G SMALL_HEADS=1
 prep -top fv_qos_any
 flatten

@@ -106,9 +106,12 @@ package qos_arb_model_pkg;
     bit       last_row_rd_wait   [NUM_REQS];
     bit       row_rd_recent      [3][NUM_REQS];
     int       keep_ahead         [NUM_REQS];
+    int       keep_count         [NUM_REQS];
 
     // Per-cycle decisions, kept for the testbench checks
     bit       refill;
+    bit       refill_want        [NUM_REQS];
+    bit       refill_able        [NUM_REQS];
     bit       round_pick;
     bit       owing_pick;
     bit       aged               [NUM_REQS];
@@ -162,6 +165,7 @@ package qos_arb_model_pkg;
         last_row_weight[r]  = 0;
         last_row_rd_wait[r] = 0;
         keep_ahead[r]       = 0;
+        keep_count[r]       = 0;
         foreach (row_rd_recent[k]) row_rd_recent[k][r] = 0;
       end
     endfunction
@@ -327,14 +331,18 @@ package qos_arb_model_pkg;
         weighted[r] = in.cfg.weight[r] != 0;
         block_hold[r] = block_held(in, r, q);
 
-        // Class table, first match
+        aged[r] = (prev_age_cap != 0) && (age[r] > prev_age_cap);
+
+        // Class table, first match. A row read is kept for at most
+        // ROW_KEEP_LIMIT cycles, and never once it is aged.
         if (stopped) head_class[r] = HEAD_STOPPED;
         else if (in.vba_block[vba]) head_class[r] = HEAD_REFRESH;
         else if (!q.row && in.owned[vba]) head_class[r] = HEAD_OWNED;
         else if (block_hold[r]) head_class[r] = HEAD_BLOCK;
         else if (!q.row && in.token_valid && in.token_vba == vba && !in.train) head_class[r] = HEAD_TOKEN;
         else if (!space_ok[r]) head_class[r] = HEAD_SPACE;
-        else if (client_row_read(r, q) && need_ahead(r) >= ROW_QUEUE - row_rd_used) begin
+        else if (client_row_read(r, q) && need_ahead(r) >= ROW_QUEUE - row_rd_used
+                 && keep_count[r] < ROW_KEEP_LIMIT && !aged[r]) begin
           head_class[r] = HEAD_KEEP;
         end else head_class[r] = HEAD_ELIGIBLE;
         keep_ahead[r] = need_ahead(r);
@@ -344,13 +352,17 @@ package qos_arb_model_pkg;
         blocked[r]  = in.valid[r] && !standing[r];
         want[r]     = standing[r] && weighted[r];
         able[r]     = want[r] && (deficit[r] >= cost_of(q));
-        if (want[r]) any_want = 1;
         ready[r] = able[r] && eligible[r];
         owing[r] = eligible[r] && weighted[r];
         if (owing[r]) any_owing = 1;
-        if (able[r]) any_able = 1;
-        aged[r] = (prev_age_cap != 0) && (age[r] > prev_age_cap);
         if (eligible[r] && aged[r]) any_aged = 1;
+
+        // A kept head counts for the refill as one that stands, but never
+        // holds the turn
+        refill_want[r] = (want[r] || (in.valid[r] && head_class[r] == HEAD_KEEP)) && weighted[r];
+        refill_able[r] = refill_want[r] && (deficit[r] >= cost_of(q));
+        if (refill_want[r]) any_want = 1;
+        if (refill_able[r]) any_able = 1;
         if (ready[r]) any_ready = 1;
       end
 
@@ -450,7 +462,7 @@ package qos_arb_model_pkg;
       // Row entries kept: this cycle's view, used in the next
       for (int r = 0; r < NUM_REQS; r++) begin
         last_row_want[r] = in.valid[r] && client_row_read(r, in.req[r])
-                        && (head_class[r] inside {HEAD_SPACE, HEAD_KEEP, HEAD_ELIGIBLE});
+                        && (head_class[r] inside {HEAD_SPACE, HEAD_ELIGIBLE});
         last_row_credit[r] = in.row_credit[r];
         last_row_weight[r] = int'(in.cfg.weight[r]);
         last_row_rd_wait[r] = (r < NUM_PORTS) && in.row_rd_wait[r % NUM_PORTS];
@@ -505,6 +517,8 @@ package qos_arb_model_pkg;
       for (int r = 0; r < NUM_REQS; r++) begin
         if (!in.valid[r] || grant == r) age[r] = 0;
         else if (age[r] < AGE_MAX) age[r]++;
+        if (!in.valid[r] || grant == r) keep_count[r] = 0;
+        else if (head_class[r] == HEAD_KEEP) keep_count[r]++;
       end
 
       // Credits

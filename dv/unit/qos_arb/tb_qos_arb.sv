@@ -680,6 +680,13 @@ module tb_qos_arb;
         if (cur_in.valid[r] && model.head_class[r] == HEAD_OWNED) owned_holds++;
         if (cur_in.valid[r] && model.head_class[r] == HEAD_KEEP) keep_holds++;
       end
+      for (int r = 0; r < NUM_REQS; r++) begin
+        if (u_dut.want[0][r] != model.refill_want[r] || u_dut.able[0][r] != model.refill_able[r]) begin
+          fail($sformatf("port %0d want %0b able %0b, model expects %0b %0b", r,
+                         u_dut.want[0][r], u_dut.able[0][r], model.refill_want[r],
+                         model.refill_able[r]));
+        end
+      end
       if (col_held[0] != held_expect) begin
         fail($sformatf("o_col_held %b, model expects %b", col_held[0], held_expect));
       end
@@ -840,6 +847,11 @@ module tb_qos_arb;
   int mark;
   int keep_mark;
   int keep_runs;
+  int limit_hits;
+  int limit_admits;
+  int limit_wait_max;
+  int limit_since       [NUM_REQS];
+  int limit_kept_prev   [NUM_REQS];
   int free_runs;
   int probe_count;
   int probe_wait_max;
@@ -1383,6 +1395,44 @@ module tb_qos_arb;
         endcase
       end
 
+      // Port 1 is a background requester that the stand-in gives a round
+      // credit, so it ranks ahead of port 2 and its row read head waits
+      // behind port 0's column reads on other VBAs. Long sequences leave one
+      // entry free for long stretches, which is kept for port 1. Once port
+      // 2's head has been kept for ROW_KEEP_LIMIT cycles it is no longer
+      // kept and must be admitted.
+      "row_keep_limit": begin
+        for (int r = 0; r < NUM_PORTS; r++) begin
+          if (model.keep_count[r] >= ROW_KEEP_LIMIT && limit_kept_prev[r] < ROW_KEEP_LIMIT) begin
+            limit_hits++;
+            limit_since[r] = cycle;
+          end
+          if (model.keep_count[r] > ROW_KEEP_LIMIT) begin
+            fail($sformatf("port %0d kept for %0d cycles", r, model.keep_count[r]));
+          end
+          if (last_grant == r && limit_since[r] >= 0) begin
+            limit_admits++;
+            if (cycle - limit_since[r] > limit_wait_max) limit_wait_max = cycle - limit_since[r];
+            limit_since[r] = -1;
+          end
+          limit_kept_prev[r] = model.keep_count[r];
+        end
+        if (cycle == 60_000) begin
+          $display("  heads kept to the limit %0d, admitted after it %0d, worst wait after it %0d, kept head cycles %0d, row grants %0d %0d %0d",
+                   limit_hits, limit_admits, limit_wait_max, keep_holds, grants[0], grants[1],
+                   grants[2]);
+          if (limit_hits == 0) fail("no row read head was kept up to the limit");
+          if (limit_admits + 1 < limit_hits) fail("a head kept up to the limit was not admitted");
+          for (int r = 0; r < NUM_PORTS; r++) begin
+            if (limit_since[r] >= 0 && cycle - limit_since[r] > 8 * ROW_SEQ) begin
+              fail($sformatf("port %0d not admitted %0d cycles after its limit", r,
+                             cycle - limit_since[r]));
+            end
+          end
+          finish_test();
+        end
+      end
+
       // Everything random, checked against the model cycle by cycle
       "random": begin
         if (cycle % 1500 == 0) begin
@@ -1450,6 +1500,13 @@ module tb_qos_arb;
     probe_wait_max = 0;
     keep_mark      = 0;
     keep_runs      = 0;
+    limit_hits     = 0;
+    limit_admits   = 0;
+    limit_wait_max = 0;
+    foreach (limit_since[r]) begin
+      limit_since[r]     = -1;
+      limit_kept_prev[r] = 0;
+    end
     free_runs      = 0;
     token_age      = 300;
     rows_free      = 0;
@@ -1694,6 +1751,21 @@ module tb_qos_arb;
         retire_pct   = 100;
         credit_fixed = 1;
         fixed_credit = '{8, 4, 2, 2, 0};
+      end
+      "row_keep_limit": begin
+        set_weights(8, 0, 2, 1, 1);
+        src_kind[0]  = SRC_COL_RD;
+        src_kind[1]  = SRC_ROW_RD;
+        src_kind[2]  = SRC_ROW_RD;
+        src_vba[0]   = SRC_LOW_HALF;
+        src_vba[1]   = SRC_HIGH_HALF;
+        src_vba[2]   = SRC_HIGH_HALF;
+        row_len      = 4 * ROW_SEQ;
+        retire_pct   = 100;
+        col_hold_min = 4;
+        col_hold_max = 8;
+        credit_fixed = 1;
+        fixed_credit = '{8, 4, 0, 0, 0};
       end
       "random": begin
       end
