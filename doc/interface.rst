@@ -348,21 +348,22 @@ can start follows one total order, and the first request in it is taken:
 #. a row read promoted by a 64-byte read of its port (section
    `Outstanding bursts and flow control`_), or a row that a promoted row
    read must follow in block order, the older first,
-#. the requester's place in the weighted round below,
+#. a requester with round credit left before one without (below),
+#. the larger weight (QOS_WEIGHT) first,
 #. age, the older first.
 
-The weighted round has a turn over the requesters 0 to 4, like the
-arbiter's in section `Quality of service`_. Requesters rank from the turn
-holder onwards in index order, and requesters of weight 0 rank after every
-weighted requester. The turn holder keeps the turn for as many chosen
-sequences as its weight (QOS_WEIGHT), counting every sequence of its own
-that is chosen while it holds the turn, and then the turn passes to the
-next requester in index order. When the chosen sequence belongs to another
-requester because the turn holder had no row request that could start, the
-turn passes to that requester. Rows of one VBA are therefore chosen by
-weight like rows of different VBAs, so a heavy port's rows never queue
-behind a lighter port's rows on a shared VBA, and there is no limit on the
-number of row requests queued for one VBA.
+The weighted round gives every requester a round credit of as many
+sequences as its weight on the pseudo-channel. Each chosen sequence takes
+one from its requester's credit while any is left, and a requester without
+credit is chosen all the same when no row that can start has credit. A
+round ends with a choice made while no row request that can start has
+credit left, and every requester then gains its weight again, keeping at
+most one round unused (a credit of twice the weight). A lowered weight
+clamps the credit at once, and a requester of weight 0 never has credit.
+Rows of one VBA are therefore chosen by weight like rows of different VBAs,
+so a heavy port's rows never queue behind a lighter port's rows on a shared
+VBA, and there is no limit on the number of row requests queued for one
+VBA.
 
 The data read or written and the responses are the same as for 64 column
 requests to the blocks of the row request.
@@ -632,13 +633,15 @@ unevenly on the two pseudo-channels keeps its share of the channel.
   the same order is admitted all the same and its deficit goes below zero.
   Admission is therefore never idle while a weighted head could be admitted,
   and the debt is repaid from later refills.
-* A refill happens in a cycle in which a weighted requester has an eligible
-  head on either pseudo-channel, no eligible weighted head on either
-  pseudo-channel is covered, and no weighted requester that was admitted a
-  row request in the last 4 cycles still has a deficit of at least 64. At a
-  refill every weighted requester's deficit grows by its weight times the
-  quantum, or by the deficit cap if that is smaller, and the result is
-  capped at the deficit cap.
+* A refill happens in a cycle in which a weighted requester has a head in
+  class 9, 10 or 11 of the table below on either pseudo-channel, no such
+  weighted head on either pseudo-channel is covered, and no weighted
+  requester that was admitted a row request in the last 4 cycles still has
+  a deficit of at least 64. A row read held by class 10 therefore never
+  lets a refill clip the deficit that covers it. At a refill every weighted
+  requester's deficit grows by its weight times the quantum, or by the
+  deficit cap if that is smaller, and the result is capped at the deficit
+  cap.
 * The turn holder is the first covered weighted requester with an eligible
   head, counting from the turn.
 * A requester whose head request lacks queue space keeps its turn, because
@@ -701,12 +704,55 @@ class is eligible.
                             pseudo-channel hold parked row reads (section
                             `Outstanding bursts and flow control`_)
    9     Waiting for space  Lacks a queue entry. Keeps the turn
-   10    Eligible           None of the above
+   10    Row entry kept     Row read of a client port while at least one
+                            row read entry of the pseudo-channel is free
+                            and the free entries are no more than the
+                            ports ahead of it that need one (below),
+                            unless it has been held by this class for
+                            ROW_KEEP_LIMIT cycles or has waited longer
+                            than the age cap. Does not keep the turn
+   11    Eligible           None of the above
    ===== ================== ===================================================
 
 A queued row request that has not started holds no bank and holds no
 request at admission except by classes 4 and 5. The maintenance requester
 follows the same rules, and its reads need no return space.
+
+Class 10 keeps the row read entries of a pseudo-channel for the ports that
+rank ahead in the row round (section `Row requests`_), because the waiting
+rows of lighter ports would otherwise take the entries that the next choices
+of the round need. Another client port q needs an entry ahead of port r when
+all of the following hold:
+
+* q ranks ahead of r in the order of the row choice, that is q has round
+  credit left on the pseudo-channel and r has none, or both or neither have
+  credit left and q has the larger weight,
+* q has no row read in the row queue of the pseudo-channel that has not been
+  chosen,
+* the head of q on the pseudo-channel is a row read in class 9 or 11.
+
+A head is never held by class 10 while an entry is free and no port ahead
+of it needs one, so the port that ranks first among those with such a head
+is never held. A head in classes 1 to 8 never counts as needing an entry,
+because a head that waits for the other pseudo-channel could then hold
+heads of this one that its own wait depends on. A head held by class 10
+does not count either, because the ports ahead of it that hold it back
+already count for the ports behind it.
+
+A head is held by class 10 for at most ROW_KEEP_LIMIT cycles, 128 cycles,
+counted over the cycles in which the class applies to it. From then until
+it is admitted the class no longer applies to that head, which takes the
+next class of the table that applies. A head that has waited at the head of
+its queue longer than the age cap is never held by class 10, so it is
+admitted ahead of the round as any other aged head. Without the limit, a
+lighter port's row read, and the requests of its port behind it, could wait
+for every credited choice of the ports ahead.
+
+The class is decided from the state of the previous cycle: the round
+credits, the weights, the classes of the heads, and the row reads that the
+row command generator reported as waiting, which it takes from its queue one
+cycle earlier still. A row read admitted to q in the last three cycles
+counts as waiting. The free entries are those of the current cycle.
 
 Each pseudo-channel has one aged-row token. The age of a row request counts
 the cycles since its admission in which its port can reserve return space
@@ -910,7 +956,13 @@ for the sequences chosen or running on its VBA when it reaches the head of
 its port's queue, for the aged row, and for the older reads of its port.
 
 The sum for a read that reaches the head of its port's queue with no row
-read of its port waiting before it is given below.
+read of its port waiting before it is given below. A read behind a row read
+of its port that has not been admitted also waits for that admission, which
+the bound does not cover. Class 10 of the admission classes (section
+`Quality of service`_) adds at most ROW_KEEP_LIMIT cycles (128) to that
+wait while it holds the row read. Each entry that a port ahead takes in
+those cycles can then leave the row read waiting for space until a row read
+entry frees, which is not bounded here either.
 
 .. table:: 64-byte read bound R at the head of the queue
 

@@ -32,6 +32,11 @@ package qos_arb_model_pkg;
     bit                 row_retire_write;
     bit [NUM_VBAS-1:0]  vba_block;
 
+    // Row round of the row command generator: credit of each requester, and
+    // the ports it reports with a row read waiting to be chosen
+    int                 row_credit[NUM_REQS];
+    bit                 row_rd_wait[NUM_PORTS];
+
     // The other pseudo-channel's arbiter, which shares the deficits: its
     // eligible and covered weighted heads, its grant and the kind of its
     // granted head
@@ -92,8 +97,21 @@ package qos_arb_model_pkg;
     int       prev_resv_wr       [NUM_REQS];
     int       prev_age_cap;
 
+    // Row entries kept: the row read heads that stood for an entry, the
+    // round credits and weights and the waiting rows as they were in the
+    // previous cycle, and the row read admissions of the last three cycles
+    bit       last_row_want      [NUM_REQS];
+    int       last_row_credit    [NUM_REQS];
+    int       last_row_weight    [NUM_REQS];
+    bit       last_row_rd_wait   [NUM_REQS];
+    bit       row_rd_recent      [3][NUM_REQS];
+    int       keep_ahead         [NUM_REQS];
+    int       keep_count         [NUM_REQS];
+
     // Per-cycle decisions, kept for the testbench checks
     bit       refill;
+    bit       refill_want        [NUM_REQS];
+    bit       refill_able        [NUM_REQS];
     bit       round_pick;
     bit       owing_pick;
     bit       aged               [NUM_REQS];
@@ -141,6 +159,45 @@ package qos_arb_model_pkg;
       last_adm           = 0;
       held_vba           = '0;
       foreach (vba_wait[r]) vba_wait[r] = 0;
+      for (int r = 0; r < NUM_REQS; r++) begin
+        last_row_want[r]    = 0;
+        last_row_credit[r]  = 0;
+        last_row_weight[r]  = 0;
+        last_row_rd_wait[r] = 0;
+        keep_ahead[r]       = 0;
+        keep_count[r]       = 0;
+        foreach (row_rd_recent[k]) row_rd_recent[k][r] = 0;
+      end
+    endfunction
+
+    // Requester q ranks ahead of r in the row round
+    static function bit row_rank_ahead(int credit_q, int weight_q, int credit_r, int weight_r);
+      if ((credit_q != 0) != (credit_r != 0)) return credit_q != 0;
+      return weight_q > weight_r;
+    endfunction
+
+    static function bit client_row_read(int r, req_t q);
+      return (r != MAINT_REQ) && q.row && !q.write;
+    endfunction
+
+    // Ports that need a row read entry ahead of client port r, from the
+    // previous cycle: they rank ahead of r, stood with a row read head, were
+    // not reported with a waiting row read and were not admitted one in the
+    // last three cycles
+    function int need_ahead(int r);
+      int count;
+      count = 0;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        bit recent;
+        recent = row_rd_recent[0][q] || row_rd_recent[1][q] || row_rd_recent[2][q];
+        if (q != r && r != MAINT_REQ
+            && row_rank_ahead(last_row_credit[q], last_row_weight[q], last_row_credit[r],
+                              last_row_weight[r])
+            && last_row_want[q] && !last_row_rd_wait[q] && !recent) begin
+          count++;
+        end
+      end
+      return count;
     endfunction
 
     static function int vba_of(int bank);
@@ -274,27 +331,38 @@ package qos_arb_model_pkg;
         weighted[r] = in.cfg.weight[r] != 0;
         block_hold[r] = block_held(in, r, q);
 
-        // Class table, first match
+        aged[r] = (prev_age_cap != 0) && (age[r] > prev_age_cap);
+
+        // Class table, first match. A row read is kept for at most
+        // ROW_KEEP_LIMIT cycles, and never once it is aged.
         if (stopped) head_class[r] = HEAD_STOPPED;
         else if (in.vba_block[vba]) head_class[r] = HEAD_REFRESH;
         else if (!q.row && in.owned[vba]) head_class[r] = HEAD_OWNED;
         else if (block_hold[r]) head_class[r] = HEAD_BLOCK;
         else if (!q.row && in.token_valid && in.token_vba == vba && !in.train) head_class[r] = HEAD_TOKEN;
         else if (!space_ok[r]) head_class[r] = HEAD_SPACE;
-        else head_class[r] = HEAD_ELIGIBLE;
+        else if (client_row_read(r, q) && need_ahead(r) >= ROW_QUEUE - row_rd_used
+                 && keep_count[r] < ROW_KEEP_LIMIT && !aged[r]) begin
+          head_class[r] = HEAD_KEEP;
+        end else head_class[r] = HEAD_ELIGIBLE;
+        keep_ahead[r] = need_ahead(r);
 
         eligible[r] = in.valid[r] && head_class[r] == HEAD_ELIGIBLE;
         standing[r] = in.valid[r] && head_class[r] inside {HEAD_ELIGIBLE, HEAD_SPACE};
         blocked[r]  = in.valid[r] && !standing[r];
         want[r]     = standing[r] && weighted[r];
         able[r]     = want[r] && (deficit[r] >= cost_of(q));
-        if (want[r]) any_want = 1;
         ready[r] = able[r] && eligible[r];
         owing[r] = eligible[r] && weighted[r];
         if (owing[r]) any_owing = 1;
-        if (able[r]) any_able = 1;
-        aged[r] = (prev_age_cap != 0) && (age[r] > prev_age_cap);
         if (eligible[r] && aged[r]) any_aged = 1;
+
+        // A kept head counts for the refill as one that stands, but never
+        // holds the turn
+        refill_want[r] = (want[r] || (in.valid[r] && head_class[r] == HEAD_KEEP)) && weighted[r];
+        refill_able[r] = refill_want[r] && (deficit[r] >= cost_of(q));
+        if (refill_want[r]) any_want = 1;
+        if (refill_able[r]) any_able = 1;
         if (ready[r]) any_ready = 1;
       end
 
@@ -391,6 +459,18 @@ package qos_arb_model_pkg;
       in.cfg = cfg_late;
       if (grant >= 0) vba_wait[grant] = 0;
 
+      // Row entries kept: this cycle's view, used in the next
+      for (int r = 0; r < NUM_REQS; r++) begin
+        last_row_want[r] = in.valid[r] && client_row_read(r, in.req[r])
+                        && (head_class[r] inside {HEAD_SPACE, HEAD_ELIGIBLE});
+        last_row_credit[r] = in.row_credit[r];
+        last_row_weight[r] = int'(in.cfg.weight[r]);
+        last_row_rd_wait[r] = (r < NUM_PORTS) && in.row_rd_wait[r % NUM_PORTS];
+        row_rd_recent[2][r] = row_rd_recent[1][r];
+        row_rd_recent[1][r] = row_rd_recent[0][r];
+        row_rd_recent[0][r] = (grant == r) && client_row_read(r, in.req[r]);
+      end
+
       // Deficits, charged by both pseudo-channels
       for (int r = 0; r < NUM_REQS; r++) begin
         if (in.cfg.weight[r] != 0) begin
@@ -437,6 +517,8 @@ package qos_arb_model_pkg;
       for (int r = 0; r < NUM_REQS; r++) begin
         if (!in.valid[r] || grant == r) age[r] = 0;
         else if (age[r] < AGE_MAX) age[r]++;
+        if (!in.valid[r] || grant == r) keep_count[r] = 0;
+        else if (head_class[r] == HEAD_KEEP) keep_count[r]++;
       end
 
       // Credits
