@@ -983,7 +983,9 @@ RLAST. Each burst sends ARLEN + 1 beats with RLAST on the last only, and a
 beat held for RREADY keeps its payload. The harness splits each accepted
 burst into pieces by the AXI4 address rules and numbers the pieces of each
 pseudo-channel in AR order, and a granted queue head must be the block of the
-next piece. The back end returns the grant count as data, so each beat must
+next piece. A grant must also find no older burst of its ID with a piece
+still to grant on either pseudo-channel, so reads of one ID are admitted in
+AR order across both pseudo-channels. The back end returns the grant count as data, so each beat must
 carry the data of its own piece, with SLVERR where the back end flagged an
 error. A refused burst returns zero data with SLVERR. In a liveness mode
 every burst is to end within K = 18 cycles of its AR handshake, the sum of
