@@ -535,15 +535,17 @@ token goes to the earliest aged row after training.
                                                  client streams on VBAs 7 and 1 of
                                                  PC1 and 4 and 5 of PC0 a round
                                                  still takes 33.1 (listed)
-   34  Every port reads RD_row to       medium   Reads of one ID on different      axi_port/id_cross_pc (unit),
-       random blocks with IDs 0 to 3 at          pseudo-channels are admitted in   fv_axi_rd_order (make formal),
-       8/4/2/2. Port 0's read head               either order, and the R order     admission model (make model),
-       waits for an older read of its            alone keeps AXI order. Port 0     shares_8422_rows_random and
-       ID on the other pseudo-channel            still gets 0.446, and 0.277 with  shares_8422_mix_random (top level,
-       in 32% to 39% of the cycles, so           one row per eight 8-beat reads,   listed)
-       the two queues of a port move in          because its return space fills
-       step.                                     with data that waits in ID order
-                                                 (listed)
+   34  Every port reads RD_row to       medium   Admitting reads of one ID in      axi_port/id_cross_pc (unit),
+       random blocks with IDs 0 to 3 at          either order across the           fv_axi_rd_order (make formal),
+       8/4/2/2. Port 0's read head               pseudo-channels gained nothing    admission model (make model),
+       waits for an older read of its            for the row shares and let the    shares_8422_rows_random,
+       ID on the other pseudo-channel            64-byte shares drift, so the      shares_8422_rows_spread (seed 421
+       in 32% to 39% of the cycles, so           per-ID order stands. The          listed), shares_8422_col_spread
+       the two queues of a port move in          row-entry class of the next       (top level)
+       step.                                     review gives port 0 0.494 (seed
+                                                 412) and 0.489 (seed 416); seed
+                                                 421 of the whole-row-space input
+                                                 still gives 0.477 (listed)
    === ================================ ======== ================================= ===================================
 
 The read bound of the interface specification, restated on these rules,
@@ -554,3 +556,64 @@ refresh batch falls in the wait, and 483 and 548 without one, so the plan's
 statement that the target holds for reads queued several deep is not
 supported by the sum in that case. The specification states the sum as it
 is, and the case is open.
+
+
+Review of the row entry and drift group changes
+===============================================
+
+Three changes were reviewed against the requirements and the whole plan by
+a reviewer who had no part in them: the maintenance reservation of four read
+and four write entries, a head class that keeps row read entries for the
+ports ahead in the row round, and a splitter that lets younger bursts of
+other IDs pass a burst held by the per-ID order. The splitter change was
+measured on its own branch and not adopted, because it moved no share
+figure to its target and made the 64-byte shares drift (port 2 up to 9%
+above its share in shares_8422_col_spread). Its findings are listed for
+that reason.
+
+.. table:: Findings of the review of the row entry and drift group changes
+
+   === ================================ ======== ================================= ===================================
+   #   Failing case                     Severity Fix                               Test or run
+   === ================================ ======== ================================= ===================================
+   35  The last command was a write, so low      The specification promises the    maint/drift_group (unit),
+       a drift round requests its                reservation only to the first     train_drift_read_loss_random (top
+       read-backs first. They take the           group of each queue and states    level)
+       four reserved read entries until          that the probe reads can then
+       their probe writes issue, and             wait.
+       the probe reads behind them wait
+       for client entries to retire
+       while clients fill the queue.
+   36  Port 2 (weight 2) has RD_row X   high     A row read is held by the class   qos_arb/row_keep_limit (unit),
+       and then a 64-byte read Z on PC0          for at most ROW_KEEP_LIMIT (128)  row_overdue_claims (top level,
+       while ports 0 and 1 stream rows.          cycles and never once it has      listed)
+       X is held by the row-entry class          reached the age cap. The
+       for every credited choice of              latency-bound section gives the
+       ports 0 and 1, 768 to 1,536               added wait. Reads behind an
+       cycles, and Z waits behind X at           unadmitted row read of their port
+       the port.                                 stay outside the bound, as before
+                                                 (listed).
+   37  Read literally, a port counts as medium   The specification names the       qos_arb/row_keep (unit),
+       needing an entry only while its           classes that count (9 and 11) and shares_8422_rows_random,
+       head is eligible, and a head              counts a head held by the class   shares_8422_rows_spread,
+       held by the class was left out            for the refill. Only heads free   shares_8422_mix (top level)
+       of the deficit refill, so a               of every other hold count, so no
+       refill could clip the deficit of          wait crosses the two
+       port 0 while its covered row              pseudo-channels.
+       head waited.
+   38  With the splitter change,        high     Not adopted. The splitter keeps   none, the change is not in the
+       64-byte reads Y1 and Y2 of port           AR order.                         design
+       2 pass its read Z while Z waits
+       for an older read of its ID, so
+       Z is third in the queue when it
+       enters and its bound grows from
+       572 to 702 cycles, up to about
+       2,500 with 31 passers.
+   39  With the splitter change, a      medium   Not adopted. The splitter keeps   none, the change is not in the
+       one-ID stream of single-beat              AR order.                         design
+       reads on one pseudo-channel lets
+       each burst enter the queue only
+       after the one before it is
+       admitted, which halves the rate
+       of the port.
+   === ================================ ======== ================================= ===================================
