@@ -147,21 +147,22 @@ doc/results.rst.
 | Requirements' RD_row and WR_row examples | one sequence each, data checked | one sequence each; 64 column commands when unhinted | `make test-top` (row_ar_example, row_aw_example) |
 | 64-byte read while another port streams rows | at most 600 cycles | worst 361 cycles over the latency tests with refresh forced | `make test-top` (row_read_latency, row_read_latency_forced, row_read_latency_passes) |
 | 64-byte reads four deep to VBAs with queued rows | at most 600 cycles | worst 272 cycles, 0 of 160 over | `make test-top` (row_claims_four_deep) |
-| 64-byte reads beside row streams, behind the port's own RD_row | at most 600 cycles | worst 1,201 cycles, missed (known issue) | `make test-top` (row_overdue_claims) |
+| 64-byte reads beside row streams, behind the port's own RD_row | at most 600 cycles | worst 1,215 cycles, missed (known issue) | `make test-top` (row_overdue_claims) |
 | 64-byte reads to the VBA of the youngest queued row | at most 600 cycles | worst 240 cycles, 0 of 400 over | `make test-top` (row_aged_pattern) |
 | 64-byte read behind a RD_row of its own port | at most 600 cycles | worst 324 cycles (same ID), 197 (other ID) | `make test-top` (row_then_col_read) |
 | 64-byte reads against a one-VBA row stream | at most 600 cycles | worst 120 cycles | `make test-top` (row_one_vba_stream) |
 | Lone 64-byte read on an idle controller, AR handshake to R beat | 43 cycles (specification) | 43 cycles for 19 of 20 reads to closed banks, one met a refresh batch; shortest 43 of 20 reads to spread blocks | `make test-top` (read_latency_idle, lone_read_latency) |
-| Shares at 8/4/2/2, 64-byte reads | within 5% of weight share | worst relative error 2.08% over 11 windows | `make test-top` (shares_8422) |
-| Shares at 8/4/2/2, RD_row streams | within 5% of weight share | worst relative error 3.04%, port 0 0.486 to 0.489 | `make test-top` (shares_8422_rows) |
-| Shares at 8/4/2/2, half of the bursts RD_row and the rest 8-beat column reads | within 5% of weight share | port 0 0.444 to 0.448, missed (known issue) | `make test-top` (shares_8422_mix) |
+| Shares at 8/4/2/2, 64-byte reads | within 5% of weight share | worst relative error 2.48% over 11 windows | `make test-top` (shares_8422) |
+| Shares at 8/4/2/2, 8-beat reads to random blocks, IDs 0 to 7 | within 5% of weight share | 0.486/0.257/0.129/0.128 and 0.485/0.257/0.129/0.129, worst relative error 3.36% | `make test-top` (shares_8422_col_spread) |
+| Shares at 8/4/2/2, RD_row streams | within 5% of weight share | worst relative error 0.48%, port 0 0.4996 to 0.5000 | `make test-top` (shares_8422_rows) |
+| Shares at 8/4/2/2, half of the bursts RD_row and the rest 8-beat column reads | within 5% of weight share | port 0 0.487 to 0.490, worst relative error 4.88% (port 2) over 11 windows | `make test-top` (shares_8422_mix) |
 | Shares at 8/4/2 while port 3 stalls RREADY | within 5% of the capped target shares 0.500/0.333/0.167 | worst relative error 0.33% over 6 windows | `make test-top` (rready_stall_rows) |
 | Weight rewrite with requests queued | share follows the new weight | 0.248 before, 0.497 after | `make test-top` (weight_rewrite_rows) |
-| Shares at 8/4/2/2, RD_row to random blocks, IDs 0 to 3 | within 5% of weight share | 0.446/0.276/0.137/0.140, missed (known issue) | `make test-top` (shares_8422_rows_random) |
-| Shares at 8/4/2/2, RD_row with one ID per port | within 5% of weight share | 0.484/0.258/0.129/0.129 | `make test-top` (shares_8422_rows_one_id) |
-| Shares at 8/4/2/2, one RD_row per eight 8-beat reads to random blocks | within 5% of weight share | 0.277/0.265/0.229/0.229, missed (known issue) | `make test-top` (shares_8422_mix_random) |
-| Shares at 8/4/2/2, RD_row over the whole row space, IDs 0 to 3 | within 5% of weight share | 0.451/0.274/0.137/0.138, missed (known issue) | `make test-top` (shares_8422_rows_spread) |
-| Shares at 8/4/2/2, one RD_row per eight 8-beat reads over the whole row space | within 5% of weight share | 0.287/0.256/0.231/0.226, missed (known issue) | `make test-top` (shares_8422_mix_spread) |
+| Shares at 8/4/2/2, RD_row to random blocks, IDs 0 to 3 | within 5% of weight share | 0.494/0.251/0.128/0.127 | `make test-top` (shares_8422_rows_random) |
+| Shares at 8/4/2/2, RD_row with one ID per port | within 5% of weight share | 0.499/0.250/0.125/0.125 | `make test-top` (shares_8422_rows_one_id) |
+| Shares at 8/4/2/2, one RD_row per eight 8-beat reads to random blocks | within 5% of weight share | 0.278/0.256/0.233/0.234, missed (known issue) | `make test-top` (shares_8422_mix_random) |
+| Shares at 8/4/2/2, RD_row over the whole row space, IDs 0 to 3 | within 5% of weight share | 0.489/0.252/0.130/0.130 (seed 416); 0.477/0.250/0.133/0.140 (seed 421), missed (known issue) | `make test-top` (shares_8422_rows_spread) |
+| Shares at 8/4/2/2, one RD_row per eight 8-beat reads over the whole row space | within 5% of weight share | 0.284/0.258/0.226/0.232 and 0.276/0.266/0.231/0.228, missed (known issue) | `make test-top` (shares_8422_mix_spread) |
 | Weight lowered with rows queued, 8 to 3, 8 to 2 and 1 to 0 | share falls toward the new target, assertions on | 0.420 to 0.349 (target 0.333), 0.421 to 0.262 (0.250), 0.145 to 0.068 (0) | `make test-top` (weight_lower_rows) |
 | 64-byte read after the B of a write to its block, row load | at most 600 cycles | worst 164 cycles | `make test-top` (write_read_load) |
 | 64-byte reads behind three write streams | at most 600 cycles | worst 325 cycles | `make test-top` (read_behind_write_stream) |
@@ -187,22 +188,23 @@ doc/results.rst.
 | Drift tracking of write eyes | within two taps, 0 errors, at most 1% | worst 1.62 taps, 0 errors, 0.712% | `make test-top` (train_drift_write) |
 | Drift update among read data on its byte | never on a data window | 0 of 12 commits on a data window, 0.896% | `make test-top` (train_drift_collide) |
 | Drift under read, turning and write streams | within two taps, 0 errors, at most 1% | 0.919%, 0.529% and 0.953% | `make test-top` (train_drift_read_stream, train_drift_turn_stream, train_drift_write_stream) |
-| Data cycles of a drift round under a four-port column read stream | at most 1% at the reset DRIFT_PERIOD, within the charge of 27 | 25.6 (0.914%) and 24.4 (0.872%) on VBAs 2 and 5, 23.0 on VBAs 4, 6 and 2; 32.5 (1.159%) and 50.1 (1.791%) with a client stream on VBA 7, missed (known issue) | `make test-top` (train_drift_read_loss, train_budget_column_stream, train_budget_column_random, train_drift_read_loss_random) |
+| Data cycles of a drift round under a four-port column read stream | at most 1% at the reset DRIFT_PERIOD, within the charge of 27 | 23.6 (0.842%) and 26.0 (0.928%) on VBAs 2 and 5 and on random VBAs, 14.5 and 23.4, 21.4 and 21.8 on other VBAs; 36.5 (1.305%) with a client stream on VBA 7, missed (known issue) | `make test-top` (train_drift_read_loss, train_drift_read_loss_random, train_budget_column_stream, train_budget_column_random) |
+| Data cycles of a drift round with client streams on VBA 7 of both pseudo-channels | at most 1% at the reset DRIFT_PERIOD, within the charge of 27 | 30.6 to 39.0 (1.09% to 1.39%), missed (known issue) | `make test-top` (train_drift_vba7_stream) |
 | Drift after a core reset mid-round and retraining | as train_drift | 0 errors, worst 1.64 taps | `make test-top` (train_reset_mid_round, train_reset_drift) |
-| Top-level tests | all pass | 169 runs of 100 tests: 158 pass, 10 listed failures, 1 listed test passing on one of its seeds | `make test` |
-| Unit testbenches | all pass | 256 of 256 runs | `make test-unit` |
+| Top-level tests | all pass | 176 runs of 102 tests: 162 pass, 11 listed failures, 3 runs of listed tests passing | `make test` |
+| Unit testbenches | all pass | 260 of 262 runs, 2 listed failures (col_sched maint_round) | `make test-unit` |
 | SymbiYosys proofs, six properties of the requirements | proved at small sizes | 16 of 16 proofs; depths in doc/formal.rst | `make formal` |
 | Planted faults (deliberate test bugs, 52 rows) | every one caught, at most two waived | 50 killed, M37 proved equivalent, M56 waived | `make mutants-ci` |
-| Line and branch coverage of rtl/ | at least 90% each | 99.4% lines, 98.2% branches; 3 unreachable cover points listed | `make coverage` |
+| Line and branch coverage of rtl/ | at least 90% each | 99.3% lines, 98.1% branches; 3 unreachable cover points listed | `make coverage` |
 | Murphi ordering models | no error | admission 252,093 and 205,796 states (three entries), no error | `make model` |
-| CI time | aim of 30 minutes | 36.9 minutes on an idle machine, missed (known issue) | `make ci` |
+| CI time | aim of 30 minutes | 47.5 minutes with a whole-design synthesis running beside it, missed (known issue) | `make ci` |
 | Whole-design synthesis, ASAP7 | reported | 1,047,452 cells, 131,963 flops, 137,172 um2 of cells and 138 macros (37,150 um2) | `make synth` |
 | Setup at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -232.7 ps on 2,155 endpoints, input to register +152.1 ps, register to output +577.6 ps, from i_rst_n -909.0 ps, missed (known issue) | `make synth` |
 | Layout of cou_refresh, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, setup +152.3 ps WC, hold +9.4 ps WC and +20.0 ps BC | `make pnr` |
 | Layout of cou_cmd_arb, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +22.6 ps BC; setup -535.9 ps WC on i_hold_wr to o_issued, missed (known issue) | `make pnr` |
 | Layout of cou_apb_cdc, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +34.8 ps BC; setup -95.1 ps WC on i_rst_n to o_reg_req, missed (known issue) | `make pnr` |
 | Layout of cou_addr_map, ASAP7, 533 MHz, virtual clock | routed, 0 DRC, no negative slack | 0 DRC, setup +51.7 ps WC, hold +31.5 ps BC | `make pnr` |
-| Layout of cou_regs, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +20.9 ps WC; setup -155.8 ps WC on i_reg_req to o_res_req, missed (known issue) | `make pnr` |
+| Layout of cou_regs, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +24.2 ps WC and +24.6 ps BC; setup -127.4 ps WC on i_reg_req to o_res_req, missed (known issue) | `make pnr` |
 | Layout of cou_timing, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +9.4 ps WC with the routed tree figure; setup -481.2 ps WC on i_chk_row_bank to o_chk_row_ok, missed (known issue) | `make pnr` |
 | Read path unit synthesis, 533 MHz, ASAP7 WC, before placement | no negative slack | register to register +706.6 ps, input to register +295.3 ps, register to output +631.2 ps | `make synth` step (top cou_rdpath) |
 | Layout of cou_rdpath, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, setup +152.3 ps WC, hold +0.6 ps WC and +12.9 ps BC, checked with the routed tree figure on a layout made with an earlier figure (known issue) | `make pnr` |
@@ -217,10 +219,12 @@ analysis of each.
 
 | Item | Kind | Reason |
 |---|---|---|
-| shares_8422_mix | missed after four attempts | port 0 gets 0.444 to 0.448 against 0.475 with half of the bursts RD_row and the rest 8-beat column reads; its 64-byte read heads are held at the port about 65% of the cycles |
-| shares_8422_rows_random, shares_8422_mix_random | missed after three attempts, cause traced | RD_row to random blocks give 0.446/0.276/0.137/0.140 and one RD_row per eight 8-beat reads 0.277/0.265/0.229/0.229 against 0.500/0.250/0.125/0.125 (seeds 412 and 414), and 0.451 and 0.287 for port 0 over the whole row space (shares_8422_rows_spread, shares_8422_mix_spread); with reads of one ID admitted in either order across the pseudo-channels, port 0 is limited by its own return space, which fills with data held in ID order behind an older read of its ID on the other pseudo-channel |
-| row_overdue_claims | specification gap | a 64-byte read waits up to 1,201 cycles behind its own port's RD_row, which waits for a row entry and a refill; the specification's bound does not count such a row |
-| train_drift_read_loss_random, train_budget_column_random | missed | with a client column stream on VBA 7, whose two banks hold the maintenance row, a drift round takes 32.5 and 50.1 data cycles (1.159% and 1.791%) against 1% and its charge of 27; the client stream splits the round's probe write group (39 of 65 groups on PC1) |
+| shares_8422_mix_random, shares_8422_mix_spread | missed after five attempts, cause traced | with one RD_row per eight 8-beat reads to random blocks port 0 gets 0.276 to 0.284 against 0.475; its queue heads are held for the per-ID order, return order and return space in about two thirds of the cycles and most of its 32 bursts wait behind an older burst of their ID; no form tried came near the target |
+| shares_8422_rows_spread seed 421 | missed | RD_row over the whole row space gives 0.477/0.250/0.133/0.140 (port 3 12% above its share) on seed 421 while seed 416 passes; the row entry class is held at most 128 cycles |
+| row_overdue_claims | specification gap | a 64-byte read waits up to 1,215 cycles behind its own port's RD_row, which waits for a row entry, up to 128 cycles in the row entry class, and a refill; the specification's bound does not count such a row |
+| train_drift_vba7_stream, train_budget_column_random | missed after three attempts | with client column streams on VBA 7, whose two banks hold the maintenance row, a drift round takes 30.6 to 39.0 data cycles (1.09% to 1.39%) and 36.5 (1.305%) against 1% and its charge of 27, because the round closes the client row, opens the maintenance row and opens the client row again, about 96 cycles without client service on VBA 7; 1% would need a DRIFT_PERIOD of about 3,900 cycles, above the 3,198 that the tracking figure allows |
+| col_sched maint_round | failing unit test | the maintenance row is activated again in a bank when client misses wait there between the probe reads and the read-backs, though the queued probe writes hit it; cause not found |
+| Row entry class | limit | a row read held by the class for 128 cycles can then wait for space without a bound, and the QoS proofs cover the limit cut to 4 cycles; the unit test of the limit gives a weight-0 port round credit, which the row generator never does |
 | Bus turn | limit | a turn issues one cycle after tRTW or tWTR allows it; the drift charge counts it |
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
 | Read behind two unstarted row reads of its port | specification gap | the specification's sum is 621 cycles |
@@ -232,7 +236,7 @@ analysis of each.
 | Coverage gaps | unreachable cover points | PREA in phase 1 (named point and cross bin) and c_token_lost_reserve cannot occur by the specification's rules (dv/cov/gaps.txt) |
 | Drift at three times the rate | limit | taps trail by up to 2.22 taps, above the two taps stated for one tap per 10 us |
 | QoS service bound with debt | limit | proved only at reduced widths, and the top-level tests run with the age cap on |
-| CI time | missed aim | 36.9 minutes against the aim of 30, because the top-level suite grew by nine runs of up to 170 s each (drift-round, share and latency tests); well under the 120-minute limit |
+| CI time | missed aim | 47.5 minutes against the aim of 30 with a whole-design synthesis running beside it (36.9 on an idle machine for the previous release), because the top-level suite holds long drift-round and share runs; well under the 120-minute limit |
 | make formal under load | limit | three proofs can pass the 720 s limit at a load above 40 |
 | Row exactly-once liveness | bounded proof | fv_row_gen_live is a BMC of depth 48 |
 | Admission model run time | limit | the admission run takes about 230 s of its 300 s limit with two verifier threads, and its three-entry run leaves out the steps between a row's choice and its start |
