@@ -15,7 +15,13 @@ The table below gives every measured figure of this release in full, with the
 make target that measured it and, where a figure changed with the design,
 the figure it replaced. Simulation figures are from the top-level suite
 (``make test-top``) unless a unit testbench is named. The README gives the
-same results in short.
+same results in short. Rows that name commit 1319d0c or the ``.ci/run`` of
+this release, and the share and drift rows, give the figures of that run.
+The other rows give the figures of their own, earlier runs; the CI run of
+this release passed every one of those tests, and its logs give figures
+that differ from them by up to a quarter (for example row_then_col_read,
+worst 419 cycles for a read of the same ID against 324 given below, and
+read_stream_bw 1.933 beats per cycle against 1.964).
 
 .. list-table:: Measured results
    :header-rows: 1
@@ -63,19 +69,19 @@ same results in short.
      - ``make test-top`` (read_latency_idle)
    * - RD_row of a weight-1 port to a VBA of its own on PC0 while weight-8 and weight-4 ports stream RD_row to the other VBAs of PC0 and two ports keep up to three 64-byte reads each on the VBAs with queued rows, 64 victims per seed
      - no bound given for the RD_row; every burst completes with data checked; the 64-byte reads at most 600 cycles
-     - worst 1,226, 1,239 and 1,347 cycles from ARVALID to the first R beat (1,289, 1,302 and 1,410 to RLAST) over seeds 245 to 247, at most 15 sequences on VBAs with a waiting 64-byte read started ahead of one victim, every burst done with data checked; 64-byte reads worst 1,196, 1,201 and 1,185 cycles, 92 of 1,846, 94 of 1,912 and 76 of 1,872 over 600, missed (known issue)
+     - worst 1,288, 1,487 and 1,338 cycles from ARVALID to the first R beat (1,351, 1,550 and 1,401 to RLAST) over seeds 245 to 247, every burst done with data checked; 64-byte reads worst 1,185, 1,215 and 1,209 cycles, 91 of 1,914, 95 of 1,966 and 89 of 1,904 over 600, missed (known issue). The row entry class holds port 3's row read at admission for at most 128 cycles; the figures before it were 1,196, 1,201 and 1,185
      - ``make test-top`` (row_overdue_claims)
    * - Shares at 8/4/2/2, all ports saturated with 64-byte reads, every 100,000-cycle window on a 10,000-cycle step
      - each within 5% of its weight share
-     - window 0: 0.5005/0.2497/0.1248/0.1250 at 1.982 beats per cycle; worst relative error 0.48% over 11 windows (seed 1)
+     - window 0: 0.4989/0.2496/0.1263/0.1252 at 1.983 beats per cycle; worst relative error 2.48% over 11 windows (port 2, 0.1281, seed 1)
      - ``make test-top`` (shares_8422)
    * - Shares at 8/4/2/2, every port streaming RD_row, each port kept backlogged on AR
      - each within 5% of its weight share
-     - window 0: 0.4893/0.2557/0.1274/0.1276 at 1.994 beats per cycle; port 0 between 0.4857 and 0.4893 over 11 windows, worst relative error 3.04% (seed 212); 0.250 to 0.305 before return space was reserved at read start and rows of one VBA were chosen by weight
+     - window 0: 0.4996/0.2504/0.1249/0.1251 at 1.999 beats per cycle; port 0 between 0.4996 and 0.5000 over 11 windows, worst relative error 0.48% (seed 212); 0.4857 to 0.4893 before the row entry class, 0.250 to 0.305 before return space was reserved at read start and rows of one VBA were chosen by weight
      - ``make test-top`` (shares_8422_rows)
    * - Shares at 8/4/2/2, half of the bursts RD_row and the rest 8-beat column reads
      - each within 5% of its weight share
-     - window 0: 0.4456/0.2773/0.1387/0.1384 at 1.948 beats per cycle, port 0 between 0.4435 and 0.4476 over 11 windows (seed 213); missed after four attempts (known issue)
+     - window 0: 0.4890/0.2578/0.1247/0.1285 at 1.946 beats per cycle; port 0 between 0.4868 and 0.4904 over 11 windows, worst relative error 4.88% (port 2, 0.1311, window 10, seed 213); 0.4435 to 0.4476 before the row entry class and the maintenance reservation of four entries
      - ``make test-top`` (shares_8422_mix)
    * - Column read of ID 1 behind two RD_row of ID 1 to one 4 KB block, beside column reads and RD_row of two ports on the block's VBA and column writes and a WR_row of a third to the block, 60 rounds at the reset refresh settings and 60 at a short T_REFIPB with REF_CTRL.cap 0
      - no read of an ID returns older data than an earlier read of that ID, and the column read issues after the last column command of the second row sequence
@@ -103,7 +109,7 @@ same results in short.
      - ``make test-top`` (read_behind_write_stream)
    * - Write issue once urgent and the oldest queued write (a bound of the specification derived from the urgent-write rule, 235 cycles at reset values)
      - within the bound
-     - worst 61 cycles over 24 writes under a read flood (full_queues), worst 0 and 38 cycles over 11,276 and 11,595 writes behind write streams (read_behind_write_stream); B to the device at most 331 cycles
+     - worst 58 cycles over 24 writes under a read flood (full_queues), worst 0 and 38 cycles over 11,276 and 11,595 writes behind write streams (read_behind_write_stream); B to the device at most 331 cycles
      - ``make test-top`` (full_queues, read_behind_write_stream)
    * - Crossed admission pattern of two ports of one ID, and a port alternating RD_row and 64-byte reads while its R channel stalls (counterexamples of the admission model)
      - no deadlock, R in ID order, data checked
@@ -123,15 +129,15 @@ same results in short.
      - ``make sim-top-row``, dv/run_tests.sh (weight_rewrite_rows_mixed_id)
    * - Shares at 8/4/2/2, every port keeping eight RD_row waiting on AR, each to a random pseudo-channel, VBA and row, IDs random in 0 to 3, one 100,000-cycle window after 5,000 cycles
      - each within 5% of its weight share
-     - 0.4501/0.2751/0.1371/0.1377 at 1.896 R beats per cycle (seed 412); missed (known issue)
+     - 0.4937/0.2513/0.1283/0.1267 at 1.856 R beats per cycle (seed 412); 0.4462 before the row entry class
      - ``make test-top`` (shares_8422_rows_random)
    * - Shares at 8/4/2/2, RD_row with one ID per port, rows alternating between the pseudo-channels
      - each within 5% of its weight share
-     - 0.4924/0.2541/0.1264/0.1271 at 1.995 R beats per cycle (seed 413); 0.3331/0.3334/0.1668/0.1668 before the refill hold after a row admission
+     - 0.4993/0.2504/0.1252/0.1251 at 1.994 R beats per cycle (seed 413); 0.3331/0.3334/0.1668/0.1668 before the refill hold after a row admission
      - ``make test-top`` (shares_8422_rows_one_id)
    * - Shares at 8/4/2/2, one RD_row per eight 8-beat column reads, random blocks, IDs random in 0 to 3
      - each within 5% of its weight share
-     - 0.2622/0.2568/0.2468/0.2342 at 1.780 R beats per cycle (seed 414); missed (known issue)
+     - 0.2776/0.2557/0.2329/0.2337 at 1.770 R beats per cycle (seed 414); missed (known issue)
      - ``make test-top`` (shares_8422_mix_random)
    * - Weight of port 1 lowered and raised eight times, 300 to 500 cycles apart, with four RD_row queued per port on random VBAs, design assertions on
      - the share falls toward the new target share, data checked
@@ -183,7 +189,7 @@ same results in short.
      - ``make sim-top TESTS=row COVERAGE=1`` (train_short_of_entries)
    * - Column read and write queues of both pseudo-channels filled (full_queues)
      - both queues of both pseudo-channels full, asserted by the test
-     - with the maintenance reservation at 0, read queues full for 604 cycles and write queues for 374 on each pseudo-channel; at the reset reservations the peak is 62 and 30, the maintenance requester's two entries of each; urgent writes worst 24 cycles against 235
+     - with the maintenance reservation at 0, read queues full for 604 cycles and write queues for 374 on each pseudo-channel; at the reset reservations the peak is 60 and 28, short of full by the maintenance requester's four entries of each; urgent writes worst 58 cycles against 235
      - ``make test-top`` (full_queues)
    * - Four ports streaming 4 KB column reads, two per pseudo-channel
      - at least 1.8 beats per cycle, a target of the specification
@@ -227,8 +233,16 @@ same results in short.
      - ``make test-top`` (train_drift_read_stream, train_drift_turn_stream, train_drift_write_stream)
    * - Data cycles that a drift round takes from four ports reading 4 KB blocks as 64-byte reads through consecutive rows of one VBA each, two ports per pseudo-channel, eyes still
      - at most 1% of each pseudo-channel at the reset DRIFT_PERIOD (28 data cycles a round), and within the charge of a round (27 at the reset timings)
-     - R beats of two pairs of 49,884-cycle windows with DRIFT_PERIOD 0 and 1,400, the difference over the rounds counted at the PHY. VBAs 2 and 5 on both pseudo-channels: 24.1 data cycles a round (0.860%), every probe write group in four consecutive cycles (70 and 68 groups on PC0 and PC1), and 26.3 (0.939%) on the design before, with the probe accesses of a round on one bank. Random VBAs, seed 2 (4 and 5 on PC0, 7 and 1 on PC1): 33.1 (1.183%), missed (known issue), 37.6 (1.341%) on the design before
+     - R beats of two pairs of 49,884-cycle windows with DRIFT_PERIOD 0 and 1,400, the difference over the rounds counted at the PHY. VBAs 2 and 5 on both pseudo-channels: 23.6 data cycles a round (0.842%). Random VBAs, seed 2 (4 and 5 on PC0, 7 and 1 on PC1): 26.0 (0.928%), passes; it was 33.1 (1.183%) before the maintenance reservation of four entries and the probe pattern placed in the write buffer ahead of the probe writes
      - ``make test-top`` (train_drift_read_loss, train_drift_read_loss_random)
+   * - The same measure with the ports on fixed VBAs per pseudo-channel in train_budget_column_stream (seed 418) and on random VBAs in train_budget_column_random (seeds 419 and 420)
+     - at most 1% of each pseudo-channel at the reset DRIFT_PERIOD, within the charge of 27
+     - 14.5 and 23.4 data cycles a round on PC0 and PC1 (seed 418); 21.4 and 21.8 (seed 420); 17.5 on PC0 and 36.5 (1.305%) on PC1 with client streams on VBAs 7 and 5 (seed 419), missed (known issue), 50.1 before the maintenance reservation of four entries
+     - ``make test-top`` (train_budget_column_stream, train_budget_column_random)
+   * - Data cycles of a drift round with client column streams (4 KB blocks as 64-byte reads, consecutive rows below 16,000) on VBA 7 of PC0 (port 0) and PC1 (port 1) and on random other VBAs (ports 2 and 3), windows of twelve refresh intervals with DRIFT_PERIOD 0 and 1,400
+     - at most 1% of each pseudo-channel at the reset DRIFT_PERIOD (28 data cycles a round), within the charge of 27
+     - 39.0 and 35.0 (seed 432), 37.6 and 30.6 (seed 433), 37.3 and 30.6 (seed 434) data cycles a round on PC0 and PC1, 1.09% to 1.39%, missed (known issue); 36.1 to 44.8 before the maintenance reservation of four entries
+     - ``make test-top`` (train_drift_vba7_stream)
    * - Core reset in the middle of a drift round, then retraining and tracking
      - round abandoned with its results, no shadow committed by the tracker that the new rounds did not call for, checks as train_drift
      - seeds 1 and 2 (resets 96 and 39 cycles after a PC0 probe burst, one in the update phase): 0 errors, every main-tap change after retraining as the rounds call for, worst 1.64 taps, 0.607% and 0.609%
@@ -247,27 +261,27 @@ same results in short.
      - ``make formal`` (fv_drift), ``make formal-faults``
    * - Top-level tests
      - all pass
-     - 169 runs of 100 tests in the ``.ci/run`` on commits c094738 and 1bac651 on a clean clone with an empty HOME (instrumented): 158 pass, 10 runs of 7 listed tests fail as listed (shares_8422_mix, shares_8422_rows_random, shares_8422_mix_random, shares_8422_rows_spread, shares_8422_mix_spread, row_overdue_claims three seeds, train_drift_read_loss_random, train_budget_column_random seed 419), and train_budget_column_random seed 420 passes although the test is listed for seed 419
+     - 176 runs of 102 tests in the ``.ci/run`` on commit 1319d0c on a clean clone with an empty HOME (instrumented): 162 pass, 11 runs of 5 listed tests fail as listed (shares_8422_mix_random, shares_8422_mix_spread two seeds, shares_8422_rows_spread seed 421, row_overdue_claims three seeds, train_budget_column_random seed 419, train_drift_vba7_stream three seeds), and 3 runs of listed tests pass (shares_8422_rows_spread seed 416, train_budget_column_random seed 420, and shares_8422_mix, which left the list after this run)
      - ``make test``
    * - Unit testbenches
      - all pass
-     - 256 of 256 runs over nine unit testbenches in the ``.ci/run`` on commit c094738
+     - 260 of 262 runs over nine unit testbenches in the ``.ci/run`` on commit 1319d0c; col_sched maint_round (seeds 33 and 34) fails as listed in dv/unit/col_sched/known_fail.txt
      - ``make test-unit``
    * - Planted faults (52 rows, deliberate test bugs applied to copies, in every unit whose tests pass)
      - every one caught, at most two waived
-     - 50 killed, M37 proved equivalent by its k-induction miter (dv/mutants/equiv.sh) and M56 waived with its reason (dv/mutants/waivers.txt), in the last ``.ci/run`` (commit 1bac651). M03, M04 and M10 follow their lines in cou_axi_port_rd, which moved up with the per-ID order across the pseudo-channels, with their text unchanged
+     - 50 killed, M37 proved equivalent by its k-induction miter (dv/mutants/equiv.sh) and M56 waived with its reason (dv/mutants/waivers.txt), in the last ``.ci/run`` (commit 1319d0c). M03, M04 and M10 follow their lines in cou_axi_port_rd, which moved back with the per-ID order across the pseudo-channels, with their text unchanged
      - ``make mutants-ci``
    * - SymbiYosys proofs
      - all proved, each decided within CI time
-     - 16 of 16 in the last ``.ci/run`` (three jobs, 720 s limit per proof), 588 s in all:
+     - 16 of 16 in the last ``.ci/run`` (three jobs, 720 s limit per proof), 895 s in all with a whole-design synthesis running beside it:
      - ``make formal``
    * - Line and branch coverage of rtl/ over the unit and top-level tests
      - at least 90% of each, every cover point hit or listed
-     - 4,978 of 5,008 lines (99.4%) and 1,646 of 1,677 branches (98.2%) in the ``.ci/run`` on commit c094738. Every cover point is hit except those listed in dv/cov/gaps.txt with their reasons (Known issues, Coverage gaps)
+     - 5,016 of 5,049 lines (99.3%) and 1,650 of 1,682 branches (98.1%) in the ``.ci/run`` on commit 1319d0c. Every cover point is hit except those listed in dv/cov/gaps.txt with their reasons (Known issues, Coverage gaps)
      - ``make coverage``
    * - CI time
      - aim of half an hour, at most 120 minutes
-     - 36.9 minutes for the last ``.ci/run`` (commit 1bac651) on a clean clone with an empty HOME, on 8 cores with no other build: lint 22 s, elab 40 s, formal 588 s, mutants-ci 808 s, test (instrumented) 2,206 s, coverage 8 s; unit 256 of 256 runs, top level 169 runs with 158 passes, 10 listed failures and one listed test passing on one of its seeds, coverage 99.4% of lines and 98.2% of branches, the same as the run before on commit c094738. The run on commit 337c815 took 28.8 minutes with 160 top-level runs
+     - 47.5 minutes for the last ``.ci/run`` (commit 1319d0c) on a clean clone with an empty HOME, on 8 cores with a whole-design synthesis running beside it: lint 51 s, elab 79 s, formal 895 s, mutants-ci 1,478 s, test (instrumented) 2,837 s, coverage 11 s. The run before, on commit 1bac651 with no other build, took 36.9 minutes
      - ``make ci``
    * - Whole-design synthesis, ASAP7, hierarchical
      - finishes
@@ -423,20 +437,12 @@ weight_rewrite_rows, weight_rewrite_rows_mixed_id and weight_lower_rows.
 Share figures
 -------------
 
-The table below gives the figures of the runs of this release with the seeds
-of dv/tests/top_tests.txt, and the figures they replace where the design
-changed them. Rows whose make target is ``make sim-top-ext`` or ``make
-sim-top-row`` were run through dv/run_tests.sh on the binaries of those
-targets, on the RTL in which reads of one ID are admitted in either order
-across the pseudo-channels. The other rows come from ``make test-top`` in
-the CI run on commit 337c815, and the same runs on the later RTL gave the
-same shares. A share is given to four places as the test prints it, and a
-relative error is worked from those printed shares. The extra seeds 1001 and
-1002 are not in the list and were run on the same binaries with the command
-line that dv/run_tests.sh gives a test. The traffic of shares_8422_rows and
-rready_stall_rows depends on no random number, so their seed changes only
-the random initial state, and seed 1001 of shares_8422_rows gives exactly
-the figures of seed 212.
+The table below gives the figures of the ``.ci/run`` of this release on a
+clean clone, with the seeds of dv/tests/top_tests.txt. A share is given to
+four places as the test prints it, and a relative error is worked from those
+printed shares. The traffic of shares_8422_rows and rready_stall_rows
+depends on no random number, so their seed changes only the random initial
+state.
 
 .. list-table:: Share figures
    :header-rows: 1
@@ -448,52 +454,56 @@ the figures of seed 212.
      - Make target
    * - shares_8422, seed 1
      - each within 5% of its weight share
-     - window 0: 0.4990/0.2497/0.1261/0.1253 at 1.987 beats per cycle; port 0 0.4986 to 0.4994 over 11 windows, worst relative error 1.60% (port 2, 0.1270); 1.987 to 1.988 beats per cycle. Replaces window 0 0.5005/0.2497/0.1248/0.1250 and a worst error of 0.48%, before reads of one ID were admitted in either order across the pseudo-channels
-     - ``make sim-top-ext``, dv/run_tests.sh (shares_8422)
+     - window 0: 0.4989/0.2496/0.1263/0.1252 at 1.983 beats per cycle; port 0 0.4984 to 0.4998 over 11 windows, worst relative error 2.48% (port 2, 0.1281); 1.981 to 1.984 beats per cycle
+     - ``make test-top`` (shares_8422)
+   * - shares_8422_col_spread, seeds 430 and 431
+     - each within 5% of its weight share
+     - 0.4864/0.2567/0.1292/0.1277 at 1.854 and 0.4854/0.2569/0.1291/0.1285 at 1.837 beats per cycle, worst relative error 3.36% (port 2, seed 430). With reads of one ID admitted in either order across the pseudo-channels, port 2 got 0.1405 and 0.1385
+     - ``make test-top`` (shares_8422_col_spread)
    * - shares_8422_rows, seed 212
      - each within 5% of its weight share
-     - window 0: 0.4893/0.2557/0.1274/0.1276 at 1.994 beats per cycle; port 0 0.4857 to 0.4893 over 11 windows, worst relative error 3.04%; 1.994 to 1.997 beats per cycle. Replaces window 0 0.4880/0.2563/0.1279/0.1278, port 0 0.4862 to 0.4913 and 3.12%
+     - window 0: 0.4996/0.2504/0.1249/0.1251 at 1.999 beats per cycle; port 0 0.4996 to 0.5000 over 11 windows, worst relative error 0.48%. Before the row entry class: port 0 0.4857 to 0.4893, worst 3.04%
      - ``make test-top`` (shares_8422_rows)
    * - shares_8422_mix, seed 213
      - each within 5% of its weight share
-     - window 0: 0.4456/0.2773/0.1387/0.1384 at 1.948 beats per cycle; over 11 windows port 0 0.4435 to 0.4476, port 1 0.2757 to 0.2785, port 2 0.1379 to 0.1391 and port 3 0.1374 to 0.1393, worst relative error 11.4% (port 1); 1.935 to 1.948 beats per cycle; missed (known issue). Replaces window 0 0.4433/0.2781/0.1388/0.1398 and port 0 0.4370 to 0.4447
+     - window 0: 0.4890/0.2578/0.1247/0.1285 at 1.946 beats per cycle; port 0 0.4868 to 0.4904 over 11 windows, worst relative error 4.88% (port 2, 0.1311, window 10); 1.943 to 1.949 beats per cycle. Before the row entry class and the maintenance reservation of four entries: port 0 0.4435 to 0.4476, missed. The row entry class without the new reservation gave port 2 0.1280 to 0.1316, over its limit in one window
      - ``make test-top`` (shares_8422_mix)
    * - rready_stall_rows, seed 251
      - within 5% of 0.500/0.333/0.167 among ports 0 to 2
-     - window 0: 0.5008/0.3328/0.1664, worst relative error 0.33% over 6 windows; data bus 99.81% busy; training 140,368 cycles with 88 of them before the first MRS on PC0. Replaces 0.5010/0.3327/0.1663, 0.35%, 99.77%, 139,217 and 111 cycles
+     - window 0: 0.5010/0.3332/0.1659, worst relative error 0.48% over 6 windows; data bus 99.81% busy
      - ``make test-top`` (rready_stall_rows)
    * - weight_rewrite_rows, seed 214
      - the share of port 2 rises
-     - 0.2481 at weight 1 and 0.4972 at weight 8 (capped target share 0.500), at 1.998 beats per cycle. Replaces 0.2482 and 0.4972
+     - 0.2502 at weight 1 and 0.5012 at weight 8 (capped target share 0.500), at 1.996 and 1.995 beats per cycle
      - ``make test-top`` (weight_rewrite_rows)
    * - weight_rewrite_rows_mixed_id, seeds 252 and 253
-     - the share of port 1 rises and the summed distance falls
-     - port 1 0.2497 to 0.4160 and 0.2510 to 0.4011 against 0.500, at 1.943 and 1.937 beats per cycle. Replaces 0.2500 to 0.3171 and 0.2511 to 0.3144, with reads of one ID admitted in AR order across both pseudo-channels
-     - ``make sim-top-row``, dv/run_tests.sh (weight_rewrite_rows_mixed_id)
+     - the share of port 1 rises
+     - 0.2483 to 0.3987 and 0.2518 to 0.3893 against 0.500, at 1.934 and 1.949 beats per cycle; 822 bursts of the ID each, none unfinished
+     - ``make test-top`` (weight_rewrite_rows_mixed_id)
    * - shares_8422_rows_random, seed 412
      - each within 5% of its weight share
-     - 0.4535/0.2742/0.1360/0.1362 at 1.929 beats per cycle; missed (known issue). Replaces 0.4501/0.2751/0.1371/0.1377 at 1.896, with reads of one ID admitted in AR order across both pseudo-channels. Seeds 1001 and 1002, run on the same binary and on one of the RTL before the change (62a733a), gave port 0 0.4421 and 0.4472 at 1.934 and 1.903 beats per cycle, against 0.4527 and 0.4482 at 1.883 and 1.921 before. After the merge of the read release decided at the port (commit 26e08e3) seed 412 gave 0.4462/0.2764/0.1369/0.1404 at 1.914 beats per cycle, and the RTL before the change was not run again on that merge
-     - ``make sim-top-ext``, dv/run_tests.sh (shares_8422_rows_random)
+     - 0.4937/0.2513/0.1283/0.1267 at 1.856 beats per cycle, worst relative error 2.64% (port 2). Before the row entry class: 0.4462/0.2764/0.1369/0.1404, missed
+     - ``make test-top`` (shares_8422_rows_random)
    * - shares_8422_rows_one_id, seed 413
      - each within 5% of its weight share
-     - 0.4852/0.2568/0.1288/0.1292 at 1.997 beats per cycle, worst relative error 3.4% (port 3); passes. Replaces 0.4924/0.2541/0.1264/0.1271 and 1.7%, with reads of one ID admitted in AR order across both pseudo-channels, which in this input alternate between them
-     - ``make sim-top-ext``, dv/run_tests.sh (shares_8422_rows_one_id)
+     - 0.4993/0.2504/0.1252/0.1251 at 1.994 beats per cycle, worst relative error 0.16%
+     - ``make test-top`` (shares_8422_rows_one_id)
+   * - shares_8422_rows_spread, seeds 416 and 421
+     - each within 5% of its weight share
+     - 0.4893/0.2515/0.1296/0.1296 at 1.901 beats per cycle (seed 416, passes); 0.4767/0.2502/0.1330/0.1401 at 1.903 (seed 421), port 3 12.1% above its share, missed (known issue). Before the row entry class: 0.4508 and 0.4474 for port 0
+     - ``make test-top`` (shares_8422_rows_spread)
    * - shares_8422_mix_random, seed 414
      - each within 5% of its weight share
-     - 0.2725/0.2589/0.2363/0.2322 at 1.827 beats per cycle; missed (known issue). Replaces 0.2622/0.2568/0.2468/0.2342 at 1.780, with reads of one ID admitted in AR order across both pseudo-channels. Seeds 1001 and 1002, run as for shares_8422_rows_random, gave port 0 0.2732 and 0.2820 at 1.816 and 1.837 beats per cycle, against 0.2679 and 0.2724 at 1.773 and 1.767 before. After the merge of commit 26e08e3 seed 414 gave 0.2767/0.2654/0.2285/0.2294 at 1.858 beats per cycle
-     - ``make sim-top-ext``, dv/run_tests.sh (shares_8422_mix_random)
-   * - shares_8422_rows_spread, seed 416
+     - 0.2776/0.2557/0.2329/0.2337 at 1.770 beats per cycle; missed (known issue)
+     - ``make test-top`` (shares_8422_mix_random)
+   * - shares_8422_mix_spread, seeds 417 and 422
      - each within 5% of its weight share
-     - 0.4508/0.2744/0.1371/0.1378 at 1.909 beats per cycle on the RTL of commit 26e08e3; missed (known issue). The known failures list of the RTL before reads of one ID were admitted in either order gives 0.4453/0.2771/0.1386/0.1390 at 1.888, not run again here
-     - ``make sim-top-ext``, dv/run_tests.sh (shares_8422_rows_spread)
-   * - shares_8422_mix_spread, seed 417
-     - each within 5% of its weight share
-     - 0.2870/0.2563/0.2309/0.2257 at 1.827 beats per cycle on the RTL of commit 26e08e3; missed (known issue). The known failures list of the RTL before the change gives 0.2742/0.2573/0.2342/0.2344 at 1.749, not run again here
-     - ``make sim-top-ext``, dv/run_tests.sh (shares_8422_mix_spread)
+     - 0.2835/0.2582/0.2263/0.2321 at 1.777 and 0.2757/0.2656/0.2311/0.2276 at 1.802 beats per cycle; missed (known issue)
+     - ``make test-top`` (shares_8422_mix_spread)
    * - weight_lower_rows, seeds 409 to 411
      - the share of port 1 falls toward its new target share
-     - 8 to 3: 0.4198 to 0.3491 (target shares 0.5000 and 0.3333) at 1.929 and 1.870 beats per cycle; 8 to 2: 0.4209 to 0.2619 (0.5000 and 0.2500); 1 to 0: 0.1452 to 0.0675 (0.1429 and 0). Replaces 0.4261 to 0.3388, 0.4349 to 0.2606 and 0.1439 to 0.0821, with reads of one ID admitted in AR order across both pseudo-channels
-     - ``make sim-top-ext``, dv/run_tests.sh (weight_lower_rows)
+     - 8 to 3: 0.4854 to 0.3480 (target shares 0.5000 and 0.3333) at 1.909 and 1.972 beats per cycle; 8 to 2: 0.4818 to 0.2864 (0.5000 and 0.2500); 1 to 0: 0.1446 to 0.0630 (0.1429 and 0)
+     - ``make test-top`` (weight_lower_rows)
 
 How a share is counted
 ----------------------
@@ -746,6 +756,75 @@ The monitor shows where the time is spent only as the waits from the AR
 handshake to the first beat and to RLAST. It does not show which unit holds
 a read, so these figures say which waits the weights would have to set, not
 why they are as measured.
+
+Internal trace of the row-share inputs
+======================================
+
+The port-level monitor above cannot say which unit holds a read, so the
+share inputs were also run with a probe module bound inside scratch builds
+of the ext group. The probe is not part of the repository, and its figures
+below are from those runs only. Over window 0 it counted, for each port and
+pseudo-channel, the cycles in which the queue head was held and by which
+class, the span of the return ring in use, and at every choice of the row
+command generator whether port 0 had a row read waiting in the row queue
+and whether that row could start.
+
+.. list-table:: Internal trace of port 0, window 0
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - shares_8422_rows_spread, 416 and 421
+     - shares_8422_mix_spread, 417
+   * - R channel idle with reads outstanding
+     - 17.3% and 16.1%
+     - 52.2%
+   * - Queue head held, PC0 and PC1
+     - 55.5% and 46.9% (416)
+     - 67.3% and 69.4%
+   * - of which not for return space, return order or a parked row, so for
+       an older read of the ID on the other pseudo-channel
+     - 33.7% and 28.1% (416)
+     - 32.4% and 37.6%
+   * - Return ring span in use, of 128 slots
+     - 87 to 97
+     - 74 to 76
+   * - Choices of the row generator at which port 0 was chosen, PC0
+     - 642 of 1,474 (416)
+     - 
+   * - Choices at which port 0 had a row read that could start
+     - 660 of 1,474, chosen in 642 (97%)
+     - 
+   * - Cycles in which port 0's queue head was a row read and port 0 had no
+       row read in the row queue
+     - 54.1% and 45.9% (416)
+     - 
+   * - Pieces of port 0's 32 read bursts not yet split, PC0 and PC1
+     - 
+     - 252 and 236 (86 and 79 of them free of the per-ID order)
+
+In the row inputs port 0 was chosen whenever it had a row read that could
+start, but its four RD_row entries on each pseudo-channel were mostly held
+by the waiting rows of lighter ports, so its next row read waited at
+admission. The row entry class of the Quality of service section of the
+interface specification keeps free entries for the ports ahead in the row
+round. A simulation form of it gave port 0 0.487 (416), 0.480 (421), 0.482
+(412) and 0.499 (413), and the RTL form, with the hold limited to 128
+cycles, gives the figures of the Share figures table.
+
+In the mixed inputs port 0 holds only about 9 entries of each read queue.
+Its heads are held at the port for the per-ID order, for return order and
+for return space, and most of its 32 bursts wait behind an older burst of
+their ID. Two more forms were measured in the same scratch builds and not
+adopted: letting bursts of other IDs pass a burst held by the per-ID order
+in the splitter gave port 0 0.3115 (417) and 0.4549 (416), and with the row
+entry class as well 0.2724 to 0.2980 (417) and 0.4854 (421), while the
+64-byte shares then drifted (port 2 up to 9% above its share in
+shares_8422_col_spread); counting heads held by the per-ID order as needing
+a row entry, or ranking the ports by weight alone, starved port 3 (0.0496
+to 0.0782 in the row inputs). No form tried brought port 0 near 0.475 in the
+mixed inputs.
+
 
 Known issues
 ============

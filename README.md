@@ -145,11 +145,11 @@ doc/results.rst.
 | Refresh overhead, refresh on against off | at most 3.7% | 0.03% | `make test-top` (row_stream_refresh) |
 | Row streaming at odd timings, refresh on | no gap in a sequence | 100.00%, 0 of 1,250 sequences with a gap | `make test-top` (row_stream_odd) |
 | Requirements' RD_row and WR_row examples | one sequence each, data checked | one sequence each; 64 column commands when unhinted | `make test-top` (row_ar_example, row_aw_example) |
-| 64-byte read while another port streams rows | at most 600 cycles | worst 361 cycles over the latency tests with refresh forced | `make test-top` (row_read_latency, row_read_latency_forced, row_read_latency_passes) |
-| 64-byte reads four deep to VBAs with queued rows | at most 600 cycles | worst 272 cycles, 0 of 160 over | `make test-top` (row_claims_four_deep) |
+| 64-byte read while another port streams rows | at most 600 cycles | worst 343 cycles over the latency tests with refresh forced | `make test-top` (row_read_latency, row_read_latency_forced, row_read_latency_passes) |
+| 64-byte reads four deep to VBAs with queued rows | at most 600 cycles | worst 310 cycles, 0 of 160 over | `make test-top` (row_claims_four_deep) |
 | 64-byte reads beside row streams, behind the port's own RD_row | at most 600 cycles | worst 1,215 cycles, missed (known issue) | `make test-top` (row_overdue_claims) |
-| 64-byte reads to the VBA of the youngest queued row | at most 600 cycles | worst 240 cycles, 0 of 400 over | `make test-top` (row_aged_pattern) |
-| 64-byte read behind a RD_row of its own port | at most 600 cycles | worst 324 cycles (same ID), 197 (other ID) | `make test-top` (row_then_col_read) |
+| 64-byte reads to the VBA of the youngest queued row | at most 600 cycles | worst 243 cycles, 0 of 400 over | `make test-top` (row_aged_pattern) |
+| 64-byte read behind a RD_row of its own port | at most 600 cycles | worst 419 cycles (same ID), 287 (other ID) | `make test-top` (row_then_col_read) |
 | 64-byte reads against a one-VBA row stream | at most 600 cycles | worst 120 cycles | `make test-top` (row_one_vba_stream) |
 | Lone 64-byte read on an idle controller, AR handshake to R beat | 43 cycles (specification) | 43 cycles for 19 of 20 reads to closed banks, one met a refresh batch; shortest 43 of 20 reads to spread blocks | `make test-top` (read_latency_idle, lone_read_latency) |
 | Shares at 8/4/2/2, 64-byte reads | within 5% of weight share | worst relative error 2.48% over 11 windows | `make test-top` (shares_8422) |
@@ -164,16 +164,16 @@ doc/results.rst.
 | Shares at 8/4/2/2, RD_row over the whole row space, IDs 0 to 3 | within 5% of weight share | 0.489/0.252/0.130/0.130 (seed 416); 0.477/0.250/0.133/0.140 (seed 421), missed (known issue) | `make test-top` (shares_8422_rows_spread) |
 | Shares at 8/4/2/2, one RD_row per eight 8-beat reads over the whole row space | within 5% of weight share | 0.284/0.258/0.226/0.232 and 0.276/0.266/0.231/0.228, missed (known issue) | `make test-top` (shares_8422_mix_spread) |
 | Weight lowered with rows queued, 8 to 3, 8 to 2 and 1 to 0 | share falls toward the new target, assertions on | 0.420 to 0.349 (target 0.333), 0.421 to 0.262 (0.250), 0.145 to 0.068 (0) | `make test-top` (weight_lower_rows) |
-| 64-byte read after the B of a write to its block, row load | at most 600 cycles | worst 164 cycles | `make test-top` (write_read_load) |
-| 64-byte reads behind three write streams | at most 600 cycles | worst 325 cycles | `make test-top` (read_behind_write_stream) |
-| Urgent write to its command | at most 235 cycles (specification) | worst 61 cycles | `make test-top` (full_queues, read_behind_write_stream) |
+| 64-byte read after the B of a write to its block, row load | at most 600 cycles | worst 167 cycles | `make test-top` (write_read_load) |
+| 64-byte reads behind three write streams | at most 600 cycles | worst 389 cycles | `make test-top` (read_behind_write_stream) |
+| Urgent write to its command | at most 235 cycles (specification) | worst 58 cycles | `make test-top` (full_queues, read_behind_write_stream) |
 | Column read and write queues full on both pseudo-channels | reached and asserted | read queues full 604 cycles, write queues 374 | `make test-top` (full_queues) |
-| Four ports streaming 4 KB column reads | at least 1.8 beats per cycle (specification) | 1.964 beats per cycle | `make test-top` (read_stream_bw) |
+| Four ports streaming 4 KB column reads | at least 1.8 beats per cycle (specification) | 1.933 beats per cycle | `make test-top` (read_stream_bw) |
 | Refresh at its cap under column hits | batch within 179 cycles | 17 cycles | `make test-top` (refresh_cap_hits) |
 | WR_row while its VBA's batch is owed or running | waits or goes first as specified, data read back | 46 admitted while owed, a head held between the two REFPB, 0 overlapping, every beat read back | `make test-top` (row_wr_refresh_batch) |
-| Training while the maintenance requester lacks a queue entry | training within 160,000 cycles | 146,514 cycles, settings as expected | `make test-top` (train_short_of_entries) |
+| Training while the maintenance requester lacks a queue entry | training within 160,000 cycles | 145,986 cycles, settings as expected | `make test-top` (train_short_of_entries) |
 | Admission model counterexamples (crossed IDs, stalled R) | no deadlock, R in ID order | 12 rounds, 7,032 beats checked, 0 errors | `make test-top` (row_adm_crossed) |
-| Stalled R channel beside other ports' reads, writes and training | read within 600, writes done, training finishes | read 63 cycles, writes done, training 139,089 cycles | `make test-top` (rready_stall_others) |
+| Stalled R channel beside other ports' reads, writes and training | read within 600, writes done, training finishes | read 81 cycles, writes done, training 138,786 cycles | `make test-top` (rready_stall_others) |
 | Aged-row token dropped at train_start | the free token goes to the earliest aged row after training | that row starts first (ACT A +10 cycles, old holder +95) | `make test-top` (train_token_drop) |
 | Column read of an ID behind two RD_row of that ID whose choice can be returned | no read returns older data than an earlier read of its ID | 0 of 480 rounds with the read ahead of the row, every beat checked | `make test-top` (row_choice_return) |
 | Weight-0 port beside rows and mixed traffic at 8/3/2/0/2, 200,000 cycles | no pseudo-channel stops | longest gap with bursts waiting 376 cycles, 693 at QOS_AGE_CAP 0 and refresh off | `make test-top` (background_stop, background_stop_quiet) |
@@ -183,7 +183,7 @@ doc/results.rst.
 | APB read or write met by a core reset, i_pclk 7,013 ps and 10 ns | after the reset, or with OKAY within four i_pclk cycles of its start if the core had made the access | 25 of 124 inside the reset, at most 3.51 i_pclk cycles in, each OKAY with the access's response | `make test-top` (apb_core_reset_read, apb_core_reset_write) |
 | Core reset under row traffic, access in the first cycle after it | accepted and completed | all three accepted in the first cycle, data checked | `make test-top` (reset_mid_row_stream) |
 | Training, every bit centered | within one tap of the true center | worst 0.99 taps, 20 of 20 seeds | `make test-top` (train_center) |
-| Training time | at most 160,000 cycles (specification) | 140,976 cycles | `make test-top` (train_center) |
+| Training time | at most 160,000 cycles (specification) | 139,248 cycles | `make test-top` (train_center) |
 | Drift tracking at one tap per 10 us | within two taps, 0 errors, at most 1% | worst 1.65 taps, 0 errors, 0.544% | `make test-top` (train_drift) |
 | Drift tracking of write eyes | within two taps, 0 errors, at most 1% | worst 1.62 taps, 0 errors, 0.712% | `make test-top` (train_drift_write) |
 | Drift update among read data on its byte | never on a data window | 0 of 12 commits on a data window, 0.896% | `make test-top` (train_drift_collide) |
