@@ -360,16 +360,17 @@ the target (shares_8422_rows), because return space is reserved when a read
 starts and rows of one VBA are chosen by weight. Before those two rules the
 weight-8 port had no head in 43% of the cycles on PC0, its return buffer
 full of rows that waited behind lighter ports' rows on their VBA, and the
-shares came out near 0.25 each. With rows to random blocks and several IDs,
-and with rows mixed with 64-byte reads, the shares miss (measured results,
-section Known issues). Reads of one ID are no longer held in AR order across
-the pseudo-channels, which took the largest hold off the weight-8 port's
-heads, but its return space then fills with data that waits in ID order
-for an older read of its ID on the other pseudo-channel. Its R channel
-idles while that read starts and returns, and a row read that waits for
-its choice pins the ring positions behind it, because slots return to the
-ring in ring order. The port is then limited by its own return space
-rather than by its weight.
+shares came out near 0.25 each. With rows to random blocks the weight-8 port
+was chosen whenever it had a row that could start, but the four RD_row
+entries of a pseudo-channel were mostly taken by the waiting rows of lighter
+ports, so its next row waited at admission. The row entry class of the QoS
+arbiter keeps free entries for the ports ahead in the row round, and the
+row-only random inputs and the half-row input shares_8422_mix now meet the
+target, except seed 421 of the whole-row-space input. With one RD_row per
+eight 8-beat reads to random blocks the shares still miss (measured
+results, section Known issues): the weight-8 port's heads are held for the
+per-ID order, return order and return space, and most of its bursts wait
+behind an older burst of their ID.
 
 The testbench monitor cou_row_wait_mon (dv/tb) splits the row-stream misses
 by cause. With +ROW_WAIT_MON=<cycle> it puts every cycle from then on, for

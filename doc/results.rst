@@ -840,15 +840,18 @@ README lists each in one line.
    * - Item
      - Kind
      - Reason or figure
-   * - Mixed row and column shares at 8/4/2/2 (shares_8422_mix)
-     - failing test, missed after four attempts
-     - With half of the bursts RD_row and the rest 8 x 64-byte column reads on every port, port 0 (weight 8) gets 0.444 to 0.448 of the R beats over 11 windows (seed 213) against 0.475 to 0.525, and ports 1 to 3 get 0.276 to 0.279, 0.138 to 0.139 and 0.137 to 0.139, at 1.935 to 1.948 beats per cycle (``make test-top``). A build with the refill hold after a row admission set to 0 cycles gave port 0 0.437 to 0.445 on the same seed, and while a row read started at its choice port 0 got 0.437 to 0.441. The row-only case passes since return space is reserved when a read starts (shares_8422_rows, port 0 0.486 to 0.489). At the ports (section Port-level trace of the row-share inputs) every port holds 32 reads outstanding for the whole window and AR is never refused, and the waits from the AR handshake to the first beat of a row read stand at 1 : 1.69 : 3.34 : 3.48 against 1 : 1.93 : 3.87 : 3.87 in the row-only case. Inside the design port 0's column read heads are held at the port about 65% of the cycles and its row heads 11%, by the parked-row rule (a monitor bound to the ports for one run, not part of the repository's tests)
-   * - Row shares at 8/4/2/2 with random blocks, and with one RD_row per eight 8-beat reads (shares_8422_rows_random, shares_8422_mix_random, shares_8422_rows_spread, shares_8422_mix_spread)
+   * - Shares at 8/4/2/2 with one RD_row per eight 8-beat reads to random blocks (shares_8422_mix_random, shares_8422_mix_spread), and RD_row over the whole row space on seed 421 (shares_8422_rows_spread)
+     - missed after five attempts
+     - Port 0 (weight 8) gets 0.2776 (seed 414), 0.2835 and 0.2757 (seeds 417 and 422) against 0.500, and 0.4767 with RD_row alone on seed 421, where port 3 gets 0.1401, 12.1% above its share (section Share figures). The row-only inputs of seeds 412 and 416 and shares_8422_mix pass since the row entry class. The internal trace (section Internal trace of the row-share inputs) finds port 0's queue heads held in about two thirds of the cycles in the mixed inputs, for the per-ID order, return order and return space, with most of its 32 bursts waiting behind an older burst of their ID. Attempts on this target across releases: a refill hold after a row admission (kept), a RD_row admitted ahead and parked, reads of one ID admitted in either order across the pseudo-channels (withdrawn in this release, because the row shares did not move and the 64-byte shares drifted), a hold of the row choice for a port waiting on space (stopped on a_pick_live), three changes to the return order, the row entry class (kept), and bursts of other IDs passing a burst held by the per-ID order in the splitter (measured, not adopted)
+   * - Drift round beside client column streams on VBA 7 (train_drift_vba7_stream, train_budget_column_random seed 419)
      - missed after three attempts
-     - Port 0 (weight 8) gets 0.4462 and 0.2767 against 0.500 (seeds 412 and 414), and 0.4508 and 0.2870 over the whole row space (seeds 416 and 417), on the RTL of commit 26e08e3 (section Share figures). Reads of one ID on different pseudo-channels are now admitted in either order, which the admission model checks free of deadlock. Before that change a probe bound to the ports for one run of the test's window, not part of the repository's tests, found port 0's RD_row head held for an older read of its ID on the other pseudo-channel in 39% of the cycles on PC0 and 32% on PC1 (seed 412), and its column read heads in 39% and 34% (seed 414). In an experimental build of the change without the promotion fix below, the same probe found that hold gone, and port 0's R channel idle in 12.5% of the cycles with seed 412 and 49% with seed 414, nearly all of them with data in the return buffer that waits in ID order behind an older read of its ID whose data has not returned (10.8% and 34.9%). Port 0's row head then waited for return space in 31% of the cycles, and its column heads found no free slot in 34% to 40%. Port 0 is therefore limited by its own return space, not by its weight: data that waits in ID order holds slots, and a row read that waits for its choice holds 64 ring positions, while slots return to the ring in ring order only. On the extra seeds the change is not a steady gain for the row input: port 0 got 0.4421 and 0.4472 on seeds 1001 and 1002 against 0.4527 and 0.4482 before it, and 0.2732 and 0.2820 against 0.2679 and 0.2724 with the mixed input. The data rate of the mixed input rose in every run, and that of the row input in two of three (section Share figures). Three further changes were tried in experimental builds of the ext group and not taken: starting an R burst of column reads only once all its data is back, letting a column read reserve ahead of an unstarted row of its own ID, and preferring the burst at the head of the return ring on R gave 0.2683 to 0.2940 with seed 414 and 0.4488 with seed 412. A hold of the row choice for a heavier port that waits only for return space stopped on the row generator's progress assertion a_pick_live and was not measured. The earlier attempts were a refill hold after a row admission (0.419 to 0.450 with seed 412, kept) and a RD_row admitted ahead of older reads of its ID and parked until they were admitted (0.441 without the hold, not kept)
-   * - Drift round under a column read stream on random VBAs (train_drift_read_loss_random)
+     - A round takes 30.6 to 39.0 data cycles (1.09% to 1.39% of DRIFT_PERIOD 2800) with client streams on VBA 7 of both pseudo-channels, and 36.5 (1.305%) on PC1 of seed 419, against 1% and its charge of 27. The maintenance row lies in the two banks of VBA 7, so the round closes the client row, opens the maintenance row and opens the client row again, and VBA 7 serves no client read for about 96 cycles a round; the cost goes above the charge when the other VBA's stream reaches its own row end in that time. The maintenance reservation of four entries and the probe pattern placed ahead of the probe writes brought train_drift_read_loss_random to 26.0 (it passes) and seed 419 from 50.1 to 36.5. Keeping the maintenance row open in the column scheduler through a round gave no measurable change and was removed, and requesting the read-backs without waiting for the probe-read results made the cost higher (41.3 to 42.4). 1% would need a DRIFT_PERIOD of about 3,900 cycles, above the 3,198 that the tracking figure allows
+   * - Column scheduler unit test maint_round
      - failing test
-     - With four ports reading 4 KB blocks as 64-byte reads, on VBAs 4 and 5 of PC0 and 7 and 1 of PC1 (seed 2), a round takes 33.1 data cycles (1.183% of DRIFT_PERIOD 2800) against 1% and its charge of 27. A client stream runs on VBA 7, whose two banks hold the maintenance row, and VBAs 4 and 5 use the bank groups of those banks. On PC1, whose client stream runs on VBA 7, 40 of 66 probe write groups do not issue in four consecutive cycles, against none on PC0. The excess over the charge has not been traced further. With VBAs 2 and 5 on both pseudo-channels a round takes 24.1 (train_drift_read_loss)
+     - The maintenance row is activated again in a bank when client misses wait there between the probe reads and the read-backs, though the queued probe writes hit it (4 activates in the two banks at seed 33, 3 at seed 34, against 2); the cause was not found. The test runs in the unit suite as a listed failure (dv/unit/col_sched/known_fail.txt)
+   * - Row entry class
+     - limit
+     - A row read held by the class for ROW_KEEP_LIMIT (128) cycles can then wait for space without a bound. The QoS proofs cover the limit cut to 4 cycles, and the unit test of the limit (qos_arb/row_keep_limit) gives a weight-0 port round credit, which the row generator never does, so its seeds test one case
    * - Bus turn a cycle beyond tRTW and tWTR
      - limit
      - A command trace of one PC0 round under the read stream of train_drift_read_loss (a scratch test, not part of the repository's tests) shows the first probe write one cycle after tRTW allows it and the next client read one cycle after tWTR allows it. The charge of a round counts the cycle for each of its two turns. The late cycle arises in the column scheduler or the timing tracker, which the change did not touch, and client turns were not traced
@@ -872,7 +875,7 @@ README lists each in one line.
      - F15 (client heads stopped as in training at all times, in cou_qos_arb) is not caught: ``dv/formal/faults.sh BUILD F15`` reports fv_qos passing at bmc3 depth 30 with the fault applied, both on this RTL and on the RTL before the registered grant. While a client is watched, the harness assumes its head is eligible, which the fault rules out, so only a watch of the maintenance requester remains; the cause of the earlier catch at step 26 was not traced
    * - 64-byte reads behind a row read of their own port that waits for admission (row_overdue_claims)
      - specification gap
-     - Every read over 600 cycles is one of port 3 (weight 1). It is queued on PC0 behind the port's own RD_row, the victim, which waits at the head of the port's queue, and the pieces of one port to one pseudo-channel are admitted in the port's order, so the read waits for that row. The RD_row waits for one of the four RD_row entries, which the rows of ports 0 and 1 (weights 8 and 4) keep taken, and port 3 takes a free one only while it is covered again, after the refill that follows the 8 and 4 rows that ports 0 and 1 are covered for at the reset quantum of 64. A simulation trace of seed 245 found the worst read (1,196 cycles from ARVALID) 3 cycles in the AR path, 1,103 cycles behind the RD_row at the head of the port's queue, none at the head itself and 87 from its admission to its first beat. During those 1,103 cycles every RD_row entry was taken for 1,088 cycles, 14 rows of ports 0 and 1 were admitted and two refills took place. The 92 reads over 600 in that seed waited 732 cycles behind the RD_row on average and at most 61 cycles at the head, and no read of port 2 went over 600. The specification's bound R allows 5 cycles to the head of the port's queue and counts no row read of the port that is ahead of the read and not yet admitted, so its rules allow this wait and the 600-cycle target is not met in this case. The test passed (worst 375) on the build before the ports reserved return space at read start, which was not traced
+     - Every read over 600 cycles is one of port 3 (weight 1). It is queued on PC0 behind the port's own RD_row, the victim, which waits at the head of the port's queue, and the pieces of one port to one pseudo-channel are admitted in the port's order, so the read waits for that row. The RD_row waits for one of the four RD_row entries, which the rows of ports 0 and 1 (weights 8 and 4) keep taken, and port 3 takes a free one only while it is covered again, after the refill that follows the 8 and 4 rows that ports 0 and 1 are covered for at the reset quantum of 64. A simulation trace of seed 245 found the worst read (1,196 cycles from ARVALID) 3 cycles in the AR path, 1,103 cycles behind the RD_row at the head of the port's queue, none at the head itself and 87 from its admission to its first beat. During those 1,103 cycles every RD_row entry was taken for 1,088 cycles, 14 rows of ports 0 and 1 were admitted and two refills took place. The 92 reads over 600 in that seed waited 732 cycles behind the RD_row on average and at most 61 cycles at the head, and no read of port 2 went over 600. The specification's bound R allows 5 cycles to the head of the port's queue and counts no row read of the port that is ahead of the read and not yet admitted, so its rules allow this wait and the 600-cycle target is not met in this case. The test passed (worst 375) on the build before the ports reserved return space at read start, which was not traced Since the row entry class the RD_row can also be held at admission for up to 128 cycles while ports ahead of it in the row round need an entry; the worst 64-byte reads were 1,185, 1,215 and 1,209 cycles over seeds 245 to 247 in the CI run of this release (1,196, 1,201 and 1,185 before)
    * - Background column head waiting on its VBA
      - weakness
      - A background column head that waited on the row path's ownership of its VBA still counts as pending column work of that VBA once the ownership ends, until it is admitted, and it is admitted only while no weighted head is eligible. With the age cap at 0 and weighted heads that stay eligible (column streams of other ports, say), the rows of weighted ports on that VBA are therefore not chosen for as long as the background head waits. Nothing waits for a row of that VBA, so admission goes on, but those rows wait behind a request of weight 0. At a nonzero age cap the head is admitted by age. Found by review of the rule; no test measures it
