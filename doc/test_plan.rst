@@ -68,6 +68,7 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     shares_8422_mix_random,
                                     shares_8422_rows_spread,
                                     shares_8422_mix_spread,
+                                    shares_8422_col_spread,
                                     qos_arb/channel_shares,
                                     qos_arb/reserve, qos_arb/age_charge,
                                     qos_arb/reserve_lone,
@@ -154,7 +155,11 @@ Unit tests are named unit/test, and top-level tests by their name alone.
    before the next read-back is
    granted
    Drift round cost under column    train_budget_column_stream,               (checks of the test)
-   read streams                     train_budget_column_random
+   read streams                     train_budget_column_random,
+                                    train_drift_vba7_stream
+   Drift groups admitted within     maint/drift_group,                        (checks of the test)
+   the maintenance reservation,     col_sched/maint_round (listed failure)
+   maintenance row left open
    Timing writes under traffic      timing/rand_live_write                    (assertions of cou_timing_bus
                                                                               and cou_timing_bank)
    Reset under traffic, retraining  core_reset_traffic, reset_recovery,       c_reset_under_traffic,
