@@ -47,7 +47,9 @@ The list below is what this release contains and what its tests exercise.
   reservations, age cap with
   charging, weight 0 as background, live reweighting, one class per head from
   the class table of the specification (row ownership of the VBA, block
-  order, the aged-row token, refresh) and VBAs closed by refresh.
+  order, the aged-row token, refresh, and row read entries kept for the
+  ports ahead in the row round for at most 128 cycles) and VBAs closed by
+  refresh.
 * Row command generator per pseudo-channel: four RD_row and four WR_row
   entries, the virtual-bank sequence (ACT A, ACT B, 64 alternating columns,
   auto-precharge last on each bank) timed from the actual activate times,
@@ -73,7 +75,7 @@ The list below is what this release contains and what its tests exercise.
   gate, per-bit read and write deskew, a read Vref by read delay sweep, and
   periodic rounds per pseudo-channel that track both edges of every read and
   write eye with four probe-tap sets per direction, group their accesses by
-  direction, and step the main taps one tap at a time through shadow
+  direction within the maintenance requester's reservation, and step the main taps one tap at a time through shadow
   registers committed in a data cycle that the round keeps idle.
 * Data path: write launch at WL with phase and word mask, SECDED (72,64),
   poisoned check bits after an uncorrectable read-modify-write, per-lane read
