@@ -285,11 +285,11 @@ read_stream_bw 1.933 beats per cycle against 1.964).
      - ``make ci``
    * - Whole-design synthesis, ASAP7, hierarchical
      - finishes
-     - eighth run, on commit 497e23a (the return-space flags prepared for every grant outcome, the read release decided at the port with the input register kept, the drift round on both banks of VBA 7, reads of one ID admitted in either order across the pseudo-channels, and the read-back hold of a drift round ended at four results; a run on commit 28c1c4c, before that last change, gave the same figures within 0.1 ps): 1,047,452 cells, 131,963 flops, 137,171.6 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys about 35 min and OpenSTA about 15 min for cou_hbmc (``syn/synth.sh BUILD cou_hbmc cou_hbmc_cmd``, the two whole-design tops of make synth, with one layout and the top-level suite running beside it). Seventh run, on commit dd22ec0 (the mended row start, background admission, reservations, APB bridge and first drift round, with the APB clock at 533 MHz, before the read data input register of cou_rdpath and the refill hold): 1,031,266 cells, 130,885 flops, 135,328.5 um2 of standard cells and 138 RAM macros (37,150.4 um2); the whole make synth of ten tops took 3 h 14 min beside three helpers' builds, with the machine loaded up to three times over. Fifth run, on the RTL with the admission and row choice rules, return space at read start, the grouped drift rounds and the registered PHY control port, before the registered admission grant: 1,024,460 cells, 128,605 flops, 134,028.4 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 32 min and OpenSTA about 20 min beside four other jobs. Fourth run, on the RTL before: 900,765 cells, 122,216 flops, 120,371.2 um2. Per-unit figures in doc/architecture.rst
+     - ninth run, on commit 1319d0c (reads of one ID admitted in AR order across the pseudo-channels again, the row entry class, the maintenance reservation of four entries and the probe pattern placed ahead of the probe writes): 1,039,425 cells, 132,215 flops, 136,402.8 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys about 43 min and OpenSTA about 15 min for cou_hbmc (``syn/synth.sh BUILD cou_hbmc cou_hbmc_cmd``, with the ``.ci/run`` of this release running beside it). Eighth run, on commit 497e23a (the return-space flags prepared for every grant outcome, the read release decided at the port with the input register kept, the drift round on both banks of VBA 7, reads of one ID admitted in either order across the pseudo-channels, and the read-back hold of a drift round ended at four results; a run on commit 28c1c4c, before that last change, gave the same figures within 0.1 ps): 1,047,452 cells, 131,963 flops, 137,171.6 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys about 35 min and OpenSTA about 15 min for cou_hbmc (``syn/synth.sh BUILD cou_hbmc cou_hbmc_cmd``, the two whole-design tops of make synth, with one layout and the top-level suite running beside it). Seventh run, on commit dd22ec0 (the mended row start, background admission, reservations, APB bridge and first drift round, with the APB clock at 533 MHz, before the read data input register of cou_rdpath and the refill hold): 1,031,266 cells, 130,885 flops, 135,328.5 um2 of standard cells and 138 RAM macros (37,150.4 um2); the whole make synth of ten tops took 3 h 14 min beside three helpers' builds, with the machine loaded up to three times over. Fifth run, on the RTL with the admission and row choice rules, return space at read start, the grouped drift rounds and the registered PHY control port, before the registered admission grant: 1,024,460 cells, 128,605 flops, 134,028.4 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 32 min and OpenSTA about 20 min beside four other jobs. Fourth run, on the RTL before: 900,765 cells, 122,216 flops, 120,371.2 um2. Per-unit figures in doc/architecture.rst
      - ``make synth`` (top cou_hbmc)
    * - Setup timing at 533 MHz, ASAP7 WC, before placement
      - no negative slack
-     - eighth run (commit 497e23a): register to register -232.7 ps on 2,155 endpoints, from the request queue heads of one port (g_queue[0].u_fifo.o_head) through the admission grant and the maintenance port's ready to the drain and state registers of cou_train; by unit, cou_maint -232.7 ps, cou_row_gen -163.3 ps, cou_axi_port -151.9 ps (the same heads through the grant to the burst table's slot fields, tbl_slot_r of cou_axi_port_rd), cou_timing -134.8 ps and cou_col_sched -35.0 ps, every other unit positive; the return-space flags of cou_axi_port_rsv no longer end a failing path; input to register +152.1 ps; register to output +577.6 ps; reset paths -909.0 ps on 60,804 endpoints (unbuffered before placement, not judged). The command-path run (top cou_hbmc_cmd) on the same commit has register to register +209.1 ps, input to register +667.6 ps, register to output +704.0 ps and i_prst_n to o_apb_pready -139.9 ps. Seventh run (commit dd22ec0): register to register -300.1 ps on 1,852 endpoints, from the request queue heads of one port (g_queue[0].u_fifo.o_head) through the admission grant to the return-space flags (col_fits_r, row_fits_r, park_ok_r) of cou_axi_port_rsv in every port; by unit, cou_axi_port -300.1 ps, cou_maint -187.7 ps, cou_row_gen -163.3 ps, cou_timing -134.8 ps and cou_col_sched -33.5 ps, every other unit positive; input to register +152.1 ps; register to output +577.6 ps; reset paths -876.3 ps on 54,502 endpoints (i_rst_n to o_axi_arready, unbuffered before placement and not judged). The command-path run (top cou_hbmc_cmd) on the same commit has register to register +249.9 ps, input to register +667.6 ps, register to output +704.0 ps and i_prst_n to o_apb_pready -139.9 ps. The unit run of cou_axi_port stopped at the 3,600 s limit of syn/synth.sh during its timing and gave no figure, a failed run. Fifth run: register to register -633.2 ps on 3,915 endpoints, from a flop of cou_axi_port through the port's gated request valid (1,068 ps) and the exclusion and grant of cou_qos_arb (745 ps) to the grant's consumers (return reservation, burst counters, slot table, maintenance ports, deficits, drift credit) and a second family from cou_refresh rfc_left_r to the row queue's credit (-153.6 ps, 76 endpoints); input to register +184.4 ps; register to output +571.7 ps (the PHY control port is registered); no input-to-output path. Fourth run: register to register -255.2 ps on 906 endpoints, register to output -712.4 ps. Best register-to-register figure -46.5 ps, on an earlier RTL
+     - ninth run (commit 1319d0c): register to register -243.0 ps on 1,131 endpoints, from a request queue head of port 2 (g_queue[0].u_fifo.o_head) through the admission grant and the maintenance port's ready to the drain register of cou_train; by unit, cou_axi_port -91.2 ps (the burst table's slot fields), cou_row_gen -147.6 ps (o_col_cmd), cou_timing -119.1 ps (the bus turn state) and cou_col_sched -33.5 ps; input to register +152.1 ps, register to output +577.6 ps; from i_rst_n -968.2 ps on 63,024 endpoints before placement. Eighth run (commit 497e23a): register to register -232.7 ps on 2,155 endpoints, from the request queue heads of one port (g_queue[0].u_fifo.o_head) through the admission grant and the maintenance port's ready to the drain and state registers of cou_train; by unit, cou_maint -232.7 ps, cou_row_gen -163.3 ps, cou_axi_port -151.9 ps (the same heads through the grant to the burst table's slot fields, tbl_slot_r of cou_axi_port_rd), cou_timing -134.8 ps and cou_col_sched -35.0 ps, every other unit positive; the return-space flags of cou_axi_port_rsv no longer end a failing path; input to register +152.1 ps; register to output +577.6 ps; reset paths -909.0 ps on 60,804 endpoints (unbuffered before placement, not judged). The command-path run (top cou_hbmc_cmd) on the same commit has register to register +209.1 ps, input to register +667.6 ps, register to output +704.0 ps and i_prst_n to o_apb_pready -139.9 ps. Seventh run (commit dd22ec0): register to register -300.1 ps on 1,852 endpoints, from the request queue heads of one port (g_queue[0].u_fifo.o_head) through the admission grant to the return-space flags (col_fits_r, row_fits_r, park_ok_r) of cou_axi_port_rsv in every port; by unit, cou_axi_port -300.1 ps, cou_maint -187.7 ps, cou_row_gen -163.3 ps, cou_timing -134.8 ps and cou_col_sched -33.5 ps, every other unit positive; input to register +152.1 ps; register to output +577.6 ps; reset paths -876.3 ps on 54,502 endpoints (i_rst_n to o_axi_arready, unbuffered before placement and not judged). The command-path run (top cou_hbmc_cmd) on the same commit has register to register +249.9 ps, input to register +667.6 ps, register to output +704.0 ps and i_prst_n to o_apb_pready -139.9 ps. The unit run of cou_axi_port stopped at the 3,600 s limit of syn/synth.sh during its timing and gave no figure, a failed run. Fifth run: register to register -633.2 ps on 3,915 endpoints, from a flop of cou_axi_port through the port's gated request valid (1,068 ps) and the exclusion and grant of cou_qos_arb (745 ps) to the grant's consumers (return reservation, burst counters, slot table, maintenance ports, deficits, drift credit) and a second family from cou_refresh rfc_left_r to the row queue's credit (-153.6 ps, 76 endpoints); input to register +184.4 ps; register to output +571.7 ps (the PHY control port is registered); no input-to-output path. Fourth run: register to register -255.2 ps on 906 endpoints, register to output -712.4 ps. Best register-to-register figure -46.5 ps, on an earlier RTL
      - ``make synth`` (top cou_hbmc)
    * - Setup timing of the command path at 533 MHz, ASAP7 WC, before placement, with the large units as black boxes
      - no negative slack

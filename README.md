@@ -200,8 +200,8 @@ doc/results.rst.
 | Line and branch coverage of rtl/ | at least 90% each | 99.3% lines, 98.1% branches; 3 unreachable cover points listed | `make coverage` |
 | Murphi ordering models | no error | admission 252,093 and 205,796 states (three entries), no error | `make model` |
 | CI time | aim of 30 minutes | 47.5 minutes with a whole-design synthesis running beside it, missed (known issue) | `make ci` |
-| Whole-design synthesis, ASAP7 | reported | 1,047,452 cells, 131,963 flops, 137,172 um2 of cells and 138 macros (37,150 um2) | `make synth` |
-| Setup at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -232.7 ps on 2,155 endpoints, input to register +152.1 ps, register to output +577.6 ps, from i_rst_n -909.0 ps, missed (known issue) | `make synth` |
+| Whole-design synthesis, ASAP7 | reported | 1,039,425 cells, 132,215 flops, 136,403 um2 of cells and 138 macros (37,150 um2) | `make synth` |
+| Setup at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -243.0 ps on 1,131 endpoints, input to register +152.1 ps, register to output +577.6 ps, from i_rst_n -968.2 ps, missed (known issue) | `make synth` |
 | Layout of cou_refresh, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, setup +152.3 ps WC, hold +9.4 ps WC and +20.0 ps BC | `make pnr` |
 | Layout of cou_cmd_arb, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +22.6 ps BC; setup -535.9 ps WC on i_hold_wr to o_issued, missed (known issue) | `make pnr` |
 | Layout of cou_apb_cdc, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +34.8 ps BC; setup -95.1 ps WC on i_rst_n to o_reg_req, missed (known issue) | `make pnr` |
@@ -230,7 +230,7 @@ analysis of each.
 | Bus turn | limit | a turn issues one cycle after tRTW or tWTR allows it; the drift charge counts it |
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
 | Read behind two unstarted row reads of its port | specification gap | the specification's sum is 621 cycles |
-| Setup timing at 533 MHz | missed after eight whole-design runs | the admission grant, made late in the cycle from the registered queue heads, reaches the drain and state registers of cou_train through the maintenance port's ready (-232.7 ps) and the burst table of cou_axi_port_rd (-151.9 ps); cou_row_gen, cou_timing and cou_col_sched miss on paths of their own (-163.3, -134.8 and -35.0 ps); paths from i_rst_n miss before placement because the reset fans out unbuffered; best register to register -46.5 ps, on earlier RTL |
+| Setup timing at 533 MHz | missed after nine whole-design runs | the admission grant, made late in the cycle from the registered queue heads, reaches the drain and state registers of cou_train through the maintenance port's ready (-243.0 ps) and the burst table of cou_axi_port_rd (-91.2 ps); cou_row_gen, cou_timing and cou_col_sched miss on paths of their own (-147.6, -119.1 and -33.5 ps); paths from i_rst_n miss before placement because the reset fans out unbuffered; best register to register -46.5 ps, on earlier RTL |
 | Hold at unit inputs | met where laid out again | the minimum port delays now start from the earliest clock arrival of the unit's own tree at BC plus a flop's clock-to-output delay; they hold only while neighbouring units start their registers no earlier, which only a block layout can check, and at WC they are pessimistic, because the BC figure serves both corners |
 | Layout | partial | cou_refresh and cou_addr_map pass; cou_rdpath passes the check with its routed tree figure, but its layout was made with the clock tree step's figure, 83 ps later at BC, and carries 3,677 hold buffers sized for it; cou_apb_cdc, cou_cmd_arb and cou_regs route with hold met and miss setup on paths from input to output in the RTL or without a neighbour budget; cou_timing routes and misses setup by 481.2 ps WC on its exact check from input to output and by 170.9 ps from register to output; cou_rdpath and cou_timing were checked with their routed tree figures on layouts made with the clock tree step's figures, which were later by 83.1 and 36.5 ps at BC |
 | Netlist reset check of cou_apb_cdc | failing check | o_reg_addr, o_reg_wdata and o_reg_write come from payload registers that are not reset and are read only with o_reg_req, and the check takes every output as a control output |
