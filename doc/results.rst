@@ -321,7 +321,7 @@ read_stream_bw 1.933 beats per cycle against 1.964).
      - ``make pnr`` (PNR_UNITS=cou_addr_map)
    * - Layout of cou_regs, ASAP7, 533 MHz
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - routed, fails setup: the run on commit 66f5a58 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_regs``), laid out with the routed tree figure of 81.5 ps: 10,603 cells, 1,445.5 um2, 43.2% utilization, 0 DRC violations, 0 unrouted nets, 13 hold buffers on 5 endpoints added in clock tree synthesis. Setup -155.8 ps WC and -77.3 ps BC on i_reg_req to o_res_req, the training result request decoded with no register; register to register +914.4 ps, input to register +32.9 ps (i_reg_addr to rdata_r) and register to output +411.8 ps WC. Its routed tree starts at 81.31 ps at BC (145.78 ps at WC), 0.19 ps earlier than the figure, so the check was run again with 81.3 ps: hold +20.9 ps WC (i_drift_update_inc to u_status.count_inc_r) and +23.6 ps BC (u_cfg.o_qos_cfg to o_qos_cfg); with 81.5 ps it gave +21.1 ps and +23.4 ps; fails (known issue). The first run, on commit 375da49 with the clock tree step's figure of 102.4 ps, had 10,597 cells and a routed tree starting at 81.57 ps, and its check with 81.5 ps gave hold +11.9 ps WC and +24.5 ps BC (+32.8 ps and +3.6 ps with 102.4 ps). The run before, with minimum delays of zero, had 11,980 cells, setup -155.1 ps WC and hold +18.4 ps BC
+     - routed, fails setup: the run on commit ccb7cdb, with the maintenance reservation reset value of four entries (``NUM_CORES=2 syn/pnr.sh build/pnr cou_regs``), laid out with the routed tree figure of 81.3 ps: 10,599 cells, 1,449.8 um2, 43.3% utilization, 0 DRC violations, 0 unrouted nets. Setup -127.4 ps WC and -60.9 ps BC on i_reg_req to o_res_req; register to register +951.7 ps, input to register +91.0 ps and register to output +400.1 ps WC; hold +24.2 ps WC (i_stat_rd_lat to u_stats.o_lat_max) and +24.6 ps BC (i_reg_addr to o_res_addr). Its routed tree starts at 81.98 ps at BC (146.14 ps at WC), 0.68 ps later than the figure; fails (known issue). The routed netlist passes netlist-reset (20 outputs known on 64 cycles) and netlist-top (smoke). The run before, on commit 66f5a58 with the routed tree figure of 81.5 ps: 10,603 cells, 1,445.5 um2, 43.2% utilization, 0 DRC violations, 0 unrouted nets, 13 hold buffers on 5 endpoints added in clock tree synthesis. Setup -155.8 ps WC and -77.3 ps BC on i_reg_req to o_res_req, the training result request decoded with no register; register to register +914.4 ps, input to register +32.9 ps (i_reg_addr to rdata_r) and register to output +411.8 ps WC. Its routed tree starts at 81.31 ps at BC (145.78 ps at WC), 0.19 ps earlier than the figure, so the check was run again with 81.3 ps: hold +20.9 ps WC (i_drift_update_inc to u_status.count_inc_r) and +23.6 ps BC (u_cfg.o_qos_cfg to o_qos_cfg); with 81.5 ps it gave +21.1 ps and +23.4 ps; fails (known issue). The first run, on commit 375da49 with the clock tree step's figure of 102.4 ps, had 10,597 cells and a routed tree starting at 81.57 ps, and its check with 81.5 ps gave hold +11.9 ps WC and +24.5 ps BC (+32.8 ps and +3.6 ps with 102.4 ps). The run before, with minimum delays of zero, had 11,980 cells, setup -155.1 ps WC and hold +18.4 ps BC
      - ``make pnr`` (PNR_UNITS=cou_regs)
    * - Layout of cou_timing, ASAP7, 533 MHz
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
