@@ -211,7 +211,7 @@ doc/results.rst.
 | Read path unit synthesis, 533 MHz, ASAP7 WC, before placement | no negative slack | register to register +706.6 ps, input to register +295.3 ps, register to output +631.2 ps | `make synth` step (top cou_rdpath) |
 | Layout of cou_rdpath, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, setup +152.3 ps WC, hold +0.6 ps WC and +12.9 ps BC, checked with the routed tree figure on a layout made with an earlier figure (known issue) | `make pnr` |
 | Routed netlist from X through reset, Icarus | every control output known | cou_refresh, cou_cmd_arb and cou_regs, all outputs known; cou_apb_cdc leaves o_reg_addr, o_reg_wdata and o_reg_write unknown; cou_rdpath cannot run for want of a RAM macro model (known issues) | `make netlist-reset` |
-| Top-level test with a routed netlist | passes, data checked | cou_refresh and cou_apb_cdc netlists: smoke passes, 0 errors | `make netlist-top` |
+| Top-level test with a routed netlist | passes, data checked | cou_refresh, cou_apb_cdc and cou_regs netlists: smoke passes, 0 errors | `make netlist-top` |
 
 ## Known issues
 
