@@ -293,7 +293,7 @@ read_stream_bw 1.933 beats per cycle against 1.964).
      - ``make synth`` (top cou_hbmc)
    * - Setup timing of the command path at 533 MHz, ASAP7 WC, before placement, with the large units as black boxes
      - no negative slack
-     - eighth run (commit 497e23a): register to register +209.1 ps, 0 failing (cou_refresh rfc_left_r to the row queue's round credit); input to register +667.6 ps; register to output +704.0 ps; i_prst_n to o_apb_pready -139.9 ps on 1 endpoint (known issue). Earlier run: register to register +301.6 ps, 0 failing (worst in the drift rounds; cou_refresh +472.0 ps, cou_timing +338.8 ps, cou_cmd_arb +837.0 ps); input to register +4,688.4 ps; register to output -595.8 ps on 9 endpoints (the drift chain to the PHY control port, not registered in this release); 170,323 cells. Run on the RTL with the refresh and timing counters loaded a cycle after the grant
+     - ninth run (commit 1319d0c): register to register +245.1 ps, 0 failing (the row queue's VBA to its round credit); input to register +667.6 ps; register to output +704.0 ps; i_prst_n to o_apb_pready -139.9 ps. Eighth run (commit 497e23a): register to register +209.1 ps, 0 failing (cou_refresh rfc_left_r to the row queue's round credit); input to register +667.6 ps; register to output +704.0 ps; i_prst_n to o_apb_pready -139.9 ps on 1 endpoint (known issue). Earlier run: register to register +301.6 ps, 0 failing (worst in the drift rounds; cou_refresh +472.0 ps, cou_timing +338.8 ps, cou_cmd_arb +837.0 ps); input to register +4,688.4 ps; register to output -595.8 ps on 9 endpoints (the drift chain to the PHY control port, not registered in this release); 170,323 cells. Run on the RTL with the refresh and timing counters loaded a cycle after the grant
      - ``make synth`` (top cou_hbmc_cmd)
    * - Timing tracker after the split into three modules, unit run
      - no negative slack (input to output not judged in a unit)
