@@ -208,9 +208,11 @@ clean:
 # -----------------------------------------------------------------------------
 # Sign-off: synthesis, layout and netlist checks, outside CI
 # -----------------------------------------------------------------------------
-# PNR_UNITS lists the units laid out by make pnr, and NETLIST_UNIT the laid-out
-# unit whose netlist the two netlist checks take.
-PNR_UNITS    ?= cou_cmd_arb cou_refresh cou_apb_cdc cou_addr_map cou_regs cou_timing cou_rdpath
+# make pnr lays out every unit of syn/config.mk, or only PNR_UNITS where it
+# is given. NETLIST_UNIT names the laid-out unit whose netlist the two
+# netlist checks take. SYNTH_JOBS and PNR_JOBS set how many tops or units
+# run at once.
+PNR_UNITS    ?=
 NETLIST_UNIT ?= cou_refresh
 ASAP7_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 
