@@ -13,13 +13,37 @@ export DESIGN_NAME     ?= cou_hbmc
 export DESIGN_NICKNAME  = courante
 export FLOW_VARIANT    ?= $(DESIGN_NAME)
 
-export VERILOG_FILES    = $(addprefix $(COU_ROOT)/,$(shell grep '\.sv$$' $(COU_ROOT)/rtl/cou_hbmc.f))
+# COU_PKG replaces rtl/cou_pkg.sv for a unit laid out at reduced size
+COU_PKG ?= $(COU_ROOT)/rtl/cou_pkg.sv
+export VERILOG_FILES    = $(patsubst $(COU_ROOT)/rtl/cou_pkg.sv,$(COU_PKG),\
+                            $(addprefix $(COU_ROOT)/,$(shell grep '\.sv$$' $(COU_ROOT)/rtl/cou_hbmc.f)))
 export SDC_FILE         = $(COU_SYN_DIR)/constraint.sdc
 
 # The RAM wrapper tiles arrays of 4,096 bits and more onto the register-file
 # macros only when COU_RAM_MACROS is defined.
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_DEFINES    = -D COU_RAM_MACROS
+
+# -----------------------------------------------------------------------------
+# Units of make pnr
+# -----------------------------------------------------------------------------
+# Every module instance of cou_hbmc lies in one of these units, except the
+# glue of cou_hbmc and cou_hbmc_pc, which is laid out only with the block.
+# cou_qos is laid out whole, with its two arbiters and its deficit counters.
+# cou_maint, laid out at reduced size, covers its own glue and the paths
+# between the maintenance units, which are also laid out alone.
+COU_UNITS = cou_addr_map cou_phy_if cou_cmd_arb cou_refresh cou_apb_cdc \
+            cou_maint_port cou_drift cou_row_gen cou_regs cou_train cou_wbuf \
+            cou_timing cou_rdpath cou_train_store cou_maint cou_qos \
+            cou_col_sched cou_axi_port
+
+# Units past 40,000 cells are laid out at reduced sizes. pnr.sh writes these
+# cou_pkg.sv parameters into a copy of the package for that unit alone.
+COU_REDUCE_cou_col_sched   = RD_ENTRIES=16 RD_ENTRY_W=4 WR_ENTRIES=8 WR_ENTRY_W=3
+COU_REDUCE_cou_axi_port    =
+COU_REDUCE_cou_train_store = NUM_LANES=4
+COU_REDUCE_cou_maint       = NUM_LANES=2
+export COU_REDUCE = $(COU_REDUCE_$(DESIGN_NAME))
 
 # -----------------------------------------------------------------------------
 # Synthesis
@@ -56,5 +80,9 @@ export MACRO_PLACE_HALO = 2 2
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION ?= 40
+# A unit with many ports for its area takes a lower utilization, so that
+# its die has room for every pin at the pin placer's spacing.
+COU_UTILIZATION_cou_phy_if = 25
+
+export CORE_UTILIZATION ?= $(or $(COU_UTILIZATION_$(DESIGN_NAME)),40)
 export PLACE_DENSITY    ?= 0.60
