@@ -38,9 +38,11 @@ COU_UNITS = cou_addr_map cou_phy_if cou_cmd_arb cou_refresh cou_apb_cdc \
             cou_col_sched cou_axi_port
 
 # Units past 40,000 cells are laid out at reduced sizes. pnr.sh writes these
-# cou_pkg.sv parameters into a copy of the package for that unit alone.
+# cou_pkg.sv parameters into a copy of the package for that unit alone. The
+# AXI port also takes half the data width, because its data path holds most
+# of its cells, and keeps its return-buffer macros at half the width.
 COU_REDUCE_cou_col_sched   = RD_ENTRIES=16 RD_ENTRY_W=4 WR_ENTRIES=8 WR_ENTRY_W=3
-COU_REDUCE_cou_axi_port    =
+COU_REDUCE_cou_axi_port    = AXI_DATA_W=256 AXI_ID_W=3 MAX_BURSTS=4 BURST_W=2
 COU_REDUCE_cou_train_store = NUM_LANES=4
 COU_REDUCE_cou_maint       = NUM_LANES=2
 export COU_REDUCE = $(COU_REDUCE_$(DESIGN_NAME))
