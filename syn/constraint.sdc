@@ -136,7 +136,9 @@ set clock_to_output 45.3
 set tree_insertion {
   cou_apb_cdc    {core_clk 38.3 apb_clk 42.7}
   cou_cmd_arb    {core_clk 36.7}
+  cou_drift      {core_clk 79.5}
   cou_maint_port {core_clk 81.4}
+  cou_phy_if     {core_clk 76.7}
   cou_rdpath     {core_clk 135.4}
   cou_refresh    {core_clk 53.2}
   cou_regs       {core_clk 81.3}
