@@ -134,15 +134,16 @@ set clock_to_output 45.3
 # pnr), whichever is earlier. A unit that is not listed, such as
 # cou_addr_map, which has no clock, takes the clock-to-output delay alone.
 set tree_insertion {
-  cou_apb_cdc    {core_clk 38.3 apb_clk 42.7}
-  cou_cmd_arb    {core_clk 36.7}
-  cou_drift      {core_clk 79.5}
-  cou_maint_port {core_clk 81.4}
-  cou_phy_if     {core_clk 76.7}
-  cou_rdpath     {core_clk 135.4}
-  cou_refresh    {core_clk 53.2}
-  cou_regs       {core_clk 81.3}
-  cou_timing     {core_clk 104.6}
+  cou_apb_cdc     {core_clk 38.3 apb_clk 42.7}
+  cou_cmd_arb     {core_clk 36.7}
+  cou_drift       {core_clk 79.5}
+  cou_maint_port  {core_clk 67.1}
+  cou_phy_if      {core_clk 62.6}
+  cou_qos_deficit {core_clk 83.9}
+  cou_rdpath      {core_clk 135.4}
+  cou_refresh     {core_clk 53.2}
+  cou_regs        {core_clk 81.3}
+  cou_timing      {core_clk 104.6}
 }
 
 set unit_name ""
