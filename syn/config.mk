@@ -31,11 +31,13 @@ export VERILOG_DEFINES    = -D COU_RAM_MACROS
 # glue of cou_hbmc and cou_hbmc_pc, which is laid out only with the block.
 # cou_qos is laid out whole, with its two arbiters and its deficit counters.
 # cou_maint, laid out at reduced size, covers its own glue and the paths
-# between the maintenance units, which are also laid out alone.
-COU_UNITS = cou_addr_map cou_phy_if cou_cmd_arb cou_refresh cou_apb_cdc \
-            cou_maint_port cou_drift cou_row_gen cou_regs cou_train cou_wbuf \
-            cou_timing cou_rdpath cou_train_store cou_maint cou_qos \
-            cou_col_sched cou_axi_port
+# between the maintenance units, which are also laid out alone. Units start
+# in this order. The AXI port comes first and the column scheduler last, to
+# keep the two largest layouts (about 10 GB each) apart.
+COU_UNITS = cou_axi_port cou_addr_map cou_phy_if cou_cmd_arb cou_refresh \
+            cou_apb_cdc cou_maint_port cou_drift cou_row_gen cou_regs \
+            cou_train cou_wbuf cou_timing cou_rdpath cou_train_store \
+            cou_maint cou_qos cou_col_sched
 
 # Units past 40,000 cells are laid out at reduced sizes. pnr.sh writes these
 # cou_pkg.sv parameters into a copy of the package for that unit alone. The
