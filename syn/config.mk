@@ -32,12 +32,15 @@ export VERILOG_DEFINES    = -D COU_RAM_MACROS
 # cou_qos is laid out whole, with its two arbiters and its deficit counters.
 # cou_maint, laid out at reduced size, covers its own glue and the paths
 # between the maintenance units, which are also laid out alone. Units start
-# in this order. The AXI port comes first and the column scheduler last, to
-# keep the two largest layouts (about 10 GB each) apart.
+# in this order.
 COU_UNITS = cou_axi_port cou_addr_map cou_phy_if cou_cmd_arb cou_refresh \
             cou_apb_cdc cou_maint_port cou_drift cou_row_gen cou_regs \
             cou_train cou_wbuf cou_timing cou_rdpath cou_train_store \
             cou_maint cou_qos cou_col_sched
+
+# Units of about 20,000 cells and more, which pnr.sh lays out one at a time
+COU_LARGE_UNITS = cou_axi_port cou_train cou_wbuf cou_timing cou_rdpath \
+                  cou_train_store cou_maint cou_qos cou_col_sched
 
 # Units past 40,000 cells are laid out at reduced sizes. pnr.sh writes these
 # cou_pkg.sv parameters into a copy of the package for that unit alone. The

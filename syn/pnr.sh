@@ -137,13 +137,22 @@ layout() {
 # -----------------------------------------------------------------------------
 # All units
 # -----------------------------------------------------------------------------
+# A large unit peaks at 7 to 11 GB in detailed routing, so two never run
+# at once. Two did, beside other builds, and the kernel stopped one when the
+# machine ran out of memory.
+large=" $("${flow[@]}" print-COU_LARGE_UNITS | sed -n 's/^COU_LARGE_UNITS: //p') "
+large_job=""
 for unit in "${units[@]}"; do
   rm -f "$build/$unit.verdict"
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ] \
+     || { [[ "$large" == *" $unit "* ]] && [ -n "$large_job" ] && kill -0 "$large_job" 2> /dev/null; }; do
     wait -n || true
   done
   echo "pnr: $unit"
   { layout "$unit" || true; cat "$build/$unit.verdict" 2> /dev/null; } &
+  if [[ "$large" == *" $unit "* ]]; then
+    large_job=$!
+  fi
 done
 wait
 
