@@ -144,6 +144,7 @@ set tree_insertion {
   cou_refresh     {core_clk 53.2}
   cou_regs        {core_clk 81.3}
   cou_timing      {core_clk 104.6}
+  cou_train_store {core_clk 99.7}
   cou_wbuf        {core_clk 246.7}
 }
 
