@@ -93,3 +93,14 @@ COU_UTILIZATION_cou_phy_if = 25
 
 export CORE_UTILIZATION ?= $(or $(COU_UTILIZATION_$(DESIGN_NAME)),40)
 export PLACE_DENSITY    ?= 0.60
+
+# A unit named here lets the flow's timing repair add up to this many
+# buffers per hundred instances instead of 20, because each of its
+# registered ports takes a hold buffer.
+COU_MAX_BUFFER_PERCENT_cou_phy_if = 100
+
+ifneq ($(COU_MAX_BUFFER_PERCENT_$(DESIGN_NAME)),)
+export COU_MAX_BUFFER_PERCENT = $(COU_MAX_BUFFER_PERCENT_$(DESIGN_NAME))
+export PRE_CTS_TCL            = $(COU_SYN_DIR)/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL   = $(COU_SYN_DIR)/hold_repair.tcl
+endif
