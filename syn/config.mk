@@ -95,8 +95,8 @@ export CORE_UTILIZATION ?= $(or $(COU_UTILIZATION_$(DESIGN_NAME)),40)
 export PLACE_DENSITY    ?= 0.60
 
 # A unit named here lets the flow's timing repair add up to this many
-# buffers per hundred instances instead of 20, because each of its
-# registered ports takes a hold buffer.
+# buffers per hundred instances instead of 20, because many of its
+# registered ports take a hold buffer.
 COU_MAX_BUFFER_PERCENT_cou_phy_if = 100
 
 ifneq ($(COU_MAX_BUFFER_PERCENT_$(DESIGN_NAME)),)

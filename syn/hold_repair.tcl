@@ -3,9 +3,9 @@
 # =============================================================================
 
 # Sourced before clock tree synthesis and global routing for the units named
-# in config.mk. Every registered output of cou_phy_if needs a hold buffer
-# against its own tree, which is more buffers than the resizer's default of
-# a fifth of the instances.
+# in config.mk. Many registered ports of cou_phy_if need a hold buffer
+# against the minimum port delays of its own tree, more buffers than the
+# resizer's default of a fifth of the instances.
 rename repair_timing_helper cou_repair_timing_helper
 
 proc repair_timing_helper {args} {
