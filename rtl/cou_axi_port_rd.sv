@@ -135,6 +135,72 @@ module cou_axi_port_rd
   burst_t                  tail_idx_r     [   NUM_IDS];
 
   // ===========================================================================
+  // Head grant, registered
+  // ===========================================================================
+  // The admission grant arrives late in the cycle, so the burst table takes
+  // it from a register and writes the slot and the admission flags a cycle
+  // later. Until then every reader sees them through the *_now signals, so
+  // the table behaves as if written in the grant cycle.
+  logic       [NUM_PC-1:0] grant_r;
+  logic       [NUM_PC-1:0] grant_first_r;
+  logic       [NUM_PC-1:0] grant_last_r;
+  logic       [NUM_PC-1:0] grant_row_r;
+  burst_t     [NUM_PC-1:0] grant_burst_r;
+  rb_slot_t   [NUM_PC-1:0] grant_slot_r;
+  burst_vec_t              first_set;
+  burst_vec_t              last_set;
+  burst_vec_t              start_set;
+  burst_vec_t              slot_set_now;
+  burst_vec_t              adm_all_now;
+  burst_vec_t              started_now;
+  rb_slot_t                slot_now       [MAX_BURSTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_r <= '0;
+    end else begin
+      grant_r <= i_head_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    grant_first_r <= i_head_first;
+    grant_last_r  <= i_head_last;
+    grant_row_r   <= i_head_row;
+    grant_burst_r <= i_head_burst;
+    grant_slot_r  <= o_head_slot;
+  end
+
+  always_comb begin
+    first_set = '0;
+    last_set  = '0;
+    start_set = '0;
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (grant_r[pc] && grant_first_r[pc]) begin
+        first_set[grant_burst_r[pc]] = 1'b1;
+      end
+      if (grant_r[pc] && grant_last_r[pc]) begin
+        last_set[grant_burst_r[pc]] = 1'b1;
+        if (!grant_row_r[pc]) begin
+          start_set[grant_burst_r[pc]] = 1'b1;
+        end
+      end
+    end
+    for (int e = 0; e < MAX_BURSTS; e++) begin
+      slot_now[e] = tbl_slot_r[e];
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        if (grant_r[pc] && grant_first_r[pc] && (grant_burst_r[pc] == burst_t'(e))) begin
+          slot_now[e] = grant_slot_r[pc];
+        end
+      end
+    end
+  end
+
+  assign slot_set_now = slot_set_r | first_set;
+  assign adm_all_now  = adm_all_r | last_set;
+  assign started_now  = started_r | start_set;
+
+  // ===========================================================================
   // AR acceptance
   // ===========================================================================
   // An AR is accepted whenever a burst-table entry is free, because its
@@ -209,7 +275,7 @@ module cou_axi_port_rd
 
   always_comb begin
     for (int e = 0; e < MAX_BURSTS; e++) begin
-      candidate[e] = valid_r[e] && ready_r[e] && adm_all_r[e] && !selected_r[e]
+      candidate[e] = valid_r[e] && ready_r[e] && adm_all_now[e] && !selected_r[e]
                   && (!blocked_r[e] || (ctx_valid && (tbl_pred_r[e] == ctx_idx)));
     end
   end
@@ -300,8 +366,8 @@ module cou_axi_port_rd
       for (int e = 0; e < MAX_BURSTS; e++) begin
         // First piece of the burst has data. The slots of a RD_row may hold
         // older data until the row starts.
-        if (valid_r[e] && !tbl_error_r[e] && slot_set_r[e] && (!tbl_row_r[e] || started_r[e])
-            && i_rb_valid[tbl_pc_r[e]] && (i_rb_slot[tbl_pc_r[e]] == tbl_slot_r[e])) begin
+        if (valid_r[e] && !tbl_error_r[e] && slot_set_now[e] && (!tbl_row_r[e] || started_now[e])
+            && i_rb_valid[tbl_pc_r[e]] && (i_rb_slot[tbl_pc_r[e]] == slot_now[e])) begin
           ready_r[e] <= 1'b1;
         end
         if (finish && blocked_r[e] && (tbl_pred_r[e] == ctx_idx)) begin
@@ -361,8 +427,8 @@ module cou_axi_port_rd
       tbl_pieces_r[acc_idx] <= acc_pieces;
     end
     for (int pc = 0; pc < NUM_PC; pc++) begin
-      if (i_head_grant[pc] && i_head_first[pc]) begin
-        tbl_slot_r[i_head_burst[pc]] <= o_head_slot[pc];
+      if (grant_r[pc] && grant_first_r[pc]) begin
+        tbl_slot_r[grant_burst_r[pc]] <= grant_slot_r[pc];
       end
     end
   end
@@ -392,19 +458,13 @@ module cou_axi_port_rd
       id_unstarted_r <= '1;
     end else begin
       for (int e = 0; e < MAX_BURSTS; e++) begin
-        id_wait_r[e]      <= |(older_r[e] & valid_r & ~adm_all_r);
-        id_unstarted_r[e] <= |(older_r[e] & valid_r & ~started_r);
+        id_wait_r[e]      <= |(older_r[e] & valid_r & ~adm_all_now);
+        id_unstarted_r[e] <= |(older_r[e] & valid_r & ~started_now);
       end
+      slot_set_r <= slot_set_now;
+      adm_all_r  <= adm_all_now;
+      started_r  <= started_now;
       for (int pc = 0; pc < NUM_PC; pc++) begin
-        if (i_head_grant[pc] && i_head_first[pc]) begin
-          slot_set_r[i_head_burst[pc]] <= 1'b1;
-        end
-        if (i_head_grant[pc] && i_head_last[pc]) begin
-          adm_all_r[i_head_burst[pc]] <= 1'b1;
-          if (!i_head_row[pc]) begin
-            started_r[i_head_burst[pc]] <= 1'b1;
-          end
-        end
         if (i_start[pc]) begin
           started_r[i_start_burst[pc]] <= 1'b1;
         end
@@ -605,18 +665,22 @@ module cou_axi_port_rd
     a_split_room   : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (acc_alloc && (acc_pc == 1'(pc))) |-> !split_full[pc]);
     a_head_live    : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_head_read[pc] |-> (valid_r[i_head_burst[pc]] && !adm_all_r[i_head_burst[pc]]
+      i_head_read[pc] |-> (valid_r[i_head_burst[pc]] && !adm_all_now[i_head_burst[pc]]
                            && (tbl_pc_r[i_head_burst[pc]] == 1'(pc))));
     a_id_order     : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_head_grant[pc] |-> !(|(older_r[i_head_burst[pc]] & valid_r & ~adm_all_r)));
+      i_head_grant[pc] |-> !(|(older_r[i_head_burst[pc]] & valid_r & ~adm_all_now)));
     a_row_start    : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start[pc] |-> (valid_r[i_start_burst[pc]] && tbl_row_r[i_start_burst[pc]]
-                       && adm_all_r[i_start_burst[pc]] && !started_r[i_start_burst[pc]]));
+                       && adm_all_now[i_start_burst[pc]] && !started_now[i_start_burst[pc]]));
   end
 
   // An R burst starts only once every piece of it is admitted
   a_r_admitted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load_ctx |-> adm_all_r[pick_idx]);
+    load_ctx |-> adm_all_now[pick_idx]);
+
+  // The table's slot is written by the time its burst can be picked
+  a_slot_written : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_ctx |-> !first_set[pick_idx]);
 
   // Bursts of one ID finish in AR order
   a_finish_in_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
