@@ -138,26 +138,65 @@ module cou_axi_port_rsv
     end
   end
 
-  // Shift on a start, write behind the kept entries on an admission
+  // The admitted row is written a cycle after its grant, from registers
+  // loaded in every cycle, so the grant only reaches the count. Until then
+  // the entries are read through the *_now signals, which show the write.
+  logic     push_r;
+  row_cnt_t push_idx_r;
+  pos_t     push_pos_r;
+  axi_id_t  push_id_r;
+  burst_t   push_burst_r;
+  pos_t     push_tail_r;
+  pos_t     row_pos_now      [ROW_DEPTH];
+  axi_id_t  row_id_now       [ROW_DEPTH];
+  burst_t   row_burst_now    [ROW_DEPTH];
+  pos_t     row_tail_end_now;
+
   always_ff @(posedge i_clk) begin
-    for (int k = 0; k < ROW_DEPTH; k++) begin
-      if (row_pop && (k < ROW_DEPTH - 1)) begin
-        row_pos_r[k]   <= row_pos_r[k+1];
-        row_id_r[k]    <= row_id_r[k+1];
-        row_burst_r[k] <= row_burst_r[k+1];
-      end
-      if (row_push && (32'(row_count_r) - 32'(row_pop) == k)) begin
-        row_pos_r[k]   <= adm_pos_r;
-        row_id_r[k]    <= i_head_id;
-        row_burst_r[k] <= i_head_burst;
-      end
+    if (!i_rst_n) begin
+      push_r <= 1'b0;
+    end else begin
+      push_r <= row_push;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (row_push) begin
-      row_tail_end_r <= adm_pos_r + pos_t'(ROW_BEATS);
+    push_idx_r   <= row_count_r - row_cnt_t'(row_pop);
+    push_pos_r   <= adm_pos_r;
+    push_id_r    <= i_head_id;
+    push_burst_r <= i_head_burst;
+    push_tail_r  <= adm_pos_r + pos_t'(ROW_BEATS);
+  end
+
+  always_comb begin
+    for (int k = 0; k < ROW_DEPTH; k++) begin
+      row_pos_now[k]   = row_pos_r[k];
+      row_id_now[k]    = row_id_r[k];
+      row_burst_now[k] = row_burst_r[k];
+      if (push_r && (push_idx_r == row_cnt_t'(k))) begin
+        row_pos_now[k]   = push_pos_r;
+        row_id_now[k]    = push_id_r;
+        row_burst_now[k] = push_burst_r;
+      end
     end
+  end
+
+  assign row_tail_end_now = push_r ? push_tail_r : row_tail_end_r;
+
+  // Shift on a start
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < ROW_DEPTH; k++) begin
+      if (row_pop && (k < ROW_DEPTH - 1)) begin
+        row_pos_r[k]   <= row_pos_now[k+1];
+        row_id_r[k]    <= row_id_now[k+1];
+        row_burst_r[k] <= row_burst_now[k+1];
+      end else begin
+        row_pos_r[k]   <= row_pos_now[k];
+        row_id_r[k]    <= row_id_now[k];
+        row_burst_r[k] <= row_burst_now[k];
+      end
+    end
+    row_tail_end_r <= row_tail_end_now;
   end
 
   // ===========================================================================
@@ -180,9 +219,9 @@ module cou_axi_port_rsv
 
   always_comb begin
     if (row_pop) begin
-      first_row_nxt = (row_count_r > row_cnt_t'(1)) ? row_pos_r[1] : adm_pos_r;
+      first_row_nxt = (row_count_r > row_cnt_t'(1)) ? row_pos_now[1] : adm_pos_r;
     end else begin
-      first_row_nxt = rows_waiting ? row_pos_r[0] : adm_pos_r;
+      first_row_nxt = rows_waiting ? row_pos_now[0] : adm_pos_r;
     end
   end
 
@@ -196,7 +235,7 @@ module cou_axi_port_rsv
 
   assign col_fits_idle = fits(adm_pos_r + pos_t'(1), free_r);
   assign row_fits_idle = fits(adm_pos_r + pos_t'(ROW_BEATS), free_r);
-  assign park_ok_idle  = (row_count_kept == '0) || fits(row_tail_end_r, free_r);
+  assign park_ok_idle  = (row_count_kept == '0) || fits(row_tail_end_now, free_r);
   assign rsv_ok_idle   = (row_count_kept != '0) && first_row_fits;
 
   // Outcomes of a column grant
@@ -266,8 +305,8 @@ module cou_axi_port_rsv
   always_comb begin
     for (int k = 0; k < ROW_DEPTH; k++) begin
       o_row_waiting[k] = (row_cnt_t'(k) < row_count_r);
-      o_row_burst[k]   = row_burst_r[k];
-      o_row_id[k]      = row_id_r[k];
+      o_row_burst[k]   = row_burst_now[k];
+      o_row_id[k]      = row_id_now[k];
     end
   end
 
@@ -285,9 +324,9 @@ module cou_axi_port_rsv
   a_grant_free   : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_head_grant |-> (i_head_read && !o_hold));
   a_start_queued : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> (rows_waiting && (row_burst_r[0] == i_start_burst)));
+    i_start |-> (rows_waiting && (row_burst_now[0] == i_start_burst)));
   a_start_room   : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> fits(row_pos_r[0] + pos_t'(ROW_BEATS), free_r));
+    i_start |-> fits(row_pos_now[0] + pos_t'(ROW_BEATS), free_r));
   a_row_room     : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     row_push |-> (!row_full || row_pop));
   a_span         : assert property (@(posedge i_clk) disable iff (!i_rst_n)
