@@ -207,6 +207,8 @@ module cou_axi_port
   assign ar_take   = !ar_skid_empty && ar_head_ready;
   assign aw_take   = !aw_skid_empty && aw_head_ready;
 
+  addr_entry_t [1:0] unused_ar_look;
+
   cou_axi_port_fifo #(
       .DEPTH(SKID_DEPTH),
       .T    (addr_entry_t)
@@ -217,6 +219,8 @@ module cou_axi_port
       .i_data (ar_push_entry),
       .i_pop  (ar_take),
       .o_head (ar_head),
+      .o_kept (unused_ar_look[0]),
+      .o_next (unused_ar_look[1]),
       .o_empty(ar_skid_empty),
       .o_full (ar_skid_full)
   );
@@ -254,6 +258,8 @@ module cou_axi_port
     end
   end
 
+  addr_entry_t [1:0] unused_aw_look;
+
   cou_axi_port_fifo #(
       .DEPTH(SKID_DEPTH),
       .T    (addr_entry_t)
@@ -264,6 +270,8 @@ module cou_axi_port
       .i_data (aw_push_entry),
       .i_pop  (aw_take),
       .o_head (aw_head),
+      .o_kept (unused_aw_look[0]),
+      .o_next (unused_aw_look[1]),
       .o_empty(aw_skid_empty),
       .o_full (aw_skid_full)
   );
@@ -284,6 +292,8 @@ module cou_axi_port
   logic     [NUM_PC-1:0] head_grant;
   rb_slot_t [NUM_PC-1:0] head_slot;
   logic     [NUM_PC-1:0] head_hold;
+  burst_t   [NUM_PC-1:0] kept_burst;
+  burst_t   [NUM_PC-1:0] next_burst;
   logic     [NUM_PC-1:0] rd_start;
   logic     [NUM_PC-1:0] park_full;
   logic     [NUM_PC-1:0] wr_piece_valid;
@@ -329,6 +339,9 @@ module cou_axi_port
       .i_head_grant   (head_grant),
       .o_head_slot    (head_slot),
       .o_head_hold    (head_hold),
+      .i_head_pop     (i_req_grant),
+      .i_kept_burst   (kept_burst),
+      .i_next_burst   (next_burst),
       .i_start        (rd_start),
       .i_start_burst  (i_rd_start_burst),
       .o_rsv_ok       (o_rsv_ok),
@@ -394,6 +407,8 @@ module cou_axi_port
   logic         [NUM_PC-1:0] queue_empty;
   queue_entry_t [NUM_PC-1:0] queue_push_entry;
   queue_entry_t [NUM_PC-1:0] queue_head;
+  queue_entry_t [NUM_PC-1:0] queue_kept;
+  queue_entry_t [NUM_PC-1:0] queue_next;
 
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_queue
     logic queue_full;
@@ -435,6 +450,8 @@ module cou_axi_port
         .i_data (queue_push_entry[pc]),
         .i_pop  (i_req_grant[pc]),
         .o_head (queue_head[pc]),
+        .o_kept (queue_kept[pc]),
+        .o_next (queue_next[pc]),
         .o_empty(queue_empty[pc]),
         .o_full (queue_full)
     );
@@ -446,6 +463,8 @@ module cou_axi_port
     assign head_first[pc] = queue_head[pc].first;
     assign head_last[pc]  = queue_head[pc].last;
     assign head_grant[pc] = i_req_grant[pc] && !queue_head[pc].req.write;
+    assign kept_burst[pc] = queue_kept[pc].req.burst;
+    assign next_burst[pc] = queue_next[pc].req.burst;
     assign rd_start[pc]   = i_rd_start_valid[pc] && (i_rd_start_port[pc] == port_t'(PORT));
 
     // Two or more other ports hold a parked RD_row here

@@ -17,6 +17,8 @@ module cou_axi_port_fifo #(
     input logic i_pop,
 
     output T     o_head,
+    output T     o_kept,
+    output T     o_next,
     output logic o_empty,
     output logic o_full
 );
@@ -62,20 +64,19 @@ module cou_axi_port_fifo #(
   // the pop, which only selects one.
   if (HEAD_REG) begin : g_head_reg
     T head_r;
-    T head_kept;
-    T head_next;
-
-    assign head_kept = (count_r == '0) ? i_data : head_r;
-    assign head_next = (32'(count_r) == 1) ? i_data : mem_r[ptr_next(rd_ptr_r)];
 
     always_ff @(posedge i_clk) begin
-      head_r <= i_pop ? head_next : head_kept;
+      head_r <= i_pop ? o_next : o_kept;
     end
 
     assign o_head = head_r;
   end else begin : g_head_mem
     assign o_head = mem_r[rd_ptr_r];
   end
+
+  // Head of the next cycle without and with a pop
+  assign o_kept  = (count_r == '0) ? i_data : o_head;
+  assign o_next  = (32'(count_r) == 1) ? i_data : mem_r[ptr_next(rd_ptr_r)];
 
   assign o_empty = (count_r == '0);
   assign o_full  = (32'(count_r) == DEPTH);

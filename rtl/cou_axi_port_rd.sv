@@ -49,7 +49,13 @@ module cou_axi_port_rd
     input  logic     [NUM_PC-1:0] i_head_last,
     input  logic     [NUM_PC-1:0] i_head_grant,
     output rb_slot_t [NUM_PC-1:0] o_head_slot,
-    output logic     [NUM_PC-1:0] o_head_hold,
+
+    // Bursts at the queue heads in the next cycle, without and with a pop
+    input logic   [NUM_PC-1:0] i_head_pop,
+    input burst_t [NUM_PC-1:0] i_kept_burst,
+    input burst_t [NUM_PC-1:0] i_next_burst,
+
+    output logic [NUM_PC-1:0] o_head_hold,
 
     // Row sequences of this port chosen, and the row generator's flags
     input  logic   [NUM_PC-1:0] i_start,
@@ -442,10 +448,18 @@ module cou_axi_port_rd
   // are taken from the previous cycle, which only delays a piece, and are
   // set on acceptance until they are first computed.
   burst_vec_t ar_same_id;
+  burst_vec_t id_wait_nxt;
+  burst_vec_t id_unstarted_nxt;
 
   always_comb begin
     for (int e = 0; e < MAX_BURSTS; e++) begin
-      ar_same_id[e] = valid_r[e] && (tbl_id_r[e] == i_arid);
+      ar_same_id[e]       = valid_r[e] && (tbl_id_r[e] == i_arid);
+      id_wait_nxt[e]      = |(older_r[e] & valid_r & ~adm_all_now);
+      id_unstarted_nxt[e] = |(older_r[e] & valid_r & ~started_now);
+    end
+    if (ar_fire) begin
+      id_wait_nxt[alloc_idx]      = 1'b1;
+      id_unstarted_nxt[alloc_idx] = 1'b1;
     end
   end
 
@@ -457,13 +471,11 @@ module cou_axi_port_rd
       id_wait_r      <= '1;
       id_unstarted_r <= '1;
     end else begin
-      for (int e = 0; e < MAX_BURSTS; e++) begin
-        id_wait_r[e]      <= |(older_r[e] & valid_r & ~adm_all_now);
-        id_unstarted_r[e] <= |(older_r[e] & valid_r & ~started_now);
-      end
-      slot_set_r <= slot_set_now;
-      adm_all_r  <= adm_all_now;
-      started_r  <= started_now;
+      id_wait_r      <= id_wait_nxt;
+      id_unstarted_r <= id_unstarted_nxt;
+      slot_set_r     <= slot_set_now;
+      adm_all_r      <= adm_all_now;
+      started_r      <= started_now;
       for (int pc = 0; pc < NUM_PC; pc++) begin
         if (i_start[pc]) begin
           started_r[i_start_burst[pc]] <= 1'b1;
@@ -474,11 +486,9 @@ module cou_axi_port_rd
         started_r[acc_idx] <= 1'b1;
       end
       if (ar_fire) begin
-        slot_set_r[alloc_idx]     <= 1'b0;
-        adm_all_r[alloc_idx]      <= 1'b0;
-        started_r[alloc_idx]      <= 1'b0;
-        id_wait_r[alloc_idx]      <= 1'b1;
-        id_unstarted_r[alloc_idx] <= 1'b1;
+        slot_set_r[alloc_idx] <= 1'b0;
+        adm_all_r[alloc_idx]  <= 1'b0;
+        started_r[alloc_idx]  <= 1'b0;
       end
     end
   end
@@ -518,6 +528,25 @@ module cou_axi_port_rd
     end
   end
 
+  // Wait flags of the head bursts, looked up ahead for both outcomes of the
+  // pop, so the request valid reads them from a flop
+  logic [NUM_PC-1:0] head_wait_r;
+  logic [NUM_PC-1:0] head_unstarted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_wait_r      <= '1;
+      head_unstarted_r <= '1;
+    end else begin
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        head_wait_r[pc] <= i_head_pop[pc] ? id_wait_nxt[i_next_burst[pc]]
+                                          : id_wait_nxt[i_kept_burst[pc]];
+        head_unstarted_r[pc] <= i_head_pop[pc] ? id_unstarted_nxt[i_next_burst[pc]]
+                                               : id_unstarted_nxt[i_kept_burst[pc]];
+      end
+    end
+  end
+
   // ===========================================================================
   // Return-space reservation
   // ===========================================================================
@@ -538,8 +567,8 @@ module cou_axi_port_rd
         .i_head_row         (i_head_row[pc]),
         .i_head_id          (tbl_id_r[i_head_burst[pc]]),
         .i_head_burst       (i_head_burst[pc]),
-        .i_head_id_wait     (id_wait_r[i_head_burst[pc]]),
-        .i_head_id_unstarted(id_unstarted_r[i_head_burst[pc]]),
+        .i_head_id_wait     (head_wait_r[pc]),
+        .i_head_id_unstarted(head_unstarted_r[pc]),
         .i_head_grant       (i_head_grant[pc]),
         .o_head_slot        (o_head_slot[pc]),
         .o_hold             (o_head_hold[pc]),
@@ -667,6 +696,9 @@ module cou_axi_port_rd
     a_head_live    : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_head_read[pc] |-> (valid_r[i_head_burst[pc]] && !adm_all_now[i_head_burst[pc]]
                            && (tbl_pc_r[i_head_burst[pc]] == 1'(pc))));
+    a_head_wait    : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (head_wait_r[pc] == id_wait_r[i_head_burst[pc]])
+      && (head_unstarted_r[pc] == id_unstarted_r[i_head_burst[pc]]));
     a_id_order     : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_head_grant[pc] |-> !(|(older_r[i_head_burst[pc]] & valid_r & ~adm_all_now)));
     a_row_start    : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -53,6 +53,7 @@ module cou_axi_port_split
   // ===========================================================================
   logic queue_empty;
   logic queue_pop;
+  burst_t [1:0] unused_queue_look;
 
   cou_axi_port_fifo #(
       .DEPTH(MAX_BURSTS),
@@ -64,6 +65,8 @@ module cou_axi_port_split
       .i_data (i_push_idx),
       .i_pop  (queue_pop),
       .o_head (o_head_idx),
+      .o_kept (unused_queue_look[0]),
+      .o_next (unused_queue_look[1]),
       .o_empty(queue_empty),
       .o_full (o_full)
   );

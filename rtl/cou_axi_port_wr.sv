@@ -229,10 +229,11 @@ module cou_axi_port_wr
   // ===========================================================================
   // W order queue
   // ===========================================================================
-  logic     border_empty;
-  logic     border_full;
-  w_burst_t border_head;
-  logic     border_pop;
+  logic           border_empty;
+  logic           border_full;
+  w_burst_t       border_head;
+  logic           border_pop;
+  w_burst_t [1:0] unused_border_look;
 
   cou_axi_port_fifo #(
       .DEPTH(MAX_BURSTS),
@@ -244,6 +245,8 @@ module cou_axi_port_wr
       .i_data (aw_entry),
       .i_pop  (border_pop),
       .o_head (border_head),
+      .o_kept (unused_border_look[0]),
+      .o_next (unused_border_look[1]),
       .o_empty(border_empty),
       .o_full (border_full)
   );
@@ -372,6 +375,7 @@ module cou_axi_port_wr
     out_entry.row  = ctx_row_r;
     out_entry.addr = {ctx_page_r, ctx_addr_r[PAGE_W-1:BLOCK_W], BLOCK_W'(0)};
   end
+  w_piece_t [1:0] unused_out_look;
 
   cou_axi_port_fifo #(
       .DEPTH(OUT_DEPTH),
@@ -383,6 +387,8 @@ module cou_axi_port_wr
       .i_data (out_entry),
       .i_pop  (out_pop),
       .o_head (out_head),
+      .o_kept (unused_out_look[0]),
+      .o_next (unused_out_look[1]),
       .o_empty(out_empty),
       .o_full (out_full)
   );
