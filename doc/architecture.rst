@@ -1954,6 +1954,50 @@ in the earlier run listed there), so the path sums to 1,814.0 ps through
 o_req_valid, about 62 ps of margin, and is now the latest path of the
 grant. No whole-design run has timed this RTL.
 
+The ninth whole-design run showed the head of the request queue reaching
+o_req_valid later than the unit runs, through the ID wait flags of the
+head's burst, which were read from a 32-entry select on the burst index.
+Three changes of cou_axi_port keep the port cycle for cycle:
+
+* cou_axi_port_rd takes the grant, the head's burst, slot and flags into
+  registers and writes the slot table and the slot-set, admitted and
+  started flags a cycle later. Readers see the pending write through a
+  bypass.
+* cou_axi_port_rsv writes an admitted row a cycle after its grant in the
+  same way, so the grant only reaches the row count, the position and the
+  space flags.
+* The request queue shows its head of the next cycle with and without a
+  pop, and cou_axi_port_rd registers the ID wait flags of both outcomes,
+  selected by the grant. An assertion checks that the registered flags
+  equal the old lookup in every cycle.
+
+The segments below come from the same two steps on the RTL before and
+after these changes.
+
+.. table:: Admission path segments of cou_axi_port, burst table changes
+
+   ============================================ ========= =========
+   Segment                                      Before ps After ps
+   ============================================ ========= =========
+   Clock to o_req, slot field                   351.3     272.6
+   Clock to o_req, other fields                 150.4     150.8
+   Clock to o_req_valid                         549.0     392.1
+   i_req_grant to a flop, with setup            371.0     367.7
+   i_req_grant to the return-space flags        282.1     367.7
+   i_req_grant to the admission position        278.6     330.3
+   i_req_grant to the admitted rows             350.3     no path
+   i_req_grant to the burst table of the reads  371.0     no path
+   i_req_grant to the read burst flags          333.3     no path
+   i_req_grant to the queue head                319.5     292.8
+   ============================================ ========= =========
+
+With the cou_qos figures above, the path from the port through the arbiter
+and back into the port sums to 1,595.5 ps through o_req_valid and
+1,623.3 ps through o_req, and the path into the maintenance sequence to
+1,657.1 ps and 1,684.9 ps. The unit run counts 109,220 cells and 14,765
+flops in cou_axi_port, with register-to-register slack +779.8 ps. No
+whole-design run has timed this RTL.
+
 The runs above count 107,713 cells and 14,781 flops in cou_axi_port
 (107,724 and 14,781 before), and its register-to-register slack is
 +762.3 ps (+781.0 ps before). cou_qos counts 29,396 cells and 2,223 flops.
