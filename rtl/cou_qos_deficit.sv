@@ -21,7 +21,9 @@ module cou_qos_deficit
     // Deficit cover for a column and a row head, shared by both arbiters
     output logic [NUM_REQS-1:0] o_cover_col,
     output logic [NUM_REQS-1:0] o_cover_row,
-    output logic                o_refill
+
+    // Refill of the previous cycle
+    output logic o_refill
 );
 
   // A requester has one deficit for the whole channel, charged by admissions
@@ -88,6 +90,7 @@ module cou_qos_deficit
   logic     [DEFICIT_W-1:0]                       cap_r;
   logic     [ NUM_REQS-1:0]                       weighted;
   logic                                           refill;
+  logic                                           refill_r;
   logic     [ NUM_REQS-1:0][  DEFICIT_W-1:0]      refill_amount_r;
   logic     [ NUM_REQS-1:0][ ROW_HOLD_W-1:0]      row_hold_r;
   logic     [ NUM_REQS-1:0]                       row_granted;
@@ -212,7 +215,7 @@ module cou_qos_deficit
   end
 
   assign refill   = (|i_want) && !(|i_able) && !(|row_hold);
-  assign o_refill = refill;
+  assign o_refill = refill_r;
 
   // ===========================================================================
   // Registers
@@ -222,12 +225,14 @@ module cou_qos_deficit
       balance_r       <= '0;
       charge_r        <= '0;
       topped_r        <= '0;
+      refill_r        <= 1'b0;
       refill_amount_r <= '0;
       row_hold_r      <= '0;
     end else begin
       balance_r <= balance_nxt;
       charge_r  <= charge;
       topped_r  <= weighted & {NUM_REQS{refill}};
+      refill_r  <= refill;
 
       for (int r = 0; r < NUM_REQS; r++) begin
         if (row_granted[r]) begin
