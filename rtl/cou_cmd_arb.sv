@@ -41,10 +41,11 @@ module cou_cmd_arb
     output logic  [NUM_ROW_CHK-1:0]                 o_chk_row_row_path,
     input  logic  [NUM_COL_CHK-1:0][NUM_PHASES-1:0] i_chk_col_ok,
 
-    // Column commands held per phase for the data cycle of a PHY commit
-    input logic [NUM_PHASES-1:0] i_hold_rd,
-    input logic [NUM_PHASES-1:0] i_hold_wr,
-    input  logic  [NUM_ROW_CHK-1:0][NUM_PHASES-1:0] i_chk_row_ok,
+    // Column commands held per phase for the data cycle of a PHY commit,
+    // next cycle
+    input logic [NUM_PHASES-1:0] i_hold_rd_next,
+    input logic [NUM_PHASES-1:0] i_hold_wr_next,
+    input logic [NUM_ROW_CHK-1:0][NUM_PHASES-1:0] i_chk_row_ok,
 
     // Commands granted this cycle, one per phase, with the issuing path
     output issued_cmd_t [NUM_PHASES-1:0] o_issued,
@@ -174,7 +175,20 @@ module cou_cmd_arb
   assign o_chk_col_bank[COL_CHK_RG] = i_rg_col_cmd.bank;
   assign o_chk_col_row_path[COL_CHK_RG] = 1'b1;
 
-  // Commit hold
+  // Commit hold, registered here from the drift tracker's next value
+  logic [NUM_PHASES-1:0] hold_rd_r;
+  logic [NUM_PHASES-1:0] hold_wr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_rd_r <= '0;
+      hold_wr_r <= '0;
+    end else begin
+      hold_rd_r <= i_hold_rd_next;
+      hold_wr_r <= i_hold_wr_next;
+    end
+  end
+
   logic [NUM_COL_CHK-1:0][NUM_PHASES-1:0] col_ok;
 
   logic col_offer_read;
@@ -182,8 +196,8 @@ module cou_cmd_arb
 
   assign col_offer_read = (i_col_cmd.kind == CMD_RD) || (i_col_cmd.kind == CMD_RDA);
   assign rg_offer_read = (i_rg_col_cmd.kind == CMD_RD) || (i_rg_col_cmd.kind == CMD_RDA);
-  assign col_ok[COL_CHK_COL] = i_chk_col_ok[COL_CHK_COL] & ~(col_offer_read ? i_hold_rd : i_hold_wr);
-  assign col_ok[COL_CHK_RG] = i_chk_col_ok[COL_CHK_RG] & ~(rg_offer_read ? i_hold_rd : i_hold_wr);
+  assign col_ok[COL_CHK_COL] = i_chk_col_ok[COL_CHK_COL] & ~(col_offer_read ? hold_rd_r : hold_wr_r);
+  assign col_ok[COL_CHK_RG] = i_chk_col_ok[COL_CHK_RG] & ~(rg_offer_read ? hold_rd_r : hold_wr_r);
 
   assign col_pass = col_offer && (|col_ok[COL_CHK_COL]);
   assign rg_pass = rg_offer && (|col_ok[COL_CHK_RG]);
@@ -589,7 +603,7 @@ module cou_cmd_arb
                         && (o_issued[p].kind == col_sel.kind) && (o_issued[p].bank == col_sel.bank));
     a_col_not_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issued_col[p] |-> !(col_read ? i_hold_rd[p] : i_hold_wr[p]));
+      issued_col[p] |-> !(col_read ? hold_rd_r[p] : hold_wr_r[p]));
     a_path_marked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_issued_row_path[p] |-> o_issued[p].valid && (o_issued[p].kind inside {

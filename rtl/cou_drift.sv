@@ -43,9 +43,9 @@ module cou_drift
     // PHY control, registered by the owner mux
     output phyctl_t o_phyctl,
 
-    // Column commands held for the data cycle of a commit
-    output logic [NUM_PC-1:0][NUM_PHASES-1:0] o_hold_rd,
-    output logic [NUM_PC-1:0][NUM_PHASES-1:0] o_hold_wr,
+    // Column commands held for the data cycle of a commit, next cycle
+    output logic [NUM_PC-1:0][NUM_PHASES-1:0] o_hold_rd_next,
+    output logic [NUM_PC-1:0][NUM_PHASES-1:0] o_hold_wr_next,
 
     // Trained windows and main taps
     output logic o_look_pc,
@@ -272,18 +272,18 @@ module cou_drift
   // starts at tCK 2 (D - 1) + 2 + phase + latency from the commit cycle's
   // start and must not fall on [-1, 1], which is latency + phase in
   // [2D - 3, 2D - 1].
-  logic                               commit_busy_r;
-  logic                               commit_pc_r;
-  lead_t                              wait_r;
-  logic                               commit_turn_r;
-  logic                               commit_start;
-  logic                               commit_pick;
-  logic                               commit_pc_nxt;
-  logic                               commit_now;
-  logic                               commit_busy_nxt;
-  lead_t                              wait_nxt;
-  logic  [NUM_PC-1:0][NUM_PHASES-1:0] hold_rd_r;
-  logic  [NUM_PC-1:0][NUM_PHASES-1:0] hold_wr_r;
+  logic       commit_busy_r;
+  logic       commit_pc_r;
+  lead_t      wait_r;
+  logic       commit_turn_r;
+  logic       commit_start;
+  logic       commit_pick;
+  logic       commit_pc_nxt;
+  logic       commit_now;
+  logic       commit_busy_nxt;
+  lead_t      wait_nxt;
+  short_tck_t rl_r;
+  short_tck_t wl_r;
 
   assign commit_start = !commit_busy_r && (commit_req != '0);
   assign commit_pick = (commit_req == 2'b11) ? commit_turn_r : commit_req[1];
@@ -312,14 +312,24 @@ module cou_drift
     return (at + TURN_W'(3) >= twice) && (at + TURN_W'(1) <= twice);
   endfunction
 
-  // Phases whose column command would reach the commit's data cycle
+  // Phases whose column command would reach the commit's data cycle. The
+  // hold leaves for the command arbiter a cycle ahead and is registered
+  // there, so the latencies are registered here to keep every hold output
+  // on registers. Like the load table of the timing tracker they follow
+  // the timing registers without a reset, and a write to RL or WL reaches
+  // the hold one cycle later.
   logic [NUM_PHASES-1:0] rd_hit;
   logic [NUM_PHASES-1:0] wr_hit;
 
+  always_ff @(posedge i_clk) begin
+    rl_r <= i_rl;
+    wl_r <= i_wl;
+  end
+
   always_comb begin
     for (int p = 0; p < NUM_PHASES; p++) begin
-      rd_hit[p] = on_commit(i_rl, 1'(p), wait_nxt);
-      wr_hit[p] = on_commit(i_wl, 1'(p), wait_nxt);
+      rd_hit[p] = on_commit(rl_r, 1'(p), wait_nxt);
+      wr_hit[p] = on_commit(wl_r, 1'(p), wait_nxt);
     end
   end
 
@@ -329,8 +339,6 @@ module cou_drift
       commit_pc_r   <= 1'b0;
       wait_r        <= '0;
       commit_turn_r <= 1'b0;
-      hold_rd_r     <= '0;
-      hold_wr_r     <= '0;
     end else begin
       commit_busy_r <= commit_busy_nxt;
       wait_r        <= wait_nxt;
@@ -340,15 +348,15 @@ module cou_drift
           commit_turn_r <= !commit_turn_r;
         end
       end
-      for (int pc = 0; pc < NUM_PC; pc++) begin
-        hold_rd_r[pc] <= (commit_busy_nxt && (commit_pc_nxt == 1'(pc))) ? rd_hit : '0;
-        hold_wr_r[pc] <= (commit_busy_nxt && (commit_pc_nxt == 1'(pc))) ? wr_hit : '0;
-      end
     end
   end
 
-  assign o_hold_rd = hold_rd_r;
-  assign o_hold_wr = hold_wr_r;
+  always_comb begin
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      o_hold_rd_next[pc] = (commit_busy_nxt && (commit_pc_nxt == 1'(pc))) ? rd_hit : '0;
+      o_hold_wr_next[pc] = (commit_busy_nxt && (commit_pc_nxt == 1'(pc))) ? wr_hit : '0;
+    end
+  end
 
   always_comb begin
     commit_done = '0;

@@ -235,8 +235,8 @@ module cou_hbmc
   logic        [        NUM_PC-1:0]                  rd_inflight;
   logic        [        NUM_PC-1:0]                  wr_inflight;
   logic        [        NUM_PC-1:0][  NUM_BANKS-1:0] maint_bank_close;
-  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0] maint_hold_rd;
-  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0] maint_hold_wr;
+  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0] maint_hold_rd_next;
+  logic        [        NUM_PC-1:0][ NUM_PHASES-1:0] maint_hold_wr_next;
 
   // ===========================================================================
   // APB bridge and registers
@@ -521,8 +521,8 @@ module cou_hbmc
       .i_wtr             (timing.t_wtr),
       .i_cmd_valid       (o_phy_cmd_valid),
       .i_cmd_kind        (o_phy_cmd_kind),
-      .o_hold_rd         (maint_hold_rd),
-      .o_hold_wr         (maint_hold_wr),
+      .o_hold_rd_next    (maint_hold_rd_next),
+      .o_hold_wr_next    (maint_hold_wr_next),
       .o_mrs_cmd         (mrs_cmd),
       .i_mrs_grant       (mrs_grant),
       .o_bank_close      (maint_bank_close),
@@ -609,8 +609,8 @@ module cou_hbmc
         .i_mrs_cmd         (mrs_cmd[pc]),
         .o_mrs_grant       (mrs_grant[pc]),
         .i_maint_bank_close(maint_bank_close[pc]),
-        .i_hold_rd         (maint_hold_rd[pc]),
-        .i_hold_wr         (maint_hold_wr[pc]),
+        .i_hold_rd_next    (maint_hold_rd_next[pc]),
+        .i_hold_wr_next    (maint_hold_wr_next[pc]),
         .o_maint_valid     (maint_valid[pc]),
         .o_maint_data      (maint_data[pc]),
         .o_rd_inflight     (rd_inflight[pc]),

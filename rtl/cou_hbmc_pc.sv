@@ -67,16 +67,16 @@ module cou_hbmc_pc
     output logic      o_rb_err,
 
     // Training and drift tracking
-    input  row_cmd_t                  i_mrs_cmd,
-    output logic                      o_mrs_grant,
-    input  logic      [NUM_BANKS-1:0] i_maint_bank_close,
-    input  logic     [NUM_PHASES-1:0] i_hold_rd,
-    input  logic     [NUM_PHASES-1:0] i_hold_wr,
-    output logic                      o_maint_valid,
-    output phy_data_t                 o_maint_data,
-    output logic                      o_rd_inflight,
-    output logic                      o_wr_inflight,
-    output logic                      o_ref_shadow,
+    input  row_cmd_t                   i_mrs_cmd,
+    output logic                       o_mrs_grant,
+    input  logic      [ NUM_BANKS-1:0] i_maint_bank_close,
+    input  logic      [NUM_PHASES-1:0] i_hold_rd_next,
+    input  logic      [NUM_PHASES-1:0] i_hold_wr_next,
+    output logic                       o_maint_valid,
+    output phy_data_t                  o_maint_data,
+    output logic                       o_rd_inflight,
+    output logic                       o_wr_inflight,
+    output logic                       o_ref_shadow,
 
     // Status counts
     output ecc_event_t       o_ecc_event,
@@ -87,11 +87,11 @@ module cou_hbmc_pc
     output logic             o_ref_forced_inc,
 
     // PHY command phases
-    output logic  [NUM_PHASES-1:0] o_phy_cmd_valid,
-    output cmd_e  [NUM_PHASES-1:0] o_phy_cmd_kind,
-    output bank_t [NUM_PHASES-1:0] o_phy_cmd_bank,
-    output row_t  [NUM_PHASES-1:0] o_phy_cmd_row,
-    output col_t  [NUM_PHASES-1:0] o_phy_cmd_col,
+    output logic   [NUM_PHASES-1:0] o_phy_cmd_valid,
+    output cmd_e   [NUM_PHASES-1:0] o_phy_cmd_kind,
+    output bank_t  [NUM_PHASES-1:0] o_phy_cmd_bank,
+    output row_t   [NUM_PHASES-1:0] o_phy_cmd_row,
+    output col_t   [NUM_PHASES-1:0] o_phy_cmd_col,
     output probe_t [NUM_PHASES-1:0] o_phy_cmd_probe,
 
     // PHY write data
@@ -346,8 +346,8 @@ module cou_hbmc_pc
       .o_chk_row_row_path(chk_row_row_path),
       .i_chk_col_ok      (chk_col_ok),
       .i_chk_row_ok      (chk_row_ok),
-      .i_hold_rd         (i_hold_rd),
-      .i_hold_wr         (i_hold_wr),
+      .i_hold_rd_next    (i_hold_rd_next),
+      .i_hold_wr_next    (i_hold_wr_next),
       .o_issued          (issued),
       .o_issued_row_path (issued_row_path),
       .o_rd_issue_valid  (rd_issue_valid),

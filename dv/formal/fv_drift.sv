@@ -103,8 +103,8 @@ module fv_drift
   logic      [NUM_PC-1:0]                 op_valid;
   maint_op_t [NUM_PC-1:0]                 op;
   phyctl_t                                phyctl;
-  logic      [NUM_PC-1:0][NUM_PHASES-1:0] hold_rd;
-  logic      [NUM_PC-1:0][NUM_PHASES-1:0] hold_wr;
+  logic      [NUM_PC-1:0][NUM_PHASES-1:0] hold_rd_next;
+  logic      [NUM_PC-1:0][NUM_PHASES-1:0] hold_wr_next;
   logic                                   tap_we;
   logic                                   tap_pc;
   logic                                   tap_dir;
@@ -139,8 +139,8 @@ module fv_drift
       .i_ret_result(i_ret_result),
       .i_ret_pass  (i_ret_pass),
       .o_phyctl    (phyctl),
-      .o_hold_rd   (hold_rd),
-      .o_hold_wr   (hold_wr),
+      .o_hold_rd_next(hold_rd_next),
+      .o_hold_wr_next(hold_wr_next),
       .o_look_pc   (look_pc),
       .o_look_dir  (look_dir),
       .o_look_index(look_index),
@@ -198,6 +198,22 @@ module fv_drift
       if (commit) begin
         main_r[phyctl.pc] <= shadow_r[phyctl.pc];
       end
+    end
+  end
+
+  // ===========================================================================
+  // Column holds, registered as in the command arbiter
+  // ===========================================================================
+  logic [NUM_PC-1:0][NUM_PHASES-1:0] hold_rd;
+  logic [NUM_PC-1:0][NUM_PHASES-1:0] hold_wr;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      hold_rd <= '0;
+      hold_wr <= '0;
+    end else begin
+      hold_rd <= hold_rd_next;
+      hold_wr <= hold_wr_next;
     end
   end
 

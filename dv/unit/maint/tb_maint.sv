@@ -60,8 +60,8 @@ module tb_maint;
   rb_slot_t    [        NUM_PC-1:0]                maint_slot;
   logic        [        NUM_PC-1:0][NUM_PHASES-1:0] cmd_valid;
   cmd_e        [        NUM_PC-1:0][NUM_PHASES-1:0] cmd_kind;
-  logic        [        NUM_PC-1:0][NUM_PHASES-1:0] hold_rd;
-  logic        [        NUM_PC-1:0][NUM_PHASES-1:0] hold_wr;
+  logic        [        NUM_PC-1:0][NUM_PHASES-1:0] hold_rd_next;
+  logic        [        NUM_PC-1:0][NUM_PHASES-1:0] hold_wr_next;
   row_cmd_t    [        NUM_PC-1:0]                mrs_cmd;
   logic        [        NUM_PC-1:0]                mrs_grant;
   logic        [        NUM_PC-1:0]                mrs_en;
@@ -136,8 +136,8 @@ module tb_maint;
       .i_maint_slot      (maint_slot),
       .i_cmd_valid       (cmd_valid),
       .i_cmd_kind        (cmd_kind),
-      .o_hold_rd         (hold_rd),
-      .o_hold_wr         (hold_wr),
+      .o_hold_rd_next    (hold_rd_next),
+      .o_hold_wr_next    (hold_wr_next),
       .o_mrs_cmd         (mrs_cmd),
       .i_mrs_grant       (mrs_grant),
       .o_bank_close      (bank_close),
