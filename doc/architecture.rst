@@ -556,8 +556,9 @@ Timing and bank-state tracker
 cou_timing keeps per-bank state and down-counters in tCK for every interval
 of the interface specification, updated from the commands granted each cycle
 with their phases. It exports registered ready vectors per command type and
-phase to both schedulers, and an exact check of each of the command
-arbiter's candidates against the current counters. The row path issues the
+phase to both schedulers, and a registered legality table of every command
+kind per phase and bank, against which the command arbiter checks each of
+its candidates exactly. The row path issues the
 same command kinds as the column path (ACT and RD, RDA, WR or WRA), so its
 commands are checked and counted by the same logic.
 
@@ -565,12 +566,19 @@ The bank state, its row and its owner follow a grant in the same cycle. The
 counters take a granted command one cycle later, from its registered decode
 and per-bank hits, with loads one cycle shorter. In that cycle the done
 flags are cleared for every slack that the command's full load exceeds, so
-the legality terms and the exact check see every command granted up to the
-previous cycle, as before. The slacks each load exceeds are registered
+the legality terms see every command granted up to the previous cycle, as
+before. The slacks each load exceeds are registered
 beside the loads, and those of the granted command are picked by phase
 before its register, so that neither a compare nor the phase select
 follows the decode. This keeps the grant of cou_cmd_arb off the wide
 counter updates.
+
+The legality table is formed from the values that the bank state and the
+done flags take at the next clock edge and is registered, so the exact check
+in cou_cmd_arb starts from registers of the tracker. The grants of the
+current cycle reach only the last terms of the table. An assertion checks
+in simulation that the registered table equals the legality of the current
+state in every cycle.
 
 The tracker also keeps the owning path of each open bank, taken from the
 path that issued its ACT. A column command or PRE passes the check only from
@@ -583,9 +591,12 @@ unit is split into three modules, listed below.
    ================= ======================================================
    Module            Function
    ================= ======================================================
-   cou_timing        Bank state, owner, counters, exact check, ready vectors
+   cou_timing        Bank state, owner, counters, legality table, ready
+                     vectors
    cou_timing_load   Counter loads per phase, the same one cycle shorter and
                      the slacks each exceeds, registered from the timing table
+   cou_timing_check  Exact check of the arbiter's candidates against the
+                     legality table, instanced in cou_cmd_arb
    cou_timing_ref    Reference interval checker in absolute tCK (simulation)
    ================= ======================================================
 
@@ -1742,6 +1753,27 @@ o_chk_col_ok) and input to output -460.6 ps on 12 endpoints
 path from an input of the unit to an output. It is combinational by design,
 because cou_cmd_arb checks its candidates against the counters in the cycle
 it grants.
+
+The tracker now registers its legality table from the next state, and the
+check has moved into cou_cmd_arb (cou_timing_check), so cou_timing has no
+path from an input to an output. The table below gives the unit run of
+cou_timing (``syn/synth.sh BUILD cou_timing``) before and after.
+
+.. table:: cou_timing setup timing, unit run, registered legality table
+
+   ============ ========= ========= =============================================
+   Class        Before ps After ps  Worst path after
+   ============ ========= ========= =============================================
+   reg_to_reg   +963.6    +953.7    row_phase_r to the legality table
+   in_to_reg    +140.9    +83.9     i_timing to the load table
+   reg_to_out   +178.7    +769.0    state_r to o_bank_row_path
+   in_to_out    -435.5    none      no path from an input to an output
+   ============ ========= ========= =============================================
+
+The unit has 25,473 cells, 2,860 flops and 3,243.7 um2 of cells after the
+change. In the port report, i_issued reaches its registers 669.8 ps after
+the clock (480.5 ps before), within the 798.0 ps output budget of o_issued
+in cou_cmd_arb, and o_legal leaves the unit 107.4 ps after the clock.
 
 Command path
 ------------

@@ -4,9 +4,11 @@
 
 module cou_cmd_arb
   import cou_pkg::*;
+  import cou_timing_pkg::*;
 #(
-    parameter int NUM_COL_CHK = 2,
-    parameter int NUM_ROW_CHK = 4
+    // Assert that no offer reaches a bank owned by the other path. Off in a
+    // unit testbench that offers every bank to both paths.
+    parameter bit OFFER_CHECK = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -32,20 +34,15 @@ module cou_cmd_arb
     input  row_cmd_t i_mrs_cmd,
     output logic     o_mrs_grant,
 
-    // Exact interval check, one entry per candidate
-    output cmd_e  [NUM_COL_CHK-1:0]                 o_chk_col_kind,
-    output bank_t [NUM_COL_CHK-1:0]                 o_chk_col_bank,
-    output logic  [NUM_COL_CHK-1:0]                 o_chk_col_row_path,
-    output cmd_e  [NUM_ROW_CHK-1:0]                 o_chk_row_kind,
-    output bank_t [NUM_ROW_CHK-1:0]                 o_chk_row_bank,
-    output logic  [NUM_ROW_CHK-1:0]                 o_chk_row_row_path,
-    input  logic  [NUM_COL_CHK-1:0][NUM_PHASES-1:0] i_chk_col_ok,
+    // Registered legality and bank state of the timing tracker
+    input legal_t                 i_legal,
+    input logic   [NUM_BANKS-1:0] i_bank_open,
+    input logic   [NUM_BANKS-1:0] i_bank_row_path,
 
     // Column commands held per phase for the data cycle of a PHY commit,
     // next cycle
     input logic [NUM_PHASES-1:0] i_hold_rd_next,
     input logic [NUM_PHASES-1:0] i_hold_wr_next,
-    input logic [NUM_ROW_CHK-1:0][NUM_PHASES-1:0] i_chk_row_ok,
 
     // Commands granted this cycle, one per phase, with the issuing path
     output issued_cmd_t [NUM_PHASES-1:0] o_issued,
@@ -81,6 +78,8 @@ module cou_cmd_arb
   localparam int GRACE_W = $clog2(WORK_GRACE + 1);
 
   // Check entries
+  localparam int NUM_COL_CHK = 2;
+  localparam int NUM_ROW_CHK = 4;
   localparam int COL_CHK_COL = 0;
   localparam int COL_CHK_RG = 1;
   localparam int ROW_CHK_REF = 0;
@@ -158,6 +157,16 @@ module cou_cmd_arb
   row_t                                               row_addr;
   logic                                               row_rg;
 
+  // Exact check, one entry per candidate
+  cmd_e            [ NUM_COL_CHK-1:0]                 chk_col_kind;
+  bank_t           [ NUM_COL_CHK-1:0]                 chk_col_bank;
+  logic            [ NUM_COL_CHK-1:0]                 chk_col_row_path;
+  cmd_e            [ NUM_ROW_CHK-1:0]                 chk_row_kind;
+  bank_t           [ NUM_ROW_CHK-1:0]                 chk_row_bank;
+  logic            [ NUM_ROW_CHK-1:0]                 chk_row_row_path;
+  logic            [ NUM_COL_CHK-1:0][NUM_PHASES-1:0] chk_col_ok;
+  logic            [ NUM_ROW_CHK-1:0][NUM_PHASES-1:0] chk_row_ok;
+
   assign run = (state_r == ARB_RUN);
 
   // ===========================================================================
@@ -168,12 +177,12 @@ module cou_cmd_arb
   assign rg_first = rg_offer && i_rg_col_first && !i_rg_seq_active;
   assign rg_next = rg_offer && i_rg_seq_active;
 
-  assign o_chk_col_kind[COL_CHK_COL] = col_offer ? i_col_cmd.kind : CMD_NOP;
-  assign o_chk_col_bank[COL_CHK_COL] = i_col_cmd.bank;
-  assign o_chk_col_row_path[COL_CHK_COL] = 1'b0;
-  assign o_chk_col_kind[COL_CHK_RG] = rg_offer ? i_rg_col_cmd.kind : CMD_NOP;
-  assign o_chk_col_bank[COL_CHK_RG] = i_rg_col_cmd.bank;
-  assign o_chk_col_row_path[COL_CHK_RG] = 1'b1;
+  assign chk_col_kind[COL_CHK_COL] = col_offer ? i_col_cmd.kind : CMD_NOP;
+  assign chk_col_bank[COL_CHK_COL] = i_col_cmd.bank;
+  assign chk_col_row_path[COL_CHK_COL] = 1'b0;
+  assign chk_col_kind[COL_CHK_RG] = rg_offer ? i_rg_col_cmd.kind : CMD_NOP;
+  assign chk_col_bank[COL_CHK_RG] = i_rg_col_cmd.bank;
+  assign chk_col_row_path[COL_CHK_RG] = 1'b1;
 
   // Commit hold, registered here from the drift tracker's next value
   logic [NUM_PHASES-1:0] hold_rd_r;
@@ -196,8 +205,8 @@ module cou_cmd_arb
 
   assign col_offer_read = (i_col_cmd.kind == CMD_RD) || (i_col_cmd.kind == CMD_RDA);
   assign rg_offer_read = (i_rg_col_cmd.kind == CMD_RD) || (i_rg_col_cmd.kind == CMD_RDA);
-  assign col_ok[COL_CHK_COL] = i_chk_col_ok[COL_CHK_COL] & ~(col_offer_read ? hold_rd_r : hold_wr_r);
-  assign col_ok[COL_CHK_RG] = i_chk_col_ok[COL_CHK_RG] & ~(rg_offer_read ? hold_rd_r : hold_wr_r);
+  assign col_ok[COL_CHK_COL] = chk_col_ok[COL_CHK_COL] & ~(col_offer_read ? hold_rd_r : hold_wr_r);
+  assign col_ok[COL_CHK_RG] = chk_col_ok[COL_CHK_RG] & ~(rg_offer_read ? hold_rd_r : hold_wr_r);
 
   assign col_pass = col_offer && (|col_ok[COL_CHK_COL]);
   assign rg_pass = rg_offer && (|col_ok[COL_CHK_RG]);
@@ -312,24 +321,43 @@ module cou_cmd_arb
     end
   end
 
-  assign o_chk_row_kind[ROW_CHK_REF] = i_ref_cmd.valid && run ? CMD_REFPB : CMD_NOP;
-  assign o_chk_row_bank[ROW_CHK_REF] = i_ref_cmd.bank;
-  assign o_chk_row_row_path[ROW_CHK_REF] = 1'b0;
-  assign o_chk_row_kind[ROW_CHK_RG] = cand_valid[CAND_RG_ACT] ? CMD_ACT : CMD_NOP;
-  assign o_chk_row_bank[ROW_CHK_RG] = i_rg_act_cmd.bank;
-  assign o_chk_row_row_path[ROW_CHK_RG] = 1'b1;
-  assign o_chk_row_kind[ROW_CHK_COL] = cand_valid[CAND_COL] ? i_row_cmd.kind : CMD_NOP;
-  assign o_chk_row_bank[ROW_CHK_COL] = i_row_cmd.bank;
-  assign o_chk_row_row_path[ROW_CHK_COL] = 1'b0;
-  assign o_chk_row_kind[ROW_CHK_MISC] = cand_valid[CAND_MISC] ? cand_kind[CAND_MISC] : CMD_NOP;
-  assign o_chk_row_bank[ROW_CHK_MISC] = cand_bank[CAND_MISC];
-  assign o_chk_row_row_path[ROW_CHK_MISC] = 1'b0;
+  assign chk_row_kind[ROW_CHK_REF] = i_ref_cmd.valid && run ? CMD_REFPB : CMD_NOP;
+  assign chk_row_bank[ROW_CHK_REF] = i_ref_cmd.bank;
+  assign chk_row_row_path[ROW_CHK_REF] = 1'b0;
+  assign chk_row_kind[ROW_CHK_RG] = cand_valid[CAND_RG_ACT] ? CMD_ACT : CMD_NOP;
+  assign chk_row_bank[ROW_CHK_RG] = i_rg_act_cmd.bank;
+  assign chk_row_row_path[ROW_CHK_RG] = 1'b1;
+  assign chk_row_kind[ROW_CHK_COL] = cand_valid[CAND_COL] ? i_row_cmd.kind : CMD_NOP;
+  assign chk_row_bank[ROW_CHK_COL] = i_row_cmd.bank;
+  assign chk_row_row_path[ROW_CHK_COL] = 1'b0;
+  assign chk_row_kind[ROW_CHK_MISC] = cand_valid[CAND_MISC] ? cand_kind[CAND_MISC] : CMD_NOP;
+  assign chk_row_bank[ROW_CHK_MISC] = cand_bank[CAND_MISC];
+  assign chk_row_row_path[ROW_CHK_MISC] = 1'b0;
 
-  assign cand_ok[CAND_REF_FORCED] = i_chk_row_ok[ROW_CHK_REF];
-  assign cand_ok[CAND_RG_ACT] = i_chk_row_ok[ROW_CHK_RG];
-  assign cand_ok[CAND_COL] = i_chk_row_ok[ROW_CHK_COL];
-  assign cand_ok[CAND_REF] = i_chk_row_ok[ROW_CHK_REF];
-  assign cand_ok[CAND_MISC] = i_chk_row_ok[ROW_CHK_MISC];
+  assign cand_ok[CAND_REF_FORCED] = chk_row_ok[ROW_CHK_REF];
+  assign cand_ok[CAND_RG_ACT] = chk_row_ok[ROW_CHK_RG];
+  assign cand_ok[CAND_COL] = chk_row_ok[ROW_CHK_COL];
+  assign cand_ok[CAND_REF] = chk_row_ok[ROW_CHK_REF];
+  assign cand_ok[CAND_MISC] = chk_row_ok[ROW_CHK_MISC];
+
+  // ===========================================================================
+  // Exact check
+  // ===========================================================================
+  cou_timing_check #(
+      .NUM_COL_CHK(NUM_COL_CHK),
+      .NUM_ROW_CHK(NUM_ROW_CHK)
+  ) u_check (
+      .i_legal           (i_legal),
+      .i_bank_row_path   (i_bank_row_path),
+      .i_chk_col_kind    (chk_col_kind),
+      .i_chk_col_bank    (chk_col_bank),
+      .i_chk_col_row_path(chk_col_row_path),
+      .i_chk_row_kind    (chk_row_kind),
+      .i_chk_row_bank    (chk_row_bank),
+      .i_chk_row_row_path(chk_row_row_path),
+      .o_chk_col_ok      (chk_col_ok),
+      .o_chk_row_ok      (chk_row_ok)
+  );
 
   // ===========================================================================
   // Row-class pick and phase
@@ -486,22 +514,22 @@ module cou_cmd_arb
   // Grants follow offers and checks
   a_col_grant_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_col_grant |-> (i_col_cmd.valid && i_chk_col_ok[COL_CHK_COL][col_phase]));
+    o_col_grant |-> (i_col_cmd.valid && chk_col_ok[COL_CHK_COL][col_phase]));
   a_rg_col_grant_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rg_col_grant |-> (i_rg_col_cmd.valid && i_chk_col_ok[COL_CHK_RG][col_phase]));
+    o_rg_col_grant |-> (i_rg_col_cmd.valid && chk_col_ok[COL_CHK_RG][col_phase]));
   a_row_grant_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_row_grant |-> (i_row_cmd.valid && i_chk_row_ok[ROW_CHK_COL][row_phase]));
+    o_row_grant |-> (i_row_cmd.valid && chk_row_ok[ROW_CHK_COL][row_phase]));
   a_rg_act_grant_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rg_act_grant |-> (i_rg_act_cmd.valid && i_chk_row_ok[ROW_CHK_RG][row_phase]));
+    o_rg_act_grant |-> (i_rg_act_cmd.valid && chk_row_ok[ROW_CHK_RG][row_phase]));
   a_ref_grant_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ref_grant |-> (i_ref_cmd.valid && i_chk_row_ok[ROW_CHK_REF][row_phase]));
+    o_ref_grant |-> (i_ref_cmd.valid && chk_row_ok[ROW_CHK_REF][row_phase]));
   a_mrs_grant_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mrs_grant |-> (i_mrs_cmd.valid && i_chk_row_ok[ROW_CHK_MISC][row_phase]));
+    o_mrs_grant |-> (i_mrs_cmd.valid && chk_row_ok[ROW_CHK_MISC][row_phase]));
   a_col_earliest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_col_grant |-> (col_phase == !col_ok[COL_CHK_COL][0]));
@@ -599,7 +627,7 @@ module cou_cmd_arb
                         && (o_issued[p].bank == row_bank));
     a_col_checked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issued_col[p] |-> (rg_col_go ? i_chk_col_ok[COL_CHK_RG][p] : i_chk_col_ok[COL_CHK_COL][p])
+      issued_col[p] |-> (rg_col_go ? chk_col_ok[COL_CHK_RG][p] : chk_col_ok[COL_CHK_COL][p])
                         && (o_issued[p].kind == col_sel.kind) && (o_issued[p].bank == col_sel.bank));
     a_col_not_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -611,11 +639,29 @@ module cou_cmd_arb
   end
   a_row_check_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    row_go |-> ((row_kind == CMD_REFPB) ? (o_chk_row_kind[ROW_CHK_REF] == CMD_REFPB)
+    row_go |-> ((row_kind == CMD_REFPB) ? (chk_row_kind[ROW_CHK_REF] == CMD_REFPB)
                   : (row_kind == CMD_PREA || row_kind == CMD_MRS)
-                    ? (o_chk_row_kind[ROW_CHK_MISC] == row_kind)
-                  : row_rg ? (o_chk_row_kind[ROW_CHK_RG] == CMD_ACT)
-                  : (o_chk_row_kind[ROW_CHK_COL] == row_kind)));
+                    ? (chk_row_kind[ROW_CHK_MISC] == row_kind)
+                  : row_rg ? (chk_row_kind[ROW_CHK_RG] == CMD_ACT)
+                  : (chk_row_kind[ROW_CHK_COL] == row_kind)));
+
+  // Owning path. Admission keeps the two paths off each other's banks, so
+  // an offer to an open bank of the other path is an ordering fault.
+  if (OFFER_CHECK) begin : g_offer_check
+    for (genvar c = 0; c < NUM_COL_CHK; c++) begin : g_owner_col_offer
+      a_owner_col_offer :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) (is_col_kind(
+          chk_col_kind[c]
+      ) && i_bank_open[chk_col_bank[c]]) |->
+          (i_bank_row_path[chk_col_bank[c]] == chk_col_row_path[c]));
+    end
+    for (genvar c = 0; c < NUM_ROW_CHK; c++) begin : g_owner_row_offer
+      a_owner_pre_offer :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ((chk_row_kind[c] == CMD_PRE) && i_bank_open[chk_row_bank[c]])
+        |-> (i_bank_row_path[chk_row_bank[c]] == chk_row_row_path[c]));
+    end
+  end
 `endif
 
 endmodule

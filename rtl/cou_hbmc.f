@@ -34,6 +34,7 @@ rtl/cou_timing_ref.sv
 rtl/cou_timing_bank.sv
 rtl/cou_timing_bus.sv
 rtl/cou_timing.sv
+rtl/cou_timing_check.sv
 rtl/cou_row_gen_queue.sv
 rtl/cou_row_gen.sv
 rtl/cou_refresh.sv

@@ -4,6 +4,7 @@
 
 module cou_hbmc_pc
   import cou_pkg::*;
+  import cou_timing_pkg::*;
 #(
     parameter int PC = 0
 ) (
@@ -109,74 +110,65 @@ module cou_hbmc_pc
   // Signals
   // ===========================================================================
   // Candidates of the command arbiter's exact check
-  localparam int NUM_COL_CHK = 2;
-  localparam int NUM_ROW_CHK = 4;
 
   // Bank state and intervals
-  logic        [  NUM_BANKS-1:0]                 bank_open;
-  row_t        [  NUM_BANKS-1:0]                 bank_row;
+  logic        [ NUM_BANKS-1:0]                bank_open;
+  row_t        [ NUM_BANKS-1:0]                bank_row;
   // Banks open for the row path, which the column scheduler must not close
-  logic        [  NUM_BANKS-1:0]                 bank_row_path;
-  logic        [ NUM_PHASES-1:0][ NUM_BANKS-1:0] ready_act;
-  logic        [ NUM_PHASES-1:0][ NUM_BANKS-1:0] ready_pre;
-  logic        [ NUM_PHASES-1:0][ NUM_BANKS-1:0] ready_rd;
-  logic        [ NUM_PHASES-1:0][ NUM_BANKS-1:0] ready_wr;
+  logic        [ NUM_BANKS-1:0]                bank_row_path;
+  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] ready_act;
+  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] ready_pre;
+  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] ready_rd;
+  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] ready_wr;
 
   // Column scheduler offers
-  col_cmd_t                                      col_cmd;
-  logic                                          col_grant;
-  row_cmd_t                                      col_row_cmd;
-  logic                                          col_row_grant;
-  logic                                          col_work;
+  col_cmd_t                                    col_cmd;
+  logic                                        col_grant;
+  row_cmd_t                                    col_row_cmd;
+  logic                                        col_row_grant;
+  logic                                        col_work;
 
   // Exact check
-  cmd_e        [NUM_COL_CHK-1:0]                 chk_col_kind;
-  bank_t       [NUM_COL_CHK-1:0]                 chk_col_bank;
-  logic        [NUM_COL_CHK-1:0]                 chk_col_row_path;
-  cmd_e        [NUM_ROW_CHK-1:0]                 chk_row_kind;
-  bank_t       [NUM_ROW_CHK-1:0]                 chk_row_bank;
-  logic        [NUM_ROW_CHK-1:0]                 chk_row_row_path;
-  logic        [NUM_COL_CHK-1:0][NUM_PHASES-1:0] chk_col_ok;
-  logic        [NUM_ROW_CHK-1:0][NUM_PHASES-1:0] chk_row_ok;
+  legal_t                                      legal;
 
   // Issued commands
-  issued_cmd_t [ NUM_PHASES-1:0]                 issued;
-  logic        [ NUM_PHASES-1:0]                 issued_row_path;
-  logic                                          recovered;
-  logic                                          rd_issue_valid;
-  rtag_t                                         rd_issue_tag;
-  logic                                          wr_issue_valid;
-  logic                                          wr_issue_phase;
-  wtag_t                                         wr_issue_tag;
+  issued_cmd_t [NUM_PHASES-1:0]                issued;
+  logic        [NUM_PHASES-1:0]                issued_row_path;
+  logic                                        recovered;
+  logic                                        rd_issue_valid;
+  rtag_t                                       rd_issue_tag;
+  logic                                        wr_issue_valid;
+  logic                                        wr_issue_phase;
+  wtag_t                                       wr_issue_tag;
 
   // Write launch and read-modify-write merge
-  logic                                          wdata_valid;
-  logic                                          wdata_phase;
-  phy_data_t                                     wdata;
-  word_mask_t                                    wmask;
-  logic                                          rmw_valid;
-  rmw_idx_t                                      rmw_idx;
-  axi_data_t                                     rmw_data;
-  word_mask_t                                    rmw_bad;
+  logic                                        wdata_valid;
+  logic                                        wdata_phase;
+  phy_data_t                                   wdata;
+  word_mask_t                                  wmask;
+  logic                                        rmw_valid;
+  rmw_idx_t                                    rmw_idx;
+  axi_data_t                                   rmw_data;
+  word_mask_t                                  rmw_bad;
 
   // Row generator and refresh engine offers
-  row_cmd_t                                      rg_act_cmd;
-  logic                                          rg_act_grant;
-  col_cmd_t                                      rg_col_cmd;
-  logic                                          rg_col_grant;
-  logic                                          rg_col_first;
-  logic                                          rg_seq_active;
-  logic                                          row_work;
-  ref_cmd_t                                      ref_cmd;
-  logic                                          ref_grant;
-  logic                                          swept;
+  row_cmd_t                                    rg_act_cmd;
+  logic                                        rg_act_grant;
+  col_cmd_t                                    rg_col_cmd;
+  logic                                        rg_col_grant;
+  logic                                        rg_col_first;
+  logic                                        rg_seq_active;
+  logic                                        row_work;
+  ref_cmd_t                                    ref_cmd;
+  logic                                        ref_grant;
+  logic                                        swept;
 
   // Bank and VBA blocks
-  logic        [  NUM_BANKS-1:0]                 rg_bank_need;
-  logic        [  NUM_BANKS-1:0]                 ref_bank_need;
-  logic        [  NUM_BANKS-1:0]                 ref_bank_block;
-  logic        [  NUM_BANKS-1:0]                 bank_need;
-  logic        [   NUM_VBAS-1:0]                 vba_refreshing;
+  logic        [ NUM_BANKS-1:0]                rg_bank_need;
+  logic        [ NUM_BANKS-1:0]                ref_bank_need;
+  logic        [ NUM_BANKS-1:0]                ref_bank_block;
+  logic        [ NUM_BANKS-1:0]                bank_need;
+  logic        [  NUM_VBAS-1:0]                vba_refreshing;
 
   // ===========================================================================
   // Units
@@ -290,74 +282,56 @@ module cou_hbmc_pc
   );
 
   // Bank state and intervals
-  cou_timing #(
-      .NUM_COL_CHK(NUM_COL_CHK),
-      .NUM_ROW_CHK(NUM_ROW_CHK)
-  ) u_timing (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_timing          (i_timing),
-      .i_issued          (issued),
-      .i_issued_row_path (issued_row_path),
-      .o_bank_open       (bank_open),
-      .o_bank_row_path   (bank_row_path),
-      .o_bank_row        (bank_row),
-      .o_ready_act       (ready_act),
-      .o_ready_pre       (ready_pre),
-      .o_ready_rd        (ready_rd),
-      .o_ready_wr        (ready_wr),
-      .i_chk_col_kind    (chk_col_kind),
-      .i_chk_col_bank    (chk_col_bank),
-      .i_chk_col_row_path(chk_col_row_path),
-      .i_chk_row_kind    (chk_row_kind),
-      .i_chk_row_bank    (chk_row_bank),
-      .i_chk_row_row_path(chk_row_row_path),
-      .o_chk_col_ok      (chk_col_ok),
-      .o_chk_row_ok      (chk_row_ok)
+  cou_timing u_timing (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_timing         (i_timing),
+      .i_issued         (issued),
+      .i_issued_row_path(issued_row_path),
+      .o_bank_open      (bank_open),
+      .o_bank_row_path  (bank_row_path),
+      .o_bank_row       (bank_row),
+      .o_ready_act      (ready_act),
+      .o_ready_pre      (ready_pre),
+      .o_ready_rd       (ready_rd),
+      .o_ready_wr       (ready_wr),
+      .o_legal          (legal)
   );
 
   // Command arbiter
-  cou_cmd_arb #(
-      .NUM_COL_CHK(NUM_COL_CHK),
-      .NUM_ROW_CHK(NUM_ROW_CHK)
-  ) u_cmd_arb (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_col_cmd         (col_cmd),
-      .o_col_grant       (col_grant),
-      .i_row_cmd         (col_row_cmd),
-      .o_row_grant       (col_row_grant),
-      .i_col_work        (col_work),
-      .i_rg_act_cmd      (rg_act_cmd),
-      .o_rg_act_grant    (rg_act_grant),
-      .i_rg_col_cmd      (rg_col_cmd),
-      .o_rg_col_grant    (rg_col_grant),
-      .i_rg_col_first    (rg_col_first),
-      .i_rg_seq_active   (rg_seq_active),
-      .i_ref_cmd         (ref_cmd),
-      .o_ref_grant       (ref_grant),
-      .i_mrs_cmd         (i_mrs_cmd),
-      .o_mrs_grant       (o_mrs_grant),
-      .o_chk_col_kind    (chk_col_kind),
-      .o_chk_col_bank    (chk_col_bank),
-      .o_chk_col_row_path(chk_col_row_path),
-      .o_chk_row_kind    (chk_row_kind),
-      .o_chk_row_bank    (chk_row_bank),
-      .o_chk_row_row_path(chk_row_row_path),
-      .i_chk_col_ok      (chk_col_ok),
-      .i_chk_row_ok      (chk_row_ok),
-      .i_hold_rd_next    (i_hold_rd_next),
-      .i_hold_wr_next    (i_hold_wr_next),
-      .o_issued          (issued),
-      .o_issued_row_path (issued_row_path),
-      .o_rd_issue_valid  (rd_issue_valid),
-      .o_rd_issue_tag    (rd_issue_tag),
-      .o_wr_issue_valid  (wr_issue_valid),
-      .o_wr_issue_phase  (wr_issue_phase),
-      .o_wr_issue_tag    (wr_issue_tag),
-      .o_recovered       (recovered),
-      .i_swept           (swept),
-      .o_ready           (o_ready)
+  cou_cmd_arb u_cmd_arb (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_col_cmd        (col_cmd),
+      .o_col_grant      (col_grant),
+      .i_row_cmd        (col_row_cmd),
+      .o_row_grant      (col_row_grant),
+      .i_col_work       (col_work),
+      .i_rg_act_cmd     (rg_act_cmd),
+      .o_rg_act_grant   (rg_act_grant),
+      .i_rg_col_cmd     (rg_col_cmd),
+      .o_rg_col_grant   (rg_col_grant),
+      .i_rg_col_first   (rg_col_first),
+      .i_rg_seq_active  (rg_seq_active),
+      .i_ref_cmd        (ref_cmd),
+      .o_ref_grant      (ref_grant),
+      .i_mrs_cmd        (i_mrs_cmd),
+      .o_mrs_grant      (o_mrs_grant),
+      .i_legal          (legal),
+      .i_bank_open      (bank_open),
+      .i_bank_row_path  (bank_row_path),
+      .i_hold_rd_next   (i_hold_rd_next),
+      .i_hold_wr_next   (i_hold_wr_next),
+      .o_issued         (issued),
+      .o_issued_row_path(issued_row_path),
+      .o_rd_issue_valid (rd_issue_valid),
+      .o_rd_issue_tag   (rd_issue_tag),
+      .o_wr_issue_valid (wr_issue_valid),
+      .o_wr_issue_phase (wr_issue_phase),
+      .o_wr_issue_tag   (wr_issue_tag),
+      .o_recovered      (recovered),
+      .i_swept          (swept),
+      .o_ready          (o_ready)
   );
 
   // Write buffer

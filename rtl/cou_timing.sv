@@ -5,14 +5,7 @@
 module cou_timing
   import cou_pkg::*;
   import cou_timing_pkg::*;
-#(
-    parameter int NUM_COL_CHK = 2,
-    parameter int NUM_ROW_CHK = 4,
-
-    // Assert that no offer reaches a bank owned by the other path. Off in a
-    // unit testbench that proposes every bank to both paths.
-    parameter bit OFFER_CHECK = 1'b1
-) (
+(
     input logic    i_clk,
     input logic    i_rst_n,
     input timing_t i_timing,
@@ -30,16 +23,24 @@ module cou_timing
     output logic [NUM_PHASES-1:0][NUM_BANKS-1:0] o_ready_rd,
     output logic [NUM_PHASES-1:0][NUM_BANKS-1:0] o_ready_wr,
 
-    // Exact check of the arbiter's candidates against current state
-    input  cmd_e  [NUM_COL_CHK-1:0]                 i_chk_col_kind,
-    input  bank_t [NUM_COL_CHK-1:0]                 i_chk_col_bank,
-    input  logic  [NUM_COL_CHK-1:0]                 i_chk_col_row_path,
-    input  cmd_e  [NUM_ROW_CHK-1:0]                 i_chk_row_kind,
-    input  bank_t [NUM_ROW_CHK-1:0]                 i_chk_row_bank,
-    input  logic  [NUM_ROW_CHK-1:0]                 i_chk_row_row_path,
-    output logic  [NUM_COL_CHK-1:0][NUM_PHASES-1:0] o_chk_col_ok,
-    output logic  [NUM_ROW_CHK-1:0][NUM_PHASES-1:0] o_chk_row_ok
+    // Legality of every command in this cycle's phases, for the exact check
+    // of the arbiter's candidates
+    output legal_t o_legal
 );
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  // After a reset every bank is closed and every interval has run out
+  localparam legal_t LEGAL_RESET = '{
+      act: '1,
+      pre: '0,
+      rd: '0,
+      wr: '0,
+      refpb: '1,
+      prea: '1,
+      mrs: '1
+  };
 
   // ===========================================================================
   // Signals
@@ -51,6 +52,7 @@ module cou_timing
   col_load_t   [NUM_PHASES-1:0]                col_late_r;
   row_over_t   [NUM_PHASES-1:0]                row_over_r;
   col_over_t   [NUM_PHASES-1:0]                col_over_r;
+  slack_done_t [NUM_PHASES-1:0]                rd_block_next;
 
   // Bank state
   bank_state_e [ NUM_BANKS-1:0]                state_r;
@@ -76,6 +78,22 @@ module cou_timing
   slack_done_t                                 rrefd_done;
   slack_done_t                                 rd_bus_done;
   slack_done_t                                 wr_bus_free;
+
+  // The same flags as they will stand next cycle
+  slack_done_t [ NUM_BANKS-1:0]                act_done_next;
+  slack_done_t [ NUM_BANKS-1:0]                pre_done_next;
+  slack_done_t [ NUM_BANKS-1:0]                implied_done_next;
+  slack_done_t [ NUM_BANKS-1:0]                rd_done_next;
+  slack_done_t [ NUM_BANKS-1:0]                wr_done_next;
+  slack_done_t [ NUM_BANKS-1:0]                rrd_done_next;
+  slack_done_t [ NUM_BANKS-1:0]                ref_done_next;
+  slack_done_t [NUM_GROUPS-1:0]                ccd_done_next;
+  slack_done_t                                 faw_done_next;
+  slack_done_t                                 rtw_done_next;
+  slack_done_t                                 wtr_done_next;
+  slack_done_t                                 rrefd_done_next;
+  slack_done_t                                 rd_bus_done_next;
+  slack_done_t                                 wr_bus_free_next;
 
   // Commands granted this cycle, for the bank state
   logic        [ NUM_BANKS-1:0]                act_now;
@@ -120,6 +138,7 @@ module cou_timing
 
   // Slacks of the previous cycle's loads
   row_over_t                                   row_cmd_over_r;
+  row_over_t                                   row_cmd_over_nxt;
   slack_done_t                                 implied_over_r;
   slack_done_t                                 implied_over_nxt;
   slack_done_t                                 col_pre_over_r;
@@ -138,6 +157,13 @@ module cou_timing
   logic        [NUM_PHASES-1:0]                prea_ok;
   logic        [NUM_PHASES-1:0]                mrs_ok;
 
+  // Legality of the next cycle, registered for the exact check
+  logic        [ NUM_BANKS-1:0]                bank_open_next;
+  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] bank_idle_next;
+  logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] prea_bank_next;
+  legal_t                                      legal_nxt;
+  legal_t                                      legal_r;
+
   // Ready vectors
   logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] ready_act_r;
   logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] ready_pre_r;
@@ -148,14 +174,15 @@ module cou_timing
   // Load table
   // ===========================================================================
   cou_timing_load u_load (
-      .i_clk     (i_clk),
-      .i_timing  (i_timing),
-      .o_row_load(row_load_r),
-      .o_col_load(col_load_r),
-      .o_row_late(row_late_r),
-      .o_col_late(col_late_r),
-      .o_row_over(row_over_r),
-      .o_col_over(col_over_r)
+      .i_clk          (i_clk),
+      .i_timing       (i_timing),
+      .o_row_load     (row_load_r),
+      .o_col_load     (col_load_r),
+      .o_row_late     (row_late_r),
+      .o_col_late     (col_late_r),
+      .o_row_over     (row_over_r),
+      .o_col_over     (col_over_r),
+      .o_rd_block_next(rd_block_next)
   );
 
 
@@ -240,6 +267,7 @@ module cou_timing
   end
 
   assign col_read_nxt = (col_kind_nxt == CMD_RD) || (col_kind_nxt == CMD_RDA);
+  assign row_cmd_over_nxt = row_over_r[row_phase_nxt];
   assign row_load = row_late_r[row_phase_r];
   assign col_load = col_late_r[col_phase_r];
 
@@ -248,61 +276,92 @@ module cou_timing
   // Interval counters
   // ===========================================================================
   cou_timing_bank u_bank (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_row_load    (row_load),
-      .i_col_load    (col_load),
-      .i_row_early   (row_early_r),
-      .i_col_early   (col_early_r),
-      .i_row_over    (row_cmd_over_r),
-      .i_col_pre_over(col_pre_over_r),
-      .i_implied_over(implied_over_r),
-      .i_row_valid   (row_valid_r),
-      .i_row_kind    (row_kind_r),
-      .i_row_bank    (row_bank_r),
-      .i_col_read    (col_read_r),
-      .i_act_hit     (act_hit_r),
-      .i_pre_hit     (pre_hit_r),
-      .i_ref_hit     (ref_hit_r),
-      .i_rd_hit      (rd_hit_r),
-      .i_wr_hit      (wr_hit_r),
-      .o_act_done    (act_done),
-      .o_pre_done    (pre_done),
-      .o_implied_done(implied_done),
-      .o_rd_done     (rd_done),
-      .o_wr_done     (wr_done),
-      .o_rrd_done    (rrd_done),
-      .o_ref_done    (ref_done),
-      .o_ref_end     (ref_end)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_row_load         (row_load),
+      .i_col_load         (col_load),
+      .i_row_early        (row_early_r),
+      .i_col_early        (col_early_r),
+      .i_row_over         (row_cmd_over_r),
+      .i_col_pre_over     (col_pre_over_r),
+      .i_implied_over     (implied_over_r),
+      .i_row_valid        (row_valid_r),
+      .i_row_kind         (row_kind_r),
+      .i_row_bank         (row_bank_r),
+      .i_col_read         (col_read_r),
+      .i_act_hit          (act_hit_r),
+      .i_pre_hit          (pre_hit_r),
+      .i_ref_hit          (ref_hit_r),
+      .i_rd_hit           (rd_hit_r),
+      .i_wr_hit           (wr_hit_r),
+      .i_row_over_next    (row_cmd_over_nxt),
+      .i_col_pre_over_next(col_pre_over_nxt),
+      .i_implied_over_next(implied_over_nxt),
+      .i_row_valid_next   (row_valid_nxt),
+      .i_row_kind_next    (row_kind_nxt),
+      .i_row_bank_next    (row_bank_nxt),
+      .i_act_hit_next     (act_now),
+      .i_pre_hit_next     (pre_now),
+      .i_ref_hit_next     (ref_now),
+      .i_rd_hit_next      (rd_now),
+      .i_wr_hit_next      (wr_now),
+      .o_act_done         (act_done),
+      .o_pre_done         (pre_done),
+      .o_implied_done     (implied_done),
+      .o_rd_done          (rd_done),
+      .o_wr_done          (wr_done),
+      .o_rrd_done         (rrd_done),
+      .o_ref_done         (ref_done),
+      .o_act_done_next    (act_done_next),
+      .o_pre_done_next    (pre_done_next),
+      .o_implied_done_next(implied_done_next),
+      .o_rd_done_next     (rd_done_next),
+      .o_wr_done_next     (wr_done_next),
+      .o_rrd_done_next    (rrd_done_next),
+      .o_ref_done_next    (ref_done_next),
+      .o_ref_end          (ref_end)
   );
 
   cou_timing_bus u_bus (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_col_load_now (col_load_r),
-      .i_col_over_now (col_over_r),
-      .i_row_load     (row_load),
-      .i_col_load     (col_load),
-      .i_row_early    (row_early_r),
-      .i_col_early    (col_early_r),
-      .i_row_over     (row_cmd_over_r),
-      .i_col_valid_nxt(col_valid_nxt),
-      .i_col_phase_nxt(col_phase_nxt),
-      .i_col_read_nxt (col_read_nxt),
-      .i_row_valid    (row_valid_r),
-      .i_row_kind     (row_kind_r),
-      .i_col_valid    (col_valid_r),
-      .i_col_phase    (col_phase_r),
-      .i_col_bank     (col_bank_r),
-      .i_col_read     (col_read_r),
-      .i_read_issued  (read_issued_r),
-      .o_ccd_done     (ccd_done),
-      .o_faw_done     (faw_done),
-      .o_rtw_done     (rtw_done),
-      .o_wtr_done     (wtr_done),
-      .o_rrefd_done   (rrefd_done),
-      .o_rd_bus_done  (rd_bus_done),
-      .o_wr_bus_free  (wr_bus_free)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_col_load_now    (col_load_r),
+      .i_col_over_now    (col_over_r),
+      .i_row_load        (row_load),
+      .i_col_load        (col_load),
+      .i_row_early       (row_early_r),
+      .i_col_early       (col_early_r),
+      .i_row_over        (row_cmd_over_r),
+      .i_col_valid_nxt   (col_valid_nxt),
+      .i_col_phase_nxt   (col_phase_nxt),
+      .i_col_read_nxt    (col_read_nxt),
+      .i_col_bank_nxt    (col_bank_nxt),
+      .i_row_valid_nxt   (row_valid_nxt),
+      .i_row_kind_nxt    (row_kind_nxt),
+      .i_row_over_nxt    (row_cmd_over_nxt),
+      .i_read_issued_nxt (read_issued_nxt),
+      .i_rd_block_next   (rd_block_next),
+      .i_row_valid       (row_valid_r),
+      .i_row_kind        (row_kind_r),
+      .i_col_valid       (col_valid_r),
+      .i_col_phase       (col_phase_r),
+      .i_col_bank        (col_bank_r),
+      .i_col_read        (col_read_r),
+      .i_read_issued     (read_issued_r),
+      .o_ccd_done        (ccd_done),
+      .o_faw_done        (faw_done),
+      .o_rtw_done        (rtw_done),
+      .o_wtr_done        (wtr_done),
+      .o_rrefd_done      (rrefd_done),
+      .o_rd_bus_done     (rd_bus_done),
+      .o_wr_bus_free     (wr_bus_free),
+      .o_ccd_done_next   (ccd_done_next),
+      .o_faw_done_next   (faw_done_next),
+      .o_rtw_done_next   (rtw_done_next),
+      .o_wtr_done_next   (wtr_done_next),
+      .o_rrefd_done_next (rrefd_done_next),
+      .o_rd_bus_done_next(rd_bus_done_next),
+      .o_wr_bus_free_next(wr_bus_free_next)
   );
 
   // The slacks of the granted command's loads are picked by phase and kind
@@ -323,7 +382,7 @@ module cou_timing
   // the counters, which check the rule that a timing write applies to the
   // intervals that start after it.
   always_ff @(posedge i_clk) begin
-    row_cmd_over_r <= row_over_r[row_phase_nxt];
+    row_cmd_over_r <= row_cmd_over_nxt;
     col_pre_over_r <= col_pre_over_nxt;
     implied_over_r <= implied_over_nxt;
     row_early_r    <= row_load_r[row_phase_nxt];
@@ -430,37 +489,44 @@ module cou_timing
   end
 
   // ===========================================================================
-  // Exact check
+  // Legality of the next cycle
   // ===========================================================================
-  // A column command or PRE passes only from the path that opened the bank
+  // The terms above for phases 0 and 1, formed from the values that the bank
+  // state and the flags take at the clock edge and registered, so that the
+  // exact check of the next cycle starts from registers. The commands
+  // granted this cycle reach only the last terms.
   always_comb begin
-    for (int c = 0; c < NUM_COL_CHK; c++) begin
-      logic owner_ok;
-      owner_ok = (owner_row_r[i_chk_col_bank[c]] == i_chk_col_row_path[c]);
-      for (int p = 0; p < NUM_PHASES; p++) begin
-        unique case (i_chk_col_kind[c])
-          CMD_RD, CMD_RDA: o_chk_col_ok[c][p] = rd_ok[p][i_chk_col_bank[c]] && owner_ok;
-          CMD_WR, CMD_WRA: o_chk_col_ok[c][p] = wr_ok[p][i_chk_col_bank[c]] && owner_ok;
-          default:         o_chk_col_ok[c][p] = 1'b0;
-        endcase
-      end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_open_next[b] = (state_nxt[b] == BANK_OPEN);
     end
 
-    for (int c = 0; c < NUM_ROW_CHK; c++) begin
-      logic owner_ok;
-      owner_ok = (owner_row_r[i_chk_row_bank[c]] == i_chk_row_row_path[c]);
-      for (int p = 0; p < NUM_PHASES; p++) begin
-        unique case (i_chk_row_kind[c])
-          CMD_ACT:   o_chk_row_ok[c][p] = act_ok[p][i_chk_row_bank[c]];
-          CMD_PRE:   o_chk_row_ok[c][p] = pre_ok[p][i_chk_row_bank[c]] && owner_ok;
-          CMD_PREA:  o_chk_row_ok[c][p] = prea_ok[p];
-          CMD_REFPB: o_chk_row_ok[c][p] = ref_ok[p][i_chk_row_bank[c]];
-          CMD_MRS:   o_chk_row_ok[c][p] = mrs_ok[p];
-          default:   o_chk_row_ok[c][p] = 1'b0;
-        endcase
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        bank_idle_next[p][b] = act_done_next[b][p] && implied_done_next[b][p]
+                            && ref_done_next[b][p] && !bank_open_next[b];
+        legal_nxt.act[p][b] = rrd_done_next[b][p] && faw_done_next[p] && bank_idle_next[p][b];
+        legal_nxt.pre[p][b] = pre_done_next[b][p] && bank_open_next[b];
+        legal_nxt.rd[p][b] = ccd_done_next[bank_group(bank_t'(b))][p] && wtr_done_next[p] &&
+            rd_bus_done_next[p] && rd_done_next[b][p] && bank_open_next[b];
+        legal_nxt.wr[p][b] = ccd_done_next[bank_group(bank_t'(b))][p] && rtw_done_next[p] &&
+            wr_bus_free_next[p] && wr_done_next[b][p] && bank_open_next[b];
+        legal_nxt.refpb[p][b] = rrefd_done_next[p] && bank_idle_next[p][b];
+        prea_bank_next[p][b] = pre_done_next[b][p] && ref_done_next[b][p];
       end
+      legal_nxt.prea[p] = &prea_bank_next[p];
+      legal_nxt.mrs[p]  = &bank_idle_next[p];
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      legal_r <= LEGAL_RESET;
+    end else begin
+      legal_r <= legal_nxt;
+    end
+  end
+
+  assign o_legal = legal_r;
 
   // ===========================================================================
   // Ready vectors
@@ -571,21 +637,23 @@ module cou_timing
       i_issued_row_path[p] |-> i_issued[p].valid
                                && (i_issued[p].kind inside {CMD_ACT, CMD_RD, CMD_RDA, CMD_WR, CMD_WRA}));
   end
-  if (OFFER_CHECK) begin : g_offer_check
-    for (genvar c = 0; c < NUM_COL_CHK; c++) begin : g_owner_col_offer
-      a_owner_col_offer :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) (is_col_kind(
-          i_chk_col_kind[c]
-      ) && o_bank_open[i_chk_col_bank[c]]) |->
-          (owner_row_r[i_chk_col_bank[c]] == i_chk_col_row_path[c]));
-    end
-    for (genvar c = 0; c < NUM_ROW_CHK; c++) begin : g_owner_row_offer
-      a_owner_pre_offer :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        ((i_chk_row_kind[c] == CMD_PRE) && o_bank_open[i_chk_row_bank[c]])
-        |-> (owner_row_r[i_chk_row_bank[c]] == i_chk_row_row_path[c]));
+  // The registered legality is the legality of the current state
+  legal_t legal_now;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      legal_now.act[p]   = act_ok[p];
+      legal_now.pre[p]   = pre_ok[p];
+      legal_now.rd[p]    = rd_ok[p];
+      legal_now.wr[p]    = wr_ok[p];
+      legal_now.refpb[p] = ref_ok[p];
+      legal_now.prea[p]  = prea_ok[p];
+      legal_now.mrs[p]   = mrs_ok[p];
     end
   end
+
+  a_legal_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) legal_r == legal_now);
 
   // Reference interval checker
   cou_timing_ref u_ref (

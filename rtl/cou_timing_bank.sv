@@ -32,6 +32,19 @@ module cou_timing_bank
     input logic  [NUM_BANKS-1:0] i_rd_hit,
     input logic  [NUM_BANKS-1:0] i_wr_hit,
 
+    // Commands granted this cycle, with the slacks their loads exceed
+    input row_over_t                   i_row_over_next,
+    input slack_done_t                 i_col_pre_over_next,
+    input slack_done_t                 i_implied_over_next,
+    input logic                        i_row_valid_next,
+    input cmd_e                        i_row_kind_next,
+    input bank_t                       i_row_bank_next,
+    input logic        [NUM_BANKS-1:0] i_act_hit_next,
+    input logic        [NUM_BANKS-1:0] i_pre_hit_next,
+    input logic        [NUM_BANKS-1:0] i_ref_hit_next,
+    input logic        [NUM_BANKS-1:0] i_rd_hit_next,
+    input logic        [NUM_BANKS-1:0] i_wr_hit_next,
+
     // Counter at most each slack, the previous cycle's command counted
     output slack_done_t [NUM_BANKS-1:0] o_act_done,
     output slack_done_t [NUM_BANKS-1:0] o_pre_done,
@@ -40,6 +53,15 @@ module cou_timing_bank
     output slack_done_t [NUM_BANKS-1:0] o_wr_done,
     output slack_done_t [NUM_BANKS-1:0] o_rrd_done,
     output slack_done_t [NUM_BANKS-1:0] o_ref_done,
+
+    // The same flags as they will stand next cycle
+    output slack_done_t [NUM_BANKS-1:0] o_act_done_next,
+    output slack_done_t [NUM_BANKS-1:0] o_pre_done_next,
+    output slack_done_t [NUM_BANKS-1:0] o_implied_done_next,
+    output slack_done_t [NUM_BANKS-1:0] o_rd_done_next,
+    output slack_done_t [NUM_BANKS-1:0] o_wr_done_next,
+    output slack_done_t [NUM_BANKS-1:0] o_rrd_done_next,
+    output slack_done_t [NUM_BANKS-1:0] o_ref_done_next,
 
     // Refresh of the bank ends this cycle
     output logic [NUM_BANKS-1:0] o_ref_end
@@ -97,9 +119,19 @@ module cou_timing_bank
   slack_done_t [NUM_BANKS-1:0] pre_over;
   slack_done_t [NUM_BANKS-1:0] rrd_over;
 
+  // Events of this cycle's command, for the flags of the next cycle
+  logic                        prea_hit_next;
+  logic        [NUM_BANKS-1:0] rrd_hit_next;
+  logic        [NUM_BANKS-1:0] act_load_next;
+  logic        [NUM_BANKS-1:0] pre_load_next;
+  logic        [NUM_BANKS-1:0] col_hit_next;
+  slack_done_t [NUM_BANKS-1:0] act_over_next;
+  slack_done_t [NUM_BANKS-1:0] pre_over_next;
+  slack_done_t [NUM_BANKS-1:0] rrd_over_next;
+
   // Each part of the tracker reads only its own fields of the shared tables
   logic                        unused_fields;
-  assign unused_fields = ^{i_row_load, i_col_load, i_row_early, i_col_early, i_row_over};
+  assign unused_fields = ^{i_row_load, i_col_load, i_row_early, i_col_early, i_row_over, i_row_over_next};
 
   // ===========================================================================
   // Load values
@@ -249,6 +281,44 @@ module cou_timing_bank
       o_rrd_done[b] = rrd_done_r[b] & ~load_held(rrd_hit[b], rrd_over[b]);
       o_ref_done[b] = ref_done_r[b] & ~load_held(i_ref_hit[b], i_row_over.ref_bank);
       o_ref_end[b] = ref_done_nxt[b][0];
+    end
+  end
+
+  // ===========================================================================
+  // Flags of the next cycle with this cycle's command counted
+  // ===========================================================================
+  // The same terms as above, from the values that the flags and the
+  // command registers take at the clock edge. The command arrives late in
+  // the cycle, so it only clears flags that were formed without it.
+  assign prea_hit_next = i_row_valid_next && (i_row_kind_next == CMD_PREA);
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rrd_hit_next[b]  = i_row_valid_next && (i_row_kind_next == CMD_ACT) && !i_act_hit_next[b];
+      act_load_next[b] = i_act_hit_next[b] || i_pre_hit_next[b] || prea_hit_next;
+      pre_load_next[b] = i_act_hit_next[b] || i_rd_hit_next[b] || i_wr_hit_next[b];
+      col_hit_next[b]  = i_rd_hit_next[b] || i_wr_hit_next[b];
+      act_over_next[b] = i_act_hit_next[b] ? i_row_over_next.act_act : i_row_over_next.pre_act;
+      pre_over_next[b] = i_act_hit_next[b] ? i_row_over_next.act_pre : i_col_pre_over_next;
+      if (bank_group(i_row_bank_next) == bank_group(bank_t'(b))) begin
+        rrd_over_next[b] = i_row_over_next.rrd_group;
+      end else begin
+        rrd_over_next[b] = i_row_over_next.rrd_other;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      o_act_done_next[b] = act_done_nxt[b] & ~load_held(act_load_next[b], act_over_next[b]);
+      o_implied_done_next[b] =
+          implied_done_nxt[b] & ~load_held(col_hit_next[b], i_implied_over_next);
+      o_pre_done_next[b] = pre_done_nxt[b] & ~load_held(pre_load_next[b], pre_over_next[b]);
+      o_rd_done_next[b] = rd_done_nxt[b] & ~load_held(i_act_hit_next[b], i_row_over_next.act_rd);
+      o_wr_done_next[b] = wr_done_nxt[b] & ~load_held(i_act_hit_next[b], i_row_over_next.act_wr);
+      o_rrd_done_next[b] = rrd_done_nxt[b] & ~load_held(rrd_hit_next[b], rrd_over_next[b]);
+      o_ref_done_next[b] =
+          ref_done_nxt[b] & ~load_held(i_ref_hit_next[b], i_row_over_next.ref_bank);
     end
   end
 

@@ -19,10 +19,17 @@ module cou_timing_bus
     input col_load_t                  i_col_early,
     input row_over_t                  i_row_over,
 
-    // Column command granted this cycle
-    input logic i_col_valid_nxt,
-    input logic i_col_phase_nxt,
-    input logic i_col_read_nxt,
+    // Commands granted this cycle, and the write slots of the next cycle
+    // that a read in each phase blocks
+    input logic                         i_col_valid_nxt,
+    input logic                         i_col_phase_nxt,
+    input logic                         i_col_read_nxt,
+    input bank_t                        i_col_bank_nxt,
+    input logic                         i_row_valid_nxt,
+    input cmd_e                         i_row_kind_nxt,
+    input row_over_t                    i_row_over_nxt,
+    input logic        [NUM_PHASES-1:0] i_read_issued_nxt,
+    input slack_done_t [NUM_PHASES-1:0] i_rd_block_next,
 
     // Previous cycle's commands
     input logic                   i_row_valid,
@@ -40,7 +47,16 @@ module cou_timing_bus
     output slack_done_t                  o_wtr_done,
     output slack_done_t                  o_rrefd_done,
     output slack_done_t                  o_rd_bus_done,
-    output slack_done_t                  o_wr_bus_free
+    output slack_done_t                  o_wr_bus_free,
+
+    // The same flags as they will stand next cycle
+    output slack_done_t [NUM_GROUPS-1:0] o_ccd_done_next,
+    output slack_done_t                  o_faw_done_next,
+    output slack_done_t                  o_rtw_done_next,
+    output slack_done_t                  o_wtr_done_next,
+    output slack_done_t                  o_rrefd_done_next,
+    output slack_done_t                  o_rd_bus_done_next,
+    output slack_done_t                  o_wr_bus_free_next
 );
 
   // ===========================================================================
@@ -107,12 +123,17 @@ module cou_timing_bus
 
   col_over_t                    col_pick;
 
+  // Next cycle
+  logic                         act_any_next;
+  logic                         ref_any_next;
+  slack_done_t                  wr_block_next;
+
   // Each part of the tracker reads only its own fields of the shared tables.
   // An ACT reaches the four-activate window only once it is counted, because
   // the window is checked on its fourth-newest entry, so the early faw load
   // is never read.
   logic                         unused_fields;
-  assign unused_fields = ^{i_row_load, i_col_load, i_row_early, i_col_early, i_row_over, col_pick};
+  assign unused_fields = ^{i_row_load, i_col_load, i_row_early, i_col_early, i_row_over, i_row_over_nxt, col_pick};
 
   // ===========================================================================
   // Group counters
@@ -262,6 +283,36 @@ module cou_timing_bus
   always_ff @(posedge i_clk) begin
     ccd_group_over_r <= ccd_group_over_nxt;
     ccd_other_over_r <= ccd_other_over_nxt;
+  end
+
+  // ===========================================================================
+  // Flags of the next cycle with this cycle's command counted
+  // ===========================================================================
+  assign act_any_next = i_row_valid_nxt && (i_row_kind_nxt == CMD_ACT);
+  assign ref_any_next = i_row_valid_nxt && (i_row_kind_nxt == CMD_REFPB);
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (bank_group(i_col_bank_nxt) == group_t'(g)) begin
+        o_ccd_done_next[g] = ccd_done_nxt[g] & ~load_held(i_col_valid_nxt, ccd_group_over_nxt);
+      end else begin
+        o_ccd_done_next[g] = ccd_done_nxt[g] & ~load_held(i_col_valid_nxt, ccd_other_over_nxt);
+      end
+    end
+
+    o_faw_done_next = act_any_next ? faw_next_done_nxt : faw_done_nxt;
+    o_rtw_done_next = rtw_done_nxt & ~rtw_held_nxt;
+    o_wtr_done_next = wtr_done_nxt & ~wtr_held_nxt;
+    o_rrefd_done_next = rrefd_done_nxt & ~load_held(ref_any_next, i_row_over_nxt.ref_ref);
+    o_rd_bus_done_next = rd_bus_done_nxt & ~rd_bus_held_nxt;
+
+    for (int s = 0; s < NUM_SLACK; s++) begin
+      wr_block_next[s] = wr_block_nxt[s];
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        wr_block_next[s] = wr_block_next[s] || (i_read_issued_nxt[p] && i_rd_block_next[p][s]);
+      end
+    end
+    o_wr_bus_free_next = wr_bus_done_nxt & ~wr_bus_held_nxt & ~wr_block_next;
   end
 
   // ===========================================================================

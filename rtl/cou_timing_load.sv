@@ -14,7 +14,11 @@ module cou_timing_load
     output row_load_t [NUM_PHASES-1:0] o_row_late,
     output col_load_t [NUM_PHASES-1:0] o_col_late,
     output row_over_t [NUM_PHASES-1:0] o_row_over,
-    output col_over_t [NUM_PHASES-1:0] o_col_over
+    output col_over_t [NUM_PHASES-1:0] o_col_over,
+
+    // Write slots of the next cycle that a read granted now in each phase
+    // blocks, from the table as it will stand next cycle
+    output slack_done_t [NUM_PHASES-1:0] o_rd_block_next
 );
 
   row_load_t [NUM_PHASES-1:0] row_load_r;
@@ -132,6 +136,17 @@ module cou_timing_load
       col_over_nxt[p].rd_bus_wr = slack_over(tck_t'(col_load_nxt[p].rd_bus_wr));
       col_over_nxt[p].wr_bus_rd = slack_over(tck_t'(col_load_nxt[p].wr_bus_rd));
       col_over_nxt[p].same_bus  = slack_over(tck_t'(col_load_nxt[p].same_bus));
+    end
+  end
+
+  // A read blocks the write slots [lead - 3, lead - 1], lead = RL - WL + p,
+  // counted from phase 0 of the cycle after its grant
+  always_comb begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      for (int s = 0; s < NUM_SLACK; s++) begin
+        o_rd_block_next[p][s] = (col_load_nxt[p].rd_bus_wr > wait_t'(s))
+                             && (col_load_nxt[p].rd_bus_wr <= wait_t'(s + 3));
+      end
     end
   end
 

@@ -90,6 +90,18 @@ package cou_timing_pkg;
     slack_done_t same_bus;
   } col_over_t;
 
+  // Legality of each command per phase of the current cycle, and per bank
+  // where the command names one
+  typedef struct packed {
+    logic [NUM_PHASES-1:0][NUM_BANKS-1:0] act;
+    logic [NUM_PHASES-1:0][NUM_BANKS-1:0] pre;
+    logic [NUM_PHASES-1:0][NUM_BANKS-1:0] rd;
+    logic [NUM_PHASES-1:0][NUM_BANKS-1:0] wr;
+    logic [NUM_PHASES-1:0][NUM_BANKS-1:0] refpb;
+    logic [NUM_PHASES-1:0]                prea;
+    logic [NUM_PHASES-1:0]                mrs;
+  } legal_t;
+
   function automatic sum_t larger(sum_t first, sum_t second);
     return (first > second) ? first : second;
   endfunction

@@ -239,26 +239,17 @@ if {$unit_name eq "cou_cmd_arb"} {
   # because cou_maint has no per-port figure
   unit_input_delay $ref_offer {i_mrs_cmd*}
 
-  # Exact check of cou_timing. The check outputs must leave the arbiter
-  # within check_gate of the latest offer they carry (the kind gated by the
-  # offer's valid and the run state), and the results return after the
-  # check's own input-to-output delay (in_to_out -460.6 ps in the cou_timing
-  # unit run), or from the check's registers (reg_to_out +179.2 ps),
-  # whichever is later
-  set check_gate   150.0
-  set check_delay  460.6
-  set check_reg    758.8
-  set col_chk_out  [expr {$flop_offer + $check_gate}]
-  set row_chk_out  [expr {$ref_offer + $check_gate}]
-  unit_output_delay [expr {$core_period - $col_chk_out}] {o_chk_col_*}
-  unit_output_delay [expr {$core_period - $row_chk_out}] {o_chk_row_*}
-  unit_input_delay [expr {max($col_chk_out + $check_delay, $check_reg)}] {i_chk_col_ok*}
-  unit_input_delay [expr {max($row_chk_out + $check_delay, $check_reg)}] {i_chk_row_ok*}
+  # Legality table and bank state of cou_timing, straight from its
+  # registers (o_legal 107.4 ps, o_bank_open 165.7 ps, o_bank_row_path
+  # 169.0 ps in the cou_timing unit run)
+  unit_input_delay 107.4 {i_legal*}
+  unit_input_delay 165.7 {i_bank_open*}
+  unit_input_delay 169.0 {i_bank_row_path*}
 
-  # Issued commands reach cou_timing, cou_refresh (179.9 ps), cou_row_gen
-  # (504.9 ps) and cou_phy_if (144.8 ps). cou_timing has no per-port figure,
-  # so its worst input-to-register delay (in_to_reg +140.0 ps, from
-  # i_timing) stands for i_issued and is the latest of the four.
+  # Issued commands reach cou_timing (669.8 ps), cou_refresh (179.9 ps),
+  # cou_row_gen (504.9 ps) and cou_phy_if (144.8 ps). The budget keeps
+  # 798.0 ps, set when cou_timing's worst input-to-register delay (in_to_reg
+  # +140.0 ps, from i_timing) stood for i_issued, which covers all four.
   unit_output_delay 798.0 {o_issued* o_issued_row_path*}
 
   # Grants to cou_row_gen and cou_refresh, and the recovery flag

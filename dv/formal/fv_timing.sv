@@ -118,19 +118,9 @@ module fv_timing
   // ===========================================================================
   // Design under test
   // ===========================================================================
-  localparam int NUM_COL_CHK = 2;
-  localparam int NUM_ROW_CHK = 4;
-
   issued_cmd_t [NUM_PHASES-1:0] issued;
   logic        [NUM_PHASES-1:0] issued_row_path;
-  cmd_e        [NUM_COL_CHK-1:0] chk_col_kind;
-  bank_t       [NUM_COL_CHK-1:0] chk_col_bank;
-  logic        [NUM_COL_CHK-1:0] chk_col_row_path;
-  cmd_e        [NUM_ROW_CHK-1:0] chk_row_kind;
-  bank_t       [NUM_ROW_CHK-1:0] chk_row_bank;
-  logic        [NUM_ROW_CHK-1:0] chk_row_row_path;
-  logic        [NUM_COL_CHK-1:0][NUM_PHASES-1:0] chk_col_ok;
-  logic        [NUM_ROW_CHK-1:0][NUM_PHASES-1:0] chk_row_ok;
+  cou_timing_pkg::legal_t       legality;
   logic                         col_grant;
   logic                         row_grant;
   logic                         rg_act_grant;
@@ -146,41 +136,30 @@ module fv_timing
   logic                         arb_ready;
 
   logic        [ NUM_BANKS-1:0]                bank_open;
+  logic        [ NUM_BANKS-1:0]                bank_row_path;
   row_t        [ NUM_BANKS-1:0]                bank_row;
   logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] ready_act;
   logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] ready_pre;
   logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] ready_rd;
   logic        [NUM_PHASES-1:0][NUM_BANKS-1:0] ready_wr;
 
-  cou_timing #(
-    .NUM_COL_CHK (NUM_COL_CHK),
-    .NUM_ROW_CHK (NUM_ROW_CHK)
-  ) u_timing (
+  cou_timing u_timing (
     .i_clk              (i_clk),
     .i_rst_n            (rst_n),
     .i_timing           (timing),
     .i_issued           (issued),
     .i_issued_row_path  (issued_row_path),
     .o_bank_open        (bank_open),
+    .o_bank_row_path    (bank_row_path),
     .o_bank_row         (bank_row),
     .o_ready_act        (ready_act),
     .o_ready_pre        (ready_pre),
     .o_ready_rd         (ready_rd),
     .o_ready_wr         (ready_wr),
-    .i_chk_col_kind     (chk_col_kind),
-    .i_chk_col_bank     (chk_col_bank),
-    .i_chk_col_row_path (chk_col_row_path),
-    .i_chk_row_kind     (chk_row_kind),
-    .i_chk_row_bank     (chk_row_bank),
-    .i_chk_row_row_path (chk_row_row_path),
-    .o_chk_col_ok       (chk_col_ok),
-    .o_chk_row_ok       (chk_row_ok)
+    .o_legal            (legality)
   );
 
-  cou_cmd_arb #(
-    .NUM_COL_CHK (NUM_COL_CHK),
-    .NUM_ROW_CHK (NUM_ROW_CHK)
-  ) u_cmd_arb (
+  cou_cmd_arb u_cmd_arb (
     .i_clk              (i_clk),
     .i_rst_n            (rst_n),
     .i_col_cmd          (i_col_cmd),
@@ -198,14 +177,9 @@ module fv_timing
     .o_ref_grant        (ref_grant),
     .i_mrs_cmd          (i_mrs_cmd),
     .o_mrs_grant        (mrs_grant),
-    .o_chk_col_kind     (chk_col_kind),
-    .o_chk_col_bank     (chk_col_bank),
-    .o_chk_col_row_path (chk_col_row_path),
-    .o_chk_row_kind     (chk_row_kind),
-    .o_chk_row_bank     (chk_row_bank),
-    .o_chk_row_row_path (chk_row_row_path),
-    .i_chk_col_ok       (chk_col_ok),
-    .i_chk_row_ok       (chk_row_ok),
+    .i_legal            (legality),
+    .i_bank_open        (bank_open),
+    .i_bank_row_path    (bank_row_path),
     .o_issued           (issued),
     .o_issued_row_path  (issued_row_path),
     .o_rd_issue_valid   (rd_issue_valid),

@@ -13,8 +13,6 @@ module tb_timing;
   localparam int NUM_ROW_KINDS = 5;
   localparam int NUM_KINDS = 10;
   localparam int PREA_INDEX = 2;
-  localparam int ARB_COL_CHK = 2;
-  localparam int ARB_ROW_CHK = 4;
 
   // Column slot sharing of the command arbiter, as specified
   localparam int COL_WINDOW = 64;
@@ -106,22 +104,32 @@ module tb_timing;
   assign d_chk_col_ok_other = d_chk_col_ok_v[1];
   assign d_chk_row_ok_other = d_chk_row_ok_v[1];
 
-  cou_timing #(
-    .NUM_COL_CHK(2),
-    .NUM_ROW_CHK(2),
-    .OFFER_CHECK(0)
-  ) u_timing (
+  cou_timing_pkg::legal_t                      d_legal;
+  logic        [ NUM_BANKS-1:0]                d_bank_row_path;
+
+  cou_timing u_timing (
     .i_clk             (clk),
     .i_rst_n           (rst_n),
     .i_timing          (timing),
     .i_issued          (d_issued),
     .i_issued_row_path (d_issued_row_path),
     .o_bank_open       (d_bank_open),
+    .o_bank_row_path   (d_bank_row_path),
     .o_bank_row        (d_bank_row),
     .o_ready_act       (d_ready_act),
     .o_ready_pre       (d_ready_pre),
     .o_ready_rd        (d_ready_rd),
     .o_ready_wr        (d_ready_wr),
+    .o_legal           (d_legal)
+  );
+
+  // The exact check of the arbiter, on the proposals
+  cou_timing_check #(
+    .NUM_COL_CHK(2),
+    .NUM_ROW_CHK(2)
+  ) u_check (
+    .i_legal           (d_legal),
+    .i_bank_row_path   (d_bank_row_path),
     .i_chk_col_kind    (d_chk_col_kind_v),
     .i_chk_col_bank    (d_chk_col_bank_v),
     .i_chk_col_row_path({!d_path, d_path}),
@@ -151,14 +159,6 @@ module tb_timing;
   logic                                           a_ref_grant;
   row_cmd_t                                       a_mrs_cmd;
   logic                                           a_mrs_grant;
-  cmd_e        [ARB_COL_CHK-1:0]                  a_chk_col_kind;
-  bank_t       [ARB_COL_CHK-1:0]                  a_chk_col_bank;
-  logic        [ARB_COL_CHK-1:0]                  a_chk_col_row_path;
-  cmd_e        [ARB_ROW_CHK-1:0]                  a_chk_row_kind;
-  bank_t       [ARB_ROW_CHK-1:0]                  a_chk_row_bank;
-  logic        [ARB_ROW_CHK-1:0]                  a_chk_row_row_path;
-  logic        [ARB_COL_CHK-1:0][NUM_PHASES-1:0]  a_chk_col_ok;
-  logic        [ARB_ROW_CHK-1:0][NUM_PHASES-1:0]  a_chk_row_ok;
   issued_cmd_t [NUM_PHASES-1:0]                   a_issued;
   logic        [NUM_PHASES-1:0]                   a_issued_row_path;
   logic                                           a_rd_issue_valid;
@@ -176,7 +176,12 @@ module tb_timing;
   logic        [NUM_PHASES-1:0][NUM_BANKS-1:0]    a_ready_rd;
   logic        [NUM_PHASES-1:0][NUM_BANKS-1:0]    a_ready_wr;
 
-  cou_cmd_arb u_cmd_arb (
+  cou_timing_pkg::legal_t                         a_legal;
+  logic        [ NUM_BANKS-1:0]                   a_bank_row_path;
+
+  cou_cmd_arb #(
+    .OFFER_CHECK(0)
+  ) u_cmd_arb (
     .i_clk             (clk),
     .i_rst_n           (arb_rst_n),
     .i_col_cmd         (a_col_cmd),
@@ -196,14 +201,9 @@ module tb_timing;
     .o_ref_grant       (a_ref_grant),
     .i_mrs_cmd         (a_mrs_cmd),
     .o_mrs_grant       (a_mrs_grant),
-    .o_chk_col_kind    (a_chk_col_kind),
-    .o_chk_col_bank    (a_chk_col_bank),
-    .o_chk_col_row_path(a_chk_col_row_path),
-    .o_chk_row_kind    (a_chk_row_kind),
-    .o_chk_row_bank    (a_chk_row_bank),
-    .o_chk_row_row_path(a_chk_row_row_path),
-    .i_chk_col_ok      (a_chk_col_ok),
-    .i_chk_row_ok      (a_chk_row_ok),
+    .i_legal           (a_legal),
+    .i_bank_open       (a_bank_open),
+    .i_bank_row_path   (a_bank_row_path),
     .o_issued          (a_issued),
     .o_issued_row_path (a_issued_row_path),
     .o_rd_issue_valid  (a_rd_issue_valid),
@@ -216,28 +216,20 @@ module tb_timing;
     .o_ready           (a_ready)
   );
 
-  cou_timing #(
-    .OFFER_CHECK(0)
-  ) u_arb_timing (
+  cou_timing u_arb_timing (
     .i_clk             (clk),
     .i_rst_n           (rst_n),
     .i_timing          (timing),
     .i_issued          (a_issued),
     .i_issued_row_path (a_issued_row_path),
     .o_bank_open       (a_bank_open),
+    .o_bank_row_path   (a_bank_row_path),
     .o_bank_row        (a_bank_row),
     .o_ready_act       (a_ready_act),
     .o_ready_pre       (a_ready_pre),
     .o_ready_rd        (a_ready_rd),
     .o_ready_wr        (a_ready_wr),
-    .i_chk_col_kind    (a_chk_col_kind),
-    .i_chk_col_bank    (a_chk_col_bank),
-    .i_chk_col_row_path(a_chk_col_row_path),
-    .i_chk_row_kind    (a_chk_row_kind),
-    .i_chk_row_bank    (a_chk_row_bank),
-    .i_chk_row_row_path(a_chk_row_row_path),
-    .o_chk_col_ok      (a_chk_col_ok),
-    .o_chk_row_ok      (a_chk_row_ok)
+    .o_legal           (a_legal)
   );
 
   // PHY interface on the arbiter's commands
