@@ -37,7 +37,7 @@ faults=(
   "F3~rtl/cou_addr_map.sv~assign a_in_range = (bank_a >= i_partition.bank_lo) && (bank_a <= i_partition.bank_hi);~assign a_in_range = (bank_a >= i_partition.bank_lo);~fv_firewall~abc bmc3~8"
   "F4~rtl/cou_qos_deficit.sv~charge[r][pc] = weighted[r] && i_grant[pc][r];~charge[r][pc] = weighted[r] && i_grant[pc][r] && i_head_row[pc][r];~fv_qos_any~abc bmc3~20"
   "F5~rtl/cou_col_sched.sv~end else if (col_granted || !col_offer_r.valid || block_r[col_offer_r.bank]) begin~end else if (!col_offer_r.valid || block_r[col_offer_r.bank]) begin~fv_col_sched~abc bmc3~8"
-  "F9~rtl/cou_drift.sv~rd_hit[p] = on_commit(i_rl, 1'(p), wait_nxt);~rd_hit[p] = 1'b0;~fv_drift~abc bmc3~48"
+  "F9~rtl/cou_drift.sv~rd_hit[p] = on_commit(rl_r, 1'(p), wait_nxt);~rd_hit[p] = 1'b0;~fv_drift~abc bmc3~48"
   "F10~rtl/cou_row_gen.sv~last      = (idx[IDX_W-1:1] == '1);~last      = (idx == '1);~fv_row_gen_small~abc bmc3~24"
   "F11~rtl/cou_row_gen_queue.sv~rank_nxt[e][j] = (key[e] > key[j]) || ((key[e] == key[j]) && older_r[j][e]);~rank_nxt[e][j] = (key[e] > key[j]);~fv_row_gen~abc bmc3~8"
   "F13~rtl/cou_row_gen_queue.sv~valid_r[e]  <= 1'b0;~valid_r[e]  <= 1'b1;~fv_row_gen_small~abc bmc3~24"
