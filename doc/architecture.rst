@@ -1184,8 +1184,8 @@ Registers
 Register file
 -------------
 
-cou_regs decodes one access per request from the bridge and answers exactly
-one cycle later. It holds the register map in cou_regs_pkg and is split by
+cou_regs registers each request from the bridge, decodes it in the next
+cycle and answers two cycles after the request. It holds the register map in cou_regs_pkg and is split by
 function: cou_regs_cfg keeps the configuration registers (control, timing
 table, QoS, partitions, scheduler, refresh and drift settings, PHY_CTL)
 with their read-back, cou_regs_status keeps status, the interrupt
@@ -1193,8 +1193,12 @@ registers, the ECC log and the saturating event counters, which take their
 increments and clears one cycle late from a register, and one
 cou_regs_port_stats per port counts bandwidth and latency. Each block drives
 zero read data outside its own addresses, and the top ORs them. A
-TRAIN_RESULT read sends the word address to the training engine, whose
-answer arrives in the acknowledge cycle and bypasses the read data flop.
+TRAIN_RESULT read is recognized before the request register and sends the
+word address to the training engine from that register. The engine answers in
+the next cycle, and the word is taken into the read data flop, so a
+TRAIN_RESULT read is answered three cycles after the request. The bridge
+waits for the acknowledge, so only the number of core cycles inside PREADY
+low changes.
 
 APB bridge
 ----------
@@ -1220,6 +1224,11 @@ stale acknowledge from answering a later transfer:
   and no access, because it may have been raised before the reset. An
   acknowledge that was up when the reset began stays up and falls only after
   this wait, so the transfer completes after the reset with its response.
+
+The core-side request o_reg_req is not gated by the core reset. In the core
+state machine only CORE_IDLE raises it, and the reset puts the machine in
+CORE_STALE, so the request can be high only in the first cycle of a core
+reset. The request register of cou_regs is reset in that cycle and drops it.
 
 The APB side also refuses a transfer with PSLVERR in its setup phase while
 the core is seen in reset. A transfer that is already in its access phase
@@ -2149,7 +2158,12 @@ the path has no budget. It misses by 95.1 ps at the slow corner and by
 45.2 ps at the fast corner. Register to register has +1,345.9 ps, input to
 register +510.5 ps and register to output +589.5 ps at the slow corner, and
 hold passes at both corners (+46.0 ps and +34.8 ps) with no hold buffer.
-The path is in the RTL and is not changed in this release.
+The request is no longer gated by the reset (APB bridge above). A unit run
+(``NUM_CORES=1 syn/synth.sh BUILD cou_apb_cdc``, before placement) then has
+no path from input to output in the core domain. Its only negative path is
+i_prst_n to o_pready (-140.2 ps, class reset), because the specification
+requires PREADY low in every cycle in which i_prst_n is low, which needs the
+reset input in the PREADY term. The unit has not been laid out again.
 
 cou_cmd_arb misses setup from i_hold_wr to o_issued (-535.9 ps at the slow
 corner) and to o_mrs_grant (-248.3 ps at the fast corner). i_hold_wr has no
@@ -2178,17 +2192,21 @@ by 170.9 ps from row_kind_r to o_chk_row_ok. Register to register has
 step's figure of 141.1 ps, its routed tree starts at 104.62 ps at BC, and
 with that figure hold passes at both corners (+9.4 ps and +22.2 ps).
 
-cou_regs fails setup on the training result request. o_res_req and
-o_res_addr are decoded from i_reg_req and i_reg_addr with no register,
-because the training engine returns the word in the acknowledge cycle
-(Register file above). i_reg_req to o_res_req misses by 155.8 ps at the
+cou_regs fails setup on the training result request in the layout of the
+earlier RTL, in which o_res_req and o_res_addr were decoded from i_reg_req
+and i_reg_addr with no register. i_reg_req to o_res_req misses by 155.8 ps at the
 slow corner and by 77.3 ps at the fast corner. In the block this is one
 path from the request logic of cou_apb_cdc through cou_regs to the result
 store of cou_maint, and laid out alone it has no budget under half-period
 port delays. Register to register has +914.4 ps, input to register +32.9 ps
 (i_reg_addr to rdata_r) and register to output +411.8 ps at the slow
-corner, and hold passes at both corners (+20.9 ps and +23.6 ps). The path
-is in the RTL and is not changed in this release.
+corner, and hold passes at both corners (+20.9 ps and +23.6 ps). The
+request is now registered first (Register file above), and both result
+request outputs come from that register. A unit run (``NUM_CORES=1
+syn/synth.sh BUILD cou_regs``, before placement) has no path from input to
+output (-250.9 ps from i_reg_write to o_res_req before), register to register
++1,013.3 ps, input to register +191.9 ps and register to output +742.4 ps,
+with 10,251 cells. The unit has not been laid out again.
 
 Command arbiter budgets
 -----------------------

@@ -389,7 +389,10 @@ module cou_apb_cdc
   // The transfer fields come straight from the APB-side flops. They are
   // stable from before req_r rises until ack_r is seen low, which is after
   // the core has seen req_r low, so the core samples them inside that window.
-  assign o_reg_req   = i_rst_n && (core_state_r == CORE_IDLE) && req_sync && !flush_sync;
+  // The request is not gated by i_rst_n. In the first cycle of a core reset
+  // the register file drops it, because it registers the request with a
+  // reset.
+  assign o_reg_req   = (core_state_r == CORE_IDLE) && req_sync && !flush_sync;
   assign o_reg_write = write_r;
   assign o_reg_addr  = addr_r;
   assign o_reg_wdata = wdata_r;
@@ -432,12 +435,16 @@ module cou_apb_cdc
       write_r
   ));
 
-  // Register file answers one cycle after each request
+  // Register file answers two or three cycles after each request
   a_reg_ack_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_req |=> i_reg_ack);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_req |-> ##[2:3] i_reg_ack);
 
   a_reg_ack_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reg_ack |-> $past(o_reg_req));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reg_ack |-> $past(
+      o_reg_req, 2
+  ) || $past(
+      o_reg_req, 3
+  ));
 
   // Acknowledge only while the core is running or holding the reset's
   // acknowledge, and never during a flush

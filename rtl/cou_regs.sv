@@ -68,13 +68,22 @@ module cou_regs
 );
 
   // Access protocol: i_reg_req is a one-cycle pulse carrying i_reg_write,
-  // i_reg_addr and i_reg_wdata. A write takes effect at the end of that
-  // cycle. o_reg_ack is high exactly one cycle later, with o_reg_rdata (0 for
-  // a write).
+  // i_reg_addr and i_reg_wdata, which are registered before the decode. A
+  // write takes effect at the end of the cycle after the request. o_reg_ack
+  // is high two cycles after the request, with o_reg_rdata (0 for a write),
+  // or three cycles after it for a TRAIN_RESULT read.
 
   // ===========================================================================
   // Signals
   // ===========================================================================
+  logic                                                        req_r;
+  logic                                                        write_r;
+  logic      [APB_ADDR_W-1:0]                                  addr_r;
+  logic      [APB_DATA_W-1:0]                                  wdata_r;
+  logic                                                        result_req_r;
+  reg_word_t                                                   req_word;
+  logic                                                        req_result;
+  logic                                                        ack_due;
   reg_word_t                                                   word;
   logic                                                        wr_en;
   logic                                                        rd_en;
@@ -83,21 +92,52 @@ module cou_regs
   logic      [APB_DATA_W-1:0]                                  status_rdata;
   logic      [ NUM_PORTS-1:0][NUM_PORT_STATS-1:0]              stat_clr;
   logic      [ NUM_PORTS-1:0][NUM_PORT_STATS-1:0][COUNT_W-1:0] stat_value;
-  logic                                                        result_rd;
   logic                                                        ack_r;
   logic                                                        result_r;
   logic      [APB_DATA_W-1:0]                                  rdata_r;
   logic      [APB_DATA_W-1:0]                                  rdata_nxt;
 
   // ===========================================================================
+  // Request register
+  // ===========================================================================
+  // The request is registered so that no path runs from the bridge through
+  // this unit to the training engine. A request that the bridge presents in
+  // the first cycle of a core reset is dropped by the reset of req_r. The
+  // training result request is decoded ahead of the register.
+  assign req_word   = i_reg_addr[APB_ADDR_W-1:2];
+  assign req_result = !i_reg_write && in_block(req_word, A_TRAIN_RESULT, NUM_TRAIN_RESULTS);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_r        <= 1'b0;
+      write_r      <= 1'b0;
+      addr_r       <= '0;
+      result_req_r <= 1'b0;
+    end else begin
+      req_r        <= i_reg_req;
+      result_req_r <= i_reg_req && req_result;
+      if (i_reg_req) begin
+        write_r <= i_reg_write;
+        addr_r  <= i_reg_addr;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_reg_req) begin
+      wdata_r <= i_reg_wdata;
+    end
+  end
+
+  // ===========================================================================
   // Access decode
   // ===========================================================================
-  assign word = i_reg_addr[APB_ADDR_W-1:2];
-  assign wr_en = i_reg_req && i_reg_write;
-  assign rd_en = i_reg_req && !i_reg_write;
+  assign word = addr_r[APB_ADDR_W-1:2];
+  assign wr_en = req_r && write_r;
+  assign rd_en = req_r && !write_r;
 
   // Byte offset within a word is ignored
-  assign unused_byte_addr = ^i_reg_addr[1:0];
+  assign unused_byte_addr = ^addr_r[1:0];
 
   // ===========================================================================
   // Configuration
@@ -108,7 +148,7 @@ module cou_regs
       .i_wr_en       (wr_en),
       .i_rd_en       (rd_en),
       .i_word        (word),
-      .i_wdata       (i_reg_wdata),
+      .i_wdata       (wdata_r),
       .o_rdata       (cfg_rdata),
       .o_timing      (o_timing),
       .o_qos_cfg     (o_qos_cfg),
@@ -136,7 +176,7 @@ module cou_regs
       .i_wr_en           (wr_en),
       .i_rd_en           (rd_en),
       .i_word            (word),
-      .i_wdata           (i_reg_wdata),
+      .i_wdata           (wdata_r),
       .o_rdata           (status_rdata),
       .i_ready           (i_ready),
       .i_init_done       (i_init_done),
@@ -190,10 +230,10 @@ module cou_regs
   // ===========================================================================
   // Training result window
   // ===========================================================================
-  // The training engine returns the word in the cycle after the request,
-  // which is the acknowledge cycle, so the result bypasses rdata_r.
-  assign result_rd  = rd_en && in_block(word, A_TRAIN_RESULT, NUM_TRAIN_RESULTS);
-  assign o_res_req  = result_rd;
+  // The training engine returns the word in the cycle after its request,
+  // and the word is registered in rdata_r, so a result read is acknowledged
+  // a cycle later than the other accesses.
+  assign o_res_req  = result_req_r;
   assign o_res_addr = RESULT_ADDR_W'(int'(word) - A_TRAIN_RESULT);
 
   // ===========================================================================
@@ -213,31 +253,43 @@ module cou_regs
     end
   end
 
+  assign ack_due = (req_r && !result_req_r) || result_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ack_r    <= 1'b0;
       result_r <= 1'b0;
       rdata_r  <= '0;
     end else begin
-      ack_r    <= i_reg_req;
-      result_r <= result_rd;
-      rdata_r  <= rdata_nxt;
+      ack_r    <= ack_due;
+      result_r <= result_req_r;
+      rdata_r  <= result_r ? i_res_data : rdata_nxt;
     end
   end
 
   assign o_reg_ack   = ack_r;
-  assign o_reg_rdata = result_r ? i_res_data : rdata_r;
+  assign o_reg_rdata = rdata_r;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  // One acknowledge per request, one cycle later
-  a_ack_follows_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reg_req |=> o_reg_ack);
+  // One acknowledge per request, two cycles later, or three for a result
+  a_req_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reg_req |=> req_r);
+
+  a_ack_follows_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r && !result_req_r |=> o_reg_ack);
+
+  a_ack_follows_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) result_r |=> o_reg_ack);
 
   a_ack_only_after_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_ack |-> $past(i_reg_req));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_ack |-> $past(ack_due));
+
+  // One access at a time
+  a_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r || result_r |-> !i_reg_req);
 
   // The sub-blocks answer disjoint addresses
   a_rdata_disjoint :

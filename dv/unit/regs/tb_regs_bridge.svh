@@ -63,10 +63,12 @@ task automatic test_event_counters();
   end
 endtask
 
-// Events seen by the register file, counted here from its inputs
+// Events seen by the register file, counted here from its inputs. The
+// register file registers each request and acts on it a cycle later.
 int event_count[4];
 bit counting;
 int since_clear[4];
+bit clear_taken[4];
 always @(posedge clk) begin
   int add[4];
   add[0] = int'(ref_postpone_inc[0]) + int'(ref_postpone_inc[1]);
@@ -76,7 +78,8 @@ always @(posedge clk) begin
   for (int i = 0; i < 4; i++) begin
     event_count[i] += add[i];
     since_clear[i] += add[i];
-    if (reg_req && reg_write && (int'(reg_addr) == EVENT_COUNTERS[i])) since_clear[i] = add[i];
+    if (clear_taken[i]) since_clear[i] = add[i];
+    clear_taken[i] = rst_n && reg_req && reg_write && (int'(reg_addr) == EVENT_COUNTERS[i]);
   end
 end
 
