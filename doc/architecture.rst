@@ -2036,6 +2036,18 @@ the run was not written, because its OpenSTA step was stopped after the
 summary, and the grant paths above were reported separately from the same
 netlist.
 
+The port drives no ready that carries the grant. It gives o_idle and
+o_streaming from its state, and cou_drift makes the ready of its rounds
+from them and the grant. The training engine and the drain count of
+cou_maint take a port as ready when it is idle. Only the drift tracker
+streams, and it is stopped while training drains and hands out operations
+(a_stream_drift_busy, a_train_no_stream), so both see the same ready as
+before in every cycle. The grant therefore no longer reaches state_r and
+drain_r of cou_train, the endpoints of the worst whole-design path
+(-243.0 ps), and cou_maint_port has no path from input to output (-235.3 ps
+from i_req_grant to o_op_ready before, ``NUM_CORES=1 syn/synth.sh BUILD
+cou_maint_port``).
+
 Layout
 ======
 

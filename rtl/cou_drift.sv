@@ -34,7 +34,9 @@ module cou_drift
     // Maintenance operations and results per pseudo-channel
     output logic      [NUM_PC-1:0] o_op_valid,
     output maint_op_t [NUM_PC-1:0] o_op,
-    input  logic      [NUM_PC-1:0] i_op_ready,
+    input  logic      [NUM_PC-1:0] i_port_idle,
+    input  logic      [NUM_PC-1:0] i_streaming,
+    input  logic      [NUM_PC-1:0] i_req_grant,
     input  logic      [NUM_PC-1:0] i_port_quiet,
     input  logic      [NUM_PC-1:0] i_ret_valid,
     input  result_t   [NUM_PC-1:0] i_ret_result,
@@ -194,6 +196,9 @@ module cou_drift
   // ===========================================================================
   // Rounds
   // ===========================================================================
+  // A port takes the next streamed operation in the grant of the one it
+  // holds, so the grant is ANDed in here rather than in the port.
+  logic        [NUM_PC-1:0]      op_ready;
   logic        [NUM_PC-1:0]      slot_req;
   logic        [NUM_PC-1:0]      step_grant;
   logic                          look_dir_r;
@@ -217,6 +222,8 @@ module cou_drift
   logic        [NUM_PC-1:0]      commit_req;
   logic        [NUM_PC-1:0]      commit_done;
 
+  assign op_ready = i_port_idle | (i_streaming & i_req_grant);
+
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_round
     cou_drift_round #(
         .NUM_BITS(NUM_BITS)
@@ -232,7 +239,7 @@ module cou_drift
         .i_last_write  (i_last_write[pc]),
         .o_op_valid    (o_op_valid[pc]),
         .o_op          (o_op[pc]),
-        .i_op_ready    (i_op_ready[pc]),
+        .i_op_ready    (op_ready[pc]),
         .i_port_quiet  (i_port_quiet[pc]),
         .i_ret_valid   (i_ret_valid[pc]),
         .i_ret_result  (i_ret_result[pc]),

@@ -90,7 +90,8 @@ module cou_maint
   // ===========================================================================
   logic      [NUM_PC-1:0] op_valid;
   maint_op_t [NUM_PC-1:0] op;
-  logic      [NUM_PC-1:0] op_ready;
+  logic      [NUM_PC-1:0] port_idle;
+  logic      [NUM_PC-1:0] port_streaming;
   logic      [NUM_PC-1:0] op_done;
   dq_mask_t  [NUM_PC-1:0] op_pass;
   dq_mask_t  [NUM_PC-1:0] op_inverted;
@@ -106,7 +107,8 @@ module cou_maint
         .i_rst_n        (i_rst_n),
         .i_op_valid     (op_valid[pc]),
         .i_op           (op[pc]),
-        .o_op_ready     (op_ready[pc]),
+        .o_idle         (port_idle[pc]),
+        .o_streaming    (port_streaming[pc]),
         .o_done         (op_done[pc]),
         .o_pass         (op_pass[pc]),
         .o_inverted     (op_inverted[pc]),
@@ -173,11 +175,16 @@ module cou_maint
   tap_t                     look_low;
   tap_t                     look_high;
 
+  // The engine takes a port as ready when it is idle. A port is also ready
+  // in the grant of a streamed operation, but only the drift tracker
+  // streams, it is busy while it does, and training hands out its
+  // operations after its drain, when the tracker is stopped. The grant
+  // therefore stays out of the drain count and the operation handshake.
   always_comb begin
     idle = 1'b1;
     for (int pc = 0; pc < NUM_PC; pc++) begin
       idle = idle && (i_col_pending[pc] == '0) && (i_row_owned[pc] == '0)
-          && !i_rd_inflight[pc] && !i_wr_inflight[pc] && op_ready[pc] && !drift_busy;
+          && !i_rd_inflight[pc] && !i_wr_inflight[pc] && port_idle[pc] && !drift_busy;
     end
   end
 
@@ -197,7 +204,7 @@ module cou_maint
       .o_op_valid   (train_op_valid),
       .o_op_pc      (train_op_pc),
       .o_op         (train_op),
-      .i_op_ready   (op_ready[train_op_pc]),
+      .i_op_ready   (port_idle[train_op_pc]),
       .i_op_done    (op_done[train_op_pc]),
       .i_pass       (op_pass[train_op_pc]),
       .i_inverted   (op_inverted[train_op_pc]),
@@ -291,7 +298,9 @@ module cou_maint
       .i_last_write(last_write_r),
       .o_op_valid  (drift_op_valid),
       .o_op        (drift_op),
-      .i_op_ready  (op_ready),
+      .i_port_idle (port_idle),
+      .i_streaming (port_streaming),
+      .i_req_grant (i_req_grant),
       .i_port_quiet(port_quiet),
       .i_ret_valid (ret_valid),
       .i_ret_result(ret_result),
@@ -447,6 +456,15 @@ module cou_maint
 
   a_one_engine_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) train_busy |-> $onehot0(op_valid));
+
+  // Only the drift tracker streams, and never while training hands out
+  // operations
+  a_stream_drift_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (port_streaming != '0) |-> drift_busy);
+
+  a_train_no_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    train_op_valid |-> !port_streaming[train_op_pc]);
 
   a_drift_quiet_in_training :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,7 +12,8 @@ module cou_maint_port
     // Operation from the training engine or drift tracker
     input  logic      i_op_valid,
     input  maint_op_t i_op,
-    output logic      o_op_ready,
+    output logic      o_idle,
+    output logic      o_streaming,
     output logic      o_done,
     output dq_mask_t  o_pass,
     output dq_mask_t  o_inverted,
@@ -72,19 +73,25 @@ module cou_maint_port
   logic      read_grant;
   logic      write_grant;
   logic      accumulate;
+  logic      op_ready;
   logic      op_take;
   logic      op_take_r;
   logic      burst_r;
 
   // A streamed operation hands over to the next one in the cycle of its
-  // grant, so the requester shows a head in every cycle of a round's group
+  // grant, so the requester shows a head in every cycle of a round's group.
+  // The port is then ready again through the grant. The operation source
+  // makes that ready itself from o_idle, o_streaming and the grant, so that
+  // no path runs from the grant through this unit to its outputs.
   logic      stream_next;
 
   assign read_grant  = (state_r == ST_REQ_READ) && i_req_grant;
   assign write_grant = (state_r == ST_REQ_WRITE) && i_req_grant;
   assign stream_next = op_r.stream && (read_grant || write_grant);
-  assign o_op_ready  = (state_r == ST_IDLE) || stream_next;
-  assign op_take     = o_op_ready && i_op_valid;
+  assign op_ready    = (state_r == ST_IDLE) || stream_next;
+  assign op_take     = op_ready && i_op_valid;
+  assign o_idle      = (state_r == ST_IDLE);
+  assign o_streaming = op_r.stream && ((state_r == ST_REQ_READ) || (state_r == ST_REQ_WRITE));
 
   // The grant arrives at the end of the admission path, so the burst count
   // and the result reset of a new operation take registered copies of it
