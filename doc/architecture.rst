@@ -1063,6 +1063,23 @@ direction the main tap and its distances to the two window edges. The
 register file reads the window one cycle after its request. The drift
 tracker reads the same entries and writes back moved main taps.
 
+The training engine sends its clear, the worst write width and the bit
+windows to the store from registers, a cycle after it computes them, and a
+store write in the cycle of the clear is kept. When it sets the final write
+taps, it looks up each bit one cycle ahead, because the store answers a
+lookup from a register in the next cycle. A unit run (``NUM_CORES=1
+syn/synth.sh BUILD cou_train cou_train_store cou_drift``, before placement)
+gives register to output +60.2 ps for cou_train (-89.2 ps from o_bit_index
+to o_wr_width before) and no path from input to output in cou_train_store
+(-628.5 ps from i_look_pc to o_look_low before). The input-to-output path of
+cou_train from i_look_tap to o_phyctl remains (-171.3 ps, -181.1 ps before),
+and it starts at the store's lookup register in cou_maint. In cou_drift the
+path from the looked-up taps through the tap step to o_tap_low now starts
+at an input, so its input-to-output figure grows to -1,215.8 ps, while
+register to output is -377.7 ps (-367.6 ps) and input to register -255.7 ps
+(-241.0 ps). In cou_maint the step still runs from one register to the
+store in one cycle.
+
 Drift tracker
 -------------
 
@@ -1152,8 +1169,8 @@ The two rounds share the store lookup, the store write and the PHY control
 port through a slot of two stages. A round asks for the slot while it writes
 probe taps or walks its updates. The grant is made from registered round
 state only, and the rounds alternate when both ask. In the lookup cycle the
-granted round's entry is selected in cou_train_store, and its main tap, edge
-distances, direction and index are registered in cou_drift. In the step
+granted round's entry is selected and registered in cou_train_store, and
+its direction and index are registered in cou_drift. In the step
 cycle that round steps the entry from the registered values, writes it back
 and makes its PHY control update. No path runs from the store lookup to the
 store write or to the PHY control port in one cycle.
@@ -1168,7 +1185,9 @@ A lookup never names the entry being written in the same cycle, because the
 round looks up the entry after the one it writes and the other round's
 entries belong to the other pseudo-channel (a_no_stale_look).
 
-The table below lists the flops of the slot.
+The table below lists the flops of the slot in cou_drift. The looked-up
+main tap and edge distances are held in o_look_tap, o_look_low and
+o_look_high of cou_train_store, which load when a lookup is made.
 
 .. table:: Lookup slot registers in cou_drift
 
@@ -1180,9 +1199,6 @@ The table below lists the flops of the slot.
    step_r         2       round granted a lookup in the previous cycle
    look_dir_r     1       direction of the registered lookup
    look_index_r   7       bit index of the registered lookup
-   look_tap_r     6       main tap of the registered lookup
-   look_low_r     6       low edge distance of the registered lookup
-   look_high_r    6       high edge distance of the registered lookup
    ============== ======= =================================================
 
 A round issues twelve bursts and holds one data cycle for its commit. Its
@@ -1195,8 +1211,8 @@ Registers
 Register file
 -------------
 
-cou_regs decodes one access per request from the bridge and answers exactly
-one cycle later. It holds the register map in cou_regs_pkg and is split by
+cou_regs registers each request from the bridge, decodes it in the next
+cycle and answers two cycles after the request. It holds the register map in cou_regs_pkg and is split by
 function: cou_regs_cfg keeps the configuration registers (control, timing
 table, QoS, partitions, scheduler, refresh and drift settings, PHY_CTL)
 with their read-back, cou_regs_status keeps status, the interrupt
@@ -1204,8 +1220,12 @@ registers, the ECC log and the saturating event counters, which take their
 increments and clears one cycle late from a register, and one
 cou_regs_port_stats per port counts bandwidth and latency. Each block drives
 zero read data outside its own addresses, and the top ORs them. A
-TRAIN_RESULT read sends the word address to the training engine, whose
-answer arrives in the acknowledge cycle and bypasses the read data flop.
+TRAIN_RESULT read is recognized before the request register and sends the
+word address to the training engine from that register. The engine answers in
+the next cycle, and the word is taken into the read data flop, so a
+TRAIN_RESULT read is answered three cycles after the request. The bridge
+waits for the acknowledge, so only the number of core cycles inside PREADY
+low changes.
 
 APB bridge
 ----------
@@ -1231,6 +1251,11 @@ stale acknowledge from answering a later transfer:
   and no access, because it may have been raised before the reset. An
   acknowledge that was up when the reset began stays up and falls only after
   this wait, so the transfer completes after the reset with its response.
+
+The core-side request o_reg_req is not gated by the core reset. In the core
+state machine only CORE_IDLE raises it, and the reset puts the machine in
+CORE_STALE, so the request can be high only in the first cycle of a core
+reset. The request register of cou_regs is reset in that cycle and drops it.
 
 The APB side also refuses a transfer with PSLVERR in its setup phase while
 the core is seen in reset. A transfer that is already in its access phase
@@ -2103,6 +2128,18 @@ the run was not written, because its OpenSTA step was stopped after the
 summary, and the grant paths above were reported separately from the same
 netlist.
 
+The port drives no ready that carries the grant. It gives o_idle and
+o_streaming from its state, and cou_drift makes the ready of its rounds
+from them and the grant. The training engine and the drain count of
+cou_maint take a port as ready when it is idle. Only the drift tracker
+streams, and it is stopped while training drains and hands out operations
+(a_stream_drift_busy, a_train_no_stream), so both see the same ready as
+before in every cycle. The grant therefore no longer reaches state_r and
+drain_r of cou_train, the endpoints of the worst whole-design path
+(-243.0 ps), and cou_maint_port has no path from input to output (-235.3 ps
+from i_req_grant to o_op_ready before, ``NUM_CORES=1 syn/synth.sh BUILD
+cou_maint_port``).
+
 Layout
 ======
 
@@ -2225,7 +2262,12 @@ the path has no budget. It misses by 95.1 ps at the slow corner and by
 45.2 ps at the fast corner. Register to register has +1,345.9 ps, input to
 register +510.5 ps and register to output +589.5 ps at the slow corner, and
 hold passes at both corners (+46.0 ps and +34.8 ps) with no hold buffer.
-The path is in the RTL and is not changed in this release.
+The request is no longer gated by the reset (APB bridge above). A unit run
+(``NUM_CORES=1 syn/synth.sh BUILD cou_apb_cdc``, before placement) then has
+no path from input to output in the core domain. Its only negative path is
+i_prst_n to o_pready (-140.2 ps, class reset), because the specification
+requires PREADY low in every cycle in which i_prst_n is low, which needs the
+reset input in the PREADY term. The unit has not been laid out again.
 
 cou_cmd_arb misses setup from i_hold_wr to o_issued (-535.9 ps at the slow
 corner) and to o_mrs_grant (-248.3 ps at the fast corner). i_hold_wr has no
@@ -2254,17 +2296,21 @@ by 170.9 ps from row_kind_r to o_chk_row_ok. Register to register has
 step's figure of 141.1 ps, its routed tree starts at 104.62 ps at BC, and
 with that figure hold passes at both corners (+9.4 ps and +22.2 ps).
 
-cou_regs fails setup on the training result request. o_res_req and
-o_res_addr are decoded from i_reg_req and i_reg_addr with no register,
-because the training engine returns the word in the acknowledge cycle
-(Register file above). i_reg_req to o_res_req misses by 155.8 ps at the
+cou_regs fails setup on the training result request in the layout of the
+earlier RTL, in which o_res_req and o_res_addr were decoded from i_reg_req
+and i_reg_addr with no register. i_reg_req to o_res_req misses by 155.8 ps at the
 slow corner and by 77.3 ps at the fast corner. In the block this is one
 path from the request logic of cou_apb_cdc through cou_regs to the result
 store of cou_maint, and laid out alone it has no budget under half-period
 port delays. Register to register has +914.4 ps, input to register +32.9 ps
 (i_reg_addr to rdata_r) and register to output +411.8 ps at the slow
-corner, and hold passes at both corners (+20.9 ps and +23.6 ps). The path
-is in the RTL and is not changed in this release.
+corner, and hold passes at both corners (+20.9 ps and +23.6 ps). The
+request is now registered first (Register file above), and both result
+request outputs come from that register. A unit run (``NUM_CORES=1
+syn/synth.sh BUILD cou_regs``, before placement) has no path from input to
+output (-250.9 ps from i_reg_write to o_res_req before), register to register
++1,013.3 ps, input to register +191.9 ps and register to output +742.4 ps,
+with 10,251 cells. The unit has not been laid out again.
 
 Command arbiter budgets
 -----------------------

@@ -34,7 +34,9 @@ module cou_drift
     // Maintenance operations and results per pseudo-channel
     output logic      [NUM_PC-1:0] o_op_valid,
     output maint_op_t [NUM_PC-1:0] o_op,
-    input  logic      [NUM_PC-1:0] i_op_ready,
+    input  logic      [NUM_PC-1:0] i_port_idle,
+    input  logic      [NUM_PC-1:0] i_streaming,
+    input  logic      [NUM_PC-1:0] i_req_grant,
     input  logic      [NUM_PC-1:0] i_port_quiet,
     input  logic      [NUM_PC-1:0] i_ret_valid,
     input  result_t   [NUM_PC-1:0] i_ret_result,
@@ -48,6 +50,7 @@ module cou_drift
     output logic [NUM_PC-1:0][NUM_PHASES-1:0] o_hold_wr_next,
 
     // Trained windows and main taps
+    output logic o_look_valid,
     output logic o_look_pc,
     output logic o_look_dir,
     output dq_t  o_look_index,
@@ -194,13 +197,13 @@ module cou_drift
   // ===========================================================================
   // Rounds
   // ===========================================================================
+  // A port takes the next streamed operation in the grant of the one it
+  // holds, so the grant is ANDed in here rather than in the port.
+  logic        [NUM_PC-1:0]      op_ready;
   logic        [NUM_PC-1:0]      slot_req;
   logic        [NUM_PC-1:0]      step_grant;
   logic                          look_dir_r;
   dq_t                           look_index_r;
-  tap_t                          look_tap_r;
-  tap_t                          look_low_r;
-  tap_t                          look_high_r;
   logic        [NUM_PC-1:0]      look_dir;
   dq_t         [NUM_PC-1:0]      look_index;
   logic        [NUM_PC-1:0]      step_dir;
@@ -217,6 +220,8 @@ module cou_drift
   logic        [NUM_PC-1:0]      commit_req;
   logic        [NUM_PC-1:0]      commit_done;
 
+  assign op_ready = i_port_idle | (i_streaming & i_req_grant);
+
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_round
     cou_drift_round #(
         .NUM_BITS(NUM_BITS)
@@ -232,7 +237,7 @@ module cou_drift
         .i_last_write  (i_last_write[pc]),
         .o_op_valid    (o_op_valid[pc]),
         .o_op          (o_op[pc]),
-        .i_op_ready    (i_op_ready[pc]),
+        .i_op_ready    (op_ready[pc]),
         .i_port_quiet  (i_port_quiet[pc]),
         .i_ret_valid   (i_ret_valid[pc]),
         .i_ret_result  (i_ret_result[pc]),
@@ -243,9 +248,9 @@ module cou_drift
         .i_looked_index(look_index_r),
         .o_look_dir    (look_dir[pc]),
         .o_look_index  (look_index[pc]),
-        .i_look_tap    (look_tap_r),
-        .i_look_low    (look_low_r),
-        .i_look_high   (look_high_r),
+        .i_look_tap    (i_look_tap),
+        .i_look_low    (i_look_low),
+        .i_look_high   (i_look_high),
         .o_step_dir    (step_dir[pc]),
         .o_step_index  (step_index[pc]),
         .o_ctl_valid   (ctl_valid[pc]),
@@ -397,17 +402,15 @@ module cou_drift
     end
   end
 
-  // Looked-up taps
+  // Looked-up bit. The store registers the taps of the same lookup.
   always_ff @(posedge i_clk) begin
     if (look_grant != '0) begin
       look_dir_r   <= o_look_dir;
       look_index_r <= o_look_index;
-      look_tap_r   <= i_look_tap;
-      look_low_r   <= i_look_low;
-      look_high_r  <= i_look_high;
     end
   end
 
+  assign o_look_valid = (look_grant != '0);
   assign o_look_pc    = look_pc;
   assign o_look_dir   = look_dir[look_pc];
   assign o_look_index = look_index[look_pc];
@@ -463,13 +466,13 @@ module cou_drift
   // moved tap reaches its shadow in the cycle of its store write
   a_one_tap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tap_we |-> (o_tap_value == look_tap_r)
-              || ((o_tap_value == look_tap_r + tap_t'(1)) && (look_tap_r != TAP_TOP))
-              || ((o_tap_value == look_tap_r - tap_t'(1)) && (look_tap_r != '0)));
+    o_tap_we |-> (o_tap_value == i_look_tap)
+              || ((o_tap_value == i_look_tap + tap_t'(1)) && (i_look_tap != TAP_TOP))
+              || ((o_tap_value == i_look_tap - tap_t'(1)) && (i_look_tap != '0)));
 
   a_moved_tap_to_phy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tap_we && (o_tap_value != look_tap_r) |-> o_update_inc && o_phyctl.valid
+    o_tap_we && (o_tap_value != i_look_tap) |-> o_update_inc && o_phyctl.valid
       && (o_phyctl.sel inside {PHYCTL_RD_MAIN, PHYCTL_WR_MAIN})
       && (PHYCTL_VALUE_W'(o_tap_value) == o_phyctl.value));
 

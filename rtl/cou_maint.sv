@@ -90,7 +90,8 @@ module cou_maint
   // ===========================================================================
   logic      [NUM_PC-1:0] op_valid;
   maint_op_t [NUM_PC-1:0] op;
-  logic      [NUM_PC-1:0] op_ready;
+  logic      [NUM_PC-1:0] port_idle;
+  logic      [NUM_PC-1:0] port_streaming;
   logic      [NUM_PC-1:0] op_done;
   dq_mask_t  [NUM_PC-1:0] op_pass;
   dq_mask_t  [NUM_PC-1:0] op_inverted;
@@ -106,7 +107,8 @@ module cou_maint
         .i_rst_n        (i_rst_n),
         .i_op_valid     (op_valid[pc]),
         .i_op           (op[pc]),
-        .o_op_ready     (op_ready[pc]),
+        .o_idle         (port_idle[pc]),
+        .o_streaming    (port_streaming[pc]),
         .o_done         (op_done[pc]),
         .o_pass         (op_pass[pc]),
         .o_inverted     (op_inverted[pc]),
@@ -164,8 +166,10 @@ module cou_maint
   tap_t                     bit_tap;
   tap_t                     bit_low;
   tap_t                     bit_high;
+  logic                     train_look_valid;
   dq_t                      train_look_index;
 
+  logic                     look_valid;
   logic                     look_pc;
   logic                     look_dir;
   dq_t                      look_index;
@@ -173,11 +177,16 @@ module cou_maint
   tap_t                     look_low;
   tap_t                     look_high;
 
+  // The engine takes a port as ready when it is idle. A port is also ready
+  // in the grant of a streamed operation, but only the drift tracker
+  // streams, it is busy while it does, and training hands out its
+  // operations after its drain, when the tracker is stopped. The grant
+  // therefore stays out of the drain count and the operation handshake.
   always_comb begin
     idle = 1'b1;
     for (int pc = 0; pc < NUM_PC; pc++) begin
       idle = idle && (i_col_pending[pc] == '0) && (i_row_owned[pc] == '0)
-          && !i_rd_inflight[pc] && !i_wr_inflight[pc] && op_ready[pc] && !drift_busy;
+          && !i_rd_inflight[pc] && !i_wr_inflight[pc] && port_idle[pc] && !drift_busy;
     end
   end
 
@@ -197,7 +206,7 @@ module cou_maint
       .o_op_valid   (train_op_valid),
       .o_op_pc      (train_op_pc),
       .o_op         (train_op),
-      .i_op_ready   (op_ready[train_op_pc]),
+      .i_op_ready   (port_idle[train_op_pc]),
       .i_op_done    (op_done[train_op_pc]),
       .i_pass       (op_pass[train_op_pc]),
       .i_inverted   (op_inverted[train_op_pc]),
@@ -221,6 +230,7 @@ module cou_maint
       .o_bit_tap    (bit_tap),
       .o_bit_low    (bit_low),
       .o_bit_high   (bit_high),
+      .o_look_valid (train_look_valid),
       .o_look_index (train_look_index),
       .i_look_tap   (look_tap)
   );
@@ -247,6 +257,7 @@ module cou_maint
   logic      [NUM_PC-1:0] drift_op_valid;
   maint_op_t [NUM_PC-1:0] drift_op;
   phyctl_t                drift_phyctl;
+  logic                   drift_look_valid;
   logic                   drift_look_pc;
   logic                   drift_look_dir;
   dq_t                    drift_look_index;
@@ -278,43 +289,46 @@ module cou_maint
   end
 
   cou_drift u_drift (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_enable      (drift_enable),
-      .i_period      (i_drift_period),
-      .i_budget      (i_drift_budget),
-      .i_rl          (i_rl),
-      .i_wl          (i_wl),
-      .i_rtw         (i_rtw),
-      .i_wtr         (i_wtr),
-      .i_shadow      (i_shadow),
-      .i_last_write  (last_write_r),
-      .o_op_valid    (drift_op_valid),
-      .o_op          (drift_op),
-      .i_op_ready    (op_ready),
-      .i_port_quiet  (port_quiet),
-      .i_ret_valid   (ret_valid),
-      .i_ret_result  (ret_result),
-      .i_ret_pass    (ret_pass),
-      .o_phyctl      (drift_phyctl),
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_enable    (drift_enable),
+      .i_period    (i_drift_period),
+      .i_budget    (i_drift_budget),
+      .i_rl        (i_rl),
+      .i_wl        (i_wl),
+      .i_rtw       (i_rtw),
+      .i_wtr       (i_wtr),
+      .i_shadow    (i_shadow),
+      .i_last_write(last_write_r),
+      .o_op_valid  (drift_op_valid),
+      .o_op        (drift_op),
+      .i_port_idle (port_idle),
+      .i_streaming (port_streaming),
+      .i_req_grant (i_req_grant),
+      .i_port_quiet(port_quiet),
+      .i_ret_valid (ret_valid),
+      .i_ret_result(ret_result),
+      .i_ret_pass  (ret_pass),
+      .o_phyctl    (drift_phyctl),
       .o_hold_rd_next(o_hold_rd_next),
       .o_hold_wr_next(o_hold_wr_next),
-      .o_look_pc     (drift_look_pc),
-      .o_look_dir    (drift_look_dir),
-      .o_look_index  (drift_look_index),
-      .i_look_tap    (look_tap),
-      .i_look_low    (look_low),
-      .i_look_high   (look_high),
-      .o_tap_we      (tap_we),
-      .o_tap_pc      (tap_pc),
-      .o_tap_dir     (tap_dir),
-      .o_tap_index   (tap_index),
-      .o_tap_value   (tap_value),
-      .o_tap_low     (tap_low),
-      .o_tap_high    (tap_high),
-      .o_busy        (drift_busy),
-      .o_finishing   (drift_finishing),
-      .o_update_inc  (o_drift_update_inc)
+      .o_look_valid(drift_look_valid),
+      .o_look_pc   (drift_look_pc),
+      .o_look_dir  (drift_look_dir),
+      .o_look_index(drift_look_index),
+      .i_look_tap  (look_tap),
+      .i_look_low  (look_low),
+      .i_look_high (look_high),
+      .o_tap_we    (tap_we),
+      .o_tap_pc    (tap_pc),
+      .o_tap_dir   (tap_dir),
+      .o_tap_index (tap_index),
+      .o_tap_value (tap_value),
+      .o_tap_low   (tap_low),
+      .o_tap_high  (tap_high),
+      .o_busy      (drift_busy),
+      .o_finishing (drift_finishing),
+      .o_update_inc(o_drift_update_inc)
   );
 
   assign o_drift_probe_inc = !train_busy && (op_burst != '0);
@@ -328,9 +342,13 @@ module cou_maint
     assign o_train_active[pc] = train_busy;
   end
 
-  assign look_pc    = train_busy ? train_op_pc : drift_look_pc;
-  assign look_dir   = train_busy ? 1'b1 : drift_look_dir;
-  assign look_index = train_busy ? train_look_index : drift_look_index;
+  // Training looks up taps only at its end, when the drift tracker is
+  // stopped, so the lookup goes to whichever engine asks for it. A round
+  // that finishes while training drains keeps its own lookups.
+  assign look_valid = train_look_valid || drift_look_valid;
+  assign look_pc    = train_look_valid ? train_op_pc : drift_look_pc;
+  assign look_dir   = train_look_valid ? 1'b1 : drift_look_dir;
+  assign look_index = train_look_valid ? train_look_index : drift_look_index;
 
   // ===========================================================================
   // Result store
@@ -363,6 +381,7 @@ module cou_maint
       .i_tap_value  (tap_value),
       .i_tap_low    (tap_low),
       .i_tap_high   (tap_high),
+      .i_look_valid (look_valid),
       .i_look_pc    (look_pc),
       .i_look_dir   (look_dir),
       .i_look_index (look_index),
@@ -417,11 +436,15 @@ module cou_maint
   assign o_phyctl_index = phyctl_r.index;
   assign o_phyctl_value = phyctl_r.value;
 
+  // The store clear comes a cycle after the start of a training, so a write
+  // dropped in that cycle goes ahead of it
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || store_clear) begin
+    if (!i_rst_n) begin
       dropped_r <= 1'b0;
     end else if (i_sw_phyctl_valid && engine_owns) begin
       dropped_r <= 1'b1;
+    end else if (store_clear) begin
+      dropped_r <= 1'b0;
     end
   end
 
@@ -447,6 +470,18 @@ module cou_maint
 
   a_one_engine_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) train_busy |-> $onehot0(op_valid));
+
+  // Only the drift tracker streams, and never while training hands out
+  // operations
+  a_stream_drift_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (port_streaming != '0) |-> drift_busy);
+
+  a_one_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(train_look_valid && drift_look_valid));
+
+  a_train_no_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    train_op_valid |-> !port_streaming[train_op_pc]);
 
   a_drift_quiet_in_training :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

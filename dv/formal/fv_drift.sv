@@ -29,7 +29,9 @@ module fv_drift
     input logic     [NUM_PC-1:0] i_col_phase,
     input logic     [NUM_PC-1:0] i_shadow,
     input logic     [NUM_PC-1:0] i_last_write,
-    input logic     [NUM_PC-1:0] i_op_ready,
+    input logic     [NUM_PC-1:0] i_port_idle,
+    input logic     [NUM_PC-1:0] i_streaming,
+    input logic     [NUM_PC-1:0] i_req_grant,
     input logic     [NUM_PC-1:0] i_port_quiet,
     input logic     [NUM_PC-1:0] i_ret_valid,
     input result_t  [NUM_PC-1:0] i_ret_result,
@@ -93,9 +95,22 @@ module fv_drift
   logic                                 look_dir;
   dq_t                                  look_index;
   tap_t                                 look_tap;
+  logic                                 look_valid;
+  tap_t                                 look_tap_r;
+  tap_t                                 look_low_r;
+  tap_t                                 look_high_r;
   tap_t                                 old_tap;
 
   assign look_tap = (32'(look_index) < NUM_BITS) ? tap_r[look_pc][look_dir][look_index] : '0;
+
+  // The store answers a lookup in the next cycle from a register
+  always_ff @(posedge i_clk) begin
+    if (look_valid) begin
+      look_tap_r  <= look_tap;
+      look_low_r  <= i_look_low;
+      look_high_r <= i_look_high;
+    end
+  end
 
   // ===========================================================================
   // Design under test
@@ -133,7 +148,9 @@ module fv_drift
       .i_last_write(i_last_write),
       .o_op_valid  (op_valid),
       .o_op        (op),
-      .i_op_ready  (i_op_ready),
+      .i_port_idle (i_port_idle),
+      .i_streaming (i_streaming),
+      .i_req_grant (i_req_grant),
       .i_port_quiet(i_port_quiet),
       .i_ret_valid (i_ret_valid),
       .i_ret_result(i_ret_result),
@@ -141,12 +158,13 @@ module fv_drift
       .o_phyctl    (phyctl),
       .o_hold_rd_next(hold_rd_next),
       .o_hold_wr_next(hold_wr_next),
+      .o_look_valid(look_valid),
       .o_look_pc   (look_pc),
       .o_look_dir  (look_dir),
       .o_look_index(look_index),
-      .i_look_tap  (look_tap),
-      .i_look_low  (i_look_low),
-      .i_look_high (i_look_high),
+      .i_look_tap  (look_tap_r),
+      .i_look_low  (look_low_r),
+      .i_look_high (look_high_r),
       .o_tap_we    (tap_we),
       .o_tap_pc    (tap_pc),
       .o_tap_dir   (tap_dir),
