@@ -1063,23 +1063,6 @@ direction the main tap and its distances to the two window edges. The
 register file reads the window one cycle after its request. The drift
 tracker reads the same entries and writes back moved main taps.
 
-The training engine sends its clear, the worst write width and the bit
-windows to the store from registers, a cycle after it computes them, and a
-store write in the cycle of the clear is kept. When it sets the final write
-taps, it looks up each bit one cycle ahead, because the store answers a
-lookup from a register in the next cycle. A unit run (``NUM_CORES=1
-syn/synth.sh BUILD cou_train cou_train_store cou_drift``, before placement)
-gives register to output +60.2 ps for cou_train (-89.2 ps from o_bit_index
-to o_wr_width before) and no path from input to output in cou_train_store
-(-628.5 ps from i_look_pc to o_look_low before). The input-to-output path of
-cou_train from i_look_tap to o_phyctl remains (-171.3 ps, -181.1 ps before),
-and it starts at the store's lookup register in cou_maint. In cou_drift the
-path from the looked-up taps through the tap step to o_tap_low now starts
-at an input, so its input-to-output figure grows to -1,215.8 ps, while
-register to output is -377.7 ps (-367.6 ps) and input to register -255.7 ps
-(-241.0 ps). In cou_maint the step still runs from one register to the
-store in one cycle.
-
 Drift tracker
 -------------
 
@@ -1169,8 +1152,8 @@ The two rounds share the store lookup, the store write and the PHY control
 port through a slot of two stages. A round asks for the slot while it writes
 probe taps or walks its updates. The grant is made from registered round
 state only, and the rounds alternate when both ask. In the lookup cycle the
-granted round's entry is selected and registered in cou_train_store, and
-its direction and index are registered in cou_drift. In the step
+granted round's entry is selected in cou_train_store, and its main tap, edge
+distances, direction and index are registered in cou_drift. In the step
 cycle that round steps the entry from the registered values, writes it back
 and makes its PHY control update. No path runs from the store lookup to the
 store write or to the PHY control port in one cycle.
@@ -1185,9 +1168,7 @@ A lookup never names the entry being written in the same cycle, because the
 round looks up the entry after the one it writes and the other round's
 entries belong to the other pseudo-channel (a_no_stale_look).
 
-The table below lists the flops of the slot in cou_drift. The looked-up
-main tap and edge distances are held in o_look_tap, o_look_low and
-o_look_high of cou_train_store, which load when a lookup is made.
+The table below lists the flops of the slot.
 
 .. table:: Lookup slot registers in cou_drift
 
@@ -1199,6 +1180,9 @@ o_look_high of cou_train_store, which load when a lookup is made.
    step_r         2       round granted a lookup in the previous cycle
    look_dir_r     1       direction of the registered lookup
    look_index_r   7       bit index of the registered lookup
+   look_tap_r     6       main tap of the registered lookup
+   look_low_r     6       low edge distance of the registered lookup
+   look_high_r    6       high edge distance of the registered lookup
    ============== ======= =================================================
 
 A round issues twelve bursts and holds one data cycle for its commit. Its

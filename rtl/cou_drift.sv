@@ -50,7 +50,6 @@ module cou_drift
     output logic [NUM_PC-1:0][NUM_PHASES-1:0] o_hold_wr_next,
 
     // Trained windows and main taps
-    output logic o_look_valid,
     output logic o_look_pc,
     output logic o_look_dir,
     output dq_t  o_look_index,
@@ -204,6 +203,9 @@ module cou_drift
   logic        [NUM_PC-1:0]      step_grant;
   logic                          look_dir_r;
   dq_t                           look_index_r;
+  tap_t                          look_tap_r;
+  tap_t                          look_low_r;
+  tap_t                          look_high_r;
   logic        [NUM_PC-1:0]      look_dir;
   dq_t         [NUM_PC-1:0]      look_index;
   logic        [NUM_PC-1:0]      step_dir;
@@ -248,9 +250,9 @@ module cou_drift
         .i_looked_index(look_index_r),
         .o_look_dir    (look_dir[pc]),
         .o_look_index  (look_index[pc]),
-        .i_look_tap    (i_look_tap),
-        .i_look_low    (i_look_low),
-        .i_look_high   (i_look_high),
+        .i_look_tap    (look_tap_r),
+        .i_look_low    (look_low_r),
+        .i_look_high   (look_high_r),
         .o_step_dir    (step_dir[pc]),
         .o_step_index  (step_index[pc]),
         .o_ctl_valid   (ctl_valid[pc]),
@@ -402,15 +404,17 @@ module cou_drift
     end
   end
 
-  // Looked-up bit. The store registers the taps of the same lookup.
+  // Looked-up taps
   always_ff @(posedge i_clk) begin
     if (look_grant != '0) begin
       look_dir_r   <= o_look_dir;
       look_index_r <= o_look_index;
+      look_tap_r   <= i_look_tap;
+      look_low_r   <= i_look_low;
+      look_high_r  <= i_look_high;
     end
   end
 
-  assign o_look_valid = (look_grant != '0);
   assign o_look_pc    = look_pc;
   assign o_look_dir   = look_dir[look_pc];
   assign o_look_index = look_index[look_pc];
@@ -466,13 +470,13 @@ module cou_drift
   // moved tap reaches its shadow in the cycle of its store write
   a_one_tap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tap_we |-> (o_tap_value == i_look_tap)
-              || ((o_tap_value == i_look_tap + tap_t'(1)) && (i_look_tap != TAP_TOP))
-              || ((o_tap_value == i_look_tap - tap_t'(1)) && (i_look_tap != '0)));
+    o_tap_we |-> (o_tap_value == look_tap_r)
+              || ((o_tap_value == look_tap_r + tap_t'(1)) && (look_tap_r != TAP_TOP))
+              || ((o_tap_value == look_tap_r - tap_t'(1)) && (look_tap_r != '0)));
 
   a_moved_tap_to_phy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tap_we && (o_tap_value != i_look_tap) |-> o_update_inc && o_phyctl.valid
+    o_tap_we && (o_tap_value != look_tap_r) |-> o_update_inc && o_phyctl.valid
       && (o_phyctl.sel inside {PHYCTL_RD_MAIN, PHYCTL_WR_MAIN})
       && (PHYCTL_VALUE_W'(o_tap_value) == o_phyctl.value));
 

@@ -166,10 +166,8 @@ module cou_maint
   tap_t                     bit_tap;
   tap_t                     bit_low;
   tap_t                     bit_high;
-  logic                     train_look_valid;
   dq_t                      train_look_index;
 
-  logic                     look_valid;
   logic                     look_pc;
   logic                     look_dir;
   dq_t                      look_index;
@@ -230,7 +228,6 @@ module cou_maint
       .o_bit_tap    (bit_tap),
       .o_bit_low    (bit_low),
       .o_bit_high   (bit_high),
-      .o_look_valid (train_look_valid),
       .o_look_index (train_look_index),
       .i_look_tap   (look_tap)
   );
@@ -257,7 +254,6 @@ module cou_maint
   logic      [NUM_PC-1:0] drift_op_valid;
   maint_op_t [NUM_PC-1:0] drift_op;
   phyctl_t                drift_phyctl;
-  logic                   drift_look_valid;
   logic                   drift_look_pc;
   logic                   drift_look_dir;
   dq_t                    drift_look_index;
@@ -312,7 +308,6 @@ module cou_maint
       .o_phyctl    (drift_phyctl),
       .o_hold_rd_next(o_hold_rd_next),
       .o_hold_wr_next(o_hold_wr_next),
-      .o_look_valid(drift_look_valid),
       .o_look_pc   (drift_look_pc),
       .o_look_dir  (drift_look_dir),
       .o_look_index(drift_look_index),
@@ -342,13 +337,9 @@ module cou_maint
     assign o_train_active[pc] = train_busy;
   end
 
-  // Training looks up taps only at its end, when the drift tracker is
-  // stopped, so the lookup goes to whichever engine asks for it. A round
-  // that finishes while training drains keeps its own lookups.
-  assign look_valid = train_look_valid || drift_look_valid;
-  assign look_pc    = train_look_valid ? train_op_pc : drift_look_pc;
-  assign look_dir   = train_look_valid ? 1'b1 : drift_look_dir;
-  assign look_index = train_look_valid ? train_look_index : drift_look_index;
+  assign look_pc    = train_busy ? train_op_pc : drift_look_pc;
+  assign look_dir   = train_busy ? 1'b1 : drift_look_dir;
+  assign look_index = train_busy ? train_look_index : drift_look_index;
 
   // ===========================================================================
   // Result store
@@ -381,7 +372,6 @@ module cou_maint
       .i_tap_value  (tap_value),
       .i_tap_low    (tap_low),
       .i_tap_high   (tap_high),
-      .i_look_valid (look_valid),
       .i_look_pc    (look_pc),
       .i_look_dir   (look_dir),
       .i_look_index (look_index),
@@ -436,15 +426,11 @@ module cou_maint
   assign o_phyctl_index = phyctl_r.index;
   assign o_phyctl_value = phyctl_r.value;
 
-  // The store clear comes a cycle after the start of a training, so a write
-  // dropped in that cycle goes ahead of it
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || store_clear) begin
       dropped_r <= 1'b0;
     end else if (i_sw_phyctl_valid && engine_owns) begin
       dropped_r <= 1'b1;
-    end else if (store_clear) begin
-      dropped_r <= 1'b0;
     end
   end
 
@@ -475,9 +461,6 @@ module cou_maint
   // operations
   a_stream_drift_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (port_streaming != '0) |-> drift_busy);
-
-  a_one_lookup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(train_look_valid && drift_look_valid));
 
   a_train_no_stream :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -55,7 +55,6 @@ module cou_train
     output tap_t               o_bit_tap,
     output tap_t               o_bit_low,
     output tap_t               o_bit_high,
-    output logic               o_look_valid,
     output dq_t                o_look_index,
     input  tap_t               i_look_tap
 );
@@ -624,64 +623,23 @@ module cou_train
     end
   end
 
-  // Result store. The clear, the worst write width and the bit windows go
-  // to the store a cycle late from registers, so that the start condition
-  // and the window muxes end inside this unit. The engine writes nothing else
-  // in those cycles, and it reads back only write taps, written long before.
-  logic store_clear_r;
-  logic wr_width_we_r;
-  logic bit_we_r;
-  logic bit_dir_r;
-  dq_t  bit_index_r;
-  tap_t bit_tap_r;
-  tap_t bit_low_r;
-  tap_t bit_high_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      store_clear_r <= 1'b0;
-      wr_width_we_r <= 1'b0;
-      bit_we_r      <= 1'b0;
-    end else begin
-      store_clear_r <= start_now;
-      wr_width_we_r <= (state_r == ST_COMMIT) && (step_r == STEP_WRITE) && (index_r == LAST_BIT);
-      bit_we_r      <= (state_r == ST_COMMIT) || (state_r == ST_FINISH_RD);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    bit_dir_r   <= (state_r == ST_COMMIT) && (step_r == STEP_WRITE);
-    bit_index_r <= index_r;
-    bit_tap_r   <= centre;
-    bit_low_r   <= centre - bit_lo;
-    bit_high_r  <= bit_hi - centre;
-  end
-
-  assign o_store_clear = store_clear_r;
+  // Result store
+  assign o_store_clear = start_now;
   assign o_gate_we     = (state_r == ST_GATE_APPLY);
   assign o_gate_lane   = index_r[LANE_W-1:0];
   assign o_gate_value  = gate_value_r[index_r[LANE_W-1:0]];
   assign o_vref_we     = (state_r == ST_FINISH_VREF);
   assign o_vref_value  = best_vref_r;
   assign o_vref_width  = best_worst_r;
-  assign o_wr_width_we = wr_width_we_r;
-  assign o_wr_width    = worst_r;
-  assign o_bit_we      = bit_we_r;
-  assign o_bit_dir     = bit_dir_r;
-  assign o_bit_index   = bit_index_r;
-  assign o_bit_tap     = bit_tap_r;
-  assign o_bit_low     = bit_low_r;
-  assign o_bit_high    = bit_high_r;
-
-  // The store registers its lookup, so the write tap of each bit of the
-  // final write-tap pass is looked up in the cycle before it is sent
-  logic look_first;
-  logic look_next;
-
-  assign look_first   = (state_r == ST_FINISH_RD) && (index_r == LAST_BIT);
-  assign look_next    = (state_r == ST_FINISH_WR) && (index_r != LAST_BIT);
-  assign o_look_valid = look_first || look_next;
-  assign o_look_index = (index_r == LAST_BIT) ? '0 : index_r + dq_t'(1);
+  assign o_wr_width_we = (state_r == ST_COMMIT) && (step_r == STEP_WRITE) && (index_r == LAST_BIT);
+  assign o_wr_width    = worst_nxt;
+  assign o_bit_we      = (state_r == ST_COMMIT) || (state_r == ST_FINISH_RD);
+  assign o_bit_dir     = (state_r == ST_COMMIT) && (step_r == STEP_WRITE);
+  assign o_bit_index   = index_r;
+  assign o_bit_tap     = centre;
+  assign o_bit_low     = centre - bit_lo;
+  assign o_bit_high    = bit_hi - centre;
+  assign o_look_index  = index_r;
 
   // ===========================================================================
   // Assertions
@@ -712,13 +670,6 @@ module cou_train
   a_commit_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == ST_COMMIT) |-> found[index_r]);
-
-  // The late worst width is the one of the last bit
-  a_wr_width_late :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_width_we |-> (state_r == ST_MRS) && (o_wr_width == $past(
-      worst_nxt
-  )));
 `endif
 
 endmodule

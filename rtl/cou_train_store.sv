@@ -42,8 +42,7 @@ module cou_train_store
     input tap_t i_tap_low,
     input tap_t i_tap_high,
 
-    // Lookup of one bit, answered in the next cycle
-    input  logic i_look_valid,
+    // Lookup of one bit
     input  logic i_look_pc,
     input  logic i_look_dir,
     input  dq_t  i_look_index,
@@ -83,10 +82,8 @@ module cou_train_store
   eye_t       [NUM_PC-1:0]                             rd_width_r;
   eye_t       [NUM_PC-1:0]                             wr_width_r;
 
-  // A write in the cycle of a clear is kept, because the clear of a new
-  // training arrives a cycle after its start
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       for (int pc = 0; pc < NUM_PC; pc++) begin
         for (int dir = 0; dir < NUM_DIRS; dir++) begin
           for (int d = 0; d < DQ_BITS; d++) begin
@@ -99,19 +96,6 @@ module cou_train_store
       rd_width_r <= '0;
       wr_width_r <= '0;
     end else begin
-      if (i_clear) begin
-        for (int pc = 0; pc < NUM_PC; pc++) begin
-          for (int dir = 0; dir < NUM_DIRS; dir++) begin
-            for (int d = 0; d < DQ_BITS; d++) begin
-              entry_r[pc][dir][d] <= ENTRY_RESET;
-            end
-          end
-        end
-        gate_r     <= '0;
-        vref_r     <= {NUM_PC{vref_t'(VREF_DEFAULT)}};
-        rd_width_r <= '0;
-        wr_width_r <= '0;
-      end
       if (i_gate_we) begin
         gate_r[i_gate_pc][i_gate_lane] <= i_gate_value;
       end
@@ -141,14 +125,9 @@ module cou_train_store
   // ===========================================================================
   // Lookup
   // ===========================================================================
-  // The looked-up entry is registered and held until the next lookup
-  always_ff @(posedge i_clk) begin
-    if (i_look_valid) begin
-      o_look_tap  <= entry_r[i_look_pc][i_look_dir][i_look_index].tap;
-      o_look_low  <= entry_r[i_look_pc][i_look_dir][i_look_index].low;
-      o_look_high <= entry_r[i_look_pc][i_look_dir][i_look_index].high;
-    end
-  end
+  assign o_look_tap  = entry_r[i_look_pc][i_look_dir][i_look_index].tap;
+  assign o_look_low  = entry_r[i_look_pc][i_look_dir][i_look_index].low;
+  assign o_look_high = entry_r[i_look_pc][i_look_dir][i_look_index].high;
 
   // ===========================================================================
   // Result window

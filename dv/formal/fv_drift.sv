@@ -95,22 +95,9 @@ module fv_drift
   logic                                 look_dir;
   dq_t                                  look_index;
   tap_t                                 look_tap;
-  logic                                 look_valid;
-  tap_t                                 look_tap_r;
-  tap_t                                 look_low_r;
-  tap_t                                 look_high_r;
   tap_t                                 old_tap;
 
   assign look_tap = (32'(look_index) < NUM_BITS) ? tap_r[look_pc][look_dir][look_index] : '0;
-
-  // The store answers a lookup in the next cycle from a register
-  always_ff @(posedge i_clk) begin
-    if (look_valid) begin
-      look_tap_r  <= look_tap;
-      look_low_r  <= i_look_low;
-      look_high_r <= i_look_high;
-    end
-  end
 
   // ===========================================================================
   // Design under test
@@ -158,13 +145,12 @@ module fv_drift
       .o_phyctl    (phyctl),
       .o_hold_rd_next(hold_rd_next),
       .o_hold_wr_next(hold_wr_next),
-      .o_look_valid(look_valid),
       .o_look_pc   (look_pc),
       .o_look_dir  (look_dir),
       .o_look_index(look_index),
-      .i_look_tap  (look_tap_r),
-      .i_look_low  (look_low_r),
-      .i_look_high (look_high_r),
+      .i_look_tap  (look_tap),
+      .i_look_low  (i_look_low),
+      .i_look_high (i_look_high),
       .o_tap_we    (tap_we),
       .o_tap_pc    (tap_pc),
       .o_tap_dir   (tap_dir),
