@@ -2036,8 +2036,41 @@ With the cou_qos figures above, the path from the port through the arbiter
 and back into the port sums to 1,595.5 ps through o_req_valid and
 1,623.3 ps through o_req, and the path into the maintenance sequence to
 1,657.1 ps and 1,684.9 ps. The unit run counts 109,220 cells and 14,765
-flops in cou_axi_port, with register-to-register slack +779.8 ps. No
-whole-design run has timed this RTL.
+flops in cou_axi_port, with register-to-register slack +779.8 ps. The
+whole-design run below has timed this RTL.
+
+The whole-design run of this release (``make synth``, top cou_hbmc, on
+commit 6386b83) has register to register -194.7 ps on 409 endpoints,
+against -243.0 ps on 1,131 in the ninth run. The table below gives the
+worst path by unit in both runs.
+
+.. table:: Whole-design setup by unit, ninth run and this release
+
+   ============== ========= ========= ===============================================
+   Unit           Ninth ps  This ps   Worst path of this release
+   ============== ========= ========= ===============================================
+   cou_maint      -243.0    +151.8    admission grant to op_r of the maintenance port
+   cou_axi_port   -91.2     -43.7     admission grant to rsv_ok_r of the reservation
+   cou_col_sched  -33.5     +12.0     o_col_cmd to o_col_cmd
+   cou_row_gen    -147.6    -186.6    rfc_left_r of cou_refresh to o_vba_state
+   cou_timing     -119.1    -194.7    admission grant to the legality table (o_legal)
+   ============== ========= ========= ===============================================
+
+The maintenance port no longer passes the grant to the training engine, and
+the port's burst table and admitted rows take it a cycle later, so those
+paths now pass. The registered legality table moves the check out of the
+input-to-output path of cou_timing, but the table is prepared from the next
+state, which the issued commands of the cycle reach, so the admission grant
+now runs through the row generator's offer, the pick of cou_cmd_arb and the
+tracker's next state into the table, which is the worst path of the block
+(-194.7 ps, against -119.1 ps into the bus turn state before). The row
+generator's worst path starts at the refresh engine's counter and reaches
+its VBA state, a path that no change of this release touched; the ninth run
+reported another path of the same unit as its worst. Input to register has
++127.7 ps, register to output +577.6 ps, and paths from i_rst_n -866.4 ps
+before placement. The run counted 1,076,658 cells, 132,725 flops,
+140,129.5 um2 of standard cells and the same 138 macros, in 48 minutes of
+Yosys and 23 minutes of OpenSTA beside the top-level suite and four layouts.
 
 The runs above count 107,713 cells and 14,781 flops in cou_axi_port
 (107,724 and 14,781 before), and its register-to-register slack is
@@ -2127,181 +2160,223 @@ cou_maint_port``).
 Layout
 ======
 
-The units are laid out one at a time with the stock OpenROAD flow scripts on
-ASAP7 (``make pnr``, which runs syn/pnr.sh). Every unit takes the same
-syn/config.mk and syn/constraint.sdc as synthesis, at 40% core utilization
-and a placement density of 0.60, with the slow corner (WC) for optimization
-and both corners (WC and BC) loaded. The constraint file gives every port
-half the period as maximum input or output delay, so a unit is held to the
-budget it has in the whole design. The whole design (about 900,000 cells)
-and its large units are not laid out here.
+The block holds about 1,040,000 cells, so it is laid out unit by unit with
+the stock OpenROAD flow scripts on ASAP7 (``make pnr``, which runs
+syn/pnr.sh). The unit list is COU_UNITS of syn/config.mk, and every unit
+takes the same syn/config.mk and syn/constraint.sdc as synthesis, at 40%
+core utilization and a placement density of 0.60, with the slow corner (WC)
+for optimization and both corners (WC and BC) loaded. cou_phy_if takes 25%,
+because at 40% its 1,298 pins do not fit the die's edges. Units run
+PNR_JOBS at a time (two by default, two cores each), and units of about
+20,000 cells and more run one at a time, because one of them takes up to
+11 GB in detailed routing. Each unit starts from synthesis. The constraint
+file gives every port half the period as maximum input or output delay, so
+a unit is held to the budget it has in the whole design.
+
+The units and what they cover are listed below. Every module instance of
+cou_hbmc lies in one of them, except the glue of cou_hbmc and cou_hbmc_pc
+(a few registers, gates and decodes between the units), which only a
+layout of the whole block would take.
+
+.. table:: Units of make pnr
+
+   =============== ============================================== ==========
+   Unit            Covers                                         Size
+   =============== ============================================== ==========
+   cou_axi_port    the port, its splitter, reservation, skid      reduced
+                   buffers, return buffer and two cou_addr_map
+   cou_addr_map    the mapper and firewall alone                  full
+   cou_qos         both cou_qos_arb, cou_qos_deficit and glue     full
+   cou_col_sched   the column scheduler and its sub-units         reduced
+   cou_row_gen     the row generator and its queue                full
+   cou_timing      the timing tracker and its sub-units           full
+   cou_refresh     the refresh engine                             full
+   cou_cmd_arb     the command arbiter and the exact check        full
+   cou_phy_if      the PHY interface                              full
+   cou_wbuf        the write buffer                               full
+   cou_rdpath      the read path and SECDED decoders              full
+   cou_maint       the maintenance units and their glue           reduced
+   cou_train       the training engine                            full
+   cou_train_store the training results store                     reduced
+   cou_drift       the drift tracker and its rounds               full
+   cou_maint_port  the maintenance port                           full
+   cou_apb_cdc     the APB bridge                                 full
+   cou_regs        the register file and counters                 full
+   =============== ============================================== ==========
+
+Units past 40,000 cells are laid out at reduced sizes. syn/pnr.sh writes a
+copy of rtl/cou_pkg.sv for that unit with the parameters below changed, and
+fails the unit if a parameter is not found. Entry counts and widths shrink,
+and every structure and path kind stays. cou_axi_port also takes half the
+data width, because its data path holds most of its cells; with fewer IDs
+and bursts alone it kept 45,864 to 52,456 cells. The full-size units are
+timed by the whole-design synthesis (Synthesis results above).
+
+.. table:: Reduced sizes of make pnr
+
+   =============== =================================== =============== ============== =========================
+   Unit            Parameters of cou_pkg               Full            Reduced        Cells, full to reduced
+   =============== =================================== =============== ============== =========================
+   cou_col_sched   RD_ENTRIES, RD_ENTRY_W,             64, 6, 32, 5    16, 4, 8, 3    144,946 to 29,345
+                   WR_ENTRIES, WR_ENTRY_W
+   cou_axi_port    AXI_DATA_W, AXI_ID_W,               512, 6, 32, 5   256, 3, 4, 2   about 107,000 to 32,793
+                   MAX_BURSTS, BURST_W
+   cou_train_store NUM_LANES                           9               4              53,853 to 23,815
+   cou_maint       NUM_LANES                           9               2              about 94,000 to 26,553
+   =============== =================================== =============== ============== =========================
 
 The minimum delays stand for a neighbouring unit whose registers are clocked
 through a tree like the unit's own. An input, the resets included, changes
 no earlier than the earliest clock arrival of the unit's tree at BC (at a
-register or RAM macro) plus the clock-to-output delay of a flop at BC, 45.3 ps (a DFFHQNx1 with an
-INVx1 on the 3.9 fF port load, timed with OpenSTA on the FF libraries), and
-an output must not change before that time. The tree figures are read with
-report_clock_latency from the flow's clock tree step before timing repair
-and from the routed unit, and the earlier of the two is kept. They are
-listed below. OpenSTA takes one port delay for both corners, so the check at
-WC, where the trees are slower, is pessimistic by the difference between
-the corners. The flow propagates the clocks from clock tree synthesis on,
-and with minimum delays of zero an input was launched at the ideal edge
-while the capturing register saw the whole tree. cou_apb_cdc and cou_rdpath
-stopped in clock tree synthesis on hold for that reason.
+register or RAM macro) plus the clock-to-output delay of a flop at BC,
+45.3 ps (a DFFHQNx1 with an INVx1 on the 3.9 fF port load, timed with
+OpenSTA on the FF libraries), and an output must not change before that
+time. The tree figures are read with report_clock_latency from the flow's
+clock tree step before timing repair (syn/cts_tree.tcl, on the step's
+snapshot) and from the routed unit, and the earlier of the two is kept. A
+unit laid out for the first time takes the clock-to-output delay alone, and
+its figure is added once it has been read. OpenSTA takes one port delay for
+both corners, so the check at WC, where the trees are slower, is
+pessimistic by the difference between the corners. The figures are listed
+below.
 
 .. table:: Earliest register clock arrival at BC (make pnr)
 
-   ============ ======== ======= ========= ====== ============
-   Unit         Clock    Tree ps Routed ps SDC ps Input min ps
-   ============ ======== ======= ========= ====== ============
-   cou_apb_cdc  core_clk 41.26   38.35     38.3   83.6
-   cou_apb_cdc  apb_clk  47.27   42.72     42.7   88.0
-   cou_cmd_arb  core_clk 38.96   36.74     36.7   82.0
-   cou_refresh  core_clk 60.58   53.20     53.2   98.5
-   cou_rdpath   core_clk 218.46  135.41    135.4  180.7
-   cou_regs     core_clk 102.44  81.31     81.3   126.6
-   cou_timing   core_clk 141.11  104.62    104.6  149.9
-   ============ ======== ======= ========= ====== ============
+   =============== ======== ======= ========= ======
+   Unit            Clock    Tree ps Routed ps SDC ps
+   =============== ======== ======= ========= ======
+   cou_apb_cdc     core_clk 41.26   38.35     38.3
+   cou_apb_cdc     apb_clk  47.27   42.72     42.7
+   cou_cmd_arb     core_clk 38.96   36.74     36.7
+   cou_drift       core_clk         79.53     79.5
+   cou_maint_port  core_clk 81.49   67.13     67.1
+   cou_phy_if      core_clk 76.76   62.75     62.6
+   cou_qos_deficit core_clk         83.94     83.9
+   cou_rdpath      core_clk 218.46  135.41    135.4
+   cou_refresh     core_clk 60.58   53.20     53.2
+   cou_regs        core_clk 102.44  81.31     81.3
+   cou_timing      core_clk 141.11  104.62    104.6
+   cou_train_store core_clk 139.37  99.74     99.7
+   cou_wbuf        core_clk 246.77            246.7
+   =============== ======== ======= ========= ======
 
-A unit without a figure takes the clock-to-output delay alone. cou_addr_map
-has no clock and is timed against a virtual clock with no tree, so that is
-its figure too. Each unit is checked against its own tree on both sides of
-its ports, which holds in the block only while neighbouring units start
-their registers no earlier than the unit's own tree does. Only a layout of
-the block can check that. Two kinds of unit take other port
-delays, also from syn/constraint.sdc: cou_cmd_arb and cou_addr_map, whose
-paths run from input to output by design (Command arbiter budgets and
-Address mapper budgets below).
+Each unit is checked against its own tree on both sides of its ports, which
+holds in the block only while neighbouring units start their registers no
+earlier than the unit's own tree does. Only a layout of the block can check
+that. Two units take other port delays, also from syn/constraint.sdc:
+cou_cmd_arb and cou_addr_map, whose paths run from input to output by
+design (Command arbiter budgets and Address mapper budgets below).
 
 After the flow's final report, syn/pnr_check.tcl reads the routed database,
 the extracted parasitics and the constraint file with clocks propagated,
 and checks both corners. A unit passes when every signal net is routed, the
 router's DRC report lists no violation, and no path has a negative setup or
 hold slack at either corner. The worst path of each class is written beside
-the verdict. A unit without registers (cou_addr_map) has only the
-input-to-output class, and the classes that start or end at a register are
-reported as having no path.
+the verdict. ``make pnr`` fails when any unit fails or gives no verdict.
 
 Routed units
 ------------
 
-The results of the units laid out so far are given below, one run of
-``syn/pnr.sh`` per unit on two cores with the minimum port delays described
-above. Area counts every placed cell except fillers, taps and end caps. The
-cou_rdpath and cou_timing rows are the checks of their routed databases
-with the routed tree figures, after layouts made with the figures of the
-trees before timing repair.
+The table below gives the last layout of each unit, one run of syn/pnr.sh
+per unit on two cores. Area counts every placed cell except fillers, taps
+and end caps. The RTL column names the commit laid out: 6386b83 is the RTL
+of this release, and a unit laid out on earlier RTL whose RTL has changed
+since is marked as not run again. A row marked "check" is the check of a
+routed database run again with the routed tree figure, after a layout made
+with an earlier figure, whose hold buffers were therefore sized against
+that figure.
 
 .. table:: Routed units (make pnr)
 
-   ============ ====== ======== ===== ======== ======= ======== ======= ==== ======== =======
-   Unit         Cells  Area um2 Util  Setup WC Hold WC Setup BC Hold BC DRC  Unrouted Verdict
-   ============ ====== ======== ===== ======== ======= ======== ======= ==== ======== =======
-   cou_refresh  1,250  176.0    40.4% +152.3   +9.4    +579.3   +20.0   0    0        pass
-   cou_cmd_arb  1,211  123.0    61.7% -535.9   +57.6   -248.3   +22.6   0    0        fail
-   cou_apb_cdc  721    106.0    45.9% -95.1    +46.0   -45.2    +34.8   0    0        fail
-   cou_addr_map 398    38.3     45.0% +51.7    +66.3   +481.8   +31.5   0    0        pass
-   cou_regs     10,603 1,445.5  43.2% -155.8   +20.9   -77.3    +23.6   0    0        fail
-   cou_rdpath   30,187 6,791.2  43.9% +152.3   +0.6    +609.7   +12.9   0    0        pass
-   cou_timing   26,128 3,427.3  40.8% -481.2   +9.4    -224.6   +22.2   0    0        fail
-   ============ ====== ======== ===== ======== ======= ======== ======= ==== ======== =======
+   =============== ======= ====== ===== ======== ======= ======== ======= ==== ======== ========================
+   Unit            RTL     Cells  Util  Setup WC Hold WC Setup BC Hold BC DRC  Unrouted Verdict
+   =============== ======= ====== ===== ======== ======= ======== ======= ==== ======== ========================
+   cou_addr_map    98782f6 398    45.0% +51.7    +66.3   +481.8   +31.5   0    0        pass
+   cou_phy_if      98782f6 3,294  37.7% +633.2   +9.5    +780.3   +18.9   0    0        pass
+   cou_refresh     0d90ad8 1,250  40.4% +152.3   +9.4    +579.3   +20.0   0    0        pass
+   cou_maint_port  6386b83 5,143  44.4% +87.9    +13.5   +549.6   +22.4   0    0        pass
+   cou_rdpath      dc8f5a7 30,187 43.9% +152.3   +0.6    +609.7   +12.9   0    0        pass (check)
+   cou_apb_cdc     6386b83 719    45.6% -84.8    +46.4   -39.1    +35.5   0    0        fail
+   cou_cmd_arb     6386b83 1,908  56.8% -210.8   +33.7   +116.5   +31.3   0    0        fail
+   cou_regs        6386b83 10,639 42.1% +248.5   +24.6   +633.2   +23.3   0    0        pass
+   cou_row_gen     6386b83 11,800 44.7% -347.2   +28.6   -160.1   +22.2   0    0        fail, no tree figure
+   cou_timing      848ffcd 26,128 40.8% -481.2   +9.4    -224.6   +22.2   0    0        fail (check), not run again
+   cou_train_store 98782f6 20,980 38.8% -659.0   +109.2  -351.8   +20.0   0    0        fail (check)
+   cou_drift       98782f6 12,150 45.2% -567.5   +101.8  -171.2   +24.6   0    0        fail (check), not run again
+   cou_qos_deficit 98782f6 16,050 40.4% -321.4   +119.9  -145.6   +49.7   0    0        fail (check), not run again
+   =============== ======= ====== ===== ======== ======= ======== ======= ==== ======== ========================
 
-Every unit above now meets hold at both corners, and the flow adds few or
-no hold buffers (one in cou_refresh, 13 in cou_regs), except cou_rdpath.
-Each failing unit
-misses setup on a path from an input to an output, and cou_cmd_arb and
-cou_timing also miss register to output at WC (by 12.2 ps and 170.9 ps).
+cou_qos_deficit is laid out within cou_qos in make pnr, and its row is
+from a run of the unit alone. The units below have no routed result:
 
-cou_refresh passes since it registers CTRL.refresh_en and its two counter
-events (Refresh engine above). The table below gives the worst path of each
-class at the slow corner. No path runs from an input to an output.
+* cou_wbuf stopped in clock tree synthesis at the flow's hold-buffer limit
+  with no tree figure, and again, with the clock tree step's figure of
+  246.7 ps, on congestion in global routing (total overflow 6 on M4 to M6)
+  after 3,892 hold buffers, on the RTL of 98782f6. A lower utilization was
+  not tried.
+* cou_rdpath was laid out again with its routed tree figure and was stopped
+  by the kernel for want of memory in detailed routing (10.8 GB, beside
+  another layout and the simulation builds), so its row is the check of the
+  earlier layout.
+* cou_col_sched (reduced) was still in global placement when its run was
+  stopped unfinished, and cou_axi_port (reduced), cou_qos and cou_maint
+  (reduced) and cou_train were not run.
+* cou_timing was laid out again on this release's RTL, and the run was
+  still in detailed routing after 50 minutes when the release's runs
+  closed, so it gave no result. Its row is the layout of the RTL before
+  the registered legality table, whose worst path (the exact check from
+  input to output, -481.2 ps) no longer exists.
 
-.. table:: cou_refresh routed timing by class, slow corner
+Every failing unit routes with 0 DRC violations, no unrouted net and hold
+met at both corners, and misses setup on paths in the RTL. They are listed
+below at the slow corner.
 
-   ============ ======== ======== ===========================================
-   Class        Setup ps Hold ps  Worst setup path
-   ============ ======== ======== ===========================================
-   reg_to_reg   +1,268.9 +97.3    rfc_left_r to rfc_left_r
-   in_to_reg    +397.0   +9.4     i_timing to rfc_left_r
-   reg_to_out   +152.3   +149.6   rfc_left_r to o_shadow
-   in_to_out    no path  no path
-   ============ ======== ======== ===========================================
+.. table:: Failing paths of the routed units, slow corner
 
-Before the change the same flow gave 1,433 cells and -233.3 ps WC on
-i_refresh_en to o_bank_need, a path with no budget under half-period port
-delays. At the fast corner the routed unit has +579.3 ps of setup slack and
-+20.0 ps of hold slack (o_postpone_inc from its register to the port).
+   =============== ========== ======== ================================================
+   Unit            Class      Setup ps Path
+   =============== ========== ======== ================================================
+   cou_apb_cdc     in_to_out  -84.8    i_prst_n to o_pready
+   cou_cmd_arb     in_to_out  -210.8   i_col_work to o_mrs_grant
+   cou_row_gen     in_to_reg  -347.2   i_adm to u_queue.o_credit
+   cou_row_gen     in_to_out  -343.5   i_adm to o_bank_need
+   cou_timing      in_to_out  -481.2   i_chk_row_bank to o_chk_row_ok (earlier RTL)
+   cou_train_store in_to_out  -659.0   i_look_pc to o_look_tap (combinational lookup)
+   cou_drift       reg_to_out -567.5   g_round[1].u_round.index_r to o_tap_low
+   cou_drift       in_to_out  -361.9   i_enable to o_phyctl
+   cou_drift       in_to_reg  -7.7     i_rtw to charge_r
+   cou_qos_deficit in_to_out  -321.4   i_able to o_refill
+   =============== ========== ======== ================================================
 
-cou_addr_map passes with the budgets given below (Address mapper budgets).
-Its worst setup path runs from i_size through the illegal-burst check to
-o_error, with +51.7 ps at the slow corner and +481.8 ps at the fast corner.
-Its worst hold path, i_addr to o_pc, has +66.3 ps and +31.5 ps.
-
-cou_apb_cdc fails setup on one path from input to output. The core-side
-request o_reg_req is ANDed with i_rst_n (APB bridge above), so the
-reset reaches the port through one gate, and under half-period port delays
-the path has no budget. It misses by 95.1 ps at the slow corner and by
-45.2 ps at the fast corner. Register to register has +1,345.9 ps, input to
-register +510.5 ps and register to output +589.5 ps at the slow corner, and
-hold passes at both corners (+46.0 ps and +34.8 ps) with no hold buffer.
-The request is no longer gated by the reset (APB bridge above). A unit run
-(``NUM_CORES=1 syn/synth.sh BUILD cou_apb_cdc``, before placement) then has
-no path from input to output in the core domain. Its only negative path is
-i_prst_n to o_pready (-140.2 ps, class reset), because the specification
-requires PREADY low in every cycle in which i_prst_n is low, which needs the
-reset input in the PREADY term. The unit has not been laid out again.
-
-cou_cmd_arb misses setup from i_hold_wr to o_issued (-535.9 ps at the slow
-corner) and to o_mrs_grant (-248.3 ps at the fast corner). i_hold_wr has no
-neighbour figure in the budgets below and keeps half the period, so with
-the 798.0 ps output delay of o_issued the path through the pick has 140 ps. Register to output misses by 12.2 ps at the slow corner (state_r to
-o_chk_col_kind), register to register has +1,038.0 ps and input to register
-+338.2 ps.
-
-cou_rdpath passes the check on the RTL that registers the PHY read data at
-its input. Its first clock sink is a lane RAM, and its tree is the largest
-of the units (135.41 ps to 184.04 ps at BC when routed). The clock tree step
-estimated that tree at 218.46 ps at BC with placement parasitics, so the
-layout was made with a figure 83 ps too late. Its hold repair then added
-2,152 buffers before routing and 1,525 after global routing, 3,677 of the
-30,187 cells, and the check with that figure failed by 42.0 ps at BC on
-o_rmw_data from its register. With the routed figure every class passes,
-with +0.6 ps of hold at WC from i_phy_rdata into lane_in_r and +12.9 ps at
-BC from lane_in_r into a lane RAM. A layout made with the routed figure has
-not been run.
-
-cou_timing routes for the first time, in 55 minutes on two cores, with 0
-DRC violations. It misses setup by 481.2 ps at the slow corner on
-i_chk_row_bank to o_chk_row_ok, the exact check from input to output, and
-by 170.9 ps from row_kind_r to o_chk_row_ok. Register to register has
-+562.3 ps and input to register +203.1 ps. Laid out with the clock tree
-step's figure of 141.1 ps, its routed tree starts at 104.62 ps at BC, and
-with that figure hold passes at both corners (+9.4 ps and +22.2 ps).
-
-cou_regs fails setup on the training result request in the layout of the
-earlier RTL, in which o_res_req and o_res_addr were decoded from i_reg_req
-and i_reg_addr with no register. i_reg_req to o_res_req misses by 155.8 ps at the
-slow corner and by 77.3 ps at the fast corner. In the block this is one
-path from the request logic of cou_apb_cdc through cou_regs to the result
-store of cou_maint, and laid out alone it has no budget under half-period
-port delays. Register to register has +914.4 ps, input to register +32.9 ps
-(i_reg_addr to rdata_r) and register to output +411.8 ps at the slow
-corner, and hold passes at both corners (+20.9 ps and +23.6 ps). The
-request is now registered first (Register file above), and both result
-request outputs come from that register. A unit run (``NUM_CORES=1
-syn/synth.sh BUILD cou_regs``, before placement) has no path from input to
-output (-250.9 ps from i_reg_write to o_res_req before), register to register
-+1,013.3 ps, input to register +191.9 ps and register to output +742.4 ps,
-with 10,251 cells. The unit has not been laid out again.
+cou_apb_cdc no longer gates its core-side request with the core reset, and
+that path is gone. What remains is i_prst_n to o_pready, one gate, which the
+specification needs because PREADY must be low in every cycle in which
+i_prst_n is low, and under half-period port delays on both APB ports the
+path has no budget. cou_cmd_arb no longer takes the drift tracker's column
+hold or the exact check from an input (Timing tracker above). Its worst
+path now starts at i_col_work, whose budget is the worst output figure of a
+cou_col_sched unit run (550.3 ps), because the flag is an OR of two
+registers of that unit that no run reports alone. cou_regs registers each
+request ahead of its decode (Register file above), and cou_maint_port no
+longer passes the admission grant to its ready output (Port request and
+grant timing above), and both now pass. cou_row_gen, laid out for the first
+time, takes the admission of cou_qos_arb into its queue credit and, through
+an empty queue, into its offers in the same cycle, so it has paths from
+input to output. It was laid out with the clock-to-output delay alone as
+its minimum port delay, and its routed tree starts at 80.02 ps at BC. The
+routed trees of the other units laid out on this release's RTL start no
+earlier than their figures in the table above (cou_regs 82.95 ps,
+cou_maint_port 68.49 ps, cou_cmd_arb 36.82 ps and cou_apb_cdc 43.00 ps on
+the core clock). The o_refill output of cou_qos_deficit now leaves a
+register, and the drift tracker's path into its hold outputs is registered
+in cou_cmd_arb, but neither unit has been laid out again on this RTL.
 
 Command arbiter budgets
 -----------------------
 
-cou_cmd_arb grants in the cycle of its offers, so its offers, the exact check
-of cou_timing and the issued commands form one register-to-register path
-across four units. Laid out alone with half the period on each port, it has
+cou_cmd_arb grants in the cycle of its offers, so the offers of its
+neighbours, its pick and the issued commands form one register-to-register
+path across several units. Laid out alone with half the period on each port, it has
 no budget for that path. Its ports therefore take the delays that the
 neighbouring units leave it, in a section of syn/constraint.sdc that applies
 to this unit only. An input arrives at the latest register-to-port delay of
@@ -2329,16 +2404,16 @@ no wire delay. The budgets are listed below.
    i_swept                          in    112.9     cou_refresh unit run
    i_mrs_cmd                        in    406.9     taken as the refresh offer (a state
                                                     compare gated by the pseudo-channel)
-   i_chk_col_ok                     in    771.5     column offer + 150 + check 460.6
-   i_chk_row_ok                     in    1,017.5   row-class offer + 150 + check 460.6
+   i_legal                          in    107.4     cou_timing legality table register
+   i_bank_open, i_bank_row_path     in    165.7,    cou_timing bank state registers
+                                          169.0
    every input (minimum)            in    82.0      own tree at BC + flop, fast corner
    every output (minimum)           out   -82.0     same figure, as a requirement
-   o_chk_col_*                      out   1,565.1   leave within 150 ps of the offer
-   o_chk_row_*                      out   1,319.1   leave within 150 ps of the offer
-   o_issued, o_issued_row_path      out   798.0     worst input-to-register delay of
-                                                    cou_timing (i_timing), above
-                                                    cou_row_gen 504.9, cou_refresh 179.9
-                                                    and cou_phy_if 144.8
+   o_issued, o_issued_row_path      out   798.0     kept from the earlier worst input-to-
+                                                    register delay of cou_timing; above
+                                                    its i_issued 669.8, cou_row_gen
+                                                    504.9, cou_refresh 179.9 and
+                                                    cou_phy_if 144.8
    o_rg_act_grant, o_rg_col_grant   out   461.9,    cou_row_gen unit run
                                           770.0
    o_ref_grant, o_recovered         out   325.1,    cou_refresh unit run
@@ -2348,28 +2423,19 @@ no wire delay. The budgets are listed below.
                                                     cou_maint gives a per-port figure
    ================================ ===== ========= ==========================================
 
-The exact check is split by allocation. The arbiter must put its check
-outputs out within 150 ps of the latest offer they carry, and the results
-return after the check's input-to-output delay of 460.6 ps (in_to_out of the
-cou_timing unit run), or at 758.8 ps from the check's own registers
-(reg_to_out of the same run), whichever is later. cou_timing's per-port
-report did not finish in the time of this release's runs, so its worst
-figures stand for i_issued and the check.
-
-Synthesized with these budgets (``syn/synth.sh BUILD cou_cmd_arb``, the
-step of ``make synth``), cou_cmd_arb has 748 cells and 78.4 um2. Register to
-register has +1,124.3 ps and input to register +486.8 ps, but input to output
-misses by 370.8 ps on 132 endpoints and register to output by 0.3 ps on 2.
-The worst path runs from i_chk_row_ok of the refresh check through the
-row-class pick to o_issued. The check results of the column entries miss on
-the data path tags (o_rd_issue_tag, o_wr_issue_tag), which keep half the
-period for want of a cou_rdpath or cou_wbuf figure. The budgets stack the
-worst figure of each neighbour on one path (the refresh offer's worst bit,
-the check's worst entry and the tracker's worst input), so the miss is an
-upper bound on the block path. The run of cou_hbmc_cmd, which times the
-same chain through cou_row_gen, cou_cmd_arb and cou_timing without budgets,
-has +338.8 ps at cou_timing. The layout of cou_cmd_arb was not run again
-with the budgets.
+The exact check is now made inside cou_cmd_arb (cou_timing_check), from
+the legality table that cou_timing registers for the next cycle and from its
+bank state, so the check no longer crosses a unit boundary (Timing tracker
+above). The earlier budget of the check's outputs and results is gone with
+its ports. The remaining path with no budget runs from i_col_work through
+the column window and the pick to the grants and o_issued, because the work
+flag is an OR of two registers of cou_col_sched that no unit run reports
+alone, so it takes that unit's worst output figure. The layout of this RTL
+misses on it by 210.8 ps at the slow corner (Routed units above). The run
+of cou_hbmc_cmd, which times the same chain through cou_row_gen,
+cou_cmd_arb and cou_timing without budgets, has register to register
++203.2 ps (``syn/synth.sh BUILD cou_hbmc_cmd`` on the RTL of the command
+path changes alone, before they were merged with the others).
 
 Address mapper budgets
 ----------------------

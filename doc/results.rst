@@ -261,35 +261,35 @@ read_stream_bw 1.933 beats per cycle against 1.964).
      - ``make formal`` (fv_drift), ``make formal-faults``
    * - Top-level tests
      - all pass
-     - 176 runs of 102 tests in the ``.ci/run`` on commit 1319d0c on a clean clone with an empty HOME (instrumented): 162 pass, 11 runs of 5 listed tests fail as listed (shares_8422_mix_random, shares_8422_mix_spread two seeds, shares_8422_rows_spread seed 421, row_overdue_claims three seeds, train_budget_column_random seed 419, train_drift_vba7_stream three seeds), and 3 runs of listed tests pass (shares_8422_rows_spread seed 416, train_budget_column_random seed 420, and shares_8422_mix, which left the list after this run)
+     - 176 runs of 102 tests in the ``.ci/run`` on commit 6386b83 on a clean clone with an empty HOME (instrumented): 163 pass, 11 runs of 6 listed tests fail as listed (shares_8422_mix_random, shares_8422_mix_spread two seeds, shares_8422_rows_spread seed 421, row_overdue_claims three seeds, train_budget_column_random seed 419, train_drift_vba7_stream three seeds), and 2 runs of listed tests pass (shares_8422_rows_spread seed 416, train_budget_column_random seed 420) (shares_8422_rows_spread seed 416, train_budget_column_random seed 420, and shares_8422_mix, which left the list after this run)
      - ``make test``
    * - Unit testbenches
      - all pass
-     - 260 of 262 runs over nine unit testbenches in the ``.ci/run`` on commit 1319d0c; col_sched maint_round (seeds 33 and 34) fails as listed in dv/unit/col_sched/known_fail.txt
+     - 260 of 262 runs over nine unit testbenches in the ``.ci/run`` on commit 6386b83; col_sched maint_round (seeds 33 and 34) fails as listed in dv/unit/col_sched/known_fail.txt
      - ``make test-unit``
    * - Planted faults (52 rows, deliberate test bugs applied to copies, in every unit whose tests pass)
      - every one caught, at most two waived
-     - 50 killed, M37 proved equivalent by its k-induction miter (dv/mutants/equiv.sh) and M56 waived with its reason (dv/mutants/waivers.txt), in the last ``.ci/run`` (commit 1319d0c). M03, M04 and M10 follow their lines in cou_axi_port_rd, which moved back with the per-ID order across the pseudo-channels, with their text unchanged
+     - 50 killed, M37 proved equivalent by its k-induction miter (dv/mutants/equiv.sh) and M56 waived with its reason (dv/mutants/waivers.txt), in the last ``.ci/run`` (commit 6386b83). M02, M03, M04, M10, M11 and M30 follow their lines in cou_axi_port_split, _rd, _fifo and _wr, which moved with the registered burst table and head flags, with their text unchanged
      - ``make mutants-ci``
    * - SymbiYosys proofs
      - all proved, each decided within CI time
-     - 16 of 16 in the last ``.ci/run`` (three jobs, 720 s limit per proof), 895 s in all with a whole-design synthesis running beside it:
+     - 16 of 16 in the last ``.ci/run`` (commit 6386b83, three jobs, 720 s limit per proof), 646 s in all with four layouts and a whole-design synthesis running beside it. The longest proof is fv_drift (485 s), then fv_qos (161 s) and fv_axi_rd_order (144 s)
      - ``make formal``
    * - Line and branch coverage of rtl/ over the unit and top-level tests
      - at least 90% of each, every cover point hit or listed
-     - 5,016 of 5,049 lines (99.3%) and 1,650 of 1,682 branches (98.1%) in the ``.ci/run`` on commit 1319d0c. Every cover point is hit except those listed in dv/cov/gaps.txt with their reasons (Known issues, Coverage gaps)
+     - 5,171 of 5,204 lines (99.4%) and 1,684 of 1,716 branches (98.1%) in the ``.ci/run`` on commit 6386b83. Every cover point is hit except those listed in dv/cov/gaps.txt with their reasons (Known issues, Coverage gaps)
      - ``make coverage``
    * - CI time
      - aim of half an hour, at most 120 minutes
-     - 47.5 minutes for the last ``.ci/run`` (commit 1319d0c) on a clean clone with an empty HOME, on 8 cores with a whole-design synthesis running beside it: lint 51 s, elab 79 s, formal 895 s, mutants-ci 1,478 s, test (instrumented) 2,837 s, coverage 11 s. The run before, on commit 1bac651 with no other build, took 36.9 minutes
+     - 86.9 minutes for the last ``.ci/run`` (commit 6386b83) on a clean clone with an empty HOME, on 8 cores with four unit layouts and a whole-design synthesis running beside it: lint 42 s, elab 71 s, formal 647 s, mutants-ci 1,705 s, test (instrumented) 5,196 s, coverage 15 s. The run before, on commit 1319d0c with a whole-design synthesis beside it, took 47.5 minutes, and one on commit 1bac651 with no other build 36.9 minutes
      - ``make ci``
    * - Whole-design synthesis, ASAP7, hierarchical
      - finishes
-     - ninth run, on commit 1319d0c (reads of one ID admitted in AR order across the pseudo-channels again, the row entry class, the maintenance reservation of four entries and the probe pattern placed ahead of the probe writes): 1,039,425 cells, 132,215 flops, 136,402.8 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys about 43 min and OpenSTA about 15 min for cou_hbmc (``syn/synth.sh BUILD cou_hbmc cou_hbmc_cmd``, with the ``.ci/run`` of this release running beside it). Eighth run, on commit 497e23a (the return-space flags prepared for every grant outcome, the read release decided at the port with the input register kept, the drift round on both banks of VBA 7, reads of one ID admitted in either order across the pseudo-channels, and the read-back hold of a drift round ended at four results; a run on commit 28c1c4c, before that last change, gave the same figures within 0.1 ps): 1,047,452 cells, 131,963 flops, 137,171.6 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys about 35 min and OpenSTA about 15 min for cou_hbmc (``syn/synth.sh BUILD cou_hbmc cou_hbmc_cmd``, the two whole-design tops of make synth, with one layout and the top-level suite running beside it). Seventh run, on commit dd22ec0 (the mended row start, background admission, reservations, APB bridge and first drift round, with the APB clock at 533 MHz, before the read data input register of cou_rdpath and the refill hold): 1,031,266 cells, 130,885 flops, 135,328.5 um2 of standard cells and 138 RAM macros (37,150.4 um2); the whole make synth of ten tops took 3 h 14 min beside three helpers' builds, with the machine loaded up to three times over. Fifth run, on the RTL with the admission and row choice rules, return space at read start, the grouped drift rounds and the registered PHY control port, before the registered admission grant: 1,024,460 cells, 128,605 flops, 134,028.4 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 32 min and OpenSTA about 20 min beside four other jobs. Fourth run, on the RTL before: 900,765 cells, 122,216 flops, 120,371.2 um2. Per-unit figures in doc/architecture.rst
+     - tenth run, on commit 6386b83 (the registered legality table, the registered drift hold, the burst table and head flags of cou_axi_port a cycle after the grant, the registered request of cou_regs and the maintenance port's ready without the grant): 1,076,658 cells, 132,725 flops, 140,129.5 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 48 min and OpenSTA 23 min for cou_hbmc (``syn/synth.sh BUILD cou_hbmc``, beside the ``.ci/run`` of this release and four layouts). Ninth run, on commit 1319d0c (reads of one ID admitted in AR order across the pseudo-channels again, the row entry class, the maintenance reservation of four entries and the probe pattern placed ahead of the probe writes): 1,039,425 cells, 132,215 flops, 136,402.8 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys about 43 min and OpenSTA about 15 min for cou_hbmc (``syn/synth.sh BUILD cou_hbmc cou_hbmc_cmd``, with the ``.ci/run`` of this release running beside it). Eighth run, on commit 497e23a (the return-space flags prepared for every grant outcome, the read release decided at the port with the input register kept, the drift round on both banks of VBA 7, reads of one ID admitted in either order across the pseudo-channels, and the read-back hold of a drift round ended at four results; a run on commit 28c1c4c, before that last change, gave the same figures within 0.1 ps): 1,047,452 cells, 131,963 flops, 137,171.6 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys about 35 min and OpenSTA about 15 min for cou_hbmc (``syn/synth.sh BUILD cou_hbmc cou_hbmc_cmd``, the two whole-design tops of make synth, with one layout and the top-level suite running beside it). Seventh run, on commit dd22ec0 (the mended row start, background admission, reservations, APB bridge and first drift round, with the APB clock at 533 MHz, before the read data input register of cou_rdpath and the refill hold): 1,031,266 cells, 130,885 flops, 135,328.5 um2 of standard cells and 138 RAM macros (37,150.4 um2); the whole make synth of ten tops took 3 h 14 min beside three helpers' builds, with the machine loaded up to three times over. Fifth run, on the RTL with the admission and row choice rules, return space at read start, the grouped drift rounds and the registered PHY control port, before the registered admission grant: 1,024,460 cells, 128,605 flops, 134,028.4 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 32 min and OpenSTA about 20 min beside four other jobs. Fourth run, on the RTL before: 900,765 cells, 122,216 flops, 120,371.2 um2. Per-unit figures in doc/architecture.rst
      - ``make synth`` (top cou_hbmc)
    * - Setup timing at 533 MHz, ASAP7 WC, before placement
      - no negative slack
-     - ninth run (commit 1319d0c): register to register -243.0 ps on 1,131 endpoints, from a request queue head of port 2 (g_queue[0].u_fifo.o_head) through the admission grant and the maintenance port's ready to the drain register of cou_train; by unit, cou_axi_port -91.2 ps (the burst table's slot fields), cou_row_gen -147.6 ps (o_col_cmd), cou_timing -119.1 ps (the bus turn state) and cou_col_sched -33.5 ps; input to register +152.1 ps, register to output +577.6 ps; from i_rst_n -968.2 ps on 63,024 endpoints before placement. Eighth run (commit 497e23a): register to register -232.7 ps on 2,155 endpoints, from the request queue heads of one port (g_queue[0].u_fifo.o_head) through the admission grant and the maintenance port's ready to the drain and state registers of cou_train; by unit, cou_maint -232.7 ps, cou_row_gen -163.3 ps, cou_axi_port -151.9 ps (the same heads through the grant to the burst table's slot fields, tbl_slot_r of cou_axi_port_rd), cou_timing -134.8 ps and cou_col_sched -35.0 ps, every other unit positive; the return-space flags of cou_axi_port_rsv no longer end a failing path; input to register +152.1 ps; register to output +577.6 ps; reset paths -909.0 ps on 60,804 endpoints (unbuffered before placement, not judged). The command-path run (top cou_hbmc_cmd) on the same commit has register to register +209.1 ps, input to register +667.6 ps, register to output +704.0 ps and i_prst_n to o_apb_pready -139.9 ps. Seventh run (commit dd22ec0): register to register -300.1 ps on 1,852 endpoints, from the request queue heads of one port (g_queue[0].u_fifo.o_head) through the admission grant to the return-space flags (col_fits_r, row_fits_r, park_ok_r) of cou_axi_port_rsv in every port; by unit, cou_axi_port -300.1 ps, cou_maint -187.7 ps, cou_row_gen -163.3 ps, cou_timing -134.8 ps and cou_col_sched -33.5 ps, every other unit positive; input to register +152.1 ps; register to output +577.6 ps; reset paths -876.3 ps on 54,502 endpoints (i_rst_n to o_axi_arready, unbuffered before placement and not judged). The command-path run (top cou_hbmc_cmd) on the same commit has register to register +249.9 ps, input to register +667.6 ps, register to output +704.0 ps and i_prst_n to o_apb_pready -139.9 ps. The unit run of cou_axi_port stopped at the 3,600 s limit of syn/synth.sh during its timing and gave no figure, a failed run. Fifth run: register to register -633.2 ps on 3,915 endpoints, from a flop of cou_axi_port through the port's gated request valid (1,068 ps) and the exclusion and grant of cou_qos_arb (745 ps) to the grant's consumers (return reservation, burst counters, slot table, maintenance ports, deficits, drift credit) and a second family from cou_refresh rfc_left_r to the row queue's credit (-153.6 ps, 76 endpoints); input to register +184.4 ps; register to output +571.7 ps (the PHY control port is registered); no input-to-output path. Fourth run: register to register -255.2 ps on 906 endpoints, register to output -712.4 ps. Best register-to-register figure -46.5 ps, on an earlier RTL
+     - tenth run (commit 6386b83): register to register -194.7 ps on 409 endpoints, from the admission grant register of cou_qos_arb through the row generator's offer, the pick of cou_cmd_arb and the tracker's next state to the legality table of cou_timing; by unit, cou_timing -194.7 ps, cou_row_gen -186.6 ps (rfc_left_r of cou_refresh to o_vba_state), cou_axi_port -43.7 ps (rsv_ok_r), every other unit positive (cou_col_sched +12.0 ps, cou_maint +151.8 ps); input to register +127.7 ps, register to output +577.6 ps, from i_rst_n -866.4 ps on 52,947 endpoints before placement (not judged). Ninth run (commit 1319d0c): register to register -243.0 ps on 1,131 endpoints, from a request queue head of port 2 (g_queue[0].u_fifo.o_head) through the admission grant and the maintenance port's ready to the drain register of cou_train; by unit, cou_axi_port -91.2 ps (the burst table's slot fields), cou_row_gen -147.6 ps (o_col_cmd), cou_timing -119.1 ps (the bus turn state) and cou_col_sched -33.5 ps; input to register +152.1 ps, register to output +577.6 ps; from i_rst_n -968.2 ps on 63,024 endpoints before placement. Eighth run (commit 497e23a): register to register -232.7 ps on 2,155 endpoints, from the request queue heads of one port (g_queue[0].u_fifo.o_head) through the admission grant and the maintenance port's ready to the drain and state registers of cou_train; by unit, cou_maint -232.7 ps, cou_row_gen -163.3 ps, cou_axi_port -151.9 ps (the same heads through the grant to the burst table's slot fields, tbl_slot_r of cou_axi_port_rd), cou_timing -134.8 ps and cou_col_sched -35.0 ps, every other unit positive; the return-space flags of cou_axi_port_rsv no longer end a failing path; input to register +152.1 ps; register to output +577.6 ps; reset paths -909.0 ps on 60,804 endpoints (unbuffered before placement, not judged). The command-path run (top cou_hbmc_cmd) on the same commit has register to register +209.1 ps, input to register +667.6 ps, register to output +704.0 ps and i_prst_n to o_apb_pready -139.9 ps. Seventh run (commit dd22ec0): register to register -300.1 ps on 1,852 endpoints, from the request queue heads of one port (g_queue[0].u_fifo.o_head) through the admission grant to the return-space flags (col_fits_r, row_fits_r, park_ok_r) of cou_axi_port_rsv in every port; by unit, cou_axi_port -300.1 ps, cou_maint -187.7 ps, cou_row_gen -163.3 ps, cou_timing -134.8 ps and cou_col_sched -33.5 ps, every other unit positive; input to register +152.1 ps; register to output +577.6 ps; reset paths -876.3 ps on 54,502 endpoints (i_rst_n to o_axi_arready, unbuffered before placement and not judged). The command-path run (top cou_hbmc_cmd) on the same commit has register to register +249.9 ps, input to register +667.6 ps, register to output +704.0 ps and i_prst_n to o_apb_pready -139.9 ps. The unit run of cou_axi_port stopped at the 3,600 s limit of syn/synth.sh during its timing and gave no figure, a failed run. Fifth run: register to register -633.2 ps on 3,915 endpoints, from a flop of cou_axi_port through the port's gated request valid (1,068 ps) and the exclusion and grant of cou_qos_arb (745 ps) to the grant's consumers (return reservation, burst counters, slot table, maintenance ports, deficits, drift credit) and a second family from cou_refresh rfc_left_r to the row queue's credit (-153.6 ps, 76 endpoints); input to register +184.4 ps; register to output +571.7 ps (the PHY control port is registered); no input-to-output path. Fourth run: register to register -255.2 ps on 906 endpoints, register to output -712.4 ps. Best register-to-register figure -46.5 ps, on an earlier RTL
      - ``make synth`` (top cou_hbmc)
    * - Setup timing of the command path at 533 MHz, ASAP7 WC, before placement, with the large units as black boxes
      - no negative slack
@@ -303,41 +303,17 @@ read_stream_bw 1.933 beats per cycle against 1.964).
      - proved
      - fv_timing by k-induction 12 at intervals up to 4 tCK (323 s wall, 111 s process) and fv_timing_rtp (314 s wall, 107 s process), three proofs at a time on a loaded machine
      - ``make formal`` (fv_timing, fv_timing_rtp)
-   * - Layout of cou_refresh, ASAP7, 533 MHz, 40% utilization
+   * - Layout of every unit of make pnr, ASAP7, 533 MHz, four units at reduced sizes
      - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - passes on the constraints of commit 63b1b81 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_refresh``, RTL of cou_refresh unchanged since 0d90ad8), with minimum port delays from the unit's own tree (98.5 ps): 1,250 cells, 176.0 um2, 40.4% utilization, 0 DRC violations, 0 unrouted nets, one hold buffer added in clock tree synthesis; setup +152.3 ps WC and +579.3 ps BC (rfc_left_r to o_shadow); hold +9.4 ps WC (i_timing to interval_r) and +20.0 ps BC (o_postpone_inc from its register); no path from an input to an output. The routed tree starts its registers at 53.20 ps at BC and 112.65 ps at WC. A first run on commit 30a406f, with the figure of the tree before timing repair (60.5 ps), also passed, with hold +16.9 ps WC and +12.7 ps BC. The run before, with minimum delays of zero, passed with 1,372 cells and hold +1.8 ps BC. The RTL before the registered refresh enable had -233.3 ps WC on i_refresh_en to o_bank_need
-     - ``make pnr`` (PNR_UNITS=cou_refresh)
-   * - Layout of cou_cmd_arb, ASAP7, 533 MHz
-     - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - routed, fails setup: the run on the constraints of commit 63b1b81 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_cmd_arb``, with the port budgets of its neighbours and minimum port delays of 82.0 ps from its own tree): 1,211 cells, 123.0 um2, 61.7% utilization, 0 DRC violations, 0 unrouted nets, no hold buffer. Setup -535.9 ps WC on i_hold_wr[0] to o_issued[39] and -248.3 ps BC on i_hold_wr[0] to o_mrs_grant (input to output, i_hold_wr keeps half the period for want of a neighbour figure), register to output -12.2 ps WC (state_r to o_chk_col_kind), register to register +1,038.0 ps and input to register +338.2 ps WC; hold +57.6 ps WC (i_rst_n to recovery_count_r) and +22.6 ps BC (state_r to o_chk_row_kind). The routed tree starts its registers at 36.74 ps at BC and 72.37 ps at WC. A first run on commit 30a406f with the figure before timing repair (38.9 ps) gave the same setup figures and hold +59.8 ps WC and +20.4 ps BC; fails (known issue). The run before, on the constraints before the port budgets and with minimum delays of zero, had setup -670.5 ps WC on i_col_cmd to o_issued and hold -1.2 ps BC on i_rst_n to recovery_count_r
-     - ``make pnr`` (PNR_UNITS=cou_cmd_arb)
-   * - Layout of cou_apb_cdc, ASAP7, 533 MHz
-     - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - routed, fails setup only: the run on commit 26dc2d8 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_apb_cdc``, RTL of cou_apb_cdc unchanged since 1546fca), with minimum port delays from the unit's own clock tree (83.6 ps on the core-clock ports and 88.0 ps on the APB ports): 721 cells, 106.0 um2, 45.9% utilization, 0 DRC violations, 0 unrouted nets; clock tree synthesis and global routing found no hold violation and added no hold buffer. Setup -95.1 ps WC and -45.2 ps BC on i_rst_n to o_reg_req (input to output, the reset ANDed into the request); register to register +1,345.9 ps, input to register +510.5 ps and register to output +589.5 ps WC; hold +46.0 ps WC (i_pwdata[0] to o_reg_wdata[0]) and +34.8 ps BC (prdata_r[2] to o_prdata[2]), input to register +66.4 ps BC. The routed tree starts its registers at 38.35 ps (core clock) and 42.72 ps (APB clock) at BC and at 75.67 ps and 85.90 ps at WC; fails (known issue). A first run on commit 250752b, with the figures of the tree before timing repair (41.3 ps and 47.3 ps), gave the same routed netlist with hold +50.6 ps WC and +30.2 ps BC. The run before, on commit dd22ec0 with minimum input delays of zero, stopped in clock tree synthesis when its hold repair reached the flow's buffer limit (RSZ-0060) on 82 endpoints, with -25.4 ps WC and -15.1 ps BC on i_pwdata[1] to o_reg_wdata[1] before repair. The run before that, on the RTL with reset payload registers and the APB clock unconstrained, routed with 815 cells, 0 DRC violations, setup -92.6 ps WC on i_rst_n to o_reg_req and hold +2.5 ps BC
-     - ``make pnr`` (PNR_UNITS=cou_apb_cdc)
-   * - Layout of cou_addr_map, ASAP7, 533 MHz, against a virtual clock with its own port budgets (Courante-HBMC microarchitecture, Address mapper budgets)
-     - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - passes on commit 375da49 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_addr_map``), with a minimum input delay of 45.3 ps and a minimum output delay of -45.3 ps, the clock-to-output delay alone because the virtual clock has no tree: 398 cells, 38.3 um2, 45.0% utilization, 0 DRC violations, 0 unrouted nets; setup +51.7 ps WC and +481.8 ps BC (i_size to o_error, then o_pieces at BC); hold +66.3 ps WC and +31.5 ps BC (i_addr[12] to o_pc), the same as with minimum delays of zero, since both port delays move by the same amount. It has no clock, so the two netlist checks do not apply to it
-     - ``make pnr`` (PNR_UNITS=cou_addr_map)
-   * - Layout of cou_regs, ASAP7, 533 MHz
-     - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - routed, fails setup: the run on commit ccb7cdb, with the maintenance reservation reset value of four entries (``NUM_CORES=2 syn/pnr.sh build/pnr cou_regs``), laid out with the routed tree figure of 81.3 ps: 10,599 cells, 1,449.8 um2, 43.3% utilization, 0 DRC violations, 0 unrouted nets. Setup -127.4 ps WC and -60.9 ps BC on i_reg_req to o_res_req; register to register +951.7 ps, input to register +91.0 ps and register to output +400.1 ps WC; hold +24.2 ps WC (i_stat_rd_lat to u_stats.o_lat_max) and +24.6 ps BC (i_reg_addr to o_res_addr). Its routed tree starts at 81.98 ps at BC (146.14 ps at WC), 0.68 ps later than the figure; fails (known issue). The routed netlist passes netlist-reset (20 outputs known on 64 cycles) and netlist-top (smoke). The run before, on commit 66f5a58 with the routed tree figure of 81.5 ps: 10,603 cells, 1,445.5 um2, 43.2% utilization, 0 DRC violations, 0 unrouted nets, 13 hold buffers on 5 endpoints added in clock tree synthesis. Setup -155.8 ps WC and -77.3 ps BC on i_reg_req to o_res_req, the training result request decoded with no register; register to register +914.4 ps, input to register +32.9 ps (i_reg_addr to rdata_r) and register to output +411.8 ps WC. Its routed tree starts at 81.31 ps at BC (145.78 ps at WC), 0.19 ps earlier than the figure, so the check was run again with 81.3 ps: hold +20.9 ps WC (i_drift_update_inc to u_status.count_inc_r) and +23.6 ps BC (u_cfg.o_qos_cfg to o_qos_cfg); with 81.5 ps it gave +21.1 ps and +23.4 ps; fails (known issue). The first run, on commit 375da49 with the clock tree step's figure of 102.4 ps, had 10,597 cells and a routed tree starting at 81.57 ps, and its check with 81.5 ps gave hold +11.9 ps WC and +24.5 ps BC (+32.8 ps and +3.6 ps with 102.4 ps). The run before, with minimum delays of zero, had 11,980 cells, setup -155.1 ps WC and hold +18.4 ps BC
-     - ``make pnr`` (PNR_UNITS=cou_regs)
-   * - Layout of cou_timing, ASAP7, 533 MHz
-     - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - routed, fails setup: the run on commit 848ffcd (``NUM_CORES=2 syn/pnr.sh build/pnr cou_timing``, RTL of cou_timing.sv from e2b4d77), laid out with a tree figure of 141.1 ps from the tree before timing repair, finished in 55 min on two cores and peaked at 8.1 GB in detailed routing, whose last pass left 0 violations: 26,128 cells, 3,427.3 um2, 40.8% utilization, 0 DRC violations, 0 unrouted nets, 54 hold buffers on 59 endpoints added in clock tree synthesis. Setup -481.2 ps WC and -224.6 ps BC on i_chk_row_bank to o_chk_row_ok (input to output, the exact check), register to output -170.9 ps WC (row_kind_r to o_chk_row_ok), register to register +562.3 ps and input to register +203.1 ps WC. The routed tree starts its registers at 104.62 ps at BC and 177.45 ps at WC, 36.5 ps earlier at BC than the figure of the layout, with which the check failed hold by 14.3 ps at BC on o_ready_act[7] from its register. The check (syn/pnr_check.tcl alone, on the same routed database) was run again with 104.6 ps: hold +9.4 ps WC (i_timing to u_load.o_row_late) and +22.2 ps BC (o_ready_act from its register). The layout was not run again with the routed figure; fails (known issue). The run before, with minimum delays of zero, was still in detailed routing when the runs of the release before closed
-     - ``make pnr`` (PNR_UNITS=cou_timing)
+     - Runs of syn/pnr.sh, two cores per unit; doc/architecture.rst (Layout, Routed units) gives every figure and the commit of each. Pass: cou_maint_port (6386b83, 5,143 cells, setup +87.9 ps WC, hold +13.5 ps WC and +22.4 ps BC), cou_regs (6386b83, 10,639 cells, setup +248.5 ps WC, hold +24.6 ps WC and +23.3 ps BC), cou_phy_if (98782f6, 3,294 cells at 25% utilization, setup +633.2 ps WC, hold +9.5 ps WC and +18.9 ps BC), cou_addr_map (98782f6, setup +51.7 ps WC, hold +31.5 ps BC), and from earlier runs on RTL unchanged since, cou_refresh (setup +152.3 ps WC, hold +9.4 ps WC) and cou_rdpath (the check with its routed tree figure, hold +0.6 ps WC). Fail on setup with every net routed, 0 DRC violations and hold met at both corners: cou_apb_cdc -84.8 ps WC (6386b83, i_prst_n to o_pready, required by the specification), cou_cmd_arb -210.8 ps WC (6386b83, i_col_work to o_mrs_grant), cou_row_gen -347.2 ps WC (6386b83, i_adm to the row queue's credit), cou_train_store at reduced size -659.0 ps WC (98782f6, its lookup from input to output), and on 98782f6, changed since and not laid out again, cou_drift -567.5 ps WC and cou_qos_deficit -321.4 ps WC; cou_timing's last finished layout (848ffcd, -481.2 ps WC) is of the RTL before the registered legality table. No result: cou_wbuf (stopped in clock tree synthesis at the hold-buffer limit, then on congestion in global routing), cou_rdpath laid out again (stopped by the kernel for want of memory at 10.8 GB), cou_col_sched at reduced size (stopped unfinished in global placement) and cou_timing on 6386b83 (still in detailed routing after 50 minutes when the runs closed). Not run: cou_axi_port and cou_maint at reduced sizes, cou_qos and cou_train. The earlier layouts on older RTL gave cou_cmd_arb -535.9 ps WC (i_hold_wr to o_issued), cou_apb_cdc -95.1 ps WC (i_rst_n to o_reg_req) and cou_regs -127.4 ps WC (i_reg_req to o_res_req)
+     - ``make pnr``
    * - Read path unit synthesis, ASAP7 WC, 533 MHz, before placement
      - no negative slack (input to output not judged in a unit)
      - 24,175 cells, 5,576 flops, 10 register-file macros, 6,154.5 um2; register to register +706.6 ps (to lane_count_r), input to register +295.3 ps (i_phy_rdata_valid through the release to a lane's queue registers), register to output +631.2 ps (tag_count_r to o_rd_inflight), no path from an input to an output. Replaces 23,387 cells, 5,567 flops, 6,068.2 um2 and +761.7, +301.1 and +678.7 ps of the RTL that released a burst from the registered valids (commit 62a733a, run the same way)
      - ``make synth`` step (top cou_rdpath)
-   * - Layout of cou_rdpath, ASAP7, 533 MHz
-     - every net routed, no router DRC violation, no negative setup or hold slack at WC and BC
-     - routed, passes the check with the routed tree figure, from a layout made with the figure of the tree before timing repair: the run on commit dc8f5a7 (``NUM_CORES=2 syn/pnr.sh build/pnr cou_rdpath``, RTL of cou_rdpath from c4fe4f3), laid out with a tree figure of 218.4 ps (263.7 ps minimum port delay), took 1 h 37 min on two cores and peaked at 10.6 GB in detailed routing: 30,187 cells, 6,791.2 um2, 43.9% utilization, ten register-file macros, 0 DRC violations, 0 unrouted nets. Hold repair added 2,152 buffers in clock tree synthesis (1,144 endpoints, worst -59.5 ps into lane_in_r) and 1,525 after global routing (1,443 endpoints, worst -15.4 ps at the port o_rb_data[421]), and no repair stopped at the buffer limit. The routed tree starts its first clock sink, a lane RAM, at 135.41 ps at BC and 214.31 ps at WC, 83.1 ps earlier at BC than the figure of the layout, and the check with 218.4 ps failed hold by 42.0 ps at BC on o_rmw_data[173] from its register. The check (syn/pnr_check.tcl alone, on the same routed database) was run again with 135.4 ps, the figure of commit 36c3b13: setup +152.3 ps WC (register to register, into staged_data_r) and +609.7 ps BC, input to register +282.7 ps and register to output +313.6 ps WC; hold +0.6 ps WC (i_phy_rdata[445] to lane_in_r) and +12.9 ps BC (lane_in_r to a lane RAM write data pin), with no path from an input to an output. The layout was not run again with the routed figure, so its hold buffers were sized against the earlier figure. The runs before, with minimum input delays of zero, stopped in clock tree synthesis at the flow's buffer limit on hold from the unit's inputs (-85.9 ps BC on 639 endpoints before repair, commit 9c6b92b)
-     - ``make pnr`` (PNR_UNITS=cou_rdpath)
    * - Routed netlist from X through reset, Icarus
      - every control output known
-     - cou_refresh with the registered enable: 9 outputs known on each of 64 cycles after a 16-cycle reset. cou_apb_cdc (NETLIST_UNIT=cou_apb_cdc, routed netlist of commit 26dc2d8): fails, o_reg_addr, o_reg_wdata and o_reg_write are unknown on all 64 cycles (192 samples), the payload registers that are not reset and are read only with o_reg_req; o_reg_req, o_pready, o_pslverr and o_prdata are known. The check takes every output as a control output. The synthesized netlist of commit dd22ec0 gave the same three outputs. cou_cmd_arb and cou_regs (routed on commit 63b1b81 and 66f5a58): 21 and 20 outputs known on each of 64 cycles. cou_rdpath (routed on commit dc8f5a7): fails, cannot run, because Icarus has no model of the fakeregfile_64x64 macros that its routed netlist instantiates and the repository holds none
+     - this release (routed on commit 6386b83, ``make netlist-reset NETLIST_UNIT=<unit>``): cou_regs passes, 20 outputs known on each of 64 cycles; cou_maint_port fails, o_ret_pass and o_ret_result unknown on all 64 cycles (128 samples), payload read only with o_ret_valid; cou_apb_cdc fails as before (192 samples). Earlier releases: cou_refresh with the registered enable: 9 outputs known on each of 64 cycles after a 16-cycle reset. cou_apb_cdc (NETLIST_UNIT=cou_apb_cdc, routed netlist of commit 26dc2d8): fails, o_reg_addr, o_reg_wdata and o_reg_write are unknown on all 64 cycles (192 samples), the payload registers that are not reset and are read only with o_reg_req; o_reg_req, o_pready, o_pslverr and o_prdata are known. The check takes every output as a control output. The synthesized netlist of commit dd22ec0 gave the same three outputs. cou_cmd_arb and cou_regs (routed on commit 63b1b81 and 66f5a58): 21 and 20 outputs known on each of 64 cycles. cou_rdpath (routed on commit dc8f5a7): fails, cannot run, because Icarus has no model of the fakeregfile_64x64 macros that its routed netlist instantiates and the repository holds none
      - ``make netlist-reset``
    * - Top-level test with a routed netlist
      - passes with data checked
@@ -910,8 +886,8 @@ README lists each in one line.
      - weakness
      - The same holds in cou_timing_bank and cou_timing_bus: the flags that cover the cycle after a grant use the timing table as it stood at the grant, and the counters load a cycle later from the table of that cycle. A command granted in the cycle in which a timing write reaches the table therefore counts its first cycle with the old value and its later cycles with the new one, so its intervals meet the smaller of the two. The assertions a_bank_now, a_channel_now and a_group_now check the flags against the table at the grant, and timing/rand_live_write checks every exact-check answer against the smaller values while intervals from before a write are open and against the model once they have run out. RL and WL are not written under traffic in that test
    * - APB reset input to PREADY
-     - weakness
-     - o_pready is gated by i_prst_n so that it is low from the first cycle of an APB reset. With the APB ports of cou_apb_cdc timed on the APB clock at 533 MHz and half the period on each side, this one-gate path misses setup by 130.7 ps before placement (``syn/synth.sh BUILD cou_apb_cdc``, reset class). The path from i_rst_n to o_reg_req is of the same kind
+     - specification
+     - o_pready is gated by i_prst_n so that it is low in every cycle of an APB reset, as the specification requires. With the APB ports of cou_apb_cdc timed at 533 MHz and half the period on each side, this one-gate path misses setup in the routed unit by 84.8 ps at WC and 39.1 ps at BC (``make pnr``, commit 6386b83), and by 140.2 ps before placement. The path from i_rst_n to o_reg_req is gone, because the request is no longer gated by the core reset
    * - APB transfer finished by the core as a core reset begins
      - specification
      - The APB side sees the acknowledge fall a few i_pclk cycles after the core drops it, so a transfer that the core finished just before a core reset can complete with OKAY in the first cycles of the reset. The interface specification states this case. regs/core_reset_ack checks that every other transfer in flight completes after the reset
@@ -943,11 +919,11 @@ README lists each in one line.
      - weakness
      - Reads whose burst lies more than 128 tCK after their command fall back to blocking writes until the burst ends; no test or proof reaches that case
    * - Setup timing at 533 MHz
-     - missed after eight whole-design runs
-     - The eighth whole-design run (commit 497e23a, ``make synth`` top cou_hbmc) has register to register -232.7 ps on 2,155 endpoints, against -300.1 ps on 1,852 in the seventh. The return-space flags of cou_axi_port_rsv are now prepared for every grant outcome, which took the grant's path into the port from 789.3 ps to 371.0 ps in the unit segments (doc/architecture.rst, Admission grant). The admission grant is still made late in the cycle from the registered queue heads, and its latest consumers are now the drain and state registers of cou_train through the maintenance port's ready (-232.7 ps) and the burst table's slot fields in cou_axi_port_rd (-151.9 ps). Other units miss on paths of their own: cou_row_gen -163.3 ps (space_wait_r, o_col_cmd), cou_timing -134.8 ps (o_bank_row, the bus turn state) and cou_col_sched -35.0 ps. Paths from i_rst_n miss before placement because the reset fans out unbuffered. Earlier finished runs: seventh -300.1 ps, fifth -633.2 ps, fourth -255.2 ps, third -1,160.5 ps, second -125.0 ps and first -46.5 ps (the best, on an earlier RTL). Three other runs did not finish: one stopped by its 12,600 s limit with the machine loaded three to six times over, one killed by the kernel when the machine ran out of memory, and one stopped by the 3,600 s limit of syn/synth.sh under load
+     - missed after ten whole-design runs
+     - The tenth whole-design run (commit 6386b83, ``make synth`` top cou_hbmc) has register to register -194.7 ps on 409 endpoints, against -243.0 ps on 1,131 in the ninth. The maintenance port no longer passes the admission grant to the training engine (cou_maint +151.8 ps), and the burst table and admitted rows of cou_axi_port take the grant a cycle later (-43.7 ps, now at rsv_ok_r). The worst path runs from the admission grant through the row generator's offer and the pick of cou_cmd_arb into the legality table that cou_timing prepares from its next state (-194.7 ps, against -119.1 ps into the bus turn state in the ninth run). cou_row_gen misses from the refresh counter to its VBA state (-186.6 ps). The unit tops of make synth miss under half-period port delays as well: cou_qos_arb input to register -353.5 ps and register to output -179.6 ps, cou_col_sched input to register -421.1 ps (unit runs before placement). Only the whole-design top of make synth was run on this RTL. Earlier finished runs: ninth -243.0 ps, eighth -232.7 ps, seventh -300.1 ps, fifth -633.2 ps, fourth -255.2 ps, third -1,160.5 ps, second -125.0 ps and first -46.5 ps (the best, on an earlier RTL)
    * - Layout (make pnr)
-     - failing check, partial
-     - The minimum port delays now start from the earliest clock sink of each unit's own tree at BC plus 45.3 ps of clock-to-output delay (Courante-HBMC microarchitecture, Layout). With them cou_refresh and cou_addr_map pass, and cou_apb_cdc, cou_cmd_arb and cou_regs route with hold met at both corners. cou_apb_cdc misses setup by 95.1 ps WC on i_rst_n to o_reg_req, cou_regs by 155.8 ps WC on i_reg_req to o_res_req (both input to output in the RTL), and cou_cmd_arb by 535.9 ps WC on i_hold_wr to o_issued, a port that has no neighbour budget and keeps half the period, and by 12.2 ps WC from state_r to o_chk_col_kind. cou_rdpath, on the RTL of c4fe4f3, routes with 0 DRC and passes the check with its routed tree figure (135.4 ps), but the layout was made with the clock tree step's figure (218.4 ps), with which the same database fails hold by 42.0 ps at BC, and it was not laid out again. cou_timing routes for the first time, with 0 DRC violations, and misses setup by 481.2 ps WC on i_chk_row_bank to o_chk_row_ok, the exact check from input to output, and by 170.9 ps WC from row_kind_r to o_chk_row_ok; its hold passes with the routed tree figure (104.6 ps) on a layout made with 141.1 ps. The flow's estimate of the tree before timing repair was later than the routed tree in every unit (by 2.2 ps in cou_cmd_arb up to 36.5 ps in cou_timing and 83.1 ps in cou_rdpath), so the first layout of a unit is made with a figure that is not safe. One figure serves both corners, so the WC check is pessimistic, and each unit assumes that its neighbours' trees start no earlier than its own, which only a block layout can check. The netlist checks of cou_rdpath cannot run without a RAM macro model, and netlist-top cannot build cou_cmd_arb because its instance sets parameters
+     - missed, make pnr fails
+     - Runs of syn/pnr.sh, two cores per unit; doc/architecture.rst (Layout, Routed units) gives every figure and the commit of each. Pass: cou_maint_port (6386b83, 5,143 cells, setup +87.9 ps WC, hold +13.5 ps WC and +22.4 ps BC), cou_regs (6386b83, 10,639 cells, setup +248.5 ps WC, hold +24.6 ps WC and +23.3 ps BC), cou_phy_if (98782f6, 3,294 cells at 25% utilization, setup +633.2 ps WC, hold +9.5 ps WC and +18.9 ps BC), cou_addr_map (98782f6, setup +51.7 ps WC, hold +31.5 ps BC), and from earlier runs on RTL unchanged since, cou_refresh (setup +152.3 ps WC, hold +9.4 ps WC) and cou_rdpath (the check with its routed tree figure, hold +0.6 ps WC). Fail on setup with every net routed, 0 DRC violations and hold met at both corners: cou_apb_cdc -84.8 ps WC (6386b83, i_prst_n to o_pready, required by the specification), cou_cmd_arb -210.8 ps WC (6386b83, i_col_work to o_mrs_grant), cou_row_gen -347.2 ps WC (6386b83, i_adm to the row queue's credit), cou_train_store at reduced size -659.0 ps WC (98782f6, its lookup from input to output), and on 98782f6, changed since and not laid out again, cou_drift -567.5 ps WC and cou_qos_deficit -321.4 ps WC; cou_timing's last finished layout (848ffcd, -481.2 ps WC) is of the RTL before the registered legality table. No result: cou_wbuf (stopped in clock tree synthesis at the hold-buffer limit, then on congestion in global routing), cou_rdpath laid out again (stopped by the kernel for want of memory at 10.8 GB), cou_col_sched at reduced size (stopped unfinished in global placement) and cou_timing on 6386b83 (still in detailed routing after 50 minutes when the runs closed). Not run: cou_axi_port and cou_maint at reduced sizes, cou_qos and cou_train. The earlier layouts on older RTL gave cou_cmd_arb -535.9 ps WC (i_hold_wr to o_issued), cou_apb_cdc -95.1 ps WC (i_rst_n to o_reg_req) and cou_regs -127.4 ps WC (i_reg_req to o_res_req)
    * - Return space freed in ring order
      - weakness
      - A port frees the slots of sent beats back to its ring in ring order, so while R beats of one ID pass those of another its free space is below the specification's F, and a column read or a row can wait longer than the specification requires. The limit of two parked rows among the four RD_row entries is kept by the ports from each other's registered parked flags, and a port's promote flag is raised the cycle after the column read reaches its queue head. The hold of a read head is a gated valid on the admission path, whose timing was not synthesized
@@ -965,4 +941,4 @@ README lists each in one line.
      - full_queues and read_behind_write_stream take each write's admission from the admission output inside the design (tb_top.dut.adm_valid and adm), which is the specification's ordering point but not a port. The bound's hit-run term assumes that reads arriving later in the write's bank are not older than the capped run, which a long run of other banks' reads could break
    * - Unit input-to-output paths
      - weakness
-     - Some units pass an input to an output without a register: the exact check of cou_timing (i_chk_row_bank to o_chk_row_ok, 12 endpoints, -460.6 ps in the unit run), the grant of cou_qos (i_req to o_req_grant, -1,106.1 ps with the registered grant), i_rready to o_stat_rd_first in cou_axi_port (-139.3 ps), i_bank_open to o_bank_need in cou_row_gen (-64.3 ps on 16 endpoints in its unit run) and the grant of cou_cmd_arb (above). cou_refresh has none since it registers its enable and counter events. Their slack in the block depends on the neighbouring units and is measured only by a whole-design run
+     - Some units pass an input to an output without a register: the grant of cou_qos_arb (i_req to o_req_grant, -1,013.5 ps in its unit run), the admission into the offers of cou_row_gen (i_adm to o_bank_need, -343.5 ps routed), the pick of cou_cmd_arb (i_col_work to o_mrs_grant, -210.8 ps routed, with its budgets), the lookup of cou_train_store (-659.0 ps routed), cou_train (i_look_tap to o_phyctl) and cou_drift (i_enable to o_phyctl). The exact check of cou_timing and the grant paths of cou_maint_port and cou_regs no longer do. Laid out alone under half-period port delays, such a unit cannot pass, and the slack of these paths in the block is measured only by the whole-design run

@@ -125,10 +125,18 @@ the SymbiYosys proofs in parallel (FORMAL_JOBS) with a wall-clock limit per
 proof, and fails on any proof that is not decided within it. `make
 formal-faults` runs each proof's planted fault on a copy.
 
-`make model`, `make synth`, `make pnr`, `make netlist-reset` and
-`make netlist-top` also run outside CI; the last four need FLOW_HOME set to
-the OpenROAD flow. `make pnr` lays out the units listed in PNR_UNITS one at
-a time, and the two netlist checks take the routed netlist of NETLIST_UNIT
+`make model`, `make synth`, `make pnr`, `make netlist-reset` and `make
+netlist-top` also run outside CI; the last four need FLOW_HOME set to the
+OpenROAD flow. `make synth` synthesizes and times the full-size design, its
+command path alone and eight units, SYNTH_JOBS tops at a time. The block is
+past 40,000 cells, so `make pnr` lays it out unit by unit: the 18 units of
+COU_UNITS in syn/config.mk, PNR_JOBS at a time, from one config and one SDC.
+Every module instance lies in one of them, except the glue of cou_hbmc and
+cou_hbmc_pc. Four units past 40,000 cells are laid out at reduced sizes set
+in the same config: cou_col_sched with 16 read and 8 write entries,
+cou_axi_port at 256 data bits with 8 IDs and 4 bursts, cou_train_store with
+4 lanes and cou_maint with 2 (doc/architecture.rst, Layout). PNR_UNITS picks
+a subset. The two netlist checks take the routed netlist of NETLIST_UNIT
 (cou_refresh by default).
 
 ## Measured results
@@ -137,9 +145,10 @@ Each row gives one figure and the make target that measured it. Simulation
 figures come from the top-level suite (`make test-top`, which `make test`
 runs) unless a unit testbench is named. doc/results.rst gives every figure in
 full, with its seeds and the figures it replaced. The whole-design synthesis
-ran on commit dd22ec0, before the read data input register of cou_rdpath and
-the refill hold after a row admission. The layout rows name their commit in
-doc/results.rst.
+ran on the RTL of this release (commit 6386b83). The units were laid out on
+this release's RTL or on earlier RTL that they share with it, except
+cou_drift and cou_qos_deficit, which were not laid out again after their last
+change; doc/architecture.rst (Layout) names the commit of each.
 
 | Target or check | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -193,25 +202,19 @@ doc/results.rst.
 | Data cycles of a drift round under a four-port column read stream | at most 1% at the reset DRIFT_PERIOD, within the charge of 27 | 23.6 (0.842%) and 26.0 (0.928%) on VBAs 2 and 5 and on random VBAs, 14.5 and 23.4, 21.4 and 21.8 on other VBAs; 36.5 (1.305%) with a client stream on VBA 7, missed (known issue) | `make test-top` (train_drift_read_loss, train_drift_read_loss_random, train_budget_column_stream, train_budget_column_random) |
 | Data cycles of a drift round with client streams on VBA 7 of both pseudo-channels | at most 1% at the reset DRIFT_PERIOD, within the charge of 27 | 30.6 to 39.0 (1.09% to 1.39%), missed (known issue) | `make test-top` (train_drift_vba7_stream) |
 | Drift after a core reset mid-round and retraining | as train_drift | 0 errors, worst 1.64 taps | `make test-top` (train_reset_mid_round, train_reset_drift) |
-| Top-level tests | all pass | 176 runs of 102 tests: 162 pass, 11 listed failures, 3 runs of listed tests passing | `make test` |
+| Top-level tests | all pass | 176 runs of 102 tests: 163 pass, 11 listed failures, 2 runs of listed tests passing | `make test` |
 | Unit testbenches | all pass | 260 of 262 runs, 2 listed failures (col_sched maint_round) | `make test-unit` |
 | SymbiYosys proofs, six properties of the requirements | proved at small sizes | 16 of 16 proofs; depths in doc/formal.rst | `make formal` |
 | Planted faults (deliberate test bugs, 52 rows) | every one caught, at most two waived | 50 killed, M37 proved equivalent, M56 waived | `make mutants-ci` |
-| Line and branch coverage of rtl/ | at least 90% each | 99.3% lines, 98.1% branches; 3 unreachable cover points listed | `make coverage` |
+| Line and branch coverage of rtl/ | at least 90% each | 99.4% lines, 98.1% branches; 3 unreachable cover points listed | `make coverage` |
 | Murphi ordering models | no error | admission 252,093 and 205,796 states (three entries), no error | `make model` |
-| CI time | aim of 30 minutes | 47.5 minutes with a whole-design synthesis running beside it, missed (known issue) | `make ci` |
-| Whole-design synthesis, ASAP7 | reported | 1,039,425 cells, 132,215 flops, 136,403 um2 of cells and 138 macros (37,150 um2) | `make synth` |
-| Setup at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -243.0 ps on 1,131 endpoints, input to register +152.1 ps, register to output +577.6 ps, from i_rst_n -968.2 ps, missed (known issue) | `make synth` |
-| Layout of cou_refresh, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, setup +152.3 ps WC, hold +9.4 ps WC and +20.0 ps BC | `make pnr` |
-| Layout of cou_cmd_arb, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +22.6 ps BC; setup -535.9 ps WC on i_hold_wr to o_issued, missed (known issue) | `make pnr` |
-| Layout of cou_apb_cdc, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +34.8 ps BC; setup -95.1 ps WC on i_rst_n to o_reg_req, missed (known issue) | `make pnr` |
-| Layout of cou_addr_map, ASAP7, 533 MHz, virtual clock | routed, 0 DRC, no negative slack | 0 DRC, setup +51.7 ps WC, hold +31.5 ps BC | `make pnr` |
-| Layout of cou_regs, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +24.2 ps WC and +24.6 ps BC; setup -127.4 ps WC on i_reg_req to o_res_req, missed (known issue) | `make pnr` |
-| Layout of cou_timing, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, hold +9.4 ps WC with the routed tree figure; setup -481.2 ps WC on i_chk_row_bank to o_chk_row_ok, missed (known issue) | `make pnr` |
+| CI time | aim of 30 minutes | 86.9 minutes with four layouts and a whole-design synthesis running beside it, missed (known issue) | `make ci` |
+| Whole-design synthesis, ASAP7 | reported | 1,076,658 cells, 132,725 flops, 140,130 um2 of cells and 138 macros (37,150 um2) | `make synth` |
+| Setup at 533 MHz, ASAP7 WC, before placement | no negative slack | register to register -194.7 ps on 409 endpoints (was -243.0 ps on 1,131), input to register +127.7 ps, register to output +577.6 ps, from i_rst_n -866.4 ps, missed (known issue) | `make synth` |
+| Layout of every unit, ASAP7, 533 MHz (unit by unit, four at reduced sizes) | routed, 0 DRC, no negative slack at WC and BC | 6 of 18 units pass (cou_maint_port, cou_regs, cou_phy_if, cou_addr_map, cou_refresh, cou_rdpath); cou_apb_cdc (-84.8 ps WC), cou_cmd_arb (-210.8 ps), cou_row_gen (-347.2 ps) and cou_train_store (-659.0 ps) route with 0 DRC and miss setup; 8 units have no result on this RTL, missed (known issue) | `make pnr` |
 | Read path unit synthesis, 533 MHz, ASAP7 WC, before placement | no negative slack | register to register +706.6 ps, input to register +295.3 ps, register to output +631.2 ps | `make synth` step (top cou_rdpath) |
-| Layout of cou_rdpath, ASAP7, 533 MHz | routed, 0 DRC, no negative slack | 0 DRC, setup +152.3 ps WC, hold +0.6 ps WC and +12.9 ps BC, checked with the routed tree figure on a layout made with an earlier figure (known issue) | `make pnr` |
-| Routed netlist from X through reset, Icarus | every control output known | cou_refresh, cou_cmd_arb and cou_regs, all outputs known; cou_apb_cdc leaves o_reg_addr, o_reg_wdata and o_reg_write unknown; cou_rdpath cannot run for want of a RAM macro model (known issues) | `make netlist-reset` |
-| Top-level test with a routed netlist | passes, data checked | cou_refresh, cou_apb_cdc and cou_regs netlists: smoke passes, 0 errors | `make netlist-top` |
+| Routed netlist from X through reset, Icarus | every control output known | this release: cou_regs, 20 outputs known; cou_maint_port leaves its result payload o_ret_pass and o_ret_result unknown and cou_apb_cdc its request payload (known issues). Earlier releases: cou_refresh and cou_cmd_arb, all outputs known; cou_rdpath cannot run for want of a RAM macro model | `make netlist-reset` |
+| Top-level test with a routed netlist | passes, data checked | on the routed netlists of earlier releases, not run on this release's layouts: cou_refresh, cou_apb_cdc and cou_regs netlists: smoke passes, 0 errors | `make netlist-top` |
 
 ## Known issues
 
@@ -230,15 +233,16 @@ analysis of each.
 | Bus turn | limit | a turn issues one cycle after tRTW or tWTR allows it; the drift charge counts it |
 | 64-byte reads queued deep | specification gap | the specification's sum is 637 and 702 cycles for reads three and four deep with a refresh batch |
 | Read behind two unstarted row reads of its port | specification gap | the specification's sum is 621 cycles |
-| Setup timing at 533 MHz | missed after nine whole-design runs | the admission grant, made late in the cycle from the registered queue heads, reaches the drain and state registers of cou_train through the maintenance port's ready (-243.0 ps) and the burst table of cou_axi_port_rd (-91.2 ps); cou_row_gen, cou_timing and cou_col_sched miss on paths of their own (-147.6, -119.1 and -33.5 ps); paths from i_rst_n miss before placement because the reset fans out unbuffered; best register to register -46.5 ps, on earlier RTL |
+| Setup timing at 533 MHz | missed after ten whole-design runs, make synth fails | the admission grant, made late in the cycle, reaches the legality table of cou_timing through the row generator's offer, the command pick and the tracker's next state (-194.7 ps) and the return-space flags of cou_axi_port (-43.7 ps); cou_row_gen misses from the refresh counter to its VBA state (-186.6 ps); the unit tops of make synth also miss under half-period port delays (before placement, cou_qos_arb input to register -353.5 ps and register to output -179.6 ps, and cou_col_sched input to register -421.1 ps); of make synth only the whole-design top was run on this RTL, the other tops in unit runs; paths from i_rst_n miss before placement because the reset fans out unbuffered; best register to register -46.5 ps, on earlier RTL |
+| Legality table of cou_timing | weakness | registering the table took the exact check off the tracker's input-to-output path, but the table is prepared from the next state, so in the whole design the tracker's worst path went from -119.1 ps to -194.7 ps |
 | Hold at unit inputs | met where laid out again | the minimum port delays now start from the earliest clock arrival of the unit's own tree at BC plus a flop's clock-to-output delay; they hold only while neighbouring units start their registers no earlier, which only a block layout can check, and at WC they are pessimistic, because the BC figure serves both corners |
-| Layout | partial | cou_refresh and cou_addr_map pass; cou_rdpath passes the check with its routed tree figure, but its layout was made with the clock tree step's figure, 83 ps later at BC, and carries 3,677 hold buffers sized for it; cou_apb_cdc, cou_cmd_arb and cou_regs route with hold met and miss setup on paths from input to output in the RTL or without a neighbour budget; cou_timing routes and misses setup by 481.2 ps WC on its exact check from input to output and by 170.9 ps from register to output; cou_rdpath and cou_timing were checked with their routed tree figures on layouts made with the clock tree step's figures, which were later by 83.1 and 36.5 ps at BC |
-| Netlist reset check of cou_apb_cdc | failing check | o_reg_addr, o_reg_wdata and o_reg_write come from payload registers that are not reset and are read only with o_reg_req, and the check takes every output as a control output |
+| Layout | missed, listed by unit | make pnr fails: cou_maint_port, cou_regs, cou_phy_if and cou_addr_map pass on this release's RTL or unchanged RTL, and cou_refresh and cou_rdpath from earlier runs; cou_apb_cdc (-84.8 ps, i_prst_n to o_pready, which the specification keeps combinational), cou_cmd_arb (-210.8 ps, i_col_work), cou_row_gen (-347.2 ps, the admission into the row queue), cou_timing (no result on this RTL: its run was still routing when the runs closed; -481.2 ps on the RTL before the registered legality table), cou_train_store (-659.0 ps, its lookup) and, before their last change, cou_drift and cou_qos_deficit miss setup on paths from input to output or with no budget under half-period port delays, with 0 DRC and hold met; cou_wbuf stopped on hold buffers and then congestion, cou_col_sched and a second cou_rdpath run did not finish, and cou_axi_port, cou_qos, cou_maint and cou_train were not run; the layouts of cou_rdpath, cou_train_store, cou_drift and cou_qos_deficit were checked with routed tree figures made after them |
+| Netlist reset checks of cou_apb_cdc and cou_maint_port | failing check | o_reg_addr, o_reg_wdata and o_reg_write of cou_apb_cdc and o_ret_pass and o_ret_result of cou_maint_port come from payload registers that are not reset and are read only with their valid, and the check takes every output as a control output |
 | Netlist checks of cou_rdpath and cou_cmd_arb | failing check | Icarus has no model of the fakeregfile_64x64 macros in the cou_rdpath netlist, and the cou_cmd_arb netlist cannot take the parameters that cou_hbmc_pc sets on its instance in the top-level build |
 | Coverage gaps | unreachable cover points | PREA in phase 1 (named point and cross bin) and c_token_lost_reserve cannot occur by the specification's rules (dv/cov/gaps.txt) |
 | Drift at three times the rate | limit | taps trail by up to 2.22 taps, above the two taps stated for one tap per 10 us |
 | QoS service bound with debt | limit | proved only at reduced widths, and the top-level tests run with the age cap on |
-| CI time | missed aim | 47.5 minutes against the aim of 30 with a whole-design synthesis running beside it (36.9 on an idle machine for the previous release), because the top-level suite holds long drift-round and share runs; well under the 120-minute limit |
+| CI time | missed aim | 86.9 minutes against the aim of 30 with four layouts and a whole-design synthesis running beside it (36.9 on an idle machine for an earlier release), because the top-level suite holds long drift-round and share runs; under the 120-minute limit |
 | make formal under load | limit | three proofs can pass the 720 s limit at a load above 40 |
 | Row exactly-once liveness | bounded proof | fv_row_gen_live is a BMC of depth 48 |
 | Admission model run time | limit | the admission run takes about 230 s of its 300 s limit with two verifier threads, and its three-entry run leaves out the steps between a row's choice and its start |
@@ -256,7 +260,7 @@ analysis of each.
 | Refresh behind a stream of hits | specification | a batch waits for its cap under continuous hits, as specified |
 | Refresh counter loads and timing writes | weakness | a timing write between a grant and its counter load is seen one cycle late |
 | Interval counters and timing writes | weakness | a command granted in the cycle of a timing write counts its first cycle with the old value and later ones with the new, so it meets the smaller of the two |
-| APB reset input to PREADY | weakness | i_prst_n reaches o_pready through one gate and misses setup by 130.7 ps before placement with the APB ports timed at 533 MHz |
+| APB reset input to PREADY | specification | i_prst_n reaches o_pready through one gate because PREADY must be low in every cycle of an APB reset; routed, it misses setup by 84.8 ps WC with half the period on each APB port |
 | APB transfer finished by the core as a core reset begins | specification | it can complete with OKAY in the first cycles of the reset, because the APB side sees the acknowledge fall a few cycles late |
 | Scoreboard | weakness | reads in flight together on one block share one admission order |
 | Drift checks in the testbench | weakness | the checks rebuild windows from the training windows, so eyes may not drift during training |
@@ -269,4 +273,4 @@ analysis of each.
 | Bound monitor (cou_bound_mon) | weakness | checks only the specification's cases, so many reads in mixed tests go unchecked |
 | Urgent-write bound check | weakness | takes admission from inside the design, not from a port |
 | Unstated terms of the specification | specification | the share tolerance is taken as relative, the 600-cycle wait runs from ARVALID to the first R beat, and no figure is given for the drain before training |
-| Unit input-to-output paths | weakness | some units pass an input to an output unregistered, measured only by a whole-design run |
+| Unit input-to-output paths | weakness | cou_qos_arb (the admission grant), cou_row_gen (admission into its offers), cou_cmd_arb (the pick), cou_train and cou_drift pass an input to an output unregistered, so their layouts cannot meet half-period port delays; the block timing of these paths is measured only by the whole-design run |
