@@ -285,7 +285,7 @@ read_stream_bw 1.933 beats per cycle against 1.964).
      - ``make ci``
    * - Whole-design synthesis, ASAP7, hierarchical
      - finishes
-     - tenth run, on commit 6386b83 (the registered legality table, the registered drift hold, the burst table and head flags of cou_axi_port a cycle after the grant, the registered request of cou_regs and the maintenance port's ready without the grant): 1,076,658 cells, 132,725 flops, 140,129.5 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 48 min and OpenSTA 23 min for cou_hbmc (``syn/synth.sh BUILD cou_hbmc``, beside the ``.ci/run`` of this release and four layouts). Ninth run, on commit 1319d0c (reads of one ID admitted in AR order across the pseudo-channels again, the row entry class, the maintenance reservation of four entries and the probe pattern placed ahead of the probe writes): 1,039,425 cells, 132,215 flops, 136,402.8 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys about 43 min and OpenSTA about 15 min for cou_hbmc (``syn/synth.sh BUILD cou_hbmc cou_hbmc_cmd``, with the ``.ci/run`` of this release running beside it). Eighth run, on commit 497e23a (the return-space flags prepared for every grant outcome, the read release decided at the port with the input register kept, the drift round on both banks of VBA 7, reads of one ID admitted in either order across the pseudo-channels, and the read-back hold of a drift round ended at four results; a run on commit 28c1c4c, before that last change, gave the same figures within 0.1 ps): 1,047,452 cells, 131,963 flops, 137,171.6 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys about 35 min and OpenSTA about 15 min for cou_hbmc (``syn/synth.sh BUILD cou_hbmc cou_hbmc_cmd``, the two whole-design tops of make synth, with one layout and the top-level suite running beside it). Seventh run, on commit dd22ec0 (the mended row start, background admission, reservations, APB bridge and first drift round, with the APB clock at 533 MHz, before the read data input register of cou_rdpath and the refill hold): 1,031,266 cells, 130,885 flops, 135,328.5 um2 of standard cells and 138 RAM macros (37,150.4 um2); the whole make synth of ten tops took 3 h 14 min beside three helpers' builds, with the machine loaded up to three times over. Fifth run, on the RTL with the admission and row choice rules, return space at read start, the grouped drift rounds and the registered PHY control port, before the registered admission grant: 1,024,460 cells, 128,605 flops, 134,028.4 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 32 min and OpenSTA about 20 min beside four other jobs. Fourth run, on the RTL before: 900,765 cells, 122,216 flops, 120,371.2 um2. Per-unit figures in doc/architecture.rst
+     - tenth run, on commit 6386b83 (the registered legality table, the registered drift hold, the burst table and head flags of cou_axi_port a cycle after the grant, the registered request of cou_regs and the maintenance port's ready without the grant): 1,076,658 cells, 132,725 flops, 140,129.5 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 48 min and OpenSTA 23 min for cou_hbmc (``syn/synth.sh BUILD cou_hbmc``, beside the ``.ci/run`` of this release and four layouts). Ninth run, on commit 1319d0c (reads of one ID admitted in AR order across the pseudo-channels again, the row entry class, the maintenance reservation of four entries and the probe pattern placed ahead of the probe writes): 1,039,425 cells, 132,215 flops, 136,402.8 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys about 43 min and OpenSTA about 15 min for cou_hbmc (``syn/synth.sh BUILD cou_hbmc cou_hbmc_cmd``, with the ``.ci/run`` of this release running beside it). Eighth run, on commit 497e23a (the return-space flags prepared for every grant outcome, the read release decided at the port with the input register kept, the drift round on both banks of VBA 7, reads of one ID admitted in either order across the pseudo-channels, and the read-back hold of a drift round ended at four results; a run on commit 28c1c4c, before that last change, gave the same figures within 0.1 ps): 1,047,452 cells, 131,963 flops, 137,171.6 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys about 35 min and OpenSTA about 15 min for cou_hbmc (``syn/synth.sh BUILD cou_hbmc cou_hbmc_cmd``, the two whole-design tops of make synth, with one layout and the top-level suite running beside it). Seventh run, on commit dd22ec0 (the mended row start, background admission, reservations, APB bridge and first drift round, with the APB clock at 533 MHz, before the read data input register of cou_rdpath and the refill hold): 1,031,266 cells, 130,885 flops, 135,328.5 um2 of standard cells and 138 RAM macros (37,150.4 um2); the whole make synth of ten tops took 3 h 14 min beside three other builds, with the machine loaded up to three times over. Fifth run, on the RTL with the admission and row choice rules, return space at read start, the grouped drift rounds and the registered PHY control port, before the registered admission grant: 1,024,460 cells, 128,605 flops, 134,028.4 um2 of standard cells and 138 RAM macros (37,150.4 um2); Yosys 32 min and OpenSTA about 20 min beside four other jobs. Fourth run, on the RTL before: 900,765 cells, 122,216 flops, 120,371.2 um2. Per-unit figures in doc/architecture.rst
      - ``make synth`` (top cou_hbmc)
    * - Setup timing at 533 MHz, ASAP7 WC, before placement
      - no negative slack
