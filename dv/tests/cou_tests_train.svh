@@ -11,7 +11,9 @@
 `include "test_train_drift_first.svh"
 `include "test_train_drift_budget.svh"
 `include "test_train_drift_loss.svh"
+`include "test_train_round_trace.svh"
 `include "test_train_drift_vba7.svh"
+`include "test_train_drift_wloss.svh"
 
 task automatic run_test_train(cou_env env, string name, output bit found);
   found = 1;
@@ -41,6 +43,7 @@ task automatic run_test_train(cou_env env, string name, output bit found);
     "train_drift_read_loss": test_train_drift_read_loss(env);
     "train_drift_read_loss_random": test_train_drift_read_loss_random(env);
     "train_drift_vba7_stream": test_train_drift_vba7_stream(env);
+    "train_drift_write_loss": test_train_drift_write_loss(env);
 `endif
     default:               found = 0;
   endcase

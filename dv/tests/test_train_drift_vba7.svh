@@ -28,26 +28,35 @@
 // most the charge of a round (27), both from the interface specification,
 // Bandwidth budget. The spread of the windows with tracking off, in the
 // same units, gives the noise of the measurement.
+//
+// Every complete round of the command trace is checked by the rules of
+// train_drift_write_loss: at most one read-to-write and one write-to-read
+// turn from the column command before the round's first access to the one
+// after its last (client reads here), the four probe writes with no other
+// column command between them and within four consecutive cycles (five
+// when the group opens the row itself), and row 16383 activated at most
+// once in each of banks 11 and 15 from the first access to the last.
 task automatic test_train_drift_vba7_stream(cou_env env);
   localparam int     INTERVALS    = 12;
   localparam int     SPACING      = 16;
   localparam int     ROW_LIMIT    = 16000;
   localparam real    ROUND_CHARGE = 27.0;
-  string         label = "TRAIN_DRIFT_VBA7_STREAM";
-  train_row_walk walks[4];
-  int            vbas[4];
-  int            first_rows[4];
-  bit            ok;
-  longint        cycles;
-  longint        interval;
-  longint        window;
-  longint        next_start;
-  int            pairs = 3;
-  longint        period = 1400;
-  real           rounds;
-  longint        off_beats[2][$];
-  longint        on_beats[2][$];
-  real           phy_rounds[2][$];
+  string            label = "TRAIN_DRIFT_VBA7_STREAM";
+  train_row_walk    walks[4];
+  train_round_trace trace;
+  int               vbas[4];
+  int               first_rows[4];
+  bit               ok;
+  longint           cycles;
+  longint           interval;
+  longint           window;
+  longint           next_start;
+  int               pairs = 3;
+  longint           period = 1400;
+  real              rounds;
+  longint           off_beats[2][$];
+  longint           on_beats[2][$];
+  real              phy_rounds[2][$];
   void'($value$plusargs("VBA7_PAIRS=%d", pairs));
   void'($value$plusargs("VBA7_PERIOD=%d", period));
   if (pairs < 2) begin
@@ -76,7 +85,11 @@ task automatic test_train_drift_vba7_stream(cou_env env);
     return;
   end
 
-  // Streams
+  // Streams and the command trace
+  trace = new(env, label);
+  fork
+    trace.run();
+  join_none
   for (int p = 0; p < 4; p++) begin
     automatic int q = p;
     walks[p]           = new(p, 1'(p % 2), vbas[p], first_rows[p]);
@@ -103,6 +116,10 @@ task automatic test_train_drift_vba7_stream(cou_env env);
     end
     if (next_start - env.cycle < TRAIN_QUIET_CYCLES + period) begin
       env.error($sformatf("window %0d: only %0d cycles to settle before its start", k, next_start - env.cycle));
+    end
+    if (!on) begin
+      env.wait_cycles(TRAIN_QUIET_CYCLES);
+      trace.close();
     end
     env.wait_cycles(next_start - env.cycle);
     train_budget_window(env, window, beats, bursts);
@@ -133,6 +150,8 @@ task automatic test_train_drift_vba7_stream(cou_env env);
   for (int p = 0; p < 4; p++) walks[p].stop = 1;
   test_finish(env);
   train_quiesce(env);
+  trace.close();
+  trace.stop = 1;
 
   // Loss per round of each pseudo-channel, and the noise
   for (int pc = 0; pc < 2; pc++) begin
@@ -183,5 +202,6 @@ task automatic test_train_drift_vba7_stream(cou_env env);
                           env.phy[pc].first_client_error));
     end
   end
+  trace.report();
   for (int p = 0; p < 4; p++) expect_at_least(env, $sformatf("port %0d bursts read", p), 1, walks[p].bursts);
 endtask
