@@ -157,6 +157,12 @@ Unit tests are named unit/test, and top-level tests by their name alone.
    Drift round cost under column    train_budget_column_stream,               (checks of the test)
    read streams                     train_budget_column_random,
                                     train_drift_vba7_stream
+   Drift round commands beside a    train_drift_vba7_stream                   (checks of the test)
+   read stream on VBA 7: turns,
+   write run, maintenance row
+   activates
+   Drift round cost and commands    train_drift_write_loss                    (checks of the test)
+   under client write streams
    Drift groups admitted within     maint/drift_group,                        (checks of the test)
    the maintenance reservation,     col_sched/maint_round (listed failure)
    maintenance row left open
@@ -564,3 +570,26 @@ rounds seen on the PHY in the second window (twelve tracking bursts each)
 is the loss per round. A test fails when that loss is above the charge of a
 round in the interface specification (section Bandwidth budget) or above 1%
 of the 2800 data cycles of the reset DRIFT_PERIOD.
+
+train_drift_vba7_stream runs the same measurement with ports 0 and 1 on
+VBA 7 of PC0 and PC1, the VBA of the maintenance row, and ports 2 and 3 on
+another VBA of each pseudo-channel. train_drift_write_loss writes whole 4 KB
+blocks instead (AWLEN 63, all strobes, four bursts waiting on AW), on two
+different VBAs of 0 to 6 of each pseudo-channel. Its data cycles are the
+client write bursts at the PHY over six pairs of windows, and each window
+with DRIFT_PERIOD 1400 starts 2800 cycles after the register write. The
+limits are those of the column read tests. The loss counts only when every
+port finds its AW held (AWVALID high, AWREADY low) in at least half the
+cycles of each window with tracking off, so that the streams wait on the
+controller.
+
+Both tests also check every complete round in the PHY command trace. A
+column command to bank 11 or 15 with row 16383 open is a round access, and
+a round is twelve of them. The round must cause at most one read-to-write
+and one write-to-read turn from the column command before its first access
+to the one after its last. Its four probe writes must have no other column
+command between them and lie within four consecutive cycles, or five when
+the group activates the maintenance row itself. Row 16383 may be activated
+at most once in each of banks 11 and 15 from the round's first access to
+its last. A failing round is reported with its cycles, and the first two
+failing rounds of each pseudo-channel are printed command by command.
