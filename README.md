@@ -227,7 +227,8 @@ analysis of each.
 | shares_8422_mix_random, shares_8422_mix_spread | missed after five attempts, cause traced | with one RD_row per eight 8-beat reads to random blocks port 0 gets 0.276 to 0.284 against 0.475; its queue heads are held for the per-ID order, return order and return space in about two thirds of the cycles and most of its 32 bursts wait behind an older burst of their ID; no form tried came near the target |
 | shares_8422_rows_spread seed 421 | missed | RD_row over the whole row space gives 0.477/0.250/0.133/0.140 (port 3 12% above its share) on seed 421 while seed 416 passes; the row entry class is held at most 128 cycles |
 | row_overdue_claims | specification gap | a 64-byte read waits up to 1,215 cycles behind its own port's RD_row, which waits for a row entry, up to 128 cycles in the row entry class, and a refill; the specification's bound does not count such a row |
-| train_drift_vba7_stream, train_budget_column_random | missed after three attempts | with client column streams on VBA 7, whose two banks hold the maintenance row, a drift round takes 30.6 to 39.0 data cycles (1.09% to 1.39%) and 36.5 (1.305%) against 1% and its charge of 27, because the round closes the client row, opens the maintenance row and opens the client row again, about 96 cycles without client service on VBA 7; 1% would need a DRIFT_PERIOD of about 3,900 cycles, above the 3,198 that the tracking figure allows |
+| train_drift_vba7_stream, train_budget_column_random | missed | with client column streams on VBA 7, whose two banks hold the maintenance row, a drift round takes 31.2 to 41.0 data cycles (1.12% to 1.47%) and 36.5 (1.305%) against 1% and its charge of 27, because the round closes the client row, opens the maintenance row and opens the client row again, and some rounds open the maintenance row twice in a bank or force a second pair of bus turns |
+| train_drift_write_loss | missed | beside client write streams a drift round takes 34.3 to 54.8 data cycles (1.23% to 1.96%) against 1% and its charge of 27, because the column path turns to the round's reads after two of its four probe writes, so its write group does not go out in one run and the round forces two turns of each direction |
 | col_sched maint_round | failing unit test | the maintenance row is activated again in a bank when client misses wait there between the probe reads and the read-backs, though the queued probe writes hit it; cause not found |
 | Row entry class | limit | a row read held by the class for 128 cycles can then wait for space without a bound, and the QoS proofs cover the limit cut to 4 cycles; the unit test of the limit gives a weight-0 port round credit, which the row generator never does |
 | Bus turn | limit | a turn issues one cycle after tRTW or tWTR allows it; the drift charge counts it |
