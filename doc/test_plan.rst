@@ -69,6 +69,7 @@ Unit tests are named unit/test, and top-level tests by their name alone.
                                     shares_8422_rows_spread,
                                     shares_8422_mix_spread,
                                     shares_8422_col_spread,
+                                    shares_8422_mix_drawn,
                                     qos_arb/channel_shares,
                                     qos_arb/reserve, qos_arb/age_charge,
                                     qos_arb/reserve_lone,
@@ -549,6 +550,43 @@ report the time from B until the device holds the data. In the suite the
 worst was 61 cycles over 24 writes under a read flood (full_queues) and 38
 cycles over 11,595 writes behind write streams (read_behind_write_stream),
 against the bound of 235 cycles at the reset values (``make test-top``).
+
+Shares over the whole row space
+===============================
+
+Four tests check the shares of the Courante-HBMC interface specification
+(section Quality of service) with reads spread over the whole row space.
+QOS_WEIGHT is written 8, 4, 2 and 2, RREADY is always high and every port
+keeps eight reads waiting on AR beyond those it has accepted. Each read goes
+to a random pseudo-channel, VBA and row (row 16383 left out), and every
+block is preloaded before its first read. The bursts of each test are
+listed below.
+
+.. table:: Share tests over the whole row space
+
+   ======================== ===================================================
+   Test                     Bursts
+   ======================== ===================================================
+   shares_8422_rows_spread  RD_row (4 KB aligned, ARLEN 63, ARSIZE 6, INCR,
+                            ARUSER 1), IDs random in 0 to 3
+   shares_8422_mix_spread   one RD_row (IDs 0 to 3) after every eight 8-beat
+                            reads (ARLEN 7, ARSIZE 6, INCR, ARUSER 0, IDs 0
+                            to 7) at a random 512-byte offset of a random
+                            4 KB block
+   shares_8422_mix_drawn    each burst an RD_row with probability 1/9 and
+                            otherwise an 8-beat read as above, every ID
+                            random in 0 to 7
+   shares_8422_col_spread   8-beat reads as above only, IDs 0 to 7
+   ======================== ===================================================
+
+The R beats of each port are counted over one window of 100,000 cycles that
+starts 5,000 cycles after the traffic. A test fails when a port's share of
+the beats is more than 5% (relative) from 0.500, 0.250, 0.125 or 0.125, or
+when a port had no read to present on AR in some cycle of the window. Each
+run prints the four shares and the R beats per cycle. Every R beat is also
+checked by the scoreboard. shares_8422_rows_spread, shares_8422_mix_drawn
+and shares_8422_col_spread run on seeds 1 to 8 in the suite, beside their
+other seeds.
 
 Drift round cost
 ================

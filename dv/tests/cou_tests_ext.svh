@@ -50,6 +50,7 @@ task automatic run_test_ext(cou_env env, string name, output bit found);
     "shares_8422_rows_spread":  test_ext_shares_rows_spread(env);
     "shares_8422_mix_spread":   test_ext_shares_mix_spread(env);
     "shares_8422_col_spread":   test_ext_shares_col_spread(env);
+    "shares_8422_mix_drawn":    test_ext_shares_mix_drawn(env);
 `endif
     default: begin
       run_test_row(env, name, found);

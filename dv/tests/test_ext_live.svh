@@ -10,8 +10,10 @@
 // max_id. The feed keeps depth bursts unfinished, or with waiting set, that
 // many bursts waiting on AR beyond those the port has accepted.
 // cols_per_row adds that many 8-beat column reads after every RD_row, and
-// cols_only sends column reads alone. A column read starts at a random
-// 512-byte offset of a random 4 KB block, with an ID in 0 to col_max_id.
+// cols_only sends column reads alone. With drawn set, each burst is instead
+// an RD_row with probability 1 / (cols_per_row + 1) and a column read
+// otherwise. A column read starts at a random 512-byte offset of a random
+// 4 KB block, with an ID in 0 to col_max_id.
 // With spread set, rows are drawn from the whole row space (less the
 // maintenance row) and every block is preloaded before its first read.
 class ext_row_feed;
@@ -27,6 +29,7 @@ class ext_row_feed;
   bit       alternate_pc = 0;
   int       cols_per_row = 0;
   bit       spread       = 0;
+  bit       drawn        = 0;
   bit       stop;
   longint   beats;
   longint   row_bursts;
@@ -71,8 +74,14 @@ class ext_row_feed;
     return 6'($urandom_range(largest));
   endfunction
 
+  function bit pick_row();
+    if (cols_only) return 1'b0;
+    if (drawn) return $urandom_range(cols_per_row) == 0;
+    return next_kind == 0;
+  endfunction
+
   function cou_axi_txn next();
-    bit         row = (next_kind == 0) && !cols_only;
+    bit         row = pick_row();
     bit [5:0]   id = pick_id(row ? max_id : col_max_id);
     cou_axi_txn t;
     if (row) begin

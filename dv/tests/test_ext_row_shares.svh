@@ -23,8 +23,10 @@
 // mix_spread: as mix, with rows drawn from the whole row space and the IDs
 // of the column reads random in 0 to 7.
 // cols_only: 8-beat column reads alone, as those of mix_spread.
+// mix_drawn: as mix_spread, with each burst an RD_row with probability 1/9
+// and every ID random in 0 to 7.
 task automatic ext_row_shares(cou_env env, string label, bit one_id, int cols_per_row, bit spread = 0,
-                              int col_max_id = 3, bit cols_only = 0);
+                              int col_max_id = 3, bit cols_only = 0, int row_max_id = 3, bit drawn = 0);
   localparam longint WARMUP  = 5000;
   localparam longint WINDOW  = 100000;
   int           weights[4] = '{8, 4, 2, 2};
@@ -48,6 +50,8 @@ task automatic ext_row_shares(cou_env env, string label, bit one_id, int cols_pe
     f.spread       = spread;
     f.col_max_id   = col_max_id;
     f.cols_only    = cols_only;
+    f.max_id       = row_max_id;
+    f.drawn        = drawn;
     if (!spread) f.preload(env);
     feeds.push_back(f);
 
@@ -59,8 +63,10 @@ task automatic ext_row_shares(cou_env env, string label, bit one_id, int cols_pe
   mix   = "RD_row only";
   if (one_id) ids = "one ID per port and rows alternating between the pseudo-channels";
   if (cols_per_row != 0) mix = $sformatf("one RD_row per %0d 8-beat column reads", cols_per_row);
+  if (drawn) mix = $sformatf("each burst an RD_row with probability 1/%0d and otherwise an 8-beat column read",
+                             cols_per_row + 1);
   if (cols_only) mix = "8-beat column reads only";
-  if (!one_id && !cols_only) ids = {ids, ", RD_row IDs random in 0 to 3"};
+  if (!one_id && !cols_only) ids = {ids, $sformatf(", RD_row IDs random in 0 to %0d", row_max_id)};
   if (!one_id && (cols_only || cols_per_row != 0)) ids = {ids, $sformatf(", column read IDs random in 0 to %0d", col_max_id)};
   if (spread) mix = {mix, ", random rows of the whole row space"};
   env.info($sformatf("%s: weights 8/4/2/2, eight reads waiting on AR per port, %s, %s, one %0d-cycle window after %0d cycles",
