@@ -628,6 +628,12 @@ and one write-to-read turn from the column command before its first access
 to the one after its last. Its four probe writes must have no other column
 command between them and lie within four consecutive cycles, or five when
 the group activates the maintenance row itself. Row 16383 may be activated
-at most once in each of banks 11 and 15 from the round's first access to
-its last. A failing round is reported with its cycles, and the first two
+at most once in each of banks 11 and 15 after the bank's first access of
+the round, because a client miss can close the row before the write group,
+which then opens it again. An activate that follows a REFPB of the bank,
+with no client row opened in the bank between, is not counted. A failing round is reported with its cycles, and the first two
 failing rounds of each pseudo-channel are printed command by command.
+
+The figures of these tests depend on the VBAs and the board that a seed
+draws and not on the first rows, so two seeds that draw the same VBAs and
+board give the same figures. The seeds in the suite draw different ones.

@@ -35,7 +35,9 @@
 // after its last (client reads here), the four probe writes with no other
 // column command between them and within four consecutive cycles (five
 // when the group opens the row itself), and row 16383 activated at most
-// once in each of banks 11 and 15 from the first access to the last.
+// once in each of banks 11 and 15 after the bank's first access of the
+// round, an activate after a REFPB of the bank with no client row opened
+// between aside.
 task automatic test_train_drift_vba7_stream(cou_env env);
   localparam int     INTERVALS    = 12;
   localparam int     SPACING      = 16;

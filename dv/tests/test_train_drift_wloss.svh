@@ -118,7 +118,10 @@ endtask
 //   after the maintenance access before the group) may take five, for the
 //   idle data cycle that the Round sequence allows it.
 // * Activates. Row 16383 is activated at most once in each of banks 11 and
-//   15 from the round's first access to its last.
+//   15 after the bank's first access of the round. The Round sequence lets
+//   a client miss close the row before the write group, which then opens
+//   it again. An activate after a REFPB of the bank, with no client row
+//   opened in the bank between, is not counted.
 task automatic test_train_drift_write_loss(cou_env env);
   localparam int     INTERVALS    = 12;
   localparam int     SPACING      = 16;

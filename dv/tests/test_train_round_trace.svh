@@ -5,14 +5,22 @@
 // =============================================================================
 // Limits (interface specification, Round sequence and Bandwidth budget)
 // =============================================================================
-// Maintenance row and its banks, the accesses of one round, and the turns of
-// each direction and activates of each bank that one round may cause
+// Maintenance row and its banks, and the accesses of one round
 localparam int     TRACE_MAINT_ROW     = 16383;
 localparam int     TRACE_BANK_A        = 11;
 localparam int     TRACE_BANK_B        = 15;
 localparam int     TRACE_ROUND_WRITES  = 4;
 localparam int     TRACE_ROUND_READS   = 8;
+
+// Turns of each direction that one round may force
 localparam int     TRACE_TURNS_MAX     = 1;
+
+// Activates of row 16383 in one bank after the bank's first access of the
+// round. The first group opens the row in each bank, and a client miss can
+// close it before the write group, which then opens it again. An activate
+// after a REFPB of the bank, with no client row opened in the bank since
+// the maintenance row was last open, is not counted, because a forced
+// refresh batch precharges the bank whatever hits are queued.
 localparam int     TRACE_ACTS_MAX      = 1;
 
 // Cycles from the first to the last write of a group issued on the open row
@@ -52,7 +60,8 @@ class train_trace_event;
 
   function string text();
     string what = maint ? "maintenance" : "client";
-    if (kind == CMD_ACT) return $sformatf("%0d ACT bank %0d row %0d", cycle, bank, row);
+    if (kind == CMD_ACT) return $sformatf("%0d %s ACT bank %0d row %0d", cycle, what, bank, row);
+    if (kind == CMD_REFPB) return $sformatf("%0d REFPB bank %0d", cycle, bank);
     return $sformatf("%0d %s %s bank %0d col %0d", cycle, what, kind.name(), bank, col);
   endfunction
 endclass
@@ -65,7 +74,8 @@ endclass
 // which the device model holds for the cycles before this one. Client rows
 // of these tests stay below 16000, so no client access is counted as one.
 // A round is twelve accesses, and its events run from the column command
-// before its first access to the column command after its last.
+// before its first access to the column command after its last. Activates
+// and REFPB to banks 11 and 15 are kept among them.
 class train_round_trace;
   cou_env                env;
   virtual cou_phy_bus_if vif[2];
@@ -91,6 +101,7 @@ class train_round_trace;
   longint                count_fails[2];
   int                    worst_turns[2];
   int                    worst_acts[2];
+  longint                refresh_opens[2];
   longint                worst_span[2];
 
   function new(cou_env env, string label);
@@ -127,8 +138,13 @@ class train_round_trace;
       e.row   = vif[pc].cmd_row[p];
       e.col   = vif[pc].cmd_col[p];
       if (e.kind == CMD_ACT && maint_bank(e.bank) && e.row == TRACE_MAINT_ROW) begin
+        e.maint              = 1;
         act_since_access[pc] = 1;
         last_act[pc]         = e;
+        if (accesses[pc] != 0 && !waiting_after[pc]) events[pc].push_back(e);
+        continue;
+      end
+      if (e.kind inside {CMD_ACT, CMD_REFPB} && maint_bank(e.bank)) begin
         if (accesses[pc] != 0 && !waiting_after[pc]) events[pc].push_back(e);
         continue;
       end
@@ -193,6 +209,10 @@ class train_round_trace;
     int               inner_rw = 0;
     int               inner_wr = 0;
     int               acts[2] = '{0, 0};
+    int               refresh_acts[2] = '{0, 0};
+    bit               bank_used[2] = '{0, 0};
+    bit               refreshed[2] = '{0, 0};
+    bit               client_row[2] = '{0, 0};
     string            act_at = "";
     int               writes = 0;
     int               reads = 0;
@@ -220,14 +240,25 @@ class train_round_trace;
     act_pending = opened_before[pc];
     foreach (events[pc][i]) begin
       train_trace_event e = events[pc][i];
-      bit               inside_round = (e.cycle >= first.cycle && e.cycle <= last.cycle);
+      int               b = (e.bank == TRACE_BANK_B);
+      if (e.kind == CMD_REFPB) begin
+        refreshed[b] = 1;
+        continue;
+      end
+      if (e.kind == CMD_ACT && !e.maint) begin
+        client_row[b] = 1;
+        continue;
+      end
       if (e.kind == CMD_ACT) begin
-        int b = (e.bank == TRACE_BANK_B);
         act_pending = 1;
-        if (inside_round) begin
+        if (bank_used[b] && refreshed[b] && !client_row[b]) begin
+          refresh_acts[b]++;
+        end else if (bank_used[b]) begin
           acts[b]++;
           act_at = {act_at, $sformatf(" %0d (bank %0d)", e.cycle, e.bank)};
         end
+        refreshed[b]  = 0;
+        client_row[b] = 0;
         continue;
       end
       if (dir_valid && e.write() != dir_write) begin
@@ -253,7 +284,12 @@ class train_round_trace;
       end else if (e.maint) begin
         reads++;
       end
-      if (e.maint) act_pending = 0;
+      if (e.maint) begin
+        act_pending   = 0;
+        bank_used[b]  = 1;
+        refreshed[b]  = 0;
+        client_row[b] = 0;
+      end
     end
     foreach (events[pc][i]) begin
       train_trace_event e = events[pc][i];
@@ -271,6 +307,7 @@ class train_round_trace;
     if (turns_wr > worst_turns[pc]) worst_turns[pc] = turns_wr;
     if (acts[0] > worst_acts[pc]) worst_acts[pc] = acts[0];
     if (acts[1] > worst_acts[pc]) worst_acts[pc] = acts[1];
+    refresh_opens[pc] += refresh_acts[0] + refresh_acts[1];
     if (span > worst_span[pc]) worst_span[pc] = span;
 
     // Verdicts
@@ -306,9 +343,9 @@ class train_round_trace;
       act_fails[pc]++;
       bad = 1;
       if (act_fails[pc] <= TRACE_REPORTS) begin
-        env.error($sformatf("%s: row %0d opened %0d times in bank %0d and %0d in bank %0d from the first access to the last, at%s, expected at most %0d in each",
+        env.error($sformatf("%s: row %0d opened again %0d times in bank %0d and %0d in bank %0d after the bank's first access of the round, at%s (%0d and %0d more after a REFPB of the bank), expected at most %0d in each",
                             where, TRACE_MAINT_ROW, acts[0], TRACE_BANK_A, acts[1], TRACE_BANK_B, act_at,
-                            TRACE_ACTS_MAX));
+                            refresh_acts[0], refresh_acts[1], TRACE_ACTS_MAX));
       end
     end
     if (bad) failed[pc]++;
@@ -336,10 +373,10 @@ class train_round_trace;
   // ---------------------------------------------------------------------------
   function void report();
     for (int pc = 0; pc < 2; pc++) begin
-      $display("%s PC%0d rounds: %0d checked, %0d partial dropped, %0d with more than %0d turn of a direction (worst %0d), %0d with the probe writes not in one run (widest %0d cycles), %0d with row %0d opened more than %0d time in a bank (worst %0d), %0d with other than %0d writes and %0d reads",
+      $display("%s PC%0d rounds: %0d checked, %0d partial dropped, %0d with more than %0d turn of a direction (worst %0d), %0d with the probe writes not in one run (widest %0d cycles), %0d with row %0d opened again more than %0d time in a bank (worst %0d, and %0d openings after a REFPB not counted), %0d with other than %0d writes and %0d reads",
                label, pc, rounds[pc], dropped[pc], turn_fails[pc], TRACE_TURNS_MAX, worst_turns[pc], run_fails[pc],
-               worst_span[pc], act_fails[pc], TRACE_MAINT_ROW, TRACE_ACTS_MAX, worst_acts[pc], count_fails[pc],
-               TRACE_ROUND_WRITES, TRACE_ROUND_READS);
+               worst_span[pc], act_fails[pc], TRACE_MAINT_ROW, TRACE_ACTS_MAX, worst_acts[pc], refresh_opens[pc],
+               count_fails[pc], TRACE_ROUND_WRITES, TRACE_ROUND_READS);
       if (rounds[pc] == 0) env.error($sformatf("%s PC%0d: no complete drift round in the command trace", label, pc));
       if (failed[pc] != 0) begin
         env.error($sformatf("%s PC%0d: %0d of %0d rounds failed the command checks (%0d on turns, %0d on the write run, %0d on activates, %0d on access counts)",
