@@ -8,7 +8,8 @@
 # Each LIST line: name seed [plusargs...]; '#' starts a comment.
 # Prints one line per test: "<name>:<seed> PASS|FAIL|XFAIL|XPASS <wall s> <cpu s>".
 # A test passes when the simulation exits 0 and prints "TEST PASSED".
-# Tests named in the file $KNOWN_FAIL, when set, are reported XFAIL or XPASS.
+# Runs named in the file $KNOWN_FAIL, when set, are reported XFAIL or XPASS.
+# A line of that file names a test (every seed) or one run as name:seed.
 # TEST_JOBS tests run at once (default 4). With COV_DIR set, each run writes
 # its coverage data there. With FIRST_FAIL set, no test starts after a failure.
 # With ORDER naming a file of "<name>:<seed> <seconds>" lines, the longest
@@ -31,7 +32,7 @@ one() {
   rc=$?
   if [[ $rc -eq 0 ]] && grep -q "TEST PASSED" "$log"; then verdict=PASS; else verdict=FAIL; fi
   if [[ -n ${KNOWN_FAIL:-} ]] \
-     && grep -qx "$name" <(sed 's/[[:space:]]*#.*//' "$KNOWN_FAIL"); then
+     && grep -qxE "$name(:$seed)?" <(sed 's/[[:space:]]*#.*//' "$KNOWN_FAIL"); then
     [[ $verdict == PASS ]] && verdict=XPASS || verdict=XFAIL
   fi
 
